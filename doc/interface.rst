@@ -1,0 +1,492 @@
+Hartland-TM interface specification
+===================================
+
+Hartland-TM is a shared-buffer traffic manager for a hybrid optical-circuit
+top-of-rack switch. Frames arrive on ``NUM_PORTS`` ingress ports, wait in one
+of ``NUM_DESTS`` x 8 virtual output queues (VOQs), and leave on the uplink whose
+optical circuit reaches their destination rack in the current slot of a
+schedule, or on the packet-path port toward the electrical switch when they
+waited too long. This document is what is seen at the ports and registers of
+``htm_top``. It is written so that the reference model and the tests can be
+built from it alone.
+
+Parameters
+----------
+
+=============  =========  ===================  ===============================================
+parameter      default    legal values         meaning
+=============  =========  ===================  ===============================================
+NUM_PORTS      8          4 to 16              ingress ports, and also uplinks
+NUM_DESTS      64         16 to 128, power 2   destination racks (VOQ rows)
+NUM_CELLS      32768      4096 to 32768, pow2  64-byte buffer cells
+NUM_BANKS      derived    power of 2           the larger of 16 and the power of two at or
+                                               above 2 x NUM_PORTS
+=============  =========  ===================  ===============================================
+
+Derived widths used below: ``DEST_W`` is the larger of 6 and log2(NUM_DESTS),
+``PORT_W`` is log2(NUM_PORTS) and ``ROW_W`` is log2(NUM_DESTS). A VOQ is named
+by ``{row, class}`` with row the frame's destination and class its traffic
+class. There are 8 classes.
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``clk``, one core clock near 480 MHz. There is no
+other clock domain, so the reset below is the block's only reset.
+
+``rst_n`` is active low. Its assertion acts asynchronously. Its release is
+synchronized inside the block, so the block leaves reset on the second rising
+edge of ``clk`` at which ``rst_n`` is sampled high. We call the cycles from the
+assertion of ``rst_n`` until then the reset period. During the reset period:
+
+* every ``s_axis_tready``, ``m_axis_tvalid`` and ``pkt_axis_tvalid`` is low,
+* ``pfc_xoff`` and ``pfc_quanta`` are zero and ``irq`` is low,
+* ``PREADY`` is low, so no APB transfer completes,
+* ``circuit_ready`` and ``circuit_down`` are ignored.
+
+No port accepts a transfer in the reset period. In the first cycle after it
+every port works normally: ``s_axis_tready`` is high and an APB access
+completes with zero wait states. After any reset, whether at power-up or in
+the middle of traffic, the block is in this state:
+
+* every VOQ is empty, and the free-cell count (register ``FREE_CELLS``) is
+  NUM_CELLS,
+* every register, shadow table and active table holds its reset value, no
+  commit is pending and no schedule is running,
+* every counter is zero and no XOFF is asserted,
+* frames that were in progress on any port are lost without being counted.
+
+The buffer RAMs are not cleared and need not be. Nothing in the block relies
+on the initial value of any storage element.
+
+Ports
+-----
+
+========================  ======================  =====  ===================================================
+port                      width                   dir    meaning
+========================  ======================  =====  ===================================================
+clk                       1                       in     core clock
+rst_n                     1                       in     asynchronous active-low reset
+s_axis_tdata              NUM_PORTS x 256         in     ingress data, port p in bits [256p+255:256p]
+s_axis_tkeep              NUM_PORTS x 32          in     ingress byte enables
+s_axis_tlast              NUM_PORTS               in     last beat of a frame
+s_axis_tuser              NUM_PORTS x (4+DEST_W)  in     {error, destination, class}, see below
+s_axis_tvalid             NUM_PORTS               in     beat valid
+s_axis_tready             NUM_PORTS               out    high whenever the block is out of reset
+m_axis_tdata              NUM_PORTS x 256         out    uplink data
+m_axis_tkeep              NUM_PORTS x 32          out    uplink byte enables
+m_axis_tlast              NUM_PORTS               out    last beat of a frame
+m_axis_tuser              NUM_PORTS x TUO         out    {error marker, source port, destination, class}
+m_axis_tvalid             NUM_PORTS               out    beat valid
+m_axis_tready             NUM_PORTS               in     uplink sink ready
+pkt_axis_tdata            256                     out    packet-path data
+pkt_axis_tkeep            32                      out    packet-path byte enables
+pkt_axis_tlast            1                       out    last beat of a frame
+pkt_axis_tuser            TUO                     out    as ``m_axis_tuser``
+pkt_axis_tvalid           1                       out    beat valid
+pkt_axis_tready           1                       in     packet-path sink ready
+circuit_ready             NUM_PORTS               in     one-cycle pulse, circuit of uplink u is up
+circuit_down              NUM_PORTS               in     one-cycle pulse, circuit of uplink u is lost
+timebase_ns               64                      in     nanosecond time
+pfc_xoff                  NUM_PORTS x 8           out    XOFF per ingress port and class
+pfc_quanta                NUM_PORTS x 8 x 16      out    pause quanta per port and class
+irq                       1                       out    level, any enabled bit of ``ERR_STATUS``
+PSEL, PENABLE, PWRITE     1 each                  in     APB4
+PADDR                     16                      in     byte address, bits [1:0] ignored
+PWDATA                    32                      in
+PSTRB                     4                       in     byte enables of a write
+PPROT                     3                       in     ignored
+PRDATA                    32                      out
+PREADY                    1                       out
+PSLVERR                   1                       out
+========================  ======================  =====  ===================================================
+
+``TUO`` is 4 + PORT_W + DEST_W. Vectors of several ports are packed with port
+0 in the least significant position, and ``pfc_quanta`` of port p and class c
+sits at bits [128p+16c+15 : 128p+16c]. The tuser fields are packed with the
+class in the low bits: ingress ``{error, destination, class}`` and egress
+``{error marker, source port, destination, class}``.
+
+Ingress ports
+-------------
+
+Each ingress port is an AXI4-Stream slave with 256-bit beats. A frame is a run
+of beats ending with ``tlast``. Every beat but the last carries 32 bytes
+(``tkeep`` all ones). The last beat's ``tkeep`` is contiguous from byte 0, and
+bytes are numbered from bit 0 upward. The frame length is the number of bytes
+the frame carries. The block assumes this packing and does not check it.
+
+The class and destination are taken from ``tuser`` on the first beat of the
+frame. The error bit is taken from ``tuser`` on the beat with ``tlast``.
+
+``s_axis_tready`` is high in every cycle outside the reset period. The ingress
+takes one beat a cycle on every port indefinitely and never applies
+backpressure. A frame the block cannot keep is discarded and counted, never
+stalled.
+
+A frame is discarded for exactly one of the reasons below, and the counter of
+that reason for its ingress port increments once. Where several apply, the
+reason counted is the first to occur in the frame. Within one beat the order
+is the order of the table.
+
+===================  ===========================================================================
+reason               condition
+===================  ===========================================================================
+DROP_DEST            destination at or above NUM_DESTS (first beat)
+DROP_LOSSY_SOP       lossy class, refused by the dynamic threshold at the first cell
+DROP_HEADROOM        lossless class, a cell finds its headroom exhausted
+DROP_LOSSY_MID       lossy class, a later cell finds the free shared pool empty
+DROP_NOBUF           a cell finds no free buffer cell in time
+DROP_OVERSIZE        the frame passes 9,216 bytes
+DROP_ERROR           error bit set on the last beat
+DROP_RUNT            fewer than 64 bytes at the last beat
+===================  ===========================================================================
+
+A discarded frame's beats are still accepted until ``tlast``. The cells it had
+stored are returned to the free pool. A frame that is not discarded is
+*enqueued*: ``RX_FRAMES`` and ``RX_BYTES`` of its port count it.
+
+Egress ports
+------------
+
+Each uplink and the packet-path port is an AXI4-Stream master with the same
+packing as the ingress. A frame leaves with the bytes it arrived with, in
+order, one frame at a time on each port. ``tvalid`` may fall between two beats
+of a frame when the read path is late. ``tuser`` is constant over the beats of
+a frame except for the error marker, which is set only on the last beat of a
+truncated frame. The destination and class fields are the frame's own, and the
+source port is its ingress port.
+
+A truncated frame ends with a beat that has ``tlast`` and the error marker set.
+The bytes and ``tkeep`` of that beat are not defined. Every byte before that
+beat is the frame's own, from its start.
+
+Ordering
+--------
+
+Frames of one flow, that is one (ingress port, destination, class), leave in
+the order in which they arrived, across all outputs. If frame A of a flow
+arrived before frame B and both leave (on any outputs), the last beat of A is
+transferred before the first beat of B. A frame that is truncated is not sent
+again, and a later frame of its flow may follow it. Frames of different ingress
+ports whose last beats arrive in the same cycle may leave in either order.
+
+A frame is never duplicated. Every enqueued frame leaves exactly once, in full
+or truncated, unless a reset intervenes.
+
+Schedule and slots
+------------------
+
+The schedule is a table of up to 64 slots. Slot s has a duration in ns and,
+for each uplink u, an entry with a valid bit and a destination. The schedule
+repeats from slot 0 after slot ``NUM_SLOTS - 1``. Slot 0 of the first cycle
+begins at the epoch. Each slot ends where the next begins. Durations below
+1,024 ns are taken as 1,024 ns.
+
+The remap table maps a schedule destination d to a VOQ row, ``remap[d]``. An
+uplink whose entry in the current slot is valid with destination d serves row
+``remap[d]`` in that slot. If two or more valid entries of one slot resolve to
+the same row, the lowest-numbered uplink serves that row and the others are
+closed for that slot. ``DUP_ROW`` counts one per extra uplink per slot, and
+``ERR_STATUS.DUP_ROW`` is set.
+
+All times are values of ``timebase_ns`` as sampled by the block. The boundary
+cycle of a slot is the first cycle in which ``timebase_ns`` is at or past the
+end of the previous slot. ``timebase_ns`` must never decrease and must advance
+by at most 4 ns a cycle. The testbench drives floor(cycle x 25 / 12).
+
+The deadline of a slot is its end minus ``GUARD_NS``.
+
+Circuits and uplink windows
+---------------------------
+
+``circuit_ready[u]`` and ``circuit_down[u]`` are one-cycle pulses. An event
+sampled in a boundary cycle belongs to the new slot.
+
+* Uplink u *opens* on ``circuit_ready[u]`` if a schedule is running, its
+  entry in the current slot is valid and not closed as a duplicate, and u has
+  not opened before in this slot. Other ready pulses are ignored.
+* An open uplink *closes* on ``circuit_down[u]``, at the deadline, or at the
+  end of the slot. It does not open again in that slot. A ready and a down in
+  the same cycle leave the uplink closed.
+* While open, the uplink sends frames of the VOQs of its row. A frame's first
+  beat is transferred only while the uplink is open and only if the frame's
+  wire time fits: ``t_first + wire_ns(L) <= deadline``, with t_first the time
+  of its first beat and L its length.
+* ``wire_ns(L)`` is ceil((L + ``WIRE_OVERHEAD``) x ``TIME_PER_BYTE`` / 65536).
+  With the reset values this is the time of L + 20 bytes at 100 Gb/s.
+* A frame in progress at ``circuit_down`` is truncated: its next beat ends it
+  with the error marker. A frame still in progress when ``timebase_ns``
+  reaches the deadline is truncated the same way. ``TRUNCATED`` of the uplink
+  counts each.
+* Frames of the row that were selected but had not started are returned to
+  their VOQs in their original order and leave later. ``REWOUND`` counts
+  each.
+
+It follows that on every uplink the last beat of every frame that is not
+truncated is transferred no later than the deadline of the slot in which it
+started.
+
+Service order on an uplink
+--------------------------
+
+Among the classes of its row that have a frame and are not fenced, an open
+uplink picks by strict priority on ``PRIO`` (higher first). Classes of equal
+priority share by weighted deficit round robin, with ``WDRR_QUANTUM`` bytes
+added per round. A class whose head frame does not fit before the deadline is
+passed over and the next candidate is tried.
+
+Targets at the top level, each measured by ``make test``:
+
+* The first beat on an uplink leaves no more than 24 cycles after the
+  ``circuit_ready`` that opened it, when its row holds a frame that fits.
+* Over every slot whose backlog for the uplink exceeds its capacity, the
+  uplink carries at least 95% of line rate, and the time left unused at the
+  tail of the slot is at most one maximum frame time.
+
+Packet path
+-----------
+
+A VOQ that is not empty and has had no frame sent on an uplink for longer than
+its class's ``STARVE_NS`` moves to the packet path. ``STARVE_NS`` of zero
+disables this for the class. The packet-path port sends the frames of packet-
+path VOQs whenever its sink is ready, with no deadline. It serves those VOQs by
+deficit round robin over classes with the ``WDRR_QUANTUM`` of each class, and
+round robin over rows within a class, so every packet-path VOQ is served
+within a bound.
+
+A packet-path VOQ returns to the circuit path when a slot begins in which an
+uplink serves its row. The handback starts ``HANDBACK_NS`` before that slot's
+boundary. From then on the packet path starts no new frame of that row, and
+its selected frames of that row that have not started are returned to their
+VOQs. A VOQ is never served by two outputs at once. Before a VOQ moves from one
+output to another, every frame that the first output took from it has ended.
+This is what keeps the ordering rule above across a change of path.
+
+Commits
+-------
+
+Software writes the schedule, the remap table and the thresholds into shadow
+copies, then sets bits of ``COMMIT``. The copies are loaded into the active
+tables at once, all in one cycle, at a slot boundary:
+
+* If no schedule is running, a pending schedule commit starts the schedule.
+  Slot 0 begins at ``EPOCH`` if that is later than the cycle of the commit, and
+  otherwise in the cycle after the write. Pending remap and threshold commits
+  are applied at once when no schedule is running.
+* If a schedule is running, pending commits are applied at the first boundary
+  that is at least ``PRESELECT_NS`` after the ``COMMIT`` write. A schedule
+  commit starts the new table at its slot 0 at that boundary, and the active
+  ``EPOCH`` reads back that boundary's time.
+* A schedule committed with ``NUM_SLOTS`` of zero stops the schedule at that
+  boundary. Every uplink closes.
+* ``circuit_ready`` in the boundary cycle of a commit belongs to the new slot
+  of the new table.
+
+A write to a shadow entry whose commit is pending is refused with
+``PSLVERR`` and changes nothing. A threshold commit is refused with
+``PSLVERR`` when its reservations leave less than ``MIN_SHARED`` cells in the
+shared pool, and ``ERR_STATUS.THR_REFUSED`` is set. ``COMMITS`` counts applied
+commit events, one per boundary at which any table was loaded.
+
+Admission and flow control
+--------------------------
+
+Every cell stored is charged to its (ingress port, class) and refunded when it
+is freed. A lossless class has two counts per port: shared and headroom.
+
+The shared pool is NUM_CELLS minus the reservations, where the reservations
+are NUM_PORTS x the sum of ``HEADROOM`` over lossless classes. It saturates at
+zero. The free shared pool is the shared pool minus every shared charge, also
+saturating at zero.
+
+* A frame of a lossy class is admitted at its first cell if the port and
+  class's count is below alpha times the free shared pool, alpha being
+  2^(``ALPHA``-4). Each later cell needs a free shared pool above zero.
+* A cell of a lossless class is charged to the shared count when the port and
+  class's XOFF is not asserted, its shared count is below ``XOFF_THR`` and the
+  free shared pool is above zero. Otherwise it is charged to headroom while the
+  headroom count is below ``HEADROOM``. Otherwise its frame is discarded
+  (``DROP_HEADROOM``, and ``ERR_STATUS.HEADROOM`` is set).
+* A free refunds the headroom count first, then the shared count.
+* XOFF of (port, lossless class) is asserted when its shared count reaches
+  ``XOFF_THR``, or the free shared pool falls below ``SHARED_FLOOR``. It is
+  asserted no more than 8 cycles after the cell write that crosses. It is
+  released when the sum of its counts is below ``XON_THR``, its headroom count
+  is zero and the free shared pool is at or above ``SHARED_FLOOR``.
+* ``pfc_xoff[8p+c]`` is the XOFF of (p, c). ``pfc_quanta`` of (p, c) is the
+  class's ``PAUSE_QUANTA`` while XOFF is asserted and zero otherwise.
+
+The admission status lags the charges by a few cycles. To keep the lag from
+taking cells that belong to headroom, the block treats the free shared pool as
+empty while it holds fewer than 4 x NUM_PORTS cells, so lossy frames may be
+refused slightly earlier than the rules above say.
+
+The MAC contract is that after XOFF a MAC may start frames for 1 microsecond
+and then finishes the frame in progress. The reset headroom covers this at any
+frame size, so a lossless frame is never discarded for lack of headroom under
+that contract.
+
+Register map
+------------
+
+APB accesses complete with zero wait states. Registers are 32 bits. A write
+applies the byte lanes enabled by ``PSTRB``. ``PSLVERR`` is returned, and
+nothing changes, for an unmapped address, a write to a read-only register, a
+write to a shadow entry whose commit is pending, and a refused threshold
+commit. Reads of unmapped addresses return zero with ``PSLVERR``.
+``ERR_STATUS.APB`` is set on every ``PSLVERR``.
+
+Access types: RW read-write, RO read-only, SH shadow (read-write, loaded into
+the active copy at a commit), W1C write one to clear, W1S write one to set.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======  ================  ======  ============  ===================================================
+offset  name              access  reset         fields
+======  ================  ======  ============  ===================================================
+0x0000  ID                RO      0x48544D31    block identifier
+0x0004  CONFIG            RO      from params   [4:0] NUM_PORTS, [15:8] NUM_DESTS-1,
+                                                [19:16] log2 NUM_CELLS, [25:20] NUM_BANKS
+0x0008  CTRL              RW      0             [0] COUNTER_CLEAR, reads 0 (self-clearing)
+0x000C  STATUS            RO      0             [0] RUNNING, [13:8] current slot
+0x0010  COMMIT            W1S     0             [0] SCHEDULE, [1] REMAP, [2] THRESHOLDS,
+                                                reads the pending bits
+0x0014  ERR_STATUS        W1C     0             [0] DUP_ROW, [1] THR_REFUSED, [2] HEADROOM,
+                                                [3] APB
+0x0018  ERR_ENABLE        RW      0             same bits, enable for ``irq``
+0x001C  FREE_CELLS        RO      NUM_CELLS     cells in the free pool
+0x0020  EPOCH_LO          SH      0             epoch [31:0], ns
+0x0024  EPOCH_HI          SH      0             epoch [63:32]
+0x0028  GUARD_NS          SH      100           guard, ns
+0x002C  NUM_SLOTS         SH      0             [6:0] slots in the schedule, 0 to 64
+0x0030  TIME_PER_BYTE     RW      5243          [23:0] wire time of a byte, 2^-16 ns
+0x0034  WIRE_OVERHEAD     RW      20            [7:0] bytes added to each frame
+0x0038  PRESELECT_NS      RW      256           [15:0] commit and pre-selection lead, ns
+0x003C  HANDBACK_NS       RW      1024          [15:0] packet-path handback lead, ns
+0x0040  SHARED_FLOOR      SH      C/128         [15:0] cells (threshold table)
+0x0044  MIN_SHARED        SH      C/32          [15:0] cells (threshold table)
+0x0060  EPOCH_LO_ACT      RO      0             active copies of the shadows above
+0x0064  EPOCH_HI_ACT      RO      0
+0x0068  GUARD_NS_ACT      RO      100
+0x006C  NUM_SLOTS_ACT     RO      0
+0x0070  SHARED_FLOOR_ACT  RO      C/128
+0x0074  MIN_SHARED_ACT    RO      C/32
+======  ================  ======  ============  ===================================================
+
+The epoch and guard are part of the schedule commit. ``SHARED_FLOOR`` and
+``MIN_SHARED`` are part of the threshold commit. ``MIN_SHARED`` is checked
+against the shadow values at the ``COMMIT`` write. C is NUM_CELLS.
+
+Per-class registers
+~~~~~~~~~~~~~~~~~~~
+
+Class c has a block of plain registers at 0x0100 + 0x20 x c, a block of
+threshold shadows at 0x0200 + 0x20 x c and the active thresholds, read-only
+with the same layout, at 0x0300 + 0x20 x c.
+
+======  ================  ======  ============  ===================================================
+offset  name              access  reset         fields
+======  ================  ======  ============  ===================================================
++0x00   PRIO              RW      c             [2:0] strict-priority level, 7 is served first
++0x04   WDRR_QUANTUM      RW      9216          [15:0] bytes per round
++0x08   STARVE_NS         RW      0             starvation bound in ns, 0 disables
++0x0C   PAUSE_QUANTA      RW      0xFFFF        [15:0] quanta sent with XOFF
++0x10   LOSSLESS          SH      c in {3, 4}   [0] class is lossless
++0x14   XOFF_THR          SH      see below     [15:0] shared cells of one port at which XOFF rises
++0x18   XON_THR           SH      see below     [15:0] cells of one port below which XOFF falls
++0x1C   ALPHA_HEADROOM    SH      see below     [3:0] ALPHA, [31:16] HEADROOM cells per port
+======  ================  ======  ============  ===================================================
+
+Reset values of the thresholds follow the buffer size: ``HEADROOM`` is
+NUM_CELLS x 15 / 1024 (480 in the default build, 60 at 4,096 cells),
+``XOFF_THR`` is NUM_CELLS / 32 (1024), ``XON_THR`` is three quarters of that
+(768) and ``ALPHA`` is 4. The headroom of a lossy class is not reserved.
+
+Remap table
+~~~~~~~~~~~
+
+The shadow entry of schedule destination d is at 0x0800 + 4d, and its active
+copy, read-only, at 0x0A00 + 4d, for d below NUM_DESTS. Field [ROW_W-1:0] is
+the row. The reset value of entry d is d. Destinations at or above NUM_DESTS
+are unmapped addresses.
+
+Schedule table
+~~~~~~~~~~~~~~
+
+Slot s (0 to 63) has its shadow at 0x4000 + 0x80 x s and its active copy,
+read-only, at 0x6000 + 0x80 x s.
+
+======  ================  ======  ======  =========================================================
+offset  name              access  reset   fields
+======  ================  ======  ======  =========================================================
++0x00   DURATION_NS       SH      0       slot duration in ns
++0x04   ENTRY[u]          SH      0       at +0x04 + 4u, [31] valid, [DEST_W-1:0] destination,
+                                          for u below NUM_PORTS
+======  ================  ======  ======  =========================================================
+
+Counters
+~~~~~~~~
+
+Counters are read-only and 32 bits wide, and wrap. Byte counters are 64 bits
+wide. A read of the low word of a byte counter copies its high word into a
+holding register, and a read of the high word returns the holding register, so
+reading low then high is atomic. A counter increment in the cycle of a clear
+is lost. A read returns the value before any increment of the same cycle.
+``CTRL.COUNTER_CLEAR`` clears every counter.
+
+Ingress port p has its counters at 0x1000 + 0x40 x p:
+
+======  ================  =============================================
+offset  name              counts
+======  ================  =============================================
++0x00   RX_FRAMES         frames enqueued
++0x04   RX_BYTES_LO       bytes of enqueued frames, low word
++0x08   RX_BYTES_HI       high word, from the holding register
++0x0C   DROP_ERROR        discarded frames, one counter per reason
++0x10   DROP_RUNT
++0x14   DROP_OVERSIZE
++0x18   DROP_DEST
++0x1C   DROP_LOSSY_SOP
++0x20   DROP_LOSSY_MID
++0x24   DROP_HEADROOM
++0x28   DROP_NOBUF
++0x2C   XOFF_EVENTS       rising edges of any XOFF bit of the port
+======  ================  =============================================
+
+Output o, uplinks 0 to NUM_PORTS-1 and then the packet path at o = NUM_PORTS,
+has its counters at 0x1800 + 0x20 x o:
+
+======  ================  =============================================
+offset  name              counts
+======  ================  =============================================
++0x00   TX_FRAMES         frames whose last beat was transferred,
+                          truncated ones included
++0x04   TX_BYTES_LO       bytes transferred, truncating beat excluded
++0x08   TX_BYTES_HI
++0x0C   TRUNCATED         frames ended with the error marker
++0x10   REWOUND           frames returned to their VOQ unstarted
+======  ================  =============================================
+
+Global counters at 0x1C00: ``COMMITS`` (+0x00), ``DUP_ROW`` (+0x04) and
+``STARVED`` (+0x08, VOQ moves to the packet path).
+
+Requests that meet
+------------------
+
+======================================================  ==========================================
+requests in the same cycle                              outcome
+======================================================  ==========================================
+``circuit_ready`` in a boundary cycle                   belongs to the new slot
+``circuit_ready`` and ``circuit_down`` on one uplink    the uplink stays closed
+``circuit_down`` in the cycle of a first beat           the frame has started and is truncated
+``COMMIT`` write in a boundary cycle                    applies at a later boundary
+shadow write while its commit is pending                refused with ``PSLVERR``
+two uplinks of one slot resolve to one row              lowest uplink serves, others closed
+frames of two ports complete into one VOQ               order between them is free
+counter increment and ``COUNTER_CLEAR``                 counter reads zero
+APB read of a counter as it increments                  value before the increment
+lossless and lossy cells compete for the last cells     admission rules above, lossless keeps its
+                                                        headroom
+======================================================  ==========================================

@@ -1,0 +1,370 @@
+Hartland-TM microarchitecture
+=============================
+
+The block runs on one clock near 480 MHz. Eight units sit under ``htm_top``,
+which only connects them and holds the reset synchronizer. This note fixes the
+boundaries between the units: every signal that crosses one, its timing and
+the rules each side relies on. The notes in ``doc/units/`` describe what is
+inside each unit.
+
+::
+
+   s_axis x P --> htm_ing --cells--> htm_buf --cell words--> htm_rd --> m_axis x P
+                    |  ^               ^                      ^  |     pkt_axis
+             charge |  | frees         | bank reads           |  | frees, events
+                    v  |               |                      |  v
+                  htm_adm          htm_qm <---dispatch--- htm_drain <-- circuit_ready/down
+                    |              VOQs, links,   restore     ^
+                    v              walkers                    |
+                 pfc_xoff                                 htm_sched <-- timebase_ns
+                                                              ^
+                                     APB --> htm_csr ---------+ config, shadows, counters
+
+Conventions
+-----------
+
+* Every unit has the parameters ``NUM_PORTS``, ``NUM_DESTS``, ``NUM_CELLS`` and
+  ``NUM_BANKS`` and includes ``htm_defs.vh`` for the derived sizes and field
+  layouts. Names used below (``CELL_W``, ``DESC_W``, ``META_W`` and so on) are
+  the localparams of that file.
+* ``O`` is ``NUM_OUTPUTS`` (uplinks 0 to P-1, packet path P), ``P`` is
+  ``NUM_PORTS`` and ``B`` is ``NUM_BANKS``. Vectors over ports, outputs or
+  banks pack index 0 in the low bits.
+* ``clk`` and ``rst_n`` reach every unit. ``rst_n`` is the synchronized reset.
+* A valid/ready pair transfers when both are high at a rising edge. Once valid
+  is high, the payload holds until the transfer, unless a rule below says
+  otherwise.
+* Outputs named ``*_q`` inside units are flops. Every signal crossing a unit
+  boundary is driven from a flop unless its row says *comb*.
+* Signals named ``<unit>_ev_*`` are one-cycle event pulses counted by
+  ``htm_csr``.
+
+Formats
+-------
+
+A cell pointer is ``{bank, index}``, ``CELL_W`` bits, with the bank in the high
+``BANK_W`` bits. A frame descriptor is ``{port, length, second, first}``:
+the ingress port, the length in bytes, and the pointers of cells 1 and 0. For
+a one-cell frame ``second`` is not defined.
+
+A frame of n cells is held as two interleaved chains. The cell-link entry of
+cell k holds the pointer of cell k+2, for k from 0 to n-3. The entries of the
+last two cells are not written. The frame-link entry of a frame, indexed by its
+first cell, holds the descriptor of the frame behind it in its VOQ.
+
+A cell read request carries ``{port, voq, seq, bytes, eop, sop}``: the ingress
+port and VOQ of its frame, the output's dispatch sequence number of the frame,
+the bytes in this cell (1 to 64), and whether it is the frame's first and last
+cell. ``seq`` is assigned by ``htm_drain`` per output, incremented by one for
+each dispatch, and wraps.
+
+The threshold table is one bus of ``THR_BUS_W`` bits: per class
+``{headroom, alpha, xon, xoff, lossless}``, then ``SHARED_FLOOR`` and
+``MIN_SHARED``. The schedule table is ``NUM_SLOTS`` x ``SLOT_ENTRY_W`` bits,
+slot s at ``[s*SLOT_ENTRY_W +: SLOT_ENTRY_W]`` as ``{entry[P-1], ...,
+entry[0], duration}``, each entry ``{valid, destination}``. The remap table is
+``NUM_DESTS`` x ``ROW_W`` bits.
+
+htm_ing and htm_adm
+-------------------
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+ing_adm_chg_valid           P            a cell of port p was stored this cycle, charge it
+ing_adm_chg_class           P x 3        its class
+ing_adm_chg_sop             P            it is the first cell of its frame
+adm_ing_admit_sop           P x 8        a new frame of (p, c) may start storing
+adm_ing_admit_cell          P x 8        a further cell of an admitted frame of (p, c) may be stored
+adm_ing_lossless            8            active lossless flags
+==========================  ===========  =========================================================
+
+The admit vectors are registered status. They lag the charges by at most four
+cycles. ``htm_adm`` keeps a margin of ``4 x NUM_PORTS`` cells in the shared
+pool so that the lag never takes cells that belong to headroom. ``htm_ing``
+samples ``adm_ing_admit_sop`` at a frame's first cell and ``adm_ing_admit_cell``
+at each later cell, and discards the frame with the reason given by the class's
+lossless flag.
+
+htm_ing and htm_buf
+-------------------
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+ing_buf_wr_valid            P            port p writes a cell this cycle
+ing_buf_wr_cell             P x CELL_W   the cell's pointer
+ing_buf_wr_data             P x 512      the cell's 64 bytes, byte 0 in bits [7:0]
+ing_bank_wr_mask            B            banks named by a write this cycle (comb, decode of the two above)
+rd_ing_bank_hold            B            a read waits urgently at bank b, allocate no cell there
+==========================  ===========  =========================================================
+
+In cycle t port p may only write a bank of pair (p + t) mod (B / 2), where t is
+a free-running counter reset to zero. No two ports name one bank in a cycle.
+``htm_buf`` registers the writes and performs them one cycle later. A bank
+written in a cycle performs no read that cycle, so ``htm_rd`` issues no read to
+a bank in ``ing_bank_wr_mask``.
+
+htm_ing and htm_qm
+------------------
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+ing_qm_link_valid           P            write cell-link entry ``link_cell`` with ``link_next``
+ing_qm_link_cell            P x CELL_W
+ing_qm_link_next            P x CELL_W
+qm_ing_link_ready           P
+ing_qm_enq_valid            P            enqueue a complete frame
+ing_qm_enq_voq              P x VOQ_W
+ing_qm_enq_desc             P x DESC_W
+qm_ing_enq_ready            P
+ing_qm_dis_valid            P            discard a frame: return its stored cells
+ing_qm_dis_desc             P x DESC_W   length is the bytes stored, at least one cell
+ing_qm_dis_class            P x 3
+qm_ing_dis_ready            P
+==========================  ===========  =========================================================
+
+``htm_ing`` raises an enqueue or a discard only after every cell-link write of
+the frame has transferred. A link read that ``htm_qm`` starts after a link
+write has transferred returns the written value. Enqueues of one port transfer
+in the order of the frames' last beats.
+
+Frees
+-----
+
+Cells leave the buffer through two kinds of free port. ``htm_ing`` puts the
+cell on its bank's free list, and ``htm_adm`` refunds the charge, both on the
+transfer.
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+rd_free_valid               O            a cell of output o has left, free it
+rd_free_cell                O x CELL_W
+rd_free_port                O x PORT_W   ingress port and class of the cell's frame
+rd_free_class               O x 3
+ing_rd_free_ready           O
+qm_free_valid               1            reclaim walker frees a cell of a discarded frame
+qm_free_cell                CELL_W
+qm_free_port                PORT_W
+qm_free_class               3
+ing_qm_free_ready           1
+ing_free_count              CNT_W        cells on the free lists and never used
+==========================  ===========  =========================================================
+
+htm_drain and htm_qm
+--------------------
+
+==========================  ===============  =====================================================
+signal                      width            meaning
+==========================  ===============  =====================================================
+drn_qm_disp_valid           O                dequeue the head frame of ``disp_voq`` for output o
+drn_qm_disp_voq             O x VOQ_W
+drn_qm_disp_seq             O x SEQ_W        sequence number the frame gets on output o
+qm_drn_disp_ready           O
+qm_drn_disp_desc            O x DESC_W       the dequeued descriptor, valid in the transfer cycle
+drn_qm_view_row             O x ROW_W        row whose heads output o wants to see
+qm_drn_view_head_valid      O x 8            head frame of (row, c) exists
+qm_drn_view_head_len        O x 8 x LEN_W    its length
+qm_drn_view_next_valid      O x 8            a frame stands behind the head
+qm_drn_view_next_len        O x 8 x LEN_W    its length
+qm_nonempty                 NUM_VOQS         VOQ holds at least one frame
+drn_qm_scan_voq             VOQ_W            starvation scan address
+qm_drn_scan_stamp           STAMP_W          service stamp of that VOQ, one cycle later
+drn_qm_rst_valid            1                restore a rewound frame at the head of ``rst_voq``
+drn_qm_rst_voq              VOQ_W
+drn_qm_rst_desc             DESC_W
+qm_drn_rst_ready            1
+drn_close_req               O                close output o, level until ``rd_close_ack``
+drn_close_trunc             O                truncate the frame in progress, with ``close_req``
+qm_close_ack                O                walker of o has stopped, level while ``close_req``
+==========================  ===============  =====================================================
+
+The view of output o shows, in cycle t, the row that o named in cycle t-2,
+with the VOQ table as it stood at the end of cycle t-2. ``qm_nonempty`` lags
+the table by one cycle. The service stamp is ``timebase_ns >> STAMP_SHIFT``,
+truncated to ``STAMP_W`` bits, of the last dispatch from the VOQ or of its
+change from empty to not empty, whichever is later.
+
+``htm_drain`` keeps at most ``DISP_MAX`` frames per output dispatched and not
+yet retired or rewound, so queues sized for that never overflow.
+
+``htm_qm`` is two parts under one wrapper. ``htm_qm_table`` holds the VOQ
+table and the frame-link RAM and does enqueue, dequeue, restore, the views and
+the scan. ``htm_qm_walk`` holds the cell-link RAM, one cell walker per output
+and the reclaim walker. For each accepted dispatch the table passes
+``tbl_walk_valid``, ``tbl_walk_desc``, ``tbl_walk_voq`` and ``tbl_walk_seq``
+of that output to the walker in the transfer cycle. The walker always takes
+them, into a queue of ``DISP_MAX`` frames per output.
+
+A dispatch is raised only for a VOQ that output o serves and that the view
+shows not empty. ``htm_qm`` accepts a dispatch of output o within two cycles
+and then starts the walk of its cells. Only output o touches the head of a VOQ
+it serves, so two dispatches never meet on one VOQ.
+
+A restore puts the frame in front of the VOQ's current head. ``htm_drain``
+restores the rewound frames of one VOQ in the reverse of their dispatch order,
+so the VOQ ends in the original order. It dispatches nothing from a VOQ with a
+restore pending.
+
+On ``drn_close_req`` the walker of o finishes the walk of the frame named by
+``rd_qm_busy_seq`` if ``rd_qm_busy_valid`` is high and that frame is the one it
+is walking, abandons every other walk, drops its dispatched frames that it had
+not started, and then raises ``qm_close_ack``.
+
+htm_qm and htm_rd
+-----------------
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+qm_rd_req_valid             O            cell read request of output o
+qm_rd_req_cell              O x CELL_W
+qm_rd_req_meta              O x META_W
+rd_qm_req_ready             O
+rd_qm_busy_valid            O            a frame is in progress at the egress of o
+rd_qm_busy_seq              O x SEQ_W    its sequence number
+==========================  ===========  =========================================================
+
+Requests of one output arrive in frame order and, within a frame, in cell
+order. A frame is *in progress* from the transfer of its first beat until its
+last beat transfers or, when truncated, until its last cell is freed.
+
+htm_rd and htm_buf
+------------------
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+rd_buf_rd_valid             B            read bank b
+rd_buf_rd_index             B x INDEX_W
+rd_buf_rd_out               B x OUT_W    output lane that takes the word
+rd_buf_rd_tag               B x ROB_W    reorder-buffer slot
+buf_rd_ret_valid            O            a word for output o
+buf_rd_ret_tag              O x ROB_W
+buf_rd_ret_data             O x 512
+==========================  ===========  =========================================================
+
+Data returns ``BUF_RD_LAT`` cycles after the read is issued. ``htm_rd`` names
+each output in at most one read a cycle, because the read crossbar has one
+512-bit lane per output.
+
+htm_rd and htm_drain
+--------------------
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+drn_rd_start_ok             O            the frame ``start_ok_seq`` may transfer its first beat now
+drn_rd_start_ok_seq         O x SEQ_W
+rd_drn_start                O            first beat of frame ``start_seq`` transferred
+rd_drn_start_seq            O x SEQ_W
+rd_drn_retire               O            frame ``retire_seq`` has ended (last beat, or truncated and freed)
+rd_drn_retire_seq           O x SEQ_W
+rd_drn_stall                O            a frame is in progress and no beat transferred this cycle
+rd_close_ack                O            close of o complete, level while ``close_req``
+==========================  ===========  =========================================================
+
+``htm_rd`` starts a frame only in a cycle where ``drn_rd_start_ok`` is high and
+``drn_rd_start_ok_seq`` equals the frame's sequence number, and never while
+``drn_close_req`` is high. On ``drn_close_req`` it keeps the frame in progress,
+if any. With ``drn_close_trunc`` the next beat of that frame carries ``tlast``
+and the error marker, and its remaining cells are freed as they arrive. Without
+it the frame finishes normally. Every request and buffered cell of any other
+frame of output o is dropped without a free. ``rd_close_ack`` rises when the
+kept frame has ended, ``qm_close_ack`` is high, and no read of output o is in
+flight.
+
+The frames of o that were dispatched and have no ``rd_drn_start`` by the ack
+are the rewound ones. ``htm_drain`` restores them and counts them.
+
+htm_sched, htm_drain and htm_adm
+--------------------------------
+
+``htm_sched`` keeps the active schedule and remap tables and the slot timer.
+The per-VOQ path and fence state live in ``htm_drain``, next to the dispatch
+lists that they depend on.
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+sched_drn_running           1            a schedule is running
+sched_drn_boundary          1            pulse, this is a boundary cycle
+sched_drn_cur_valid         P            uplink u serves a row in the current slot
+sched_drn_cur_row           P x ROW_W    that row, after remap
+sched_drn_cur_end           64           end of the current slot
+sched_drn_cur_deadline      64           end minus guard
+sched_drn_next_locked       1            the next slot below is final (commit decision taken)
+sched_drn_next_valid        P            as ``cur_valid``, for the slot after the next boundary
+sched_drn_next_row          P x ROW_W
+sched_drn_next_start        64           time of the next boundary
+sched_drn_next_deadline     64
+==========================  ===========  =========================================================
+
+The commit decision for a boundary is taken ``PRESELECT_NS`` before it, when
+``sched_drn_next_locked`` rises. From then on the ``next`` signals describe the
+slot that will follow, from the new table if a commit applies.
+``sched_drn_boundary`` pulses, and the ``cur`` signals change to the new slot,
+in the cycle after the boundary cycle. ``htm_drain`` registers
+``circuit_ready`` and ``circuit_down`` once before use, so an event sampled in
+the boundary cycle meets the new slot. Duplicate rows are resolved in both
+sets.
+
+``htm_sched`` pulses ``sched_thr_load`` in the
+cycle a threshold commit is applied. ``htm_adm`` loads ``csr_thr_shadow`` into
+its active table on that pulse and returns the active table as
+``adm_thr_active``.
+
+htm_csr
+-------
+
+``htm_csr`` owns the plain registers and the shadow tables and drives them as
+buses. The units hold the active tables and return them for readback.
+
+==========================  ====================  ===============================================
+signal                      width                 meaning
+==========================  ====================  ===============================================
+csr_commit_pending          3                     {thresholds, remap, schedule} commits pending
+sched_commit_done           3                     pulse, those commits were applied this cycle
+csr_sched_shadow            64 x SLOT_ENTRY_W     schedule shadow
+csr_num_slots_shadow        7
+csr_epoch_shadow            64
+csr_guard_shadow            NS_W
+csr_remap_shadow            NUM_DESTS x ROW_W
+csr_thr_shadow              THR_BUS_W
+csr_tpb                     24                    TIME_PER_BYTE
+csr_overhead                8                     WIRE_OVERHEAD
+csr_preselect_ns            16
+csr_handback_ns             16
+csr_prio                    8 x 3
+csr_quantum                 8 x 16
+csr_starve_ns               8 x NS_W
+csr_pause_quanta            8 x 16
+sched_act_sched             64 x SLOT_ENTRY_W     active tables for readback
+sched_act_num_slots         7
+sched_act_epoch             64
+sched_act_guard             NS_W
+sched_act_remap             NUM_DESTS x ROW_W
+adm_thr_active              THR_BUS_W
+sched_running               1
+sched_slot                  6
+==========================  ====================  ===============================================
+
+Events counted by ``htm_csr``:
+
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+ing_ev_rx_frame             P            a frame was enqueued
+ing_ev_rx_bytes             P x LEN_W    its length
+ing_ev_drop                 P x 8        a frame was discarded, one bit per reason (``DROP_*``)
+adm_ev_xoff_rise            P            any XOFF bit of port p rose
+rd_ev_tx_frame              O            a last beat transferred
+rd_ev_tx_bytes              O x 6        bytes transferred this cycle, 0 to 32
+rd_ev_trunc                 O            a frame ended with the error marker
+drn_ev_rewind               O            a frame was restored unstarted
+drn_ev_starved              1            a VOQ moved to the packet path
+sched_ev_commit             1            commits were applied
+sched_ev_dup_row            P            uplink u closed for this slot as a duplicate row
+==========================  ===========  =========================================================
