@@ -1,0 +1,148 @@
+// Shared and headroom counts of one (port, class) with its admit and XOFF state.
+module htm_adm_cnt (
+    clk,
+    rst_n,
+    cnt_chg_valid,
+    cnt_ref_count,
+    cnt_lossless,
+    cnt_xoff_thr,
+    cnt_xon_thr,
+    cnt_headroom,
+    cnt_thr_scaled,
+    cnt_free_ok,
+    cnt_low_floor,
+    cnt_pause_quanta,
+    cnt_chg_shared,
+    cnt_take_shared,
+    cnt_admit_sop,
+    cnt_admit_cell,
+    cnt_xoff,
+    cnt_xoff_rise,
+    cnt_quanta
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+  parameter RST_LOSSLESS = 0;
+  parameter RST_FREE_OK = 1;
+
+  // Not every unit uses every shared definition.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REF_N = NUM_OUTPUTS + 1;  // rd frees plus the reclaim free
+  localparam RCNT_W = $clog2(REF_N + 1);
+  localparam SCALE_W = CNT_W + 4;  // count x 16 against free x 2^ALPHA
+  localparam CMP_W = (CNT_W > THR_W) ? CNT_W : THR_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cnt_chg_valid;
+  input wire [RCNT_W-1:0] cnt_ref_count;
+  input wire cnt_lossless;
+  input wire [THR_W-1:0] cnt_xoff_thr;
+  input wire [THR_W-1:0] cnt_xon_thr;
+  input wire [THR_W-1:0] cnt_headroom;
+  input wire [SCALE_W-1:0] cnt_thr_scaled;
+  input wire cnt_free_ok;
+  input wire cnt_low_floor;
+  input wire [QUANTA_W-1:0] cnt_pause_quanta;
+  output wire cnt_chg_shared;
+  output wire [RCNT_W-1:0] cnt_take_shared;
+  output reg cnt_admit_sop;
+  output reg cnt_admit_cell;
+  output reg cnt_xoff;
+  output wire cnt_xoff_rise;
+  output reg [QUANTA_W-1:0] cnt_quanta;
+
+  reg  [CNT_W-1:0] shared_q;
+  reg  [CNT_W-1:0] head_q;
+  reg  [CNT_W-1:0] total_s2;
+  reg              shared_ge_xoff_s2;
+  reg              head_lt_max_s2;
+  reg              head_zero_s2;
+  reg              total_lt_xon_s3;
+
+  // CHARGE TARGET
+  // Same rule as the lossless admit status, applied to the flags of this cycle.
+  wire             shared_ok = cnt_free_ok && !cnt_xoff && !shared_ge_xoff_s2;
+  wire             chg_head = cnt_chg_valid && cnt_lossless && !shared_ok;
+  assign cnt_chg_shared = cnt_chg_valid && !chg_head;
+
+  // REFUND SPLIT
+  // Refunds empty the headroom count first and the rest comes off the shared count.
+  wire [CNT_W-1:0] ref_count_wide = {{(CNT_W - RCNT_W) {1'b0}}, cnt_ref_count};
+  wire             head_covers = (head_q >= ref_count_wide);
+  wire [CNT_W-1:0] head_after = head_covers ? head_q - ref_count_wide : {CNT_W{1'b0}};
+  assign cnt_take_shared = head_covers ? {RCNT_W{1'b0}} : cnt_ref_count - head_q[RCNT_W-1:0];
+
+  // COUNTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_q <= {CNT_W{1'b0}};
+      head_q   <= {CNT_W{1'b0}};
+    end else begin
+      head_q <= head_after + {{(CNT_W - 1) {1'b0}}, chg_head};
+      shared_q <= shared_q + {{(CNT_W - 1) {1'b0}}, cnt_chg_shared} -
+          {{(CNT_W - RCNT_W) {1'b0}}, cnt_take_shared};
+    end
+  end
+
+  // THRESHOLD COMPARES
+  wire [CMP_W-1:0] shared_cmp = {{(CMP_W - CNT_W) {1'b0}}, shared_q};
+  wire [CMP_W-1:0] head_cmp = {{(CMP_W - CNT_W) {1'b0}}, head_q};
+  wire [CMP_W-1:0] total_cmp = {{(CMP_W - CNT_W) {1'b0}}, total_s2};
+  wire [CMP_W-1:0] xoff_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_xoff_thr};
+  wire [CMP_W-1:0] xon_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_xon_thr};
+  wire [CMP_W-1:0] headroom_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_headroom};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_s2          <= {CNT_W{1'b0}};
+      shared_ge_xoff_s2 <= 1'b0;
+      head_lt_max_s2    <= 1'b1;
+      head_zero_s2      <= 1'b1;
+      total_lt_xon_s3   <= 1'b1;
+    end else begin
+      total_s2          <= shared_q + head_q;
+      shared_ge_xoff_s2 <= (shared_cmp >= xoff_cmp);
+      head_lt_max_s2    <= (head_cmp < headroom_cmp);
+      head_zero_s2      <= (head_q == {CNT_W{1'b0}});
+      total_lt_xon_s3   <= (total_cmp < xon_cmp);
+    end
+  end
+
+  // XOFF
+  wire xoff_set = shared_ge_xoff_s2 || cnt_low_floor;
+  wire xoff_clear = total_lt_xon_s3 && head_zero_s2 && !cnt_low_floor;
+  wire xoff_next = cnt_lossless && (xoff_set || (cnt_xoff && !xoff_clear));
+  assign cnt_xoff_rise = xoff_next && !cnt_xoff;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_xoff   <= 1'b0;
+      cnt_quanta <= {QUANTA_W{1'b0}};
+    end else begin
+      cnt_xoff   <= xoff_next;
+      cnt_quanta <= xoff_next ? cnt_pause_quanta : {QUANTA_W{1'b0}};
+    end
+  end
+
+  // ADMIT STATUS
+  wire lossy_room = ({total_s2, 4'b0000} < cnt_thr_scaled);
+  wire lossless_room = shared_ok || head_lt_max_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_admit_sop  <= (RST_LOSSLESS != 0) || (RST_FREE_OK != 0);
+      cnt_admit_cell <= (RST_LOSSLESS != 0) || (RST_FREE_OK != 0);
+    end else begin
+      cnt_admit_sop  <= cnt_lossless ? lossless_room : lossy_room;
+      cnt_admit_cell <= cnt_lossless ? lossless_room : cnt_free_ok;
+    end
+  end
+
+endmodule

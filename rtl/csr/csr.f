@@ -1,0 +1,3 @@
+rtl/csr/htm_csr_tbl.v
+rtl/csr/htm_csr_cnt.v
+rtl/csr/htm_csr.v
