@@ -1,0 +1,138 @@
+# Lint, test, elaboration and synthesis of Hartland-TM. Tool command lines are in tools/tools.mk.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+NPROC := $(shell nproc)
+BUILD := build
+
+include syn/asap7.mk
+include tools/tools.mk
+
+TESTFLOW := python3 scripts/testflow.py
+FLATTEN := python3 scripts/flatten_f.py
+TEST_TIMEOUT ?= 900
+
+.PHONY: all ci check-tools lint test elab synth clean
+all: ci
+
+OPEN_TOOLS := verilator slang verible-verilog-format
+VERILATOR_VERSION := 5.052
+
+check-tools:
+	@missing=0; \
+	for tool in $(TEAM_TOOLS) $(OPEN_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; missing=1; }; \
+	done; \
+	verilator --version 2>/dev/null | grep -q "^Verilator $(VERILATOR_VERSION) " \
+	  || { echo "Verilator $(VERILATOR_VERSION) is not first on PATH"; missing=1; }; \
+	exit $$missing
+
+# CI
+# Every step runs, and the target fails if any of them did.
+ci:
+	@status=0; \
+	for step in check-tools lint test elab; do \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	exit $$status
+
+# LINT
+LINT_VLT := lint/verilator.vlt
+SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
+UNIT_TBS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
+
+# Shipped builds: name and parameter overrides
+LINT_BUILDS := default p4 p16 p12
+LINT_PARAMS_default := NUM_PORTS=8 NUM_DESTS=64 NUM_CELLS=32768
+LINT_PARAMS_p4 := NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096
+LINT_PARAMS_p16 := NUM_PORTS=16 NUM_DESTS=128 NUM_CELLS=32768
+LINT_PARAMS_p12 := NUM_PORTS=12 NUM_CELLS=4096
+
+LINT_JOBS := $(foreach b,$(LINT_BUILDS),vl-$(b) slang-$(b)) vl-synth-view
+LINT_JOBS += $(if $(SVA_FILES),$(foreach b,$(LINT_BUILDS),slang-sva-$(b)))
+LINT_JOBS += $(if $(wildcard dv/tb/tb.f),slang-tb)
+LINT_JOBS += $(foreach u,$(UNIT_TBS),slang-unit-$(u))
+
+lint:
+	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_JOBS))) \
+	  > /dev/null 2>&1 || true
+	@failed=0; \
+	for job in $(LINT_JOBS); do \
+	  if [ -f $(BUILD)/lint/$$job.ok ]; then echo "PASS lint $$job"; \
+	  else echo "FAIL lint $$job ($(BUILD)/lint/$$job.log)"; failed=1; fi; \
+	done; \
+	if [ $$failed = 1 ]; then echo "lint failed"; exit 1; fi
+
+$(BUILD)/lint/vl-%.ok:
+	verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
+	  $(addprefix -G,$(LINT_PARAMS_$*)) > $(BUILD)/lint/vl-$*.log 2>&1
+	@touch $@
+
+$(BUILD)/lint/slang-%.ok:
+	slang -Werror -f rtl/htm.f --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	  > $(BUILD)/lint/slang-$*.log 2>&1
+	@touch $@
+
+$(BUILD)/lint/slang-sva-%.ok:
+	slang -Werror -f rtl/htm.f $(SVA_FILES) --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	  > $(BUILD)/lint/slang-sva-$*.log 2>&1
+	@touch $@
+
+$(BUILD)/lint/slang-tb.ok:
+	slang -Werror -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
+	  > $(BUILD)/lint/slang-tb.log 2>&1
+	@touch $@
+
+$(BUILD)/lint/slang-unit-%.ok:
+	slang -Werror +incdir+rtl/include -f dv/unit/$*/files.f --top tb_htm_$* \
+	  > $(BUILD)/lint/slang-unit-$*.log 2>&1
+	@touch $@
+
+# The synthesis view: macro-mapped RAM wrappers and the macro models
+$(BUILD)/lint/vl-synth-view.ok: $(BUILD)/syn/htm_syn.f
+	verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
+	  > $(BUILD)/lint/vl-synth-view.log 2>&1
+	@touch $@
+
+# SYNTHESIS FILE LIST
+# rtl/htm.f flattened, with the wrappers of rtl/common/asap7 in place of the behavioural ones
+.PHONY: $(BUILD)/syn/htm_syn.f
+$(BUILD)/syn/htm_syn.f:
+	@mkdir -p $(dir $@)
+	$(FLATTEN) rtl/htm.f --overlay rtl/common/asap7 -o $@
+
+# TESTS
+TEST_SOURCES := $(shell find rtl dv lint -type f 2>/dev/null)
+
+test:
+	@rm -rf $(BUILD)/test/run && mkdir -p $(BUILD)/test/run
+	@$(TESTFLOW) rules $(BUILD)/test/runs.mk
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk test-runs || true
+	@$(TESTFLOW) summary
+
+# $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state
+vl_build = verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include $(LINT_VLT) $(1) --top-module $(2) $(3) \
+  --Mdir $(4) -j 4
+# $(call vl_run,MODEL,SEED,PLUSARGS)
+vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) $(3)
+
+# ELABORATION
+elab: $(BUILD)/syn/htm_syn.f
+	@mkdir -p $(BUILD)/elab
+	@$(call elab_run,$<) > $(BUILD)/elab/elab.log 2>&1 \
+	  && echo "PASS elab ($(BUILD)/elab/elab.log)" \
+	  || { cat $(BUILD)/elab/elab.log; echo "FAIL elab ($(BUILD)/elab/elab.log)"; exit 1; }
+
+# SYNTHESIS
+synth: $(BUILD)/syn/htm_syn.f
+	@for lib in $(SYN_LIBS) $(SYN_MACRO_LIBS); do \
+	  [ -f $$lib ] || { echo "missing library $$lib"; exit 1; }; done
+	@mkdir -p $(BUILD)/synth
+	$(call synth_run,$<,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth/synth.log; echo "FAIL synth"; exit 1; }
+	@python3 scripts/check_synth.py $(BUILD)/synth/synth.log --period $(SYN_PERIOD_PS)
+
+clean:
+	rm -rf $(BUILD)

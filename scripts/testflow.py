@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Test list, single runs and the summary of `make test`."""
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+BUILD = "build/test"
+TOP_FILES = "-f rtl/htm.f {sva} -f dv/tb/tb.f"
+PASS_LINE = re.compile(r"\b([0-9]+) passed, 0 failed\b")
+FAIL_COUNT = re.compile(r"\b[0-9]+ passed, [1-9][0-9]* failed\b")
+ERROR_LINE = re.compile(r"^(ERROR:|%Error|.*Assertion failed)", re.M)
+SIMULATORS = ("sim", "vl")
+
+
+def parse_line(line, index):
+    """Split a test line into name, parameter overrides and plusargs."""
+    words = line.split()
+    if words[0].startswith("+"):
+        return f"t{index}", [], words
+    name, rest = words[0], words[1:]
+    params = []
+    if rest and (rest[0] == "-" or re.fullmatch(r"\w+=[^,\s]+(,\w+=[^,\s]+)*", rest[0])):
+        if rest[0] != "-":
+            params = rest[0].split(",")
+        rest = rest[1:]
+    return name, params, rest
+
+
+def read_tests(path, default):
+    if not os.path.isfile(path):
+        return [default]
+    tests = []
+    for index, raw in enumerate(open(path)):
+        line = raw.split("#")[0].strip()
+        if line:
+            tests.append(parse_line(line, index))
+    return tests
+
+
+def seed_of(plusargs):
+    for arg in plusargs:
+        match = re.fullmatch(r"\+seed=([0-9]+)", arg)
+        if match:
+            return match.group(1)
+    return "1"
+
+
+def collect():
+    """Every run as (run name, scope, files, top, params, plusargs)."""
+    runs = []
+    for files_f in sorted(glob.glob("dv/unit/*/files.f")):
+        unit = os.path.basename(os.path.dirname(files_f))
+        tests = read_tests(os.path.join(os.path.dirname(files_f), "tests.txt"),
+                           ("seed1", [], ["+seed=1"]))
+        for name, params, plusargs in tests:
+            runs.append((f"{unit}.{name}", unit, f"-f {files_f}", f"tb_htm_{unit}", params, plusargs))
+    if os.path.isfile("dv/tb/tb.f"):
+        sva = " ".join(sorted(glob.glob("dv/sva/*.sv")))
+        for name, params, plusargs in read_tests("dv/tb/tests.txt", None) if os.path.isfile(
+                "dv/tb/tests.txt") else []:
+            runs.append((f"top.{name}", "top", TOP_FILES.format(sva=sva), "tb_htm_top", params, plusargs))
+    return runs
+
+
+def write_makefile(out):
+    """Rules for every run in both simulators, for the main Makefile to include."""
+    runs = collect()
+    names = [run[0] for run in runs]
+    if len(set(names)) != len(names):
+        sys.exit("testflow: two tests have the same name")
+    lines = []
+    all_status = []
+    builds = {}
+    for name, scope, files, top, params, plusargs in runs:
+        gargs = " ".join(f"-G{p}" for p in params)
+        key = scope + ("." + "_".join(p.replace("=", "") for p in params) if params else "")
+        seed = seed_of(plusargs)
+        plus = " ".join(plusargs)
+        model = f"{BUILD}/vl/{key}/V{top}"
+        if key not in builds:
+            builds[key] = True
+            lines += [f"{model}: $(TEST_SOURCES)",
+                      f"\t@mkdir -p {BUILD}/vl/{key}",
+                      f"\t@$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key}) "
+                      f"> {BUILD}/vl/{key}/build.log 2>&1 || "
+                      f"(echo 'build failed: {BUILD}/vl/{key}/build.log'; exit 1)",
+                      ""]
+        for simulator in SIMULATORS:
+            run = f"{name}.{simulator}"
+            status = f"{BUILD}/run/{run}.status"
+            all_status.append(status)
+            if simulator == "sim":
+                command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus})"
+                deps = ""
+            else:
+                command = f"$(call vl_run,{model},{seed},{plus})"
+                deps = model
+            lines += [f"{status}: {deps}",
+                      f"\t@$(TESTFLOW) run --name {run} --timeout $(TEST_TIMEOUT) -- {command}",
+                      ""]
+    lines.insert(0, ".PHONY: test-runs\ntest-runs: " + " ".join(all_status) + "\n")
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(f"{BUILD}/runs.txt", "w") as handle:
+        handle.write("\n".join(f"{n}.{s}" for n in names for s in SIMULATORS) + "\n")
+
+
+def judge(returncode, log):
+    if returncode == 124:
+        return "FAIL", "timed out"
+    if returncode != 0:
+        return "FAIL", f"exit {returncode}"
+    if ERROR_LINE.search(log):
+        return "FAIL", "error reported"
+    if FAIL_COUNT.search(log):
+        return "FAIL", "failed checks"
+    passed = PASS_LINE.findall(log)
+    if not passed or int(passed[-1]) == 0:
+        return "FAIL", "no pass line"
+    return "PASS", f"{passed[-1]} passed"
+
+
+def run(args):
+    os.makedirs(f"{BUILD}/run", exist_ok=True)
+    log_path = f"{BUILD}/{args.name}.log"
+    command = " ".join(args.command)
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(f"# {command}\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout)
+            returncode = result.returncode
+        except subprocess.TimeoutExpired:
+            returncode = 124
+    elapsed = time.time() - start
+    text = open(log_path, errors="replace").read()
+    verdict, detail = judge(returncode, text)
+    with open(f"{BUILD}/run/{args.name}.status", "w") as handle:
+        handle.write(f"{verdict}\t{elapsed:.1f}\t{detail}\n")
+    print(f"{verdict:4} {args.name} ({detail}, {elapsed:.0f} s)")
+
+
+def known_failing():
+    known = {}
+    if os.path.isfile("dv/known_failing.txt"):
+        for raw in open("dv/known_failing.txt"):
+            line = raw.strip()
+            if line and not line.startswith("#"):
+                pattern, _, reason = line.partition(" ")
+                known[pattern] = reason.strip()
+    return known
+
+
+def summary(_args):
+    runs = open(f"{BUILD}/runs.txt").read().split() if os.path.isfile(f"{BUILD}/runs.txt") else []
+    known = known_failing()
+    rows = []
+    failed = 0
+    for name in runs:
+        status = f"{BUILD}/run/{name}.status"
+        if os.path.isfile(status):
+            verdict, elapsed, detail = open(status).read().rstrip("\n").split("\t")
+        else:
+            verdict, elapsed, detail = "FAIL", "-", "not run (build failed)"
+        reason = next((r for p, r in known.items()
+                       if fnmatch.fnmatchcase(name, p) or fnmatch.fnmatchcase(name, p + ".*")), None)
+        if reason is not None:
+            if verdict == "PASS":
+                verdict, detail = "KNOWN FAIL PASSED", "passes now, take it off the list"
+            else:
+                verdict, detail = "KNOWN FAIL", f"{detail}; {reason}"
+        elif verdict != "PASS":
+            failed += 1
+        rows.append((name, verdict, elapsed, detail))
+    width = max([len(r[0]) for r in rows] + [4])
+    lines = [f"{'run':{width}}  {'result':17}  {'time s':>7}  detail", "-" * (width + 40)]
+    lines += [f"{n:{width}}  {v:17}  {e:>7}  {d}" for n, v, e, d in rows]
+    counts = {v: sum(1 for r in rows if r[1] == v) for v in
+              ("PASS", "FAIL", "KNOWN FAIL", "KNOWN FAIL PASSED")}
+    lines.append(f"{len(rows)} runs: {counts['PASS']} passed, {counts['FAIL']} failed, "
+                 f"{counts['KNOWN FAIL']} known failing, "
+                 f"{counts['KNOWN FAIL PASSED']} known failing that passed")
+    text = "\n".join(lines)
+    print(text)
+    with open(f"{BUILD}/summary.txt", "w") as handle:
+        handle.write(text + "\n")
+    if not rows:
+        print("no test runs were found")
+        return 1
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="action", required=True)
+    rules = sub.add_parser("rules")
+    rules.add_argument("output")
+    one = sub.add_parser("run")
+    one.add_argument("--name", required=True)
+    one.add_argument("--timeout", type=int, default=900)
+    one.add_argument("command", nargs=argparse.REMAINDER)
+    sub.add_parser("summary")
+    args = parser.parse_args()
+    os.makedirs(BUILD, exist_ok=True)
+    if args.action == "rules":
+        write_makefile(args.output)
+    elif args.action == "run":
+        if args.command and args.command[0] == "--":
+            args.command = args.command[1:]
+        run(args)
+    else:
+        sys.exit(summary(args))
+
+
+if __name__ == "__main__":
+    main()
