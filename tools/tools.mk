@@ -1,0 +1,33 @@
+# Command lines of the team's simulator (Poppy), synthesis tool (gatesyn),
+# router (laypnr) and equivalence checker (eqcheck). Included by the Makefile.
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
+
+# SIMULATION
+# $(call sim_run,FILES,TOP,SEED,PARAMS,PLUSARGS): compile and run one test, four-state
+sim_run = $(POPPY) sim +incdir+rtl/include $(1) --top $(2) --seed $(3) $(4) $(5)
+
+# $(call sim_lint,FILES,TOP,PARAMS): elaborate only
+sim_lint = $(POPPY) sim --lint-only +incdir+rtl/include $(1) --top $(2) $(3)
+
+# ELABORATION CHECK
+# Macros are black boxes, declared by their simulation models.
+ELAB_MODELS := $(wildcard dv/models/*.v)
+ELAB_MACROS := $(basename $(notdir $(wildcard dv/models/fake*.v)))
+elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable \
+  -f $(1) $(addprefix --ours ,$(ELAB_MODELS)) $(addprefix --blackbox ,$(ELAB_MACROS))
+
+# SYNTHESIS
+SYN_THREADS ?= $(shell nproc)
+SYN_EFFORT ?= high
+# $(call synth_run,FILE_LIST,OUT_DIR)
+synth_run = SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
+  $(GATESYN) tools/synth.tcl $(1) $(SYN_SDC) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
+
+# VERSIONS
+tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
