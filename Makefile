@@ -12,7 +12,7 @@ TESTFLOW := python3 scripts/testflow.py
 FLATTEN := python3 scripts/flatten_f.py
 TEST_TIMEOUT ?= 900
 
-.PHONY: all ci check-tools lint test elab synth clean
+.PHONY: all ci check-tools lint test test-one elab synth clean
 all: ci
 
 OPEN_TOOLS := verilator slang verible-verilog-format
@@ -110,6 +110,14 @@ test:
 	@$(TESTFLOW) rules $(BUILD)/test/runs.mk
 	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk test-runs || true
 	@$(TESTFLOW) summary
+
+# One run by name, such as RUN=top.smoke.sim
+test-one:
+	@test -n "$(RUN)" || { echo "give RUN=<run name>"; exit 1; }
+	@mkdir -p $(BUILD)/test/run && rm -f $(BUILD)/test/run/$(RUN).status
+	@$(TESTFLOW) rules $(BUILD)/test/runs.mk
+	@$(MAKE) --no-print-directory -f Makefile -f $(BUILD)/test/runs.mk $(BUILD)/test/run/$(RUN).status
+	@grep -q '^PASS' $(BUILD)/test/run/$(RUN).status
 
 # $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state
 vl_build = verilator --binary --timing --assert --x-initial unique --x-assign unique \
