@@ -1,0 +1,6 @@
+rtl/drain/htm_drain_wire.v
+rtl/drain/htm_drain_list.v
+rtl/drain/htm_drain_uplink.v
+rtl/drain/htm_drain_pkt.v
+rtl/drain/htm_drain_fence.v
+rtl/drain/htm_drain.v

@@ -1,0 +1,537 @@
+// Window, frame selection, fit check and close of one uplink.
+module htm_drain_uplink (
+    clk,
+    rst_n,
+    upl_tb,
+    upl_tb_q,
+    upl_tb_delta_q,
+    sched_drn_running,
+    sched_drn_boundary,
+    upl_cur_valid,
+    upl_cur_row,
+    upl_cur_deadline,
+    sched_drn_next_locked,
+    upl_next_valid,
+    upl_next_row,
+    upl_next_start,
+    upl_next_deadline,
+    upl_ready,
+    upl_down,
+    csr_tpb,
+    csr_overhead,
+    csr_prio,
+    csr_quantum,
+    upl_blocked,
+    upl_view_row,
+    upl_view_head_valid,
+    upl_view_head_len,
+    upl_view_next_valid,
+    upl_view_next_len,
+    upl_disp_valid,
+    upl_disp_voq,
+    upl_disp_seq,
+    upl_disp_ready,
+    upl_disp_desc,
+    upl_start,
+    upl_retire,
+    upl_stall,
+    upl_close_ack,
+    upl_close_req,
+    upl_close_trunc,
+    upl_start_ok,
+    upl_start_ok_seq,
+    upl_rew_valid,
+    upl_rew_voq,
+    upl_rew_desc,
+    upl_rew_pop,
+    upl_ctx_active,
+    upl_ctx_row,
+    upl_held
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  // The shared layout file declares constants that this unit does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REL_W = 34;  // times modulo 2^34 ns, twice the longest slot
+  localparam WIRE_W = 24;
+  localparam TPB_W = 24;
+  localparam DEF_W = 18;  // deficit in bytes, below quantum plus one frame
+  localparam LCNT_W = SEQ_W + 1;
+  localparam START_LAG_NS = 4;  // start_ok is decided one cycle ahead, the timebase moves up to 4 ns
+  localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
+  localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
+  localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
+
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_PRE = 3'd1;  // loaded for the next slot, waiting for its boundary
+  localparam [ST_W-1:0] ST_ACTIVE = 3'd2;
+  localparam [ST_W-1:0] ST_CLOSE = 3'd3;
+  localparam [ST_W-1:0] ST_REWIND = 3'd4;
+  localparam [ST_W-1:0] ST_DRAIN = 3'd5;  // waiting for the kept frame to end
+
+  input wire clk;
+  input wire rst_n;
+  input wire [REL_W-1:0] upl_tb;
+  input wire [REL_W-1:0] upl_tb_q;
+  input wire [2:0] upl_tb_delta_q;
+  input wire sched_drn_running;
+  input wire sched_drn_boundary;
+  input wire upl_cur_valid;
+  input wire [ROW_W-1:0] upl_cur_row;
+  input wire [REL_W-1:0] upl_cur_deadline;
+  input wire sched_drn_next_locked;
+  input wire upl_next_valid;
+  input wire [ROW_W-1:0] upl_next_row;
+  input wire [REL_W-1:0] upl_next_start;
+  input wire [REL_W-1:0] upl_next_deadline;
+  input wire upl_ready;
+  input wire upl_down;
+  input wire [TPB_W-1:0] csr_tpb;
+  input wire [7:0] csr_overhead;
+  input wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
+  input wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
+  input wire [NUM_CLASSES-1:0] upl_blocked;
+  output wire [ROW_W-1:0] upl_view_row;
+  input wire [NUM_CLASSES-1:0] upl_view_head_valid;
+  input wire [NUM_CLASSES*LEN_W-1:0] upl_view_head_len;
+  input wire [NUM_CLASSES-1:0] upl_view_next_valid;
+  input wire [NUM_CLASSES*LEN_W-1:0] upl_view_next_len;
+  output reg upl_disp_valid;
+  output wire [VOQ_W-1:0] upl_disp_voq;
+  output wire [SEQ_W-1:0] upl_disp_seq;
+  input wire upl_disp_ready;
+  input wire [DESC_W-1:0] upl_disp_desc;
+  input wire upl_start;
+  input wire upl_retire;
+  input wire upl_stall;
+  input wire upl_close_ack;
+  output wire upl_close_req;
+  output wire upl_close_trunc;
+  output reg upl_start_ok;
+  output reg [SEQ_W-1:0] upl_start_ok_seq;
+  output wire upl_rew_valid;
+  output wire [VOQ_W-1:0] upl_rew_voq;
+  output wire [DESC_W-1:0] upl_rew_desc;
+  input wire upl_rew_pop;
+  output wire upl_ctx_active;
+  output wire [ROW_W-1:0] upl_ctx_row;
+  output wire [NUM_CLASSES-1:0] upl_held;
+
+  // CONTEXT
+  reg [ST_W-1:0] upl_state_q;
+  reg ctx_valid_q;
+  reg [ROW_W-1:0] ctx_row_q;
+  reg [REL_W-1:0] ctx_deadline_q;
+  reg [REL_W-1:0] ctx_start_q;
+  reg [REL_W-1:0] ctx_dl_start_q;  // deadline less the start lag
+  reg [REL_W-1:0] ctx_dl_disp_q;  // deadline less the start lag and the dispatch bound
+  reg [1:0] ctx_view_age_q;
+  reg ctx_close_want_q;
+  reg [1:0] ctx_pre_count_q;
+
+  // SLOT FLAGS
+  reg slot_ready_q;
+  reg slot_dead_q;
+  reg slot_used_q;
+  reg slot_pre_taken_q;
+  reg dl_hit_q;
+
+  // ROOM BEFORE THE DEADLINE
+  reg signed [REL_W-1:0] room_now_q;  // for a frame dispatched now
+  reg signed [REL_W-1:0] room_busy_q;  // for a frame behind those already dispatched
+  reg signed [REL_W-1:0] room_raw_q;
+  reg signed [REL_W-1:0] rebase_room_q;
+  reg rebase_pending_q;
+  reg [5:0] stall_acc_q;
+
+  // SELECTION
+  reg [NUM_CLASSES-1:0] sel_elig_q;
+  reg [NUM_CLASSES-1:0] sel_def_ok_q;
+  reg [NUM_CLASSES-1:0] sel_empty_q;
+  reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
+  reg [LEN_W-1:0] sel_len_q[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
+  reg [CLASS_W-1:0] sel_rr_q;
+  reg sel_cool_q;
+
+  // DISPATCH
+  reg [CLASS_W-1:0] disp_class_q;
+  reg [WIRE_W-1:0] disp_wire_q;
+  reg xfer_q1;
+  reg [CLASS_W-1:0] xfer_class_q1;
+
+  // LIST
+  wire [SEQ_W-1:0] lst_tail_seq;
+  wire [LCNT_W-1:0] lst_count;
+  wire [LCNT_W-1:0] lst_unstarted;
+  // The uplink needs no per-entry view of its list.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lst_in_progress;
+  wire lst_oldest_valid;
+  wire [SEQ_W-1:0] lst_oldest_seq;
+  wire [WIRE_W-1:0] lst_oldest_wire;
+  wire [REL_W-1:0] lst_oldest_latest;
+  wire [REL_W-1:0] lst_pend_wire;
+  wire [NUM_CLASSES-1:0] lst_class_mask;
+  wire [(1<<SEQ_W)-1:0] lst_entry_valid;
+  wire [(1<<SEQ_W)*VOQ_W-1:0] lst_entry_voq;
+  wire [(1<<SEQ_W)-1:0] lst_entry_unstarted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire disp_xfer = upl_disp_valid && upl_disp_ready;
+  wire upl_open = slot_ready_q && !slot_dead_q && sched_drn_running && upl_cur_valid;
+  wire ctx_view_ok = (ctx_view_age_q == 2'd2);
+  wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
+
+  integer c;
+
+  // CONTEXT LOAD
+  // The current slot is served first, so a lead longer than the slot cannot skip it.
+  wire ctx_load_cur = sched_drn_running && !slot_used_q && upl_cur_valid && !sched_drn_boundary;
+  wire ctx_load_next = sched_drn_next_locked && !slot_pre_taken_q && !ctx_load_cur && !sched_drn_boundary;
+  wire ctx_close = (upl_state_q == ST_ACTIVE) && (dl_hit_q || (slot_ready_q && slot_dead_q) ||
+      sched_drn_boundary || !sched_drn_running || !ctx_valid_q || !upl_cur_valid);
+
+  // SLOT FLAGS
+  // A ready sampled with the boundary pulse belongs to the new slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ready_q <= 1'b0;
+      slot_dead_q <= 1'b0;
+      slot_used_q <= 1'b0;
+      slot_pre_taken_q <= 1'b0;
+    end else begin
+      if (sched_drn_boundary) begin
+        slot_ready_q <= upl_ready && upl_cur_valid && sched_drn_running;
+        slot_dead_q <= upl_ready && upl_down;
+        slot_used_q <= (upl_state_q == ST_PRE);
+        slot_pre_taken_q <= 1'b0;
+      end else begin
+        if (upl_ready && !slot_ready_q && !slot_dead_q && upl_cur_valid && sched_drn_running) begin
+          slot_ready_q <= 1'b1;
+          slot_dead_q  <= upl_down;
+        end
+        if (upl_down && slot_ready_q) begin
+          slot_dead_q <= 1'b1;
+        end
+        if ((upl_state_q == ST_IDLE) && ctx_load_cur) begin
+          slot_used_q <= 1'b1;
+        end
+        if ((upl_state_q == ST_IDLE) && ctx_load_next) begin
+          slot_pre_taken_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upl_state_q <= ST_IDLE;
+      ctx_valid_q <= 1'b0;
+      ctx_row_q <= {ROW_W{1'b0}};
+      ctx_deadline_q <= {REL_W{1'b0}};
+      ctx_start_q <= {REL_W{1'b0}};
+      ctx_view_age_q <= 2'd0;
+      ctx_close_want_q <= 1'b0;
+      ctx_pre_count_q <= 2'd0;
+      dl_hit_q <= 1'b0;
+    end else begin
+      dl_hit_q <= !upl_tb_minus_dl[REL_W-1];
+      if (!ctx_view_ok) begin
+        ctx_view_age_q <= ctx_view_age_q + 1'b1;
+      end
+      case (upl_state_q)
+        ST_IDLE: begin
+          if (ctx_load_cur || ctx_load_next) begin
+            upl_state_q <= ctx_load_cur ? ST_ACTIVE : ST_PRE;
+            ctx_valid_q <= ctx_load_cur ? upl_cur_valid : upl_next_valid;
+            ctx_row_q <= ctx_load_cur ? upl_cur_row : upl_next_row;
+            ctx_deadline_q <= ctx_load_cur ? upl_cur_deadline : upl_next_deadline;
+            ctx_start_q <= ctx_load_cur ? upl_tb_q : upl_next_start;
+            ctx_view_age_q <= 2'd0;
+            ctx_close_want_q <= 1'b0;
+            ctx_pre_count_q <= 2'd0;
+            dl_hit_q <= 1'b0;
+          end
+        end
+        ST_PRE: begin
+          if (sched_drn_boundary) begin
+            upl_state_q <= ST_ACTIVE;
+          end
+        end
+        ST_ACTIVE: begin
+          if (ctx_close) begin
+            ctx_close_want_q <= 1'b1;
+          end
+          if (disp_xfer && !upl_open && (ctx_pre_count_q != PRE_MAX[1:0])) begin
+            ctx_pre_count_q <= ctx_pre_count_q + 1'b1;
+          end
+          // a dispatch in flight is accepted before the close
+          if ((ctx_close || ctx_close_want_q) && !upl_disp_valid) begin
+            upl_state_q <= (lst_count == {LCNT_W{1'b0}}) ? ST_IDLE : ST_CLOSE;
+          end
+        end
+        ST_CLOSE: begin
+          if (upl_close_ack) begin
+            upl_state_q <= (lst_unstarted == {LCNT_W{1'b0}}) ? ST_DRAIN : ST_REWIND;
+          end
+        end
+        ST_REWIND: begin
+          if ((lst_unstarted == {{(LCNT_W - 1) {1'b0}}, 1'b1}) && upl_rew_pop) begin
+            upl_state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (lst_count == {LCNT_W{1'b0}}) begin
+            upl_state_q <= ST_IDLE;
+          end
+        end
+        default: upl_state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+
+  // ROOM
+  always @(posedge clk) begin
+    ctx_dl_start_q <= ctx_deadline_q - START_LAG_NS;
+    ctx_dl_disp_q <= ctx_deadline_q - (START_LAG_NS + DISPATCH_NS);
+    room_now_q <= ctx_dl_disp_q - upl_tb_q;
+    room_raw_q <= ctx_dl_start_q - upl_tb_q;
+  end
+
+  wire signed [REL_W-1:0] room_disp_wire = {{(REL_W - WIRE_W) {1'b0}}, disp_wire_q};
+  wire signed [REL_W-1:0] room_now_after = room_now_q - room_disp_wire;
+  wire signed [REL_W-1:0] room_busy_after = room_busy_q - room_disp_wire;
+  wire [5:0] stall_add = stall_acc_q + (upl_stall ? {3'd0, upl_tb_delta_q} : 6'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_busy_q <= {REL_W{1'b0}};
+      rebase_room_q <= {REL_W{1'b0}};
+      rebase_pending_q <= 1'b0;
+      stall_acc_q <= 6'd0;
+    end else begin
+      if (upl_start) begin
+        rebase_room_q <= room_raw_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+        rebase_pending_q <= 1'b1;
+      end
+      if (!ctx_view_ok) begin
+        // projection starts at the slot start, or now for a late load
+        room_busy_q <= ctx_dl_start_q - ctx_start_q;
+        stall_acc_q <= 6'd0;
+      end else if (disp_xfer) begin
+        room_busy_q <= (room_now_q < room_busy_q) ? room_now_after : room_busy_after;
+        stall_acc_q <= stall_add;
+      end else if (rebase_pending_q && !upl_start) begin
+        room_busy_q <= rebase_room_q - lst_pend_wire;
+        rebase_pending_q <= 1'b0;
+        stall_acc_q <= 6'd0;
+      end else begin
+        room_busy_q <= room_busy_q - {{(REL_W - 6) {1'b0}}, stall_add};
+        stall_acc_q <= 6'd0;
+      end
+    end
+  end
+
+  // CANDIDATES
+  // The view trails the table by two cycles, so a class dispatched last cycle shows its next frame.
+  wire [NUM_CLASSES-1:0] cand_valid;
+  wire [NUM_CLASSES*LEN_W-1:0] cand_len;
+  wire [NUM_CLASSES-1:0] cand_known;
+  wire [NUM_CLASSES*WIRE_W-1:0] cand_wire;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_class
+      wire shifted = xfer_q1 && (xfer_class_q1 == g[CLASS_W-1:0]);
+      assign cand_valid[g] = shifted ? upl_view_next_valid[g] : upl_view_head_valid[g];
+      assign cand_len[g*LEN_W+:LEN_W] = shifted ? upl_view_next_len[g*LEN_W+:LEN_W] :
+          upl_view_head_len[g*LEN_W+:LEN_W];
+
+      htm_drain_wire u_wire (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .csr_tpb        (csr_tpb),
+          .csr_overhead   (csr_overhead),
+          .wire_head_valid(cand_valid[g] && ctx_view_ok),
+          .wire_head_len  (cand_len[g*LEN_W+:LEN_W]),
+          .wire_next_valid(upl_view_next_valid[g] && !shifted && ctx_view_ok),
+          .wire_next_len  (upl_view_next_len[g*LEN_W+:LEN_W]),
+          .wire_known     (cand_known[g]),
+          .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W])
+      );
+    end
+  endgenerate
+
+  // ELIGIBILITY
+  always @(posedge clk or negedge rst_n) begin : sel_elig
+    reg signed [REL_W-1:0] wire_rel;
+    if (!rst_n) begin
+      sel_elig_q   <= {NUM_CLASSES{1'b0}};
+      sel_def_ok_q <= {NUM_CLASSES{1'b0}};
+      sel_empty_q  <= {NUM_CLASSES{1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        wire_rel = {{(REL_W - WIRE_W) {1'b0}}, cand_wire[c*WIRE_W+:WIRE_W]};
+        sel_elig_q[c] <= ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] &&
+            (wire_rel <= room_now_q) && (wire_rel <= room_busy_q);
+        sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+        sel_empty_q[c] <= ctx_view_ok && !cand_valid[c];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
+      sel_len_q[c]  <= cand_len[c*LEN_W+:LEN_W];
+    end
+  end
+
+  // PICK
+  // Strict priority first, then deficit round robin among the classes of the top level.
+  reg [PRIO_W-1:0] pick_top;
+  reg [NUM_CLASSES-1:0] pick_level;
+  reg pick_any;
+  reg [CLASS_W-1:0] pick_class;
+
+  always @(*) begin
+    pick_top = {PRIO_W{1'b0}};
+    pick_any = 1'b0;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      if (sel_elig_q[c] && (!pick_any || (csr_prio[c*PRIO_W+:PRIO_W] > pick_top))) begin
+        pick_top = csr_prio[c*PRIO_W+:PRIO_W];
+        pick_any = 1'b1;
+      end
+    end
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      pick_level[c] = sel_elig_q[c] && (csr_prio[c*PRIO_W+:PRIO_W] == pick_top);
+    end
+    pick_class = {CLASS_W{1'b0}};
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (pick_level[c]) begin
+        pick_class = c[CLASS_W-1:0];
+      end
+    end
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (pick_level[c] && (c[CLASS_W-1:0] >= sel_rr_q)) begin
+        pick_class = c[CLASS_W-1:0];
+      end
+    end
+  end
+
+  wire pick_allowed = (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && ctx_valid_q &&
+      sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
+      (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
+  wire pick_go = pick_allowed && pick_any;
+  wire pick_send = pick_go && sel_def_ok_q[pick_class];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upl_disp_valid <= 1'b0;
+      disp_class_q <= {CLASS_W{1'b0}};
+      disp_wire_q <= {WIRE_W{1'b0}};
+      sel_rr_q <= {CLASS_W{1'b0}};
+      sel_cool_q <= 1'b0;
+      xfer_q1 <= 1'b0;
+      xfer_class_q1 <= {CLASS_W{1'b0}};
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        sel_deficit_q[c] <= {DEF_W{1'b0}};
+      end
+    end else begin
+      xfer_q1 <= disp_xfer;
+      xfer_class_q1 <= disp_class_q;
+      sel_cool_q <= pick_go || disp_xfer;
+      if (disp_xfer) begin
+        upl_disp_valid <= 1'b0;
+      end
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (sel_empty_q[c]) begin
+          sel_deficit_q[c] <= {DEF_W{1'b0}};
+        end
+      end
+      if (pick_go) begin
+        if (pick_send) begin
+          upl_disp_valid <= 1'b1;
+          disp_class_q <= pick_class;
+          disp_wire_q <= sel_wire_q[pick_class];
+          sel_rr_q <= pick_class;
+          sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] -
+              {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[pick_class]};
+        end else begin
+          sel_rr_q <= pick_class + 1'b1;
+          sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] +
+              {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pick_class*QUANTUM_W+:QUANTUM_W]};
+        end
+      end
+    end
+  end
+
+  // START PERMISSION
+  wire [REL_W-1:0] start_margin = upl_tb - lst_oldest_latest;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upl_start_ok <= 1'b0;
+      upl_start_ok_seq <= {SEQ_W{1'b0}};
+    end else begin
+      upl_start_ok <= (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && upl_open &&
+          lst_oldest_valid && (start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}}));
+      upl_start_ok_seq <= lst_oldest_seq;
+    end
+  end
+
+  // DISPATCH LIST
+  htm_drain_list #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_list (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lst_push           (disp_xfer),
+      .lst_push_voq       (upl_disp_voq),
+      .lst_push_desc      (upl_disp_desc),
+      .lst_push_wire      (disp_wire_q),
+      .lst_push_latest    (ctx_dl_start_q - {{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .lst_start          (upl_start),
+      .lst_retire         (upl_retire),
+      .lst_rew_pop        (upl_rew_pop),
+      .lst_tail_seq       (lst_tail_seq),
+      .lst_count          (lst_count),
+      .lst_unstarted      (lst_unstarted),
+      .lst_in_progress    (lst_in_progress),
+      .lst_oldest_valid   (lst_oldest_valid),
+      .lst_oldest_seq     (lst_oldest_seq),
+      .lst_oldest_wire    (lst_oldest_wire),
+      .lst_oldest_latest  (lst_oldest_latest),
+      .lst_pend_wire      (lst_pend_wire),
+      .lst_class_mask     (lst_class_mask),
+      .lst_entry_valid    (lst_entry_valid),
+      .lst_entry_voq      (lst_entry_voq),
+      .lst_entry_unstarted(lst_entry_unstarted),
+      .lst_rew_voq        (upl_rew_voq),
+      .lst_rew_desc       (upl_rew_desc)
+  );
+
+  // OUTPUTS
+  assign upl_view_row = ctx_row_q;
+  assign upl_disp_voq = {ctx_row_q, disp_class_q};
+  assign upl_disp_seq = lst_tail_seq;
+  assign upl_close_req = (upl_state_q == ST_CLOSE);
+  assign upl_close_trunc = (upl_state_q == ST_CLOSE);
+  assign upl_rew_valid = (upl_state_q == ST_REWIND) && (lst_unstarted != {LCNT_W{1'b0}});
+  assign upl_ctx_active = ((upl_state_q == ST_PRE) || (upl_state_q == ST_ACTIVE)) && ctx_valid_q;
+  assign upl_ctx_row = ctx_row_q;
+  assign upl_held = lst_class_mask | ({{(NUM_CLASSES - 1) {1'b0}}, upl_disp_valid} << disp_class_q);
+
+endmodule
