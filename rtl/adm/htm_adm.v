@@ -109,6 +109,7 @@ module htm_adm (
   endfunction
 
   localparam [THR_BUS_W-1:0] THR_RESET = thr_reset_value(0);
+  localparam [NUM_CLASSES-1:0] THR_RESET_LOSSLESS = 8'b0001_1000;
   localparam RST_RESERVE = NUM_PORTS * 2 * RST_HEADROOM;
   localparam RST_POOL = (RST_RESERVE < NUM_CELLS) ? NUM_CELLS - RST_RESERVE : 0;
   localparam RST_FREE_OK = (RST_POOL >= MARGIN) ? 1 : 0;
@@ -136,7 +137,6 @@ module htm_adm (
   wire [  NUM_CLASSES*THR_W-1:0] thr_xon;
   wire [NUM_CLASSES*ALPHA_W-1:0] thr_alpha;
   wire [  NUM_CLASSES*THR_W-1:0] thr_headroom;
-  wire [              THR_W-1:0] thr_floor = thr_act_q[THR_FLOOR_LSB+:THR_W];
 
   generate
     for (gc = 0; gc < NUM_CLASSES; gc = gc + 1) begin : g_thr_fields
@@ -151,62 +151,104 @@ module htm_adm (
   assign adm_ing_lossless = thr_lossless;
 
   // SHARED POOL
-  // The pool follows a threshold load a few cycles late. A load changes only where new cells go.
-  reg [HSUM_W-1:0] pool_pair_p1[0:3];
-  reg [HSUM_W-1:0] pool_head_p2;
-  reg [RES_W-1:0] pool_reserve_p3;
-  reg [POOL_W-1:0] pool_p4;
-  reg [POOL_W-1:0] pool_margin_p5;
-  reg pool_margin_ok_p5;
-  reg [POOL_W-1:0] pool_floor_p5;
-  reg pool_floor_ok_p5;
-
-  wire [HSUM_W-1:0] pool_masked[0:NUM_CLASSES-1];
-  generate
-    for (gc = 0; gc < NUM_CLASSES; gc = gc + 1) begin : g_pool_mask
-      assign pool_masked[gc] = thr_lossless[gc] ? {3'b000, thr_headroom[gc*THR_W+:THR_W]} : {HSUM_W{1'b0}};
-    end
-  endgenerate
-
-  localparam [31:0] PORTS_WORD = NUM_PORTS;
+  // The pool of the shadow table is worked out ahead, while its pending commit holds the
+  // shadow still, so that a load switches the thresholds and the pool in the same cycle.
+  localparam DIFF_W = RES_W + 2;
   localparam [31:0] CELLS_WORD = NUM_CELLS;
-  localparam [31:0] MARGIN_WORD = MARGIN;
+  localparam [31:0] CELLS_LESS_MARGIN_WORD = NUM_CELLS - MARGIN;
   localparam [31:0] RST_POOL_WORD = RST_POOL;
   localparam [31:0] RST_RESERVE_WORD = RST_RESERVE;
   localparam [31:0] RST_MARGIN_WORD = RST_FREE_OK ? RST_POOL - MARGIN : 0;
   localparam RST_FLOOR_OK = (RST_POOL >= RST_FLOOR) ? 1 : 0;
   localparam [31:0] RST_POOL_FLOOR_WORD = RST_FLOOR_OK ? RST_POOL - RST_FLOOR : 0;
 
-  wire [RES_W-1:0] pool_reserve_next = {{(RES_W - HSUM_W) {1'b0}}, pool_head_p2} * PORTS_WORD[RES_W-1:0];
-  wire [RES_W-1:0] pool_cells = CELLS_WORD[RES_W-1:0];
-  wire [POOL_W-1:0] pool_next = (pool_reserve_p3 < pool_cells) ? pool_cells[POOL_W-1:0] - pool_reserve_p3[POOL_W-1:0] : {POOL_W{1'b0}};
-  wire [POOL_W-1:0] pool_margin_cells = MARGIN_WORD[POOL_W-1:0];
-  wire [POOL_W-1:0] pool_floor_wide = {{(POOL_W - THR_W) {1'b0}}, thr_floor};
+  reg [RES_W-1:0] shadow_reserve_s1;
+  reg [THR_W-1:0] shadow_floor_s1;
+  reg [POOL_W-1:0] shadow_pool_s2;
+  reg [POOL_W-1:0] shadow_margin_s2;
+  reg shadow_margin_ok_s2;
+  reg [POOL_W-1:0] shadow_floor_bound_s2;
+  reg shadow_floor_ok_s2;
+  reg shadow_floor_nz_s2;
 
+  // Reservations of the shadow, as one sum of shifted headroom fields.
+  reg [RES_W-1:0] shadow_reserve;
   integer k;
+  integer b;
+
+  always @(*) begin
+    shadow_reserve = {RES_W{1'b0}};
+    for (k = 0; k < NUM_CLASSES; k = k + 1) begin
+      for (b = 0; b < 5; b = b + 1) begin
+        if (((NUM_PORTS >> b) & 1) != 0 && csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB]) begin
+          shadow_reserve = shadow_reserve +
+              ({{(RES_W - THR_W) {1'b0}}, csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]} << b);
+        end
+      end
+    end
+  end
+
+  wire [DIFF_W-1:0] reserve_wide = {2'b00, shadow_reserve_s1};
+  wire [DIFF_W-1:0] floor_wide = {{(DIFF_W - THR_W) {1'b0}}, shadow_floor_s1};
+  wire [DIFF_W-1:0] pool_diff = CELLS_WORD[DIFF_W-1:0] - reserve_wide;
+  wire [DIFF_W-1:0] margin_diff = CELLS_LESS_MARGIN_WORD[DIFF_W-1:0] - reserve_wide;
+  wire [DIFF_W-1:0] floor_diff = CELLS_WORD[DIFF_W-1:0] - reserve_wide - floor_wide;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k < 4; k = k + 1) begin
-        pool_pair_p1[k] <= ((k == 1) || (k == 2)) ? RST_HEADROOM_WORD[HSUM_W-1:0] : {HSUM_W{1'b0}};
-      end
-      pool_head_p2      <= RST_HEADROOM_WORD[HSUM_W-1:0] << 1;
-      pool_reserve_p3   <= RST_RESERVE_WORD[RES_W-1:0];
-      pool_p4           <= RST_POOL_WORD[POOL_W-1:0];
-      pool_margin_p5    <= RST_MARGIN_WORD[POOL_W-1:0];
-      pool_margin_ok_p5 <= (RST_FREE_OK != 0);
-      pool_floor_p5     <= RST_POOL_FLOOR_WORD[POOL_W-1:0];
-      pool_floor_ok_p5  <= (RST_FLOOR_OK != 0);
+      shadow_reserve_s1     <= RST_RESERVE_WORD[RES_W-1:0];
+      shadow_floor_s1       <= RST_FLOOR_WORD[THR_W-1:0];
+      shadow_pool_s2        <= RST_POOL_WORD[POOL_W-1:0];
+      shadow_margin_s2      <= RST_MARGIN_WORD[POOL_W-1:0];
+      shadow_margin_ok_s2   <= (RST_FREE_OK != 0);
+      shadow_floor_bound_s2 <= RST_POOL_FLOOR_WORD[POOL_W-1:0];
+      shadow_floor_ok_s2    <= (RST_FLOOR_OK != 0);
+      shadow_floor_nz_s2    <= (RST_FLOOR != 0);
     end else begin
-      for (k = 0; k < 4; k = k + 1) begin
-        pool_pair_p1[k] <= pool_masked[2*k] + pool_masked[2*k+1];
-      end
-      pool_head_p2      <= pool_pair_p1[0] + pool_pair_p1[1] + pool_pair_p1[2] + pool_pair_p1[3];
-      pool_reserve_p3   <= pool_reserve_next;
-      pool_p4           <= pool_next;
-      pool_margin_ok_p5 <= (pool_p4 >= pool_margin_cells);
-      pool_margin_p5    <= pool_p4 - pool_margin_cells;
-      pool_floor_ok_p5  <= (pool_p4 >= pool_floor_wide);
-      pool_floor_p5     <= pool_p4 - pool_floor_wide;
+      shadow_reserve_s1     <= shadow_reserve;
+      shadow_floor_s1       <= csr_thr_shadow[THR_FLOOR_LSB+:THR_W];
+      shadow_pool_s2        <= pool_diff[DIFF_W-1] ? {POOL_W{1'b0}} : pool_diff[POOL_W-1:0];
+      shadow_margin_s2      <= margin_diff[POOL_W-1:0];
+      shadow_margin_ok_s2   <= !margin_diff[DIFF_W-1];
+      shadow_floor_bound_s2 <= floor_diff[POOL_W-1:0];
+      shadow_floor_ok_s2    <= !floor_diff[DIFF_W-1];
+      shadow_floor_nz_s2    <= (shadow_floor_s1 != {THR_W{1'b0}});
+    end
+  end
+
+  reg [POOL_W-1:0] pool_q;
+  reg [POOL_W-1:0] pool_margin_q;
+  reg pool_margin_ok_q;
+  reg [POOL_W-1:0] pool_floor_q;
+  reg pool_floor_ok_q;
+  reg pool_floor_nz_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_q           <= RST_POOL_WORD[POOL_W-1:0];
+      pool_margin_q    <= RST_MARGIN_WORD[POOL_W-1:0];
+      pool_margin_ok_q <= (RST_FREE_OK != 0);
+      pool_floor_q     <= RST_POOL_FLOOR_WORD[POOL_W-1:0];
+      pool_floor_ok_q  <= (RST_FLOOR_OK != 0);
+      pool_floor_nz_q  <= (RST_FLOOR != 0);
+    end else if (sched_thr_load) begin
+      pool_q           <= shadow_pool_s2;
+      pool_margin_q    <= shadow_margin_s2;
+      pool_margin_ok_q <= shadow_margin_ok_s2;
+      pool_floor_q     <= shadow_floor_bound_s2;
+      pool_floor_ok_q  <= shadow_floor_ok_s2;
+      pool_floor_nz_q  <= shadow_floor_nz_s2;
+    end
+  end
+
+  // The counters see the lossless flags one cycle after a load, together with their compares.
+  reg [NUM_CLASSES-1:0] lossless_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lossless_s2 <= THR_RESET_LOSSLESS;
+    end else begin
+      lossless_s2 <= thr_lossless;
     end
   end
 
@@ -268,10 +310,10 @@ module htm_adm (
   reg [NUM_CLASSES*SCALE_W-1:0] thr_scaled_s2;
 
   wire [POOL_W-1:0] total_wide = {{(POOL_W - TOTAL_W) {1'b0}}, total_shared_q};
-  wire free_ok_next = pool_margin_ok_p5 && (total_wide <= pool_margin_p5);
-  wire [POOL_W-1:0] free_raw = pool_p4 - total_wide;
+  wire free_ok_next = pool_margin_ok_q && (total_wide <= pool_margin_q);
+  wire [POOL_W-1:0] free_raw = pool_q - total_wide;
   wire [SHIFT_W-1:0] free_wide = free_ok_next ? {{(SHIFT_W - POOL_W) {1'b0}}, free_raw} : {SHIFT_W{1'b0}};
-  wire low_floor_next = free_ok_next ? (!pool_floor_ok_p5 || (total_wide > pool_floor_p5)) : (thr_floor != {THR_W{1'b0}});
+  wire low_floor_next = free_ok_next ? (!pool_floor_ok_q || (total_wide > pool_floor_q)) : pool_floor_nz_q;
 
   generate
     for (gc = 0; gc < NUM_CLASSES; gc = gc + 1) begin : g_scale
@@ -322,7 +364,7 @@ module htm_adm (
             .rst_n(rst_n),
             .cnt_chg_valid(ing_adm_chg_valid[gp] && (ing_adm_chg_class[gp*CLASS_W+:CLASS_W] == gc)),
             .cnt_ref_count(ref_count_r2[IDX*RCNT_W+:RCNT_W]),
-            .cnt_lossless(thr_lossless[gc]),
+            .cnt_lossless(lossless_s2[gc]),
             .cnt_xoff_thr(thr_xoff[gc*THR_W+:THR_W]),
             .cnt_xon_thr(thr_xon[gc*THR_W+:THR_W]),
             .cnt_headroom(thr_headroom[gc*THR_W+:THR_W]),

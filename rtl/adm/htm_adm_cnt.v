@@ -64,7 +64,7 @@ module htm_adm_cnt (
   reg              shared_ge_xoff_s2;
   reg              head_lt_max_s2;
   reg              head_zero_s2;
-  reg              total_lt_xon_s3;
+  reg              total_lt_xon_s2;
 
   // CHARGE TARGET
   // Same rule as the lossless admit status, applied to the flags of this cycle.
@@ -94,7 +94,7 @@ module htm_adm_cnt (
   // THRESHOLD COMPARES
   wire [CMP_W-1:0] shared_cmp = {{(CMP_W - CNT_W) {1'b0}}, shared_q};
   wire [CMP_W-1:0] head_cmp = {{(CMP_W - CNT_W) {1'b0}}, head_q};
-  wire [CMP_W-1:0] total_cmp = {{(CMP_W - CNT_W) {1'b0}}, total_s2};
+  wire [  CMP_W:0] total_cmp = {1'b0, shared_cmp} + {1'b0, head_cmp};
   wire [CMP_W-1:0] xoff_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_xoff_thr};
   wire [CMP_W-1:0] xon_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_xon_thr};
   wire [CMP_W-1:0] headroom_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_headroom};
@@ -105,19 +105,19 @@ module htm_adm_cnt (
       shared_ge_xoff_s2 <= 1'b0;
       head_lt_max_s2    <= 1'b1;
       head_zero_s2      <= 1'b1;
-      total_lt_xon_s3   <= 1'b1;
+      total_lt_xon_s2   <= 1'b1;
     end else begin
       total_s2          <= shared_q + head_q;
       shared_ge_xoff_s2 <= (shared_cmp >= xoff_cmp);
       head_lt_max_s2    <= (head_cmp < headroom_cmp);
       head_zero_s2      <= (head_q == {CNT_W{1'b0}});
-      total_lt_xon_s3   <= (total_cmp < xon_cmp);
+      total_lt_xon_s2   <= (total_cmp < {1'b0, xon_cmp});
     end
   end
 
   // XOFF
   wire xoff_set = shared_ge_xoff_s2 || cnt_low_floor;
-  wire xoff_clear = total_lt_xon_s3 && head_zero_s2 && !cnt_low_floor;
+  wire xoff_clear = total_lt_xon_s2 && head_zero_s2 && !cnt_low_floor;
   wire xoff_next = cnt_lossless && (xoff_set || (cnt_xoff && !xoff_clear));
   assign cnt_xoff_rise = xoff_next && !cnt_xoff;
 
