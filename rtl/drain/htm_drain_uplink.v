@@ -66,6 +66,7 @@ module htm_drain_uplink (
   localparam LCNT_W = SEQ_W + 1;
   localparam START_LAG_NS = 4;  // start_ok is decided one cycle ahead, the timebase moves up to 4 ns
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
+  localparam TRUNC_MARGIN_NS = 16;  // a late frame is cut this long before the deadline
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
 
@@ -143,6 +144,12 @@ module htm_drain_uplink (
   reg slot_used_q;
   reg slot_pre_taken_q;
   reg dl_hit_q;
+  reg dl_near_q;
+  reg [REL_W-1:0] ctx_dl_trunc_q;
+
+  // FRAME IN PROGRESS
+  reg inprog_q;
+  reg signed [REL_W-1:0] inprog_room_q;  // deadline less its projected end
 
   // ROOM BEFORE THE DEADLINE
   reg signed [REL_W-1:0] room_now_q;  // for a frame dispatched now
@@ -161,6 +168,7 @@ module htm_drain_uplink (
   reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
   reg [CLASS_W-1:0] sel_rr_q;
   reg sel_cool_q;
+  reg sel_turn_q;  // the class at the pointer has had its quantum
 
   // DISPATCH
   reg [CLASS_W-1:0] disp_class_q;
@@ -190,6 +198,8 @@ module htm_drain_uplink (
   wire upl_open = slot_ready_q && !slot_dead_q && sched_drn_running && upl_cur_valid;
   wire ctx_view_ok = (ctx_view_age_q == 2'd2);
   wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
+  wire [REL_W-1:0] upl_tb_minus_trunc = upl_tb - ctx_dl_trunc_q;
+  wire inprog_late = inprog_q && inprog_room_q[REL_W-1];
 
   integer c;
 
@@ -197,7 +207,7 @@ module htm_drain_uplink (
   // The current slot is served first, so a lead longer than the slot cannot skip it.
   wire ctx_load_cur = sched_drn_running && !slot_used_q && upl_cur_valid && !sched_drn_boundary;
   wire ctx_load_next = sched_drn_next_locked && !slot_pre_taken_q && !ctx_load_cur && !sched_drn_boundary;
-  wire ctx_close = (upl_state_q == ST_ACTIVE) && (dl_hit_q || (slot_ready_q && slot_dead_q) ||
+  wire ctx_close = (upl_state_q == ST_ACTIVE) && (dl_hit_q || (dl_near_q && inprog_late) || (slot_ready_q && slot_dead_q) ||
       sched_drn_boundary || !sched_drn_running || !ctx_valid_q || !upl_cur_valid);
 
   // SLOT FLAGS
@@ -243,8 +253,10 @@ module htm_drain_uplink (
       ctx_close_want_q <= 1'b0;
       ctx_pre_count_q <= 2'd0;
       dl_hit_q <= 1'b0;
+      dl_near_q <= 1'b0;
     end else begin
-      dl_hit_q <= !upl_tb_minus_dl[REL_W-1];
+      dl_hit_q  <= !upl_tb_minus_dl[REL_W-1];
+      dl_near_q <= !upl_tb_minus_trunc[REL_W-1];
       if (!ctx_view_ok) begin
         ctx_view_age_q <= ctx_view_age_q + 1'b1;
       end
@@ -260,6 +272,7 @@ module htm_drain_uplink (
             ctx_close_want_q <= 1'b0;
             ctx_pre_count_q <= 2'd0;
             dl_hit_q <= 1'b0;
+            dl_near_q <= 1'b0;
           end
         end
         ST_PRE: begin
@@ -303,6 +316,7 @@ module htm_drain_uplink (
   // ROOM
   always @(posedge clk) begin
     ctx_dl_start_q <= ctx_deadline_q - START_LAG_NS;
+    ctx_dl_trunc_q <= ctx_deadline_q - TRUNC_MARGIN_NS;
     ctx_dl_disp_q <= ctx_deadline_q - (START_LAG_NS + DISPATCH_NS);
     room_now_q <= ctx_dl_disp_q - upl_tb_q;
     room_raw_q <= ctx_dl_start_q - upl_tb_q;
@@ -319,7 +333,21 @@ module htm_drain_uplink (
       rebase_room_q <= {REL_W{1'b0}};
       rebase_pending_q <= 1'b0;
       stall_acc_q <= 6'd0;
+      inprog_q <= 1'b0;
+      inprog_room_q <= {REL_W{1'b0}};
     end else begin
+      // projected end of the frame in progress, pushed out by every stall
+      if (upl_start) begin
+        inprog_q <= 1'b1;
+        inprog_room_q <= room_raw_q + START_LAG_NS - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+      end else begin
+        if (upl_retire) begin
+          inprog_q <= 1'b0;
+        end
+        if (upl_stall) begin
+          inprog_room_q <= inprog_room_q - {{(REL_W - 3) {1'b0}}, upl_tb_delta_q};
+        end
+      end
       if (upl_start) begin
         rebase_room_q <= room_raw_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
         rebase_pending_q <= 1'b1;
@@ -433,7 +461,6 @@ module htm_drain_uplink (
       sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
       (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
   wire pick_go = pick_allowed && pick_any;
-  wire pick_send = pick_go && sel_def_ok_q[pick_class];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,6 +469,7 @@ module htm_drain_uplink (
       disp_wire_q <= {WIRE_W{1'b0}};
       sel_rr_q <= {CLASS_W{1'b0}};
       sel_cool_q <= 1'b0;
+      sel_turn_q <= 1'b0;
       xfer_q1 <= 1'b0;
       xfer_class_q1 <= {CLASS_W{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -459,18 +487,22 @@ module htm_drain_uplink (
           sel_deficit_q[c] <= {DEF_W{1'b0}};
         end
       end
+      // a class gets its quantum when its turn starts and keeps the turn while its head fits the deficit
       if (pick_go) begin
-        if (pick_send) begin
+        if (pick_class != sel_rr_q || !sel_turn_q) begin
+          sel_rr_q <= pick_class;
+          sel_turn_q <= 1'b1;
+          sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] +
+              {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pick_class*QUANTUM_W+:QUANTUM_W]};
+        end else if (sel_def_ok_q[pick_class]) begin
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
           disp_wire_q <= sel_wire_q[pick_class];
-          sel_rr_q <= pick_class;
           sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] -
               {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[pick_class]};
         end else begin
-          sel_rr_q <= pick_class + 1'b1;
-          sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] +
-              {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pick_class*QUANTUM_W+:QUANTUM_W]};
+          sel_rr_q   <= pick_class + 1'b1;
+          sel_turn_q <= 1'b0;
         end
       end
     end

@@ -1,0 +1,1206 @@
+`timescale 1ns / 1ps
+module tb;
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam P = NUM_PORTS;
+  localparam O = NUM_OUTPUTS;
+  localparam TABLE_W = NUM_SLOTS * SLOT_ENTRY_W;
+  localparam MAXF = 24000;
+  localparam START_LAG_NS = 4;  // documented start_ok lead
+  localparam MAX_MSGS = 12;
+
+  // frame states
+  localparam int F_QUEUED = 1;
+  localparam int F_DISP = 2;
+  localparam int F_STARTED = 3;
+  localparam int F_DONE = 4;
+  localparam int F_DROPPED = 5;
+
+  // DUT SIGNALS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] timebase_ns = 64'd0;
+  logic [P-1:0] circuit_ready = '0;
+  logic [P-1:0] circuit_down = '0;
+  logic [2:0] csr_commit_pending = '0;
+  wire [2:0] sched_commit_done;
+  logic [TABLE_W-1:0] csr_sched_shadow = '0;
+  logic [6:0] csr_num_slots_shadow = '0;
+  logic [63:0] csr_epoch_shadow = '0;
+  logic [NS_W-1:0] csr_guard_shadow = 32'd100;
+  logic [NUM_DESTS*ROW_W-1:0] csr_remap_shadow;
+  logic [15:0] csr_preselect_ns = 16'd256;
+  logic [15:0] csr_handback_ns = 16'd1024;
+  logic [23:0] csr_tpb = 24'd5243;
+  logic [7:0] csr_overhead = 8'd20;
+  logic [NUM_CLASSES*PRIO_W-1:0] csr_prio;
+  logic [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
+  logic [NUM_CLASSES*NS_W-1:0] csr_starve_ns = '0;
+  wire [TABLE_W-1:0] sched_act_sched;
+  wire [6:0] sched_act_num_slots;
+  wire [63:0] sched_act_epoch;
+  wire [NS_W-1:0] sched_act_guard;
+  wire [NUM_DESTS*ROW_W-1:0] sched_act_remap;
+  wire sched_running;
+  wire [SLOT_W-1:0] sched_slot;
+  wire sched_thr_load;
+  wire sched_drn_running;
+  wire sched_drn_boundary;
+  wire [P-1:0] sched_drn_cur_valid;
+  wire [P*ROW_W-1:0] sched_drn_cur_row;
+  wire [63:0] sched_drn_cur_end;
+  wire [63:0] sched_drn_cur_deadline;
+  wire sched_drn_next_locked;
+  wire [P-1:0] sched_drn_next_valid;
+  wire [P*ROW_W-1:0] sched_drn_next_row;
+  wire [63:0] sched_drn_next_start;
+  wire [63:0] sched_drn_next_deadline;
+  wire sched_ev_commit;
+  wire [P-1:0] sched_ev_dup_row;
+
+  wire [O-1:0] drn_qm_disp_valid;
+  wire [O*VOQ_W-1:0] drn_qm_disp_voq;
+  wire [O*SEQ_W-1:0] drn_qm_disp_seq;
+  logic [O-1:0] qm_drn_disp_ready = '0;
+  logic [O*DESC_W-1:0] qm_drn_disp_desc;
+  wire [O*ROW_W-1:0] drn_qm_view_row;
+  logic [O*NUM_CLASSES-1:0] qm_drn_view_head_valid = '0;
+  logic [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len = '0;
+  logic [O*NUM_CLASSES-1:0] qm_drn_view_next_valid = '0;
+  logic [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len = '0;
+  logic [NUM_VOQS-1:0] qm_nonempty = '0;
+  wire [VOQ_W-1:0] drn_qm_scan_voq;
+  logic [STAMP_W-1:0] qm_drn_scan_stamp = '0;
+  wire drn_qm_rst_valid;
+  wire [VOQ_W-1:0] drn_qm_rst_voq;
+  wire [DESC_W-1:0] drn_qm_rst_desc;
+  logic qm_drn_rst_ready = 1'b0;
+  wire [O-1:0] drn_close_req;
+  wire [O-1:0] drn_close_trunc;
+  wire [O-1:0] drn_rd_start_ok;
+  wire [O*SEQ_W-1:0] drn_rd_start_ok_seq;
+  logic [O-1:0] rd_drn_start = '0;
+  logic [O*SEQ_W-1:0] rd_drn_start_seq = '0;
+  logic [O-1:0] rd_drn_retire = '0;
+  logic [O*SEQ_W-1:0] rd_drn_retire_seq = '0;
+  logic [O-1:0] rd_drn_stall = '0;
+  logic [O-1:0] rd_close_ack = '0;
+  wire [O-1:0] drn_ev_rewind;
+  wire drn_ev_starved;
+
+  // DUT
+  htm_sched #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_sched (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .timebase_ns            (timebase_ns),
+      .csr_commit_pending     (csr_commit_pending),
+      .sched_commit_done      (sched_commit_done),
+      .csr_sched_shadow       (csr_sched_shadow),
+      .csr_num_slots_shadow   (csr_num_slots_shadow),
+      .csr_epoch_shadow       (csr_epoch_shadow),
+      .csr_guard_shadow       (csr_guard_shadow),
+      .csr_remap_shadow       (csr_remap_shadow),
+      .csr_preselect_ns       (csr_preselect_ns),
+      .sched_act_sched        (sched_act_sched),
+      .sched_act_num_slots    (sched_act_num_slots),
+      .sched_act_epoch        (sched_act_epoch),
+      .sched_act_guard        (sched_act_guard),
+      .sched_act_remap        (sched_act_remap),
+      .sched_running          (sched_running),
+      .sched_slot             (sched_slot),
+      .sched_thr_load         (sched_thr_load),
+      .sched_drn_running      (sched_drn_running),
+      .sched_drn_boundary     (sched_drn_boundary),
+      .sched_drn_cur_valid    (sched_drn_cur_valid),
+      .sched_drn_cur_row      (sched_drn_cur_row),
+      .sched_drn_cur_end      (sched_drn_cur_end),
+      .sched_drn_cur_deadline (sched_drn_cur_deadline),
+      .sched_drn_next_locked  (sched_drn_next_locked),
+      .sched_drn_next_valid   (sched_drn_next_valid),
+      .sched_drn_next_row     (sched_drn_next_row),
+      .sched_drn_next_start   (sched_drn_next_start),
+      .sched_drn_next_deadline(sched_drn_next_deadline),
+      .sched_ev_commit        (sched_ev_commit),
+      .sched_ev_dup_row       (sched_ev_dup_row)
+  );
+
+  htm_drain #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_drain (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .timebase_ns            (timebase_ns),
+      .circuit_ready          (circuit_ready),
+      .circuit_down           (circuit_down),
+      .sched_drn_running      (sched_drn_running),
+      .sched_drn_boundary     (sched_drn_boundary),
+      .sched_drn_cur_valid    (sched_drn_cur_valid),
+      .sched_drn_cur_row      (sched_drn_cur_row),
+      .sched_drn_cur_end      (sched_drn_cur_end),
+      .sched_drn_cur_deadline (sched_drn_cur_deadline),
+      .sched_drn_next_locked  (sched_drn_next_locked),
+      .sched_drn_next_valid   (sched_drn_next_valid),
+      .sched_drn_next_row     (sched_drn_next_row),
+      .sched_drn_next_start   (sched_drn_next_start),
+      .sched_drn_next_deadline(sched_drn_next_deadline),
+      .csr_tpb                (csr_tpb),
+      .csr_overhead           (csr_overhead),
+      .csr_preselect_ns       (csr_preselect_ns),
+      .csr_handback_ns        (csr_handback_ns),
+      .csr_prio               (csr_prio),
+      .csr_quantum            (csr_quantum),
+      .csr_starve_ns          (csr_starve_ns),
+      .drn_qm_disp_valid      (drn_qm_disp_valid),
+      .drn_qm_disp_voq        (drn_qm_disp_voq),
+      .drn_qm_disp_seq        (drn_qm_disp_seq),
+      .qm_drn_disp_ready      (qm_drn_disp_ready),
+      .qm_drn_disp_desc       (qm_drn_disp_desc),
+      .drn_qm_view_row        (drn_qm_view_row),
+      .qm_drn_view_head_valid (qm_drn_view_head_valid),
+      .qm_drn_view_head_len   (qm_drn_view_head_len),
+      .qm_drn_view_next_valid (qm_drn_view_next_valid),
+      .qm_drn_view_next_len   (qm_drn_view_next_len),
+      .qm_nonempty            (qm_nonempty),
+      .drn_qm_scan_voq        (drn_qm_scan_voq),
+      .qm_drn_scan_stamp      (qm_drn_scan_stamp),
+      .drn_qm_rst_valid       (drn_qm_rst_valid),
+      .drn_qm_rst_voq         (drn_qm_rst_voq),
+      .drn_qm_rst_desc        (drn_qm_rst_desc),
+      .qm_drn_rst_ready       (qm_drn_rst_ready),
+      .drn_close_req          (drn_close_req),
+      .drn_close_trunc        (drn_close_trunc),
+      .drn_rd_start_ok        (drn_rd_start_ok),
+      .drn_rd_start_ok_seq    (drn_rd_start_ok_seq),
+      .rd_drn_start           (rd_drn_start),
+      .rd_drn_start_seq       (rd_drn_start_seq),
+      .rd_drn_retire          (rd_drn_retire),
+      .rd_drn_retire_seq      (rd_drn_retire_seq),
+      .rd_drn_stall           (rd_drn_stall),
+      .rd_close_ack           (rd_close_ack),
+      .drn_ev_rewind          (drn_ev_rewind),
+      .drn_ev_starved         (drn_ev_starved)
+  );
+
+  // SCENARIO SETTINGS
+  string scen_name;
+  int scen_errors;
+  int total_pass;
+  int total_fail;
+  int msg_count;
+  int rd_lat_min;
+  int rd_lat_max;
+  int stall_pct;
+  int down_pct;
+  int ready_delay_max;
+  bit lazy_sink;
+  bit check_safety;
+
+  // FRAMES
+  int f_len[MAXF];
+  int f_voq[MAXF];
+  int f_state[MAXF];
+  int f_out[MAXF];
+  int f_seq[MAXF];
+  longint f_disp_cycle[MAXF];
+  int f_lat[MAXF];
+  longint f_deadline[MAXF];
+  int nframes;
+  int voq_q[NUM_VOQS][$];
+  int last_started[NUM_VOQS];
+  int voq_owner[NUM_VOQS];  // output with frames of the VOQ outstanding, -1 for none
+  int voq_owner_cnt[NUM_VOQS];
+  int stamp[NUM_VOQS];
+  int qm_version;
+
+  // STATISTICS
+  longint starts_by_class[O][NUM_CLASSES];
+  longint bytes_by_class[O][NUM_CLASSES];
+  int restores_by_out[O];
+  int rewinds_seen[O];
+  bit restored_prev[O];  // a restore of the output transferred last cycle
+  int starved_seen;
+  int trunc_count;
+  int dup_seen[P];
+  int commits_seen;
+  int max_drain_start;
+
+  // OUTPUT MODEL
+  int out_list[O][$];
+  int rd_inprog[O];
+  longint rd_end_tb[O];
+  bit rd_truncated[O];
+  int rd_free_wait[O];
+  bit rd_closing[O];
+  int rd_ack_wait[O];
+  int disp_wait[O];
+  int disp_need[O];
+  int oldest_age[O];
+  int oldest_id[O];
+
+  // REFERENCE SCHEDULE
+  longint cycle;
+  bit ref_running;
+  bit ref_wait;
+  longint ref_epoch;
+  int ref_slot;
+  longint ref_start;
+  longint ref_end;
+  longint ref_deadline;
+  int tab_dur[NUM_SLOTS];
+  bit tab_valid[NUM_SLOTS][P];
+  int tab_dest[NUM_SLOTS][P];
+  int tab_num;
+  int tab_guard;
+  int remap[NUM_DESTS];
+  int sh_dur[NUM_SLOTS];
+  bit sh_valid[NUM_SLOTS][P];
+  int sh_dest[NUM_SLOTS][P];
+  int sh_num;
+  int sh_guard;
+  longint sh_epoch;
+  int sh_remap[NUM_DESTS];
+  int pend_bits;
+  longint commit_at_end;  // boundary where the pending commit applies
+  int commit_expect_cycle;
+  bit commit_soon;  // applied at once, no schedule running
+  longint commit_expect_epoch;
+  bit slot_valid[P];
+  int slot_row[P];
+  bit slot_dup[P];
+  bit win_open[P];
+  bit win_used[P];
+  longint win_open_cycle[P];
+  longint win_close_cycle[P];
+  longint ready_due[P];
+  longint down_due[P];
+  longint bnd_expect;
+  longint ready_cycle[P];
+  bit first_start_pending[P];
+  bit in_commit_slot;  // the slot began with a commit applied
+  bit commit_slot_sent;
+  bit commit_slot_backlog;
+  int commit_slots;
+
+  // HELPERS
+  function automatic longint tb_at(longint c);
+    return (c * 25) / 12;
+  endfunction
+
+  function automatic longint wire_ns(int len);
+    longint prod;
+    prod = longint'(len + csr_overhead) * longint'(csr_tpb);
+    return (prod + 65535) >>> 16;
+  endfunction
+
+  function automatic int eff_dur(int d);
+    return (d < 1024) ? 1024 : d;
+  endfunction
+
+  task automatic fail(string what);
+    scen_errors++;
+    if (msg_count < MAX_MSGS) begin
+      $display("FAIL [%s] cycle %0d tb %0d: %s", scen_name, cycle, timebase_ns, what);
+    end
+    msg_count++;
+  endtask
+
+  // rows of a slot after remap, lowest uplink keeps a duplicate row
+  task automatic slot_rows(input bit use_shadow, input int s, input bit use_sh_remap);
+    for (int u = 0; u < P; u++) begin
+      bit v;
+      int d;
+      v = use_shadow ? sh_valid[s][u] : tab_valid[s][u];
+      d = use_shadow ? sh_dest[s][u] : tab_dest[s][u];
+      slot_valid[u] = v && (d < NUM_DESTS);
+      slot_row[u] = slot_valid[u] ? (use_sh_remap ? sh_remap[d] : remap[d]) : 0;
+      slot_dup[u] = 1'b0;
+      for (int w = 0; w < u; w++) begin
+        if (slot_valid[w] && slot_valid[u] && (slot_row[w] == slot_row[u])) slot_dup[u] = 1'b1;
+      end
+    end
+    for (int u = 0; u < P; u++) begin
+      if (slot_dup[u]) slot_valid[u] = 1'b0;
+    end
+  endtask
+
+  function automatic int next_index(int s);
+    return (s + 1 >= tab_num) ? 0 : s + 1;
+  endfunction
+
+  // SHADOW WRITES
+  task automatic write_shadow();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      csr_sched_shadow[s*SLOT_ENTRY_W+:NS_W] = sh_dur[s];
+      for (int u = 0; u < P; u++) begin
+        csr_sched_shadow[s*SLOT_ENTRY_W+NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W] =
+            {sh_valid[s][u], DEST_W'(sh_dest[s][u])};
+      end
+    end
+    csr_num_slots_shadow = 7'(sh_num);
+    csr_guard_shadow = sh_guard;
+    csr_epoch_shadow = sh_epoch;
+    for (int d = 0; d < NUM_DESTS; d++) csr_remap_shadow[d*ROW_W+:ROW_W] = ROW_W'(sh_remap[d]);
+  endtask
+
+  // COMMIT, written in the current cycle, pending from the next
+  task automatic commit(int bits);
+    longint e;
+    int s;
+    write_shadow();
+    pend_bits = bits;
+    csr_commit_pending = 3'(bits);
+    if (!ref_running) begin
+      if (bits[1]) remap = sh_remap;
+      if (bits != 1) commit_soon = 1'b1;
+      if (bits[0]) begin
+        if (sh_num == 0) begin
+          tab_num = 0;
+        end else begin
+          ref_wait = 1'b1;
+          ref_epoch = sh_epoch;
+        end
+      end
+      commit_at_end = -1;
+    end else begin
+      e = ref_end;
+      s = ref_slot;
+      while (e - timebase_ns < longint'(csr_preselect_ns)) begin
+        s = next_index(s);
+        e = e + eff_dur(tab_dur[s]);
+      end
+      commit_at_end = e;
+    end
+  endtask
+
+  // TRAFFIC
+  task automatic add_frame(int row, int cls, int len);
+    int id;
+    int v;
+    id = nframes;
+    nframes++;
+    v = row * NUM_CLASSES + cls;
+    f_len[id] = len;
+    f_voq[id] = v;
+    f_state[id] = F_QUEUED;
+    f_out[id] = -1;
+    if (voq_q[v].size() == 0) stamp[v] = int'((timebase_ns >> STAMP_SHIFT) & ((1 << STAMP_W) - 1));
+    voq_q[v].push_back(id);
+    qm_version++;
+  endtask
+
+  function automatic int rand_len();
+    int k;
+    k = $urandom_range(0, 9);
+    if (k < 3) return $urandom_range(64, 200);
+    if (k < 7) return $urandom_range(200, 1600);
+    return $urandom_range(1600, 9216);
+  endfunction
+
+  // DESCRIPTORS
+  // The frame number rides in the first-cell field, the length in its own field.
+  function automatic logic [DESC_W-1:0] desc_of(int id);
+    logic [DESC_W-1:0] d;
+    d = '0;
+    d[DESC_FIRST_LSB+:CELL_W] = CELL_W'(id);
+    d[DESC_SECOND_LSB+:CELL_W] = CELL_W'(id >> CELL_W);
+    d[DESC_LEN_LSB+:LEN_W] = LEN_W'(f_len[id]);
+    return d;
+  endfunction
+
+  function automatic int id_of(logic [DESC_W-1:0] d);
+    return int'(d[DESC_FIRST_LSB+:CELL_W]) | (int'(d[DESC_SECOND_LSB+:CELL_W]) << CELL_W);
+  endfunction
+
+  always @(drn_qm_disp_voq or qm_version) begin
+    for (int o = 0; o < O; o++) begin
+      int v;
+      v = int'(drn_qm_disp_voq[o*VOQ_W+:VOQ_W]);
+      qm_drn_disp_desc[o*DESC_W+:DESC_W] = (voq_q[v].size() > 0) ? desc_of(voq_q[v][0]) : '0;
+    end
+  end
+
+
+  // CLOCK
+  always #1 clk = ~clk;
+
+  // VIEW PIPELINE
+  logic [O*NUM_CLASSES-1:0] view_hv_s1;
+  logic [O*NUM_CLASSES*LEN_W-1:0] view_hl_s1;
+  logic [O*NUM_CLASSES-1:0] view_nv_s1;
+  logic [O*NUM_CLASSES*LEN_W-1:0] view_nl_s1;
+
+  // MODELS, ONE STEP PER CYCLE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= cycle;
+    end else begin
+      model_step();
+    end
+  end
+
+  task automatic model_step();
+    longint tbx;
+    logic [O-1:0] start_n;
+    logic [O*SEQ_W-1:0] start_seq_n;
+    logic [O-1:0] retire_n;
+    logic [O*SEQ_W-1:0] retire_seq_n;
+    logic [O-1:0] stall_n;
+    logic [O-1:0] ack_n;
+    tbx = timebase_ns;
+    start_n = '0;
+    start_seq_n = '0;
+    retire_n = '0;
+    retire_seq_n = '0;
+    stall_n = '0;
+    ack_n = '0;
+
+    // boundary pulse, one cycle after the reference boundary
+    if (sched_drn_boundary !== (cycle == bnd_expect)) begin
+      fail($sformatf("boundary pulse %0b, expected %0b (reference boundary cycle %0d)", sched_drn_boundary,
+                     cycle == bnd_expect, bnd_expect - 1));
+    end
+    if (cycle == bnd_expect && ref_running) begin
+      for (int u = 0; u < P; u++) begin
+        if (sched_drn_cur_valid[u] !== slot_valid[u] ||
+            (slot_valid[u] && sched_drn_cur_row[u*ROW_W+:ROW_W] !== ROW_W'(slot_row[u]))) begin
+          fail($sformatf("uplink %0d slot %0d: valid %0b row %0d, expected valid %0b row %0d", u, ref_slot,
+                         sched_drn_cur_valid[u], sched_drn_cur_row[u*ROW_W+:ROW_W], slot_valid[u], slot_row[u]));
+        end
+        if (sched_ev_dup_row[u] !== slot_dup[u]) fail($sformatf("dup row event of uplink %0d", u));
+        if (slot_dup[u]) dup_seen[u]++;
+      end
+      if (sched_drn_cur_deadline !== 64'(ref_deadline))
+        fail($sformatf("deadline %0d, expected %0d", sched_drn_cur_deadline, ref_deadline));
+    end
+    if (sched_commit_done != 3'd0) begin
+      commits_seen++;
+      if (commit_soon && sched_commit_done != 3'd1) commit_soon = 1'b0;
+      else if (cycle != commit_expect_cycle) fail($sformatf("commit done %b at cycle %0d, expected cycle %0d",
+                                                       sched_commit_done, cycle, commit_expect_cycle));
+      csr_commit_pending <= csr_commit_pending & ~sched_commit_done;
+    end
+    if (cycle == commit_expect_cycle + 1 && ref_running && sched_act_epoch !== 64'(commit_expect_epoch)) begin
+      fail($sformatf("active epoch %0d, expected %0d", sched_act_epoch, commit_expect_epoch));
+    end
+
+    // reference boundary in this cycle
+    if ((ref_running && tbx >= ref_end) || (ref_wait && tbx >= ref_epoch)) begin
+      bit apply;
+      apply = ref_wait || (ref_end == commit_at_end);
+      if (in_commit_slot && !commit_slot_sent && ref_running && commit_slot_backlog)
+        fail("no frame sent in the slot that began with a commit although its rows held frames");
+      in_commit_slot = apply && !ref_wait && pend_bits[0] && sh_num != 0;
+      commit_slot_sent = 1'b0;
+      if (in_commit_slot) commit_slots++;
+      bnd_expect = cycle + 1;
+      if (ref_wait) begin
+        ref_wait = 1'b0;
+        ref_running = 1'b1;
+        ref_start = ref_epoch;
+        commit_expect_cycle = cycle + 1;
+        commit_expect_epoch = ref_epoch;
+      end else begin
+        ref_start = ref_end;
+      end
+      if (apply && !ref_wait && commit_at_end >= 0 && ref_end == commit_at_end) begin
+        commit_expect_cycle = cycle + 1;
+        commit_expect_epoch = ref_end;
+        commit_at_end = -1;
+        if (pend_bits[1]) remap = sh_remap;
+      end
+      if (apply) begin
+        if (pend_bits[0]) begin
+          tab_dur = sh_dur;
+          tab_valid = sh_valid;
+          tab_dest = sh_dest;
+          tab_num = sh_num;
+          tab_guard = sh_guard;
+          ref_slot = 0;
+          if (sh_num == 0) ref_running = 1'b0;
+        end
+        pend_bits = 0;
+      end else begin
+        ref_slot = next_index(ref_slot);
+      end
+      if (ref_running) begin
+        ref_end = ref_start + eff_dur(tab_dur[ref_slot]);
+        ref_deadline = ref_end - tab_guard;
+        slot_rows(1'b0, ref_slot, 1'b0);
+        commit_slot_backlog = 1'b0;
+        for (int u = 0; u < P; u++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (slot_valid[u] && voq_q[slot_row[u]*NUM_CLASSES+c].size() > 0) commit_slot_backlog = 1'b1;
+          end
+        end
+      end else begin
+        for (int u = 0; u < P; u++) begin
+          slot_valid[u] = 1'b0;
+          slot_dup[u] = 1'b0;
+        end
+      end
+      for (int u = 0; u < P; u++) begin
+        win_open[u] = 1'b0;
+        win_used[u] = 1'b0;
+        win_close_cycle[u] = -1;
+        first_start_pending[u] = 1'b0;
+      end
+    end
+
+    // circuit events of this cycle
+    for (int u = 0; u < P; u++) begin
+      if (circuit_ready[u] && ref_running && slot_valid[u] && !win_used[u]) begin
+        win_used[u] = 1'b1;
+        if (!circuit_down[u]) begin
+          win_open[u] = 1'b1;
+          win_open_cycle[u] = cycle;
+          ready_cycle[u] = cycle;
+          first_start_pending[u] = 1'b1;
+        end
+      end else if (circuit_down[u] && win_open[u]) begin
+        win_open[u] = 1'b0;
+        win_close_cycle[u] = cycle;
+      end
+      if (win_open[u] && tbx >= ref_deadline) begin
+        win_open[u] = 1'b0;
+        win_close_cycle[u] = cycle;
+      end
+    end
+
+    // start permission, exact to the ns against the documented lead
+    for (int o = 0; o < P; o++) begin
+      int id;
+      id = -1;
+      for (int k = 0; k < out_list[o].size(); k++) begin
+        if (id < 0 && f_state[out_list[o][k]] == F_DISP) id = out_list[o][k];
+      end
+      if (id != oldest_id[o]) begin
+        oldest_id[o] = id;
+        oldest_age[o] = 0;
+      end else begin
+        oldest_age[o]++;
+      end
+      if (drn_rd_start_ok[o] && id >= 0 && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id])) begin
+        if (tbx + wire_ns(f_len[id]) > ref_deadline)
+          fail($sformatf("start_ok uplink %0d frame %0d len %0d: %0d + %0d > deadline %0d", o, id, f_len[id], tbx,
+                         wire_ns(f_len[id]), ref_deadline));
+        if (!win_open[o] && !(win_close_cycle[o] >= 0 && cycle <= win_close_cycle[o] + 2))
+          fail($sformatf("start_ok on closed uplink %0d", o));
+      end
+      if (check_safety && id >= 0 && oldest_age[o] >= 3 && win_open[o] && cycle >= win_open_cycle[o] + 4 &&
+          !drn_close_req[o] && rd_inprog[o] < 0 && (tbx - 3) + START_LAG_NS + wire_ns(f_len[id]) <= ref_deadline &&
+          tb_at(cycle - 1) + START_LAG_NS + wire_ns(f_len[id]) <= ref_deadline) begin
+        if (!(drn_rd_start_ok[o] && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id])))
+          fail($sformatf("start_ok low on uplink %0d for frame %0d len %0d that fits: %0d + %0d + %0d <= %0d", o, id,
+                         f_len[id], tb_at(cycle - 1), START_LAG_NS, wire_ns(f_len[id]), ref_deadline));
+      end
+    end
+
+    // READ SIDE
+    for (int o = 0; o < O; o++) begin
+      // close request
+      if (drn_close_req[o]) begin
+        if (!rd_closing[o]) begin
+          rd_closing[o] = 1'b1;
+          rd_ack_wait[o] = $urandom_range(1, 4);
+          for (int k = 0; k < out_list[o].size(); k++) begin
+            if (f_state[out_list[o][k]] == F_DISP) f_state[out_list[o][k]] = F_DROPPED;
+          end
+          if (o == PKT_OUTPUT && drn_close_trunc[o]) fail("packet-path close with truncation");
+        end
+        if (rd_inprog[o] >= 0 && drn_close_trunc[o] && !rd_truncated[o]) begin
+          rd_truncated[o] = 1'b1;
+          rd_free_wait[o] = 2;
+          trunc_count++;
+        end
+      end else if (rd_closing[o]) begin
+        rd_closing[o] = 1'b0;
+      end
+
+      // frame in progress
+      if (rd_inprog[o] >= 0) begin
+        int id;
+        bit ends;
+        id = rd_inprog[o];
+        ends = 1'b0;
+        if (rd_truncated[o]) begin
+          if (rd_free_wait[o] == 0) ends = 1'b1;
+          else rd_free_wait[o]--;
+        end else if (o < P && stall_pct > 0 && $urandom_range(0, 99) < stall_pct) begin
+          stall_n[o] = 1'b1;
+          rd_end_tb[o] += 3;
+        end else if (tbx >= rd_end_tb[o]) begin
+          ends = 1'b1;
+          if (o < P && tbx > f_deadline[id])
+            fail($sformatf("uplink %0d frame %0d ended at %0d after deadline %0d without truncation", o, id, tbx,
+                           f_deadline[id]));
+        end
+        if (ends) begin
+          f_state[id] = F_DONE;
+          retire_n[o] = 1'b1;
+          retire_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
+          rd_inprog[o] = -1;
+          voq_owner_cnt[f_voq[id]]--;
+          if (voq_owner_cnt[f_voq[id]] == 0) voq_owner[f_voq[id]] = -1;
+          void'(out_list[o].pop_front());
+        end
+      end
+
+      // close acknowledge after the kept frame
+      if (rd_closing[o] && rd_inprog[o] < 0) begin
+        if (rd_ack_wait[o] > 0) rd_ack_wait[o]--;
+        else ack_n[o] = 1'b1;
+      end
+
+      // first beat
+      if (rd_inprog[o] < 0 && !drn_close_req[o] && !rd_closing[o] && drn_rd_start_ok[o]) begin
+        int id;
+        id = -1;
+        for (int k = 0; k < out_list[o].size(); k++) begin
+          if (id < 0 && f_state[out_list[o][k]] == F_DISP) id = out_list[o][k];
+        end
+        if (id >= 0 && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id]) &&
+            cycle >= f_disp_cycle[id] + f_lat[id] &&
+            !(lazy_sink && o < P && tbx + wire_ns(f_len[id]) + 10 < ref_deadline)) begin
+          int v;
+          v = f_voq[id];
+          if (out_list[o][0] != id) fail($sformatf("output %0d starts frame %0d behind unfinished ones", o, id));
+          if (o < P) begin
+            if (!(win_open[o] || (win_close_cycle[o] >= 0 && cycle <= win_close_cycle[o] + 1)))
+              fail($sformatf("uplink %0d starts frame %0d while closed", o, id));
+            if (v / NUM_CLASSES != slot_row[o] || !slot_valid[o])
+              fail($sformatf("uplink %0d starts row %0d, slot row %0d valid %0b", o, v / NUM_CLASSES, slot_row[o],
+                             slot_valid[o]));
+            if (tbx + wire_ns(f_len[id]) > ref_deadline)
+              fail($sformatf("uplink %0d frame %0d does not fit: %0d + %0d > %0d", o, id, tbx, wire_ns(f_len[id]),
+                             ref_deadline));
+            if (first_start_pending[o]) begin
+              first_start_pending[o] = 1'b0;
+              if (cycle - ready_cycle[o] > max_drain_start) max_drain_start = int'(cycle - ready_cycle[o]);
+            end
+          end
+          if (id <= last_started[v]) fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id,
+                                                    last_started[v]));
+          last_started[v] = id;
+          if (o < P) commit_slot_sent = 1'b1;
+          f_state[id] = F_STARTED;
+          f_deadline[id] = ref_deadline;
+          starts_by_class[o][v%NUM_CLASSES]++;
+          bytes_by_class[o][v%NUM_CLASSES] += f_len[id];
+          rd_inprog[o] = id;
+          rd_truncated[o] = 1'b0;
+          rd_end_tb[o] = tbx + wire_ns(f_len[id]) - 4;
+          start_n[o] = 1'b1;
+          start_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
+        end
+      end
+    end
+
+    // QUEUE MANAGER: DISPATCH
+    for (int o = 0; o < O; o++) begin
+      if (drn_qm_disp_valid[o] && qm_drn_disp_ready[o]) begin
+        int v;
+        int id;
+        v = int'(drn_qm_disp_voq[o*VOQ_W+:VOQ_W]);
+        if (voq_q[v].size() == 0) begin
+          fail($sformatf("output %0d dispatches empty VOQ %0d", o, v));
+        end else begin
+          id = voq_q[v].pop_front();
+          qm_version++;
+          if (voq_owner[v] >= 0 && voq_owner[v] != o)
+            fail($sformatf("VOQ %0d dispatched on output %0d while output %0d holds %0d of its frames", v, o,
+                           voq_owner[v], voq_owner_cnt[v]));
+          if (o < P && (v / NUM_CLASSES != slot_row[o] && !(sched_drn_next_valid[o])))
+            fail($sformatf("uplink %0d dispatches row %0d", o, v / NUM_CLASSES));
+          voq_owner[v] = o;
+          voq_owner_cnt[v]++;
+          f_state[id] = F_DISP;
+          f_out[id] = o;
+          f_seq[id] = int'(drn_qm_disp_seq[o*SEQ_W+:SEQ_W]);
+          f_disp_cycle[id] = cycle;
+          f_lat[id] = $urandom_range(rd_lat_min, rd_lat_max);
+          if (out_list[o].size() >= DISP_MAX) fail($sformatf("output %0d holds more than DISP_MAX frames", o));
+          if (out_list[o].size() > 0 && f_seq[out_list[o][$]] != ((f_seq[id] + 15) % 16))
+            fail($sformatf("output %0d sequence %0d after %0d", o, f_seq[id], f_seq[out_list[o][$]]));
+          if (o < P && tbx + wire_ns(f_len[id]) + START_LAG_NS > ref_deadline && v / NUM_CLASSES == slot_row[o] &&
+              win_open[o])
+            fail($sformatf("uplink %0d dispatches frame %0d len %0d that cannot fit: %0d + %0d > %0d", o, id,
+                           f_len[id], tbx, wire_ns(f_len[id]), ref_deadline));
+          out_list[o].push_back(id);
+          stamp[v] = int'((tbx >> STAMP_SHIFT) & ((1 << STAMP_W) - 1));
+        end
+        disp_wait[o] = 0;
+        disp_need[o] = $urandom_range(0, 2);
+      end else if (drn_qm_disp_valid[o]) begin
+        disp_wait[o]++;
+      end
+      qm_drn_disp_ready[o] <= (disp_wait[o] >= disp_need[o]);
+    end
+
+    // QUEUE MANAGER: RESTORE
+    if (drn_qm_rst_valid && qm_drn_rst_ready) begin
+      int id;
+      int v;
+      int o;
+      id = id_of(drn_qm_rst_desc);
+      v = int'(drn_qm_rst_voq);
+      if (id < 0 || id >= nframes || f_state[id] != F_DROPPED || f_voq[id] != v) begin
+        fail($sformatf("restore of frame %0d to VOQ %0d that was not rewound", id, v));
+      end else begin
+        o = f_out[id];
+        if (out_list[o][$] != id) fail($sformatf("output %0d restores frame %0d out of reverse order", o, id));
+        void'(out_list[o].pop_back());
+        voq_q[v].push_front(id);
+        qm_version++;
+        if (voq_q[v].size() > 1 && voq_q[v][1] < id)
+          fail($sformatf("VOQ %0d order after restore: %0d before %0d", v, id, voq_q[v][1]));
+        f_state[id] = F_QUEUED;
+        restores_by_out[o]++;
+        voq_owner_cnt[v]--;
+        if (voq_owner_cnt[v] == 0) voq_owner[v] = -1;
+      end
+    end
+    qm_drn_rst_ready <= ($urandom_range(0, 3) != 0);
+    // one rewind event per restore, in the cycle after it
+    for (int o = 0; o < O; o++) begin
+      if (drn_ev_rewind[o]) rewinds_seen[o]++;
+      if (drn_ev_rewind[o] !== restored_prev[o])
+        fail($sformatf("output %0d rewind event %0b, restore last cycle %0b", o, drn_ev_rewind[o], restored_prev[o]));
+      restored_prev[o] = 1'b0;
+    end
+    if (drn_qm_rst_valid && qm_drn_rst_ready && f_state[id_of(drn_qm_rst_desc)] == F_QUEUED)
+      restored_prev[f_out[id_of(drn_qm_rst_desc)]] = 1'b1;
+    if (drn_ev_starved) starved_seen++;
+    for (int o = 0; o < O; o++) begin
+      if (drn_close_req[o] && (rd_closing[o] && ack_n[o])) begin
+        // ack level while the request stays
+      end
+    end
+
+    // QUEUE MANAGER: VIEWS, NONEMPTY, STAMP
+    for (int o = 0; o < O; o++) begin
+      int row;
+      row = int'(drn_qm_view_row[o*ROW_W+:ROW_W]);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int v;
+        v = row * NUM_CLASSES + c;
+        view_hv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 0);
+        view_hl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 0) ? LEN_W'(f_len[voq_q[v][0]]) : '0;
+        view_nv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 1);
+        view_nl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 1) ? LEN_W'(f_len[voq_q[v][1]]) : '0;
+      end
+    end
+    qm_drn_view_head_valid <= view_hv_s1;
+    qm_drn_view_head_len <= view_hl_s1;
+    qm_drn_view_next_valid <= view_nv_s1;
+    qm_drn_view_next_len <= view_nl_s1;
+    for (int v = 0; v < NUM_VOQS; v++) qm_nonempty[v] <= (voq_q[v].size() > 0);
+    qm_drn_scan_stamp <= STAMP_W'(stamp[drn_qm_scan_voq]);
+
+    // READ SIDE OUTPUTS
+    rd_drn_start <= start_n;
+    rd_drn_start_seq <= start_seq_n;
+    rd_drn_retire <= retire_n;
+    rd_drn_retire_seq <= retire_seq_n;
+    rd_drn_stall <= stall_n;
+    rd_close_ack <= ack_n & drn_close_req;
+
+    // CIRCUIT EVENTS FOR THE NEXT CYCLE
+    begin
+      longint tbn;
+      bit bnd_next;
+      tbn = tb_at(cycle + 1);
+      bnd_next = (ref_running && tbn >= ref_end) || (ref_wait && tbn >= ref_epoch);
+      if (bnd_next) begin
+        // rows of the coming slot, from the new table when a commit applies there
+        bit from_new;
+        int s;
+        from_new = ref_wait || (commit_at_end >= 0 && ref_end == commit_at_end && pend_bits[0]);
+        s = from_new ? 0 : next_index(ref_slot);
+        if (!(from_new && sh_num == 0)) begin
+          for (int u = 0; u < P; u++) begin
+            bit v;
+            v = from_new ? sh_valid[s][u] : tab_valid[s][u];
+            if (v) begin
+              ready_due[u] = cycle + 1 + $urandom_range(0, ready_delay_max);
+              down_due[u] = ($urandom_range(0, 99) < down_pct) ? ready_due[u] + $urandom_range(0, 600) : -1;
+            end else begin
+              ready_due[u] = -1;
+              down_due[u] = -1;
+            end
+          end
+        end
+      end
+      for (int u = 0; u < P; u++) begin
+        circuit_ready[u] <= (ready_due[u] == cycle + 1);
+        circuit_down[u]  <= (down_due[u] == cycle + 1);
+      end
+    end
+
+    cycle <= cycle + 1;
+    timebase_ns <= 64'(tb_at(cycle + 1));
+  endtask
+
+  // SCENARIO FRAME
+  task automatic reset_all();
+    rst_n = 1'b0;
+    cycle = 0;
+    timebase_ns = 0;
+    nframes = 0;
+    qm_version = 0;
+    for (int v = 0; v < NUM_VOQS; v++) begin
+      voq_q[v].delete();
+      last_started[v] = -1;
+      voq_owner[v] = -1;
+      voq_owner_cnt[v] = 0;
+      stamp[v] = 0;
+    end
+    for (int o = 0; o < O; o++) begin
+      out_list[o].delete();
+      rd_inprog[o] = -1;
+      rd_closing[o] = 1'b0;
+      rd_truncated[o] = 1'b0;
+      disp_wait[o] = 0;
+      disp_need[o] = 0;
+      oldest_id[o] = -1;
+      oldest_age[o] = 0;
+      restored_prev[o] = 1'b0;
+      restores_by_out[o] = 0;
+      rewinds_seen[o] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        starts_by_class[o][c] = 0;
+        bytes_by_class[o][c] = 0;
+      end
+    end
+    for (int u = 0; u < P; u++) begin
+      ready_due[u] = -1;
+      down_due[u] = -1;
+      win_open[u] = 1'b0;
+      win_used[u] = 1'b0;
+      win_close_cycle[u] = -1;
+      slot_valid[u] = 1'b0;
+      slot_row[u] = 0;
+      slot_dup[u] = 1'b0;
+      dup_seen[u] = 0;
+      first_start_pending[u] = 1'b0;
+    end
+    ref_running = 1'b0;
+    ref_wait = 1'b0;
+    ref_slot = 0;
+    ref_end = 0;
+    ref_deadline = 0;
+    tab_num = 0;
+    tab_guard = 100;
+    commit_at_end = -1;
+    commit_expect_cycle = -10;
+    commit_soon = 1'b0;
+    in_commit_slot = 1'b0;
+    commit_slot_sent = 1'b0;
+    commit_slots = 0;
+    bnd_expect = -10;
+    pend_bits = 0;
+    starved_seen = 0;
+    trunc_count = 0;
+    commits_seen = 0;
+    max_drain_start = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      tab_dur[s] = 0;
+      sh_dur[s] = 0;
+      for (int u = 0; u < P; u++) begin
+        tab_valid[s][u] = 1'b0;
+        sh_valid[s][u] = 1'b0;
+        tab_dest[s][u] = 0;
+        sh_dest[s][u] = 0;
+      end
+    end
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      remap[d] = d;
+      sh_remap[d] = d;
+    end
+    sh_num = 0;
+    sh_guard = 100;
+    sh_epoch = 0;
+    write_shadow();
+    csr_commit_pending = '0;
+    csr_preselect_ns = 16'd256;
+    csr_handback_ns = 16'd1024;
+    csr_tpb = 24'd5243;
+    csr_overhead = 8'd20;
+    csr_starve_ns = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      csr_prio[c*PRIO_W+:PRIO_W] = PRIO_W'(c);
+      csr_quantum[c*QUANTUM_W+:QUANTUM_W] = 16'd9216;
+    end
+    rd_lat_min = 6;
+    rd_lat_max = 15;
+    stall_pct = 0;
+    down_pct = 0;
+    ready_delay_max = 6;
+    lazy_sink = 1'b0;
+    check_safety = 1'b1;
+    scen_errors = 0;
+    msg_count = 0;
+    circuit_ready = '0;
+    circuit_down = '0;
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // every frame is queued, sent or in flight, and the restores match the rewind events
+  task automatic final_checks();
+    int queued;
+    int lost;
+    for (int k = 0; k < 4000; k++) begin
+      int open_rewinds;
+      open_rewinds = 0;
+      for (int id = 0; id < nframes; id++) if (f_state[id] == F_DROPPED) open_rewinds++;
+      if (open_rewinds == 0 && k > 40) break;
+      run_cycles(1);
+    end
+    queued = 0;
+    lost = 0;
+    for (int id = 0; id < nframes; id++) begin
+      if (f_state[id] == F_DROPPED) lost++;
+      if (f_state[id] == F_QUEUED) queued++;
+    end
+    if (lost != 0) fail($sformatf("%0d rewound frames never restored", lost));
+    $display("  %s: %0d frames, %0d still queued", scen_name, nframes, queued);
+  endtask
+
+  task automatic finish_scenario();
+    final_checks();
+    if (scen_errors == 0) begin
+      total_pass++;
+      $display("PASS %s", scen_name);
+    end else begin
+      total_fail++;
+      $display("FAIL %s: %0d errors", scen_name, scen_errors);
+    end
+  endtask
+
+  // a schedule of n slots, uplink u of slot s to destination base + u + s * step
+  task automatic make_schedule(int n, int dur, int guard, int base, int step);
+    sh_num = n;
+    sh_guard = guard;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      sh_dur[s] = dur;
+      for (int u = 0; u < P; u++) begin
+        sh_valid[s][u] = (s < n);
+        sh_dest[s][u] = (base + u + s * step) % NUM_DESTS;
+      end
+    end
+  endtask
+
+  task automatic fill_rows(int frames_per_voq);
+    for (int r = 0; r < NUM_DESTS; r++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if ($urandom_range(0, 3) != 0) begin
+          for (int k = 0; k < frames_per_voq; k++) add_frame(r, c, rand_len());
+        end
+      end
+    end
+  endtask
+
+  // SCENARIOS
+  task automatic scen_basic(string name, int stalls, int downs, bit lazy);
+    scen_name = name;
+    reset_all();
+    stall_pct = stalls;
+    down_pct = downs;
+    lazy_sink = lazy;
+    fill_rows(3);
+    make_schedule(4, 3000, 100, 0, P);
+    sh_epoch = tb_at(cycle) + 2000;
+    commit(1);
+    run_cycles(60000);
+    if (trunc_count == 0 && stalls > 0 && downs > 0) fail("no frame was truncated");
+    begin
+      longint sent;
+      sent = 0;
+      for (int o = 0; o < P; o++) for (int c = 0; c < NUM_CLASSES; c++) sent += starts_by_class[o][c];
+      if (sent < 50) fail($sformatf("only %0d frames sent", sent));
+      $display("  %s: %0d frames sent, %0d truncated, longest drain start %0d cycles", name, sent, trunc_count,
+               max_drain_start);
+    end
+    finish_scenario();
+  endtask
+
+  // strict priority and deficit round robin shares on one uplink
+  task automatic scen_prio();
+    real ratio;
+    scen_name = "priority_wdrr";
+    reset_all();
+    csr_prio[0*PRIO_W+:PRIO_W] = 3'd7;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd7;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd3;
+    csr_prio[3*PRIO_W+:PRIO_W] = 3'd1;
+    csr_quantum[0*QUANTUM_W+:QUANTUM_W] = 16'd6000;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd2000;
+    for (int k = 0; k < 1200; k++) begin
+      for (int c = 0; c < 4; c++) add_frame(5, c, (c == 1) ? 300 : 700 + (k % 5) * 100);
+    end
+    make_schedule(1, 40000, 100, 0, 0);
+    for (int u = 0; u < P; u++) sh_valid[0][u] = (u == 0);
+    sh_dest[0][0] = 5;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(40000);
+    if (starts_by_class[0][2] != 0 || starts_by_class[0][3] != 0)
+      fail($sformatf("lower classes served while the top level is backlogged: %0d, %0d", starts_by_class[0][2],
+                     starts_by_class[0][3]));
+    ratio = real'(bytes_by_class[0][0]) / real'((bytes_by_class[0][1] > 0) ? bytes_by_class[0][1] : 1);
+    $display("  priority_wdrr: class bytes %0d %0d %0d %0d, ratio %f (quantum ratio 3.0)", bytes_by_class[0][0],
+             bytes_by_class[0][1], bytes_by_class[0][2], bytes_by_class[0][3], ratio);
+    if (ratio < 2.85 || ratio > 3.15) fail($sformatf("WDRR byte ratio %f, expected 3.0 within 5%%", ratio));
+    finish_scenario();
+  endtask
+
+  // a slot shorter than every head frame, nothing starts and every dispatched frame comes back
+  task automatic scen_short_slot();
+    scen_name = "short_slot";
+    reset_all();
+    for (int r = 0; r < NUM_DESTS; r++) begin
+      for (int c = 0; c < 3; c++) begin
+        for (int k = 0; k < 3; k++) add_frame(r, c, 9000 + k);
+      end
+    end
+    make_schedule(3, 1000, 400, 0, P);
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(20000);
+    for (int o = 0; o < P; o++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (starts_by_class[o][c] != 0) fail($sformatf("uplink %0d sent a frame in a too short slot", o));
+      end
+    end
+    finish_scenario();
+  endtask
+
+  // commit timing, ready on the boundary cycle of a commit, and stop
+  task automatic scen_commit();
+    scen_name = "commit";
+    reset_all();
+    ready_delay_max = 0;
+    fill_rows(4);
+    make_schedule(2, 2500, 100, 0, P);
+    sh_epoch = tb_at(cycle) + 1800;
+    commit(1);
+    run_cycles(3000);
+    for (int k = 0; k < 6; k++) begin
+      fill_rows(1);
+      make_schedule(3, 2000 + 500 * k, 80, 3 * k + 1, 2);
+      if (k % 2 == 1) begin
+        for (int d = 0; d < NUM_DESTS; d++) sh_remap[d] = (d + k) % NUM_DESTS;
+      end
+      // some commits land just inside the lead and apply one boundary later
+      run_cycles($urandom_range(100, 1500));
+      commit((k % 2 == 1) ? 3 : 1);
+      run_cycles(4000);
+      if (csr_commit_pending != 0) fail("commit still pending after two slots");
+    end
+    make_schedule(0, 2000, 100, 0, 0);
+    commit(1);
+    run_cycles(6000);
+    if (sched_running || ref_running) fail("schedule still running after NUM_SLOTS 0");
+    if (commits_seen < 8) fail($sformatf("%0d commits seen", commits_seen));
+    if (commit_slots < 6) fail($sformatf("%0d slots began with a schedule commit, expected 6", commit_slots));
+    finish_scenario();
+  endtask
+
+  // duplicate rows, the lowest uplink serves
+  task automatic scen_dup();
+    scen_name = "dup_row";
+    reset_all();
+    fill_rows(3);
+    make_schedule(2, 3000, 100, 0, P);
+    sh_dest[0][1] = sh_dest[0][0];
+    sh_remap[sh_dest[1][2]] = sh_dest[1][0];
+    commit(2);
+    run_cycles(20);
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(30000);
+    if (dup_seen[1] == 0 || dup_seen[2] == 0) fail("no duplicate row events");
+    finish_scenario();
+  endtask
+
+  // starvation to the packet path, deficit round robin there, and handback
+  task automatic scen_pkt();
+    real ratio;
+    scen_name = "packet_path";
+    reset_all();
+    csr_starve_ns[2*NS_W+:NS_W] = 1500;
+    csr_starve_ns[6*NS_W+:NS_W] = 1500;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd9216;
+    csr_quantum[6*QUANTUM_W+:QUANTUM_W] = 16'd4608;
+    for (int r = 10; r < 14; r++) begin
+      for (int k = 0; k < 150; k++) begin
+        add_frame(r, 2, 1000);
+        add_frame(r, 6, 1000);
+      end
+    end
+    for (int k = 0; k < 20; k++) add_frame(1, 0, 500);
+    make_schedule(1, 5000, 100, 1, 0);
+    for (int u = 0; u < P; u++) sh_valid[0][u] = (u == 0);
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(30000);
+    ratio = real'(bytes_by_class[PKT_OUTPUT][2]) / real'((bytes_by_class[PKT_OUTPUT][6] > 0) ?
+                                                            bytes_by_class[PKT_OUTPUT][6] : 1);
+    $display("  packet_path: %0d VOQs starved, class bytes %0d and %0d, ratio %f", starved_seen,
+             bytes_by_class[PKT_OUTPUT][2], bytes_by_class[PKT_OUTPUT][6], ratio);
+    if (starved_seen < 8) fail($sformatf("%0d VOQs moved to the packet path, expected 8", starved_seen));
+    if (ratio < 1.8 || ratio > 2.2) fail($sformatf("packet-path DRR ratio %f, expected 2.0 within 10%%", ratio));
+    // hand rows 10 and 11 back to uplinks 1 and 2
+    make_schedule(2, 5000, 100, 1, 0);
+    for (int s = 0; s < 2; s++) begin
+      for (int u = 0; u < P; u++) sh_valid[s][u] = (u < 3);
+      sh_dest[s][0] = 1;
+      sh_dest[s][1] = 10;
+      sh_dest[s][2] = 11;
+    end
+    commit(1);
+    run_cycles(20000);
+    if (starts_by_class[1][2] == 0 || starts_by_class[2][6] == 0) fail("handed-back rows not served by the uplinks");
+    finish_scenario();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    total_pass = 0;
+    total_fail = 0;
+    scen_basic("basic", 0, 0, 1'b0);
+    scen_basic("stall_and_down", 15, 30, 1'b0);
+    scen_basic("late_sink", 0, 0, 1'b1);
+    scen_prio();
+    scen_short_slot();
+    scen_commit();
+    scen_dup();
+    scen_pkt();
+    $display("%0d passed, %0d failed", total_pass, total_fail);
+    if (total_fail != 0) $error("drain unit test failed");
+    $finish;
+  end
+
+endmodule
