@@ -3,7 +3,8 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 NPROC := $(shell nproc)
-BUILD := build
+BUILD ?= build
+export BUILD
 
 include syn/asap7.mk
 include tools/tools.mk
@@ -80,12 +81,12 @@ $(BUILD)/lint/slang-sva-%.ok:
 	@touch $@
 
 $(BUILD)/lint/slang-tb.ok:
-	slang -Werror -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
+	slang -Werror --timescale 1ns/1ps -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
 	  > $(BUILD)/lint/slang-tb.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-unit-%.ok:
-	slang -Werror +incdir+rtl/include -f dv/unit/$*/files.f --top tb_htm_$* \
+	slang -Werror --timescale 1ns/1ps +incdir+rtl/include -f dv/unit/$*/files.f --top tb_htm_$* \
 	  > $(BUILD)/lint/slang-unit-$*.log 2>&1
 	@touch $@
 
@@ -121,7 +122,7 @@ test-one:
 
 # $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state
 vl_build = verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include $(LINT_VLT) $(1) --top-module $(2) $(3) \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps +incdir+rtl/include $(LINT_VLT) $(1) --top-module $(2) $(3) \
   --Mdir $(4) -j 4
 # $(call vl_run,MODEL,SEED,PLUSARGS)
 vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) $(3)

@@ -16,7 +16,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
-WORK = "build/mutants"
+WORK = os.path.join(os.environ.get("BUILD", "build"), "mutants")
 DRAWN = 30
 UNIT_DIRS = ["ing", "adm", "buf", "qm", "rd", "sched", "drain", "csr"]
 LINKED = ["dv", "lint", "scripts", "tools", "syn", "Makefile"]
@@ -108,9 +108,9 @@ def workspace(name):
 
 
 def run_test(root, test):
-    result = subprocess.run(["make", "--no-print-directory", "test-one", f"RUN={test}"], cwd=root,
+    result = subprocess.run(["make", "--no-print-directory", "test-one", f"RUN={test}", "BUILD=build"], cwd=root,
                             capture_output=True, text=True)
-    status = os.path.join(root, "build/test/run", f"{test}.status")
+    status = os.path.join(root, "build", "test", "run", f"{test}.status")
     if not os.path.isfile(status):
         return "FAIL", result.stdout[-300:] + result.stderr[-300:]
     verdict, _, detail = open(status).read().strip().split("\t")

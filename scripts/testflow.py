@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 
-BUILD = "build/test"
+BUILD = os.path.join(os.environ.get("BUILD", "build"), "test")
 TOP_FILES = "-f rtl/htm.f {sva} -f dv/tb/tb.f"
 PASS_LINE = re.compile(r"\b([0-9]+) passed, 0 failed\b")
 FAIL_COUNT = re.compile(r"\b[0-9]+ passed, [1-9][0-9]* failed\b")
