@@ -10,10 +10,10 @@ TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
 
 # SIMULATION
 # $(call sim_run,FILES,TOP,SEED,PARAMS,PLUSARGS): compile and run one test, four-state
-sim_run = $(POPPY) sim +incdir+rtl/include $(1) --top $(2) --seed $(3) $(4) $(5)
+sim_run = $(POPPY) sim --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) --seed $(3) $(4) $(5)
 
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
-sim_lint = $(POPPY) sim --lint-only +incdir+rtl/include $(1) --top $(2) $(3)
+sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
 
 # ELABORATION CHECK
 # Macros are black boxes, declared by their simulation models.
