@@ -20,6 +20,7 @@ module htm_ram_1r1w_tiles #(
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * MACRO_WIDTH;
+  localparam ROW_SLOTS = 1 << ROW_W;  // the row mux spans every code of the row select
 
   // ADDRESS SPLIT
   wire [MACRO_ADDR_W-1:0] tile_wr_addr;
@@ -58,7 +59,7 @@ module htm_ram_1r1w_tiles #(
 
   // MACRO ARRAY
   wire [PAD_W-1:0] tile_wr_data;
-  wire [PAD_W-1:0] tile_rd_data [0:ROWS-1];
+  wire [PAD_W-1:0] tile_rd_data [0:ROW_SLOTS-1];
 
   generate
     if (PAD_W > WIDTH) begin : g_pad
@@ -71,6 +72,10 @@ module htm_ram_1r1w_tiles #(
   genvar row;
   genvar col;
   generate
+    for (row = ROWS; row < ROW_SLOTS; row = row + 1) begin : g_no_row
+      assign tile_rd_data[row] = {PAD_W{1'b0}};
+    end
+
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [ROW_W-1:0] ROW_ID = row;
 

@@ -19,6 +19,7 @@ module htm_ram_sp_tiles #(
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * MACRO_WIDTH;
+  localparam ROW_SLOTS = 1 << ROW_W;  // the row mux spans every code of the row select
 
   // ADDRESS SPLIT
   wire [MACRO_ADDR_W-1:0] tile_addr;
@@ -49,7 +50,7 @@ module htm_ram_sp_tiles #(
 
   // MACRO ARRAY
   wire [PAD_W-1:0] tile_wdata;
-  wire [PAD_W-1:0] tile_rdata [0:ROWS-1];
+  wire [PAD_W-1:0] tile_rdata [0:ROW_SLOTS-1];
 
   generate
     if (PAD_W > WIDTH) begin : g_pad
@@ -62,6 +63,10 @@ module htm_ram_sp_tiles #(
   genvar row;
   genvar col;
   generate
+    for (row = ROWS; row < ROW_SLOTS; row = row + 1) begin : g_no_row
+      assign tile_rdata[row] = {PAD_W{1'b0}};
+    end
+
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [ROW_W-1:0] ROW_ID = row;
 
