@@ -1,0 +1,176 @@
+module htm_qm_sva #(
+    parameter NUM_PORTS = 8,
+    parameter NUM_DESTS = 64,
+    parameter NUM_CELLS = 32768,
+    parameter NUM_BANKS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] ing_qm_enq_valid,
+    input logic [NUM_PORTS*($clog2(NUM_DESTS)+3)-1:0] ing_qm_enq_voq,
+    input logic [NUM_PORTS-1:0] qm_ing_enq_ready,
+    input logic [NUM_PORTS:0] drn_qm_disp_valid,
+    input logic [(NUM_PORTS+1)*($clog2(NUM_DESTS)+3)-1:0] drn_qm_disp_voq,
+    input logic [NUM_PORTS:0] qm_drn_disp_ready,
+    input logic drn_qm_rst_valid,
+    input logic [$clog2(NUM_DESTS)+2:0] drn_qm_rst_voq,
+    input logic qm_drn_rst_ready,
+    input logic [NUM_PORTS:0] tbl_walk_valid,
+    input logic tbl_phase_q,
+    input logic [NUM_DESTS*8-1:0] ent_hv,
+    input logic [NUM_DESTS*8-1:0] ent_nv,
+    input logic [NUM_DESTS*8-1:0] ent_nf,
+    input logic [(NUM_PORTS+2)/2-1:0] disp_fire,
+    input logic [(NUM_PORTS+2)/2*($clog2(NUM_DESTS)+3)-1:0] disp_voq,
+    input logic [NUM_PORTS:0] ret_valid,
+    input logic [(NUM_PORTS+1)*($clog2(NUM_DESTS)+3)-1:0] ret_voq,
+    input logic [NUM_PORTS:0] fetch_start,
+    input logic [NUM_PORTS:0] fetch_busy_next,
+    input logic wq_stall_next
+);
+
+  `include "htm_defs.vh"
+
+  localparam P = NUM_PORTS;
+  localparam O = NUM_OUTPUTS;
+  localparam DISP_LANES = (O + 1) / 2;
+
+  // HANDSHAKES
+  genvar g;
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_port
+      a_enq_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ing_qm_enq_valid[g] && !qm_ing_enq_ready[g] |=>
+          ing_qm_enq_valid[g] && $stable(
+          ing_qm_enq_voq[g*VOQ_W+:VOQ_W]
+      ))
+      else $error("enqueue of port %0d dropped or changed before its transfer", g);
+
+      a_enq_phase :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          qm_ing_enq_ready[g] |-> (tbl_phase_q == (g % 2 == 1)))
+      else $error("port %0d ready outside its cycle", g);
+    end
+
+    for (g = 0; g < O; g = g + 1) begin : g_out
+      a_disp_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          drn_qm_disp_valid[g] && !qm_drn_disp_ready[g] |=>
+          drn_qm_disp_valid[g] && $stable(
+          drn_qm_disp_voq[g*VOQ_W+:VOQ_W]
+      ))
+      else $error("dispatch of output %0d dropped or changed before its transfer", g);
+
+      a_disp_phase :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          qm_drn_disp_ready[g] |-> (tbl_phase_q == (g % 2 == 1)))
+      else $error("output %0d ready outside its cycle", g);
+
+      a_walk_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tbl_walk_valid[g] == (drn_qm_disp_valid[g] && qm_drn_disp_ready[g]))
+      else $error("walker hand-off of output %0d does not match the dispatch transfer", g);
+
+      // Ready waits for the output's descriptor fetch.
+      a_fetch_one :
+      assert property (@(posedge clk) disable iff (!rst_n) fetch_start[g] |=> !qm_drn_disp_ready[g])
+      else $error("output %0d ready while its fetch is waiting", g);
+
+      a_fetch_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fetch_busy_next[g] |=> !qm_drn_disp_ready[g])
+      else $error("output %0d ready with a fetch outstanding", g);
+
+      a_accept_two :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          drn_qm_disp_valid[g] && (tbl_phase_q != (g % 2 == 1)) && !fetch_busy_next[g] |=>
+          qm_drn_disp_ready[g])
+      else $error("dispatch of output %0d not accepted within two cycles", g);
+    end
+
+    for (g = 0; g < DISP_LANES; g = g + 1) begin : g_lane
+      wire [VOQ_W-1:0] lane_voq = disp_voq[g*VOQ_W+:VOQ_W];
+      reg lane_ret;
+      integer r;
+      always @* begin
+        lane_ret = 1'b0;
+        for (r = 0; r < O; r = r + 1) begin
+          if (ret_valid[r] && (ret_voq[r*VOQ_W+:VOQ_W] == lane_voq)) lane_ret = 1'b1;
+        end
+      end
+
+      a_disp_nonempty :
+      assert property (@(posedge clk) disable iff (!rst_n) disp_fire[g] |-> ent_hv[lane_voq])
+      else $error("dispatch lane %0d took from empty VOQ %0d", g, lane_voq);
+
+      a_disp_fetched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          disp_fire[g] && ent_nv[lane_voq] && !ent_nf[lane_voq] |-> lane_ret)
+      else $error("dispatch lane %0d promoted an unfetched descriptor of VOQ %0d", g, lane_voq);
+
+      if (g > 0) begin : g_pair
+        integer k;
+        reg clash;
+        always @* begin
+          clash = 1'b0;
+          for (k = 0; k < g; k = k + 1) begin
+            if (disp_fire[k] && (disp_voq[k*VOQ_W+:VOQ_W] == lane_voq)) clash = 1'b1;
+          end
+        end
+        a_disp_single :
+        assert property (@(posedge clk) disable iff (!rst_n) disp_fire[g] |-> !clash)
+        else $error("two dispatches met on VOQ %0d", lane_voq);
+      end
+    end
+  endgenerate
+
+  // RESTORE
+  a_rst_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_qm_rst_valid && !qm_drn_rst_ready |=> drn_qm_rst_valid && $stable(
+      drn_qm_rst_voq
+  ))
+  else $error("restore dropped or changed before its transfer");
+
+  a_rst_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_stall_next |=> !qm_drn_rst_ready)
+  else $error("restore ready while frame-link writes are backed up");
+
+  // TABLE INVARIANTS
+  a_next_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_nv & ~ent_hv) == '0)
+  else $error("a VOQ holds a frame behind an empty head");
+
+endmodule
+
+bind htm_qm_table htm_qm_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_qm_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ing_qm_enq_valid (ing_qm_enq_valid),
+    .ing_qm_enq_voq   (ing_qm_enq_voq),
+    .qm_ing_enq_ready (qm_ing_enq_ready),
+    .drn_qm_disp_valid(drn_qm_disp_valid),
+    .drn_qm_disp_voq  (drn_qm_disp_voq),
+    .qm_drn_disp_ready(qm_drn_disp_ready),
+    .drn_qm_rst_valid (drn_qm_rst_valid),
+    .drn_qm_rst_voq   (drn_qm_rst_voq),
+    .qm_drn_rst_ready (qm_drn_rst_ready),
+    .tbl_walk_valid   (tbl_walk_valid),
+    .tbl_phase_q      (tbl_phase_q),
+    .ent_hv           (ent_hv),
+    .ent_nv           (ent_nv),
+    .ent_nf           (ent_nf),
+    .disp_fire        (disp_fire),
+    .disp_voq         (disp_voq),
+    .ret_valid        (ret_valid),
+    .ret_voq          (ret_voq),
+    .fetch_start      (fetch_start),
+    .fetch_busy_next  (fetch_busy_next),
+    .wq_stall_next    (wq_stall_next)
+);

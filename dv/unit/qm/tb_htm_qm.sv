@@ -1,0 +1,899 @@
+`timescale 1ns / 1ps
+
+module tb;
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
+  parameter RANDOM_CYCLES = 6000;
+
+  `include "htm_defs.vh"
+
+  localparam P = NUM_PORTS;
+  localparam O = NUM_OUTPUTS;
+  localparam VIEW_LAG = 2;
+  localparam NEXT_HIDE_MAX = 12;  // cycles a fetched slot may stay hidden from the view
+  localparam HOT_ROWS = (2 * O < NUM_DESTS) ? 2 * O : NUM_DESTS;
+
+  // FRAMES
+  class frame_t;
+    int id;
+    int port;
+    int voq;
+    int len;
+    int ncells;
+    int cells[$];
+    int seq;
+    int out;
+    int retire_at;
+    bit started;
+    int cells_seen;
+    int links_left;
+    bit discard;
+
+    function logic [DESC_W-1:0] desc();
+      logic [DESC_W-1:0] d;
+      d = '0;
+      d[DESC_FIRST_LSB+:CELL_W] = cells[0];
+      d[DESC_SECOND_LSB+:CELL_W] = (ncells > 1) ? cells[1] : 0;
+      d[DESC_LEN_LSB+:LEN_W] = len;
+      d[DESC_PORT_LSB+:PORT_W] = port;
+      return d;
+    endfunction
+  endclass
+
+  // CLOCK, RESET, TIME
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cyc = 0;
+  always #1 clk = ~clk;
+
+  logic [TIME_W-1:0] timebase_ns = '0;
+
+  // DUT PORTS
+  logic [P-1:0] ing_qm_link_valid;
+  logic [P*CELL_W-1:0] ing_qm_link_cell;
+  logic [P*CELL_W-1:0] ing_qm_link_next;
+  wire [P-1:0] qm_ing_link_ready;
+  logic [P-1:0] ing_qm_enq_valid;
+  logic [P*VOQ_W-1:0] ing_qm_enq_voq;
+  logic [P*DESC_W-1:0] ing_qm_enq_desc;
+  wire [P-1:0] qm_ing_enq_ready;
+  logic [P-1:0] ing_qm_dis_valid;
+  logic [P*DESC_W-1:0] ing_qm_dis_desc;
+  logic [P*CLASS_W-1:0] ing_qm_dis_class;
+  wire [P-1:0] qm_ing_dis_ready;
+  wire qm_free_valid;
+  wire [CELL_W-1:0] qm_free_cell;
+  wire [PORT_W-1:0] qm_free_port;
+  wire [CLASS_W-1:0] qm_free_class;
+  logic ing_qm_free_ready;
+  logic [O-1:0] drn_qm_disp_valid;
+  logic [O*VOQ_W-1:0] drn_qm_disp_voq;
+  logic [O*SEQ_W-1:0] drn_qm_disp_seq;
+  wire [O-1:0] qm_drn_disp_ready;
+  wire [O*DESC_W-1:0] qm_drn_disp_desc;
+  logic [O*ROW_W-1:0] drn_qm_view_row;
+  wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
+  wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
+  wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
+  wire [NUM_VOQS-1:0] qm_nonempty;
+  logic [VOQ_W-1:0] drn_qm_scan_voq;
+  wire [STAMP_W-1:0] qm_drn_scan_stamp;
+  logic drn_qm_rst_valid;
+  logic [VOQ_W-1:0] drn_qm_rst_voq;
+  logic [DESC_W-1:0] drn_qm_rst_desc;
+  wire qm_drn_rst_ready;
+  logic [O-1:0] drn_close_req;
+  wire [O-1:0] qm_close_ack;
+  wire [O-1:0] qm_rd_req_valid;
+  wire [O*CELL_W-1:0] qm_rd_req_cell;
+  wire [O*META_W-1:0] qm_rd_req_meta;
+  logic [O-1:0] rd_qm_req_ready;
+  logic [O-1:0] rd_qm_busy_valid;
+  logic [O*SEQ_W-1:0] rd_qm_busy_seq;
+
+  htm_qm #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .timebase_ns           (timebase_ns),
+      .ing_qm_link_valid     (ing_qm_link_valid),
+      .ing_qm_link_cell      (ing_qm_link_cell),
+      .ing_qm_link_next      (ing_qm_link_next),
+      .qm_ing_link_ready     (qm_ing_link_ready),
+      .ing_qm_enq_valid      (ing_qm_enq_valid),
+      .ing_qm_enq_voq        (ing_qm_enq_voq),
+      .ing_qm_enq_desc       (ing_qm_enq_desc),
+      .qm_ing_enq_ready      (qm_ing_enq_ready),
+      .ing_qm_dis_valid      (ing_qm_dis_valid),
+      .ing_qm_dis_desc       (ing_qm_dis_desc),
+      .ing_qm_dis_class      (ing_qm_dis_class),
+      .qm_ing_dis_ready      (qm_ing_dis_ready),
+      .qm_free_valid         (qm_free_valid),
+      .qm_free_cell          (qm_free_cell),
+      .qm_free_port          (qm_free_port),
+      .qm_free_class         (qm_free_class),
+      .ing_qm_free_ready     (ing_qm_free_ready),
+      .drn_qm_disp_valid     (drn_qm_disp_valid),
+      .drn_qm_disp_voq       (drn_qm_disp_voq),
+      .drn_qm_disp_seq       (drn_qm_disp_seq),
+      .qm_drn_disp_ready     (qm_drn_disp_ready),
+      .qm_drn_disp_desc      (qm_drn_disp_desc),
+      .drn_qm_view_row       (drn_qm_view_row),
+      .qm_drn_view_head_valid(qm_drn_view_head_valid),
+      .qm_drn_view_head_len  (qm_drn_view_head_len),
+      .qm_drn_view_next_valid(qm_drn_view_next_valid),
+      .qm_drn_view_next_len  (qm_drn_view_next_len),
+      .qm_nonempty           (qm_nonempty),
+      .drn_qm_scan_voq       (drn_qm_scan_voq),
+      .qm_drn_scan_stamp     (qm_drn_scan_stamp),
+      .drn_qm_rst_valid      (drn_qm_rst_valid),
+      .drn_qm_rst_voq        (drn_qm_rst_voq),
+      .drn_qm_rst_desc       (drn_qm_rst_desc),
+      .qm_drn_rst_ready      (qm_drn_rst_ready),
+      .drn_close_req         (drn_close_req),
+      .qm_close_ack          (qm_close_ack),
+      .qm_rd_req_valid       (qm_rd_req_valid),
+      .qm_rd_req_cell        (qm_rd_req_cell),
+      .qm_rd_req_meta        (qm_rd_req_meta),
+      .rd_qm_req_ready       (rd_qm_req_ready),
+      .rd_qm_busy_valid      (rd_qm_busy_valid),
+      .rd_qm_busy_seq        (rd_qm_busy_seq)
+  );
+
+  // CHECK COUNTS
+  int n_pass = 0;
+  int n_fail = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      $error("FAIL cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // CELL POOL
+  int free_cells  [$];
+  int next_id = 0;
+
+  function automatic int alloc_cell();
+    int k;
+    int c;
+    k = $urandom_range(free_cells.size() - 1);
+    c = free_cells[k];
+    free_cells[k] = free_cells[free_cells.size()-1];
+    void'(free_cells.pop_back());
+    return c;
+  endfunction
+
+  function automatic void release_frame(frame_t f);
+    foreach (f.cells[k]) free_cells.push_back(f.cells[k]);
+  endfunction
+
+  function automatic int voq_of(int row, int cls);
+    return row * NUM_CLASSES + cls;
+  endfunction
+
+  function automatic int owner_of(int voq);
+    return (voq / NUM_CLASSES) % O;
+  endfunction
+
+  function automatic frame_t new_frame(int port, int voq, int len);
+    frame_t f;
+    f = new();
+    f.id = next_id++;
+    f.port = port;
+    f.voq = voq;
+    f.len = len;
+    f.ncells = (len + CELL_BYTES - 1) / CELL_BYTES;
+    for (int k = 0; k < f.ncells; k++) f.cells.push_back(alloc_cell());
+    f.links_left = (f.ncells > 2) ? f.ncells - 2 : 0;
+    f.out = -1;
+    return f;
+  endfunction
+
+  function automatic int rand_len();
+    int r;
+    r = $urandom_range(99);
+    if (r < 50) return $urandom_range(MIN_FRAME, 256);
+    if (r < 90) return $urandom_range(257, 1518);
+    return $urandom_range(1519, MAX_FRAME);
+  endfunction
+
+  // REFERENCE QUEUES
+  frame_t model_q[NUM_VOQS][$];
+  int model_stamp[NUM_VOQS];
+  int rst_pending[NUM_VOQS];
+
+  // DRIVER QUEUES
+  frame_t enq_todo[P][$];  // frames in enqueue order per port
+  int enq_at[P][$];  // earliest cycle of each
+  frame_t enq_cur[P];
+  int disp_todo[O][$];  // directed dispatches, VOQ per entry
+  int disp_at[O][$];
+  bit disp_on[O];
+  int disp_cur_voq[O];
+  int disp_seq[O];
+  frame_t outstanding[O][$];  // dispatched and not retired
+  int last_disp_cyc[O];
+  int disp_gap_max[O];
+  frame_t rst_todo[$];
+  bit enq_fired[P];  // transfers seen at the last edge
+  bit disp_fired[O];
+  bit rst_fired;
+  int rst_at[$];
+  frame_t rst_cur;
+  bit rand_enq = 0;
+  bit rand_disp = 0;
+  bit rand_rewind = 0;
+  bit hold_retire = 0;
+  bit closing[O];
+  int enq_total = 0;
+  int retire_total = 0;
+  int restore_total = 0;
+
+  // COVERAGE OF THE DIRECTED CASES
+  int cov_only_and_splice = 0;
+  int cov_splice_in_flight = 0;
+  int cov_splice_on_next = 0;
+  int cov_two_ports = 0;
+  int cov_rst_empty = 0;
+  int cov_rst_nonempty = 0;
+  int cov_rst_cancel = 0;
+  int cov_disp_and_rst = 0;
+
+  // VIEW HISTORY
+  bit snap_hv[VIEW_LAG+1][O][NUM_CLASSES];
+  int snap_hlen[VIEW_LAG+1][O][NUM_CLASSES];
+  bit snap_nv[VIEW_LAG+1][O][NUM_CLASSES];
+  int snap_nlen[VIEW_LAG+1][O][NUM_CLASSES];
+  bit snap_ne[VIEW_LAG+1][NUM_VOQS];
+  int next_hidden[O][NUM_CLASSES];
+  bit scan_expect_valid = 0;
+  int scan_expect = 0;
+  int scan_voq_prev = 0;
+
+  function automatic int now_stamp();
+    return int'(timebase_ns[STAMP_SHIFT+:STAMP_W]);
+  endfunction
+
+  // SAMPLE AND MODEL
+  // All checks sample the values of the cycle that ends at this edge.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sample_cycle();
+    end
+    cyc <= cyc + 1;
+  end
+
+  task automatic sample_cycle();
+    int slot;
+    int enq_voq_seen[$];
+    int enq_count[int];
+    bit disp_hit[int];
+    slot = cyc % (VIEW_LAG + 1);
+
+    // views, nonempty and scan against the table of VIEW_LAG cycles ago
+    if (cyc > VIEW_LAG + 4) begin
+      int old;
+      old = (cyc - VIEW_LAG) % (VIEW_LAG + 1);
+      for (int o = 0; o < O; o++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          int b;
+          b = o * NUM_CLASSES + c;
+          check(qm_drn_view_head_valid[b] == snap_hv[old][o][c], $sformatf(
+                "view head_valid of output %0d class %0d is %0d, model %0d",
+                o,
+                c,
+                qm_drn_view_head_valid[b],
+                snap_hv[old][o][c]
+                ));
+          if (snap_hv[old][o][c]) begin
+            check(qm_drn_view_head_len[b*LEN_W+:LEN_W] == snap_hlen[old][o][c], $sformatf(
+                  "view head_len of output %0d class %0d is %0d, model %0d",
+                  o,
+                  c,
+                  qm_drn_view_head_len[b*LEN_W+:LEN_W],
+                  snap_hlen[old][o][c]
+                  ));
+          end
+          if (qm_drn_view_next_valid[b]) begin
+            check(snap_nv[old][o][c], $sformatf(
+                  "view next_valid of output %0d class %0d with one frame", o, c));
+            check(qm_drn_view_next_len[b*LEN_W+:LEN_W] == snap_nlen[old][o][c], $sformatf(
+                  "view next_len of output %0d class %0d is %0d, model %0d",
+                  o,
+                  c,
+                  qm_drn_view_next_len[b*LEN_W+:LEN_W],
+                  snap_nlen[old][o][c]
+                  ));
+            next_hidden[o][c] = 0;
+          end else if (snap_nv[old][o][c]) begin
+            next_hidden[o][c]++;
+            if (next_hidden[o][c] > NEXT_HIDE_MAX) begin
+              check(0, $sformatf(
+                    "frame behind the head of output %0d class %0d hidden for %0d cycles",
+                    o,
+                    c,
+                    next_hidden[o][c]
+                    ));
+              next_hidden[o][c] = 0;
+            end
+          end else begin
+            next_hidden[o][c] = 0;
+          end
+        end
+      end
+      for (int v = 0; v < NUM_VOQS; v++) begin
+        if (qm_nonempty[v] != snap_ne[old][v]) begin
+          check(0, $sformatf(
+                "qm_nonempty[%0d] is %0d, model %0d", v, qm_nonempty[v], snap_ne[old][v]));
+        end
+      end
+      n_pass++;
+      if (scan_expect_valid) begin
+        check(
+            qm_drn_scan_stamp == scan_expect[STAMP_W-1:0], $sformatf(
+            "scan stamp of VOQ %0d is %0d, model %0d", scan_voq_prev, qm_drn_scan_stamp, scan_expect
+            ));
+      end
+    end
+
+    // the scan answers next cycle with the table as it stands now
+    scan_voq_prev = drn_qm_scan_voq;
+    scan_expect_valid = (model_q[drn_qm_scan_voq].size() > 0);
+    scan_expect = model_stamp[drn_qm_scan_voq];
+
+    // coverage of collisions, seen on the table state before this edge
+    for (int p = 0; p < P; p++) begin
+      if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) begin
+        int v;
+        v = ing_qm_enq_voq[p*VOQ_W+:VOQ_W];
+        enq_voq_seen.push_back(v);
+        enq_count[v] = enq_count.exists(v) ? enq_count[v] + 1 : 1;
+        if (dut.u_table.ent_nv[v] && !dut.u_table.ent_nf[v]) cov_splice_in_flight++;
+        if (dut.u_table.ent_nv[v] && dut.u_table.ent_nf[v] &&
+            dut.u_table.ent_tail[v*CELL_W+:CELL_W] ==
+            dut.u_table.ent_next[v*DESC_W+DESC_FIRST_LSB+:CELL_W])
+          cov_splice_on_next++;
+      end
+    end
+    foreach (enq_count[v]) if (enq_count[v] > 1) cov_two_ports++;
+    for (int k = 0; k < O; k++) begin
+      if (dut.u_table.u_flink.fl_rst_hit[k] &&
+          (dut.u_table.u_flink.fl_req_q[k] || dut.u_table.u_flink.fl_ret_q[k]))
+        cov_rst_cancel++;
+    end
+
+    // dequeues first
+    for (int o = 0; o < O; o++) begin
+      check(dut.tbl_walk_valid[o] == (drn_qm_disp_valid[o] && qm_drn_disp_ready[o]), $sformatf(
+            "walker hand-off of output %0d differs from the transfer", o));
+      disp_fired[o] = drn_qm_disp_valid[o] && qm_drn_disp_ready[o];
+      if (drn_qm_disp_valid[o] && qm_drn_disp_ready[o]) begin
+        int v;
+        frame_t f;
+        v = drn_qm_disp_voq[o*VOQ_W+:VOQ_W];
+        disp_hit[v] = 1;
+        if (model_q[v].size() == 0) begin
+          check(0, $sformatf("output %0d dispatched empty VOQ %0d", o, v));
+        end else begin
+          f = model_q[v].pop_front();
+          check(qm_drn_disp_desc[o*DESC_W+:DESC_W] == f.desc(), $sformatf(
+                "output %0d VOQ %0d dispatched %h, model frame %0d is %h",
+                o,
+                v,
+                qm_drn_disp_desc[o*DESC_W+:DESC_W],
+                f.id,
+                f.desc()
+                ));
+          check(
+              dut.tbl_walk_desc[o*DESC_W+:DESC_W] == f.desc() &&
+                dut.tbl_walk_voq[o*VOQ_W+:VOQ_W] == v &&
+                dut.tbl_walk_seq[o*SEQ_W+:SEQ_W] == drn_qm_disp_seq[o*SEQ_W+:SEQ_W],
+              $sformatf("walker hand-off of output %0d carries the wrong frame", o));
+          if (model_q[v].size() == 0 && enq_count.exists(v)) cov_only_and_splice++;
+          f.seq = drn_qm_disp_seq[o*SEQ_W+:SEQ_W];
+          f.out = o;
+          f.retire_at = hold_retire ? 32'h7fffffff : cyc + $urandom_range(2, 40);
+          outstanding[o].push_back(f);
+          model_stamp[v] = now_stamp();
+          if (last_disp_cyc[o] >= 0 && cyc - last_disp_cyc[o] > disp_gap_max[o])
+            disp_gap_max[o] = cyc - last_disp_cyc[o];
+          last_disp_cyc[o] = cyc;
+        end
+        disp_seq[o]++;
+      end
+    end
+
+    // then the restore
+    rst_fired = drn_qm_rst_valid && qm_drn_rst_ready;
+    if (drn_qm_rst_valid && qm_drn_rst_ready) begin
+      frame_t f;
+      f = rst_cur;
+      check(drn_qm_rst_voq == f.voq, "restore carries the wrong VOQ");
+      if (model_q[f.voq].size() == 0) begin
+        cov_rst_empty++;
+        model_stamp[f.voq] = now_stamp();
+      end else begin
+        cov_rst_nonempty++;
+      end
+      if (disp_hit.exists(f.voq)) cov_disp_and_rst++;
+      model_q[f.voq].push_front(f);
+      rst_pending[f.voq]--;
+      for (int k = 0; k < outstanding[f.out].size(); k++) begin
+        if (outstanding[f.out][k] == f) begin
+          outstanding[f.out].delete(k);
+          break;
+        end
+      end
+      f.out = -1;
+      restore_total++;
+    end
+
+    // then enqueues in port order
+    for (int p = 0; p < P; p++) begin
+      enq_fired[p] = ing_qm_enq_valid[p] && qm_ing_enq_ready[p];
+      if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) begin
+        frame_t f;
+        f = enq_cur[p];
+        check(ing_qm_enq_voq[p*VOQ_W+:VOQ_W] == f.voq, "enqueue carries the wrong VOQ");
+        if (model_q[f.voq].size() == 0) model_stamp[f.voq] = now_stamp();
+        model_q[f.voq].push_back(f);
+        enq_total++;
+      end
+    end
+
+    // snapshot of the table at the end of this cycle
+    for (int o = 0; o < O; o++) begin
+      int row;
+      row = drn_qm_view_row[o*ROW_W+:ROW_W];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int v;
+        v = voq_of(row, c);
+        snap_hv[slot][o][c] = (model_q[v].size() > 0);
+        snap_hlen[slot][o][c] = (model_q[v].size() > 0) ? model_q[v][0].len : 0;
+        snap_nv[slot][o][c] = (model_q[v].size() > 1);
+        snap_nlen[slot][o][c] = (model_q[v].size() > 1) ? model_q[v][1].len : 0;
+      end
+    end
+    for (int v = 0; v < NUM_VOQS; v++) snap_ne[slot][v] = (model_q[v].size() > 0);
+
+    // retire dispatched frames in order
+    for (int o = 0; o < O; o++) begin
+      while (outstanding[o].size() > 0 && outstanding[o][0].retire_at <= cyc) begin
+        frame_t f;
+        f = outstanding[o].pop_front();
+        release_frame(f);
+        retire_total++;
+      end
+    end
+  endtask
+
+  // DRIVE
+  // Inputs change on the falling edge, so every edge samples settled values.
+  always @(negedge clk) begin
+    timebase_ns <= TIME_W'((64'(cyc) * 25) / 12);
+    if (!rst_n) begin
+      idle_inputs();
+    end else begin
+      drive_cycle();
+    end
+  end
+
+  task automatic idle_inputs();
+    ing_qm_link_valid <= '0;
+    ing_qm_link_cell <= '0;
+    ing_qm_link_next <= '0;
+    ing_qm_enq_valid <= '0;
+    ing_qm_enq_voq <= '0;
+    ing_qm_enq_desc <= '0;
+    ing_qm_dis_valid <= '0;
+    ing_qm_dis_desc <= '0;
+    ing_qm_dis_class <= '0;
+    ing_qm_free_ready <= 1'b1;
+    drn_qm_disp_valid <= '0;
+    drn_qm_disp_voq <= '0;
+    drn_qm_disp_seq <= '0;
+    drn_qm_view_row <= '0;
+    drn_qm_scan_voq <= '0;
+    drn_qm_rst_valid <= 1'b0;
+    drn_qm_rst_voq <= '0;
+    drn_qm_rst_desc <= '0;
+    drn_close_req <= '0;
+    rd_qm_req_ready <= '1;
+    rd_qm_busy_valid <= '0;
+    rd_qm_busy_seq <= '0;
+  endtask
+
+  function automatic bit owns_restore(int o);
+    foreach (rst_todo[k]) if (rst_todo[k].out == o) return 1;
+    if (drn_qm_rst_valid && rst_cur != null && rst_cur.out == o) return 1;
+    return 0;
+  endfunction
+
+  task automatic drive_cycle();
+    // enqueues
+    for (int p = 0; p < P; p++) begin
+      if (ing_qm_enq_valid[p] && !enq_fired[p]) begin
+        // hold
+      end else begin
+        ing_qm_enq_valid[p] <= 1'b0;
+        if (enq_todo[p].size() > 0 && enq_at[p][0] <= cyc) begin
+          enq_cur[p] = enq_todo[p].pop_front();
+          void'(enq_at[p].pop_front());
+          ing_qm_enq_valid[p] <= 1'b1;
+          ing_qm_enq_voq[p*VOQ_W+:VOQ_W] <= enq_cur[p].voq;
+          ing_qm_enq_desc[p*DESC_W+:DESC_W] <= enq_cur[p].desc();
+        end
+      end
+    end
+
+    // dispatches
+    for (int o = 0; o < O; o++) begin
+      if (closing[o] && !owns_restore(o) && !(drn_qm_disp_valid[o])) closing[o] = 0;
+      if (drn_qm_disp_valid[o] && !disp_fired[o]) begin
+        // hold
+      end else begin
+        int v;
+        v = -1;
+        drn_qm_disp_valid[o] <= 1'b0;
+        if (disp_todo[o].size() > 0) begin
+          if (disp_at[o][0] <= cyc) begin
+            v = disp_todo[o].pop_front();
+            void'(disp_at[o].pop_front());
+          end
+        end else if (rand_disp && !closing[o] && outstanding[o].size() < DISP_MAX) begin
+          v = pick_voq(o);
+        end
+        if (v >= 0) begin
+          drn_qm_disp_valid[o] <= 1'b1;
+          drn_qm_disp_voq[o*VOQ_W+:VOQ_W] <= v;
+          drn_qm_disp_seq[o*SEQ_W+:SEQ_W] <= disp_seq[o];
+        end
+      end
+    end
+
+    // rewinds: the newest unretired frames of an output go back in reverse order
+    if (rand_rewind) begin
+      for (int o = 0; o < O; o++) begin
+        if (!closing[o] && !drn_qm_disp_valid[o] && outstanding[o].size() > 0 && $urandom_range(
+                199
+            ) == 0) begin
+          closing[o] = 1;
+          rewind(o, $urandom_range(1, outstanding[o].size()));
+        end
+      end
+    end
+
+    // restore
+    if (drn_qm_rst_valid && !rst_fired) begin
+      // hold
+    end else begin
+      drn_qm_rst_valid <= 1'b0;
+      if (rst_todo.size() > 0 && rst_todo[0].out >= 0 && rst_at[0] <= cyc) begin
+        rst_cur = rst_todo.pop_front();
+        void'(rst_at.pop_front());
+        drn_qm_rst_valid <= 1'b1;
+        drn_qm_rst_voq   <= rst_cur.voq;
+        drn_qm_rst_desc  <= rst_cur.desc();
+      end
+    end
+
+    // views and scan
+    for (int o = 0; o < O; o++) begin
+      drn_qm_view_row[o*ROW_W+:ROW_W] <= $urandom_range(HOT_ROWS - 1);
+    end
+    drn_qm_scan_voq <= $urandom_range(HOT_ROWS * NUM_CLASSES - 1);
+
+    if (rand_enq) random_arrivals();
+  endtask
+
+  function automatic int pick_voq(int o);
+    int cand[$];
+    for (int r = o; r < HOT_ROWS; r += O) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int v;
+        v = voq_of(r, c);
+        if (model_q[v].size() > 0 && rst_pending[v] == 0 && !(drn_qm_disp_valid[o]))
+          cand.push_back(v);
+      end
+    end
+    if (cand.size() == 0 || $urandom_range(3) == 0) return -1;
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  // Take the newest n outstanding frames of output o and queue their restores newest first.
+  function automatic void rewind(int o, int n);
+    for (int k = 0; k < n && outstanding[o].size() > 0; k++) begin
+      frame_t f;
+      f = outstanding[o].pop_back();
+      rst_pending[f.voq]++;
+      rst_todo.push_back(f);
+      rst_at.push_back(0);
+    end
+  endfunction
+
+  function automatic void random_arrivals();
+    for (int p = 0; p < P; p++) begin
+      if (enq_todo[p].size() < 2 && free_cells.size() > 4 * MAX_CELLS && $urandom_range(
+              2
+          ) == 0) begin
+        int v;
+        v = voq_of($urandom_range(HOT_ROWS - 1), $urandom_range(NUM_CLASSES - 1));
+        enq_todo[p].push_back(new_frame(p, v, rand_len()));
+        enq_at[p].push_back(0);
+      end
+    end
+  endfunction
+
+  // DIRECTED HELPERS
+  function automatic bit phase_now();
+    return dut.u_table.tbl_phase_q;
+  endfunction
+
+  // First cycle at or after 'from' whose parity is 'par'.
+  function automatic int slot_at(int from, int par);
+    int t;
+    t = from;
+    if (((phase_now() + t - cyc) & 1) != par) t++;
+    return t;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (guard < 2000 && (busy_drivers() || rst_todo.size() > 0 || drn_qm_rst_valid));
+    check(guard < 2000, "drivers did not finish");
+    wait_cycles(6);
+  endtask
+
+  function automatic bit busy_drivers();
+    for (int p = 0; p < P; p++) if (enq_todo[p].size() > 0 || ing_qm_enq_valid[p]) return 1;
+    for (int o = 0; o < O; o++) if (disp_todo[o].size() > 0 || drn_qm_disp_valid[o]) return 1;
+    return 0;
+  endfunction
+
+  task automatic put_frame(int p, int v, int at);
+    enq_todo[p].push_back(new_frame(p, v, rand_len()));
+    enq_at[p].push_back(at);
+  endtask
+
+  task automatic put_disp(int o, int v, int at);
+    disp_todo[o].push_back(v);
+    disp_at[o].push_back(at);
+  endtask
+
+  // Empty one VOQ through its owner and let the frames retire.
+  task automatic drain_voq(int v);
+    int o;
+    int n;
+    o = owner_of(v);
+    n = model_q[v].size();
+    for (int k = 0; k < n; k++) put_disp(o, v, 0);
+    wait_quiet();
+    check(model_q[v].size() == 0, $sformatf("VOQ %0d not drained", v));
+  endtask
+
+  task automatic release_outstanding();
+    for (int o = 0; o < O; o++) foreach (outstanding[o][k]) outstanding[o][k].retire_at = cyc;
+    wait_cycles(2);
+  endtask
+
+  // DIRECTED CASES
+  task automatic case_only_and_splice();
+    for (int k = 0; k < 4; k++) begin
+      int v;
+      int o;
+      int p;
+      int t;
+      v = voq_of(k % HOT_ROWS, k);
+      o = owner_of(v);
+      p = (o + 2 * k) % P;
+      if ((p % 2) != (o % 2)) p = (p + 1) % P;
+      put_frame(p, v, 0);
+      wait_quiet();
+      t = slot_at(cyc + 3, o % 2);
+      put_disp(o, v, t);
+      put_frame(p, v, t);
+      wait_quiet();
+      drain_voq(v);
+    end
+  endtask
+
+  task automatic case_splice_in_flight();
+    for (int depth = 1; depth <= 3; depth++) begin
+      for (int d = 0; d < 4; d++) begin
+        int v;
+        int o;
+        int p;
+        int t;
+        v = voq_of((depth + d) % HOT_ROWS, (depth * 3 + d) % NUM_CLASSES);
+        o = owner_of(v);
+        for (int k = 0; k <= depth; k++) put_frame(k % P, v, 0);
+        wait_quiet();
+        t = slot_at(cyc + 3, o % 2);
+        p = ((o + d) % 2 == 0) ? 2 * (d % (P / 2)) : 2 * (d % (P / 2)) + 1;
+        put_disp(o, v, t);
+        put_frame(p, v, t + d);
+        wait_quiet();
+        drain_voq(v);
+      end
+    end
+  endtask
+
+  task automatic case_two_ports();
+    for (int depth = 0; depth <= 2; depth++) begin
+      for (int with_disp = 0; with_disp < 2; with_disp++) begin
+        int v;
+        int o;
+        int t;
+        int par;
+        v = voq_of((depth + 2 * with_disp) % HOT_ROWS, 5 - depth);
+        o = owner_of(v);
+        for (int k = 0; k < depth; k++) put_frame(k, v, 0);
+        wait_quiet();
+        par = (with_disp && depth > 0) ? o % 2 : depth % 2;
+        t   = slot_at(cyc + 3, par);
+        for (int p = par; p < P; p += 2) put_frame(p, v, t);
+        if (with_disp && depth > 0) put_disp(o, v, t);
+        wait_quiet();
+        drain_voq(v);
+      end
+    end
+  endtask
+
+  task automatic case_restore();
+    hold_retire = 1;
+    for (int depth = 1; depth <= 4; depth++) begin
+      for (int taken = 1; taken <= depth; taken++) begin
+        for (int gap = 0; gap < 3; gap++) begin
+          int v;
+          int o;
+          int t;
+          v = voq_of((depth + taken) % HOT_ROWS, (gap + depth) % NUM_CLASSES);
+          o = owner_of(v);
+          for (int k = 0; k < depth; k++) put_frame(k % P, v, 0);
+          wait_quiet();
+          if (gap == 0) begin
+            // restore the frames one cycle after the last dispatch, its fetch still out
+            for (int k = 0; k < taken; k++) put_disp(o, v, 0);
+            for (int k = taken - 1; k >= 0; k--) begin
+              rst_pending[v]++;
+              rst_todo.push_back(model_q[v][k]);
+              rst_at.push_back(0);
+            end
+          end else begin
+            for (int k = 0; k < taken; k++) put_disp(o, v, 0);
+            wait_quiet();
+            rewind(o, taken);
+          end
+          wait_quiet();
+          check(model_q[v].size() == depth, $sformatf(
+                "restore left VOQ %0d with %0d frames", v, model_q[v].size()));
+          drain_voq(v);
+          release_outstanding();
+        end
+      end
+    end
+    hold_retire = 0;
+  endtask
+
+  task automatic case_back_to_back();
+    for (int k = 0; k < 3; k++) begin
+      int v;
+      int o;
+      v = voq_of(k % HOT_ROWS, 7 - k);
+      o = owner_of(v);
+      for (int n = 0; n < 10; n++) put_frame(n % P, v, 0);
+      wait_quiet();
+      last_disp_cyc[o] = -1;
+      disp_gap_max[o]  = 0;
+      for (int n = 0; n < 10; n++) put_disp(o, v, 0);
+      wait_quiet();
+      check(disp_gap_max[o] == 2, $sformatf(
+            "back-to-back dispatches of VOQ %0d on output %0d spaced up to %0d cycles",
+            v,
+            o,
+            disp_gap_max[o]
+            ));
+    end
+  endtask
+
+  task automatic case_random();
+    rand_enq = 1;
+    rand_disp = 1;
+    rand_rewind = 1;
+    wait_cycles(RANDOM_CYCLES);
+    rand_enq = 0;
+    rand_rewind = 0;
+    wait_quiet();
+    // let the drain empty everything
+    begin
+      int guard;
+      guard = 0;
+      while (guard < 20000 && (!all_empty() || rst_todo.size() > 0 || drn_qm_rst_valid)) begin
+        @(posedge clk);
+        guard++;
+      end
+    end
+    rand_disp = 0;
+    wait_quiet();
+    release_outstanding();
+  endtask
+
+  function automatic bit all_empty();
+    for (int v = 0; v < NUM_VOQS; v++) if (model_q[v].size() > 0) return 0;
+    return 1;
+  endfunction
+
+  // SEQUENCE
+  initial begin
+    for (int c = 0; c < NUM_CELLS; c++) free_cells.push_back(c);
+    for (int o = 0; o < O; o++) begin
+      disp_seq[o] = 0;
+      last_disp_cyc[o] = -1;
+      disp_gap_max[o] = 0;
+      closing[o] = 0;
+    end
+    for (int v = 0; v < NUM_VOQS; v++) begin
+      rst_pending[v] = 0;
+      model_stamp[v] = 0;
+    end
+    idle_inputs();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(4);
+
+    case_only_and_splice();
+    case_splice_in_flight();
+    case_two_ports();
+    case_restore();
+    case_back_to_back();
+    case_random();
+
+    // END OF TEST
+    check(all_empty(), "VOQs left non-empty in the model");
+    check(qm_nonempty == '0, "qm_nonempty not clear at the end");
+    check(enq_total == retire_total, $sformatf(
+          "%0d frames enqueued, %0d retired", enq_total, retire_total));
+    check(free_cells.size() == NUM_CELLS, $sformatf(
+          "%0d cells not returned", NUM_CELLS - free_cells.size()));
+    check(cov_only_and_splice > 0, "no dispatch of the only frame met a splice");
+    check(cov_splice_in_flight > 0, "no splice met a descriptor fetch in flight");
+    check(cov_splice_on_next > 0, "no splice onto the prefetched descriptor");
+    check(cov_two_ports > 0, "no two ports enqueued into one VOQ in one cycle");
+    check(cov_rst_empty > 0, "no restore into an empty VOQ");
+    check(cov_rst_nonempty > 0, "no restore into a non-empty VOQ");
+    check(cov_rst_cancel > 0, "no restore met a descriptor fetch in flight");
+    $display("frames %0d enqueued, %0d restored; splice in flight %0d, on next %0d, two ports %0d",
+             enq_total, restore_total, cov_splice_in_flight, cov_splice_on_next, cov_two_ports);
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $error("FAIL: time-out");
+    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Frame-link RAM banks and the per-output descriptor fetch lanes.
+module htm_qm_flink (
+    clk,
+    rst_n,
+    wr_valid,
+    wr_cell,
+    wr_desc,
+    fetch_start,
+    fetch_cell,
+    fetch_voq,
+    rst_fire,
+    rst_voq,
+    fetch_busy_next,
+    ret_valid,
+    ret_voq,
+    ret_desc,
+    wq_stall_next
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam ENQ_LANES = (NUM_PORTS + 1) / 2;
+  localparam WR_LANES = ENQ_LANES + 1;
+  localparam O = NUM_OUTPUTS;
+  localparam B_N = NUM_BANKS;
+
+  input wire clk;
+  input wire rst_n;
+
+  // WRITES FROM THE TABLE, REGISTERED HERE
+  input wire [WR_LANES-1:0] wr_valid;
+  input wire [WR_LANES*CELL_W-1:0] wr_cell;
+  input wire [WR_LANES*DESC_W-1:0] wr_desc;
+
+  // FETCHES, ONE LANE PER OUTPUT
+  input wire [O-1:0] fetch_start;
+  input wire [O*CELL_W-1:0] fetch_cell;
+  input wire [O*VOQ_W-1:0] fetch_voq;
+  input wire rst_fire;
+  input wire [VOQ_W-1:0] rst_voq;
+  output wire [O-1:0] fetch_busy_next;
+  output wire [O-1:0] ret_valid;
+  output wire [O*VOQ_W-1:0] ret_voq;
+  output wire [O*DESC_W-1:0] ret_desc;
+
+  output wire wq_stall_next;
+
+  // WRITE STAGE
+  reg [WR_LANES-1:0] st_valid_q;
+  reg [WR_LANES*CELL_W-1:0] st_cell_q;
+  reg [WR_LANES*DESC_W-1:0] st_desc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_valid_q <= {WR_LANES{1'b0}};
+    end else begin
+      st_valid_q <= wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    st_cell_q <= wr_cell;
+    st_desc_q <= wr_desc;
+  end
+
+  // FETCH LANES
+  reg  [       O-1:0] fl_req_q;  // waiting for its bank
+  reg  [       O-1:0] fl_ret_q;  // data returns this cycle
+  reg  [       O-1:0] fl_cancel_q;  // a restore replaced the slot being fetched
+  reg  [O*CELL_W-1:0] fl_cell_q;
+  reg  [ O*VOQ_W-1:0] fl_voq_q;
+  wire [       O-1:0] fl_grant;
+  wire [       O-1:0] fl_rst_hit;
+
+  genvar g;
+  generate
+    for (g = 0; g < O; g = g + 1) begin : g_lane
+      assign fl_rst_hit[g] = rst_fire && (fl_voq_q[g*VOQ_W+:VOQ_W] == rst_voq);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fl_req_q[g]    <= 1'b0;
+          fl_ret_q[g]    <= 1'b0;
+          fl_cancel_q[g] <= 1'b0;
+        end else begin
+          fl_ret_q[g] <= fl_grant[g];
+          if (fetch_start[g]) begin
+            fl_req_q[g]    <= 1'b1;
+            fl_cancel_q[g] <= 1'b0;
+          end else begin
+            if (fl_grant[g]) begin
+              fl_req_q[g] <= 1'b0;
+            end
+            if (fl_rst_hit[g]) begin
+              fl_cancel_q[g] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fetch_start[g]) begin
+          fl_cell_q[g*CELL_W+:CELL_W] <= fetch_cell[g*CELL_W+:CELL_W];
+          fl_voq_q[g*VOQ_W+:VOQ_W]    <= fetch_voq[g*VOQ_W+:VOQ_W];
+        end
+      end
+
+      assign fetch_busy_next[g] = fetch_start[g] || (fl_req_q[g] && !fl_grant[g]);
+      assign ret_valid[g] = fl_ret_q[g] && !fl_cancel_q[g];
+      assign ret_voq[g*VOQ_W+:VOQ_W] = fl_voq_q[g*VOQ_W+:VOQ_W];
+    end
+  endgenerate
+
+  // BANKS
+  wire [B_N-1:0] bank_stall;
+  wire [B_N*DESC_W-1:0] bank_rd_desc;
+  wire [B_N*O-1:0] bank_grant;
+  wire [O*INDEX_W-1:0] fl_index;
+  generate
+    for (g = 0; g < O; g = g + 1) begin : g_index
+      assign fl_index[g*INDEX_W+:INDEX_W] = fl_cell_q[g*CELL_W+:INDEX_W];
+    end
+
+    for (g = 0; g < B_N; g = g + 1) begin : g_bank
+      wire [WR_LANES-1:0] bank_push;
+      wire [WR_LANES*INDEX_W-1:0] bank_push_index;
+      wire [O-1:0] bank_req;
+      genvar k;
+
+      for (k = 0; k < WR_LANES; k = k + 1) begin : g_push
+        assign bank_push[k] = st_valid_q[k] && (st_cell_q[k*CELL_W+INDEX_W+:BANK_W] == g);
+        assign bank_push_index[k*INDEX_W+:INDEX_W] = st_cell_q[k*CELL_W+:INDEX_W];
+      end
+
+      for (k = 0; k < O; k = k + 1) begin : g_req
+        assign bank_req[k] = fl_req_q[k] && (fl_cell_q[k*CELL_W+INDEX_W+:BANK_W] == g);
+      end
+
+      htm_qm_flink_bank #(
+          .NUM_PORTS(NUM_PORTS),
+          .NUM_DESTS(NUM_DESTS),
+          .NUM_CELLS(NUM_CELLS),
+          .NUM_BANKS(NUM_BANKS)
+      ) u_bank (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push_valid(bank_push),
+          .push_index(bank_push_index),
+          .push_desc (st_desc_q),
+          .rd_req    (bank_req),
+          .rd_index  (fl_index),
+          .rd_grant  (bank_grant[g*O+:O]),
+          .rd_desc   (bank_rd_desc[g*DESC_W+:DESC_W]),
+          .bank_stall(bank_stall[g])
+      );
+    end
+  endgenerate
+
+  // GRANTS AND RETURN DATA
+  reg [O-1:0] fl_grant_any;
+  integer b;
+
+  always @* begin
+    fl_grant_any = {O{1'b0}};
+    for (b = 0; b < B_N; b = b + 1) begin
+      fl_grant_any = fl_grant_any | bank_grant[b*O+:O];
+    end
+  end
+
+  assign fl_grant = fl_grant_any;
+
+  generate
+    for (g = 0; g < O; g = g + 1) begin : g_ret
+      wire [BANK_W-1:0] ret_bank = fl_cell_q[g*CELL_W+INDEX_W+:BANK_W];
+      assign ret_desc[g*DESC_W+:DESC_W] = bank_rd_desc[ret_bank*DESC_W+:DESC_W];
+    end
+  endgenerate
+
+  assign wq_stall_next = |bank_stall;
+
+endmodule

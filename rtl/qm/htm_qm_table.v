@@ -1,0 +1,441 @@
+// VOQ table: enqueue, dequeue and restore lanes, views and the service-stamp scan.
+module htm_qm_table (
+    clk,
+    rst_n,
+    timebase_ns,
+    ing_qm_enq_valid,
+    ing_qm_enq_voq,
+    ing_qm_enq_desc,
+    qm_ing_enq_ready,
+    drn_qm_disp_valid,
+    drn_qm_disp_voq,
+    drn_qm_disp_seq,
+    qm_drn_disp_ready,
+    qm_drn_disp_desc,
+    drn_qm_view_row,
+    qm_drn_view_head_valid,
+    qm_drn_view_head_len,
+    qm_drn_view_next_valid,
+    qm_drn_view_next_len,
+    qm_nonempty,
+    drn_qm_scan_voq,
+    qm_drn_scan_stamp,
+    drn_qm_rst_valid,
+    drn_qm_rst_voq,
+    drn_qm_rst_desc,
+    qm_drn_rst_ready,
+    tbl_walk_valid,
+    tbl_walk_desc,
+    tbl_walk_voq,
+    tbl_walk_seq
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam P = NUM_PORTS;
+  localparam O = NUM_OUTPUTS;
+  localparam ENQ_LANES = (P + 1) / 2;
+  localparam DISP_LANES = (O + 1) / 2;
+  localparam WR_LANES = ENQ_LANES + 1;
+  localparam WR_RST = 0;  // write lane of the restore, enqueue lanes follow
+
+  input wire clk;
+  input wire rst_n;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the stamp field of the time is kept
+  input wire [TIME_W-1:0] timebase_ns;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ENQUEUE
+  input wire [P-1:0] ing_qm_enq_valid;
+  input wire [P*VOQ_W-1:0] ing_qm_enq_voq;
+  input wire [P*DESC_W-1:0] ing_qm_enq_desc;
+  output wire [P-1:0] qm_ing_enq_ready;
+
+  // DISPATCH
+  input wire [O-1:0] drn_qm_disp_valid;
+  input wire [O*VOQ_W-1:0] drn_qm_disp_voq;
+  input wire [O*SEQ_W-1:0] drn_qm_disp_seq;
+  output wire [O-1:0] qm_drn_disp_ready;
+  output wire [O*DESC_W-1:0] qm_drn_disp_desc;
+
+  // VIEWS
+  input wire [O*ROW_W-1:0] drn_qm_view_row;
+  output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
+  output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  output wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
+  output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
+  output wire [NUM_VOQS-1:0] qm_nonempty;
+
+  // SCAN
+  input wire [VOQ_W-1:0] drn_qm_scan_voq;
+  output wire [STAMP_W-1:0] qm_drn_scan_stamp;
+
+  // RESTORE
+  input wire drn_qm_rst_valid;
+  input wire [VOQ_W-1:0] drn_qm_rst_voq;
+  input wire [DESC_W-1:0] drn_qm_rst_desc;
+  output wire qm_drn_rst_ready;
+
+  // TO THE WALKERS
+  output wire [O-1:0] tbl_walk_valid;
+  output wire [O*DESC_W-1:0] tbl_walk_desc;
+  output wire [O*VOQ_W-1:0] tbl_walk_voq;
+  output wire [O*SEQ_W-1:0] tbl_walk_seq;
+
+  // TABLE STATE
+  wire [NUM_VOQS-1:0] ent_hv;
+  wire [NUM_VOQS-1:0] ent_nv;
+  wire [NUM_VOQS-1:0] ent_nf;
+  wire [NUM_VOQS*DESC_W-1:0] ent_head;
+  wire [NUM_VOQS*DESC_W-1:0] ent_next;
+  wire [NUM_VOQS*CELL_W-1:0] ent_tail;
+  wire [NUM_VOQS*STAMP_W-1:0] ent_stamp;
+
+  // FETCH LANES
+  wire [O-1:0] fetch_start;
+  wire [O*CELL_W-1:0] fetch_cell;
+  wire [O-1:0] fetch_busy_next;
+  wire [O-1:0] ret_valid;
+  wire [O*VOQ_W-1:0] ret_voq;
+  wire [O*DESC_W-1:0] ret_desc;
+  wire wq_stall_next;
+
+  // FRAME-LINK WRITES
+  wire [WR_LANES-1:0] wr_valid;
+  wire [WR_LANES*CELL_W-1:0] wr_cell;
+  wire [WR_LANES*DESC_W-1:0] wr_desc;
+
+  wire [STAMP_W-1:0] now_stamp = timebase_ns[STAMP_SHIFT+:STAMP_W];
+
+  // PHASE AND READY
+  // Ports and outputs of even index run in even cycles and the others in odd cycles.
+  reg tbl_phase_q;
+  reg [P-1:0] enq_ready_q;
+  reg [O-1:0] disp_ready_q;
+  reg rst_ready_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_enq_ready
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enq_ready_q[g] <= 1'b0;
+        end else begin
+          enq_ready_q[g] <= (tbl_phase_q != (g % 2 == 1)) && !wq_stall_next;
+        end
+      end
+    end
+
+    for (g = 0; g < O; g = g + 1) begin : g_disp_ready
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          disp_ready_q[g] <= 1'b0;
+        end else begin
+          disp_ready_q[g] <= (tbl_phase_q != (g % 2 == 1)) && !fetch_busy_next[g];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_phase_q <= 1'b0;
+      rst_ready_q <= 1'b0;
+    end else begin
+      tbl_phase_q <= ~tbl_phase_q;
+      rst_ready_q <= !wq_stall_next;
+    end
+  end
+
+  assign qm_ing_enq_ready  = enq_ready_q;
+  assign qm_drn_disp_ready = disp_ready_q;
+  assign qm_drn_rst_ready  = rst_ready_q;
+
+  // RESTORE LANE
+  wire rst_fire = drn_qm_rst_valid && rst_ready_q;
+
+  // DISPATCH LANES
+  wire [DISP_LANES-1:0] disp_fire;
+  wire [DISP_LANES*VOQ_W-1:0] disp_voq;
+  wire [DISP_LANES*DESC_W-1:0] disp_head;
+
+  generate
+    for (g = 0; g < DISP_LANES; g = g + 1) begin : g_disp
+      localparam EVEN_OUT = 2 * g;
+      localparam ODD_OUT = (2 * g + 1 < O) ? 2 * g + 1 : 2 * g;
+      localparam HAS_ODD = (2 * g + 1 < O);
+
+      wire lane_odd = tbl_phase_q && HAS_ODD;
+      wire [VOQ_W-1:0] lane_voq = lane_odd ? drn_qm_disp_voq[ODD_OUT*VOQ_W+:VOQ_W]
+                                           : drn_qm_disp_voq[EVEN_OUT*VOQ_W+:VOQ_W];
+      wire lane_fire = tbl_phase_q ? (HAS_ODD && drn_qm_disp_valid[ODD_OUT] && disp_ready_q[ODD_OUT])
+                                   : (drn_qm_disp_valid[EVEN_OUT] && disp_ready_q[EVEN_OUT]);
+
+      // table read
+      wire [DESC_W-1:0] lane_head = ent_head[lane_voq*DESC_W+:DESC_W];
+      wire [CELL_W-1:0] lane_next_first = ent_next[lane_voq*DESC_W+DESC_FIRST_LSB+:CELL_W];
+      wire [CELL_W-1:0] lane_tail = ent_tail[lane_voq*CELL_W+:CELL_W];
+      wire lane_nv = ent_nv[lane_voq];
+      wire lane_nf = ent_nf[lane_voq];
+
+      // a fetch returning this cycle stands in for the slot behind the head
+      reg [CELL_W-1:0] lane_ret_first;
+      integer r;
+      always @* begin
+        lane_ret_first = {CELL_W{1'b0}};
+        for (r = 0; r < O; r = r + 1) begin
+          if (ret_valid[r] && (ret_voq[r*VOQ_W+:VOQ_W] == lane_voq)) begin
+            lane_ret_first = lane_ret_first | ret_desc[r*DESC_W+DESC_FIRST_LSB+:CELL_W];
+          end
+        end
+      end
+
+      wire [CELL_W-1:0] lane_new_first = lane_nf ? lane_next_first : lane_ret_first;
+      wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
+      wire lane_fetch = lane_fire && lane_nv && (lane_new_first != lane_tail) && !lane_rst_same;
+
+      assign disp_fire[g] = lane_fire;
+      assign disp_voq[g*VOQ_W+:VOQ_W] = lane_voq;
+      assign disp_head[g*DESC_W+:DESC_W] = lane_head;
+
+      assign fetch_start[EVEN_OUT] = lane_fetch && !tbl_phase_q;
+      assign fetch_cell[EVEN_OUT*CELL_W+:CELL_W] = lane_new_first;
+      if (HAS_ODD) begin : g_odd
+        assign fetch_start[ODD_OUT] = lane_fetch && tbl_phase_q;
+        assign fetch_cell[ODD_OUT*CELL_W+:CELL_W] = lane_new_first;
+      end
+    end
+
+    // PER-OUTPUT DISPATCH RESULTS
+    for (g = 0; g < O; g = g + 1) begin : g_out
+      localparam LANE = g / 2;
+      assign qm_drn_disp_desc[g*DESC_W+:DESC_W] = disp_head[LANE*DESC_W+:DESC_W];
+      assign tbl_walk_valid[g] = drn_qm_disp_valid[g] && disp_ready_q[g];
+      assign tbl_walk_desc[g*DESC_W+:DESC_W] = disp_head[LANE*DESC_W+:DESC_W];
+      assign tbl_walk_voq[g*VOQ_W+:VOQ_W] = drn_qm_disp_voq[g*VOQ_W+:VOQ_W];
+      assign tbl_walk_seq[g*SEQ_W+:SEQ_W] = drn_qm_disp_seq[g*SEQ_W+:SEQ_W];
+    end
+  endgenerate
+
+  // RESTORE FRAME LINK
+  // The restored frame's link entry takes the head as it stands after any dequeue of this cycle.
+  reg [DESC_W-1:0] rst_ret_desc;
+  reg rst_disp_same;
+  integer r;
+
+  always @* begin
+    rst_ret_desc = {DESC_W{1'b0}};
+    for (r = 0; r < O; r = r + 1) begin
+      if (ret_valid[r] && (ret_voq[r*VOQ_W+:VOQ_W] == drn_qm_rst_voq)) begin
+        rst_ret_desc = rst_ret_desc | ret_desc[r*DESC_W+:DESC_W];
+      end
+    end
+    rst_disp_same = 1'b0;
+    for (r = 0; r < DISP_LANES; r = r + 1) begin
+      if (disp_fire[r] && (disp_voq[r*VOQ_W+:VOQ_W] == drn_qm_rst_voq)) begin
+        rst_disp_same = 1'b1;
+      end
+    end
+  end
+
+  wire rst_hv = ent_hv[drn_qm_rst_voq];
+  wire rst_nv = ent_nv[drn_qm_rst_voq];
+  wire rst_nf = ent_nf[drn_qm_rst_voq];
+  wire [DESC_W-1:0] rst_head = ent_head[drn_qm_rst_voq*DESC_W+:DESC_W];
+  wire [DESC_W-1:0] rst_next = ent_next[drn_qm_rst_voq*DESC_W+:DESC_W];
+  wire rst_hv_after = rst_hv && !(rst_disp_same && !rst_nv);
+  wire [DESC_W-1:0] rst_head_after = !rst_disp_same ? rst_head : rst_nf ? rst_next : rst_ret_desc;
+
+  assign wr_valid[WR_RST] = rst_fire && rst_hv_after;
+  assign wr_cell[WR_RST*CELL_W+:CELL_W] = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
+  assign wr_desc[WR_RST*DESC_W+:DESC_W] = rst_head_after;
+
+  // ENQUEUE LANES
+  wire [ENQ_LANES-1:0] enq_fire;
+  wire [ENQ_LANES*VOQ_W-1:0] enq_voq;
+  wire [ENQ_LANES*DESC_W-1:0] enq_desc;
+
+  generate
+    for (g = 0; g < ENQ_LANES; g = g + 1) begin : g_enq
+      localparam EVEN_PORT = 2 * g;
+      localparam ODD_PORT = (2 * g + 1 < P) ? 2 * g + 1 : 2 * g;
+      localparam HAS_ODD = (2 * g + 1 < P);
+
+      wire lane_odd = tbl_phase_q && HAS_ODD;
+      assign enq_fire[g] = tbl_phase_q ? (HAS_ODD && ing_qm_enq_valid[ODD_PORT] && enq_ready_q[ODD_PORT])
+                                       : (ing_qm_enq_valid[EVEN_PORT] && enq_ready_q[EVEN_PORT]);
+      assign enq_voq[g*VOQ_W+:VOQ_W] = lane_odd ? ing_qm_enq_voq[ODD_PORT*VOQ_W+:VOQ_W]
+                                                : ing_qm_enq_voq[EVEN_PORT*VOQ_W+:VOQ_W];
+      assign enq_desc[g*DESC_W+:DESC_W] = lane_odd ? ing_qm_enq_desc[ODD_PORT*DESC_W+:DESC_W]
+                                                   : ing_qm_enq_desc[EVEN_PORT*DESC_W+:DESC_W];
+    end
+
+    // The splice point of lane g follows the chain of the cycle up to it.
+    for (g = 0; g < ENQ_LANES; g = g + 1) begin : g_splice
+      wire [VOQ_W-1:0] lane_voq = enq_voq[g*VOQ_W+:VOQ_W];
+      wire lane_hv = ent_hv[lane_voq];
+      wire lane_nv = ent_nv[lane_voq];
+      wire [CELL_W-1:0] lane_tail = ent_tail[lane_voq*CELL_W+:CELL_W];
+      wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
+      reg lane_disp_same;
+      reg lane_hv_before;
+      reg [CELL_W-1:0] lane_tail_before;
+      integer j;
+
+      always @* begin
+        lane_disp_same = 1'b0;
+        for (j = 0; j < DISP_LANES; j = j + 1) begin
+          if (disp_fire[j] && (disp_voq[j*VOQ_W+:VOQ_W] == lane_voq)) begin
+            lane_disp_same = 1'b1;
+          end
+        end
+        lane_hv_before   = lane_hv && !(lane_disp_same && !lane_nv);
+        lane_tail_before = lane_tail;
+        if (lane_rst_same && !lane_hv_before) begin
+          lane_tail_before = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
+        end
+        lane_hv_before = lane_hv_before || lane_rst_same;
+        for (j = 0; j < g; j = j + 1) begin
+          if (enq_fire[j] && (enq_voq[j*VOQ_W+:VOQ_W] == lane_voq)) begin
+            lane_hv_before   = 1'b1;
+            lane_tail_before = enq_desc[j*DESC_W+DESC_FIRST_LSB+:CELL_W];
+          end
+        end
+      end
+
+      assign wr_valid[WR_RST+1+g] = enq_fire[g] && lane_hv_before;
+      assign wr_cell[(WR_RST+1+g)*CELL_W+:CELL_W] = lane_tail_before;
+      assign wr_desc[(WR_RST+1+g)*DESC_W+:DESC_W] = enq_desc[g*DESC_W+:DESC_W];
+    end
+  endgenerate
+
+  // ENTRIES
+  generate
+    for (g = 0; g < NUM_VOQS; g = g + 1) begin : g_ent
+      htm_qm_entry #(
+          .NUM_PORTS(NUM_PORTS),
+          .NUM_DESTS(NUM_DESTS),
+          .NUM_CELLS(NUM_CELLS),
+          .NUM_BANKS(NUM_BANKS),
+          .VOQ_INDEX(g)
+      ) u_ent (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .now_stamp     (now_stamp),
+          .ret_valid     (ret_valid),
+          .ret_voq       (ret_voq),
+          .ret_desc      (ret_desc),
+          .disp_fire     (disp_fire),
+          .disp_voq      (disp_voq),
+          .rst_fire      (rst_fire),
+          .rst_voq       (drn_qm_rst_voq),
+          .rst_desc      (drn_qm_rst_desc),
+          .enq_fire      (enq_fire),
+          .enq_voq       (enq_voq),
+          .enq_desc      (enq_desc),
+          .ent_head_valid(ent_hv[g]),
+          .ent_next_valid(ent_nv[g]),
+          .ent_next_ready(ent_nf[g]),
+          .ent_head      (ent_head[g*DESC_W+:DESC_W]),
+          .ent_next      (ent_next[g*DESC_W+:DESC_W]),
+          .ent_tail      (ent_tail[g*CELL_W+:CELL_W]),
+          .ent_stamp     (ent_stamp[g*STAMP_W+:STAMP_W])
+      );
+    end
+  endgenerate
+
+  // FRAME LINKS
+  htm_qm_flink #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_flink (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (wr_valid),
+      .wr_cell        (wr_cell),
+      .wr_desc        (wr_desc),
+      .fetch_start    (fetch_start),
+      .fetch_cell     (fetch_cell),
+      .fetch_voq      (drn_qm_disp_voq),
+      .rst_fire       (rst_fire),
+      .rst_voq        (drn_qm_rst_voq),
+      .fetch_busy_next(fetch_busy_next),
+      .ret_valid      (ret_valid),
+      .ret_voq        (ret_voq),
+      .ret_desc       (ret_desc),
+      .wq_stall_next  (wq_stall_next)
+  );
+
+  // VIEWS
+  // Row registered in t-2, table read in t-1, output from flops in t.
+  reg [O*ROW_W-1:0] view_row_q;
+  reg [O*NUM_CLASSES-1:0] view_hv_q;
+  reg [O*NUM_CLASSES*LEN_W-1:0] view_hlen_q;
+  reg [O*NUM_CLASSES-1:0] view_nv_q;
+  reg [O*NUM_CLASSES*LEN_W-1:0] view_nlen_q;
+
+  always @(posedge clk) begin
+    view_row_q <= drn_qm_view_row;
+  end
+
+  generate
+    for (g = 0; g < O * NUM_CLASSES; g = g + 1) begin : g_view
+      localparam OUT = g / NUM_CLASSES;
+      localparam CLS = g % NUM_CLASSES;
+      /* verilator lint_off WIDTHTRUNC */
+      // generate index narrowed to the class field
+      localparam [CLASS_W-1:0] CLS_BITS = CLS;
+      /* verilator lint_on WIDTHTRUNC */
+      wire [VOQ_W-1:0] view_voq = {view_row_q[OUT*ROW_W+:ROW_W], CLS_BITS};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          view_hv_q[g] <= 1'b0;
+          view_nv_q[g] <= 1'b0;
+        end else begin
+          view_hv_q[g] <= ent_hv[view_voq];
+          // a slot still being fetched has no length yet
+          view_nv_q[g] <= ent_hv[view_voq] && ent_nv[view_voq] && ent_nf[view_voq];
+        end
+      end
+
+      always @(posedge clk) begin
+        view_hlen_q[g*LEN_W+:LEN_W] <= ent_head[view_voq*DESC_W+DESC_LEN_LSB+:LEN_W];
+        view_nlen_q[g*LEN_W+:LEN_W] <= ent_next[view_voq*DESC_W+DESC_LEN_LSB+:LEN_W];
+      end
+    end
+  endgenerate
+
+  assign qm_drn_view_head_valid = view_hv_q;
+  assign qm_drn_view_head_len   = view_hlen_q;
+  assign qm_drn_view_next_valid = view_nv_q;
+  assign qm_drn_view_next_len   = view_nlen_q;
+
+  // NONEMPTY AND SCAN
+  reg [NUM_VOQS-1:0] nonempty_q;
+  reg [ STAMP_W-1:0] scan_stamp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= {NUM_VOQS{1'b0}};
+    end else begin
+      nonempty_q <= ent_hv;
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_stamp_q <= ent_stamp[drn_qm_scan_voq*STAMP_W+:STAMP_W];
+  end
+
+  assign qm_nonempty = nonempty_q;
+  assign qm_drn_scan_stamp = scan_stamp_q;
+
+endmodule
