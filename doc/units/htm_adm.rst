@@ -1,0 +1,117 @@
+htm_adm: admission and flow control
+===================================
+
+``htm_adm`` keeps the buffer use of every (ingress port, class), turns it into
+the admit status that ``htm_ing`` samples, and drives the PFC outputs. The
+rules it implements are those of the interface specification, section
+"Admission and flow control". This note covers how they are built and where
+the implementation departs from an instantaneous reading of them.
+
+Structure
+---------
+
+One ``htm_adm_cnt`` instance per (port, class) holds a shared count and a
+headroom count, both ``CNT_W`` bits, and the admit and XOFF flags of that
+pair. Lossy classes use the same two counts. Their headroom count stays at
+zero unless the class was lossless at an earlier load. The wrapper holds the
+active threshold table, the shared pool, the total of shared charges and the
+refund staging.
+
+We keep one running total of shared charges instead of summing the
+``NUM_PORTS`` x 8 shared counts, because a 128-input sum cannot be taken in
+one cycle at 480 MHz.
+
+Pipeline
+--------
+
+========  ==================================================================
+cycle     work
+========  ==================================================================
+t         charge from ``ing_adm_chg_*`` picks shared or headroom from the
+          flags of this cycle, counts update at the edge
+t+1       shared total includes the charge
+t+2       per-pair compares (shared >= ``XOFF_THR``, headroom < ``HEADROOM``,
+          sum < ``XON_THR``), free-pool flags, ``free x 2^ALPHA`` per class
+t+3       ``adm_ing_admit_sop``, ``adm_ing_admit_cell``, ``pfc_xoff``,
+          ``pfc_quanta`` and ``adm_ev_xoff_rise`` change
+========  ==================================================================
+
+A charge in cycle t is reflected in the admit status from cycle t+3, so at
+most three cycles of charges from every port are unaccounted. The margin of
+4 x ``NUM_PORTS`` cells covers them. XOFF rises three cycles after the cell
+write that crosses, well inside the eight allowed.
+
+Refunds are registered (r1), counted per pair (r2, a sum of up to
+``NUM_OUTPUTS`` + 1 match bits) and applied to the counts in the next cycle.
+The shared part of each refund is then summed per port and over ports in two
+more stages before it leaves the shared total. A late refund only makes the
+free pool look smaller, so it never admits a cell that the rules refuse.
+
+Rules as built
+--------------
+
+* The lossy SOP test is ``16 x count < free_eff << ALPHA``, exact for every
+  ALPHA from 0 to 15. ``free_eff`` is the free shared pool, or zero below the
+  margin.
+* A lossless cell is charged to shared when XOFF is low, the shared count is
+  below ``XOFF_THR`` and ``free_eff`` is above zero, otherwise to headroom.
+  The charge goes to headroom even when the headroom count has reached
+  ``HEADROOM``, because the cell is already stored.
+* A refund takes the headroom count first. Several refunds to one pair in one
+  cycle are split at once.
+* XOFF uses ``free_eff`` for the floor test, so a pool inside the margin counts
+  as below ``SHARED_FLOOR``. Rise has priority over release.
+
+Threshold loads
+---------------
+
+The shared pool depends on the lossless flags and headroom of the whole
+table. We compute it from ``csr_thr_shadow`` in two stages ahead of the load,
+and copy it into the active pool on ``sched_thr_load`` together with the
+table. This needs the shadow to be still for the two cycles before the load.
+``htm_csr`` refuses shadow writes while the threshold commit is pending. The
+last shadow write ends at least two cycles before the ``COMMIT`` access, and
+the load pulse comes at least two cycles after it, so the rule holds. The
+bound checker asserts it.
+
+The counts see the new lossless flags one cycle after the load, together
+with the compares against the new thresholds, so no cycle mixes the two
+tables. ``adm_ing_lossless`` and ``adm_thr_active`` switch at the load.
+
+Known limits
+------------
+
+* When a MAC ignores XOFF, a headroom count can pass ``HEADROOM`` by up to
+  three cells, the cells that ``htm_ing`` stores on the lagging status.
+* A load that lowers the shared pool below the cells already in it refuses
+  new shared charges until enough cells are freed. Counts are never moved
+  between shared and headroom.
+* ``ing_adm_chg_sop`` is not used, because every cell is charged alike.
+
+Verification
+------------
+
+The bound checker ``htm_adm_sva`` covers reset values, the load of the active
+table, quiet shadow before a load, the shared total, quanta against XOFF and
+the XOFF event. The scratch testbench drives the unit alone against a
+transaction-level model of the rules. Waves of charges, of refunds (several
+to one pair in a cycle, ready low at random) or of random threshold loads are
+each followed by ten quiet cycles, after which every count, admit bit, XOFF,
+quanta, active table and XOFF event is compared. A final stream phase charges
+every cycle on the lagging status, as the ingress would, and checks that the
+shared cells never pass the shared pool.
+
+==========================================  =========  ===========================
+build                                       simulator  result
+==========================================  =========  ===========================
+8 ports, 4,096 cells, seeds 1 to 4          both       pass, 1.9 M checks each
+16 ports, 128 dests, 4,096 cells, seed 5    event      pass, 3.5 M checks
+8 ports, 32,768 cells, seed 6               event      pass
+5 ports, 4,096 cells, seed 7                event      pass
+==========================================  =========  ===========================
+
+"Both" means the event simulator and Verilator with assertions on. Planted
+faults (refund order, margin, release without the headroom test, lossless
+flag, free-pool compare, SOP compare, quanta gating) were each caught. The
+stream phase saw a headroom overrun of up to three cells, as stated above.
+The unit has not yet run inside the top-level testbench.

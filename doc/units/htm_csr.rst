@@ -1,0 +1,140 @@
+htm_csr: APB registers
+======================
+
+``htm_csr`` is the APB4 slave of the block. It holds the plain registers, the
+schedule, remap and threshold shadows, the commit requests, the error status
+and every counter. The register map is that of the interface specification,
+section "Register map". The active tables live in ``htm_sched`` and
+``htm_adm`` and are only read back here.
+
+Structure
+---------
+
+==============  ===========================================================
+module          contents
+==============  ===========================================================
+htm_csr         address decode, global and per-class registers, threshold
+                shadow, commits, error status, read data
+htm_csr_tbl     schedule and remap shadows, readback of both copies
+htm_csr_cnt     counters, their read mux and the holding register
+==============  ===========================================================
+
+APB timing
+----------
+
+Every transfer completes with zero wait states. The address is decoded in the
+setup phase and the result is registered, together with ``PADDR[15:2]``,
+``PWRITE``, ``PWDATA`` and ``PSTRB``. In the access phase ``PRDATA`` is a mux
+of flops selected by those registers, and writes take effect at the end of
+the access cycle. There is no path from an APB input to ``PRDATA`` or
+``PSLVERR``. This relies on the master holding the address and data from
+setup into access, which the bound checker asserts.
+
+``PREADY`` is the synchronized reset itself. It is low for the whole reset
+period and high in the first cycle after it, which no flop reset by that
+reset could achieve. The decode flops have no reset and load in every
+cycle, so a transfer held in its access phase through reset completes in the
+first cycle after it. ``PPROT`` is ignored. ``PSLVERR`` and ``PRDATA`` are
+driven only in the cycle after a setup phase and are zero otherwise.
+
+Decode
+------
+
+========  ===============  ====================================================
+group     bytes            mapped words
+========  ===============  ====================================================
+global    0x0000-0x00FF    0x00 to 0x44 and 0x60 to 0x74
+class     0x0100-0x01FF    +0x00 to +0x0C of each class
+shadow    0x0200-0x02FF    +0x10 to +0x1C of each class
+active    0x0300-0x03FF    +0x10 to +0x1C of each class, read-only
+remap     0x0800-0x0BFF    destinations below ``NUM_DESTS``, shadow then active
+counters  0x1000-0x1C0B    ports below ``NUM_PORTS``, outputs up to ``NUM_PORTS``
+schedule  0x4000-0x7FFF    words 0 to ``NUM_PORTS`` of each slot, shadow then active
+========  ===============  ====================================================
+
+We read the per-class table as three blocks with one layout. The plain
+registers sit at +0x00 to +0x0C of the 0x0100 block, and the threshold
+shadows and their active copies at +0x10 to +0x1C of the 0x0200 and 0x0300
+blocks. The other words of those blocks are unmapped.
+
+A write merges the enabled byte lanes into the word as it reads back, then
+keeps the bits of the register's fields. Unused bits read zero. A write with
+no lane enabled changes nothing and is not an error.
+
+``PSLVERR`` is returned, and nothing changes, for an unmapped address, a
+write to a read-only register or a counter, a write to a shadow whose commit
+is pending, and a ``COMMIT`` write that sets ``THRESHOLDS`` while the shadow
+reservations leave less than ``MIN_SHARED``. In the last case no bit of that
+write is set, and ``ERR_STATUS.THR_REFUSED`` is set with ``ERR_STATUS.APB``.
+
+Commits and errors
+------------------
+
+The pending bits are set by ``COMMIT`` writes and cleared by
+``sched_commit_done``. A request in the cycle of its own done pulse stays
+pending for the next boundary, as the specification asks for a ``COMMIT``
+write in a boundary cycle.
+
+The threshold check sums ``HEADROOM`` over the classes marked lossless in
+the shadow and multiplies by ``NUM_PORTS`` one cycle after any shadow change.
+A shadow write and the next ``COMMIT`` access are at least two cycles apart,
+so the check is current. A ``MIN_SHARED`` of zero is never refused.
+
+``ERR_STATUS`` bits are set by ``sched_ev_dup_row``, a refused threshold
+commit, ``ing_ev_drop`` of ``DROP_HEADROOM`` on any port and every
+``PSLVERR``. A set wins over a write-one-to-clear in the same cycle. ``irq``
+is a flop of the OR of ``ERR_STATUS`` and ``ERR_ENABLE``.
+
+Counters
+--------
+
+Counters count the event inputs directly, so a read returns the value before
+the increment of its own access cycle. A ``CTRL.COUNTER_CLEAR`` write clears
+every counter at the end of its access cycle and the increments of that
+cycle are lost. ``DUP_ROW`` adds the number of uplinks flagged in a cycle.
+
+Each byte counter is a low and a high word, with the carry of the low-word
+add going into the high word in the same cycle. One holding register serves
+all byte counters. A read of any ``RX_BYTES_LO`` or ``TX_BYTES_LO`` loads it
+with the high word of that counter, and a read of any ``*_BYTES_HI`` returns
+it. Software must read a low word and then its high word without another
+low-word read in between.
+
+Shadow storage
+--------------
+
+The schedule shadow is 64 x ``SLOT_ENTRY_W`` bits (5,632 at eight ports,
+10,240 at sixteen), kept in flops because ``csr_sched_shadow`` hands the
+whole table to ``htm_sched`` in one cycle. A RAM would need a read port on
+that boundary and a copy over several cycles at commit.
+
+Verification
+------------
+
+The bound checker ``htm_csr_sva`` covers ``PREADY``, ``PSLVERR`` only in an
+access phase, quiet ``PRDATA`` on writes and unmapped reads, address and data
+held from setup to access, commit pending bits, shadows still while pending,
+and ``irq``.
+
+The scratch testbench has its own model of the register map, written from
+the register tables. It reads every mapped register after reset, reads every
+unmapped word address of the 64 KiB space and writes 2,000 random unmapped
+ones, writes every register three times with random data and byte lanes and
+reads all back, and checks every ``csr_*`` bus field against the model. It
+exercises pending refusals, done pulses in the cycle of a ``COMMIT`` write,
+refused and accepted threshold commits, counters with random events in every
+cycle, clears, the holding register across a carry into the high word, the
+error bits and ``irq``, and a second reset with everything checked again.
+
+==========================================  =========  ===========================
+build                                       simulator  result
+==========================================  =========  ===========================
+8 ports, 64 dests, 32,768 cells, seed 1     both       pass, 203,000 checks
+16 ports, 128 dests, 4,096 cells, seed 2    event      pass, 320,000 checks
+5 ports, 16 dests, 8,192 cells, seed 3      event      pass
+==========================================  =========  ===========================
+
+Planted faults (no pending refusal, hold register from the wrong counter,
+done winning over a new request, no counter clear, remap lane merge, refusal
+with zero ``MIN_SHARED``) were each caught. Register-map tests at the top
+level are written separately from the specification.

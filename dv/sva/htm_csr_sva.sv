@@ -1,0 +1,156 @@
+module htm_csr_sva (
+    clk,
+    rst_n,
+    PSEL,
+    PENABLE,
+    PWRITE,
+    PADDR,
+    PWDATA,
+    PSTRB,
+    PREADY,
+    PSLVERR,
+    PRDATA,
+    irq,
+    csr_commit_pending,
+    sched_commit_done,
+    csr_sched_shadow,
+    csr_num_slots_shadow,
+    csr_epoch_shadow,
+    csr_guard_shadow,
+    csr_remap_shadow,
+    csr_thr_shadow,
+    commit_set,
+    err_status_q,
+    err_enable_q,
+    apb_access,
+    acc_thr_refused,
+    dec_write_q,
+    dec_mapped_q
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam int TableW = NUM_SLOTS * SLOT_ENTRY_W;
+  localparam int RemapW = NUM_DESTS * ROW_W;
+  localparam int TblSched = 0;
+  localparam int TblRemap = 1;
+  localparam int TblThr = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire PSEL;
+  input wire PENABLE;
+  input wire PWRITE;
+  input wire [15:0] PADDR;
+  input wire [31:0] PWDATA;
+  input wire [3:0] PSTRB;
+  input wire PREADY;
+  input wire PSLVERR;
+  input wire [31:0] PRDATA;
+  input wire irq;
+  input wire [2:0] csr_commit_pending;
+  input wire [2:0] sched_commit_done;
+  input wire [TableW-1:0] csr_sched_shadow;
+  input wire [6:0] csr_num_slots_shadow;
+  input wire [TIME_W-1:0] csr_epoch_shadow;
+  input wire [NS_W-1:0] csr_guard_shadow;
+  input wire [RemapW-1:0] csr_remap_shadow;
+  input wire [THR_BUS_W-1:0] csr_thr_shadow;
+  input wire [2:0] commit_set;
+  input wire [31:0] err_status_q;
+  input wire [31:0] err_enable_q;
+  input wire apb_access;
+  input wire acc_thr_refused;
+  input wire dec_write_q;
+  input wire dec_mapped_q;
+
+  // APB HANDSHAKE
+  a_ready_is_reset :
+  assert property (@(posedge clk) PREADY == rst_n);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !irq && (csr_commit_pending == 3'b000));
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) PSLVERR |-> PSEL && PENABLE);
+  a_read_data_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (PSEL && PENABLE && (dec_write_q || !dec_mapped_q)) |-> PRDATA == 32'd0);
+
+  // The address is decoded in the setup phase, so it must hold into the access phase.
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (PSEL && !PENABLE) |=> PSEL && PENABLE && $stable(
+      PADDR
+  ) && $stable(
+      PWRITE
+  ) && $stable(
+      PWDATA
+  ) && $stable(
+      PSTRB
+  ));
+  a_unmapped_error :
+  assert property (@(posedge clk) disable iff (!rst_n) (apb_access && !dec_mapped_q) |-> PSLVERR);
+  a_refused_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apb_access && acc_thr_refused) |-> PSLVERR && (commit_set == 3'b000));
+
+  // COMMITS
+  genvar gi;
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_commit
+      a_done_clears :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (sched_commit_done[gi] && !commit_set[gi]) |=> !csr_commit_pending[gi]);
+      a_set_by_write :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          csr_commit_pending[gi]
+      ) |-> $past(
+          commit_set[gi]
+      ));
+    end
+  endgenerate
+
+  // A shadow whose commit is pending does not change.
+  a_thr_still :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      csr_commit_pending[TblThr]
+  ) |-> $stable(
+      csr_thr_shadow
+  ));
+  a_remap_still :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      csr_commit_pending[TblRemap]
+  ) |-> $stable(
+      csr_remap_shadow
+  ));
+  a_sched_still :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      csr_commit_pending[TblSched]
+  ) |-> $stable(
+      csr_sched_shadow
+  ) && $stable(
+      csr_num_slots_shadow
+  ) && $stable(
+      csr_epoch_shadow
+  ) && $stable(
+      csr_guard_shadow
+  ));
+
+  // INTERRUPT
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(err_status_q & err_enable_q));
+  a_apb_error_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) (apb_access && PSLVERR) |=> err_status_q[3]);
+
+endmodule
+
+bind htm_csr htm_csr_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_csr_sva (.*);
