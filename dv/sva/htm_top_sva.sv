@@ -1,0 +1,242 @@
+module htm_top_sva (
+    clk,
+    rst_n,
+    s_axis_tdata,
+    s_axis_tkeep,
+    s_axis_tlast,
+    s_axis_tuser,
+    s_axis_tvalid,
+    s_axis_tready,
+    m_axis_tdata,
+    m_axis_tkeep,
+    m_axis_tlast,
+    m_axis_tuser,
+    m_axis_tvalid,
+    m_axis_tready,
+    pkt_axis_tdata,
+    pkt_axis_tkeep,
+    pkt_axis_tlast,
+    pkt_axis_tuser,
+    pkt_axis_tvalid,
+    pkt_axis_tready,
+    circuit_ready,
+    circuit_down,
+    timebase_ns,
+    pfc_xoff,
+    pfc_quanta,
+    PSEL,
+    PENABLE,
+    PWRITE,
+    PADDR,
+    PWDATA,
+    PSTRB,
+    PPROT,
+    PRDATA,
+    PREADY,
+    PSLVERR,
+    irq
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_PORTS*256-1:0] s_axis_tdata;
+  input wire [NUM_PORTS*32-1:0] s_axis_tkeep;
+  input wire [NUM_PORTS-1:0] s_axis_tlast;
+  input wire [NUM_PORTS*TUSER_IN_W-1:0] s_axis_tuser;
+  input wire [NUM_PORTS-1:0] s_axis_tvalid;
+  input wire [NUM_PORTS-1:0] s_axis_tready;
+  input wire [NUM_PORTS*256-1:0] m_axis_tdata;
+  input wire [NUM_PORTS*32-1:0] m_axis_tkeep;
+  input wire [NUM_PORTS-1:0] m_axis_tlast;
+  input wire [NUM_PORTS*TUSER_OUT_W-1:0] m_axis_tuser;
+  input wire [NUM_PORTS-1:0] m_axis_tvalid;
+  input wire [NUM_PORTS-1:0] m_axis_tready;
+  input wire [255:0] pkt_axis_tdata;
+  input wire [31:0] pkt_axis_tkeep;
+  input wire pkt_axis_tlast;
+  input wire [TUSER_OUT_W-1:0] pkt_axis_tuser;
+  input wire pkt_axis_tvalid;
+  input wire pkt_axis_tready;
+  input wire [NUM_PORTS-1:0] circuit_ready;
+  input wire [NUM_PORTS-1:0] circuit_down;
+  input wire [63:0] timebase_ns;
+  input wire [NUM_PORTS*8-1:0] pfc_xoff;
+  input wire [NUM_PORTS*8*16-1:0] pfc_quanta;
+  input wire PSEL;
+  input wire PENABLE;
+  input wire PWRITE;
+  input wire [15:0] PADDR;
+  input wire [31:0] PWDATA;
+  input wire [3:0] PSTRB;
+  input wire [2:0] PPROT;
+  input wire [31:0] PRDATA;
+  input wire PREADY;
+  input wire PSLVERR;
+  input wire irq;
+
+  localparam int ErrorMarker = TUSER_OUT_W - 1;
+
+  // RESET PERIOD
+  // The block leaves reset on the second edge that samples rst_n high.
+  logic out_q1;
+  logic out_of_reset;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      out_q1 <= 1'b0;
+      out_of_reset <= 1'b0;
+    end else begin
+      out_q1 <= 1'b1;
+      out_of_reset <= out_q1;
+    end
+
+  // OUTPUTS IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !out_of_reset |->
+      s_axis_tready == '0 && m_axis_tvalid == '0 && !pkt_axis_tvalid && pfc_xoff == '0 &&
+      pfc_quanta == '0 && !irq && !PREADY);
+
+  a_reset_inputs_quiet :
+  assert property (@(posedge clk) !out_of_reset |->
+      s_axis_tvalid == '0 && m_axis_tready == '0 && !pkt_axis_tready);
+
+  a_ingress_ready :
+  assert property (@(posedge clk) out_of_reset |-> s_axis_tready == '1);
+
+  // INGRESS STREAMS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_ingress
+    a_hold :
+    assert property (@(posedge clk) disable iff (!out_of_reset)
+        s_axis_tvalid[p] && !s_axis_tready[p] |=> s_axis_tvalid[p] &&
+        $stable(
+        s_axis_tdata[256*p+:256]
+    ) && $stable(
+        s_axis_tkeep[32*p+:32]
+    ) && $stable(
+        s_axis_tlast[p]
+    ) && $stable(
+        s_axis_tuser[TUSER_IN_W*p+:TUSER_IN_W]
+    ));
+  end
+
+  // UPLINK STREAMS
+  for (genvar u = 0; u < NUM_PORTS; u++) begin : gen_uplink
+    a_hold :
+    assert property (@(posedge clk) disable iff (!out_of_reset)
+        m_axis_tvalid[u] && !m_axis_tready[u] |=> m_axis_tvalid[u] &&
+        $stable(
+        m_axis_tdata[256*u+:256]
+    ) && $stable(
+        m_axis_tkeep[32*u+:32]
+    ) && $stable(
+        m_axis_tlast[u]
+    ) && $stable(
+        m_axis_tuser[TUSER_OUT_W*u+:TUSER_OUT_W]
+    ));
+
+    a_full_beats :
+    assert property (@(posedge clk) disable iff (!out_of_reset)
+        m_axis_tvalid[u] && !m_axis_tlast[u] |-> m_axis_tkeep[32*u+:32] == '1);
+
+    a_marker_on_last :
+    assert property (@(posedge clk) disable iff (!out_of_reset)
+        m_axis_tvalid[u] && m_axis_tuser[TUSER_OUT_W*u+ErrorMarker] |-> m_axis_tlast[u]);
+
+    a_last_keep :
+    assert property (@(posedge clk) disable iff (!out_of_reset)
+        m_axis_tvalid[u] && m_axis_tlast[u] && !m_axis_tuser[TUSER_OUT_W*u+ErrorMarker] |->
+        m_axis_tkeep[32*u] && ((m_axis_tkeep[32*u+:32] & (m_axis_tkeep[32*u+:32] + 32'd1)) == 0));
+  end
+
+  // PACKET-PATH STREAM
+  a_pkt_hold :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+      pkt_axis_tvalid && !pkt_axis_tready |=> pkt_axis_tvalid && $stable(
+      pkt_axis_tdata
+  ) && $stable(
+      pkt_axis_tkeep
+  ) && $stable(
+      pkt_axis_tlast
+  ) && $stable(
+      pkt_axis_tuser
+  ));
+
+  a_pkt_full_beats :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+      pkt_axis_tvalid && !pkt_axis_tlast |-> pkt_axis_tkeep == '1);
+
+  a_pkt_marker_on_last :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+      pkt_axis_tvalid && pkt_axis_tuser[ErrorMarker] |-> pkt_axis_tlast);
+
+  // APB4
+  a_apb_enable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      PENABLE
+  ) |-> PSEL && $past(
+      PSEL && !PENABLE
+  ));
+
+  a_apb_setup_to_access :
+  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PENABLE |=> PSEL && PENABLE);
+
+  a_apb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PSEL && PENABLE && !PREADY |=> PSEL && PENABLE && $stable(
+      PADDR
+  ) && $stable(
+      PWRITE
+  ) && $stable(
+      PWDATA
+  ) && $stable(
+      PSTRB
+  ) && $stable(
+      PPROT
+  ));
+
+  a_apb_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PENABLE |=> $stable(
+      PADDR
+  ) && $stable(
+      PWRITE
+  ) && $stable(
+      PWDATA
+  ) && $stable(
+      PSTRB
+  ));
+
+  a_apb_no_wait :
+  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && PENABLE |-> PREADY);
+
+  a_apb_no_read_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PWRITE |-> PSTRB == '0);
+
+  // PFC
+  for (genvar i = 0; i < NUM_PORTS * 8; i++) begin : gen_pfc
+    a_quanta_without_xoff :
+    assert property (@(posedge clk) !pfc_xoff[i] |-> pfc_quanta[16*i+:16] == '0);
+  end
+
+  // CIRCUIT EVENTS AND TIME
+  a_time_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) timebase_ns >= $past(
+      timebase_ns
+  ) && timebase_ns - $past(
+      timebase_ns
+  ) <= 64'd4);
+
+endmodule
+
+bind htm_top htm_top_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_top_sva (.*);

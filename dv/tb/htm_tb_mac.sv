@@ -1,0 +1,137 @@
+// MAC model of one ingress port: frames at a set load, pausing lossless classes on XOFF.
+module htm_tb_mac #(
+    parameter int PORT = 0,
+    parameter int DEST_W = 6,
+    parameter int TUSER_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire run,  // out of reset as the block sees it, one cycle early
+    input wire [63:0] cycle,
+    input wire [63:0] timebase_ns,
+    output logic [255:0] tdata,
+    output logic [31:0] tkeep,
+    output logic tlast,
+    output logic [TUSER_W-1:0] tuser,
+    output logic tvalid,
+    input wire tready,
+    input wire [7:0] xoff
+);
+  import htm_tb_pkg::*;
+  import htm_tb_ref_pkg::*;
+
+  localparam int ErrorBit = TUSER_W - 1;
+
+  htm_tb_rng rng;
+  int credit;
+  bit in_frame;
+  int unsigned id;
+  int len;
+  int offset;
+  int dest;
+  int cls;
+  int unsigned seq;
+  bit err;
+  longint xoff_since[NumClasses];
+  longint frames_started;
+
+  initial rng = null;
+
+  // BEAT CONTENTS
+  function automatic void drive_beat();
+    logic [255:0] data;
+    logic [ 31:0] keep;
+    for (int k = 0; k < BeatBytes; k++) begin
+      keep[k] = (offset + k < len);
+      data[8*k+:8] = keep[k] ? frame_byte(id, PORT, dest, cls, seq, len, offset + k) : 8'h00;
+    end
+    tdata  <= data;
+    tkeep  <= keep;
+    tlast  <= (offset + BeatBytes >= len);
+    tuser  <= {(offset + BeatBytes >= len) && err, DEST_W'(dest), 3'(cls)};
+    tvalid <= 1'b1;
+  endfunction
+
+  // NEXT FRAME
+  function automatic bit class_paused(int c, longint ns);
+    if (traffic.xoff_delay_ns < 0) return 0;
+    return xoff_since[c] >= 0 && ns >= xoff_since[c] + traffic.xoff_delay_ns;
+  endfunction
+
+  function automatic bit pick_frame(longint ns);
+    int choices[$];
+    int kind;
+    for (int c = 0; c < NumClasses; c++)
+    if (traffic.class_enable[c] && !class_paused(c, ns)) choices.push_back(c);
+    if (choices.size() == 0) return 0;
+    cls  = choices[rng.range(0, choices.size()-1)];
+    dest = rng.range(traffic.dest_lo, traffic.dest_hi);
+    len  = rng.range(traffic.len_min, traffic.len_max);
+    err  = 0;
+    if (traffic.bad_pct > 0 && rng.percent(traffic.bad_pct)) begin
+      kind = rng.range(0, traffic.allow_dest_error ? 3 : 2);
+      case (kind)
+        0: err = 1;
+        1: len = rng.range(1, MinFrame - 1);
+        2: len = rng.range(MaxFrame + 1, MaxFrame + 200);
+        default: dest = rng.range(model.num_dests, (1 << DEST_W) - 1);
+      endcase
+    end
+    id = model.new_frame(PORT, dest, cls, len, err);
+    seq = model.frames[id].seq;
+    offset = 0;
+    return 1;
+  endfunction
+
+  // DRIVER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if (in_frame && rng != null) model.frame_aborted(id);
+      in_frame = 0;
+      tvalid <= 1'b0;
+      tlast  <= 1'b0;
+      credit = 0;
+      for (int c = 0; c < NumClasses; c++) xoff_since[c] = -1;
+    end else begin
+      if (rng == null) rng = new(traffic.seed * 64 + PORT + 1);
+
+      // XOFF as seen by the MAC
+      for (int c = 0; c < NumClasses; c++)
+      if (!xoff[c]) xoff_since[c] = -1;
+      else if (xoff_since[c] < 0) xoff_since[c] = longint'(timebase_ns);
+
+      // line-rate pacing
+      if (traffic.enable[PORT] && credit < CreditScale * MaxFrame)
+        credit = credit + LineCreditPerCycle * traffic.load_pct[PORT] / 100;
+
+      if (tvalid && tready) begin
+        if (tlast) begin
+          model.frame_arrived(id, longint'(cycle), longint'(timebase_ns));
+          in_frame = 0;
+        end else begin
+          offset = offset + BeatBytes;
+        end
+      end
+
+      if (!run) begin
+        tvalid <= 1'b0;
+      end else if (in_frame) begin
+        drive_beat();
+      end else if (traffic.enable[PORT] && credit >= 0 && pick_frame(longint'(timebase_ns))) begin
+        in_frame = 1;
+        frames_started++;
+        credit = credit - CreditScale * (len + FrameOverhead);
+        model.frame_started(id, longint'(cycle) + 1);
+        drive_beat();
+      end else begin
+        tvalid <= 1'b0;
+        tlast  <= 1'b0;
+      end
+    end
+  end
+
+  function automatic bit busy();
+    return in_frame;
+  endfunction
+
+endmodule

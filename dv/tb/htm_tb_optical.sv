@@ -1,0 +1,311 @@
+// Optical controller model: programs the slot table and raises circuit events from its own copy.
+module htm_tb_optical #(
+    parameter int NUM_PORTS = 8,
+    parameter int NUM_DESTS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire run,
+    input wire [63:0] cycle,
+    output logic [NUM_PORTS-1:0] circuit_ready,
+    output logic [NUM_PORTS-1:0] circuit_down
+);
+  import htm_tb_pkg::*;
+  import htm_tb_ref_pkg::*;
+
+  localparam int MaxSlots = 64;
+  localparam int MinDuration = 1024;
+  localparam int RegEpochLo = 16'h0020;
+  localparam int RegEpochHi = 16'h0024;
+  localparam int RegGuard = 16'h0028;
+  localparam int RegNumSlots = 16'h002C;
+  localparam int RegCommit = 16'h0010;
+  localparam int RegPreselect = 16'h0038;
+  localparam int RegRemap = 16'h0800;
+  localparam int RegSlot = 16'h4000;
+  localparam int CommitSchedule = 1;
+  localparam int CommitRemap = 2;
+
+  // CIRCUIT TIMING SETTINGS
+  int gap_min_ns = 40;
+  int gap_max_ns = 200;
+  int down_pct = 0;  // slots whose circuit is lost early
+  int same_cycle_pct = 0;  // ready and down together
+  int repeat_ready_pct = 0;  // a second ready after a loss, to be ignored
+
+  // SHADOW AND ACTIVE TABLES
+  int shadow_slots;
+  longint shadow_duration[MaxSlots];
+  int shadow_entry[MaxSlots][NUM_PORTS];  // -1 for an invalid entry
+  longint shadow_epoch;
+  longint shadow_guard;
+  int shadow_remap[NUM_DESTS];
+  int active_slots;
+  longint active_duration[MaxSlots];
+  int active_entry[MaxSlots][NUM_PORTS];
+  longint active_guard;
+  int active_remap[NUM_DESTS];
+  int preselect_ns;
+
+  // SLOT STATE
+  bit running;
+  bit start_pending;
+  longint start_ns;
+  bit schedule_pending;
+  bit remap_pending;
+  longint commit_write_ns;
+  int slot;
+  longint slot_count;
+  longint slot_start;
+  longint slot_end;
+  longint deadline;
+  longint ready_ns[NUM_PORTS];
+  longint down_ns[NUM_PORTS];
+  longint repeat_ns[NUM_PORTS];
+  bit ready_together[NUM_PORTS];
+  bit winner[NUM_PORTS];
+  int window_of[NUM_PORTS];
+  longint slots_seen;
+  htm_tb_rng rng;
+
+  initial rng = null;
+
+  // TABLE RESET
+  function automatic void clear_tables();
+    shadow_slots = 0;
+    active_slots = 0;
+    shadow_epoch = 0;
+    shadow_guard = 100;
+    active_guard = 100;
+    preselect_ns = 256;
+    for (int s = 0; s < MaxSlots; s++) begin
+      shadow_duration[s] = 0;
+      active_duration[s] = 0;
+      for (int u = 0; u < NUM_PORTS; u++) begin
+        shadow_entry[s][u] = -1;
+        active_entry[s][u] = -1;
+      end
+    end
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      shadow_remap[d] = d;
+      active_remap[d] = d;
+    end
+    running = 0;
+    start_pending = 0;
+    schedule_pending = 0;
+    remap_pending = 0;
+    for (int u = 0; u < NUM_PORTS; u++) begin
+      ready_ns[u] = -1;
+      down_ns[u] = -1;
+      repeat_ns[u] = -1;
+      window_of[u] = -1;
+      winner[u] = 0;
+    end
+  endfunction
+
+  initial clear_tables();
+
+  // PROGRAMMING OVER APB
+  task automatic program_slot(input int s, input longint duration, input int entries[NUM_PORTS]);
+    tb_htm_top.u_apb.write_ok(16'(RegSlot + 16'h80 * s), 32'(duration));
+    shadow_duration[s] = duration;
+    for (int u = 0; u < NUM_PORTS; u++) begin
+      tb_htm_top.u_apb.write_ok(16'(RegSlot + 16'h80 * s + 4 + 4 * u),
+                                (entries[u] < 0) ? 32'h0 : (32'h8000_0000 | entries[u]));
+      shadow_entry[s][u] = entries[u];
+    end
+  endtask
+
+  task automatic program_schedule(input int slots, input longint epoch, input longint guard);
+    tb_htm_top.u_apb.write_ok(16'(RegNumSlots), 32'(slots));
+    tb_htm_top.u_apb.write_ok(16'(RegEpochLo), epoch[31:0]);
+    tb_htm_top.u_apb.write_ok(16'(RegEpochHi), epoch[63:32]);
+    tb_htm_top.u_apb.write_ok(16'(RegGuard), 32'(guard));
+    shadow_slots = slots;
+    shadow_epoch = epoch;
+    shadow_guard = guard;
+  endtask
+
+  task automatic program_remap(input int dest, input int row);
+    tb_htm_top.u_apb.write_ok(16'(RegRemap + 4 * dest), 32'(row));
+    shadow_remap[dest] = row;
+  endtask
+
+  task automatic program_preselect(input int ns);
+    tb_htm_top.u_apb.write_ok(16'(RegPreselect), 32'(ns));
+    preselect_ns = ns;
+  endtask
+
+  // The write completes in the cycle after the call returns its access phase.
+  task automatic commit(input int mask);
+    bit err;
+    longint now_ns;
+    tb_htm_top.u_apb.write(16'(RegCommit), 32'(mask), err);
+    check(!err, $sformatf("COMMIT write %0h refused", mask));
+    now_ns = cycle_to_ns(longint'(cycle));
+    if (!running && !start_pending && mask != 0) model.commits++;
+    if (mask & CommitRemap) begin
+      if (!running && !start_pending) apply_remap();
+      else remap_pending = 1;
+    end
+    if (mask & CommitSchedule) begin
+      if (!running && !start_pending) begin
+        apply_schedule();
+        start_pending = (active_slots > 0);
+        start_ns = (shadow_epoch > now_ns) ? shadow_epoch : now_ns;
+      end else begin
+        schedule_pending = 1;
+      end
+    end
+    commit_write_ns = now_ns;
+  endtask
+
+  function automatic void apply_remap();
+    for (int d = 0; d < NUM_DESTS; d++) active_remap[d] = shadow_remap[d];
+    remap_pending = 0;
+  endfunction
+
+  function automatic void apply_schedule();
+    active_slots = shadow_slots;
+    active_guard = shadow_guard;
+    for (int s = 0; s < MaxSlots; s++) begin
+      active_duration[s] = shadow_duration[s];
+      for (int u = 0; u < NUM_PORTS; u++) active_entry[s][u] = shadow_entry[s][u];
+    end
+    schedule_pending = 0;
+  endfunction
+
+  // SLOT START
+  function automatic void begin_slot(longint start);
+    longint duration;
+    int row;
+    bit taken[int];
+    slot_start = start;
+    duration   = active_duration[slot];
+    if (duration < MinDuration) duration = MinDuration;
+    slot_end = start + duration;
+    deadline = slot_end - active_guard;
+    slot_count++;
+    for (int u = 0; u < NUM_PORTS; u++) begin
+      window_of[u] = -1;
+      model.close_uplink(u);
+      winner[u] = 0;
+      ready_ns[u] = -1;
+      down_ns[u] = -1;
+      repeat_ns[u] = -1;
+      ready_together[u] = 0;
+      if (active_entry[slot][u] < 0) continue;
+      row = active_remap[active_entry[slot][u]%NUM_DESTS];
+      if (taken.exists(row)) begin
+        model.dup_rows++;
+      end else begin
+        taken[row] = 1;
+        winner[u]  = 1;
+        model.add_served(start, row);
+      end
+      ready_ns[u] = start + rng.range(gap_min_ns, gap_max_ns);
+      if (rng.percent(same_cycle_pct)) ready_together[u] = 1;
+      else if (rng.percent(down_pct)) begin
+        down_ns[u] = ready_ns[u] + rng.range(20, int'(duration));
+        if (rng.percent(repeat_ready_pct)) repeat_ns[u] = down_ns[u] + 20;
+      end
+    end
+  endfunction
+
+  // PER CYCLE
+  // Events are decided one edge ahead: everything below is for the cycle about to start.
+  always @(posedge clk or negedge rst_n) begin
+    longint  next_cycle;
+    longint  next_ns;
+    window_t w;
+    if (!rst_n) begin
+      circuit_ready <= '0;
+      circuit_down  <= '0;
+      clear_tables();
+    end else begin
+      if (rng == null) rng = new(traffic.seed * 64 + 40);
+      next_cycle = longint'(cycle) + 1;
+      next_ns = cycle_to_ns(next_cycle);
+      circuit_ready <= '0;
+      circuit_down  <= '0;
+
+      // slot boundaries
+      if (start_pending && next_ns >= start_ns) begin
+        start_pending = 0;
+        running = 1;
+        slot = 0;
+        slot_count = 0;
+        begin_slot(start_ns);
+      end else if (running && next_ns >= slot_end) begin
+        if ((schedule_pending || remap_pending) && slot_end - commit_write_ns >= preselect_ns) begin
+          if (remap_pending) apply_remap();
+          if (schedule_pending) begin
+            apply_schedule();
+            slot = -1;
+          end
+          model.commits++;
+        end
+        if (active_slots == 0) begin
+          running = 0;
+          for (int u = 0; u < NUM_PORTS; u++) begin
+            model.close_uplink(u);
+            ready_ns[u]  = -1;
+            down_ns[u]   = -1;
+            repeat_ns[u] = -1;
+          end
+        end else begin
+          slot = (slot + 1 >= active_slots) ? 0 : slot + 1;
+          begin_slot(slot_end);
+        end
+      end
+
+      // circuit events
+      if (running && run)
+        for (int u = 0; u < NUM_PORTS; u++) begin
+          if (ready_ns[u] >= 0 && next_ns >= ready_ns[u]) begin
+            circuit_ready[u] <= 1'b1;
+            ready_ns[u] = -1;
+            if (ready_together[u]) begin
+              circuit_down[u] <= 1'b1;
+            end else if (winner[u] && next_ns < deadline) begin
+              w = '{
+                  uplink: u,
+                  slot: slot,
+                  slot_count: slot_count,
+                  row: active_remap[active_entry[slot][u]%NUM_DESTS],
+                  slot_start_ns: slot_start,
+                  slot_end_ns: slot_end,
+                  deadline_ns: deadline,
+                  open_cycle: next_cycle,
+                  open_ns: next_ns,
+                  down_cycle: -1,
+                  deadline_cycle: -1,
+                  first_beat_cycle: -1,
+                  frames: 0,
+                  truncated: 0,
+                  carried_ns: 0,
+                  last_end_ns: 0
+              };
+              window_of[u] = model.add_window(w);
+            end
+          end else if (down_ns[u] >= 0 && next_ns >= down_ns[u] && ready_ns[u] < 0) begin
+            circuit_down[u] <= 1'b1;
+            down_ns[u] = -1;
+            if (window_of[u] >= 0 && model.windows[window_of[u]].down_cycle < 0)
+              model.windows[window_of[u]].down_cycle = next_cycle;
+          end else if (repeat_ns[u] >= 0 && next_ns >= repeat_ns[u] && down_ns[u] < 0) begin
+            circuit_ready[u] <= 1'b1;
+            repeat_ns[u] = -1;
+          end
+          if (window_of[u] >= 0 && next_ns >= deadline &&
+              model.windows[window_of[u]].deadline_cycle < 0)
+            model.windows[window_of[u]].deadline_cycle = next_cycle;
+        end
+    end
+  end
+
+  function automatic bit is_running();
+    return running || start_pending;
+  endfunction
+
+endmodule
