@@ -1,0 +1,238 @@
+// Cell-link RAM banks, shared by the ingress link writes and the walkers' link reads.
+module htm_qm_clink (
+    clk,
+    rst_n,
+    ing_qm_link_valid,
+    ing_qm_link_cell,
+    ing_qm_link_next,
+    qm_ing_link_ready,
+    lnk_rd_valid,
+    lnk_rd_cell,
+    lnk_rd_granted,
+    lnk_rd_data_valid,
+    lnk_rd_data
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  // Not every unit uses every shared definition.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_READERS = 2 * NUM_OUTPUTS + 2;  // two chains per output, two for reclaim
+  localparam WR_SLOTS = 2;  // link writes held per port
+  localparam NUM_WRITERS = NUM_PORTS * WR_SLOTS;
+
+  input wire clk;
+  input wire rst_n;
+
+  // INGRESS LINK WRITES
+  input wire [NUM_PORTS-1:0] ing_qm_link_valid;
+  input wire [NUM_PORTS*CELL_W-1:0] ing_qm_link_cell;
+  input wire [NUM_PORTS*CELL_W-1:0] ing_qm_link_next;
+  output wire [NUM_PORTS-1:0] qm_ing_link_ready;
+
+  // WALKER LINK READS
+  input wire [NUM_READERS-1:0] lnk_rd_valid;
+  input wire [NUM_READERS*CELL_W-1:0] lnk_rd_cell;
+  output wire [NUM_READERS-1:0] lnk_rd_granted;
+  output wire [NUM_READERS-1:0] lnk_rd_data_valid;
+  output wire [NUM_READERS*CELL_W-1:0] lnk_rd_data;
+
+  // Every held write requests its bank, and a bank with a write request grants
+  // no read. A read therefore never overtakes a write that transferred before
+  // it was granted.
+
+  reg  [            NUM_PORTS-1:0] link_ready_q;
+  reg  [          NUM_WRITERS-1:0] wslot_valid_q;
+  reg  [   NUM_WRITERS*CELL_W-1:0] wslot_cell_q;
+  reg  [   NUM_WRITERS*CELL_W-1:0] wslot_next_q;
+  reg  [NUM_BANKS*NUM_WRITERS-1:0] wr_grant_q;  // bank-major
+  reg  [NUM_BANKS*NUM_READERS-1:0] rd_grant_q;  // bank-major
+  wire [NUM_BANKS*NUM_WRITERS-1:0] wr_grant;
+  wire [NUM_BANKS*NUM_READERS-1:0] rd_grant;
+  wire [          NUM_WRITERS-1:0] wslot_granted;
+  wire [     NUM_BANKS*CELL_W-1:0] bank_rdata;
+  wire [               CELL_W-1:0] bank_rdata_by_id          [0:NUM_BANKS-1];
+  reg  [          NUM_READERS-1:0] rd_data_valid_q;
+  reg  [   NUM_READERS*BANK_W-1:0] rd_data_bank_q;
+
+  genvar b;
+  genvar w;
+  genvar r;
+  genvar p;
+
+  // WRITE SLOTS
+  // A port fills its lower free slot. A granted slot is freed one cycle after
+  // the grant, because the bank takes its address from the slot in that cycle.
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+      wire [WR_SLOTS-1:0] port_slot_valid = wslot_valid_q[p*WR_SLOTS+:WR_SLOTS];
+      wire [WR_SLOTS-1:0] port_slot_granted = wslot_granted[p*WR_SLOTS+:WR_SLOTS];
+      wire port_push = ing_qm_link_valid[p] && link_ready_q[p];
+      wire [WR_SLOTS-1:0] port_free = ~port_slot_valid;
+      wire [WR_SLOTS-1:0] port_fill = port_free & (~port_free + 1'b1);
+      wire [WR_SLOTS-1:0] port_load = port_push ? port_fill : {WR_SLOTS{1'b0}};
+      wire [WR_SLOTS-1:0] port_valid_next = (port_slot_valid & ~port_slot_granted) | port_load;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wslot_valid_q[p*WR_SLOTS+:WR_SLOTS] <= {WR_SLOTS{1'b0}};
+          link_ready_q[p] <= 1'b0;
+        end else begin
+          wslot_valid_q[p*WR_SLOTS+:WR_SLOTS] <= port_valid_next;
+          link_ready_q[p] <= ~&port_valid_next;
+        end
+      end
+
+      for (w = 0; w < WR_SLOTS; w = w + 1) begin : g_slot
+        always @(posedge clk) begin
+          if (port_load[w]) begin
+            wslot_cell_q[(p*WR_SLOTS+w)*CELL_W+:CELL_W] <= ing_qm_link_cell[p*CELL_W+:CELL_W];
+            wslot_next_q[(p*WR_SLOTS+w)*CELL_W+:CELL_W] <= ing_qm_link_next[p*CELL_W+:CELL_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign qm_ing_link_ready = link_ready_q;
+
+  // BANK ARBITRATION
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_ID = b;
+      wire [NUM_WRITERS-1:0] bank_wr_req;
+      wire [NUM_READERS-1:0] bank_rd_req;
+      wire [NUM_WRITERS-1:0] bank_wr_pick;
+      wire [NUM_READERS-1:0] bank_rd_pick;
+      wire bank_wr_any = |bank_wr_req;
+      reg [INDEX_W-1:0] bank_addr;
+      reg [CELL_W-1:0] bank_wdata;
+      integer i;
+      wire                   bank_en = |wr_grant_q[b*NUM_WRITERS+:NUM_WRITERS] ||
+                                       |rd_grant_q[b*NUM_READERS+:NUM_READERS];
+      wire bank_we = |wr_grant_q[b*NUM_WRITERS+:NUM_WRITERS];
+
+      // A request granted last cycle is still presented, so it is masked here.
+      for (w = 0; w < NUM_WRITERS; w = w + 1) begin : g_wr_req
+        assign bank_wr_req[w] = wslot_valid_q[w] &&
+            (wslot_cell_q[w*CELL_W+INDEX_W+:BANK_W] == BANK_ID) &&
+            !wr_grant_q[b*NUM_WRITERS+w];
+      end
+
+      for (r = 0; r < NUM_READERS; r = r + 1) begin : g_rd_req
+        assign bank_rd_req[r] = lnk_rd_valid[r] &&
+            (lnk_rd_cell[r*CELL_W+INDEX_W+:BANK_W] == BANK_ID) &&
+            !rd_grant_q[b*NUM_READERS+r];
+      end
+
+      htm_rr_arb #(
+          .N(NUM_WRITERS)
+      ) u_wr_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (bank_wr_req),
+          .accept(bank_wr_any),
+          .grant (bank_wr_pick)
+      );
+
+      htm_rr_arb #(
+          .N(NUM_READERS)
+      ) u_rd_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (bank_rd_req),
+          .accept(!bank_wr_any),
+          .grant (bank_rd_pick)
+      );
+
+      // Writes go first
+      assign wr_grant[b*NUM_WRITERS+:NUM_WRITERS] = bank_wr_pick;
+      assign rd_grant[b*NUM_READERS+:NUM_READERS] = bank_wr_any ? {NUM_READERS{1'b0}} : bank_rd_pick;
+
+      // ACCESS
+      always @(*) begin
+        bank_addr  = {INDEX_W{1'b0}};
+        bank_wdata = {CELL_W{1'b0}};
+        for (i = 0; i < NUM_WRITERS; i = i + 1) begin
+          if (wr_grant_q[b*NUM_WRITERS+i]) begin
+            bank_addr  = bank_addr | wslot_cell_q[i*CELL_W+:INDEX_W];
+            bank_wdata = bank_wdata | wslot_next_q[i*CELL_W+:CELL_W];
+          end
+        end
+        for (i = 0; i < NUM_READERS; i = i + 1) begin
+          if (rd_grant_q[b*NUM_READERS+i]) begin
+            bank_addr = bank_addr | lnk_rd_cell[i*CELL_W+:INDEX_W];
+          end
+        end
+      end
+
+      assign bank_rdata_by_id[b] = bank_rdata[b*CELL_W+:CELL_W];
+
+      htm_ram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(CELL_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_en),
+          .we   (bank_we),
+          .addr (bank_addr),
+          .wdata(bank_wdata),
+          .rdata(bank_rdata[b*CELL_W+:CELL_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_grant_q <= {(NUM_BANKS * NUM_WRITERS) {1'b0}};
+      rd_grant_q <= {(NUM_BANKS * NUM_READERS) {1'b0}};
+    end else begin
+      wr_grant_q <= wr_grant;
+      rd_grant_q <= rd_grant;
+    end
+  end
+
+  // GRANTS BACK TO REQUESTERS
+  generate
+    for (w = 0; w < NUM_WRITERS; w = w + 1) begin : g_wr_done
+      wire [NUM_BANKS-1:0] slot_grants;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_col
+        assign slot_grants[b] = wr_grant_q[b*NUM_WRITERS+w];
+      end
+      assign wslot_granted[w] = |slot_grants;
+    end
+
+    for (r = 0; r < NUM_READERS; r = r + 1) begin : g_rd_done
+      wire [NUM_BANKS-1:0] reader_grants;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_col
+        assign reader_grants[b] = rd_grant_q[b*NUM_READERS+r];
+      end
+      assign lnk_rd_granted[r] = |reader_grants;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_data_valid_q[r] <= 1'b0;
+        end else begin
+          rd_data_valid_q[r] <= lnk_rd_granted[r] && lnk_rd_valid[r];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (lnk_rd_granted[r]) begin
+          rd_data_bank_q[r*BANK_W+:BANK_W] <= lnk_rd_cell[r*CELL_W+INDEX_W+:BANK_W];
+        end
+      end
+
+      // READ RETURN
+      assign lnk_rd_data[r*CELL_W+:CELL_W] = bank_rdata_by_id[rd_data_bank_q[r*BANK_W+:BANK_W]];
+      assign lnk_rd_data_valid[r] = rd_data_valid_q[r];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,254 @@
+// Cell-link RAM with the per-output cell walkers and the reclaim walker.
+module htm_qm_walk (
+    clk,
+    rst_n,
+    ing_qm_link_valid,
+    ing_qm_link_cell,
+    ing_qm_link_next,
+    qm_ing_link_ready,
+    ing_qm_dis_valid,
+    ing_qm_dis_desc,
+    ing_qm_dis_class,
+    qm_ing_dis_ready,
+    qm_free_valid,
+    qm_free_cell,
+    qm_free_port,
+    qm_free_class,
+    ing_qm_free_ready,
+    tbl_walk_valid,
+    tbl_walk_desc,
+    tbl_walk_voq,
+    tbl_walk_seq,
+    drn_close_req,
+    qm_close_ack,
+    qm_rd_req_valid,
+    qm_rd_req_cell,
+    qm_rd_req_meta,
+    rd_qm_req_ready,
+    rd_qm_busy_valid,
+    rd_qm_busy_seq
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  // Not every unit uses every shared definition.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CHAINS = 2;
+  localparam NUM_READERS = CHAINS * NUM_OUTPUTS + CHAINS;  // reclaim chains last
+  localparam REC_SLOTS = 4;  // discarded frames queued for the reclaim walk
+
+  input wire clk;
+  input wire rst_n;
+
+  // INGRESS
+  input wire [NUM_PORTS-1:0] ing_qm_link_valid;
+  input wire [NUM_PORTS*CELL_W-1:0] ing_qm_link_cell;
+  input wire [NUM_PORTS*CELL_W-1:0] ing_qm_link_next;
+  output wire [NUM_PORTS-1:0] qm_ing_link_ready;
+  input wire [NUM_PORTS-1:0] ing_qm_dis_valid;
+  input wire [NUM_PORTS*DESC_W-1:0] ing_qm_dis_desc;
+  input wire [NUM_PORTS*CLASS_W-1:0] ing_qm_dis_class;
+  output wire [NUM_PORTS-1:0] qm_ing_dis_ready;
+
+  // FREES
+  output wire qm_free_valid;
+  output wire [CELL_W-1:0] qm_free_cell;
+  output wire [PORT_W-1:0] qm_free_port;
+  output wire [CLASS_W-1:0] qm_free_class;
+  input wire ing_qm_free_ready;
+
+  // DISPATCHES FROM THE TABLE
+  input wire [NUM_OUTPUTS-1:0] tbl_walk_valid;
+  input wire [NUM_OUTPUTS*DESC_W-1:0] tbl_walk_desc;
+  input wire [NUM_OUTPUTS*VOQ_W-1:0] tbl_walk_voq;
+  input wire [NUM_OUTPUTS*SEQ_W-1:0] tbl_walk_seq;
+
+  // CLOSE
+  input wire [NUM_OUTPUTS-1:0] drn_close_req;
+  output wire [NUM_OUTPUTS-1:0] qm_close_ack;
+
+  // CELL READ REQUESTS
+  output wire [NUM_OUTPUTS-1:0] qm_rd_req_valid;
+  output wire [NUM_OUTPUTS*CELL_W-1:0] qm_rd_req_cell;
+  output wire [NUM_OUTPUTS*META_W-1:0] qm_rd_req_meta;
+  input wire [NUM_OUTPUTS-1:0] rd_qm_req_ready;
+  input wire [NUM_OUTPUTS-1:0] rd_qm_busy_valid;
+  input wire [NUM_OUTPUTS*SEQ_W-1:0] rd_qm_busy_seq;
+
+  wire [       NUM_READERS-1:0] lnk_rd_valid;
+  wire [NUM_READERS*CELL_W-1:0] lnk_rd_cell;
+  wire [       NUM_READERS-1:0] lnk_rd_granted;
+  wire [       NUM_READERS-1:0] lnk_rd_data_valid;
+  wire [NUM_READERS*CELL_W-1:0] lnk_rd_data;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       NUM_OUTPUTS-1:0] walk_frame_full;
+  wire                          rec_frame_push;
+  wire [            DESC_W-1:0] rec_frame_desc;
+  wire [            META_W-1:0] rec_free_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The reclaim walker never closes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          rec_close_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CELL-LINK RAM
+  htm_qm_clink #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_clink (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ing_qm_link_valid(ing_qm_link_valid),
+      .ing_qm_link_cell (ing_qm_link_cell),
+      .ing_qm_link_next (ing_qm_link_next),
+      .qm_ing_link_ready(qm_ing_link_ready),
+      .lnk_rd_valid     (lnk_rd_valid),
+      .lnk_rd_cell      (lnk_rd_cell),
+      .lnk_rd_granted   (lnk_rd_granted),
+      .lnk_rd_data_valid(lnk_rd_data_valid),
+      .lnk_rd_data      (lnk_rd_data)
+  );
+
+  // OUTPUT WALKERS
+  genvar o;
+  generate
+    for (o = 0; o < NUM_OUTPUTS; o = o + 1) begin : g_out
+      htm_qm_walker #(
+          .NUM_PORTS  (NUM_PORTS),
+          .NUM_DESTS  (NUM_DESTS),
+          .NUM_CELLS  (NUM_CELLS),
+          .NUM_BANKS  (NUM_BANKS),
+          .FRAME_SLOTS(DISP_MAX)
+      ) u_walker (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .frm_valid        (tbl_walk_valid[o]),
+          .frm_desc         (tbl_walk_desc[o*DESC_W+:DESC_W]),
+          .frm_voq          (tbl_walk_voq[o*VOQ_W+:VOQ_W]),
+          .frm_seq          (tbl_walk_seq[o*SEQ_W+:SEQ_W]),
+          .frm_full         (walk_frame_full[o]),
+          .close_req        (drn_close_req[o]),
+          .close_ack        (qm_close_ack[o]),
+          .busy_valid       (rd_qm_busy_valid[o]),
+          .busy_seq         (rd_qm_busy_seq[o*SEQ_W+:SEQ_W]),
+          .req_valid        (qm_rd_req_valid[o]),
+          .req_cell         (qm_rd_req_cell[o*CELL_W+:CELL_W]),
+          .req_meta         (qm_rd_req_meta[o*META_W+:META_W]),
+          .req_ready        (rd_qm_req_ready[o]),
+          .lnk_rd_valid     (lnk_rd_valid[o*CHAINS+:CHAINS]),
+          .lnk_rd_cell      (lnk_rd_cell[o*CHAINS*CELL_W+:CHAINS*CELL_W]),
+          .lnk_rd_granted   (lnk_rd_granted[o*CHAINS+:CHAINS]),
+          .lnk_rd_data_valid(lnk_rd_data_valid[o*CHAINS+:CHAINS]),
+          .lnk_rd_data      (lnk_rd_data[o*CHAINS*CELL_W+:CHAINS*CELL_W])
+      );
+    end
+  endgenerate
+
+  // RECLAIM INTAKE
+  // One discard is held per port, and one held discard a cycle moves to the
+  // reclaim walker in round-robin order.
+  reg [NUM_PORTS-1:0] hold_valid_q;
+  reg [NUM_PORTS*DESC_W-1:0] hold_desc_q;
+  reg [NUM_PORTS*CLASS_W-1:0] hold_class_q;
+  reg [NUM_PORTS-1:0] dis_ready_q;
+  wire [NUM_PORTS-1:0] hold_grant;
+  wire rec_full;
+  wire hold_move = (|hold_valid_q) && !rec_full;
+  wire [NUM_PORTS-1:0] dis_take = ing_qm_dis_valid & dis_ready_q;
+  wire [        NUM_PORTS-1:0] hold_valid_next =
+      dis_take | (hold_valid_q & ~(hold_move ? hold_grant : {NUM_PORTS{1'b0}}));
+  reg [DESC_W-1:0] move_desc;
+  reg [CLASS_W-1:0] move_class;
+  integer i;
+
+  htm_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_hold_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (hold_valid_q),
+      .accept(!rec_full),
+      .grant (hold_grant)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= {NUM_PORTS{1'b0}};
+      dis_ready_q  <= {NUM_PORTS{1'b0}};
+    end else begin
+      hold_valid_q <= hold_valid_next;
+      dis_ready_q  <= ~hold_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
+      if (dis_take[i]) begin
+        hold_desc_q[i*DESC_W+:DESC_W]    <= ing_qm_dis_desc[i*DESC_W+:DESC_W];
+        hold_class_q[i*CLASS_W+:CLASS_W] <= ing_qm_dis_class[i*CLASS_W+:CLASS_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    move_desc  = {DESC_W{1'b0}};
+    move_class = {CLASS_W{1'b0}};
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
+      if (hold_grant[i]) begin
+        move_desc  = move_desc | hold_desc_q[i*DESC_W+:DESC_W];
+        move_class = move_class | hold_class_q[i*CLASS_W+:CLASS_W];
+      end
+    end
+  end
+
+  assign qm_ing_dis_ready = dis_ready_q;
+  assign rec_frame_push   = hold_move;
+  assign rec_frame_desc   = move_desc;
+
+  // RECLAIM WALKER
+  // The class rides in the class field of the VOQ and the walker never sees a
+  // close, so the output walker serves unchanged.
+  htm_qm_walker #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_DESTS  (NUM_DESTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_BANKS  (NUM_BANKS),
+      .FRAME_SLOTS(REC_SLOTS)
+  ) u_reclaim (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .frm_valid        (hold_move),
+      .frm_desc         (move_desc),
+      .frm_voq          ({{ROW_W{1'b0}}, move_class}),
+      .frm_seq          ({SEQ_W{1'b0}}),
+      .frm_full         (rec_full),
+      .close_req        (1'b0),
+      .close_ack        (rec_close_ack),
+      .busy_valid       (1'b0),
+      .busy_seq         ({SEQ_W{1'b0}}),
+      .req_valid        (qm_free_valid),
+      .req_cell         (qm_free_cell),
+      .req_meta         (rec_free_meta),
+      .req_ready        (ing_qm_free_ready),
+      .lnk_rd_valid     (lnk_rd_valid[NUM_OUTPUTS*CHAINS+:CHAINS]),
+      .lnk_rd_cell      (lnk_rd_cell[NUM_OUTPUTS*CHAINS*CELL_W+:CHAINS*CELL_W]),
+      .lnk_rd_granted   (lnk_rd_granted[NUM_OUTPUTS*CHAINS+:CHAINS]),
+      .lnk_rd_data_valid(lnk_rd_data_valid[NUM_OUTPUTS*CHAINS+:CHAINS]),
+      .lnk_rd_data      (lnk_rd_data[NUM_OUTPUTS*CHAINS*CELL_W+:CHAINS*CELL_W])
+  );
+
+  assign qm_free_port  = rec_free_meta[META_PORT_LSB+:PORT_W];
+  assign qm_free_class = rec_free_meta[META_VOQ_LSB+:CLASS_W];
+
+endmodule

@@ -1,0 +1,341 @@
+// Cell walker that turns queued frames into cell requests by following both link chains.
+module htm_qm_walker (
+    clk,
+    rst_n,
+    frm_valid,
+    frm_desc,
+    frm_voq,
+    frm_seq,
+    frm_full,
+    close_req,
+    close_ack,
+    busy_valid,
+    busy_seq,
+    req_valid,
+    req_cell,
+    req_meta,
+    req_ready,
+    lnk_rd_valid,
+    lnk_rd_cell,
+    lnk_rd_granted,
+    lnk_rd_data_valid,
+    lnk_rd_data
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+  parameter FRAME_SLOTS = 12;
+
+  // Not every unit uses every shared definition.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CHAINS = 2;  // even cells, odd cells
+  localparam CHAIN_DEPTH = 4;
+  localparam CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
+  localparam ENTRY_W = CELL_W + META_W;  // {cell, meta}
+  localparam FRAME_W = SEQ_W + VOQ_W + DESC_W;  // {seq, voq, desc}
+  localparam FRAME_CNT_W = $clog2(FRAME_SLOTS + 1);
+  localparam OFFSET_W = $clog2(CELL_BYTES);
+  localparam IDX_W = CCNT_W + 1;  // cell index with room for the look-ahead sums
+
+  localparam [IDX_W-1:0] NEXT_STEP = CHAINS;  // cell k links to cell k+2
+  localparam [IDX_W-1:0] AFTER_STEP = 2 * CHAINS;
+  localparam [CHAIN_CNT_W-1:0] CHAIN_ONE = 1;
+  localparam [CHAIN_CNT_W-1:0] CHAIN_ROOM_ONE = CHAIN_DEPTH - 1;
+  localparam [CHAIN_CNT_W-1:0] CHAIN_ROOM_TWO = CHAIN_DEPTH - 2;
+  localparam [CBYTES_W-1:0] FULL_BYTES = CELL_BYTES;
+  localparam [LEN_W-1:0] ONE_CELL_LEN = CELL_BYTES;
+  localparam [LEN_W-1:0] TWO_CELL_LEN = 2 * CELL_BYTES;
+  localparam [LEN_W-1:0] THREE_CELL_LEN = 3 * CELL_BYTES;
+
+  input wire clk;
+  input wire rst_n;
+
+  // FRAMES IN
+  input wire frm_valid;
+  input wire [DESC_W-1:0] frm_desc;
+  input wire [VOQ_W-1:0] frm_voq;
+  input wire [SEQ_W-1:0] frm_seq;
+  output wire frm_full;
+
+  // CLOSE
+  input wire close_req;
+  output wire close_ack;
+  input wire busy_valid;
+  input wire [SEQ_W-1:0] busy_seq;
+
+  // CELL REQUESTS OUT
+  output wire req_valid;
+  output wire [CELL_W-1:0] req_cell;
+  output wire [META_W-1:0] req_meta;
+  input wire req_ready;
+
+  // LINK READS, ONE PER CHAIN
+  output wire [CHAINS-1:0] lnk_rd_valid;
+  output wire [CHAINS*CELL_W-1:0] lnk_rd_cell;
+  input wire [CHAINS-1:0] lnk_rd_granted;
+  input wire [CHAINS-1:0] lnk_rd_data_valid;
+  input wire [CHAINS*CELL_W-1:0] lnk_rd_data;
+
+  // FRAME QUEUE
+  wire                   frm_empty;
+  wire                   frm_pop;
+  wire [    FRAME_W-1:0] frm_head;
+  // The count is not needed, the queue is sized so that it never fills.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FRAME_CNT_W-1:0] frm_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  htm_fifo #(
+      .WIDTH(FRAME_W),
+      .DEPTH(FRAME_SLOTS)
+  ) u_frames (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (frm_valid),
+      .push_data({frm_seq, frm_voq, frm_desc}),
+      .pop      (frm_pop),
+      .pop_data (frm_head),
+      .empty    (frm_empty),
+      .full     (frm_full),
+      .count    (frm_count)
+  );
+
+  // HEAD FRAME
+  wire [DESC_W-1:0] head_desc = frm_head[DESC_W-1:0];
+  wire [VOQ_W-1:0] head_voq = frm_head[DESC_W+:VOQ_W];
+  wire [SEQ_W-1:0] head_seq = frm_head[DESC_W+VOQ_W+:SEQ_W];
+  wire [CELL_W-1:0] head_first = head_desc[DESC_FIRST_LSB+:CELL_W];
+  wire [CELL_W-1:0] head_second = head_desc[DESC_SECOND_LSB+:CELL_W];
+  wire [LEN_W-1:0] head_len = head_desc[DESC_LEN_LSB+:LEN_W];
+  wire [PORT_W-1:0] head_port = head_desc[DESC_PORT_LSB+:PORT_W];
+  // Only the cell number of the last byte is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEN_W-1:0] head_len_less = head_len - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CCNT_W-1:0] head_last = head_len_less[OFFSET_W+:CCNT_W];
+  wire head_two = head_len > ONE_CELL_LEN;
+  wire head_three = head_len > TWO_CELL_LEN;
+  wire head_four = head_len > THREE_CELL_LEN;
+  wire [CBYTES_W-1:0] head_tail_bytes =
+      (head_len[OFFSET_W-1:0] == {OFFSET_W{1'b0}}) ? FULL_BYTES : {1'b0, head_len[OFFSET_W-1:0]};
+  wire [CBYTES_W-1:0] head_bytes0 = head_two ? FULL_BYTES : head_tail_bytes;
+  wire [CBYTES_W-1:0] head_bytes1 = head_three ? FULL_BYTES : head_tail_bytes;
+  wire [META_W-1:0] head_meta0 = {head_port, head_voq, head_seq, head_bytes0, !head_two, 1'b1};
+  wire [META_W-1:0] head_meta1 = {head_port, head_voq, head_seq, head_bytes1, !head_three, 1'b0};
+
+  // WALK CONTEXT
+  reg ctx_active_q;
+  reg [CCNT_W-1:0] ctx_last_q;
+  reg [CBYTES_W-1:0] ctx_tail_bytes_q;
+  reg [PORT_W-1:0] ctx_port_q;
+  reg [VOQ_W-1:0] ctx_voq_q;
+  reg [SEQ_W-1:0] ctx_seq_q;
+
+  reg [CHAINS-1:0] fetch_req_q;  // link read waits for its bank
+  reg [CHAINS-1:0] fetch_wait_q;  // link read granted, data next cycle
+  reg [CHAINS*CELL_W-1:0] fetch_cell_q;  // newest known cell of the chain
+  reg [CHAINS*CCNT_W-1:0] tail_idx_q;  // its index in the frame
+
+  wire [CHAINS-1:0] chain_push;
+  wire [CHAINS*ENTRY_W-1:0] chain_push_data;
+  wire [CHAINS-1:0] chain_pop;
+  wire [CHAINS*ENTRY_W-1:0] chain_head;
+  wire [CHAINS-1:0] chain_empty;
+  // Reservations keep the chain queues from filling.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHAINS-1:0] chain_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHAINS*CHAIN_CNT_W-1:0] chain_count;
+  wire [CHAINS-1:0] chain_more;
+  wire [CHAINS-1:0] chain_more_after;
+  wire [CHAINS-1:0] chain_done;
+  wire [CHAINS-1:0] chain_take;
+  wire [CHAINS-1:0] chain_room_two;
+  wire [CHAINS-1:0] chain_hold;
+
+  wire ctx_keep = busy_valid && (busy_seq == ctx_seq_q);
+  wire ctx_abandon = close_req && ctx_active_q && !ctx_keep;
+  wire ctx_finished = ctx_active_q && (&chain_done);
+  wire ctx_load = !close_req && !frm_empty && (!ctx_active_q || ctx_finished) && (&chain_room_two);
+
+  assign frm_pop = ctx_load || (close_req && !frm_empty);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_active_q <= 1'b0;
+      ctx_last_q   <= {CCNT_W{1'b0}};
+    end else if (ctx_load) begin
+      ctx_active_q <= 1'b1;
+      ctx_last_q   <= head_last;
+    end else if (ctx_abandon || ctx_finished) begin
+      ctx_active_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctx_load) begin
+      ctx_tail_bytes_q <= head_tail_bytes;
+      ctx_port_q       <= head_port;
+      ctx_voq_q        <= head_voq;
+      ctx_seq_q        <= head_seq;
+    end
+  end
+
+  // CHAINS
+  genvar c;
+  generate
+    for (c = 0; c < CHAINS; c = c + 1) begin : g_chain
+      localparam [CCNT_W-1:0] CHAIN_ID = c;
+      wire [CHAIN_CNT_W-1:0] count = chain_count[c*CHAIN_CNT_W+:CHAIN_CNT_W];
+      wire [CCNT_W-1:0] tail_idx = tail_idx_q[c*CCNT_W+:CCNT_W];
+      wire [IDX_W-1:0] next_idx = {1'b0, tail_idx} + NEXT_STEP;
+      wire [IDX_W-1:0] after_idx = {1'b0, tail_idx} + AFTER_STEP;
+      wire next_eop = (next_idx == {1'b0, ctx_last_q});
+      wire [CBYTES_W-1:0] next_bytes = next_eop ? ctx_tail_bytes_q : FULL_BYTES;
+      wire [META_W-1:0] next_meta = {ctx_port_q, ctx_voq_q, ctx_seq_q, next_bytes, next_eop, 1'b0};
+      wire busy = fetch_req_q[c] || fetch_wait_q[c];
+      wire [CELL_W-1:0] link_data = lnk_rd_data[c*CELL_W+:CELL_W];
+      wire [CELL_W-1:0] load_cell = (c == 0) ? head_first : head_second;
+      wire load_push = (c == 0) ? 1'b1 : head_two;
+      wire load_fetch = (c == 0) ? head_three : head_four;
+
+      assign chain_more[c] = next_idx <= {1'b0, ctx_last_q};
+      assign chain_more_after[c] = after_idx <= {1'b0, ctx_last_q};
+      assign chain_done[c] = !busy && !chain_more[c];
+      assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_abandon;
+      assign chain_room_two[c] = count <= CHAIN_ROOM_TWO;
+
+      // A lone entry is the chain's newest cell. It waits until its own link
+      // entry has been read, because the cell can be reused and its entry
+      // rewritten as soon as it is freed.
+      assign chain_hold[c] = (count == CHAIN_ONE) &&
+          (fetch_req_q[c] || (ctx_active_q && chain_more[c] && !fetch_wait_q[c]));
+
+      assign chain_push[c] = (ctx_load && load_push) || chain_take[c];
+      assign chain_push_data[c*ENTRY_W+:ENTRY_W] =
+          ctx_load ? {load_cell, (c == 0) ? head_meta0 : head_meta1} : {link_data, next_meta};
+
+      // Requests change only while idle or just after a grant, because the
+      // bank reads the address from here in the cycle after the grant.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fetch_req_q[c]               <= 1'b0;
+          fetch_wait_q[c]              <= 1'b0;
+          tail_idx_q[c*CCNT_W+:CCNT_W] <= {CCNT_W{1'b0}};
+        end else if (ctx_abandon) begin
+          fetch_req_q[c]  <= 1'b0;
+          fetch_wait_q[c] <= 1'b0;
+        end else if (ctx_load) begin
+          fetch_req_q[c]               <= load_fetch;
+          fetch_wait_q[c]              <= 1'b0;
+          tail_idx_q[c*CCNT_W+:CCNT_W] <= CHAIN_ID;
+        end else if (chain_take[c]) begin
+          fetch_req_q[c]               <= chain_more_after[c] && (count <= CHAIN_ROOM_TWO);
+          fetch_wait_q[c]              <= 1'b0;
+          tail_idx_q[c*CCNT_W+:CCNT_W] <= next_idx[CCNT_W-1:0];
+        end else if (fetch_req_q[c] && lnk_rd_granted[c]) begin
+          fetch_req_q[c]  <= 1'b0;
+          fetch_wait_q[c] <= 1'b1;
+        end else if (ctx_active_q && !busy && chain_more[c] && (count <= CHAIN_ROOM_ONE)) begin
+          fetch_req_q[c] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ctx_load) begin
+          fetch_cell_q[c*CELL_W+:CELL_W] <= load_cell;
+        end else if (chain_take[c]) begin
+          fetch_cell_q[c*CELL_W+:CELL_W] <= link_data;
+        end
+      end
+
+      htm_fifo #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(CHAIN_DEPTH)
+      ) u_cells (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (chain_push[c]),
+          .push_data(chain_push_data[c*ENTRY_W+:ENTRY_W]),
+          .pop      (chain_pop[c]),
+          .pop_data (chain_head[c*ENTRY_W+:ENTRY_W]),
+          .empty    (chain_empty[c]),
+          .full     (chain_full[c]),
+          .count    (chain_count[c*CHAIN_CNT_W+:CHAIN_CNT_W])
+      );
+    end
+  endgenerate
+
+  assign lnk_rd_valid = fetch_req_q;
+  assign lnk_rd_cell  = fetch_cell_q;
+
+  // EMISSION
+  // Every frame starts on the even chain, and the chains alternate within it.
+  // During a close only cells of the frame in progress at the egress leave,
+  // and the cells of every other frame are dropped from the chain heads.
+  reg emit_chain_q;
+  reg out_valid_q;
+  reg [CELL_W-1:0] out_cell_q;
+  reg [META_W-1:0] out_meta_q;
+  reg close_ack_q;
+
+  wire [CHAINS-1:0] head_keep;
+  wire [  ENTRY_W-1:0] emit_entry = emit_chain_q ? chain_head[ENTRY_W+:ENTRY_W] : chain_head[ENTRY_W-1:0];
+  wire emit_eop = emit_entry[META_EOP];
+  wire                 emit_ready = !chain_empty[emit_chain_q] && !chain_hold[emit_chain_q] &&
+                                    (!close_req || head_keep[emit_chain_q]);
+  wire out_free = !out_valid_q || req_ready;
+  wire emit = emit_ready && out_free;
+
+  generate
+    for (c = 0; c < CHAINS; c = c + 1) begin : g_emit
+      localparam EMIT_ID = c;
+      assign head_keep[c] = busy_valid && (chain_head[c*ENTRY_W+META_SEQ_LSB+:SEQ_W] == busy_seq);
+      assign chain_pop[c] = (emit && (emit_chain_q == EMIT_ID[0])) ||
+          (close_req && !chain_empty[c] && !head_keep[c]);
+    end
+  endgenerate
+
+  wire walk_idle = frm_empty && !ctx_active_q && !(|fetch_req_q) && !(|fetch_wait_q) &&
+       !(|lnk_rd_granted) && !(|lnk_rd_data_valid) && (&chain_empty) && !out_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_chain_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      close_ack_q  <= 1'b0;
+    end else begin
+      if (emit) begin
+        emit_chain_q <= emit_eop ? 1'b0 : !emit_chain_q;
+      end else if (close_req && walk_idle) begin
+        emit_chain_q <= 1'b0;
+      end
+
+      if (emit) begin
+        out_valid_q <= 1'b1;
+      end else if (req_ready) begin
+        out_valid_q <= 1'b0;
+      end
+
+      close_ack_q <= close_req && (close_ack_q || walk_idle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      out_cell_q <= emit_entry[META_W+:CELL_W];
+      out_meta_q <= emit_entry[META_W-1:0];
+    end
+  end
+
+  assign req_valid = out_valid_q;
+  assign req_cell  = out_cell_q;
+  assign req_meta  = out_meta_q;
+  assign close_ack = close_ack_q;
+
+endmodule
