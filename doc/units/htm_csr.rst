@@ -32,10 +32,15 @@ setup into access, which the bound checker asserts.
 
 ``PREADY`` is the synchronized reset itself. It is low for the whole reset
 period and high in the first cycle after it, which no flop reset by that
-reset could achieve. The decode flops have no reset and load in every
-cycle, so a transfer held in its access phase through reset completes in the
-first cycle after it. ``PPROT`` is ignored. ``PSLVERR`` and ``PRDATA`` are
-driven only in the cycle after a setup phase and are zero otherwise.
+reset could achieve. No other logic uses the reset as data. ``PPROT`` is
+ignored. ``PSLVERR`` and ``PRDATA`` are driven only in the cycle after a
+setup phase and are zero otherwise.
+
+The decode flops have no reset and load in every cycle. A transfer whose
+setup phase fell in the reset period and which waits in its access phase
+completes in the first cycle after reset. Its write is applied, but it
+returns zero read data and no error, because its setup phase was not seen
+as one. A master that starts transfers only after reset never meets this.
 
 Decode
 ------

@@ -177,10 +177,7 @@ module htm_csr (
 
   // APB
   input wire clk;
-  // PREADY follows the synchronized reset, the only flop that is high in the first cycle after it.
-  /* verilator lint_off SYNCASYNCNET */
   input wire rst_n;
-  /* verilator lint_on SYNCASYNCNET */
   input wire PSEL;
   input wire PENABLE;
   input wire PWRITE;
@@ -304,7 +301,8 @@ module htm_csr (
   assign setup_tbl[TBL_REMAP] = in_rmp;
   assign setup_tbl[TBL_THR]   = (in_glb && glb_thr) || in_thr;
 
-  // Plain flops, loaded every cycle, so that a transfer held through reset still completes.
+  // Plain flops, loaded every cycle, so that a write held in its access phase through reset
+  // still lands in the first cycle after it.
   reg                dec_access_q;
   reg [  ADDR_W-1:0] dec_addr_q;
   reg                dec_write_q;
@@ -316,7 +314,7 @@ module htm_csr (
   reg [         2:0] dec_tbl_q;
 
   always @(posedge clk) begin
-    dec_access_q <= PSEL && (!PENABLE || !PREADY);
+    dec_access_q <= PSEL && !PENABLE;
     dec_addr_q   <= PADDR[15:2];
     dec_write_q  <= PWRITE;
     dec_wdata_q  <= PWDATA;
@@ -331,7 +329,7 @@ module htm_csr (
   reg [2:0] pending_q;
   reg thr_refuse_q;
 
-  wire apb_access = PSEL && PENABLE && PREADY;
+  wire apb_access = PSEL && PENABLE;  // every flop it feeds is held in reset while PREADY is low
   wire [5:0] acc_glb = dec_addr_q[5:0];
   wire [CLASS_W-1:0] acc_class = dec_addr_q[5:3];
   wire [2:0] acc_cls_reg = dec_addr_q[2:0];
@@ -350,6 +348,7 @@ module htm_csr (
   };
   wire [WORD_W-1:0] wr_bits = dec_wdata_q & lane_mask;
 
+  // PREADY follows the synchronized reset, the only flop that is high in the first cycle after it.
   assign PREADY = rst_n;
 
   // GLOBAL READ VIEW
