@@ -1,0 +1,279 @@
+module htm_ing_sva (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    ing_adm_chg_valid,
+    ing_adm_chg_class,
+    ing_adm_chg_sop,
+    ing_buf_wr_valid,
+    ing_buf_wr_cell,
+    ing_bank_wr_mask,
+    ing_qm_link_valid,
+    ing_qm_link_cell,
+    ing_qm_link_next,
+    qm_ing_link_ready,
+    ing_qm_enq_valid,
+    ing_qm_enq_voq,
+    ing_qm_enq_desc,
+    qm_ing_enq_ready,
+    ing_qm_dis_valid,
+    ing_qm_dis_desc,
+    ing_qm_dis_class,
+    qm_ing_dis_ready,
+    rd_free_valid,
+    rd_free_cell,
+    ing_rd_free_ready,
+    qm_free_valid,
+    qm_free_cell,
+    ing_qm_free_ready,
+    ing_free_count,
+    ing_ev_rx_frame,
+    ing_ev_rx_bytes,
+    ing_ev_drop,
+    free_bank_pop,
+    free_bank_avail,
+    free_bank_push,
+    free_ram_wr,
+    free_ram_rd,
+    free_ram_count,
+    port_cf_push,
+    port_cf_full
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam int P = NUM_PORTS;
+  localparam int ListW = INDEX_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [P-1:0] s_axis_tvalid;
+  input wire [P-1:0] s_axis_tready;
+  input wire [P-1:0] ing_adm_chg_valid;
+  input wire [P*CLASS_W-1:0] ing_adm_chg_class;
+  input wire [P-1:0] ing_adm_chg_sop;
+  input wire [P-1:0] ing_buf_wr_valid;
+  input wire [P*CELL_W-1:0] ing_buf_wr_cell;
+  input wire [NUM_BANKS-1:0] ing_bank_wr_mask;
+  input wire [P-1:0] ing_qm_link_valid;
+  input wire [P*CELL_W-1:0] ing_qm_link_cell;
+  input wire [P*CELL_W-1:0] ing_qm_link_next;
+  input wire [P-1:0] qm_ing_link_ready;
+  input wire [P-1:0] ing_qm_enq_valid;
+  input wire [P*VOQ_W-1:0] ing_qm_enq_voq;
+  input wire [P*DESC_W-1:0] ing_qm_enq_desc;
+  input wire [P-1:0] qm_ing_enq_ready;
+  input wire [P-1:0] ing_qm_dis_valid;
+  input wire [P*DESC_W-1:0] ing_qm_dis_desc;
+  input wire [P*CLASS_W-1:0] ing_qm_dis_class;
+  input wire [P-1:0] qm_ing_dis_ready;
+  input wire [NUM_OUTPUTS-1:0] rd_free_valid;
+  input wire [NUM_OUTPUTS*CELL_W-1:0] rd_free_cell;
+  input wire [NUM_OUTPUTS-1:0] ing_rd_free_ready;
+  input wire qm_free_valid;
+  input wire [CELL_W-1:0] qm_free_cell;
+  input wire ing_qm_free_ready;
+  input wire [CNT_W-1:0] ing_free_count;
+  input wire [P-1:0] ing_ev_rx_frame;
+  input wire [P*LEN_W-1:0] ing_ev_rx_bytes;
+  input wire [P*NUM_DROPS-1:0] ing_ev_drop;
+  input wire [NUM_BANKS-1:0] free_bank_pop;
+  input wire [NUM_BANKS-1:0] free_bank_avail;
+  input wire [NUM_BANKS-1:0] free_bank_push;
+  input wire [NUM_BANKS-1:0] free_ram_wr;
+  input wire [NUM_BANKS-1:0] free_ram_rd;
+  input wire [NUM_BANKS*ListW-1:0] free_ram_count;
+  input wire [P-1:0] port_cf_push;
+  input wire [P-1:0] port_cf_full;
+
+  // CYCLE COUNT
+  // t of the pair rotation, zero in the first cycle out of reset
+  logic [PAIR_W-1:0] cycle_q;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) cycle_q <= '0;
+    else cycle_q <= cycle_q + 1'b1;
+
+  // READY
+  a_tready :
+  assert property (@(posedge clk) s_axis_tready == {P{rst_n}});
+
+  // FREE COUNT
+  a_free_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_free_count <= NUM_CELLS);
+  a_free_count_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> ing_free_count == NUM_CELLS);
+
+  // BANK WRITES
+  logic [NUM_BANKS-1:0] wr_mask_expect;
+  logic wr_conflict;
+
+  always_comb begin
+    wr_mask_expect = '0;
+    wr_conflict = 1'b0;
+    for (int p = 0; p < P; p++) begin
+      if (ing_buf_wr_valid[p]) begin
+        if (wr_mask_expect[ing_buf_wr_cell[p*CELL_W+INDEX_W+:BANK_W]]) wr_conflict = 1'b1;
+        wr_mask_expect[ing_buf_wr_cell[p*CELL_W+INDEX_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  a_no_bank_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_conflict);
+  a_wr_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bank_wr_mask == wr_mask_expect);
+
+  // PER PORT
+  for (genvar p = 0; p < P; p++) begin : gen_port
+    localparam logic [PAIR_W-1:0] PortPair = PAIR_W'(p);
+
+    a_owned_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_buf_wr_valid[p] |->
+        ing_buf_wr_cell[p*CELL_W+INDEX_W+1+:PAIR_W] == PAIR_W'(PortPair + cycle_q));
+
+    a_charge_with_write :
+    assert property (@(posedge clk) disable iff (!rst_n) ing_adm_chg_valid[p] == ing_buf_wr_valid[p]);
+
+    a_link_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_qm_link_valid[p] && !qm_ing_link_ready[p] |=> ing_qm_link_valid[p] &&
+        $stable(
+        ing_qm_link_cell[p*CELL_W+:CELL_W]
+    ) && $stable(
+        ing_qm_link_next[p*CELL_W+:CELL_W]
+    ));
+
+    a_enq_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_qm_enq_valid[p] && !qm_ing_enq_ready[p] |=> ing_qm_enq_valid[p] &&
+        $stable(
+        ing_qm_enq_voq[p*VOQ_W+:VOQ_W]
+    ) && $stable(
+        ing_qm_enq_desc[p*DESC_W+:DESC_W]
+    ));
+
+    a_dis_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_qm_dis_valid[p] && !qm_ing_dis_ready[p] |=> ing_qm_dis_valid[p] &&
+        $stable(
+        ing_qm_dis_desc[p*DESC_W+:DESC_W]
+    ) && $stable(
+        ing_qm_dis_class[p*CLASS_W+:CLASS_W]
+    ));
+
+    a_enq_desc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_qm_enq_valid[p] |->
+        ing_qm_enq_desc[p*DESC_W+DESC_PORT_LSB+:PORT_W] == PORT_W'(p) &&
+        ing_qm_enq_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] >= MIN_FRAME &&
+        ing_qm_enq_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] <= MAX_FRAME);
+
+    a_dis_desc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_qm_dis_valid[p] |->
+        ing_qm_dis_desc[p*DESC_W+DESC_PORT_LSB+:PORT_W] == PORT_W'(p) &&
+        ing_qm_dis_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] != '0 &&
+        ing_qm_dis_desc[p*DESC_W+DESC_LEN_LSB+:6] == '0);
+
+    a_one_at_a_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(ing_qm_enq_valid[p] && ing_qm_dis_valid[p]) && !(ing_qm_link_valid[p] &&
+        (ing_qm_enq_valid[p] || ing_qm_dis_valid[p])));
+
+    a_one_reason :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        ing_ev_drop[p*NUM_DROPS+:NUM_DROPS]
+    ));
+
+    a_rx_bytes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_ev_rx_frame[p] |-> ing_ev_rx_bytes[p*LEN_W+:LEN_W] >= MIN_FRAME);
+
+    a_cell_fifo_room :
+    assert property (@(posedge clk) disable iff (!rst_n) port_cf_push[p] |-> !port_cf_full[p]);
+  end
+
+  // FREE PORTS
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_free
+    a_free_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_free_valid[o] && !ing_rd_free_ready[o] |=> rd_free_valid[o] &&
+        $stable(
+        rd_free_cell[o*CELL_W+:CELL_W]
+    ));
+  end
+
+  a_qm_free_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qm_free_valid && !ing_qm_free_ready |=> qm_free_valid && $stable(
+      qm_free_cell
+  ));
+
+  // FREE LISTS
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
+    a_list_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_ram_wr[b] |-> free_ram_count[b*ListW+:ListW] < BANK_DEPTH);
+
+    a_list_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_ram_rd[b] |-> free_ram_count[b*ListW+:ListW] != '0);
+
+    a_list_one_op :
+    assert property (@(posedge clk) disable iff (!rst_n) !(free_ram_wr[b] && free_ram_rd[b]));
+
+    a_pop_available :
+    assert property (@(posedge clk) disable iff (!rst_n) free_bank_pop[b] |-> free_bank_avail[b]);
+  end
+
+`ifdef HTM_SVA_DEEP
+  // SHADOW OF FREE CELLS
+  // A cell is marked free on the transfer of its free and used on its write.
+  logic [NUM_CELLS-1:0] shadow_free_q;
+  logic double_free;
+  logic alloc_used;
+
+  always_comb begin
+    double_free = 1'b0;
+    alloc_used  = 1'b0;
+    for (int o = 0; o < NUM_OUTPUTS; o++)
+    if (rd_free_valid[o] && ing_rd_free_ready[o] && shadow_free_q[rd_free_cell[o*CELL_W+:CELL_W]])
+      double_free = 1'b1;
+    if (qm_free_valid && ing_qm_free_ready && shadow_free_q[qm_free_cell]) double_free = 1'b1;
+    for (int p = 0; p < P; p++)
+    if (ing_buf_wr_valid[p] && !shadow_free_q[ing_buf_wr_cell[p*CELL_W+:CELL_W]]) alloc_used = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) shadow_free_q <= '1;
+    else begin
+      for (int p = 0; p < P; p++)
+      if (ing_buf_wr_valid[p]) shadow_free_q[ing_buf_wr_cell[p*CELL_W+:CELL_W]] <= 1'b0;
+      for (int o = 0; o < NUM_OUTPUTS; o++)
+      if (rd_free_valid[o] && ing_rd_free_ready[o])
+        shadow_free_q[rd_free_cell[o*CELL_W+:CELL_W]] <= 1'b1;
+      if (qm_free_valid && ing_qm_free_ready) shadow_free_q[qm_free_cell] <= 1'b1;
+    end
+
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !double_free);
+  a_alloc_free_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_used);
+`endif
+
+endmodule
+
+bind htm_ing htm_ing_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_ing_sva (.*);

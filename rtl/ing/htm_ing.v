@@ -1,0 +1,256 @@
+// Ingress: segmentation, admission, bank allocation, cell links and free lists.
+module htm_ing (
+    clk,
+    rst_n,
+    s_axis_tdata,
+    s_axis_tkeep,
+    s_axis_tlast,
+    s_axis_tuser,
+    s_axis_tvalid,
+    s_axis_tready,
+    ing_adm_chg_valid,
+    ing_adm_chg_class,
+    ing_adm_chg_sop,
+    adm_ing_admit_sop,
+    adm_ing_admit_cell,
+    adm_ing_lossless,
+    ing_buf_wr_valid,
+    ing_buf_wr_cell,
+    ing_buf_wr_data,
+    ing_bank_wr_mask,
+    rd_ing_bank_hold,
+    ing_qm_link_valid,
+    ing_qm_link_cell,
+    ing_qm_link_next,
+    qm_ing_link_ready,
+    ing_qm_enq_valid,
+    ing_qm_enq_voq,
+    ing_qm_enq_desc,
+    qm_ing_enq_ready,
+    ing_qm_dis_valid,
+    ing_qm_dis_desc,
+    ing_qm_dis_class,
+    qm_ing_dis_ready,
+    rd_free_valid,
+    rd_free_cell,
+    ing_rd_free_ready,
+    qm_free_valid,
+    qm_free_cell,
+    ing_qm_free_ready,
+    ing_free_count,
+    ing_ev_rx_frame,
+    ing_ev_rx_bytes,
+    ing_ev_drop
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam P = NUM_PORTS;
+  localparam LIST_W = INDEX_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // INGRESS
+  input wire [P*BEAT_W-1:0] s_axis_tdata;
+  input wire [P*KEEP_W-1:0] s_axis_tkeep;
+  input wire [P-1:0] s_axis_tlast;
+  input wire [P*TUSER_IN_W-1:0] s_axis_tuser;
+  input wire [P-1:0] s_axis_tvalid;
+  output wire [P-1:0] s_axis_tready;
+
+  // ADMISSION
+  output wire [P-1:0] ing_adm_chg_valid;
+  output wire [P*CLASS_W-1:0] ing_adm_chg_class;
+  output wire [P-1:0] ing_adm_chg_sop;
+  input wire [P*NUM_CLASSES-1:0] adm_ing_admit_sop;
+  input wire [P*NUM_CLASSES-1:0] adm_ing_admit_cell;
+  input wire [NUM_CLASSES-1:0] adm_ing_lossless;
+
+  // BUFFER
+  output wire [P-1:0] ing_buf_wr_valid;
+  output wire [P*CELL_W-1:0] ing_buf_wr_cell;
+  output wire [P*CELL_DATA_W-1:0] ing_buf_wr_data;
+  output reg [NUM_BANKS-1:0] ing_bank_wr_mask;
+  input wire [NUM_BANKS-1:0] rd_ing_bank_hold;
+
+  // QUEUE MANAGER
+  output wire [P-1:0] ing_qm_link_valid;
+  output wire [P*CELL_W-1:0] ing_qm_link_cell;
+  output wire [P*CELL_W-1:0] ing_qm_link_next;
+  input wire [P-1:0] qm_ing_link_ready;
+  output wire [P-1:0] ing_qm_enq_valid;
+  output wire [P*VOQ_W-1:0] ing_qm_enq_voq;
+  output wire [P*DESC_W-1:0] ing_qm_enq_desc;
+  input wire [P-1:0] qm_ing_enq_ready;
+  output wire [P-1:0] ing_qm_dis_valid;
+  output wire [P*DESC_W-1:0] ing_qm_dis_desc;
+  output wire [P*CLASS_W-1:0] ing_qm_dis_class;
+  input wire [P-1:0] qm_ing_dis_ready;
+
+  // FREES
+  input wire [NUM_OUTPUTS-1:0] rd_free_valid;
+  input wire [NUM_OUTPUTS*CELL_W-1:0] rd_free_cell;
+  output wire [NUM_OUTPUTS-1:0] ing_rd_free_ready;
+  input wire qm_free_valid;
+  input wire [CELL_W-1:0] qm_free_cell;
+  output wire ing_qm_free_ready;
+  output wire [CNT_W-1:0] ing_free_count;
+
+  // EVENTS
+  output wire [P-1:0] ing_ev_rx_frame;
+  output wire [P*LEN_W-1:0] ing_ev_rx_bytes;
+  output wire [P*NUM_DROPS-1:0] ing_ev_drop;
+
+  // READY
+  // The synchronized reset is a flop, so tready comes straight from it.
+  assign s_axis_tready = {P{rst_n}};
+
+  // PAIR ROTATION
+  // The write bus is registered, so ports choose now for the pair of cycle t + 1.
+  localparam [PAIR_W-1:0] PAIR_ONE = 1;
+  reg [PAIR_W-1:0] alloc_pair_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pair_next_q <= PAIR_ONE;
+    end else begin
+      alloc_pair_next_q <= alloc_pair_next_q + 1'b1;
+    end
+  end
+
+  // FREE LISTS
+  wire [        NUM_BANKS-1:0] free_bank_pop;
+  wire [        NUM_BANKS-1:0] free_bank_avail;
+  wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
+  wire [        NUM_PAIRS-1:0] free_pair_low;
+  wire [        NUM_PAIRS-1:0] free_pair_pref_hi;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // status observed by the bound checker
+  wire [        NUM_BANKS-1:0] free_bank_push;
+  wire [        NUM_BANKS-1:0] free_ram_wr;
+  wire [        NUM_BANKS-1:0] free_ram_rd;
+  wire [ NUM_BANKS*LIST_W-1:0] free_ram_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  htm_ing_free #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_free (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_free_valid    (rd_free_valid),
+      .rd_free_cell     (rd_free_cell),
+      .ing_rd_free_ready(ing_rd_free_ready),
+      .qm_free_valid    (qm_free_valid),
+      .qm_free_cell     (qm_free_cell),
+      .ing_qm_free_ready(ing_qm_free_ready),
+      .free_bank_pop    (free_bank_pop),
+      .free_bank_avail  (free_bank_avail),
+      .free_bank_head   (free_bank_head),
+      .free_pair_low    (free_pair_low),
+      .free_pair_pref_hi(free_pair_pref_hi),
+      .free_bank_push   (free_bank_push),
+      .free_ram_wr      (free_ram_wr),
+      .free_ram_rd      (free_ram_rd),
+      .free_ram_count   (free_ram_count),
+      .ing_free_count   (ing_free_count)
+  );
+
+  // PORTS
+  wire [P*NUM_BANKS-1:0] port_bank_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // status observed by the bound checker
+  wire [          P-1:0] port_cf_push;
+  wire [          P-1:0] port_cf_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar p;
+  generate
+    for (p = 0; p < P; p = p + 1) begin : g_port
+      htm_ing_port #(
+          .NUM_PORTS(NUM_PORTS),
+          .NUM_DESTS(NUM_DESTS),
+          .NUM_CELLS(NUM_CELLS),
+          .NUM_BANKS(NUM_BANKS),
+          .PORT_ID  (p)
+      ) u_port (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .port_beat_valid  (s_axis_tvalid[p] && rst_n),
+          .port_beat_data   (s_axis_tdata[p*BEAT_W+:BEAT_W]),
+          .port_beat_keep   (s_axis_tkeep[p*KEEP_W+:KEEP_W]),
+          .port_beat_last   (s_axis_tlast[p]),
+          .port_beat_user   (s_axis_tuser[p*TUSER_IN_W+:TUSER_IN_W]),
+          .port_admit_sop   (adm_ing_admit_sop[p*NUM_CLASSES+:NUM_CLASSES]),
+          .port_admit_cell  (adm_ing_admit_cell[p*NUM_CLASSES+:NUM_CLASSES]),
+          .port_lossless    (adm_ing_lossless),
+          .port_pair_next   (alloc_pair_next_q),
+          .port_bank_avail  (free_bank_avail),
+          .port_bank_hold   (rd_ing_bank_hold),
+          .port_bank_head   (free_bank_head),
+          .port_pair_low    (free_pair_low),
+          .port_pair_pref_hi(free_pair_pref_hi),
+          .port_bank_pop    (port_bank_pop[p*NUM_BANKS+:NUM_BANKS]),
+          .port_wr_valid    (ing_buf_wr_valid[p]),
+          .port_wr_cell     (ing_buf_wr_cell[p*CELL_W+:CELL_W]),
+          .port_wr_data     (ing_buf_wr_data[p*CELL_DATA_W+:CELL_DATA_W]),
+          .port_chg_valid   (ing_adm_chg_valid[p]),
+          .port_chg_class   (ing_adm_chg_class[p*CLASS_W+:CLASS_W]),
+          .port_chg_sop     (ing_adm_chg_sop[p]),
+          .port_link_valid  (ing_qm_link_valid[p]),
+          .port_link_cell   (ing_qm_link_cell[p*CELL_W+:CELL_W]),
+          .port_link_next   (ing_qm_link_next[p*CELL_W+:CELL_W]),
+          .port_link_ready  (qm_ing_link_ready[p]),
+          .port_enq_valid   (ing_qm_enq_valid[p]),
+          .port_enq_voq     (ing_qm_enq_voq[p*VOQ_W+:VOQ_W]),
+          .port_enq_desc    (ing_qm_enq_desc[p*DESC_W+:DESC_W]),
+          .port_enq_ready   (qm_ing_enq_ready[p]),
+          .port_dis_valid   (ing_qm_dis_valid[p]),
+          .port_dis_desc    (ing_qm_dis_desc[p*DESC_W+:DESC_W]),
+          .port_dis_class   (ing_qm_dis_class[p*CLASS_W+:CLASS_W]),
+          .port_dis_ready   (qm_ing_dis_ready[p]),
+          .port_ev_rx_frame (ing_ev_rx_frame[p]),
+          .port_ev_rx_bytes (ing_ev_rx_bytes[p*LEN_W+:LEN_W]),
+          .port_ev_drop     (ing_ev_drop[p*NUM_DROPS+:NUM_DROPS]),
+          .port_cf_push     (port_cf_push[p]),
+          .port_cf_full     (port_cf_full[p])
+      );
+    end
+  endgenerate
+
+  // BANK POPS
+  // Ports own disjoint pairs in every cycle, so at most one pop reaches a bank.
+  reg [NUM_BANKS-1:0] alloc_bank_pop;
+  integer i;
+
+  always @(*) begin
+    alloc_bank_pop = {NUM_BANKS{1'b0}};
+    for (i = 0; i < P; i = i + 1) begin
+      alloc_bank_pop = alloc_bank_pop | port_bank_pop[i*NUM_BANKS+:NUM_BANKS];
+    end
+  end
+
+  assign free_bank_pop = alloc_bank_pop;
+
+  // WRITE MASK
+  integer w;
+
+  always @(*) begin
+    ing_bank_wr_mask = {NUM_BANKS{1'b0}};
+    for (w = 0; w < P; w = w + 1) begin
+      if (ing_buf_wr_valid[w]) begin
+        ing_bank_wr_mask = ing_bank_wr_mask |
+            ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << ing_buf_wr_cell[w*CELL_W+INDEX_W+:BANK_W]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,472 @@
+// One ingress port: cell FIFO, admission, bank allocation, cell links and frame completion.
+module htm_ing_port (
+    clk,
+    rst_n,
+    port_beat_valid,
+    port_beat_data,
+    port_beat_keep,
+    port_beat_last,
+    port_beat_user,
+    port_admit_sop,
+    port_admit_cell,
+    port_lossless,
+    port_pair_next,
+    port_bank_avail,
+    port_bank_hold,
+    port_bank_head,
+    port_pair_low,
+    port_pair_pref_hi,
+    port_bank_pop,
+    port_wr_valid,
+    port_wr_cell,
+    port_wr_data,
+    port_chg_valid,
+    port_chg_class,
+    port_chg_sop,
+    port_link_valid,
+    port_link_cell,
+    port_link_next,
+    port_link_ready,
+    port_enq_valid,
+    port_enq_voq,
+    port_enq_desc,
+    port_enq_ready,
+    port_dis_valid,
+    port_dis_desc,
+    port_dis_class,
+    port_dis_ready,
+    port_ev_rx_frame,
+    port_ev_rx_bytes,
+    port_ev_drop,
+    port_cf_push,
+    port_cf_full
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+  parameter PORT_ID = 0;
+
+  `include "htm_defs.vh"
+
+  // SIZES
+  localparam REASON_W = 3;
+  localparam CF_DEPTH = 16;  // cell FIFO entries
+  localparam CF_PTR_W = $clog2(CF_DEPTH);
+  localparam CF_CNT_W = $clog2(CF_DEPTH + 1);
+  localparam [CF_CNT_W-1:0] SKIP_LEVEL = CF_DEPTH / 2;  // below this a port may pass a full pair
+  localparam [CF_CNT_W-1:0] NOBUF_LEVEL = CF_DEPTH - 1;  // at this a waiting cell is dropped
+  localparam LQ_DEPTH = 8;
+  localparam EQ_DEPTH = 4;
+  localparam SEQN_W = $clog2(LQ_DEPTH) + 2;  // link sequence, wraps
+  localparam [PAIR_W-1:0] PORT_PAIR = PORT_ID[PAIR_W-1:0];
+  localparam [PORT_W-1:0] PORT_NUM = PORT_ID;
+
+  // CELL FIFO ENTRY {row, class, bytes, reason, late, store, eop, sop}
+  localparam CF_SOP_BIT = 0;
+  localparam CF_EOP_BIT = 1;
+  localparam CF_STORE_BIT = 2;
+  localparam CF_LATE_BIT = 3;
+  localparam CF_REASON_LSB = 4;
+  localparam CF_BYTES_LSB = CF_REASON_LSB + REASON_W;
+  localparam CF_CLASS_LSB = CF_BYTES_LSB + CBYTES_W;
+  localparam CF_ROW_LSB = CF_CLASS_LSB + CLASS_W;
+  localparam CF_META_W = CF_ROW_LSB + ROW_W;
+
+  // END ENTRY {kind, seq, row, class, desc}
+  localparam END_DESC_LSB = 0;
+  localparam END_CLASS_LSB = DESC_W;
+  localparam END_ROW_LSB = END_CLASS_LSB + CLASS_W;
+  localparam END_SEQ_LSB = END_ROW_LSB + ROW_W;
+  localparam END_KIND_BIT = END_SEQ_LSB + SEQN_W;
+  localparam END_W = END_KIND_BIT + 1;
+  localparam KIND_ENQ = 1'b1;
+  localparam KIND_DIS = 1'b0;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire port_beat_valid;
+  input wire [BEAT_W-1:0] port_beat_data;
+  input wire [KEEP_W-1:0] port_beat_keep;
+  input wire port_beat_last;
+  input wire [TUSER_IN_W-1:0] port_beat_user;
+
+  input wire [NUM_CLASSES-1:0] port_admit_sop;
+  input wire [NUM_CLASSES-1:0] port_admit_cell;
+  input wire [NUM_CLASSES-1:0] port_lossless;
+
+  input wire [PAIR_W-1:0] port_pair_next;  // (t + 1) mod NUM_PAIRS
+  input wire [NUM_BANKS-1:0] port_bank_avail;
+  input wire [NUM_BANKS-1:0] port_bank_hold;
+  input wire [NUM_BANKS*INDEX_W-1:0] port_bank_head;
+  input wire [NUM_PAIRS-1:0] port_pair_low;
+  input wire [NUM_PAIRS-1:0] port_pair_pref_hi;
+  output wire [NUM_BANKS-1:0] port_bank_pop;
+
+  output reg port_wr_valid;
+  output reg [CELL_W-1:0] port_wr_cell;
+  output wire [CELL_DATA_W-1:0] port_wr_data;
+  output reg port_chg_valid;
+  output reg [CLASS_W-1:0] port_chg_class;
+  output reg port_chg_sop;
+
+  output wire port_link_valid;
+  output wire [CELL_W-1:0] port_link_cell;
+  output wire [CELL_W-1:0] port_link_next;
+  input wire port_link_ready;
+  output wire port_enq_valid;
+  output wire [VOQ_W-1:0] port_enq_voq;
+  output wire [DESC_W-1:0] port_enq_desc;
+  input wire port_enq_ready;
+  output wire port_dis_valid;
+  output wire [DESC_W-1:0] port_dis_desc;
+  output wire [CLASS_W-1:0] port_dis_class;
+  input wire port_dis_ready;
+
+  output reg port_ev_rx_frame;
+  output reg [LEN_W-1:0] port_ev_rx_bytes;
+  output reg [NUM_DROPS-1:0] port_ev_drop;
+
+  output wire port_cf_push;
+  output wire port_cf_full;
+
+  // SEGMENTATION
+  wire                   seg_cell_valid;
+  wire [CELL_DATA_W-1:0] seg_cell_data;
+  wire                   seg_cell_sop;
+  wire                   seg_cell_eop;
+  wire                   seg_cell_store;
+  wire                   seg_cell_late;
+  wire [   REASON_W-1:0] seg_cell_reason;
+  wire [   CBYTES_W-1:0] seg_cell_bytes;
+  wire [    CLASS_W-1:0] seg_cell_class;
+  wire [      ROW_W-1:0] seg_cell_row;
+
+  htm_ing_seg #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_seg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seg_beat_valid (port_beat_valid),
+      .seg_beat_data  (port_beat_data),
+      .seg_beat_keep  (port_beat_keep),
+      .seg_beat_last  (port_beat_last),
+      .seg_beat_user  (port_beat_user),
+      .seg_cell_valid (seg_cell_valid),
+      .seg_cell_data  (seg_cell_data),
+      .seg_cell_sop   (seg_cell_sop),
+      .seg_cell_eop   (seg_cell_eop),
+      .seg_cell_store (seg_cell_store),
+      .seg_cell_late  (seg_cell_late),
+      .seg_cell_reason(seg_cell_reason),
+      .seg_cell_bytes (seg_cell_bytes),
+      .seg_cell_class (seg_cell_class),
+      .seg_cell_row   (seg_cell_row)
+  );
+
+  // CELL FIFO
+  // The data sits in a RAM read every cycle at the head, so the word popped in
+  // one cycle is on the RAM output, and on the write bus, in the next.
+  wire cf_pop;
+  wire cf_empty;
+  wire [CF_CNT_W-1:0] cf_count;
+  wire [CF_META_W-1:0] cf_head;
+  reg [CF_PTR_W-1:0] cf_wr_ptr_q;
+  reg [CF_PTR_W-1:0] cf_rd_ptr_q;
+
+  wire [CF_META_W-1:0] cf_push_meta = {
+    seg_cell_row,
+    seg_cell_class,
+    seg_cell_bytes,
+    seg_cell_reason,
+    seg_cell_late,
+    seg_cell_store,
+    seg_cell_eop,
+    seg_cell_sop
+  };
+
+  htm_fifo #(
+      .WIDTH(CF_META_W),
+      .DEPTH(CF_DEPTH)
+  ) u_cf_meta (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (seg_cell_valid),
+      .push_data(cf_push_meta),
+      .pop      (cf_pop),
+      .pop_data (cf_head),
+      .empty    (cf_empty),
+      .full     (port_cf_full),
+      .count    (cf_count)
+  );
+
+  htm_ram_1r1w #(
+      .DEPTH(CF_DEPTH),
+      .WIDTH(CELL_DATA_W)
+  ) u_cf_data (
+      .clk    (clk),
+      .wr_en  (seg_cell_valid),
+      .wr_addr(cf_wr_ptr_q),
+      .wr_data(seg_cell_data),
+      .rd_en  (!cf_empty),
+      .rd_addr(cf_rd_ptr_q),
+      .rd_data(port_wr_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_wr_ptr_q <= {CF_PTR_W{1'b0}};
+      cf_rd_ptr_q <= {CF_PTR_W{1'b0}};
+    end else begin
+      if (seg_cell_valid) begin
+        cf_wr_ptr_q <= cf_wr_ptr_q + 1'b1;
+      end
+      if (cf_pop) begin
+        cf_rd_ptr_q <= cf_rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign port_cf_push = seg_cell_valid;
+
+  // HEAD ENTRY
+  wire h_valid = !cf_empty;
+  wire h_sop = cf_head[CF_SOP_BIT];
+  wire h_eop = cf_head[CF_EOP_BIT];
+  wire h_store = cf_head[CF_STORE_BIT];
+  wire h_late = cf_head[CF_LATE_BIT];
+  wire [REASON_W-1:0] h_reason = cf_head[CF_REASON_LSB+:REASON_W];
+  wire [CBYTES_W-1:0] h_bytes = cf_head[CF_BYTES_LSB+:CBYTES_W];
+  wire [CLASS_W-1:0] h_class = cf_head[CF_CLASS_LSB+:CLASS_W];
+  wire [ROW_W-1:0] h_row = cf_head[CF_ROW_LSB+:ROW_W];
+
+  // FRAME STATE
+  reg fr_drop_q;
+  reg [REASON_W-1:0] fr_reason_q;
+  reg [CCNT_W-1:0] fr_cells_q;
+  reg [LEN_W-1:0] fr_bytes_q;
+  reg [CELL_W-1:0] fr_first_q;
+  reg [CELL_W-1:0] fr_second_q;
+  reg [CELL_W-1:0] fr_prev1_q;  // last cell stored
+  reg [CELL_W-1:0] fr_prev2_q;  // the one before
+
+  wire fr_dropping = fr_drop_q && !h_sop;
+  wire [CCNT_W-1:0] fr_cells = h_sop ? {CCNT_W{1'b0}} : fr_cells_q;
+  wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} : fr_bytes_q;
+  wire fr_none = (fr_cells == {CCNT_W{1'b0}});
+  wire fr_one = (fr_cells == 1);
+  wire fr_need_link = !fr_none && !fr_one;
+
+  // OWNED PAIR
+  // The write bus is registered, so the choice made now is for pair (p + t + 1).
+  wire [PAIR_W-1:0] own_pair = port_pair_next + PORT_PAIR;
+  wire [NUM_BANKS-1:0] bank_ok = port_bank_avail & ~port_bank_hold;
+  wire own_ok_lo = bank_ok[{own_pair, 1'b0}];
+  wire own_ok_hi = bank_ok[{own_pair, 1'b1}];
+  wire own_low = port_pair_low[own_pair];
+  wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair]);
+  wire [BANK_W-1:0] own_bank = {own_pair, own_pick_hi};
+  wire [INDEX_W-1:0] own_index = port_bank_head[own_bank*INDEX_W+:INDEX_W];
+  wire [CELL_W-1:0] own_cell = {own_bank, own_index};
+
+  // ADMISSION
+  wire admit = h_sop ? port_admit_sop[h_class] : port_admit_cell[h_class];
+  wire [REASON_W-1:0] refuse_reason = port_lossless[h_class] ? DROP_HEADROOM[REASON_W-1:0] :
+                                      h_sop ? DROP_LOSSY_SOP[REASON_W-1:0] :
+                                              DROP_LOSSY_MID[REASON_W-1:0];
+
+  // ROOM DOWNSTREAM
+  // The first cell of a frame reserves the end-queue entry that the frame will
+  // need, so ending a frame never waits.
+  wire lq_full;
+  wire eq_full;
+  wire lq_room = !fr_need_link || !lq_full;
+  wire eq_room = !h_sop || !eq_full;
+  wire skip = own_low && (cf_count < SKIP_LEVEL);
+  wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && !skip;
+  wire nobuf = (cf_count >= NOBUF_LEVEL);
+
+  // DECISION
+  wire try = h_valid && !fr_dropping && h_store && admit && !h_late;
+  wire al_skip = h_valid && fr_dropping;
+  wire al_marker = h_valid && !fr_dropping && !h_store;
+  wire al_refuse = h_valid && !fr_dropping && h_store && !admit;
+  wire al_late = h_valid && !fr_dropping && h_store && admit && h_late;
+  wire al_store = try && can_store;
+  wire al_nobuf = try && !can_store && nobuf;
+  wire al_new_drop = al_marker || al_refuse || al_late || al_nobuf;
+  wire [REASON_W-1:0] al_reason = al_refuse ? refuse_reason :
+                                  al_nobuf  ? DROP_NOBUF[REASON_W-1:0] :
+                                              h_reason;
+  wire al_finish_drop = (al_new_drop || al_skip) && h_eop;
+  wire [REASON_W-1:0] al_finish_reason = al_skip ? fr_reason_q : al_reason;
+
+  assign cf_pop = al_skip || al_new_drop || al_store;
+  assign port_bank_pop = al_store ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << own_bank) :
+                                    {NUM_BANKS{1'b0}};
+
+  // FRAME STATE UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_drop_q   <= 1'b0;
+      fr_reason_q <= {REASON_W{1'b0}};
+      fr_cells_q  <= {CCNT_W{1'b0}};
+      fr_bytes_q  <= {LEN_W{1'b0}};
+      fr_first_q  <= {CELL_W{1'b0}};
+      fr_second_q <= {CELL_W{1'b0}};
+      fr_prev1_q  <= {CELL_W{1'b0}};
+      fr_prev2_q  <= {CELL_W{1'b0}};
+    end else if (cf_pop) begin
+      fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
+      fr_cells_q <= fr_cells + {{(CCNT_W - 1) {1'b0}}, al_store};
+      fr_bytes_q <= fr_bytes + (al_store ? {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes} : {LEN_W{1'b0}});
+      if (al_new_drop) begin
+        fr_reason_q <= al_reason;
+      end
+      if (al_store) begin
+        fr_prev1_q <= own_cell;
+        fr_prev2_q <= fr_prev1_q;
+        if (fr_none) begin
+          fr_first_q <= own_cell;
+        end
+        if (fr_one) begin
+          fr_second_q <= own_cell;
+        end
+      end
+    end
+  end
+
+  // WRITE AND CHARGE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wr_valid  <= 1'b0;
+      port_wr_cell   <= {CELL_W{1'b0}};
+      port_chg_valid <= 1'b0;
+      port_chg_class <= {CLASS_W{1'b0}};
+      port_chg_sop   <= 1'b0;
+    end else begin
+      port_wr_valid  <= al_store;
+      port_chg_valid <= al_store;
+      if (al_store) begin
+        port_wr_cell   <= own_cell;
+        port_chg_class <= h_class;
+        port_chg_sop   <= h_sop;
+      end
+    end
+  end
+
+  // LINK QUEUE
+  wire                lq_push = al_store && fr_need_link;
+  wire                lq_pop;
+  wire                lq_empty;
+  wire [2*CELL_W-1:0] lq_head;
+  reg  [  SEQN_W-1:0] lq_pushed_q;
+  reg  [  SEQN_W-1:0] lq_sent_q;
+
+  htm_fifo #(
+      .WIDTH(2 * CELL_W),
+      .DEPTH(LQ_DEPTH)
+  ) u_lq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (lq_push),
+      .push_data({fr_prev2_q, own_cell}),
+      .pop      (lq_pop),
+      .pop_data (lq_head),
+      .empty    (lq_empty),
+      .full     (lq_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the full flag is enough here
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire [SEQN_W-1:0] lq_pushed_next = lq_pushed_q + {{(SEQN_W - 1) {1'b0}}, lq_push};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_pushed_q <= {SEQN_W{1'b0}};
+      lq_sent_q   <= {SEQN_W{1'b0}};
+    end else begin
+      lq_pushed_q <= lq_pushed_next;
+      if (lq_pop) begin
+        lq_sent_q <= lq_sent_q + 1'b1;
+      end
+    end
+  end
+
+  // END QUEUE
+  // An entry waits until the link count reaches the one it was pushed with,
+  // so a frame's enqueue or discard follows its last link write.
+  wire enq_push = al_store && h_eop;
+  wire dis_push = al_finish_drop && !fr_none;
+  wire eq_push = enq_push || dis_push;
+  wire eq_pop;
+  wire eq_empty;
+  wire [END_W-1:0] eq_head;
+
+  wire [LEN_W-1:0] end_len = enq_push ? (fr_bytes + {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes}) :
+                                        fr_bytes;
+  wire [CELL_W-1:0] end_first = fr_none ? own_cell : fr_first_q;
+  wire [CELL_W-1:0] end_second = fr_one ? own_cell : fr_none ? own_cell : fr_second_q;
+  wire [DESC_W-1:0] end_desc = {PORT_NUM, end_len, end_second, end_first};
+  wire [END_W-1:0] eq_push_data = {
+    enq_push ? KIND_ENQ : KIND_DIS, lq_pushed_next, h_row, h_class, end_desc
+  };
+
+  htm_fifo #(
+      .WIDTH(END_W),
+      .DEPTH(EQ_DEPTH)
+  ) u_eq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (eq_push),
+      .push_data(eq_push_data),
+      .pop      (eq_pop),
+      .pop_data (eq_head),
+      .empty    (eq_empty),
+      .full     (eq_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the full flag is enough here
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // QUEUE MANAGER PORTS
+  wire eq_go = !eq_empty && (eq_head[END_SEQ_LSB+:SEQN_W] == lq_sent_q);
+  wire eq_kind = eq_head[END_KIND_BIT];
+
+  assign port_link_valid = !lq_empty && !eq_go;
+  assign port_link_cell  = lq_head[CELL_W+:CELL_W];
+  assign port_link_next  = lq_head[0+:CELL_W];
+  assign lq_pop          = port_link_valid && port_link_ready;
+
+  assign port_enq_valid  = eq_go && (eq_kind == KIND_ENQ);
+  assign port_enq_voq    = {eq_head[END_ROW_LSB+:ROW_W], eq_head[END_CLASS_LSB+:CLASS_W]};
+  assign port_enq_desc   = eq_head[END_DESC_LSB+:DESC_W];
+  assign port_dis_valid  = eq_go && (eq_kind == KIND_DIS);
+  assign port_dis_desc   = eq_head[END_DESC_LSB+:DESC_W];
+  assign port_dis_class  = eq_head[END_CLASS_LSB+:CLASS_W];
+  assign eq_pop          = (port_enq_valid && port_enq_ready) || (port_dis_valid && port_dis_ready);
+
+  // EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ev_rx_frame <= 1'b0;
+      port_ev_rx_bytes <= {LEN_W{1'b0}};
+      port_ev_drop     <= {NUM_DROPS{1'b0}};
+    end else begin
+      port_ev_rx_frame <= port_enq_valid && port_enq_ready;
+      port_ev_rx_bytes <= (port_enq_valid && port_enq_ready) ?
+          port_enq_desc[DESC_LEN_LSB+:LEN_W] : {LEN_W{1'b0}};
+      port_ev_drop     <= al_finish_drop ?
+          ({{(NUM_DROPS - 1) {1'b0}}, 1'b1} << al_finish_reason) : {NUM_DROPS{1'b0}};
+    end
+  end
+
+endmodule

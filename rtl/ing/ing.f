@@ -1,0 +1,5 @@
+rtl/ing/htm_ing_seg.v
+rtl/ing/htm_ing_port.v
+rtl/ing/htm_ing_flist.v
+rtl/ing/htm_ing_free.v
+rtl/ing/htm_ing.v
