@@ -13,7 +13,7 @@ TESTFLOW := python3 scripts/testflow.py
 FLATTEN := python3 scripts/flatten_f.py
 TEST_TIMEOUT ?= 900
 
-.PHONY: all ci check-tools lint test test-one elab synth clean
+.PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth clean
 all: ci
 
 OPEN_TOOLS := verilator slang verible-verilog-format
@@ -29,10 +29,14 @@ check-tools:
 	exit $$missing
 
 # CI
-# Every step runs, and the target fails if any of them did.
-ci:
+# Lint jobs and test runs share one pool of jobs, the long ones first. Every step runs,
+# and the target fails if any of them did.
+ci: check-tools
+	@$(MAKE) --no-print-directory lint-prepare test-prepare
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk \
+	  $(LINT_OK) test-runs > $(BUILD)/ci-jobs.log 2>&1 || true
 	@status=0; \
-	for step in check-tools lint test elab; do \
+	for step in lint-report test-report elab; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status
@@ -49,15 +53,21 @@ LINT_PARAMS_p4 := NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096
 LINT_PARAMS_p16 := NUM_PORTS=16 NUM_DESTS=128 NUM_CELLS=32768
 LINT_PARAMS_p12 := NUM_PORTS=12 NUM_CELLS=4096
 
-LINT_JOBS := $(foreach b,$(LINT_BUILDS),vl-$(b) slang-$(b)) vl-synth-view
+LINT_JOBS := $(foreach b,$(LINT_BUILDS),vl-$(b)) vl-synth-view $(foreach b,$(LINT_BUILDS),slang-$(b))
 LINT_JOBS += $(if $(SVA_FILES),$(foreach b,$(LINT_BUILDS),slang-sva-$(b)))
 LINT_JOBS += $(if $(wildcard dv/tb/tb.f),slang-tb)
 LINT_JOBS += $(foreach u,$(UNIT_TBS),slang-unit-$(u))
 
-lint:
+LINT_OK := $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_JOBS)))
+
+lint: lint-prepare
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(LINT_OK) > $(BUILD)/lint/jobs.log 2>&1 || true
+	@$(MAKE) --no-print-directory lint-report
+
+lint-prepare:
 	@rm -rf $(BUILD)/lint && mkdir -p $(BUILD)/lint
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_JOBS))) \
-	  > /dev/null 2>&1 || true
+
+lint-report:
 	@failed=0; \
 	for job in $(LINT_JOBS); do \
 	  if [ -f $(BUILD)/lint/$$job.ok ]; then echo "PASS lint $$job"; \
@@ -86,7 +96,7 @@ $(BUILD)/lint/slang-tb.ok:
 	@touch $@
 
 $(BUILD)/lint/slang-unit-%.ok:
-	slang -Werror --timescale 1ns/1ps +incdir+rtl/include -f dv/unit/$*/files.f --top tb_htm_$* \
+	slang -Werror --timescale 1ns/1ps +incdir+rtl/include $$($(TESTFLOW) unit-bench $*) \
 	  > $(BUILD)/lint/slang-unit-$*.log 2>&1
 	@touch $@
 
@@ -106,10 +116,15 @@ $(BUILD)/syn/htm_syn.f:
 # TESTS
 TEST_SOURCES := $(shell find rtl dv lint -type f 2>/dev/null)
 
-test:
+test: test-prepare
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk test-runs || true
+	@$(MAKE) --no-print-directory test-report
+
+test-prepare:
 	@rm -rf $(BUILD)/test/run && mkdir -p $(BUILD)/test/run
 	@$(TESTFLOW) rules $(BUILD)/test/runs.mk
-	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk test-runs || true
+
+test-report:
 	@$(TESTFLOW) summary
 
 # One run by name, such as RUN=top.smoke.sim

@@ -50,15 +50,34 @@ def seed_of(plusargs):
     return "1"
 
 
+def unit_bench(unit):
+    """Files and top of a unit testbench: files.f, plus tb_htm_<unit>.sv if the list lacks it.
+
+    The top is tb_htm_<unit>, or tb where the bench file declares that name instead.
+    """
+    folder = f"dv/unit/{unit}"
+    bench = f"{folder}/tb_htm_{unit}.sv"
+    files = f"-f {folder}/files.f"
+    listed = open(f"{folder}/files.f").read().split()
+    if os.path.isfile(bench) and bench not in listed:
+        files += f" {bench}"
+    top = f"tb_htm_{unit}"
+    if os.path.isfile(bench) and not re.search(rf"^\s*module\s+{top}\b", open(bench).read(), re.M):
+        if re.search(r"^\s*module\s+tb\b", open(bench).read(), re.M):
+            top = "tb"
+    return files, top
+
+
 def collect():
     """Every run as (run name, scope, files, top, params, plusargs)."""
     runs = []
     for files_f in sorted(glob.glob("dv/unit/*/files.f")):
         unit = os.path.basename(os.path.dirname(files_f))
+        files, top = unit_bench(unit)
         tests = read_tests(os.path.join(os.path.dirname(files_f), "tests.txt"),
                            ("seed1", [], ["+seed=1"]))
         for name, params, plusargs in tests:
-            runs.append((f"{unit}.{name}", unit, f"-f {files_f}", f"tb_htm_{unit}", params, plusargs))
+            runs.append((f"{unit}.{name}", unit, files, top, params, plusargs))
     if os.path.isfile("dv/tb/tb.f"):
         sva = " ".join(sorted(glob.glob("dv/sva/*.sv")))
         for name, params, plusargs in read_tests("dv/tb/tests.txt", None) if os.path.isfile(
@@ -95,7 +114,7 @@ def write_makefile(out):
             status = f"{BUILD}/run/{run}.status"
             all_status.append(status)
             if simulator == "sim":
-                command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus})"
+                command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus},{BUILD}/cache/{key})"
                 deps = ""
             else:
                 command = f"$(call vl_run,{model},{seed},{plus})"
@@ -207,7 +226,13 @@ def main():
     one.add_argument("--timeout", type=int, default=900)
     one.add_argument("command", nargs=argparse.REMAINDER)
     sub.add_parser("summary")
+    bench = sub.add_parser("unit-bench")
+    bench.add_argument("unit")
     args = parser.parse_args()
+    if args.action == "unit-bench":
+        files, top = unit_bench(args.unit)
+        print(f"{files} --top {top}")
+        return
     os.makedirs(BUILD, exist_ok=True)
     if args.action == "rules":
         write_makefile(args.output)
