@@ -9,8 +9,10 @@ EQCHECK ?= eqcheck
 TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
 
 # SIMULATION
-# $(call sim_run,FILES,TOP,SEED,PARAMS,PLUSARGS): compile and run one test, four-state
-sim_run = $(POPPY) sim --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) --seed $(3) $(4) $(5)
+# $(call sim_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE): compile and run one test, four-state.
+# Runs of one build share the compiled design through the cache folder.
+sim_run = $(POPPY) sim --cache $(6) --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
+  --seed $(3) $(4) $(5)
 
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
 sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
