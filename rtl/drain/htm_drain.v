@@ -124,7 +124,6 @@ module htm_drain (
 
   // TIME
   reg [TIME_W-1:0] drn_tb_q;
-  reg [2:0] drn_tb_delta_q;
   reg [P-1:0] drn_ready_q;
   reg [P-1:0] drn_down_q;
   reg signed [REL_W-1:0] hb_target_q;
@@ -171,14 +170,12 @@ module htm_drain (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drn_tb_q <= {TIME_W{1'b0}};
-      drn_tb_delta_q <= 3'd0;
       drn_ready_q <= {P{1'b0}};
       drn_down_q <= {P{1'b0}};
       hb_target_q <= {REL_W{1'b0}};
       hb_active_q <= 1'b0;
     end else begin
       drn_tb_q <= timebase_ns;
-      drn_tb_delta_q <= timebase_ns[2:0] - drn_tb_q[2:0];
       drn_ready_q <= circuit_ready;
       drn_down_q <= circuit_down;
       hb_target_q <= sched_drn_next_start[REL_W-1:0] - {{(REL_W - 16) {1'b0}}, csr_handback_ns};
@@ -201,7 +198,6 @@ module htm_drain (
           .rst_n                (rst_n),
           .upl_tb               (timebase_ns[REL_W-1:0]),
           .upl_tb_q             (drn_tb_q[REL_W-1:0]),
-          .upl_tb_delta_q       (drn_tb_delta_q),
           .sched_drn_running    (sched_drn_running),
           .sched_drn_boundary   (sched_drn_boundary),
           .upl_cur_valid        (sched_drn_cur_valid[g]),

@@ -4,7 +4,6 @@ module htm_drain_uplink (
     rst_n,
     upl_tb,
     upl_tb_q,
-    upl_tb_delta_q,
     sched_drn_running,
     sched_drn_boundary,
     upl_cur_valid,
@@ -82,7 +81,6 @@ module htm_drain_uplink (
   input wire rst_n;
   input wire [REL_W-1:0] upl_tb;
   input wire [REL_W-1:0] upl_tb_q;
-  input wire [2:0] upl_tb_delta_q;
   input wire sched_drn_running;
   input wire sched_drn_boundary;
   input wire upl_cur_valid;
@@ -200,6 +198,7 @@ module htm_drain_uplink (
   wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
   wire [REL_W-1:0] upl_tb_minus_trunc = upl_tb - ctx_dl_trunc_q;
   wire inprog_late = inprog_q && inprog_room_q[REL_W-1];
+  wire [2:0] upl_tb_step = upl_tb[2:0] - upl_tb_q[2:0];
 
   integer c;
 
@@ -325,7 +324,7 @@ module htm_drain_uplink (
   wire signed [REL_W-1:0] room_disp_wire = {{(REL_W - WIRE_W) {1'b0}}, disp_wire_q};
   wire signed [REL_W-1:0] room_now_after = room_now_q - room_disp_wire;
   wire signed [REL_W-1:0] room_busy_after = room_busy_q - room_disp_wire;
-  wire [5:0] stall_add = stall_acc_q + (upl_stall ? {3'd0, upl_tb_delta_q} : 6'd0);
+  wire [5:0] stall_add = stall_acc_q + (upl_stall ? {3'd0, upl_tb_step} : 6'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,8 +343,9 @@ module htm_drain_uplink (
         if (upl_retire) begin
           inprog_q <= 1'b0;
         end
+        // the stalled cycle ended now, so it lasted the live step of the timebase
         if (upl_stall) begin
-          inprog_room_q <= inprog_room_q - {{(REL_W - 3) {1'b0}}, upl_tb_delta_q};
+          inprog_room_q <= inprog_room_q - {{(REL_W - 3) {1'b0}}, upl_tb_step};
         end
       end
       if (upl_start) begin
@@ -515,7 +515,8 @@ module htm_drain_uplink (
       upl_start_ok <= 1'b0;
       upl_start_ok_seq <= {SEQ_W{1'b0}};
     end else begin
-      upl_start_ok <= (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && upl_open &&
+      // a down seen now stops the permission at once, the open flag follows a cycle later
+      upl_start_ok <= (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && upl_open && !upl_down &&
           lst_oldest_valid && (start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}}));
       upl_start_ok_seq <= lst_oldest_seq;
     end

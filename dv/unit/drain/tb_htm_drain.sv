@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 module tb;
 
   parameter NUM_PORTS = 8;
@@ -208,6 +207,7 @@ module tb;
   int stall_pct;
   int down_pct;
   int ready_delay_max;
+  int ack_delay_max;
   bit lazy_sink;
   bit check_safety;
 
@@ -348,8 +348,9 @@ module tb;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       csr_sched_shadow[s*SLOT_ENTRY_W+:NS_W] = sh_dur[s];
       for (int u = 0; u < P; u++) begin
-        csr_sched_shadow[s*SLOT_ENTRY_W+NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W] =
-            {sh_valid[s][u], DEST_W'(sh_dest[s][u])};
+        csr_sched_shadow[s*SLOT_ENTRY_W+NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W] = {
+          sh_valid[s][u], DEST_W'(sh_dest[s][u])
+        };
       end
     end
     csr_num_slots_shadow = 7'(sh_num);
@@ -372,7 +373,7 @@ module tb;
         if (sh_num == 0) begin
           tab_num = 0;
         end else begin
-          ref_wait = 1'b1;
+          ref_wait  = 1'b1;
           ref_epoch = sh_epoch;
         end
       end
@@ -472,15 +473,26 @@ module tb;
 
     // boundary pulse, one cycle after the reference boundary
     if (sched_drn_boundary !== (cycle == bnd_expect)) begin
-      fail($sformatf("boundary pulse %0b, expected %0b (reference boundary cycle %0d)", sched_drn_boundary,
-                     cycle == bnd_expect, bnd_expect - 1));
+      fail($sformatf(
+           "boundary pulse %0b, expected %0b (reference boundary cycle %0d)",
+           sched_drn_boundary,
+           cycle == bnd_expect,
+           bnd_expect - 1
+           ));
     end
     if (cycle == bnd_expect && ref_running) begin
       for (int u = 0; u < P; u++) begin
         if (sched_drn_cur_valid[u] !== slot_valid[u] ||
             (slot_valid[u] && sched_drn_cur_row[u*ROW_W+:ROW_W] !== ROW_W'(slot_row[u]))) begin
-          fail($sformatf("uplink %0d slot %0d: valid %0b row %0d, expected valid %0b row %0d", u, ref_slot,
-                         sched_drn_cur_valid[u], sched_drn_cur_row[u*ROW_W+:ROW_W], slot_valid[u], slot_row[u]));
+          fail($sformatf(
+               "uplink %0d slot %0d: valid %0b row %0d, expected valid %0b row %0d",
+               u,
+               ref_slot,
+               sched_drn_cur_valid[u],
+               sched_drn_cur_row[u*ROW_W+:ROW_W],
+               slot_valid[u],
+               slot_row[u]
+               ));
         end
         if (sched_ev_dup_row[u] !== slot_dup[u]) fail($sformatf("dup row event of uplink %0d", u));
         if (slot_dup[u]) dup_seen[u]++;
@@ -491,8 +503,13 @@ module tb;
     if (sched_commit_done != 3'd0) begin
       commits_seen++;
       if (commit_soon && sched_commit_done != 3'd1) commit_soon = 1'b0;
-      else if (cycle != commit_expect_cycle) fail($sformatf("commit done %b at cycle %0d, expected cycle %0d",
-                                                       sched_commit_done, cycle, commit_expect_cycle));
+      else if (cycle != commit_expect_cycle)
+        fail($sformatf(
+             "commit done %b at cycle %0d, expected cycle %0d",
+             sched_commit_done,
+             cycle,
+             commit_expect_cycle
+             ));
       csr_commit_pending <= csr_commit_pending & ~sched_commit_done;
     end
     if (cycle == commit_expect_cycle + 1 && ref_running && sched_act_epoch !== 64'(commit_expect_epoch)) begin
@@ -505,7 +522,7 @@ module tb;
       apply = ref_wait || (ref_end == commit_at_end);
       if (in_commit_slot && !commit_slot_sent && ref_running && commit_slot_backlog)
         fail("no frame sent in the slot that began with a commit although its rows held frames");
-      in_commit_slot = apply && !ref_wait && pend_bits[0] && sh_num != 0;
+      in_commit_slot   = apply && !ref_wait && pend_bits[0] && sh_num != 0;
       commit_slot_sent = 1'b0;
       if (in_commit_slot) commit_slots++;
       bnd_expect = cycle + 1;
@@ -526,12 +543,12 @@ module tb;
       end
       if (apply) begin
         if (pend_bits[0]) begin
-          tab_dur = sh_dur;
+          tab_dur   = sh_dur;
           tab_valid = sh_valid;
-          tab_dest = sh_dest;
-          tab_num = sh_num;
+          tab_dest  = sh_dest;
+          tab_num   = sh_num;
           tab_guard = sh_guard;
-          ref_slot = 0;
+          ref_slot  = 0;
           if (sh_num == 0) ref_running = 1'b0;
         end
         pend_bits = 0;
@@ -545,13 +562,14 @@ module tb;
         commit_slot_backlog = 1'b0;
         for (int u = 0; u < P; u++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (slot_valid[u] && voq_q[slot_row[u]*NUM_CLASSES+c].size() > 0) commit_slot_backlog = 1'b1;
+            if (slot_valid[u] && voq_q[slot_row[u]*NUM_CLASSES+c].size() > 0)
+              commit_slot_backlog = 1'b1;
           end
         end
       end else begin
         for (int u = 0; u < P; u++) begin
           slot_valid[u] = 1'b0;
-          slot_dup[u] = 1'b0;
+          slot_dup[u]   = 1'b0;
         end
       end
       for (int u = 0; u < P; u++) begin
@@ -590,24 +608,50 @@ module tb;
         if (id < 0 && f_state[out_list[o][k]] == F_DISP) id = out_list[o][k];
       end
       if (id != oldest_id[o]) begin
-        oldest_id[o] = id;
+        oldest_id[o]  = id;
         oldest_age[o] = 0;
       end else begin
         oldest_age[o]++;
       end
       if (drn_rd_start_ok[o] && id >= 0 && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id])) begin
         if (tbx + wire_ns(f_len[id]) > ref_deadline)
-          fail($sformatf("start_ok uplink %0d frame %0d len %0d: %0d + %0d > deadline %0d", o, id, f_len[id], tbx,
-                         wire_ns(f_len[id]), ref_deadline));
+          fail($sformatf(
+               "start_ok uplink %0d frame %0d len %0d: %0d + %0d > deadline %0d",
+               o,
+               id,
+               f_len[id],
+               tbx,
+               wire_ns(
+                   f_len[id]
+               ),
+               ref_deadline
+               ));
         if (!win_open[o] && !(win_close_cycle[o] >= 0 && cycle <= win_close_cycle[o] + 2))
           fail($sformatf("start_ok on closed uplink %0d", o));
       end
       if (check_safety && id >= 0 && oldest_age[o] >= 3 && win_open[o] && cycle >= win_open_cycle[o] + 4 &&
-          !drn_close_req[o] && rd_inprog[o] < 0 && (tbx - 3) + START_LAG_NS + wire_ns(f_len[id]) <= ref_deadline &&
-          tb_at(cycle - 1) + START_LAG_NS + wire_ns(f_len[id]) <= ref_deadline) begin
+          !drn_close_req[o] && rd_inprog[o] < 0 && (tbx - 3) + START_LAG_NS + wire_ns(
+              f_len[id]
+          ) <= ref_deadline && tb_at(
+              cycle - 1
+          ) + START_LAG_NS + wire_ns(
+              f_len[id]
+          ) <= ref_deadline) begin
         if (!(drn_rd_start_ok[o] && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id])))
-          fail($sformatf("start_ok low on uplink %0d for frame %0d len %0d that fits: %0d + %0d + %0d <= %0d", o, id,
-                         f_len[id], tb_at(cycle - 1), START_LAG_NS, wire_ns(f_len[id]), ref_deadline));
+          fail($sformatf(
+               "start_ok low on uplink %0d for frame %0d len %0d that fits: %0d + %0d + %0d <= %0d",
+               o,
+               id,
+               f_len[id],
+               tb_at(
+                   cycle - 1
+               ),
+               START_LAG_NS,
+               wire_ns(
+                   f_len[id]
+               ),
+               ref_deadline
+               ));
       end
     end
 
@@ -616,8 +660,8 @@ module tb;
       // close request
       if (drn_close_req[o]) begin
         if (!rd_closing[o]) begin
-          rd_closing[o] = 1'b1;
-          rd_ack_wait[o] = $urandom_range(1, 4);
+          rd_closing[o]  = 1'b1;
+          rd_ack_wait[o] = $urandom_range(1, ack_delay_max);
           for (int k = 0; k < out_list[o].size(); k++) begin
             if (f_state[out_list[o][k]] == F_DISP) f_state[out_list[o][k]] = F_DROPPED;
           end
@@ -636,19 +680,24 @@ module tb;
       if (rd_inprog[o] >= 0) begin
         int id;
         bit ends;
-        id = rd_inprog[o];
+        id   = rd_inprog[o];
         ends = 1'b0;
         if (rd_truncated[o]) begin
           if (rd_free_wait[o] == 0) ends = 1'b1;
           else rd_free_wait[o]--;
         end else if (o < P && stall_pct > 0 && $urandom_range(0, 99) < stall_pct) begin
           stall_n[o] = 1'b1;
-          rd_end_tb[o] += 3;
+          rd_end_tb[o] += tb_at(cycle + 1) - tbx;
         end else if (tbx >= rd_end_tb[o]) begin
           ends = 1'b1;
           if (o < P && tbx > f_deadline[id])
-            fail($sformatf("uplink %0d frame %0d ended at %0d after deadline %0d without truncation", o, id, tbx,
-                           f_deadline[id]));
+            fail($sformatf(
+                 "uplink %0d frame %0d ended at %0d after deadline %0d without truncation",
+                 o,
+                 id,
+                 tbx,
+                 f_deadline[id]
+                 ));
         end
         if (ends) begin
           f_state[id] = F_DONE;
@@ -676,26 +725,43 @@ module tb;
         end
         if (id >= 0 && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id]) &&
             cycle >= f_disp_cycle[id] + f_lat[id] &&
-            !(lazy_sink && o < P && tbx + wire_ns(f_len[id]) + 10 < ref_deadline)) begin
+            !(lazy_sink && o < P && tbx + wire_ns(
+                f_len[id]
+            ) + 10 < ref_deadline)) begin
           int v;
           v = f_voq[id];
-          if (out_list[o][0] != id) fail($sformatf("output %0d starts frame %0d behind unfinished ones", o, id));
+          if (out_list[o][0] != id)
+            fail($sformatf("output %0d starts frame %0d behind unfinished ones", o, id));
           if (o < P) begin
             if (!(win_open[o] || (win_close_cycle[o] >= 0 && cycle <= win_close_cycle[o] + 1)))
               fail($sformatf("uplink %0d starts frame %0d while closed", o, id));
             if (v / NUM_CLASSES != slot_row[o] || !slot_valid[o])
-              fail($sformatf("uplink %0d starts row %0d, slot row %0d valid %0b", o, v / NUM_CLASSES, slot_row[o],
-                             slot_valid[o]));
+              fail($sformatf(
+                   "uplink %0d starts row %0d, slot row %0d valid %0b",
+                   o,
+                   v / NUM_CLASSES,
+                   slot_row[o],
+                   slot_valid[o]
+                   ));
             if (tbx + wire_ns(f_len[id]) > ref_deadline)
-              fail($sformatf("uplink %0d frame %0d does not fit: %0d + %0d > %0d", o, id, tbx, wire_ns(f_len[id]),
-                             ref_deadline));
+              fail($sformatf(
+                   "uplink %0d frame %0d does not fit: %0d + %0d > %0d",
+                   o,
+                   id,
+                   tbx,
+                   wire_ns(
+                       f_len[id]
+                   ),
+                   ref_deadline
+                   ));
             if (first_start_pending[o]) begin
               first_start_pending[o] = 1'b0;
-              if (cycle - ready_cycle[o] > max_drain_start) max_drain_start = int'(cycle - ready_cycle[o]);
+              if (cycle - ready_cycle[o] > max_drain_start)
+                max_drain_start = int'(cycle - ready_cycle[o]);
             end
           end
-          if (id <= last_started[v]) fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id,
-                                                    last_started[v]));
+          if (id <= last_started[v])
+            fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id, last_started[v]));
           last_started[v] = id;
           if (o < P) commit_slot_sent = 1'b1;
           f_state[id] = F_STARTED;
@@ -723,8 +789,13 @@ module tb;
           id = voq_q[v].pop_front();
           qm_version++;
           if (voq_owner[v] >= 0 && voq_owner[v] != o)
-            fail($sformatf("VOQ %0d dispatched on output %0d while output %0d holds %0d of its frames", v, o,
-                           voq_owner[v], voq_owner_cnt[v]));
+            fail($sformatf(
+                 "VOQ %0d dispatched on output %0d while output %0d holds %0d of its frames",
+                 v,
+                 o,
+                 voq_owner[v],
+                 voq_owner_cnt[v]
+                 ));
           if (o < P && (v / NUM_CLASSES != slot_row[o] && !(sched_drn_next_valid[o])))
             fail($sformatf("uplink %0d dispatches row %0d", o, v / NUM_CLASSES));
           voq_owner[v] = o;
@@ -734,13 +805,25 @@ module tb;
           f_seq[id] = int'(drn_qm_disp_seq[o*SEQ_W+:SEQ_W]);
           f_disp_cycle[id] = cycle;
           f_lat[id] = $urandom_range(rd_lat_min, rd_lat_max);
-          if (out_list[o].size() >= DISP_MAX) fail($sformatf("output %0d holds more than DISP_MAX frames", o));
+          if (out_list[o].size() >= DISP_MAX)
+            fail($sformatf("output %0d holds more than DISP_MAX frames", o));
           if (out_list[o].size() > 0 && f_seq[out_list[o][$]] != ((f_seq[id] + 15) % 16))
-            fail($sformatf("output %0d sequence %0d after %0d", o, f_seq[id], f_seq[out_list[o][$]]));
-          if (o < P && tbx + wire_ns(f_len[id]) + START_LAG_NS > ref_deadline && v / NUM_CLASSES == slot_row[o] &&
-              win_open[o])
-            fail($sformatf("uplink %0d dispatches frame %0d len %0d that cannot fit: %0d + %0d > %0d", o, id,
-                           f_len[id], tbx, wire_ns(f_len[id]), ref_deadline));
+            fail($sformatf("output %0d sequence %0d after %0d", o, f_seq[id], f_seq[out_list[o][$]]
+                 ));
+          if (o < P && tbx + wire_ns(
+                  f_len[id]
+              ) + START_LAG_NS > ref_deadline && v / NUM_CLASSES == slot_row[o] && win_open[o])
+            fail($sformatf(
+                 "uplink %0d dispatches frame %0d len %0d that cannot fit: %0d + %0d > %0d",
+                 o,
+                 id,
+                 f_len[id],
+                 tbx,
+                 wire_ns(
+                     f_len[id]
+                 ),
+                 ref_deadline
+                 ));
           out_list[o].push_back(id);
           stamp[v] = int'((tbx >> STAMP_SHIFT) & ((1 << STAMP_W) - 1));
         end
@@ -758,12 +841,13 @@ module tb;
       int v;
       int o;
       id = id_of(drn_qm_rst_desc);
-      v = int'(drn_qm_rst_voq);
+      v  = int'(drn_qm_rst_voq);
       if (id < 0 || id >= nframes || f_state[id] != F_DROPPED || f_voq[id] != v) begin
         fail($sformatf("restore of frame %0d to VOQ %0d that was not rewound", id, v));
       end else begin
         o = f_out[id];
-        if (out_list[o][$] != id) fail($sformatf("output %0d restores frame %0d out of reverse order", o, id));
+        if (out_list[o][$] != id)
+          fail($sformatf("output %0d restores frame %0d out of reverse order", o, id));
         void'(out_list[o].pop_back());
         voq_q[v].push_front(id);
         qm_version++;
@@ -780,7 +864,12 @@ module tb;
     for (int o = 0; o < O; o++) begin
       if (drn_ev_rewind[o]) rewinds_seen[o]++;
       if (drn_ev_rewind[o] !== restored_prev[o])
-        fail($sformatf("output %0d rewind event %0b, restore last cycle %0b", o, drn_ev_rewind[o], restored_prev[o]));
+        fail($sformatf(
+             "output %0d rewind event %0b, restore last cycle %0b",
+             o,
+             drn_ev_rewind[o],
+             restored_prev[o]
+             ));
       restored_prev[o] = 1'b0;
     end
     if (drn_qm_rst_valid && qm_drn_rst_ready && f_state[id_of(drn_qm_rst_desc)] == F_QUEUED)
@@ -806,9 +895,9 @@ module tb;
       end
     end
     qm_drn_view_head_valid <= view_hv_s1;
-    qm_drn_view_head_len <= view_hl_s1;
+    qm_drn_view_head_len   <= view_hl_s1;
     qm_drn_view_next_valid <= view_nv_s1;
-    qm_drn_view_next_len <= view_nl_s1;
+    qm_drn_view_next_len   <= view_nl_s1;
     for (int v = 0; v < NUM_VOQS; v++) qm_nonempty[v] <= (voq_q[v].size() > 0);
     qm_drn_scan_stamp <= STAMP_W'(stamp[drn_qm_scan_voq]);
 
@@ -838,10 +927,11 @@ module tb;
             v = from_new ? sh_valid[s][u] : tab_valid[s][u];
             if (v) begin
               ready_due[u] = cycle + 1 + $urandom_range(0, ready_delay_max);
-              down_due[u] = ($urandom_range(0, 99) < down_pct) ? ready_due[u] + $urandom_range(0, 600) : -1;
+              down_due[u] = ($urandom_range(0, 99) < down_pct) ?
+                  ready_due[u] + $urandom_range(0, 600) : -1;
             end else begin
               ready_due[u] = -1;
-              down_due[u] = -1;
+              down_due[u]  = -1;
             end
           end
         end
@@ -884,7 +974,7 @@ module tb;
       rewinds_seen[o] = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         starts_by_class[o][c] = 0;
-        bytes_by_class[o][c] = 0;
+        bytes_by_class[o][c]  = 0;
       end
     end
     for (int u = 0; u < P; u++) begin
@@ -920,19 +1010,19 @@ module tb;
     max_drain_start = 0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       tab_dur[s] = 0;
-      sh_dur[s] = 0;
+      sh_dur[s]  = 0;
       for (int u = 0; u < P; u++) begin
         tab_valid[s][u] = 1'b0;
-        sh_valid[s][u] = 1'b0;
-        tab_dest[s][u] = 0;
-        sh_dest[s][u] = 0;
+        sh_valid[s][u]  = 1'b0;
+        tab_dest[s][u]  = 0;
+        sh_dest[s][u]   = 0;
       end
     end
     for (int d = 0; d < NUM_DESTS; d++) begin
       remap[d] = d;
       sh_remap[d] = d;
     end
-    sh_num = 0;
+    sh_num   = 0;
     sh_guard = 100;
     sh_epoch = 0;
     write_shadow();
@@ -951,6 +1041,7 @@ module tb;
     stall_pct = 0;
     down_pct = 0;
     ready_delay_max = 6;
+    ack_delay_max = 4;
     lazy_sink = 1'b0;
     check_safety = 1'b1;
     scen_errors = 0;
@@ -958,7 +1049,7 @@ module tb;
     circuit_ready = '0;
     circuit_down = '0;
     repeat (3) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+    @(negedge clk) rst_n = 1'b1;
   endtask
 
   task automatic run_cycles(int n);
@@ -977,7 +1068,7 @@ module tb;
       run_cycles(1);
     end
     queued = 0;
-    lost = 0;
+    lost   = 0;
     for (int id = 0; id < nframes; id++) begin
       if (f_state[id] == F_DROPPED) lost++;
       if (f_state[id] == F_QUEUED) queued++;
@@ -999,13 +1090,13 @@ module tb;
 
   // a schedule of n slots, uplink u of slot s to destination base + u + s * step
   task automatic make_schedule(int n, int dur, int guard, int base, int step);
-    sh_num = n;
+    sh_num   = n;
     sh_guard = guard;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       sh_dur[s] = dur;
       for (int u = 0; u < P; u++) begin
         sh_valid[s][u] = (s < n);
-        sh_dest[s][u] = (base + u + s * step) % NUM_DESTS;
+        sh_dest[s][u]  = (base + u + s * step) % NUM_DESTS;
       end
     end
   endtask
@@ -1025,7 +1116,7 @@ module tb;
     scen_name = name;
     reset_all();
     stall_pct = stalls;
-    down_pct = downs;
+    down_pct  = downs;
     lazy_sink = lazy;
     fill_rows(3);
     make_schedule(4, 3000, 100, 0, P);
@@ -1036,11 +1127,27 @@ module tb;
     begin
       longint sent;
       sent = 0;
-      for (int o = 0; o < P; o++) for (int c = 0; c < NUM_CLASSES; c++) sent += starts_by_class[o][c];
+      for (int o = 0; o < P; o++)
+      for (int c = 0; c < NUM_CLASSES; c++) sent += starts_by_class[o][c];
       if (sent < 50) fail($sformatf("only %0d frames sent", sent));
-      $display("  %s: %0d frames sent, %0d truncated, longest drain start %0d cycles", name, sent, trunc_count,
-               max_drain_start);
+      $display("  %s: %0d frames sent, %0d truncated, longest drain start %0d cycles", name, sent,
+               trunc_count, max_drain_start);
     end
+    finish_scenario();
+  endtask
+
+  // a row moves to the next uplink at every boundary, with no guard, so the fences hold the new uplink back
+  task automatic scen_rotate();
+    scen_name = "rotate_fence";
+    reset_all();
+    stall_pct = 10;
+    ack_delay_max = 40;
+    ready_delay_max = 2;
+    fill_rows(4);
+    make_schedule(4, 1500, 0, 0, 1);
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(40000);
     finish_scenario();
   endtask
 
@@ -1065,12 +1172,17 @@ module tb;
     commit(1);
     run_cycles(40000);
     if (starts_by_class[0][2] != 0 || starts_by_class[0][3] != 0)
-      fail($sformatf("lower classes served while the top level is backlogged: %0d, %0d", starts_by_class[0][2],
-                     starts_by_class[0][3]));
+      fail($sformatf(
+           "lower classes served while the top level is backlogged: %0d, %0d",
+           starts_by_class[0][2],
+           starts_by_class[0][3]
+           ));
     ratio = real'(bytes_by_class[0][0]) / real'((bytes_by_class[0][1] > 0) ? bytes_by_class[0][1] : 1);
-    $display("  priority_wdrr: class bytes %0d %0d %0d %0d, ratio %f (quantum ratio 3.0)", bytes_by_class[0][0],
-             bytes_by_class[0][1], bytes_by_class[0][2], bytes_by_class[0][3], ratio);
-    if (ratio < 2.85 || ratio > 3.15) fail($sformatf("WDRR byte ratio %f, expected 3.0 within 5%%", ratio));
+    $display("  priority_wdrr: class bytes %0d %0d %0d %0d, ratio %f (quantum ratio 3.0)",
+             bytes_by_class[0][0], bytes_by_class[0][1], bytes_by_class[0][2],
+             bytes_by_class[0][3], ratio);
+    if (ratio < 2.85 || ratio > 3.15)
+      fail($sformatf("WDRR byte ratio %f, expected 3.0 within 5%%", ratio));
     finish_scenario();
   endtask
 
@@ -1089,7 +1201,8 @@ module tb;
     run_cycles(20000);
     for (int o = 0; o < P; o++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (starts_by_class[o][c] != 0) fail($sformatf("uplink %0d sent a frame in a too short slot", o));
+        if (starts_by_class[o][c] != 0)
+          fail($sformatf("uplink %0d sent a frame in a too short slot", o));
       end
     end
     finish_scenario();
@@ -1122,7 +1235,8 @@ module tb;
     run_cycles(6000);
     if (sched_running || ref_running) fail("schedule still running after NUM_SLOTS 0");
     if (commits_seen < 8) fail($sformatf("%0d commits seen", commits_seen));
-    if (commit_slots < 6) fail($sformatf("%0d slots began with a schedule commit, expected 6", commit_slots));
+    if (commit_slots < 6)
+      fail($sformatf("%0d slots began with a schedule commit, expected 6", commit_slots));
     finish_scenario();
   endtask
 
@@ -1168,8 +1282,10 @@ module tb;
                                                             bytes_by_class[PKT_OUTPUT][6] : 1);
     $display("  packet_path: %0d VOQs starved, class bytes %0d and %0d, ratio %f", starved_seen,
              bytes_by_class[PKT_OUTPUT][2], bytes_by_class[PKT_OUTPUT][6], ratio);
-    if (starved_seen < 8) fail($sformatf("%0d VOQs moved to the packet path, expected 8", starved_seen));
-    if (ratio < 1.8 || ratio > 2.2) fail($sformatf("packet-path DRR ratio %f, expected 2.0 within 10%%", ratio));
+    if (starved_seen < 8)
+      fail($sformatf("%0d VOQs moved to the packet path, expected 8", starved_seen));
+    if (ratio < 1.8 || ratio > 2.2)
+      fail($sformatf("packet-path DRR ratio %f, expected 2.0 within 10%%", ratio));
     // hand rows 10 and 11 back to uplinks 1 and 2
     make_schedule(2, 5000, 100, 1, 0);
     for (int s = 0; s < 2; s++) begin
@@ -1180,7 +1296,8 @@ module tb;
     end
     commit(1);
     run_cycles(20000);
-    if (starts_by_class[1][2] == 0 || starts_by_class[2][6] == 0) fail("handed-back rows not served by the uplinks");
+    if (starts_by_class[1][2] == 0 || starts_by_class[2][6] == 0)
+      fail("handed-back rows not served by the uplinks");
     finish_scenario();
   endtask
 
@@ -1193,6 +1310,7 @@ module tb;
     scen_basic("basic", 0, 0, 1'b0);
     scen_basic("stall_and_down", 15, 30, 1'b0);
     scen_basic("late_sink", 0, 0, 1'b1);
+    scen_rotate();
     scen_prio();
     scen_short_slot();
     scen_commit();

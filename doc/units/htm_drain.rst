@@ -1,0 +1,183 @@
+htm_drain: uplink and packet-path drain
+=======================================
+
+``htm_drain`` chooses the frames that leave on every uplink and on the packet
+path, dispatches them to ``htm_qm``, tells ``htm_rd`` when each may start,
+closes outputs and returns unstarted frames to their VOQs. It also keeps the
+per-VOQ path state (circuit or packet path), the fences between outputs and
+the starvation scan. The rules are those of the interface specification,
+sections "Circuits and uplink windows", "Service order on an uplink" and
+"Packet path".
+
+Structure
+---------
+
+====================  ============================================================
+module                contents
+====================  ============================================================
+htm_drain             timebase and circuit event registers, handback timer,
+                      restore arbiter, one uplink part per uplink
+htm_drain_uplink      window state, selection, fit check, start permission,
+                      close and rewind of one uplink
+htm_drain_wire        wire time of one class's head frame, multiplier and cache
+htm_drain_list        dispatch list of one output, indexed by sequence number
+htm_drain_pkt         packet-path selection and its close for handback
+htm_drain_fence       path bits, fences, starvation scan, handback rows
+====================  ============================================================
+
+Every output keeps its dispatched frames in a 16-entry list indexed by the
+sequence number. An entry holds the VOQ, descriptor, wire time and the latest
+start time that still fits. Frames start and retire in list order. After a
+close the unstarted tail is restored newest first through the one restore
+port, so every VOQ ends in its original order, and the sequence numbers of
+the restored frames are given out again. The list never holds more than
+``DISP_MAX`` frames.
+
+Uplink window
+-------------
+
+Each uplink part works on one context, a row and a deadline, taken from the
+current slot or, once ``sched_drn_next_locked`` is high and the previous slot
+is finished, from the next one. The states are idle, preselected (loaded for
+the next slot, waiting for its boundary), active, closing, rewinding and
+draining (the kept frame still in progress).
+
+* ``circuit_ready`` and ``circuit_down`` are registered once. The uplink is
+  open from a ready in the slot while its entry is valid until a down, the
+  deadline or the end of the slot. A ready with a down in the same cycle, or a
+  down at any time after the ready, ends the slot for the uplink.
+* At most two frames are dispatched before the ready. They are dispatched in
+  the cycle after the boundary from the preselected candidates, so their
+  first cells wait in ``htm_rd`` when the circuit comes up.
+* The uplink closes at the deadline, at a down, at the boundary and when the
+  schedule stops. Every uplink close asserts ``drn_close_trunc``.
+  ``htm_rd`` cuts the frame in progress only when there is one. A dispatch in
+  flight is accepted before the close is raised.
+* A frame in progress whose projected end, start time plus wire time plus
+  every reported stall, lies past the deadline is cut 16 ns before it. A frame
+  that started in time and did not stall is never cut.
+
+Selection
+---------
+
+The view of the uplink's row trails the VOQ table by two cycles. For the
+class dispatched in the previous cycle the view's ``next`` fields stand for
+the head. Per class the part registers an eligibility bit: a head exists, the
+class is not fenced, its wire time is known and the fit check passes. The pick
+takes the highest ``PRIO`` among eligible classes and then runs deficit round
+robin inside that level. A class gets ``WDRR_QUANTUM`` bytes when its turn
+starts and keeps the turn while its head fits its deficit. A class that does
+not fit is simply not eligible, so the next one that fits is served.
+
+After a dispatch the part waits one cycle for the eligibility to catch up,
+so an uplink dispatches at most one frame every three cycles. That is line
+rate down to 64-byte frames.
+
+The wire time ``ceil((len + WIRE_OVERHEAD) x TIME_PER_BYTE / 65536)`` is
+computed per class in four stages (sum, two 12-bit partial products, add,
+round up). Each class keeps the results for two lengths, the head and the
+frame behind it, so the wire time is ready when a dispatch shifts the head.
+A change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD`` empties the cache.
+
+Fit check
+---------
+
+A frame is dispatched only if
+
+``max(now + DISPATCH_NS, busy_until) + wire_ns(len) <= deadline - START_LAG_NS``
+
+``busy_until`` is the projected end of the frames already dispatched. It is
+moved to the reported first beat plus the wire times of the frames still
+unstarted at each ``rd_drn_start``, and pushed out by the length of every
+cycle reported in ``rd_drn_stall``. The check is kept as two rooms, deadline
+less ``now + DISPATCH_NS`` and deadline less ``busy_until``, and a class is
+eligible when its wire time fits both.
+
+``DISPATCH_NS`` is 48 ns (23 cycles) and covers dispatch to first beat
+without a sink stall. We count two cycles for ``htm_qm`` to accept, two for
+the walker to issue the first read, up to three of bank arbitration,
+``BUF_RD_LAT`` of three, two for the reorder buffer and egress register, and
+four cycles of the drain's own lag from sampling the timebase to the dispatch
+request. That is 16 cycles, and we keep 7 cycles of margin. The bound does
+not guard correctness, which the start permission does. A late first beat
+only costs a rewind.
+
+``START_LAG_NS`` is 4 ns. ``drn_rd_start_ok`` is a flop, so it is decided in
+the cycle before the first beat can use it, and the timebase moves up to 4 ns
+in between. It is high for the oldest unstarted frame exactly when the uplink
+is open, no close is pending and ``timebase + 4 + wire_ns(len) <= deadline``
+held in the previous cycle. Times in the part are kept modulo 2^34 ns, twice
+the longest slot.
+
+Packet path
+-----------
+
+The packet path serves VOQs whose path bit is set. It picks a class by
+deficit round robin with ``WDRR_QUANTUM`` and within the class the next row in
+round-robin order, then reads that row's head through its view and dispatches
+it when it fits the deficit. One frame takes about six cycles, which is below
+line rate for frames under about 120 bytes. Its start permission is high for
+the oldest unstarted frame unless a close is pending, and it never truncates.
+
+Fences and path changes
+-----------------------
+
+* An uplink never serves a VOQ whose path bit is set, nor a class of its row
+  for which another uplink still holds frames (dispatched and not retired or
+  restored). The fence masks are registered, so a restore is in the view
+  before the VOQ becomes eligible again.
+* The starvation scan reads one stamp a cycle. A nonempty circuit-path VOQ
+  whose age in 64-ns units exceeds ``STARVE_NS`` / 64 moves to the packet
+  path, unless its row is served or about to be served by an uplink or an
+  uplink still holds frames of it.
+* From ``HANDBACK_NS`` before a boundary, the rows of the next slot are
+  blocked for the packet path. If it holds unstarted frames of a blocked row
+  it closes without truncation and restores them. A row's path bits return to
+  the circuit path once an uplink works on that row and the packet path holds
+  none of its frames.
+
+Verification
+------------
+
+The testbench ``dv/unit/drain/tb_htm_drain.sv`` runs ``htm_sched`` and
+``htm_drain`` with behavioural models of the register shadows, the queue
+manager (VOQ queues, views two cycles behind, dispatch accepted within two
+cycles, restores, stamps) and the read side (start after a random latency,
+line-rate frame times, random stalls, truncation and close acknowledge). Its
+reference model is written from the specification: slot boundaries, rows,
+windows, wire times and commit timing. It checks every first beat (open
+uplink, row of the slot, ``t_first + wire_ns <= deadline``), the start
+permission to the nanosecond in both directions against the documented
+``START_LAG_NS``, that no frame ends after its deadline untruncated, per-VOQ
+order at every start and every restore, one output per VOQ, ``DISP_MAX``, the
+sequence numbers and one rewind event per restore.
+
+===============  ===============================================================
+scenario         stimulus and expectation
+===============  ===============================================================
+basic            four 3 us slots, all uplinks, mixed lengths, random ready delay
+stall_and_down   as basic with 15% sink stalls and downs in 30% of the slots,
+                 frames are truncated and rewound
+late_sink        the sink holds every frame until it barely fits, exercising
+                 the edge of the start permission
+priority_wdrr    prio 7, 7, 3, 1 on one uplink, quanta 6000 and 2000, the
+                 lower levels get nothing and the byte ratio is 3.0 within 5%
+short_slot       a slot shorter than every head frame, nothing starts and every
+                 dispatched frame is restored
+commit           six schedule commits at random times, ready in the boundary
+                 cycle of each, remap commits, then a stop
+dup_row          duplicate rows by schedule and by remap
+packet_path      starvation of two classes in four rows, packet-path byte ratio
+                 2.0 within 10%, then handback of two rows to uplinks
+===============  ===============================================================
+
+Boundary notes
+--------------
+
+* ``circuit_down`` is registered before use and ``drn_rd_start_ok`` is a flop,
+  so a first beat can still occur in the cycle after a down. The frame is then
+  truncated by the close that follows.
+* ``htm_rd`` does not know the deadline. A sink stall in the last cycles of a
+  frame that would end exactly at the deadline can push its last beat a few
+  nanoseconds past it before the close arrives. A per-output "end by" time
+  given to ``htm_rd`` would make the cut exact.

@@ -1,0 +1,95 @@
+htm_sched: schedule, slots and commits
+======================================
+
+``htm_sched`` holds the active schedule, remap table, epoch and guard, runs
+the slot timer against ``timebase_ns`` and applies the commits. It tells
+``htm_drain`` which row every uplink serves in the current slot and, ahead of
+each boundary, in the next one. The rules are those of the interface
+specification, sections "Schedule and slots" and "Commits". The per-VOQ path
+and fence state live in ``htm_drain``.
+
+Structure
+---------
+
+===================  ===========================================================
+module               contents
+===================  ===========================================================
+htm_sched            active tables (flops), slot state, commit control, the
+                     next-slot pipeline
+htm_sched_timer      fires in the first cycle in which the timebase reaches a
+                     64-bit target, used for the boundary and for the lock
+===================  ===========================================================
+
+The active schedule is 64 x ``SLOT_ENTRY_W`` flops and is loaded from
+``csr_sched_shadow`` in one cycle, as are the remap table, epoch, guard and
+slot count.
+
+Slot timer
+----------
+
+A full 64-bit compare of the live timebase does not fit in a cycle at
+480 MHz, so the timer splits it. The sampled timebase is compared, in 32-bit
+halves over two registered stages, with the target and with the target less
+64 ns. Once the second compare holds the target is less than 128 ns away, and
+the boundary cycle is found exactly from the low 8 bits of the live timebase.
+The slow compare alone fires when the target had already passed, which only
+happens at a schedule start. The timer needs six cycles after its target
+changes before it may fire. A slot is at least 1,024 ns, so this never delays
+a boundary.
+
+The end of the next slot is computed during the current one in a five-stage
+pipeline: table entry, remap and low half of the end, duplicate rows and high
+half, then the deadline in two halves. At the boundary the current-slot
+outputs are loaded from it, so ``sched_drn_boundary`` and the ``cur`` signals
+change in the cycle after the boundary cycle, as the boundary table of the
+microarchitecture asks.
+
+Commits
+-------
+
+* No schedule running. Remap and threshold commits are applied at once.
+  A schedule commit with ``NUM_SLOTS`` of zero is loaded at once and
+  starts nothing. Any other schedule commit waits for ``EPOCH``. Slot 0 starts
+  at ``EPOCH``, and the tables, including the active epoch, load in that
+  boundary cycle.
+* Schedule running. The lock is taken in the first cycle later than the
+  boundary less the lead, with the lead ``PRESELECT_NS``. Pending bits seen
+  then are applied at that boundary. A write in the lock cycle or later waits
+  for the following boundary, so a commit applies at the first boundary at
+  least ``PRESELECT_NS`` after its write. The next-slot pipeline is restarted
+  from the new tables at the lock, and ``sched_drn_next_locked`` rises once it
+  has settled.
+* A schedule commit starts its slot 0 at the boundary and the active epoch
+  reads back that boundary time. ``NUM_SLOTS`` of zero stops the schedule
+  there and every ``cur_valid`` falls.
+* ``sched_commit_done`` pulses the applied bits, ``sched_thr_load`` the
+  threshold bit, and ``sched_ev_commit`` once per boundary that loaded
+  anything.
+
+The pending bits stay visible for up to two cycles after a done pulse, so
+the unit masks bits it has just applied for two cycles.
+
+Duplicate rows are resolved in the pipeline. The lowest uplink keeps the
+row, and ``sched_ev_dup_row`` pulses once per slot for every other uplink. An
+entry whose destination is at or above ``NUM_DESTS`` is treated as not valid.
+
+Departures from the specification
+---------------------------------
+
+* ``PRESELECT_NS`` below 32 is taken as 32. The next-slot pipeline and the
+  drain's preselection need that lead. With the reset value of 256 nothing
+  changes.
+* When ``EPOCH`` has already passed at a schedule commit, slot 0 starts about
+  96 ns after the commit is seen instead of in the next cycle, and the active
+  epoch reads back that start time.
+
+Verification
+------------
+
+The unit is checked together with ``htm_drain`` in the drain testbench,
+whose reference schedule checks the boundary pulse to the cycle, the row and
+deadline of every uplink at every boundary, duplicate-row events, the commit
+done cycle and the active epoch. The bound checker ``htm_sched_sva`` holds
+the handshake and invariant properties (done only for pending bits, one-cycle
+boundary pulse, stable current slot between boundaries, locked next slot
+equal to the slot that follows, no two valid uplinks on one row).

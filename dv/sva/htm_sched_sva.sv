@@ -1,0 +1,119 @@
+module htm_sched_sva (
+    clk,
+    rst_n,
+    csr_commit_pending,
+    sched_commit_done,
+    sched_thr_load,
+    sched_ev_commit,
+    sched_running,
+    sched_slot,
+    sched_act_num_slots,
+    sched_drn_running,
+    sched_drn_boundary,
+    sched_drn_cur_valid,
+    sched_drn_cur_row,
+    sched_drn_cur_deadline,
+    sched_drn_next_locked,
+    sched_drn_next_valid,
+    sched_drn_next_row,
+    sched_drn_next_deadline
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2:0] csr_commit_pending;
+  input wire [2:0] sched_commit_done;
+  input wire sched_thr_load;
+  input wire sched_ev_commit;
+  input wire sched_running;
+  input wire [SLOT_W-1:0] sched_slot;
+  input wire [6:0] sched_act_num_slots;
+  input wire sched_drn_running;
+  input wire sched_drn_boundary;
+  input wire [NUM_PORTS-1:0] sched_drn_cur_valid;
+  input wire [NUM_PORTS*ROW_W-1:0] sched_drn_cur_row;
+  input wire [TIME_W-1:0] sched_drn_cur_deadline;
+  input wire sched_drn_next_locked;
+  input wire [NUM_PORTS-1:0] sched_drn_next_valid;
+  input wire [NUM_PORTS*ROW_W-1:0] sched_drn_next_row;
+  input wire [TIME_W-1:0] sched_drn_next_deadline;
+
+  // COMMITS
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (sched_commit_done & ~csr_commit_pending) == 3'd0);
+  a_ev_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_ev_commit == (|sched_commit_done));
+  a_thr_load :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_thr_load == sched_commit_done[2]);
+
+  // SLOTS
+  a_running :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_running == sched_drn_running);
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_running |-> ({1'b0, sched_slot} < sched_act_num_slots));
+  a_boundary_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_drn_boundary |=> !sched_drn_boundary);
+  a_cur_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 !sched_drn_boundary |-> ($stable(
+      sched_drn_cur_valid
+  ) && $stable(
+      sched_drn_cur_row
+  ) && $stable(
+      sched_drn_cur_deadline
+  )));
+  a_stopped_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !sched_drn_running |-> (sched_drn_cur_valid == '0));
+
+  // LOCKED NEXT SLOT
+  a_locked_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (sched_drn_next_locked && sched_drn_running) |=>
+      (sched_drn_next_locked || sched_drn_boundary));
+  a_locked_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (sched_drn_next_locked && sched_drn_running) ##1
+      sched_drn_next_locked |-> ($stable(
+      sched_drn_next_valid
+  ) && $stable(
+      sched_drn_next_row
+  ) && $stable(
+      sched_drn_next_deadline
+  )));
+  a_locked_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_drn_next_locked ##1 sched_drn_boundary |->
+      (sched_drn_cur_valid == $past(
+      sched_drn_next_valid
+  )) && (sched_drn_cur_row == $past(
+      sched_drn_next_row
+  )) && (sched_drn_cur_deadline == $past(
+      sched_drn_next_deadline
+  )));
+
+  // DUPLICATE ROWS
+  genvar a;
+  genvar b;
+  generate
+    for (a = 0; a < NUM_PORTS; a = a + 1) begin : g_a
+      for (b = a + 1; b < NUM_PORTS; b = b + 1) begin : g_b
+        a_no_dup :
+        assert property (@(posedge clk) disable iff (!rst_n) (sched_drn_cur_valid[a] && sched_drn_cur_valid[b]) |->
+            (sched_drn_cur_row[a*ROW_W+:ROW_W] != sched_drn_cur_row[b*ROW_W+:ROW_W]));
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind htm_sched htm_sched_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_sched_sva (.*);
