@@ -210,11 +210,12 @@ module htm_qm_walker (
       assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_abandon;
       assign chain_room_two[c] = count <= CHAIN_ROOM_TWO;
 
-      // A lone entry is the chain's newest cell. It waits until its own link
-      // entry has been read, because the cell can be reused and its entry
-      // rewritten as soon as it is freed.
+      // A lone entry is the chain's newest cell. It waits until the bank reads
+      // its link entry, at the latest in the cycle it leaves, because the cell
+      // can be reused and its entry rewritten as soon as it is freed.
       assign chain_hold[c] = (count == CHAIN_ONE) &&
-          (fetch_req_q[c] || (ctx_active_q && chain_more[c] && !fetch_wait_q[c]));
+          ((fetch_req_q[c] && !lnk_rd_granted[c]) ||
+           (ctx_active_q && chain_more[c] && !fetch_req_q[c] && !fetch_wait_q[c]));
 
       assign chain_push[c] = (ctx_load && load_push) || chain_take[c];
       assign chain_push_data[c*ENTRY_W+:ENTRY_W] =
