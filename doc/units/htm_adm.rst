@@ -65,18 +65,17 @@ Rules as built
 Threshold loads
 ---------------
 
-The shared pool depends on the lossless flags and headroom of the whole
-table. We compute it from ``csr_thr_shadow`` in two stages ahead of the load,
-and copy it into the active pool on ``sched_thr_load`` together with the
-table. This needs the shadow to be still for the two cycles before the load.
-``htm_csr`` refuses shadow writes while the threshold commit is pending. The
-last shadow write ends at least two cycles before the ``COMMIT`` access, and
-the load pulse comes at least two cycles after it, so the rule holds. The
-bound checker asserts it.
+``sched_thr_load`` loads ``csr_thr_shadow`` into the active table, which
+``adm_thr_active`` returns from the next cycle. The shared pool of a table
+depends on the lossless flags and headroom of every class, so it is worked
+out from the active table in four stages of one add each (pairs, quads, sum,
+times ``NUM_PORTS``). Five cycles after the load, admission takes up the
+class fields of the table and its pool in the same cycle. A second load
+within those five cycles restarts the wait, so a table that is replaced at
+once never reaches admission. ``adm_ing_lossless`` follows the table in use.
 
-The counts see the new lossless flags one cycle after the load, together
-with the compares against the new thresholds, so no cycle mixes the two
-tables. ``adm_ing_lossless`` and ``adm_thr_active`` switch at the load.
+The counts see the new lossless flags one cycle after the switch, together
+with the compares against the new thresholds, so no cycle mixes two tables.
 
 Known limits
 ------------
@@ -92,8 +91,8 @@ Verification
 ------------
 
 The bound checker ``htm_adm_sva`` covers reset values, the load of the active
-table, quiet shadow before a load, the shared total, quanta against XOFF and
-the XOFF event. The scratch testbench drives the unit alone against a
+table and the switch that follows it, the lossless flags, the shared total,
+quanta against XOFF and the XOFF event. The scratch testbench drives the unit alone against a
 transaction-level model of the rules. Waves of charges, of refunds (several
 to one pair in a cycle, ready low at random) or of random threshold loads are
 each followed by ten quiet cycles, after which every count, admit bit, XOFF,
@@ -104,13 +103,15 @@ shared cells never pass the shared pool.
 ==========================================  =========  ===========================
 build                                       simulator  result
 ==========================================  =========  ===========================
-8 ports, 4,096 cells, seeds 1 to 4          both       pass, 1.9 M checks each
+8 ports, 4,096 cells, seeds 1 to 3          event      pass, 1.9 M checks each
+8 ports, 4,096 cells, seed 8                Verilator  pass, 1.9 M checks
 16 ports, 128 dests, 4,096 cells, seed 5    event      pass, 3.5 M checks
-8 ports, 32,768 cells, seed 6               event      pass
-5 ports, 4,096 cells, seed 7                event      pass
+8 ports, 32,768 cells, seed 6               event      pass, 1.2 M checks
+5 ports, 4,096 cells, seed 7                event      pass, 1.3 M checks
 ==========================================  =========  ===========================
 
-"Both" means the event simulator and Verilator with assertions on. Planted
+Assertions were on in every run. About a third of the loads are preceded by
+a random table that the second load replaces within two cycles. Planted
 faults (refund order, margin, release without the headroom test, lossless
 flag, free-pool compare, SOP compare, quanta gating) were each caught. The
 stream phase saw a headroom overrun of up to three cells, as stated above.

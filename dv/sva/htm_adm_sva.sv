@@ -13,7 +13,8 @@ module htm_adm_sva (
     adm_ev_xoff_rise,
     total_shared_q,
     chg_shared_count,
-    take_total_t2
+    take_total_t2,
+    use_wait_q
 );
 
   parameter NUM_PORTS = 8;
@@ -44,6 +45,7 @@ module htm_adm_sva (
   input wire [TotalW-1:0] total_shared_q;
   input wire [PcntW-1:0] chg_shared_count;
   input wire [RcntW-1:0] take_total_t2;
+  input wire [2:0] use_wait_q;
 
   // RESET
   a_reset_quiet :
@@ -58,21 +60,16 @@ module htm_adm_sva (
   ));
   a_thr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !sched_thr_load |=> $stable(adm_thr_active));
+  // Admission takes up a loaded table once the pool of that table is ready.
   a_lossless_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (adm_ing_lossless == {
+  assert property (@(posedge clk) disable iff (!rst_n) (use_wait_q == 3'd0) |-> (adm_ing_lossless == {
     adm_thr_active[7*THR_CLASS_W], adm_thr_active[6*THR_CLASS_W], adm_thr_active[5*THR_CLASS_W],
     adm_thr_active[4*THR_CLASS_W], adm_thr_active[3*THR_CLASS_W], adm_thr_active[2*THR_CLASS_W],
     adm_thr_active[1*THR_CLASS_W], adm_thr_active[0]
   }));
+  a_switch_follows_load :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_thr_load |=> use_wait_q == 3'd5);
 
-  // The pool of a load is computed from the shadow of the two cycles before it. The pending
-  // commit holds the shadow still for longer than that.
-  a_shadow_still_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_thr_load |-> (csr_thr_shadow == $past(
-      csr_thr_shadow
-  )) && (csr_thr_shadow == $past(
-      csr_thr_shadow, 2
-  )));
 
   // SHARED TOTAL
   a_total_no_underflow :

@@ -119,14 +119,54 @@ module htm_adm (
 
   genvar gp, gc, gi;
 
+  // SMALL SUMS
+  // Balanced adder tree over up to 32 values of up to 8 bits, five adds deep.
+  localparam TREE_N = 32;
+  localparam TREE_W = 8;
+
+  function [TREE_W-1:0] tree_sum;
+    input [TREE_N*TREE_W-1:0] values;
+    reg [TREE_N*TREE_W-1:0] level;
+    integer width;
+    integer i;
+    begin
+      level = values;
+      for (width = TREE_N / 2; width >= 1; width = width / 2) begin
+        for (i = 0; i < width; i = i + 1) begin
+          level[i*TREE_W+:TREE_W] = level[2*i*TREE_W+:TREE_W] + level[(2*i+1)*TREE_W+:TREE_W];
+        end
+      end
+      tree_sum = level[TREE_W-1:0];
+    end
+  endfunction
+
   // ACTIVE THRESHOLDS
+  // The table loads at once for readback. Admission switches to it when the shared pool of
+  // the new table is ready, USE_DELAY cycles later, so that no cycle mixes the two tables.
+  localparam USE_DELAY = 5;
+  localparam WAIT_W = 3;
+  localparam CLASS_BUS_W = NUM_CLASSES * THR_CLASS_W;
+
   reg [THR_BUS_W-1:0] thr_act_q;
+  reg [CLASS_BUS_W-1:0] thr_use_q;
+  reg [WAIT_W-1:0] use_wait_q;
+  wire use_switch = (use_wait_q == 1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      thr_act_q <= THR_RESET;
-    end else if (sched_thr_load) begin
-      thr_act_q <= csr_thr_shadow;
+      thr_act_q  <= THR_RESET;
+      thr_use_q  <= THR_RESET[CLASS_BUS_W-1:0];
+      use_wait_q <= {WAIT_W{1'b0}};
+    end else begin
+      if (sched_thr_load) begin
+        thr_act_q  <= csr_thr_shadow;
+        use_wait_q <= USE_DELAY[WAIT_W-1:0];
+      end else if (use_wait_q != {WAIT_W{1'b0}}) begin
+        use_wait_q <= use_wait_q - 1'b1;
+      end
+      if (use_switch) begin
+        thr_use_q <= thr_act_q[CLASS_BUS_W-1:0];
+      end
     end
   end
 
@@ -137,84 +177,73 @@ module htm_adm (
   wire [  NUM_CLASSES*THR_W-1:0] thr_xon;
   wire [NUM_CLASSES*ALPHA_W-1:0] thr_alpha;
   wire [  NUM_CLASSES*THR_W-1:0] thr_headroom;
+  wire [        NUM_CLASSES-1:0] act_lossless;
+  wire [  NUM_CLASSES*THR_W-1:0] act_headroom;
 
   generate
     for (gc = 0; gc < NUM_CLASSES; gc = gc + 1) begin : g_thr_fields
-      assign thr_lossless[gc] = thr_act_q[gc*THR_CLASS_W+THR_LOSSLESS_LSB];
-      assign thr_xoff[gc*THR_W+:THR_W] = thr_act_q[gc*THR_CLASS_W+THR_XOFF_LSB+:THR_W];
-      assign thr_xon[gc*THR_W+:THR_W] = thr_act_q[gc*THR_CLASS_W+THR_XON_LSB+:THR_W];
-      assign thr_alpha[gc*ALPHA_W+:ALPHA_W] = thr_act_q[gc*THR_CLASS_W+THR_ALPHA_LSB+:ALPHA_W];
-      assign thr_headroom[gc*THR_W+:THR_W] = thr_act_q[gc*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W];
+      assign thr_lossless[gc] = thr_use_q[gc*THR_CLASS_W+THR_LOSSLESS_LSB];
+      assign thr_xoff[gc*THR_W+:THR_W] = thr_use_q[gc*THR_CLASS_W+THR_XOFF_LSB+:THR_W];
+      assign thr_xon[gc*THR_W+:THR_W] = thr_use_q[gc*THR_CLASS_W+THR_XON_LSB+:THR_W];
+      assign thr_alpha[gc*ALPHA_W+:ALPHA_W] = thr_use_q[gc*THR_CLASS_W+THR_ALPHA_LSB+:ALPHA_W];
+      assign thr_headroom[gc*THR_W+:THR_W] = thr_use_q[gc*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W];
+      assign act_lossless[gc] = thr_act_q[gc*THR_CLASS_W+THR_LOSSLESS_LSB];
+      assign act_headroom[gc*THR_W+:THR_W] = thr_act_q[gc*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W];
     end
   endgenerate
 
   assign adm_ing_lossless = thr_lossless;
 
   // SHARED POOL
-  // The pool of the shadow table is worked out ahead, while its pending commit holds the
-  // shadow still, so that a load switches the thresholds and the pool in the same cycle.
+  // Reservations of the active table, one add per stage.
   localparam DIFF_W = RES_W + 2;
   localparam [31:0] CELLS_WORD = NUM_CELLS;
   localparam [31:0] CELLS_LESS_MARGIN_WORD = NUM_CELLS - MARGIN;
+  localparam [31:0] PORTS_WORD = NUM_PORTS;
   localparam [31:0] RST_POOL_WORD = RST_POOL;
   localparam [31:0] RST_RESERVE_WORD = RST_RESERVE;
   localparam [31:0] RST_MARGIN_WORD = RST_FREE_OK ? RST_POOL - MARGIN : 0;
   localparam RST_FLOOR_OK = (RST_POOL >= RST_FLOOR) ? 1 : 0;
   localparam [31:0] RST_POOL_FLOOR_WORD = RST_FLOOR_OK ? RST_POOL - RST_FLOOR : 0;
 
-  reg [RES_W-1:0] shadow_reserve_s1;
-  reg [THR_W-1:0] shadow_floor_s1;
-  reg [POOL_W-1:0] shadow_pool_s2;
-  reg [POOL_W-1:0] shadow_margin_s2;
-  reg shadow_margin_ok_s2;
-  reg [POOL_W-1:0] shadow_floor_bound_s2;
-  reg shadow_floor_ok_s2;
-  reg shadow_floor_nz_s2;
-
-  // Reservations of the shadow, as one sum of shifted headroom fields.
-  reg [RES_W-1:0] shadow_reserve;
+  reg [HSUM_W-1:0] res_pair_p1[0:3];
+  reg [HSUM_W-1:0] res_quad_p2[0:1];
+  reg [HSUM_W-1:0] res_sum_p3;
+  reg [RES_W-1:0] res_total_p4;
+  wire [HSUM_W-1:0] res_masked[0:NUM_CLASSES-1];
   integer k;
-  integer b;
 
-  always @(*) begin
-    shadow_reserve = {RES_W{1'b0}};
-    for (k = 0; k < NUM_CLASSES; k = k + 1) begin
-      for (b = 0; b < 5; b = b + 1) begin
-        if (((NUM_PORTS >> b) & 1) != 0 && csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB]) begin
-          shadow_reserve = shadow_reserve +
-              ({{(RES_W - THR_W) {1'b0}}, csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]} << b);
-        end
-      end
+  generate
+    for (gc = 0; gc < NUM_CLASSES; gc = gc + 1) begin : g_res_mask
+      assign res_masked[gc] = act_lossless[gc] ? {3'b000, act_headroom[gc*THR_W+:THR_W]} : {HSUM_W{1'b0}};
     end
-  end
-
-  wire [DIFF_W-1:0] reserve_wide = {2'b00, shadow_reserve_s1};
-  wire [DIFF_W-1:0] floor_wide = {{(DIFF_W - THR_W) {1'b0}}, shadow_floor_s1};
-  wire [DIFF_W-1:0] pool_diff = CELLS_WORD[DIFF_W-1:0] - reserve_wide;
-  wire [DIFF_W-1:0] margin_diff = CELLS_LESS_MARGIN_WORD[DIFF_W-1:0] - reserve_wide;
-  wire [DIFF_W-1:0] floor_diff = CELLS_WORD[DIFF_W-1:0] - reserve_wide - floor_wide;
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_reserve_s1     <= RST_RESERVE_WORD[RES_W-1:0];
-      shadow_floor_s1       <= RST_FLOOR_WORD[THR_W-1:0];
-      shadow_pool_s2        <= RST_POOL_WORD[POOL_W-1:0];
-      shadow_margin_s2      <= RST_MARGIN_WORD[POOL_W-1:0];
-      shadow_margin_ok_s2   <= (RST_FREE_OK != 0);
-      shadow_floor_bound_s2 <= RST_POOL_FLOOR_WORD[POOL_W-1:0];
-      shadow_floor_ok_s2    <= (RST_FLOOR_OK != 0);
-      shadow_floor_nz_s2    <= (RST_FLOOR != 0);
+      for (k = 0; k < 4; k = k + 1) begin
+        res_pair_p1[k] <= ((k == 1) || (k == 2)) ? RST_HEADROOM_WORD[HSUM_W-1:0] : {HSUM_W{1'b0}};
+      end
+      res_quad_p2[0] <= RST_HEADROOM_WORD[HSUM_W-1:0];
+      res_quad_p2[1] <= RST_HEADROOM_WORD[HSUM_W-1:0];
+      res_sum_p3     <= RST_HEADROOM_WORD[HSUM_W-1:0] << 1;
+      res_total_p4   <= RST_RESERVE_WORD[RES_W-1:0];
     end else begin
-      shadow_reserve_s1     <= shadow_reserve;
-      shadow_floor_s1       <= csr_thr_shadow[THR_FLOOR_LSB+:THR_W];
-      shadow_pool_s2        <= pool_diff[DIFF_W-1] ? {POOL_W{1'b0}} : pool_diff[POOL_W-1:0];
-      shadow_margin_s2      <= margin_diff[POOL_W-1:0];
-      shadow_margin_ok_s2   <= !margin_diff[DIFF_W-1];
-      shadow_floor_bound_s2 <= floor_diff[POOL_W-1:0];
-      shadow_floor_ok_s2    <= !floor_diff[DIFF_W-1];
-      shadow_floor_nz_s2    <= (shadow_floor_s1 != {THR_W{1'b0}});
+      for (k = 0; k < 4; k = k + 1) begin
+        res_pair_p1[k] <= res_masked[2*k] + res_masked[2*k+1];
+      end
+      res_quad_p2[0] <= res_pair_p1[0] + res_pair_p1[1];
+      res_quad_p2[1] <= res_pair_p1[2] + res_pair_p1[3];
+      res_sum_p3     <= res_quad_p2[0] + res_quad_p2[1];
+      res_total_p4   <= {{(RES_W - HSUM_W) {1'b0}}, res_sum_p3} * PORTS_WORD[RES_W-1:0];
     end
   end
+
+  wire [DIFF_W-1:0] reserve_wide = {2'b00, res_total_p4};
+  wire [DIFF_W-1:0] floor_wide = {{(DIFF_W - THR_W) {1'b0}}, thr_act_q[THR_FLOOR_LSB+:THR_W]};
+  wire [DIFF_W-1:0] pool_diff = CELLS_WORD[DIFF_W-1:0] - reserve_wide;
+  wire [DIFF_W-1:0] margin_diff = CELLS_LESS_MARGIN_WORD[DIFF_W-1:0] - reserve_wide;
+  wire [DIFF_W-1:0] floor_diff = CELLS_WORD[DIFF_W-1:0] - reserve_wide - floor_wide;
 
   reg [POOL_W-1:0] pool_q;
   reg [POOL_W-1:0] pool_margin_q;
@@ -231,17 +260,17 @@ module htm_adm (
       pool_floor_q     <= RST_POOL_FLOOR_WORD[POOL_W-1:0];
       pool_floor_ok_q  <= (RST_FLOOR_OK != 0);
       pool_floor_nz_q  <= (RST_FLOOR != 0);
-    end else if (sched_thr_load) begin
-      pool_q           <= shadow_pool_s2;
-      pool_margin_q    <= shadow_margin_s2;
-      pool_margin_ok_q <= shadow_margin_ok_s2;
-      pool_floor_q     <= shadow_floor_bound_s2;
-      pool_floor_ok_q  <= shadow_floor_ok_s2;
-      pool_floor_nz_q  <= shadow_floor_nz_s2;
+    end else if (use_switch) begin
+      pool_q           <= pool_diff[DIFF_W-1] ? {POOL_W{1'b0}} : pool_diff[POOL_W-1:0];
+      pool_margin_q    <= margin_diff[POOL_W-1:0];
+      pool_margin_ok_q <= !margin_diff[DIFF_W-1];
+      pool_floor_q     <= floor_diff[POOL_W-1:0];
+      pool_floor_ok_q  <= !floor_diff[DIFF_W-1];
+      pool_floor_nz_q  <= (thr_act_q[THR_FLOOR_LSB+:THR_W] != {THR_W{1'b0}});
     end
   end
 
-  // The counters see the lossless flags one cycle after a load, together with their compares.
+  // The counters see the lossless flags one cycle after a switch, together with their compares.
   reg [NUM_CLASSES-1:0] lossless_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -283,20 +312,24 @@ module htm_adm (
               (ref_class_r1[gi*CLASS_W+:CLASS_W] == gc);
         end
 
-        reg [RCNT_W-1:0] hit_count;
+        reg [TREE_N*TREE_W-1:0] hit_values;
+        /* verilator lint_off UNUSEDSIGNAL */
+        reg [TREE_W-1:0] hit_count;  // at most NUM_OUTPUTS + 1
+        /* verilator lint_on UNUSEDSIGNAL */
         integer h;
         always @(*) begin
-          hit_count = {RCNT_W{1'b0}};
+          hit_values = {(TREE_N * TREE_W) {1'b0}};
           for (h = 0; h < REF_N; h = h + 1) begin
-            hit_count = hit_count + {{(RCNT_W - 1) {1'b0}}, hit[h]};
+            hit_values[h*TREE_W] = hit[h];
           end
+          hit_count = tree_sum(hit_values);
         end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             ref_count_r2[(gp*NUM_CLASSES+gc)*RCNT_W+:RCNT_W] <= {RCNT_W{1'b0}};
           end else begin
-            ref_count_r2[(gp*NUM_CLASSES+gc)*RCNT_W+:RCNT_W] <= hit_count;
+            ref_count_r2[(gp*NUM_CLASSES+gc)*RCNT_W+:RCNT_W] <= hit_count[RCNT_W-1:0];
           end
         end
       end
@@ -408,26 +441,41 @@ module htm_adm (
   reg [PCNT_W-1:0] chg_shared_count;
   reg [RCNT_W-1:0] take_port_sum[0:P-1];
   reg [RCNT_W-1:0] take_total_sum;
+  reg [TREE_N*TREE_W-1:0] chg_values;
+  reg [TREE_N*TREE_W-1:0] take_values;
+  reg [TREE_N*TREE_W-1:0] port_values;
+  // The tree is eight bits wide, and these sums never need more than their own width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [TREE_W-1:0] chg_tree;
+  reg [TREE_W-1:0] take_tree;
+  reg [TREE_W-1:0] total_tree;
+  /* verilator lint_on UNUSEDSIGNAL */
   integer c;
 
   always @(*) begin
-    chg_shared_count = {PCNT_W{1'b0}};
+    chg_values = {(TREE_N * TREE_W) {1'b0}};
     for (k = 0; k < P; k = k + 1) begin
-      chg_shared_count = chg_shared_count + {{(PCNT_W - 1) {1'b0}}, |cnt_chg_shared[k*NUM_CLASSES+:NUM_CLASSES]};
+      chg_values[k*TREE_W] = |cnt_chg_shared[k*NUM_CLASSES+:NUM_CLASSES];
     end
+    chg_tree = tree_sum(chg_values);
+    chg_shared_count = chg_tree[PCNT_W-1:0];
   end
 
   always @(*) begin
     for (k = 0; k < P; k = k + 1) begin
-      take_port_sum[k] = {RCNT_W{1'b0}};
+      take_values = {(TREE_N * TREE_W) {1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        take_port_sum[k] = take_port_sum[k] + cnt_take_shared[(k*NUM_CLASSES+c)*RCNT_W+:RCNT_W];
+        take_values[c*TREE_W+:RCNT_W] = cnt_take_shared[(k*NUM_CLASSES+c)*RCNT_W+:RCNT_W];
       end
+      take_tree = tree_sum(take_values);
+      take_port_sum[k] = take_tree[RCNT_W-1:0];
     end
-    take_total_sum = {RCNT_W{1'b0}};
+    port_values = {(TREE_N * TREE_W) {1'b0}};
     for (k = 0; k < P; k = k + 1) begin
-      take_total_sum = take_total_sum + take_port_t1[k];
+      port_values[k*TREE_W+:RCNT_W] = take_port_t1[k];
     end
+    total_tree = tree_sum(port_values);
+    take_total_sum = total_tree[RCNT_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
