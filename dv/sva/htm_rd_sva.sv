@@ -1,0 +1,213 @@
+// Bound checker of the read path boundaries.
+module htm_rd_sva (
+    clk,
+    rst_n,
+    qm_rd_req_valid,
+    rd_qm_req_ready,
+    rd_qm_busy_valid,
+    rd_qm_busy_seq,
+    ing_bank_wr_mask,
+    rd_buf_rd_valid,
+    rd_buf_rd_out,
+    m_axis_tdata,
+    m_axis_tkeep,
+    m_axis_tlast,
+    m_axis_tuser,
+    m_axis_tvalid,
+    m_axis_tready,
+    pkt_axis_tdata,
+    pkt_axis_tkeep,
+    pkt_axis_tlast,
+    pkt_axis_tuser,
+    pkt_axis_tvalid,
+    pkt_axis_tready,
+    rd_free_valid,
+    rd_free_cell,
+    rd_free_port,
+    rd_free_class,
+    ing_rd_free_ready,
+    drn_rd_start_ok,
+    drn_rd_start_ok_seq,
+    rd_drn_start,
+    rd_drn_retire,
+    drn_close_req,
+    qm_close_ack,
+    rd_close_ack,
+    rd_ev_tx_bytes
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam P = NUM_PORTS;
+  localparam O = NUM_OUTPUTS;
+  localparam B = NUM_BANKS;
+  localparam BYTES_W = 6;
+  localparam ERR_BIT = TUSER_OUT_W - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [O-1:0] qm_rd_req_valid;
+  input wire [O-1:0] rd_qm_req_ready;
+  input wire [O-1:0] rd_qm_busy_valid;
+  input wire [O*SEQ_W-1:0] rd_qm_busy_seq;
+  input wire [B-1:0] ing_bank_wr_mask;
+  input wire [B-1:0] rd_buf_rd_valid;
+  input wire [B*OUT_W-1:0] rd_buf_rd_out;
+  input wire [P*BEAT_W-1:0] m_axis_tdata;
+  input wire [P*KEEP_W-1:0] m_axis_tkeep;
+  input wire [P-1:0] m_axis_tlast;
+  input wire [P*TUSER_OUT_W-1:0] m_axis_tuser;
+  input wire [P-1:0] m_axis_tvalid;
+  input wire [P-1:0] m_axis_tready;
+  input wire [BEAT_W-1:0] pkt_axis_tdata;
+  input wire [KEEP_W-1:0] pkt_axis_tkeep;
+  input wire pkt_axis_tlast;
+  input wire [TUSER_OUT_W-1:0] pkt_axis_tuser;
+  input wire pkt_axis_tvalid;
+  input wire pkt_axis_tready;
+  input wire [O-1:0] rd_free_valid;
+  input wire [O*CELL_W-1:0] rd_free_cell;
+  input wire [O*PORT_W-1:0] rd_free_port;
+  input wire [O*CLASS_W-1:0] rd_free_class;
+  input wire [O-1:0] ing_rd_free_ready;
+  input wire [O-1:0] drn_rd_start_ok;
+  input wire [O*SEQ_W-1:0] drn_rd_start_ok_seq;
+  input wire [O-1:0] rd_drn_start;
+  input wire [O-1:0] rd_drn_retire;
+  input wire [O-1:0] drn_close_req;
+  input wire [O-1:0] qm_close_ack;
+  input wire [O-1:0] rd_close_ack;
+  input wire [O*BYTES_W-1:0] rd_ev_tx_bytes;
+
+  // STREAMS OF ALL OUTPUTS
+  wire [O*BEAT_W-1:0] sva_tdata = {pkt_axis_tdata, m_axis_tdata};
+  wire [O*KEEP_W-1:0] sva_tkeep = {pkt_axis_tkeep, m_axis_tkeep};
+  wire [O-1:0] sva_tlast = {pkt_axis_tlast, m_axis_tlast};
+  wire [O*TUSER_OUT_W-1:0] sva_tuser = {pkt_axis_tuser, m_axis_tuser};
+  wire [O-1:0] sva_tvalid = {pkt_axis_tvalid, m_axis_tvalid};
+  wire [O-1:0] sva_tready = {pkt_axis_tready, m_axis_tready};
+
+  logic [O*B-1:0] sva_lane_hits;
+
+  always_comb begin
+    sva_lane_hits = '0;
+    for (int b = 0; b < B; b++) begin
+      for (int o = 0; o < O; o++) begin
+        if (rd_buf_rd_valid[b] && rd_buf_rd_out[b*OUT_W+:OUT_W] == OUT_W'(o)) begin
+          sva_lane_hits[o*B+b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // BANK READS
+  a_no_read_in_write_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_buf_rd_valid & ing_bank_wr_mask) == '0);
+
+  genvar go;
+  generate
+    for (go = 0; go < O; go++) begin : g_out
+      wire [KEEP_W-1:0] keep = sva_tkeep[go*KEEP_W+:KEEP_W];
+      wire [TUSER_OUT_W-1:0] user = sva_tuser[go*TUSER_OUT_W+:TUSER_OUT_W];
+
+      a_one_read_per_lane :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sva_lane_hits[go*B+:B]));
+
+      // EGRESS STREAM
+      // Held beats are compared with a registered copy because $stable on these generate-local
+      // nets failed falsely in one of the simulators.
+      logic [BEAT_W+KEEP_W+TUSER_OUT_W:0] beat_q;
+      wire [BEAT_W+KEEP_W+TUSER_OUT_W:0] beat = {
+        sva_tlast[go], user, keep, sva_tdata[go*BEAT_W+:BEAT_W]
+      };
+
+      always_ff @(posedge clk) beat_q <= beat;
+
+      a_beat_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sva_tvalid[go] && !sva_tready[go] |=> sva_tvalid[go] && (beat == beat_q));
+
+      a_keep_contiguous :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sva_tvalid[go] |-> ((keep & (keep + 1'b1)) == '0));
+
+      a_inner_beat_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sva_tvalid[go] && !sva_tlast[go] |-> (&keep));
+
+      a_error_on_last :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sva_tvalid[go] && user[ERR_BIT] |-> sva_tlast[go]);
+
+      a_tx_bytes_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_ev_tx_bytes[go*BYTES_W+:BYTES_W] <= KEEP_W);
+
+      // FREES
+      a_free_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_free_valid[go] && !ing_rd_free_ready[go] |=> rd_free_valid[go] &&
+          $stable(
+          rd_free_cell[go*CELL_W+:CELL_W]
+      ) && $stable(
+          rd_free_port[go*PORT_W+:PORT_W]
+      ) && $stable(
+          rd_free_class[go*CLASS_W+:CLASS_W]
+      ));
+
+      // DRAIN HANDSHAKES
+      a_start_permitted :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          rd_qm_busy_valid[go]
+      ) |-> $past(
+          drn_rd_start_ok[go] && !drn_close_req[go]
+      ) && ($past(
+          drn_rd_start_ok_seq[go*SEQ_W+:SEQ_W]
+      ) == rd_qm_busy_seq[go*SEQ_W+:SEQ_W]));
+
+      a_no_start_in_close :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          drn_close_req[go] && !rd_qm_busy_valid[go] |=> !rd_qm_busy_valid[go]);
+
+      a_busy_seq_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_qm_busy_valid[go] && !rd_drn_retire[go] && drn_close_req[go] |=>
+          $stable(
+          rd_qm_busy_seq[go*SEQ_W+:SEQ_W]
+      ));
+
+      a_ack_after_walker :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_close_ack[go] |-> $past(
+          drn_close_req[go] && qm_close_ack[go]
+      ));
+
+      a_ack_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_close_ack[go] && drn_close_req[go] |-> !rd_qm_busy_valid[go] && !sva_tvalid[go]);
+
+      c_close_ack :
+      cover property (@(posedge clk) disable iff (!rst_n) rd_close_ack[go]);
+
+      c_truncating_beat :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          sva_tvalid[go] && sva_tready[go] && user[ERR_BIT]);
+
+      c_request_refused :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          qm_rd_req_valid[go] && !rd_qm_req_ready[go]);
+    end
+  endgenerate
+
+endmodule
+
+bind htm_rd htm_rd_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_rd_sva (.*);

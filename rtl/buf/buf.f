@@ -1,0 +1,1 @@
+rtl/buf/htm_buf.v

@@ -1,0 +1,509 @@
+// Reorder buffer, egress framing and frees of one output.
+module htm_rd_out (
+    clk,
+    rst_n,
+    qm_rd_req_valid,
+    qm_rd_req_cell,
+    qm_rd_req_meta,
+    rd_qm_req_ready,
+    rd_qm_busy_valid,
+    rd_qm_busy_seq,
+    out_cand_valid,
+    out_cand_bank,
+    out_cand_index,
+    out_cand_tag,
+    out_cand_urgent,
+    out_cand_accept,
+    buf_rd_ret_valid,
+    buf_rd_ret_tag,
+    buf_rd_ret_data,
+    out_tdata,
+    out_tkeep,
+    out_tlast,
+    out_tuser,
+    out_tvalid,
+    out_tready,
+    rd_free_valid,
+    rd_free_cell,
+    rd_free_port,
+    rd_free_class,
+    ing_rd_free_ready,
+    drn_rd_start_ok,
+    drn_rd_start_ok_seq,
+    rd_drn_start,
+    rd_drn_start_seq,
+    rd_drn_retire,
+    rd_drn_retire_seq,
+    rd_drn_stall,
+    drn_close_req,
+    drn_close_trunc,
+    qm_close_ack,
+    rd_close_ack,
+    rd_ev_tx_frame,
+    rd_ev_tx_bytes,
+    rd_ev_trunc
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  localparam FREE_DEPTH = 8;
+  localparam FREE_W = CELL_W + PORT_W + CLASS_W;
+  localparam FREE_CNT_W = $clog2(FREE_DEPTH + 1);
+  localparam [FREE_CNT_W-1:0] FREE_ROOM_MAX = FREE_DEPTH - 3;
+  localparam BYTES_W = 6;  // bytes of one beat, 0..32
+  localparam HALF_BYTES = 32;
+  localparam [ROB_W:0] ROB_FULL = ROB_DEPTH;
+  localparam USER_FIELDS_W = TUSER_OUT_W - 1;  // tuser without the error marker
+
+  input wire clk;
+  input wire rst_n;
+
+  // REQUESTS
+  input wire qm_rd_req_valid;
+  input wire [CELL_W-1:0] qm_rd_req_cell;
+  input wire [META_W-1:0] qm_rd_req_meta;
+  output reg rd_qm_req_ready;
+  output wire rd_qm_busy_valid;
+  output wire [SEQ_W-1:0] rd_qm_busy_seq;
+
+  // BANK CANDIDATE
+  output reg out_cand_valid;
+  output reg [BANK_W-1:0] out_cand_bank;
+  output reg [INDEX_W-1:0] out_cand_index;
+  output reg [ROB_W-1:0] out_cand_tag;
+  output reg out_cand_urgent;
+  input wire out_cand_accept;
+
+  // READ RETURN
+  input wire buf_rd_ret_valid;
+  input wire [ROB_W-1:0] buf_rd_ret_tag;
+  input wire [CELL_DATA_W-1:0] buf_rd_ret_data;
+
+  // EGRESS STREAM
+  output reg [BEAT_W-1:0] out_tdata;
+  output reg [KEEP_W-1:0] out_tkeep;
+  output reg out_tlast;
+  output reg [TUSER_OUT_W-1:0] out_tuser;
+  output reg out_tvalid;
+  input wire out_tready;
+
+  // FREES
+  output wire rd_free_valid;
+  output wire [CELL_W-1:0] rd_free_cell;
+  output wire [PORT_W-1:0] rd_free_port;
+  output wire [CLASS_W-1:0] rd_free_class;
+  input wire ing_rd_free_ready;
+
+  // DRAIN
+  input wire drn_rd_start_ok;
+  input wire [SEQ_W-1:0] drn_rd_start_ok_seq;
+  output reg rd_drn_start;
+  output reg [SEQ_W-1:0] rd_drn_start_seq;
+  output reg rd_drn_retire;
+  output reg [SEQ_W-1:0] rd_drn_retire_seq;
+  output reg rd_drn_stall;
+  input wire drn_close_req;
+  input wire drn_close_trunc;
+  input wire qm_close_ack;
+  output reg rd_close_ack;
+
+  // EVENTS
+  output reg rd_ev_tx_frame;
+  output reg [BYTES_W-1:0] rd_ev_tx_bytes;
+  output reg rd_ev_trunc;
+
+  integer i;
+
+  // FRAME STATE
+  reg rd_fr_active;  // first beat committed, frame not ended
+  reg [SEQ_W-1:0] rd_fr_seq;
+  reg [USER_FIELDS_W-1:0] rd_fr_user;
+  reg rd_fr_last_cm;  // beat with tlast committed
+  reg rd_fr_trunc;  // truncating beat committed
+  reg rd_fr_trunc_sent;
+  reg rd_fr_eop_freed;
+  reg rd_fr_in_progress;  // first beat transferred, frame not ended
+
+  // Every cell of a truncated frame that has not been sent is freed without a beat.
+  wire rd_fr_trunc_pend = rd_fr_active && !rd_fr_trunc && !rd_fr_last_cm &&
+      drn_close_req && drn_close_trunc;
+  wire rd_fr_cut = rd_fr_active && (rd_fr_trunc || rd_fr_trunc_pend);
+
+  // REORDER BUFFER STATE
+  reg [ROB_W-1:0] rd_rob_head;
+  reg [ROB_W-1:0] rd_rob_tail;
+  reg [ROB_W-1:0] rd_rob_push;
+  reg [ROB_W:0] rd_rob_count;
+  reg [ROB_W:0] rd_rob_unpushed;
+  reg [ROB_DEPTH-1:0] rd_rob_ready;
+  reg [CELL_W-1:0] rd_rob_cell[0:ROB_DEPTH-1];
+  reg [META_W-1:0] rd_rob_meta[0:ROB_DEPTH-1];
+
+  // INTAKE
+  wire [SEQ_W-1:0] rd_req_seq = qm_rd_req_meta[META_SEQ_LSB+:SEQ_W];
+  wire rd_req_fire = qm_rd_req_valid && rd_qm_req_ready;
+  wire rd_req_kept = !drn_close_req || (rd_fr_active && (rd_req_seq == rd_fr_seq));
+  wire rd_alloc = rd_req_fire && rd_req_kept;
+
+  // BANK CANDIDATE SELECT
+  wire [CELL_W-1:0] rd_push_cell = rd_rob_cell[rd_rob_push];
+  wire [META_W-1:0] rd_push_meta = rd_rob_meta[rd_rob_push];
+  wire [SEQ_W-1:0] rd_push_seq = rd_push_meta[META_SEQ_LSB+:SEQ_W];
+  wire rd_push_avail = (rd_rob_unpushed != {(ROB_W + 1) {1'b0}});
+  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq));
+  wire rd_push_cut = rd_fr_cut && (rd_push_seq == rd_fr_seq);
+  wire rd_push_skip = rd_push_avail && (rd_push_drop || rd_push_cut);
+  wire rd_cand_free = !out_cand_valid || out_cand_accept;
+  wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
+  wire rd_push_step = rd_push_skip || rd_cand_load;
+
+  // The first cell of a frame on an idle output jumps the bank queue so the slot starts early.
+  wire rd_push_urgent = rd_push_meta[META_SOP] && !rd_fr_active && (rd_rob_push == rd_rob_head);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cand_valid  <= 1'b0;
+      out_cand_bank   <= {BANK_W{1'b0}};
+      out_cand_index  <= {INDEX_W{1'b0}};
+      out_cand_tag    <= {ROB_W{1'b0}};
+      out_cand_urgent <= 1'b0;
+    end else if (rd_cand_load) begin
+      out_cand_valid  <= 1'b1;
+      out_cand_bank   <= rd_push_cell[INDEX_W+:BANK_W];
+      out_cand_index  <= rd_push_cell[INDEX_W-1:0];
+      out_cand_tag    <= rd_rob_push;
+      out_cand_urgent <= rd_push_urgent;
+    end else if (out_cand_accept) begin
+      out_cand_valid <= 1'b0;
+    end
+  end
+
+  // RELEASE FROM THE HEAD
+  wire [CELL_W-1:0] rd_head_cell = rd_rob_cell[rd_rob_head];
+  wire [META_W-1:0] rd_head_meta = rd_rob_meta[rd_rob_head];
+  wire [SEQ_W-1:0] rd_head_seq = rd_head_meta[META_SEQ_LSB+:SEQ_W];
+  wire rd_head_avail = (rd_rob_count != {(ROB_W + 1) {1'b0}}) && rd_rob_ready[rd_rob_head];
+  wire rd_head_drop = drn_close_req && !(rd_fr_active && (rd_head_seq == rd_fr_seq));
+  wire rd_head_cut = rd_fr_cut && (rd_head_seq == rd_fr_seq);
+
+  // CELL STAGE
+  reg rd_c_valid;
+  reg rd_c_beat;  // next beat of the cell, 0 or 1
+  reg [CELL_W-1:0] rd_c_cell;
+  reg [META_W-1:0] rd_c_meta;
+  wire [CELL_DATA_W-1:0] rd_c_data;
+
+  wire [SEQ_W-1:0] rd_c_seq = rd_c_meta[META_SEQ_LSB+:SEQ_W];
+  wire [CBYTES_W-1:0] rd_c_bytes = rd_c_meta[META_BYTES_LSB+:CBYTES_W];
+  wire rd_c_two = (rd_c_bytes > HALF_BYTES);
+  wire rd_c_last_beat = rd_c_beat || !rd_c_two;
+  wire rd_c_first = rd_c_meta[META_SOP] && !rd_c_beat;
+  wire [VOQ_W-1:0] rd_c_voq = rd_c_meta[META_VOQ_LSB+:VOQ_W];
+  wire [PORT_W-1:0] rd_c_port = rd_c_meta[META_PORT_LSB+:PORT_W];
+  wire [DEST_W-1:0] rd_c_dest = {{(DEST_W - ROW_W) {1'b0}}, rd_c_voq[VOQ_W-1:CLASS_W]};
+  wire [USER_FIELDS_W-1:0] rd_c_user = {rd_c_port, rd_c_dest, rd_c_voq[CLASS_W-1:0]};
+  wire rd_c_drop = rd_c_valid && drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
+  wire rd_c_cut = rd_c_valid && rd_fr_cut && (rd_c_seq == rd_fr_seq);
+
+  // OUTPUT REGISTER SIDEBAND
+  reg rd_m_free;  // this beat completes its cell
+  reg [CELL_W-1:0] rd_m_cell;
+  reg rd_m_first;
+  reg rd_m_trunc;
+  reg [SEQ_W-1:0] rd_m_seq;
+  reg [BYTES_W-1:0] rd_m_bytes;
+
+  wire rd_xfer = out_tvalid && out_tready;
+  wire rd_out_adv = !out_tvalid || out_tready;
+  wire rd_fr_end_now = rd_xfer && out_tlast && !rd_m_trunc;
+  wire rd_fr_open = !rd_fr_active || rd_fr_end_now;
+
+  // FREE QUEUE
+  wire [FREE_CNT_W-1:0] rd_free_count;
+  wire rd_free_empty;
+  // Pushes wait for room three entries ahead, so the queue never reports full.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rd_free_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rd_free_room = (rd_free_count <= FREE_ROOM_MAX);
+
+  // BEAT SELECTION
+  wire rd_ld_trunc = rd_fr_trunc_pend && rd_out_adv;
+  wire rd_ld_first = rd_out_adv && rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first &&
+      rd_fr_open && drn_rd_start_ok && (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req;
+  wire rd_ld_cont = rd_out_adv && rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first &&
+      rd_fr_active && !rd_fr_cut;
+  wire rd_ld_beat = rd_ld_first || rd_ld_cont;
+
+  // FREE SOURCES
+  // A sent cell has priority because its transfer cannot wait; discards of a truncated frame take a later cycle.
+  wire rd_free_sent = rd_xfer && rd_m_free;
+  wire rd_free_c = rd_c_cut && !rd_free_sent && rd_free_room;
+  wire rd_free_head = rd_head_avail && rd_head_cut && !rd_free_sent && !rd_free_c && rd_free_room;
+  wire rd_free_push = rd_free_sent || rd_free_c || rd_free_head;
+  reg [FREE_W-1:0] rd_free_data;
+
+  always @(*) begin
+    if (rd_free_sent) begin
+      rd_free_data = {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]};
+    end else if (rd_free_c) begin
+      rd_free_data = {rd_c_cell, rd_c_port, rd_c_voq[CLASS_W-1:0]};
+    end else begin
+      rd_free_data = {
+        rd_head_cell, rd_head_meta[META_PORT_LSB+:PORT_W], rd_head_meta[META_VOQ_LSB+:CLASS_W]
+      };
+    end
+  end
+
+  wire rd_c_consume = (rd_ld_beat && rd_c_last_beat) || rd_c_drop || rd_free_c;
+  wire rd_c_take = !rd_c_valid || rd_c_consume;
+
+  wire rd_rel_drop = rd_head_avail && rd_head_drop;
+  wire rd_rel_load = rd_head_avail && !rd_head_drop && !rd_head_cut && rd_c_take;
+  wire rd_release = rd_rel_drop || rd_rel_load || rd_free_head;
+
+  // REORDER BUFFER UPDATE
+  wire [ROB_W:0] rd_rob_count_next = rd_rob_count + {{ROB_W{1'b0}}, rd_alloc} -
+      {{ROB_W{1'b0}}, rd_release};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rob_head     <= {ROB_W{1'b0}};
+      rd_rob_tail     <= {ROB_W{1'b0}};
+      rd_rob_push     <= {ROB_W{1'b0}};
+      rd_rob_count    <= {(ROB_W + 1) {1'b0}};
+      rd_rob_unpushed <= {(ROB_W + 1) {1'b0}};
+      rd_rob_ready    <= {ROB_DEPTH{1'b0}};
+      rd_qm_req_ready <= 1'b0;
+    end else begin
+      if (rd_alloc) begin
+        rd_rob_tail <= rd_rob_tail + 1'b1;
+      end
+      if (rd_push_step) begin
+        rd_rob_push <= rd_rob_push + 1'b1;
+      end
+      if (rd_release) begin
+        rd_rob_head <= rd_rob_head + 1'b1;
+      end
+      rd_rob_count <= rd_rob_count_next;
+      rd_rob_unpushed <= rd_rob_unpushed + {{ROB_W{1'b0}}, rd_alloc} -
+          {{ROB_W{1'b0}}, rd_push_step};
+      rd_qm_req_ready <= (rd_rob_count_next < ROB_FULL);
+      for (i = 0; i < ROB_DEPTH; i = i + 1) begin
+        if (rd_alloc && (rd_rob_tail == i[ROB_W-1:0])) begin
+          rd_rob_ready[i] <= 1'b0;
+        end
+        if (buf_rd_ret_valid && (buf_rd_ret_tag == i[ROB_W-1:0])) begin
+          rd_rob_ready[i] <= 1'b1;
+        end
+        if (rd_push_skip && (rd_rob_push == i[ROB_W-1:0])) begin
+          rd_rob_ready[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_alloc) begin
+      rd_rob_cell[rd_rob_tail] <= qm_rd_req_cell;
+      rd_rob_meta[rd_rob_tail] <= qm_rd_req_meta;
+    end
+  end
+
+  // REORDER BUFFER DATA
+  htm_ram_1r1w #(
+      .DEPTH(ROB_DEPTH),
+      .WIDTH(CELL_DATA_W)
+  ) u_rob_ram (
+      .clk    (clk),
+      .wr_en  (buf_rd_ret_valid),
+      .wr_addr(buf_rd_ret_tag),
+      .wr_data(buf_rd_ret_data),
+      .rd_en  (rd_rel_load),
+      .rd_addr(rd_rob_head),
+      .rd_data(rd_c_data)
+  );
+
+  // CELL STAGE UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_c_valid <= 1'b0;
+      rd_c_beat  <= 1'b0;
+      rd_c_cell  <= {CELL_W{1'b0}};
+      rd_c_meta  <= {META_W{1'b0}};
+    end else if (rd_rel_load) begin
+      rd_c_valid <= 1'b1;
+      rd_c_beat  <= 1'b0;
+      rd_c_cell  <= rd_head_cell;
+      rd_c_meta  <= rd_head_meta;
+    end else if (rd_c_consume) begin
+      rd_c_valid <= 1'b0;
+    end else if (rd_ld_beat) begin
+      rd_c_beat <= 1'b1;
+    end
+  end
+
+  // BEAT FORMING
+  wire [BYTES_W-1:0] rd_beat_bytes = rd_c_beat ? (rd_c_bytes[BYTES_W-1:0] - HALF_BYTES[BYTES_W-1:0]) :
+      (rd_c_two ? HALF_BYTES[BYTES_W-1:0] : rd_c_bytes[BYTES_W-1:0]);
+  wire [BEAT_W-1:0] rd_beat_data = rd_c_beat ? rd_c_data[CELL_DATA_W-1:BEAT_W] :
+      rd_c_data[BEAT_W-1:0];
+  reg [KEEP_W-1:0] rd_beat_keep;
+
+  always @(*) begin
+    for (i = 0; i < KEEP_W; i = i + 1) begin
+      rd_beat_keep[i] = (i < rd_beat_bytes);
+    end
+  end
+
+  // OUTPUT REGISTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_tvalid <= 1'b0;
+      out_tlast  <= 1'b0;
+      out_tuser  <= {TUSER_OUT_W{1'b0}};
+      out_tkeep  <= {KEEP_W{1'b0}};
+      rd_m_free  <= 1'b0;
+      rd_m_cell  <= {CELL_W{1'b0}};
+      rd_m_first <= 1'b0;
+      rd_m_trunc <= 1'b0;
+      rd_m_seq   <= {SEQ_W{1'b0}};
+      rd_m_bytes <= {BYTES_W{1'b0}};
+    end else if (rd_ld_trunc) begin
+      out_tvalid <= 1'b1;
+      out_tlast  <= 1'b1;
+      out_tuser  <= {1'b1, rd_fr_user};
+      out_tkeep  <= {KEEP_W{1'b0}};
+      rd_m_free  <= 1'b0;
+      rd_m_first <= 1'b0;
+      rd_m_trunc <= 1'b1;
+      rd_m_seq   <= rd_fr_seq;
+      rd_m_bytes <= {BYTES_W{1'b0}};
+    end else if (rd_ld_beat) begin
+      out_tvalid <= 1'b1;
+      out_tlast  <= rd_c_meta[META_EOP] && rd_c_last_beat;
+      out_tuser  <= {1'b0, rd_c_user};
+      out_tkeep  <= rd_beat_keep;
+      rd_m_free  <= rd_c_last_beat;
+      rd_m_cell  <= rd_c_cell;
+      rd_m_first <= rd_c_first;
+      rd_m_trunc <= 1'b0;
+      rd_m_seq   <= rd_c_seq;
+      rd_m_bytes <= rd_beat_bytes;
+    end else if (rd_xfer) begin
+      out_tvalid <= 1'b0;
+    end
+  end
+
+  // The truncating beat carries no bytes, so its data is zero.
+  always @(posedge clk) begin
+    if (rd_ld_trunc) begin
+      out_tdata <= {BEAT_W{1'b0}};
+    end else if (rd_ld_beat) begin
+      out_tdata <= rd_beat_data;
+    end
+  end
+
+  // FRAME STATE UPDATE
+  wire rd_fr_trunc_done = rd_fr_active && rd_fr_trunc_sent && rd_fr_eop_freed;
+  wire rd_free_eop = (rd_free_c && rd_c_meta[META_EOP]) || (rd_free_head && rd_head_meta[META_EOP]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fr_active      <= 1'b0;
+      rd_fr_seq         <= {SEQ_W{1'b0}};
+      rd_fr_user        <= {USER_FIELDS_W{1'b0}};
+      rd_fr_last_cm     <= 1'b0;
+      rd_fr_trunc       <= 1'b0;
+      rd_fr_trunc_sent  <= 1'b0;
+      rd_fr_eop_freed   <= 1'b0;
+      rd_fr_in_progress <= 1'b0;
+    end else begin
+      if (rd_fr_end_now || rd_fr_trunc_done) begin
+        rd_fr_active <= 1'b0;
+      end
+      if (rd_ld_first) begin
+        rd_fr_active     <= 1'b1;
+        rd_fr_seq        <= rd_c_seq;
+        rd_fr_user       <= rd_c_user;
+        rd_fr_last_cm    <= rd_c_meta[META_EOP] && rd_c_last_beat;
+        rd_fr_trunc      <= 1'b0;
+        rd_fr_trunc_sent <= 1'b0;
+        rd_fr_eop_freed  <= 1'b0;
+      end else begin
+        if (rd_ld_cont && rd_c_meta[META_EOP] && rd_c_last_beat) begin
+          rd_fr_last_cm <= 1'b1;
+        end
+        if (rd_ld_trunc) begin
+          rd_fr_trunc <= 1'b1;
+        end
+        if (rd_xfer && rd_m_trunc) begin
+          rd_fr_trunc_sent <= 1'b1;
+        end
+        if (rd_free_eop) begin
+          rd_fr_eop_freed <= 1'b1;
+        end
+      end
+
+      if (rd_xfer && rd_m_first && !out_tlast) begin
+        rd_fr_in_progress <= 1'b1;
+      end else if (rd_fr_end_now || rd_fr_trunc_done) begin
+        rd_fr_in_progress <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_qm_busy_valid = rd_fr_active;
+  assign rd_qm_busy_seq   = rd_fr_seq;
+
+  // FREE QUEUE
+  htm_fifo #(
+      .WIDTH(FREE_W),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rd_free_push),
+      .push_data(rd_free_data),
+      .pop      (ing_rd_free_ready),
+      .pop_data ({rd_free_cell, rd_free_port, rd_free_class}),
+      .empty    (rd_free_empty),
+      .full     (rd_free_full),
+      .count    (rd_free_count)
+  );
+
+  assign rd_free_valid = !rd_free_empty;
+
+  // DRAIN AND EVENT PULSES
+  // These are registered, so each one reports the transfer of the previous cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_drn_start      <= 1'b0;
+      rd_drn_start_seq  <= {SEQ_W{1'b0}};
+      rd_drn_retire     <= 1'b0;
+      rd_drn_retire_seq <= {SEQ_W{1'b0}};
+      rd_drn_stall      <= 1'b0;
+      rd_close_ack      <= 1'b0;
+      rd_ev_tx_frame    <= 1'b0;
+      rd_ev_tx_bytes    <= {BYTES_W{1'b0}};
+      rd_ev_trunc       <= 1'b0;
+    end else begin
+      rd_drn_start <= rd_xfer && rd_m_first;
+      rd_drn_start_seq <= rd_m_seq;
+      rd_drn_retire <= rd_fr_end_now || rd_fr_trunc_done;
+      rd_drn_retire_seq <= rd_fr_end_now ? rd_m_seq : rd_fr_seq;
+      rd_drn_stall <= rd_fr_in_progress && !rd_xfer;
+      rd_close_ack <= drn_close_req && qm_close_ack && !qm_rd_req_valid && !rd_fr_active &&
+          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !rd_c_valid && !out_tvalid && rd_free_empty;
+      rd_ev_tx_frame <= rd_xfer && out_tlast;
+      rd_ev_tx_bytes <= rd_xfer ? rd_m_bytes : {BYTES_W{1'b0}};
+      rd_ev_trunc <= rd_xfer && rd_m_trunc;
+    end
+  end
+
+endmodule

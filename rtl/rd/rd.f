@@ -1,0 +1,3 @@
+rtl/rd/htm_rd_bank.v
+rtl/rd/htm_rd_out.v
+rtl/rd/htm_rd.v
