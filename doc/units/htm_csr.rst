@@ -80,10 +80,14 @@ The pending bits are set by ``COMMIT`` writes and cleared by
 pending for the next boundary, as the specification asks for a ``COMMIT``
 write in a boundary cycle.
 
-The threshold check sums ``HEADROOM`` over the classes marked lossless in
-the shadow and multiplies by ``NUM_PORTS`` one cycle after any shadow change.
-A shadow write and the next ``COMMIT`` access are at least two cycles apart,
-so the check is current. A ``MIN_SHARED`` of zero is never refused.
+The threshold check keeps a running sum of ``HEADROOM`` over the classes
+marked lossless in the shadow. A write to ``LOSSLESS`` or ``ALPHA_HEADROOM``
+takes the old contribution of its class out of the sum and puts the new one
+in. In the next cycle the sum times ``NUM_PORTS`` plus ``MIN_SHARED`` is
+compared with ``NUM_CELLS`` and the result registered. A shadow write and the
+next ``COMMIT`` access are at least two cycles apart, so the check is current.
+A ``MIN_SHARED`` of zero is never refused. The bound checker compares the
+running sum with a full sum over the shadow in every cycle.
 
 ``ERR_STATUS`` bits are set by ``sched_ev_dup_row``, a refused threshold
 commit, ``ing_ev_drop`` of ``DROP_HEADROOM`` on any port and every
@@ -119,7 +123,7 @@ Verification
 The bound checker ``htm_csr_sva`` covers ``PREADY``, ``PSLVERR`` only in an
 access phase, quiet ``PRDATA`` on writes and unmapped reads, address and data
 held from setup to access, commit pending bits, shadows still while pending,
-and ``irq``.
+the running headroom sum and ``irq``.
 
 The scratch testbench has its own model of the register map, written from
 the register tables. It reads every mapped register after reset, reads every
@@ -134,12 +138,14 @@ error bits and ``irq``, and a second reset with everything checked again.
 ==========================================  =========  ===========================
 build                                       simulator  result
 ==========================================  =========  ===========================
-8 ports, 64 dests, 32,768 cells, seed 1     both       pass, 203,000 checks
-16 ports, 128 dests, 4,096 cells, seed 2    event      pass, 320,000 checks
-5 ports, 16 dests, 8,192 cells, seed 3      event      pass
+8 ports, 64 dests, 32,768 cells, seed 21    event      pass, 203,000 checks
+8 ports, 64 dests, 32,768 cells, seed 24    Verilator  pass, 203,000 checks
+16 ports, 128 dests, 4,096 cells, seed 22   event      pass, 320,000 checks
+5 ports, 16 dests, 8,192 cells, seed 23     event      pass, 157,000 checks
 ==========================================  =========  ===========================
 
 Planted faults (no pending refusal, hold register from the wrong counter,
 done winning over a new request, no counter clear, remap lane merge, refusal
-with zero ``MIN_SHARED``) were each caught. Register-map tests at the top
+with zero ``MIN_SHARED``, running sum blind to ``LOSSLESS`` writes) were each
+caught. Register-map tests at the top
 level are written separately from the specification.

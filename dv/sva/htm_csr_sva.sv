@@ -25,7 +25,8 @@ module htm_csr_sva (
     apb_access,
     acc_thr_refused,
     dec_write_q,
-    dec_mapped_q
+    dec_mapped_q,
+    res_sum_q
 );
 
   parameter NUM_PORTS = 8;
@@ -68,6 +69,21 @@ module htm_csr_sva (
   input wire acc_thr_refused;
   input wire dec_write_q;
   input wire dec_mapped_q;
+  input wire [THR_W+8:0] res_sum_q;
+
+  // The running sum of reserved headroom matches the shadow table.
+  function automatic int shadow_reserved(input logic [THR_BUS_W-1:0] table_bus);
+    int sum = 0;
+    for (int c = 0; c < NUM_CLASSES; c++)
+    if (table_bus[c*THR_CLASS_W+THR_LOSSLESS_LSB])
+      sum += int'(table_bus[c*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]);
+    return sum;
+  endfunction
+
+  a_reserved_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(res_sum_q) == shadow_reserved(
+      csr_thr_shadow
+  ));
 
   // APB HANDSHAKE
   a_ready_is_reset :

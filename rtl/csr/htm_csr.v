@@ -506,33 +506,37 @@ module htm_csr (
   end
 
   // THRESHOLD COMMIT CHECK
-  // The reservations of the shadow table are checked one cycle after every change, which is
-  // before the next APB access phase can write COMMIT.
+  // The sum of HEADROOM over lossless classes follows every shadow write, and the check of
+  // the reservations against MIN_SHARED is registered in the cycle after. Both are done before
+  // the next APB access phase can write COMMIT.
   localparam RES_W = THR_W + 3 + 5 + 1;
   localparam [31:0] CELLS_WORD = NUM_CELLS;
   localparam [31:0] PORTS_WORD = NUM_PORTS;
+  localparam [31:0] RST_SUM_WORD = 2 * RST_HEADROOM;
   localparam RST_REFUSE = ((NUM_PORTS * 2 * RST_HEADROOM + RST_MIN_SHARED > NUM_CELLS) && (RST_MIN_SHARED != 0)) ? 1 : 0;
 
-  reg [RES_W-1:0] shadow_headroom_sum;
+  reg [RES_W-1:0] res_sum_q;
 
-  always @(*) begin
-    shadow_headroom_sum = {RES_W{1'b0}};
-    for (k = 0; k < NUM_CLASSES; k = k + 1) begin
-      if (csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB]) begin
-        shadow_headroom_sum = shadow_headroom_sum +
-            {{(RES_W - THR_W) {1'b0}}, csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]};
-      end
-    end
-  end
+  wire [THR_CLASS_W-1:0] res_old_fields = csr_thr_shadow[acc_class*THR_CLASS_W+:THR_CLASS_W];
+  wire res_old_lossless = res_old_fields[THR_LOSSLESS_LSB];
+  wire [THR_W-1:0] res_old_headroom = res_old_fields[THR_HEADROOM_LSB+:THR_W];
+  wire res_new_lossless = (acc_cls_reg == CLS_LOSSLESS) ? thr_merged[0] : res_old_lossless;
+  wire [THR_W-1:0] res_new_headroom = (acc_cls_reg == CLS_ALPHA_HEADROOM) ? thr_merged[HEADROOM_FIELD_LSB+:THR_W] : res_old_headroom;
+  wire [RES_W-1:0] res_old = res_old_lossless ? {{(RES_W - THR_W) {1'b0}}, res_old_headroom} : {RES_W{1'b0}};
+  wire [RES_W-1:0] res_new = res_new_lossless ? {{(RES_W - THR_W) {1'b0}}, res_new_headroom} : {RES_W{1'b0}};
 
   wire [THR_W-1:0] shadow_min = csr_thr_shadow[THR_MIN_LSB+:THR_W];
-  wire [RES_W-1:0] shadow_need = shadow_headroom_sum * PORTS_WORD[RES_W-1:0] + {{(RES_W - THR_W) {1'b0}}, shadow_min};
+  wire [RES_W-1:0] shadow_need = res_sum_q * PORTS_WORD[RES_W-1:0] + {{(RES_W - THR_W) {1'b0}}, shadow_min};
   wire shadow_refuse = (shadow_need > CELLS_WORD[RES_W-1:0]) && (shadow_min != {THR_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      res_sum_q    <= RST_SUM_WORD[RES_W-1:0];
       thr_refuse_q <= (RST_REFUSE != 0);
     end else begin
+      if (wr_thr) begin
+        res_sum_q <= res_sum_q - res_old + res_new;
+      end
       thr_refuse_q <= shadow_refuse;
     end
   end

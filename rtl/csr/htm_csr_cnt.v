@@ -206,11 +206,22 @@ module htm_csr_cnt (
   reg [WORD_W-1:0] starved_q;
   reg [ DUP_W-1:0] dup_row_count;
 
+  // Pairwise sum tree over the flagged uplinks, four levels at sixteen ports.
+  localparam TREE_N = 16;
+  reg [TREE_N*DUP_W-1:0] dup_level;
+  integer width;
+
   always @(*) begin
-    dup_row_count = {DUP_W{1'b0}};
+    dup_level = {(TREE_N * DUP_W) {1'b0}};
     for (k = 0; k < P; k = k + 1) begin
-      dup_row_count = dup_row_count + {{(DUP_W - 1) {1'b0}}, sched_ev_dup_row[k]};
+      dup_level[k*DUP_W] = sched_ev_dup_row[k];
     end
+    for (width = TREE_N / 2; width >= 1; width = width / 2) begin
+      for (k = 0; k < width; k = k + 1) begin
+        dup_level[k*DUP_W+:DUP_W] = dup_level[2*k*DUP_W+:DUP_W] + dup_level[(2*k+1)*DUP_W+:DUP_W];
+      end
+    end
+    dup_row_count = dup_level[DUP_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
