@@ -53,6 +53,10 @@ draining (the kept frame still in progress).
   schedule stops. Every uplink close asserts ``drn_close_trunc``.
   ``htm_rd`` cuts the frame in progress only when there is one. A dispatch in
   flight is accepted before the close is raised.
+* A frame dispatched early can stop fitting, for example when the ready
+  comes late. It would block every frame behind it, so after three cycles in
+  that state the uplink closes without truncation, restores its unstarted
+  frames and selects again in the same slot.
 * A frame in progress whose projected end, start time plus wire time plus
   every reported stall, lies past the deadline is cut 16 ns before it. A frame
   that started in time and did not stall is never cut.
@@ -150,7 +154,11 @@ uplink, row of the slot, ``t_first + wire_ns <= deadline``), the start
 permission to the nanosecond in both directions against the documented
 ``START_LAG_NS``, that no frame ends after its deadline untruncated, per-VOQ
 order at every start and every restore, one output per VOQ, ``DISP_MAX``, the
-sequence numbers and one rewind event per restore.
+sequence numbers and one rewind event per restore. Except with the late sink,
+every slot in which a frame of the row still fitted 600 ns before the
+deadline when the uplink opened must send at least one frame. In basic and
+stall_and_down, with a read latency of 6 to 15 cycles from dispatch to first
+beat, the first beat must follow the ready by no more than 24 cycles.
 
 ===============  ===============================================================
 scenario         stimulus and expectation
@@ -167,6 +175,14 @@ short_slot       a slot shorter than every head frame, nothing starts and every
 commit           six schedule commits at random times, ready in the boundary
                  cycle of each, remap commits, then a stop
 dup_row          duplicate rows by schedule and by remap
+rotate_fence     every row moves to the next uplink at each boundary with no
+                 guard and slow close acknowledges, so the fences hold
+late_ready       ready up to 900 cycles late, big frames of the top class are
+                 dispatched at the boundary and no longer fit, small ones must
+                 still be sent
+utilization      two uplinks on backlogged rows, at least 95% of line rate and at
+                 most one maximum frame time unused at the tail of every slot
+                 whose queued wire time exceeds the window
 packet_path      starvation of two classes in four rows, packet-path byte ratio
                  2.0 within 10%, then handback of two rows to uplinks
 ===============  ===============================================================

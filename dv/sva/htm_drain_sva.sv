@@ -14,6 +14,7 @@ module htm_drain_sva (
     drn_close_req,
     drn_close_trunc,
     drn_rd_start_ok,
+    rd_drn_start,
     rd_drn_retire,
     rd_close_ack,
     drn_ev_rewind
@@ -45,20 +46,27 @@ module htm_drain_sva (
   input wire [O-1:0] drn_close_req;
   input wire [O-1:0] drn_close_trunc;
   input wire [O-1:0] drn_rd_start_ok;
+  input wire [O-1:0] rd_drn_start;
   input wire [O-1:0] rd_drn_retire;
   input wire [O-1:0] rd_close_ack;
   input wire [O-1:0] drn_ev_rewind;
 
   // OUTSTANDING FRAMES PER OUTPUT
   int outstanding[O];
+  int unstarted  [O];  // may run one high for a cycle, the rewind event trails its restore
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int o = 0; o < O; o++) outstanding[o] <= 0;
+      for (int o = 0; o < O; o++) begin
+        outstanding[o] <= 0;
+        unstarted[o]   <= 0;
+      end
     end else begin
       for (int o = 0; o < O; o++) begin
         outstanding[o] <= outstanding[o] + int'(drn_qm_disp_valid[o] && qm_drn_disp_ready[o]) -
             int'(rd_drn_retire[o]) - int'(drn_ev_rewind[o]);
+        unstarted[o] <= unstarted[o] + int'(drn_qm_disp_valid[o] && qm_drn_disp_ready[o]) - int'(rd_drn_start[o]) -
+            int'(drn_ev_rewind[o]);
       end
     end
   end
@@ -104,6 +112,9 @@ module htm_drain_sva (
           (drn_qm_disp_voq[o*VOQ_W+CLASS_W+:ROW_W] == drn_qm_view_row[o*ROW_W+:ROW_W]));
       a_disp_bound :
       assert property (@(posedge clk) disable iff (!rst_n) outstanding[o] <= DISP_MAX);
+      // the read side starts only dispatched frames
+      a_start_dispatched :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_drn_start[o] |-> (unstarted[o] > 0));
       a_disp_not_closing :
       assert property (@(posedge clk) disable iff (!rst_n) drn_close_req[o] |-> !drn_qm_disp_valid[o]);
 

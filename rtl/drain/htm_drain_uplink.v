@@ -134,6 +134,8 @@ module htm_drain_uplink (
   reg [REL_W-1:0] ctx_dl_disp_q;  // deadline less the start lag and the dispatch bound
   reg [1:0] ctx_view_age_q;
   reg ctx_close_want_q;
+  reg ctx_reselect_q;  // the close only returns unstarted frames, the slot goes on
+  reg [1:0] stuck_count_q;
   reg [1:0] ctx_pre_count_q;
 
   // SLOT FLAGS
@@ -197,6 +199,8 @@ module htm_drain_uplink (
   wire ctx_view_ok = (ctx_view_age_q == 2'd2);
   wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
   wire [REL_W-1:0] upl_tb_minus_trunc = upl_tb - ctx_dl_trunc_q;
+  wire [REL_W-1:0] start_margin = upl_tb - lst_oldest_latest;
+  wire oldest_fits = start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}});
   wire inprog_late = inprog_q && inprog_room_q[REL_W-1];
   wire [2:0] upl_tb_step = upl_tb[2:0] - upl_tb_q[2:0];
 
@@ -208,6 +212,11 @@ module htm_drain_uplink (
   wire ctx_load_next = sched_drn_next_locked && !slot_pre_taken_q && !ctx_load_cur && !sched_drn_boundary;
   wire ctx_close = (upl_state_q == ST_ACTIVE) && (dl_hit_q || (dl_near_q && inprog_late) || (slot_ready_q && slot_dead_q) ||
       sched_drn_boundary || !sched_drn_running || !ctx_valid_q || !upl_cur_valid);
+
+  // A frame dispatched early that no longer fits blocks every frame behind it. After three cycles, so that a
+  // stale oldest entry is not mistaken for it, the unstarted frames are returned and selection starts again.
+  wire ctx_stuck = (upl_state_q == ST_ACTIVE) && upl_open && (stuck_count_q == 2'd3) && !ctx_close &&
+      !ctx_close_want_q;
 
   // SLOT FLAGS
   // A ready sampled with the boundary pulse belongs to the new slot.
@@ -250,10 +259,19 @@ module htm_drain_uplink (
       ctx_start_q <= {REL_W{1'b0}};
       ctx_view_age_q <= 2'd0;
       ctx_close_want_q <= 1'b0;
+      ctx_reselect_q <= 1'b0;
+      stuck_count_q <= 2'd0;
       ctx_pre_count_q <= 2'd0;
       dl_hit_q <= 1'b0;
       dl_near_q <= 1'b0;
     end else begin
+      if (lst_oldest_valid && !oldest_fits && !upl_start && (upl_state_q == ST_ACTIVE)) begin
+        if (stuck_count_q != 2'd3) begin
+          stuck_count_q <= stuck_count_q + 1'b1;
+        end
+      end else begin
+        stuck_count_q <= 2'd0;
+      end
       dl_hit_q  <= !upl_tb_minus_dl[REL_W-1];
       dl_near_q <= !upl_tb_minus_trunc[REL_W-1];
       if (!ctx_view_ok) begin
@@ -289,16 +307,30 @@ module htm_drain_uplink (
           // a dispatch in flight is accepted before the close
           if ((ctx_close || ctx_close_want_q) && !upl_disp_valid) begin
             upl_state_q <= (lst_count == {LCNT_W{1'b0}}) ? ST_IDLE : ST_CLOSE;
+            ctx_reselect_q <= 1'b0;
+          end else if (ctx_stuck && !upl_disp_valid) begin
+            upl_state_q <= ST_CLOSE;
+            ctx_reselect_q <= 1'b1;
+            stuck_count_q <= 2'd0;
           end
         end
         ST_CLOSE: begin
           if (upl_close_ack) begin
-            upl_state_q <= (lst_unstarted == {LCNT_W{1'b0}}) ? ST_DRAIN : ST_REWIND;
+            upl_state_q <= (lst_unstarted != {LCNT_W{1'b0}}) ? ST_REWIND : (ctx_reselect_q ? ST_ACTIVE : ST_DRAIN);
+            if (ctx_reselect_q && (lst_unstarted == {LCNT_W{1'b0}})) begin
+              ctx_view_age_q <= 2'd0;
+              ctx_start_q <= upl_tb_q;
+              ctx_reselect_q <= 1'b0;
+            end
           end
         end
         ST_REWIND: begin
           if ((lst_unstarted == {{(LCNT_W - 1) {1'b0}}, 1'b1}) && upl_rew_pop) begin
-            upl_state_q <= ST_DRAIN;
+            upl_state_q <= ctx_reselect_q ? ST_ACTIVE : ST_DRAIN;
+            // the restores reach the view before selection resumes
+            ctx_view_age_q <= 2'd0;
+            ctx_start_q <= upl_tb_q;
+            ctx_reselect_q <= 1'b0;
           end
         end
         ST_DRAIN: begin
@@ -509,7 +541,6 @@ module htm_drain_uplink (
   end
 
   // START PERMISSION
-  wire [REL_W-1:0] start_margin = upl_tb - lst_oldest_latest;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upl_start_ok <= 1'b0;
@@ -517,7 +548,7 @@ module htm_drain_uplink (
     end else begin
       // a down seen now stops the permission at once, the open flag follows a cycle later
       upl_start_ok <= (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && upl_open && !upl_down &&
-          lst_oldest_valid && (start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}}));
+          lst_oldest_valid && oldest_fits;
       upl_start_ok_seq <= lst_oldest_seq;
     end
   end
@@ -561,7 +592,7 @@ module htm_drain_uplink (
   assign upl_disp_voq = {ctx_row_q, disp_class_q};
   assign upl_disp_seq = lst_tail_seq;
   assign upl_close_req = (upl_state_q == ST_CLOSE);
-  assign upl_close_trunc = (upl_state_q == ST_CLOSE);
+  assign upl_close_trunc = (upl_state_q == ST_CLOSE) && (!ctx_reselect_q || dl_hit_q || slot_dead_q);
   assign upl_rew_valid = (upl_state_q == ST_REWIND) && (lst_unstarted != {LCNT_W{1'b0}});
   assign upl_ctx_active = ((upl_state_q == ST_PRE) || (upl_state_q == ST_ACTIVE)) && ctx_valid_q;
   assign upl_ctx_row = ctx_row_q;

@@ -15,6 +15,7 @@ module tb;
   localparam MAXF = 24000;
   localparam START_LAG_NS = 4;  // documented start_ok lead
   localparam MAX_MSGS = 12;
+  localparam PROGRESS_NS = 600;  // dispatch, fences and read latency, generous
 
   // frame states
   localparam int F_QUEUED = 1;
@@ -239,6 +240,19 @@ module tb;
   int dup_seen[P];
   int commits_seen;
   int max_drain_start;
+  bit util_check;
+  longint slot_busy[P];  // wire time of the frames started in the slot
+  longint slot_last_end[P];
+  longint win_open_tb[P];
+  longint slot_backlog[P];  // wire time queued in the row when the uplink opened
+  int util_slots;
+  bit expect_progress;
+  bit slot_fit[P];  // a queued or dispatched frame of the row still fitted when the uplink opened
+  bit slot_sent[P];
+  bit win_downed[P];
+  int progress_slots;
+  real util_min;
+  longint tail_max;
 
   // OUTPUT MODEL
   int out_list[O][$];
@@ -519,6 +533,8 @@ module tb;
     // reference boundary in this cycle
     if ((ref_running && tbx >= ref_end) || (ref_wait && tbx >= ref_epoch)) begin
       bit apply;
+      longint prev_deadline;
+      prev_deadline = ref_deadline;
       apply = ref_wait || (ref_end == commit_at_end);
       if (in_commit_slot && !commit_slot_sent && ref_running && commit_slot_backlog)
         fail("no frame sent in the slot that began with a commit although its rows held frames");
@@ -572,6 +588,42 @@ module tb;
           slot_dup[u]   = 1'b0;
         end
       end
+      // utilization of the slot that ends here, when its row still had frames
+      if (util_check) begin
+        for (int u = 0; u < P; u++) begin
+          if (win_used[u] && slot_busy[u] > 0 && slot_backlog[u] > prev_deadline - win_open_tb[u]) begin
+            real util;
+            util = real'(slot_busy[u]) / real'(prev_deadline - win_open_tb[u]);
+            util_slots++;
+            if (util < util_min) util_min = util;
+            if (prev_deadline - slot_last_end[u] > tail_max)
+              tail_max = prev_deadline - slot_last_end[u];
+            if (util < 0.95)
+              fail($sformatf("uplink %0d carried %f of line rate in a backlogged slot", u, util));
+            if (prev_deadline - slot_last_end[u] > wire_ns(MAX_FRAME))
+              fail($sformatf(
+                   "uplink %0d left %0d ns unused at the tail", u, prev_deadline - slot_last_end[u]
+                   ));
+          end
+        end
+      end
+      if (expect_progress) begin
+        for (int u = 0; u < P; u++) begin
+          if (win_used[u] && slot_fit[u] && !win_downed[u]) begin
+            progress_slots++;
+            if (!slot_sent[u])
+              fail($sformatf("uplink %0d sent nothing in a slot where a frame of its row fitted", u
+                   ));
+          end
+        end
+      end
+      for (int u = 0; u < P; u++) begin
+        slot_busy[u] = 0;
+        slot_last_end[u] = 0;
+        slot_sent[u] = 1'b0;
+        slot_fit[u] = 1'b0;
+        win_downed[u] = 1'b0;
+      end
       for (int u = 0; u < P; u++) begin
         win_open[u] = 1'b0;
         win_used[u] = 1'b0;
@@ -587,11 +639,29 @@ module tb;
         if (!circuit_down[u]) begin
           win_open[u] = 1'b1;
           win_open_cycle[u] = cycle;
+          win_open_tb[u] = tbx;
+          slot_fit[u] = 1'b0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            for (int k = 0; k < voq_q[slot_row[u]*NUM_CLASSES+c].size(); k++) begin
+              if (tbx + PROGRESS_NS + wire_ns(
+                      f_len[voq_q[slot_row[u]*NUM_CLASSES+c][k]]
+                  ) <= ref_deadline)
+                slot_fit[u] = 1'b1;
+            end
+          end
+          slot_backlog[u] = 0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            for (int k = 0; k < voq_q[slot_row[u]*NUM_CLASSES+c].size(); k++)
+            slot_backlog[u] += wire_ns(f_len[voq_q[slot_row[u]*NUM_CLASSES+c][k]]);
+          end
+          for (int k = 0; k < out_list[u].size(); k++)
+          slot_backlog[u] += wire_ns(f_len[out_list[u][k]]);
           ready_cycle[u] = cycle;
           first_start_pending[u] = 1'b1;
         end
       end else if (circuit_down[u] && win_open[u]) begin
         win_open[u] = 1'b0;
+        win_downed[u] = 1'b1;
         win_close_cycle[u] = cycle;
       end
       if (win_open[u] && tbx >= ref_deadline) begin
@@ -763,7 +833,12 @@ module tb;
           if (id <= last_started[v])
             fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id, last_started[v]));
           last_started[v] = id;
-          if (o < P) commit_slot_sent = 1'b1;
+          if (o < P) begin
+            commit_slot_sent = 1'b1;
+            slot_sent[o] = 1'b1;
+            slot_busy[o] += wire_ns(f_len[id]);
+            slot_last_end[o] = tbx + wire_ns(f_len[id]);
+          end
           f_state[id] = F_STARTED;
           f_deadline[id] = ref_deadline;
           starts_by_class[o][v%NUM_CLASSES]++;
@@ -1043,11 +1118,33 @@ module tb;
     ready_delay_max = 6;
     ack_delay_max = 4;
     lazy_sink = 1'b0;
+    util_check = 1'b0;
+    expect_progress = 1'b1;
+    progress_slots = 0;
+    for (int u = 0; u < P; u++) begin
+      slot_sent[u]  = 1'b0;
+      slot_fit[u]   = 1'b0;
+      win_downed[u] = 1'b0;
+    end
+    util_slots = 0;
+    util_min = 1.0;
+    tail_max = 0;
     check_safety = 1'b1;
     scen_errors = 0;
     msg_count = 0;
     circuit_ready = '0;
     circuit_down = '0;
+    rd_drn_start = '0;
+    rd_drn_start_seq = '0;
+    rd_drn_retire = '0;
+    rd_drn_retire_seq = '0;
+    rd_drn_stall = '0;
+    rd_close_ack = '0;
+    qm_drn_rst_ready = 1'b0;
+    qm_drn_disp_ready = '0;
+    qm_drn_view_head_valid = '0;
+    qm_drn_view_next_valid = '0;
+    qm_nonempty = '0;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
   endtask
@@ -1116,8 +1213,9 @@ module tb;
     scen_name = name;
     reset_all();
     stall_pct = stalls;
-    down_pct  = downs;
+    down_pct = downs;
     lazy_sink = lazy;
+    expect_progress = !lazy;
     fill_rows(3);
     make_schedule(4, 3000, 100, 0, P);
     sh_epoch = tb_at(cycle) + 2000;
@@ -1130,9 +1228,52 @@ module tb;
       for (int o = 0; o < P; o++)
       for (int c = 0; c < NUM_CLASSES; c++) sent += starts_by_class[o][c];
       if (sent < 50) fail($sformatf("only %0d frames sent", sent));
+      if (!lazy && max_drain_start > 24)
+        fail($sformatf("first beat %0d cycles after ready", max_drain_start));
       $display("  %s: %0d frames sent, %0d truncated, longest drain start %0d cycles", name, sent,
                trunc_count, max_drain_start);
     end
+    finish_scenario();
+  endtask
+
+  // backlogged slots at line rate: at least 95% carried and at most one maximum frame time unused at the tail
+  task automatic scen_util();
+    scen_name = "utilization";
+    reset_all();
+    util_check = 1'b1;
+    ready_delay_max = 3;
+    for (int r = 0; r < 4; r++) begin
+      for (int c = 0; c < 4; c++) begin
+        for (int k = 0; k < 90; k++) add_frame(r, c, rand_len());
+      end
+    end
+    make_schedule(2, 12000, 100, 0, 2);
+    for (int s = 0; s < 2; s++) for (int u = 0; u < P; u++) sh_valid[s][u] = (u < 2);
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(60000);
+    $display(
+        "  utilization: %0d slots measured, lowest %f, longest unused tail %0d ns (one maximum frame %0d ns)",
+        util_slots, util_min, tail_max, wire_ns(MAX_FRAME));
+    if (util_slots < 8) fail($sformatf("only %0d backlogged slots measured", util_slots));
+    finish_scenario();
+  endtask
+
+  // the circuit comes up late, the big frames dispatched at the boundary no longer fit and small ones are sent
+  task automatic scen_late_ready();
+    scen_name = "late_ready";
+    reset_all();
+    ready_delay_max = 900;
+    for (int r = 0; r < 3 * P && r < NUM_DESTS; r++) begin
+      for (int k = 0; k < 12; k++) add_frame(r, 7, 9000);
+      for (int k = 0; k < 40; k++) add_frame(r, 0, $urandom_range(64, 400));
+    end
+    make_schedule(3, 2500, 100, 0, P);
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(40000);
+    $display("  late_ready: %0d slots with a fitting frame checked for progress", progress_slots);
+    if (progress_slots < 20) fail($sformatf("only %0d slots checked", progress_slots));
     finish_scenario();
   endtask
 
@@ -1303,19 +1444,23 @@ module tb;
 
   initial begin
     int seed;
+    string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("only=%s", only)) only = "";
     void'($urandom(seed));
     total_pass = 0;
     total_fail = 0;
-    scen_basic("basic", 0, 0, 1'b0);
-    scen_basic("stall_and_down", 15, 30, 1'b0);
-    scen_basic("late_sink", 0, 0, 1'b1);
-    scen_rotate();
-    scen_prio();
-    scen_short_slot();
-    scen_commit();
-    scen_dup();
-    scen_pkt();
+    if (only == "" || only == "basic") scen_basic("basic", 0, 0, 1'b0);
+    if (only == "" || only == "stall_and_down") scen_basic("stall_and_down", 15, 30, 1'b0);
+    if (only == "" || only == "late_sink") scen_basic("late_sink", 0, 0, 1'b1);
+    if (only == "" || only == "rotate_fence") scen_rotate();
+    if (only == "" || only == "late_ready") scen_late_ready();
+    if (only == "" || only == "utilization") scen_util();
+    if (only == "" || only == "priority_wdrr") scen_prio();
+    if (only == "" || only == "short_slot") scen_short_slot();
+    if (only == "" || only == "commit") scen_commit();
+    if (only == "" || only == "dup_row") scen_dup();
+    if (only == "" || only == "packet_path") scen_pkt();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
