@@ -3,9 +3,8 @@ htm_adm: admission and flow control
 
 ``htm_adm`` keeps the buffer use of every (ingress port, class), turns it into
 the admit status that ``htm_ing`` samples, and drives the PFC outputs. The
-rules it implements are those of the interface specification, section
-"Admission and flow control". This note covers how they are built and where
-the implementation departs from an instantaneous reading of them.
+rules are those of the interface specification, section "Admission and flow
+control".
 
 Structure
 ---------
@@ -101,13 +100,13 @@ every cycle on the lagging status, as the ingress would, and checks that the
 shared cells never pass the shared pool.
 
 ==========================================  =========  ===========================
-build                                       simulator  result
+build                                       tool       result
 ==========================================  =========  ===========================
-8 ports, 4,096 cells, seeds 1 to 3          event      pass, 1.9 M checks each
+8 ports, 4,096 cells, seeds 1 to 3          simulator  pass, 1.9 M checks each
 8 ports, 4,096 cells, seed 8                Verilator  pass, 1.9 M checks
-16 ports, 128 dests, 4,096 cells, seed 5    event      pass, 3.5 M checks
-8 ports, 32,768 cells, seed 6               event      pass, 1.2 M checks
-5 ports, 4,096 cells, seed 7                event      pass, 1.3 M checks
+16 ports, 128 dests, 4,096 cells, seed 5    simulator  pass, 3.5 M checks
+8 ports, 32,768 cells, seed 6               simulator  pass, 1.2 M checks
+5 ports, 4,096 cells, seed 7                simulator  pass, 1.3 M checks
 ==========================================  =========  ===========================
 
 Assertions were on in every run. About a third of the loads are preceded by
@@ -115,4 +114,6 @@ a random table that the second load replaces within two cycles. Planted
 faults (refund order, margin, release without the headroom test, lossless
 flag, free-pool compare, SOP compare, quanta gating) were each caught. The
 stream phase saw a headroom overrun of up to three cells, as stated above.
-The unit has not yet run inside the top-level testbench.
+In the top-level PFC test (seed 1) XOFF of port 0 class 3 rose once its
+shared count had reached ``XOFF_THR`` (1,024), by which time one more cell
+had gone to headroom, and fell once the sum was below ``XON_THR``.

@@ -136,16 +136,16 @@ cycle, clears, the holding register across a carry into the high word, the
 error bits and ``irq``, and a second reset with everything checked again.
 
 ==========================================  =========  ===========================
-build                                       simulator  result
+build                                       tool       result
 ==========================================  =========  ===========================
-8 ports, 64 dests, 32,768 cells, seed 21    event      pass, 203,000 checks
+8 ports, 64 dests, 32,768 cells, seed 21    simulator  pass, 203,000 checks
 8 ports, 64 dests, 32,768 cells, seed 24    Verilator  pass, 203,000 checks
-16 ports, 128 dests, 4,096 cells, seed 22   event      pass, 320,000 checks
-5 ports, 16 dests, 8,192 cells, seed 23     event      pass, 157,000 checks
+16 ports, 128 dests, 4,096 cells, seed 22   simulator  pass, 320,000 checks
+5 ports, 16 dests, 8,192 cells, seed 23     simulator  pass, 157,000 checks
 ==========================================  =========  ===========================
 
 Planted faults (no pending refusal, hold register from the wrong counter,
 done winning over a new request, no counter clear, remap lane merge, refusal
 with zero ``MIN_SHARED``, running sum blind to ``LOSSLESS`` writes) were each
-caught. Register-map tests at the top
-level are written separately from the specification.
+caught. The register-map test of the top-level testbench, which is written
+separately from the specification, passed its 8,443 checks on seed 1.
