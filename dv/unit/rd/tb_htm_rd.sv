@@ -249,6 +249,12 @@ module tb;
   // STIMULUS CONTROLS, set by the phases below
   int gen_rate = 0;  // frames created per 1000 cycles
   int gen_out = -1;  // fixed output, or -1 for any
+  int skip_out = -1;  // output the source leaves out
+  int fixed_len = 0;
+  int meas_out = -1;  // output whose beat rate is measured
+  int meas_beats = 0;
+  int meas_first = -1;
+  int meas_last = 0;
   int ready_pct = 100;
   int free_pct = 100;
   int start_pct = 100;
@@ -259,6 +265,7 @@ module tb;
   int hog_hold_seen = 0;
   int out_of_order = 0;
   int lane_errors = 0;
+  int urgent_reads = 0;
   int mask_errors = 0;
   int frames_made = 0;
   int frames_ended = 0;
@@ -309,6 +316,7 @@ module tb;
   function automatic int pick_len();
     int r;
     int len;
+    if (fixed_len != 0) return fixed_len;
     r = rnd(100);
     if (r < 30) len = MIN_FRAME + rnd(65);
     else if (r < 70) len = 129 + rnd(472);
@@ -409,6 +417,8 @@ module tb;
       end
     end
     if (hog_bank >= 0 && rd_ing_bank_hold[hog_bank]) hog_hold_seen++;
+    // first cells of frames on idle outputs go to the bank ahead of older reads
+    urgent_reads += $countones(u_rd.rd_offer_urgent & u_rd.rd_issue);
   endtask
 
   // EGRESS CHECKS
@@ -466,6 +476,12 @@ module tb;
         stall_exp[o] = (f_off[f] != 0);
       end
       return;
+    end
+
+    if (o == meas_out) begin
+      if (meas_first < 0) meas_first = cyc;
+      meas_last = cyc;
+      meas_beats++;
     end
 
     if (exp_q[o].size() == 0) begin
@@ -834,6 +850,7 @@ module tb;
       int out;
       port = rnd(P);
       out  = (gen_out >= 0) ? gen_out : rnd(O);
+      if (out == skip_out) out = (out + 1) % O;
       if (wq[port].size() < 4) make_frame(port, out);
     end
   endtask
@@ -1078,6 +1095,34 @@ module tb;
              out_of_order, hog_hold_seen);
     hog_bank = -1;
 
+    // one output streams maximum frames while the others carry random traffic
+    begin
+      int rate_x100;
+      gen_out   = -1;
+      skip_out  = 0;
+      gen_rate  = 40;
+      start_pct = 0;
+      fixed_len = MAX_FRAME;
+      for (int k = 0; k < DISP_MAX; k++) make_frame(k % P, 0);
+      fixed_len = 0;
+      while (ready_q[0].size() + exp_q[0].size() < DISP_MAX) @(posedge clk);
+      run_cycles(100);
+      meas_out  = 0;
+      start_pct = 100;
+      while (exp_q[0].size() != 0 || ready_q[0].size() != 0) @(posedge clk);
+      meas_out = -1;
+      gen_rate = 0;
+      skip_out = -1;
+      wait_idle("stream");
+      rate_x100 = (100 * meas_beats) / (meas_last - meas_first + 1);
+      $display("stream: %0d beats in %0d cycles on output 0", meas_beats,
+               meas_last - meas_first + 1);
+      // 100 Gb/s needs 0.82 beats a cycle of 256 bits at 480 MHz
+      if (rate_x100 < 90)
+        fail($sformatf("stream: %0d beats per 100 cycles, expected 90 or more", rate_x100));
+      else passed++;
+    end
+
     // closes with and without truncation under traffic
     gen_out = -1;
     gen_rate = 120;
@@ -1126,8 +1171,9 @@ module tb;
       fail($sformatf(
            "close phase exercised %0d closes and %0d truncations", closes_done, truncations));
     end
-    $display("%0d frames, %0d closes, %0d truncated, %0d rewound", frames_made, closes_done,
-             truncations, rewinds);
+    if (urgent_reads == 0) fail("no urgent read was issued");
+    $display("%0d frames, %0d closes, %0d truncated, %0d rewound, %0d urgent reads", frames_made,
+             closes_done, truncations, rewinds, urgent_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("unit test of the read path failed");
     $finish;
