@@ -232,6 +232,37 @@ module htm_top_sva (
       timebase_ns
   ) <= 64'd4);
 
+  // COVER
+  for (genvar u = 0; u < NUM_PORTS; u++) begin : gen_cover
+    c_truncated :
+    cover property (@(posedge clk) disable iff (!out_of_reset)
+        m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] &&
+        m_axis_tuser[TUSER_OUT_W*u+ErrorMarker]);
+
+    c_uplink_stall :
+    cover property (@(posedge clk) disable iff (!out_of_reset) m_axis_tvalid[u] && !m_axis_tready[u]);
+
+    c_ready_and_down :
+    cover property (@(posedge clk) disable iff (!out_of_reset) circuit_ready[u] && circuit_down[u]);
+
+    c_back_to_back :
+    cover property (@(posedge clk) disable iff (!out_of_reset)
+        m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] |=> m_axis_tvalid[u]);
+  end
+
+  c_packet_path_frame :
+  cover property (@(posedge clk) disable iff (!out_of_reset)
+      pkt_axis_tvalid && pkt_axis_tready && pkt_axis_tlast);
+
+  c_xoff :
+  cover property (@(posedge clk) disable iff (!out_of_reset) $rose(|pfc_xoff));
+
+  c_slverr :
+  cover property (@(posedge clk) PSEL && PENABLE && PREADY && PSLVERR);
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!out_of_reset) irq);
+
 endmodule
 
 bind htm_top htm_top_sva #(

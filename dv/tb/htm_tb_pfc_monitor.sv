@@ -24,6 +24,7 @@ module htm_tb_pfc_monitor #(
   int worst_latency = 0;
   int latency_events = 0;
   int xoff_rises[NUM_PORTS];
+  int xoff_any_rises[NUM_PORTS];
   int quanta_errors = 0;
 
   logic [NUM_PORTS*8-1:0] xoff_q;
@@ -36,7 +37,8 @@ module htm_tb_pfc_monitor #(
   function automatic void clear();
     for (int p = 0; p < NUM_PORTS; p++) begin
       xoff_rises[p] = 0;
-      in_frame[p]   = 0;
+      xoff_any_rises[p] = 0;
+      in_frame[p] = 0;
       for (int c = 0; c < NumClasses; c++) begin
         cells[p][c] = 0;
         crossing_cycle[p][c] = -1;
@@ -74,9 +76,19 @@ module htm_tb_pfc_monitor #(
 
       // XOFF edges and quanta
       for (int p = 0; p < NUM_PORTS; p++)
+      if (pfc_xoff[8*p+:8] != '0 && xoff_q[8*p+:8] == '0) xoff_any_rises[p]++;
+      for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NumClasses; c++) begin
         if (pfc_xoff[8*p+c] && !xoff_q[8*p+c]) begin
           xoff_rises[p]++;
+          if (measure_latency)
+            $display(
+                "XOFF of port %0d class %0d rises in cycle %0d with %0d cells arrived",
+                p,
+                c,
+                cycle,
+                cells[p][c]
+            );
           if (measure_latency && crossing_cycle[p][c] >= 0) begin
             latency_events++;
             if (longint'(cycle) - crossing_cycle[p][c] > worst_latency)

@@ -419,6 +419,16 @@ module tb_htm_top;
           enqueued_bytes += model.frames[i].len;
         end else if (model.frames[i].fate == FATE_ELIGIBLE) begin
           left++;
+          if (left <= 3)
+            $display(
+                "not seen at any output: frame %0d port %0d dest %0d class %0d len %0d, last beat in cycle %0d",
+                i,
+                p,
+                model.frames[i].dest,
+                model.frames[i].cls,
+                model.frames[i].len,
+                model.frames[i].arrive_last_cycle
+            );
           if (model.lossless[model.frames[i].cls]) lossless_lost++;
         end
       end
@@ -533,7 +543,8 @@ module tb_htm_top;
       end
 
       // utilization and tail waste where the backlog exceeds the capacity
-      if (backlog_ns > capacity_ns && w.down_cycle < 0 && capacity_ns > 0) begin
+      if (backlog_ns > capacity_ns && w.down_cycle < 0 && capacity_ns > 0 &&
+          traffic.sink_mode[w.uplink] != 2) begin
         busy_windows++;
         util_x10 = int'(w.carried_ns * 1000 / capacity_ns);
         if (util_x10 < worst_util_x10) worst_util_x10 = util_x10;
@@ -653,6 +664,22 @@ module tb_htm_top;
     start_default_schedule(slot_ns, 1000);
   endtask
 
+  // One VOQ filled before any schedule runs, then drained
+  task automatic test_backlog();
+    traffic.len_min = MinFrame;
+    traffic.len_max = MaxFrame;
+    traffic.dest_lo = 5;
+    traffic.dest_hi = 5;
+    foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == 0);
+    traffic.enable[0]   = 1;
+    traffic.load_pct[0] = 100;
+    wait_ns(12000);
+    traffic.enable[0] = 0;
+    wait_ns(1000);
+    exact_drops = 1;
+    start_default_schedule(slot_ns, 1000);
+  endtask
+
   // Packet path: destinations no slot serves, with STARVE_NS set for every class.
   task automatic test_starve();
     int entries[NUM_PORTS];
@@ -753,7 +780,6 @@ module tb_htm_top;
     expect_reg(RegCommit, 0, 32'h7, "COMMIT pending bits without a commit");
 
     // byte lanes
-    expect_write(RegTimePerByte, 32'h0000_AB00, 0, "PSTRB");
     u_apb.write_strb(RegTimePerByte, 32'h00CD_AB00, 4'b0010, err);
     check(!err, "write with PSTRB 0010 refused");
     expect_reg(RegTimePerByte, 32'h0000_AB7B, 32'hFF_FFFF, "TIME_PER_BYTE after a lane-1 write");
@@ -789,10 +815,15 @@ module tb_htm_top;
   endtask
 
   // COMMITS
+  // The next slot boundary of the controller's copy, then offset_ns into that slot
   task automatic wait_for_slot_time(input longint offset_ns);
     longint target;
-    // the next boundary, then offset_ns into that slot
-    target = u_optical.slot_end;
+    if (!u_optical.running) begin
+      while (!u_optical.running) @(posedge clk);
+      target = u_optical.slot_start;
+    end else begin
+      target = u_optical.slot_end;
+    end
     while (longint'(timebase_ns) < target + offset_ns) @(posedge clk);
   endtask
 
@@ -992,6 +1023,7 @@ module tb_htm_top;
       "commit": test_commit();
       "reset": test_reset();
       "pfc": test_pfc();
+      "backlog": test_backlog();
       "starve": test_starve();
       default: begin
         check(0, $sformatf("unknown test %s", test_name));

@@ -1,0 +1,190 @@
+Hartland-TM top-level verification
+==================================
+
+The top-level testbench drives ``htm_top`` at its ports only. Its reference
+model and its tests were written from the interface specification alone,
+without reading the RTL. Where the design and the specification disagree, the
+specification decides, and the test keeps failing until the design is fixed.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog that runs in the simulator and in
+Verilator. Every model keeps its own random generator seeded from ``+seed``,
+so a seed gives the same stimulus in both. The clock runs at 480 MHz and
+``timebase_ns`` is floor(cycle x 25 / 12).
+
+==========================  ==========================================================
+file                        role
+==========================  ==========================================================
+``htm_tb_pkg.sv``           frame record, payload pattern, wire time, check counters
+``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map
+``htm_tb_scoreboard.sv``    checks every output beat and the order after the run
+``htm_tb_mac.sv``           MAC model, one per ingress port
+``htm_tb_sink.sv``          uplink and packet-path sinks
+``htm_tb_optical.sv``       optical controller: slot table, circuit events
+``htm_tb_apb.sv``           APB4 master
+``htm_tb_pfc_monitor.sv``   XOFF events, pause quanta and XOFF latency
+``tb_htm_top.sv``           clock, reset, test sequences, counter checks, measurements
+``dv/sva/htm_top_sva.sv``   bound checker on the ports of ``htm_top``
+==========================  ==========================================================
+
+The MAC model sends frames of 64 to 9,216 bytes at a set fraction of line rate
+(12.5 bytes/ns with 20 bytes of overhead per frame). The first 16 bytes of a
+frame hold its identifier, its flow sequence number, port, destination, class
+and length, and every later byte is a function of the identifier and the byte
+offset. A sink can therefore check each byte without a copy of the frame. On
+request the MAC adds frames with the error bit, runts of 1 to 63 bytes,
+oversize frames of 9,217 to 9,416 bytes and, where ``DEST_W`` leaves room,
+destinations at or above ``NUM_DESTS``. It stops starting frames of a class a
+set delay after that class's XOFF rises and finishes the frame in progress.
+
+The optical controller programs the slot table and the remap table over APB
+and keeps its own copy of the shadow and active tables. From that copy it
+follows the slot boundaries, raises ``circuit_ready`` for every valid entry a
+random 40 to 200 ns after the boundary and, when asked, raises
+``circuit_down`` early, a second ``circuit_ready`` after a loss (which must be
+ignored), or ready and down in the same cycle. Each opening it expects is
+recorded as a window with its row, deadline and down cycle.
+
+Sinks hold ``tready`` high, pace it to line rate, or drop it at random.
+
+Reference model and scoreboard
+------------------------------
+
+The model decides at each frame's last beat whether the stimulus alone
+discards it (destination, oversize, error, runt, in the order of the
+specification). Every other frame is eligible. Buffer discards are not
+predicted, so an eligible frame that never leaves counts as a buffer discard
+of its port, and a lossless one counts as lost.
+
+The scoreboard checks each output beat as it is transferred:
+
+* the header names an eligible frame of the current reset, which has not left
+  before and whose last beat has arrived,
+* ``tuser`` carries the frame's port, destination and class and does not
+  change within the frame, and the error marker is only on the last beat,
+* every byte and ``tkeep`` matches the frame up to its length,
+* on an uplink, the first beat falls inside a recorded window of a row equal
+  to the frame's destination, after its ``circuit_ready`` and no later than
+  its ``circuit_down``, and its wire time ends at or before the deadline,
+* a complete frame's last beat is at or before the deadline, and a truncated
+  frame ends at or after ``circuit_down`` or the deadline,
+* the packet path carries only classes with a nonzero ``STARVE_NS``, and no
+  frame of a row starts there within ``HANDBACK_NS`` before a slot that
+  serves the row,
+* no VOQ has frames in progress on two outputs at once.
+
+After the drain, the frames of each VOQ, taken in the order they left, must
+each end before the next starts and must have arrived in the same order
+(last beats in the same cycle may swap). This covers the per-flow order of
+the specification.
+
+At the end of every traffic test the testbench reads over APB and compares:
+
+=====================  ======================================================
+register               expected
+=====================  ======================================================
+FREE_CELLS             NUM_CELLS
+RX_FRAMES, RX_BYTES    frames of the port seen at an output, and their bytes
+discard counters       RX_FRAMES plus all discards equals the frames sent,
+                       DROP_DEST exact, DROP_HEADROOM zero, and at low load
+                       every reason exact and no buffer discard
+XOFF_EVENTS            rises seen on ``pfc_xoff``
+TX_FRAMES, TX_BYTES    frames and bytes seen at the output
+TRUNCATED              frames seen with the error marker
+DUP_ROW                extra uplinks counted by the controller model
+=====================  ======================================================
+
+The bound checker asserts the AXI4-Stream rules on every ingress and egress
+port (payload and ``tvalid`` held while ``tvalid`` and not ``tready``, full
+beats before the last, contiguous ``tkeep`` on a last beat), the quiet outputs
+and inputs in the reset period, ``s_axis_tready`` high outside it, the APB4
+phase rules with zero wait states, ``pfc_quanta`` zero without XOFF, and the
+steps of ``timebase_ns``.
+
+Tests
+-----
+
+Tests are listed in ``dv/tb/tests.txt`` and chosen with ``+test``. Traffic
+tests run 15 us of traffic on a schedule whose slots of 3 us give every
+destination one uplink once per round, then drain with circuits open until
+``FREE_CELLS`` is back and no frame is in progress.
+
+=================  ================================================================
+test               stimulus
+=================  ================================================================
+smoke              port 0 at 20% load, 64 to 1,500 bytes, one destination
+uniform            every port at 100%, 64 to 9,216 bytes, every destination and class
+mix64, mix65       every port at 100% with 64-byte or 65-byte frames
+backpressure       60% load, sinks at line rate or 60% random ready, early circuit
+                   loss in 20% of slots, repeated ready pulses, ready with down
+errors             30% load, 30% of frames errored, runt, oversize or out of range
+random_init        a short reset from a random start state, the register map, smoke
+regs               reset value and access type of every register, unmapped
+                   addresses, PSTRB lanes, ``ERR_STATUS`` and ``irq``
+commit             immediate remap and threshold commits, a refused threshold
+                   commit, a duplicate row, a schedule commit while running,
+                   refused shadow writes, ``PRESELECT_NS``, stopping the schedule
+reset              reset during traffic, an APB read and ``s_axis_tready`` in the
+                   first cycle after the reset period, then traffic again
+pfc                a lossless class to a row without a circuit until XOFF has held
+                   3 us, then a schedule and a drain
+starve             two rows without a circuit and ``STARVE_NS`` of 2 us on every class
+sweep_uniform,     uniform and errors at NUM_PORTS=4, NUM_DESTS=16,
+sweep_errors       NUM_CELLS=4096
+=================  ================================================================
+
+Measured targets
+----------------
+
+Each traffic test prints these and fails when a target is missed.
+
+=========================  ======================================================
+measure                    target
+=========================  ======================================================
+drain start                at most 24 cycles from ``circuit_ready`` to the first
+                           beat, in windows with a frame that arrived at least
+                           64 cycles before and fits, with ``tready`` always high
+uplink utilization         at least 95% of line rate over windows whose backlog
+                           at opening exceeds the time to the deadline
+tail waste                 at most one maximum frame time (739 ns)
+lossless frames lost       zero
+XOFF latency               at most 32 cycles from the ingress beat that completes
+                           cell ``XOFF_THR`` to ``pfc_xoff`` (pfc test only)
+=========================  ======================================================
+
+The utilization is the wire time of the complete frames sent in a window over
+the time from its ``circuit_ready`` to its deadline. Windows of sinks with
+random ready are left out. The XOFF bound is our own, because the
+specification gives 8 cycles from the cell write, which the ports do not show.
+
+Cover points
+------------
+
+The bound checker covers a truncated frame on each uplink, an uplink stall,
+ready and down in the same cycle, back-to-back frames on an uplink, a frame on
+the packet path, a rise of XOFF, a ``PSLVERR`` and ``irq``.
+
+Open points in the specification
+--------------------------------
+
+* With NUM_CELLS of 4,096 the reset ``HEADROOM`` is 60 cells, less than one
+  maximum frame, so the MAC contract cannot be met at every frame size as the
+  Admission section claims. The sweep tests keep the check.
+* ``XOFF_EVENTS`` may count each rising bit or each rise of any bit of the
+  port. The testbench accepts both.
+* Whether a schedule commit with a future ``EPOCH`` stays pending until the
+  epoch is not stated. The testbench does not read the pending bit then.
+* Whether ``COMMITS`` counts an immediate commit with no schedule running as
+  one event is inferred, not stated.
+* The register bits outside a field are not defined, so only field bits are
+  compared.
+
+Not covered yet
+---------------
+
+``REWOUND`` and ``STARVED`` are read but not predicted. Service order by
+``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound, ``COUNTER_CLEAR``
+during traffic, 64-bit byte-counter wrap, ``NUM_PORTS`` of 12 and 16, and the
+release condition of XOFF are not checked yet.
