@@ -292,6 +292,7 @@ module tb;
   int pend_bits;
   longint commit_at_end;  // boundary where the pending commit applies
   int commit_expect_cycle;
+  int commit_expect_bits;
   bit commit_soon;  // applied at once, no schedule running
   longint commit_expect_epoch;
   bit slot_valid[P];
@@ -517,13 +518,15 @@ module tb;
     if (sched_commit_done != 3'd0) begin
       commits_seen++;
       if (commit_soon && sched_commit_done != 3'd1) commit_soon = 1'b0;
-      else if (cycle != commit_expect_cycle)
+      else if (cycle != commit_expect_cycle || sched_commit_done != 3'(commit_expect_bits))
         fail($sformatf(
-             "commit done %b at cycle %0d, expected cycle %0d",
+             "commit done %b at cycle %0d, expected %b at cycle %0d",
              sched_commit_done,
              cycle,
+             3'(commit_expect_bits),
              commit_expect_cycle
              ));
+      if (sched_thr_load !== sched_commit_done[2]) fail("threshold load without its done bit");
       csr_commit_pending <= csr_commit_pending & ~sched_commit_done;
     end
     if (cycle == commit_expect_cycle + 1 && ref_running && sched_act_epoch !== 64'(commit_expect_epoch)) begin
@@ -542,6 +545,7 @@ module tb;
       commit_slot_sent = 1'b0;
       if (in_commit_slot) commit_slots++;
       bnd_expect = cycle + 1;
+      commit_expect_bits = ref_wait ? 1 : pend_bits;
       if (ref_wait) begin
         ref_wait = 1'b0;
         ref_running = 1'b1;
@@ -553,7 +557,7 @@ module tb;
       end
       if (apply && !ref_wait && commit_at_end >= 0 && ref_end == commit_at_end) begin
         commit_expect_cycle = cycle + 1;
-        commit_expect_epoch = ref_end;
+        if (pend_bits[0]) commit_expect_epoch = ref_end;
         commit_at_end = -1;
         if (pend_bits[1]) remap = sh_remap;
       end
@@ -566,6 +570,8 @@ module tb;
           tab_guard = sh_guard;
           ref_slot  = 0;
           if (sh_num == 0) ref_running = 1'b0;
+        end else begin
+          ref_slot = next_index(ref_slot);
         end
         pend_bits = 0;
       end else begin
@@ -1367,10 +1373,15 @@ module tb;
       end
       // some commits land just inside the lead and apply one boundary later
       run_cycles($urandom_range(100, 1500));
-      commit((k % 2 == 1) ? 3 : 1);
+      commit((k == 4) ? 5 : ((k == 5) ? 7 : ((k % 2 == 1) ? 3 : 1)));
       run_cycles(4000);
       if (csr_commit_pending != 0) fail("commit still pending after two slots");
     end
+    // thresholds alone, applied at a boundary without touching the schedule
+    run_cycles(700);
+    commit(4);
+    run_cycles(4000);
+    if (csr_commit_pending != 0) fail("threshold commit still pending");
     make_schedule(0, 2000, 100, 0, 0);
     commit(1);
     run_cycles(6000);
