@@ -8,6 +8,7 @@ module htm_qm_clink (
     qm_ing_link_ready,
     lnk_rd_valid,
     lnk_rd_cell,
+    lnk_rd_bank,
     lnk_rd_granted,
     lnk_rd_data_valid,
     lnk_rd_data
@@ -26,6 +27,7 @@ module htm_qm_clink (
   localparam NUM_READERS = 2 * NUM_OUTPUTS + 2;  // two chains per output, two for reclaim
   localparam WR_SLOTS = 2;  // link writes held per port
   localparam NUM_WRITERS = NUM_PORTS * WR_SLOTS;
+  localparam [NUM_BANKS-1:0] BANK_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -39,6 +41,7 @@ module htm_qm_clink (
   // WALKER LINK READS
   input wire [NUM_READERS-1:0] lnk_rd_valid;
   input wire [NUM_READERS*CELL_W-1:0] lnk_rd_cell;
+  input wire [NUM_READERS*NUM_BANKS-1:0] lnk_rd_bank;  // one-hot
   output wire [NUM_READERS-1:0] lnk_rd_granted;
   output wire [NUM_READERS-1:0] lnk_rd_data_valid;
   output wire [NUM_READERS*CELL_W-1:0] lnk_rd_data;
@@ -51,6 +54,7 @@ module htm_qm_clink (
   reg  [          NUM_WRITERS-1:0] wslot_valid_q;
   reg  [   NUM_WRITERS*CELL_W-1:0] wslot_cell_q;
   reg  [   NUM_WRITERS*CELL_W-1:0] wslot_next_q;
+  reg  [NUM_WRITERS*NUM_BANKS-1:0] wslot_bank_q;  // one-hot
   reg  [NUM_BANKS*NUM_WRITERS-1:0] wr_grant_q;  // bank-major
   reg  [NUM_BANKS*NUM_READERS-1:0] rd_grant_q;  // bank-major
   wire [NUM_BANKS*NUM_WRITERS-1:0] wr_grant;
@@ -94,6 +98,8 @@ module htm_qm_clink (
           if (port_load[w]) begin
             wslot_cell_q[(p*WR_SLOTS+w)*CELL_W+:CELL_W] <= ing_qm_link_cell[p*CELL_W+:CELL_W];
             wslot_next_q[(p*WR_SLOTS+w)*CELL_W+:CELL_W] <= ing_qm_link_next[p*CELL_W+:CELL_W];
+            wslot_bank_q[(p*WR_SLOTS+w)*NUM_BANKS+:NUM_BANKS] <=
+                BANK_ONE << ing_qm_link_cell[p*CELL_W+INDEX_W+:BANK_W];
           end
         end
       end
@@ -105,7 +111,6 @@ module htm_qm_clink (
   // BANK ARBITRATION
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK_ID = b;
       wire [NUM_WRITERS-1:0] bank_wr_req;
       wire [NUM_READERS-1:0] bank_rd_req;
       wire [NUM_WRITERS-1:0] bank_wr_pick;
@@ -120,14 +125,12 @@ module htm_qm_clink (
 
       // A request granted last cycle is still presented, so it is masked here.
       for (w = 0; w < NUM_WRITERS; w = w + 1) begin : g_wr_req
-        assign bank_wr_req[w] = wslot_valid_q[w] &&
-            (wslot_cell_q[w*CELL_W+INDEX_W+:BANK_W] == BANK_ID) &&
+        assign bank_wr_req[w] = wslot_valid_q[w] && wslot_bank_q[w*NUM_BANKS+b] &&
             !wr_grant_q[b*NUM_WRITERS+w];
       end
 
       for (r = 0; r < NUM_READERS; r = r + 1) begin : g_rd_req
-        assign bank_rd_req[r] = lnk_rd_valid[r] &&
-            (lnk_rd_cell[r*CELL_W+INDEX_W+:BANK_W] == BANK_ID) &&
+        assign bank_rd_req[r] = lnk_rd_valid[r] && lnk_rd_bank[r*NUM_BANKS+b] &&
             !rd_grant_q[b*NUM_READERS+r];
       end
 

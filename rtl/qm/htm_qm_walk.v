@@ -81,23 +81,24 @@ module htm_qm_walk (
   input wire [NUM_OUTPUTS-1:0] rd_qm_busy_valid;
   input wire [NUM_OUTPUTS*SEQ_W-1:0] rd_qm_busy_seq;
 
-  wire [       NUM_READERS-1:0] lnk_rd_valid;
-  wire [NUM_READERS*CELL_W-1:0] lnk_rd_cell;
-  wire [       NUM_READERS-1:0] lnk_rd_granted;
-  wire [       NUM_READERS-1:0] lnk_rd_data_valid;
-  wire [NUM_READERS*CELL_W-1:0] lnk_rd_data;
+  wire [          NUM_READERS-1:0] lnk_rd_valid;
+  wire [   NUM_READERS*CELL_W-1:0] lnk_rd_cell;
+  wire [NUM_READERS*NUM_BANKS-1:0] lnk_rd_bank;
+  wire [          NUM_READERS-1:0] lnk_rd_granted;
+  wire [          NUM_READERS-1:0] lnk_rd_data_valid;
+  wire [   NUM_READERS*CELL_W-1:0] lnk_rd_data;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       NUM_OUTPUTS-1:0] walk_frame_full;
-  wire                          rec_frame_push;
-  wire [            DESC_W-1:0] rec_frame_desc;
-  wire [            META_W-1:0] rec_free_meta;
+  wire [          NUM_OUTPUTS-1:0] walk_frame_full;
+  wire                             rec_frame_push;
+  wire [               DESC_W-1:0] rec_frame_desc;
+  wire [               META_W-1:0] rec_free_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The reclaim walker never closes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                          rec_close_ack;
+  wire                             rec_close_ack;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CELL-LINK RAM
@@ -115,6 +116,7 @@ module htm_qm_walk (
       .qm_ing_link_ready(qm_ing_link_ready),
       .lnk_rd_valid     (lnk_rd_valid),
       .lnk_rd_cell      (lnk_rd_cell),
+      .lnk_rd_bank      (lnk_rd_bank),
       .lnk_rd_granted   (lnk_rd_granted),
       .lnk_rd_data_valid(lnk_rd_data_valid),
       .lnk_rd_data      (lnk_rd_data)
@@ -148,6 +150,7 @@ module htm_qm_walk (
           .req_ready        (rd_qm_req_ready[o]),
           .lnk_rd_valid     (lnk_rd_valid[o*CHAINS+:CHAINS]),
           .lnk_rd_cell      (lnk_rd_cell[o*CHAINS*CELL_W+:CHAINS*CELL_W]),
+          .lnk_rd_bank      (lnk_rd_bank[o*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
           .lnk_rd_granted   (lnk_rd_granted[o*CHAINS+:CHAINS]),
           .lnk_rd_data_valid(lnk_rd_data_valid[o*CHAINS+:CHAINS]),
           .lnk_rd_data      (lnk_rd_data[o*CHAINS*CELL_W+:CHAINS*CELL_W])
@@ -243,6 +246,7 @@ module htm_qm_walk (
       .req_ready        (ing_qm_free_ready),
       .lnk_rd_valid     (lnk_rd_valid[NUM_OUTPUTS*CHAINS+:CHAINS]),
       .lnk_rd_cell      (lnk_rd_cell[NUM_OUTPUTS*CHAINS*CELL_W+:CHAINS*CELL_W]),
+      .lnk_rd_bank      (lnk_rd_bank[NUM_OUTPUTS*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
       .lnk_rd_granted   (lnk_rd_granted[NUM_OUTPUTS*CHAINS+:CHAINS]),
       .lnk_rd_data_valid(lnk_rd_data_valid[NUM_OUTPUTS*CHAINS+:CHAINS]),
       .lnk_rd_data      (lnk_rd_data[NUM_OUTPUTS*CHAINS*CELL_W+:CHAINS*CELL_W])

@@ -17,6 +17,7 @@ module htm_qm_walker (
     req_ready,
     lnk_rd_valid,
     lnk_rd_cell,
+    lnk_rd_bank,
     lnk_rd_granted,
     lnk_rd_data_valid,
     lnk_rd_data
@@ -44,6 +45,7 @@ module htm_qm_walker (
 
   localparam [IDX_W-1:0] NEXT_STEP = CHAINS;  // cell k links to cell k+2
   localparam [IDX_W-1:0] AFTER_STEP = 2 * CHAINS;
+  localparam [NUM_BANKS-1:0] BANK_ONE = 1;
   localparam [CHAIN_CNT_W-1:0] CHAIN_ONE = 1;
   localparam [CHAIN_CNT_W-1:0] CHAIN_ROOM_ONE = CHAIN_DEPTH - 1;
   localparam [CHAIN_CNT_W-1:0] CHAIN_ROOM_TWO = CHAIN_DEPTH - 2;
@@ -77,6 +79,7 @@ module htm_qm_walker (
   // LINK READS, ONE PER CHAIN
   output wire [CHAINS-1:0] lnk_rd_valid;
   output wire [CHAINS*CELL_W-1:0] lnk_rd_cell;
+  output wire [CHAINS*NUM_BANKS-1:0] lnk_rd_bank;
   input wire [CHAINS-1:0] lnk_rd_granted;
   input wire [CHAINS-1:0] lnk_rd_data_valid;
   input wire [CHAINS*CELL_W-1:0] lnk_rd_data;
@@ -140,6 +143,8 @@ module htm_qm_walker (
   reg [CHAINS-1:0] fetch_wait_q;  // link read granted, data next cycle
   reg [CHAINS*CELL_W-1:0] fetch_cell_q;  // newest known cell of the chain
   reg [CHAINS*CCNT_W-1:0] tail_idx_q;  // its index in the frame
+  reg [CHAINS-1:0] chain_more_q;  // the chain has cells beyond its newest
+  reg [CHAINS*NUM_BANKS-1:0] fetch_bank_q;  // bank of the newest cell, one-hot
 
   wire [CHAINS-1:0] chain_push;
   wire [CHAINS*ENTRY_W-1:0] chain_push_data;
@@ -203,8 +208,9 @@ module htm_qm_walker (
       wire [CELL_W-1:0] load_cell = (c == 0) ? head_first : head_second;
       wire load_push = (c == 0) ? 1'b1 : head_two;
       wire load_fetch = (c == 0) ? head_three : head_four;
+      wire [CELL_W-1:0] fetch_next = chain_take[c] ? link_data : load_cell;
 
-      assign chain_more[c] = next_idx <= {1'b0, ctx_last_q};
+      assign chain_more[c] = chain_more_q[c];
       assign chain_more_after[c] = after_idx <= {1'b0, ctx_last_q};
       assign chain_done[c] = !busy && !chain_more[c];
       assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_abandon;
@@ -219,7 +225,7 @@ module htm_qm_walker (
 
       assign chain_push[c] = (ctx_load && load_push) || chain_take[c];
       assign chain_push_data[c*ENTRY_W+:ENTRY_W] =
-          ctx_load ? {load_cell, (c == 0) ? head_meta0 : head_meta1} : {link_data, next_meta};
+          chain_take[c] ? {link_data, next_meta} : {load_cell, (c == 0) ? head_meta0 : head_meta1};
 
       // Requests change only while idle or just after a grant, because the
       // bank reads the address from here in the cycle after the grant.
@@ -227,17 +233,21 @@ module htm_qm_walker (
         if (!rst_n) begin
           fetch_req_q[c]               <= 1'b0;
           fetch_wait_q[c]              <= 1'b0;
+          chain_more_q[c]              <= 1'b0;
           tail_idx_q[c*CCNT_W+:CCNT_W] <= {CCNT_W{1'b0}};
         end else if (ctx_abandon) begin
           fetch_req_q[c]  <= 1'b0;
           fetch_wait_q[c] <= 1'b0;
+          chain_more_q[c] <= 1'b0;
         end else if (ctx_load) begin
           fetch_req_q[c]               <= load_fetch;
           fetch_wait_q[c]              <= 1'b0;
+          chain_more_q[c]              <= load_fetch;
           tail_idx_q[c*CCNT_W+:CCNT_W] <= CHAIN_ID;
         end else if (chain_take[c]) begin
           fetch_req_q[c]               <= chain_more_after[c] && (count <= CHAIN_ROOM_TWO);
           fetch_wait_q[c]              <= 1'b0;
+          chain_more_q[c]              <= chain_more_after[c];
           tail_idx_q[c*CCNT_W+:CCNT_W] <= next_idx[CCNT_W-1:0];
         end else if (fetch_req_q[c] && lnk_rd_granted[c]) begin
           fetch_req_q[c]  <= 1'b0;
@@ -248,10 +258,10 @@ module htm_qm_walker (
       end
 
       always @(posedge clk) begin
-        if (ctx_load) begin
-          fetch_cell_q[c*CELL_W+:CELL_W] <= load_cell;
-        end else if (chain_take[c]) begin
-          fetch_cell_q[c*CELL_W+:CELL_W] <= link_data;
+        // Loads and returns never meet, so the data select uses the faster one.
+        if (ctx_load || chain_take[c]) begin
+          fetch_cell_q[c*CELL_W+:CELL_W]       <= fetch_next;
+          fetch_bank_q[c*NUM_BANKS+:NUM_BANKS] <= BANK_ONE << fetch_next[INDEX_W+:BANK_W];
         end
       end
 
@@ -274,6 +284,7 @@ module htm_qm_walker (
 
   assign lnk_rd_valid = fetch_req_q;
   assign lnk_rd_cell  = fetch_cell_q;
+  assign lnk_rd_bank  = fetch_bank_q;
 
   // EMISSION
   // Every frame starts on the even chain, and the chains alternate within it.
