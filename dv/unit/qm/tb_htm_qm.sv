@@ -1,4 +1,4 @@
-`timescale 1ns / 1ps
+`define QM_CHECK(COND, WHAT) if (COND) n_pass++; else fail(WHAT);
 
 module tb;
 
@@ -26,7 +26,6 @@ module tb;
     int cells[$];
     int seq;
     int out;
-    int retire_at;
     bit started;
     int cells_seen;
     int links_left;
@@ -152,17 +151,26 @@ module tb;
   int n_pass = 0;
   int n_fail = 0;
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      n_pass++;
-    end else begin
-      n_fail++;
-      $error("FAIL cycle %0d: %s", cyc, what);
-    end
+  function automatic void fail(string what);
+    n_fail++;
+    $error("FAIL cycle %0d: %s", cyc, what);
   endfunction
 
+  // LINK WRITES, DISCARDS AND FREES
+  int link_cell_todo[P][$];
+  int link_next_todo[P][$];
+  frame_t link_frame_todo[P][$];
+  frame_t link_cur[P];
+  bit link_fired[P];
+  frame_t dis_todo[P][$];
+  frame_t dis_cur[P];
+  bit dis_fired[P];
+  frame_t dis_owner[int];  // cells of discarded frames not yet freed
+  int dis_total = 0;
+  int freed_total = 0;
+
   // CELL POOL
-  int free_cells  [$];
+  int free_cells[$];
   int next_id = 0;
 
   function automatic int alloc_cell();
@@ -198,6 +206,11 @@ module tb;
     for (int k = 0; k < f.ncells; k++) f.cells.push_back(alloc_cell());
     f.links_left = (f.ncells > 2) ? f.ncells - 2 : 0;
     f.out = -1;
+    for (int k = 0; k + 2 < f.ncells; k++) begin
+      link_cell_todo[port].push_back(f.cells[k]);
+      link_next_todo[port].push_back(f.cells[k+2]);
+      link_frame_todo[port].push_back(f);
+    end
     return f;
   endfunction
 
@@ -230,16 +243,21 @@ module tb;
   bit enq_fired[P];  // transfers seen at the last edge
   bit disp_fired[O];
   bit rst_fired;
-  int rst_at[$];
   frame_t rst_cur;
   bit rand_enq = 0;
   bit rand_disp = 0;
   bit rand_rewind = 0;
-  bit hold_retire = 0;
   bit closing[O];
   int enq_total = 0;
   int retire_total = 0;
   int restore_total = 0;
+
+  // READ PATH
+  frame_t rd_frame[O];  // frame in progress
+  bit rd_block[O];
+  bit close_wait[O];
+  int cells_checked = 0;
+  int dropped_total = 0;
 
   // COVERAGE OF THE DIRECTED CASES
   int cov_only_and_splice = 0;
@@ -248,7 +266,6 @@ module tb;
   int cov_two_ports = 0;
   int cov_rst_empty = 0;
   int cov_rst_nonempty = 0;
-  int cov_rst_cancel = 0;
   int cov_disp_and_rst = 0;
 
   // VIEW HISTORY
@@ -256,7 +273,7 @@ module tb;
   int snap_hlen[VIEW_LAG+1][O][NUM_CLASSES];
   bit snap_nv[VIEW_LAG+1][O][NUM_CLASSES];
   int snap_nlen[VIEW_LAG+1][O][NUM_CLASSES];
-  bit snap_ne[VIEW_LAG+1][NUM_VOQS];
+  bit [NUM_VOQS-1:0] snap_ne[VIEW_LAG+1];
   int next_hidden[O][NUM_CLASSES];
   bit scan_expect_valid = 0;
   int scan_expect = 0;
@@ -290,42 +307,34 @@ module tb;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           int b;
           b = o * NUM_CLASSES + c;
-          check(qm_drn_view_head_valid[b] == snap_hv[old][o][c], $sformatf(
-                "view head_valid of output %0d class %0d is %0d, model %0d",
-                o,
-                c,
-                qm_drn_view_head_valid[b],
-                snap_hv[old][o][c]
-                ));
+          `QM_CHECK(qm_drn_view_head_valid[b] == snap_hv[old][o][c], $sformatf(
+                    "view head_valid of output %0d class %0d is %0d, model %0d",
+                    o,
+                    c,
+                    qm_drn_view_head_valid[b],
+                    snap_hv[old][o][c]
+                    ))
           if (snap_hv[old][o][c]) begin
-            check(qm_drn_view_head_len[b*LEN_W+:LEN_W] == snap_hlen[old][o][c], $sformatf(
-                  "view head_len of output %0d class %0d is %0d, model %0d",
-                  o,
-                  c,
-                  qm_drn_view_head_len[b*LEN_W+:LEN_W],
-                  snap_hlen[old][o][c]
-                  ));
+            `QM_CHECK(qm_drn_view_head_len[b*LEN_W+:LEN_W] == snap_hlen[old][o][c],
+                      $sformatf("view head_len of output %0d class %0d is %0d, model %0d", o, c,
+                                qm_drn_view_head_len[b*LEN_W+:LEN_W], snap_hlen[old][o][c]))
           end
           if (qm_drn_view_next_valid[b]) begin
-            check(snap_nv[old][o][c], $sformatf(
-                  "view next_valid of output %0d class %0d with one frame", o, c));
-            check(qm_drn_view_next_len[b*LEN_W+:LEN_W] == snap_nlen[old][o][c], $sformatf(
-                  "view next_len of output %0d class %0d is %0d, model %0d",
-                  o,
-                  c,
-                  qm_drn_view_next_len[b*LEN_W+:LEN_W],
-                  snap_nlen[old][o][c]
-                  ));
+            `QM_CHECK(snap_nv[old][o][c],
+                      $sformatf("view next_valid of output %0d class %0d with one frame", o, c))
+            `QM_CHECK(qm_drn_view_next_len[b*LEN_W+:LEN_W] == snap_nlen[old][o][c],
+                      $sformatf("view next_len of output %0d class %0d is %0d, model %0d", o, c,
+                                qm_drn_view_next_len[b*LEN_W+:LEN_W], snap_nlen[old][o][c]))
             next_hidden[o][c] = 0;
           end else if (snap_nv[old][o][c]) begin
             next_hidden[o][c]++;
             if (next_hidden[o][c] > NEXT_HIDE_MAX) begin
-              check(0, $sformatf(
-                    "frame behind the head of output %0d class %0d hidden for %0d cycles",
-                    o,
-                    c,
-                    next_hidden[o][c]
-                    ));
+              fail($sformatf(
+                   "frame behind the head of output %0d class %0d hidden for %0d cycles",
+                   o,
+                   c,
+                   next_hidden[o][c]
+                   ));
               next_hidden[o][c] = 0;
             end
           end else begin
@@ -333,18 +342,19 @@ module tb;
           end
         end
       end
-      for (int v = 0; v < NUM_VOQS; v++) begin
-        if (qm_nonempty[v] != snap_ne[old][v]) begin
-          check(0, $sformatf(
-                "qm_nonempty[%0d] is %0d, model %0d", v, qm_nonempty[v], snap_ne[old][v]));
+      if (qm_nonempty != snap_ne[old]) begin
+        for (int v = 0; v < NUM_VOQS; v++) begin
+          if (qm_nonempty[v] != snap_ne[old][v])
+            fail($sformatf("qm_nonempty[%0d] is %0d, model %0d", v, qm_nonempty[v], snap_ne[old][v]
+                 ));
         end
+      end else begin
+        n_pass++;
       end
-      n_pass++;
       if (scan_expect_valid) begin
-        check(
-            qm_drn_scan_stamp == scan_expect[STAMP_W-1:0], $sformatf(
-            "scan stamp of VOQ %0d is %0d, model %0d", scan_voq_prev, qm_drn_scan_stamp, scan_expect
-            ));
+        `QM_CHECK(qm_drn_scan_stamp == scan_expect[STAMP_W-1:0],
+                  $sformatf("scan stamp of VOQ %0d is %0d, model %0d", scan_voq_prev,
+                            qm_drn_scan_stamp, scan_expect))
       end
     end
 
@@ -368,16 +378,11 @@ module tb;
       end
     end
     foreach (enq_count[v]) if (enq_count[v] > 1) cov_two_ports++;
-    for (int k = 0; k < O; k++) begin
-      if (dut.u_table.u_flink.fl_rst_hit[k] &&
-          (dut.u_table.u_flink.fl_req_q[k] || dut.u_table.u_flink.fl_ret_q[k]))
-        cov_rst_cancel++;
-    end
 
     // dequeues first
     for (int o = 0; o < O; o++) begin
-      check(dut.tbl_walk_valid[o] == (drn_qm_disp_valid[o] && qm_drn_disp_ready[o]), $sformatf(
-            "walker hand-off of output %0d differs from the transfer", o));
+      `QM_CHECK(dut.tbl_walk_valid[o] == (drn_qm_disp_valid[o] && qm_drn_disp_ready[o]), $sformatf(
+                "walker hand-off of output %0d differs from the transfer", o))
       disp_fired[o] = drn_qm_disp_valid[o] && qm_drn_disp_ready[o];
       if (drn_qm_disp_valid[o] && qm_drn_disp_ready[o]) begin
         int v;
@@ -385,26 +390,25 @@ module tb;
         v = drn_qm_disp_voq[o*VOQ_W+:VOQ_W];
         disp_hit[v] = 1;
         if (model_q[v].size() == 0) begin
-          check(0, $sformatf("output %0d dispatched empty VOQ %0d", o, v));
+          fail($sformatf("output %0d dispatched empty VOQ %0d", o, v));
         end else begin
           f = model_q[v].pop_front();
-          check(qm_drn_disp_desc[o*DESC_W+:DESC_W] == f.desc(), $sformatf(
-                "output %0d VOQ %0d dispatched %h, model frame %0d is %h",
-                o,
-                v,
-                qm_drn_disp_desc[o*DESC_W+:DESC_W],
-                f.id,
-                f.desc()
-                ));
-          check(
+          `QM_CHECK(qm_drn_disp_desc[o*DESC_W+:DESC_W] == f.desc(), $sformatf(
+                    "output %0d VOQ %0d dispatched %h, model frame %0d is %h",
+                    o,
+                    v,
+                    qm_drn_disp_desc[o*DESC_W+:DESC_W],
+                    f.id,
+                    f.desc()
+                    ))
+          `QM_CHECK(
               dut.tbl_walk_desc[o*DESC_W+:DESC_W] == f.desc() &&
                 dut.tbl_walk_voq[o*VOQ_W+:VOQ_W] == v &&
                 dut.tbl_walk_seq[o*SEQ_W+:SEQ_W] == drn_qm_disp_seq[o*SEQ_W+:SEQ_W],
-              $sformatf("walker hand-off of output %0d carries the wrong frame", o));
+              $sformatf("walker hand-off of output %0d carries the wrong frame", o))
           if (model_q[v].size() == 0 && enq_count.exists(v)) cov_only_and_splice++;
           f.seq = drn_qm_disp_seq[o*SEQ_W+:SEQ_W];
           f.out = o;
-          f.retire_at = hold_retire ? 32'h7fffffff : cyc + $urandom_range(2, 40);
           outstanding[o].push_back(f);
           model_stamp[v] = now_stamp();
           if (last_disp_cyc[o] >= 0 && cyc - last_disp_cyc[o] > disp_gap_max[o])
@@ -420,7 +424,7 @@ module tb;
     if (drn_qm_rst_valid && qm_drn_rst_ready) begin
       frame_t f;
       f = rst_cur;
-      check(drn_qm_rst_voq == f.voq, "restore carries the wrong VOQ");
+      `QM_CHECK(drn_qm_rst_voq == f.voq, "restore carries the wrong VOQ")
       if (model_q[f.voq].size() == 0) begin
         cov_rst_empty++;
         model_stamp[f.voq] = now_stamp();
@@ -446,7 +450,7 @@ module tb;
       if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) begin
         frame_t f;
         f = enq_cur[p];
-        check(ing_qm_enq_voq[p*VOQ_W+:VOQ_W] == f.voq, "enqueue carries the wrong VOQ");
+        `QM_CHECK(ing_qm_enq_voq[p*VOQ_W+:VOQ_W] == f.voq, "enqueue carries the wrong VOQ")
         if (model_q[f.voq].size() == 0) model_stamp[f.voq] = now_stamp();
         model_q[f.voq].push_back(f);
         enq_total++;
@@ -468,14 +472,97 @@ module tb;
     end
     for (int v = 0; v < NUM_VOQS; v++) snap_ne[slot][v] = (model_q[v].size() > 0);
 
-    // retire dispatched frames in order
-    for (int o = 0; o < O; o++) begin
-      while (outstanding[o].size() > 0 && outstanding[o][0].retire_at <= cyc) begin
-        frame_t f;
-        f = outstanding[o].pop_front();
-        release_frame(f);
-        retire_total++;
+    sample_walk();
+  endtask
+
+  // Link writes, discards, frees and cell read requests.
+  task automatic sample_walk();
+    for (int p = 0; p < P; p++) begin
+      link_fired[p] = ing_qm_link_valid[p] && qm_ing_link_ready[p];
+      if (link_fired[p]) link_cur[p].links_left--;
+      dis_fired[p] = ing_qm_dis_valid[p] && qm_ing_dis_ready[p];
+      if (dis_fired[p]) begin
+        for (int k = 0; k < dis_cur[p].ncells; k++) dis_owner[dis_cur[p].cells[k]] = dis_cur[p];
+        dis_total++;
       end
+    end
+
+    if (qm_free_valid && ing_qm_free_ready) begin
+      int c;
+      c = qm_free_cell;
+      if (!dis_owner.exists(c)) begin
+        fail($sformatf("reclaim freed cell %0d, which no discarded frame holds", c));
+      end else begin
+        `QM_CHECK(
+            qm_free_port == dis_owner[c].port && qm_free_class == dis_owner[c].voq % NUM_CLASSES,
+            $sformatf(
+            "reclaim of cell %0d carries port %0d class %0d, frame %0d is %0d/%0d",
+            c,
+            qm_free_port,
+            qm_free_class,
+            dis_owner[c].id,
+            dis_owner[c].port,
+            dis_owner[c].voq % NUM_CLASSES
+            ))
+        dis_owner.delete(c);
+        free_cells.push_back(c);
+        freed_total++;
+      end
+    end
+
+    for (int o = 0; o < O; o++) begin
+      if (qm_rd_req_valid[o] && rd_qm_req_ready[o]) begin
+        read_request(o, qm_rd_req_cell[o*CELL_W+:CELL_W], qm_rd_req_meta[o*META_W+:META_W]);
+      end
+      // close completes once the walker stopped and the kept frame ended
+      if (close_wait[o] && qm_close_ack[o] && rd_frame[o] == null) begin
+        for (int k = 0; k < outstanding[o].size(); k++) begin
+          `QM_CHECK(!outstanding[o][k].started, $sformatf(
+                    "output %0d rewinds started frame %0d", o, outstanding[o][k].id))
+        end
+        rewind(o, outstanding[o].size());
+        close_wait[o] = 0;
+      end
+    end
+  endtask
+
+  task automatic read_request(int o, int req_cell, logic [META_W-1:0] meta);
+    frame_t f;
+    int k;
+    int bytes;
+    if (rd_frame[o] == null) begin
+      if (drn_close_req[o]) begin
+        dropped_total++;
+        return;
+      end
+      if (outstanding[o].size() == 0) begin
+        fail($sformatf("output %0d requested cell %0d with nothing dispatched", o, req_cell));
+        return;
+      end
+      f = outstanding[o][0];
+      `QM_CHECK(meta[META_SOP] && !f.started,
+                $sformatf("output %0d: first request of frame %0d lacks sop", o, f.id))
+      f.started = 1;
+      f.cells_seen = 0;
+      rd_frame[o] = f;
+    end
+    f = rd_frame[o];
+    k = f.cells_seen;
+    bytes = (k == f.ncells - 1) ? f.len - CELL_BYTES * (f.ncells - 1) : CELL_BYTES;
+    `QM_CHECK(req_cell == f.cells[k], $sformatf(
+                                          "output %0d frame %0d req_cell %0d is %0d, linked %0d",
+                                          o, f.id, k, req_cell, f.cells[k]))
+    `QM_CHECK(
+        meta[META_SOP] == (k == 0) && meta[META_EOP] == (k == f.ncells - 1) && meta[META_BYTES_LSB+:CBYTES_W] == bytes[CBYTES_W-1:0] && meta[META_SEQ_LSB+:SEQ_W] == f.seq[SEQ_W-1:0] && meta[META_VOQ_LSB+:VOQ_W] == f.voq[VOQ_W-1:0] && meta[META_PORT_LSB+:PORT_W] == f.port[PORT_W-1:0],
+        $sformatf("output %0d frame %0d req_cell %0d meta %h wrong", o, f.id, k, meta))
+    cells_checked++;
+    f.cells_seen++;
+    if (f.cells_seen == f.ncells) begin
+      rd_frame[o] = null;
+      if (outstanding[o].size() > 0 && outstanding[o][0] == f) void'(outstanding[o].pop_front());
+      else fail($sformatf("output %0d finished frame %0d out of order", o, f.id));
+      release_frame(f);
+      retire_total++;
     end
   endtask
 
@@ -528,7 +615,7 @@ module tb;
         // hold
       end else begin
         ing_qm_enq_valid[p] <= 1'b0;
-        if (enq_todo[p].size() > 0 && enq_at[p][0] <= cyc) begin
+        if (enq_todo[p].size() > 0 && enq_at[p][0] <= cyc && enq_todo[p][0].links_left == 0) begin
           enq_cur[p] = enq_todo[p].pop_front();
           void'(enq_at[p].pop_front());
           ing_qm_enq_valid[p] <= 1'b1;
@@ -540,7 +627,8 @@ module tb;
 
     // dispatches
     for (int o = 0; o < O; o++) begin
-      if (closing[o] && !owns_restore(o) && !(drn_qm_disp_valid[o])) closing[o] = 0;
+      if (closing[o] && !close_wait[o] && !owns_restore(o) && !(drn_qm_disp_valid[o]))
+        closing[o] = 0;
       if (drn_qm_disp_valid[o] && !disp_fired[o]) begin
         // hold
       end else begin
@@ -570,7 +658,7 @@ module tb;
                 199
             ) == 0) begin
           closing[o] = 1;
-          rewind(o, $urandom_range(1, outstanding[o].size()));
+          close_wait[o] = 1;
         end
       end
     end
@@ -580,9 +668,8 @@ module tb;
       // hold
     end else begin
       drn_qm_rst_valid <= 1'b0;
-      if (rst_todo.size() > 0 && rst_todo[0].out >= 0 && rst_at[0] <= cyc) begin
+      if (rst_todo.size() > 0) begin
         rst_cur = rst_todo.pop_front();
-        void'(rst_at.pop_front());
         drn_qm_rst_valid <= 1'b1;
         drn_qm_rst_voq   <= rst_cur.voq;
         drn_qm_rst_desc  <= rst_cur.desc();
@@ -595,7 +682,39 @@ module tb;
     end
     drn_qm_scan_voq <= $urandom_range(HOT_ROWS * NUM_CLASSES - 1);
 
+    drive_walk();
     if (rand_enq) random_arrivals();
+  endtask
+
+  task automatic drive_walk();
+    for (int p = 0; p < P; p++) begin
+      if (!(ing_qm_link_valid[p] && !link_fired[p])) begin
+        ing_qm_link_valid[p] <= 1'b0;
+        if (link_cell_todo[p].size() > 0) begin
+          link_cur[p] = link_frame_todo[p].pop_front();
+          ing_qm_link_valid[p] <= 1'b1;
+          ing_qm_link_cell[p*CELL_W+:CELL_W] <= link_cell_todo[p].pop_front();
+          ing_qm_link_next[p*CELL_W+:CELL_W] <= link_next_todo[p].pop_front();
+        end
+      end
+      if (!(ing_qm_dis_valid[p] && !dis_fired[p])) begin
+        ing_qm_dis_valid[p] <= 1'b0;
+        if (dis_todo[p].size() > 0 && dis_todo[p][0].links_left == 0) begin
+          dis_cur[p] = dis_todo[p].pop_front();
+          ing_qm_dis_valid[p] <= 1'b1;
+          ing_qm_dis_desc[p*DESC_W+:DESC_W] <= dis_cur[p].desc();
+          ing_qm_dis_class[p*CLASS_W+:CLASS_W] <= dis_cur[p].voq % NUM_CLASSES;
+        end
+      end
+    end
+    ing_qm_free_ready <= ($urandom_range(3) != 0);
+    for (int o = 0; o < O; o++) begin
+      // the read path drops what it takes during a close, so it keeps taking
+      rd_qm_req_ready[o] <= (close_wait[o] || !rd_block[o]) && ($urandom_range(3) != 0);
+      rd_qm_busy_valid[o] <= (rd_frame[o] != null);
+      rd_qm_busy_seq[o*SEQ_W+:SEQ_W] <= (rd_frame[o] != null) ? rd_frame[o].seq : 0;
+      drn_close_req[o] <= close_wait[o];
+    end
   endtask
 
   function automatic int pick_voq(int o);
@@ -619,7 +738,6 @@ module tb;
       f = outstanding[o].pop_back();
       rst_pending[f.voq]++;
       rst_todo.push_back(f);
-      rst_at.push_back(0);
     end
   endfunction
 
@@ -630,6 +748,10 @@ module tb;
           ) == 0) begin
         int v;
         v = voq_of($urandom_range(HOT_ROWS - 1), $urandom_range(NUM_CLASSES - 1));
+        if ($urandom_range(9) == 0) begin
+          dis_todo[p].push_back(new_frame(p, v, rand_len()));
+          continue;
+        end
         enq_todo[p].push_back(new_frame(p, v, rand_len()));
         enq_at[p].push_back(0);
       end
@@ -660,12 +782,14 @@ module tb;
       @(posedge clk);
       guard++;
     end while (guard < 2000 && (busy_drivers() || rst_todo.size() > 0 || drn_qm_rst_valid));
-    check(guard < 2000, "drivers did not finish");
+    `QM_CHECK(guard < 2000, "drivers did not finish")
     wait_cycles(6);
   endtask
 
   function automatic bit busy_drivers();
     for (int p = 0; p < P; p++) if (enq_todo[p].size() > 0 || ing_qm_enq_valid[p]) return 1;
+    for (int p = 0; p < P; p++) if (dis_todo[p].size() > 0 || ing_qm_dis_valid[p]) return 1;
+    for (int o = 0; o < O; o++) if (close_wait[o]) return 1;
     for (int o = 0; o < O; o++) if (disp_todo[o].size() > 0 || drn_qm_disp_valid[o]) return 1;
     return 0;
   endfunction
@@ -688,13 +812,23 @@ module tb;
     n = model_q[v].size();
     for (int k = 0; k < n; k++) put_disp(o, v, 0);
     wait_quiet();
-    check(model_q[v].size() == 0, $sformatf("VOQ %0d not drained", v));
+    `QM_CHECK(model_q[v].size() == 0, $sformatf("VOQ %0d not drained", v))
   endtask
 
   task automatic release_outstanding();
-    for (int o = 0; o < O; o++) foreach (outstanding[o][k]) outstanding[o][k].retire_at = cyc;
-    wait_cycles(2);
+    int guard;
+    guard = 0;
+    while (guard < 20000 && !no_outstanding()) begin
+      @(posedge clk);
+      guard++;
+    end
+    `QM_CHECK(no_outstanding(), "dispatched frames never finished on the read path")
   endtask
+
+  function automatic bit no_outstanding();
+    for (int o = 0; o < O; o++) if (outstanding[o].size() > 0) return 0;
+    return 1;
+  endfunction
 
   // DIRECTED CASES
   task automatic case_only_and_splice();
@@ -760,39 +894,36 @@ module tb;
   endtask
 
   task automatic case_restore();
-    hold_retire = 1;
     for (int depth = 1; depth <= 4; depth++) begin
       for (int taken = 1; taken <= depth; taken++) begin
-        for (int gap = 0; gap < 3; gap++) begin
+        for (int late = 0; late < 2; late++) begin
           int v;
           int o;
-          int t;
-          v = voq_of((depth + taken) % HOT_ROWS, (gap + depth) % NUM_CLASSES);
+          v = voq_of((depth + taken) % HOT_ROWS, (late + depth) % NUM_CLASSES);
           o = owner_of(v);
           for (int k = 0; k < depth; k++) put_frame(k % P, v, 0);
           wait_quiet();
-          if (gap == 0) begin
-            // restore the frames one cycle after the last dispatch, its fetch still out
-            for (int k = 0; k < taken; k++) put_disp(o, v, 0);
-            for (int k = taken - 1; k >= 0; k--) begin
-              rst_pending[v]++;
-              rst_todo.push_back(model_q[v][k]);
-              rst_at.push_back(0);
-            end
-          end else begin
-            for (int k = 0; k < taken; k++) put_disp(o, v, 0);
+          // nothing starts on the read path, so every dispatched frame is rewound
+          rd_block[o] = 1;
+          for (int k = 0; k < taken; k++) put_disp(o, v, 0);
+          if (late) begin
             wait_quiet();
-            rewind(o, taken);
+          end else begin
+            while (disp_todo[o].size() > 0 || drn_qm_disp_valid[o]) @(negedge clk);
           end
+          closing[o]    = 1;
+          close_wait[o] = 1;
+          for (int guard = 0; guard < 2000 && close_wait[o]; guard++) @(posedge clk);
+          `QM_CHECK(!close_wait[o], $sformatf("close of output %0d never acknowledged", o))
+          rd_block[o] = 0;
           wait_quiet();
-          check(model_q[v].size() == depth, $sformatf(
-                "restore left VOQ %0d with %0d frames", v, model_q[v].size()));
+          `QM_CHECK(model_q[v].size() == depth, $sformatf(
+                    "restore left VOQ %0d with %0d frames", v, model_q[v].size()))
           drain_voq(v);
           release_outstanding();
         end
       end
     end
-    hold_retire = 0;
   endtask
 
   task automatic case_back_to_back();
@@ -807,12 +938,12 @@ module tb;
       disp_gap_max[o]  = 0;
       for (int n = 0; n < 10; n++) put_disp(o, v, 0);
       wait_quiet();
-      check(disp_gap_max[o] == 2, $sformatf(
-            "back-to-back dispatches of VOQ %0d on output %0d spaced up to %0d cycles",
-            v,
-            o,
-            disp_gap_max[o]
-            ));
+      `QM_CHECK(disp_gap_max[o] == 2, $sformatf(
+                "back-to-back dispatches of VOQ %0d on output %0d spaced up to %0d cycles",
+                v,
+                o,
+                disp_gap_max[o]
+                ))
     end
   endtask
 
@@ -862,35 +993,55 @@ module tb;
     rst_n = 1'b1;
     wait_cycles(4);
 
+    $display("cycle %0d: only and splice", cyc);
     case_only_and_splice();
+    $display("cycle %0d: splice in flight", cyc);
     case_splice_in_flight();
+    $display("cycle %0d: two ports", cyc);
     case_two_ports();
+    $display("cycle %0d: restore", cyc);
     case_restore();
+    $display("cycle %0d: back to back", cyc);
     case_back_to_back();
+    $display("cycle %0d: random", cyc);
     case_random();
 
     // END OF TEST
-    check(all_empty(), "VOQs left non-empty in the model");
-    check(qm_nonempty == '0, "qm_nonempty not clear at the end");
-    check(enq_total == retire_total, $sformatf(
-          "%0d frames enqueued, %0d retired", enq_total, retire_total));
-    check(free_cells.size() == NUM_CELLS, $sformatf(
-          "%0d cells not returned", NUM_CELLS - free_cells.size()));
-    check(cov_only_and_splice > 0, "no dispatch of the only frame met a splice");
-    check(cov_splice_in_flight > 0, "no splice met a descriptor fetch in flight");
-    check(cov_splice_on_next > 0, "no splice onto the prefetched descriptor");
-    check(cov_two_ports > 0, "no two ports enqueued into one VOQ in one cycle");
-    check(cov_rst_empty > 0, "no restore into an empty VOQ");
-    check(cov_rst_nonempty > 0, "no restore into a non-empty VOQ");
-    check(cov_rst_cancel > 0, "no restore met a descriptor fetch in flight");
+    `QM_CHECK(all_empty(), "VOQs left non-empty in the model")
+    `QM_CHECK(qm_nonempty == '0, "qm_nonempty not clear at the end")
+    `QM_CHECK(enq_total == retire_total, $sformatf(
+              "%0d frames enqueued, %0d retired", enq_total, retire_total))
+    `QM_CHECK(cov_only_and_splice > 0, "no dispatch of the only frame met a splice")
+    `QM_CHECK(cov_splice_in_flight > 0, "no splice met a descriptor fetch in flight")
+    `QM_CHECK(cov_splice_on_next > 0, "no splice onto the prefetched descriptor")
+    `QM_CHECK(cov_two_ports > 0, "no two ports enqueued into one VOQ in one cycle")
+    `QM_CHECK(cov_rst_empty > 0, "no restore into an empty VOQ")
+    `QM_CHECK(cov_rst_nonempty > 0, "no restore into a non-empty VOQ")
+    begin
+      int guard;
+      guard = 0;
+      while (guard < 20000 && dis_owner.size() > 0) begin
+        @(posedge clk);
+        guard++;
+      end
+    end
+    `QM_CHECK(dis_owner.size() == 0, $sformatf(
+              "%0d cells of discarded frames never freed", dis_owner.size()))
+    `QM_CHECK(cells_checked > 0, "no cell read request checked")
+    `QM_CHECK(dis_total > 0, "no frame discarded")
+    wait_cycles(4);
+    `QM_CHECK(free_cells.size() == NUM_CELLS, $sformatf(
+              "%0d cells not returned", NUM_CELLS - free_cells.size()))
     $display("frames %0d enqueued, %0d restored; splice in flight %0d, on next %0d, two ports %0d",
              enq_total, restore_total, cov_splice_in_flight, cov_splice_on_next, cov_two_ports);
+    $display("cells checked %0d, discards %0d, cells reclaimed %0d, requests dropped in close %0d",
+             cells_checked, dis_total, freed_total, dropped_total);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     $finish;
   end
 
   initial begin
-    #4000000;
+    #1000000;
     $error("FAIL: time-out");
     $display("%0d passed, %0d failed", n_pass, n_fail + 1);
     $finish;
