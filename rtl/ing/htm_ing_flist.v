@@ -131,6 +131,11 @@ module htm_ing_flist (
   );
 
   // COUNTERS AND POINTERS
+  // The pop arrives late in the cycle, so both count steps are ready before it.
+  wire [LIST_W-1:0] flist_count_up = flist_count + 1'b1;
+  wire [LIST_W-1:0] flist_count_down = flist_count - 1'b1;
+  wire [LIST_W-1:0] flist_fresh_up = flist_fresh_q + 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flist_fresh_q      <= {LIST_W{1'b0}};
@@ -142,7 +147,7 @@ module htm_ing_flist (
     end else begin
       flist_rd_pending_q <= flist_ram_rd;
       if (fresh_pop) begin
-        flist_fresh_q <= flist_fresh_q + 1'b1;
+        flist_fresh_q <= flist_fresh_up;
       end
       if (flist_ram_wr) begin
         flist_wr_ptr_q <= flist_wr_ptr_q + 1'b1;
@@ -152,7 +157,11 @@ module htm_ing_flist (
       end
       flist_ram_count <= flist_ram_count + {{INDEX_W{1'b0}}, flist_ram_wr} -
           {{INDEX_W{1'b0}}, flist_ram_rd};
-      flist_count <= flist_count + {{INDEX_W{1'b0}}, flist_push} - {{INDEX_W{1'b0}}, flist_pop};
+      if (flist_push && !flist_pop) begin
+        flist_count <= flist_count_up;
+      end else if (flist_pop && !flist_push) begin
+        flist_count <= flist_count_down;
+      end
     end
   end
 

@@ -99,7 +99,7 @@ module htm_ing_free (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          src_ready_q[s] <= 1'b0;
+          src_ready_q[s] <= 1'b1;
         end else begin
           src_ready_q[s] <= (src_count_next < SKID_LIMIT);
         end

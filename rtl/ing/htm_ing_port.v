@@ -171,11 +171,15 @@ module htm_ing_port (
 
   // CELL FIFO
   // The data sits in a RAM read every cycle at the head, so the word popped in
-  // one cycle is on the RAM output, and on the write bus, in the next.
+  // one cycle is on the RAM output, and on the write bus, in the next. The head
+  // entry's metadata is held in a register of its own to keep the FIFO read
+  // mux off the allocation path.
   wire cf_pop;
-  wire cf_empty;
-  wire [CF_CNT_W-1:0] cf_count;
-  wire [CF_META_W-1:0] cf_head;
+  wire cf_tail_empty;
+  wire [CF_META_W-1:0] cf_tail_head;
+  reg cf_head_valid_q;
+  reg [CF_META_W-1:0] cf_head_q;
+  reg [CF_CNT_W-1:0] cf_level_q;  // entries, head included
   reg [CF_PTR_W-1:0] cf_wr_ptr_q;
   reg [CF_PTR_W-1:0] cf_rd_ptr_q;
 
@@ -190,20 +194,43 @@ module htm_ing_port (
     seg_cell_sop
   };
 
+  wire cf_head_load = !cf_head_valid_q || cf_pop;
+  wire cf_bypass = !cf_head_valid_q && cf_tail_empty;
+  wire cf_tail_push = seg_cell_valid && !cf_bypass;
+  wire cf_tail_pop = cf_head_load && !cf_tail_empty;
+
   htm_fifo #(
       .WIDTH(CF_META_W),
       .DEPTH(CF_DEPTH)
   ) u_cf_meta (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (seg_cell_valid),
+      .push     (cf_tail_push),
       .push_data(cf_push_meta),
-      .pop      (cf_pop),
-      .pop_data (cf_head),
-      .empty    (cf_empty),
+      .pop      (cf_tail_pop),
+      .pop_data (cf_tail_head),
+      .empty    (cf_tail_empty),
       .full     (port_cf_full),
-      .count    (cf_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the level below counts the head too
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_head_valid_q <= 1'b0;
+      cf_head_q       <= {CF_META_W{1'b0}};
+      cf_level_q      <= {CF_CNT_W{1'b0}};
+    end else begin
+      if (cf_head_load) begin
+        cf_head_valid_q <= !cf_tail_empty || (cf_bypass && seg_cell_valid);
+        cf_head_q       <= cf_tail_empty ? cf_push_meta : cf_tail_head;
+      end
+      cf_level_q <= cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, seg_cell_valid} -
+          {{(CF_CNT_W - 1) {1'b0}}, cf_pop};
+    end
+  end
 
   htm_ram_1r1w #(
       .DEPTH(CF_DEPTH),
@@ -213,7 +240,7 @@ module htm_ing_port (
       .wr_en  (seg_cell_valid),
       .wr_addr(cf_wr_ptr_q),
       .wr_data(seg_cell_data),
-      .rd_en  (!cf_empty),
+      .rd_en  (cf_head_valid_q),
       .rd_addr(cf_rd_ptr_q),
       .rd_data(port_wr_data)
   );
@@ -232,23 +259,24 @@ module htm_ing_port (
     end
   end
 
-  assign port_cf_push = seg_cell_valid;
+  assign port_cf_push = cf_tail_push;
 
   // HEAD ENTRY
-  wire h_valid = !cf_empty;
-  wire h_sop = cf_head[CF_SOP_BIT];
-  wire h_eop = cf_head[CF_EOP_BIT];
-  wire h_store = cf_head[CF_STORE_BIT];
-  wire h_late = cf_head[CF_LATE_BIT];
-  wire [REASON_W-1:0] h_reason = cf_head[CF_REASON_LSB+:REASON_W];
-  wire [CBYTES_W-1:0] h_bytes = cf_head[CF_BYTES_LSB+:CBYTES_W];
-  wire [CLASS_W-1:0] h_class = cf_head[CF_CLASS_LSB+:CLASS_W];
-  wire [ROW_W-1:0] h_row = cf_head[CF_ROW_LSB+:ROW_W];
+  wire h_valid = cf_head_valid_q;
+  wire h_sop = cf_head_q[CF_SOP_BIT];
+  wire h_eop = cf_head_q[CF_EOP_BIT];
+  wire h_store = cf_head_q[CF_STORE_BIT];
+  wire h_late = cf_head_q[CF_LATE_BIT];
+  wire [REASON_W-1:0] h_reason = cf_head_q[CF_REASON_LSB+:REASON_W];
+  wire [CBYTES_W-1:0] h_bytes = cf_head_q[CF_BYTES_LSB+:CBYTES_W];
+  wire [CLASS_W-1:0] h_class = cf_head_q[CF_CLASS_LSB+:CLASS_W];
+  wire [ROW_W-1:0] h_row = cf_head_q[CF_ROW_LSB+:ROW_W];
 
   // FRAME STATE
   reg fr_drop_q;
   reg [REASON_W-1:0] fr_reason_q;
-  reg [CCNT_W-1:0] fr_cells_q;
+  reg fr_one_q;  // one cell of the frame stored
+  reg fr_many_q;  // two or more stored
   reg [LEN_W-1:0] fr_bytes_q;
   reg [CELL_W-1:0] fr_first_q;
   reg [CELL_W-1:0] fr_second_q;
@@ -256,11 +284,10 @@ module htm_ing_port (
   reg [CELL_W-1:0] fr_prev2_q;  // the one before
 
   wire fr_dropping = fr_drop_q && !h_sop;
-  wire [CCNT_W-1:0] fr_cells = h_sop ? {CCNT_W{1'b0}} : fr_cells_q;
   wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} : fr_bytes_q;
-  wire fr_none = (fr_cells == {CCNT_W{1'b0}});
-  wire fr_one = (fr_cells == 1);
-  wire fr_need_link = !fr_none && !fr_one;
+  wire fr_none = h_sop || (!fr_one_q && !fr_many_q);
+  wire fr_one = !h_sop && fr_one_q;
+  wire fr_need_link = !h_sop && fr_many_q;
 
   // OWNED PAIR
   // The write bus is registered, so the choice made now is for pair (p + t + 1).
@@ -287,9 +314,9 @@ module htm_ing_port (
   wire eq_full;
   wire lq_room = !fr_need_link || !lq_full;
   wire eq_room = !h_sop || !eq_full;
-  wire skip = own_low && (cf_count < SKIP_LEVEL);
+  wire skip = own_low && (cf_level_q < SKIP_LEVEL);
   wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && !skip;
-  wire nobuf = (cf_count >= NOBUF_LEVEL);
+  wire nobuf = (cf_level_q >= NOBUF_LEVEL);
 
   // DECISION
   wire try = h_valid && !fr_dropping && h_store && admit && !h_late;
@@ -315,7 +342,8 @@ module htm_ing_port (
     if (!rst_n) begin
       fr_drop_q   <= 1'b0;
       fr_reason_q <= {REASON_W{1'b0}};
-      fr_cells_q  <= {CCNT_W{1'b0}};
+      fr_one_q    <= 1'b0;
+      fr_many_q   <= 1'b0;
       fr_bytes_q  <= {LEN_W{1'b0}};
       fr_first_q  <= {CELL_W{1'b0}};
       fr_second_q <= {CELL_W{1'b0}};
@@ -323,7 +351,8 @@ module htm_ing_port (
       fr_prev2_q  <= {CELL_W{1'b0}};
     end else if (cf_pop) begin
       fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
-      fr_cells_q <= fr_cells + {{(CCNT_W - 1) {1'b0}}, al_store};
+      fr_one_q   <= al_store ? fr_none : fr_one;
+      fr_many_q  <= fr_need_link || (al_store && fr_one);
       fr_bytes_q <= fr_bytes + (al_store ? {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes} : {LEN_W{1'b0}});
       if (al_new_drop) begin
         fr_reason_q <= al_reason;
