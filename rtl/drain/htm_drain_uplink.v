@@ -180,15 +180,15 @@ module htm_drain_uplink (
   wire [SEQ_W-1:0] lst_tail_seq;
   wire [LCNT_W-1:0] lst_count;
   wire [LCNT_W-1:0] lst_unstarted;
-  // The uplink needs no per-entry view of its list.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire lst_in_progress;
   wire lst_oldest_valid;
   wire [SEQ_W-1:0] lst_oldest_seq;
   wire [WIRE_W-1:0] lst_oldest_wire;
   wire [REL_W-1:0] lst_oldest_latest;
   wire [REL_W-1:0] lst_pend_wire;
   wire [NUM_CLASSES-1:0] lst_class_mask;
+  // The uplink needs no per-entry view of its list.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lst_in_progress;
   wire [(1<<SEQ_W)-1:0] lst_entry_valid;
   wire [(1<<SEQ_W)*VOQ_W-1:0] lst_entry_voq;
   wire [(1<<SEQ_W)-1:0] lst_entry_unstarted;
@@ -250,6 +250,7 @@ module htm_drain_uplink (
     end
   end
 
+  // CONTEXT STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upl_state_q <= ST_IDLE;
