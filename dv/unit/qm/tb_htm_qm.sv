@@ -264,9 +264,17 @@ module tb;
   int cov_splice_in_flight = 0;
   int cov_splice_on_next = 0;
   int cov_two_ports = 0;
+  int cov_forward = 0;
   int cov_rst_empty = 0;
   int cov_rst_nonempty = 0;
   int cov_disp_and_rst = 0;
+
+  // A fetch served from a queued frame-link write
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fwd_cov
+    always @(posedge clk) begin
+      if (dut.u_table.u_flink.g_bank[b].u_bank.fwd_hit_q) cov_forward++;
+    end
+  end
 
   // VIEW HISTORY
   bit snap_hv[VIEW_LAG+1][O][NUM_CLASSES];
@@ -851,19 +859,23 @@ module tb;
     end
   endtask
 
+  // Splices from two cycles before to three cycles after a dequeue. A splice just before the
+  // dequeue leaves its link write queued when the new head's fetch reads the same entry.
   task automatic case_splice_in_flight();
     for (int depth = 1; depth <= 3; depth++) begin
-      for (int d = 0; d < 4; d++) begin
+      for (int d = -2; d < 4; d++) begin
         int v;
         int o;
         int p;
         int t;
-        v = voq_of((depth + d) % HOT_ROWS, (depth * 3 + d) % NUM_CLASSES);
+        int lane;
+        v = voq_of((depth + d + 2) % HOT_ROWS, (depth * 3 + d + 2) % NUM_CLASSES);
         o = owner_of(v);
         for (int k = 0; k <= depth; k++) put_frame(k % P, v, 0);
         wait_quiet();
-        t = slot_at(cyc + 3, o % 2);
-        p = ((o + d) % 2 == 0) ? 2 * (d % (P / 2)) : 2 * (d % (P / 2)) + 1;
+        t = slot_at(cyc + 5, o % 2);
+        lane = (d + 2) % (P / 2);
+        p = (((o + d) % 2 + 2) % 2 == 0) ? 2 * lane : 2 * lane + 1;
         put_disp(o, v, t);
         put_frame(p, v, t + d);
         wait_quiet();
@@ -1015,6 +1027,7 @@ module tb;
     `QM_CHECK(cov_splice_in_flight > 0, "no splice met a descriptor fetch in flight")
     `QM_CHECK(cov_splice_on_next > 0, "no splice onto the prefetched descriptor")
     `QM_CHECK(cov_two_ports > 0, "no two ports enqueued into one VOQ in one cycle")
+    `QM_CHECK(cov_forward > 0, "no fetch was forwarded from a queued link write")
     `QM_CHECK(cov_rst_empty > 0, "no restore into an empty VOQ")
     `QM_CHECK(cov_rst_nonempty > 0, "no restore into a non-empty VOQ")
     begin
@@ -1032,8 +1045,10 @@ module tb;
     wait_cycles(4);
     `QM_CHECK(free_cells.size() == NUM_CELLS, $sformatf(
               "%0d cells not returned", NUM_CELLS - free_cells.size()))
-    $display("frames %0d enqueued, %0d restored; splice in flight %0d, on next %0d, two ports %0d",
-             enq_total, restore_total, cov_splice_in_flight, cov_splice_on_next, cov_two_ports);
+    $display(
+        "frames %0d enqueued, %0d restored; splice in flight %0d, on next %0d, two ports %0d, forwarded %0d",
+        enq_total, restore_total, cov_splice_in_flight, cov_splice_on_next, cov_two_ports,
+        cov_forward);
     $display("cells checked %0d, discards %0d, cells reclaimed %0d, requests dropped in close %0d",
              cells_checked, dis_total, freed_total, dropped_total);
     $display("%0d passed, %0d failed", n_pass, n_fail);
