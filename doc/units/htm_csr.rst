@@ -24,11 +24,13 @@ APB timing
 
 Every transfer completes with zero wait states. The address is decoded in the
 setup phase and the result is registered, together with ``PADDR[15:2]``,
-``PWRITE``, ``PWDATA`` and ``PSTRB``. In the access phase ``PRDATA`` is a mux
-of flops selected by those registers, and writes take effect at the end of
-the access cycle. There is no path from an APB input to ``PRDATA`` or
-``PSLVERR``. This relies on the master holding the address and data from
-setup into access, which the bound checker asserts.
+``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup
+phase. The next cycle is taken as the access phase, because ``PREADY`` is
+high outside reset. ``PRDATA`` is then a mux of flops selected by those
+registers, and writes take effect at the end of the access cycle. No APB
+input reaches ``PRDATA``, ``PSLVERR`` or any register other than the decode
+flops. This relies on the master following a setup phase with its access
+phase and holding the address and data, which the bound checker asserts.
 
 ``PREADY`` is the synchronized reset itself. It is low for the whole reset
 period and high in the first cycle after it, which no flop reset by that
@@ -37,10 +39,10 @@ ignored. ``PSLVERR`` and ``PRDATA`` are driven only in the cycle after a
 setup phase and are zero otherwise.
 
 The decode flops have no reset and load in every cycle. A transfer whose
-setup phase fell in the reset period and which waits in its access phase
-completes in the first cycle after reset. Its write is applied, but it
-returns zero read data and no error, because its setup phase was not seen
-as one. A master that starts transfers only after reset never meets this.
+setup phase fell in the last cycle of the reset period completes normally
+in the first cycle after it. One that waited longer in its access phase
+completes in that cycle without effect, with zero read data and no error.
+A master that starts transfers only after reset never meets this.
 
 Decode
 ------
@@ -97,16 +99,17 @@ is a flop of the OR of ``ERR_STATUS`` and ``ERR_ENABLE``.
 Counters
 --------
 
-Counters count the event inputs directly, so a read returns the value before
-the increment of its own access cycle. A ``CTRL.COUNTER_CLEAR`` write clears
-every counter at the end of its access cycle and the increments of that
-cycle are lost. ``DUP_ROW`` adds the number of uplinks flagged in a cycle.
+The event inputs are registered once, and the counters take them in the
+next cycle. A read returns the value before the increment of its own access
+cycle. A ``CTRL.COUNTER_CLEAR`` write clears every counter at the end of its
+access cycle and the increments of that cycle are lost. ``DUP_ROW`` adds the
+number of uplinks flagged in a cycle.
 
-Each byte counter is a low and a high word, with the carry of the low-word
-add going into the high word in the same cycle. One holding register serves
-all byte counters. A read of any ``RX_BYTES_LO`` or ``TX_BYTES_LO`` loads it
-with the high word of that counter, and a read of any ``*_BYTES_HI`` returns
-it. Software must read a low word and then its high word without another
+Each byte counter is a low and a high word. The carry of the low-word add is
+registered and goes into the high word one cycle later, so no cycle holds a
+64-bit add. One holding register serves all byte counters. A read of any
+``RX_BYTES_LO`` or ``TX_BYTES_LO`` loads it with the high word of that counter
+plus any carry still pending, and a read of any ``*_BYTES_HI`` returns it. Software must read a low word and then its high word without another
 low-word read in between.
 
 Shadow storage
@@ -132,8 +135,9 @@ ones, writes every register three times with random data and byte lanes and
 reads all back, and checks every ``csr_*`` bus field against the model. It
 exercises pending refusals, done pulses in the cycle of a ``COMMIT`` write,
 refused and accepted threshold commits, counters with random events in every
-cycle, clears, the holding register across a carry into the high word, the
-error bits and ``irq``, and a second reset with everything checked again.
+cycle, clears, the holding register with a low-word read in each cycle around
+a carry into the high word, the error bits and ``irq``, and a second reset
+with everything checked again.
 
 ==========================================  =========  ===========================
 build                                       tool       result
@@ -146,6 +150,7 @@ build                                       tool       result
 
 Planted faults (no pending refusal, hold register from the wrong counter,
 done winning over a new request, no counter clear, remap lane merge, refusal
-with zero ``MIN_SHARED``, running sum blind to ``LOSSLESS`` writes) were each
-caught. The register-map test of the top-level testbench, which is written
+with zero ``MIN_SHARED``, running sum blind to ``LOSSLESS`` writes, pending
+carry left out of the holding register, events counted without their register
+stage) were each caught. The register-map test of the top-level testbench, which is written
 separately from the specification, passed its 8,443 checks on seed 1.

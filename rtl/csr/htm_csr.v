@@ -301,8 +301,7 @@ module htm_csr (
   assign setup_tbl[TBL_REMAP] = in_rmp;
   assign setup_tbl[TBL_THR]   = (in_glb && glb_thr) || in_thr;
 
-  // Plain flops, loaded every cycle, so that a write held in its access phase through reset
-  // still lands in the first cycle after it.
+  // Plain flops, loaded every cycle.
   reg                dec_access_q;
   reg [  ADDR_W-1:0] dec_addr_q;
   reg                dec_write_q;
@@ -329,7 +328,9 @@ module htm_csr (
   reg [2:0] pending_q;
   reg thr_refuse_q;
 
-  wire apb_access = PSEL && PENABLE;  // every flop it feeds is held in reset while PREADY is low
+  // The access phase is the cycle after the setup phase, as PREADY is high outside reset. State
+  // changes take it from the registered setup so that no APB input reaches a counter or register.
+  wire apb_access = dec_access_q;
   wire [5:0] acc_glb = dec_addr_q[5:0];
   wire [CLASS_W-1:0] acc_class = dec_addr_q[5:3];
   wire [2:0] acc_cls_reg = dec_addr_q[2:0];

@@ -79,11 +79,56 @@ module htm_csr_cnt (
   genvar gp, gr;
   integer k;
 
+  // EVENT REGISTERS
+  // Events are counted one cycle after they arrive, which keeps the byte-counter adds whole
+  // cycles long.
+  reg [P-1:0] ev_rx_frame_q;
+  reg [P*LEN_W-1:0] ev_rx_bytes_q;
+  reg [P*NUM_DROPS-1:0] ev_drop_q;
+  reg [P-1:0] ev_xoff_rise_q;
+  reg [O-1:0] ev_tx_frame_q;
+  reg [O*TXB_W-1:0] ev_tx_bytes_q;
+  reg [O-1:0] ev_trunc_q;
+  reg [O-1:0] ev_rewind_q;
+  reg ev_starved_q;
+  reg ev_commit_q;
+  reg [P-1:0] ev_dup_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_rx_frame_q  <= {P{1'b0}};
+      ev_rx_bytes_q  <= {(P * LEN_W) {1'b0}};
+      ev_drop_q      <= {(P * NUM_DROPS) {1'b0}};
+      ev_xoff_rise_q <= {P{1'b0}};
+      ev_tx_frame_q  <= {O{1'b0}};
+      ev_tx_bytes_q  <= {(O * TXB_W) {1'b0}};
+      ev_trunc_q     <= {O{1'b0}};
+      ev_rewind_q    <= {O{1'b0}};
+      ev_starved_q   <= 1'b0;
+      ev_commit_q    <= 1'b0;
+      ev_dup_row_q   <= {P{1'b0}};
+    end else begin
+      ev_rx_frame_q  <= ing_ev_rx_frame;
+      ev_rx_bytes_q  <= ing_ev_rx_bytes;
+      ev_drop_q      <= ing_ev_drop;
+      ev_xoff_rise_q <= adm_ev_xoff_rise;
+      ev_tx_frame_q  <= rd_ev_tx_frame;
+      ev_tx_bytes_q  <= rd_ev_tx_bytes;
+      ev_trunc_q     <= rd_ev_trunc;
+      ev_rewind_q    <= drn_ev_rewind;
+      ev_starved_q   <= drn_ev_starved;
+      ev_commit_q    <= sched_ev_commit;
+      ev_dup_row_q   <= sched_ev_dup_row;
+    end
+  end
+
   wire [PORT_SLOTS*PORT_REGS*WORD_W-1:0] port_view;
   wire [OUT_SLOTS*OUT_REGS*WORD_W-1:0] out_view;
   wire [GLB_REGS*WORD_W-1:0] glb_view;
   wire [PORT_SLOTS*WORD_W-1:0] port_bytes_hi;
   wire [OUT_SLOTS*WORD_W-1:0] out_bytes_hi;
+  wire [PORT_SLOTS-1:0] port_carry;
+  wire [OUT_SLOTS-1:0] out_carry;
 
   // PORT COUNTERS
   generate
@@ -92,29 +137,34 @@ module htm_csr_cnt (
         reg [WORD_W-1:0] rx_frames_q;
         reg [WORD_W-1:0] rx_bytes_lo_q;
         reg [WORD_W-1:0] rx_bytes_hi_q;
+        reg rx_carry_q;  // carry of the low word, added to the high word a cycle later
         reg [WORD_W-1:0] xoff_events_q;
         reg [NUM_DROPS*WORD_W-1:0] drop_q;
         wire [WORD_W:0] rx_bytes_sum = {1'b0, rx_bytes_lo_q} +
-            {{(WORD_W + 1 - LEN_W) {1'b0}}, ing_ev_rx_bytes[gp*LEN_W+:LEN_W]};
+            {{(WORD_W + 1 - LEN_W) {1'b0}}, ev_rx_bytes_q[gp*LEN_W+:LEN_W]};
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             rx_frames_q   <= {WORD_W{1'b0}};
             rx_bytes_lo_q <= {WORD_W{1'b0}};
             rx_bytes_hi_q <= {WORD_W{1'b0}};
+            rx_carry_q    <= 1'b0;
             xoff_events_q <= {WORD_W{1'b0}};
           end else if (cnt_clear) begin
             rx_frames_q   <= {WORD_W{1'b0}};
             rx_bytes_lo_q <= {WORD_W{1'b0}};
             rx_bytes_hi_q <= {WORD_W{1'b0}};
+            rx_carry_q    <= 1'b0;
             xoff_events_q <= {WORD_W{1'b0}};
           end else begin
-            if (ing_ev_rx_frame[gp]) begin
+            rx_bytes_hi_q <= rx_bytes_hi_q + {{(WORD_W - 1) {1'b0}}, rx_carry_q};
+            rx_carry_q    <= 1'b0;
+            if (ev_rx_frame_q[gp]) begin
               rx_frames_q   <= rx_frames_q + 1'b1;
               rx_bytes_lo_q <= rx_bytes_sum[WORD_W-1:0];
-              rx_bytes_hi_q <= rx_bytes_hi_q + {{(WORD_W - 1) {1'b0}}, rx_bytes_sum[WORD_W]};
+              rx_carry_q    <= rx_bytes_sum[WORD_W];
             end
-            if (adm_ev_xoff_rise[gp]) begin
+            if (ev_xoff_rise_q[gp]) begin
               xoff_events_q <= xoff_events_q + 1'b1;
             end
           end
@@ -126,7 +176,7 @@ module htm_csr_cnt (
               drop_q[gr*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
             end else if (cnt_clear) begin
               drop_q[gr*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-            end else if (ing_ev_drop[gp*NUM_DROPS+gr]) begin
+            end else if (ev_drop_q[gp*NUM_DROPS+gr]) begin
               drop_q[gr*WORD_W+:WORD_W] <= drop_q[gr*WORD_W+:WORD_W] + 1'b1;
             end
           end
@@ -139,9 +189,11 @@ module htm_csr_cnt (
         assign port_view[(gp*PORT_REGS+REG_XOFF_EVENTS)*WORD_W+:WORD_W] = xoff_events_q;
         assign port_view[(gp*PORT_REGS+REG_XOFF_EVENTS+1)*WORD_W+:(PORT_REGS-REG_XOFF_EVENTS-1)*WORD_W] = {((PORT_REGS - REG_XOFF_EVENTS - 1) * WORD_W) {1'b0}};
         assign port_bytes_hi[gp*WORD_W+:WORD_W] = rx_bytes_hi_q;
+        assign port_carry[gp] = rx_carry_q;
       end else begin : g_none
         assign port_view[gp*PORT_REGS*WORD_W+:PORT_REGS*WORD_W] = {(PORT_REGS * WORD_W) {1'b0}};
         assign port_bytes_hi[gp*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+        assign port_carry[gp] = 1'b0;
       end
     end
   endgenerate
@@ -153,34 +205,38 @@ module htm_csr_cnt (
         reg [WORD_W-1:0] tx_frames_q;
         reg [WORD_W-1:0] tx_bytes_lo_q;
         reg [WORD_W-1:0] tx_bytes_hi_q;
+        reg tx_carry_q;
         reg [WORD_W-1:0] truncated_q;
         reg [WORD_W-1:0] rewound_q;
         wire [WORD_W:0] tx_bytes_sum = {1'b0, tx_bytes_lo_q} +
-            {{(WORD_W + 1 - TXB_W) {1'b0}}, rd_ev_tx_bytes[gp*TXB_W+:TXB_W]};
+            {{(WORD_W + 1 - TXB_W) {1'b0}}, ev_tx_bytes_q[gp*TXB_W+:TXB_W]};
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             tx_frames_q   <= {WORD_W{1'b0}};
             tx_bytes_lo_q <= {WORD_W{1'b0}};
             tx_bytes_hi_q <= {WORD_W{1'b0}};
+            tx_carry_q    <= 1'b0;
             truncated_q   <= {WORD_W{1'b0}};
             rewound_q     <= {WORD_W{1'b0}};
           end else if (cnt_clear) begin
             tx_frames_q   <= {WORD_W{1'b0}};
             tx_bytes_lo_q <= {WORD_W{1'b0}};
             tx_bytes_hi_q <= {WORD_W{1'b0}};
+            tx_carry_q    <= 1'b0;
             truncated_q   <= {WORD_W{1'b0}};
             rewound_q     <= {WORD_W{1'b0}};
           end else begin
-            if (rd_ev_tx_frame[gp]) begin
+            if (ev_tx_frame_q[gp]) begin
               tx_frames_q <= tx_frames_q + 1'b1;
             end
             tx_bytes_lo_q <= tx_bytes_sum[WORD_W-1:0];
-            tx_bytes_hi_q <= tx_bytes_hi_q + {{(WORD_W - 1) {1'b0}}, tx_bytes_sum[WORD_W]};
-            if (rd_ev_trunc[gp]) begin
+            tx_carry_q    <= tx_bytes_sum[WORD_W];
+            tx_bytes_hi_q <= tx_bytes_hi_q + {{(WORD_W - 1) {1'b0}}, tx_carry_q};
+            if (ev_trunc_q[gp]) begin
               truncated_q <= truncated_q + 1'b1;
             end
-            if (drn_ev_rewind[gp]) begin
+            if (ev_rewind_q[gp]) begin
               rewound_q <= rewound_q + 1'b1;
             end
           end
@@ -193,9 +249,11 @@ module htm_csr_cnt (
         assign out_view[(gp*OUT_REGS+REG_REWOUND)*WORD_W+:WORD_W] = rewound_q;
         assign out_view[(gp*OUT_REGS+REG_REWOUND+1)*WORD_W+:(OUT_REGS-REG_REWOUND-1)*WORD_W] = {((OUT_REGS - REG_REWOUND - 1) * WORD_W) {1'b0}};
         assign out_bytes_hi[gp*WORD_W+:WORD_W] = tx_bytes_hi_q;
+        assign out_carry[gp] = tx_carry_q;
       end else begin : g_none
         assign out_view[gp*OUT_REGS*WORD_W+:OUT_REGS*WORD_W] = {(OUT_REGS * WORD_W) {1'b0}};
         assign out_bytes_hi[gp*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+        assign out_carry[gp] = 1'b0;
       end
     end
   endgenerate
@@ -214,7 +272,7 @@ module htm_csr_cnt (
   always @(*) begin
     dup_level = {(TREE_N * DUP_W) {1'b0}};
     for (k = 0; k < P; k = k + 1) begin
-      dup_level[k*DUP_W] = sched_ev_dup_row[k];
+      dup_level[k*DUP_W] = ev_dup_row_q[k];
     end
     for (width = TREE_N / 2; width >= 1; width = width / 2) begin
       for (k = 0; k < width; k = k + 1) begin
@@ -234,11 +292,11 @@ module htm_csr_cnt (
       dup_row_q <= {WORD_W{1'b0}};
       starved_q <= {WORD_W{1'b0}};
     end else begin
-      if (sched_ev_commit) begin
+      if (ev_commit_q) begin
         commits_q <= commits_q + 1'b1;
       end
       dup_row_q <= dup_row_q + {{(WORD_W - DUP_W) {1'b0}}, dup_row_count};
-      if (drn_ev_starved) begin
+      if (ev_starved_q) begin
         starved_q <= starved_q + 1'b1;
       end
     end
@@ -267,7 +325,7 @@ module htm_csr_cnt (
 
   // HOLDING REGISTER
   // One register serves every byte counter. A low-word read loads it and the high-word read of
-  // any byte counter returns it.
+  // any byte counter returns it. The load adds the carry that the high word has not yet taken.
   reg [WORD_W-1:0] hold_q;
   wire rd_is_lo = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_LO) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_LO) : 1'b0;
   wire rd_is_hi = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_HI) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_HI) : 1'b0;
@@ -276,7 +334,8 @@ module htm_csr_cnt (
     if (!rst_n) begin
       hold_q <= {WORD_W{1'b0}};
     end else if (cnt_rd_access && rd_is_lo) begin
-      hold_q <= rd_in_ports ? rd_port_hi : rd_out_hi;
+      hold_q <= (rd_in_ports ? rd_port_hi : rd_out_hi) +
+          {{(WORD_W - 1) {1'b0}}, rd_in_ports ? port_carry[rd_port] : out_carry[rd_out]};
     end
   end
 
