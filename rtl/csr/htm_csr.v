@@ -301,7 +301,8 @@ module htm_csr (
   assign setup_tbl[TBL_REMAP] = in_rmp;
   assign setup_tbl[TBL_THR]   = (in_glb && glb_thr) || in_thr;
 
-  // Plain flops, loaded every cycle.
+  // Plain flops, loaded in every cycle, reset included, so that a setup phase in the last cycle
+  // of reset is followed by its access phase in the first cycle after it.
   reg                dec_access_q;
   reg [  ADDR_W-1:0] dec_addr_q;
   reg                dec_write_q;
