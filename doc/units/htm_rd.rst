@@ -154,6 +154,7 @@ property                  rule
 ========================  ======================================================
 a_no_read_in_write_cycle  no read names a bank in ``ing_bank_wr_mask``
 a_one_read_per_lane       an output lane is named by at most one read a cycle
+a_urgent_first            a lane with an urgent offer grants an urgent offer
 a_beat_held               a beat holds until it transfers
 a_keep_contiguous         ``tkeep`` runs from byte 0 without gaps
 a_inner_beat_full         every beat but the last carries 32 bytes
@@ -183,6 +184,7 @@ has these phases:
 
 * single frames on one output,
 * random traffic on every output with random backpressure,
+* frees taken in 5% of the cycles, so the free queue holds the egress back,
 * one bank written in every cycle for 400 cycles while the reads of one
   output go on (hold and overtaking checked when ports equal bank pairs),
 * twelve 9,216-byte frames streamed on one output beside random traffic,
@@ -194,16 +196,22 @@ and the event counts must match. The test prints ``N passed, N failed``.
 ==========================  ====  ==========  ==============  ======  ======
 ports, dests, cells, banks  seed  simulators  frames, closes  stream  result
 ==========================  ====  ==========  ==============  ======  ======
-8, 64, 32768, 16            1     both        1820, 85        1.00    pass
-8, 64, 32768, 16            2     both        1760, 79        1.00    pass
-16, 64, 4096, 32            3     both        1863, 133       1.00    pass
-4, 16, 4096, 16             4     both        1689, 79        1.00    pass
+8, 64, 32768, 16            1     both        1944, 104       1.00    pass
+8, 64, 32768, 16            2     both        1817, 90        1.00    pass
+16, 64, 4096, 32            3     both        1962, 117       1.00    pass
+4, 16, 4096, 16             4     both        1790, 75        1.00    pass
+8, 64, 32768, 16            3-6   first       about 1,900     1.00    pass
+12, 128, 32768, 32          3-6   first       about 1,900     1.00    pass
+16, 64, 32768, 32           3-6   first       about 1,900     1.00    pass
 ==========================  ====  ==========  ==============  ======  ======
 
-Frames and closes are from the first simulator. Stream is the beats a cycle
+The first four rows are the unit's entries in the test list. Frames and closes
+are from the first simulator. Stream is the beats a cycle
 on the streaming output, from its first beat to its last. Lint was run at the
 default build and at 16 ports, 4,096 cells and 32 banks. Synthesis has not
-been run on the unit. A reset in mid-traffic is not part of the unit test.
+been run on the unit. A reset in mid-traffic is not part of the unit test. The
+priority of urgent reads is checked by the bound checker, but no test measures
+what it gains.
 
 Boundary notes
 --------------

@@ -33,7 +33,11 @@ module htm_rd_sva (
     drn_close_req,
     qm_close_ack,
     rd_close_ack,
-    rd_ev_tx_bytes
+    rd_ev_tx_bytes,
+    rd_offer_valid,
+    rd_offer_urgent,
+    rd_offer_out,
+    rd_issue
 );
 
   parameter NUM_PORTS = 8;
@@ -83,6 +87,10 @@ module htm_rd_sva (
   input wire [O-1:0] qm_close_ack;
   input wire [O-1:0] rd_close_ack;
   input wire [O*BYTES_W-1:0] rd_ev_tx_bytes;
+  input wire [B-1:0] rd_offer_valid;
+  input wire [B-1:0] rd_offer_urgent;
+  input wire [B*OUT_W-1:0] rd_offer_out;
+  input wire [B-1:0] rd_issue;
 
   // STREAMS OF ALL OUTPUTS
   wire [O*BEAT_W-1:0] sva_tdata = {pkt_axis_tdata, m_axis_tdata};
@@ -93,13 +101,18 @@ module htm_rd_sva (
   wire [O-1:0] sva_tready = {pkt_axis_tready, m_axis_tready};
 
   logic [O*B-1:0] sva_lane_hits;
+  logic [O*B-1:0] sva_lane_urgent;
 
   always_comb begin
-    sva_lane_hits = '0;
+    sva_lane_hits   = '0;
+    sva_lane_urgent = '0;
     for (int b = 0; b < B; b++) begin
       for (int o = 0; o < O; o++) begin
         if (rd_buf_rd_valid[b] && rd_buf_rd_out[b*OUT_W+:OUT_W] == OUT_W'(o)) begin
           sva_lane_hits[o*B+b] = 1'b1;
+        end
+        if (rd_offer_valid[b] && rd_offer_urgent[b] && rd_offer_out[b*OUT_W+:OUT_W] == OUT_W'(o)) begin
+          sva_lane_urgent[o*B+b] = 1'b1;
         end
       end
     end
@@ -117,6 +130,10 @@ module htm_rd_sva (
 
       a_one_read_per_lane :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sva_lane_hits[go*B+:B]));
+
+      a_urgent_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (|sva_lane_urgent[go*B+:B]) |-> (|(sva_lane_urgent[go*B+:B] & rd_issue)));
 
       // EGRESS STREAM
       // Held beats are compared with a registered copy because $stable on these generate-local

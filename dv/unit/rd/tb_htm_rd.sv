@@ -1069,6 +1069,14 @@ module tb;
     gen_rate = 0;
     wait_idle("random");
 
+    // frees taken rarely, so the free queue fills and holds the egress back
+    gen_rate  = 60;
+    free_pct  = 5;
+    ready_pct = 90;
+    run_cycles(PHASE_CYCLES / 3);
+    gen_rate = 0;
+    wait_idle("slow frees");
+
     // one bank held by writes while later reads of the same output go ahead
     gen_out   = 0;
     gen_rate  = 300;
