@@ -246,6 +246,10 @@ buf_rd_ret_tag              O x ROB_W
 buf_rd_ret_data             O x 512
 ==========================  ===========  =========================================================
 
+The read requests are combinational from the same cycle's
+``ing_bank_wr_mask``, because ``htm_buf`` performs the reads and the writes of
+one cycle together. This path (ingress write flops, mask decode, bank offer,
+lane arbitration, ``htm_buf`` input flops) is the longest across a boundary.
 Data returns ``BUF_RD_LAT`` cycles after the read is issued. ``htm_rd`` names
 each output in at most one read a cycle, because the read crossbar has one
 512-bit lane per output.
