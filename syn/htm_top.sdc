@@ -24,8 +24,14 @@ set_input_delay -min $in_min -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
-# Before placement the reset net is one unbuffered wire, so only data pins are timed.
+# RESETS
+# Before placement the reset tree is one unbuffered net, so only data pins are timed.
+# Layout sets HTM_TIME_RESETS to 1 once the tree is buffered.
 set_false_path -from [get_ports rst_n]
+if {![info exists ::env(HTM_TIME_RESETS)] || $::env(HTM_TIME_RESETS) != 1} {
+  set_false_path -to [all_registers -async_pins]
+}
 
+# DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
