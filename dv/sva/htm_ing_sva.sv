@@ -37,7 +37,6 @@ module htm_ing_sva (
     free_ram_wr,
     free_ram_rd,
     free_ram_count,
-    port_cf_push,
     port_cf_full
 );
 
@@ -89,7 +88,6 @@ module htm_ing_sva (
   input wire [NUM_BANKS-1:0] free_ram_wr;
   input wire [NUM_BANKS-1:0] free_ram_rd;
   input wire [NUM_BANKS*ListW-1:0] free_ram_count;
-  input wire [P-1:0] port_cf_push;
   input wire [P-1:0] port_cf_full;
 
   // CYCLE COUNT
@@ -198,7 +196,7 @@ module htm_ing_sva (
         ing_ev_rx_frame[p] |-> ing_ev_rx_bytes[p*LEN_W+:LEN_W] >= MIN_FRAME);
 
     a_cell_fifo_room :
-    assert property (@(posedge clk) disable iff (!rst_n) port_cf_push[p] |-> !port_cf_full[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) !port_cf_full[p]);
   end
 
   // FREE PORTS

@@ -168,7 +168,6 @@ module htm_ing (
   wire [P*NUM_BANKS-1:0] port_bank_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
-  wire [          P-1:0] port_cf_push;
   wire [          P-1:0] port_cf_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -220,7 +219,6 @@ module htm_ing (
           .port_ev_rx_frame (ing_ev_rx_frame[p]),
           .port_ev_rx_bytes (ing_ev_rx_bytes[p*LEN_W+:LEN_W]),
           .port_ev_drop     (ing_ev_drop[p*NUM_DROPS+:NUM_DROPS]),
-          .port_cf_push     (port_cf_push[p]),
           .port_cf_full     (port_cf_full[p])
       );
     end

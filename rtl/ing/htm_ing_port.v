@@ -38,7 +38,6 @@ module htm_ing_port (
     port_ev_rx_frame,
     port_ev_rx_bytes,
     port_ev_drop,
-    port_cf_push,
     port_cf_full
 );
 
@@ -55,6 +54,7 @@ module htm_ing_port (
   localparam CF_DEPTH = 16;  // cell FIFO entries
   localparam CF_PTR_W = $clog2(CF_DEPTH);
   localparam CF_CNT_W = $clog2(CF_DEPTH + 1);
+  localparam [CF_CNT_W-1:0] CF_FULL = CF_DEPTH;  // never reached
   localparam [CF_CNT_W-1:0] SKIP_LEVEL = CF_DEPTH / 2;  // below this a port may pass a full pair
   localparam [CF_CNT_W-1:0] NOBUF_LEVEL = CF_DEPTH - 1;  // at this a waiting cell is dropped
   localparam LQ_DEPTH = 8;
@@ -129,10 +129,10 @@ module htm_ing_port (
   output reg [LEN_W-1:0] port_ev_rx_bytes;
   output reg [NUM_DROPS-1:0] port_ev_drop;
 
-  output wire port_cf_push;
   output wire port_cf_full;
 
   // SEGMENTATION
+  wire                   seg_cell_write;
   wire                   seg_cell_valid;
   wire [CELL_DATA_W-1:0] seg_cell_data;
   wire                   seg_cell_sop;
@@ -157,6 +157,7 @@ module htm_ing_port (
       .seg_beat_keep  (port_beat_keep),
       .seg_beat_last  (port_beat_last),
       .seg_beat_user  (port_beat_user),
+      .seg_cell_write (seg_cell_write),
       .seg_cell_valid (seg_cell_valid),
       .seg_cell_data  (seg_cell_data),
       .seg_cell_sop   (seg_cell_sop),
@@ -170,18 +171,20 @@ module htm_ing_port (
   );
 
   // CELL FIFO
-  // The data sits in a RAM read every cycle at the head, so the word popped in
-  // one cycle is on the RAM output, and on the write bus, in the next. The head
-  // entry's metadata is held in a register of its own to keep the FIFO read
-  // mux off the allocation path.
+  // Every beat writes its cell candidate into the slot at the write pointer,
+  // and only a real push moves the pointer. The FIFO never holds CF_DEPTH
+  // entries, so that slot is never a live one, and the write enables stay off
+  // the segmentation logic. The data RAM is read at the head slot every cycle,
+  // so the word popped in one cycle drives the write bus in the next. The head
+  // metadata has a register of its own to keep the slot mux off the decision.
   wire cf_pop;
-  wire cf_tail_empty;
-  wire [CF_META_W-1:0] cf_tail_head;
+  reg [CF_META_W-1:0] cf_meta_q[0:CF_DEPTH-1];
   reg cf_head_valid_q;
   reg [CF_META_W-1:0] cf_head_q;
   reg [CF_CNT_W-1:0] cf_level_q;  // entries, head included
   reg [CF_PTR_W-1:0] cf_wr_ptr_q;
-  reg [CF_PTR_W-1:0] cf_rd_ptr_q;
+  reg [CF_PTR_W-1:0] cf_rd_ptr_q;  // slot of the head entry
+  reg [CF_PTR_W-1:0] cf_next_ptr_q;  // slot behind it
 
   wire [CF_META_W-1:0] cf_push_meta = {
     seg_cell_row,
@@ -194,40 +197,36 @@ module htm_ing_port (
     seg_cell_sop
   };
 
-  wire cf_head_load = !cf_head_valid_q || cf_pop;
-  wire cf_bypass = !cf_head_valid_q && cf_tail_empty;
-  wire cf_tail_push = seg_cell_valid && !cf_bypass;
-  wire cf_tail_pop = cf_head_load && !cf_tail_empty;
+  wire cf_push = seg_cell_valid;
+  wire cf_behind = (cf_level_q > 1);
 
-  htm_fifo #(
-      .WIDTH(CF_META_W),
-      .DEPTH(CF_DEPTH)
-  ) u_cf_meta (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cf_tail_push),
-      .push_data(cf_push_meta),
-      .pop      (cf_tail_pop),
-      .pop_data (cf_tail_head),
-      .empty    (cf_tail_empty),
-      .full     (port_cf_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the level below counts the head too
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always @(posedge clk) begin
+    if (seg_cell_write) begin
+      cf_meta_q[cf_wr_ptr_q] <= cf_push_meta;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_head_valid_q <= 1'b0;
       cf_head_q       <= {CF_META_W{1'b0}};
       cf_level_q      <= {CF_CNT_W{1'b0}};
+      cf_wr_ptr_q     <= {CF_PTR_W{1'b0}};
+      cf_rd_ptr_q     <= {CF_PTR_W{1'b0}};
+      cf_next_ptr_q   <= {{(CF_PTR_W - 1) {1'b0}}, 1'b1};
     end else begin
-      if (cf_head_load) begin
-        cf_head_valid_q <= !cf_tail_empty || (cf_bypass && seg_cell_valid);
-        cf_head_q       <= cf_tail_empty ? cf_push_meta : cf_tail_head;
+      if (!cf_head_valid_q || cf_pop) begin
+        cf_head_valid_q <= cf_behind || cf_push;
+        cf_head_q       <= cf_behind ? cf_meta_q[cf_next_ptr_q] : cf_push_meta;
       end
-      cf_level_q <= cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, seg_cell_valid} -
+      if (cf_push) begin
+        cf_wr_ptr_q <= cf_wr_ptr_q + 1'b1;
+      end
+      if (cf_pop) begin
+        cf_rd_ptr_q   <= cf_next_ptr_q;
+        cf_next_ptr_q <= cf_next_ptr_q + 1'b1;
+      end
+      cf_level_q <= cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, cf_push} -
           {{(CF_CNT_W - 1) {1'b0}}, cf_pop};
     end
   end
@@ -237,7 +236,7 @@ module htm_ing_port (
       .WIDTH(CELL_DATA_W)
   ) u_cf_data (
       .clk    (clk),
-      .wr_en  (seg_cell_valid),
+      .wr_en  (seg_cell_write),
       .wr_addr(cf_wr_ptr_q),
       .wr_data(seg_cell_data),
       .rd_en  (cf_head_valid_q),
@@ -245,21 +244,7 @@ module htm_ing_port (
       .rd_data(port_wr_data)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cf_wr_ptr_q <= {CF_PTR_W{1'b0}};
-      cf_rd_ptr_q <= {CF_PTR_W{1'b0}};
-    end else begin
-      if (seg_cell_valid) begin
-        cf_wr_ptr_q <= cf_wr_ptr_q + 1'b1;
-      end
-      if (cf_pop) begin
-        cf_rd_ptr_q <= cf_rd_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  assign port_cf_push = cf_tail_push;
+  assign port_cf_full = (cf_level_q == CF_FULL);
 
   // HEAD ENTRY
   wire h_valid = cf_head_valid_q;

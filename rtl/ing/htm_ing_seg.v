@@ -7,6 +7,7 @@ module htm_ing_seg (
     seg_beat_keep,
     seg_beat_last,
     seg_beat_user,
+    seg_cell_write,
     seg_cell_valid,
     seg_cell_data,
     seg_cell_sop,
@@ -44,6 +45,7 @@ module htm_ing_seg (
   input wire seg_beat_last;
   input wire [TUSER_IN_W-1:0] seg_beat_user;
 
+  output wire seg_cell_write;  // a beat is in the register, its cell may be written
   output wire seg_cell_valid;
   output wire [CELL_DATA_W-1:0] seg_cell_data;
   output wire seg_cell_sop;
@@ -118,6 +120,7 @@ module htm_ing_seg (
       (seg_half_q || beat_last_q);
 
   // CELL OUT
+  assign seg_cell_write = beat_valid_q;
   assign seg_cell_valid = beat_marker || beat_cell;
   assign seg_cell_data = {beat_data_q, seg_half_q ? seg_low_q : beat_data_q};
   assign seg_cell_sop = beat_dest_bad || (beat_cell && (seg_beats_q <= 1));
