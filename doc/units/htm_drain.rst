@@ -150,9 +150,14 @@ cycles, restores, stamps) and the read side (start after a random latency,
 line-rate frame times, random stalls, truncation and close acknowledge). Its
 reference model is written from the specification: slot boundaries, rows,
 windows, wire times and commit timing. It checks every first beat (open
-uplink, row of the slot, ``t_first + wire_ns <= deadline``), the start
-permission to the nanosecond in both directions against the documented
-``START_LAG_NS``, that no frame ends after its deadline untruncated, per-VOQ
+uplink, row of the slot, ``t_first + wire_ns <= deadline``) and the start
+permission to the nanosecond in both directions: it is never high when the
+frame would overrun if started in that cycle, and it is high whenever
+``timebase + 4 + wire_ns`` of the previous cycle is within the deadline. The
+fit check at dispatch depends on the drain's internal time, so it is checked
+as a bound (no frame is dispatched that could not fit even if started at
+once) and through the utilization and rewind results. The testbench also
+checks that no frame ends after its deadline untruncated, per-VOQ
 order at every start and every restore, one output per VOQ, ``DISP_MAX``, the
 sequence numbers and one rewind event per restore. Except with the late sink,
 every slot in which a frame of the row still fitted 600 ns before the
@@ -172,8 +177,8 @@ priority_wdrr    prio 7, 7, 3, 1 on one uplink, quanta 6000 and 2000, the
                  lower levels get nothing and the byte ratio is 3.0 within 5%
 short_slot       a slot shorter than every head frame, nothing starts and every
                  dispatched frame is restored
-commit           six schedule commits at random times, ready in the boundary
-                 cycle of each, remap commits, then a stop
+commit           six commits at random times, ready in the boundary cycle of
+                 each, schedule, remap and threshold bits, then a stop
 dup_row          duplicate rows by schedule and by remap
 rotate_fence     every row moves to the next uplink at each boundary with no
                  guard and slow close acknowledges, so the fences hold
@@ -186,6 +191,36 @@ utilization      two uplinks on backlogged rows, at least 95% of line rate and a
 packet_path      starvation of two classes in four rows, packet-path byte ratio
                  2.0 within 10%, then handback of two rows to uplinks
 ===============  ===============================================================
+
+The testbench ends with "N passed, N failed", one count per scenario, and
+prints the stimulus, expected and seen values of every failure. It runs with
+``+seed=N`` and ``+only=NAME``.
+
+Results
+-------
+
+==================  ==============================  =========  ======================
+simulator           parameters                      seeds      result
+==================  ==============================  =========  ======================
+the simulator       default (8 ports, 64 rows)      1 to 5     11 passed, 0 failed
+the simulator       16 ports, 128 rows              1          11 passed, 0 failed
+the simulator       4 ports, 16 rows                1          11 passed, 0 failed
+Verilator           default                         1, 2, 3    11 passed, 0 failed
+Verilator           16 ports, 128 rows              1          11 passed, 0 failed
+==================  ==============================  =========  ======================
+
+In seed 1 at the default size the lowest utilization of a backlogged slot is
+95.8% with at most 646 ns unused at the tail (one maximum frame is 739 ns),
+the longest drain start is 21 cycles, the WDRR byte ratio is 3.02 for quanta
+in ratio 3 and the packet-path ratio is 2.00 for quanta in ratio 2.
+
+Mutations were used to check that the testbench can fail: a start lead of
+0 ns, uplink fences removed, duplicate rows not resolved and the reselect
+close removed are each reported by at least one scenario.
+
+Not covered here: the handback timing against a maximum frame on the packet
+path, a change of ``TIME_PER_BYTE`` while frames are queued, schedule starts
+with ``EPOCH`` already passed, and ``PRESELECT_NS`` below 32 ns.
 
 Boundary notes
 --------------

@@ -32,7 +32,7 @@ module tb;
   logic [P-1:0] circuit_down = '0;
   logic [2:0] csr_commit_pending = '0;
   wire [2:0] sched_commit_done;
-  logic [TABLE_W-1:0] csr_sched_shadow = '0;
+  logic [TABLE_W-1:0] csr_sched_shadow;  // written by write_shadow at every reset
   logic [6:0] csr_num_slots_shadow = '0;
   logic [63:0] csr_epoch_shadow = '0;
   logic [NS_W-1:0] csr_guard_shadow = 32'd100;
