@@ -790,6 +790,33 @@ module tb;
       @(posedge clk);
       guard++;
     end while (guard < 2000 && (busy_drivers() || rst_todo.size() > 0 || drn_qm_rst_valid));
+    if (guard >= 2000) begin
+      for (int p = 0; p < P; p++) begin
+        if (enq_todo[p].size() > 0 || ing_qm_enq_valid[p] || dis_todo[p].size() > 0 ||
+            ing_qm_dis_valid[p] || link_cell_todo[p].size() > 0)
+          $display(
+              "port %0d: %0d enqueues, %0d discards, %0d link writes waiting, valid %b%b%b",
+              p,
+              enq_todo[p].size(),
+              dis_todo[p].size(),
+              link_cell_todo[p].size(),
+              ing_qm_enq_valid[p],
+              ing_qm_dis_valid[p],
+              ing_qm_link_valid[p]
+          );
+      end
+      for (int o = 0; o < O; o++) begin
+        if (disp_todo[o].size() > 0 || drn_qm_disp_valid[o] || close_wait[o])
+          $display(
+              "output %0d: %0d dispatches waiting, valid %b, close %b",
+              o,
+              disp_todo[o].size(),
+              drn_qm_disp_valid[o],
+              close_wait[o]
+          );
+      end
+      $display("%0d restores waiting", rst_todo.size());
+    end
     `QM_CHECK(guard < 2000, "drivers did not finish")
     wait_cycles(6);
   endtask
@@ -994,12 +1021,21 @@ module tb;
       last_disp_cyc[o] = -1;
       disp_gap_max[o] = 0;
       closing[o] = 0;
+      close_wait[o] = 0;
+      rd_block[o] = 0;
+      disp_fired[o] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) next_hidden[o][c] = 0;
     end
+    for (int p = 0; p < P; p++) begin
+      enq_fired[p]  = 0;
+      link_fired[p] = 0;
+      dis_fired[p]  = 0;
+    end
+    rst_fired = 0;
     for (int v = 0; v < NUM_VOQS; v++) begin
       rst_pending[v] = 0;
       model_stamp[v] = 0;
     end
-    idle_inputs();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
