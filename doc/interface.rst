@@ -271,8 +271,9 @@ copies, then sets bits of ``COMMIT``. The copies are loaded into the active
 tables at once, all in one cycle, at a slot boundary:
 
 * If no schedule is running, a pending schedule commit starts the schedule.
-  Slot 0 begins at ``EPOCH`` if that is later than the cycle of the commit, and
-  otherwise in the cycle after the write. Pending remap and threshold commits
+  Slot 0 begins at ``EPOCH`` if that is at least 128 ns after the ``COMMIT``
+  write, and otherwise no later than 128 ns after the write. The active
+  ``EPOCH`` reads back the actual start. Pending remap and threshold commits
   are applied at once when no schedule is running.
 * If a schedule is running, pending commits are applied at the first boundary
   that is at least ``PRESELECT_NS`` after the ``COMMIT`` write. A schedule
@@ -363,7 +364,8 @@ offset  name              access  reset         fields
 0x002C  NUM_SLOTS         SH      0             [6:0] slots in the schedule, 0 to 64
 0x0030  TIME_PER_BYTE     RW      5243          [23:0] wire time of a byte, 2^-16 ns
 0x0034  WIRE_OVERHEAD     RW      20            [7:0] bytes added to each frame
-0x0038  PRESELECT_NS      RW      256           [15:0] commit and pre-selection lead, ns
+0x0038  PRESELECT_NS      RW      256           [15:0] commit and pre-selection lead, ns,
+                                                values below 32 act as 32
 0x003C  HANDBACK_NS       RW      1024          [15:0] packet-path handback lead, ns
 0x0040  SHARED_FLOOR      SH      C/128         [15:0] cells (threshold table)
 0x0044  MIN_SHARED        SH      C/32          [15:0] cells (threshold table)
@@ -480,7 +482,8 @@ requests in the same cycle                              outcome
 ======================================================  ==========================================
 ``circuit_ready`` in a boundary cycle                   belongs to the new slot
 ``circuit_ready`` and ``circuit_down`` on one uplink    the uplink stays closed
-``circuit_down`` in the cycle of a first beat           the frame has started and is truncated
+``circuit_down`` in the cycle of a first beat, or the    the frame has started and is truncated
+cycle before it
 ``COMMIT`` write in a boundary cycle                    applies at a later boundary
 shadow write while its commit is pending                refused with ``PSLVERR``
 two uplinks of one slot resolve to one row              lowest uplink serves, others closed
