@@ -39,14 +39,8 @@ module htm_tb_mac #(
 
   // BEAT CONTENTS
   function automatic void drive_beat();
-    logic [255:0] data;
-    logic [ 31:0] keep;
-    for (int k = 0; k < BeatBytes; k++) begin
-      keep[k] = (offset + k < len);
-      data[8*k+:8] = keep[k] ? frame_byte(id, PORT, dest, cls, seq, len, offset + k) : 8'h00;
-    end
-    tdata  <= data;
-    tkeep  <= keep;
+    tdata  <= htm_tb_payload::beat_data(id, PORT, dest, cls, seq, len, offset);
+    tkeep  <= htm_tb_payload::beat_keep(len, offset);
     tlast  <= (offset + BeatBytes >= len);
     tuser  <= {(offset + BeatBytes >= len) && err, DEST_W'(dest), 3'(cls)};
     tvalid <= 1'b1;

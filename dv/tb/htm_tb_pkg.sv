@@ -131,6 +131,24 @@ package htm_tb_pkg;
     endcase
   endfunction
 
+  // Beats are built in a class so that each MAC calls one routine instead of an unrolled copy.
+  class htm_tb_payload;
+    static function logic [255:0] beat_data(int unsigned id, int port, int dest, int cls,
+                                            int unsigned seq, int len, int offset);
+      logic [255:0] data;
+      for (int k = 0; k < BeatBytes; k++)
+      data[8*k+:8] = (offset + k < len) ? frame_byte(id, port, dest, cls, seq, len, offset + k) :
+          8'h00;
+      return data;
+    endfunction
+
+    static function logic [31:0] beat_keep(int len, int offset);
+      logic [31:0] keep;
+      for (int k = 0; k < BeatBytes; k++) keep[k] = (offset + k < len);
+      return keep;
+    endfunction
+  endclass
+
   // WIRE TIME
   // ceil((len + overhead) x time_per_byte / 65536) ns
   function automatic longint wire_ns(int len, int overhead, int time_per_byte);

@@ -936,6 +936,7 @@ module tb_htm_top;
     wait_ns(6000 + (seed % 7) * 311);
 
     // reset in the middle of frames; the first access completes in the first cycle after it
+    foreach (traffic.enable[p]) traffic.enable[p] = 0;
     apply_reset(3);
     fork
       begin
@@ -958,6 +959,7 @@ module tb_htm_top;
 
     // traffic again
     start_default_schedule(slot_ns, 1000);
+    foreach (traffic.enable[p]) traffic.enable[p] = 1;
     run_traffic(traffic_ns);
   endtask
 
