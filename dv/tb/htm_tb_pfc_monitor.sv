@@ -62,7 +62,7 @@ module htm_tb_pfc_monitor #(
           frame_class[p] = int'(s_axis_tuser[TUSER_IN_W*p+:3]);
           frame_bytes[p] = 0;
         end
-        cells_before = cells_of(frame_bytes[p]);
+        cells_before = frame_bytes[p] / CellBytes;
         frame_bytes[p] += $countones(s_axis_tkeep[32*p+:32]);
         cells_after = s_axis_tlast[p] ? cells_of(frame_bytes[p]) : frame_bytes[p] / CellBytes;
         if (cells_after > cells_before) begin
