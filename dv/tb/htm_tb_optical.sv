@@ -15,6 +15,10 @@ module htm_tb_optical #(
 
   localparam int MaxSlots = 64;
   localparam int MinDuration = 1024;
+  localparam int MinPreselect = 32;
+  localparam int StartLead = 128;  // a schedule starts at EPOCH only this far after the commit
+  localparam int RegEpochLoAct = 16'h0060;
+  localparam int RegEpochHiAct = 16'h0064;
   localparam int RegEpochLo = 16'h0020;
   localparam int RegEpochHi = 16'h0024;
   localparam int RegGuard = 16'h0028;
@@ -133,7 +137,7 @@ module htm_tb_optical #(
 
   task automatic program_preselect(input int ns);
     tb_htm_top.u_apb.write_ok(16'(RegPreselect), 32'(ns));
-    preselect_ns = ns;
+    preselect_ns = (ns < MinPreselect) ? MinPreselect : ns;
   endtask
 
   // The write completes in the cycle after the call returns its access phase.
@@ -151,13 +155,35 @@ module htm_tb_optical #(
     if (mask & CommitSchedule) begin
       if (!running && !start_pending) begin
         apply_schedule();
-        start_pending = (active_slots > 0);
-        start_ns = (shadow_epoch > now_ns) ? shadow_epoch : now_ns;
+        if (active_slots > 0 && shadow_epoch >= now_ns + StartLead) begin
+          start_pending = 1;
+          start_ns = shadow_epoch;
+        end else if (active_slots > 0) begin
+          late_start(now_ns);
+        end
       end else begin
         schedule_pending = 1;
       end
     end
     commit_write_ns = now_ns;
+  endtask
+
+  // An epoch too close or past: the block starts within StartLead and reports the start.
+  task automatic late_start(input longint write_ns);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint actual;
+    while (cycle_to_ns(longint'(cycle)) < write_ns + StartLead + 16) @(posedge clk);
+    tb_htm_top.u_apb.read_ok(16'(RegEpochLoAct), low);
+    tb_htm_top.u_apb.read_ok(16'(RegEpochHiAct), high);
+    actual = {high, low};
+    check(actual >= write_ns - 8 && actual <= write_ns + StartLead, $sformatf(
+          "schedule with a past epoch starts at %0d ns, commit written at %0d ns", actual, write_ns
+          ));
+    running = 1;
+    slot = 0;
+    slot_count = 0;
+    begin_slot(actual);
   endtask
 
   function automatic void apply_remap();

@@ -142,7 +142,9 @@ package htm_tb_sb_pkg;
       win = m.windows[w];
       st[o].window = w;
       m.frames[id].window = w;
-      check(cycle > win.open_cycle && (win.down_cycle < 0 || cycle <= win.down_cycle), $sformatf(
+      // a first beat in the cycle of circuit_down or the one after has started and is truncated
+      check(cycle > win.open_cycle && (win.down_cycle < 0 || cycle <= win.down_cycle + 1),
+            $sformatf(
             "%s: outside the window (open cycle %0d, down cycle %0d)",
             where,
             win.open_cycle,

@@ -916,6 +916,16 @@ module tb_htm_top;
     stop_schedule();
     wait_for_slot_time(200);
     expect_reg(RegStatus, 0, 32'h1, "STATUS.RUNNING after a commit of zero slots");
+
+    // a past epoch starts the schedule no later than 128 ns after the commit
+    u_optical.program_schedule(2, 0, 100);
+    u_optical.commit(CommitSchedule);
+    wait_ns(300);
+    expect_reg(RegStatus, 1, 32'h1, "STATUS.RUNNING after a commit with a past epoch");
+    wait_for_slot_time(100);
+    stop_schedule();
+    wait_for_slot_time(200);
+    expect_reg(RegStatus, 0, 32'h1, "STATUS.RUNNING after the second stop");
     read_reg(RegCommits, v);
     check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
     read_reg(RegDupRow, v);
