@@ -27,6 +27,10 @@ module htm_qm_clink (
   localparam NUM_READERS = 2 * NUM_OUTPUTS + 2;  // two chains per output, two for reclaim
   localparam WR_SLOTS = 2;  // link writes held per port
   localparam NUM_WRITERS = NUM_PORTS * WR_SLOTS;
+  localparam NUM_WR_PAIRS = NUM_WRITERS / 2;
+  localparam NUM_RD_PAIRS = NUM_READERS / 2;
+  localparam NUM_WR_QUADS = (NUM_WR_PAIRS + 1) / 2;
+  localparam NUM_RD_QUADS = (NUM_RD_PAIRS + 1) / 2;
   localparam [NUM_BANKS-1:0] BANK_ONE = 1;
 
   input wire clk;
@@ -50,25 +54,30 @@ module htm_qm_clink (
   // no read. A read therefore never overtakes a write that transferred before
   // it was granted.
 
-  reg  [            NUM_PORTS-1:0] link_ready_q;
-  reg  [          NUM_WRITERS-1:0] wslot_valid_q;
-  reg  [   NUM_WRITERS*CELL_W-1:0] wslot_cell_q;
-  reg  [   NUM_WRITERS*CELL_W-1:0] wslot_next_q;
-  reg  [NUM_WRITERS*NUM_BANKS-1:0] wslot_bank_q;  // one-hot
-  reg  [NUM_BANKS*NUM_WRITERS-1:0] wr_grant_q;  // bank-major
-  reg  [NUM_BANKS*NUM_READERS-1:0] rd_grant_q;  // bank-major
+  reg [NUM_PORTS-1:0] link_ready_q;
+  reg [NUM_WRITERS-1:0] wslot_valid_q;
+  reg [NUM_WRITERS*CELL_W-1:0] wslot_cell_q;
+  reg [NUM_WRITERS*CELL_W-1:0] wslot_next_q;
+  reg [NUM_WRITERS*NUM_BANKS-1:0] wslot_bank_q;  // one-hot
+  reg [NUM_BANKS*NUM_WRITERS-1:0] wr_grant_q;  // bank-major
+  reg [NUM_BANKS*NUM_READERS-1:0] rd_grant_q;  // bank-major
   wire [NUM_BANKS*NUM_WRITERS-1:0] wr_grant;
   wire [NUM_BANKS*NUM_READERS-1:0] rd_grant;
-  wire [          NUM_WRITERS-1:0] wslot_granted;
-  wire [     NUM_BANKS*CELL_W-1:0] bank_rdata;
-  wire [               CELL_W-1:0] bank_rdata_by_id          [0:NUM_BANKS-1];
-  reg  [          NUM_READERS-1:0] rd_data_valid_q;
-  reg  [   NUM_READERS*BANK_W-1:0] rd_data_bank_q;
+  wire [NUM_WRITERS-1:0] wslot_granted;
+  wire [NUM_BANKS*CELL_W-1:0] bank_rdata;
+  wire [CELL_W-1:0] bank_rdata_by_id[0:NUM_BANKS-1];
+  reg [NUM_WR_PAIRS-1:0] wr_last_q;  // the second of the pair was granted last
+  reg [NUM_RD_PAIRS-1:0] rd_last_q;
+  reg [NUM_BANKS*NUM_WR_QUADS-1:0] wr_quad_last_q;  // per bank, the second pair was granted last
+  reg [NUM_BANKS*NUM_RD_QUADS-1:0] rd_quad_last_q;
+  reg [NUM_READERS-1:0] rd_data_valid_q;
+  reg [NUM_READERS*BANK_W-1:0] rd_data_bank_q;
 
   genvar b;
   genvar w;
   genvar r;
   genvar p;
+  genvar g;
 
   // WRITE SLOTS
   // A port fills its lower free slot. A granted slot is freed one cycle after
@@ -115,7 +124,6 @@ module htm_qm_clink (
       wire [NUM_READERS-1:0] bank_rd_req;
       wire [NUM_WRITERS-1:0] bank_wr_pick;
       wire [NUM_READERS-1:0] bank_rd_pick;
-      wire bank_wr_any = |bank_wr_req;
       reg [INDEX_W-1:0] bank_addr;
       reg [CELL_W-1:0] bank_wdata;
       integer i;
@@ -134,24 +142,122 @@ module htm_qm_clink (
             !rd_grant_q[b*NUM_READERS+r];
       end
 
+      // Requesters are arbitrated in a tree: the two slots of a port, or the
+      // two chains of a walker, form a pair, and two pairs a quad. A round
+      // robin picks a quad, and at each level below it the member that was not
+      // granted last goes first. This keeps the round robin short.
+      wire [2*NUM_WR_QUADS-1:0] bank_wr_pair_req_all;
+      wire [2*NUM_RD_QUADS-1:0] bank_rd_pair_req_all;
+      // The pick of a missing pair is unused.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*NUM_WR_QUADS-1:0] bank_wr_pair_pick_all;
+      wire [2*NUM_RD_QUADS-1:0] bank_rd_pair_pick_all;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [NUM_WR_QUADS-1:0] bank_wr_quad_req;
+      wire bank_wr_any = |bank_wr_quad_req;
+      wire [NUM_RD_QUADS-1:0] bank_rd_quad_req;
+      wire [NUM_WR_QUADS-1:0] bank_wr_quad_pick;
+      wire [NUM_RD_QUADS-1:0] bank_rd_quad_pick;
+
+      for (g = 0; g < NUM_WR_PAIRS; g = g + 1) begin : g_wr_pair
+        wire [1:0] pair_req = bank_wr_req[2*g+:2];
+        wire take_second = pair_req[1] && (!pair_req[0] || !wr_last_q[g]);
+
+        assign bank_wr_pair_req_all[g] = |pair_req;
+        assign bank_wr_pick[2*g] = bank_wr_pair_pick_all[g] && !take_second;
+        assign bank_wr_pick[2*g+1] = bank_wr_pair_pick_all[g] && take_second;
+      end
+
+      for (g = 0; g < NUM_RD_PAIRS; g = g + 1) begin : g_rd_pair
+        wire [1:0] pair_req = bank_rd_req[2*g+:2];
+        wire take_second = pair_req[1] && (!pair_req[0] || !rd_last_q[g]);
+
+        assign bank_rd_pair_req_all[g] = |pair_req;
+        assign bank_rd_pick[2*g] = bank_rd_pair_pick_all[g] && !take_second;
+        assign bank_rd_pick[2*g+1] = bank_rd_pair_pick_all[g] && take_second;
+      end
+
+      // An odd pair count leaves the last quad with one pair.
+      if (2 * NUM_WR_QUADS > NUM_WR_PAIRS) begin : g_wr_pad
+        assign bank_wr_pair_req_all[2*NUM_WR_QUADS-1] = 1'b0;
+      end
+
+      if (2 * NUM_RD_QUADS > NUM_RD_PAIRS) begin : g_rd_pad
+        assign bank_rd_pair_req_all[2*NUM_RD_QUADS-1] = 1'b0;
+      end
+
+      for (g = 0; g < NUM_WR_QUADS; g = g + 1) begin : g_wr_quad
+        wire [1:0] quad_req = bank_wr_pair_req_all[2*g+:2];
+        wire take_second = quad_req[1] && (!quad_req[0] || !wr_quad_last_q[b*NUM_WR_QUADS+g]);
+
+        wire second_granted;
+
+        if (4 * g + 2 < NUM_WRITERS) begin : g_second
+          assign second_granted = |wr_grant_q[b*NUM_WRITERS+(4*g+2)+:2];
+        end else begin : g_none
+          assign second_granted = 1'b0;
+        end
+
+        assign bank_wr_quad_req[g] = |quad_req;
+        assign bank_wr_pair_pick_all[2*g] = bank_wr_quad_pick[g] && !take_second;
+        assign bank_wr_pair_pick_all[2*g+1] = bank_wr_quad_pick[g] && take_second;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            wr_quad_last_q[b*NUM_WR_QUADS+g] <= 1'b0;
+          end else if (second_granted) begin
+            wr_quad_last_q[b*NUM_WR_QUADS+g] <= 1'b1;
+          end else if (|wr_grant_q[b*NUM_WRITERS+4*g+:2]) begin
+            wr_quad_last_q[b*NUM_WR_QUADS+g] <= 1'b0;
+          end
+        end
+      end
+
+      for (g = 0; g < NUM_RD_QUADS; g = g + 1) begin : g_rd_quad
+        wire [1:0] quad_req = bank_rd_pair_req_all[2*g+:2];
+        wire take_second = quad_req[1] && (!quad_req[0] || !rd_quad_last_q[b*NUM_RD_QUADS+g]);
+
+        wire second_granted;
+
+        if (4 * g + 2 < NUM_READERS) begin : g_second
+          assign second_granted = |rd_grant_q[b*NUM_READERS+(4*g+2)+:2];
+        end else begin : g_none
+          assign second_granted = 1'b0;
+        end
+
+        assign bank_rd_quad_req[g] = |quad_req;
+        assign bank_rd_pair_pick_all[2*g] = bank_rd_quad_pick[g] && !take_second;
+        assign bank_rd_pair_pick_all[2*g+1] = bank_rd_quad_pick[g] && take_second;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            rd_quad_last_q[b*NUM_RD_QUADS+g] <= 1'b0;
+          end else if (second_granted) begin
+            rd_quad_last_q[b*NUM_RD_QUADS+g] <= 1'b1;
+          end else if (|rd_grant_q[b*NUM_READERS+4*g+:2]) begin
+            rd_quad_last_q[b*NUM_RD_QUADS+g] <= 1'b0;
+          end
+        end
+      end
+
       htm_rr_arb #(
-          .N(NUM_WRITERS)
+          .N(NUM_WR_QUADS)
       ) u_wr_arb (
           .clk   (clk),
           .rst_n (rst_n),
-          .req   (bank_wr_req),
+          .req   (bank_wr_quad_req),
           .accept(bank_wr_any),
-          .grant (bank_wr_pick)
+          .grant (bank_wr_quad_pick)
       );
 
       htm_rr_arb #(
-          .N(NUM_READERS)
+          .N(NUM_RD_QUADS)
       ) u_rd_arb (
           .clk   (clk),
           .rst_n (rst_n),
-          .req   (bank_rd_req),
+          .req   (bank_rd_quad_req),
           .accept(!bank_wr_any),
-          .grant (bank_rd_pick)
+          .grant (bank_rd_quad_pick)
       );
 
       // Writes go first
@@ -200,6 +306,33 @@ module htm_qm_clink (
       rd_grant_q <= rd_grant;
     end
   end
+
+  // PAIR ORDER
+  generate
+    for (g = 0; g < NUM_WR_PAIRS; g = g + 1) begin : g_wr_last
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_last_q[g] <= 1'b0;
+        end else if (wslot_granted[2*g+1]) begin
+          wr_last_q[g] <= 1'b1;
+        end else if (wslot_granted[2*g]) begin
+          wr_last_q[g] <= 1'b0;
+        end
+      end
+    end
+
+    for (g = 0; g < NUM_RD_PAIRS; g = g + 1) begin : g_rd_last
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_last_q[g] <= 1'b0;
+        end else if (lnk_rd_granted[2*g+1]) begin
+          rd_last_q[g] <= 1'b1;
+        end else if (lnk_rd_granted[2*g]) begin
+          rd_last_q[g] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
 
   // GRANTS BACK TO REQUESTERS
   generate

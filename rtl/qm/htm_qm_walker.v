@@ -144,6 +144,7 @@ module htm_qm_walker (
   reg [CHAINS*CELL_W-1:0] fetch_cell_q;  // newest known cell of the chain
   reg [CHAINS*CCNT_W-1:0] tail_idx_q;  // its index in the frame
   reg [CHAINS-1:0] chain_more_q;  // the chain has cells beyond its newest
+  reg [CHAINS-1:0] chain_done_q;  // no link read left or in flight
   reg [CHAINS*NUM_BANKS-1:0] fetch_bank_q;  // bank of the newest cell, one-hot
 
   wire [CHAINS-1:0] chain_push;
@@ -212,7 +213,7 @@ module htm_qm_walker (
 
       assign chain_more[c] = chain_more_q[c];
       assign chain_more_after[c] = after_idx <= {1'b0, ctx_last_q};
-      assign chain_done[c] = !busy && !chain_more[c];
+      assign chain_done[c] = chain_done_q[c];
       assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_abandon;
       assign chain_room_two[c] = count <= CHAIN_ROOM_TWO;
 
@@ -234,20 +235,24 @@ module htm_qm_walker (
           fetch_req_q[c]               <= 1'b0;
           fetch_wait_q[c]              <= 1'b0;
           chain_more_q[c]              <= 1'b0;
+          chain_done_q[c]              <= 1'b1;
           tail_idx_q[c*CCNT_W+:CCNT_W] <= {CCNT_W{1'b0}};
         end else if (ctx_abandon) begin
           fetch_req_q[c]  <= 1'b0;
           fetch_wait_q[c] <= 1'b0;
           chain_more_q[c] <= 1'b0;
+          chain_done_q[c] <= 1'b1;
         end else if (ctx_load) begin
           fetch_req_q[c]               <= load_fetch;
           fetch_wait_q[c]              <= 1'b0;
           chain_more_q[c]              <= load_fetch;
+          chain_done_q[c]              <= !load_fetch;
           tail_idx_q[c*CCNT_W+:CCNT_W] <= CHAIN_ID;
         end else if (chain_take[c]) begin
           fetch_req_q[c]               <= chain_more_after[c] && (count <= CHAIN_ROOM_TWO);
           fetch_wait_q[c]              <= 1'b0;
           chain_more_q[c]              <= chain_more_after[c];
+          chain_done_q[c]              <= !chain_more_after[c];
           tail_idx_q[c*CCNT_W+:CCNT_W] <= next_idx[CCNT_W-1:0];
         end else if (fetch_req_q[c] && lnk_rd_granted[c]) begin
           fetch_req_q[c]  <= 1'b0;
