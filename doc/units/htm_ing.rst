@@ -1,0 +1,276 @@
+htm_ing: ingress, bank allocation and free lists
+================================================
+
+``htm_ing`` takes one beat a cycle on every ingress port, cuts each frame into
+64-byte cells, asks ``htm_adm`` whether each cell may be stored, picks a bank
+and a free cell for it, writes it through ``htm_buf`` and hands the frame to
+``htm_qm`` as cell links followed by an enqueue or a discard. It also keeps
+the free lists of every bank, fed by the free ports of ``htm_rd`` and
+``htm_qm``. The behaviour at the ports is that of "Hartland-TM interface
+specification", sections "Ingress ports" and "Admission and flow control".
+
+Structure
+---------
+
+===============  ================================================================
+module           contents
+===============  ================================================================
+htm_ing          ready, pair rotation, wiring, bank pop merge, write mask
+htm_ing_port     one per port: cell FIFO, admission, bank choice, frame state,
+                 link queue, end queue, events
+htm_ing_seg      beat register, byte count, drop checks on the beat, cell assembly
+htm_ing_free     free-port skid buffers, per-bank round robin, free count,
+                 pair occupancy status
+htm_ing_flist    one per bank: never-used counter, returned indices in a RAM,
+                 head cache, push staging
+===============  ================================================================
+
+``s_axis_tready`` is the synchronized reset itself, so it is low through the
+reset period and high from the first cycle after it.
+
+Per-port pipeline
+-----------------
+
+========  ==================================================================
+cycle     work
+========  ==================================================================
+b         beat register
+b+1       byte count, drop checks, cell or marker pushed into the cell FIFO
+b+2       entry reaches the head register (earliest)
+a         allocation decision on the head: store, drop or wait
+a+1       ``ing_buf_wr_*`` and ``ing_adm_chg_*`` for the stored cell, link
+          and end entries in their queues
+========  ==================================================================
+
+A cell is complete on the second beat of a pair or on ``tlast``. The class
+and destination are kept from the first beat and the error bit is taken from
+the ``tlast`` beat. Frames are counted in beats, because every beat but the
+last carries 32 bytes: a frame is oversize when a beat arrives with 288 beats
+already taken, and a runt when ``tlast`` comes on beat 0, or on beat 1 with
+``tkeep[31]`` low.
+
+The seg stage pushes one entry per beat at most. A data entry carries the
+cell, its byte count and its position in the frame. A marker entry carries no
+data and ends the frame early with ``DROP_DEST`` (on the first beat) or
+``DROP_OVERSIZE`` (on beat 288). The rest of such a frame is swallowed until
+``tlast``. The cell holding byte 9,217 is never offered for storage.
+
+Cell FIFO
+---------
+
+The cell FIFO holds up to 15 of its ``CF_DEPTH`` (16) slots. The 512-bit
+data sits in an ``htm_ram_1r1w`` and the metadata (about 25 bits) in flops.
+Every beat writes its cell candidate into the slot at the write pointer, and
+only a real push moves the pointer. That slot is never a live entry, so the
+write enables do not wait for the checks of the seg stage. The RAM is read at
+the head slot every cycle, so the word of a cell popped in cycle a is on the
+RAM output, which drives ``ing_buf_wr_data``, in cycle a+1. The head entry's
+metadata has a register of its own, loaded from the slot behind it or from
+the push, to keep the slot mux off the decision.
+
+Allocation decision
+-------------------
+
+Each cycle the head entry is handled in this order:
+
+#. The frame is already being dropped: the entry is dropped. On the last
+   entry the frame ends.
+#. A marker: the frame ends with the marker's reason.
+#. The admit bit (``adm_ing_admit_sop`` for the first cell, ``adm_ing_admit_cell``
+   otherwise) is low: the frame is dropped with ``DROP_HEADROOM`` if the class
+   is lossless, otherwise ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``.
+#. The last cell of a frame with the error bit or a runt: the frame ends with
+   ``DROP_ERROR``, else ``DROP_RUNT``. The cell is not stored.
+#. A bank of the owned pair can take it and the queues have room: the cell is
+   stored and charged.
+#. The FIFO holds ``NOBUF_LEVEL`` (15) entries or more: the frame is dropped
+   with ``DROP_NOBUF``.
+#. Otherwise the entry waits.
+
+Entries reach this stage in beat order, so the reason counted is the first to
+occur in the frame, and within one beat the order is that of the
+specification's table. Above ``NOBUF_LEVEL`` every head is resolved in its
+cycle, and the seg stage adds at most one entry a cycle, so the FIFO never
+overflows and ``tready`` never needs to fall.
+
+The end queue entry of a frame is reserved when its first cell is stored, so
+the end of a frame never waits. The link queue (8 entries) is checked for
+each cell that writes a link.
+
+Bank choice
+-----------
+
+The write bus is registered, so the choice made in cycle a is for pair
+``(p + a + 1) mod NUM_PAIRS``, the pair port p owns in cycle a+1. A bank of
+the pair qualifies if its free list can pop and it is not in
+``rd_ing_bank_hold``. When both qualify the one with more free cells is
+taken.
+
+A fixed rotation alone can let a periodic traffic pattern fill half the
+pairs. A 1,230-byte frame every 48 cycles writes cells at one parity of t,
+and with the ports' start phases aligned every port writes the same half of
+the pairs. Once those fill, 65-byte frames find a usable pair only every
+other cycle and fall below line rate. To prevent this a pair is marked low
+when its free cells are more than 1/8 below the average over pairs, and a
+port passes a low pair while its cell FIFO holds fewer than ``SKIP_LEVEL``
+(8) entries. The low marks and the within-pair preference are computed from
+registered counts and are two cycles old, which only delays the steering.
+The remaining FIFO depth covers the wait for a good pair, the holds and the
+short bursts of a full cell followed by a short last cell.
+
+Links and frame end
+-------------------
+
+The stored cell k of a frame, for k of 2 or more, pushes the link
+``(cell k-2, cell k)`` into the link queue, so the two chains of
+"Hartland-TM microarchitecture", section "Formats", are written in cell
+order. A frame's end pushes one
+entry into the end queue: an enqueue with ``{port, length, second, first}``
+and ``{row, class}``, or a discard with the bytes stored (always whole cells)
+when at least one cell was stored. The discard of a frame with no stored
+cell has no entry.
+
+Each end entry records how many links had been pushed when it was written.
+The end queue head is offered only when that many links have transferred,
+and while it waits no further link is offered. Links, enqueues and discards
+of a port therefore leave in the order they were made, one a cycle, and the
+enqueues in the order of the frames' last beats.
+
+Events
+------
+
+``ing_ev_drop`` carries one bit in the cycle after the frame's last entry is
+handled, so one reason per discarded frame. ``ing_ev_rx_frame`` and
+``ing_ev_rx_bytes`` pulse in the cycle after the enqueue transfers, and the
+byte count is zero in other cycles.
+
+Free lists
+----------
+
+Every free port (``NUM_OUTPUTS`` read-path outputs and the reclaim walker)
+has a two-entry skid buffer whose ready is a flop, high while an entry is
+free. Each bank takes one free a cycle, by round robin over the sources whose
+head names it, so ready falls only when frees wait for a busy bank.
+
+A bank's free list pops from a four-entry head cache, or from its counter of
+never-used indices when the cache is empty. A free goes straight into the
+cache when no RAM word lands there in that cycle, and otherwise into a
+two-entry staging FIFO. The single-port RAM (``BANK_DEPTH`` x ``INDEX_W``)
+writes the staged entry first and otherwise refills the cache. Reset clears
+the counters only, and the RAM is never read at an index that was not
+written since. A bank can pop in every cycle and take a free in the same
+cycle.
+
+``ing_free_count`` adds the bank pushes and subtracts the bank pops of the
+previous cycle, so it lags them by two cycles. It is ``NUM_CELLS`` after
+reset. Frees waiting in the skid buffers are not yet counted.
+
+Parameters and limits
+---------------------
+
+* The unit needs ``NUM_PORTS`` at most ``NUM_BANKS / 2``, which the derived
+  ``NUM_BANKS`` of ``htm_top`` always gives. With more ports two ports would
+  own one pair.
+* Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15, link
+  queue 8, end queue 4, head cache 4, staging 2, skid 2. They are localparams
+  of ``htm_ing_port``, ``htm_ing_flist`` and ``htm_ing_free``. No shared
+  constant was added.
+* A port that ``htm_qm`` holds off for long fills its queues and then drops
+  frames with ``DROP_NOBUF``, counted, rather than stalling the port.
+* Bytes of a cell past the end of the frame are not defined.
+
+Timing
+------
+
+The long paths start at the head register or at the admit and hold inputs
+and run through the decision into the bank pop, the free list of the chosen
+bank, and the write enables of the link and end queues. The bank head index
+is muxed by the owned pair, which is known from a flop. Sums over ports and
+banks (free count, pair occupancy, averages) are registered before use.
+
+The unit was synthesized alone at the slow corner against 2,083 ps, with
+30% of the cycle given to every input and output. Every register-to-register
+path met. The worst paths, at -149 ps, start at ``rd_ing_bank_hold`` and
+``adm_ing_admit_*`` with the 625 ps input budget. Both are flops in their
+units, so in ``htm_top`` these paths have about 400 ps more room. This was
+not confirmed by a synthesis of the whole block.
+
+Verification
+------------
+
+The bound checker ``htm_ing_sva`` asserts:
+
+=========================  ===========================================================
+property                   meaning
+=========================  ===========================================================
+a_tready                   ``s_axis_tready`` equals the reset state
+a_no_bank_conflict         no two ports write one bank in a cycle
+a_wr_mask                  ``ing_bank_wr_mask`` is the decode of the writes
+a_owned_pair               each write is to the pair ``(p + t) mod NUM_PAIRS``
+a_charge_with_write        a charge comes with every write and only then
+a_link_hold, a_enq_hold,   payloads hold while valid waits for ready
+a_dis_hold
+a_enq_desc, a_dis_desc     port field, enqueue length 64 to 9,216, whole-cell discard
+a_one_at_a_time            a port offers one link, enqueue or discard at a time
+a_one_reason               at most one drop reason per port per cycle
+a_cell_fifo_room           the cell FIFO never reaches ``CF_DEPTH`` entries
+a_free_hold                the free ports hold their payload
+a_list_no_overflow,        the free-list RAM FIFO of a bank never over- or underflows
+a_list_no_underflow
+a_pop_available            a bank is popped only when it can pop
+a_free_count_max           ``ing_free_count`` never exceeds ``NUM_CELLS``
+a_free_count_reset         it is ``NUM_CELLS`` after reset
+a_no_double_free           (deep) a cell is not freed while free
+a_alloc_free_cell          (deep) a write uses a free cell
+=========================  ===========================================================
+
+The deep properties keep a shadow bit per cell and are built with
+``HTM_SVA_DEEP``.
+
+A scratch testbench drove the unit alone, with models of the buffer, the cell
+links, the queue manager (random ready), admission and the read path (frees
+after random delays on random outputs, random bank holds). Frame contents
+carry the frame number, and the expected outcome of every frame comes from a
+model of the specification's rules: the table order of reasons, with a static
+admission pattern per class (refused at the first cell, refused at later
+cells, lossless refused at either). At each enqueue the frame is walked
+through the first and second pointers and the written links, and every byte
+is compared. Discards are walked the same way and their cells are freed on
+the reclaim port. The phases were:
+
+* mixed lengths of 1 to 9,616 bytes, with runts, oversize frames around the
+  limit, error bits and destinations out of range (16-destination build),
+* short frames at line rate with qm ready at 60% and 10% bank holds,
+* 1,230-byte frames every 48 cycles, held in the buffer until it is 60%
+  full, then 65-byte frames back to back on every port over the held cells,
+* a reset in the middle of traffic, then mixed frames again,
+* frees held until the buffer is empty, then released.
+
+Each phase ends with the free count back at ``NUM_CELLS``, no cell in use,
+and the per-reason drop and rx counts equal to the model's.
+
+==========================================  ==============  ===============  ======
+build                                       simulator       seeds            result
+==========================================  ==============  ===============  ======
+8 ports, 64 dests, 32,768 cells             both            1, 21 to 23      pass
+16 ports, 32 banks, 4,096 cells             Verilator       21 to 23         pass
+16 ports, 32 banks, 4,096 cells             the simulator   11               pass
+12 ports, 128 dests, 32 banks, 8,192 cells  the simulator   21 to 23         pass
+4 ports, 16 dests, 4,096 cells              both            21 to 23         pass
+2 ports, 2 dests, 4 banks, 32 cells         both            21 to 23         pass
+==========================================  ==============  ===============  ======
+
+The 32-cell build runs short clean frames only, because most frames do not
+fit. Its buffer runs out often and about a third of the frames end with
+``DROP_NOBUF``. Assertions, the deep ones included, were on in every run.
+
+In the 65-byte phase no frame was dropped at any build. With the balancing
+taken out (fixed rotation, low bank first) the same phase dropped 5,902 of
+12,000 frames with ``DROP_NOBUF``, and the fill left 21 to 2,048 cells per
+bank against 1,096 to 1,342 with it. Planted faults in the link order, the
+reason order, the pair rotation and the head cache refill were each caught.
+Lint with Verilator ``-Wall`` and slang is clean at the default build, at 16
+ports with 4,096 cells, at 4 and 12 ports, and at the 4-bank formal size.
+
+Not done: no formal proof of the unit, no coverage measurement, and the
+scratch testbench is not part of the regression.
