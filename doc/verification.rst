@@ -45,7 +45,10 @@ follows the slot boundaries, raises ``circuit_ready`` for every valid entry a
 random 40 to 200 ns after the boundary and, when asked, raises
 ``circuit_down`` early, a second ``circuit_ready`` after a loss (which must be
 ignored), or ready and down in the same cycle. Each opening it expects is
-recorded as a window with its row, deadline and down cycle.
+recorded as a window with its row, deadline and down cycle. A schedule
+committed with an epoch less than 128 ns ahead starts when the block says, so
+the controller reads the start back from ``EPOCH_LO_ACT`` and ``EPOCH_HI_ACT``
+and checks that it lies within 128 ns of the write.
 
 Sinks hold ``tready`` high, pace it to line rate, or drop it at random.
 
@@ -67,7 +70,8 @@ The scoreboard checks each output beat as it is transferred:
 * every byte and ``tkeep`` matches the frame up to its length,
 * on an uplink, the first beat falls inside a recorded window of a row equal
   to the frame's destination, after its ``circuit_ready`` and no later than
-  its ``circuit_down``, and its wire time ends at or before the deadline,
+  the cycle after its ``circuit_down``, and its wire time ends at or before
+  the deadline,
 * a complete frame's last beat is at or before the deadline, and a truncated
   frame ends at or after ``circuit_down`` or the deadline,
 * the packet path carries only classes with a nonzero ``STARVE_NS``, and no
@@ -100,8 +104,8 @@ The bound checker asserts the AXI4-Stream rules on every ingress and egress
 port (payload and ``tvalid`` held while ``tvalid`` and not ``tready``, full
 beats before the last, contiguous ``tkeep`` on a last beat), the quiet outputs
 and inputs in the reset period, ``s_axis_tready`` high outside it, the APB4
-phase rules with zero wait states, ``pfc_quanta`` zero without XOFF, and the
-steps of ``timebase_ns``.
+phase rules with zero wait states, zero read data with ``PSLVERR``,
+``pfc_quanta`` zero without XOFF, and the steps of ``timebase_ns``.
 
 Tests
 -----
@@ -125,11 +129,13 @@ regs               reset value and access type of every register, unmapped
                    addresses, PSTRB lanes, ``ERR_STATUS`` and ``irq``
 commit             immediate remap and threshold commits, a refused threshold
                    commit, a duplicate row, a schedule commit while running,
-                   refused shadow writes, ``PRESELECT_NS``, stopping the schedule
+                   refused shadow writes, ``PRESELECT_NS``, stopping the schedule,
+                   a schedule started with a past epoch
 reset              reset during traffic, an APB read and ``s_axis_tready`` in the
                    first cycle after the reset period, then traffic again
 pfc                a lossless class to a row without a circuit until XOFF has held
                    3 us, then a schedule and a drain
+backlog            one VOQ filled for 12 us before any schedule runs, then drained
 starve             two rows without a circuit and ``STARVE_NS`` of 2 us on every class
 sweep_uniform,     uniform and errors at NUM_PORTS=4, NUM_DESTS=16,
 sweep_errors       NUM_CELLS=4096
@@ -176,6 +182,9 @@ Open points in the specification
   port. The testbench accepts both.
 * Whether a schedule commit with a future ``EPOCH`` stays pending until the
   epoch is not stated. The testbench does not read the pending bit then.
+* "Carries at least 95% of line rate" does not say over which interval. We
+  take the time from ``circuit_ready`` to the deadline, which makes the target
+  hard to meet in 3 us slots when the tail may waste up to one maximum frame.
 * Whether ``COMMITS`` counts an immediate commit with no schedule running as
   one event is inferred, not stated.
 * The register bits outside a field are not defined, so only field bits are

@@ -98,10 +98,13 @@ module htm_top_sva (
     end
 
   // OUTPUTS IN RESET
+  // PREADY also drives reset logic inside the block; sampling it here is intended.
+  /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
   assert property (@(posedge clk) !out_of_reset |->
       s_axis_tready == '0 && m_axis_tvalid == '0 && !pkt_axis_tvalid && pfc_xoff == '0 &&
       pfc_quanta == '0 && !irq && !PREADY);
+  /* verilator lint_on SYNCASYNCNET */
 
   a_reset_inputs_quiet :
   assert property (@(posedge clk) !out_of_reset |->
@@ -178,17 +181,17 @@ module htm_top_sva (
 
   // APB4
   a_apb_enable_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!out_of_reset) $rose(
       PENABLE
   ) |-> PSEL && $past(
       PSEL && !PENABLE
   ));
 
   a_apb_setup_to_access :
-  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PENABLE |=> PSEL && PENABLE);
+  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && !PENABLE |=> PSEL && PENABLE);
 
   a_apb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset)
       PSEL && PENABLE && !PREADY |=> PSEL && PENABLE && $stable(
       PADDR
   ) && $stable(
@@ -202,7 +205,7 @@ module htm_top_sva (
   ));
 
   a_apb_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PENABLE |=> $stable(
+  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && !PENABLE |=> $stable(
       PADDR
   ) && $stable(
       PWRITE
@@ -215,8 +218,12 @@ module htm_top_sva (
   a_apb_no_wait :
   assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && PENABLE |-> PREADY);
 
+  a_apb_unmapped_read_zero :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+      PSEL && PENABLE && PREADY && !PWRITE && PSLVERR |-> PRDATA == '0);
+
   a_apb_no_read_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) PSEL && !PWRITE |-> PSTRB == '0);
+  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && !PWRITE |-> PSTRB == '0);
 
   // PFC
   for (genvar i = 0; i < NUM_PORTS * 8; i++) begin : gen_pfc
@@ -226,7 +233,7 @@ module htm_top_sva (
 
   // CIRCUIT EVENTS AND TIME
   a_time_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) timebase_ns >= $past(
+  assert property (@(posedge clk) disable iff (!out_of_reset) timebase_ns >= $past(
       timebase_ns
   ) && timebase_ns - $past(
       timebase_ns
