@@ -466,8 +466,14 @@ module tb_htm_top;
               "port %0d: %0d buffer discards at a load that needs none", p, buffer_drops));
       end
       read_reg(RegPortCounters + 16'h40 * p + 16'h2C, v);
-      check(v == u_pfc.xoff_rises[p], $sformatf(
-            "port %0d XOFF_EVENTS %0d, seen %0d", p, v, u_pfc.xoff_rises[p]));
+      // one count per rising bit, or per rise of any bit: the specification allows both readings
+      check(v == u_pfc.xoff_rises[p] || v == u_pfc.xoff_any_rises[p], $sformatf(
+            "port %0d XOFF_EVENTS %0d, seen %0d bit rises and %0d rises of any bit",
+            p,
+            v,
+            u_pfc.xoff_rises[p],
+            u_pfc.xoff_any_rises[p]
+            ));
     end
 
     foreach (departed[o]) departed[o] = 0;
