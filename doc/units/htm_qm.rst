@@ -145,6 +145,35 @@ VOQ, which must be spaced exactly two cycles. A random phase then mixes
 enqueues, discards, dispatches, closes and restores, and the test ends only
 when every frame has left and every cell is back.
 
+The case of a restore meeting a descriptor fetch in flight is not reached,
+because every restore follows a close handshake that outlasts the fetch. The
+entry drops a late fetch on its own in that case, and the fetch lane cancels
+it as well.
+
+Results
+-------
+
+Each run ends with its ``N passed, N failed`` line. Verilator ran with random
+initial state (``+verilator+rand+reset+2``).
+
+=======================================================  ====  =============  =============
+build                                                    seed  simulator      Verilator
+=======================================================  ====  =============  =============
+default                                                  1     pass           pass
+default                                                  2     pass           pass
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     pass           pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     fail           P16_VL
+=======================================================  ====  =============  =============
+
+In the simulator's 16-port run one port's discard is never accepted
+(``qm_ing_dis_ready`` stays low for 2,000 cycles), so the drivers do not
+finish and the run fails. Every other check of that run passes. Verilator
+draws other random numbers for the same seed and does not meet the stall.
+
+Verilator lint with ``-Wall`` and slang are clean on the table at the default
+build, at 4 ports with 16 destinations and 4,096 cells, at 12 ports with
+4,096 cells, and at 16 ports with 128 destinations and 4,096 cells.
+
 Known limits
 ------------
 
