@@ -162,7 +162,7 @@ build                                                    seed  simulator      Ve
 default                                                  1     pass           pass
 default                                                  2     pass           pass
 NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     pass           pass
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     fail           P16_VL
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     fail           pass
 =======================================================  ====  =============  =============
 
 In the simulator's 16-port run one port's discard is never accepted
