@@ -167,7 +167,7 @@ qm_drn_disp_desc            O x DESC_W       the dequeued descriptor, valid in t
 drn_qm_view_row             O x ROW_W        row whose heads output o wants to see
 qm_drn_view_head_valid      O x 8            head frame of (row, c) exists
 qm_drn_view_head_len        O x 8 x LEN_W    its length
-qm_drn_view_next_valid      O x 8            a frame stands behind the head
+qm_drn_view_next_valid      O x 8            the frame behind the head and its length are known
 qm_drn_view_next_len        O x 8 x LEN_W    its length
 qm_nonempty                 NUM_VOQS         VOQ holds at least one frame
 drn_qm_scan_voq             VOQ_W            starvation scan address
@@ -182,8 +182,10 @@ qm_close_ack                O                walker of o has stopped, level whil
 ==========================  ===============  =====================================================
 
 The view of output o shows, in cycle t, the row that o named in cycle t-2,
-with the VOQ table as it stood at the end of cycle t-2. ``qm_nonempty`` lags
-the table by one cycle. The service stamp is ``timebase_ns >> STAMP_SHIFT``,
+with the VOQ table as it stood at the end of cycle t-2. ``qm_nonempty`` shows
+the table at the end of cycle t-2 as well. After a dequeue the next fields
+stay low for a few cycles while the descriptor behind the new head is fetched
+from the frame-link RAM. The service stamp is ``timebase_ns >> STAMP_SHIFT``,
 truncated to ``STAMP_W`` bits, of the last dispatch from the VOQ or of its
 change from empty to not empty, whichever is later.
 
@@ -199,8 +201,10 @@ of that output to the walker in the transfer cycle. The walker always takes
 them, into a queue of ``DISP_MAX`` frames per output.
 
 A dispatch is raised only for a VOQ that output o serves and that the view
-shows not empty. ``htm_qm`` accepts a dispatch of output o within two cycles
-and then starts the walk of its cells. Only output o touches the head of a VOQ
+shows not empty. ``htm_qm`` accepts a dispatch of output o within two cycles,
+unless the previous descriptor fetch of o is still waiting for its frame-link
+bank, and then starts the walk of its cells. Enqueue and restore ready also
+fall while a frame-link write queue is nearly full. Only output o touches the head of a VOQ
 it serves, so two dispatches never meet on one VOQ.
 
 A restore puts the frame in front of the VOQ's current head. ``htm_drain``
