@@ -87,10 +87,13 @@ module htm_drain_sva (
   ));
 
   // STARVATION SCAN
+  // The first edge after a synchronous release still sees reset, so the step starts one cycle later
   a_scan_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 drn_qm_scan_voq == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> drn_qm_scan_voq == VOQ_W'($past(
       drn_qm_scan_voq
-  ) + 1'b1);
+  ) + 1'b1));
 
   a_pkt_no_trunc :
   assert property (@(posedge clk) disable iff (!rst_n) !drn_close_trunc[PKT_OUTPUT]);
