@@ -30,7 +30,8 @@ module htm_qm_walk_sva (
     walk_frame_full,
     rec_frame_push,
     rec_frame_desc,
-    rec_free_meta
+    rec_free_meta,
+    rec_free_walker
 );
 
   parameter NUM_PORTS = 8;
@@ -46,6 +47,7 @@ module htm_qm_walk_sva (
   localparam O = NUM_OUTPUTS;
   localparam P = NUM_PORTS;
   localparam NUM_SEQS = 1 << SEQ_W;
+  localparam REC_WALKERS = 2;
   localparam REC_RING = 32;  // discarded frames between the queue and their last free
   localparam RING_W = $clog2(REC_RING);
   localparam OFFSET_W = $clog2(CELL_BYTES);
@@ -83,9 +85,10 @@ module htm_qm_walk_sva (
   input wire [O-1:0] rd_qm_busy_valid;
   input wire [O*SEQ_W-1:0] rd_qm_busy_seq;
   input wire [O-1:0] walk_frame_full;
-  input wire rec_frame_push;
+  input wire [REC_WALKERS-1:0] rec_frame_push;
   input wire [DESC_W-1:0] rec_frame_desc;
   input wire [META_W-1:0] rec_free_meta;
+  input wire rec_free_walker;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic [CCNT_W-1:0] cells_of(input [LEN_W-1:0] len);
@@ -240,44 +243,57 @@ module htm_qm_walk_sva (
   endgenerate
 
   // RECLAIM
-  // Frames are walked in the order they enter the reclaim queue, and each must
-  // free exactly as many cells as its length covers.
-  reg [CCNT_W-1:0] ring_cells[0:REC_RING-1];
-  reg [PORT_W-1:0] ring_port[0:REC_RING-1];
-  reg [RING_W-1:0] ring_head_q;
-  reg [RING_W:0] ring_fill_q;
-  reg [CCNT_W-1:0] freed_q;
+  // Each reclaim walker frees its frames in the order they reach it, and each
+  // frame exactly as many cells as its length covers.
   wire free_fire = qm_free_valid && ing_qm_free_ready;
-  wire [RING_W-1:0] ring_tail = ring_head_q + ring_fill_q[RING_W-1:0];
-  wire [CCNT_W-1:0] head_cells = ring_cells[ring_head_q];
-  wire free_last = (freed_q + 1'b1) == head_cells;
-  wire              free_ok = (ring_fill_q != 0) && (rec_free_meta[META_SOP] == (freed_q == 0)) &&
-                              (rec_free_meta[META_EOP] == free_last) &&
-                              (qm_free_port == ring_port[ring_head_q]);
 
-  always @(posedge clk) begin
-    if (rec_frame_push) begin
-      ring_cells[ring_tail] <= cells_of(rec_frame_desc[DESC_LEN_LSB+:LEN_W]);
-      ring_port[ring_tail]  <= rec_frame_desc[DESC_PORT_LSB+:PORT_W];
-    end
-  end
+  genvar k;
+  generate
+    for (k = 0; k < REC_WALKERS; k = k + 1) begin : g_rec
+      reg [CCNT_W-1:0] ring_cells[0:REC_RING-1];
+      reg [PORT_W-1:0] ring_port[0:REC_RING-1];
+      reg [RING_W-1:0] ring_head_q;
+      reg [RING_W:0] ring_fill_q;
+      reg [CCNT_W-1:0] freed_q;
+      wire fire = free_fire && (rec_free_walker == k);
+      wire [RING_W-1:0] ring_tail = ring_head_q + ring_fill_q[RING_W-1:0];
+      wire [CCNT_W-1:0] head_cells = ring_cells[ring_head_q];
+      wire last = (freed_q + 1'b1) == head_cells;
+      wire ok = (ring_fill_q != 0) && (rec_free_meta[META_SOP] == (freed_q == 0)) &&
+          (rec_free_meta[META_EOP] == last) && (qm_free_port == ring_port[ring_head_q]);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ring_head_q <= {RING_W{1'b0}};
-      ring_fill_q <= {(RING_W + 1) {1'b0}};
-      freed_q     <= {CCNT_W{1'b0}};
-    end else begin
-      if (free_fire && free_last) begin
-        ring_head_q <= ring_head_q + 1'b1;
-        freed_q     <= {CCNT_W{1'b0}};
-      end else if (free_fire) begin
-        freed_q <= freed_q + 1'b1;
+      always @(posedge clk) begin
+        if (rec_frame_push[k]) begin
+          ring_cells[ring_tail] <= cells_of(rec_frame_desc[DESC_LEN_LSB+:LEN_W]);
+          ring_port[ring_tail]  <= rec_frame_desc[DESC_PORT_LSB+:PORT_W];
+        end
       end
-      ring_fill_q <= ring_fill_q + {{RING_W{1'b0}}, rec_frame_push} -
-          {{RING_W{1'b0}}, free_fire && free_last};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ring_head_q <= {RING_W{1'b0}};
+          ring_fill_q <= {(RING_W + 1) {1'b0}};
+          freed_q     <= {CCNT_W{1'b0}};
+        end else begin
+          if (fire && last) begin
+            ring_head_q <= ring_head_q + 1'b1;
+            freed_q     <= {CCNT_W{1'b0}};
+          end else if (fire) begin
+            freed_q <= freed_q + 1'b1;
+          end
+          ring_fill_q <= ring_fill_q + {{RING_W{1'b0}}, rec_frame_push[k]} -
+              {{RING_W{1'b0}}, fire && last};
+        end
+      end
+
+      a_free_count :
+      assert property (@(posedge clk) disable iff (!rst_n) fire |-> ok);
+
+      a_ring_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rec_frame_push[k] |-> ring_fill_q < RING_FULL);
     end
-  end
+  endgenerate
 
   a_free_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,12 +304,6 @@ module htm_qm_walk_sva (
   ) && $stable(
       qm_free_class
   ));
-
-  a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) free_fire |-> free_ok);
-
-  a_ring_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_frame_push |-> ring_fill_q < RING_FULL);
 
 endmodule
 

@@ -24,7 +24,7 @@ module htm_qm_clink (
   `include "htm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NUM_READERS = 2 * NUM_OUTPUTS + 2;  // two chains per output, two for reclaim
+  localparam NUM_READERS = 2 * NUM_OUTPUTS + 4;  // two chains per output, two per reclaim walker
   localparam WR_SLOTS = 2;  // link writes held per port
   localparam NUM_WRITERS = NUM_PORTS * WR_SLOTS;
   localparam NUM_WR_PAIRS = NUM_WRITERS / 2;

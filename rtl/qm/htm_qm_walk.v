@@ -40,8 +40,10 @@ module htm_qm_walk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CHAINS = 2;
-  localparam NUM_READERS = CHAINS * NUM_OUTPUTS + CHAINS;  // reclaim chains last
-  localparam REC_SLOTS = 4;  // discarded frames queued for the reclaim walk
+  localparam REC_WALKERS = 2;
+  localparam NUM_READERS = CHAINS * (NUM_OUTPUTS + REC_WALKERS);  // reclaim chains last
+  localparam REC_SLOTS = 2;  // discarded frames queued for each reclaim walker
+  localparam [REC_WALKERS-1:0] REC_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -91,14 +93,15 @@ module htm_qm_walk (
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          NUM_OUTPUTS-1:0] walk_frame_full;
-  wire                             rec_frame_push;
+  wire [          REC_WALKERS-1:0] rec_frame_push;
   wire [               DESC_W-1:0] rec_frame_desc;
   wire [               META_W-1:0] rec_free_meta;
+  wire                             rec_free_walker;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The reclaim walker never closes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                             rec_close_ack;
+  wire [          REC_WALKERS-1:0] rec_close_ack;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CELL-LINK RAM
@@ -159,17 +162,17 @@ module htm_qm_walk (
   endgenerate
 
   // RECLAIM INTAKE
-  // One discard is held per port, and one held discard a cycle moves to the
-  // reclaim walker in round-robin order.
+  // One discard is held per port, and one held discard a cycle moves to a
+  // reclaim walker in round-robin order over the ports.
   reg [NUM_PORTS-1:0] hold_valid_q;
   reg [NUM_PORTS*DESC_W-1:0] hold_desc_q;
   reg [NUM_PORTS*CLASS_W-1:0] hold_class_q;
   reg [NUM_PORTS-1:0] dis_ready_q;
   wire [NUM_PORTS-1:0] hold_grant;
-  wire rec_full;
-  wire hold_move = (|hold_valid_q) && !rec_full;
+  wire [REC_WALKERS-1:0] rec_full;
+  wire hold_move = (|hold_valid_q) && !(&rec_full);
   wire [NUM_PORTS-1:0] dis_take = ing_qm_dis_valid & dis_ready_q;
-  wire [        NUM_PORTS-1:0] hold_valid_next =
+  wire [NUM_PORTS-1:0] hold_valid_next =
       dis_take | (hold_valid_q & ~(hold_move ? hold_grant : {NUM_PORTS{1'b0}}));
   reg [DESC_W-1:0] move_desc;
   reg [CLASS_W-1:0] move_class;
@@ -181,7 +184,7 @@ module htm_qm_walk (
       .clk   (clk),
       .rst_n (rst_n),
       .req   (hold_valid_q),
-      .accept(!rec_full),
+      .accept(!(&rec_full)),
       .grant (hold_grant)
   );
 
@@ -216,43 +219,107 @@ module htm_qm_walk (
   end
 
   assign qm_ing_dis_ready = dis_ready_q;
-  assign rec_frame_push   = hold_move;
-  assign rec_frame_desc   = move_desc;
 
-  // RECLAIM WALKER
-  // The class rides in the class field of the VOQ and the walker never sees a
-  // close, so the output walker serves unchanged.
-  htm_qm_walker #(
-      .NUM_PORTS  (NUM_PORTS),
-      .NUM_DESTS  (NUM_DESTS),
-      .NUM_CELLS  (NUM_CELLS),
-      .NUM_BANKS  (NUM_BANKS),
-      .FRAME_SLOTS(REC_SLOTS)
-  ) u_reclaim (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .frm_valid        (hold_move),
-      .frm_desc         (move_desc),
-      .frm_voq          ({{ROW_W{1'b0}}, move_class}),
-      .frm_seq          ({SEQ_W{1'b0}}),
-      .frm_full         (rec_full),
-      .close_req        (1'b0),
-      .close_ack        (rec_close_ack),
-      .busy_valid       (1'b0),
-      .busy_seq         ({SEQ_W{1'b0}}),
-      .req_valid        (qm_free_valid),
-      .req_cell         (qm_free_cell),
-      .req_meta         (rec_free_meta),
-      .req_ready        (ing_qm_free_ready),
-      .lnk_rd_valid     (lnk_rd_valid[NUM_OUTPUTS*CHAINS+:CHAINS]),
-      .lnk_rd_cell      (lnk_rd_cell[NUM_OUTPUTS*CHAINS*CELL_W+:CHAINS*CELL_W]),
-      .lnk_rd_bank      (lnk_rd_bank[NUM_OUTPUTS*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
-      .lnk_rd_granted   (lnk_rd_granted[NUM_OUTPUTS*CHAINS+:CHAINS]),
-      .lnk_rd_data_valid(lnk_rd_data_valid[NUM_OUTPUTS*CHAINS+:CHAINS]),
-      .lnk_rd_data      (lnk_rd_data[NUM_OUTPUTS*CHAINS*CELL_W+:CHAINS*CELL_W])
-  );
+  // RECLAIM WALKERS
+  // Two walkers take the discarded frames in turn, because one walker frees
+  // only two cells per link round trip. The class rides in the class field of
+  // the VOQ and a reclaim walker never sees a close, so the output walker
+  // serves unchanged.
+  reg rec_turn_q;  // walker that takes the next frame
+  wire rec_target = rec_full[rec_turn_q] ? !rec_turn_q : rec_turn_q;
+  wire [REC_WALKERS-1:0] rec_push = hold_move ? (REC_ONE << rec_target) : {REC_WALKERS{1'b0}};
+  wire [REC_WALKERS-1:0] rec_req_valid;
+  wire [REC_WALKERS*CELL_W-1:0] rec_req_cell;
+  wire [REC_WALKERS*META_W-1:0] rec_req_meta;
+  wire [REC_WALKERS-1:0] rec_req_ready;
 
-  assign qm_free_port  = rec_free_meta[META_PORT_LSB+:PORT_W];
-  assign qm_free_class = rec_free_meta[META_VOQ_LSB+:CLASS_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_turn_q <= 1'b0;
+    end else if (hold_move) begin
+      rec_turn_q <= !rec_target;
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < REC_WALKERS; k = k + 1) begin : g_rec
+      localparam R = NUM_OUTPUTS + k;  // reader pair of this walker
+
+      htm_qm_walker #(
+          .NUM_PORTS  (NUM_PORTS),
+          .NUM_DESTS  (NUM_DESTS),
+          .NUM_CELLS  (NUM_CELLS),
+          .NUM_BANKS  (NUM_BANKS),
+          .FRAME_SLOTS(REC_SLOTS)
+      ) u_reclaim (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .frm_valid        (rec_push[k]),
+          .frm_desc         (move_desc),
+          .frm_voq          ({{ROW_W{1'b0}}, move_class}),
+          .frm_seq          ({SEQ_W{1'b0}}),
+          .frm_full         (rec_full[k]),
+          .close_req        (1'b0),
+          .close_ack        (rec_close_ack[k]),
+          .busy_valid       (1'b0),
+          .busy_seq         ({SEQ_W{1'b0}}),
+          .req_valid        (rec_req_valid[k]),
+          .req_cell         (rec_req_cell[k*CELL_W+:CELL_W]),
+          .req_meta         (rec_req_meta[k*META_W+:META_W]),
+          .req_ready        (rec_req_ready[k]),
+          .lnk_rd_valid     (lnk_rd_valid[R*CHAINS+:CHAINS]),
+          .lnk_rd_cell      (lnk_rd_cell[R*CHAINS*CELL_W+:CHAINS*CELL_W]),
+          .lnk_rd_bank      (lnk_rd_bank[R*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
+          .lnk_rd_granted   (lnk_rd_granted[R*CHAINS+:CHAINS]),
+          .lnk_rd_data_valid(lnk_rd_data_valid[R*CHAINS+:CHAINS]),
+          .lnk_rd_data      (lnk_rd_data[R*CHAINS*CELL_W+:CHAINS*CELL_W])
+      );
+    end
+  endgenerate
+
+  // FREE PORT
+  // The frees of the two walkers alternate into one register.
+  reg free_turn_q;
+  reg free_valid_q;
+  reg [CELL_W-1:0] free_cell_q;
+  reg [META_W-1:0] free_meta_q;
+  reg free_walker_q;
+  wire free_open = !free_valid_q || ing_qm_free_ready;
+  wire free_pick = rec_req_valid[free_turn_q] ? free_turn_q : !free_turn_q;
+  wire free_load = free_open && (|rec_req_valid);
+
+  assign rec_req_ready = free_open ? (REC_ONE << free_pick) : {REC_WALKERS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_turn_q  <= 1'b0;
+      free_valid_q <= 1'b0;
+    end else begin
+      if (free_load) begin
+        free_turn_q  <= !free_pick;
+        free_valid_q <= 1'b1;
+      end else if (ing_qm_free_ready) begin
+        free_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (free_load) begin
+      free_cell_q   <= rec_req_cell[free_pick*CELL_W+:CELL_W];
+      free_meta_q   <= rec_req_meta[free_pick*META_W+:META_W];
+      free_walker_q <= free_pick;
+    end
+  end
+
+  assign qm_free_valid   = free_valid_q;
+  assign qm_free_cell    = free_cell_q;
+  assign qm_free_port    = free_meta_q[META_PORT_LSB+:PORT_W];
+  assign qm_free_class   = free_meta_q[META_VOQ_LSB+:CLASS_W];
+  assign rec_frame_push  = rec_push;
+  assign rec_frame_desc  = move_desc;
+  assign rec_free_meta   = free_meta_q;
+  assign rec_free_walker = free_walker_q;
 
 endmodule
