@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
-"""Mutation testing: draw a table of single-line faults in the RTL units, then run each one.
+"""Mutation testing: draw the table of one-line faults in the RTL units, then run each one.
 
-draw: picks 30 lines with shuf, half of them control logic, and a fault for each from
-OPERATORS, and writes the table (id, file, line, class, old text, new text, test).
-run:  applies each fault to a copy of rtl/ under build/mutants and runs its test in the
-simulator. A failing test, its cycle watchdog included, kills the mutant; a mutant that
-does not build is counted apart.
+draw: picks lines with shuf, half of them control logic, and a fault for each from OPERATORS,
+and writes the table (id, file, line, class, operator, old text, new text, test, waiver).
+run:  applies each fault to its own copy of rtl/ under build/mutants and runs its test in the
+simulator. A failing check, a failed assertion or the testbench's cycle watchdog kills the
+mutant. A mutant that does not build or runs into the wall-clock limit is counted apart.
 """
 import argparse
-import glob
+import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
@@ -16,12 +17,17 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+UNITS_IN_CI = "dv/mutants_ci.txt"
 WORK = os.path.join(os.environ.get("BUILD", "build"), "mutants")
 DRAWN = 30
+SEED_WORD = "hartland"
 UNIT_DIRS = ["ing", "adm", "buf", "qm", "rd", "sched", "drain", "csr"]
 LINKED = ["dv", "lint", "scripts", "tools", "syn", "Makefile"]
+COLUMNS = ["id", "file", "line", "class", "operator", "old text", "new text", "test", "waiver"]
+HEADER = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py plants in a "
+          "copy of rtl/ to see whether its test fails. Drawn from commit {commit}.\n")
 
-# Fault operators, each a pattern and its replacement, tried on the first match in a line.
+# Fault operators, each a pattern and its replacement, applied to the first match in a line
 OPERATORS = [
     ("eq_to_ne", r"==", "!="),
     ("ne_to_eq", r"!=", "=="),
@@ -38,63 +44,117 @@ OPERATORS = [
     ("bitor_to_bitand", r"(?<=\s)\|(?=\s)", "&"),
 ]
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|==|!=|&&|\|\||<\s|>\s|_state|_valid|_ready")
+# Declarations, loop headers and reset branches are not drawn. A fault in a loop header breaks
+# elaboration, and an inverted reset is caught by every test, so neither says much.
 SKIP = re.compile(r"^\s*(//|/\*|\*|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|"
-                  r"genvar\b|wire\s+\[?[^=]*;$|reg\b[^=]*;$)")
+                  r"genvar\b|wire\s+\[?[^=]*;$|reg\b[^=]*;$|for\b)|\brst_n\b")
+
+# Log lines that show the test itself failed at run time
+RUNTIME_FAIL = re.compile(r"^ERROR:|\bAssertion failed\b|\b[0-9]+ passed, [1-9][0-9]* failed\b", re.M)
 
 
-def shuf(items, count=None):
-    args = ["shuf"] + ([f"-n{count}"] if count else [])
-    result = subprocess.run(args, input="\n".join(items) + "\n", capture_output=True, text=True,
+# DRAW
+def random_source(word):
+    """A fixed byte stream for shuf: SHA-256 of the word and a counter, 1 MiB long."""
+    path = os.path.join(WORK, f"random-{word}.bin")
+    with open(path, "wb") as handle:
+        for counter in range(32768):
+            handle.write(hashlib.sha256(f"{word}{counter}".encode()).digest())
+    return path
+
+
+def shuf(items, count, source):
+    result = subprocess.run(["shuf", f"--random-source={source}", f"-n{count}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True,
                             check=True)
     return [line for line in result.stdout.split("\n") if line]
 
 
-def unit_test(unit):
-    """The test that a fault of this unit runs: the unit's own, else the first top-level one."""
-    tests = f"dv/unit/{unit}/tests.txt"
+def git_text(commit, path):
+    return subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True, text=True,
+                          check=True).stdout
+
+
+def default_test(unit):
+    """The unit's own testbench where it has one, else the busiest top-level test."""
     if os.path.isfile(f"dv/unit/{unit}/files.f"):
-        if os.path.isfile(tests):
-            words = next((l.split() for l in open(tests) if l.split() and l[0] != "#"), None)
-            if words:
-                return f"{unit}.{words[0] if not words[0].startswith('+') else 't0'}.sim"
         return f"{unit}.seed1.sim"
-    for line in open("dv/tb/tests.txt"):
-        if line.split() and not line.startswith("#"):
-            return f"top.{line.split()[0]}.sim"
-    sys.exit("mutants: no test to run")
+    return "top.uniform.sim"
+
+
+def read_table(path):
+    rows = []
+    for raw in open(path):
+        if raw.startswith("#") or raw.startswith("id\t") or not raw.strip():
+            continue
+        fields = raw.rstrip("\n").split("\t")
+        rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
 
 
 def draw(args):
-    if os.path.exists(args.table) and not args.force:
-        sys.exit(f"mutants: {args.table} exists; it is drawn once")
+    existing = read_table(args.table) if os.path.exists(args.table) else []
+    if existing and not args.add:
+        sys.exit(f"mutants: {args.table} exists; later draws only add rows (draw --add N --word W)")
+    if existing and args.word == SEED_WORD:
+        sys.exit("mutants: a later draw needs its own --word")
+    commit = subprocess.run(["git", "rev-parse", "--short", args.commit], capture_output=True,
+                            text=True, check=True).stdout.strip()
+    taken = {(row["file"], row["old text"]) for row in existing}
+    files = subprocess.run(["git", "ls-tree", "-r", "--name-only", commit, "rtl/"],
+                           capture_output=True, text=True, check=True).stdout.split()
     candidates = {"control": [], "data": []}
-    for unit in UNIT_DIRS:
-        for path in sorted(glob.glob(f"rtl/{unit}/*.v")):
-            for number, text in enumerate(open(path), 1):
-                code = text.split("//")[0].rstrip()
-                if not code.strip() or SKIP.match(code):
-                    continue
-                if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
-                    continue
-                kind = "control" if CONTROL.search(code) else "data"
-                candidates[kind].append(f"{path}:{number}")
+    texts = {}
+    for path in sorted(files):
+        if path.split("/")[1] not in UNIT_DIRS or not path.endswith(".v"):
+            continue
+        texts[path] = git_text(commit, path).split("\n")
+        for number, text in enumerate(texts[path], 1):
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or SKIP.search(code) or (path, text.strip()) in taken:
+                continue
+            if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            candidates[kind].append(f"{path}:{number}")
+
+    # Lines
+    source = random_source(args.word)
+    count = args.add or DRAWN
     rows = []
     for kind in ("control", "data"):
-        for place in shuf(candidates[kind], DRAWN // 2):
+        for place in shuf(candidates[kind], count // 2, source):
             path, number = place.rsplit(":", 1)
-            old = open(path).read().split("\n")[int(number) - 1]
+            old = texts[path][int(number) - 1]
             code = old.split("//")[0]
             usable = [name for name, pattern, _ in OPERATORS if re.search(pattern, code)]
-            name = shuf(usable, 1)[0]
+            name = shuf(usable, 1, source)[0]
             _, pattern, replacement = next(op for op in OPERATORS if op[0] == name)
             new = re.sub(pattern, replacement, code, count=1) + old[len(code):]
-            unit = path.split("/")[1]
-            rows.append([path, number, kind, name, old.strip(), new.strip(), unit_test(unit)])
-    with open(args.table, "w") as handle:
-        handle.write("id\tfile\tline\tclass\toperator\told text\tnew text\ttest\n")
-        for index, row in enumerate(rows, 1):
+            rows.append([path, number, kind, name, old.strip(), new.strip(),
+                         default_test(path.split("/")[1]), ""])
+
+    # Table
+    first = len(existing) + 1
+    mode = "a" if existing else "w"
+    with open(args.table, mode) as handle:
+        if not existing:
+            handle.write(HEADER.format(commit=commit))
+            handle.write("\t".join(COLUMNS) + "\n")
+        for index, row in enumerate(rows, first):
             handle.write("\t".join([f"m{index:02d}"] + row) + "\n")
-    print(f"wrote {len(rows)} faults to {args.table}")
+    print(f"wrote {len(rows)} faults to {args.table} from commit {commit}")
+
+
+# RUN
+def units_in_ci():
+    units = {}
+    if os.path.isfile(UNITS_IN_CI):
+        for raw in open(UNITS_IN_CI):
+            words = raw.split("#")[0].split(None, 2)
+            if len(words) >= 2:
+                units[words[0]] = words[1] == "in"
+    return units
 
 
 def workspace(name):
@@ -107,14 +167,17 @@ def workspace(name):
     return root
 
 
-def run_test(root, test):
-    result = subprocess.run(["make", "--no-print-directory", "test-one", f"RUN={test}", "BUILD=build"], cwd=root,
-                            capture_output=True, text=True)
+def run_test(root, test, timeout):
+    """Run one test in a workspace; returns (verdict, detail, log text)."""
+    subprocess.run(["make", "--no-print-directory", "test-one", f"RUN={test}", "BUILD=build",
+                    f"TEST_TIMEOUT={timeout}"], cwd=root, capture_output=True, text=True)
     status = os.path.join(root, "build", "test", "run", f"{test}.status")
+    log = os.path.join(root, "build", "test", f"{test}.log")
+    text = open(log, errors="replace").read() if os.path.isfile(log) else ""
     if not os.path.isfile(status):
-        return "FAIL", result.stdout[-300:] + result.stderr[-300:]
+        return "FAIL", "no status", text
     verdict, _, detail = open(status).read().strip().split("\t")
-    return verdict, detail
+    return verdict, detail, text
 
 
 def builds(root):
@@ -124,46 +187,103 @@ def builds(root):
     return result.returncode == 0
 
 
+def locate(lines, number, old):
+    """Line index of the drawn text: its own line, else the nearest line that reads the same."""
+    if lines[number - 1].strip() == old:
+        return number - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - (number - 1)))
+
+
+def baseline(test, timeout):
+    verdict, detail, _ = run_test(workspace("base-" + test), test, timeout)
+    return test, verdict, detail
+
+
+def mutant(row, timeout):
+    root = workspace(row["id"])
+    target = os.path.join(root, row["file"])
+    if not os.path.isfile(target):
+        return "line gone", f"{row['file']} is gone"
+    lines = open(target).read().split("\n")
+    index = locate(lines, int(row["line"]), row["old text"])
+    if index is None:
+        return "line gone", f"{row['file']}:{row['line']} no longer reads as drawn"
+    lines[index] = lines[index].replace(row["old text"], row["new text"])
+    open(target, "w").write("\n".join(lines))
+    moved = "" if index + 1 == int(row["line"]) else f", now line {index + 1}"
+    if not builds(root):
+        return "no build", "does not build" + moved
+    verdict, detail, log = run_test(root, row["test"], timeout)
+    if verdict == "PASS":
+        return "survived", detail + moved
+    if detail == "timed out":
+        return "timeout", "wall-clock limit" + moved
+    if RUNTIME_FAIL.search(log):
+        first = RUNTIME_FAIL.search(log).group(0)
+        errors = [line for line in log.split("\n") if line.startswith("ERROR:")]
+        return "killed", (errors[0][7:90] if errors else first) + moved
+    return "no build", f"test did not run ({detail})" + moved
+
+
 def run(args):
-    lines = [l.rstrip("\n").split("\t") for l in open(args.table)][1:]
-    rows = [l for l in lines if not args.ids or l[0] in args.ids]
-    baseline = {}
-    results = []
-    for ident, path, number, kind, name, old, new, test in rows:
-        if test not in baseline:
-            verdict, detail = run_test(workspace("baseline"), test)
-            baseline[test] = verdict
-            if verdict != "PASS":
-                print(f"baseline {test} fails ({detail}); its mutants are not run")
-        if baseline[test] != "PASS":
-            results.append((ident, "not run", f"baseline {test} fails"))
-            continue
-        root = workspace(ident)
-        target = os.path.join(root, path)
-        text = open(target).read().split("\n")
-        if text[int(number) - 1].strip() != old:
-            results.append((ident, "stale", f"{path}:{number} no longer reads as drawn"))
-            continue
-        text[int(number) - 1] = text[int(number) - 1].replace(old, new)
-        open(target, "w").write("\n".join(text))
-        if not builds(root):
-            outcome, detail = "build error", "not counted"
+    rows = [r for r in read_table(args.table) if not args.ids or r["id"] in args.ids]
+    ci = units_in_ci()
+    for row in rows:
+        row["ci"] = ci.get(row["file"].split("/")[1], False)
+    os.makedirs(WORK, exist_ok=True)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+
+    # Baselines
+    tests = sorted({row["test"] for row in rows})
+    base = {}
+    for test, verdict, detail in pool.map(lambda t: baseline(t, args.timeout), tests):
+        base[test] = verdict
+        print(f"baseline {test}: {verdict} ({detail})", flush=True)
+
+    # Mutants
+    jobs = {}
+    for row in rows:
+        if base[row["test"]] != "PASS":
+            row["outcome"], row["detail"] = "not run", f"{row['test']} fails without the fault"
         else:
-            verdict, detail = run_test(root, test)
-            if verdict == "PASS":
-                outcome = "survived"
-            elif "timed out" in detail:
-                outcome = "timeout"
-            else:
-                outcome = "killed"
-        results.append((ident, outcome, detail))
-        print(f"{ident} {outcome:11} {kind:7} {path}:{number} {name} ({detail})")
-    killed = sum(1 for r in results if r[1] == "killed")
-    counted = sum(1 for r in results if r[1] in ("killed", "survived", "timeout"))
-    with open(os.path.join(WORK, "results.tsv"), "w") as handle:
-        handle.write("id\toutcome\tdetail\n")
-        handle.writelines("\t".join(r) + "\n" for r in results)
-    print(f"{killed} of {counted} mutants killed; {len(results) - counted} not counted")
+            jobs[pool.submit(mutant, row, args.timeout)] = row
+    for done in concurrent.futures.as_completed(jobs):
+        row = jobs[done]
+        row["outcome"], row["detail"] = done.result()
+        print(f"{row['id']} {row['outcome']:9} {row['file']}:{row['line']} {row['operator']} "
+              f"{row['test']} ({row['detail']})", flush=True)
+    pool.shutdown()
+
+    # Report
+    report = os.path.join(WORK, "results.tsv")
+    with open(report, "w") as handle:
+        handle.write("id\tunit\tin ci\toutcome\ttest\tdetail\n")
+        for row in rows:
+            handle.write("\t".join([row["id"], row["file"].split("/")[1], "yes" if row["ci"] else "no",
+                                    row["outcome"], row["test"], row["detail"]]) + "\n")
+    print(f"\n{'id':4} {'unit':6} {'ci':3} {'outcome':9} {'test':22} detail")
+    for row in rows:
+        print(f"{row['id']:4} {row['file'].split('/')[1]:6} {'yes' if row['ci'] else 'no':3} "
+              f"{row['outcome']:9} {row['test']:22} {row['detail']}")
+    counted = [r for r in rows if r["outcome"] in ("killed", "survived")]
+    killed = [r for r in counted if r["outcome"] == "killed"]
+    print(f"{len(killed)} of {len(counted)} mutants killed, {len(rows) - len(counted)} not counted; "
+          f"results in {report}")
+
+    # Verdict: survivors of units in CI, two of them waived at most
+    survivors = [r for r in rows if r["ci"] and r["outcome"] in ("survived", "timeout", "not run")]
+    waived = [r for r in survivors if r["waiver"] and r["outcome"] == "survived"]
+    unwaived = [r for r in survivors if r not in waived]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, two are allowed")
+        return 1
+    if unwaived:
+        print("mutants: not killed in CI: " + " ".join(r["id"] for r in unwaived))
+        return 1
+    return 0
 
 
 def main():
@@ -171,13 +291,20 @@ def main():
     sub = parser.add_subparsers(dest="action", required=True)
     drawing = sub.add_parser("draw")
     drawing.add_argument("--table", default=TABLE)
-    drawing.add_argument("--force", action="store_true")
+    drawing.add_argument("--commit", default="HEAD")
+    drawing.add_argument("--word", default=SEED_WORD, help="seed of the random source")
+    drawing.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
     running = sub.add_parser("run")
     running.add_argument("--table", default=TABLE)
+    running.add_argument("--jobs", type=int, default=os.cpu_count())
+    running.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     running.add_argument("ids", nargs="*")
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
-    draw(args) if args.action == "draw" else run(args)
+    if args.action == "draw":
+        draw(args)
+    else:
+        sys.exit(run(args))
 
 
 if __name__ == "__main__":
