@@ -160,3 +160,9 @@ synth: $(BUILD)/syn/htm_syn.f
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Deliberate one-line faults of the mutant table, each run in its own copy of rtl/
+.PHONY: mutants
+mutants:
+	@python3 scripts/mutants.py run --jobs $(NPROC)
