@@ -12,15 +12,16 @@ Structure
 ==============  ================================================================
 module          contents
 ==============  ================================================================
-htm_qm_walk     discard holding registers, the output walkers, the reclaim walker
+htm_qm_walk     discard holding registers, the output walkers, two reclaim walkers,
+                the free register
 htm_qm_clink    link write slots, per-bank arbitration, the link banks
 htm_qm_walker   frame queue, walk context, two chain queues, request register,
                 close
 ==============  ================================================================
 
-The reclaim walker is an ``htm_qm_walker`` with a queue of four frames. The
-class of a discarded frame travels in the class field of the VOQ, and the
-reclaim walker never sees a close.
+A reclaim walker is an ``htm_qm_walker`` with a queue of two frames. The class
+of a discarded frame travels in the class field of the VOQ, and a reclaim
+walker never sees a close.
 
 Cell-link RAM
 -------------
@@ -29,7 +30,7 @@ The RAM has ``NUM_BANKS`` single-port banks of ``BANK_DEPTH`` x ``CELL_W``
 bits, selected by the bank field of the cell pointer. Each ingress port has
 two write slots. A link write transfers into a free slot, and
 ``qm_ing_link_ready`` is high when a slot will be free in the next cycle. The
-readers are the two chains of every walker, ``2 x NUM_OUTPUTS + 2`` in all.
+readers are the two chains of every walker, ``2 x NUM_OUTPUTS + 4`` in all.
 
 A link read takes three cycles from request to data.
 
@@ -37,8 +38,8 @@ A link read takes three cycles from request to data.
 cycle     work
 ========  ======================================================================
 t         every held write slot and every chain with a request asks for its
-          bank. A bank grants a write by round robin if one asks, and
-          otherwise a read by round robin. The grants are registered.
+          bank. A bank grants a write if one asks, and otherwise a read. The
+          grants are registered.
 t+1       the bank takes its address and data from the granted requester,
           which still holds them. The requester sees the grant.
 t+2       the data is muxed from the bank to the requester, which can load its
@@ -47,6 +48,14 @@ t+2       the data is muxed from the bank to the requester, which can load its
 
 A requester granted in t still presents its request in t+1, so the bank masks
 it there. A write slot is freed at the end of t+1.
+
+Requesters are arbitrated in a tree. The two slots of a port, or the two
+chains of a walker, form a pair, and two neighbouring pairs form a quad. A
+round robin over the quads picks one, and below it the member that was not
+granted last goes first, at each level. The pair order is kept per pair and
+the quad order per bank. At 16 ports the round robin thus spans 8 write quads
+and 10 read quads, where one over every requester would span 32 and 38 and
+would not meet the clock.
 
 Writes go before reads at every bank, and every held write asks for its bank,
 not only the oldest one of a port. A read is therefore granted only when no
@@ -109,19 +118,35 @@ Reclaim
 
 Each ingress port has one holding register for a discard, and
 ``qm_ing_dis_ready`` is high while it is empty. One held discard a cycle moves
-to the reclaim walker, by round robin over the ports, when its queue has room.
-The walker frees the cells of each frame in cell order on ``qm_free_*``, with
-the port of the descriptor and the class of the discard, at up to one cell a
-cycle. A long frame is freed at two cells per link round trip.
+to a reclaim walker, by round robin over the ports. The two reclaim walkers
+take frames in turn, or whichever has room. Each frees the cells of its frames
+in cell order, with the port of the descriptor and the class of the discard,
+and the two alternate into the free register behind ``qm_free_*``. One walker
+frees a long frame at two cells per three-cycle link round trip, so two are
+needed to come near the one cell a cycle that the free port takes.
 
 Timing
 ------
 
-The long path is the bank arbitration: a bank compare and a round robin over
-up to 32 write slots, and over up to 36 readers, between registered requests
-and registered grants. The address mux after the grant and the data mux after
-the bank each take a cycle of their own. Synthesis has not been run on the
-unit yet.
+Every request, grant and chain flag is a flop, and the one-hot bank of each
+request is decoded when the request is loaded. The bank arbitration takes the
+registered requests to registered grants in one cycle. The address mux after
+the grant and the data mux after the bank each have a cycle of their own.
+
+We synthesized the unit alone at the slow corner against the 2,083 ps clock,
+with 30% of the cycle given to each port, ideal clocks and fan-out wire loads,
+before any repair.
+
+==================  =======  ======  ==========  ===========
+configuration       cells    flops   RAM macros  worst slack
+==================  =======  ======  ==========  ===========
+8 ports, 16 banks   61,260   13,978  16          +183 ps
+16 ports, 32 banks  143,636  29,329  128         +168 ps
+==================  =======  ======  ==========  ===========
+
+The worst paths run from the chain flags through the walk-load decision into
+the chain queues, and their delay is mostly the fan-out of that decision. The
+bank arbitration keeps +424 ps at 16 ports.
 
 Verification
 ------------
@@ -141,8 +166,9 @@ a_ack_in_close            the acknowledge follows a close request
 a_ack_held, a_ack_falls   it holds through the close and falls after it
 a_close_keep              a request loaded in a close is of the frame in
                           progress
-a_free_count              a discarded frame frees exactly ceil(length / 64)
-                          cells, first and last marked, from its own port
+a_free_count              each reclaim walker frees its frames in order, each
+                          exactly ceil(length / 64) cells, first and last
+                          marked, with the frame's port
 a_link_hold, a_dis_hold   the ingress holds link writes and discards
 ========================  ======================================================
 
@@ -153,7 +179,11 @@ their last link write, applies random read and free backpressure, closes
 outputs at random with and without a frame in progress, and re-dispatches the
 rewound frames. Cells are freed one by one as the egress would, and a freed
 cell's link entry is often rewritten at once. Every request and free is
-checked against the model, and no cell may leak.
+checked against the model, and no cell may leak. The table below is from the
+four-state simulator. Verilator ran one seed of each of the first three
+configurations, with the checker bound, and passed. Five planted faults (a
+wrong last cell, reads ahead of writes, a lone cell released before its link
+read, no kept frame in a close, no drop in a close) each failed the testbench.
 
 =================================  =====  ===============  ======
 ports, dests, cells, banks         seeds  frames per seed  result
@@ -163,6 +193,7 @@ ports, dests, cells, banks         seeds  frames per seed  result
 4, 16, 4096, 4                     6      3,000            pass
 4, 16, 8192, 16                    6      3,000            pass
 16, 64, 32768, 32                  6      3,000            pass
+5, 16, 4096, 16                    6      3,000            pass
 =================================  =====  ===============  ======
 
 With every walker busy and the ingress writing a link entry every other cycle
@@ -173,12 +204,16 @@ configuration       length  requests always     egress draining 0.5
                             taken               cells a cycle
 ==================  ======  ==================  ======================
 8 ports, 16 banks   9,216   0.56                0.499
-8 ports, 16 banks   256     0.67                0.44
+8 ports, 16 banks   256     0.67                0.43
 16 ports, 32 banks  9,216   0.55                0.499
-16 ports, 32 banks  256     0.55                0.40
+16 ports, 32 banks  256     0.58                0.41
 ==================  ======  ==================  ======================
 
 Rates are in cells a cycle on the slowest output.
 The last column for short frames is below 0.5 because the testbench could not
-keep every walker's queue filled, and the start latency above then shows. The
-unit testbench of ``htm_qm`` is the lasting test of the walker.
+keep every walker's queue filled, and the start latency above then shows.
+
+The unit testbench of ``htm_qm`` is the lasting test of the walker. It passes
+at its four builds with this checker bound. In its 16-port build, with the
+discards backed up, the two reclaim walkers freed about 0.75 cells a cycle,
+where one walker had freed 0.6 and the build had timed out.
