@@ -111,19 +111,6 @@ module htm_ing (
   // The synchronized reset is a flop, so tready comes straight from it.
   assign s_axis_tready = {P{rst_n}};
 
-  // PAIR ROTATION
-  // The write bus is registered, so ports choose now for the pair of cycle t + 1.
-  localparam [PAIR_W-1:0] PAIR_ONE = 1;
-  reg [PAIR_W-1:0] alloc_pair_next_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_pair_next_q <= PAIR_ONE;
-    end else begin
-      alloc_pair_next_q <= alloc_pair_next_q + 1'b1;
-    end
-  end
-
   // FREE LISTS
   wire [        NUM_BANKS-1:0] free_bank_pop;
   wire [        NUM_BANKS-1:0] free_bank_avail;
@@ -191,7 +178,6 @@ module htm_ing (
           .port_admit_sop   (adm_ing_admit_sop[p*NUM_CLASSES+:NUM_CLASSES]),
           .port_admit_cell  (adm_ing_admit_cell[p*NUM_CLASSES+:NUM_CLASSES]),
           .port_lossless    (adm_ing_lossless),
-          .port_pair_next   (alloc_pair_next_q),
           .port_bank_avail  (free_bank_avail),
           .port_bank_hold   (rd_ing_bank_hold),
           .port_bank_head   (free_bank_head),

@@ -45,7 +45,8 @@ module htm_ing_flist (
   output reg [LIST_W-1:0] flist_ram_count;
 
   // STATE
-  reg  [     LIST_W-1:0] flist_fresh_q;  // next never-used index
+  reg  [     LIST_W-1:0] flist_fresh_q;  // next never-used index, before a pending pop
+  reg                    flist_fresh_pend_q;  // a never-used index was popped last cycle
   reg  [    INDEX_W-1:0] flist_wr_ptr_q;
   reg  [    INDEX_W-1:0] flist_rd_ptr_q;
   reg                    flist_rd_pending_q;  // RAM word arrives this cycle
@@ -60,12 +61,15 @@ module htm_ing_flist (
 
   // POP
   // Returned indices go out first. The never-used counter serves when the cache is empty.
-  wire                   fresh_left = (flist_fresh_q != LIST_FULL);
+  // The counter steps a cycle after its pop, so the pop only sets a flag and
+  // the index on offer is corrected from flops.
+  wire [     LIST_W-1:0] fresh_now = flist_fresh_q + {{INDEX_W{1'b0}}, flist_fresh_pend_q};
+  wire                   fresh_left = (fresh_now != LIST_FULL);
   wire                   cache_pop = flist_pop && !cache_empty;
   wire                   fresh_pop = flist_pop && cache_empty;
 
   assign flist_avail = !cache_empty || fresh_left;
-  assign flist_head  = cache_empty ? flist_fresh_q[INDEX_W-1:0] : cache_head;
+  assign flist_head  = cache_empty ? fresh_now[INDEX_W-1:0] : cache_head;
 
   // PUSH
   // A free goes straight to the cache when no RAM word lands there this cycle.
@@ -134,11 +138,11 @@ module htm_ing_flist (
   // The pop arrives late in the cycle, so both count steps are ready before it.
   wire [LIST_W-1:0] flist_count_up = flist_count + 1'b1;
   wire [LIST_W-1:0] flist_count_down = flist_count - 1'b1;
-  wire [LIST_W-1:0] flist_fresh_up = flist_fresh_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flist_fresh_q      <= {LIST_W{1'b0}};
+      flist_fresh_pend_q <= 1'b0;
       flist_wr_ptr_q     <= {INDEX_W{1'b0}};
       flist_rd_ptr_q     <= {INDEX_W{1'b0}};
       flist_rd_pending_q <= 1'b0;
@@ -146,9 +150,8 @@ module htm_ing_flist (
       flist_count        <= LIST_FULL;
     end else begin
       flist_rd_pending_q <= flist_ram_rd;
-      if (fresh_pop) begin
-        flist_fresh_q <= flist_fresh_up;
-      end
+      flist_fresh_q      <= fresh_now;
+      flist_fresh_pend_q <= fresh_pop;
       if (flist_ram_wr) begin
         flist_wr_ptr_q <= flist_wr_ptr_q + 1'b1;
       end

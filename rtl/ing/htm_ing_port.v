@@ -10,7 +10,6 @@ module htm_ing_port (
     port_admit_sop,
     port_admit_cell,
     port_lossless,
-    port_pair_next,
     port_bank_avail,
     port_bank_hold,
     port_bank_head,
@@ -60,7 +59,7 @@ module htm_ing_port (
   localparam LQ_DEPTH = 8;
   localparam EQ_DEPTH = 4;
   localparam SEQN_W = $clog2(LQ_DEPTH) + 2;  // link sequence, wraps
-  localparam [PAIR_W-1:0] PORT_PAIR = PORT_ID[PAIR_W-1:0];
+  localparam [PAIR_W-1:0] PORT_PAIR_NEXT = PORT_ID[PAIR_W-1:0] + 1'b1;  // pair of cycle 1
   localparam [PORT_W-1:0] PORT_NUM = PORT_ID;
 
   // CELL FIFO ENTRY {row, class, bytes, reason, late, store, eop, sop}
@@ -97,7 +96,6 @@ module htm_ing_port (
   input wire [NUM_CLASSES-1:0] port_admit_cell;
   input wire [NUM_CLASSES-1:0] port_lossless;
 
-  input wire [PAIR_W-1:0] port_pair_next;  // (t + 1) mod NUM_PAIRS
   input wire [NUM_BANKS-1:0] port_bank_avail;
   input wire [NUM_BANKS-1:0] port_bank_hold;
   input wire [NUM_BANKS*INDEX_W-1:0] port_bank_head;
@@ -276,13 +274,22 @@ module htm_ing_port (
 
   // OWNED PAIR
   // The write bus is registered, so the choice made now is for pair (p + t + 1).
-  wire [PAIR_W-1:0] own_pair = port_pair_next + PORT_PAIR;
+  reg [PAIR_W-1:0] own_pair_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_pair_q <= PORT_PAIR_NEXT;
+    end else begin
+      own_pair_q <= own_pair_q + 1'b1;
+    end
+  end
+
   wire [NUM_BANKS-1:0] bank_ok = port_bank_avail & ~port_bank_hold;
-  wire own_ok_lo = bank_ok[{own_pair, 1'b0}];
-  wire own_ok_hi = bank_ok[{own_pair, 1'b1}];
-  wire own_low = port_pair_low[own_pair];
-  wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair]);
-  wire [BANK_W-1:0] own_bank = {own_pair, own_pick_hi};
+  wire own_ok_lo = bank_ok[{own_pair_q, 1'b0}];
+  wire own_ok_hi = bank_ok[{own_pair_q, 1'b1}];
+  wire own_low = port_pair_low[own_pair_q];
+  wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair_q]);
+  wire [BANK_W-1:0] own_bank = {own_pair_q, own_pick_hi};
   wire [INDEX_W-1:0] own_index = port_bank_head[own_bank*INDEX_W+:INDEX_W];
   wire [CELL_W-1:0] own_cell = {own_bank, own_index};
 
