@@ -106,12 +106,13 @@ request. That is 16 cycles, and we keep 7 cycles of margin. The bound does
 not guard correctness, which the start permission does. A late first beat
 only costs a rewind.
 
-``START_LAG_NS`` is 4 ns. ``drn_rd_start_ok`` is a flop, so it is decided in
-the cycle before the first beat can use it, and the timebase moves up to 4 ns
-in between. It is high for the oldest unstarted frame exactly when the uplink
-is open, no close is pending and ``timebase + 4 + wire_ns(len) <= deadline``
-held in the previous cycle. Times in the part are kept modulo 2^34 ns, twice
-the longest slot.
+``START_LAG_NS`` is 8 ns. ``drn_rd_start_ok`` is a flop, and ``htm_rd`` loads
+the first beat into its egress register in the cycle it sees the permission,
+so the beat leaves two cycles after the fit check. The timebase may move up
+to 4 ns a cycle, so two cycles are covered. The permission is high for the
+oldest unstarted frame exactly when the uplink is open, no close is pending
+and ``timebase + 8 + wire_ns(len) <= deadline`` held in the previous cycle.
+Times in the part are kept modulo 2^34 ns, twice the longest slot.
 
 Packet path
 -----------
@@ -152,8 +153,10 @@ reference model is written from the specification: slot boundaries, rows,
 windows, wire times and commit timing. It checks every first beat (open
 uplink, row of the slot, ``t_first + wire_ns <= deadline``) and the start
 permission to the nanosecond in both directions: it is never high when the
-frame would overrun if started in that cycle, and it is high whenever
-``timebase + 4 + wire_ns`` of the previous cycle is within the deadline. The
+frame would overrun if its first beat left in the next cycle, as it does
+from the egress register of ``htm_rd``, and it is high whenever
+``timebase + 8 + wire_ns`` of the previous cycle is within the deadline. The
+model's first beats leave one cycle after the permission is seen. The
 fit check at dispatch depends on the drain's internal time, so it is checked
 as a bound (no frame is dispatched that could not fit even if started at
 once) and through the utilization and rewind results. The testbench also

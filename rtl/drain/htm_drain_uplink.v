@@ -63,7 +63,7 @@ module htm_drain_uplink (
   localparam TPB_W = 24;
   localparam DEF_W = 18;  // deficit in bytes, below quantum plus one frame
   localparam LCNT_W = SEQ_W + 1;
-  localparam START_LAG_NS = 4;  // start_ok is decided one cycle ahead, the timebase moves up to 4 ns
+  localparam START_LAG_NS = 8;  // two cycles from the fit check to the first beat, up to 4 ns each
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
   localparam TRUNC_MARGIN_NS = 16;  // a late frame is cut this long before the deadline
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready

@@ -13,7 +13,7 @@ module tb;
   localparam O = NUM_OUTPUTS;
   localparam TABLE_W = NUM_SLOTS * SLOT_ENTRY_W;
   localparam MAXF = 24000;
-  localparam START_LAG_NS = 4;  // documented start_ok lead
+  localparam START_LAG_NS = 8;  // documented start_ok lead
   localparam MAX_MSGS = 12;
   localparam PROGRESS_NS = 600;  // dispatch, fences and read latency, generous
 
@@ -472,6 +472,7 @@ module tb;
 
   task automatic model_step();
     longint tbx;
+    longint tbx_beat;  // htm_rd registers its egress, a first beat leaves one cycle after the permission
     logic [O-1:0] start_n;
     logic [O*SEQ_W-1:0] start_seq_n;
     logic [O-1:0] retire_n;
@@ -479,6 +480,7 @@ module tb;
     logic [O-1:0] stall_n;
     logic [O-1:0] ack_n;
     tbx = timebase_ns;
+    tbx_beat = tb_at(cycle + 1);
     start_n = '0;
     start_seq_n = '0;
     retire_n = '0;
@@ -690,13 +692,13 @@ module tb;
         oldest_age[o]++;
       end
       if (drn_rd_start_ok[o] && id >= 0 && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id])) begin
-        if (tbx + wire_ns(f_len[id]) > ref_deadline)
+        if (tbx_beat + wire_ns(f_len[id]) > ref_deadline)
           fail($sformatf(
                "start_ok uplink %0d frame %0d len %0d: %0d + %0d > deadline %0d",
                o,
                id,
                f_len[id],
-               tbx,
+               tbx_beat,
                wire_ns(
                    f_len[id]
                ),
@@ -801,7 +803,7 @@ module tb;
         end
         if (id >= 0 && drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[id]) &&
             cycle >= f_disp_cycle[id] + f_lat[id] &&
-            !(lazy_sink && o < P && tbx + wire_ns(
+            !(lazy_sink && o < P && tbx_beat + wire_ns(
                 f_len[id]
             ) + 10 < ref_deadline)) begin
           int v;
@@ -819,12 +821,12 @@ module tb;
                    slot_row[o],
                    slot_valid[o]
                    ));
-            if (tbx + wire_ns(f_len[id]) > ref_deadline)
+            if (tbx_beat + wire_ns(f_len[id]) > ref_deadline)
               fail($sformatf(
                    "uplink %0d frame %0d does not fit: %0d + %0d > %0d",
                    o,
                    id,
-                   tbx,
+                   tbx_beat,
                    wire_ns(
                        f_len[id]
                    ),
@@ -843,7 +845,7 @@ module tb;
             commit_slot_sent = 1'b1;
             slot_sent[o] = 1'b1;
             slot_busy[o] += wire_ns(f_len[id]);
-            slot_last_end[o] = tbx + wire_ns(f_len[id]);
+            slot_last_end[o] = tbx_beat + wire_ns(f_len[id]);
           end
           f_state[id] = F_STARTED;
           f_deadline[id] = ref_deadline;
@@ -851,7 +853,7 @@ module tb;
           bytes_by_class[o][v%NUM_CLASSES] += f_len[id];
           rd_inprog[o] = id;
           rd_truncated[o] = 1'b0;
-          rd_end_tb[o] = tbx + wire_ns(f_len[id]) - 4;
+          rd_end_tb[o] = tbx_beat + wire_ns(f_len[id]) - 4;
           start_n[o] = 1'b1;
           start_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
         end
