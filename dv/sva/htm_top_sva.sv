@@ -97,26 +97,29 @@ module htm_top_sva (
       out_of_reset <= out_q1;
     end
 
+  // rst_n joins in so that the flops' start values never count before the first reset
+  wire active = rst_n && out_of_reset;
+
   // OUTPUTS IN RESET
   // PREADY also drives reset logic inside the block; sampling it here is intended.
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (@(posedge clk) !out_of_reset |->
+  assert property (@(posedge clk) !active |->
       s_axis_tready == '0 && m_axis_tvalid == '0 && !pkt_axis_tvalid && pfc_xoff == '0 &&
       pfc_quanta == '0 && !irq && !PREADY);
   /* verilator lint_on SYNCASYNCNET */
 
   a_reset_inputs_quiet :
-  assert property (@(posedge clk) !out_of_reset |->
+  assert property (@(posedge clk) !active |->
       s_axis_tvalid == '0 && m_axis_tready == '0 && !pkt_axis_tready);
 
   a_ingress_ready :
-  assert property (@(posedge clk) out_of_reset |-> s_axis_tready == '1);
+  assert property (@(posedge clk) active |-> s_axis_tready == '1);
 
   // INGRESS STREAMS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_ingress
     a_hold :
-    assert property (@(posedge clk) disable iff (!out_of_reset)
+    assert property (@(posedge clk) disable iff (!active)
         s_axis_tvalid[p] && !s_axis_tready[p] |=> s_axis_tvalid[p] &&
         $stable(
         s_axis_tdata[256*p+:256]
@@ -132,7 +135,7 @@ module htm_top_sva (
   // UPLINK STREAMS
   for (genvar u = 0; u < NUM_PORTS; u++) begin : gen_uplink
     a_hold :
-    assert property (@(posedge clk) disable iff (!out_of_reset)
+    assert property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && !m_axis_tready[u] |=> m_axis_tvalid[u] &&
         $stable(
         m_axis_tdata[256*u+:256]
@@ -145,22 +148,22 @@ module htm_top_sva (
     ));
 
     a_full_beats :
-    assert property (@(posedge clk) disable iff (!out_of_reset)
+    assert property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && !m_axis_tlast[u] |-> m_axis_tkeep[32*u+:32] == '1);
 
     a_marker_on_last :
-    assert property (@(posedge clk) disable iff (!out_of_reset)
+    assert property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && m_axis_tuser[TUSER_OUT_W*u+ErrorMarker] |-> m_axis_tlast[u]);
 
     a_last_keep :
-    assert property (@(posedge clk) disable iff (!out_of_reset)
+    assert property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && m_axis_tlast[u] && !m_axis_tuser[TUSER_OUT_W*u+ErrorMarker] |->
         m_axis_tkeep[32*u] && ((m_axis_tkeep[32*u+:32] & (m_axis_tkeep[32*u+:32] + 32'd1)) == 0));
   end
 
   // PACKET-PATH STREAM
   a_pkt_hold :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
+  assert property (@(posedge clk) disable iff (!active)
       pkt_axis_tvalid && !pkt_axis_tready |=> pkt_axis_tvalid && $stable(
       pkt_axis_tdata
   ) && $stable(
@@ -172,26 +175,26 @@ module htm_top_sva (
   ));
 
   a_pkt_full_beats :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
+  assert property (@(posedge clk) disable iff (!active)
       pkt_axis_tvalid && !pkt_axis_tlast |-> pkt_axis_tkeep == '1);
 
   a_pkt_marker_on_last :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
+  assert property (@(posedge clk) disable iff (!active)
       pkt_axis_tvalid && pkt_axis_tuser[ErrorMarker] |-> pkt_axis_tlast);
 
   // APB4
   a_apb_enable_after_setup :
-  assert property (@(posedge clk) disable iff (!out_of_reset) $rose(
+  assert property (@(posedge clk) disable iff (!active) $rose(
       PENABLE
   ) |-> PSEL && $past(
       PSEL && !PENABLE
   ));
 
   a_apb_setup_to_access :
-  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && !PENABLE |=> PSEL && PENABLE);
+  assert property (@(posedge clk) disable iff (!active) PSEL && !PENABLE |=> PSEL && PENABLE);
 
   a_apb_stable :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
+  assert property (@(posedge clk) disable iff (!active)
       PSEL && PENABLE && !PREADY |=> PSEL && PENABLE && $stable(
       PADDR
   ) && $stable(
@@ -205,7 +208,7 @@ module htm_top_sva (
   ));
 
   a_apb_access_held :
-  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && !PENABLE |=> $stable(
+  assert property (@(posedge clk) disable iff (!active) PSEL && !PENABLE |=> $stable(
       PADDR
   ) && $stable(
       PWRITE
@@ -216,14 +219,14 @@ module htm_top_sva (
   ));
 
   a_apb_no_wait :
-  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && PENABLE |-> PREADY);
+  assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE |-> PREADY);
 
   a_apb_unmapped_read_zero :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
+  assert property (@(posedge clk) disable iff (!active)
       PSEL && PENABLE && PREADY && !PWRITE && PSLVERR |-> PRDATA == '0);
 
   a_apb_no_read_strobe :
-  assert property (@(posedge clk) disable iff (!out_of_reset) PSEL && !PWRITE |-> PSTRB == '0);
+  assert property (@(posedge clk) disable iff (!active) PSEL && !PWRITE |-> PSTRB == '0);
 
   // PFC
   for (genvar i = 0; i < NUM_PORTS * 8; i++) begin : gen_pfc
@@ -233,7 +236,7 @@ module htm_top_sva (
 
   // CIRCUIT EVENTS AND TIME
   a_time_steps :
-  assert property (@(posedge clk) disable iff (!out_of_reset) timebase_ns >= $past(
+  assert property (@(posedge clk) disable iff (!active) timebase_ns >= $past(
       timebase_ns
   ) && timebase_ns - $past(
       timebase_ns
@@ -242,33 +245,33 @@ module htm_top_sva (
   // COVER
   for (genvar u = 0; u < NUM_PORTS; u++) begin : gen_cover
     c_truncated :
-    cover property (@(posedge clk) disable iff (!out_of_reset)
+    cover property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] &&
         m_axis_tuser[TUSER_OUT_W*u+ErrorMarker]);
 
     c_uplink_stall :
-    cover property (@(posedge clk) disable iff (!out_of_reset) m_axis_tvalid[u] && !m_axis_tready[u]);
+    cover property (@(posedge clk) disable iff (!active) m_axis_tvalid[u] && !m_axis_tready[u]);
 
     c_ready_and_down :
-    cover property (@(posedge clk) disable iff (!out_of_reset) circuit_ready[u] && circuit_down[u]);
+    cover property (@(posedge clk) disable iff (!active) circuit_ready[u] && circuit_down[u]);
 
     c_back_to_back :
-    cover property (@(posedge clk) disable iff (!out_of_reset)
+    cover property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] |=> m_axis_tvalid[u]);
   end
 
   c_packet_path_frame :
-  cover property (@(posedge clk) disable iff (!out_of_reset)
+  cover property (@(posedge clk) disable iff (!active)
       pkt_axis_tvalid && pkt_axis_tready && pkt_axis_tlast);
 
   c_xoff :
-  cover property (@(posedge clk) disable iff (!out_of_reset) $rose(|pfc_xoff));
+  cover property (@(posedge clk) disable iff (!active) $rose(|pfc_xoff));
 
   c_slverr :
   cover property (@(posedge clk) PSEL && PENABLE && PREADY && PSLVERR);
 
   c_irq :
-  cover property (@(posedge clk) disable iff (!out_of_reset) irq);
+  cover property (@(posedge clk) disable iff (!active) irq);
 
 endmodule
 

@@ -25,6 +25,7 @@ module htm_tb_pfc_monitor #(
   int latency_events = 0;
   int xoff_rises[NUM_PORTS];
   int xoff_any_rises[NUM_PORTS];
+  int xoff_rise_cycles[NUM_PORTS];
   int quanta_errors = 0;
 
   logic [NUM_PORTS*8-1:0] xoff_q;
@@ -38,6 +39,7 @@ module htm_tb_pfc_monitor #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       xoff_rises[p] = 0;
       xoff_any_rises[p] = 0;
+      xoff_rise_cycles[p] = 0;
       in_frame[p] = 0;
       for (int c = 0; c < NumClasses; c++) begin
         cells[p][c] = 0;
@@ -75,8 +77,10 @@ module htm_tb_pfc_monitor #(
       end
 
       // XOFF edges and quanta
-      for (int p = 0; p < NUM_PORTS; p++)
-      if (pfc_xoff[8*p+:8] != '0 && xoff_q[8*p+:8] == '0) xoff_any_rises[p]++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pfc_xoff[8*p+:8] != '0 && xoff_q[8*p+:8] == '0) xoff_any_rises[p]++;
+        if ((pfc_xoff[8*p+:8] & ~xoff_q[8*p+:8]) != '0) xoff_rise_cycles[p]++;
+      end
       for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NumClasses; c++) begin
         if (pfc_xoff[8*p+c] && !xoff_q[8*p+c]) begin

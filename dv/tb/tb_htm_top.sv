@@ -466,14 +466,19 @@ module tb_htm_top;
               "port %0d: %0d buffer discards at a load that needs none", p, buffer_drops));
       end
       read_reg(RegPortCounters + 16'h40 * p + 16'h2C, v);
-      // one count per rising bit, or per rise of any bit: the specification allows both readings
-      check(v == u_pfc.xoff_rises[p] || v == u_pfc.xoff_any_rises[p], $sformatf(
-            "port %0d XOFF_EVENTS %0d, seen %0d bit rises and %0d rises of any bit",
-            p,
-            v,
-            u_pfc.xoff_rises[p],
-            u_pfc.xoff_any_rises[p]
-            ));
+      // The specification can be read as counting every rising bit, every cycle in which a bit
+      // rises, or every rise of the port's XOFF as a whole, so any of the three is accepted.
+      check(
+          v == u_pfc.xoff_rises[p] || v == u_pfc.xoff_rise_cycles[p] ||
+                v == u_pfc.xoff_any_rises[p],
+          $sformatf(
+          "port %0d XOFF_EVENTS %0d, seen %0d bit rises, %0d cycles with a rise, %0d rises of any bit",
+          p,
+          v,
+          u_pfc.xoff_rises[p],
+          u_pfc.xoff_rise_cycles[p],
+          u_pfc.xoff_any_rises[p]
+          ));
     end
 
     foreach (departed[o]) departed[o] = 0;
@@ -590,9 +595,11 @@ module tb_htm_top;
     if (expect_packet_path) check(sb.tx_frames[NUM_PORTS] > 0, "no frame on the packet path");
   endtask
 
+  // Failures end with a nonzero exit even where the simulator goes on after $error.
   task automatic finish();
     if (checks_passed == 0) check(0, "the test ran no check");
     summary();
+    if (checks_failed > 0) $fatal(1, "%0d checks failed", checks_failed);
     $finish;
   endtask
 
@@ -985,7 +992,7 @@ module tb_htm_top;
     while (cycle < max_cycles) @(posedge clk);
     check(0, $sformatf("watchdog: test still running after %0d cycles", max_cycles));
     summary();
-    $finish;
+    $fatal(1, "watchdog");
   end
 
   // TEST SELECTION
