@@ -15,9 +15,9 @@ Structure
 ===============  ================================================================
 module           contents
 ===============  ================================================================
-htm_ing          ready, pair rotation, wiring, bank pop merge, write mask
-htm_ing_port     one per port: cell FIFO, admission, bank choice, frame state,
-                 link queue, end queue, events
+htm_ing          ready, wiring, bank pop merge, write mask
+htm_ing_port     one per port: cell FIFO, pair counter, admission, bank choice,
+                 frame state, link queue, end queue, events
 htm_ing_seg      beat register, byte count, drop checks on the beat, cell assembly
 htm_ing_free     free-port skid buffers, per-bank round robin, free count,
                  pair occupancy status
@@ -101,7 +101,9 @@ Bank choice
 -----------
 
 The write bus is registered, so the choice made in cycle a is for pair
-``(p + a + 1) mod NUM_PAIRS``, the pair port p owns in cycle a+1. A bank of
+``(p + a + 1) mod NUM_PAIRS``, the pair port p owns in cycle a+1. Each port
+keeps its own pair counter, reset to ``p + 1``, to avoid one counter fanning
+out to every port. A bank of
 the pair qualifies if its free list can pop and it is not in
 ``rd_ing_bank_hold``. When both qualify the one with more free cells is
 taken.
@@ -159,7 +161,9 @@ two-entry staging FIFO. The single-port RAM (``BANK_DEPTH`` x ``INDEX_W``)
 writes the staged entry first and otherwise refills the cache. Reset clears
 the counters only, and the RAM is never read at an index that was not
 written since. A bank can pop in every cycle and take a free in the same
-cycle.
+cycle. The never-used counter steps one cycle after its pop. The pop only
+sets a flag, and the index on offer is the counter plus that flag, so no
+adder follows the pop.
 
 ``ing_free_count`` adds the bank pushes and subtracts the bank pops of the
 previous cycle, so it lags them by two cycles. It is ``NUM_CELLS`` after

@@ -75,8 +75,10 @@ module htm_ing_flist (
   // A free goes straight to the cache when no RAM word lands there this cycle.
   wire direct_push = flist_push && !flist_rd_pending_q && (cache_count < CACHE_LIMIT);
   wire stage_push = flist_push && !direct_push;
+  // A refill keeps one cache entry spare for a free in the same cycle, so it
+  // does not wait for the free-port arbitration.
   wire [CACHE_CNT_W:0] cache_claim = {1'b0, cache_count} +
-      {{CACHE_CNT_W{1'b0}}, flist_rd_pending_q} + {{CACHE_CNT_W{1'b0}}, direct_push};
+      {{CACHE_CNT_W{1'b0}}, flist_rd_pending_q} + 1'b1;
 
   assign flist_can_take = (stage_count < STAGE_LIMIT);
 
