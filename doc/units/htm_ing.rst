@@ -193,11 +193,14 @@ is muxed by the owned pair, which is known from a flop. Sums over ports and
 banks (free count, pair occupancy, averages) are registered before use.
 
 The unit was synthesized alone at the slow corner against 2,083 ps, with
-30% of the cycle given to every input and output. Every register-to-register
-path met. The worst paths, at -149 ps, start at ``rd_ing_bank_hold`` and
-``adm_ing_admit_*`` with the 625 ps input budget. Both are flops in their
-units, so in ``htm_top`` these paths have about 400 ps more room. This was
-not confirmed by a synthesis of the whole block.
+10% of the cycle given to every input and 30% to every output, because the
+neighbours drive and take these signals from flops. The worst path misses by
+54 ps (total -1.8 ns): it runs from the never-used counter of a bank through
+the availability, the decision and ``lq_push`` into the write enables of the
+link queue. The fix planned is to write the link and end queues the way the
+cell FIFO is written, into the free slot on every cycle with only the
+pointer waiting for the push. The free-list side has 110 ps of slack. With
+30% input budgets the admit and hold inputs add about 150 ps more.
 
 Verification
 ------------
