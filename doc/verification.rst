@@ -178,8 +178,9 @@ Open points in the specification
 * With NUM_CELLS of 4,096 the reset ``HEADROOM`` is 60 cells, less than one
   maximum frame, so the MAC contract cannot be met at every frame size as the
   Admission section claims. The sweep tests keep the check.
-* ``XOFF_EVENTS`` may count each rising bit or each rise of any bit of the
-  port. The testbench accepts both.
+* ``XOFF_EVENTS`` may count each rising bit, each cycle in which a bit of the
+  port rises, or each rise of the port's XOFF as a whole. The testbench
+  accepts all three.
 * Whether a schedule commit with a future ``EPOCH`` stays pending until the
   epoch is not stated. The testbench does not read the pending bit then.
 * "Carries at least 95% of line rate" does not say over which interval. We
@@ -189,6 +190,41 @@ Open points in the specification
   one event is inferred, not stated.
 * The register bits outside a field are not defined, so only field bits are
   compared.
+
+Results
+-------
+
+Every test was run in the simulator and in Verilator on the same commit of
+the design. Both give the same check counts, because the stimulus depends only
+on the seed. The Verilator runs start from random register values. The
+simulator runs start from zero, so ``random_init`` is a random start only in
+Verilator.
+
+===============  =========  ======  =====================================================
+test             checks     failed  failures
+===============  =========  ======  =====================================================
+smoke            1,704      0
+uniform          147,636    1       one busy window at 94.5% of line rate
+mix64            322,459    0
+mix65            371,518    0
+backpressure     89,646     1       two busy windows below 95%, the lowest 85.9%
+errors           23,760     0
+random_init      10,017     0
+regs             8,443      0
+commit           255        0
+reset            157,142    0
+pfc              8,469      6       one enqueued lossless frame never leaves
+backlog          8,641      5       15 of 29 enqueued frames never leave
+starve           8,165      0
+sweep_uniform    57,218     4       five lossless frames discarded for headroom
+sweep_errors     12,667     0
+===============  =========  ======  =====================================================
+
+Measured in these runs: the drain start was at most 8 cycles, the tail waste
+at most 549 ns, and the XOFF latency 6 cycles. From random register values,
+the reset assertions of the admission and register-block checkers fail at the
+first clock edge, before ``rst_n`` has acted, and stop a Verilator run unless
+its error limit is raised. The counts above were taken with the limit raised.
 
 Not covered yet
 ---------------
