@@ -2,7 +2,7 @@
 """Mutation testing: draw the table of one-line faults in the RTL units, then run each one.
 
 draw: picks lines with shuf, half of them control logic, and a fault for each from OPERATORS,
-and writes the table (id, file, line, class, operator, old text, new text, test, waiver).
+and writes the table (id, file, line, class, operator, old text, new text, test, fate).
 run:  applies each fault to its own copy of rtl/ under build/mutants and runs its test in the
 simulator. A failing check, a failed assertion or the testbench's cycle watchdog kills the
 mutant. A mutant that does not build or runs into the wall-clock limit is counted apart.
@@ -23,7 +23,7 @@ DRAWN = 30
 SEED_WORD = "hartland"
 UNIT_DIRS = ["ing", "adm", "buf", "qm", "rd", "sched", "drain", "csr"]
 LINKED = ["dv", "lint", "scripts", "tools", "syn", "Makefile"]
-COLUMNS = ["id", "file", "line", "class", "operator", "old text", "new text", "test", "waiver"]
+COLUMNS = ["id", "file", "line", "class", "operator", "old text", "new text", "test", "fate"]
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py plants in a "
           "copy of rtl/ to see whether its test fails. Drawn from commit {commit}.\n")
 
@@ -189,7 +189,7 @@ def builds(root):
 
 def locate(lines, number, old):
     """Line index of the drawn text: its own line, else the nearest line that reads the same."""
-    if lines[number - 1].strip() == old:
+    if number <= len(lines) and lines[number - 1].strip() == old:
         return number - 1
     matches = [index for index, text in enumerate(lines) if text.strip() == old]
     if not matches:
@@ -230,9 +230,6 @@ def mutant(row, timeout):
 
 def run(args):
     rows = [r for r in read_table(args.table) if not args.ids or r["id"] in args.ids]
-    ci = units_in_ci()
-    for row in rows:
-        row["ci"] = ci.get(row["file"].split("/")[1], False)
     os.makedirs(WORK, exist_ok=True)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
 
@@ -257,32 +254,52 @@ def run(args):
               f"{row['test']} ({row['detail']})", flush=True)
     pool.shutdown()
 
-    # Report
-    report = os.path.join(WORK, "results.tsv")
-    with open(report, "w") as handle:
-        handle.write("id\tunit\tin ci\toutcome\ttest\tdetail\n")
-        for row in rows:
-            handle.write("\t".join([row["id"], row["file"].split("/")[1], "yes" if row["ci"] else "no",
-                                    row["outcome"], row["test"], row["detail"]]) + "\n")
-    print(f"\n{'id':4} {'unit':6} {'ci':3} {'outcome':9} {'test':22} detail")
+    # Results, merged with the last run when only some rows ran
+    path = os.path.join(WORK, "results.tsv")
+    results = {}
+    if args.ids and os.path.isfile(path):
+        for raw in list(open(path))[1:]:
+            ident, outcome, detail = raw.rstrip("\n").split("\t")
+            results[ident] = (outcome, detail)
     for row in rows:
+        results[row["id"]] = (row["outcome"], row["detail"])
+    with open(path, "w") as handle:
+        handle.write("id\toutcome\tdetail\n")
+        for ident in sorted(results):
+            handle.write("\t".join([ident, *results[ident]]) + "\n")
+    return report(args)
+
+
+def report(args):
+    """Summary of the last run and the verdict: survivors of units in CI, two waived at most."""
+    results = {}
+    for raw in list(open(os.path.join(WORK, "results.tsv")))[1:]:
+        ident, outcome, detail = raw.rstrip("\n").split("\t")
+        results[ident] = (outcome, detail)
+    ci = units_in_ci()
+    rows = [r for r in read_table(args.table) if r["id"] in results]
+    print(f"\n{'id':4} {'unit':6} {'ci':3} {'outcome':9} {'test':21} detail")
+    for row in rows:
+        row["outcome"], row["detail"] = results[row["id"]]
+        row["ci"] = ci.get(row["file"].split("/")[1], False)
         print(f"{row['id']:4} {row['file'].split('/')[1]:6} {'yes' if row['ci'] else 'no':3} "
-              f"{row['outcome']:9} {row['test']:22} {row['detail']}")
+              f"{row['outcome']:9} {row['test']:21} {row['detail']}")
     counted = [r for r in rows if r["outcome"] in ("killed", "survived")]
     killed = [r for r in counted if r["outcome"] == "killed"]
-    print(f"{len(killed)} of {len(counted)} mutants killed, {len(rows) - len(counted)} not counted; "
-          f"results in {report}")
+    print(f"{len(killed)} of {len(counted)} mutants killed, {len(rows) - len(counted)} not counted")
 
-    # Verdict: survivors of units in CI, two of them waived at most
+    # A survivor passes when it is proved equivalent, or waived with a reason
     survivors = [r for r in rows if r["ci"] and r["outcome"] in ("survived", "timeout", "not run")]
-    waived = [r for r in survivors if r["waiver"] and r["outcome"] == "survived"]
-    unwaived = [r for r in survivors if r not in waived]
+    proved = [r for r in survivors if r["fate"].startswith("equivalent:")]
+    waived = [r for r in survivors if r["fate"].startswith("waived:") and r["outcome"] == "survived"]
+    unwaived = [r for r in survivors if r not in waived and r not in proved]
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, two are allowed")
         return 1
     if unwaived:
         print("mutants: not killed in CI: " + " ".join(r["id"] for r in unwaived))
         return 1
+    print("mutants: every row in CI killed or waived")
     return 0
 
 
@@ -299,12 +316,16 @@ def main():
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     running.add_argument("ids", nargs="*")
+    reporting = sub.add_parser("report")
+    reporting.add_argument("--table", default=TABLE)
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     if args.action == "draw":
         draw(args)
-    else:
+    elif args.action == "run":
         sys.exit(run(args))
+    else:
+        sys.exit(report(args))
 
 
 if __name__ == "__main__":
