@@ -1012,6 +1012,9 @@ module tb_htm_top;
     $display("test %s seed %0d: %0d ports, %0d destinations, %0d cells", test_name, seed,
              NUM_PORTS, NUM_DESTS, NUM_CELLS);
 
+    // rst_n falls before the first edge, so every asynchronous reset acts on any start value
+    rst_n = 1'b1;
+    #(HalfPeriodNs / 2);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     if (test_name == "random_init") begin
