@@ -66,16 +66,20 @@ Selection
 
 The view of the uplink's row trails the VOQ table by two cycles. For the
 class dispatched in the previous cycle the view's ``next`` fields stand for
-the head. Per class the part registers an eligibility bit: a head exists, the
-class is not fenced, its wire time is known and the fit check passes. The pick
-takes the highest ``PRIO`` among eligible classes and then runs deficit round
-robin inside that level. A class gets ``WDRR_QUANTUM`` bytes when its turn
-starts and keeps the turn while its head fits its deficit. A class that does
-not fit is simply not eligible, so the next one that fits is served.
+the head. They stay low for a few cycles after a dequeue while the table
+fetches the descriptor behind the new head, so such a class is passed over for
+one cycle and taken up again from the head fields. A class counts as empty,
+and loses its deficit, only when the view's head is low. Per class the part
+registers an eligibility bit: a head exists, the class is not fenced, its wire
+time is known and the fit check passes. The pick takes the highest ``PRIO``
+among eligible classes and then runs deficit round robin inside that level. A
+class gets ``WDRR_QUANTUM`` bytes when its turn starts and keeps the turn
+while its head fits its deficit. A class that does not fit is simply not
+eligible, so the next one that fits is served.
 
 After a dispatch the part waits one cycle for the eligibility to catch up,
 so an uplink dispatches at most one frame every three cycles. That is line
-rate down to 64-byte frames.
+rate down to 64-byte frames while the frames behind the heads are known.
 
 The wire time ``ceil((len + WIRE_OVERHEAD) x TIME_PER_BYTE / 65536)`` is
 computed per class in four stages (sum, two 12-bit partial products, add,
@@ -146,8 +150,10 @@ Verification
 
 The testbench ``dv/unit/drain/tb_htm_drain.sv`` runs ``htm_sched`` and
 ``htm_drain`` with behavioural models of the register shadows, the queue
-manager (VOQ queues, views two cycles behind, dispatch accepted within two
-cycles, restores, stamps) and the read side (start after a random latency,
+manager (VOQ queues, views two cycles behind, the frame behind a new head
+known two to four cycles after a dequeue, one dequeue in ten waiting up to six
+more cycles for its bank and holding the output's dispatch ready meanwhile,
+dispatch otherwise accepted within two cycles, restores, stamps) and the read side (start after a random latency,
 line-rate frame times, random stalls, truncation and close acknowledge). Its
 reference model is written from the specification: slot boundaries, rows,
 windows, wire times and commit timing. It checks every first beat (open
@@ -161,7 +167,8 @@ fit check at dispatch depends on the drain's internal time, so it is checked
 as a bound (no frame is dispatched that could not fit even if started at
 once) and through the utilization and rewind results. The testbench also
 checks that no frame ends after its deadline untruncated, per-VOQ
-order at every start and every restore, one output per VOQ, ``DISP_MAX``, the
+order at every start and every restore, no dispatch of a head whose
+descriptor is still being fetched, one output per VOQ, ``DISP_MAX``, the
 sequence numbers and one rewind event per restore. Except with the late sink,
 every slot in which a frame of the row still fitted 600 ns before the
 deadline when the uplink opened must send at least one frame. In basic and

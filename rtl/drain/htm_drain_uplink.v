@@ -409,11 +409,13 @@ module htm_drain_uplink (
   wire [NUM_CLASSES*LEN_W-1:0] cand_len;
   wire [NUM_CLASSES-1:0] cand_known;
   wire [NUM_CLASSES*WIRE_W-1:0] cand_wire;
+  wire [NUM_CLASSES-1:0] cand_shifted;
 
   genvar g;
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_class
       wire shifted = xfer_q1 && (xfer_class_q1 == g[CLASS_W-1:0]);
+      assign cand_shifted[g] = shifted;
       assign cand_valid[g] = shifted ? upl_view_next_valid[g] : upl_view_head_valid[g];
       assign cand_len[g*LEN_W+:LEN_W] = shifted ? upl_view_next_len[g*LEN_W+:LEN_W] :
           upl_view_head_len[g*LEN_W+:LEN_W];
@@ -446,7 +448,8 @@ module htm_drain_uplink (
         sel_elig_q[c] <= ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] &&
             (wire_rel <= room_now_q) && (wire_rel <= room_busy_q);
         sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
-        sel_empty_q[c] <= ctx_view_ok && !cand_valid[c];
+        // a low next only says that the frame behind the head is not fetched yet
+        sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
       end
     end
   end

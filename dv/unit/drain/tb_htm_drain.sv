@@ -223,6 +223,8 @@ module tb;
   longint f_deadline[MAXF];
   int nframes;
   int voq_q[NUM_VOQS][$];
+  longint head_known[NUM_VOQS];  // cycle from which the head descriptor is in the table
+  longint next_known[NUM_VOQS];  // cycle from which the frame behind the head is known
   int last_started[NUM_VOQS];
   int voq_owner[NUM_VOQS];  // output with frames of the VOQ outstanding, -1 for none
   int voq_owner_cnt[NUM_VOQS];
@@ -264,6 +266,7 @@ module tb;
   int rd_ack_wait[O];
   int disp_wait[O];
   int disp_need[O];
+  longint fetch_hold[O];  // dispatch ready waits for the output's previous fetch to get its bank
   int oldest_age[O];
   int oldest_id[O];
 
@@ -416,6 +419,8 @@ module tb;
     f_state[id] = F_QUEUED;
     f_out[id] = -1;
     if (voq_q[v].size() == 0) stamp[v] = int'((timebase_ns >> STAMP_SHIFT) & ((1 << STAMP_W) - 1));
+    if (voq_q[v].size() == 0) head_known[v] = cycle;
+    if (voq_q[v].size() == 1) next_known[v] = cycle;
     voq_q[v].push_back(id);
     qm_version++;
   endtask
@@ -869,8 +874,19 @@ module tb;
         if (voq_q[v].size() == 0) begin
           fail($sformatf("output %0d dispatches empty VOQ %0d", o, v));
         end else begin
+          if (cycle < head_known[v])
+            fail($sformatf(
+                 "output %0d dispatches VOQ %0d before its head descriptor is fetched", o, v));
           id = voq_q[v].pop_front();
           qm_version++;
+          // the new head was the known next, the frame behind it comes from the frame-link RAM
+          begin
+            int bank_wait;
+            bank_wait = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 6) : 0;
+            head_known[v] = (next_known[v] > cycle) ? next_known[v] : cycle;
+            next_known[v] = head_known[v] + bank_wait + $urandom_range(2, 4);
+            fetch_hold[o] = cycle + bank_wait;
+          end
           if (voq_owner[v] >= 0 && voq_owner[v] != o)
             fail($sformatf(
                  "VOQ %0d dispatched on output %0d while output %0d holds %0d of its frames",
@@ -915,7 +931,7 @@ module tb;
       end else if (drn_qm_disp_valid[o]) begin
         disp_wait[o]++;
       end
-      qm_drn_disp_ready[o] <= (disp_wait[o] >= disp_need[o]);
+      qm_drn_disp_ready[o] <= (disp_wait[o] >= disp_need[o]) && (cycle + 1 >= fetch_hold[o]);
     end
 
     // QUEUE MANAGER: RESTORE
@@ -933,6 +949,8 @@ module tb;
           fail($sformatf("output %0d restores frame %0d out of reverse order", o, id));
         void'(out_list[o].pop_back());
         voq_q[v].push_front(id);
+        head_known[v] = cycle;
+        next_known[v] = cycle;
         qm_version++;
         if (voq_q[v].size() > 1 && voq_q[v][1] < id)
           fail($sformatf("VOQ %0d order after restore: %0d before %0d", v, id, voq_q[v][1]));
@@ -973,8 +991,9 @@ module tb;
         v = row * NUM_CLASSES + c;
         view_hv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 0);
         view_hl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 0) ? LEN_W'(f_len[voq_q[v][0]]) : '0;
-        view_nv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 1);
-        view_nl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 1) ? LEN_W'(f_len[voq_q[v][1]]) : '0;
+        view_nv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 1) && (cycle >= next_known[v]);
+        view_nl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 1 && cycle >= next_known[v]) ?
+            LEN_W'(f_len[voq_q[v][1]]) : '0;
       end
     end
     qm_drn_view_head_valid <= view_hv_s1;
@@ -1038,6 +1057,8 @@ module tb;
     qm_version = 0;
     for (int v = 0; v < NUM_VOQS; v++) begin
       voq_q[v].delete();
+      head_known[v] = 0;
+      next_known[v] = 0;
       last_started[v] = -1;
       voq_owner[v] = -1;
       voq_owner_cnt[v] = 0;
@@ -1050,6 +1071,7 @@ module tb;
       rd_truncated[o] = 1'b0;
       disp_wait[o] = 0;
       disp_need[o] = 0;
+      fetch_hold[o] = 0;
       oldest_id[o] = -1;
       oldest_age[o] = 0;
       restored_prev[o] = 1'b0;
