@@ -324,9 +324,15 @@ empty while it holds fewer than 4 x NUM_PORTS cells, so lossy frames may be
 refused slightly earlier than the rules above say.
 
 The MAC contract is that after XOFF a MAC may start frames for 1 microsecond
-and then finishes the frame in progress. The reset headroom covers this at any
-frame size, so a lossless frame is never discarded for lack of headroom under
-that contract.
+and then finishes the frame in progress. In the default build the reset
+headroom covers this at any frame size, so a lossless frame is never discarded
+for lack of headroom under that contract. Smaller builds reserve at most half
+the buffer for headroom, so they cover a shorter MAC delay: the headroom must
+hold one maximum frame (144 cells) plus what a MAC sends in its delay, 0.294
+cells a ns at the worst packing. At 4,096 cells and 4 ports the reset headroom
+of 256 cells covers a delay of about 300 ns. At 4,096 cells and 16 ports it is
+64 cells, less than one maximum frame, so such a build cannot keep lossless
+frames of maximum size.
 
 Register map
 ------------
@@ -401,8 +407,9 @@ offset  name              access  reset         fields
 +0x1C   ALPHA_HEADROOM    SH      see below     [3:0] ALPHA, [31:16] HEADROOM cells per port
 ======  ================  ======  ============  ===================================================
 
-Reset values of the thresholds follow the buffer size: ``HEADROOM`` is
-NUM_CELLS x 15 / 1024 (480 in the default build, 60 at 4,096 cells),
+Reset values of the thresholds follow the buffer size: ``HEADROOM`` is the
+smaller of 480 and NUM_CELLS / (4 x NUM_PORTS) (480 in the default build, 256
+at 4,096 cells and 4 ports),
 ``XOFF_THR`` is NUM_CELLS / 32 (1024), ``XON_THR`` is three quarters of that
 (768) and ``ALPHA`` is 4. The headroom of a lossy class is not reserved.
 

@@ -100,7 +100,7 @@ package htm_tb_ref_pkg;
         lossless[c] = (c == 3 || c == 4);
         xoff_thr[c] = num_cells / 32;
         xon_thr[c] = (num_cells / 32) * 3 / 4;
-        headroom[c] = (num_cells * 15) / 1024;
+        headroom[c] = (num_cells / (4 * num_ports) < 480) ? num_cells / (4 * num_ports) : 480;
         pause_quanta[c] = 16'hFFFF;
       end
       foreach (open_window[u]) open_window[u] = -1;
@@ -267,7 +267,7 @@ package htm_tb_ref_pkg;
             20: r = '{ACC_SH, num_cells / 32, 32'hFFFF, "XOFF_THR"};
             24: r = '{ACC_SH, (num_cells / 32) * 3 / 4, 32'hFFFF, "XON_THR"};
             28:
-            r = '{ACC_SH, (((num_cells * 15) / 1024) << 16) | 4, 32'hFFFF_000F, "ALPHA_HEADROOM"};
+            r = '{ACC_SH, (headroom[index] << 16) | 4, 32'hFFFF_000F, "ALPHA_HEADROOM"};
             default: ;
           endcase
           if (r.access != ACC_NONE) begin

@@ -865,9 +865,9 @@ module tb_htm_top;
                "ERR_STATUS after a refused threshold commit");
     expect_reg(RegCommit, 0, 32'h7, "COMMIT pending after a refused threshold commit");
     expect_reg(RegThrActBase + ClassStride * 3 + OffAlphaHeadroom,
-               (((NUM_CELLS * 15) / 1024) << 16) | 4, 32'hFFFF_000F,
+               (model.headroom[3] << 16) | 4, 32'hFFFF_000F,
                "active HEADROOM after a refused commit");
-    u_apb.write_ok(16'(thr_addr), (((NUM_CELLS * 15) / 1024) << 16) | 4);
+    u_apb.write_ok(16'(thr_addr), (model.headroom[3] << 16) | 4);
     u_apb.write_ok(RegThrBase + ClassStride * 3 + OffXoffThr, NUM_CELLS / 40);
     u_apb.write_ok(RegCommit, CommitThresholds);
     model.commits++;
@@ -1009,6 +1009,9 @@ module tb_htm_top;
     sb = new(model);
     traffic = new(NUM_PORTS);
     traffic.seed = seed;
+    // smaller builds reserve less headroom: one maximum frame, a margin, then 0.294 cells a ns
+    if ((model.headroom[3] - 160) * 1000 / 294 < traffic.xoff_delay_ns)
+      traffic.xoff_delay_ns = (model.headroom[3] > 160) ? (model.headroom[3] - 160) * 1000 / 294 : 0;
     $display("test %s seed %0d: %0d ports, %0d destinations, %0d cells", test_name, seed,
              NUM_PORTS, NUM_DESTS, NUM_CELLS);
 

@@ -106,7 +106,9 @@ localparam DROP_NOBUF     = 7;
 localparam NUM_DROPS      = 8;
 
 // RESET VALUES THAT DEPEND ON THE BUILD
-localparam RST_HEADROOM = (NUM_CELLS * 15) / 1024;  // 480 at 32,768 cells
+// Headroom reserves at most half the buffer for two lossless classes.
+localparam RST_HEADROOM_CAP = NUM_CELLS / (4 * NUM_PORTS);
+localparam RST_HEADROOM = (RST_HEADROOM_CAP < 480) ? RST_HEADROOM_CAP : 480;
 localparam RST_XOFF_THR = NUM_CELLS / 32;
 localparam RST_XON_THR  = (NUM_CELLS / 32) * 3 / 4;
 localparam RST_MIN_SHARED = NUM_CELLS / 32;
