@@ -166,3 +166,24 @@ clean:
 .PHONY: mutants
 mutants:
 	@python3 scripts/mutants.py run --jobs $(NPROC)
+
+# FORMAL
+# Bounded proofs at the small build, one per file in formal/. An undecided run fails.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_OK := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal && rm -f $(FORMAL_OK)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_OK) > $(BUILD)/formal/jobs.log 2>&1 || true
+	@status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if [ -f $(BUILD)/formal/$$proof.ok ]; then echo "PASS formal $$proof"; \
+	  else echo "FAIL formal $$proof ($(BUILD)/formal/$$proof.log)"; status=1; fi; \
+	done; \
+	exit $$status
+
+$(BUILD)/formal/%.ok: formal/%.sby
+	sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
+	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log
+	@touch $@

@@ -1,0 +1,218 @@
+Hartland-TM formal proofs
+=========================
+
+We prove, on small builds, three properties that random simulation is most
+likely to miss: that the free lists never hand out a cell twice or lose one,
+that a VOQ dispatches its frames whole and in order through restores, and that
+a cell walker keeps issuing requests. Each proof has a harness in ``formal/``
+that wraps one unit, drives it with a legal environment, keeps a small model
+of what the unit must do and states the properties as immediate assertions.
+SymbiYosys reads the harness with ``read_slang`` and checks it with the ABC
+``bmc3`` engine.
+
+The same properties are written as concurrent SVA in
+``dv/sva/htm_formal_<proof>_sva.sv``. The unit tests ``dv/unit/formal_<proof>``
+bind that checker to the harness and drive the harness inputs with random legal
+traffic, so every property also runs in both simulators as part of
+``make test``.
+
+Build
+-----
+
+Every proof uses the formal build of the block.
+
+==============  =====  ==========================================================
+parameter       value  note
+==============  =====  ==========================================================
+NUM_PORTS       2      three outputs: uplinks 0 and 1, packet path 2
+NUM_DESTS       2
+NUM_CELLS       32     eight cells per bank
+NUM_BANKS       4      two bank pairs
+classes         2      ``NUM_CLASSES`` stays 8, the harness uses classes 0 and 1
+==============  =====  ==========================================================
+
+Reset is asserted in the first cycle and held off afterwards. Inputs that the
+harness treats as constants (the tracked cell, the tracked VOQ, the VOQ
+owners) are free in the first cycle and then assumed stable.
+
+Free lists
+----------
+
+``formal/htm_formal_flist.sv`` wraps ``htm_ing_free``, which holds the free
+ports, the per-bank arbitration and the four ``htm_ing_flist`` banks. The
+harness pops a bank only while it shows a cell, as the ingress ports do. Its
+four free sources (three read-path outputs and the reclaim walker) raise a free
+and hold it until it transfers. A free of bank b starts only while more cells of
+b are held than wait at the ports, so a list never holds more than
+``BANK_DEPTH`` entries. One cell, chosen freely, is tracked exactly. It is
+freed only while it is held and not already waiting at a port. The other cells
+are tracked by count only, so the environment may return them in any order and
+even twice, which only widens what is proven for the tracked cell.
+
+=====================  ===============================================================
+property               meaning
+=====================  ===============================================================
+a_track_owned          the tracked cell is popped only while nobody holds it
+a_avail_backed         a bank shows a cell only while its pops and pushes leave one
+a_push_given           a bank takes only frees that were given for it
+a_flight_max           at most 8 frees wait between the ports and the banks
+a_free_count           ``ing_free_count`` equals the pushes and pops seen at the banks,
+                       two cycles late, starting from ``NUM_CELLS``
+a_push_progress        while frees wait, a bank takes one at least every third cycle
+a_avail_progress       no bank with cells hides them for more than 3 cycles in a row
+=====================  ===============================================================
+
+Since the tracked cell is arbitrary, the first property holds for every cell:
+no cell is allocated twice. The counting and progress properties together
+show that a cell given back is not lost, because a list that dropped an entry
+would count cells it can no longer show.
+
+Per-VOQ order
+-------------
+
+``formal/htm_formal_qm_order.sv`` wraps ``htm_qm_table``, which holds the VOQ
+entries, the frame-link banks and the fetch lanes. The harness models the
+ingress and the drain:
+
+* A frame's first cell is not the first cell of any frame queued, waiting to
+  be enqueued or dispatched. The other descriptor fields follow from the first
+  cell, so a field taken from the wrong frame shows as a mismatch.
+* Each used VOQ is served by one output, chosen freely at reset. An output
+  dispatches a VOQ only while the VOQ holds a frame, and keeps at most two
+  frames of a VOQ dispatched.
+* A restore takes the newest dispatched frame of its VOQ and a retire the
+  oldest. Neither starts while a dispatch of that VOQ waits, and no dispatch
+  starts while a restore of the VOQ waits.
+* Enqueues, dispatches and restores are offered in the cycle the harness
+  starts them and held until they transfer. They may come in any cycle the
+  rules allow, including the cycle after the frame's dispatch.
+
+Two frames of one VOQ are tracked: A, the first frame enqueued with a chosen
+first cell, and B, a later frame with another chosen first cell. For each the
+harness keeps the number of frames ahead of it in the VOQ, which an enqueue
+leaves alone, a dequeue lowers and a restore raises, and its place among the
+dispatched frames.
+
+=====================  ===============================================================
+property               meaning
+=====================  ===============================================================
+a_head_whole_a, _b     a dispatch of the tracked VOQ with A (B) at the head returns
+                       exactly A's (B's) descriptor
+a_only_head_a, _b      A (B) does not leave while frames stand ahead of it or while it
+                       is dispatched
+a_order                B does not leave while A waits in the VOQ
+a_disp_queued          every dispatched first cell belongs to a frame in the table
+a_nonempty             ``qm_nonempty`` equals the model's VOQ counts, one cycle late,
+                       for all 16 VOQs
+=====================  ===============================================================
+
+Walker progress
+---------------
+
+``formal/htm_formal_walk_progress.sv`` wraps ``htm_qm_walk``: the cell-link
+banks, three output walkers and the reclaim walker. Every walker can be given
+frames of 1 to 9,216 bytes (first and second cells differ), at most
+``DISP_MAX`` outstanding per output, and the ingress may discard frames. The
+link RAM holds arbitrary contents, so chains follow arbitrary cells. Output 0
+takes every request it is offered. The other outputs and the reclaim free port
+take theirs at random.
+
+=====================  ===============================================================
+property               meaning
+=====================  ===============================================================
+a_first_request        a frame dispatched to an idle walker 0, while no other walker
+                       and the reclaim walker have had work, is requested within
+                       5 cycles
+a_first_is_sop         that request is the frame's first cell
+a_request_gap          while walker 0 holds frames, no more than 15 cycles pass
+                       without a request, whatever the other walkers do
+=====================  ===============================================================
+
+The first bound is 5 and not the 4 of the walker notes. When cells 0 and 1 of
+a long frame sit in one bank, both chains ask that bank in the same cycle, and
+after reset the odd chain wins the pair, so cell 0 waits one more cycle. The
+ingress can place both cells in one bank at the 4-bank build, because a port
+owns the same pair every other cycle.
+
+Results
+-------
+
+``make formal`` runs the three proofs in parallel and fails if any of them
+fails, times out or ends undecided. Each run is logged in
+``build/formal/<proof>.log``. The times below are wall-clock times of one
+``make formal`` on the shared 8-core build machine, which other jobs were
+loading at the time, and include the netlist preparation (about half of each).
+
+================  ================  ========  =====  ==========  ======
+proof             unit              engine    depth  run time    result
+================  ================  ========  =====  ==========  ======
+flist             htm_ing_free      bmc3      10     85 s        pass
+qm_order          htm_qm_table      bmc3      8      102 s       pass
+walk_progress     htm_qm_walk       bmc3      16     86 s        pass
+================  ================  ========  =====  ==========  ======
+
+All three are bounded proofs: no property fails in any trace of the stated
+number of cycles from reset, the reset cycle included. The depths are set by
+the five-minute budget. The proof time grows about fourfold per cycle beyond
+them. We tried full proofs of the free lists with ``abc pdr``, all properties
+together for five minutes and each property alone for two, and none converged,
+so they are not part of the target.
+
+To check that the harnesses can fail, we planted two faults in copies of the
+RTL (not committed).
+
+=============================================  =======================  ===================
+fault                                          simulator, both checks   bmc3
+=============================================  =======================  ===================
+restore writes the restored frame into the     fails, seed 1            fails at step 8,
+slot behind the head instead of the old head                            needs depth 9
+head cache of a bank never pops                fails, seed 1            fails at step 7
+=============================================  =======================  ===================
+
+The restore fault needs one cycle more than the committed depth of the order
+proof, so at that depth only the simulation of the twins catches it. A run at
+depth 9 had not finished after six minutes.
+
+Simulation of the twins
+-----------------------
+
+Every run below passed in both simulators.
+
+=============================  ===================================  =====  ===================
+unit test                      build                                seed   checked events
+=============================  ===================================  =====  ===================
+formal_flist                   formal build                         1, 2   46,000 to 52,000
+                                                                           pops and frees
+formal_flist                   4 ports, 16 dests, 4,096 cells,      3      89,000 and 100,000
+                               16 banks
+formal_qm_order                formal build, 60 runs of 400 cycles  1, 2   about 5,000
+                                                                           dispatches each
+formal_walk_progress           formal build                         1, 2   15,600 to 17,700
+                                                                           requests
+formal_walk_progress           4 ports, 2 dests, 32 cells, 8 banks  3      about 7,000
+                                                                           requests
+=============================  ===================================  =====  ===================
+
+The simulations reset the harness in the middle of traffic, which the proofs
+do not. Each test ends with a count of the pops and frees, dispatches and
+restores, or requests it saw, and fails if the traffic was too thin to
+exercise the checks. The walker test loads the link banks with random pointers
+through the hierarchy, because the harness holds the link writes off and a
+four-state simulator would otherwise walk unknown pointers.
+
+Not covered
+-----------
+
+* The depths are short. They cover a cell's trip from pop to free to a second
+  pop, and a VOQ's enqueue, dispatch and restore of two frames, but not long
+  queues, full lists or a walker's long frames.
+* The free-list proof starts at the free ports and the bank pops, not at the
+  ingress ports. The bank choice and the write-pair rotation of ``htm_ing_port``
+  are outside it.
+* The order proof keeps each VOQ with one owner for the whole run, so a
+  change of owner at a slot boundary is not covered. Views, the scan stamp and
+  the walker hand-off are not checked.
+* The progress proof holds the link writes and closes off. A link write goes
+  ahead of every read at its bank, so a stream of writes to one bank can delay
+  a walker without bound at this level.
+* ``htm_drain`` has no proof.
