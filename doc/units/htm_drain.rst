@@ -75,7 +75,10 @@ time is known and the fit check passes. The pick takes the highest ``PRIO``
 among eligible classes and then runs deficit round robin inside that level. A
 class gets ``WDRR_QUANTUM`` bytes when its turn starts and keeps the turn
 while its head fits its deficit. A class that does not fit is simply not
-eligible, so the next one that fits is served.
+eligible, so the next one that fits is served. The part keeps, per class, the
+deficit plus a quantum less the head, so a turn that starts with a head that
+fits dispatches in the same pick. A class alone at its level whose head no
+longer fits its deficit starts its next turn at once.
 
 After a dispatch the part waits one cycle for the eligibility to catch up,
 so an uplink dispatches at most one frame every three cycles. That is line
@@ -212,21 +215,21 @@ Results
 ==================  ==============================  =========  ======================
 simulator           parameters                      seeds      result
 ==================  ==============================  =========  ======================
-the simulator       default (8 ports, 64 rows)      1 to 5     11 passed, 0 failed
-the simulator       16 ports, 128 rows              1          11 passed, 0 failed
+the simulator       default (8 ports, 64 rows)      1, 2, 3    11 passed, 0 failed
 the simulator       4 ports, 16 rows                1          11 passed, 0 failed
-Verilator           default                         1, 2, 3    11 passed, 0 failed
-Verilator           16 ports, 128 rows              1          11 passed, 0 failed
+Verilator           default                         1          11 passed, 0 failed
 ==================  ==============================  =========  ======================
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
-95.8% with at most 646 ns unused at the tail (one maximum frame is 739 ns),
-the longest drain start is 21 cycles, the WDRR byte ratio is 3.02 for quanta
-in ratio 3 and the packet-path ratio is 2.00 for quanta in ratio 2.
+96.4% with at most 476 ns unused at the tail (one maximum frame is 739 ns),
+the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for quanta
+in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
 
 Mutations were used to check that the testbench can fail: a start lead of
-0 ns, uplink fences removed, duplicate rows not resolved and the reselect
-close removed are each reported by at least one scenario.
+0 ns and of 4 ns, uplink fences removed, duplicate rows not resolved and the
+reselect close removed are each reported by at least one scenario. Clearing
+the deficit whenever the ``next`` fields are low is not reported, it only
+moves the WDRR byte ratio to 3.14, inside the 5% tolerance.
 
 Not covered here: the handback timing against a maximum frame on the packet
 path, a change of ``TIME_PER_BYTE`` while frames are queued, schedule starts
@@ -242,3 +245,9 @@ Boundary notes
   frame that would end exactly at the deadline can push its last beat a few
   nanoseconds past it before the close arrives. A per-output "end by" time
   given to ``htm_rd`` would make the cut exact.
+* With ``PRIO`` at its reset values every class has a level of its own, so
+  the order of service on an uplink is fixed. A slot can then end with up to
+  one maximum frame unused because the next head in line does not fit. In
+  3 us slots with 9,216-byte frames that is up to a quarter of the window,
+  and the top-level target of 95% of line rate over every backlogged slot
+  cannot be met in every slot by any order that the specification allows.

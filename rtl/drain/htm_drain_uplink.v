@@ -162,6 +162,8 @@ module htm_drain_uplink (
   // SELECTION
   reg [NUM_CLASSES-1:0] sel_elig_q;
   reg [NUM_CLASSES-1:0] sel_def_ok_q;
+  reg [NUM_CLASSES-1:0] sel_turn_ok_q;  // the head fits the deficit plus a new quantum
+  reg [DEF_W-1:0] sel_turn_left_q[0:NUM_CLASSES-1];  // deficit plus quantum less the head
   reg [NUM_CLASSES-1:0] sel_empty_q;
   reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
   reg [LEN_W-1:0] sel_len_q[0:NUM_CLASSES-1];
@@ -436,18 +438,29 @@ module htm_drain_uplink (
   endgenerate
 
   // ELIGIBILITY
+  reg [NUM_CLASSES*(DEF_W+1)-1:0] turn_sum;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      turn_sum[c*(DEF_W+1)+:DEF_W+1] = {1'b0, sel_deficit_q[c]} +
+          {{(DEF_W + 1 - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : sel_elig
     reg signed [REL_W-1:0] wire_rel;
     if (!rst_n) begin
-      sel_elig_q   <= {NUM_CLASSES{1'b0}};
+      sel_elig_q <= {NUM_CLASSES{1'b0}};
       sel_def_ok_q <= {NUM_CLASSES{1'b0}};
-      sel_empty_q  <= {NUM_CLASSES{1'b0}};
+      sel_turn_ok_q <= {NUM_CLASSES{1'b0}};
+      sel_empty_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         wire_rel = {{(REL_W - WIRE_W) {1'b0}}, cand_wire[c*WIRE_W+:WIRE_W]};
         sel_elig_q[c] <= ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] &&
             (wire_rel <= room_now_q) && (wire_rel <= room_busy_q);
         sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+        sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W+1] >= {{(DEF_W + 1 - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
       end
@@ -457,7 +470,9 @@ module htm_drain_uplink (
   always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
-      sel_len_q[c]  <= cand_len[c*LEN_W+:LEN_W];
+      sel_len_q[c] <= cand_len[c*LEN_W+:LEN_W];
+      sel_turn_left_q[c] <= sel_deficit_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} -
+          {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
     end
   end
 
@@ -493,10 +508,14 @@ module htm_drain_uplink (
     end
   end
 
-  wire pick_allowed = (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && ctx_valid_q &&
+  wire pick_allowed = (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && !ctx_stuck && ctx_valid_q &&
       sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
       (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
   wire pick_go = pick_allowed && pick_any;
+
+  // A class alone at its level that has run out of deficit starts its next turn at once, as the round would.
+  wire pick_single = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
+  wire pick_new_turn = (pick_class != sel_rr_q) || !sel_turn_q || (!sel_def_ok_q[pick_class] && pick_single);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,11 +544,17 @@ module htm_drain_uplink (
       end
       // a class gets its quantum when its turn starts and keeps the turn while its head fits the deficit
       if (pick_go) begin
-        if (pick_class != sel_rr_q || !sel_turn_q) begin
-          sel_rr_q <= pick_class;
+        if (pick_new_turn) begin
+          sel_rr_q   <= pick_class;
           sel_turn_q <= 1'b1;
-          sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] +
-              {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pick_class*QUANTUM_W+:QUANTUM_W]};
+          if (sel_turn_ok_q[pick_class]) begin
+            upl_disp_valid <= 1'b1;
+            disp_class_q <= pick_class;
+            disp_wire_q <= sel_wire_q[pick_class];
+            sel_deficit_q[pick_class] <= sel_turn_left_q[pick_class];
+          end else begin
+            sel_deficit_q[pick_class] <= turn_sum[pick_class*(DEF_W+1)+:DEF_W];
+          end
         end else if (sel_def_ok_q[pick_class]) begin
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
