@@ -216,6 +216,7 @@ Results
 simulator           parameters                      seeds      result
 ==================  ==============================  =========  ======================
 the simulator       default (8 ports, 64 rows)      1, 2, 3    11 passed, 0 failed
+the simulator       16 ports, 128 rows              1          11 passed, 0 failed
 the simulator       4 ports, 16 rows                1          11 passed, 0 failed
 Verilator           default                         1          11 passed, 0 failed
 ==================  ==============================  =========  ======================
