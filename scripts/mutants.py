@@ -50,7 +50,8 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|module\b|endmodule|input\b|output\b|paramet
                   r"genvar\b|wire\s+\[?[^=]*;$|reg\b[^=]*;$|for\b)|\brst_n\b")
 
 # Log lines that show the test itself failed at run time
-RUNTIME_FAIL = re.compile(r"^ERROR:|\bAssertion failed\b|\b[0-9]+ passed, [1-9][0-9]* failed\b", re.M)
+RUNTIME_FAIL = re.compile(r"^ERROR:|^FAIL\b|\bAssertion failed\b|\b[0-9]+ passed, [1-9][0-9]* failed\b",
+                          re.M)
 
 
 # DRAW
@@ -219,12 +220,14 @@ def mutant(row, timeout):
     verdict, detail, log = run_test(root, row["test"], timeout)
     if verdict == "PASS":
         return "survived", detail + moved
+
+    # A check that failed before the wall-clock limit still kills, the limit alone never does
+    ended = ", then hit the wall-clock limit" if detail == "timed out" else ""
+    failures = [line for line in log.split("\n") if RUNTIME_FAIL.search(line)]
+    if failures:
+        return "killed", failures[0].replace("ERROR: ", "")[:80] + ended + moved
     if detail == "timed out":
         return "timeout", "wall-clock limit" + moved
-    if RUNTIME_FAIL.search(log):
-        first = RUNTIME_FAIL.search(log).group(0)
-        errors = [line for line in log.split("\n") if line.startswith("ERROR:")]
-        return "killed", (errors[0][7:90] if errors else first) + moved
     return "no build", f"test did not run ({detail})" + moved
 
 
@@ -282,8 +285,9 @@ def report(args):
     for row in rows:
         row["outcome"], row["detail"] = results[row["id"]]
         row["ci"] = ci.get(row["file"].split("/")[1], False)
+        fate = f" ({row['fate'].split(':')[0]})" if row["fate"] else ""
         print(f"{row['id']:4} {row['file'].split('/')[1]:6} {'yes' if row['ci'] else 'no':3} "
-              f"{row['outcome']:9} {row['test']:21} {row['detail']}")
+              f"{row['outcome']:9} {row['test']:21} {row['detail']}{fate}")
     counted = [r for r in rows if r["outcome"] in ("killed", "survived")]
     killed = [r for r in counted if r["outcome"] == "killed"]
     print(f"{len(killed)} of {len(counted)} mutants killed, {len(rows) - len(counted)} not counted")

@@ -1,0 +1,247 @@
+Mutation testing
+================
+
+We measure the tests by planting faults in the RTL and checking that a test
+fails. Each fault is one changed line, kept in the mutant table
+``dv/mutants.tsv``. The rows are deliberate test bugs. A fault is only ever
+applied to a copy of ``rtl/`` under ``build/mutants/``, never to the RTL
+itself, and no switch in the design turns one on.
+
+The table
+---------
+
+=========  ==================================================================
+column     meaning
+=========  ==================================================================
+id         ``m01`` onwards, never reused
+file       RTL file of the fault
+line       line number at the commit the row was drawn from
+class      ``control`` or ``data``
+operator   fault operator, from the list below
+old text   the line as drawn, without its indentation
+new text   the line with the fault
+test       run name as in ``make test`` (``qm.seed1.sim``, ``top.regs.sim``)
+fate       empty, or ``equivalent:`` with the proof, or ``waived:`` with the
+           reason
+=========  ==================================================================
+
+The first 30 rows were drawn from commit ``b6beac1`` and committed before any
+run. A row leaves the table only when its fault does not build or its line is
+gone. Later draws only add rows (``scripts/mutants.py draw --add N --word W``,
+with a word not used before).
+
+Drawing
+-------
+
+``scripts/mutants.py draw`` reads every ``.v`` file of ``rtl/ing``,
+``rtl/adm``, ``rtl/buf``, ``rtl/qm``, ``rtl/rd``, ``rtl/sched``,
+``rtl/drain`` and ``rtl/csr`` at the given commit. A line is a candidate when
+at least one operator applies to its code. Comments, declarations without an
+assignment, ``for`` headers and lines that name ``rst_n`` are skipped. A
+fault in a loop header breaks elaboration, and an inverted reset fails every
+test, so neither tells us anything about the tests.
+
+A candidate is control logic when it holds ``if``, ``case``, ``?``, a
+comparison, ``&&`` or ``||``, or a name with ``_state``, ``_valid`` or
+``_ready``. Everything else is data. At ``b6beac1`` there were 623 control
+and 707 data candidates. ``shuf -n 15`` picks the lines of each class, and
+``shuf -n 1`` picks one operator among those that apply to the line. The
+first match in the line is replaced.
+
+Every ``shuf`` call reads its randomness from a fixed file
+(``--random-source``): the SHA-256 digests of ``hartland0``,
+``hartland1`` and so on, 1 MiB in all. The draw is therefore the same on every
+machine with GNU coreutils ``shuf`` (we used 9.7).
+
+=================  ===================
+operator           change
+=================  ===================
+eq_to_ne           ``==`` to ``!=``
+ne_to_eq           ``!=`` to ``==``
+and_to_or          ``&&`` to ``||``
+or_to_and          ``||`` to ``&&``
+lt_to_le           ``<`` to ``<=``
+gt_to_ge           ``>`` to ``>=``
+add_to_sub         ``+`` to ``-``
+sub_to_add         ``-`` to ``+``
+one_to_zero        ``1'b1`` to ``1'b0``
+zero_to_one        ``1'b0`` to ``1'b1``
+drop_not           ``!`` removed
+bitand_to_bitor    ``&`` to ``|``
+bitor_to_bitand    ``|`` to ``&``
+=================  ===================
+
+The script writes each row with a default test, the unit's own testbench or
+else ``top.uniform.sim``. Before the table was committed we read each drawn
+line and named the test most likely to fail on it, for example
+``top.regs.sim`` for a reset value or an address decode of the register
+block and ``top.pfc.sim`` for the XOFF release.
+
+Running
+-------
+
+``make mutants`` runs ``scripts/mutants.py run`` with one job per CPU.
+
+#. Every test named in the table runs once without a fault. A row whose test
+   fails there is reported as not run, because its test cannot judge it.
+#. Each row gets its own copy of ``rtl/``. The old text is looked up at its
+   line, or else at the nearest line that reads the same. If it is found
+   nowhere, the row is reported as line gone.
+#. The copy must pass Verilator lint of ``htm_top``, otherwise the row is
+   reported as no build.
+#. The row's test runs in the simulator through ``make test-one``.
+
+A mutant is killed when its test fails at run time: a failed check of a
+scoreboard or checker, a failed assertion, or the cycle watchdog of the
+testbench. A compile error or a crash is never a kill, and neither is the
+wall-clock limit (1,800 s) unless a check had already failed before it.
+
+The target fails when a row of a unit in CI is not killed, unless it is proved
+equivalent or is one of at most two waived rows. ``scripts/mutants.py run
+m12 m17`` runs some rows only and merges them into the last results, and
+``scripts/mutants.py report`` prints the results and the verdict again.
+Results go to ``build/mutants/results.tsv``.
+
+Units in CI
+-----------
+
+A unit's rows gate the target from the change in which its own tests first
+pass. The list is ``dv/mutants_ci.txt``. Units without a testbench of their
+own count the top-level tests as theirs, so they join when every top-level
+test passes.
+
+=====  =====  ===============================================================
+unit   in CI  reason
+=====  =====  ===============================================================
+qm     yes    seed1, seed2, p4 and p16 of its testbench pass
+rd     yes    seed1, seed2, p16 and p4 of its testbench pass
+drain  yes    seed1 of its testbench (drain with the scheduler) passes
+ing    no     no testbench of its own, and five top-level tests fail
+adm    no     no testbench of its own, and five top-level tests fail
+buf    no     no testbench of its own, and five top-level tests fail
+sched  no     no testbench of its own, and five top-level tests fail
+csr    no     no testbench of its own, and five top-level tests fail
+=====  =====  ===============================================================
+
+We ran the simulator runs of ``make test`` at ``b6beac1``, all but those of
+the RAM map testbench. The unit runs above pass. Ten top-level tests pass and five fail:
+
+=====================  ==========================================================
+run                    first failed check
+=====================  ==========================================================
+top.uniform.sim        one busy window below 95% of line rate
+top.backpressure.sim   two busy windows below 95% of line rate
+top.sweep_uniform.sim  ``DROP_HEADROOM`` of ports 0, 2 and 3, ``XOFF_EVENTS``
+top.backlog.sim        ``FREE_CELLS`` 31,556 after the drain, frames lost
+top.pfc.sim            ``FREE_CELLS`` 32,627 after the drain, one frame lost
+=====================  ==========================================================
+
+Results
+-------
+
+``make mutants`` ran on a copy of commit ``aeff8b9``, whose RTL is that of
+``b6beac1``, with the table as committed. Rows m12 and m17 had named ``top.uniform.sim``, which fails without
+a fault. Before they ever ran we moved them to ``top.mix65.sim`` and
+``top.mix64.sim`` and ran them alone (``scripts/mutants.py run m12 m17``) on
+commit ``f1679be``. Row m14 was run again alone with a 300 s limit, see the
+notes below.
+
+====  =====  =====================  ==========  ==========================================
+id    unit   test                   outcome     first failure or fate
+====  =====  =====================  ==========  ==========================================
+m01   qm     qm.seed1.sim           killed      request cell of output 0 frame 0
+m02   drain  drain.seed1.sim        killed      assertion in the drain checker
+m03   qm     qm.seed1.sim           killed      view ``next_len`` of output 0 class 6
+m04   drain  drain.seed1.sim        killed      drain unit test failed
+m05   drain  drain.seed1.sim        killed      drain unit test failed
+m06   adm    top.pfc.sim            not run     test fails without the fault
+m07   rd     rd.seed1.sim           survived
+m08   drain  drain.seed1.sim        killed      start permission past the deadline
+m09   drain  drain.seed1.sim        killed      drain unit test failed
+m10   csr    top.uniform.sim        not run     equivalent
+m11   csr    top.commit.sim         killed      ``COMMIT`` pending after a remap commit
+m12   ing    top.mix65.sim          killed      ``FREE_CELLS`` 7,638 after the drain
+m13   csr    top.regs.sim           killed      slot entry read back
+m14   rd     rd.seed1.sim           killed      traffic did not drain in 100,000 cycles
+m15   csr    top.regs.sim           killed      no ``PSLVERR`` on an unmapped address
+m16   adm    top.errors.sim         killed      ``DROP_ERROR`` of port 0
+m17   ing    top.mix64.sim          killed      scoreboard, uplink 6
+m18   csr    top.regs.sim           killed      reset value of ``ERR_STATUS``
+m19   drain  drain.seed1.sim        survived
+m20   csr    top.backpressure.sim   not run     test fails without the fault
+m21   csr    top.regs.sim           survived
+m22   qm     qm.seed1.sim           survived
+m23   qm     qm.seed1.sim           survived
+m24   csr    top.regs.sim           killed      reset value of an output counter
+m25   drain  drain.seed1.sim        survived    equivalent
+m26   drain  drain.seed1.sim        survived    waived
+m27   csr    top.regs.sim           killed      reset value of a port counter
+m28   ing    top.uniform.sim        not run     equivalent
+m29   csr    top.regs.sim           survived    equivalent
+m30   drain  drain.seed1.sim        survived    waived
+====  =====  =====================  ==========  ==========================================
+
+No row failed to build and no line was gone. Of the 26 rows that ran, 17
+were killed and 9 survived. Four rows did not run because their test fails
+without a fault.
+
+Of the 15 rows of units in CI, 8 were killed (m01 to m05, m08, m09, m14)
+and 7 survived. One is proved equivalent (m25) and two are waived (m26,
+m30). ``make mutants`` therefore fails until m07, m19, m22 and m23 are
+killed or proved equivalent.
+
+Survivors
+---------
+
+Each survivor is listed with its fate or with the check that would catch it.
+We have not changed the RTL or any testbench for them.
+
+==== ==================================================================
+id   fate
+==== ==================================================================
+m07  The reset value of ``rd_rob_ready`` is never read. A slot is read
+     only between head and tail, and each of those was cleared when it
+     was allocated. It is equivalent at the ports of ``htm_rd_out``, but a
+     proof needs that invariant. A bounded check of the two copies ran
+     out of memory.
+m19  A real fault, so the handback window starts at the wrong time.
+     Neither testbench sends packet-path frames of a row shortly before
+     a slot that serves it. A drain unit scenario, or a top-level test
+     like starve in which the starved rows get a slot later, with a
+     check that no such frame starts within ``HANDBACK_NS`` of the slot,
+     would catch it.
+m21  Only ``top.regs.sim`` writes ``COUNTER_CLEAR``, and it reads no
+     counter afterwards. Reading ``RX_BYTES_HI`` after the clear would
+     catch it (csr is not in CI).
+m22  ``qm_drn_view_next_valid`` is high in the first cycle after reset.
+     An assertion in the queue manager checker that
+     ``qm_drn_view_next_valid`` implies ``qm_drn_view_head_valid`` would
+     catch it.
+m23  ``chain_more_q`` keeps its value after an abandoned context. It is
+     read only while the context is active, and a new context loads it,
+     so it is equivalent at the ports. Induction over the two copies had
+     not closed at length 9 after 15 minutes.
+m25  Proved equivalent. The default of ``pick`` is only used when
+     ``found`` is set, and the loop sets both together. eqy shows it on
+     the whole of ``htm_drain_pkt``, with ``htm_drain_list`` (unchanged)
+     as a black box.
+m26  Waived, because the first VOQ of the starvation scan is not
+     specified.
+m29  Proved equivalent, like m10 and m28: the widened zero extension is
+     cut back to the width of the target.
+m30  Waived, because ``upl_start_ok_seq`` is only read with
+     ``upl_start_ok``.
+==== ==================================================================
+
+The equivalence proofs of m10, m28 and m29 take the changed assignment with
+its operand and target widths at the shipped parameters, and eqy proves the
+line as drawn against the line with the fault. The same setup fails, as it
+must, when one operand is swapped.
+
+Testbench notes
+---------------
+
+With m14 the read path testbench reports its failed drain checks and then
+waits for ever in the next phase. The wall-clock limit ends the run, and the
+failed checks before it count as the kill. A cycle limit on that phase would
+end the run sooner.
