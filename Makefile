@@ -161,6 +161,12 @@ synth: $(BUILD)/syn/htm_syn.f
 clean:
 	rm -rf $(BUILD)
 
+# COVERAGE
+# Line and branch coverage of rtl/ over every test in Verilator, and the test plan's cover points
+.PHONY: coverage
+coverage:
+	@python3 scripts/coverage.py --jobs $(NPROC)
+
 # MUTANTS
 # Deliberate one-line faults of the mutant table, each run in its own copy of rtl/
 .PHONY: mutants
