@@ -26,7 +26,9 @@ module htm_qm_sva #(
     input logic [(NUM_PORTS+1)*($clog2(NUM_DESTS)+3)-1:0] ret_voq,
     input logic [NUM_PORTS:0] fetch_start,
     input logic [NUM_PORTS:0] fetch_busy_next,
-    input logic wq_stall_next
+    input logic wq_stall_next,
+    input logic [(NUM_PORTS+1)*8-1:0] qm_drn_view_head_valid,
+    input logic [(NUM_PORTS+1)*8-1:0] qm_drn_view_next_valid
 );
 
   `include "htm_defs.vh"
@@ -142,6 +144,11 @@ module htm_qm_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (ent_nv & ~ent_hv) == '0)
   else $error("a VOQ holds a frame behind an empty head");
 
+  a_view_next_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (qm_drn_view_next_valid & ~qm_drn_view_head_valid) == '0)
+  else $error("a view shows a frame behind an empty head");
+
 endmodule
 
 bind htm_qm_table htm_qm_sva #(
@@ -150,27 +157,29 @@ bind htm_qm_table htm_qm_sva #(
     .NUM_CELLS(NUM_CELLS),
     .NUM_BANKS(NUM_BANKS)
 ) u_qm_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ing_qm_enq_valid (ing_qm_enq_valid),
-    .ing_qm_enq_voq   (ing_qm_enq_voq),
-    .qm_ing_enq_ready (qm_ing_enq_ready),
-    .drn_qm_disp_valid(drn_qm_disp_valid),
-    .drn_qm_disp_voq  (drn_qm_disp_voq),
-    .qm_drn_disp_ready(qm_drn_disp_ready),
-    .drn_qm_rst_valid (drn_qm_rst_valid),
-    .drn_qm_rst_voq   (drn_qm_rst_voq),
-    .qm_drn_rst_ready (qm_drn_rst_ready),
-    .tbl_walk_valid   (tbl_walk_valid),
-    .tbl_phase_q      (tbl_phase_q),
-    .ent_hv           (ent_hv),
-    .ent_nv           (ent_nv),
-    .ent_nf           (ent_nf),
-    .disp_fire        (disp_fire),
-    .disp_voq         (disp_voq),
-    .ret_valid        (ret_valid),
-    .ret_voq          (ret_voq),
-    .fetch_start      (fetch_start),
-    .fetch_busy_next  (fetch_busy_next),
-    .wq_stall_next    (wq_stall_next)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ing_qm_enq_valid      (ing_qm_enq_valid),
+    .ing_qm_enq_voq        (ing_qm_enq_voq),
+    .qm_ing_enq_ready      (qm_ing_enq_ready),
+    .drn_qm_disp_valid     (drn_qm_disp_valid),
+    .drn_qm_disp_voq       (drn_qm_disp_voq),
+    .qm_drn_disp_ready     (qm_drn_disp_ready),
+    .drn_qm_rst_valid      (drn_qm_rst_valid),
+    .drn_qm_rst_voq        (drn_qm_rst_voq),
+    .qm_drn_rst_ready      (qm_drn_rst_ready),
+    .tbl_walk_valid        (tbl_walk_valid),
+    .tbl_phase_q           (tbl_phase_q),
+    .ent_hv                (ent_hv),
+    .ent_nv                (ent_nv),
+    .ent_nf                (ent_nf),
+    .disp_fire             (disp_fire),
+    .disp_voq              (disp_voq),
+    .ret_valid             (ret_valid),
+    .ret_voq               (ret_voq),
+    .fetch_start           (fetch_start),
+    .fetch_busy_next       (fetch_busy_next),
+    .wq_stall_next         (wq_stall_next),
+    .qm_drn_view_head_valid(qm_drn_view_head_valid),
+    .qm_drn_view_next_valid(qm_drn_view_next_valid)
 );
