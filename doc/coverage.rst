@@ -40,14 +40,17 @@ excluded. An excluded line drops out of both figures. An exclusion that holds
 no coverage point, or whose code was hit in a run, fails the target, so the
 list cannot go stale or hide reachable code.
 
-=================================  ====  ===============================================
-file                               line  reason
-=================================  ====  ===============================================
-``rtl/drain/htm_drain_pkt.v``      234   default arm of the packet-path state machine,
-                                         state 7 is never encoded
-``rtl/drain/htm_drain_uplink.v``   345   default arm of the uplink state machine, states
-                                         6 and 7 are never encoded
-=================================  ====  ===============================================
+====================================  ======  ================================================
+file                                  lines   reason
+====================================  ======  ================================================
+``rtl/drain/htm_drain_pkt.v``         234     default arm of the packet-path state machine,
+                                              state 7 is never encoded
+``rtl/drain/htm_drain_uplink.v``      345     default arm of the uplink state machine, states
+                                              6 and 7 are never encoded
+``rtl/common/asap7/htm_ram_sp.v``     20-98   constant functions that pick the macro shape,
+                                              evaluated during elaboration only
+``rtl/common/asap7/htm_ram_1r1w.v``   21-75   the same in the two-port wrapper
+====================================  ======  ================================================
 
 Cover points
 ------------
