@@ -36,7 +36,7 @@ ci: check-tools
 	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk \
 	  $(LINT_OK) test-runs > $(BUILD)/ci-jobs.log 2>&1 || true
 	@status=0; \
-	for step in lint-report test-report elab; do \
+	for step in lint-report test-report elab formal mutants; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status

@@ -166,14 +166,18 @@ def run(args):
     print(f"{verdict:4} {args.name} ({detail}, {elapsed:.0f} s)")
 
 
+KNOWN_ISSUES = "doc/known_issues.rst"
+KNOWN_RUN = re.compile(r"^\*\s+``([\w.*?-]+\.(?:sim|vl|\*))``\s*(.*)")
+
+
 def known_failing():
+    """Runs listed in the known-issues list: bullets that start with a run name in literals."""
     known = {}
-    if os.path.isfile("dv/known_failing.txt"):
-        for raw in open("dv/known_failing.txt"):
-            line = raw.strip()
-            if line and not line.startswith("#"):
-                pattern, _, reason = line.partition(" ")
-                known[pattern] = reason.strip()
+    if os.path.isfile(KNOWN_ISSUES):
+        for raw in open(KNOWN_ISSUES):
+            match = KNOWN_RUN.match(raw.strip())
+            if match:
+                known[match.group(1)] = match.group(2).strip() or "listed in the known issues"
     return known
 
 
