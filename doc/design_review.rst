@@ -31,8 +31,9 @@ First review
        actual first beat and pushed out by egress stalls. A second check gates
        the first beat itself (``start_ok``).
      - Uplink sinks check every last beat against the deadline in every
-       top-level test. Backlogged slots with sinks at line rate and at bus
-       rate: not written yet.
+       top-level test, with sinks at bus rate (``uniform``) and at line rate
+       with backpressure (``backpressure``). The ``htm_drain`` unit test
+       checks the first-beat permission to the ns.
    * - 2
      - Same-VOQ operations in one cycle: dispatch of the only frame while
        another is spliced on loses a frame and leaks cells. A splice onto the
@@ -46,7 +47,8 @@ First review
        and drops the returning read. Frame-link accesses of a bank stay in
        order, with forwarding.
      - ``htm_qm`` unit testbench, directed collision cases and random mixes.
-       Formal order and ownership proofs: not written yet.
+       Bounded formal proofs of per-VOQ order (``qm_order``) and free-list
+       ownership (``flist``).
    * - 3
      - circuit_down with dispatched, unstarted frames leaves their reads in
        bank queues and the reorder buffer. They go out on the next circuit to
@@ -58,9 +60,10 @@ First review
        and acknowledges, and only then are the unstarted frames restored. A
        rewound frame retires when its restore is written. The selectors skip a
        VOQ with a restore pending.
-     - ``htm_rd`` and ``htm_drain`` unit testbenches (close cases).
-       Top-level circuit_down in mid-frame with several classes, then the same
-       VOQs on another uplink and on the packet path: not written yet.
+     - ``htm_rd`` and ``htm_drain`` unit testbenches (close cases). The
+       top-level ``backpressure`` test loses the circuit early in 20% of slots.
+       A directed top-level case that then serves the same VOQs on another
+       uplink and on the packet path: not written yet.
    * - 4
      - Drain start misses 24 cycles when every uplink opens at one boundary,
        because the first read queues behind older reads and writes, and when
@@ -71,9 +74,10 @@ First review
        frame dispatched at the boundary so its first cells wait in the reorder
        buffer, first-cell reads urgent at their bank. A commit inside the lead
        takes the following boundary.
-     - Drain start is measured in every top-level test with circuits. All
-       uplinks opening together and ready on a commit's boundary cycle: not
-       written yet.
+     - Drain start is measured in every top-level test with circuits (at
+       most 8 cycles). Ready on a commit's boundary cycle is in the
+       ``htm_drain`` unit test. All uplinks opening together at the top level:
+       not written yet.
    * - 5
      - A threshold commit that lowers XOFF under load reclassifies shared cells
        as headroom. The MAC's in-flight data then overflows headroom and
@@ -92,8 +96,8 @@ First review
      - Default headroom derived from NUM_CELLS, shared pool saturating at
        zero, and a threshold commit that leaves less than ``MIN_SHARED`` is
        refused with ``PSLVERR``.
-     - Sweep build at 4,096 cells in the top-level tests. The refused
-       over-reservation commit is in the register tests.
+     - Sweep builds at 4,096 cells (``sweep_uniform``, ``sweep_errors``).
+       The refused over-reservation commit is in the ``commit`` test.
    * - 7
      - With 16 banks and up to 16 ports, 65-byte frames load the banks to
        126%. Groups of NUM_BANKS / NUM_PORTS truncate at 6 or 12 ports, so some
@@ -102,8 +106,9 @@ First review
      - NUM_BANKS is the larger of 16 and the power of two at or above
        2 x NUM_PORTS, with rotation over NUM_BANKS / 2 pairs. The VOQ table
        takes enqueues and dequeues in port-pair and output-pair slots.
-     - Lint of the 4, 8, 12 and 16-port builds. Full-load sweep tests at 4,
-       12 and 16 ports: not written yet.
+     - Lint of the 4, 8, 12 and 16-port builds, the ``htm_qm`` and ``htm_rd``
+       unit tests at 16 ports, and the top-level sweep at 4 ports. Full-load
+       top-level tests at 12 and 16 ports: not written yet.
    * - 8
      - A starved VOQ returning from the packet path to its circuit waits for a
        9,216-byte packet-path frame. The first uplink beat comes about 370
@@ -112,7 +117,8 @@ First review
      - Handback starts ``HANDBACK_NS`` before the boundary. The packet path
        starts nothing new from those rows and rewinds its unstarted frames,
        and the drain skips a class that is still fenced.
-     - Not written yet.
+     - Not written yet. A planted fault in the handback window survives the
+       current tests.
    * - 9
      - Independent bank grants deliver two 512-bit words to one output in one
        cycle when an older read was held at a bank, but the crossbar has one
@@ -149,8 +155,8 @@ entered into the specification before the units were written.
      - high
      - A lossless cell goes to headroom whenever its XOFF is asserted or the
        free shared pool is empty, whatever its count.
-     - Buffer full of lossy cells when lossless frames arrive: not written
-       yet.
+     - Buffer full of lossy cells when lossless frames arrive at the top
+       level: not written yet.
    * - 2
      - A commit raises XOFF_THR while a port holds 430 headroom cells under
        XOFF. XOFF falls, the MAC resumes, and when XOFF rises again only 50
@@ -167,8 +173,8 @@ entered into the specification before the units were written.
      - The first beat of every frame is gated by ``start_ok``, a fit check
        against the actual time. A frame still in progress at the deadline is
        truncated with the error marker.
-     - ``htm_drain`` unit testbench. Top-level sinks with long stalls near
-       the deadline: not written yet.
+     - ``htm_drain`` unit testbench (``late_sink``, ``stall_and_down``).
+       Top-level sinks with long stalls near the deadline: not written yet.
    * - 4
      - The plan does not say which slot of a new schedule runs after a
        commit. If the block continued at slot 10 while the optical controller
@@ -177,8 +183,8 @@ entered into the specification before the units were written.
      - The specification fixes it. A schedule commit on a running schedule
        starts the new table at slot 0 at the boundary, and the active epoch
        reads that boundary's time.
-     - Commit tests in the top-level testbench (the optical controller model
-       restarts at slot 0).
+     - ``commit`` top-level test (the optical controller model restarts at
+       slot 0) and the ``commit`` scenario of the ``htm_drain`` unit test.
    * - 5
      - Strict priority on the packet path lets a busy class 7 VOQ starve a
        class 0 VOQ there without limit, though every queued cell must leave
@@ -186,7 +192,9 @@ entered into the specification before the units were written.
      - medium
      - The packet path serves by deficit round robin over classes with the
        class quanta, and round robin over rows within a class.
-     - Not written yet.
+     - ``packet_path`` scenario of the ``htm_drain`` unit test, which
+       measures the share of two classes. The top-level service bound: not
+       written yet.
    * - 6
      - With a fixed bank rotation, 1,230-byte frames arriving at one beat a
        cycle put 19 of every 20 cells into pairs of one parity. Half the banks
@@ -196,4 +204,6 @@ entered into the specification before the units were written.
      - The ingress balances occupancy. It prefers the emptier bank of a pair
        and may pass over a pair that is fuller than average while its FIFO has
        room.
-     - Not written yet.
+     - A committed test: not written yet. The case was reproduced in a
+       scratch testbench of the ingress, where the balanced allocation
+       dropped no frame and a fixed rotation dropped 5,902.
