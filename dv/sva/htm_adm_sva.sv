@@ -48,10 +48,23 @@ module htm_adm_sva (
   input wire [2:0] use_wait_q;
 
   // RESET
+  // A reset net that starts low has no falling edge, so the flops take the reset at the first
+  // clock edge. The reset values are checked from the second edge of a reset on.
+  logic reset_held_q;
+
+  initial reset_held_q = 1'b0;
+
+  // sampling the reset as data is the point of this flop
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) reset_held_q <= !rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> (pfc_xoff == '0) && (pfc_quanta == '0) && (adm_ev_xoff_rise == '0));
+  assert property (@(posedge clk) !rst_n && reset_held_q |->
+      (pfc_xoff == '0) && (pfc_quanta == '0) && (adm_ev_xoff_rise == '0));
   a_reset_admit :
-  assert property (@(posedge clk) !rst_n |-> (&adm_ing_admit_sop) && (&adm_ing_admit_cell));
+  assert property (@(posedge clk) !rst_n && reset_held_q |->
+      (&adm_ing_admit_sop) && (&adm_ing_admit_cell));
 
   // ACTIVE THRESHOLDS
   a_thr_load :
