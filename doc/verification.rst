@@ -113,7 +113,10 @@ Tests
 Tests are listed in ``dv/tb/tests.txt`` and chosen with ``+test``. Traffic
 tests run 15 us of traffic on a schedule whose slots of 3 us give every
 destination one uplink once per round, then drain with circuits open until
-``FREE_CELLS`` is back and no frame is in progress.
+``FREE_CELLS`` is back and no frame is in progress. The drain gives up after
+``+drain_ns`` (60 us by default). A test that queues a large backlog for one
+row needs a longer limit, because that row gets one window per round of the
+schedule: ``pfc`` and ``backlog`` use 150 us.
 
 =================  ================================================================
 test               stimulus

@@ -88,8 +88,19 @@ module htm_csr_sva (
   // APB HANDSHAKE
   a_ready_is_reset :
   assert property (@(posedge clk) PREADY == rst_n);
+  // A reset net that starts low has no falling edge, so the flops take the reset at the first
+  // clock edge. The reset values are checked from the second edge of a reset on.
+  logic reset_held_q;
+
+  initial reset_held_q = 1'b0;
+
+  // sampling the reset as data is the point of this flop
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) reset_held_q <= !rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !irq && (csr_commit_pending == 3'b000));
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !irq && (csr_commit_pending == 3'b000));
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) PSLVERR |-> PSEL && PENABLE);
   a_read_data_quiet :
