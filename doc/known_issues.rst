@@ -37,9 +37,13 @@ Mutants that survive
 Missed targets
 --------------
 
-* Clock. The full design has not completed synthesis in this state of the
-  work (see the README for the last ``make synth`` result). Synthesized alone,
-  ``htm_ing`` misses 480 MHz by 54 ps at the slow corner.
+* Clock. ``make synth`` of the default build at the slow corner, before
+  placement, misses 480 MHz by 422 ps (first attempt, no path fixed yet). The
+  worst endpoint of each unit: ``htm_drain`` -422 ps (the wire-time multiply
+  stage), ``htm_qm`` -352 ps (VOQ entry next descriptor), ``htm_rd`` -267 ps
+  (request ready), ``htm_sched`` -202 ps, ``htm_buf`` -141 ps (bank macro
+  address), ``htm_csr`` -77 ps and ``htm_adm`` -5 ps. ``htm_ing`` meets it
+  with 66 ps to spare.
 * CI time. A clean ``make ci`` takes far longer than ten minutes, mostly the
   C++ compile of the top-level Verilator models at the default size.
 * Reclaim rate. The reclaim walkers free about 0.75 cells a cycle under
