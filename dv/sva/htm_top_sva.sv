@@ -98,13 +98,23 @@ module htm_top_sva (
     end
 
   // rst_n joins in so that the flops' start values never count before the first reset
-  wire active = rst_n && out_of_reset;
+  wire  active = rst_n && out_of_reset;
 
   // OUTPUTS IN RESET
+  // An internal reset net that starts low has no falling edge, so the flops take the reset at the
+  // first clock edge. The outputs are checked from the second edge of a reset on.
+  logic reset_held_q;
+
+  initial reset_held_q = 1'b0;
+
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) reset_held_q <= !rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
   // PREADY also drives reset logic inside the block; sampling it here is intended.
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (@(posedge clk) !active |->
+  assert property (@(posedge clk) !active && reset_held_q |->
       s_axis_tready == '0 && m_axis_tvalid == '0 && !pkt_axis_tvalid && pfc_xoff == '0 &&
       pfc_quanta == '0 && !irq && !PREADY);
   /* verilator lint_on SYNCASYNCNET */
