@@ -198,7 +198,9 @@ Results
 -------
 
 Every test was run in the simulator and in Verilator on the same commit of
-the design. Both give the same check counts, because the stimulus depends only
+the design. The ``pfc``, ``backlog`` and ``sweep_uniform`` rows were run again
+in the simulator after their drain limit and the headroom of small builds were
+changed. Both give the same check counts, because the stimulus depends only
 on the seed. The Verilator runs start from random register values. The
 simulator runs start from zero, so ``random_init`` is a random start only in
 Verilator.
@@ -216,10 +218,10 @@ random_init      10,017     0
 regs             8,443      0
 commit           255        0
 reset            157,142    0
-pfc              8,469      6       one enqueued lossless frame never leaves
-backlog          8,641      5       15 of 29 enqueued frames never leave
+pfc              9,363      0
+backlog          16,395     0
 starve           8,165      0
-sweep_uniform    57,218     4       five lossless frames discarded for headroom
+sweep_uniform    40,557     0
 sweep_errors     12,667     0
 ===============  =========  ======  =====================================================
 
