@@ -64,7 +64,10 @@ Features not built or not tested
   one boundary, of circuit_down in mid-frame followed by service on another
   uplink and on the packet path, of a starved VOQ returning to its circuit
   with a maximum frame in flight, of threshold commits under lossless load,
-  and of ports at 12 and 16.
+  of a buffer full of lossy cells when lossless frames arrive, of sink
+  stalls near the deadline, of the packet-path service bound, of bank
+  balancing after 1,230-byte frames, and of ports at 12 and 16. The
+  full-rate tests do not yet print enqueue and dequeue rates.
 * The reference model does not predict ``REWOUND`` or ``STARVED``, service
   order by ``PRIO`` and ``WDRR_QUANTUM`` at the top level, or XON release.
 * Layout (``make pnr``), equivalence of a routed netlist, and a gate-level run
