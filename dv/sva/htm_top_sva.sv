@@ -241,7 +241,8 @@ module htm_top_sva (
   // PFC
   for (genvar i = 0; i < NUM_PORTS * 8; i++) begin : gen_pfc
     a_quanta_without_xoff :
-    assert property (@(posedge clk) !pfc_xoff[i] |-> pfc_quanta[16*i+:16] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pfc_xoff[i] |-> pfc_quanta[16*i+:16] == '0);
   end
 
   // CIRCUIT EVENTS AND TIME
