@@ -80,8 +80,10 @@ def collect():
             runs.append((f"{unit}.{name}", unit, files, top, params, plusargs))
     if os.path.isfile("dv/tb/tb.f"):
         sva = " ".join(sorted(glob.glob("dv/sva/*.sv")))
-        for name, params, plusargs in read_tests("dv/tb/tests.txt", None) if os.path.isfile(
-                "dv/tb/tests.txt") else []:
+        top_tests = []
+        for path in sorted(glob.glob("dv/tb/tests*.txt")):
+            top_tests += read_tests(path, None)
+        for name, params, plusargs in top_tests:
             runs.append((f"top.{name}", "top", TOP_FILES.format(sva=sva), "tb_htm_top", params, plusargs))
     return runs
 

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/htm_tb_pkg.sv
 dv/tb/htm_tb_ref_model.sv
 dv/tb/htm_tb_scoreboard.sv

@@ -280,6 +280,7 @@ module tb_htm_top;
   int traffic_load;
   bit ends_with_drain;
   bit expect_packet_path;
+  bit found;
 
   // HELPERS
   task automatic wait_ns(input longint ns);
@@ -986,6 +987,21 @@ module tb_htm_top;
     run_traffic(traffic_ns);
   endtask
 
+  // TEST GROUPS
+  `include "htm_tb_tests_adm.svh"
+  `include "htm_tb_tests_sched.svh"
+  `include "htm_tb_tests_csr.svh"
+  `include "htm_tb_tests_rate.svh"
+
+  task automatic run_group(input int group, input string name, output bit found);
+    case (group)
+      0: tests_adm(name, found);
+      1: tests_sched(name, found);
+      2: tests_csr(name, found);
+      default: tests_rate(name, found);
+    endcase
+  endtask
+
   // WATCHDOG
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
@@ -1057,8 +1073,12 @@ module tb_htm_top;
       "backlog": test_backlog();
       "starve": test_starve();
       default: begin
-        check(0, $sformatf("unknown test %s", test_name));
-        ends_with_drain = 0;
+        found = 1'b0;
+        for (int group = 0; group < 4 && !found; group++) run_group(group, test_name, found);
+        if (!found) begin
+          check(0, $sformatf("unknown test %s", test_name));
+          ends_with_drain = 0;
+        end
       end
     endcase
 

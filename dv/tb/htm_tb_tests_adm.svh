@@ -1,0 +1,7 @@
+// ADMISSION AND PFC TESTS
+task automatic tests_adm(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

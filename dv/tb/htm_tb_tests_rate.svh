@@ -1,0 +1,7 @@
+// LINE-RATE TESTS
+task automatic tests_rate(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,7 @@
+// SCHEDULE AND DRAIN TESTS
+task automatic tests_sched(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
