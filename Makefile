@@ -13,7 +13,7 @@ TESTFLOW := python3 scripts/testflow.py
 FLATTEN := python3 scripts/flatten_f.py
 TEST_TIMEOUT ?= 900
 
-.PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth clean
+.PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth synth-unit clean
 all: ci
 
 OPEN_TOOLS := verilator slang verible-verilog-format
@@ -136,9 +136,12 @@ test-one:
 	@grep -q '^PASS' $(BUILD)/test/run/$(RUN).status
 
 # $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state
+# The C++ is compiled without optimization: the big models build in a minute or two instead of
+# most of an hour, and the tests are short.
+VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 vl_build = verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps +incdir+rtl/include $(LINT_VLT) $(1) --top-module $(2) $(3) \
-  --Mdir $(4) -j 4
+  --Mdir $(4) -j 4 -MAKEFLAGS "$(VL_CXX_OPT)"
 # $(call vl_run,MODEL,SEED,PLUSARGS)
 vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) $(3)
 
@@ -157,6 +160,14 @@ synth: $(BUILD)/syn/htm_syn.f
 	$(call synth_run,$<,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth/synth.log; echo "FAIL synth"; exit 1; }
 	@python3 scripts/check_synth.py $(BUILD)/synth/synth.log --period $(SYN_PERIOD_PS)
+
+# One unit alone at the default size, such as UNIT=htm_drain, with the unit budgets of syn/unit.sdc
+synth-unit: $(BUILD)/syn/htm_syn.f
+	@test -n "$(UNIT)" || { echo "give UNIT=<module>"; exit 1; }
+	@mkdir -p $(BUILD)/synth-$(UNIT)
+	$(call synth_run,$<,$(BUILD)/synth-$(UNIT),$(UNIT),syn/unit.sdc) > $(BUILD)/synth-$(UNIT)/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth-$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
+	@python3 scripts/check_synth.py $(BUILD)/synth-$(UNIT)/synth.log --period $(SYN_PERIOD_PS)
 
 clean:
 	rm -rf $(BUILD)
