@@ -3,7 +3,7 @@
 
 lassign $argv file_list sdc_file out_dir
 set lib_files [lrange $argv 3 end]
-set top htm_top
+set top $::env(SYN_TOP)
 
 # LIBRARIES
 foreach lib $lib_files {
@@ -38,7 +38,7 @@ read_sdc $sdc_file
 
 # BUILD
 synthesize -effort $::env(SYN_EFFORT)
-write_netlist $out_dir/htm_top.v
+write_netlist $out_dir/$top.v
 
 # REPORTS
 puts "#### RESULTS"

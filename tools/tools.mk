@@ -27,9 +27,9 @@ elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable
 # SYNTHESIS
 SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= high
-# $(call synth_run,FILE_LIST,OUT_DIR)
-synth_run = SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
-  $(GATESYN) tools/synth.tcl $(1) $(SYN_SDC) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
+# $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC])
+synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
+  $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
 tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
