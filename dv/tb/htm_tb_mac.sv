@@ -62,6 +62,7 @@ module htm_tb_mac #(
     dest = rng.range(traffic.dest_lo, traffic.dest_hi);
     len  = rng.range(traffic.len_min, traffic.len_max);
     err  = 0;
+    if (traffic.port_dest[PORT] >= 0) dest = traffic.port_dest[PORT];
     if (traffic.bad_pct > 0 && rng.percent(traffic.bad_pct)) begin
       kind = rng.range(0, traffic.allow_dest_error ? 3 : 2);
       case (kind)

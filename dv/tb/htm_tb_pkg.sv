@@ -170,6 +170,7 @@ package htm_tb_pkg;
     int len_max;
     int dest_lo;
     int dest_hi;
+    int port_dest[];  // one destination per port, negative for the range above
     bit class_enable[NumClasses];
     int bad_pct;  // frames with a discard reason of the stimulus
     bit allow_dest_error;
@@ -181,10 +182,12 @@ package htm_tb_pkg;
     function new(int ports);
       enable = new[ports];
       load_pct = new[ports];
+      port_dest = new[ports];
       sink_mode = new[ports + 1];
       foreach (enable[p]) begin
-        enable[p]   = 0;
-        load_pct[p] = 100;
+        enable[p]    = 0;
+        load_pct[p]  = 100;
+        port_dest[p] = -1;
       end
       foreach (sink_mode[o]) sink_mode[o] = 0;
       len_min = MinFrame;
