@@ -175,8 +175,10 @@ package htm_tb_pkg;
     int bad_pct;  // frames with a discard reason of the stimulus
     bit allow_dest_error;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
-    int sink_mode[];  // 0 always ready, 1 line rate, 2 random
+    int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
     int sink_ready_pct;
+    int sink_stall_pct;  // chance a cycle starts a stall
+    int sink_stall_max;  // longest stall in cycles
     int seed;
 
     function new(int ports);
@@ -199,6 +201,8 @@ package htm_tb_pkg;
       allow_dest_error = 0;
       xoff_delay_ns = 500;
       sink_ready_pct = 70;
+      sink_stall_pct = 2;
+      sink_stall_max = 40;
       seed = 1;
     endfunction
   endclass
