@@ -1,7 +1,591 @@
 // LINE-RATE TESTS
+
+// RATE SETTINGS
+localparam int RateSlotNs = 1_000_000;  // one slot longer than any run keeps every circuit open
+localparam real RateLineBytesPerNs = 12.5;
+localparam real RateNsPerCycle = 25.0 / 12.0;
+localparam real RateIngressPct = 99.9;  // 100% less the pacing rounding of one cycle
+localparam int RatePipelineNs = 500;  // enqueue and read latency allowed on top of frame times
+localparam int RateFillNs = 8000;  // ingress before the circuits open in the bank test
+localparam int RateStarveNs = 2000;
+localparam int RateQuantum = 512;  // at least the largest frame of the packet-path tests
+localparam int RatePacketRows = 4;
+localparam int RateRecoverNs = 20000;
+localparam int OffQuantum = 4;
+localparam int RateBadPct = 50;  // errored, runt or oversize frames in the line-rate error mix
+
+// RATE STATE
+int rate_tready_low;  // cycles outside reset with any tready low
+int rate_stalled_beats;
+bit rate_polling;
+int rate_min_free;
+longint rate_poll_reads;
+
+// Ingress ready, sampled at every edge once the block is out of reset
+task automatic rate_watch_ready();
+  rate_tready_low = 0;
+  rate_stalled_beats = 0;
+  forever begin
+    @(posedge clk);
+    if (run_q2) begin
+      if (s_axis_tready != '1) rate_tready_low++;
+      rate_stalled_beats += $countones(s_axis_tvalid & ~s_axis_tready);
+    end
+  end
+endtask
+
+// FREE_CELLS over APB until rate_polling falls
+task automatic rate_poll_free();
+  logic [31:0] free_cells;
+  rate_min_free   = NUM_CELLS;
+  rate_poll_reads = 0;
+  while (rate_polling) begin
+    read_reg(RegFreeCells, free_cells);
+    rate_poll_reads++;
+    if (int'(free_cells) < rate_min_free) rate_min_free = int'(free_cells);
+    // leave the bus free at the next edge, or a waiting caller never wins it
+    repeat (2) @(posedge clk);
+  end
+endtask
+
+// FRAME SELECTION
+function automatic bit rate_in_run(int i);
+  return model.frames[i].generation == model.generation && model.frames[i].arrive_last_cycle >= 0
+      && model.frames[i].fate != FATE_ABORTED;
+endfunction
+
+function automatic real rate_pct(real bytes_per_ns);
+  return 100.0 * bytes_per_ns / RateLineBytesPerNs;
+endfunction
+
+// Rate of frames given in order of their start: every frame but the last over the time
+// from the first start to the last one, which is what a paced source keeps to.
+function automatic void rate_of(input int ids[$], input bit egress, output real frames_per_ns,
+                                output real bytes_per_ns);
+  longint first;
+  longint last;
+  longint bytes;
+  real span_ns;
+  frames_per_ns = 0.0;
+  bytes_per_ns  = 0.0;
+  if (ids.size() < 2) return;
+  first = egress ? model.frames[ids[0]].leave_first_cycle : model.frames[ids[0]].arrive_first_cycle;
+  last = egress ? model.frames[ids[$]].leave_first_cycle : model.frames[ids[$]].arrive_first_cycle;
+  bytes = 0;
+  for (int k = 0; k + 1 < ids.size(); k++) bytes += model.frames[ids[k]].len + FrameOverhead;
+  span_ns = real'(last - first) * RateNsPerCycle;
+  if (span_ns <= 0.0) return;
+  frames_per_ns = real'(ids.size() - 1) / span_ns;
+  bytes_per_ns  = real'(bytes) / span_ns;
+endfunction
+
+// INGRESS
+task automatic rate_report_ingress(input bit check_line);
+  int ids[$];
+  real frames_per_ns;
+  real bytes_per_ns;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ids.delete();
+    foreach (model.frames[i]) if (model.frames[i].port == p && rate_in_run(i)) ids.push_back(i);
+    if (ids.size() == 0) continue;
+    ids.sort() with (model.frames[item].arrive_first_cycle);
+    rate_of(ids, 0, frames_per_ns, bytes_per_ns);
+    $display(
+        "port %0d ingress accepted: %0d frames, %.5f frames/ns, %.3f bytes/ns, %.2f%% (target 100%%)",
+        p, ids.size(), frames_per_ns, bytes_per_ns, rate_pct(bytes_per_ns));
+    if (check_line)
+      check(rate_pct(bytes_per_ns) >= RateIngressPct, $sformatf(
+            "port %0d accepted %.2f%% of line rate", p, rate_pct(bytes_per_ns)));
+  end
+  $display("ingress cycles with tready low: %0d (target 0)", rate_tready_low);
+  $display("ingress beats held by tready: %0d (target 0)", rate_stalled_beats);
+  check(rate_tready_low == 0, $sformatf("s_axis_tready low in %0d cycles", rate_tready_low));
+endtask
+
+// EGRESS
+task automatic rate_report_egress();
+  int ids[$];
+  real frames_per_ns;
+  real bytes_per_ns;
+  for (int o = 0; o < NUM_OUTPUTS; o++) begin
+    ids.delete();
+    foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == o)
+      ids.push_back(i);
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    rate_of(ids, 1, frames_per_ns, bytes_per_ns);
+    $display("%s egress: %0d frames, %.5f frames/ns, %.3f bytes/ns, %.2f%% of line rate",
+             sb.out_name(o), ids.size(), frames_per_ns, bytes_per_ns, rate_pct(bytes_per_ns));
+  end
+endtask
+
+// Enqueue and dequeue rates at the ports, and the lag of each uplink behind its ingress
+task automatic rate_report_keep_up(input int max_len);
+  longint in_first;
+  longint in_last;
+  longint out_first;
+  longint out_last;
+  int frames;
+  int ids[$];
+  longint lag;
+  longint worst_lag;
+  int wrong_output;
+  longint lag_limit;
+  real enqueue_rate;
+  real dequeue_rate;
+  real dequeue_target;
+
+  lag_limit = 2 * model.frame_wire_ns(max_len) + RatePipelineNs;
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    worst_lag = 0;
+    wrong_output = 0;
+    ids.delete();
+    foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE && model.frames[i].dest == u)
+      ids.push_back(i);
+    foreach (ids[k]) begin
+      if (model.frames[ids[k]].departures == 0) continue;
+      if (model.frames[ids[k]].out != u) wrong_output++;
+      lag = model.frames[ids[k]].leave_last_ns - model.frames[ids[k]].arrive_last_ns;
+      if (lag > worst_lag) worst_lag = lag;
+    end
+    $display("uplink %0d lag behind ingress: %0d ns worst over %0d frames (target %0d ns)", u,
+             worst_lag, ids.size(), lag_limit);
+    check(ids.size() > 0, $sformatf("no frame for the row of uplink %0d", u));
+    check(worst_lag <= lag_limit, $sformatf(
+          "uplink %0d falls %0d ns behind its ingress", u, worst_lag));
+    check(wrong_output == 0, $sformatf(
+          "%0d frames of row %0d left elsewhere than uplink %0d", wrong_output, u, u));
+  end
+
+  in_first = -1;
+  in_last = -1;
+  out_first = -1;
+  out_last = -1;
+  frames = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE) begin
+      frames++;
+      if (in_first < 0 || model.frames[i].arrive_last_cycle < in_first)
+        in_first = model.frames[i].arrive_last_cycle;
+      if (model.frames[i].arrive_last_cycle > in_last) in_last = model.frames[i].arrive_last_cycle;
+      if (model.frames[i].departures == 0) continue;
+      if (out_first < 0 || model.frames[i].leave_last_cycle < out_first)
+        out_first = model.frames[i].leave_last_cycle;
+      if (model.frames[i].leave_last_cycle > out_last) out_last = model.frames[i].leave_last_cycle;
+    end
+  check(frames > 1 && out_last > out_first, "too few frames to measure the enqueue rate");
+  if (frames < 2 || out_last <= out_first) return;
+  enqueue_rate = real'(frames - 1) / real'(in_last - in_first);
+  dequeue_rate = real'(frames - 1) / real'(out_last - out_first);
+  dequeue_target = real'(frames - 1) / (real'(in_last - in_first) + real'(lag_limit) / RateNsPerCycle);
+  $display("enqueue rate: %.4f frames/cycle (target %.4f, the frames offered)", enqueue_rate,
+           enqueue_rate);
+  $display(
+      "dequeue rate: %.4f frames/cycle (target %.4f, the enqueue rate over the run plus the lag limit)",
+      dequeue_rate, dequeue_target);
+  check(dequeue_rate >= dequeue_target, $sformatf(
+        "dequeue rate %.4f below %.4f frames/cycle", dequeue_rate, dequeue_target));
+endtask
+
+// Loss and flow order from the stimulus alone
+task automatic rate_report_flows();
+  int by_flow[longint][$];
+  int ids[$];
+  longint flow;
+  int lost;
+  int truncated;
+  int out_of_order;
+  lost = 0;
+  truncated = 0;
+  out_of_order = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE) begin
+      if (model.frames[i].departures != 1) lost++;
+      else if (model.frames[i].truncated) truncated++;
+      flow = model.flow_key(model.frames[i].port, model.frames[i].dest, model.frames[i].cls);
+      by_flow[flow].push_back(i);
+    end
+  foreach (by_flow[f]) begin
+    ids = by_flow[f];
+    for (int k = 1; k < ids.size(); k++)
+    if (model.frames[ids[k-1]].departures > 0 && model.frames[ids[k]].departures > 0 &&
+        model.frames[ids[k-1]].leave_last_cycle >= model.frames[ids[k]].leave_first_cycle)
+      out_of_order++;
+  end
+  $display("frames lost: %0d (target 0)", lost);
+  $display("frames truncated: %0d (target 0)", truncated);
+  $display("frames out of flow order: %0d (target 0)", out_of_order);
+  check(lost == 0, $sformatf("%0d frames lost", lost));
+  check(truncated == 0, $sformatf("%0d frames truncated with every circuit open", truncated));
+  check(out_of_order == 0, $sformatf("%0d frames out of flow order", out_of_order));
+endtask
+
+// SCHEDULES
+// One slot longer than the run in which uplink u serves destination u
+task automatic rate_open_circuits();
+  int entries[NUM_PORTS];
+  foreach (entries[u]) entries[u] = u;
+  u_optical.program_slot(0, RateSlotNs, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + 1000, 100);
+  u_optical.commit(CommitSchedule);
+endtask
+
+// Every port at line rate toward the row of the next uplink
+task automatic rate_start_ports(input int len_min, input int len_max);
+  traffic.len_min = len_min;
+  traffic.len_max = len_max;
+  foreach (traffic.enable[p]) begin
+    traffic.port_dest[p] = (p + 1) % NUM_PORTS;
+    traffic.load_pct[p]  = 100;
+    traffic.enable[p]    = 1;
+  end
+endtask
+
+// FULL-RATE BUFFER PATH
+task automatic test_rate_line(input int len_min, input int len_max, input int bad_pct);
+  exact_drops = 1;
+  traffic.bad_pct = bad_pct;
+  traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  rate_open_circuits();
+  wait_ns(1500);
+  rate_start_ports(len_min, len_max);
+  run_traffic(traffic_ns);
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_ingress(1);
+  rate_report_egress();
+  rate_report_keep_up(len_max);
+  rate_report_flows();
+endtask
+
+// SHORT FRAMES IN SLOTS
+// A backlog of 64-byte frames larger than a slot, so every window is measured against the 95%
+// utilization target of the specification.
+task automatic test_rate_slot64();
+  int entries[NUM_PORTS];
+  exact_drops = 1;
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  rate_start_ports(MinFrame, MinFrame);
+  wait_ns(RateFillNs);
+  foreach (entries[u]) entries[u] = u;
+  u_optical.program_slot(0, slot_ns, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + 1000, 100);
+  u_optical.commit(CommitSchedule);
+  run_traffic(traffic_ns);
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_ingress(1);
+  rate_report_egress();
+  rate_report_flows();
+  rate_report_busy_windows();
+endtask
+
+// Windows whose backlog at opening exceeds the time to the deadline, and the share of that time
+// their complete frames take
+task automatic rate_report_busy_windows();
+  window_t w;
+  frame_t f;
+  longint backlog_ns;
+  longint capacity_ns;
+  int busy;
+  real util;
+  real lowest;
+  busy   = 0;
+  lowest = 100.0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    capacity_ns = w.deadline_ns - w.open_ns;
+    backlog_ns = 0;
+    if (model.frames_of_row.exists(w.row))
+      foreach (model.frames_of_row[w.row][k]) begin
+        f = model.frames[model.frames_of_row[w.row][k]];
+        if (f.departures == 0 || f.out >= NUM_PORTS) continue;
+        if (f.arrive_last_cycle + EnqueueAllowance > w.open_cycle) continue;
+        if (f.leave_first_cycle <= w.open_cycle) continue;
+        backlog_ns += model.frame_wire_ns(f.len);
+      end
+    if (backlog_ns <= capacity_ns || capacity_ns <= 0 || w.down_cycle >= 0) continue;
+    busy++;
+    util = 100.0 * real'(w.carried_ns) / real'(capacity_ns);
+    if (util < lowest) lowest = util;
+  end
+  $display("busy windows: %0d, lowest utilization %.1f%% (target 95%%)", busy, lowest);
+  check(busy > 0, "no window had a backlog over its capacity");
+  check(lowest >= UtilizationPercent, $sformatf("a busy window at %.1f%% of line rate", lowest));
+endtask
+
+// BANK BALANCE
+// 1,230-byte frames take 20 cells with 14 bytes in the last. The uplinks open only after a fill,
+// so the frames are written while a large part of the buffer is in use.
+localparam int RateBankFrame = 1230;
+
+task automatic test_rate_bank();
+  exact_drops = 1;
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  rate_start_ports(RateBankFrame, RateBankFrame);
+  rate_polling = 1;
+  fork
+    rate_poll_free();
+  join_none
+  wait_ns(RateFillNs);
+  rate_open_circuits();
+  run_traffic(traffic_ns);
+  rate_polling = 0;
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_ingress(1);
+  rate_report_egress();
+  rate_report_flows();
+  // cells of the fill: ports x fill time at line rate in 1,250-byte wire frames of 20 cells
+  $display(
+      "lowest FREE_CELLS: %0d over %0d reads (fill before the circuits open about %0d cells)",
+      rate_min_free, rate_poll_reads,
+      NUM_PORTS * int'(real'(RateFillNs) * RateLineBytesPerNs / (RateBankFrame + FrameOverhead)) * cells_of(
+      RateBankFrame));
+  check(rate_min_free < NUM_CELLS, "FREE_CELLS never fell during the fill");
+endtask
+
+// PACKET PATH
+// Rows 1 to RatePacketRows, which no slot serves, from ports 0 and 1 at line rate each, so the
+// packet path holds a backlog for the whole run.
+task automatic rate_packet_setup(input int len_min, input int len_max);
+  int entries[NUM_PORTS];
+  for (int c = 0; c < NumClasses; c++) begin
+    u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, RateStarveNs);
+    u_apb.write_ok(RegClassBase + ClassStride * c + OffQuantum, RateQuantum);
+    model.starve_ns[c] = RateStarveNs;
+  end
+  foreach (entries[u]) entries[u] = (u == 0) ? 0 : -1;
+  u_optical.program_slot(0, slot_ns, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + 1000, 100);
+  u_optical.commit(CommitSchedule);
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  ends_with_drain = 0;
+  traffic.len_min = len_min;
+  traffic.len_max = len_max;
+  traffic.dest_lo = 1;
+  traffic.dest_hi = RatePacketRows;
+  for (int p = 0; p < 2; p++) begin
+    traffic.load_pct[p] = 100;
+    traffic.enable[p]   = 1;
+  end
+endtask
+
+// Service bound of a packet-path VOQ. The specification states a bound exists but gives no figure,
+// so we derive one from its rules at line rate: a class turn of the deficit round robin sends at most
+// its quantum plus one frame, a round is one turn of each class, and a VOQ waits at most one round
+// per packet-path row of its class. A frame may start no later than one such wait after the later
+// of its arrival plus STARVE_NS and the end of the frame before it in its VOQ.
+task automatic rate_report_packet_bound(input int max_len);
+  int by_voq[longint][$];
+  int ids[$];
+  longint turn_bytes;
+  longint round_ns;
+  longint wait_limit;
+  longint ready_ns;
+  longint late_ns;
+  longint worst_wait;
+  int late;
+  int off_path;
+  frame_t f;
+
+  turn_bytes = longint'(RateQuantum + max_len) * (MinFrame + FrameOverhead) / MinFrame;
+  round_ns = longint'(real'(NumClasses * turn_bytes) / RateLineBytesPerNs);
+  wait_limit = RatePacketRows * round_ns + RatePipelineNs;
+  late = 0;
+  off_path = 0;
+  worst_wait = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(
+            i
+        ) && model.frames[i].fate == FATE_ELIGIBLE && model.frames[i].departures > 0) begin
+      by_voq[(longint'(model.frames[i].dest)<<3)|model.frames[i].cls].push_back(i);
+      if (model.frames[i].out != NUM_PORTS) off_path++;
+    end
+  foreach (by_voq[v]) begin
+    ids = by_voq[v];
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    foreach (ids[k]) begin
+      f = model.frames[ids[k]];
+      ready_ns = f.arrive_last_ns + RateStarveNs;
+      if (k > 0 && model.frames[ids[k-1]].leave_last_ns > ready_ns)
+        ready_ns = model.frames[ids[k-1]].leave_last_ns;
+      late_ns = f.leave_first_ns - ready_ns;
+      if (late_ns > worst_wait) worst_wait = late_ns;
+      if (late_ns > wait_limit) begin
+        late++;
+        if (late <= 3)
+          $display(
+              "packet path: frame %0d (row %0d class %0d) starts %0d ns after it was due",
+              f.id,
+              f.dest,
+              f.cls,
+              late_ns
+          );
+      end
+    end
+  end
+  $display(
+      "packet-path service wait: %0d ns worst (target %0d ns, derived, no figure in the specification)",
+      worst_wait, wait_limit);
+  check(late == 0, $sformatf(
+        "%0d frames wait longer than %0d ns on the packet path", late, wait_limit));
+  check(off_path == 0, $sformatf("%0d frames of unserved rows left on an uplink", off_path));
+endtask
+
+task automatic rate_report_packet_rate(input bit check_line);
+  int ids[$];
+  real frames_per_ns;
+  real bytes_per_ns;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == NUM_PORTS)
+      ids.push_back(i);
+  ids.sort() with (model.frames[item].leave_first_cycle);
+  rate_of(ids, 1, frames_per_ns, bytes_per_ns);
+  $display("packet-path rate: %0d frames, %.4f frames/cycle, %.3f bytes/ns, %.2f%% of line rate%s",
+           ids.size(), frames_per_ns * RateNsPerCycle, bytes_per_ns, rate_pct(bytes_per_ns),
+           check_line ? " (target 100%)" : "");
+  check(ids.size() > 1, "no packet-path frames to measure");
+  if (check_line)
+    check(rate_pct(bytes_per_ns) >= 100.0, $sformatf(
+          "packet path at %.2f%% of line rate", rate_pct(bytes_per_ns)));
+endtask
+
+task automatic test_rate_packet(input int len_min, input int len_max, input bit check_line);
+  fork
+    rate_watch_ready();
+  join_none
+  rate_packet_setup(len_min, len_max);
+  run_traffic(traffic_ns);
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_ingress(1);
+  rate_report_packet_rate(check_line);
+  rate_report_packet_bound(len_max);
+  rate_report_flows();
+endtask
+
+// RECLAIM
+// Every frame discarded at its end or earlier: error bit, runt or oversize.
+task automatic test_rate_reclaim();
+  logic [31:0] free_cells;
+  longint first_cycle;
+  longint last_cycle;
+  longint done_cycle;
+  longint end_ns;
+  longint cells_in;
+  int deficit;
+  real taken_per_cycle;
+  real recover_per_cycle;
+
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  traffic.bad_pct = 100;
+  traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  rate_polling = 1;
+  fork
+    rate_poll_free();
+  join_none
+  foreach (traffic.enable[p]) begin
+    traffic.load_pct[p] = 100;
+    traffic.enable[p]   = 1;
+  end
+  wait_ns(traffic_ns);
+  foreach (traffic.enable[p]) traffic.enable[p] = 0;
+  @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  last_cycle   = longint'(cycle);
+  rate_polling = 0;
+
+  // FREE_CELLS back to NUM_CELLS
+  read_reg(RegFreeCells, free_cells);
+  deficit = NUM_CELLS - int'(free_cells);
+  end_ns = longint'(timebase_ns) + RateRecoverNs;
+  done_cycle = -1;
+  while (done_cycle < 0 && longint'(timebase_ns) < end_ns) begin
+    read_reg(RegFreeCells, free_cells);
+    if (free_cells == NUM_CELLS) done_cycle = longint'(cycle);
+  end
+  check(done_cycle >= 0, $sformatf(
+        "FREE_CELLS %0d of %0d %0d ns after the burst", free_cells, NUM_CELLS, RateRecoverNs));
+
+  // cells the discarded frames would take if every cell found a buffer: an oversize frame is cut
+  // at its 145th cell
+  first_cycle = -1;
+  cells_in = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i)) begin
+      if (first_cycle < 0 || model.frames[i].arrive_first_cycle < first_cycle)
+        first_cycle = model.frames[i].arrive_first_cycle;
+      if (model.frames[i].fate != FATE_DROP_DEST)
+        cells_in += cells_of((model.frames[i].len > MaxFrame) ? MaxFrame + 1 : model.frames[i].len);
+    end
+  taken_per_cycle = real'(cells_in) / real'(last_cycle - first_cycle);
+  recover_per_cycle = (done_cycle > last_cycle && deficit > 0) ?
+      real'(deficit) / real'(done_cycle - last_cycle) : 0.0;
+  $display("cells offered by discarded frames: %0d, %.3f per cycle", cells_in, taken_per_cycle);
+  $display("largest FREE_CELLS deficit during the burst: %0d cells over %0d reads",
+           NUM_CELLS - rate_min_free, rate_poll_reads);
+  $display(
+      "deficit after the last beat: %0d cells, returned in %0d cycles, %.3f per cycle (no figure in the specification)",
+      deficit, (done_cycle > last_cycle) ? done_cycle - last_cycle : 0, recover_per_cycle);
+
+  // With the deficit under an eighth of the buffer no buffer rule can refuse a cell, so every
+  // discard has the reason of its stimulus.
+  exact_drops = (NUM_CELLS - rate_min_free <= NUM_CELLS / 8);
+  $display("discard reasons checked exactly: %0d", exact_drops);
+  rate_report_discards();
+  wait_ns(1000);
+  final_checks();
+  rate_report_ingress(0);
+endtask
+
+// Discard counters of every port, in the order of the register map
+task automatic rate_report_discards();
+  logic [31:0] v;
+  string line;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    line = $sformatf(
+        "port %0d discards ERROR RUNT OVERSIZE DEST LOSSY_SOP LOSSY_MID HEADROOM NOBUF:", p);
+    for (int r = 0; r < NUM_DROPS; r++) begin
+      read_reg(RegPortCounters + 16'h40 * p + 16'h0C + 4 * r, v);
+      line = $sformatf("%s %0d", line, v);
+    end
+    $display("%s", line);
+  end
+endtask
+
 task automatic tests_rate(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "rate_line64": test_rate_line(MinFrame, MinFrame, 0);
+    "rate_line65": test_rate_line(MinFrame + 1, MinFrame + 1, 0);
+    "rate_line_mix": test_rate_line(MinFrame, MaxFrame, 0);
+    "rate_line_errors": test_rate_line(MinFrame, MaxFrame, RateBadPct);
+    "rate_slot64": test_rate_slot64();
+    "rate_bank": test_rate_bank();
+    "rate_packet_bound": test_rate_packet(MinFrame, RateQuantum, 0);
+    "rate_packet64": test_rate_packet(MinFrame, MinFrame, 1);
+    "rate_reclaim": test_rate_reclaim();
     default: found = 1'b0;
   endcase
 endtask
