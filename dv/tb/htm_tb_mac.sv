@@ -78,6 +78,19 @@ module htm_tb_mac #(
     return 1;
   endfunction
 
+  // A frame the test asked for, sent as soon as the port is free
+  function automatic void pick_directed();
+    directed_t d;
+    d = model.directed[PORT].pop_front();
+    cls = d.cls;
+    dest = d.dest;
+    len = d.len;
+    err = 0;
+    id = model.new_frame(PORT, dest, cls, len, err);
+    seq = model.frames[id].seq;
+    offset = 0;
+  endfunction
+
   // DRIVER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,6 +124,12 @@ module htm_tb_mac #(
       if (!run) begin
         tvalid <= 1'b0;
       end else if (in_frame) begin
+        drive_beat();
+      end else if (model.directed_pending(PORT)) begin
+        pick_directed();
+        in_frame = 1;
+        frames_started++;
+        model.frame_started(id, longint'(cycle) + 1);
         drive_beat();
       end else if (traffic.enable[PORT] && credit >= 0 && pick_frame(longint'(timebase_ns))) begin
         in_frame = 1;

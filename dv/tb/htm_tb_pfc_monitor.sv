@@ -27,6 +27,10 @@ module htm_tb_pfc_monitor #(
   int xoff_any_rises[NUM_PORTS];
   int xoff_rise_cycles[NUM_PORTS];
   int quanta_errors = 0;
+  longint rise_log[int][$];  // cycles of each rise and fall, by 8 x port + class
+  longint fall_log[int][$];
+  int episode_cells[NUM_PORTS][NumClasses];  // cells arrived while XOFF is asserted
+  int peak_episode_cells = 0;
 
   logic [NUM_PORTS*8-1:0] xoff_q;
   bit in_frame[NUM_PORTS];
@@ -36,6 +40,9 @@ module htm_tb_pfc_monitor #(
   longint crossing_cycle[NUM_PORTS][NumClasses];
 
   function automatic void clear();
+    rise_log.delete();
+    fall_log.delete();
+    peak_episode_cells = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       xoff_rises[p] = 0;
       xoff_any_rises[p] = 0;
@@ -43,6 +50,7 @@ module htm_tb_pfc_monitor #(
       in_frame[p] = 0;
       for (int c = 0; c < NumClasses; c++) begin
         cells[p][c] = 0;
+        episode_cells[p][c] = 0;
         crossing_cycle[p][c] = -1;
       end
     end
@@ -69,6 +77,11 @@ module htm_tb_pfc_monitor #(
         cells_after = s_axis_tlast[p] ? cells_of(frame_bytes[p]) : frame_bytes[p] / CellBytes;
         if (cells_after > cells_before) begin
           cells[p][frame_class[p]] += cells_after - cells_before;
+          if (pfc_xoff[8*p+frame_class[p]]) begin
+            episode_cells[p][frame_class[p]] += cells_after - cells_before;
+            if (episode_cells[p][frame_class[p]] > peak_episode_cells)
+              peak_episode_cells = episode_cells[p][frame_class[p]];
+          end
           if (cells[p][frame_class[p]] >= xoff_threshold && crossing_cycle[p][frame_class[p]] < 0
               && !pfc_xoff[8*p+frame_class[p]])
             crossing_cycle[p][frame_class[p]] = longint'(cycle);
@@ -83,8 +96,11 @@ module htm_tb_pfc_monitor #(
       end
       for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < NumClasses; c++) begin
+        if (!pfc_xoff[8*p+c] && xoff_q[8*p+c]) fall_log[8*p+c].push_back(longint'(cycle));
         if (pfc_xoff[8*p+c] && !xoff_q[8*p+c]) begin
           xoff_rises[p]++;
+          rise_log[8*p+c].push_back(longint'(cycle));
+          episode_cells[p][c] = 0;
           if (measure_latency)
             $display(
                 "XOFF of port %0d class %0d rises in cycle %0d with %0d cells arrived",
@@ -105,6 +121,32 @@ module htm_tb_pfc_monitor #(
       xoff_q <= pfc_xoff;
     end
   end
+
+  // COUNTER_CLEAR: XOFF_EVENTS start again, the cell counts go on
+  function automatic void clear_counts();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      xoff_rises[p] = 0;
+      xoff_any_rises[p] = 0;
+      xoff_rise_cycles[p] = 0;
+    end
+  endfunction
+
+  // First fall of an XOFF bit at or after a cycle, -1 if none
+  function automatic longint fall_after(int p, int c, longint from_cycle);
+    if (!fall_log.exists(8 * p + c)) return -1;
+    for (int i = 0; i < fall_log[8*p+c].size(); i++)
+    if (fall_log[8*p+c][i] >= from_cycle) return fall_log[8*p+c][i];
+    return -1;
+  endfunction
+
+  function automatic int falls_between(int p, int c, longint from_cycle, longint to_cycle);
+    int n;
+    n = 0;
+    if (fall_log.exists(8 * p + c))
+      for (int i = 0; i < fall_log[8*p+c].size(); i++)
+      if (fall_log[8*p+c][i] >= from_cycle && fall_log[8*p+c][i] <= to_cycle) n++;
+    return n;
+  endfunction
 
   // Reported once at the end of a test
   function automatic void report(int limit);

@@ -46,6 +46,42 @@ package htm_tb_ref_pkg;
     string name;
   } reg_info_t;
 
+  // A frame the MAC sends before any random one, whatever its XOFF
+  typedef struct {
+    int dest;
+    int cls;
+    int len;
+  } directed_t;
+
+  // Outcomes the admission rules allow a frame, one bit each
+  localparam int AdmAdmit = 1;
+  localparam int AdmSop = 2;
+  localparam int AdmMid = 4;
+  localparam int AdmHeadroom = 8;
+  localparam int AdmNobuf = 16;
+  localparam int AdmDrops = AdmSop | AdmMid | AdmHeadroom | AdmNobuf;
+
+  // Discard reasons of the replay, in the order of adm_drop_min
+  localparam int AdmReasonSop = 0;
+  localparam int AdmReasonMid = 1;
+  localparam int AdmReasonHeadroom = 2;
+  localparam int AdmReasonNobuf = 3;
+  localparam int AdmReasons = 4;
+
+  // One cell as it arrives, or the latest refund of a discarded frame
+  typedef struct {
+    longint cycle;
+    int id;
+    int index;
+  } adm_event_t;
+
+  // One admission count over time, as bounds
+  typedef struct {
+    longint cycle;
+    int lo;
+    int hi;
+  } adm_sample_t;
+
   class htm_tb_ref_model;
     int num_ports;
     int num_dests;
@@ -69,7 +105,10 @@ package htm_tb_ref_pkg;
     int xoff_thr[NumClasses];
     int xon_thr[NumClasses];
     int headroom[NumClasses];
+    int alpha[NumClasses];
     int pause_quanta[NumClasses];
+    int shared_floor;
+    int min_shared;
 
     // SCHEDULE AS THE OPTICAL CONTROLLER SAW IT
     window_t windows[$];
@@ -102,7 +141,11 @@ package htm_tb_ref_pkg;
         xon_thr[c] = (num_cells / 32) * 3 / 4;
         headroom[c] = (num_cells / (4 * num_ports) < 480) ? num_cells / (4 * num_ports) : 480;
         pause_quanta[c] = 16'hFFFF;
+        alpha[c] = 4;
       end
+      shared_floor = num_cells / 128;
+      min_shared   = num_cells / 32;
+      foreach (directed[p]) directed[p].delete();
       foreach (open_window[u]) open_window[u] = -1;
       windows.delete();
       served.delete();
@@ -266,8 +309,7 @@ package htm_tb_ref_pkg;
             16: r = '{ACC_SH, (index == 3 || index == 4), 32'h1, "LOSSLESS"};
             20: r = '{ACC_SH, num_cells / 32, 32'hFFFF, "XOFF_THR"};
             24: r = '{ACC_SH, (num_cells / 32) * 3 / 4, 32'hFFFF, "XON_THR"};
-            28:
-            r = '{ACC_SH, (headroom[index] << 16) | 4, 32'hFFFF_000F, "ALPHA_HEADROOM"};
+            28: r = '{ACC_SH, (headroom[index] << 16) | 4, 32'hFFFF_000F, "ALPHA_HEADROOM"};
             default: ;
           endcase
           if (r.access != ACC_NONE) begin
@@ -321,6 +363,443 @@ package htm_tb_ref_pkg;
         return r;
       end
       return r;
+    endfunction
+
+
+    // ADMISSION
+    // The status the block decides on lags its charges by a few cycles and the spec gives no
+    // number, so a decision may see any state of the last AdmWindow cycles. A discarded frame
+    // may hold its cells until AdmRefundLag cycles past its last beat.
+    localparam int AdmWindow = 16;
+    localparam int AdmRefundLag = 64;
+
+    directed_t directed[int][$];
+    int adm_allowed[int];  // frame id to the outcome bits the rules allow
+    int adm_drop_min[][AdmReasons];
+    int adm_drop_max[][AdmReasons];
+    int adm_frames;
+    int adm_exact;
+    int adm_errors;
+    string adm_messages[$];
+    adm_sample_t adm_hist[int][$];
+
+    // replay state: bounds of the shared and headroom counts, and what each frame holds
+    int rs_lo[][NumClasses];
+    int rs_hi[][NumClasses];
+    int rh_lo[][NumClasses];
+    int rh_hi[][NumClasses];
+    int rshared_lo;
+    int rshared_hi;
+    int rstored_lo;
+    int rstored_hi;
+    int cs_lo[int];
+    int cs_hi[int];
+    int ch_lo[int];
+    int ch_hi[int];
+
+    function void send_directed(int port, int dest, int cls, int len);
+      directed[port].push_back('{dest: dest, cls: cls, len: len});
+    endfunction
+
+    function bit directed_pending(int port);
+      return directed.exists(port) && directed[port].size() > 0;
+    endfunction
+
+    // Cells left to the shared pool by the reservations
+    function int shared_pool();
+      int reserved;
+      reserved = 0;
+      for (int c = 0; c < NumClasses; c++) if (lossless[c]) reserved += num_ports * headroom[c];
+      return (reserved >= num_cells) ? 0 : num_cells - reserved;
+    endfunction
+
+    // Free shared pool as admission sees it: empty below 4 cells a port
+    function int effective_free(int shared);
+      int free_pool;
+      free_pool = shared_pool() - shared;
+      if (free_pool < 4 * num_ports) return 0;
+      return free_pool;
+    endfunction
+
+    function int raw_free(int shared);
+      return (shared_pool() > shared) ? shared_pool() - shared : 0;
+    endfunction
+
+    function void adm_record(int key, longint cycle, int lo, int hi);
+      adm_hist[key].push_back('{cycle: cycle, lo: lo, hi: hi});
+    endfunction
+
+    // Lowest and highest value of a count over the cycles a decision at this cycle may see
+    function void adm_seen(int key, longint cycle, output int lo, output int hi);
+      while (adm_hist[key].size() > 1 && adm_hist[key][1].cycle <= cycle - AdmWindow)
+      void'(adm_hist[key].pop_front());
+      lo = adm_hist[key][0].lo;
+      hi = adm_hist[key][0].hi;
+      for (int i = 0; i < adm_hist[key].size(); i++) begin
+        if (adm_hist[key][i].lo < lo) lo = adm_hist[key][i].lo;
+        if (adm_hist[key][i].hi > hi) hi = adm_hist[key][i].hi;
+      end
+    endfunction
+
+    function void adm_error(string what);
+      adm_errors++;
+      if (adm_messages.size() < 8) adm_messages.push_back(what);
+    endfunction
+
+    // Replays the admission of every frame whose beats all fall in from..to, with nothing
+    // leaving the block in that time and an empty buffer at its start. The fate of each frame
+    // is taken from the outputs (a frame that never left was discarded). Every fate is checked
+    // against the outcomes the rules allow, and the discard counters get their bounds.
+    function void adm_replay(longint from_cycle, longint to_cycle);
+      adm_event_t cells[$];
+      adm_event_t refunds[$];
+      frame_t f;
+      int np;
+      int key_s;
+      int key_h;
+      int key_shared;
+      int key_stored;
+      bit xoff_maybe[][NumClasses];
+      bit xoff_sure[][NumClasses];
+      int state[int];  // 0 holds its cells, 1 may have been discarded, 2 discarded
+      int path_ok[int];
+      int seen_s_lo, seen_s_hi, seen_h_lo, seen_h_hi;
+      int seen_shared_lo, seen_shared_hi, seen_stored_lo, seen_stored_hi;
+      int free_max, free_min, raw_max, raw_min;
+      int p, c, k, id, bits, reasons;
+      bit admit_ok, refuse_ok, nobuf_ok, shared_ok, shared_sure, head_ok, left;
+      bit assert_maybe, assert_sure, release_maybe, release_sure;
+      longint t;
+
+      np = num_ports;
+      rs_lo = new[np];
+      rs_hi = new[np];
+      rh_lo = new[np];
+      rh_hi = new[np];
+      xoff_maybe = new[np];
+      xoff_sure = new[np];
+      adm_drop_min = new[np];
+      adm_drop_max = new[np];
+      for (int q = 0; q < np; q++)
+      for (int r = 0; r < NumClasses; r++) begin
+        rs_lo[q][r] = 0;
+        rs_hi[q][r] = 0;
+        rh_lo[q][r] = 0;
+        rh_hi[q][r] = 0;
+        xoff_maybe[q][r] = 0;
+        xoff_sure[q][r] = 0;
+        if (r < AdmReasons) begin
+          adm_drop_min[q][r] = 0;
+          adm_drop_max[q][r] = 0;
+        end
+      end
+      adm_allowed.delete();
+      adm_hist.delete();
+      adm_messages.delete();
+      adm_frames = 0;
+      adm_exact  = 0;
+      adm_errors = 0;
+      cs_lo.delete();
+      cs_hi.delete();
+      ch_lo.delete();
+      ch_hi.delete();
+      rshared_lo = 0;
+      rshared_hi = 0;
+      rstored_lo = 0;
+      rstored_hi = 0;
+      key_shared = 2 * np * NumClasses;
+      key_stored = key_shared + 1;
+      for (int key = 0; key <= key_stored; key++) adm_record(key, from_cycle - AdmWindow, 0, 0);
+
+      // cells in arrival order: beats are back to back, a cell is written at its second beat
+      foreach (frames[i]) begin
+        f = frames[i];
+        if (f.generation != generation || f.fate != FATE_ELIGIBLE) continue;
+        if (f.arrive_first_cycle < from_cycle || f.arrive_last_cycle > to_cycle) continue;
+        adm_frames++;
+        state[i] = 0;
+        path_ok[i] = 1;
+        cs_lo[i] = 0;
+        cs_hi[i] = 0;
+        ch_lo[i] = 0;
+        ch_hi[i] = 0;
+        adm_allowed[i] = 0;
+        for (int n = 0; n < cells_of(f.len); n++)
+        cells.push_back('{
+                        cycle:
+                        f.arrive_first_cycle
+                        + (
+                        (2 * n + 1 < (f.len + 31) / 32) ? 2 * n + 1 : (f.len + 31) / 32 - 1
+                        ),
+                        id: i, index: n});
+      end
+      cells.sort() with (item.cycle * 4096 + frames[item.id].port);
+
+      foreach (cells[e]) begin
+        t = cells[e].cycle;
+        id = cells[e].id;
+        k = cells[e].index;
+        f = frames[id];
+        p = f.port;
+        c = f.cls;
+        key_s = p * NumClasses + c;
+        key_h = np * NumClasses + key_s;
+
+        // refunds whose latest time has passed
+        while (refunds.size() > 0 && refunds[0].cycle <= t) begin
+          adm_refund_hi(refunds[0].id, t);
+          void'(refunds.pop_front());
+        end
+        if (state[id] == 2) continue;
+
+        adm_seen(key_s, t, seen_s_lo, seen_s_hi);
+        adm_seen(key_h, t, seen_h_lo, seen_h_hi);
+        adm_seen(key_shared, t, seen_shared_lo, seen_shared_hi);
+        adm_seen(key_stored, t, seen_stored_lo, seen_stored_hi);
+        free_max = effective_free(seen_shared_lo);
+        free_min = effective_free(seen_shared_hi);
+        raw_max = raw_free(seen_shared_lo);
+        raw_min = raw_free(seen_shared_hi);
+        nobuf_ok = (num_cells - seen_stored_hi) <= 4 * np;
+        left = frames[id].departures > 0;
+
+        // decision for this cell
+        if (!lossless[c]) begin
+          if (k == 0) begin
+            admit_ok  = longint'(seen_s_lo) * 16 < longint'(free_max) << alpha[c];
+            refuse_ok = longint'(seen_s_hi) * 16 >= longint'(free_min) << alpha[c];
+            reasons   = AdmSop;
+          end else begin
+            admit_ok  = free_max > 0;
+            refuse_ok = free_min == 0;
+            reasons   = AdmMid;
+          end
+          shared_ok   = admit_ok;
+          shared_sure = 1;
+        end else begin
+          assert_maybe = seen_s_hi >= xoff_thr[c] || raw_min < shared_floor;
+          assert_sure = seen_s_lo >= xoff_thr[c] || raw_max < shared_floor;
+          release_maybe = rs_lo[p][c] + rh_lo[p][c] < xon_thr[c] && seen_h_lo == 0 &&
+              raw_max >= shared_floor;
+          release_sure = rs_hi[p][c] + rh_hi[p][c] < xon_thr[c] && seen_h_hi == 0 &&
+              raw_min >= shared_floor;
+          xoff_maybe[p][c] = xoff_maybe[p][c] ? !(release_sure && !assert_maybe) : assert_maybe;
+          xoff_sure[p][c] = xoff_sure[p][c] ? (!release_maybe || assert_sure) : assert_sure;
+          shared_ok = !xoff_sure[p][c] && seen_s_lo < xoff_thr[c] && free_max > 0;
+          shared_sure = !xoff_maybe[p][c] && seen_s_hi < xoff_thr[c] && free_min > 0;
+          head_ok = !shared_sure && seen_h_lo < headroom[c];
+          refuse_ok = !shared_sure && seen_h_hi >= headroom[c];
+          admit_ok = shared_ok || head_ok;
+          reasons = AdmHeadroom;
+        end
+        if (nobuf_ok) begin
+          refuse_ok = 1;
+          reasons   = reasons | AdmNobuf;
+        end
+        if (refuse_ok) adm_allowed[id] |= reasons;
+        if (!admit_ok) path_ok[id] = 0;
+
+        // charges
+        if (left) begin
+          if (!admit_ok)
+            adm_error($sformatf(
+                      "frame %0d (port %0d class %0d len %0d) left the block, cell %0d in cycle %0d is refused by the rules (count %0d..%0d, free shared pool %0d..%0d)",
+                      id,
+                      p,
+                      c,
+                      f.len,
+                      k,
+                      t,
+                      seen_s_lo,
+                      seen_s_hi,
+                      free_min,
+                      free_max
+                      ));
+          adm_charge(id, p, c, shared_ok, head_ok, 1);
+        end else begin
+          if (refuse_ok && state[id] == 0) begin
+            // the earliest the frame can give its cells back
+            adm_refund_lo(id, t);
+            refunds.push_back('{cycle: f.arrive_last_cycle + AdmRefundLag + 2 * cells_of(f.len),
+                              id: id, index: 0});
+            refunds.sort() with (item.cycle);
+          end
+          if (refuse_ok && !admit_ok) state[id] = 2;
+          else if (refuse_ok || state[id] == 1) begin
+            state[id] = 1;
+            adm_charge(id, p, c, shared_ok, head_ok, 0);
+          end else begin
+            adm_charge(id, p, c, shared_ok, head_ok, 1);
+          end
+        end
+        adm_record_frame(id, t);
+      end
+
+      // outcomes and the bounds of each discard counter
+      foreach (adm_allowed[i]) begin
+        if (path_ok[i]) adm_allowed[i] |= AdmAdmit;
+        f = frames[i];
+        bits = adm_allowed[i];
+        if ($countones(bits) == 1) adm_exact++;
+        if (f.departures > 0) continue;
+        if ((bits & AdmDrops) == 0) begin
+          adm_error($sformatf(
+                    "frame %0d (port %0d class %0d len %0d, cycles %0d..%0d) was discarded where the rules admit every cell",
+                    i,
+                    f.port,
+                    f.cls,
+                    f.len,
+                    f.arrive_first_cycle,
+                    f.arrive_last_cycle
+                    ));
+          continue;
+        end
+        for (int r = 0; r < AdmReasons; r++)
+        if (bits & (AdmSop << r)) begin
+          adm_drop_max[f.port][r]++;
+          if ((bits & AdmDrops) == (AdmSop << r)) adm_drop_min[f.port][r]++;
+        end
+      end
+    endfunction
+
+    // One cell charged: to both bounds when the frame surely holds it, else to the upper only
+    function void adm_charge(int id, int p, int c, bit shared_ok, bit head_ok, bit sure);
+      bit to_shared_lo;
+      bit to_head_lo;
+      to_shared_lo = sure && shared_ok && !head_ok;
+      to_head_lo   = sure && head_ok && !shared_ok;
+      if (!lossless[c]) begin
+        to_shared_lo = sure;
+        head_ok = 0;
+        shared_ok = 1;
+      end
+      if (shared_ok) begin
+        rs_hi[p][c]++;
+        rshared_hi++;
+        cs_hi[id]++;
+      end
+      if (head_ok) begin
+        rh_hi[p][c]++;
+        ch_hi[id]++;
+      end
+      if (to_shared_lo) begin
+        rs_lo[p][c]++;
+        rshared_lo++;
+        cs_lo[id]++;
+      end
+      if (to_head_lo) begin
+        rh_lo[p][c]++;
+        ch_lo[id]++;
+      end
+      rstored_hi++;
+      if (sure) rstored_lo++;
+    endfunction
+
+    function void adm_refund_lo(int id, longint cycle);
+      int p;
+      int c;
+      p = frames[id].port;
+      c = frames[id].cls;
+      rs_lo[p][c] -= cs_lo[id];
+      rh_lo[p][c] -= ch_lo[id];
+      rshared_lo -= cs_lo[id];
+      rstored_lo -= cs_lo[id] + ch_lo[id];
+      cs_lo[id] = 0;
+      ch_lo[id] = 0;
+      adm_record_frame(id, cycle);
+    endfunction
+
+    function void adm_refund_hi(int id, longint cycle);
+      int p;
+      int c;
+      p = frames[id].port;
+      c = frames[id].cls;
+      rs_hi[p][c] -= cs_hi[id];
+      rh_hi[p][c] -= ch_hi[id];
+      rshared_hi -= cs_hi[id];
+      rstored_hi -= cs_hi[id] + ch_hi[id];
+      cs_hi[id] = 0;
+      ch_hi[id] = 0;
+      adm_record_frame(id, cycle);
+    endfunction
+
+    // The counts a frame touches, as they stand after a change
+    function void adm_record_frame(int id, longint cycle);
+      int p;
+      int c;
+      int key_s;
+      p = frames[id].port;
+      c = frames[id].cls;
+      key_s = p * NumClasses + c;
+      adm_record(key_s, cycle, rs_lo[p][c], rs_hi[p][c]);
+      adm_record(num_ports * NumClasses + key_s, cycle, rh_lo[p][c], rh_hi[p][c]);
+      adm_record(2 * num_ports * NumClasses, cycle, rshared_lo, rshared_hi);
+      adm_record(2 * num_ports * NumClasses + 1, cycle, rstored_lo, rstored_hi);
+    endfunction
+
+
+    // XON RELEASE
+    // A freed cell leaves the count between AdmReadAhead cycles before the beat that carries
+    // it and AdmFreeLag cycles after, and XOFF falls within XonLag cycles of the release.
+    localparam int AdmReadAhead = 64;
+    localparam int AdmFreeLag = 32;
+    localparam int XonLag = 16;
+
+    // Earliest and latest cycle after after_cycle in which XOFF of (port, class) may fall,
+    // for a class whose frames all leave complete and whose count must drop below XON_THR.
+    // Frees refund the headroom count first, so it is zero by then when XOFF_THR is above
+    // XON_THR and the free shared pool stays above the floor.
+    function void xon_window(int port, int cls, longint after_cycle, output longint earliest,
+                             output longint latest);
+      adm_event_t early[$];
+      adm_event_t late[$];
+      frame_t f;
+      int beats;
+      int last_beat;
+      int count_lo;
+      int count_hi;
+      int next_early;
+      int next_late;
+      earliest = -1;
+      latest   = -1;
+      foreach (frames[i]) begin
+        f = frames[i];
+        if (f.generation != generation || f.port != port || f.cls != cls) continue;
+        if (f.fate != FATE_ELIGIBLE || f.departures == 0) continue;
+        beats = (f.len + 31) / 32;
+        for (int n = 0; n < cells_of(f.len); n++) begin
+          last_beat = (2 * n + 1 < beats) ? 2 * n + 1 : beats - 1;
+          early.push_back('{cycle: f.arrive_first_cycle + last_beat, id: i, index: 1});
+          late.push_back('{cycle: f.arrive_first_cycle + last_beat, id: i, index: 1});
+          early.push_back('{cycle: f.leave_first_cycle + 2 * n - AdmReadAhead, id: i, index: -1
+                          });
+          late.push_back('{
+                         cycle:
+                         f.leave_last_cycle
+                         - (
+                         beats - 1 - last_beat
+                         ) +
+                         AdmFreeLag
+                         + (
+                         f.truncated ? 2 * cells_of(f.len) : 0
+                         ),
+                         id: i, index: -1});
+        end
+      end
+      early.sort() with (item.cycle * 2 + (item.index > 0 ? 0 : 1));
+      late.sort() with (item.cycle * 2 + (item.index > 0 ? 0 : 1));
+      count_lo = 0;
+      foreach (early[e]) begin
+        count_lo += early[e].index;
+        if (early[e].cycle >= after_cycle && count_lo < xon_thr[cls] && earliest < 0)
+          earliest = early[e].cycle;
+      end
+      count_hi = 0;
+      foreach (late[e]) begin
+        count_hi += late[e].index;
+        if (late[e].cycle >= after_cycle && count_hi < xon_thr[cls] && latest < 0)
+          latest = late[e].cycle + XonLag;
+      end
     endfunction
 
   endclass

@@ -47,6 +47,15 @@ package htm_tb_sb_pkg;
       voq_busy.delete();
     endfunction
 
+    // COUNTER_CLEAR: the output counts start again
+    function void clear_counts();
+      foreach (st[o]) begin
+        tx_frames[o] = 0;
+        tx_bytes[o]  = 0;
+        truncated[o] = 0;
+      end
+    endfunction
+
     function string out_name(int o);
       return (o == m.num_ports) ? "packet path" : $sformatf("uplink %0d", o);
     endfunction

@@ -1,7 +1,205 @@
 // REGISTER, COUNTER AND RESET TESTS
+
+localparam int CsrQuietBefore = 48;  // cycles without a last beat before a COUNTER_CLEAR
+localparam int CsrQuietAfter = 30;  // and after it
+localparam int CsrPorts = 4;  // ports that send in the clear test
+
+// Last beat of a port's frame in progress, or -1 when the port is between frames
+function automatic longint csr_frame_end(int port, output longint previous_end);
+  longint end_cycle;
+  end_cycle = -1;
+  previous_end = -1;
+  for (int i = model.frames.size() - 1; i >= 0; i--) begin
+    if (model.frames[i].port != port) continue;
+    if (model.frames[i].fate == FATE_PENDING) begin
+      if (model.frames[i].arrive_first_cycle < 0) return -1;
+      end_cycle = model.frames[i].arrive_first_cycle + (model.frames[i].len + 31) / 32 - 1;
+    end else begin
+      previous_end = model.frames[i].arrive_last_cycle;
+      return end_cycle;
+    end
+  end
+  return end_cycle;
+endfunction
+
+// A cycle in which no output carries a frame, no uplink is open and every sending port is in
+// the middle of a long frame, so a clear now splits the counts exactly
+function automatic bit csr_quiet(int ports);
+  longint end_cycle;
+  longint previous_end;
+  if (!sb.idle()) return 0;
+  foreach (model.open_window[u]) if (model.open_window[u] >= 0) return 0;
+  for (int p = 0; p < ports; p++) begin
+    end_cycle = csr_frame_end(p, previous_end);
+    if (end_cycle < longint'(cycle) + CsrQuietAfter) return 0;
+    if (previous_end > longint'(cycle) - CsrQuietBefore) return 0;
+  end
+  return 1;
+endfunction
+
+// Every last beat of the sending ports stays clear of the cycle of the clear
+function automatic int csr_ends_near(longint clear_cycle);
+  int near;
+  near = 0;
+  foreach (model.frames[i])
+  if (model.frames[i].arrive_last_cycle > clear_cycle - CsrQuietBefore + 4 &&
+      model.frames[i].arrive_last_cycle < clear_cycle + CsrQuietAfter - 8)
+    near++;
+  return near;
+endfunction
+
+// COUNTER_CLEAR DURING TRAFFIC
+// Counters after a first run against the model, then a clear in mid-traffic at a cycle the
+// testbench picks, and every counter from that cycle on against the model.
+task automatic test_csr_counter_clear();
+  logic [31:0] v;
+  longint clear_cycle;
+  longint limit_ns;
+  bit found_quiet;
+  exact_drops = 1;
+  traffic.bad_pct = 20;
+  traffic.allow_dest_error = 0;  // a destination discard is counted at the first beat
+  traffic.len_min = 1500;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  start_default_schedule(slot_ns, 1000);
+  wait_ns(1000);
+
+  // first run, from the power-up reset
+  for (int p = 0; p < CsrPorts; p++) traffic.enable[p] = 1;
+  run_traffic(4000);
+  drain(drain_limit_ns);
+  check_counters();
+
+  // second run with the clear in its middle
+  for (int p = 0; p < CsrPorts; p++) traffic.enable[p] = 1;
+  wait_ns(5000);
+  limit_ns = longint'(timebase_ns) + 40000;
+  found_quiet = 0;
+  while (!found_quiet && longint'(timebase_ns) < limit_ns) begin
+    @(posedge clk);
+    found_quiet = csr_quiet(CsrPorts);
+  end
+  check(found_quiet, "no quiet cycle for COUNTER_CLEAR in 40 us");
+  u_apb.write_ok(RegCtrl, 1);
+  clear_cycle = longint'(cycle);
+  model.count_start_cycle = clear_cycle;
+  model.commits = 0;
+  model.dup_rows = 0;
+  sb.clear_counts();
+  u_pfc.clear_counts();
+  $display("COUNTER_CLEAR in cycle %0d", clear_cycle);
+
+  // straight after the clear
+  expect_reg(RegPortCounters, 0, 32'hFFFF_FFFF, "RX_FRAMES of port 0 after the clear");
+  expect_reg(RegPortCounters + 4, 0, 32'hFFFF_FFFF, "RX_BYTES_LO of port 0 after the clear");
+  expect_reg(RegPortCounters + 8, 0, 32'hFFFF_FFFF, "RX_BYTES_HI of port 0 after the clear");
+  expect_reg(RegOutCounters, 0, 32'hFFFF_FFFF, "TX_FRAMES of uplink 0 after the clear");
+  expect_reg(RegCommits, 0, 32'hFFFF_FFFF, "COMMITS after the clear");
+
+  wait_ns(6000);
+  foreach (traffic.enable[p]) traffic.enable[p] = 0;
+  wait_ns(1000);
+  check(csr_ends_near(clear_cycle) == 0, $sformatf(
+        "%0d frames end near the clear in cycle %0d", csr_ends_near(clear_cycle), clear_cycle));
+  ends_with_drain = 0;
+  drain(drain_limit_ns);
+  adm_final_checks();
+
+  // every byte counter reads zero in its high word, read low then high
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    read_reg(16'(RegPortCounters + 16'h40 * p + 4), v);
+    read_reg(16'(RegPortCounters + 16'h40 * p + 8), v);
+    check(v == 0, $sformatf("port %0d RX_BYTES_HI %0d after the clear", p, v));
+  end
+  for (int o = 0; o < NUM_OUTPUTS; o++) begin
+    read_reg(16'(RegOutCounters + 16'h20 * o + 4), v);
+    read_reg(16'(RegOutCounters + 16'h20 * o + 8), v);
+    check(v == 0, $sformatf("%s TX_BYTES_HI %0d after the clear", sb.out_name(o), v));
+  end
+  expect_reg(RegCommits, 0, 32'hFFFF_FFFF, "COMMITS at the end");
+endtask
+
+// RESET IN MID-TRAFFIC
+// The ports keep sending through the reset. In the first cycle after the reset period a
+// counter read completes and the ports take beats. Thresholds, tables and counters are back
+// at their reset values, and traffic then runs to a drain as after power-up.
+task automatic test_csr_reset_traffic();
+  logic [31:0] v;
+  bit err;
+  bit tready_ok;
+  logic [15:0] class3;
+  class3 = 16'(RegThrBase + ClassStride * 3);
+
+  // thresholds away from their reset values, a schedule, traffic of every class
+  u_apb.write_ok(class3 + 16'(OffXoffThr), NUM_CELLS / 64);
+  u_apb.write_ok(class3 + 16'(OffXonThr), NUM_CELLS / 128);
+  u_apb.write_ok(RegCommit, CommitThresholds);
+  u_apb.write_ok(16'(RegClassBase + ClassStride * 3 + OffPauseQuanta), 16'h0777);
+  model.pause_quanta[3] = 16'h0777;
+  repeat (4) @(posedge clk);
+  expect_reg(16'(RegThrActBase + ClassStride * 3 + OffXoffThr), NUM_CELLS / 64, 32'hFFFF,
+             "XOFF_THR_ACT before the reset");
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  start_default_schedule(slot_ns, 1000);
+  wait_ns(1000);
+  foreach (traffic.enable[p]) traffic.enable[p] = 1;
+  wait_ns(6000 + (seed % 5) * 537);
+
+  apply_reset(2 + seed % 3);
+  fork
+    begin
+      u_apb.read(RegPortCounters, v, err);
+      check(!err && v == 0, $sformatf(
+            "RX_FRAMES %0d (error %0d) in the first access after reset", v, err));
+    end
+    begin
+      @(posedge clk);
+      @(posedge clk);
+      @(negedge clk);
+      tready_ok = (s_axis_tready == '1);
+      check(tready_ok, $sformatf("s_axis_tready %b in the first cycle after reset", s_axis_tready));
+      check(pfc_xoff == '0, $sformatf("pfc_xoff %h in the first cycle after reset", pfc_xoff));
+      check(s_axis_tvalid != '0, "no port presents a beat in the first cycle after reset");
+    end
+  join
+
+  // state after the reset
+  read_reg(RegFreeCells, v);
+  check(v == NUM_CELLS, $sformatf("FREE_CELLS %0d right after reset", v));
+  expect_reg(RegCommit, 0, 32'h7, "COMMIT after reset");
+  expect_reg(RegErrStatus, 0, 32'hF, "ERR_STATUS after reset");
+  expect_reg(RegNumSlotsAct, 0, 32'h7F, "NUM_SLOTS_ACT after reset");
+  expect_reg(RegStatus, 0, 32'h3F01, "STATUS after reset");
+  expect_reg(16'(RegThrActBase + ClassStride * 3 + OffXoffThr), model.xoff_thr[3], 32'hFFFF,
+             "XOFF_THR_ACT after reset");
+  expect_reg(16'(RegThrBase + ClassStride * 3 + OffXoffThr), model.xoff_thr[3], 32'hFFFF,
+             "XOFF_THR shadow after reset");
+  expect_reg(16'(RegClassBase + ClassStride * 3 + OffPauseQuanta), model.pause_quanta[3], 32'hFFFF,
+             "PAUSE_QUANTA after reset");
+  // discard counters stay zero while the ports refill the buffer
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int r = 3; r < 11; r++)
+      expect_reg(16'(RegPortCounters + 16'h40 * p + 4 * r), 0, 32'hFFFF_FFFF, $sformatf(
+                 "port %0d discard counter at %0h after reset", p, 4 * r));
+
+  // the same traffic again from the reset state
+  start_default_schedule(slot_ns, 1000);
+  run_traffic(traffic_ns);
+  ends_with_drain = 0;
+  drain(drain_limit_ns);
+  adm_final_checks();
+endtask
+
 task automatic tests_csr(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "csr_counter_clear": test_csr_counter_clear();
+    "csr_reset_traffic": test_csr_reset_traffic();
     default: found = 1'b0;
   endcase
 endtask
