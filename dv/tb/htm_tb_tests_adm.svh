@@ -124,8 +124,9 @@ task automatic adm_check_replay(input string what);
         "%s: %0d frames with a fate the admission rules do not allow", what, model.adm_errors));
   check(model.adm_frames > 0, $sformatf("%s: no frame replayed", what));
   bounded = model.adm_frames - model.adm_exact;
-  $display("admission frames replayed: %0d, fate exact %0d, fate bounded %0d", model.adm_frames,
-           model.adm_exact, bounded);
+  $display("admission fates outside the rules: %0d of %0d frames (target 0)", model.adm_errors,
+           model.adm_frames);
+  $display("admission fates exact: %0d, bounded: %0d", model.adm_exact, bounded);
   for (int p = 0; p < NUM_PORTS; p++)
     for (int r = 0; r < AdmReasons; r++) begin
       read_reg(16'(RegPortCounters + 16'h40 * p + offsets[r]), v);
@@ -181,6 +182,14 @@ function automatic int adm_lossless_lost();
     lost++;
   return lost;
 endfunction
+
+// Cells that arrived under one XOFF bound the headroom in use from above
+task automatic adm_peak_headroom(input int headroom);
+  $display("peak headroom use: %0d cells arrived under one XOFF (target %0d)",
+           u_pfc.peak_episode_cells, headroom);
+  check(u_pfc.peak_episode_cells <= headroom, $sformatf(
+        "%0d cells arrived under one XOFF, headroom %0d", u_pfc.peak_episode_cells, headroom));
+endtask
 
 // XOFF of (port, class) high from its last rise at or before from_cycle through to_cycle
 function automatic bit adm_xoff_held(int p, int c, longint from_cycle, longint to_cycle);
@@ -277,8 +286,7 @@ task automatic test_adm_lossy_full();
   check(falls == 0, $sformatf("%0d XOFF falls with headroom in use and nothing leaving", falls));
   check((pfc_xoff & mask) == mask, $sformatf(
         "XOFF %h of the lossless classes at the end of the fill", pfc_xoff & mask));
-  $display("peak headroom use: %0d cells arrived under XOFF (target %0d)",
-           u_pfc.peak_episode_cells, model.headroom[3]);
+  adm_peak_headroom(model.headroom[3]);
 
   // drain, then replay the fill against the fates
   start_default_schedule(slot_ns, 1000);
@@ -335,7 +343,7 @@ task automatic test_adm_xon_release();
   foreach (flow_port[f]) begin
     model.xon_window(flow_port[f], flow_class[f], after_cycle, earliest, latest);
     fall = u_pfc.fall_after(flow_port[f], flow_class[f], after_cycle);
-    $display("XON release of port %0d class %0d: cycle %0d, model window %0d..%0d", flow_port[f],
+    $display("XON release of port %0d class %0d: cycle %0d (target %0d..%0d)", flow_port[f],
              flow_class[f], fall, earliest, latest);
     check(earliest >= 0 && latest >= 0, "the model found no XON release");
     check(fall >= earliest && fall <= latest, $sformatf(
@@ -413,8 +421,7 @@ task automatic test_adm_thr_commit();
   drain(drain_limit_ns);
   adm_final_checks();
   $display("threshold commits applied under load: %0d (target 6)", commits);
-  $display("peak headroom use: %0d cells arrived under XOFF (target %0d)",
-           u_pfc.peak_episode_cells, model.headroom[3]);
+  adm_peak_headroom(head_lo);
   $display("lossless frames lost: %0d (target 0)", adm_lossless_lost());
 endtask
 
@@ -462,12 +469,7 @@ task automatic test_adm_zero_loss();
   drain(drain_limit_ns);
   adm_final_checks();
   $display("lossless frames lost: %0d (target 0)", adm_lossless_lost());
-  $display("peak headroom use: %0d cells arrived under XOFF (target %0d)",
-           u_pfc.peak_episode_cells, model.headroom[3]);
-  check(
-      u_pfc.peak_episode_cells <= model.headroom[3], $sformatf(
-      "%0d cells arrived under one XOFF, headroom %0d", u_pfc.peak_episode_cells, model.headroom[3]
-      ));
+  adm_peak_headroom(model.headroom[3]);
   $display("XOFF latency: %0d cycles over %0d events (target %0d)", u_pfc.worst_latency,
            u_pfc.latency_events, XoffLatencyTarget);
   // where the shared pool is smaller than the shared counts at XOFF_THR, the floor asserts
@@ -532,6 +534,8 @@ task automatic test_adm_alpha();
   adm_final_checks();
   model.adm_replay(fill_start, fill_end);
   adm_check_replay("dynamic thresholds");
+  $display("admission fates exact: %0d of %0d frames (target 90%%)", model.adm_exact,
+           model.adm_frames);
   check(model.adm_exact * 10 >= model.adm_frames * 9, $sformatf(
         "only %0d of %0d frames have an exact prediction", model.adm_exact, model.adm_frames));
 endtask
