@@ -36,6 +36,12 @@ module htm_tb_optical #(
   int down_pct = 0;  // slots whose circuit is lost early
   int same_cycle_pct = 0;  // ready and down together
   int repeat_ready_pct = 0;  // a second ready after a loss, to be ignored
+  int loss_min_ns = 20;  // early loss this long after ready, at least
+  int loss_max_ns = -1;  // and at most; -1 for the rest of the slot
+  int mid_frame_pct = 0;  // slots whose circuit is lost in the middle of a frame
+  int mid_frame_uplinks = -1;  // mask of the uplinks this applies to
+  int mid_frame_beats = 3;  // beats of that frame transferred before the loss
+  int stray_down_pct = 0;  // a down before the ready, which closes nothing
 
   // SHADOW AND ACTIVE TABLES
   int shadow_slots;
@@ -70,7 +76,22 @@ module htm_tb_optical #(
   bit winner[NUM_PORTS];
   int window_of[NUM_PORTS];
   longint slots_seen;
+  bit cut_mid_frame[NUM_PORTS];
+  int beats_in_frame[NUM_PORTS];
+  longint stray_down_ns[NUM_PORTS];
   htm_tb_rng rng;
+
+  // EVERY SLOT ENTRY, OPENED OR NOT
+  typedef struct {
+    int uplink;
+    int row;
+    longint start_ns;
+    longint end_ns;
+    int window;  // -1 while not opened
+  } slot_entry_t;
+  slot_entry_t slot_entries[$];
+  int entry_of[NUM_PORTS];
+  longint commit_boundaries[$];  // boundaries at which a commit was applied
 
   initial rng = null;
 
@@ -104,7 +125,13 @@ module htm_tb_optical #(
       repeat_ns[u] = -1;
       window_of[u] = -1;
       winner[u] = 0;
+      entry_of[u] = -1;
+      cut_mid_frame[u] = 0;
+      beats_in_frame[u] = 0;
+      stray_down_ns[u] = -1;
     end
+    slot_entries.delete();
+    commit_boundaries.delete();
   endfunction
 
   initial clear_tables();
@@ -214,12 +241,15 @@ module htm_tb_optical #(
     slot_count++;
     for (int u = 0; u < NUM_PORTS; u++) begin
       window_of[u] = -1;
+      entry_of[u]  = -1;
       model.close_uplink(u);
       winner[u] = 0;
       ready_ns[u] = -1;
       down_ns[u] = -1;
       repeat_ns[u] = -1;
+      stray_down_ns[u] = -1;
       ready_together[u] = 0;
+      cut_mid_frame[u] = 0;
       if (active_entry[slot][u] < 0) continue;
       row = active_remap[active_entry[slot][u]%NUM_DESTS];
       if (taken.exists(row)) begin
@@ -228,11 +258,20 @@ module htm_tb_optical #(
         taken[row] = 1;
         winner[u]  = 1;
         model.add_served(start, row);
+        slot_entries.push_back('{uplink: u, row: row, start_ns: start, end_ns: slot_end,
+                               window: -1});
+        entry_of[u] = slot_entries.size() - 1;
       end
       ready_ns[u] = start + rng.range(gap_min_ns, gap_max_ns);
+      // the new settings draw nothing while off, so older seeds keep their stimulus
+      if (stray_down_pct > 0 && ready_ns[u] > start + 8 && rng.percent(stray_down_pct))
+        stray_down_ns[u] = start + rng.range(0, int'(ready_ns[u] - start) - 8);
       if (rng.percent(same_cycle_pct)) ready_together[u] = 1;
+      else if (mid_frame_pct > 0 && mid_frame_uplinks[u] && rng.percent(mid_frame_pct))
+        cut_mid_frame[u] = 1;
       else if (rng.percent(down_pct)) begin
-        down_ns[u] = ready_ns[u] + rng.range(20, int'(duration));
+        down_ns[u] = ready_ns[u] +
+            rng.range(loss_min_ns, (loss_max_ns < 0) ? int'(duration) : loss_max_ns);
         if (rng.percent(repeat_ready_pct)) repeat_ns[u] = down_ns[u] + 20;
       end
     end
@@ -255,6 +294,11 @@ module htm_tb_optical #(
       circuit_ready <= '0;
       circuit_down  <= '0;
 
+      // beats of the frame in progress on each uplink
+      for (int u = 0; u < NUM_PORTS; u++)
+      if (tb_htm_top.m_axis_tvalid[u] && tb_htm_top.m_axis_tready[u])
+        beats_in_frame[u] = tb_htm_top.m_axis_tlast[u] ? 0 : beats_in_frame[u] + 1;
+
       // slot boundaries
       if (start_pending && next_ns >= start_ns) begin
         start_pending = 0;
@@ -270,6 +314,7 @@ module htm_tb_optical #(
             slot = -1;
           end
           model.commits++;
+          commit_boundaries.push_back(slot_end);
         end
         if (active_slots == 0) begin
           running = 0;
@@ -313,7 +358,18 @@ module htm_tb_optical #(
                   last_end_ns: 0
               };
               window_of[u] = model.add_window(w);
+              if (entry_of[u] >= 0) slot_entries[entry_of[u]].window = window_of[u];
             end
+          end else if (cut_mid_frame[u] && window_of[u] >= 0 && ready_ns[u] < 0 &&
+                       model.windows[window_of[u]].down_cycle < 0 &&
+                       beats_in_frame[u] >= mid_frame_beats) begin
+            // the beat count is of the edge that ends this cycle, so the loss lands mid-frame
+            circuit_down[u] <= 1'b1;
+            cut_mid_frame[u] = 0;
+            model.windows[window_of[u]].down_cycle = next_cycle;
+          end else if (stray_down_ns[u] >= 0 && next_ns >= stray_down_ns[u]) begin
+            circuit_down[u] <= 1'b1;
+            stray_down_ns[u] = -1;
           end else if (down_ns[u] >= 0 && next_ns >= down_ns[u] && ready_ns[u] < 0) begin
             circuit_down[u] <= 1'b1;
             down_ns[u] = -1;

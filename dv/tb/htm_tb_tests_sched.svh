@@ -1,7 +1,790 @@
 // SCHEDULE AND DRAIN TESTS
+localparam logic [15:0] RegHandback = 16'h003C;
+localparam int OffRewound = 16'h10;
+localparam int MaxSchedDests = 128;
+
+int sched_expected_starved = -1;  // exact STARVED where the test can tell, else bounds only
+
+// TABLE HELPERS
+// One slot giving uplink u the schedule destination dests[u], none where it is negative
+task automatic sched_slot(input int s, input int duration_ns, input int dests[NUM_PORTS]);
+  u_optical.program_slot(s, duration_ns, dests);
+endtask
+
+function automatic void sched_no_entries(output int dests[NUM_PORTS]);
+  foreach (dests[u]) dests[u] = -1;
+endfunction
+
+task automatic sched_start(input int slots, input longint lead_ns, input longint guard_ns);
+  u_optical.program_schedule(slots, longint'(timebase_ns) + lead_ns, guard_ns);
+  u_optical.commit(CommitSchedule);
+endtask
+
+task automatic sched_wait_applied();
+  while (u_optical.schedule_pending || u_optical.remap_pending || u_optical.start_pending)
+    @(posedge clk);
+endtask
+
+task automatic sched_traffic(input int first_port, input int last_port, input int load_pct);
+  for (int p = first_port; p <= last_port; p++) begin
+    traffic.load_pct[p] = load_pct;
+    traffic.enable[p]   = 1;
+  end
+endtask
+
+task automatic sched_stop_traffic();
+  foreach (traffic.enable[p]) traffic.enable[p] = 0;
+  wait_ns(1000);
+endtask
+
+// PREDICTIONS OF REWOUND AND STARVED
+// A frame returned unstarted leaves later, so an uplink can have returned at most the frames
+// of its row that had arrived before the slot ended and had not left before it began.
+function automatic int sched_rewound_bound(input int o);
+  int row_ids[$];
+  int bound;
+  int row;
+  frame_t f;
+  bound = 0;
+  if (o < NUM_PORTS) begin
+    foreach (u_optical.slot_entries[i]) begin
+      if (u_optical.slot_entries[i].uplink != o) continue;
+      row = u_optical.slot_entries[i].row;
+      if (!model.frames_of_row.exists(row)) continue;
+      row_ids = model.frames_of_row[row];
+      foreach (row_ids[k]) begin
+        f = model.frames[row_ids[k]];
+        if (!model.counted(f.id) || f.arrive_last_ns >= u_optical.slot_entries[i].end_ns) continue;
+        if (f.departures > 0 && f.leave_first_ns < u_optical.slot_entries[i].start_ns) continue;
+        if (f.departures > 0 && f.window >= 0 && f.window == u_optical.slot_entries[i].window)
+          continue;
+        bound++;
+      end
+    end
+  end else begin
+    // the packet path returns frames only at a handback
+    foreach (model.served[i]) begin
+      row = model.served[i].row;
+      if (!model.frames_of_row.exists(row)) continue;
+      row_ids = model.frames_of_row[row];
+      foreach (row_ids[k]) begin
+        f = model.frames[row_ids[k]];
+        if (!model.counted(f.id) || model.starve_ns[f.cls] == 0) continue;
+        if (f.arrive_last_ns >= model.served[i].boundary_ns) continue;
+        if (f.departures > 0 && f.leave_first_ns < model.served[i].boundary_ns - model.handback_ns)
+          continue;
+        bound++;
+      end
+    end
+  end
+  return bound;
+endfunction
+
+// Served boundaries of a row in (after_ns, until_ns]
+function automatic int sched_boundaries_between(input int row, input longint after_ns,
+                                                input longint until_ns);
+  int n;
+  n = 0;
+  foreach (model.served[i])
+  if (model.served[i].row == row && model.served[i].boundary_ns > after_ns &&
+      model.served[i].boundary_ns <= until_ns)
+    n++;
+  return n;
+endfunction
+
+// A VOQ moves at most once between two slots that serve its row, and only while it holds a
+// frame. Every run of packet-path frames not split by such a slot needed a move of its own.
+task automatic sched_starved_bounds(output int low, output int high);
+  int by_voq[longint][$];
+  int ids[$];
+  longint first_ns;
+  longint last_ns;
+  frame_t f;
+  frame_t g;
+  low  = 0;
+  high = 0;
+  foreach (model.frames[i])
+    if (model.frames[i].fate == FATE_ELIGIBLE && model.counted(
+            i
+        ) && model.starve_ns[model.frames[i].cls] != 0)
+      by_voq[(longint'(model.frames[i].dest)<<3)|model.frames[i].cls].push_back(i);
+  foreach (by_voq[v]) begin
+    ids = by_voq[v];
+    first_ns = -1;
+    last_ns = 0;
+    foreach (ids[k]) begin
+      f = model.frames[ids[k]];
+      if (first_ns < 0 || f.arrive_last_ns < first_ns) first_ns = f.arrive_last_ns;
+      if (f.departures == 0) last_ns = longint'(timebase_ns);
+      else if (f.leave_last_ns > last_ns) last_ns = f.leave_last_ns;
+    end
+    high += 1 + sched_boundaries_between(int'(v >> 3), first_ns, last_ns);
+
+    ids = ids.find(item)
+        with (model.frames[item].departures > 0 && model.frames[item].out == NUM_PORTS);
+    ids.sort() with (model.frames[item].leave_first_ns);
+    foreach (ids[k]) begin
+      g = model.frames[ids[k]];
+      if (k == 0) low++;
+      else if (sched_boundaries_between(
+              int'(v >> 3), model.frames[ids[k-1]].leave_first_ns, g.leave_first_ns
+          ) > 0)
+        low++;
+    end
+  end
+endtask
+
+// HANDBACK
+// The packet path starts no frame of a row from HANDBACK_NS before a slot that serves it until
+// that slot begins. The scoreboard sees only the boundaries already passed, so this is after the run.
+function automatic int sched_handback_violations();
+  int n;
+  frame_t f;
+  n = 0;
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (f.departures == 0 || f.out != NUM_PORTS || !model.counted(i)) continue;
+    foreach (model.served[k])
+    if (model.served[k].row == f.dest &&
+        f.leave_first_ns >= model.served[k].boundary_ns - model.handback_ns &&
+        f.leave_first_ns < model.served[k].boundary_ns) begin
+      n++;
+      if (n <= 3)
+        $display(
+            "packet path: frame %0d of row %0d starts at %0d ns, slot serving it at %0d ns",
+            i,
+            f.dest,
+            f.leave_first_ns,
+            model.served[k].boundary_ns
+        );
+    end
+  end
+  return n;
+endfunction
+
+// CHECKS AFTER THE DRAIN
+task automatic sched_final_checks();
+  logic [31:0] v;
+  int bound;
+  int low;
+  int high;
+  int rewound_total;
+  int violations;
+
+  final_checks();
+
+  read_reg(RegCommits, v);
+  $display("commits applied: %0d (model %0d)", v, model.commits);
+  check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
+
+  rewound_total = 0;
+  for (int o = 0; o < NUM_OUTPUTS; o++) begin
+    read_reg(RegOutCounters + 16'h20 * o + OffRewound, v);
+    bound = sched_rewound_bound(o);
+    rewound_total += v;
+    if (v != 0) $display("%s REWOUND %0d, at most %0d", sb.out_name(o), v, bound);
+    check(v <= bound, $sformatf(
+          "%s REWOUND %0d, at most %0d frames could have been returned", sb.out_name(o), v, bound));
+  end
+  $display("frames rewound: %0d", rewound_total);
+
+  sched_starved_bounds(low, high);
+  read_reg(RegStarved, v);
+  $display("VOQ moves to the packet path: %0d (expected %0d to %0d%s)", v, low, high,
+           (sched_expected_starved >= 0) ? $sformatf(", exactly %0d", sched_expected_starved) : "");
+  check(v >= low && v <= high, $sformatf("STARVED %0d outside %0d to %0d", v, low, high));
+  if (sched_expected_starved >= 0)
+    check(v == sched_expected_starved, $sformatf(
+          "STARVED %0d, expected %0d", v, sched_expected_starved));
+
+  violations = sched_handback_violations();
+  $display("packet-path frames started inside a handback lead: %0d (target 0)", violations);
+  check(violations == 0, $sformatf(
+        "%0d packet-path frames start inside the handback lead", violations));
+endtask
+
+// Frames of a row and class range that left on an output
+function automatic int sched_departed(input int out, input int row, input int cls_lo,
+                                      input int cls_hi);
+  int n;
+  n = 0;
+  foreach (model.frames[i])
+  if (model.frames[i].departures > 0 && model.frames[i].out == out &&
+      (row < 0 || model.frames[i].dest == row) && model.frames[i].cls >= cls_lo &&
+      model.frames[i].cls <= cls_hi)
+    n++;
+  return n;
+endfunction
+
+function automatic void sched_no_drain();
+  ends_with_drain = 0;
+endfunction
+
+// 1. UTILIZATION IN LONG SLOTS
+// Two uplinks serve rows 0 and 1, then rows 2 and 3, in slots of 20 us, into sinks paced to
+// line rate. Four ports fill the four rows at line rate first, then at half, which is what the
+// two uplinks carry on average.
+task automatic test_sched_util();
+  int rows[NUM_PORTS];
+  int slot_len;
+  slot_len = 20000;
+  // sinks paced to line rate, so the uplink cannot beat the wire time with bus-rate beats
+  traffic.sink_mode[0] = 1;
+  traffic.sink_mode[1] = 1;
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = 3;
+  sched_no_entries(rows);
+  rows[0] = 0;
+  rows[1] = 1;
+  sched_slot(0, slot_len, rows);
+  rows[0] = 2;
+  rows[1] = 3;
+  sched_slot(1, slot_len, rows);
+  sched_start(2, 23000, 100);
+  sched_traffic(0, 3, 100);
+  wait_ns(22000);
+  sched_traffic(0, 3, 50);
+  wait_ns(4 * slot_len);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+  check(meas_busy_windows >= 6, $sformatf(
+        "only %0d windows with backlog over capacity, the utilization target is barely measured",
+        meas_busy_windows
+        ));
+endtask
+
+// 2. ONE THOUSAND SCHEDULE COMMITS UNDER TRAFFIC
+// Each commit loads a table of one to three short slots whose rows move on by one, so every
+// row is served once in eight commits. The scoreboard places every frame in a window of the
+// table the controller model expects, so a commit applied at the wrong boundary shows.
+task automatic test_sched_commits();
+  int rows[NUM_PORTS];
+  int commits;
+  int slots;
+  int slot_len;
+  int group;
+  int applied;
+  logic [31:0] epoch_low;
+  if (!$value$plusargs("commits=%d", commits)) commits = 1000;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  group = (NUM_DESTS + NUM_PORTS - 1) / NUM_PORTS;
+  foreach (rows[u]) rows[u] = u * group;
+  sched_slot(0, 1024, rows);
+  sched_start(1, 1000, 100);
+  sched_wait_applied();
+  sched_traffic(0, NUM_PORTS - 1, 20);
+  for (int k = 1; k <= commits; k++) begin
+    sched_wait_applied();
+    // the active epoch reads back the boundary at which the last table started
+    if (k > 1) begin
+      repeat (4) @(posedge clk);
+      read_reg(RegEpochLoAct, epoch_low);
+      check(epoch_low == u_optical.commit_boundaries[$][31:0], $sformatf(
+            "EPOCH_LO_ACT %0d after commit %0d, expected the boundary %0d",
+            epoch_low,
+            k - 1,
+            u_optical.commit_boundaries[$]
+            ));
+    end
+    slots = (k % 5 == 0) ? 3 : (k % 3 == 0) ? 2 : 1;
+    for (int s = 0; s < slots; s++) begin
+      slot_len = 1024 + ((k * 37 + s * 101) % 5) * 64;
+      foreach (rows[u]) rows[u] = ((k + s + u) % 11 == 10) ? -1 : u * group + ((k + s) % group);
+      sched_slot(s, (k % 7 == 0) ? 400 : slot_len, rows);
+    end
+    u_optical.program_schedule(slots, longint'(k) * 1000, 80 + (k % 4) * 10);
+    u_optical.commit(CommitSchedule);
+    if (k % 100 == 0) $display("commit %0d written at %0d ns", k, timebase_ns);
+  end
+  sched_wait_applied();
+  sched_stop_traffic();
+  start_default_schedule(3000, 0);
+  drain(drain_limit_ns);
+  sched_final_checks();
+  // the first start and the table of the drain are not counted
+  applied = model.commits - 2;
+  $display("schedule commits applied under traffic: %0d (target %0d)", applied, commits);
+  check(applied == commits, $sformatf("%0d of %0d commits applied", applied, commits));
+endtask
+
+// 3. DRAIN START AT A COMMON BOUNDARY AND AT COMMIT BOUNDARIES
+// Every circuit comes up in the boundary cycle itself. Every third slot a commit loads the
+// table again with its rows turned by one uplink, so ready at a commit boundary must open the
+// row of the new table.
+task automatic test_sched_drain_start();
+  int rows[NUM_PORTS];
+  int group;
+  int slots;
+  int at_commit;
+  int worst;
+  int commits;
+  window_t w;
+  frame_t f;
+  bit waiting;
+  int row_ids[$];
+  u_optical.gap_min_ns = 0;
+  u_optical.gap_max_ns = 0;
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  group = (NUM_DESTS + NUM_PORTS - 1) / NUM_PORTS;
+  slots = group;
+  start_default_schedule(slot_ns, 2000);
+  sched_traffic(0, NUM_PORTS - 1, 40);
+  commits = 0;
+  for (int round = 0; round < 8; round++) begin
+    wait_for_slot_time(300);
+    wait_for_slot_time(300);
+    commits++;
+    for (int s = 0; s < slots; s++) begin
+      foreach (rows[u]) begin
+        rows[u] = ((u + commits) % NUM_PORTS) * group + ((s + u) % group);
+        if (rows[u] >= NUM_DESTS) rows[u] = -1;
+      end
+      sched_slot(s, slot_ns, rows);
+    end
+    u_optical.program_schedule(slots, 0, 100);
+    u_optical.commit(CommitSchedule);
+    sched_wait_applied();
+  end
+  wait_ns(slot_ns);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  // the windows opened in the boundary cycle of a commit
+  at_commit = 0;
+  worst = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    waiting = 0;
+    foreach (u_optical.commit_boundaries[b])
+    if (u_optical.commit_boundaries[b] == w.slot_start_ns) waiting = 1;
+    if (!waiting) continue;
+    check(cycle_to_ns(w.open_cycle - 1) < w.slot_start_ns, $sformatf(
+          "uplink %0d opened at %0d ns, after the boundary cycle of %0d ns",
+          w.uplink,
+          w.open_ns,
+          w.slot_start_ns
+          ));
+    waiting = 0;
+    if (model.frames_of_row.exists(w.row)) row_ids = model.frames_of_row[w.row];
+    else row_ids.delete();
+    foreach (row_ids[k]) begin
+      f = model.frames[row_ids[k]];
+      if (f.departures > 0 && f.out < NUM_PORTS &&
+            f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
+            f.leave_first_cycle > w.open_cycle &&
+            w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(
+              f.len
+          ) <= w.deadline_ns)
+        waiting = 1;
+    end
+    if (!waiting) continue;
+    at_commit++;
+    if (w.first_beat_cycle < 0) worst = 1 << 30;
+    else if (w.first_beat_cycle - w.open_cycle > worst)
+      worst = int'(w.first_beat_cycle - w.open_cycle);
+  end
+  $display("windows opened at a commit boundary with a frame waiting: %0d", at_commit);
+  $display("drain start max at commit boundaries: %0d cycles (target %0d)", worst, DrainStartLimit);
+  check(worst <= DrainStartLimit, $sformatf("drain start %0d cycles at a commit boundary", worst));
+  check(at_commit >= 2 * NUM_PORTS, $sformatf(
+        "only %0d windows at commit boundaries had a frame waiting", at_commit));
+  check(meas_windows_waiting >= 4 * NUM_PORTS, $sformatf(
+        "only %0d windows had a frame waiting", meas_windows_waiting));
+endtask
+
+// 4. SLOTS SHORTER THAN EVERY HEAD FRAME
+// Slots of 1,024 ns (programmed as 500) with a guard of 400 ns leave at most 584 ns after
+// circuit_ready, less than the wire time of 7,400 bytes. First only such frames wait, then
+// short frames of a lower class join them, then long slots drain everything.
+task automatic test_sched_short_slot();
+  int rows[NUM_PORTS];
+  int sent_a;
+  int sent_b_short;
+  int sent_b_long;
+  int crossing;
+  frame_t f;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = 3;
+  sched_no_entries(rows);
+  for (int u = 0; u < 4; u++) rows[u] = u;
+  sched_slot(0, 500, rows);
+  sched_start(1, 1000, 400);
+  sched_wait_applied();
+
+  // long frames only
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == 7);
+  traffic.len_min = 7400;
+  traffic.len_max = MaxFrame;
+  sched_traffic(0, 3, 30);
+  wait_ns(10000);
+  sched_stop_traffic();
+  wait_ns(6000);
+  sent_a = 0;
+  for (int u = 0; u < NUM_PORTS; u++) sent_a += sb.tx_frames[u];
+  $display("frames sent in short slots behind long heads: %0d (target 0)", sent_a);
+  check(sent_a == 0, $sformatf("%0d frames left in slots too short for them", sent_a));
+
+  // short frames of class 0 behind them
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == 0);
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1000;
+  sched_traffic(0, 3, 20);
+  wait_ns(10000);
+  sched_stop_traffic();
+  wait_ns(3000);
+  sent_b_long  = 0;
+  sent_b_short = 0;
+  for (int u = 0; u < NUM_PORTS; u++) sent_b_long += sched_departed(u, -1, 7, 7);
+  for (int u = 0; u < NUM_PORTS; u++) sent_b_short += sched_departed(u, -1, 0, 0);
+  $display("short frames passed to in short slots: %0d", sent_b_short);
+  $display("long frames sent in short slots: %0d (target 0)", sent_b_long);
+  check(sent_b_long == 0, $sformatf("%0d long frames left in short slots", sent_b_long));
+  check(sent_b_short > 0, "no short frame was sent while long heads did not fit");
+
+  // long slots drain the rest
+  for (int u = 0; u < 4; u++) rows[u] = u;
+  sched_slot(0, 12000, rows);
+  u_optical.program_schedule(1, 0, 100);
+  u_optical.commit(CommitSchedule);
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  crossing = 0;
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (f.departures == 0 || f.out >= NUM_PORTS || f.window < 0) continue;
+    if (f.leave_first_ns + model.frame_wire_ns(f.len) > model.windows[f.window].deadline_ns)
+      crossing++;
+  end
+  $display("frames started that cross the deadline: %0d (target 0)", crossing);
+  check(crossing == 0, $sformatf("%0d frames started that cross the deadline", crossing));
+endtask
+
+// 5. CIRCUIT LOSS IN THE MIDDLE OF A FRAME
+// Row 5 waits with frames of four classes. Uplink 0 serves it first and loses its circuit
+// three beats into a frame. Uplink 3 serves it in the next slot (schedule destination 9, which
+// the remap table sends to row 5), then a long slot without it lets two classes starve.
+task automatic test_sched_down_midframe();
+  int rows[NUM_PORTS];
+  int row;
+  int on_first;
+  int on_second;
+  int on_packet;
+  row = 5;
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  for (int c = 0; c < NumClasses; c++)
+    if (c == 0 || c == 5) begin
+      u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, 3000);
+      model.starve_ns[c] = 3000;
+    end
+
+  // schedule destinations 5 and 9 swap rows
+  u_optical.program_remap(9, row);
+  u_optical.program_remap(row, 9);
+  u_optical.commit(CommitRemap);
+  sched_no_entries(rows);
+  rows[0] = 9;
+  sched_slot(0, 4000, rows);
+  sched_no_entries(rows);
+  rows[3] = 9;
+  sched_slot(1, 4000, rows);
+  sched_no_entries(rows);
+  rows[1] = 0;
+  sched_slot(2, 12000, rows);
+
+  // frames of four classes wait before the schedule starts
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c inside {0, 2, 5, 6});
+  traffic.len_min = 2000;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+  sched_traffic(0, 1, 50);
+  wait_ns(8000);
+  sched_stop_traffic();
+
+  u_optical.mid_frame_pct = 100;
+  u_optical.mid_frame_uplinks = 1;
+  u_optical.mid_frame_beats = 3;
+  sched_start(3, 1000, 100);
+  sched_wait_applied();
+  wait_for_slot_time(100);
+  u_optical.mid_frame_pct = 0;
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  on_first  = sched_departed(0, row, 0, 7);
+  on_second = sched_departed(3, row, 0, 7);
+  on_packet = sched_departed(NUM_PORTS, row, 0, 7);
+  $display("frames of row %0d: uplink 0 %0d (%0d truncated), uplink 3 %0d, packet path %0d", row,
+           on_first, sb.truncated[0], on_second, on_packet);
+  check(sb.truncated[0] == 1, $sformatf(
+        "uplink 0 truncated %0d frames, expected the one cut by circuit_down", sb.truncated[0]));
+  check(on_second > 0, "no frame of the row left on the second uplink");
+  check(on_packet > 0, "no frame of the row left on the packet path");
+  check(sched_departed(NUM_PORTS, row, 2, 2) + sched_departed(NUM_PORTS, row, 6, 6) == 0,
+        "a class with STARVE_NS zero left on the packet path");
+endtask
+
+// 6. HANDBACK WITH A MAXIMUM FRAME IN FLIGHT
+// Row 6 class 2 receives maximum frames. Slot 0 (12 us) does not serve the row, so the VOQ
+// starves after 2 us and leaves on a slow packet path. Slot 1 (16 us) serves it on uplink 2,
+// with a handback lead of 300 ns, shorter than a frame on that packet path.
+task automatic test_sched_handback();
+  int rows[NUM_PORTS];
+  int row;
+  int cls;
+  int in_flight;
+  int uplink_after;
+  longint epoch;
+  window_t w;
+  frame_t f;
+  int row_ids[$];
+  row = 6;
+  cls = 2;
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  u_apb.write_ok(RegClassBase + ClassStride * cls + OffStarve, 2000);
+  model.starve_ns[cls] = 2000;
+  u_apb.write_ok(RegHandback, 300);
+  model.handback_ns = 300;
+  traffic.sink_mode[NUM_PORTS] = 2;
+  traffic.sink_ready_pct = 40;
+  u_optical.gap_min_ns = 20;
+  u_optical.gap_max_ns = 60;
+
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(0, 12000, rows);
+  sched_no_entries(rows);
+  rows[2] = row;
+  sched_slot(1, 16000, rows);
+  epoch = longint'(timebase_ns) + 2000;
+  u_optical.program_schedule(2, epoch, 100);
+  u_optical.commit(CommitSchedule);
+
+  // two rounds of traffic, ending halfway through the second slot of the second round
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == cls);
+  traffic.len_min = MaxFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+  wait_ns(2500);
+  sched_traffic(0, 0, 60);
+  while (longint'(timebase_ns) < epoch + 28000 + 12000 + 8000) @(posedge clk);
+  sched_stop_traffic();
+  // one move in each round with traffic; the second slot empties the VOQ every round
+  sched_expected_starved = 2;
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  in_flight = 0;
+  uplink_after = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.row != row) continue;
+    row_ids = model.frames_of_row[row];
+    foreach (row_ids[k]) begin
+      f = model.frames[row_ids[k]];
+      if (f.departures == 0) continue;
+      if (f.out == NUM_PORTS && f.leave_first_cycle < w.open_cycle &&
+          f.leave_last_cycle > w.open_cycle)
+        in_flight++;
+      if (f.out == w.uplink && f.window == i) uplink_after++;
+    end
+  end
+  $display("windows of row %0d opening with a packet-path frame in flight: %0d", row, in_flight);
+  $display("frames of row %0d on its uplink after the handback: %0d", row, uplink_after);
+  check(in_flight > 0, "no window opened with a packet-path frame of its row in flight");
+  check(uplink_after > 0, "the row never returned to its uplink");
+endtask
+
+// 7. REMAP COMMITS UNDER TRAFFIC
+// The default schedule runs while the remap table is committed again every two slots. Most
+// tables are permutations. Every fourth sends two destinations to one row, so a slot may find
+// a duplicate row. The last commit restores the identity before the drain.
+task automatic test_sched_remap();
+  htm_tb_rng rng;
+  int map[MaxSchedDests];
+  int a;
+  int b;
+  int t;
+  int s;
+  int commits;
+  commits = 16;
+  rng = new(seed * 64 + 60);
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  start_default_schedule(slot_ns, 1000);
+  sched_traffic(0, NUM_PORTS - 1, 40);
+  for (int d = 0; d < NUM_DESTS; d++) map[d] = d;
+  for (int k = 0; k < commits; k++) begin
+    wait_for_slot_time(200);
+    if (k == commits - 1) begin
+      for (int d = 0; d < NUM_DESTS; d++) map[d] = d;
+    end else begin
+      for (int n = 0; n < NUM_DESTS; n++) begin
+        a = rng.range(0, NUM_DESTS - 1);
+        b = rng.range(0, NUM_DESTS - 1);
+        t = map[a];
+        map[a] = map[b];
+        map[b] = t;
+      end
+      if (k % 4 == 3) begin
+        // two destinations of one slot of the default schedule on one row
+        s = rng.range(0, u_optical.active_slots - 1);
+        a = rng.range(0, NUM_PORTS - 1);
+        b = (a + rng.range(1, NUM_PORTS - 1)) % NUM_PORTS;
+        a = a * u_optical.active_slots + ((s + a) % u_optical.active_slots);
+        b = b * u_optical.active_slots + ((s + b) % u_optical.active_slots);
+        if (a < NUM_DESTS && b < NUM_DESTS) map[b] = map[a];
+      end
+    end
+    for (int d = 0; d < NUM_DESTS; d++)
+    if (u_optical.shadow_remap[d] != map[d]) u_optical.program_remap(d, map[d]);
+    u_optical.commit((k % 5 == 2) ? (CommitRemap | CommitSchedule) : CommitRemap);
+    sched_wait_applied();
+  end
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+  $display("duplicate rows seen: %0d", model.dup_rows);
+  check(model.dup_rows > 0, "no remap table put two uplinks of a slot on one row");
+endtask
+
+// 8. SINK PATTERNS
+// Uplink u serves row u in the first of two slots of 10 us, and nothing in the second. Port p
+// sends to row p at 70% of line rate, more than the uplink carries, so every uplink works to
+// its deadline. Uplinks 0 and 1 take a beat every cycle, 2 and 3 pace to line rate, 4 and 5
+// are ready at random, 6 stalls at random and 7 nearly stops around each deadline.
+task automatic test_sched_sinks();
+  int rows[NUM_PORTS];
+  longint margin;
+  longint worst_margin;
+  int at_deadline;
+  frame_t f;
+  for (int u = 0; u < NUM_PORTS; u++)
+    traffic.sink_mode[u] = (u < 2) ? 0 : (u < 4) ? 1 : (u < 6) ? 2 : (u == 6) ? 3 : 4;
+  traffic.sink_ready_pct = 70;
+  traffic.sink_stall_pct = 2;
+  traffic.sink_stall_max = 60;
+  check_drain_start = 0;
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  foreach (rows[u]) rows[u] = u;
+  sched_slot(0, 10000, rows);
+  sched_no_entries(rows);
+  sched_slot(1, 10000, rows);
+  sched_start(2, 1000, 100);
+  foreach (traffic.port_dest[p]) traffic.port_dest[p] = p;
+  sched_traffic(0, NUM_PORTS - 1, 70);
+  wait_ns(60000);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  worst_margin = 1 << 30;
+  at_deadline  = 0;
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (f.departures == 0 || f.out >= NUM_PORTS || f.window < 0) continue;
+    if (f.truncated) begin
+      if (model.windows[f.window].down_cycle < 0) at_deadline++;
+      continue;
+    end
+    margin = model.windows[f.window].deadline_ns - f.leave_last_ns;
+    if (margin < worst_margin) worst_margin = margin;
+  end
+  $display("last beat before the deadline min: %0d ns (target 0)", worst_margin);
+  $display("frames truncated at the deadline: %0d", at_deadline);
+  for (int u = 0; u < NUM_PORTS; u++)
+    $display(
+        "uplink %0d sink mode %0d: %0d frames, %0d truncated",
+        u,
+        traffic.sink_mode[u],
+        sb.tx_frames[u],
+        sb.truncated[u]
+    );
+  check(worst_margin >= 0, $sformatf(
+        "a complete frame ended %0d ns after its deadline", -worst_margin));
+  check(sb.truncated[NUM_PORTS-1] > 0, "no frame ran into a deadline on the stalling sink");
+endtask
+
+// 9. CIRCUIT JITTER AND EARLY LOSS
+// Ready comes 0 to 3 us after the boundary of 5 us slots, sometimes after the deadline. Circuits
+// are lost within 400 ns of ready, in the middle of a frame, or ready and down come together.
+// Downs before ready and second readies after a loss must be ignored.
+task automatic test_sched_jitter();
+  int rows  [NUM_PORTS];
+  int slots;
+  int group;
+  u_optical.gap_min_ns = 0;
+  u_optical.gap_max_ns = 5000;
+  u_optical.down_pct = 40;
+  u_optical.loss_min_ns = 0;
+  u_optical.loss_max_ns = 400;
+  u_optical.mid_frame_pct = 15;
+  u_optical.mid_frame_beats = 2;
+  u_optical.stray_down_pct = 20;
+  u_optical.repeat_ready_pct = 50;
+  u_optical.same_cycle_pct = 5;
+  traffic.len_min = MinFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = 4 * NUM_PORTS - 1;
+  slots = 4;
+  for (int s = 0; s < slots; s++) begin
+    foreach (rows[u]) rows[u] = s * NUM_PORTS + ((u + s) % NUM_PORTS);
+    sched_slot(s, 5000, rows);
+  end
+  sched_start(slots, 1000, 100);
+  sched_traffic(0, NUM_PORTS - 1, 30);
+  wait_ns(40000);
+  sched_stop_traffic();
+  // steady circuits for the drain
+  u_optical.gap_max_ns = 200;
+  u_optical.down_pct = 0;
+  u_optical.mid_frame_pct = 0;
+  u_optical.stray_down_pct = 0;
+  u_optical.same_cycle_pct = 0;
+  drain(drain_limit_ns);
+  sched_final_checks();
+  $display("uplink frames truncated: %0d", sb.truncated.sum() - sb.truncated[NUM_PORTS]);
+  check(sb.truncated.sum() > 0, "no circuit loss cut a frame");
+endtask
+
 task automatic tests_sched(input string name, output bit found);
   found = 1'b1;
+  // Only the test with slots of 20 us holds the uplinks to the utilization target. The others
+  // print it, but their slots are too short for it.
+  if (name inside {"sched_commits", "sched_drain_start", "sched_short_slot", "sched_down_midframe",
+                   "sched_handback", "sched_remap", "sched_sinks", "sched_jitter"})
+    check_utilization = 0;
   case (name)
+    "sched_util": test_sched_util();
+    "sched_commits": test_sched_commits();
+    "sched_drain_start": test_sched_drain_start();
+    "sched_short_slot": test_sched_short_slot();
+    "sched_down_midframe": test_sched_down_midframe();
+    "sched_handback": test_sched_handback();
+    "sched_remap": test_sched_remap();
+    "sched_sinks": test_sched_sinks();
+    "sched_jitter": test_sched_jitter();
     default: found = 1'b0;
   endcase
+  if (found) sched_no_drain();
 endtask

@@ -505,80 +505,112 @@ module tb_htm_top;
   endtask
 
   // UPLINK MEASUREMENTS
+  // Figures of the last measure_windows, for tests that check more than the targets
+  int meas_windows_waiting;
+  int meas_start_max;
+  int meas_busy_windows;
+  int meas_util_min_x10;
+  longint meas_tail_max;
+  bit check_utilization = 1;  // off where slots are too short for the target by design
+
   task automatic measure_windows();
-    int worst_start;
     int late_windows;
-    int qualifying;
-    int busy_windows;
     int low_util;
-    int worst_util_x10;
-    longint worst_tail;
     longint max_frame_ns;
     window_t w;
     frame_t f;
     longint backlog_ns;
     longint capacity_ns;
     bit has_frame;
+    bit left_behind;
     int util_x10;
+    int row_ids[$];
 
-    worst_start = 0;
+    meas_windows_waiting = 0;
+    meas_start_max = 0;
+    meas_busy_windows = 0;
+    meas_util_min_x10 = 1000;
+    meas_tail_max = 0;
     late_windows = 0;
-    qualifying = 0;
-    busy_windows = 0;
     low_util = 0;
-    worst_util_x10 = 1000;
-    worst_tail = 0;
     max_frame_ns = model.frame_wire_ns(MaxFrame);
     foreach (model.windows[i]) begin
       w = model.windows[i];
       capacity_ns = w.deadline_ns - w.open_ns;
       has_frame = 0;
+      left_behind = 0;
       backlog_ns = 0;
-      if (model.frames_of_row.exists(w.row))
-        foreach (model.frames_of_row[w.row][k]) begin
-          f = model.frames[model.frames_of_row[w.row][k]];
-          if (f.departures == 0 || f.out >= NUM_PORTS) continue;
-          if (f.arrive_last_cycle + EnqueueAllowance > w.open_cycle) continue;
-          if (f.leave_first_cycle <= w.open_cycle) continue;
-          backlog_ns += model.frame_wire_ns(f.len);
-          if (w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns)
-            has_frame = 1;
-        end
+      if (model.frames_of_row.exists(w.row)) row_ids = model.frames_of_row[w.row];
+      else row_ids.delete();
+      foreach (row_ids[k]) begin
+        f = model.frames[row_ids[k]];
+        if (f.departures == 0 || f.out >= NUM_PORTS) continue;
+        if (cycle_to_ns(
+                f.arrive_last_cycle + EnqueueAllowance
+            ) <= w.last_end_ns && f.leave_first_ns > w.deadline_ns)
+          left_behind = 1;
+        if (f.arrive_last_cycle + EnqueueAllowance > w.open_cycle) continue;
+        if (f.leave_first_cycle <= w.open_cycle) continue;
+        // a frame longer than the whole window is no load for it
+        if (model.frame_wire_ns(f.len) <= capacity_ns) backlog_ns += model.frame_wire_ns(f.len);
+        if (w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns)
+          has_frame = 1;
+      end
 
-      // drain start
-      if (has_frame && w.down_cycle < 0) begin
-        qualifying++;
+      // drain start, with the sink always ready
+      if (has_frame && w.down_cycle < 0 && traffic.sink_mode[w.uplink] == 0) begin
+        meas_windows_waiting++;
         if (w.first_beat_cycle < 0) late_windows++;
-        else if (w.first_beat_cycle - w.open_cycle > worst_start)
-          worst_start = int'(w.first_beat_cycle - w.open_cycle);
+        else if (w.first_beat_cycle - w.open_cycle > meas_start_max)
+          meas_start_max = int'(w.first_beat_cycle - w.open_cycle);
         if (w.first_beat_cycle - w.open_cycle > DrainStartLimit) late_windows++;
       end
 
-      // utilization and tail waste where the backlog exceeds the capacity
+      // utilization and tail waste where the backlog exceeds the capacity, sinks that keep up
       if (backlog_ns > capacity_ns && w.down_cycle < 0 && capacity_ns > 0 &&
-          traffic.sink_mode[w.uplink] != 2) begin
-        busy_windows++;
+          traffic.sink_mode[w.uplink] < 2) begin
+        meas_busy_windows++;
         util_x10 = int'(w.carried_ns * 1000 / capacity_ns);
-        if (util_x10 < worst_util_x10) worst_util_x10 = util_x10;
-        if (util_x10 < UtilizationPercent * 10) low_util++;
-        if (w.deadline_ns - w.last_end_ns > worst_tail) worst_tail = w.deadline_ns - w.last_end_ns;
+        if (util_x10 < meas_util_min_x10) meas_util_min_x10 = util_x10;
+        if (util_x10 < UtilizationPercent * 10) begin
+          low_util++;
+          if (low_util <= 5)
+            $display(
+                "busy window: uplink %0d row %0d open at %0d ns, deadline %0d ns, %0d frames, %0d.%0d%%",
+                w.uplink,
+                w.row,
+                w.open_ns,
+                w.deadline_ns,
+                w.frames,
+                util_x10 / 10,
+                util_x10 % 10
+            );
+        end
+        // the tail counts as waste only while frames of the row were left for later
+        if (left_behind && w.deadline_ns - w.last_end_ns > meas_tail_max)
+          meas_tail_max = w.deadline_ns - w.last_end_ns;
       end
     end
-    $display("measure: windows %0d, with a frame waiting %0d, drain start max %0d cycles",
-             model.windows.size(), qualifying, worst_start);
-    $display(
-        "measure: windows with backlog over capacity %0d, lowest utilization %0d.%0d%%, largest tail waste %0d ns",
-        busy_windows, worst_util_x10 / 10, worst_util_x10 % 10, worst_tail);
+    $display("uplink windows: %0d, %0d with a frame waiting, %0d with backlog over capacity",
+             model.windows.size(), meas_windows_waiting, meas_busy_windows);
+    $display("drain start max: %0d cycles (target %0d)", meas_start_max, DrainStartLimit);
+    if (meas_busy_windows > 0) begin
+      $display("uplink utilization min: %0d.%0d%% (target %0d%%)", meas_util_min_x10 / 10,
+               meas_util_min_x10 % 10, UtilizationPercent);
+      $display("tail waste max: %0d ns (target %0d)", meas_tail_max, max_frame_ns);
+    end
     if (check_drain_start)
       check(late_windows == 0, $sformatf(
             "%0d windows start later than %0d cycles after circuit_ready",
             late_windows,
             DrainStartLimit
             ));
-    check(low_util == 0, $sformatf(
-          "%0d busy windows below %0d%% of line rate", low_util, UtilizationPercent));
-    check(worst_tail <= max_frame_ns, $sformatf(
-          "tail waste %0d ns over one maximum frame (%0d ns)", worst_tail, max_frame_ns));
+    if (check_utilization) begin
+      check(low_util == 0, $sformatf(
+            "%0d busy windows below %0d%% of line rate", low_util, UtilizationPercent));
+      check(meas_tail_max <= max_frame_ns, $sformatf(
+            "tail waste %0d ns over one maximum frame (%0d ns)", meas_tail_max, max_frame_ns));
+    end
   endtask
 
   task automatic final_checks();
