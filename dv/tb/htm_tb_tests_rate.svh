@@ -261,6 +261,7 @@ task automatic test_rate_line(input int len_min, input int len_max, input int ba
   rate_report_egress();
   rate_report_keep_up(len_max);
   rate_report_flows();
+  rate_report_discards();
 endtask
 
 // SHORT FRAMES IN SLOTS
@@ -574,6 +575,16 @@ task automatic rate_report_discards();
   end
 endtask
 
+// The errors test of the first list with the discard counters printed, for the sweep sizes
+task automatic test_rate_errors();
+  configure_errors();
+  traffic_test();
+  ends_with_drain = 0;
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_discards();
+endtask
+
 task automatic tests_rate(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -586,6 +597,7 @@ task automatic tests_rate(input string name, output bit found);
     "rate_packet_bound": test_rate_packet(MinFrame, RateQuantum, 0);
     "rate_packet64": test_rate_packet(MinFrame, MinFrame, 1);
     "rate_reclaim": test_rate_reclaim();
+    "rate_errors": test_rate_errors();
     default: found = 1'b0;
   endcase
 endtask
