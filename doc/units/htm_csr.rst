@@ -85,7 +85,11 @@ write in a boundary cycle.
 The threshold check keeps a running sum of ``HEADROOM`` over the classes
 marked lossless in the shadow. A write to ``LOSSLESS`` or ``ALPHA_HEADROOM``
 takes the old contribution of its class out of the sum and puts the new one
-in. In the next cycle the sum times ``NUM_PORTS`` plus ``MIN_SHARED`` is
+in. To keep that write cycle to one select and one 19-bit add, the sum less
+each class's contribution is registered for all eight classes in every cycle,
+and the class is decoded one-hot in the setup phase. The registered values
+are current in every access phase because two access phases are never
+adjacent with zero wait states. In the next cycle the sum times ``NUM_PORTS`` plus ``MIN_SHARED`` is
 compared with ``NUM_CELLS`` and the result registered. A shadow write and the
 next ``COMMIT`` access are at least two cycles apart, so the check is current.
 A ``MIN_SHARED`` of zero is never refused. The bound checker compares the
@@ -101,16 +105,34 @@ Counters
 
 The event inputs are registered once, and the counters take them in the
 next cycle. A read returns the value before the increment of its own access
-cycle. A ``CTRL.COUNTER_CLEAR`` write clears every counter at the end of its
-access cycle and the increments of that cycle are lost. ``DUP_ROW`` adds the
+cycle. The clear of a ``CTRL.COUNTER_CLEAR`` write is registered before it
+fans out to every counter, so the counters clear at the end of the cycle
+after the access phase. The increments lost to it are those of events that
+arrived in the access cycle. ``DUP_ROW`` adds the
 number of uplinks flagged in a cycle.
 
 Each byte counter is a low and a high word. The carry of the low-word add is
 registered and goes into the high word one cycle later, so no cycle holds a
 64-bit add. One holding register serves all byte counters. A read of any
 ``RX_BYTES_LO`` or ``TX_BYTES_LO`` loads it with the high word of that counter
-plus any carry still pending, and a read of any ``*_BYTES_HI`` returns it. Software must read a low word and then its high word without another
-low-word read in between.
+plus any carry still pending, and a read of any ``*_BYTES_HI`` returns it.
+The selected word and carry are registered in the access cycle and added in
+the next, which is before any later access phase. Software must read a low
+word and then its high word without another low-word read in between.
+
+Timing
+------
+
+Synthesized alone at the default build and the slow corner, with the unit
+port budgets of the project, the unit meets 480 MHz:
+
+================  ===========  ============================================
+instance          worst slack  endpoint
+================  ===========  ============================================
+htm_csr           +90 ps       ``res_sum_q``, the reservation sum
+u_cnt             +280 ps      ``rx_bytes_lo_q``, a byte counter add
+u_tbl             +745 ps      ``csr_sched_shadow``, a shadow write
+================  ===========  ============================================
 
 Shadow storage
 --------------

@@ -29,8 +29,8 @@ Slot timer
 
 A full 64-bit compare of the live timebase does not fit in a cycle at
 480 MHz, so the timer splits it. The sampled timebase is compared, in 32-bit
-halves over two registered stages, with the target and with the target less
-64 ns. Once the second compare holds the target is less than 128 ns away, and
+halves over two registered stages, with a registered copy of the target and
+with the target less 64 ns. Once the second compare holds the target is less than 128 ns away, and
 the boundary cycle is found exactly from the low 8 bits of the live timebase.
 The slow compare alone fires when the target had already passed, which only
 happens at a schedule start. The timer needs six cycles after its target
@@ -38,9 +38,18 @@ changes before it may fire. A slot is at least 1,024 ns, so this never delays
 a boundary.
 
 The end of the next slot is computed during the current one in a five-stage
-pipeline: table entry, remap and low half of the end, duplicate rows and high
-half, then the deadline in two halves. At the boundary the current-slot
-outputs are loaded from it, so ``sched_drn_boundary`` and the ``cur`` signals
+pipeline:
+
+#. table entry,
+#. remap, and bits 15:0 of the end,
+#. duplicate rows, bits 31:16 of the end and bits 15:0 of the deadline,
+#. bits 63:32 of the end and bits 31:16 of the deadline,
+#. bits 63:32 of the deadline.
+
+Synthesis builds additions as ripple-carry chains, and a 32-bit chain alone
+takes about 1.9 ns at the slow corner, so no stage adds more than 17 bits
+except the increments and decrements of the high words. At the boundary the
+current-slot outputs are loaded from the pipeline, so ``sched_drn_boundary`` and the ``cur`` signals
 change in the cycle after the boundary cycle, as the boundary table of the
 microarchitecture asks.
 
@@ -53,7 +62,10 @@ Commits
   at ``EPOCH``, and the tables, including the active epoch, load in that
   boundary cycle.
 * Schedule running. The lock is taken in the first cycle later than the
-  boundary less the lead, with the lead ``PRESELECT_NS``. Pending bits seen
+  boundary less the lead, with the lead ``PRESELECT_NS``. The lead is
+  registered twice (clamped, then less one) and the lock target is the slot
+  end less it, found in three 16- and 32-bit stages, all before the lock
+  timer may fire. Pending bits seen
   then are applied at that boundary. A write in the lock cycle or later waits
   for the following boundary, so a commit applies at the first boundary at
   least ``PRESELECT_NS`` after its write. The next-slot pipeline is restarted
@@ -82,6 +94,24 @@ Departures from the specification
 * When ``EPOCH`` has already passed at a schedule commit, slot 0 starts about
   96 ns after the commit is seen instead of in the next cycle, and the active
   epoch reads back that start time.
+
+Timing
+------
+
+Synthesized alone at the default build and the slow corner, with the unit
+port budgets of the project (inputs arrive and outputs are taken at 40% of
+the period), the unit meets 480 MHz:
+
+================  ===========  ============================================
+instance          worst slack  endpoint
+================  ===========  ============================================
+htm_sched         +160 ps      ``nx_entry_s1``, the 64-to-1 entry select
+u_bnd_timer       +616 ps      ``tmr_arm_hi_s2``
+u_lock_timer      +538 ps      ``tmr_arm_hi_s2``
+================  ===========  ============================================
+
+The worst path is the entry select from ``csr_sched_shadow``, an input of the
+unit, so it depends on where the register block places its shadow.
 
 Verification
 ------------

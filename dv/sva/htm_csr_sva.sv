@@ -26,7 +26,8 @@ module htm_csr_sva (
     acc_thr_refused,
     dec_write_q,
     dec_mapped_q,
-    res_sum_q
+    res_sum_q,
+    res_rest_q
 );
 
   parameter NUM_PORTS = 8;
@@ -69,7 +70,8 @@ module htm_csr_sva (
   input wire acc_thr_refused;
   input wire dec_write_q;
   input wire dec_mapped_q;
-  input wire [THR_W+8:0] res_sum_q;
+  input wire [THR_W+CLASS_W-1:0] res_sum_q;
+  input wire [NUM_CLASSES*(THR_W+CLASS_W)-1:0] res_rest_q;
 
   // The running sum of reserved headroom matches the shadow table.
   function automatic int shadow_reserved(input logic [THR_BUS_W-1:0] table_bus);
@@ -85,7 +87,27 @@ module htm_csr_sva (
       csr_thr_shadow
   ));
 
+  // The sum less each class, registered a cycle ahead, is current in every access phase.
+  function automatic bit rest_current(input logic [THR_BUS_W-1:0] table_bus,
+                                      input logic [NUM_CLASSES*(THR_W+CLASS_W)-1:0] rest);
+    int sum = shadow_reserved(table_bus);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int term = table_bus[c*THR_CLASS_W+THR_LOSSLESS_LSB] ?
+          int'(table_bus[c*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]) : 0;
+      if (int'(rest[c*(THR_W+CLASS_W)+:(THR_W+CLASS_W)]) != sum - term) return 0;
+    end
+    return 1;
+  endfunction
+
+  a_rest_current :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> rest_current(
+      csr_thr_shadow, res_rest_q
+  ));
+
   // APB HANDSHAKE
+  // Zero wait states leave a cycle between two access phases, which the reservation sum needs.
+  a_access_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |=> !apb_access);
   a_ready_is_reset :
   assert property (@(posedge clk) PREADY == rst_n);
   // A reset net that starts low has no falling edge, so the flops take the reset at the first

@@ -303,15 +303,16 @@ module htm_csr (
 
   // Plain flops, loaded in every cycle, reset included, so that a setup phase in the last cycle
   // of reset is followed by its access phase in the first cycle after it.
-  reg                dec_access_q;
-  reg [  ADDR_W-1:0] dec_addr_q;
-  reg                dec_write_q;
-  reg [  WORD_W-1:0] dec_wdata_q;
-  reg [         3:0] dec_strb_q;
-  reg [NUM_GRPS-1:0] dec_grp_q;
-  reg                dec_mapped_q;
-  reg                dec_ro_q;
-  reg [         2:0] dec_tbl_q;
+  reg                   dec_access_q;
+  reg [     ADDR_W-1:0] dec_addr_q;
+  reg                   dec_write_q;
+  reg [     WORD_W-1:0] dec_wdata_q;
+  reg [            3:0] dec_strb_q;
+  reg [   NUM_GRPS-1:0] dec_grp_q;
+  reg                   dec_mapped_q;
+  reg                   dec_ro_q;
+  reg [            2:0] dec_tbl_q;
+  reg [NUM_CLASSES-1:0] dec_class_q;  // one-hot class, for the reservation sum
 
   always @(posedge clk) begin
     dec_access_q <= PSEL && !PENABLE;
@@ -323,6 +324,7 @@ module htm_csr (
     dec_mapped_q <= setup_mapped;
     dec_ro_q     <= setup_ro;
     dec_tbl_q    <= setup_tbl;
+    dec_class_q  <= {{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << PADDR[7:5];
   end
 
   // ACCESS PHASE
@@ -434,7 +436,18 @@ module htm_csr (
   wire [WORD_W-1:0] thr_merged = (rd_thr & ~lane_mask) | wr_bits;
 
   // GLOBAL REGISTERS
-  wire counter_clear = wr_glb && (acc_glb == GLB_CTRL) && wr_bits[0];
+  // The clear is registered before it fans out to every counter, so the counters clear in the
+  // cycle after the access phase. Events reach them a cycle late as well, which makes the
+  // increment lost to a clear the one of the access-phase cycle.
+  reg counter_clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_clear_q <= 1'b0;
+    end else begin
+      counter_clear_q <= wr_glb && (acc_glb == GLB_CTRL) && wr_bits[0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,36 +523,74 @@ module htm_csr (
   // THRESHOLD COMMIT CHECK
   // The sum of HEADROOM over lossless classes follows every shadow write, and the check of
   // the reservations against MIN_SHARED is registered in the cycle after. Both are done before
-  // the next APB access phase can write COMMIT.
-  localparam RES_W = THR_W + 3 + 5 + 1;
+  // the next APB access phase can write COMMIT. To keep the write cycle to one mux and one add,
+  // the sum without each class is registered ahead of it. This relies on an access phase never
+  // following another at once, which holds with zero wait states.
+  localparam SUM_W = THR_W + CLASS_W;
+  localparam RES_W = SUM_W + 5 + 1;
   localparam [31:0] CELLS_WORD = NUM_CELLS;
   localparam [31:0] PORTS_WORD = NUM_PORTS;
   localparam [31:0] RST_SUM_WORD = 2 * RST_HEADROOM;
+  localparam [31:0] RST_REST_LOSSLESS = RST_HEADROOM;
   localparam RST_REFUSE = ((NUM_PORTS * 2 * RST_HEADROOM + RST_MIN_SHARED > NUM_CELLS) && (RST_MIN_SHARED != 0)) ? 1 : 0;
 
-  reg [RES_W-1:0] res_sum_q;
+  reg [SUM_W-1:0] res_sum_q;
+  reg [NUM_CLASSES*SUM_W-1:0] res_rest_q;  // sum less the reservation of each class
 
-  wire [THR_CLASS_W-1:0] res_old_fields = csr_thr_shadow[acc_class*THR_CLASS_W+:THR_CLASS_W];
-  wire res_old_lossless = res_old_fields[THR_LOSSLESS_LSB];
-  wire [THR_W-1:0] res_old_headroom = res_old_fields[THR_HEADROOM_LSB+:THR_W];
-  wire res_new_lossless = (acc_cls_reg == CLS_LOSSLESS) ? thr_merged[0] : res_old_lossless;
-  wire [THR_W-1:0] res_new_headroom = (acc_cls_reg == CLS_ALPHA_HEADROOM) ? thr_merged[HEADROOM_FIELD_LSB+:THR_W] : res_old_headroom;
-  wire [RES_W-1:0] res_old = res_old_lossless ? {{(RES_W - THR_W) {1'b0}}, res_old_headroom} : {RES_W{1'b0}};
-  wire [RES_W-1:0] res_new = res_new_lossless ? {{(RES_W - THR_W) {1'b0}}, res_new_headroom} : {RES_W{1'b0}};
+  reg [SUM_W-1:0] res_rest;
+  reg [THR_W-1:0] res_old_headroom;
+  reg res_old_lossless;
+
+  always @(*) begin
+    res_rest = {SUM_W{1'b0}};
+    res_old_headroom = {THR_W{1'b0}};
+    res_old_lossless = 1'b0;
+    for (k = 0; k < NUM_CLASSES; k = k + 1) begin
+      if (dec_class_q[k]) begin
+        res_rest = res_rest | res_rest_q[k*SUM_W+:SUM_W];
+        res_old_headroom = res_old_headroom | csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W];
+        res_old_lossless = res_old_lossless | csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB];
+      end
+    end
+  end
+
+  wire [THR_W-1:0] res_wr_headroom = {
+    dec_strb_q[3] ? dec_wdata_q[31:24] : res_old_headroom[15:8],
+    dec_strb_q[2] ? dec_wdata_q[23:16] : res_old_headroom[7:0]
+  };
+  wire res_wr_lossless = dec_strb_q[0] ? dec_wdata_q[0] : res_old_lossless;
+  wire res_new_lossless = (acc_cls_reg == CLS_LOSSLESS) ? res_wr_lossless : res_old_lossless;
+  wire [THR_W-1:0] res_new_headroom = (acc_cls_reg == CLS_ALPHA_HEADROOM) ? res_wr_headroom : res_old_headroom;
+  wire [SUM_W-1:0] res_new = res_new_lossless ? {{(SUM_W - THR_W) {1'b0}}, res_new_headroom} : {SUM_W{1'b0}};
 
   wire [THR_W-1:0] shadow_min = csr_thr_shadow[THR_MIN_LSB+:THR_W];
-  wire [RES_W-1:0] shadow_need = res_sum_q * PORTS_WORD[RES_W-1:0] + {{(RES_W - THR_W) {1'b0}}, shadow_min};
+  wire [RES_W-1:0] shadow_need = {{(RES_W - SUM_W) {1'b0}}, res_sum_q} * PORTS_WORD[RES_W-1:0] +
+      {{(RES_W - THR_W) {1'b0}}, shadow_min};
   wire shadow_refuse = (shadow_need > CELLS_WORD[RES_W-1:0]) && (shadow_min != {THR_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_sum_q    <= RST_SUM_WORD[RES_W-1:0];
+      res_sum_q    <= RST_SUM_WORD[SUM_W-1:0];
       thr_refuse_q <= (RST_REFUSE != 0);
     end else begin
       if (wr_thr) begin
-        res_sum_q <= res_sum_q - res_old + res_new;
+        res_sum_q <= res_rest + res_new;
       end
       thr_refuse_q <= shadow_refuse;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
+        res_rest_q[k*SUM_W+:SUM_W] <= ((k == 3) || (k == 4)) ? RST_REST_LOSSLESS[SUM_W-1:0] : RST_SUM_WORD[SUM_W-1:0];
+      end
+    end else begin
+      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
+        res_rest_q[k*SUM_W+:SUM_W] <= res_sum_q - (csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB] ?
+            {{(SUM_W - THR_W) {1'b0}}, csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]} :
+            {SUM_W{1'b0}});
+      end
     end
   end
 
@@ -627,7 +678,7 @@ module htm_csr (
   ) u_cnt (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cnt_clear       (counter_clear),
+      .cnt_clear       (counter_clear_q),
       .cnt_rd_addr     (dec_addr_q),
       .cnt_rd_access   (apb_access && !dec_write_q && dec_mapped_q && dec_grp_q[GRP_CNT]),
       .cnt_rd_data     (rd_cnt),

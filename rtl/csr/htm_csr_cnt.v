@@ -330,12 +330,26 @@ module htm_csr_cnt (
   wire rd_is_lo = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_LO) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_LO) : 1'b0;
   wire rd_is_hi = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_HI) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_HI) : 1'b0;
 
+  // The load takes two cycles, the selected word in the first and the carry add in the second.
+  // A high-word read is at least two cycles after its low-word read.
+  reg hold_load_s1;
+  reg [WORD_W-1:0] hold_hi_s1;
+  reg [WORD_W-1:0] hold_carry_s1;
+
+  always @(posedge clk) begin
+    hold_hi_s1 <= rd_in_ports ? rd_port_hi : rd_out_hi;
+    hold_carry_s1 <= {{(WORD_W - 1) {1'b0}}, rd_in_ports ? port_carry[rd_port] : out_carry[rd_out]};
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_load_s1 <= 1'b0;
       hold_q <= {WORD_W{1'b0}};
-    end else if (cnt_rd_access && rd_is_lo) begin
-      hold_q <= (rd_in_ports ? rd_port_hi : rd_out_hi) +
-          {{(WORD_W - 1) {1'b0}}, rd_in_ports ? port_carry[rd_port] : out_carry[rd_out]};
+    end else begin
+      hold_load_s1 <= cnt_rd_access && rd_is_lo;
+      if (hold_load_s1) begin
+        hold_q <= hold_hi_s1 + hold_carry_s1;
+      end
     end
   end
 

@@ -49,12 +49,14 @@ module htm_sched (
   localparam COMMIT_THR = 2;
   localparam NUM_COMMITS = 3;
   localparam HALF_W = 32;
+  localparam QUARTER_W = 16;
   localparam NSLOT_W = 7;
   localparam MIN_DURATION_NS = 1024;
   localparam MIN_LEAD_NS = 32;  // smallest commit lead, covers the next-slot pipeline
   localparam START_LEAD_NS = 96;  // slot 0 start when EPOCH has already passed
   localparam NX_SETTLE = 6;
   localparam SETTLE_W = 3;
+  localparam LEAD_W = 16;
   localparam TABLE_W = NUM_SLOTS * SLOT_ENTRY_W;
   localparam REMAP_W = NUM_DESTS * ROW_W;
   localparam [NSLOT_W-1:0] MAX_SLOTS = NUM_SLOTS;
@@ -70,7 +72,7 @@ module htm_sched (
   input wire [TIME_W-1:0] csr_epoch_shadow;
   input wire [NS_W-1:0] csr_guard_shadow;
   input wire [REMAP_W-1:0] csr_remap_shadow;
-  input wire [15:0] csr_preselect_ns;
+  input wire [LEAD_W-1:0] csr_preselect_ns;
   output wire [TABLE_W-1:0] sched_act_sched;
   output wire [NSLOT_W-1:0] sched_act_num_slots;
   output wire [TIME_W-1:0] sched_act_epoch;
@@ -121,19 +123,24 @@ module htm_sched (
   reg nx_remap_new_s1;
   reg [NUM_PORTS-1:0] nx_valid_s2;
   reg [NUM_PORTS*ROW_W-1:0] nx_row_s2;
-  reg [HALF_W:0] nx_end_lo_s2;
-  reg [HALF_W-1:0] nx_base_hi_s2;
+  reg [QUARTER_W:0] nx_end_a_s2;  // end, bits 15:0 and carry
+  reg [TIME_W-1:QUARTER_W] nx_base_s2;
+  reg [QUARTER_W-1:0] nx_duration_hi_s2;
   reg [NS_W-1:0] nx_guard_s2;
   reg [NUM_PORTS-1:0] nx_valid_s3;
   reg [NUM_PORTS-1:0] nx_dup_s3;
   reg [NUM_PORTS*ROW_W-1:0] nx_row_s3;
-  reg [TIME_W-1:0] nx_end_s3;
-  reg [NS_W-1:0] nx_guard_s3;
+  reg [QUARTER_W-1:0] nx_end_a_s3;
+  reg [QUARTER_W:0] nx_end_b_s3;  // end, bits 31:16 and carry
+  reg [HALF_W-1:0] nx_base_hi_s3;
+  reg [QUARTER_W:0] nx_dl_a_s3;  // deadline, bits 15:0 and borrow
+  reg [QUARTER_W-1:0] nx_guard_hi_s3;
   reg [NUM_PORTS-1:0] nx_valid_s4;
   reg [NUM_PORTS-1:0] nx_dup_s4;
   reg [NUM_PORTS*ROW_W-1:0] nx_row_s4;
   reg [TIME_W-1:0] nx_end_s4;
-  reg [HALF_W:0] nx_dl_lo_s4;
+  reg [QUARTER_W-1:0] nx_dl_a_s4;
+  reg [QUARTER_W:0] nx_dl_b_s4;  // deadline, bits 31:16 and borrow
   reg [NUM_PORTS-1:0] nx_valid_q;
   reg [NUM_PORTS-1:0] nx_dup_q;
   reg [NUM_PORTS*ROW_W-1:0] nx_row_q;
@@ -146,7 +153,11 @@ module htm_sched (
   reg [HALF_W:0] sch_lead_lo_s1;
   reg [HALF_W-1:0] sch_lead_hi_s1;
   reg [TIME_W-1:0] sch_lead_q;  // timebase plus START_LEAD_NS, a few cycles old
-  reg [HALF_W:0] lk_lo_s1;
+  reg [LEAD_W-1:0] lk_lead_q;
+  reg [LEAD_W-1:0] lk_lead_m1_q;  // lead less one, the lock fires one ns after the difference
+  reg [QUARTER_W:0] lk_a_s1;  // target, bits 15:0 and borrow
+  reg [QUARTER_W:0] lk_b_s2;  // target, bits 31:16 and borrow
+  reg [QUARTER_W-1:0] lk_a_s2;
   reg [TIME_W-1:0] lk_target_q;
   reg [1:0] lk_settle_q;
 
@@ -180,7 +191,6 @@ module htm_sched (
   wire [TIME_W-1:0] bnd_target = sch_wait_q ? sch_start_q : sch_end_q;
   wire bnd_target_ok = (sch_running_q || sch_wait_q) && nx_ok && !sch_reload_q;
   wire lk_target_ok = sch_running_q && !sch_lock_q && !sch_reload_q && (lk_settle_q == 2'd3);
-  wire [16:0] lk_lead = (csr_preselect_ns < MIN_LEAD_NS) ? MIN_LEAD_NS : {1'b0, csr_preselect_ns};
 
   wire sch_start = sch_wait_q && bnd_fire && !bnd_late;
   wire sch_restart = sch_wait_q && bnd_fire && bnd_late;
@@ -213,14 +223,29 @@ module htm_sched (
   );
 
   // LOCK TARGET
-  // The decision is taken in the first cycle later than the boundary minus the lead.
+  // The decision is taken in the first cycle later than the boundary minus the lead. The lead
+  // register is two cycles behind PRESELECT_NS, which only matters for a write racing a lock.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_lead_q <= MIN_LEAD_NS[LEAD_W-1:0];
+      lk_lead_m1_q <= MIN_LEAD_NS[LEAD_W-1:0] - 1'b1;
+    end else begin
+      lk_lead_q <= (csr_preselect_ns < MIN_LEAD_NS) ? MIN_LEAD_NS[LEAD_W-1:0] : csr_preselect_ns;
+      lk_lead_m1_q <= lk_lead_q - 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     sch_tb_q <= timebase_ns;
     sch_lead_lo_s1 <= {1'b0, sch_tb_q[HALF_W-1:0]} + START_LEAD_NS;
     sch_lead_hi_s1 <= sch_tb_q[TIME_W-1:HALF_W];
     sch_lead_q <= {sch_lead_hi_s1 + sch_lead_lo_s1[HALF_W], sch_lead_lo_s1[HALF_W-1:0]};
-    lk_lo_s1 <= {1'b0, sch_end_q[HALF_W-1:0]} - {16'd0, lk_lead} + 1'b1;
-    lk_target_q <= {sch_end_q[TIME_W-1:HALF_W] - lk_lo_s1[HALF_W], lk_lo_s1[HALF_W-1:0]};
+    lk_a_s1 <= {1'b0, sch_end_q[QUARTER_W-1:0]} - {1'b0, lk_lead_m1_q};
+    lk_a_s2 <= lk_a_s1[QUARTER_W-1:0];
+    lk_b_s2 <= {1'b0, sch_end_q[HALF_W-1:QUARTER_W]} - lk_a_s1[QUARTER_W];
+    lk_target_q <= {
+      sch_end_q[TIME_W-1:HALF_W] - lk_b_s2[QUARTER_W], lk_b_s2[QUARTER_W-1:0], lk_a_s2
+    };
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -243,7 +268,7 @@ module htm_sched (
     nx_remap_new_s1 <= nx_new_remap;
   end
 
-  // STAGE 2: REMAP AND END, LOW HALF
+  // STAGE 2: REMAP AND END, LOW QUARTER
   always @(posedge clk) begin : nx_stage2
     reg [NS_W-1:0] duration;
     reg [SCHED_ENTRY_W-1:0] entry;
@@ -252,9 +277,10 @@ module htm_sched (
     if (duration < MIN_DURATION_NS) begin
       duration = MIN_DURATION_NS;
     end
-    nx_end_lo_s2  <= {1'b0, nx_base_s1[HALF_W-1:0]} + {1'b0, duration};
-    nx_base_hi_s2 <= nx_base_s1[TIME_W-1:HALF_W];
-    nx_guard_s2   <= nx_guard_s1;
+    nx_end_a_s2 <= {1'b0, nx_base_s1[QUARTER_W-1:0]} + {1'b0, duration[QUARTER_W-1:0]};
+    nx_base_s2 <= nx_base_s1[TIME_W-1:QUARTER_W];
+    nx_duration_hi_s2 <= duration[NS_W-1:QUARTER_W];
+    nx_guard_s2 <= nx_guard_s1;
     for (u = 0; u < NUM_PORTS; u = u + 1) begin
       entry = nx_entry_s1[NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W];
       dest  = entry[DEST_W-1:0];
@@ -264,13 +290,17 @@ module htm_sched (
     end
   end
 
-  // STAGE 3: DUPLICATE ROWS AND END, HIGH HALF
+  // STAGE 3: DUPLICATE ROWS, END AND DEADLINE, NEXT QUARTER
   // The lowest uplink keeps a row that several valid entries resolve to.
   always @(posedge clk) begin : nx_stage3
     reg dup;
-    nx_end_s3   <= {nx_base_hi_s2 + nx_end_lo_s2[HALF_W], nx_end_lo_s2[HALF_W-1:0]};
-    nx_guard_s3 <= nx_guard_s2;
-    nx_row_s3   <= nx_row_s2;
+    nx_end_a_s3 <= nx_end_a_s2[QUARTER_W-1:0];
+    nx_end_b_s3 <= {1'b0, nx_base_s2[HALF_W-1:QUARTER_W]} + {1'b0, nx_duration_hi_s2} +
+        {{QUARTER_W{1'b0}}, nx_end_a_s2[QUARTER_W]};
+    nx_base_hi_s3 <= nx_base_s2[TIME_W-1:HALF_W];
+    nx_dl_a_s3 <= {1'b0, nx_end_a_s2[QUARTER_W-1:0]} - {1'b0, nx_guard_s2[QUARTER_W-1:0]};
+    nx_guard_hi_s3 <= nx_guard_s2[NS_W-1:QUARTER_W];
+    nx_row_s3 <= nx_row_s2;
     for (u = 0; u < NUM_PORTS; u = u + 1) begin
       dup = 1'b0;
       for (v = 0; v < u; v = v + 1) begin
@@ -283,18 +313,22 @@ module htm_sched (
     end
   end
 
-  // STAGES 4 AND 5: DEADLINE
+  // STAGES 4 AND 5: HIGH HALVES
   always @(posedge clk) begin
     nx_valid_s4 <= nx_valid_s3;
     nx_dup_s4 <= nx_dup_s3;
     nx_row_s4 <= nx_row_s3;
-    nx_end_s4 <= nx_end_s3;
-    nx_dl_lo_s4 <= {1'b0, nx_end_s3[HALF_W-1:0]} - {1'b0, nx_guard_s3};
+    nx_end_s4 <= {nx_base_hi_s3 + nx_end_b_s3[QUARTER_W], nx_end_b_s3[QUARTER_W-1:0], nx_end_a_s3};
+    nx_dl_a_s4 <= nx_dl_a_s3[QUARTER_W-1:0];
+    nx_dl_b_s4 <= {1'b0, nx_end_b_s3[QUARTER_W-1:0]} - {1'b0, nx_guard_hi_s3} -
+        {{QUARTER_W{1'b0}}, nx_dl_a_s3[QUARTER_W]};
     nx_valid_q <= nx_valid_s4;
     nx_dup_q <= nx_dup_s4;
     nx_row_q <= nx_row_s4;
     nx_end_q <= nx_end_s4;
-    nx_deadline_q <= {nx_end_s4[TIME_W-1:HALF_W] - nx_dl_lo_s4[HALF_W], nx_dl_lo_s4[HALF_W-1:0]};
+    nx_deadline_q <= {
+      nx_end_s4[TIME_W-1:HALF_W] - nx_dl_b_s4[QUARTER_W], nx_dl_b_s4[QUARTER_W-1:0], nx_dl_a_s4
+    };
     nx_start_q <= nx_base;
   end
 

@@ -24,8 +24,9 @@ module htm_sched_timer (
   output wire tmr_fire;  // comb, first cycle at or past the target
   output wire tmr_late;  // fire came from the slow compare, the target had passed
 
-  // SAMPLED TIME
+  // SAMPLED TIME AND TARGET
   reg  [  TIME_W-1:0] tmr_tb_s1;
+  reg  [  TIME_W-1:0] tmr_target_s1;
   reg  [  HALF_W-1:0] tmr_arm_lo_s1;
   reg                 tmr_arm_borrow_s1;
   reg  [  HALF_W-1:0] tmr_arm_hi_s2;
@@ -52,15 +53,16 @@ module htm_sched_timer (
   // The threshold is the target minus ARM_NS, subtracted in two halves.
   always @(posedge clk) begin
     tmr_tb_s1 <= timebase_ns;
+    tmr_target_s1 <= tmr_target;
     {tmr_arm_borrow_s1, tmr_arm_lo_s1} <= {1'b0, tmr_target[HALF_W-1:0]} - ARM_NS;
-    {tmr_arm_under_s2, tmr_arm_hi_s2} <= {1'b0, tmr_target[TIME_W-1:HALF_W]} - tmr_arm_borrow_s1;
+    {tmr_arm_under_s2, tmr_arm_hi_s2} <= {1'b0, tmr_target_s1[TIME_W-1:HALF_W]} - tmr_arm_borrow_s1;
     tmr_arm_lo_s2 <= tmr_arm_lo_s1;
     tmr_arm_hi_gt_s2 <= tmr_tb_s1[TIME_W-1:HALF_W] > tmr_arm_hi_s2;
     tmr_arm_hi_eq_s2 <= tmr_tb_s1[TIME_W-1:HALF_W] == tmr_arm_hi_s2;
     tmr_arm_lo_ge_s2 <= tmr_tb_s1[HALF_W-1:0] >= tmr_arm_lo_s2;
-    tmr_past_hi_gt_s2 <= tmr_tb_s1[TIME_W-1:HALF_W] > tmr_target[TIME_W-1:HALF_W];
-    tmr_past_hi_eq_s2 <= tmr_tb_s1[TIME_W-1:HALF_W] == tmr_target[TIME_W-1:HALF_W];
-    tmr_past_lo_ge_s2 <= tmr_tb_s1[HALF_W-1:0] >= tmr_target[HALF_W-1:0];
+    tmr_past_hi_gt_s2 <= tmr_tb_s1[TIME_W-1:HALF_W] > tmr_target_s1[TIME_W-1:HALF_W];
+    tmr_past_hi_eq_s2 <= tmr_tb_s1[TIME_W-1:HALF_W] == tmr_target_s1[TIME_W-1:HALF_W];
+    tmr_past_lo_ge_s2 <= tmr_tb_s1[HALF_W-1:0] >= tmr_target_s1[HALF_W-1:0];
   end
 
   // ARMED AND PAST FLAGS
