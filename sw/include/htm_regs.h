@@ -127,8 +127,12 @@
 #define HTM_XOFF_THR_RESET(cells)  ((uint32_t)(cells) / 32u)
 #define HTM_XON_THR_RESET(cells)   ((uint32_t)(cells) / 32u * 3u / 4u)
 #define HTM_ALPHA_RESET            4u
-#define HTM_HEADROOM_RESET(cells)  ((uint32_t)(cells) * 15u / 1024u)
-#define HTM_ALPHA_HEADROOM_RESET(cells) ((HTM_HEADROOM_RESET(cells) << HTM_HEADROOM_SHIFT) | HTM_ALPHA_RESET)
+#define HTM_HEADROOM_CAP           480u
+#define HTM_HEADROOM_RESET(cells, ports) \
+  (((uint32_t)(cells) / (4u * (uint32_t)(ports)) < HTM_HEADROOM_CAP) ? \
+   (uint32_t)(cells) / (4u * (uint32_t)(ports)) : HTM_HEADROOM_CAP)
+#define HTM_ALPHA_HEADROOM_RESET(cells, ports) \
+  ((HTM_HEADROOM_RESET(cells, ports) << HTM_HEADROOM_SHIFT) | HTM_ALPHA_RESET)
 
 /* REMAP TABLE, destination d below NUM_DESTS */
 #define HTM_REMAP(d)      (0x0800u + 4u * (uint32_t)(d))
