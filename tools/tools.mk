@@ -10,9 +10,10 @@ TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
 
 # SIMULATION
 # $(call sim_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE): compile and run one test, four-state.
-# Runs of one build share the compiled design through the cache folder.
+# Runs of one build share the compiled design through the cache folder. With STOP_ON_ERROR=1
+# a run ends at its first error, which is all the mutant flow needs to know.
 sim_run = $(POPPY) sim --cache $(6) --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
-  --seed $(3) $(4) $(5)
+  --seed $(3) $(if $(filter 1,$(STOP_ON_ERROR)),--stop-after-errors 1) $(4) $(5)
 
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
 sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
