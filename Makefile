@@ -11,12 +11,21 @@ include tools/tools.mk
 
 TESTFLOW := python3 scripts/testflow.py
 FLATTEN := python3 scripts/flatten_f.py
+# Wall-clock limits in seconds: one test run, one model build, one lint job, one proof, the
+# elaboration check and the coverage merge
 TEST_TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 1800
+LINT_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
+ELAB_TIMEOUT ?= 900
+COVERAGE_TIMEOUT ?= 900
+export TEST_TIMEOUT BUILD_TIMEOUT
+LIMIT = timeout --kill-after=30
 
 .PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth synth-unit clean
 all: ci
 
-OPEN_TOOLS := verilator slang verible-verilog-format
+OPEN_TOOLS := verilator verilator_coverage slang verible-verilog-format sby timeout
 VERILATOR_VERSION := 5.052
 
 check-tools:
@@ -29,15 +38,22 @@ check-tools:
 	exit $$missing
 
 # CI
-# Lint jobs and test runs share one pool of jobs, the long ones first. Every step runs,
+# Lint jobs, proofs, model builds and test runs share one pool of jobs, the model builds first
+# because the top-level ones are the longest. Every step runs, the time of each is printed,
 # and the target fails if any of them did.
+CI_STEPS := lint-report test-report coverage elab formal-report mutants
+
 ci: check-tools
-	@$(MAKE) --no-print-directory lint-prepare test-prepare
-	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk \
-	  $(LINT_OK) test-runs > $(BUILD)/ci-jobs.log 2>&1 || true
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory lint-prepare test-prepare formal-prepare; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk \
+	  test-models $(LINT_OK) $(FORMAL_OK) test-runs > $(BUILD)/ci-jobs.log 2>&1 || true; \
+	echo "ci: lint, proof and test jobs took $$(($$(date +%s) - start)) s"
 	@status=0; \
-	for step in lint-report test-report elab formal mutants; do \
+	for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory $$step || status=1; \
+	  echo "ci: $$step took $$(($$(date +%s) - start)) s"; \
 	done; \
 	exit $$status
 
@@ -76,33 +92,33 @@ lint-report:
 	if [ $$failed = 1 ]; then echo "lint failed"; exit 1; fi
 
 $(BUILD)/lint/vl-%.ok:
-	verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
+	$(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
 	  $(addprefix -G,$(LINT_PARAMS_$*)) > $(BUILD)/lint/vl-$*.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-%.ok:
-	slang -Werror -f rtl/htm.f --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	$(LIMIT) $(LINT_TIMEOUT) slang -Werror -f rtl/htm.f --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
 	  > $(BUILD)/lint/slang-$*.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-sva-%.ok:
-	slang -Werror -f rtl/htm.f $(SVA_FILES) --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	$(LIMIT) $(LINT_TIMEOUT) slang -Werror -f rtl/htm.f $(SVA_FILES) --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
 	  > $(BUILD)/lint/slang-sva-$*.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-tb.ok:
-	slang -Werror --timescale 1ns/1ps -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
+	$(LIMIT) $(LINT_TIMEOUT) slang -Werror --timescale 1ns/1ps -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
 	  > $(BUILD)/lint/slang-tb.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-unit-%.ok:
-	slang -Werror --timescale 1ns/1ps +incdir+rtl/include $$($(TESTFLOW) unit-bench $*) \
+	$(LIMIT) $(LINT_TIMEOUT) slang -Werror --timescale 1ns/1ps +incdir+rtl/include $$($(TESTFLOW) unit-bench $*) \
 	  > $(BUILD)/lint/slang-unit-$*.log 2>&1
 	@touch $@
 
 # The synthesis view: macro-mapped RAM wrappers and the macro models
 $(BUILD)/lint/vl-synth-view.ok: $(BUILD)/syn/htm_syn.f
-	verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
+	$(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
 	  > $(BUILD)/lint/vl-synth-view.log 2>&1
 	@touch $@
 
@@ -117,7 +133,7 @@ $(BUILD)/syn/htm_syn.f:
 TEST_SOURCES := $(shell find rtl dv lint -type f 2>/dev/null)
 
 test: test-prepare
-	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk test-runs || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk test-models test-runs || true
 	@$(MAKE) --no-print-directory test-report
 
 test-prepare:
@@ -127,28 +143,36 @@ test-prepare:
 test-report:
 	@$(TESTFLOW) summary
 
-# One run by name, such as RUN=top.smoke.sim
+# One run by name, such as RUN=top.smoke.sim; a Verilator model builds with VL_JOBS jobs
+VL_JOBS ?= 4
 test-one:
 	@test -n "$(RUN)" || { echo "give RUN=<run name>"; exit 1; }
 	@mkdir -p $(BUILD)/test/run && rm -f $(BUILD)/test/run/$(RUN).status
 	@$(TESTFLOW) rules $(BUILD)/test/runs.mk
-	@$(MAKE) --no-print-directory -f Makefile -f $(BUILD)/test/runs.mk $(BUILD)/test/run/$(RUN).status
+	@$(MAKE) --no-print-directory -j$(VL_JOBS) -f Makefile -f $(BUILD)/test/runs.mk $(BUILD)/test/run/$(RUN).status
 	@grep -q '^PASS' $(BUILD)/test/run/$(RUN).status
 
-# $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state
-# The C++ is compiled without optimization: the big models build in a minute or two instead of
-# most of an hour, and the tests are short.
+# $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state, with line, branch
+# and user coverage on, so the test models are the coverage models too.
+# Verilator writes the C++ only, and the compile is a sub-make that takes its jobs from the
+# pool, so the builds and runs of CI never run more than NPROC jobs together. The C++ is
+# compiled without optimization. At -O1 the top-level model compiles about five times slower,
+# more than its faster runs save.
 VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-vl_build = verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps +incdir+rtl/include $(LINT_VLT) $(1) --top-module $(2) $(3) \
-  --Mdir $(4) -j 4 -MAKEFLAGS "$(VL_CXX_OPT)"
+VL_COVERAGE := --coverage-line --coverage-user
+# Verilator looks for an include only on the path, never beside the file that includes it, so
+# the folder of the macro wrappers is on the path for the benches that test them.
+VL_INCDIRS := +incdir+rtl/include +incdir+rtl/common/asap7
+vl_build = verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps $(VL_INCDIRS) $(LINT_VLT) $(1) --top-module $(2) $(3) \
+  $(VL_COVERAGE) --Mdir $(4) && $(MAKE) --no-print-directory -C $(4) -f V$(2).mk $(VL_CXX_OPT)
 # $(call vl_run,MODEL,SEED,PLUSARGS)
 vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) $(3)
 
 # ELABORATION
 elab: $(BUILD)/syn/htm_syn.f
 	@mkdir -p $(BUILD)/elab
-	@$(call elab_run,$<) > $(BUILD)/elab/elab.log 2>&1 \
+	@$(LIMIT) $(ELAB_TIMEOUT) $(call elab_run,$<) > $(BUILD)/elab/elab.log 2>&1 \
 	  && echo "PASS elab ($(BUILD)/elab/elab.log)" \
 	  || { cat $(BUILD)/elab/elab.log; echo "FAIL elab ($(BUILD)/elab/elab.log)"; exit 1; }
 
@@ -176,23 +200,28 @@ clean:
 # Line and branch coverage of rtl/ over every test in Verilator, and the test plan's cover points
 .PHONY: coverage
 coverage:
-	@python3 scripts/coverage.py --jobs $(NPROC)
+	@COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) python3 scripts/coverage.py
 
 # MUTANTS
 # Deliberate one-line faults of the mutant table, each run in its own copy of rtl/
 .PHONY: mutants
 mutants:
-	@python3 scripts/mutants.py run --jobs $(NPROC)
+	@python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
 
 # FORMAL
 # Bounded proofs at the small build, one per file in formal/. An undecided run fails.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_OK := $(addprefix $(BUILD)/formal/,$(addsuffix .ok,$(FORMAL_PROOFS)))
 
-.PHONY: formal
-formal:
-	@mkdir -p $(BUILD)/formal && rm -f $(FORMAL_OK)
+.PHONY: formal formal-prepare formal-report
+formal: formal-prepare
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_OK) > $(BUILD)/formal/jobs.log 2>&1 || true
+	@$(MAKE) --no-print-directory formal-report
+
+formal-prepare:
+	@mkdir -p $(BUILD)/formal && rm -f $(FORMAL_OK)
+
+formal-report:
 	@status=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  if [ -f $(BUILD)/formal/$$proof.ok ]; then echo "PASS formal $$proof"; \
@@ -201,6 +230,6 @@ formal:
 	exit $$status
 
 $(BUILD)/formal/%.ok: formal/%.sby
-	sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
+	$(LIMIT) $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
 	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log
 	@touch $@

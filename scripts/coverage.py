@@ -1,10 +1,9 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ over every test run, and the cover points of the test plan."""
-import argparse
+"""Line and branch coverage of rtl/ over the Verilator runs of `make test`, and the test plan's cover points."""
 import collections
-import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -14,7 +13,6 @@ import testflow  # noqa: E402
 TARGET_PERCENT = 90.0
 RTL_ROOT = "rtl/"
 EXCLUSIONS = "dv/coverage_exclusions.txt"
-COVER_FLAGS = "--coverage-line --coverage-user"
 
 # Cover points of the test plan (Cover points section), all in the bound checker of htm_top.
 # "each" must be hit at every generate index found, "any" at one index at least.
@@ -32,71 +30,21 @@ PLAN_COVERS = [
 
 
 # RUNS
-def build_key(scope, params):
-    return scope + ("." + "_".join(p.replace("=", "") for p in params) if params else "")
-
-
-def write_rules(runs, out_dir, rules_path):
-    """Make rules that build each model with coverage and run every test on it."""
-    lines = []
-    statuses = []
-    built = set()
-    # Long top-level builds and runs go first in the pool
-    ordered = sorted(runs, key=lambda run: run[1] != "top")
-    for name, scope, files, top, params, plusargs in ordered:
-        key = build_key(scope, params)
-        gargs = " ".join(f"-G{p}" for p in params)
-        model_dir = f"{out_dir}/vl/{key}"
-        model = f"{model_dir}/V{top}"
-        if key not in built:
-            built.add(key)
-            lines += [f"{model}: $(TEST_SOURCES)",
-                      f"\t@mkdir -p {model_dir}",
-                      f"\t@$(call vl_build,{files},{top},{gargs} {COVER_FLAGS},{model_dir}) "
-                      f"> {model_dir}/build.log 2>&1 || "
-                      f"(echo 'build failed: {model_dir}/build.log'; exit 1)",
-                      ""]
-        run = f"{name}.vl"
-        data = f"{out_dir}/data/{run}.dat"
-        status = f"{out_dir}/test/run/{run}.status"
-        statuses.append(status)
-        plus = " ".join(plusargs + [f"+verilator+coverage+file+{data}"])
-        lines += [f"{status}: {model}",
-                  f"\t@rm -f {data}",
-                  f"\t@$(TESTFLOW) run --name {run} --timeout $(TEST_TIMEOUT) -- "
-                  f"$(call vl_run,{model},{testflow.seed_of(plusargs)},{plus})",
-                  ""]
-    lines.insert(0, ".PHONY: coverage-runs\ncoverage-runs: " + " ".join(statuses) + "\n")
-    with open(rules_path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
-def run_all(runs, out_dir, jobs):
-    os.makedirs(f"{out_dir}/data", exist_ok=True)
-    os.makedirs(f"{out_dir}/test/run", exist_ok=True)
-    for stale in glob.glob(f"{out_dir}/test/run/*.status") + glob.glob(f"{out_dir}/data/*.dat"):
-        os.remove(stale)
-    rules = f"{out_dir}/runs.mk"
-    write_rules(runs, out_dir, rules)
-    # The run rules take the log and status folders of testflow from BUILD
-    env = dict(os.environ, BUILD=out_dir)
-    with open(f"{out_dir}/jobs.log", "w") as log:
-        subprocess.run(["make", "--no-print-directory", "-k", f"-j{jobs}", "-f", "Makefile",
-                        "-f", rules, f"BUILD={out_dir}", "coverage-runs"],
-                       stdout=log, stderr=subprocess.STDOUT, env=env, check=False)
-
-
-def run_results(runs, out_dir):
-    """Verdict of every run and the coverage files of the passing ones."""
+def run_results():
+    """Verdict and coverage file of every Verilator run of the last `make test`."""
+    listing = f"{testflow.BUILD}/runs.txt"
+    if not os.path.isfile(listing):
+        return None
     results = []
-    for name, *_ in runs:
-        run = f"{name}.vl"
-        status = f"{out_dir}/test/run/{run}.status"
-        data = f"{out_dir}/data/{run}.dat"
+    for run in open(listing).read().split():
+        if not run.endswith(".vl"):
+            continue
+        status = f"{testflow.BUILD}/run/{run}.status"
+        data = testflow.coverage_file(run)
         if os.path.isfile(status):
             verdict, _, detail = open(status).read().rstrip("\n").split("\t")
         else:
-            verdict, detail = "FAIL", "not run (build failed)"
+            verdict, detail = "FAIL", "not run"
         has_data = os.path.isfile(data) and os.path.getsize(data) > 0
         if verdict == "PASS" and not has_data:
             verdict, detail = "FAIL", "no coverage data written"
@@ -105,20 +53,30 @@ def run_results(runs, out_dir):
 
 
 # COVERAGE DATABASE
-def parse_points(path):
-    """Points of a coverage file as (fields, count)."""
-    entry = re.compile(r"^C '(.*)' ([0-9]+)$")
+POINT = re.compile(r"^C '(.*)' ([0-9]+)$")
+HEADER = "# SystemC::Coverage-3"
+
+
+def read_points(paths):
+    """Hit counts of every point, summed over the files. A line that is not a point fails."""
+    counts = collections.defaultdict(int)
+    for path in paths:
+        with open(path, errors="replace") as handle:
+            if handle.readline().rstrip("\n") != HEADER:
+                raise ValueError(f"{path}: not a coverage file")
+            for number, raw in enumerate(handle, 2):
+                match = POINT.match(raw.rstrip("\n"))
+                if not match:
+                    raise ValueError(f"{path}:{number}: unparsed line")
+                counts[match.group(1)] += int(match.group(2))
     points = []
-    for raw in open(path, errors="replace"):
-        match = entry.match(raw.rstrip("\n"))
-        if not match:
-            continue
+    for key, count in counts.items():
         fields = {}
-        for item in match.group(1).split("\x01"):
+        for item in key.split("\x01"):
             if "\x02" in item:
-                key, _, value = item.partition("\x02")
-                fields[key] = value
-        points.append((fields, int(match.group(2))))
+                name, _, value = item.partition("\x02")
+                fields[name] = value
+        points.append((fields, count))
     return points
 
 
@@ -203,23 +161,32 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def file_table(lines, branches):
-    files = sorted({key[0] for key in lines} | {key[0] for key in branches})
-    rows = []
-    for path in files:
-        line_hits = [count for key, count in lines.items() if key[0] == path]
-        branch_hits = [count for key, count in branches.items() if key[0] == path]
-        rows.append((path, sum(1 for c in line_hits if c), len(line_hits),
-                     sum(1 for c in branch_hits if c), len(branch_hits)))
-    return rows
+def unit_of(path):
+    """rtl/qm/htm_qm_entry.v is unit qm, rtl/common/asap7/x.v is common/asap7, rtl/htm_top.v top."""
+    parts = path.split("/")
+    return "/".join(parts[1:-1]) or "top"
 
 
-def format_table(rows):
-    width = max([len(row[0]) for row in rows] + [5])
-    out = [f"{'file':{width}}  {'lines':>13}  {'%':>6}  {'branches':>13}  {'%':>6}",
+def tally(lines, branches, group):
+    """Covered and total lines and branches per group of files."""
+    rows = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for key, count in lines.items():
+        row = rows[group(key[0])]
+        row[0] += 1 if count else 0
+        row[1] += 1
+    for key, count in branches.items():
+        row = rows[group(key[0])]
+        row[2] += 1 if count else 0
+        row[3] += 1
+    return [(name, *rows[name]) for name in sorted(rows)]
+
+
+def format_table(rows, label):
+    width = max([len(row[0]) for row in rows] + [len(label), 5])
+    out = [f"{label:{width}}  {'lines':>13}  {'%':>6}  {'branches':>13}  {'%':>6}",
            "-" * (width + 46)]
-    for path, line_hit, line_total, branch_hit, branch_total in rows:
-        out.append(f"{path:{width}}  {line_hit:>6}/{line_total:<6}  "
+    for name, line_hit, line_total, branch_hit, branch_total in rows:
+        out.append(f"{name:{width}}  {line_hit:>6}/{line_total:<6}  "
                    f"{percent(line_hit, line_total):6.1f}  {branch_hit:>6}/{branch_total:<6}  "
                    f"{percent(branch_hit, branch_total):6.1f}")
     totals = [sum(row[i] for row in rows) for i in range(1, 5)]
@@ -299,27 +266,34 @@ def check_plan_covers(covers):
     return out, failed
 
 
+def known_issue():
+    """The reason of a known-issues bullet that starts with ``coverage``, or None."""
+    if os.path.isfile(testflow.KNOWN_ISSUES):
+        for raw in open(testflow.KNOWN_ISSUES):
+            match = re.match(r"^\*\s+``coverage``\s*(.*)", raw.strip())
+            if match:
+                return match.group(1).strip() or "listed in the known issues"
+    return None
+
+
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--report-only", action="store_true",
-                        help="measure the coverage files of the last run again")
-    args = parser.parse_args()
     out_dir = os.path.join(os.environ.get("BUILD", "build"), "coverage")
     os.makedirs(out_dir, exist_ok=True)
+    timeout = int(os.environ.get("COVERAGE_TIMEOUT", "900"))
 
-    runs = testflow.collect()
-    if not runs:
-        sys.exit("coverage: no test runs were found")
-    if not args.report_only:
-        run_all(runs, out_dir, args.jobs)
-    results = run_results(runs, out_dir)
-    failed = False
-    report = ["run                        result  detail"]
+    results = run_results()
+    if results is None:
+        print(f"FAIL coverage: {testflow.BUILD}/runs.txt is missing, run the tests first")
+        return 1
+    if not results:
+        print("FAIL coverage: the test list has no Verilator run")
+        return 1
+    errors = []
+    report = ["run                                 result  detail"]
     for run, verdict, detail, _ in results:
-        report.append(f"{run:26} {verdict:6}  {detail}")
-        if detail.startswith("not run") or detail == "no coverage data written":
-            failed = True
+        report.append(f"{run:35} {verdict:6}  {detail}")
+        if detail in ("not run", "no coverage data written"):
+            errors.append(f"{run}: {detail}")
     counted = [data for *_, data in results if data]
     report.append(f"{len(counted)} of {len(results)} runs passed and are counted; "
                   "failing runs are left out of the figures")
@@ -328,19 +302,33 @@ def main():
         print("FAIL coverage: no passing run wrote coverage data")
         return 1
 
+    # Merged file and annotated sources, for reading; the figures come from the files themselves
     merged = f"{out_dir}/merged.dat"
-    tool = subprocess.run(["verilator_coverage", "--write", merged] + counted,
-                          capture_output=True, text=True, check=False)
-    if tool.returncode != 0 or not os.path.isfile(merged):
-        print(tool.stdout + tool.stderr)
-        print("FAIL coverage: the coverage files could not be merged")
-        return 1
-    subprocess.run(["verilator_coverage", "--annotate", f"{out_dir}/annotated", "--annotate-min", "1",
-                    merged], capture_output=True, check=False)
+    annotated = f"{out_dir}/annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    for command in (["verilator_coverage", "--write", merged] + counted,
+                    ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged]):
+        try:
+            tool = subprocess.run(command, capture_output=True, text=True, timeout=timeout,
+                                  check=False)
+        except subprocess.TimeoutExpired:
+            print(f"FAIL coverage: {command[1]} ran into the limit of {timeout} s")
+            return 1
+        if tool.returncode != 0:
+            print(tool.stdout + tool.stderr)
+            print(f"FAIL coverage: verilator_coverage {command[1]} failed")
+            return 1
 
-    points = parse_points(merged)
-    exclusions, errors = read_exclusions(EXCLUSIONS)
+    try:
+        points = read_points(counted)
+    except ValueError as err:
+        print(f"FAIL coverage: {err}")
+        return 1
+    exclusions, exclusion_errors = read_exclusions(EXCLUSIONS)
+    errors += exclusion_errors
     lines, branches, used, excluded_hit = measure(points, exclusions)
+    if not lines:
+        errors.append(f"the coverage files hold no line of {RTL_ROOT}")
     for path, first, last, reason, number in exclusions:
         if not used[number]:
             errors.append(f"{EXCLUSIONS}:{number}: {path} {first}-{last} holds no coverage point")
@@ -348,9 +336,10 @@ def main():
             errors.append(f"{EXCLUSIONS}:{number}: {path} {first}-{last} is excluded as unreachable "
                           f"but was hit {excluded_hit[number]} times")
 
-    rows, totals = file_table(lines, branches)
-    table, totals = format_table(rows)
-    report += ["", f"Coverage of {RTL_ROOT} ({len(exclusions)} exclusions)"] + table
+    unit_rows = tally(lines, branches, unit_of)
+    unit_lines, totals = format_table(unit_rows, "unit")
+    file_lines, _ = format_table(tally(lines, branches, lambda path: path), "file")
+    report += ["", f"Coverage of {RTL_ROOT} by unit ({len(exclusions)} exclusions)"] + unit_lines
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
 
@@ -368,32 +357,39 @@ def main():
 
     with open(f"{out_dir}/uncovered.txt", "w") as handle:
         handle.write("\n".join(uncovered_report(lines, branches)) + "\n")
-    report += ["", f"Uncovered lines and branches: {out_dir}/uncovered.txt, "
-               f"annotated sources: {out_dir}/annotated"]
+    with open(f"{out_dir}/files.txt", "w") as handle:
+        handle.write("\n".join(file_lines) + "\n")
+    report += ["", f"By file: {out_dir}/files.txt, uncovered lines and branches: "
+               f"{out_dir}/uncovered.txt, annotated sources: {annotated}"]
 
+    # Verdict: a flow error always fails, a missed target fails unless it is a known issue
+    missed = []
+    if line_percent < TARGET_PERCENT:
+        missed.append(f"lines {line_percent:.1f}% below {TARGET_PERCENT:.0f}%")
+    if branch_percent < TARGET_PERCENT:
+        missed.append(f"branches {branch_percent:.1f}% below {TARGET_PERCENT:.0f}%")
+    if plan_failed:
+        missed.append("a cover point of the test plan was not hit or not found")
+    figures = f"lines {line_percent:.1f}%, branches {branch_percent:.1f}%"
+    reason = known_issue()
+    status = 0
     if errors:
         report += [""] + errors
-        failed = True
-    verdicts = []
-    if line_percent < TARGET_PERCENT:
-        verdicts.append(f"lines {line_percent:.1f}% below {TARGET_PERCENT:.0f}%")
-    if branch_percent < TARGET_PERCENT:
-        verdicts.append(f"branches {branch_percent:.1f}% below {TARGET_PERCENT:.0f}%")
-    if plan_failed:
-        verdicts.append("a cover point of the test plan was not hit or not found")
-    if errors:
-        verdicts.append("exclusion errors")
-    if failed and not errors:
-        verdicts.append("a test could not be built or wrote no coverage data")
-    failed |= bool(verdicts)
-    report.append("")
-    report.append(("FAIL coverage: " + ", ".join(verdicts)) if failed else
-                  f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+        report.append("FAIL coverage: " + ", ".join(["errors in the flow"] + missed))
+        status = 1
+    elif missed and reason is not None:
+        report.append(f"KNOWN ISSUE coverage: {figures}; " + ", ".join(missed) +
+                      f"; known issue: {reason}")
+    elif missed:
+        report.append("FAIL coverage: " + ", ".join(missed))
+        status = 1
+    else:
+        report.append(f"PASS coverage: {figures}")
     text = "\n".join(report)
     print(text)
     with open(f"{out_dir}/summary.txt", "w") as handle:
         handle.write(text + "\n")
-    return 1 if failed else 0
+    return status
 
 
 if __name__ == "__main__":

@@ -168,10 +168,19 @@ def workspace(name):
     return root
 
 
-def run_test(root, test, timeout):
-    """Run one test in a workspace; returns (verdict, detail, log text)."""
-    subprocess.run(["make", "--no-print-directory", "test-one", f"RUN={test}", "BUILD=build",
-                    f"TEST_TIMEOUT={timeout}"], cwd=root, capture_output=True, text=True)
+def run_test(root, test, timeout, stop=1):
+    """Run one test in a workspace; returns (verdict, detail, log text).
+
+    A mutant's test ends at its first error, because one failed check kills it; a baseline
+    runs to the end.
+    """
+    # The test itself has the wall-clock limit, and the make around it a margin for the compile
+    try:
+        subprocess.run(["make", "--no-print-directory", "test-one", f"RUN={test}", "BUILD=build",
+                        f"TEST_TIMEOUT={timeout}", f"STOP_ON_ERROR={stop}"], cwd=root,
+                       capture_output=True, text=True, timeout=timeout + 300)
+    except subprocess.TimeoutExpired:
+        return "FAIL", "timed out", ""
     status = os.path.join(root, "build", "test", "run", f"{test}.status")
     log = os.path.join(root, "build", "test", f"{test}.log")
     text = open(log, errors="replace").read() if os.path.isfile(log) else ""
@@ -182,9 +191,12 @@ def run_test(root, test, timeout):
 
 
 def builds(root):
-    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "-f", "rtl/htm.f", "--top-module", "htm_top"], cwd=root,
-                            capture_output=True, text=True)
+    """Whether the design still elaborates; slang does it in a second or two."""
+    try:
+        result = subprocess.run(["slang", "-q", "-f", "rtl/htm.f", "--top", "htm_top"], cwd=root,
+                                capture_output=True, text=True, timeout=300)
+    except subprocess.TimeoutExpired:
+        return False
     return result.returncode == 0
 
 
@@ -199,8 +211,23 @@ def locate(lines, number, old):
 
 
 def baseline(test, timeout):
-    verdict, detail, _ = run_test(workspace("base-" + test), test, timeout)
+    """The test without a fault: the result of the last `make test` where it is newer than every
+    source, else a run of its own."""
+    status = os.path.join(os.environ.get("BUILD", "build"), "test", "run", f"{test}.status")
+    if os.path.isfile(status) and os.path.getmtime(status) > newest_source():
+        verdict, _, detail = open(status).read().strip().split("\t")
+        return test, verdict, detail + ", from the test run"
+    verdict, detail, _ = run_test(workspace("base-" + test), test, timeout, stop=0)
     return test, verdict, detail
+
+
+def newest_source():
+    newest = 0.0
+    for folder in ("rtl", "dv", "lint"):
+        for path, _, names in os.walk(folder):
+            for name in names:
+                newest = max(newest, os.path.getmtime(os.path.join(path, name)))
+    return newest
 
 
 def mutant(row, timeout):

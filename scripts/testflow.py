@@ -5,6 +5,7 @@ import fnmatch
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -88,6 +89,15 @@ def collect():
     return runs
 
 
+def build_key(scope, params):
+    return scope + ("." + "_".join(p.replace("=", "") for p in params) if params else "")
+
+
+def coverage_file(run):
+    """Coverage data of one Verilator run, next to its status."""
+    return f"{BUILD}/run/{run}.dat"
+
+
 def write_makefile(out):
     """Rules for every run in both simulators, for the main Makefile to include."""
     runs = collect()
@@ -96,20 +106,19 @@ def write_makefile(out):
         sys.exit("testflow: two tests have the same name")
     lines = []
     all_status = []
-    builds = {}
+    models = {}
     for name, scope, files, top, params, plusargs in runs:
         gargs = " ".join(f"-G{p}" for p in params)
-        key = scope + ("." + "_".join(p.replace("=", "") for p in params) if params else "")
+        key = build_key(scope, params)
         seed = seed_of(plusargs)
         plus = " ".join(plusargs)
         model = f"{BUILD}/vl/{key}/V{top}"
-        if key not in builds:
-            builds[key] = True
+        if key not in models:
+            models[key] = (model, scope == "top", not params)
             lines += [f"{model}: $(TEST_SOURCES)",
                       f"\t@mkdir -p {BUILD}/vl/{key}",
-                      f"\t@$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key}) "
-                      f"> {BUILD}/vl/{key}/build.log 2>&1 || "
-                      f"(echo 'build failed: {BUILD}/vl/{key}/build.log'; exit 1)",
+                      f"\t+@$(TESTFLOW) build --dir {BUILD}/vl/{key} --timeout $(BUILD_TIMEOUT) -- "
+                      f"'$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key})'",
                       ""]
         for simulator in SIMULATORS:
             run = f"{name}.{simulator}"
@@ -118,15 +127,23 @@ def write_makefile(out):
             if simulator == "sim":
                 command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus},{BUILD}/cache/{key})"
                 deps = ""
+                clean = ""
             else:
-                command = f"$(call vl_run,{model},{seed},{plus})"
+                data = coverage_file(run)
+                command = f"$(call vl_run,{model},{seed},{plus} +verilator+coverage+file+{data})"
                 deps = model
+                clean = f"\t@rm -f {data}\n"
             lines += [f"{status}: {deps}",
-                      f"\t@$(TESTFLOW) run --name {run} --timeout $(TEST_TIMEOUT) -- {command}",
+                      f"{clean}\t@$(TESTFLOW) run --name {run} --timeout $(TEST_TIMEOUT) -- {command}",
                       ""]
-    lines.insert(0, ".PHONY: test-runs\ntest-runs: " + " ".join(all_status) + "\n")
+
+    # The top-level models take longest to build, so the pool starts them first
+    order = sorted(models.values(), key=lambda m: (not m[1], not m[2]))
+    head = [".PHONY: test-models test-runs",
+            "test-models: " + " ".join(m[0] for m in order),
+            "test-runs: " + " ".join(all_status), ""]
     with open(out, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+        handle.write("\n".join(head + lines) + "\n")
     with open(f"{BUILD}/runs.txt", "w") as handle:
         handle.write("\n".join(f"{n}.{s}" for n in names for s in SIMULATORS) + "\n")
 
@@ -146,6 +163,28 @@ def judge(returncode, log):
     return "PASS", f"{passed[-1]} passed"
 
 
+def execute(command, log, timeout):
+    """Run a shell command in its own process group; on the wall-clock limit the whole group
+    is killed and the return code is 124, as with timeout(1)."""
+    # The descriptors stay open so that a sub-make can reach the job server of the pool
+    process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True, close_fds=False)
+
+    # An interrupt of make no longer reaches the group, so it is passed on
+    def stop(signum, _frame):
+        os.killpg(process.pid, signal.SIGKILL)
+        sys.exit(128 + signum)
+
+    for signum in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(signum, stop)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return 124
+
+
 def run(args):
     os.makedirs(f"{BUILD}/run", exist_ok=True)
     log_path = f"{BUILD}/{args.name}.log"
@@ -154,18 +193,29 @@ def run(args):
     with open(log_path, "w") as log:
         log.write(f"# {command}\n")
         log.flush()
-        try:
-            result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout)
-            returncode = result.returncode
-        except subprocess.TimeoutExpired:
-            returncode = 124
+        returncode = execute(command, log, args.timeout)
     elapsed = time.time() - start
     text = open(log_path, errors="replace").read()
     verdict, detail = judge(returncode, text)
     with open(f"{BUILD}/run/{args.name}.status", "w") as handle:
         handle.write(f"{verdict}\t{elapsed:.1f}\t{detail}\n")
     print(f"{verdict:4} {args.name} ({detail}, {elapsed:.0f} s)")
+
+
+def build(args):
+    """One Verilator model: build.log and build.time in its folder, exit 1 on failure."""
+    command = " ".join(args.command)
+    start = time.time()
+    with open(f"{args.dir}/build.log", "w") as log:
+        log.write(f"# {command}\n")
+        log.flush()
+        returncode = execute(command, log, args.timeout)
+    elapsed = time.time() - start
+    result = "built" if returncode == 0 else ("timed out" if returncode == 124 else f"exit {returncode}")
+    with open(f"{args.dir}/build.time", "w") as handle:
+        handle.write(f"{result}\t{elapsed:.1f}\n")
+    print(f"{'BUILD' if returncode == 0 else 'FAIL'} {args.dir} ({result}, {elapsed:.0f} s)")
+    return 0 if returncode == 0 else 1
 
 
 KNOWN_ISSUES = "doc/known_issues.rst"
@@ -212,6 +262,12 @@ def summary(_args):
     lines.append(f"{len(rows)} runs: {counts['PASS']} passed, {counts['FAIL']} failed, "
                  f"{counts['KNOWN FAIL']} known failing, "
                  f"{counts['KNOWN FAIL PASSED']} known failing that passed")
+    builds = []
+    for path in sorted(glob.glob(f"{BUILD}/vl/*/build.time")):
+        result, seconds = open(path).read().rstrip("\n").split("\t")
+        builds.append(f"{os.path.basename(os.path.dirname(path)):{width}}  {result:17}  {seconds:>7}")
+    if builds:
+        lines += ["", f"{'Verilator model':{width}}  {'build':17}  {'time s':>7}"] + builds
     text = "\n".join(lines)
     print(text)
     with open(f"{BUILD}/summary.txt", "w") as handle:
@@ -231,6 +287,10 @@ def main():
     one.add_argument("--name", required=True)
     one.add_argument("--timeout", type=int, default=900)
     one.add_argument("command", nargs=argparse.REMAINDER)
+    model = sub.add_parser("build")
+    model.add_argument("--dir", required=True)
+    model.add_argument("--timeout", type=int, default=1800)
+    model.add_argument("command", nargs=argparse.REMAINDER)
     sub.add_parser("summary")
     bench = sub.add_parser("unit-bench")
     bench.add_argument("unit")
@@ -242,10 +302,13 @@ def main():
     os.makedirs(BUILD, exist_ok=True)
     if args.action == "rules":
         write_makefile(args.output)
-    elif args.action == "run":
+    elif args.action in ("run", "build"):
         if args.command and args.command[0] == "--":
             args.command = args.command[1:]
-        run(args)
+        if args.action == "run":
+            run(args)
+        else:
+            sys.exit(build(args))
     else:
         sys.exit(summary(args))
 
