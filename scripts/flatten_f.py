@@ -51,6 +51,8 @@ def main():
         first_source = next(i for i, w in enumerate(words) if not w.startswith(("+", "-")))
         extra = [os.path.join(args.overlay, f) for f in overlay if f not in replaced]
         words[first_source:first_source] = extra
+        # The overlay's own include files are found in its folder
+        words.insert(0, f"+incdir+{args.overlay}")
 
     for word in words:
         if not word.startswith(("+", "-")) and not os.path.isfile(word):
