@@ -48,9 +48,19 @@ ignored), or ready and down in the same cycle. Each opening it expects is
 recorded as a window with its row, deadline and down cycle. A schedule
 committed with an epoch less than 128 ns ahead starts when the block says, so
 the controller reads the start back from ``EPOCH_LO_ACT`` and ``EPOCH_HI_ACT``
-and checks that it lies within 128 ns of the write.
+and checks that it lies within 128 ns of the write. A test may also have the
+controller raise ``circuit_ready`` in the boundary cycle itself, lose the
+circuit a few beats into a frame, lose it within a set time of ready, or pulse
+``circuit_down`` before ready, which closes nothing. The controller logs every
+valid entry of every slot with its uplink and row, and every boundary at which
+a commit was applied.
 
-Sinks hold ``tready`` high, pace it to line rate, or drop it at random.
+Sinks hold ``tready`` high (bus rate), pace it to line rate, drop it at random,
+stall for random runs of cycles, or nearly stop it from 300 ns before each
+deadline. Each uplink sink also checks the close rule. Once an uplink has
+closed by ``circuit_down`` or at the deadline, a beat first offered two or
+more cycles later must be the last beat, with the error marker. A beat offered
+earlier was already on its way, and a stalled beat must be held as offered.
 
 Reference model and scoreboard
 ------------------------------
@@ -144,6 +154,68 @@ sweep_uniform,     uniform and errors at NUM_PORTS=4, NUM_DESTS=16,
 sweep_errors       NUM_CELLS=4096
 =================  ================================================================
 
+Schedule and circuit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are listed in ``dv/tb/tests_sched.txt``. Each one drains itself and
+then, besides the checks above, compares ``COMMITS`` with the controller
+model and bounds ``REWOUND`` and ``STARVED`` (see below). It also checks that
+no packet-path frame of a row starts within ``HANDBACK_NS`` before a slot
+that serves the row, which the scoreboard cannot see at the first beat.
+
+===================  ================================================================
+test                 stimulus and checks
+===================  ================================================================
+sched_util           two uplinks into line-rate sinks, slots of 20 us, four ports
+                     at 100% and then 50% to the four rows they serve. Utilization
+                     and tail waste, at least six windows with backlog over capacity
+sched_commits        1,000 schedule commits under 20% load, each a table of one to
+                     three slots of 1,024 to 1,280 ns whose rows move on. Every frame
+                     against the expected table, ``EPOCH_LO_ACT`` after each commit,
+                     the number applied
+sched_drain_start    ``circuit_ready`` of every uplink in the boundary cycle, and a
+                     commit every third slot that turns the rows by one uplink.
+                     Drain start over all windows and over those at commit
+                     boundaries
+sched_short_slot     slots of 1,024 ns (written as 500) with a guard of 400 ns and
+                     heads of 7,400 bytes or more, then short frames of class 0
+                     behind them, then long slots. Nothing sent that does not fit,
+                     the short frames passed to, no long frame in a short slot
+sched_down_midframe  row 5 with frames of four classes, circuit lost three beats
+                     into a frame on uplink 0, then uplink 3 (through the remap
+                     table) and a long slot in which two classes starve. One
+                     truncation, the rest leave later on uplink 3 and the packet
+                     path, in order
+sched_handback       maximum frames of one VOQ, starved onto a packet path ready
+                     40% of cycles, ``HANDBACK_NS`` of 300, a 12 us slot without the
+                     row and a 16 us slot with it. ``STARVED`` exactly 2, a window
+                     opening with a packet-path frame in flight, the row back on its
+                     uplink
+sched_remap          default schedule at 40% load with 16 remap commits, some with
+                     two destinations of one slot on one row. Rows of every frame,
+                     ``DUP_ROW``, ``COMMITS``
+sched_sinks          eight uplinks with six sink patterns, rows loaded past what the
+                     uplinks carry in 10 us slots. No complete frame ends after its
+                     deadline, frames stalled into it are truncated
+sched_jitter         ready 0 to 5 us after the boundary of 5 us slots, loss within
+                     400 ns of ready or mid-frame, downs before ready, second
+                     readies, ready with down. Every frame against its window
+===================  ================================================================
+
+``REWOUND`` cannot be predicted exactly, because the specification does not
+say how many frames an output selects ahead. We bound it from above. A frame
+returned unstarted leaves later, so an uplink can have returned at most the
+frames of its slot's row that arrived before the slot ended and had not left
+before it began, other than those it sent. The packet path returns frames
+only at a handback. ``STARVED`` is bounded on both sides. A VOQ moves at most
+once between two slots that serve its row, and only while it holds a frame,
+and every run of packet-path frames of a VOQ that no such slot splits needed
+a move. ``sched_handback`` also checks the exact count, which follows from its
+stimulus.
+
+The tests other than ``sched_util`` print the utilization and tail waste but
+do not check them, because their slots are too short for the target.
+
 Measured targets
 ----------------
 
@@ -164,8 +236,12 @@ XOFF latency               at most 32 cycles from the ingress beat that complete
 =========================  ======================================================
 
 The utilization is the wire time of the complete frames sent in a window over
-the time from its ``circuit_ready`` to its deadline. Windows of sinks with
-random ready are left out. The XOFF bound is our own, because the
+the time from its ``circuit_ready`` to its deadline. The backlog counts only
+frames that fit in the window. Windows of sinks with random ready or stalls
+are left out. The tail counts as waste only if a frame of the row that was
+waiting before the last frame ended was left for a later window. A sink that
+takes a beat every cycle lets the uplink run faster than line rate, so
+``sched_util`` uses sinks paced to line rate. The XOFF bound is our own, because the
 specification gives 8 cycles from the cell write, which the ports do not show.
 
 Cover points
@@ -193,6 +269,14 @@ Open points in the specification
   one event is inferred, not stated.
 * The register bits outside a field are not defined, so only field bits are
   compared.
+* "Its next beat ends it with the error marker" does not allow for the beat of
+  the cycle after ``circuit_down``, although a first beat in that cycle is
+  allowed. We allow that one beat, and a beat stalled by the sink before the
+  close.
+* Whether the starvation time of a VOQ that has just returned to its circuit
+  counts from its last uplink frame, possibly long before, or from the return
+  is not stated. ``sched_handback`` expects one move per slot without the row.
+* How many frames an output selects ahead, and so ``REWOUND``, is not stated.
 
 Results
 -------
@@ -231,10 +315,49 @@ the reset assertions of the admission and register-block checkers fail at the
 first clock edge, before ``rst_n`` has acted, and stop a Verilator run unless
 its error limit is raised. The counts above were taken with the limit raised.
 
+The schedule and circuit tests were run in the simulator on the design as
+committed when this group was added, with the testbench of this group.
+
+===================  =========  ======  ================================================
+test                 checks     failed  failures
+===================  =========  ======  ================================================
+sched_util           300,383    0
+sched_commits        2,518,923  0
+sched_drain_start    289,041    0
+sched_short_slot     26,325     0
+sched_down_midframe  10,068     2       two beats after the close before the marked end
+sched_handback       34,798     0
+sched_remap          366,804    0
+sched_sinks          406,547    0
+sched_jitter         108,879    58      beats after the close, first beats two cycles
+                                        after ``circuit_down``
+===================  =========  ======  ================================================
+
+Measured in these runs:
+
+====================================  ==========================  ============
+figure                                result                      target
+====================================  ==========================  ============
+utilization, 20 us slots              98.9% lowest of 9 windows   95%
+tail waste, 20 us slots               231 ns                      739 ns
+drain start, one common boundary      21 cycles                   24 cycles
+drain start, commit boundaries        21 cycles over 60 windows   24 cycles
+schedule commits applied              1,000                       1,000
+frames started that cross a deadline  0                           0
+latest complete frame vs. deadline    11 ns before it             not after it
+====================================  ==========================  ============
+
+With the close rule in the sinks, ``backpressure`` also fails it, four beats in
+two windows. The circuit is lost in cycle D and the frame goes on with normal
+beats in cycles D+2 and D+3, sometimes D+4, before the marked end. In the same
+way a first beat can come in cycle D+2. ``sched_commits`` takes about 11 minutes
+of wall time on the loaded machine and ``sched_util`` about 3.
+
 Not covered yet
 ---------------
 
-``REWOUND`` and ``STARVED`` are read but not predicted. Service order by
+``REWOUND`` is bounded but not predicted exactly, and ``STARVED`` is exact
+only in ``sched_handback``. Service order by
 ``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound, ``COUNTER_CLEAR``
 during traffic, 64-bit byte-counter wrap, ``NUM_PORTS`` of 12 and 16, and the
 release condition of XOFF are not checked yet.
