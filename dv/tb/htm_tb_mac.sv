@@ -81,7 +81,7 @@ module htm_tb_mac #(
   // A frame the test asked for, sent as soon as the port is free
   function automatic void pick_directed();
     directed_t d;
-    d = model.directed[PORT].pop_front();
+    d = model.take_directed(PORT);
     cls = d.cls;
     dest = d.dest;
     len = d.len;

@@ -145,7 +145,7 @@ package htm_tb_ref_pkg;
       end
       shared_floor = num_cells / 128;
       min_shared   = num_cells / 32;
-      foreach (directed[p]) directed[p].delete();
+      directed.delete();
       foreach (open_window[u]) open_window[u] = -1;
       windows.delete();
       served.delete();
@@ -401,6 +401,17 @@ package htm_tb_ref_pkg;
       directed[port].push_back('{dest: dest, cls: cls, len: len});
     endfunction
 
+    // The queue is copied out and back because a pop through the associative index does not
+    // build in Verilator.
+    function directed_t take_directed(int port);
+      directed_t queue[$];
+      directed_t d;
+      queue = directed[port];
+      d = queue.pop_front();
+      directed[port] = queue;
+      return d;
+    endfunction
+
     function bit directed_pending(int port);
       return directed.exists(port) && directed[port].size() > 0;
     endfunction
@@ -431,13 +442,15 @@ package htm_tb_ref_pkg;
 
     // Lowest and highest value of a count over the cycles a decision at this cycle may see
     function void adm_seen(int key, longint cycle, output int lo, output int hi);
-      while (adm_hist[key].size() > 1 && adm_hist[key][1].cycle <= cycle - AdmWindow)
-      void'(adm_hist[key].pop_front());
-      lo = adm_hist[key][0].lo;
-      hi = adm_hist[key][0].hi;
-      for (int i = 0; i < adm_hist[key].size(); i++) begin
-        if (adm_hist[key][i].lo < lo) lo = adm_hist[key][i].lo;
-        if (adm_hist[key][i].hi > hi) hi = adm_hist[key][i].hi;
+      adm_sample_t queue[$];
+      queue = adm_hist[key];
+      while (queue.size() > 1 && queue[1].cycle <= cycle - AdmWindow) void'(queue.pop_front());
+      adm_hist[key] = queue;
+      lo = queue[0].lo;
+      hi = queue[0].hi;
+      foreach (queue[i]) begin
+        if (queue[i].lo < lo) lo = queue[i].lo;
+        if (queue[i].hi > hi) hi = queue[i].hi;
       end
     endfunction
 
