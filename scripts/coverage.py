@@ -96,8 +96,15 @@ def rtl_path(name):
 
 
 # EXCLUSIONS
+EXCLUSION = re.compile(r'(\S+)\s+(?:([0-9]+)(?:-([0-9]+))?|"([^"]+)")\s+(\S.*)')
+
+
 def read_exclusions(path):
-    """Exclusions as (file, first line, last line, reason, source line); malformed ones are errors."""
+    """Exclusions as (file, first line, last line, reason, source line); malformed ones are errors.
+
+    The lines are a number or range, or the text of one line in double quotes. Text follows the
+    code when other lines move, and must match exactly one line of the file.
+    """
     exclusions, errors = [], []
     if not os.path.isfile(path):
         return exclusions, errors
@@ -105,16 +112,27 @@ def read_exclusions(path):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        words = line.split(None, 2)
-        match = re.fullmatch(r"([0-9]+)(?:-([0-9]+))?", words[1]) if len(words) > 1 else None
-        if len(words) < 3 or not match:
-            errors.append(f"{path}:{number}: expected <file> <line or range> <reason>")
+        match = EXCLUSION.fullmatch(line)
+        if not match:
+            errors.append(f'{path}:{number}: expected <file> <line, range or "text"> <reason>')
             continue
-        first, last = int(match.group(1)), int(match.group(2) or match.group(1))
-        if not os.path.isfile(words[0]) or last < first:
-            errors.append(f"{path}:{number}: no such file or bad range")
+        source, low, high, text, reason = match.groups()
+        if not os.path.isfile(source):
+            errors.append(f"{path}:{number}: no such file {source}")
             continue
-        exclusions.append((os.path.relpath(words[0]), first, last, words[2], number))
+        if text is not None:
+            found = [index for index, code in enumerate(open(source, errors="replace"), 1)
+                     if code.strip() == text]
+            if len(found) != 1:
+                errors.append(f"{path}:{number}: the text matches {len(found)} lines of {source}")
+                continue
+            first = last = found[0]
+        else:
+            first, last = int(low), int(high or low)
+            if last < first:
+                errors.append(f"{path}:{number}: bad range")
+                continue
+        exclusions.append((os.path.relpath(source), first, last, reason, number))
     return exclusions, errors
 
 
