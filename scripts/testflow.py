@@ -123,7 +123,7 @@ def write_makefile(out):
         for simulator in SIMULATORS:
             run = f"{name}.{simulator}"
             status = f"{BUILD}/run/{run}.status"
-            all_status.append(status)
+            all_status.append((scope != "top", simulator != "vl", status))
             if simulator == "sim":
                 command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus},{BUILD}/cache/{key})"
                 deps = ""
@@ -137,11 +137,12 @@ def write_makefile(out):
                       f"{clean}\t@$(TESTFLOW) run --name {run} --timeout $(TEST_TIMEOUT) -- {command}",
                       ""]
 
-    # The top-level models take longest to build, so the pool starts them first
+    # The top-level models take longest to build and the top-level runs in Verilator longest to
+    # run, so the pool starts them first
     order = sorted(models.values(), key=lambda m: (not m[1], not m[2]))
     head = [".PHONY: test-models test-runs",
             "test-models: " + " ".join(m[0] for m in order),
-            "test-runs: " + " ".join(all_status), ""]
+            "test-runs: " + " ".join(status[2] for status in sorted(all_status)), ""]
     with open(out, "w") as handle:
         handle.write("\n".join(head + lines) + "\n")
     with open(f"{BUILD}/runs.txt", "w") as handle:
