@@ -20,6 +20,8 @@ module htm_qm_sva #(
     input logic [NUM_DESTS*8-1:0] ent_hv,
     input logic [NUM_DESTS*8-1:0] ent_nv,
     input logic [NUM_DESTS*8-1:0] ent_nf,
+    input logic [NUM_DESTS*8*$clog2(NUM_CELLS)-1:0] ent_tail,
+    input logic [(NUM_PORTS+1)*$clog2(NUM_CELLS)-1:0] fetch_cell,
     input logic [(NUM_PORTS+2)/2-1:0] disp_fire,
     input logic [(NUM_PORTS+2)/2*($clog2(NUM_DESTS)+3)-1:0] disp_voq,
     input logic [NUM_PORTS:0] ret_valid,
@@ -78,6 +80,13 @@ module htm_qm_sva #(
       a_fetch_one :
       assert property (@(posedge clk) disable iff (!rst_n) fetch_start[g] |=> !qm_drn_disp_ready[g])
       else $error("output %0d ready while its fetch is waiting", g);
+
+      // The tail has no frame-link entry, so it is never fetched.
+      a_fetch_not_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fetch_start[g] |->
+          fetch_cell[g*CELL_W+:CELL_W] != ent_tail[drn_qm_disp_voq[g*VOQ_W+:VOQ_W]*CELL_W+:CELL_W])
+      else $error("output %0d fetches the link entry of a tail", g);
 
       a_fetch_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,6 +182,8 @@ bind htm_qm_table htm_qm_sva #(
     .ent_hv                (ent_hv),
     .ent_nv                (ent_nv),
     .ent_nf                (ent_nf),
+    .ent_tail              (ent_tail),
+    .fetch_cell            (fetch_cell),
     .disp_fire             (disp_fire),
     .disp_voq              (disp_voq),
     .ret_valid             (ret_valid),

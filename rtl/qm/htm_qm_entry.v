@@ -3,20 +3,17 @@ module htm_qm_entry (
     clk,
     rst_n,
     now_stamp,
-    ret_valid,
-    ret_voq,
+    ret_hit,
     ret_desc,
-    disp_fire,
-    disp_voq,
-    rst_fire,
-    rst_voq,
+    disp_hit,
+    rst_hit,
     rst_desc,
-    enq_fire,
-    enq_voq,
+    enq_hit,
     enq_desc,
     ent_head_valid,
     ent_next_valid,
     ent_next_ready,
+    ent_more,
     ent_head,
     ent_next,
     ent_tail,
@@ -27,68 +24,69 @@ module htm_qm_entry (
   parameter NUM_DESTS = 64;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
-  parameter VOQ_INDEX = 0;
 
   `include "htm_defs.vh"
 
   localparam ENQ_LANES = (NUM_PORTS + 1) / 2;
   localparam DISP_LANES = (NUM_OUTPUTS + 1) / 2;
-  localparam [VOQ_W-1:0] ENT_VOQ = VOQ_INDEX;
 
   input wire clk;
   input wire rst_n;
   input wire [STAMP_W-1:0] now_stamp;
 
   // FETCH RETURNS, ONE PER OUTPUT
-  input wire [NUM_OUTPUTS-1:0] ret_valid;
-  input wire [NUM_OUTPUTS*VOQ_W-1:0] ret_voq;
+  input wire [NUM_OUTPUTS-1:0] ret_hit;
   input wire [NUM_OUTPUTS*DESC_W-1:0] ret_desc;
 
-  // OPERATIONS OF THIS CYCLE
-  input wire [DISP_LANES-1:0] disp_fire;
-  input wire [DISP_LANES*VOQ_W-1:0] disp_voq;
-  input wire rst_fire;
-  input wire [VOQ_W-1:0] rst_voq;
+  // OPERATIONS OF THIS CYCLE ON THIS VOQ
+  input wire [DISP_LANES-1:0] disp_hit;
+  input wire rst_hit;
   input wire [DESC_W-1:0] rst_desc;
-  input wire [ENQ_LANES-1:0] enq_fire;
-  input wire [ENQ_LANES*VOQ_W-1:0] enq_voq;
+  input wire [ENQ_LANES-1:0] enq_hit;
   input wire [ENQ_LANES*DESC_W-1:0] enq_desc;
 
   // STATE
   output wire ent_head_valid;
   output wire ent_next_valid;
   output wire ent_next_ready;
+  output wire ent_more;
   output wire [DESC_W-1:0] ent_head;
   output wire [DESC_W-1:0] ent_next;
   output wire [CELL_W-1:0] ent_tail;
   output wire [STAMP_W-1:0] ent_stamp;
 
-  reg                    ent_hv_q;  // a head frame exists
-  reg                    ent_nv_q;  // a frame stands behind the head
-  reg                    ent_nf_q;  // that frame's descriptor is in ent_next_q
-  reg  [     DESC_W-1:0] ent_head_q;
-  reg  [     DESC_W-1:0] ent_next_q;
-  reg  [     CELL_W-1:0] ent_tail_q;
-  reg  [    STAMP_W-1:0] ent_stamp_q;
+  reg ent_hv_q;  // a head frame exists
+  reg ent_nv_q;  // a frame stands behind the head
+  reg ent_nf_q;  // that frame's descriptor is in ent_next_q
+  reg [DESC_W-1:0] ent_head_q;
+  reg [DESC_W-1:0] ent_next_q;
+  reg [CELL_W-1:0] ent_tail_q;
+  reg [CELL_W-1:0] ent_pretail_q;  // first cell of the frame ahead of the tail
+  reg [STAMP_W-1:0] ent_stamp_q;
 
-  // HITS
-  wire [NUM_OUTPUTS-1:0] ret_hit;
-  wire [ DISP_LANES-1:0] disp_hit;
-  wire [  ENQ_LANES-1:0] enq_hit;
-  wire                   rst_hit = rst_fire && (rst_voq == ENT_VOQ);
+  // THIRD FRAME
+  // With a frame behind the head, a third frame is queued exactly when the head is not the
+  // tail's predecessor. Both operands are flops, so a dequeue learns whether its new head is
+  // the tail without waiting for a descriptor returning in the same cycle.
+  wire ent_third = ent_nv_q && (ent_head_q[DESC_FIRST_LSB+:CELL_W] != ent_pretail_q);
 
-  genvar g;
-  generate
-    for (g = 0; g < NUM_OUTPUTS; g = g + 1) begin : g_ret
-      assign ret_hit[g] = ret_valid[g] && (ret_voq[g*VOQ_W+:VOQ_W] == ENT_VOQ);
+  // FETCH RETURN
+  reg [DESC_W-1:0] ent_ret_desc;
+  integer i;
+
+  always @* begin
+    ent_ret_desc = {DESC_W{1'b0}};
+    for (i = 0; i < NUM_OUTPUTS; i = i + 1) begin
+      if (ret_hit[i]) begin
+        ent_ret_desc = ent_ret_desc | ret_desc[i*DESC_W+:DESC_W];
+      end
     end
-    for (g = 0; g < DISP_LANES; g = g + 1) begin : g_disp
-      assign disp_hit[g] = disp_fire[g] && (disp_voq[g*VOQ_W+:VOQ_W] == ENT_VOQ);
-    end
-    for (g = 0; g < ENQ_LANES; g = g + 1) begin : g_enq
-      assign enq_hit[g] = enq_fire[g] && (enq_voq[g*VOQ_W+:VOQ_W] == ENT_VOQ);
-    end
-  endgenerate
+  end
+
+  // A slot that is not ready holds no descriptor, so it takes the return bus unconditionally
+  // and only the ready flag waits for the hit.
+  wire [DESC_W-1:0] ent_next_r = ent_nf_q ? ent_next_q : ent_ret_desc;
+  wire ent_nf_r = ent_nf_q || (ent_nv_q && (|ret_hit));
 
   // UPDATE CHAIN
   // Order within a cycle: fetch return, dequeue, restore, enqueues in port order.
@@ -98,44 +96,26 @@ module htm_qm_entry (
   reg [DESC_W-1:0] ent_head_d;
   reg [DESC_W-1:0] ent_next_d;
   reg [CELL_W-1:0] ent_tail_d;
+  reg [CELL_W-1:0] ent_pretail_d;
   reg [STAMP_W-1:0] ent_stamp_d;
-  reg ent_ret_any;
-  reg [DESC_W-1:0] ent_ret_desc;
-  integer i;
 
   always @* begin
-    ent_ret_any  = 1'b0;
-    ent_ret_desc = {DESC_W{1'b0}};
-    for (i = 0; i < NUM_OUTPUTS; i = i + 1) begin
-      if (ret_hit[i]) begin
-        ent_ret_any  = 1'b1;
-        ent_ret_desc = ent_ret_desc | ret_desc[i*DESC_W+:DESC_W];
-      end
-    end
-
-    ent_hv_d    = ent_hv_q;
-    ent_nv_d    = ent_nv_q;
-    ent_nf_d    = ent_nf_q;
-    ent_head_d  = ent_head_q;
-    ent_next_d  = ent_next_q;
-    ent_tail_d  = ent_tail_q;
-    ent_stamp_d = ent_stamp_q;
-
-    // fetch return
-    if (ent_ret_any && ent_nv_d && !ent_nf_d) begin
-      ent_next_d = ent_ret_desc;
-      ent_nf_d   = 1'b1;
-    end
+    ent_hv_d      = ent_hv_q;
+    ent_nv_d      = ent_nv_q;
+    ent_nf_d      = ent_nf_r;
+    ent_head_d    = ent_head_q;
+    ent_next_d    = ent_next_r;
+    ent_tail_d    = ent_tail_q;
+    ent_pretail_d = ent_pretail_q;
+    ent_stamp_d   = ent_stamp_q;
 
     // dequeue
     if ((|disp_hit) && ent_hv_d) begin
       ent_stamp_d = now_stamp;
       if (ent_nv_d) begin
-        ent_head_d = ent_next_d;
+        ent_head_d = ent_next_r;
         ent_nf_d   = 1'b0;
-        if (ent_next_d[DESC_FIRST_LSB+:CELL_W] == ent_tail_d) begin
-          ent_nv_d = 1'b0;
-        end
+        ent_nv_d   = ent_third;
       end else begin
         ent_hv_d = 1'b0;
       end
@@ -144,6 +124,9 @@ module htm_qm_entry (
     // restore
     if (rst_hit) begin
       if (ent_hv_d) begin
+        if (!ent_nv_d) begin
+          ent_pretail_d = rst_desc[DESC_FIRST_LSB+:CELL_W];
+        end
         ent_next_d = ent_head_d;
         ent_nv_d   = 1'b1;
         ent_nf_d   = 1'b1;
@@ -164,10 +147,13 @@ module htm_qm_entry (
           ent_nv_d    = 1'b0;
           ent_head_d  = enq_desc[i*DESC_W+:DESC_W];
           ent_stamp_d = now_stamp;
-        end else if (!ent_nv_d) begin
-          ent_nv_d   = 1'b1;
-          ent_nf_d   = 1'b1;
-          ent_next_d = enq_desc[i*DESC_W+:DESC_W];
+        end else begin
+          if (!ent_nv_d) begin
+            ent_nv_d   = 1'b1;
+            ent_nf_d   = 1'b1;
+            ent_next_d = enq_desc[i*DESC_W+:DESC_W];
+          end
+          ent_pretail_d = ent_tail_d;
         end
         ent_tail_d = enq_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W];
       end
@@ -189,15 +175,17 @@ module htm_qm_entry (
 
   // DESCRIPTORS AND STAMP
   always @(posedge clk) begin
-    ent_head_q  <= ent_head_d;
-    ent_next_q  <= ent_next_d;
-    ent_tail_q  <= ent_tail_d;
-    ent_stamp_q <= ent_stamp_d;
+    ent_head_q    <= ent_head_d;
+    ent_next_q    <= ent_next_d;
+    ent_tail_q    <= ent_tail_d;
+    ent_pretail_q <= ent_pretail_d;
+    ent_stamp_q   <= ent_stamp_d;
   end
 
   assign ent_head_valid = ent_hv_q;
   assign ent_next_valid = ent_nv_q;
   assign ent_next_ready = ent_nf_q;
+  assign ent_more       = ent_third;
   assign ent_head       = ent_head_q;
   assign ent_next       = ent_next_q;
   assign ent_tail       = ent_tail_q;

@@ -13,6 +13,8 @@ module htm_qm_flink (
     fetch_busy_next,
     ret_valid,
     ret_voq,
+    ret_row_hot,
+    ret_class_hot,
     ret_desc,
     wq_stall_next
 );
@@ -46,6 +48,8 @@ module htm_qm_flink (
   output wire [O-1:0] fetch_busy_next;
   output wire [O-1:0] ret_valid;
   output wire [O*VOQ_W-1:0] ret_voq;
+  output wire [O*NUM_DESTS-1:0] ret_row_hot;  // row of ret_voq, one-hot
+  output wire [O*NUM_CLASSES-1:0] ret_class_hot;  // its class, one-hot and gated by ret_valid
   output wire [O*DESC_W-1:0] ret_desc;
 
   output wire wq_stall_next;
@@ -69,13 +73,15 @@ module htm_qm_flink (
   end
 
   // FETCH LANES
-  reg  [       O-1:0] fl_req_q;  // waiting for its bank
-  reg  [       O-1:0] fl_ret_q;  // data returns this cycle
-  reg  [       O-1:0] fl_cancel_q;  // a restore replaced the slot being fetched
-  reg  [O*CELL_W-1:0] fl_cell_q;
-  reg  [ O*VOQ_W-1:0] fl_voq_q;
-  wire [       O-1:0] fl_grant;
-  wire [       O-1:0] fl_rst_hit;
+  reg  [            O-1:0] fl_req_q;  // waiting for its bank
+  reg  [            O-1:0] fl_ret_q;  // data returns this cycle
+  reg  [            O-1:0] fl_cancel_q;  // a restore replaced the slot being fetched
+  reg  [     O*CELL_W-1:0] fl_cell_q;
+  reg  [      O*VOQ_W-1:0] fl_voq_q;
+  reg  [  O*NUM_DESTS-1:0] fl_row_hot_q;
+  reg  [O*NUM_CLASSES-1:0] fl_class_hot_q;
+  wire [            O-1:0] fl_grant;
+  wire [            O-1:0] fl_rst_hit;
 
   genvar g;
   generate
@@ -110,9 +116,30 @@ module htm_qm_flink (
         end
       end
 
+      // The VOQ of the return is decoded here, a cycle ahead, because it fans out to every entry.
+      wire [  ROW_W-1:0] start_row = fetch_voq[g*VOQ_W+CLASS_W+:ROW_W];
+      wire [CLASS_W-1:0] start_class = fetch_voq[g*VOQ_W+:CLASS_W];
+      genvar k;
+      for (k = 0; k < NUM_DESTS; k = k + 1) begin : g_row
+        always @(posedge clk) begin
+          if (fetch_start[g]) begin
+            fl_row_hot_q[g*NUM_DESTS+k] <= (start_row == k);
+          end
+        end
+      end
+      for (k = 0; k < NUM_CLASSES; k = k + 1) begin : g_class
+        always @(posedge clk) begin
+          if (fetch_start[g]) begin
+            fl_class_hot_q[g*NUM_CLASSES+k] <= (start_class == k);
+          end
+        end
+        assign ret_class_hot[g*NUM_CLASSES+k] = ret_valid[g] && fl_class_hot_q[g*NUM_CLASSES+k];
+      end
+
       assign fetch_busy_next[g] = fetch_start[g] || (fl_req_q[g] && !fl_grant[g]);
       assign ret_valid[g] = fl_ret_q[g] && !fl_cancel_q[g];
       assign ret_voq[g*VOQ_W+:VOQ_W] = fl_voq_q[g*VOQ_W+:VOQ_W];
+      assign ret_row_hot[g*NUM_DESTS+:NUM_DESTS] = fl_row_hot_q[g*NUM_DESTS+:NUM_DESTS];
     end
   endgenerate
 

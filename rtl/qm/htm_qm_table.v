@@ -92,6 +92,7 @@ module htm_qm_table (
   wire [NUM_VOQS-1:0] ent_hv;
   wire [NUM_VOQS-1:0] ent_nv;
   wire [NUM_VOQS-1:0] ent_nf;
+  wire [NUM_VOQS-1:0] ent_more;
   wire [NUM_VOQS*DESC_W-1:0] ent_head;
   wire [NUM_VOQS*DESC_W-1:0] ent_next;
   wire [NUM_VOQS*CELL_W-1:0] ent_tail;
@@ -103,6 +104,8 @@ module htm_qm_table (
   wire [O-1:0] fetch_busy_next;
   wire [O-1:0] ret_valid;
   wire [O*VOQ_W-1:0] ret_voq;
+  wire [O*NUM_DESTS-1:0] ret_row_hot;
+  wire [O*NUM_CLASSES-1:0] ret_class_hot;
   wire [O*DESC_W-1:0] ret_desc;
   wire wq_stall_next;
 
@@ -180,8 +183,7 @@ module htm_qm_table (
       // table read
       wire [DESC_W-1:0] lane_head = ent_head[lane_voq*DESC_W+:DESC_W];
       wire [CELL_W-1:0] lane_next_first = ent_next[lane_voq*DESC_W+DESC_FIRST_LSB+:CELL_W];
-      wire [CELL_W-1:0] lane_tail = ent_tail[lane_voq*CELL_W+:CELL_W];
-      wire lane_nv = ent_nv[lane_voq];
+      wire lane_more = ent_more[lane_voq];
       wire lane_nf = ent_nf[lane_voq];
 
       // a fetch returning this cycle stands in for the slot behind the head
@@ -198,7 +200,7 @@ module htm_qm_table (
 
       wire [CELL_W-1:0] lane_new_first = lane_nf ? lane_next_first : lane_ret_first;
       wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
-      wire lane_fetch = lane_fire && lane_nv && (lane_new_first != lane_tail) && !lane_rst_same;
+      wire lane_fetch = lane_fire && lane_more && !lane_rst_same;
 
       assign disp_fire[g] = lane_fire;
       assign disp_voq[g*VOQ_W+:VOQ_W] = lane_voq;
@@ -315,33 +317,80 @@ module htm_qm_table (
     end
   endgenerate
 
+  // HIT DECODE
+  // Each operation's VOQ is decoded into a row and a class one-hot, so an entry takes its hit
+  // from two narrow nets instead of comparing a broadcast VOQ.
+  wire [DISP_LANES*NUM_DESTS-1:0] disp_row_hot;
+  wire [DISP_LANES*NUM_CLASSES-1:0] disp_class_hot;
+  wire [ENQ_LANES*NUM_DESTS-1:0] enq_row_hot;
+  wire [ENQ_LANES*NUM_CLASSES-1:0] enq_class_hot;
+  wire [NUM_DESTS-1:0] rst_row_hot;
+  wire [NUM_CLASSES-1:0] rst_class_hot;
+
+  generate
+    for (g = 0; g < NUM_DESTS; g = g + 1) begin : g_row_hot
+      genvar k;
+      for (k = 0; k < DISP_LANES; k = k + 1) begin : g_disp
+        assign disp_row_hot[k*NUM_DESTS+g] = (disp_voq[k*VOQ_W+CLASS_W+:ROW_W] == g);
+      end
+      for (k = 0; k < ENQ_LANES; k = k + 1) begin : g_enq
+        assign enq_row_hot[k*NUM_DESTS+g] = (enq_voq[k*VOQ_W+CLASS_W+:ROW_W] == g);
+      end
+      assign rst_row_hot[g] = (drn_qm_rst_voq[CLASS_W+:ROW_W] == g);
+    end
+
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_class_hot
+      genvar k;
+      for (k = 0; k < DISP_LANES; k = k + 1) begin : g_disp
+        assign disp_class_hot[k*NUM_CLASSES+g] = disp_fire[k] && (disp_voq[k*VOQ_W+:CLASS_W] == g);
+      end
+      for (k = 0; k < ENQ_LANES; k = k + 1) begin : g_enq
+        assign enq_class_hot[k*NUM_CLASSES+g] = enq_fire[k] && (enq_voq[k*VOQ_W+:CLASS_W] == g);
+      end
+      assign rst_class_hot[g] = rst_fire && (drn_qm_rst_voq[0+:CLASS_W] == g);
+    end
+  endgenerate
+
   // ENTRIES
   generate
     for (g = 0; g < NUM_VOQS; g = g + 1) begin : g_ent
+      localparam ROW = g / NUM_CLASSES;
+      localparam CLS = g % NUM_CLASSES;
+      wire [O-1:0] ent_ret_hit;
+      wire [DISP_LANES-1:0] ent_disp_hit;
+      wire [ENQ_LANES-1:0] ent_enq_hit;
+      genvar k;
+
+      for (k = 0; k < O; k = k + 1) begin : g_ret
+        assign ent_ret_hit[k] = ret_row_hot[k*NUM_DESTS+ROW] && ret_class_hot[k*NUM_CLASSES+CLS];
+      end
+      for (k = 0; k < DISP_LANES; k = k + 1) begin : g_disp
+        assign ent_disp_hit[k] = disp_row_hot[k*NUM_DESTS+ROW] && disp_class_hot[k*NUM_CLASSES+CLS];
+      end
+      for (k = 0; k < ENQ_LANES; k = k + 1) begin : g_enq
+        assign ent_enq_hit[k] = enq_row_hot[k*NUM_DESTS+ROW] && enq_class_hot[k*NUM_CLASSES+CLS];
+      end
+
       htm_qm_entry #(
           .NUM_PORTS(NUM_PORTS),
           .NUM_DESTS(NUM_DESTS),
           .NUM_CELLS(NUM_CELLS),
-          .NUM_BANKS(NUM_BANKS),
-          .VOQ_INDEX(g)
+          .NUM_BANKS(NUM_BANKS)
       ) u_ent (
           .clk           (clk),
           .rst_n         (rst_n),
           .now_stamp     (now_stamp),
-          .ret_valid     (ret_valid),
-          .ret_voq       (ret_voq),
+          .ret_hit       (ent_ret_hit),
           .ret_desc      (ret_desc),
-          .disp_fire     (disp_fire),
-          .disp_voq      (disp_voq),
-          .rst_fire      (rst_fire),
-          .rst_voq       (drn_qm_rst_voq),
+          .disp_hit      (ent_disp_hit),
+          .rst_hit       (rst_row_hot[ROW] && rst_class_hot[CLS]),
           .rst_desc      (drn_qm_rst_desc),
-          .enq_fire      (enq_fire),
-          .enq_voq       (enq_voq),
+          .enq_hit       (ent_enq_hit),
           .enq_desc      (enq_desc),
           .ent_head_valid(ent_hv[g]),
           .ent_next_valid(ent_nv[g]),
           .ent_next_ready(ent_nf[g]),
+          .ent_more      (ent_more[g]),
           .ent_head      (ent_head[g*DESC_W+:DESC_W]),
           .ent_next      (ent_next[g*DESC_W+:DESC_W]),
           .ent_tail      (ent_tail[g*CELL_W+:CELL_W]),
@@ -370,6 +419,8 @@ module htm_qm_table (
       .fetch_busy_next(fetch_busy_next),
       .ret_valid      (ret_valid),
       .ret_voq        (ret_voq),
+      .ret_row_hot    (ret_row_hot),
+      .ret_class_hot  (ret_class_hot),
       .ret_desc       (ret_desc),
       .wq_stall_next  (wq_stall_next)
   );
