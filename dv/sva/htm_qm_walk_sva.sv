@@ -47,7 +47,8 @@ module htm_qm_walk_sva (
   localparam O = NUM_OUTPUTS;
   localparam P = NUM_PORTS;
   localparam NUM_SEQS = 1 << SEQ_W;
-  localparam REC_WALKERS = 2;
+  localparam REC_WALKERS = 3;
+  localparam REC_W = $clog2(REC_WALKERS);
   localparam REC_RING = 32;  // discarded frames between the queue and their last free
   localparam RING_W = $clog2(REC_RING);
   localparam OFFSET_W = $clog2(CELL_BYTES);
@@ -88,7 +89,7 @@ module htm_qm_walk_sva (
   input wire [REC_WALKERS-1:0] rec_frame_push;
   input wire [DESC_W-1:0] rec_frame_desc;
   input wire [META_W-1:0] rec_free_meta;
-  input wire rec_free_walker;
+  input wire [REC_W-1:0] rec_free_walker;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic [CCNT_W-1:0] cells_of(input [LEN_W-1:0] len);

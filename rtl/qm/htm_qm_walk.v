@@ -40,10 +40,10 @@ module htm_qm_walk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CHAINS = 2;
-  localparam REC_WALKERS = 2;
+  localparam REC_WALKERS = 3;
+  localparam REC_W = $clog2(REC_WALKERS);
   localparam NUM_READERS = CHAINS * (NUM_OUTPUTS + REC_WALKERS);  // reclaim chains last
   localparam REC_SLOTS = 2;  // discarded frames queued for each reclaim walker
-  localparam [REC_WALKERS-1:0] REC_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -96,7 +96,7 @@ module htm_qm_walk (
   wire [          REC_WALKERS-1:0] rec_frame_push;
   wire [               DESC_W-1:0] rec_frame_desc;
   wire [               META_W-1:0] rec_free_meta;
-  wire                             rec_free_walker;
+  wire [                REC_W-1:0] rec_free_walker;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The reclaim walker never closes.
@@ -106,10 +106,11 @@ module htm_qm_walk (
 
   // CELL-LINK RAM
   htm_qm_clink #(
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_DESTS(NUM_DESTS),
-      .NUM_CELLS(NUM_CELLS),
-      .NUM_BANKS(NUM_BANKS)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_DESTS  (NUM_DESTS),
+      .NUM_CELLS  (NUM_CELLS),
+      .NUM_BANKS  (NUM_BANKS),
+      .REC_WALKERS(REC_WALKERS)
   ) u_clink (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -221,25 +222,26 @@ module htm_qm_walk (
   assign qm_ing_dis_ready = dis_ready_q;
 
   // RECLAIM WALKERS
-  // Two walkers take the discarded frames in turn, because one walker frees
-  // only two cells per link round trip. The class rides in the class field of
-  // the VOQ and a reclaim walker never sees a close, so the output walker
-  // serves unchanged.
-  reg rec_turn_q;  // walker that takes the next frame
-  wire rec_target = rec_full[rec_turn_q] ? !rec_turn_q : rec_turn_q;
-  wire [REC_WALKERS-1:0] rec_push = hold_move ? (REC_ONE << rec_target) : {REC_WALKERS{1'b0}};
+  // One walker frees only two cells per link round trip, and link reads wait behind the output
+  // walkers and the link writes at a busy bank. Three walkers keep enough reads in flight for
+  // one free a cycle. A frame goes to the next walker with room in round-robin order, its class
+  // rides in the class field of the VOQ, and a reclaim walker never sees a close.
+  wire [REC_WALKERS-1:0] rec_pick;
+  wire [REC_WALKERS-1:0] rec_push = hold_move ? rec_pick : {REC_WALKERS{1'b0}};
   wire [REC_WALKERS-1:0] rec_req_valid;
   wire [REC_WALKERS*CELL_W-1:0] rec_req_cell;
   wire [REC_WALKERS*META_W-1:0] rec_req_meta;
   wire [REC_WALKERS-1:0] rec_req_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_turn_q <= 1'b0;
-    end else if (hold_move) begin
-      rec_turn_q <= !rec_target;
-    end
-  end
+  htm_rr_arb #(
+      .N(REC_WALKERS)
+  ) u_rec_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (~rec_full),
+      .accept(hold_move),
+      .grant (rec_pick)
+  );
 
   genvar k;
   generate
@@ -279,25 +281,48 @@ module htm_qm_walk (
   endgenerate
 
   // FREE PORT
-  // The frees of the two walkers alternate into one register.
-  reg free_turn_q;
+  // The walkers' frees enter one register in round-robin order.
   reg free_valid_q;
   reg [CELL_W-1:0] free_cell_q;
   reg [META_W-1:0] free_meta_q;
-  reg free_walker_q;
+  reg [REC_W-1:0] free_walker_q;
   wire free_open = !free_valid_q || ing_qm_free_ready;
-  wire free_pick = rec_req_valid[free_turn_q] ? free_turn_q : !free_turn_q;
   wire free_load = free_open && (|rec_req_valid);
+  wire [REC_WALKERS-1:0] free_grant;
+  reg [CELL_W-1:0] free_cell_pick;
+  reg [META_W-1:0] free_meta_pick;
+  reg [REC_W-1:0] free_walker_pick;
 
-  assign rec_req_ready = free_open ? (REC_ONE << free_pick) : {REC_WALKERS{1'b0}};
+  htm_rr_arb #(
+      .N(REC_WALKERS)
+  ) u_free_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (rec_req_valid),
+      .accept(free_open),
+      .grant (free_grant)
+  );
+
+  assign rec_req_ready = free_open ? free_grant : {REC_WALKERS{1'b0}};
+
+  always @(*) begin
+    free_cell_pick   = {CELL_W{1'b0}};
+    free_meta_pick   = {META_W{1'b0}};
+    free_walker_pick = {REC_W{1'b0}};
+    for (i = 0; i < REC_WALKERS; i = i + 1) begin
+      if (free_grant[i]) begin
+        free_cell_pick   = free_cell_pick | rec_req_cell[i*CELL_W+:CELL_W];
+        free_meta_pick   = free_meta_pick | rec_req_meta[i*META_W+:META_W];
+        free_walker_pick = free_walker_pick | i[REC_W-1:0];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_turn_q  <= 1'b0;
       free_valid_q <= 1'b0;
     end else begin
       if (free_load) begin
-        free_turn_q  <= !free_pick;
         free_valid_q <= 1'b1;
       end else if (ing_qm_free_ready) begin
         free_valid_q <= 1'b0;
@@ -307,9 +332,9 @@ module htm_qm_walk (
 
   always @(posedge clk) begin
     if (free_load) begin
-      free_cell_q   <= rec_req_cell[free_pick*CELL_W+:CELL_W];
-      free_meta_q   <= rec_req_meta[free_pick*META_W+:META_W];
-      free_walker_q <= free_pick;
+      free_cell_q   <= free_cell_pick;
+      free_meta_q   <= free_meta_pick;
+      free_walker_q <= free_walker_pick;
     end
   end
 

@@ -7,6 +7,9 @@ module tb;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
   parameter RANDOM_CYCLES = 6000;
+  parameter real RECLAIM_TARGET = 1.0;  // cells a cycle
+  parameter RECLAIM_CELLS = 16384;  // cells discarded in each reclaim burst
+  parameter RECLAIM_WARMUP = 64;  // cycles from the first free before the rate counts
 
   `include "htm_defs.vh"
 
@@ -247,6 +250,9 @@ module tb;
   bit rand_enq = 0;
   bit rand_disp = 0;
   bit rand_rewind = 0;
+  bit dis_gate = 0;  // discards wait while a burst is prepared
+  bit rand_discard = 1;
+  bit free_always = 0;
   bit closing[O];
   int enq_total = 0;
   int retire_total = 0;
@@ -258,6 +264,17 @@ module tb;
   bit close_wait[O];
   int cells_checked = 0;
   int dropped_total = 0;
+
+  // RECLAIM RATE
+  bit rate_on = 0;
+  int rate_first = -1;
+  int rate_last = -1;
+  int rate_cells = 0;
+  int burst_left = 0;  // cells of the burst's frames not yet freed
+  int burst_to_take = 0;  // frames of the burst not yet handed to the unit
+  int backlog_cycles = 0;
+  int backlog_frees = 0;
+  int dis_wait[P];  // cycles each port's discard has been held off
 
   // COVERAGE OF THE DIRECTED CASES
   int cov_only_and_splice = 0;
@@ -485,11 +502,13 @@ module tb;
 
   // Link writes, discards, frees and cell read requests.
   task automatic sample_walk();
+    bit backlog;
     for (int p = 0; p < P; p++) begin
       link_fired[p] = ing_qm_link_valid[p] && qm_ing_link_ready[p];
       if (link_fired[p]) link_cur[p].links_left--;
       dis_fired[p] = ing_qm_dis_valid[p] && qm_ing_dis_ready[p];
       if (dis_fired[p]) begin
+        if (dis_cur[p].discard) burst_to_take--;
         for (int k = 0; k < dis_cur[p].ncells; k++) dis_owner[dis_cur[p].cells[k]] = dis_cur[p];
         dis_total++;
       end
@@ -512,10 +531,34 @@ module tb;
             dis_owner[c].port,
             dis_owner[c].voq % NUM_CLASSES
             ))
-        dis_owner.delete(c);
         free_cells.push_back(c);
         freed_total++;
+        if (dis_owner[c].discard) burst_left--;
+        if (rate_on && burst_to_take > 0) begin
+          if (rate_first < 0) rate_first = cyc;
+          rate_last = cyc;
+          rate_cells++;
+        end
+        dis_owner.delete(c);
       end
+    end
+
+    // A cycle after the warm-up is backlogged when a port's discard has been held off for two
+    // cycles or more. Ready is a flop, so a wait of one cycle is normal even when the walkers
+    // are idle.
+    backlog = 0;
+    for (int p = 0; p < P; p++) begin
+      if (ing_qm_dis_valid[p] && !qm_ing_dis_ready[p]) begin
+        dis_wait[p]++;
+        if (dis_wait[p] >= 2) backlog = 1;
+      end else begin
+        dis_wait[p] = 0;
+      end
+    end
+    if (rate_on && rate_first >= 0 && cyc >= rate_first + RECLAIM_WARMUP && burst_to_take > 0 &&
+        backlog) begin
+      backlog_cycles++;
+      if (qm_free_valid && ing_qm_free_ready) backlog_frees++;
     end
 
     for (int o = 0; o < O; o++) begin
@@ -707,7 +750,7 @@ module tb;
       end
       if (!(ing_qm_dis_valid[p] && !dis_fired[p])) begin
         ing_qm_dis_valid[p] <= 1'b0;
-        if (dis_todo[p].size() > 0 && dis_todo[p][0].links_left == 0) begin
+        if (!dis_gate && dis_todo[p].size() > 0 && dis_todo[p][0].links_left == 0) begin
           dis_cur[p] = dis_todo[p].pop_front();
           ing_qm_dis_valid[p] <= 1'b1;
           ing_qm_dis_desc[p*DESC_W+:DESC_W] <= dis_cur[p].desc();
@@ -715,7 +758,7 @@ module tb;
         end
       end
     end
-    ing_qm_free_ready <= ($urandom_range(3) != 0);
+    ing_qm_free_ready <= free_always || ($urandom_range(3) != 0);
     for (int o = 0; o < O; o++) begin
       // the read path drops what it takes during a close, so it keeps taking
       rd_qm_req_ready[o] <= (close_wait[o] || !rd_block[o]) && ($urandom_range(3) != 0);
@@ -756,7 +799,7 @@ module tb;
           ) == 0) begin
         int v;
         v = voq_of($urandom_range(HOT_ROWS - 1), $urandom_range(NUM_CLASSES - 1));
-        if ($urandom_range(9) == 0) begin
+        if (rand_discard && $urandom_range(9) == 0) begin
           dis_todo[p].push_back(new_frame(p, v, rand_len()));
           continue;
         end
@@ -986,6 +1029,83 @@ module tb;
     end
   endtask
 
+  // Every port keeps two discards of the given lengths waiting, their link entries written
+  // first, until RECLAIM_CELLS cells have been discarded, and the free port always takes. The
+  // rate counts the cycles in which a port's discard is held off, so that the unit and not
+  // the testbench sets the pace. With traffic, frames are enqueued and dispatched meanwhile,
+  // so the output walkers and more link writes contend for the banks.
+  task automatic case_reclaim_rate(string name, int min_len, int max_len, bit traffic);
+    int  made;
+    int  guard;
+    int  cycles;
+    real rate;
+    made = 0;
+    burst_left = 0;
+    burst_to_take = 0;
+    rand_enq = traffic;
+    rand_disp = traffic;
+    rand_discard = 0;
+    free_always = 1;
+    rate_on = 1;
+    rate_first = -1;
+    rate_cells = 0;
+    backlog_cycles = 0;
+    backlog_frees = 0;
+    guard = 0;
+    while (guard < 400000 && (made < RECLAIM_CELLS || burst_left > 0)) begin
+      for (int p = 0; p < P && made < RECLAIM_CELLS; p++) begin
+        if (dis_todo[p].size() < 2 && free_cells.size() > 2 * MAX_CELLS) begin
+          int v;
+          frame_t f;
+          v = voq_of($urandom_range(HOT_ROWS - 1), $urandom_range(NUM_CLASSES - 1));
+          f = new_frame(
+              p,
+              v,
+              (min_len == max_len) ? min_len : (max_len > 1518) ? rand_len() : $urandom_range(
+                  min_len, max_len)
+          );
+          f.discard = 1;
+          dis_todo[p].push_back(f);
+          made += f.ncells;
+          burst_left += f.ncells;
+          burst_to_take++;
+        end
+      end
+      @(posedge clk);
+      guard++;
+    end
+    `QM_CHECK(burst_left == 0, $sformatf("reclaim burst %s left %0d cells held", name, burst_left))
+    rate_on = 0;
+    free_always = 0;
+    rand_enq = 0;
+    rand_discard = 1;
+    cycles = rate_last - rate_first + 1;
+    rate = (backlog_cycles > 0) ? real'(backlog_frees) / real'(backlog_cycles) : 0.0;
+    $display(
+        "reclaim rate %s: %0d cells in %0d cycles; %0d cells in the %0d backlogged ones, %.3f cells a cycle",
+        name, rate_cells, cycles, backlog_frees, backlog_cycles, rate);
+    `QM_CHECK(backlog_cycles >= RECLAIM_CELLS / 4,
+              $sformatf("reclaim burst %s backlogged for only %0d cycles", name, backlog_cycles))
+    `QM_CHECK(rate >= RECLAIM_TARGET, $sformatf("reclaim rate %s is %.3f cells a cycle, below %.2f",
+                                                name, rate, RECLAIM_TARGET))
+    if (traffic) drain_all();
+    wait_quiet();
+  endtask
+
+  // Let the drain empty every VOQ and the read path finish.
+  task automatic drain_all();
+    int guard;
+    rand_disp = 1;
+    guard = 0;
+    while (guard < 20000 && (!all_empty() || rst_todo.size() > 0 || drn_qm_rst_valid)) begin
+      @(posedge clk);
+      guard++;
+    end
+    rand_disp = 0;
+    wait_quiet();
+    release_outstanding();
+  endtask
+
   task automatic case_random();
     rand_enq = 1;
     rand_disp = 1;
@@ -1030,6 +1150,7 @@ module tb;
       enq_fired[p]  = 0;
       link_fired[p] = 0;
       dis_fired[p]  = 0;
+      dis_wait[p]   = 0;
     end
     rst_fired = 0;
     for (int v = 0; v < NUM_VOQS; v++) begin
@@ -1051,6 +1172,12 @@ module tb;
     case_restore();
     $display("cycle %0d: back to back", cyc);
     case_back_to_back();
+    $display("cycle %0d: reclaim rate", cyc);
+    case_reclaim_rate("mixed", MIN_FRAME, MAX_FRAME, 0);
+    case_reclaim_rate("long", MAX_FRAME, MAX_FRAME, 0);
+    case_reclaim_rate("short", MIN_FRAME, 256, 0);
+    case_reclaim_rate("mixed with traffic", MIN_FRAME, MAX_FRAME, 1);
+    case_reclaim_rate("long with traffic", MAX_FRAME, MAX_FRAME, 1);
     $display("cycle %0d: random", cyc);
     case_random();
 
