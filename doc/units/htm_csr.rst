@@ -139,8 +139,26 @@ Shadow storage
 
 The schedule shadow is 64 x ``SLOT_ENTRY_W`` bits (5,632 at eight ports,
 10,240 at sixteen), kept in flops because ``csr_sched_shadow`` hands the
-whole table to ``htm_sched`` in one cycle. A RAM would need a read port on
-that boundary and a copy over several cycles at commit.
+whole table to ``htm_sched`` as one bus, and the active copy comes back as
+``sched_act_sched``. Both are above the 4,096 bits at which an array should
+be a RAM, and neither can be one while those two buses are the boundary.
+
+The layout we propose keeps both copies here, in two RAMs of 64 words with
+a select of the active copy:
+
+* ``htm_sched`` reads an entry through a slot-indexed request to the active
+  or the shadow copy, in place of the two buses.
+* An APB read or write of either copy reads its RAM from the setup-phase
+  address, so the access phase still has zero wait states. A write merges
+  its byte lanes into that word and writes it at the end of the access
+  phase.
+* The schedule commit flips the select in the boundary cycle. The old active
+  copy is then refilled from the new one in about 66 cycles, and
+  ``COMMIT.SCHEDULE`` reads 1 until it is done, so shadow writes in that
+  time are refused as writes to a pending shadow.
+
+Only the last point is visible at the ports, as a later clear of the pending
+bit.
 
 Verification
 ------------
@@ -150,7 +168,7 @@ access phase, quiet ``PRDATA`` on writes and unmapped reads, address and data
 held from setup to access, commit pending bits, shadows still while pending,
 the running headroom sum and ``irq``.
 
-The scratch testbench has its own model of the register map, written from
+A scratch testbench, kept outside the project, has its own model of the register map, written from
 the register tables. It reads every mapped register after reset, reads every
 unmapped word address of the 64 KiB space and writes 2,000 random unmapped
 ones, writes every register three times with random data and byte lanes and
@@ -164,11 +182,15 @@ with everything checked again.
 ==========================================  =========  ===========================
 build                                       tool       result
 ==========================================  =========  ===========================
-8 ports, 64 dests, 32,768 cells, seed 21    simulator  pass, 203,000 checks
+8 ports, 64 dests, 32,768 cells, seed 21    simulator  pass, 203,271 checks
 8 ports, 64 dests, 32,768 cells, seed 24    Verilator  pass, 203,000 checks
-16 ports, 128 dests, 4,096 cells, seed 22   simulator  pass, 320,000 checks
-5 ports, 16 dests, 8,192 cells, seed 23     simulator  pass, 157,000 checks
+16 ports, 128 dests, 4,096 cells, seed 22   simulator  pass, 319,669 checks
+5 ports, 16 dests, 8,192 cells, seed 23     simulator  pass, 156,686 checks
 ==========================================  =========  ===========================
+
+The simulator runs are those of the current RTL, with the model's counter
+clear one cycle later and its reset ``HEADROOM`` as the register map gives
+it. The Verilator run is of the RTL before the timing changes.
 
 Planted faults (no pending refusal, hold register from the wrong counter,
 done winning over a new request, no counter clear, remap lane merge, refusal

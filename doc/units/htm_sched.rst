@@ -22,7 +22,9 @@ htm_sched_timer      fires in the first cycle in which the timebase reaches a
 
 The active schedule is 64 x ``SLOT_ENTRY_W`` flops and is loaded from
 ``csr_sched_shadow`` in one cycle, as are the remap table, epoch, guard and
-slot count.
+slot count. It stays in flops while ``sched_act_sched`` returns it whole for
+readback. The RAM layout we propose for both schedule copies is in the note
+"htm_csr: APB registers", section "Shadow storage".
 
 Slot timer
 ----------
