@@ -306,7 +306,7 @@ task automatic rate_report_busy_windows();
     capacity_ns = w.deadline_ns - w.open_ns;
     backlog_ns = 0;
     if (model.frames_of_row.exists(w.row))
-      foreach (model.frames_of_row[w.row][k]) begin
+      for (int k = 0; k < model.frames_of_row[w.row].size(); k++) begin
         f = model.frames[model.frames_of_row[w.row][k]];
         if (f.departures == 0 || f.out >= NUM_PORTS) continue;
         if (f.arrive_last_cycle + EnqueueAllowance > w.open_cycle) continue;
