@@ -46,6 +46,11 @@ The shared part of each refund is then summed per port and over ports in two
 more stages before it leaves the shared total. A late refund only makes the
 free pool look smaller, so it never admits a cell that the rules refuse.
 
+The split of a refund between the two counts is on the longest path of the
+unit. Each counter keeps a flag, registered with the headroom count, that its
+bits above the refund width are zero, so the split compares only the low bits
+of the headroom count with the refund.
+
 Rules as built
 --------------
 

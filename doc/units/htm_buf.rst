@@ -11,25 +11,37 @@ Pipeline
 --------
 
 Writes and reads of one cycle reach the banks together, one cycle after they
-appear at the unit.
+appear at the unit. Every bank input (enable, write enable, address and write
+data) comes straight from a flop, because the address fans out to all the
+macros of a bank.
 
 =====  ===================================================================
 cycle  work
 =====  ===================================================================
-t      ``ing_buf_wr_*`` and ``rd_buf_rd_*`` appear. The writes are
-       registered with a decoded one-hot bank select per port, and the
-       reads with a one-hot output lane per bank.
-t+1    write crossbar (AND-OR of the ports into each bank), then the bank
-       access. A bank with a write takes the write address.
+t      ``ing_buf_wr_*`` and ``rd_buf_rd_*`` appear. The write crossbar
+       (AND-OR of the ports into each bank) and the choice of the write
+       or read address are done here and registered into the bank input
+       registers. The reads are registered with a one-hot output lane per
+       bank.
+t+1    bank access
 t+2    read crossbar (AND-OR of the banks into each output lane, with the
        tag), registered at the end of the cycle
 t+3    ``buf_rd_ret_valid``, ``buf_rd_ret_tag`` and ``buf_rd_ret_data``
 =====  ===================================================================
 
-The read latency is therefore ``BUF_RD_LAT``, three cycles. The selects are
-decoded before each register, so both crossbars are plain AND-OR trees of 512
-bits: up to 16 ports into a bank and up to 32 banks into a lane. Only the
-valid bits are reset. Data, indices and tags are not.
+The read latency is therefore ``BUF_RD_LAT``, three cycles. A bank with a
+write takes the write address. The bank selects of the write crossbar are
+decoded from ``ing_buf_wr_cell``, which leaves the ingress in a flop, so the
+crossbar is a plain AND-OR tree of 512 bits over up to 16 ports. The read
+crossbar, up to 32 banks into a lane, uses lane selects decoded before their
+register. Only the valid and enable bits are reset. Data, indices and tags are
+not.
+
+Synthesized alone at the slow corner against 2,083 ps, the unit meets the
+clock with 908 ps to spare. Before the bank input registers the full build
+missed by 141 ps at a bank address pin, after the write crossbar and the
+address choice. The port budgets of the unit constraints were not applied in
+the unit run, so the crossbar paths from the ports were not timed there.
 
 Rules the neighbours keep
 -------------------------
@@ -55,6 +67,8 @@ property                    rule
 a_one_writer_per_bank       no two ports write one bank in a cycle
 a_no_read_in_write_cycle    no read names a bank written in the same cycle
 a_no_read_at_bank_write     no bank gets a read and a write in one access
+a_bank_write_enabled        a registered bank write is also enabled
+a_bank_write_delay          the registered bank writes are those of the cycle before
 a_one_read_per_lane         an output lane is named by at most one read
 a_return_latency            a read returns on its lane ``BUF_RD_LAT`` later
 a_return_tag                with the tag it was issued with

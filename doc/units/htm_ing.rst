@@ -192,15 +192,14 @@ bank, and the write enables of the link and end queues. The bank head index
 is muxed by the owned pair, which is known from a flop. Sums over ports and
 banks (free count, pair occupancy, averages) are registered before use.
 
-The unit was synthesized alone at the slow corner against 2,083 ps, with
-10% of the cycle given to every input and 30% to every output, because the
-neighbours drive and take these signals from flops. The worst path misses by
-54 ps (total -1.8 ns): it runs from the never-used counter of a bank through
-the availability, the decision and ``lq_push`` into the write enables of the
-link queue. The fix planned is to write the link and end queues the way the
-cell FIFO is written, into the free slot on every cycle with only the
-pointer waiting for the push. The free-list side has 110 ps of slack. With
-30% input budgets the admit and hold inputs add about 150 ps more.
+In the synthesis of the whole block at the slow corner the unit meets
+2,083 ps with 66 ps to spare, its worst path ending in the count of a bank's
+free list. Synthesized alone, without port budgets, it misses by 151 ps (the
+free lists by 25 ps). That path runs from the head of the cell FIFO through
+the decision and ``lq_push`` into the storage of the link queue, because
+``htm_fifo`` writes its storage only on a push. The fix planned is to write
+the link and end queues the way the cell FIFO is written, into the free slot
+on every cycle with only the pointer waiting for the push.
 
 Verification
 ------------

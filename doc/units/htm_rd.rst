@@ -25,10 +25,16 @@ Requests and the reorder buffer
 Each output has a reorder buffer of ``ROB_DEPTH`` (16) slots used as a ring.
 A request takes the slot at the tail when it transfers, so slots are in
 request order. The cell pointer and meta of a slot are kept in flops, and the
-512-bit words in an ``htm_ram_1r1w`` of 16 words. ``rd_qm_req_ready`` is a
-flop, high when the buffer will have a free slot in the next cycle. A slot is
-released from the head only after its word has returned, so a slot is never
-reused while a read for it is in flight.
+512-bit words in an ``htm_ram_1r1w`` of 16 words. ``rd_qm_req_ready`` is the
+inverted top bit of the slot count, a flop, because the count never exceeds
+``ROB_DEPTH``. A slot is released from the head only after its word has
+returned, so a slot is never reused while a read for it is in flight.
+
+The release decision is the longest path of the unit, so it starts from flops.
+The head slot's pointer and meta are copied into a register of their own, and
+its ready bit and the next head pointer are kept ahead in flops as well. When
+a request lands in the slot that becomes the head, the copy is taken from the
+request port.
 
 A second pointer walks the slots in order and loads each into the output's
 bank candidate register with its bank, index and tag. From there the
@@ -208,8 +214,13 @@ ports, dests, cells, banks  seed  simulators  frames, closes  stream  result
 The first four rows are the unit's entries in the test list. Frames and closes
 are from the first simulator. Stream is the beats a cycle
 on the streaming output, from its first beat to its last. Lint was run at the
-default build and at 16 ports, 4,096 cells and 32 banks. Synthesis has not
-been run on the unit. A reset in mid-traffic is not part of the unit test. The
+default build and at 16 ports, 4,096 cells and 32 banks.
+
+Synthesized alone at the slow corner against 2,083 ps, the unit meets the
+clock with 46 ps to spare. Before the head copy it missed by 263 ps, from the
+head pointer through the 16-way read of the head slot and the release into
+the cell stage. The port budgets of the unit constraints were not applied in
+that run, so paths through the ports were not timed. A reset in mid-traffic is not part of the unit test. The
 priority of urgent reads is checked by the bound checker, but no test measures
 what it gains.
 

@@ -10,7 +10,8 @@ module htm_buf_sva (
     buf_rd_ret_valid,
     buf_rd_ret_tag,
     buf_bank_we,
-    buf_rd_valid_s1
+    buf_bank_en_s1,
+    buf_bank_we_s1
 );
 
   parameter NUM_PORTS = 8;
@@ -34,7 +35,8 @@ module htm_buf_sva (
   input wire [O-1:0] buf_rd_ret_valid;
   input wire [O*ROB_W-1:0] buf_rd_ret_tag;
   input wire [B-1:0] buf_bank_we;
-  input wire [B-1:0] buf_rd_valid_s1;
+  input wire [B-1:0] buf_bank_en_s1;
+  input wire [B-1:0] buf_bank_we_s1;
 
   // DECODES
   logic [B-1:0] sva_wr_mask;
@@ -76,7 +78,14 @@ module htm_buf_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (rd_buf_rd_valid & sva_wr_mask) == '0);
 
   a_no_read_at_bank_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (buf_rd_valid_s1 & buf_bank_we) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_buf_rd_valid & buf_bank_we) == '0);
+
+  // BANK INPUT REGISTERS
+  a_bank_write_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (buf_bank_we_s1 & ~buf_bank_en_s1) == '0);
+
+  a_bank_write_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 buf_bank_we_s1 == $past(sva_wr_mask));
 
   // READ LANES
   genvar go;

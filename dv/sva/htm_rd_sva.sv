@@ -228,3 +228,54 @@ bind htm_rd htm_rd_sva #(
     .NUM_CELLS(NUM_CELLS),
     .NUM_BANKS(NUM_BANKS)
 ) u_rd_sva (.*);
+
+// Head pointers of one output, kept ahead of the reorder buffer.
+module htm_rd_out_sva (
+    clk,
+    rst_n,
+    rd_rob_head,
+    rd_rob_head_step,
+    rd_rob_count,
+    rd_rob_ready,
+    rd_head_ready,
+    rd_qm_req_ready
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+
+  `include "htm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ROB_W-1:0] rd_rob_head;
+  input wire [ROB_W-1:0] rd_rob_head_step;
+  input wire [ROB_W:0] rd_rob_count;
+  input wire [ROB_DEPTH-1:0] rd_rob_ready;
+  input wire rd_head_ready;
+  input wire rd_qm_req_ready;
+
+  a_head_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rob_head_step == ROB_W'(rd_rob_head + 1));
+
+  a_head_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rob_count != '0 |-> rd_head_ready == rd_rob_ready[rd_rob_head]);
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rob_count <= (ROB_W + 1)'(ROB_DEPTH));
+
+  a_ready_is_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_qm_req_ready == (rd_rob_count < (ROB_W + 1)'(ROB_DEPTH)));
+
+endmodule
+
+bind htm_rd_out htm_rd_out_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_DESTS(NUM_DESTS),
+    .NUM_CELLS(NUM_CELLS),
+    .NUM_BANKS(NUM_BANKS)
+) u_rd_out_sva (.*);

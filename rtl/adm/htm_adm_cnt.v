@@ -60,6 +60,7 @@ module htm_adm_cnt (
 
   reg  [CNT_W-1:0] shared_q;
   reg  [CNT_W-1:0] head_q;
+  reg              head_high_zero_q;  // head_q is below 2^RCNT_W
   reg  [CNT_W-1:0] total_s2;
   reg              shared_ge_xoff_s2;
   reg              head_lt_max_s2;
@@ -75,8 +76,9 @@ module htm_adm_cnt (
   // REFUND SPLIT
   // Refunds empty the headroom count first and the rest comes off the shared count.
   wire [CNT_W-1:0] ref_count_wide = {{(CNT_W - RCNT_W) {1'b0}}, cnt_ref_count};
-  wire             head_covers = (head_q >= ref_count_wide);
+  wire             head_covers = !head_high_zero_q || (head_q[RCNT_W-1:0] >= cnt_ref_count);
   wire [CNT_W-1:0] head_after = head_covers ? head_q - ref_count_wide : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] head_next = head_after + {{(CNT_W - 1) {1'b0}}, chg_head};
   assign cnt_take_shared = head_covers ? {RCNT_W{1'b0}} : cnt_ref_count - head_q[RCNT_W-1:0];
 
   // COUNTS
@@ -85,9 +87,18 @@ module htm_adm_cnt (
       shared_q <= {CNT_W{1'b0}};
       head_q   <= {CNT_W{1'b0}};
     end else begin
-      head_q <= head_after + {{(CNT_W - 1) {1'b0}}, chg_head};
+      head_q <= head_next;
       shared_q <= shared_q + {{(CNT_W - 1) {1'b0}}, cnt_chg_shared} -
           {{(CNT_W - RCNT_W) {1'b0}}, cnt_take_shared};
+    end
+  end
+
+  // The upper bits of the headroom count are tested a cycle ahead, so the split compares only the low bits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_high_zero_q <= 1'b1;
+    end else begin
+      head_high_zero_q <= (head_next[CNT_W-1:RCNT_W] == {(CNT_W - RCNT_W) {1'b0}});
     end
   end
 

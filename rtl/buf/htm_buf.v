@@ -49,44 +49,69 @@ module htm_buf (
   integer o;
   genvar gb;
 
-  // WRITE STAGE 1
-  // The bank select is decoded before the register so the write crossbar is a plain AND-OR.
-  reg [P*B-1:0] buf_wr_sel_s1;
-  reg [P*INDEX_W-1:0] buf_wr_index_s1;
-  reg [P*CELL_DATA_W-1:0] buf_wr_data_s1;
+  // WRITE CROSSBAR
+  // Ports are steered into the banks in the cycle they appear, so the bank inputs come from flops.
+  reg [B-1:0] buf_bank_we;
+  reg [B*INDEX_W-1:0] buf_bank_wr_index;
+  reg [B*CELL_DATA_W-1:0] buf_bank_wr_data;
+  reg buf_wr_hit;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_wr_sel_s1 <= {(P * B) {1'b0}};
-    end else begin
+  always @(*) begin
+    buf_bank_we       = {B{1'b0}};
+    buf_bank_wr_index = {(B * INDEX_W) {1'b0}};
+    for (b = 0; b < B; b = b + 1) begin
+      buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
       for (p = 0; p < P; p = p + 1) begin
-        for (b = 0; b < B; b = b + 1) begin
-          buf_wr_sel_s1[p*B+b] <= ing_buf_wr_valid[p] &&
-              (ing_buf_wr_cell[p*CELL_W+INDEX_W+:BANK_W] == b[BANK_W-1:0]);
+        buf_wr_hit = ing_buf_wr_valid[p] &&
+            (ing_buf_wr_cell[p*CELL_W+INDEX_W+:BANK_W] == b[BANK_W-1:0]);
+        if (buf_wr_hit) begin
+          buf_bank_we[b] = 1'b1;
         end
+        buf_bank_wr_index[b*INDEX_W+:INDEX_W] = buf_bank_wr_index[b*INDEX_W+:INDEX_W] |
+            ({INDEX_W{buf_wr_hit}} & ing_buf_wr_cell[p*CELL_W+:INDEX_W]);
+        buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] =
+            buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] |
+            ({CELL_DATA_W{buf_wr_hit}} & ing_buf_wr_data[p*CELL_DATA_W+:CELL_DATA_W]);
       end
     end
   end
 
-  always @(posedge clk) begin
-    for (p = 0; p < P; p = p + 1) begin
-      buf_wr_index_s1[p*INDEX_W+:INDEX_W] <= ing_buf_wr_cell[p*CELL_W+:INDEX_W];
+  // BANK INPUT REGISTERS
+  reg [B-1:0] buf_bank_en_s1;
+  reg [B-1:0] buf_bank_we_s1;
+  reg [B*INDEX_W-1:0] buf_bank_addr_s1;
+  reg [B*CELL_DATA_W-1:0] buf_bank_wdata_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_bank_en_s1 <= {B{1'b0}};
+      buf_bank_we_s1 <= {B{1'b0}};
+    end else begin
+      buf_bank_en_s1 <= buf_bank_we | rd_buf_rd_valid;
+      buf_bank_we_s1 <= buf_bank_we;
     end
-    buf_wr_data_s1 <= ing_buf_wr_data;
+  end
+
+  // A bank with a write takes the write address.
+  always @(posedge clk) begin
+    for (b = 0; b < B; b = b + 1) begin
+      buf_bank_addr_s1[b*INDEX_W+:INDEX_W] <= buf_bank_we[b] ?
+          buf_bank_wr_index[b*INDEX_W+:INDEX_W] : rd_buf_rd_index[b*INDEX_W+:INDEX_W];
+      if (buf_bank_we[b]) begin
+        buf_bank_wdata_s1[b*CELL_DATA_W+:CELL_DATA_W] <=
+            buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W];
+      end
+    end
   end
 
   // READ STAGE 1
-  reg [B-1:0] buf_rd_valid_s1;
-  reg [B*INDEX_W-1:0] buf_rd_index_s1;
   reg [B*O-1:0] buf_rd_lane_s1;
   reg [B*ROB_W-1:0] buf_rd_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_rd_valid_s1 <= {B{1'b0}};
-      buf_rd_lane_s1  <= {(B * O) {1'b0}};
+      buf_rd_lane_s1 <= {(B * O) {1'b0}};
     end else begin
-      buf_rd_valid_s1 <= rd_buf_rd_valid;
       for (b = 0; b < B; b = b + 1) begin
         for (o = 0; o < O; o = o + 1) begin
           buf_rd_lane_s1[b*O+o] <= rd_buf_rd_valid[b] &&
@@ -97,31 +122,7 @@ module htm_buf (
   end
 
   always @(posedge clk) begin
-    buf_rd_index_s1 <= rd_buf_rd_index;
-    buf_rd_tag_s1   <= rd_buf_rd_tag;
-  end
-
-  // WRITE CROSSBAR
-  reg [B-1:0] buf_bank_we;
-  reg [B*INDEX_W-1:0] buf_bank_wr_index;
-  reg [B*CELL_DATA_W-1:0] buf_bank_wr_data;
-
-  always @(*) begin
-    buf_bank_we       = {B{1'b0}};
-    buf_bank_wr_index = {(B * INDEX_W) {1'b0}};
-    for (b = 0; b < B; b = b + 1) begin
-      buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
-      for (p = 0; p < P; p = p + 1) begin
-        if (buf_wr_sel_s1[p*B+b]) begin
-          buf_bank_we[b] = 1'b1;
-        end
-        buf_bank_wr_index[b*INDEX_W+:INDEX_W] = buf_bank_wr_index[b*INDEX_W+:INDEX_W] |
-            ({INDEX_W{buf_wr_sel_s1[p*B+b]}} & buf_wr_index_s1[p*INDEX_W+:INDEX_W]);
-        buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] =
-            buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] |
-            ({CELL_DATA_W{buf_wr_sel_s1[p*B+b]}} & buf_wr_data_s1[p*CELL_DATA_W+:CELL_DATA_W]);
-      end
-    end
+    buf_rd_tag_s1 <= rd_buf_rd_tag;
   end
 
   // BANKS
@@ -129,19 +130,15 @@ module htm_buf (
 
   generate
     for (gb = 0; gb < B; gb = gb + 1) begin : g_bank
-      wire bank_en = buf_bank_we[gb] | buf_rd_valid_s1[gb];
-      wire [INDEX_W-1:0] bank_addr = buf_bank_we[gb] ?
-          buf_bank_wr_index[gb*INDEX_W+:INDEX_W] : buf_rd_index_s1[gb*INDEX_W+:INDEX_W];
-
       htm_ram_sp #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(CELL_DATA_W)
       ) u_bank_ram (
           .clk  (clk),
-          .en   (bank_en),
-          .we   (buf_bank_we[gb]),
-          .addr (bank_addr),
-          .wdata(buf_bank_wr_data[gb*CELL_DATA_W+:CELL_DATA_W]),
+          .en   (buf_bank_en_s1[gb]),
+          .we   (buf_bank_we_s1[gb]),
+          .addr (buf_bank_addr_s1[gb*INDEX_W+:INDEX_W]),
+          .wdata(buf_bank_wdata_s1[gb*CELL_DATA_W+:CELL_DATA_W]),
           .rdata(buf_bank_rdata[gb*CELL_DATA_W+:CELL_DATA_W])
       );
     end

@@ -57,7 +57,6 @@ module htm_rd_out (
   localparam [FREE_CNT_W-1:0] FREE_ROOM_MAX = FREE_DEPTH - 3;
   localparam BYTES_W = 6;  // bytes of one beat, 0..32
   localparam HALF_BYTES = 32;
-  localparam [ROB_W:0] ROB_FULL = ROB_DEPTH;
   localparam USER_FIELDS_W = TUSER_OUT_W - 1;  // tuser without the error marker
 
   input wire clk;
@@ -67,7 +66,7 @@ module htm_rd_out (
   input wire qm_rd_req_valid;
   input wire [CELL_W-1:0] qm_rd_req_cell;
   input wire [META_W-1:0] qm_rd_req_meta;
-  output reg rd_qm_req_ready;
+  output wire rd_qm_req_ready;
   output wire rd_qm_busy_valid;
   output wire [SEQ_W-1:0] rd_qm_busy_seq;
 
@@ -136,6 +135,8 @@ module htm_rd_out (
 
   // REORDER BUFFER STATE
   reg [ROB_W-1:0] rd_rob_head;
+  reg [ROB_W-1:0] rd_rob_head_step;  // head plus one
+  reg rd_head_ready;  // ready bit of the head slot
   reg [ROB_W-1:0] rd_rob_tail;
   reg [ROB_W-1:0] rd_rob_push;
   reg [ROB_W:0] rd_rob_count;
@@ -184,10 +185,10 @@ module htm_rd_out (
   end
 
   // RELEASE FROM THE HEAD
-  wire [CELL_W-1:0] rd_head_cell = rd_rob_cell[rd_rob_head];
-  wire [META_W-1:0] rd_head_meta = rd_rob_meta[rd_rob_head];
+  reg [CELL_W-1:0] rd_head_cell;  // copy of the head slot
+  reg [META_W-1:0] rd_head_meta;
   wire [SEQ_W-1:0] rd_head_seq = rd_head_meta[META_SEQ_LSB+:SEQ_W];
-  wire rd_head_avail = (rd_rob_count != {(ROB_W + 1) {1'b0}}) && rd_rob_ready[rd_rob_head];
+  wire rd_head_avail = (rd_rob_count != {(ROB_W + 1) {1'b0}}) && rd_head_ready;
   wire rd_head_drop = drn_close_req && !(rd_fr_active && (rd_head_seq == rd_fr_seq));
   wire rd_head_cut = rd_fr_cut && (rd_head_seq == rd_fr_seq);
 
@@ -268,8 +269,50 @@ module htm_rd_out (
   wire rd_release = rd_rel_drop || rd_rel_load || rd_free_head;
 
   // REORDER BUFFER UPDATE
-  wire [ROB_W:0] rd_rob_count_next = rd_rob_count + {{ROB_W{1'b0}}, rd_alloc} -
-      {{ROB_W{1'b0}}, rd_release};
+  // The release is the latest signal of the unit, so both counts are stepped ahead and picked by it.
+  wire [ROB_W:0] rd_rob_count_up = rd_rob_count + 1'b1;
+  wire [ROB_W:0] rd_rob_count_down = rd_rob_count - 1'b1;
+  wire [ROB_W:0] rd_rob_count_next = (rd_alloc == rd_release) ? rd_rob_count :
+      (rd_alloc ? rd_rob_count_up : rd_rob_count_down);
+  wire [ROB_W:0] rd_rob_unpushed_up = rd_rob_unpushed + 1'b1;
+  wire [ROB_W:0] rd_rob_unpushed_down = rd_rob_unpushed - 1'b1;
+  wire [ROB_W:0] rd_rob_unpushed_next = (rd_alloc == rd_push_step) ? rd_rob_unpushed :
+      (rd_alloc ? rd_rob_unpushed_up : rd_rob_unpushed_down);
+
+  // The count never exceeds ROB_DEPTH, a power of two, so its top bit is the full flag.
+  assign rd_qm_req_ready = !rd_rob_count[ROB_W];
+
+  reg [ROB_DEPTH-1:0] rd_rob_ready_next;
+
+  always @(*) begin
+    rd_rob_ready_next = rd_rob_ready;
+    for (i = 0; i < ROB_DEPTH; i = i + 1) begin
+      if (rd_alloc && (rd_rob_tail == i[ROB_W-1:0])) begin
+        rd_rob_ready_next[i] = 1'b0;
+      end
+      if (buf_rd_ret_valid && (buf_rd_ret_tag == i[ROB_W-1:0])) begin
+        rd_rob_ready_next[i] = 1'b1;
+      end
+      if (rd_push_skip && (rd_rob_push == i[ROB_W-1:0])) begin
+        rd_rob_ready_next[i] = 1'b1;
+      end
+    end
+  end
+
+  // HEAD POINTERS
+  // The head and its ready bit are kept ahead in flops, so the release starts from a short path.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rob_head_step <= {{(ROB_W - 1) {1'b0}}, 1'b1};
+      rd_head_ready    <= 1'b0;
+    end else begin
+      if (rd_release) begin
+        rd_rob_head_step <= rd_rob_head_step + 1'b1;
+      end
+      rd_head_ready <= rd_release ? rd_rob_ready_next[rd_rob_head_step] :
+          rd_rob_ready_next[rd_rob_head];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,7 +322,6 @@ module htm_rd_out (
       rd_rob_count    <= {(ROB_W + 1) {1'b0}};
       rd_rob_unpushed <= {(ROB_W + 1) {1'b0}};
       rd_rob_ready    <= {ROB_DEPTH{1'b0}};
-      rd_qm_req_ready <= 1'b0;
     end else begin
       if (rd_alloc) begin
         rd_rob_tail <= rd_rob_tail + 1'b1;
@@ -288,23 +330,11 @@ module htm_rd_out (
         rd_rob_push <= rd_rob_push + 1'b1;
       end
       if (rd_release) begin
-        rd_rob_head <= rd_rob_head + 1'b1;
+        rd_rob_head <= rd_rob_head_step;
       end
       rd_rob_count <= rd_rob_count_next;
-      rd_rob_unpushed <= rd_rob_unpushed + {{ROB_W{1'b0}}, rd_alloc} -
-          {{ROB_W{1'b0}}, rd_push_step};
-      rd_qm_req_ready <= (rd_rob_count_next < ROB_FULL);
-      for (i = 0; i < ROB_DEPTH; i = i + 1) begin
-        if (rd_alloc && (rd_rob_tail == i[ROB_W-1:0])) begin
-          rd_rob_ready[i] <= 1'b0;
-        end
-        if (buf_rd_ret_valid && (buf_rd_ret_tag == i[ROB_W-1:0])) begin
-          rd_rob_ready[i] <= 1'b1;
-        end
-        if (rd_push_skip && (rd_rob_push == i[ROB_W-1:0])) begin
-          rd_rob_ready[i] <= 1'b1;
-        end
-      end
+      rd_rob_unpushed <= rd_rob_unpushed_next;
+      rd_rob_ready <= rd_rob_ready_next;
     end
   end
 
@@ -312,6 +342,21 @@ module htm_rd_out (
     if (rd_alloc) begin
       rd_rob_cell[rd_rob_tail] <= qm_rd_req_cell;
       rd_rob_meta[rd_rob_tail] <= qm_rd_req_meta;
+    end
+  end
+
+  // HEAD COPY
+  // A request that lands in the slot becoming the head is taken straight from the port.
+  wire rd_head_fill = rd_alloc && (rd_release ? (rd_rob_tail == rd_rob_head_step) :
+      (rd_rob_tail == rd_rob_head));
+
+  always @(posedge clk) begin
+    if (rd_head_fill) begin
+      rd_head_cell <= qm_rd_req_cell;
+      rd_head_meta <= qm_rd_req_meta;
+    end else if (rd_release) begin
+      rd_head_cell <= rd_rob_cell[rd_rob_head_step];
+      rd_head_meta <= rd_rob_meta[rd_rob_head_step];
     end
   end
 
