@@ -214,15 +214,16 @@ ports, dests, cells, banks  seed  simulators  frames, closes  stream  result
 The first four rows are the unit's entries in the test list. Frames and closes
 are from the first simulator. Stream is the beats a cycle
 on the streaming output, from its first beat to its last. Lint was run at the
-default build and at 16 ports, 4,096 cells and 32 banks.
+default build, at 4 ports, 16 dests and 4,096 cells, and at 16 ports and 128
+dests. A reset in mid-traffic is not part of the unit test. The priority of
+urgent reads is checked by the bound checker, but no test measures what it
+gains.
 
 Synthesized alone at the slow corner against 2,083 ps, the unit meets the
 clock with 46 ps to spare. Before the head copy it missed by 263 ps, from the
 head pointer through the 16-way read of the head slot and the release into
 the cell stage. The port budgets of the unit constraints were not applied in
-that run, so paths through the ports were not timed. A reset in mid-traffic is not part of the unit test. The
-priority of urgent reads is checked by the bound checker, but no test measures
-what it gains.
+that run, so paths through the ports were not timed.
 
 Boundary notes
 --------------
