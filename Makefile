@@ -152,20 +152,22 @@ test-one:
 	@$(MAKE) --no-print-directory -j$(VL_JOBS) -f Makefile -f $(BUILD)/test/runs.mk $(BUILD)/test/run/$(RUN).status
 	@grep -q '^PASS' $(BUILD)/test/run/$(RUN).status
 
-# $(call vl_build,FILES,TOP,PARAMS,DIR): one model for random initial state, with line, branch
-# and user coverage on, so the test models are the coverage models too.
+# $(call vl_build,FILES,TOP,PARAMS,DIR[,CXX_OPT]): one model for random initial state, with
+# line, branch and user coverage on, so the test models are the coverage models too.
 # Verilator writes the C++ only, and the compile is a sub-make that takes its jobs from the
-# pool, so the builds and runs of CI never run more than NPROC jobs together. The C++ is
-# compiled without optimization. At -O1 the top-level model compiles about five times slower,
-# more than its faster runs save.
+# pool, so the builds and runs of CI never run more than NPROC jobs together.
+# Unit models are compiled without optimization. The top-level models are compiled at -O1
+# except for the code that runs once: that takes twice the compile time of -O0 and runs the
+# tests seven times faster, and the top-level tests are the long ones.
 VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VL_CXX_OPT_TOP := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_COVERAGE := --coverage-line --coverage-user
 # Verilator looks for an include only on the path, never beside the file that includes it, so
 # the folder of the macro wrappers is on the path for the benches that test them.
 VL_INCDIRS := +incdir+rtl/include +incdir+rtl/common/asap7
 vl_build = verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps $(VL_INCDIRS) $(LINT_VLT) $(1) --top-module $(2) $(3) \
-  $(VL_COVERAGE) --Mdir $(4) && $(MAKE) --no-print-directory -C $(4) -f V$(2).mk $(VL_CXX_OPT)
+  $(VL_COVERAGE) --Mdir $(4) && $(MAKE) --no-print-directory -C $(4) -f V$(2).mk $(or $(5),$(VL_CXX_OPT))
 # $(call vl_run,MODEL,SEED,PLUSARGS)
 vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) $(3)
 

@@ -115,10 +115,11 @@ def write_makefile(out):
         model = f"{BUILD}/vl/{key}/V{top}"
         if key not in models:
             models[key] = (model, scope == "top", not params)
+            optimize = "$(VL_CXX_OPT_TOP)" if scope == "top" else ""
             lines += [f"{model}: $(TEST_SOURCES)",
                       f"\t@mkdir -p {BUILD}/vl/{key}",
                       f"\t+@$(TESTFLOW) build --dir {BUILD}/vl/{key} --timeout $(BUILD_TIMEOUT) -- "
-                      f"'$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key})'",
+                      f"'$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key},{optimize})'",
                       ""]
         for simulator in SIMULATORS:
             run = f"{name}.{simulator}"
