@@ -14,7 +14,7 @@ FLATTEN := python3 scripts/flatten_f.py
 # Wall-clock limits in seconds: one test run, one model build, one lint job, one proof, the
 # elaboration check and the coverage merge
 TEST_TIMEOUT ?= 900
-BUILD_TIMEOUT ?= 1800
+BUILD_TIMEOUT ?= 3600
 LINT_TIMEOUT ?= 600
 FORMAL_TIMEOUT ?= 900
 ELAB_TIMEOUT ?= 900
