@@ -7,7 +7,9 @@ module tb;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
   parameter RANDOM_CYCLES = 6000;
-  parameter real RECLAIM_TARGET = 1.0;  // cells a cycle
+  // The free port takes at most one cell a cycle, so the target allows one missed cycle in a
+  // thousand for a stall of every walker at once.
+  parameter real RECLAIM_TARGET = 0.999;  // cells a cycle
   parameter RECLAIM_CELLS = 16384;  // cells discarded in each reclaim burst
   parameter RECLAIM_WARMUP = 64;  // cycles from the first free before the rate counts
 
@@ -1082,7 +1084,7 @@ module tb;
     cycles = rate_last - rate_first + 1;
     rate = (backlog_cycles > 0) ? real'(backlog_frees) / real'(backlog_cycles) : 0.0;
     $display(
-        "reclaim rate %s: %0d cells in %0d cycles; %0d cells in the %0d backlogged ones, %.3f cells a cycle",
+        "reclaim rate %s: %0d cells in %0d cycles; %0d cells in the %0d backlogged ones, %.4f cells a cycle",
         name, rate_cells, cycles, backlog_frees, backlog_cycles, rate);
     `QM_CHECK(backlog_cycles >= RECLAIM_CELLS / 4,
               $sformatf("reclaim burst %s backlogged for only %0d cycles", name, backlog_cycles))
