@@ -361,3 +361,111 @@ only in ``sched_handback``. Service order by
 ``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound, ``COUNTER_CLEAR``
 during traffic, 64-bit byte-counter wrap, ``NUM_PORTS`` of 12 and 16, and the
 release condition of XOFF are not checked yet.
+
+Line-rate tests
+---------------
+
+These are listed in ``dv/tb/tests_rate.txt``. They drive ports at 100% of
+line rate and measure the rates at the ports from the stimulus and the
+scoreboard records, so nothing inside the block is read. In the full-rate
+tests one slot of 1 ms, longer than the run, gives uplink u destination u, and
+port p sends to destination p + 1. Every uplink then carries the load of one
+port with its circuit open for the whole run, and every sink is always ready.
+
+===================  ================================================================
+test                 stimulus and checks
+===================  ================================================================
+rate_line64,         every port at 100% for 30 us with 64-byte, 65-byte or 64 to
+rate_line65,         9,216-byte frames of every class. Each port accepts at least
+rate_line_mix        99.9% of line rate, ``s_axis_tready`` is never low, no frame is
+                     lost, truncated, discarded or out of flow order, no uplink
+                     falls more than two maximum frame times plus 500 ns behind its
+                     ingress, and the dequeue rate keeps up with the enqueue rate
+rate_line_errors     as ``rate_line_mix`` with half the frames errored, runt or
+                     oversize. Discard reasons exact, the good frames as above
+rate_slot64          64-byte frames for 8 us before slots of 3 us open, uplink u on
+                     destination u, then 10 us more. The 95% utilization target in
+                     every window whose backlog exceeds its capacity
+rate_bank            1,230-byte frames (20 cells, 14 bytes in the last) for 8 us
+                     before the circuits open, then 40 us more. Ingress rate and
+                     ``tready``, no loss, lowest ``FREE_CELLS``
+rate_packet_bound    ports 0 and 1 at 100% to rows 1 to 4, which no slot serves,
+                     64 to 512 bytes, ``STARVE_NS`` of 2 us and ``WDRR_QUANTUM`` of
+                     512 for every class. Every frame on the packet path within the
+                     bound below
+rate_packet64        the same with 64-byte frames. Packet-path rate at least line
+                     rate
+rate_reclaim         every port at 100% with errored, runt and oversize frames only
+                     for 10 us, no schedule. ``FREE_CELLS`` read over APB through the
+                     burst and until it is back at NUM_CELLS, cells returned per
+                     cycle, discard reasons exact while the deficit stays under an
+                     eighth of the buffer
+p12_c4k_*,           ``rate_line_mix``, ``rate_errors`` (the ``errors`` test with the
+p12_c32k_*,          discard counters printed) and ``backpressure``, at 12 ports with
+p16_*,               4,096 and 32,768 cells, 16 ports with 128 destinations, and 4
+p4_c32k_*            ports with 32,768 cells
+===================  ================================================================
+
+The ingress rate of a port is the wire bytes of every frame but the last over
+the time from the first frame's first beat to the last frame's first beat. The
+egress rate is taken the same way on the output. The packet path has a backlog
+for the whole of both packet-path runs, because two ports feed it at line rate
+each.
+
+The specification says that every packet-path VOQ is served within a bound
+but gives no figure. We derive one from its rules, with the packet path at
+line rate. A class turn of deficit round robin sends at most its quantum plus
+one frame, a round is one turn of every class, and a VOQ waits at most one
+round for each packet-path row of its class. A frame must start within that
+wait plus 500 ns of the later of its arrival plus ``STARVE_NS`` and the end of
+the frame before it in its VOQ. This is 3,940 ns for frames up to 512 bytes
+and 2,436 ns for 64-byte frames. The specification gives no rate for the packet
+path and none for reclaim, so we take line rate as the packet-path target and
+print the reclaim rate without one.
+
+Simulator results, each run with ``make test-one RUN=top.<test>.sim`` as
+``make test`` runs it:
+
+======================  =======  ======  ==============================================
+test                    passed   failed  figures
+======================  =======  ======  ==============================================
+rate_line64             643,850  9       ingress 100.00%, every uplink at 64.5% of line
+                                         rate (0.2 frames a cycle) and 40.7 us behind,
+                                         dequeue 1.60 against enqueue 2.48 frames a cycle
+rate_line65             737,579  18      uplinks at 65.3% and 40.5 us behind, 215 frames
+                                         discarded by ``DROP_LOSSY_SOP`` as the backlog grew
+rate_line_mix           291,422  0       uplinks at 99.0 to 100.4%, at most 675 ns behind
+rate_line_errors        87,088   28      140 good frames (38 lossless) lost to
+                                         ``DROP_NOBUF`` with the buffer nearly empty
+rate_slot64             388,359  2       72 busy windows, the lowest at 66.2%
+rate_bank               511,096  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
+rate_packet_bound       31,894   0       packet path at 121.6% of line rate, wait at
+                                         most 2,331 ns against 3,940 ns
+rate_packet64           48,444   1       packet path at 49.5% of line rate (0.153 frames
+                                         a cycle), wait at most 1,852 ns against 2,436 ns
+rate_reclaim            6,016    24      3.19 cells a cycle offered, 0.999 returned a
+                                         cycle after the burst, 9 to 13 ``DROP_NOBUF`` a
+                                         port with at most 2,641 cells in use
+p12_c4k_line_mix        292,814  0       every uplink at most 665 ns behind
+p12_c4k_errors          8,705    0
+p12_c4k_backpressure    15,617   0
+p12_c32k_line_mix       292,475  0       every uplink at most 667 ns behind
+p12_c32k_errors         13,826   0
+p12_c32k_backpressure   45,461   0
+p16_line_mix            236,732  0       every uplink at most 660 ns behind
+p16_errors              13,962   4       three ``DROP_NOBUF`` at 30% load, two of them
+                                         of lossless frames
+p16_backpressure        63,357   0
+p4_c32k_line_mix        97,571   0       every uplink at most 659 ns behind
+p4_c32k_errors          4,792    0
+p4_c32k_backpressure    16,199   0
+======================  =======  ======  ==============================================
+
+``tready`` was high in every cycle of every run, and every port accepted 100%
+of line rate. The short frames show that an uplink and the packet path take
+one frame at most every five and six and a half cycles, while a port delivers
+a 64-byte frame every 3.2 cycles. Errored frames at line rate are returned at
+one cell a cycle, and cells of good frames are refused with ``DROP_NOBUF``
+meanwhile. The specification does not say what "in time" means for
+``DROP_NOBUF``. We count these discards as failures, because ``FREE_CELLS``
+showed more than 90% of the buffer free.
