@@ -110,9 +110,19 @@ module htm_drain_sva (
       ) && $stable(
           drn_qm_disp_seq[o*SEQ_W+:SEQ_W]
       )));
-      a_disp_row :
-      assert property (@(posedge clk) disable iff (!rst_n) drn_qm_disp_valid[o] |->
-          (drn_qm_disp_voq[o*VOQ_W+CLASS_W+:ROW_W] == drn_qm_view_row[o*ROW_W+:ROW_W]));
+      if (o < PKT_OUTPUT) begin : g_upl_row
+        a_disp_row :
+        assert property (@(posedge clk) disable iff (!rst_n) drn_qm_disp_valid[o] |->
+            (drn_qm_disp_voq[o*VOQ_W+CLASS_W+:ROW_W] == drn_qm_view_row[o*ROW_W+:ROW_W]));
+      end else begin : g_pkt_row
+        // the packet path names the next row while a dispatch waits, so the row is checked when it is raised
+        a_disp_row :
+        assert property (@(posedge clk) disable iff (!rst_n) (drn_qm_disp_valid[o] && !$past(
+            drn_qm_disp_valid[o] && !qm_drn_disp_ready[o]
+        )) |-> (drn_qm_disp_voq[o*VOQ_W+CLASS_W+:ROW_W] == $past(
+            drn_qm_view_row[o*ROW_W+:ROW_W]
+        )));
+      end
       a_disp_bound :
       assert property (@(posedge clk) disable iff (!rst_n) outstanding[o] <= DISP_MAX);
       // the read side starts only dispatched frames

@@ -67,7 +67,14 @@ module htm_drain (
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
   localparam REL_W = 34;
+  // The handback starts this much earlier to cover the path from the timebase to the start permission.
+  localparam HB_LEAD_NS = 32;
   localparam NUM_ENTRIES = 1 << SEQ_W;
+  localparam TPB_W = 24;
+  localparam OVH_W = 8;
+  localparam NUM_MULTIPLES = 16;
+  localparam MULT_W = 28;  // a 4-bit digit times the time per byte
+  localparam STEP_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -127,6 +134,7 @@ module htm_drain (
   reg [P-1:0] drn_ready_q;
   reg [P-1:0] drn_down_q;
   reg signed [REL_W-1:0] hb_target_q;
+  reg [16:0] hb_lead_q;
   reg hb_active_q;
 
   // PATH AND FENCES
@@ -149,6 +157,14 @@ module htm_drain (
   wire [NUM_ENTRIES-1:0] pkt_entry_valid;
   wire [NUM_ENTRIES*VOQ_W-1:0] pkt_entry_voq;
   wire [NUM_ENTRIES-1:0] pkt_entry_unstarted;
+
+  // WIRE TIME TABLE
+  reg [TPB_W+OVH_W-1:0] wt_cfg_q;
+  reg [STEP_W-1:0] wt_step_q;  // multiple being built, zero once the table is complete
+  reg [MULT_W-1:0] wt_acc_q;
+  reg wt_flush_q;
+  reg [MULT_W-1:0] wt_multiple_q[1:NUM_MULTIPLES-1];
+  wire [NUM_MULTIPLES*MULT_W-1:0] wt_table;
 
   integer w;
 
@@ -173,19 +189,59 @@ module htm_drain (
       drn_ready_q <= {P{1'b0}};
       drn_down_q <= {P{1'b0}};
       hb_target_q <= {REL_W{1'b0}};
+      hb_lead_q <= 17'd0;
       hb_active_q <= 1'b0;
     end else begin
       drn_tb_q <= timebase_ns;
       drn_ready_q <= circuit_ready;
       drn_down_q <= circuit_down;
-      hb_target_q <= sched_drn_next_start[REL_W-1:0] - {{(REL_W - 16) {1'b0}}, csr_handback_ns};
+      hb_lead_q <= {1'b0, csr_handback_ns} + HB_LEAD_NS[16:0];
+      hb_target_q <= sched_drn_next_start[REL_W-1:0] - {{(REL_W - 17) {1'b0}}, hb_lead_q};
       hb_active_q <= !hb_before[REL_W-1] && (|sched_drn_next_valid);
     end
   end
 
 
-  // UPLINKS
+  // WIRE TIME TABLE
+  // The wire time multiplies look up the multiples of TIME_PER_BYTE, which are rebuilt one per cycle after a
+  // change. Every wire time cache is flushed until the table is complete.
+  wire wt_change = (wt_cfg_q != {csr_tpb, csr_overhead});
+  wire [MULT_W-1:0] wt_acc_next = wt_acc_q + {{(MULT_W - TPB_W) {1'b0}}, wt_cfg_q[OVH_W+:TPB_W]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_cfg_q   <= {(TPB_W + OVH_W) {1'b0}};
+      wt_step_q  <= {{(STEP_W - 1) {1'b0}}, 1'b1};
+      wt_acc_q   <= {MULT_W{1'b0}};
+      wt_flush_q <= 1'b1;
+    end else begin
+      wt_cfg_q   <= {csr_tpb, csr_overhead};
+      wt_flush_q <= wt_change || (wt_step_q != {STEP_W{1'b0}});
+      if (wt_change) begin
+        wt_step_q <= {{(STEP_W - 1) {1'b0}}, 1'b1};
+        wt_acc_q  <= {MULT_W{1'b0}};
+      end else if (wt_step_q != {STEP_W{1'b0}}) begin
+        wt_step_q <= wt_step_q + 1'b1;
+        wt_acc_q  <= wt_acc_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!wt_change && (wt_step_q != {STEP_W{1'b0}})) begin
+      wt_multiple_q[wt_step_q] <= wt_acc_next;
+    end
+  end
+
   genvar g;
+  assign wt_table[MULT_W-1:0] = {MULT_W{1'b0}};
+  generate
+    for (g = 1; g < NUM_MULTIPLES; g = g + 1) begin : g_multiple
+      assign wt_table[g*MULT_W+:MULT_W] = wt_multiple_q[g];
+    end
+  endgenerate
+
+  // UPLINKS
   generate
     for (g = 0; g < P; g = g + 1) begin : g_uplink
       htm_drain_uplink #(
@@ -210,8 +266,9 @@ module htm_drain (
           .upl_next_deadline    (sched_drn_next_deadline[REL_W-1:0]),
           .upl_ready            (drn_ready_q[g]),
           .upl_down             (drn_down_q[g]),
-          .csr_tpb              (csr_tpb),
-          .csr_overhead         (csr_overhead),
+          .upl_wire_table       (wt_table),
+          .upl_wire_overhead    (wt_cfg_q[OVH_W-1:0]),
+          .upl_wire_flush       (wt_flush_q),
           .csr_prio             (csr_prio),
           .csr_quantum          (csr_quantum),
           .upl_blocked          (upl_blocked_q[g*NUM_CLASSES+:NUM_CLASSES]),
@@ -248,9 +305,6 @@ module htm_drain (
   // The packet path has no deadline and is stopped only by a handback, so it never truncates.
   /* verilator lint_off UNUSEDSIGNAL */
   wire pkt_stall_unused = rd_drn_stall[PKT_OUTPUT];
-  wire [NUM_CLASSES-1:0] pkt_next_valid_unused = qm_drn_view_next_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES];
-  wire [NUM_CLASSES*LEN_W-1:0] pkt_next_len_unused =
-      qm_drn_view_next_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
   htm_drain_pkt #(
@@ -267,6 +321,8 @@ module htm_drain (
       .pkt_view_row       (drn_qm_view_row[PKT_OUTPUT*ROW_W+:ROW_W]),
       .pkt_view_head_valid(qm_drn_view_head_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_head_len  (qm_drn_view_head_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
+      .pkt_view_next_valid(qm_drn_view_next_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
+      .pkt_view_next_len  (qm_drn_view_next_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
       .pkt_disp_valid     (drn_qm_disp_valid[PKT_OUTPUT]),
       .pkt_disp_voq       (drn_qm_disp_voq[PKT_OUTPUT*VOQ_W+:VOQ_W]),
       .pkt_disp_seq       (drn_qm_disp_seq[PKT_OUTPUT*SEQ_W+:SEQ_W]),
@@ -315,6 +371,8 @@ module htm_drain (
       .upl_held            (upl_held),
       .pkt_probe_active    (pkt_probe_active),
       .pkt_probe_row       (pkt_probe_row),
+      .pkt_disp_pending    (drn_qm_disp_valid[PKT_OUTPUT]),
+      .pkt_disp_row        (drn_qm_disp_voq[PKT_OUTPUT*VOQ_W+CLASS_W+:ROW_W]),
       .pkt_entry_valid     (pkt_entry_valid),
       .pkt_entry_voq       (pkt_entry_voq),
       .pkt_entry_unstarted (pkt_entry_unstarted),

@@ -17,6 +17,8 @@ module htm_drain_fence (
     upl_held,
     pkt_probe_active,
     pkt_probe_row,
+    pkt_disp_pending,
+    pkt_disp_row,
     pkt_entry_valid,
     pkt_entry_voq,
     pkt_entry_unstarted,
@@ -57,6 +59,8 @@ module htm_drain_fence (
   input wire [P*NUM_CLASSES-1:0] upl_held;
   input wire pkt_probe_active;
   input wire [ROW_W-1:0] pkt_probe_row;
+  input wire pkt_disp_pending;  // a packet-path dispatch waits for its transfer
+  input wire [ROW_W-1:0] pkt_disp_row;
   input wire [NUM_ENTRIES-1:0] pkt_entry_valid;
   input wire [NUM_ENTRIES*VOQ_W-1:0] pkt_entry_voq;
   input wire [NUM_ENTRIES-1:0] pkt_entry_unstarted;
@@ -125,7 +129,8 @@ module htm_drain_fence (
 
     // the packet path gives a row back once it holds none of its frames
     for (u = 0; u < P; u = u + 1) begin
-      pkt_holds[u] = pkt_probe_active && (pkt_probe_row == upl_ctx_row[u*ROW_W+:ROW_W]);
+      pkt_holds[u] = (pkt_probe_active && (pkt_probe_row == upl_ctx_row[u*ROW_W+:ROW_W])) ||
+          (pkt_disp_pending && (pkt_disp_row == upl_ctx_row[u*ROW_W+:ROW_W]));
       for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
         if (pkt_entry_valid[e] && (pkt_entry_voq[e*VOQ_W+CLASS_W+:ROW_W] == upl_ctx_row[u*ROW_W+:ROW_W])) begin
           pkt_holds[u] = 1'b1;

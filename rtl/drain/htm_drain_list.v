@@ -75,6 +75,7 @@ module htm_drain_list (
   reg [REL_W-1:0] lst_latest_q[0:NUM_ENTRIES-1];
   reg [NUM_ENTRIES-1:0] lst_valid_q;
   reg [NUM_ENTRIES-1:0] lst_unstarted_q;
+  reg [WIRE_W-1:0] lst_newest_wire_q;
 
   // POINTERS
   reg [SEQ_W-1:0] lst_head_q;  // oldest frame
@@ -124,9 +125,15 @@ module htm_drain_list (
       end
       lst_pend_wire <= lst_pend_wire
           + (lst_push ? {{(REL_W - WIRE_W) {1'b0}}, lst_push_wire} : {REL_W{1'b0}})
-          - (lst_start ? {{(REL_W - WIRE_W) {1'b0}}, lst_wire_q[lst_start_q]} : {REL_W{1'b0}})
-          - (lst_rew_pop ? {{(REL_W - WIRE_W) {1'b0}}, lst_wire_q[lst_newest]} : {REL_W{1'b0}});
+          - (lst_start ? {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire} : {REL_W{1'b0}})
+          - (lst_rew_pop ? {{(REL_W - WIRE_W) {1'b0}}, lst_newest_wire_q} : {REL_W{1'b0}});
     end
+  end
+
+  // The registered wire times stand for the entries at the pointers: a start comes at least three cycles after
+  // the oldest entry changes, and a rewind pops at most every other cycle with no push in between.
+  always @(posedge clk) begin
+    lst_newest_wire_q <= lst_wire_q[lst_newest];
   end
 
   // OLDEST UNSTARTED FRAME

@@ -8,6 +8,8 @@ module htm_drain_pkt (
     pkt_view_row,
     pkt_view_head_valid,
     pkt_view_head_len,
+    pkt_view_next_valid,
+    pkt_view_next_len,
     pkt_disp_valid,
     pkt_disp_voq,
     pkt_disp_seq,
@@ -46,15 +48,18 @@ module htm_drain_pkt (
   localparam DEF_W = 18;
   localparam LCNT_W = SEQ_W + 1;
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
+  localparam [1:0] LOOK_AGE = 2'd2;  // the view shows a row two cycles after it is named
+  localparam NUM_RECENT = 4;
+  localparam AGE_W = 4;
+  // A head is trusted without its fetch seen once its last dequeue is this old. Probes look at most every
+  // three cycles, so four recent dispatches cover the window.
+  localparam [AGE_W-1:0] FETCH_CYCLES = 4'd12;
 
-  localparam ST_W = 3;
-  localparam [ST_W-1:0] ST_SELECT = 3'd0;
-  localparam [ST_W-1:0] ST_VIEW = 3'd1;  // waiting for the view of the probed row
-  localparam [ST_W-1:0] ST_LOOK = 3'd2;
-  localparam [ST_W-1:0] ST_DISP = 3'd3;
-  localparam [ST_W-1:0] ST_CLOSE = 3'd4;
-  localparam [ST_W-1:0] ST_REWIND = 3'd5;
-  localparam [ST_W-1:0] ST_SETTLE = 3'd6;  // restores reach the view
+  localparam ST_W = 2;
+  localparam [ST_W-1:0] ST_SELECT = 2'd0;
+  localparam [ST_W-1:0] ST_CLOSE = 2'd1;
+  localparam [ST_W-1:0] ST_REWIND = 2'd2;
+  localparam [ST_W-1:0] ST_SETTLE = 2'd3;  // restores reach the view
 
   input wire clk;
   input wire rst_n;
@@ -64,8 +69,10 @@ module htm_drain_pkt (
   output reg [ROW_W-1:0] pkt_view_row;
   input wire [NUM_CLASSES-1:0] pkt_view_head_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] pkt_view_head_len;
+  input wire [NUM_CLASSES-1:0] pkt_view_next_valid;
+  input wire [NUM_CLASSES*LEN_W-1:0] pkt_view_next_len;
   output reg pkt_disp_valid;
-  output wire [VOQ_W-1:0] pkt_disp_voq;
+  output reg [VOQ_W-1:0] pkt_disp_voq;
   output wire [SEQ_W-1:0] pkt_disp_seq;
   input wire pkt_disp_ready;
   input wire [DESC_W-1:0] pkt_disp_desc;
@@ -90,7 +97,17 @@ module htm_drain_pkt (
   reg [CLASS_W-1:0] pkt_class_q;
   reg pkt_turn_q;  // the class has had its quantum for this turn
   reg [DEF_W-1:0] pkt_deficit_q[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] pkt_renew_q;  // deficit of the current class plus its quantum
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
+
+  // PROBE IN FLIGHT
+  reg prb_valid_q;
+  reg [1:0] prb_age_q;
+
+  // RECENT DISPATCHES, NEWEST FIRST
+  reg [VOQ_W-1:0] rct_voq_q[0:NUM_RECENT-1];
+  reg [AGE_W-1:0] rct_age_q[0:NUM_RECENT-1];  // cycles since the transfer, zero while it waits
+  reg [NUM_RECENT-1:0] rct_known_q;  // the frame behind it was fetched when it was chosen
 
   // ROW PICK PER CLASS
   reg [NUM_CLASSES-1:0] pkt_any_q;
@@ -100,10 +117,10 @@ module htm_drain_pkt (
   wire [SEQ_W-1:0] lst_tail_seq;
   wire [LCNT_W-1:0] lst_count;
   wire [LCNT_W-1:0] lst_unstarted;
-  wire lst_oldest_valid;
-  wire [SEQ_W-1:0] lst_oldest_seq;
   // No deadline on the packet path, so the wire and latest fields are not used.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire lst_oldest_valid;
+  wire [SEQ_W-1:0] lst_oldest_seq;
   wire lst_in_progress;
   wire [WIRE_W-1:0] lst_oldest_wire;
   wire [REL_W-1:0] lst_oldest_latest;
@@ -112,12 +129,12 @@ module htm_drain_pkt (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire pkt_xfer = pkt_disp_valid && pkt_disp_ready;
-  wire [LEN_W-1:0] pkt_head_len = pkt_view_head_len[pkt_class_q*LEN_W+:LEN_W];
   wire [VOQ_W-1:0] pkt_probe_voq = {pkt_view_row, pkt_class_q};
-  wire pkt_closing = (pkt_state_q == ST_CLOSE) || (pkt_state_q == ST_REWIND) || (pkt_state_q == ST_SETTLE);
+  wire pkt_closing = (pkt_state_q != ST_SELECT);
 
   integer c;
   integer r;
+  integer i;
 
   // ROUND ROBIN OVER ROWS
   // First eligible row at or after the class's pointer, else the lowest.
@@ -153,6 +170,50 @@ module htm_drain_pkt (
     end
   end
 
+  // LOOK
+  // A probe names its row, waits for the view, and decides in the look cycle. A VOQ dispatched in the last two
+  // cycles still shows the dispatched frame as its head, so its next fields stand for the head. A VOQ
+  // dispatched a little earlier is taken again only once the frame behind that dispatch was seen fetched.
+  reg look_recent;
+  reg look_shifted;
+  reg look_known;
+
+  always @(*) begin
+    look_recent  = 1'b0;
+    look_shifted = 1'b0;
+    look_known   = 1'b1;
+    for (i = NUM_RECENT - 1; i >= 0; i = i - 1) begin
+      if ((rct_voq_q[i] == pkt_probe_voq) && (rct_age_q[i] < FETCH_CYCLES)) begin
+        look_recent  = 1'b1;
+        look_shifted = (rct_age_q[i] < 4'd2);
+        look_known   = rct_known_q[i];
+      end
+    end
+  end
+
+  wire look = prb_valid_q && (prb_age_q == LOOK_AGE);
+  wire look_room = ({1'b0, lst_count} + {{LCNT_W{1'b0}}, pkt_disp_valid}) < {1'b0, DISP_LIMIT};
+  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready));
+  wire look_go = look && !look_wait;
+  wire look_head_valid = pkt_view_head_valid[pkt_class_q];
+  wire look_next_valid = pkt_view_next_valid[pkt_class_q];
+  wire [LEN_W-1:0] look_head_len = pkt_view_head_len[pkt_class_q*LEN_W+:LEN_W];
+  wire [LEN_W-1:0] look_next_len = pkt_view_next_len[pkt_class_q*LEN_W+:LEN_W];
+  wire look_valid = look_shifted ? look_next_valid :
+      (look_head_valid && (!look_recent || look_known || look_next_valid));
+  wire [LEN_W-1:0] look_len = look_shifted ? look_next_len : look_head_len;
+  wire look_drop = pkt_hb_close || !pkt_elig[pkt_probe_voq] || !look_valid;
+  wire look_fits = pkt_deficit_q[pkt_class_q] >= {{(DEF_W - LEN_W) {1'b0}}, look_len};
+  // A class alone on the packet path starts its next turn at once, as the round would.
+  wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
+  wire look_renew = !look_fits && look_lone && (pkt_renew_q >= {{(DEF_W - LEN_W) {1'b0}}, look_len});
+  wire look_disp = look_go && !look_drop && (look_fits || look_renew);
+  wire look_short = look_go && !look_drop && !look_fits && !look_renew;
+
+  // the next probe of the class is named in the look cycle, so a probe is decided every three cycles
+  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && !pkt_hb_close && (pkt_state_q == ST_SELECT);
+  wire probe_issue = probe_ready && (look ? (look_go && !look_short) : !prb_valid_q);
+
   // DEFICIT ROUND ROBIN OVER CLASSES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,8 +221,12 @@ module htm_drain_pkt (
       pkt_wait_q <= 2'd0;
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
+      pkt_renew_q <= {DEF_W{1'b0}};
       pkt_view_row <= {ROW_W{1'b0}};
+      prb_valid_q <= 1'b0;
+      prb_age_q <= 2'd0;
       pkt_disp_valid <= 1'b0;
+      pkt_disp_voq <= {VOQ_W{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         pkt_deficit_q[c] <= {DEF_W{1'b0}};
         pkt_rr_row_q[c]  <= {ROW_W{1'b0}};
@@ -170,48 +235,52 @@ module htm_drain_pkt (
       if (pkt_xfer) begin
         pkt_disp_valid <= 1'b0;
       end
+      if (prb_valid_q && (prb_age_q != LOOK_AGE)) begin
+        prb_age_q <= prb_age_q + 1'b1;
+      end
+
+      // look
+      if (look_go) begin
+        prb_valid_q <= 1'b0;
+      end
+      pkt_renew_q <= pkt_deficit_q[pkt_class_q] +
+          {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+      if (look_disp) begin
+        pkt_deficit_q[pkt_class_q] <= (look_fits ? pkt_deficit_q[pkt_class_q] : pkt_renew_q) -
+            {{(DEF_W - LEN_W) {1'b0}}, look_len};
+        pkt_disp_valid <= 1'b1;
+        pkt_disp_voq <= pkt_probe_voq;
+      end
+      if (look_short) begin
+        pkt_turn_q  <= 1'b0;
+        pkt_class_q <= pkt_class_q + 1'b1;
+      end
+
+      // the pointer moves past every row probed, whatever the look finds
+      if (probe_issue) begin
+        pkt_view_row <= pkt_row_pick_q[pkt_class_q];
+        pkt_rr_row_q[pkt_class_q] <= pkt_row_pick_q[pkt_class_q] + 1'b1;
+        prb_valid_q <= 1'b1;
+        prb_age_q <= 2'd0;
+      end
+
       case (pkt_state_q)
         ST_SELECT: begin
-          if (pkt_hb_close) begin
-            pkt_state_q <= ST_CLOSE;
-          end else if (!pkt_any_q[pkt_class_q]) begin
-            pkt_deficit_q[pkt_class_q] <= {DEF_W{1'b0}};
-            pkt_turn_q <= 1'b0;
-            pkt_class_q <= pkt_class_q + 1'b1;
-          end else if (!pkt_turn_q) begin
-            pkt_deficit_q[pkt_class_q] <= pkt_deficit_q[pkt_class_q] +
-                {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
-            pkt_turn_q <= 1'b1;
-          end else if (lst_count < DISP_LIMIT) begin
-            pkt_view_row <= pkt_row_pick_q[pkt_class_q];
-            pkt_wait_q   <= 2'd0;
-            pkt_state_q  <= ST_VIEW;
-          end
-        end
-        ST_VIEW: begin
-          pkt_wait_q <= pkt_wait_q + 1'b1;
-          if (pkt_wait_q == 2'd1) begin
-            pkt_state_q <= ST_LOOK;
-          end
-        end
-        ST_LOOK: begin
-          pkt_rr_row_q[pkt_class_q] <= pkt_view_row + 1'b1;
-          if (pkt_hb_close || !pkt_elig[pkt_probe_voq] || !pkt_view_head_valid[pkt_class_q]) begin
-            pkt_state_q <= ST_SELECT;
-          end else if (pkt_deficit_q[pkt_class_q] >= {{(DEF_W - LEN_W) {1'b0}}, pkt_head_len}) begin
-            pkt_deficit_q[pkt_class_q] <= pkt_deficit_q[pkt_class_q] -
-                {{(DEF_W - LEN_W) {1'b0}}, pkt_head_len};
-            pkt_disp_valid <= 1'b1;
-            pkt_state_q <= ST_DISP;
-          end else begin
-            pkt_turn_q  <= 1'b0;
-            pkt_class_q <= pkt_class_q + 1'b1;
-            pkt_state_q <= ST_SELECT;
-          end
-        end
-        ST_DISP: begin
-          if (pkt_xfer) begin
-            pkt_state_q <= ST_SELECT;
+          if (!prb_valid_q) begin
+            if (pkt_hb_close) begin
+              // a dispatch in flight is accepted before the close
+              if (!pkt_disp_valid) begin
+                pkt_state_q <= ST_CLOSE;
+              end
+            end else if (!pkt_any_q[pkt_class_q]) begin
+              pkt_deficit_q[pkt_class_q] <= {DEF_W{1'b0}};
+              pkt_turn_q <= 1'b0;
+              pkt_class_q <= pkt_class_q + 1'b1;
+            end else if (!pkt_turn_q) begin
+              pkt_deficit_q[pkt_class_q] <= pkt_deficit_q[pkt_class_q] +
+                  {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+              pkt_turn_q <= 1'b1;
+            end
           end
         end
         ST_CLOSE: begin
@@ -236,14 +305,59 @@ module htm_drain_pkt (
     end
   end
 
+  // RECENT DISPATCHES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_RECENT; i = i + 1) begin
+        rct_voq_q[i] <= {VOQ_W{1'b0}};
+        rct_age_q[i] <= FETCH_CYCLES;
+      end
+      rct_known_q <= {NUM_RECENT{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_RECENT; i = i + 1) begin
+        if ((i == 0) && pkt_xfer) begin
+          rct_age_q[i] <= 4'd1;
+        end else if ((rct_age_q[i] != 4'd0) && (rct_age_q[i] != FETCH_CYCLES)) begin
+          rct_age_q[i] <= rct_age_q[i] + 1'b1;
+        end
+      end
+      if (look_disp) begin
+        for (i = 1; i < NUM_RECENT; i = i + 1) begin
+          rct_voq_q[i]   <= rct_voq_q[i-1];
+          rct_known_q[i] <= rct_known_q[i-1];
+          if ((i == 1) && pkt_xfer) begin
+            rct_age_q[i] <= 4'd1;
+          end else if ((rct_age_q[i-1] != 4'd0) && (rct_age_q[i-1] != FETCH_CYCLES)) begin
+            rct_age_q[i] <= rct_age_q[i-1] + 1'b1;
+          end else begin
+            rct_age_q[i] <= rct_age_q[i-1];
+          end
+        end
+        rct_voq_q[0]   <= pkt_probe_voq;
+        rct_age_q[0]   <= 4'd0;
+        rct_known_q[0] <= !look_shifted && look_next_valid;
+      end
+      // restores leave every head fetched
+      if (pkt_state_q == ST_SETTLE) begin
+        for (i = 0; i < NUM_RECENT; i = i + 1) begin
+          rct_age_q[i] <= FETCH_CYCLES;
+        end
+      end
+    end
+  end
+
   // START PERMISSION
+  // Without a deadline the permission can follow the start pointer itself, one start every other cycle.
+  wire [ SEQ_W-1:0] lst_start_seq = lst_tail_seq - lst_unstarted[SEQ_W-1:0];
+  wire [LCNT_W-1:0] start_left = lst_unstarted - {{(LCNT_W - 1) {1'b0}}, pkt_start};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pkt_start_ok <= 1'b0;
       pkt_start_ok_seq <= {SEQ_W{1'b0}};
     end else begin
-      pkt_start_ok <= !pkt_closing && !((pkt_state_q == ST_SELECT) && pkt_hb_close) && lst_oldest_valid;
-      pkt_start_ok_seq <= lst_oldest_seq;
+      pkt_start_ok <= !pkt_closing && !pkt_hb_close && (start_left != {LCNT_W{1'b0}});
+      pkt_start_ok_seq <= lst_start_seq + {{(SEQ_W - 1) {1'b0}}, pkt_start};
     end
   end
 
@@ -257,7 +371,7 @@ module htm_drain_pkt (
       .clk                (clk),
       .rst_n              (rst_n),
       .lst_push           (pkt_xfer),
-      .lst_push_voq       (pkt_probe_voq),
+      .lst_push_voq       (pkt_disp_voq),
       .lst_push_desc      (pkt_disp_desc),
       .lst_push_wire      ({WIRE_W{1'b0}}),
       .lst_push_latest    ({REL_W{1'b0}}),
@@ -282,11 +396,10 @@ module htm_drain_pkt (
   );
 
   // OUTPUTS
-  assign pkt_disp_voq = pkt_probe_voq;
   assign pkt_disp_seq = lst_tail_seq;
   assign pkt_close_req = (pkt_state_q == ST_CLOSE);
   assign pkt_rew_valid = (pkt_state_q == ST_REWIND) && (lst_unstarted != {LCNT_W{1'b0}});
-  assign pkt_probe_active = (pkt_state_q == ST_VIEW) || (pkt_state_q == ST_LOOK) || (pkt_state_q == ST_DISP);
+  assign pkt_probe_active = prb_valid_q;
   assign pkt_probe_row = pkt_view_row;
 
 endmodule

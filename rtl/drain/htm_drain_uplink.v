@@ -16,8 +16,9 @@ module htm_drain_uplink (
     upl_next_deadline,
     upl_ready,
     upl_down,
-    csr_tpb,
-    csr_overhead,
+    upl_wire_table,
+    upl_wire_overhead,
+    upl_wire_flush,
     csr_prio,
     csr_quantum,
     upl_blocked,
@@ -60,13 +61,17 @@ module htm_drain_uplink (
 
   localparam REL_W = 34;  // times modulo 2^34 ns, twice the longest slot
   localparam WIRE_W = 24;
-  localparam TPB_W = 24;
+  localparam NUM_MULTIPLES = 16;
+  localparam MULT_W = 28;
   localparam DEF_W = 18;  // deficit in bytes, below quantum plus one frame
   localparam LCNT_W = SEQ_W + 1;
   localparam START_LAG_NS = 8;  // two cycles from the fit check to the first beat, up to 4 ns each
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
   localparam TRUNC_MARGIN_NS = 16;  // a late frame is cut this long before the deadline
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
+  localparam AGE_W = 4;
+  // A head is trusted without its fetch seen once its class's last dequeue is this old.
+  localparam [AGE_W-1:0] FETCH_CYCLES = 4'd12;
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
 
   localparam ST_W = 3;
@@ -93,8 +98,9 @@ module htm_drain_uplink (
   input wire [REL_W-1:0] upl_next_deadline;
   input wire upl_ready;
   input wire upl_down;
-  input wire [TPB_W-1:0] csr_tpb;
-  input wire [7:0] csr_overhead;
+  input wire [NUM_MULTIPLES*MULT_W-1:0] upl_wire_table;
+  input wire [7:0] upl_wire_overhead;
+  input wire upl_wire_flush;
   input wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   input wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   input wire [NUM_CLASSES-1:0] upl_blocked;
@@ -131,6 +137,7 @@ module htm_drain_uplink (
   reg [REL_W-1:0] ctx_deadline_q;
   reg [REL_W-1:0] ctx_start_q;
   reg [REL_W-1:0] ctx_dl_start_q;  // deadline less the start lag
+  reg [REL_W-WIRE_W-1:0] ctx_dl_start_high_q;  // its bits above the wire time, less one
   reg [REL_W-1:0] ctx_dl_disp_q;  // deadline less the start lag and the dispatch bound
   reg [1:0] ctx_view_age_q;
   reg ctx_close_want_q;
@@ -154,19 +161,28 @@ module htm_drain_uplink (
   // ROOM BEFORE THE DEADLINE
   reg signed [REL_W-1:0] room_now_q;  // for a frame dispatched now
   reg signed [REL_W-1:0] room_busy_q;  // for a frame behind those already dispatched
-  reg signed [REL_W-1:0] room_raw_q;
   reg signed [REL_W-1:0] rebase_room_q;
+  reg [REL_W-1:0] dl_less_wire_q;  // deadline less the oldest frame's wire time
+  reg [REL_W-1:0] dl_start_less_wire_q;
+  reg [REL_W-1:0] upl_tb_q2;
   reg rebase_pending_q;
   reg [5:0] stall_acc_q;
 
   // SELECTION
   reg [NUM_CLASSES-1:0] sel_elig_q;
+  reg [NUM_CLASSES-1:0] sel_wait_q;  // would be eligible but for its head fetch, holds lower levels back
   reg [NUM_CLASSES-1:0] sel_def_ok_q;
   reg [NUM_CLASSES-1:0] sel_turn_ok_q;  // the head fits the deficit plus a new quantum
   reg [DEF_W-1:0] sel_turn_left_q[0:NUM_CLASSES-1];  // deficit plus quantum less the head
+  reg [DEF_W-1:0] sel_turn_sum_q[0:NUM_CLASSES-1];  // deficit plus quantum
+  reg [DEF_W-1:0] sel_def_left_q[0:NUM_CLASSES-1];  // deficit less the head
+  reg [NUM_CLASSES*NUM_CLASSES-1:0] sel_above_q;  // bit c*8+d: class d has a higher PRIO than class c
   reg [NUM_CLASSES-1:0] sel_empty_q;
+  reg [NUM_CLASSES-1:0] sel_behind_known_q;  // the frame behind the candidate was fetched
+  reg [NUM_CLASSES-1:0] fetch_wait_q;  // the head may still be in its descriptor fetch
+  reg [AGE_W-1:0] fetch_age_q[0:NUM_CLASSES-1];
+  reg disp_behind_known_q;
   reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
-  reg [LEN_W-1:0] sel_len_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
   reg [CLASS_W-1:0] sel_rr_q;
   reg sel_cool_q;
@@ -175,8 +191,13 @@ module htm_drain_uplink (
   // DISPATCH
   reg [CLASS_W-1:0] disp_class_q;
   reg [WIRE_W-1:0] disp_wire_q;
+  reg signed [REL_W-1:0] xfer_room_now_q;  // rooms after the dispatch, chosen in the next cycle
+  reg signed [REL_W-1:0] xfer_room_busy_q;
+  reg xfer_now_first_q;
+  reg signed [REL_W-1:0] room_init_q;  // projection start of the context
+  reg room_fresh_q;  // first cycle with the view, the projection is taken from room_init_q
   reg xfer_q1;
-  reg [CLASS_W-1:0] xfer_class_q1;
+  reg [NUM_CLASSES-1:0] xfer_onehot_q1;  // class of that dispatch
 
   // LIST
   wire [SEQ_W-1:0] lst_tail_seq;
@@ -350,20 +371,40 @@ module htm_drain_uplink (
   // ROOM
   always @(posedge clk) begin
     ctx_dl_start_q <= ctx_deadline_q - START_LAG_NS;
+    ctx_dl_start_high_q <= ctx_dl_start_q[REL_W-1:WIRE_W] - 1'b1;
     ctx_dl_trunc_q <= ctx_deadline_q - TRUNC_MARGIN_NS;
     ctx_dl_disp_q <= ctx_deadline_q - (START_LAG_NS + DISPATCH_NS);
     room_now_q <= ctx_dl_disp_q - upl_tb_q;
-    room_raw_q <= ctx_dl_start_q - upl_tb_q;
+    upl_tb_q2 <= upl_tb_q;
+    // The oldest frame is known cycles before its start, so its wire time is taken off ahead.
+    dl_less_wire_q <= ctx_deadline_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+    dl_start_less_wire_q <= ctx_dl_start_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
   end
 
-  wire signed [REL_W-1:0] room_disp_wire = {{(REL_W - WIRE_W) {1'b0}}, disp_wire_q};
-  wire signed [REL_W-1:0] room_now_after = room_now_q - room_disp_wire;
-  wire signed [REL_W-1:0] room_busy_after = room_busy_q - room_disp_wire;
+  // The wire time only reaches the low bits, and a borrow selects the decremented high bits.
+  wire [WIRE_W:0] now_low_after = {1'b0, room_now_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
+  wire [WIRE_W:0] busy_low_after = {1'b0, room_busy_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
+  wire [REL_W-WIRE_W-1:0] now_high = room_now_q[REL_W-1:WIRE_W];
+  wire [REL_W-WIRE_W-1:0] busy_high = room_busy_q[REL_W-1:WIRE_W];
+  wire [REL_W-WIRE_W-1:0] now_high_less = now_high - 1'b1;
+  wire [REL_W-WIRE_W-1:0] busy_high_less = busy_high - 1'b1;
+  wire signed [REL_W-1:0] room_now_after = {
+    now_low_after[WIRE_W] ? now_high_less : now_high, now_low_after[WIRE_W-1:0]
+  };
+  wire signed [REL_W-1:0] room_busy_after = {
+    busy_low_after[WIRE_W] ? busy_high_less : busy_high, busy_low_after[WIRE_W-1:0]
+  };
+
+  // A dispatch moves the projection in the cycle after its transfer, when no other dispatch can be picked, so
+  // the compare and the subtractors each get a cycle. Selection in that cycle reads the chosen room at once.
+  wire signed [REL_W-1:0] room_busy_xfer = xfer_now_first_q ? xfer_room_now_q : xfer_room_busy_q;
+  wire signed [REL_W-1:0] room_busy_eff = room_fresh_q ? room_init_q : (xfer_q1 ? room_busy_xfer : room_busy_q);
   wire [5:0] stall_add = stall_acc_q + (upl_stall ? {3'd0, upl_tb_step} : 6'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_busy_q <= {REL_W{1'b0}};
+      room_fresh_q <= 1'b0;
       rebase_room_q <= {REL_W{1'b0}};
       rebase_pending_q <= 1'b0;
       stall_acc_q <= 6'd0;
@@ -373,7 +414,7 @@ module htm_drain_uplink (
       // projected end of the frame in progress, pushed out by every stall
       if (upl_start) begin
         inprog_q <= 1'b1;
-        inprog_room_q <= room_raw_q + START_LAG_NS - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+        inprog_room_q <= dl_less_wire_q - upl_tb_q2;
       end else begin
         if (upl_retire) begin
           inprog_q <= 1'b0;
@@ -384,15 +425,19 @@ module htm_drain_uplink (
         end
       end
       if (upl_start) begin
-        rebase_room_q <= room_raw_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+        rebase_room_q <= dl_start_less_wire_q - upl_tb_q2;
         rebase_pending_q <= 1'b1;
       end
+      room_fresh_q <= !ctx_view_ok;
       if (!ctx_view_ok) begin
-        // projection starts at the slot start, or now for a late load
-        room_busy_q <= ctx_dl_start_q - ctx_start_q;
         stall_acc_q <= 6'd0;
+      end else if (room_fresh_q) begin
+        room_busy_q <= room_init_q;
+        stall_acc_q <= stall_add;
       end else if (disp_xfer) begin
-        room_busy_q <= (room_now_q < room_busy_q) ? room_now_after : room_busy_after;
+        stall_acc_q <= stall_add;
+      end else if (xfer_q1) begin
+        room_busy_q <= room_busy_xfer;
         stall_acc_q <= stall_add;
       end else if (rebase_pending_q && !upl_start) begin
         room_busy_q <= rebase_room_q - lst_pend_wire;
@@ -403,6 +448,23 @@ module htm_drain_uplink (
         stall_acc_q <= 6'd0;
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_room_now_q  <= {REL_W{1'b0}};
+      xfer_room_busy_q <= {REL_W{1'b0}};
+      xfer_now_first_q <= 1'b0;
+    end else if (disp_xfer) begin
+      xfer_room_now_q  <= room_now_after;
+      xfer_room_busy_q <= room_busy_after;
+      xfer_now_first_q <= (room_now_q < room_busy_q);
+    end
+  end
+
+  // projection starts at the slot start, or now for a late load
+  always @(posedge clk) begin
+    room_init_q <= ctx_dl_start_q - ctx_start_q;
   end
 
   // CANDIDATES
@@ -416,7 +478,7 @@ module htm_drain_uplink (
   genvar g;
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_class
-      wire shifted = xfer_q1 && (xfer_class_q1 == g[CLASS_W-1:0]);
+      wire shifted = xfer_onehot_q1[g];
       assign cand_shifted[g] = shifted;
       assign cand_valid[g] = shifted ? upl_view_next_valid[g] : upl_view_head_valid[g];
       assign cand_len[g*LEN_W+:LEN_W] = shifted ? upl_view_next_len[g*LEN_W+:LEN_W] :
@@ -425,15 +487,44 @@ module htm_drain_uplink (
       htm_drain_wire u_wire (
           .clk            (clk),
           .rst_n          (rst_n),
-          .csr_tpb        (csr_tpb),
-          .csr_overhead   (csr_overhead),
-          .wire_head_valid(cand_valid[g] && ctx_view_ok),
-          .wire_head_len  (cand_len[g*LEN_W+:LEN_W]),
-          .wire_next_valid(upl_view_next_valid[g] && !shifted && ctx_view_ok),
+          .wire_table     (upl_wire_table),
+          .wire_overhead  (upl_wire_overhead),
+          .wire_flush     (upl_wire_flush),
+          .wire_head_valid(upl_view_head_valid[g] && ctx_view_ok),
+          .wire_head_len  (upl_view_head_len[g*LEN_W+:LEN_W]),
+          .wire_next_valid(upl_view_next_valid[g] && ctx_view_ok),
           .wire_next_len  (upl_view_next_len[g*LEN_W+:LEN_W]),
+          .wire_shifted   (shifted),
           .wire_known     (cand_known[g]),
           .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W])
       );
+    end
+  endgenerate
+
+  // HEAD FETCH
+  // A class dequeued while the frame behind its head was not yet fetched has a new head whose descriptor may
+  // still be on its way. It waits until the view shows that frame fetched, or the frame behind it, or until
+  // the fetch must have ended.
+  wire [NUM_CLASSES-1:0] fetch_pending;
+
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_fetch
+      assign fetch_pending[g] = fetch_wait_q[g] && !upl_view_next_valid[g];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fetch_wait_q[g] <= 1'b0;
+          fetch_age_q[g]  <= {AGE_W{1'b0}};
+        end else if (disp_xfer && (disp_class_q == g[CLASS_W-1:0])) begin
+          fetch_wait_q[g] <= !disp_behind_known_q;
+          fetch_age_q[g]  <= {AGE_W{1'b0}};
+        end else if (fetch_wait_q[g]) begin
+          fetch_age_q[g] <= fetch_age_q[g] + 1'b1;
+          if ((ctx_view_ok && upl_view_next_valid[g]) || (fetch_age_q[g] == FETCH_CYCLES)) begin
+            fetch_wait_q[g] <= 1'b0;
+          end
+        end
+      end
     end
   endgenerate
 
@@ -449,20 +540,26 @@ module htm_drain_uplink (
 
   always @(posedge clk or negedge rst_n) begin : sel_elig
     reg signed [REL_W-1:0] wire_rel;
+    reg elig_base;
     if (!rst_n) begin
       sel_elig_q <= {NUM_CLASSES{1'b0}};
+      sel_wait_q <= {NUM_CLASSES{1'b0}};
       sel_def_ok_q <= {NUM_CLASSES{1'b0}};
       sel_turn_ok_q <= {NUM_CLASSES{1'b0}};
       sel_empty_q <= {NUM_CLASSES{1'b0}};
+      sel_behind_known_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         wire_rel = {{(REL_W - WIRE_W) {1'b0}}, cand_wire[c*WIRE_W+:WIRE_W]};
-        sel_elig_q[c] <= ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] &&
-            (wire_rel <= room_now_q) && (wire_rel <= room_busy_q);
+        elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && (wire_rel <= room_now_q) &&
+            (wire_rel <= room_busy_eff);
+        sel_elig_q[c] <= elig_base && !fetch_pending[c];
+        sel_wait_q[c] <= elig_base && fetch_pending[c];
         sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
         sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W+1] >= {{(DEF_W + 1 - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
+        sel_behind_known_q[c] <= !cand_shifted[c] && upl_view_next_valid[c];
       end
     end
   end
@@ -470,30 +567,38 @@ module htm_drain_uplink (
   always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
-      sel_len_q[c] <= cand_len[c*LEN_W+:LEN_W];
       sel_turn_left_q[c] <= sel_deficit_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} -
           {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+      sel_turn_sum_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W];
+      sel_def_left_q[c] <= sel_deficit_q[c] - {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+    end
+  end
+
+  // PRIORITY ORDER
+  // PRIO is static while traffic flows, so its compares are registered and take effect a cycle late.
+  always @(posedge clk or negedge rst_n) begin : prio_order
+    integer d;
+    if (!rst_n) begin
+      sel_above_q <= {NUM_CLASSES * NUM_CLASSES{1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+          sel_above_q[c*NUM_CLASSES+d] <= csr_prio[d*PRIO_W+:PRIO_W] > csr_prio[c*PRIO_W+:PRIO_W];
+        end
+      end
     end
   end
 
   // PICK
   // Strict priority first, then deficit round robin among the classes of the top level.
-  reg [PRIO_W-1:0] pick_top;
   reg [NUM_CLASSES-1:0] pick_level;
-  reg pick_any;
   reg [CLASS_W-1:0] pick_class;
+  wire pick_any = |pick_level;
 
   always @(*) begin
-    pick_top = {PRIO_W{1'b0}};
-    pick_any = 1'b0;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      if (sel_elig_q[c] && (!pick_any || (csr_prio[c*PRIO_W+:PRIO_W] > pick_top))) begin
-        pick_top = csr_prio[c*PRIO_W+:PRIO_W];
-        pick_any = 1'b1;
-      end
-    end
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      pick_level[c] = sel_elig_q[c] && (csr_prio[c*PRIO_W+:PRIO_W] == pick_top);
+      pick_level[c] = sel_elig_q[c] &&
+          (((sel_elig_q | sel_wait_q) & sel_above_q[c*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
     end
     pick_class = {CLASS_W{1'b0}};
     for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
@@ -511,7 +616,10 @@ module htm_drain_uplink (
   wire pick_allowed = (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && !ctx_stuck && ctx_valid_q &&
       sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
       (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
-  wire pick_go = pick_allowed && pick_any;
+  // the class holding the turn keeps it while it waits for its head
+  wire pick_hold = sel_turn_q && sel_wait_q[sel_rr_q] &&
+      (((sel_elig_q | sel_wait_q) & sel_above_q[sel_rr_q*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
+  wire pick_go = pick_allowed && pick_any && !pick_hold;
 
   // A class alone at its level that has run out of deficit starts its next turn at once, as the round would.
   wire pick_single = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
@@ -522,17 +630,18 @@ module htm_drain_uplink (
       upl_disp_valid <= 1'b0;
       disp_class_q <= {CLASS_W{1'b0}};
       disp_wire_q <= {WIRE_W{1'b0}};
+      disp_behind_known_q <= 1'b0;
       sel_rr_q <= {CLASS_W{1'b0}};
       sel_cool_q <= 1'b0;
       sel_turn_q <= 1'b0;
       xfer_q1 <= 1'b0;
-      xfer_class_q1 <= {CLASS_W{1'b0}};
+      xfer_onehot_q1 <= {NUM_CLASSES{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         sel_deficit_q[c] <= {DEF_W{1'b0}};
       end
     end else begin
       xfer_q1 <= disp_xfer;
-      xfer_class_q1 <= disp_class_q;
+      xfer_onehot_q1 <= disp_xfer ? ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << disp_class_q) : {NUM_CLASSES{1'b0}};
       sel_cool_q <= pick_go || disp_xfer;
       if (disp_xfer) begin
         upl_disp_valid <= 1'b0;
@@ -551,16 +660,17 @@ module htm_drain_uplink (
             upl_disp_valid <= 1'b1;
             disp_class_q <= pick_class;
             disp_wire_q <= sel_wire_q[pick_class];
+            disp_behind_known_q <= sel_behind_known_q[pick_class];
             sel_deficit_q[pick_class] <= sel_turn_left_q[pick_class];
           end else begin
-            sel_deficit_q[pick_class] <= turn_sum[pick_class*(DEF_W+1)+:DEF_W];
+            sel_deficit_q[pick_class] <= sel_turn_sum_q[pick_class];
           end
         end else if (sel_def_ok_q[pick_class]) begin
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
           disp_wire_q <= sel_wire_q[pick_class];
-          sel_deficit_q[pick_class] <= sel_deficit_q[pick_class] -
-              {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[pick_class]};
+          disp_behind_known_q <= sel_behind_known_q[pick_class];
+          sel_deficit_q[pick_class] <= sel_def_left_q[pick_class];
         end else begin
           sel_rr_q   <= pick_class + 1'b1;
           sel_turn_q <= 1'b0;
@@ -582,6 +692,14 @@ module htm_drain_uplink (
     end
   end
 
+  // LATEST START
+  // The wire time only reaches the low bits, and a borrow selects the decremented high bits.
+  wire [WIRE_W:0] latest_low = {1'b0, ctx_dl_start_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
+  wire [REL_W-1:0] disp_latest = {
+    latest_low[WIRE_W] ? ctx_dl_start_high_q : ctx_dl_start_q[REL_W-1:WIRE_W],
+    latest_low[WIRE_W-1:0]
+  };
+
   // DISPATCH LIST
   htm_drain_list #(
       .NUM_PORTS(NUM_PORTS),
@@ -595,7 +713,7 @@ module htm_drain_uplink (
       .lst_push_voq       (upl_disp_voq),
       .lst_push_desc      (upl_disp_desc),
       .lst_push_wire      (disp_wire_q),
-      .lst_push_latest    (ctx_dl_start_q - {{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .lst_push_latest    (disp_latest),
       .lst_start          (upl_start),
       .lst_retire         (upl_retire),
       .lst_rew_pop        (upl_rew_pop),

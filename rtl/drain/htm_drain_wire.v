@@ -2,35 +2,40 @@
 module htm_drain_wire (
     clk,
     rst_n,
-    csr_tpb,
-    csr_overhead,
+    wire_table,
+    wire_overhead,
+    wire_flush,
     wire_head_valid,
     wire_head_len,
     wire_next_valid,
     wire_next_len,
+    wire_shifted,
     wire_known,
     wire_ns
 );
 
   localparam LEN_W = 14;
-  localparam TPB_W = 24;
   localparam OVH_W = 8;
   localparam SUM_W = 15;
-  localparam PART_W = 12;  // the time per byte is multiplied in two 12-bit parts
-  localparam PROD_W = SUM_W + TPB_W;
-  localparam TPB_FRAC = 16;
+  localparam DIGIT_W = 4;  // the sum is multiplied one 4-bit digit at a time
+  localparam NUM_MULTIPLES = 1 << DIGIT_W;
+  localparam MULT_W = 28;  // a digit times the time per byte
+  localparam PAIR_W = MULT_W + DIGIT_W;  // two digits
+  localparam HALF_W = PAIR_W - 16;
+  localparam BYTE_W = 8;
   localparam WIRE_W = 24;
   localparam NUM_WAYS = 2;
-  localparam FLUSH_CYCLES = 4;
 
   input wire clk;
   input wire rst_n;
-  input wire [TPB_W-1:0] csr_tpb;
-  input wire [OVH_W-1:0] csr_overhead;
+  input wire [NUM_MULTIPLES*MULT_W-1:0] wire_table;  // k x TIME_PER_BYTE for k = 0 to 15
+  input wire [OVH_W-1:0] wire_overhead;
+  input wire wire_flush;  // the table is being rebuilt
   input wire wire_head_valid;
   input wire [LEN_W-1:0] wire_head_len;
   input wire wire_next_valid;
   input wire [LEN_W-1:0] wire_next_len;
+  input wire wire_shifted;  // the head was dequeued last cycle, the frame behind it stands for the head
   output wire wire_known;  // comb, the head's wire time is in the cache
   output wire [WIRE_W-1:0] wire_ns;
 
@@ -45,49 +50,81 @@ module htm_drain_wire (
   reg [SUM_W-1:0] mul_sum_s1;
   reg mul_valid_s2;
   reg [LEN_W-1:0] mul_len_s2;
-  reg [SUM_W+PART_W-1:0] mul_low_s2;
-  reg [SUM_W+PART_W-1:0] mul_high_s2;
+  reg [MULT_W-1:0] mul_part_s2[0:3];
   reg mul_valid_s3;
   reg [LEN_W-1:0] mul_len_s3;
-  reg [PROD_W-1:0] mul_prod_s3;
+  reg [PAIR_W-1:0] mul_low_s3;  // digits 0 and 1
+  reg [PAIR_W-1:0] mul_high_s3;  // digits 2 and 3, weight 2^8
   reg mul_valid_s4;
   reg [LEN_W-1:0] mul_len_s4;
-  reg [WIRE_W-1:0] mul_wire_s4;
+  reg [HALF_W-1:0] mul_low_s4;
+  reg [PAIR_W-BYTE_W-1:0] mul_high_s4;
+  reg mul_carry_s4;
+  reg mul_sticky_s4;
+  reg mul_valid_s5;
+  reg [LEN_W-1:0] mul_len_s5;
+  reg [WIRE_W-1:0] mul_wire_s5;
 
-  // CONFIGURATION CHANGE
-  reg [TPB_W+OVH_W-1:0] wc_cfg_q;
-  reg [2:0] wc_flush_q;
-
+  // Both lengths are looked up at once and the shift selects afterwards.
   wire wc_hit0 = wc_valid_q[0] && (wc_len_q[0] == wire_head_len);
   wire wc_hit1 = wc_valid_q[1] && (wc_len_q[1] == wire_head_len);
-  wire wc_next_hit = (wc_valid_q[0] && (wc_len_q[0] == wire_next_len)) ||
-      (wc_valid_q[1] && (wc_len_q[1] == wire_next_len));
-  wire wc_cfg_change = (wc_cfg_q != {csr_tpb, csr_overhead});
-  wire wc_flushing = wc_cfg_change || (wc_flush_q != 3'd0);
+  wire wc_next_hit0 = wc_valid_q[0] && (wc_len_q[0] == wire_next_len);
+  wire wc_next_hit1 = wc_valid_q[1] && (wc_len_q[1] == wire_next_len);
+  wire cand_valid = wire_shifted ? wire_next_valid : wire_head_valid;
+  wire cand_hit0 = wire_shifted ? wc_next_hit0 : wc_hit0;
+  wire cand_hit1 = wire_shifted ? wc_next_hit1 : wc_hit1;
+  wire [LEN_W-1:0] cand_len = wire_shifted ? wire_next_len : wire_head_len;
 
   // the head first, then the frame behind it
-  wire mul_want_head = wire_head_valid && !wc_hit0 && !wc_hit1;
-  wire mul_want_next = wire_next_valid && !wc_next_hit;
+  wire mul_want_head = cand_valid && !cand_hit0 && !cand_hit1;
+  wire mul_want_next = wire_next_valid && !wire_shifted && !wc_next_hit0 && !wc_next_hit1;
   wire mul_take = mul_want_head || mul_want_next;
-  wire [LEN_W-1:0] mul_len = mul_want_head ? wire_head_len : wire_next_len;
+  wire [LEN_W-1:0] mul_len = mul_want_head ? cand_len : wire_next_len;
 
   // already cached, or a duplicate in flight
-  wire mul_result_hit = (wc_valid_q[0] && (wc_len_q[0] == mul_len_s4)) ||
-      (wc_valid_q[1] && (wc_len_q[1] == mul_len_s4));
-  wire wc_victim = wc_hit0;  // keep the way that holds the current head
+  wire mul_result_hit = (wc_valid_q[0] && (wc_len_q[0] == mul_len_s5)) ||
+      (wc_valid_q[1] && (wc_len_q[1] == mul_len_s5));
+  wire wc_victim = cand_hit0;  // keep the way that holds the current head
+
+  wire [BYTE_W:0] mul_mid_sum = {1'b0, mul_low_s3[2*BYTE_W-1:BYTE_W]} + {1'b0, mul_high_s3[BYTE_W-1:0]};
+  wire [1:0] mul_round = {1'b0, mul_carry_s4} + {1'b0, mul_sticky_s4};
+
+  wire [MULT_W-1:0] wt_multiple[0:NUM_MULTIPLES-1];
+  wire [4*DIGIT_W-1:0] mul_digits_s1 = {{(4 * DIGIT_W - SUM_W) {1'b0}}, mul_sum_s1};
+
+  genvar k;
+  generate
+    for (k = 0; k < NUM_MULTIPLES; k = k + 1) begin : g_multiple
+      assign wt_multiple[k] = wire_table[k*MULT_W+:MULT_W];
+    end
+  endgenerate
+
+  integer d;
 
   // MULTIPLY
-  // ceil((len + overhead) * tpb / 2^16) in four stages.
+  // ceil((len + overhead) * tpb / 2^16) in five stages: sum, table look-up per digit, digit pairs, the bits
+  // below 2^16, and the high part with its carry and round up.
   always @(posedge clk) begin
     mul_len_s1 <= mul_len;
-    mul_sum_s1 <= {1'b0, mul_len} + {{(SUM_W - OVH_W) {1'b0}}, csr_overhead};
+    mul_sum_s1 <= {1'b0, mul_len} + {{(SUM_W - OVH_W) {1'b0}}, wire_overhead};
+
     mul_len_s2 <= mul_len_s1;
-    mul_low_s2 <= mul_sum_s1 * csr_tpb[PART_W-1:0];
-    mul_high_s2 <= mul_sum_s1 * csr_tpb[TPB_W-1:PART_W];
+    for (d = 0; d < 4; d = d + 1) begin
+      mul_part_s2[d] <= wt_multiple[mul_digits_s1[d*DIGIT_W+:DIGIT_W]];
+    end
+
     mul_len_s3 <= mul_len_s2;
-    mul_prod_s3 <= {{(PROD_W - SUM_W - PART_W) {1'b0}}, mul_low_s2} + {mul_high_s2, {PART_W{1'b0}}};
+    mul_low_s3 <= {{DIGIT_W{1'b0}}, mul_part_s2[0]} + {mul_part_s2[1], {DIGIT_W{1'b0}}};
+    mul_high_s3 <= {{DIGIT_W{1'b0}}, mul_part_s2[2]} + {mul_part_s2[3], {DIGIT_W{1'b0}}};
+
     mul_len_s4 <= mul_len_s3;
-    mul_wire_s4 <= mul_prod_s3[PROD_W-1:TPB_FRAC] + {{(WIRE_W - 1) {1'b0}}, |mul_prod_s3[TPB_FRAC-1:0]};
+    mul_low_s4 <= mul_low_s3[PAIR_W-1:2*BYTE_W];
+    mul_high_s4 <= mul_high_s3[PAIR_W-1:BYTE_W];
+    mul_carry_s4 <= mul_mid_sum[BYTE_W];
+    mul_sticky_s4 <= (|mul_low_s3[BYTE_W-1:0]) || (|mul_mid_sum[BYTE_W-1:0]);
+
+    mul_len_s5 <= mul_len_s4;
+    mul_wire_s5 <= {{(WIRE_W - HALF_W) {1'b0}}, mul_low_s4} + mul_high_s4 + {{(WIRE_W - 2) {1'b0}}, mul_round};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,38 +133,31 @@ module htm_drain_wire (
       mul_valid_s2 <= 1'b0;
       mul_valid_s3 <= 1'b0;
       mul_valid_s4 <= 1'b0;
-      wc_valid_q <= {NUM_WAYS{1'b0}};
-      wc_cfg_q <= {(TPB_W + OVH_W) {1'b0}};
-      wc_flush_q <= 3'd0;
+      mul_valid_s5 <= 1'b0;
+      wc_valid_q   <= {NUM_WAYS{1'b0}};
     end else begin
-      mul_valid_s1 <= mul_take && !wc_flushing;
-      mul_valid_s2 <= mul_valid_s1 && !wc_flushing;
-      mul_valid_s3 <= mul_valid_s2 && !wc_flushing;
-      mul_valid_s4 <= mul_valid_s3 && !wc_flushing;
-      wc_cfg_q <= {csr_tpb, csr_overhead};
-      if (wc_cfg_change) begin
-        wc_flush_q <= FLUSH_CYCLES[2:0];
+      mul_valid_s1 <= mul_take && !wire_flush;
+      mul_valid_s2 <= mul_valid_s1 && !wire_flush;
+      mul_valid_s3 <= mul_valid_s2 && !wire_flush;
+      mul_valid_s4 <= mul_valid_s3 && !wire_flush;
+      mul_valid_s5 <= mul_valid_s4 && !wire_flush;
+      if (wire_flush) begin
         wc_valid_q <= {NUM_WAYS{1'b0}};
-      end else begin
-        if (wc_flush_q != 3'd0) begin
-          wc_flush_q <= wc_flush_q - 1'b1;
-        end
-        if (mul_valid_s4 && !mul_result_hit) begin
-          wc_valid_q[wc_victim] <= 1'b1;
-        end
+      end else if (mul_valid_s5 && !mul_result_hit) begin
+        wc_valid_q[wc_victim] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (mul_valid_s4 && !mul_result_hit) begin
-      wc_len_q[wc_victim]  <= mul_len_s4;
-      wc_wire_q[wc_victim] <= mul_wire_s4;
+    if (mul_valid_s5 && !mul_result_hit) begin
+      wc_len_q[wc_victim]  <= mul_len_s5;
+      wc_wire_q[wc_victim] <= mul_wire_s5;
     end
   end
 
   // LOOKUP
-  assign wire_known = wire_head_valid && (wc_hit0 || wc_hit1) && !wc_flushing;
-  assign wire_ns = wc_hit1 ? wc_wire_q[1] : wc_wire_q[0];
+  assign wire_known = cand_valid && (cand_hit0 || cand_hit1) && !wire_flush;
+  assign wire_ns = cand_hit1 ? wc_wire_q[1] : wc_wire_q[0];
 
 endmodule

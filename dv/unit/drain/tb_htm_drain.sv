@@ -211,6 +211,7 @@ module tb;
   int ack_delay_max;
   bit lazy_sink;
   bit check_safety;
+  bit qm_fast;  // dispatches accepted at once and no bank waits
 
   // FRAMES
   int f_len[MAXF];
@@ -238,6 +239,8 @@ module tb;
   int rewinds_seen[O];
   bit restored_prev[O];  // a restore of the output transferred last cycle
   int starved_seen;
+  longint disp_count[O];
+  longint start_count[O];
   int trunc_count;
   int dup_seen[P];
   int commits_seen;
@@ -315,6 +318,17 @@ module tb;
   bit commit_slot_backlog;
   int commit_slots;
 
+  // HANDBACK MODEL
+  localparam HB_LIVE_NS = 300;  // a backlogged packet-path row starts a frame at least this often
+  bit hb_check;
+  int hb_row;
+  bit hb_serving;  // an uplink serves the row in the current slot
+  bit hb_next;  // ... and in the next
+  longint hb_from;  // start of the handback before the next slot
+  longint hb_last_pkt;  // first beat of the row's last packet-path frame
+  bit hb_upl_sent;
+  int hb_count;
+
   // HELPERS
   function automatic longint tb_at(longint c);
     return (c * 25) / 12;
@@ -356,6 +370,14 @@ module tb;
       if (slot_dup[u]) slot_valid[u] = 1'b0;
     end
   endtask
+
+  function automatic bit slot_serves(int s, int row);
+    for (int u = 0; u < P; u++) begin
+      if (tab_valid[s][u] && tab_dest[s][u] < NUM_DESTS && remap[tab_dest[s][u]] == row)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic int next_index(int s);
     return (s + 1 >= tab_num) ? 0 : s + 1;
@@ -630,6 +652,27 @@ module tb;
           end
         end
       end
+      // handback: the slot that ends must have sent the row on its uplink, and the packet path must have
+      // served the row up to the start of the handback before a slot that serves it
+      if (hb_check) begin
+        if (hb_serving && !hb_upl_sent)
+          fail($sformatf("no frame of row %0d sent on its uplink in its slot", hb_row));
+        hb_serving = ref_running && slot_serves(ref_slot, hb_row);
+        if (hb_serving) begin
+          hb_count++;
+          if (hb_last_pkt < ref_start - longint'(csr_handback_ns) - HB_LIVE_NS)
+            fail($sformatf(
+                 "row %0d: last packet-path start at %0d, handback from %0d",
+                 hb_row,
+                 hb_last_pkt,
+                 ref_start - longint'(csr_handback_ns)
+                 ));
+          hb_last_pkt = -1;
+        end
+        hb_next = ref_running && slot_serves(next_index(ref_slot), hb_row);
+        hb_from = ref_end - longint'(csr_handback_ns);
+        hb_upl_sent = 1'b0;
+      end
       for (int u = 0; u < P; u++) begin
         slot_busy[u] = 0;
         slot_last_end[u] = 0;
@@ -843,6 +886,22 @@ module tb;
                 max_drain_start = int'(cycle - ready_cycle[o]);
             end
           end
+          if (hb_check && v / NUM_CLASSES == hb_row) begin
+            if (o == PKT_OUTPUT) begin
+              if (hb_serving || (hb_next && tbx_beat >= hb_from))
+                fail($sformatf(
+                     "packet path starts frame %0d of row %0d at %0d, handback from %0d",
+                     id,
+                     hb_row,
+                     tbx_beat,
+                     hb_next ? hb_from : ref_start
+                     ));
+              hb_last_pkt = tbx_beat;
+            end else begin
+              hb_upl_sent = 1'b1;
+            end
+          end
+          start_count[o]++;
           if (id <= last_started[v])
             fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id, last_started[v]));
           last_started[v] = id;
@@ -882,7 +941,7 @@ module tb;
           // the new head was the known next, the frame behind it comes from the frame-link RAM
           begin
             int bank_wait;
-            bank_wait = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 6) : 0;
+            bank_wait = (!qm_fast && $urandom_range(0, 9) == 0) ? $urandom_range(1, 6) : 0;
             head_known[v] = (next_known[v] > cycle) ? next_known[v] : cycle;
             next_known[v] = head_known[v] + bank_wait + $urandom_range(2, 4);
             fetch_hold[o] = cycle + bank_wait;
@@ -927,7 +986,8 @@ module tb;
           stamp[v] = int'((tbx >> STAMP_SHIFT) & ((1 << STAMP_W) - 1));
         end
         disp_wait[o] = 0;
-        disp_need[o] = $urandom_range(0, 2);
+        disp_need[o] = qm_fast ? 0 : $urandom_range(0, 2);
+        disp_count[o]++;
       end else if (drn_qm_disp_valid[o]) begin
         disp_wait[o]++;
       end
@@ -1077,6 +1137,8 @@ module tb;
       restored_prev[o] = 1'b0;
       restores_by_out[o] = 0;
       rewinds_seen[o] = 0;
+      disp_count[o] = 0;
+      start_count[o] = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         starts_by_class[o][c] = 0;
         bytes_by_class[o][c]  = 0;
@@ -1148,6 +1210,15 @@ module tb;
     ready_delay_max = 6;
     ack_delay_max = 4;
     lazy_sink = 1'b0;
+    qm_fast = 1'b0;
+    hb_check = 1'b0;
+    hb_row = 0;
+    hb_serving = 1'b0;
+    hb_next = 1'b0;
+    hb_from = 0;
+    hb_last_pkt = -1;
+    hb_upl_sent = 1'b0;
+    hb_count = 0;
     util_check = 1'b0;
     expect_progress = 1'b1;
     progress_slots = 0;
@@ -1477,6 +1548,90 @@ module tb;
     finish_scenario();
   endtask
 
+  // back-to-back 64-byte frames on the packet path, across rows of one class and from one VOQ
+  task automatic rate_phase(string what, int rows, int frames, bit fast, bit checked);
+    int base;
+    longint d0;
+    longint s0;
+    longint window;
+    real interval;
+    real start_interval;
+    reset_all();
+    qm_fast = fast;
+    csr_starve_ns[3*NS_W+:NS_W] = 500;
+    for (int k = 0; k < frames; k++) begin
+      for (int r = 20; r < 20 + rows; r++) add_frame(r, 3, 64);
+    end
+    for (int k = 0; k < 4000 && starved_seen < rows; k++) run_cycles(1);
+    if (starved_seen < rows)
+      fail($sformatf("%s: %0d of %0d VOQs moved to the packet path", what, starved_seen, rows));
+    run_cycles(200);
+    d0 = disp_count[PKT_OUTPUT];
+    s0 = start_count[PKT_OUTPUT];
+    window = 3000;
+    run_cycles(int'(window));
+    interval = real'(window) / real'((disp_count[PKT_OUTPUT] > d0) ? disp_count[PKT_OUTPUT] - d0 : 1);
+    start_interval = real'(window) / real'((start_count[PKT_OUTPUT] > s0) ? start_count[PKT_OUTPUT] - s0 : 1);
+    $display(
+        "  packet_rate %s: %0d dispatches and %0d starts in %0d cycles, %f and %f cycles apart",
+        what, disp_count[PKT_OUTPUT] - d0, start_count[PKT_OUTPUT] - s0, window, interval,
+        start_interval);
+    if (checked && (disp_count[PKT_OUTPUT] - d0) * 3 < window)
+      fail($sformatf(
+           "%s: packet-path dispatches %f cycles apart, expected at most 3", what, interval));
+    // line rate of 64-byte frames with 20 bytes of overhead at 100 Gb/s is one frame every 6.72 ns
+    if (checked && real'(start_count[PKT_OUTPUT] - s0) < real'(tb_at(window)) / 6.72)
+      fail($sformatf(
+           "%s: packet-path first beats %f cycles apart, below line rate", what, start_interval));
+    base = 0;
+    for (int r = 20; r < 20 + rows; r++) base += voq_q[r*NUM_CLASSES+3].size();
+    if (base == 0) fail($sformatf("%s: the VOQs ran empty inside the window", what));
+  endtask
+
+  task automatic scen_pkt_rate();
+    scen_name   = "packet_rate";
+    scen_errors = 0;
+    msg_count   = 0;
+    rate_phase("eight rows", 8, 300, 1'b1, 1'b1);
+    begin
+      int errors;
+      errors = scen_errors;
+      rate_phase("one VOQ", 1, 1400, 1'b1, 1'b0);
+      scen_errors += errors;
+      errors = scen_errors;
+      rate_phase("eight rows, queue manager with bank waits", 8, 300, 1'b0, 1'b0);
+      scen_errors += errors;
+    end
+    finish_scenario();
+  endtask
+
+  // a row starved onto the packet path in a long slot is handed back to its uplink in the next slot, every
+  // round of the schedule
+  task automatic scen_handback();
+    scen_name = "handback";
+    reset_all();
+    hb_check = 1'b1;
+    hb_row = 12;
+    csr_handback_ns = 16'd2000;
+    csr_starve_ns[4*NS_W+:NS_W] = 1000;
+    for (int k = 0; k < 1400; k++) add_frame(hb_row, 4, 1000);
+    for (int k = 0; k < 40; k++) add_frame(3, 1, 500);
+    make_schedule(2, 10000, 100, 0, 0);
+    sh_dur[1] = 3000;
+    for (int s = 0; s < 2; s++) for (int u = 0; u < P; u++) sh_valid[s][u] = 1'b0;
+    sh_valid[0][0] = 1'b1;
+    sh_dest[0][0] = 3;
+    sh_valid[1][1] = 1'b1;
+    sh_dest[1][1] = hb_row;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(60000);
+    $display("  handback: %0d handbacks of row %0d checked, %0d frames on the packet path",
+             hb_count, hb_row, starts_by_class[PKT_OUTPUT][4]);
+    if (hb_count < 4) fail($sformatf("only %0d handbacks checked", hb_count));
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -1496,6 +1651,8 @@ module tb;
     if (only == "" || only == "commit") scen_commit();
     if (only == "" || only == "dup_row") scen_dup();
     if (only == "" || only == "packet_path") scen_pkt();
+    if (only == "" || only == "packet_rate") scen_pkt_rate();
+    if (only == "" || only == "handback") scen_handback();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
