@@ -34,9 +34,18 @@ module htm_tb_sink #(
   int window;
   longint close_cycle;
   bit holding;  // a beat offered and not yet taken
+  bit slot_running;
+  longint slot_deadline;
   longint offer_cycle;  // first cycle the beat now transferred was offered
 
   initial rng = null;
+
+  // The controller moves to the next slot at a rising edge, so its deadline is read at the
+  // falling edge to keep both simulators in step.
+  always @(negedge clk) begin
+    slot_running  <= tb_htm_top.u_optical.running;
+    slot_deadline <= tb_htm_top.u_optical.deadline;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,9 +107,8 @@ module htm_tb_sink #(
           end
           4: begin
             // nearly stopped around the deadline, so frames in flight run into it
-            if (tb_htm_top.u_optical.running &&
-                longint'(timebase_ns) + StallLeadNs >= tb_htm_top.u_optical.deadline &&
-                longint'(timebase_ns) < tb_htm_top.u_optical.deadline + StallTailNs)
+            if (slot_running && longint'(timebase_ns) + StallLeadNs >= slot_deadline &&
+                longint'(timebase_ns) < slot_deadline + StallTailNs)
               tready <= rng.percent(10);
             else tready <= 1'b1;
           end
