@@ -183,14 +183,14 @@ with everything checked again.
 build                                       tool       result
 ==========================================  =========  ===========================
 8 ports, 64 dests, 32,768 cells, seed 21    simulator  pass, 203,271 checks
-8 ports, 64 dests, 32,768 cells, seed 24    Verilator  pass, 203,000 checks
+8 ports, 64 dests, 32,768 cells, seed 24    Verilator  pass, 203,269 checks
 16 ports, 128 dests, 4,096 cells, seed 22   simulator  pass, 319,669 checks
 5 ports, 16 dests, 8,192 cells, seed 23     simulator  pass, 156,686 checks
 ==========================================  =========  ===========================
 
-The simulator runs are those of the current RTL, with the model's counter
-clear one cycle later and its reset ``HEADROOM`` as the register map gives
-it. The Verilator run is of the RTL before the timing changes.
+These runs are of the current RTL with the bound checker, and the model's
+counter clear is one cycle later and its reset ``HEADROOM`` is that of the
+register map.
 
 Planted faults (no pending refusal, hold register from the wrong counter,
 done winning over a new request, no counter clear, remap lane merge, refusal
