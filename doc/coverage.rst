@@ -9,16 +9,22 @@ from the same runs. The target is 90% of the lines and 90% of the branches of
 Measurement
 -----------
 
-``make coverage`` builds each testbench and parameter set once more with
-``--coverage-line --coverage-user``, using the same Verilator command line as
-the tests, and runs every unit and top-level test on it in parallel. The
-results go to ``build/coverage/``. Only runs that pass count towards the
-figures. A failing run is listed and left out, because its checks did not
-hold. A testbench that cannot be built, or a passing run that writes no
-coverage file, fails the target.
+The Verilator models of ``make test`` are the coverage models. Every model
+is built with ``--coverage-line --coverage-user``, and every Verilator run
+writes its own coverage file next to its status
+(``build/test/run/<run>.vl.dat``). Coverage therefore costs no build of its
+own. ``make coverage`` runs nothing. It reads the runs of the last
+``make test`` (or ``make ci``, which runs it after the tests) and writes its
+results to ``build/coverage/``.
 
-The files of the passing runs are merged with ``verilator_coverage``. The
-script then reads the merged file itself and keeps the points of files
+Only runs that pass count towards the figures. A failing run is listed and
+left out, because its checks did not hold. The step fails, whatever the
+figures, when a run of the test list did not run, when a passing run wrote
+no coverage file, when a coverage file holds a line that is not a coverage
+point, or when ``verilator_coverage`` fails or runs into its wall-clock limit
+(``COVERAGE_TIMEOUT``, 900 s).
+
+The script reads the coverage files itself and keeps the points of files
 under ``rtl/`` only.
 
 * A line is a source line inside the body of a line or branch point. It is
@@ -27,37 +33,53 @@ under ``rtl/`` only.
   of a ``?:`` operator, or one case item. It is counted once per source
   location, over all instances and builds.
 
-The table gives lines and branches per file and in total. Uncovered lines and
-branches are written to ``build/coverage/uncovered.txt``, and annotated
-sources to ``build/coverage/annotated/``.
+The summary gives lines and branches per unit (the folder under ``rtl/``)
+and in total. The same table per file is written to
+``build/coverage/files.txt``, the uncovered lines and branches to
+``build/coverage/uncovered.txt``, and ``verilator_coverage`` writes the
+merged file ``build/coverage/merged.dat`` and annotated sources in
+``build/coverage/annotated/``.
+
+When the target is missed, the step fails unless the known-issues list has a
+bullet that starts with ````coverage````. It then prints the figures with
+"known issue" and passes. Flow errors fail in every case.
 
 Exclusions
 ----------
 
-``dv/coverage_exclusions.txt`` holds one exclusion per line: the file, a line
-or range, and the reason. Only code that cannot be reached by design may be
-excluded. An excluded line drops out of both figures. An exclusion that holds
-no coverage point, or whose code was hit in a run, fails the target, so the
-list cannot go stale or hide reachable code.
+``dv/coverage_exclusions.txt`` holds one exclusion per line: the file, the
+lines and the reason. The lines are a number, a range, or the text of one
+line in double quotes. The text follows the code when other lines of the file
+move, and it must match exactly one line. Only code that cannot be reached by
+design may be excluded. An excluded line drops out of both figures. An
+exclusion that holds no coverage point, or whose code was hit in a run, fails
+the target, so the list cannot go stale or hide reachable code.
 
-====================================  ======  ================================================
-file                                  lines   reason
-====================================  ======  ================================================
-``rtl/drain/htm_drain_pkt.v``         234     default arm of the packet-path state machine,
-                                              state 7 is never encoded
-``rtl/drain/htm_drain_uplink.v``      345     default arm of the uplink state machine, states
-                                              6 and 7 are never encoded
-``rtl/common/asap7/htm_ram_sp.v``     20-98   constant functions that pick the macro shape,
-                                              evaluated during elaboration only
-``rtl/common/asap7/htm_ram_1r1w.v``   21-75   the same in the two-port wrapper
-====================================  ======  ================================================
+======================================  ==================================  ==================================
+file                                    lines                               reason
+======================================  ==================================  ==================================
+``rtl/drain/htm_drain_pkt.v``           ``default: pkt_state_q <=           default arm of the packet-path
+                                        ST_SELECT;``                        state machine, state 7 is never
+                                                                            encoded
+``rtl/drain/htm_drain_uplink.v``        ``default: upl_state_q <=           default arm of the uplink state
+                                        ST_IDLE;``                          machine, states 6 and 7 are never
+                                                                            encoded
+``rtl/common/asap7/htm_ram_sp.v``       18-72                               constant functions of the macro
+                                                                            shape table
+``rtl/common/asap7/htm_ram_1r1w.v``     19-49                               the same in the two-port wrapper
+``rtl/common/asap7/htm_ram_shape.vh``   7-28                                constant functions that pick the
+                                                                            macro shape
+======================================  ==================================  ==================================
+
+Verilator instruments constant functions as run-time code, although they
+only run during elaboration.
 
 Cover points
 ------------
 
 The test plan's cover points are the ``cover property`` statements of the
-bound checker on ``htm_top``. Each one must be present in the merged file and
-hit at least once. The truncated frame must be hit on each uplink.
+bound checker on ``htm_top``. Each one must be present in the coverage files
+and hit at least once. The truncated frame must be hit on each uplink.
 
 Verilator merges the points of a cover property inside a generate loop into
 one point for all indices. The hits of ``c_truncated`` on the separate uplinks
@@ -68,8 +90,11 @@ points of the unit checkers are printed for information only.
 Results
 -------
 
-No complete run has finished yet. The first run was started on a heavily
-loaded machine, where the Verilator build of the top-level testbench with
-coverage had not finished compiling after an hour. The unit models took
-up to 45 minutes. The figures will be entered here from
-``build/coverage/summary.txt`` once a run completes.
+Coverage adds about a third to the CPU time of a model build and about half to
+the run time of a test in Verilator, measured on the top-level model with the
+smoke test. That is far less than the separate coverage builds it replaces.
+
+No full figure has been recorded here yet. A run of ``top.smoke`` alone
+covers 86.1% of the lines and 82.2% of the branches of the top-level RTL.
+The figures will be entered from ``build/coverage/summary.txt`` of the first
+complete CI run.
