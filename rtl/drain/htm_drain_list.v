@@ -41,6 +41,7 @@ module htm_drain_list (
   localparam WIRE_W = 24;  // wire time in ns, up to about 2.4 ms
   localparam REL_W = 34;  // relative times, modulo 2^34 ns
   localparam LCNT_W = SEQ_W + 1;
+  localparam PEND_W = WIRE_W + SEQ_W;  // at most DISP_MAX wire times
 
   input wire clk;
   input wire rst_n;
@@ -60,7 +61,7 @@ module htm_drain_list (
   output reg [SEQ_W-1:0] lst_oldest_seq;
   output reg [WIRE_W-1:0] lst_oldest_wire;
   output reg [REL_W-1:0] lst_oldest_latest;
-  output reg [REL_W-1:0] lst_pend_wire;
+  output wire [REL_W-1:0] lst_pend_wire;
   output reg [NUM_CLASSES-1:0] lst_class_mask;
   output wire [NUM_ENTRIES-1:0] lst_entry_valid;
   output wire [NUM_ENTRIES*VOQ_W-1:0] lst_entry_voq;
@@ -76,6 +77,7 @@ module htm_drain_list (
   reg [NUM_ENTRIES-1:0] lst_valid_q;
   reg [NUM_ENTRIES-1:0] lst_unstarted_q;
   reg [WIRE_W-1:0] lst_newest_wire_q;
+  reg [PEND_W-1:0] lst_pend_count;  // wire time of the unstarted frames
 
   // POINTERS
   reg [SEQ_W-1:0] lst_head_q;  // oldest frame
@@ -104,7 +106,7 @@ module htm_drain_list (
       lst_tail_q <= {SEQ_W{1'b0}};
       lst_valid_q <= {NUM_ENTRIES{1'b0}};
       lst_unstarted_q <= {NUM_ENTRIES{1'b0}};
-      lst_pend_wire <= {REL_W{1'b0}};
+      lst_pend_count <= {PEND_W{1'b0}};
     end else begin
       lst_start_q <= lst_start_next;
       lst_tail_q  <= lst_tail_next;
@@ -123,10 +125,10 @@ module htm_drain_list (
         lst_valid_q[lst_tail_q] <= 1'b1;
         lst_unstarted_q[lst_tail_q] <= 1'b1;
       end
-      lst_pend_wire <= lst_pend_wire
-          + (lst_push ? {{(REL_W - WIRE_W) {1'b0}}, lst_push_wire} : {REL_W{1'b0}})
-          - (lst_start ? {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire} : {REL_W{1'b0}})
-          - (lst_rew_pop ? {{(REL_W - WIRE_W) {1'b0}}, lst_newest_wire_q} : {REL_W{1'b0}});
+      lst_pend_count <= lst_pend_count
+          + (lst_push ? {{(PEND_W - WIRE_W) {1'b0}}, lst_push_wire} : {PEND_W{1'b0}})
+          - (lst_start ? {{(PEND_W - WIRE_W) {1'b0}}, lst_oldest_wire} : {PEND_W{1'b0}})
+          - (lst_rew_pop ? {{(PEND_W - WIRE_W) {1'b0}}, lst_newest_wire_q} : {PEND_W{1'b0}});
     end
   end
 
@@ -172,6 +174,7 @@ module htm_drain_list (
   endgenerate
 
   assign lst_tail_seq = lst_tail_q;
+  assign lst_pend_wire = {{(REL_W - PEND_W) {1'b0}}, lst_pend_count};
   assign lst_count = {1'b0, lst_tail_q - lst_head_q};  // at most DISP_MAX, below the ring size
   assign lst_unstarted = {1'b0, lst_tail_q - lst_start_q};
   assign lst_in_progress = lst_valid_q[lst_head_q] && !lst_unstarted_q[lst_head_q];

@@ -1551,6 +1551,7 @@ module tb;
   // back-to-back 64-byte frames on the packet path, across rows of one class and from one VOQ
   task automatic rate_phase(string what, int rows, int frames, bit fast, bit checked);
     int base;
+    int first;
     longint d0;
     longint s0;
     longint window;
@@ -1558,9 +1559,10 @@ module tb;
     real start_interval;
     reset_all();
     qm_fast = fast;
+    first = NUM_DESTS / 2 - 4;
     csr_starve_ns[3*NS_W+:NS_W] = 500;
     for (int k = 0; k < frames; k++) begin
-      for (int r = 20; r < 20 + rows; r++) add_frame(r, 3, 64);
+      for (int r = first; r < first + rows; r++) add_frame(r, 3, 64);
     end
     for (int k = 0; k < 4000 && starved_seen < rows; k++) run_cycles(1);
     if (starved_seen < rows)
@@ -1584,7 +1586,7 @@ module tb;
       fail($sformatf(
            "%s: packet-path first beats %f cycles apart, below line rate", what, start_interval));
     base = 0;
-    for (int r = 20; r < 20 + rows; r++) base += voq_q[r*NUM_CLASSES+3].size();
+    for (int r = first; r < first + rows; r++) base += voq_q[r*NUM_CLASSES+3].size();
     if (base == 0) fail($sformatf("%s: the VOQs ran empty inside the window", what));
   endtask
 
