@@ -8,7 +8,12 @@ set_clock_uncertainty 60 [get_clocks clk]
 
 # PORT BUDGETS
 # Signals between units may arrive late in the cycle, so a unit port keeps 60% of it.
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk rst_n}} {
+    lappend data_inputs $port
+  }
+}
 set_input_delay -max [expr {0.4 * $clk_period}] -clock clk $data_inputs
 set_input_delay -min 20 -clock clk $data_inputs
 set_output_delay -max [expr {0.4 * $clk_period}] -clock clk [all_outputs]
