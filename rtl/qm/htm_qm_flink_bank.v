@@ -26,6 +26,7 @@ module htm_qm_flink_bank (
   // Ready is a flop, so two cycles of writes may still arrive after a stall decision.
   localparam STALL_LEVEL = WQ_DEPTH - 2 * WR_LANES;
   localparam [WQ_CNT_W-1:0] WQ_STALL_AT = STALL_LEVEL[WQ_CNT_W-1:0];
+  localparam [WQ_CNT_W-1:0] WQ_STALL_POP = WQ_STALL_AT + 1'b1;  // the same level counted before a pop
 
   input wire clk;
   input wire rst_n;
@@ -46,8 +47,6 @@ module htm_qm_flink_bank (
   reg  [ INDEX_W-1:0] wq_index_q [0:WQ_DEPTH-1];
   reg  [  DESC_W-1:0] wq_desc_q  [0:WQ_DEPTH-1];
   reg  [WQ_CNT_W-1:0] wq_count_q;
-  reg                 fwd_hit_q;
-  reg  [  DESC_W-1:0] fwd_desc_q;
   wire [  DESC_W-1:0] ram_rdata;
 
   // READ ARBITER
@@ -75,34 +74,42 @@ module htm_qm_flink_bank (
   end
 
   // FORWARDING
-  // Reads go ahead of queued writes, so the youngest queued write of the address wins.
+  // Reads go ahead of queued writes, so the youngest queued write of the address wins. The
+  // compare runs in the data cycle, off the arbitration path, on the queue as it stands then.
+  // It still holds every write of the grant cycle in the same slot, because no write leaves in
+  // a cycle with a read. The writes pushed in the grant cycle are to tails and restored frames,
+  // whose link entries no fetch in flight reads.
+  reg rd_valid_q;  // a read returns this cycle
+  reg [INDEX_W-1:0] rd_index_q;
   reg fwd_hit;
   reg [DESC_W-1:0] fwd_desc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_any) begin
+      rd_index_q <= rd_sel_index;
+    end
+  end
 
   always @* begin
     fwd_hit  = 1'b0;
     fwd_desc = {DESC_W{1'b0}};
     for (i = 0; i < WQ_DEPTH; i = i + 1) begin
-      if ((i < wq_count_q) && (wq_index_q[i] == rd_sel_index)) begin
+      if ((i < wq_count_q) && (wq_index_q[i] == rd_index_q)) begin
         fwd_hit  = 1'b1;
         fwd_desc = wq_desc_q[i];
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_hit_q <= 1'b0;
-    end else begin
-      fwd_hit_q <= rd_any && fwd_hit;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_any) begin
-      fwd_desc_q <= fwd_desc;
-    end
-  end
+  wire fwd_use = rd_valid_q && fwd_hit;
 
   // RAM PORT
   wire wq_pop = !rd_any && (wq_count_q != {WQ_CNT_W{1'b0}});
@@ -119,24 +126,26 @@ module htm_qm_flink_bank (
       .rdata(ram_rdata)
   );
 
-  assign rd_desc = fwd_hit_q ? fwd_desc_q : ram_rdata;
+  assign rd_desc = fwd_use ? fwd_desc : ram_rdata;
 
   // WRITE QUEUE
-  // Slot 0 is the oldest. Pushes of one cycle land in lane order behind the survivors.
-  reg     [WQ_CNT_W-1:0] wq_base;
-  reg     [WQ_CNT_W-1:0] wq_pos     [0:WR_LANES-1];
-  reg     [WQ_CNT_W-1:0] wq_count_d;
-  integer                s;
-  integer                l;
+  // Slot 0 is the oldest. Pushes of one cycle land in lane order behind the survivors. The pop
+  // follows the read arbitration, so each lane's slot is counted without it and the pop only
+  // picks between the two candidate slots at the end.
+  reg [WQ_CNT_W-1:0] wq_pos[0:WR_LANES-1];  // slot of the lane if nothing pops
+  reg [WQ_CNT_W-1:0] wq_count_push;  // count after the pushes, before the pop
+  integer s;
+  integer l;
 
   always @* begin
-    wq_base    = wq_count_q - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop};
-    wq_count_d = wq_base;
+    wq_count_push = wq_count_q;
     for (l = 0; l < WR_LANES; l = l + 1) begin
-      wq_pos[l]  = wq_count_d;
-      wq_count_d = wq_count_d + {{(WQ_CNT_W - 1) {1'b0}}, push_valid[l]};
+      wq_pos[l]     = wq_count_push;
+      wq_count_push = wq_count_push + {{(WQ_CNT_W - 1) {1'b0}}, push_valid[l]};
     end
   end
+
+  wire [WQ_CNT_W-1:0] wq_count_d = wq_count_push - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,7 +162,8 @@ module htm_qm_flink_bank (
         wq_desc_q[s]  <= wq_desc_q[s+1];
       end
       for (l = 0; l < WR_LANES; l = l + 1) begin
-        if (push_valid[l] && (wq_pos[l] == s[WQ_CNT_W-1:0])) begin
+        if (push_valid[l] && (wq_pop ? (wq_pos[l] == s[WQ_CNT_W-1:0] + 1'b1) :
+                                       (wq_pos[l] == s[WQ_CNT_W-1:0]))) begin
           wq_index_q[s] <= push_index[l*INDEX_W+:INDEX_W];
           wq_desc_q[s]  <= push_desc[l*DESC_W+:DESC_W];
         end
@@ -161,6 +171,6 @@ module htm_qm_flink_bank (
     end
   end
 
-  assign bank_stall = (wq_count_d > WQ_STALL_AT);
+  assign bank_stall = wq_pop ? (wq_count_push > WQ_STALL_POP) : (wq_count_push > WQ_STALL_AT);
 
 endmodule

@@ -291,7 +291,7 @@ module tb;
   // A fetch served from a queued frame-link write
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fwd_cov
     always @(posedge clk) begin
-      if (dut.u_table.u_flink.g_bank[b].u_bank.fwd_hit_q) cov_forward++;
+      if (dut.u_table.u_flink.g_bank[b].u_bank.fwd_use) cov_forward++;
     end
   end
 
