@@ -429,7 +429,15 @@ first clock edge, before ``rst_n`` has acted, and stop a Verilator run unless
 its error limit is raised. The counts above were taken with the limit raised.
 
 The schedule and circuit tests were run in the simulator on the design as
-committed when this group was added, with the testbench of this group.
+committed when this group was added, and in Verilator with the same check
+counts, except 406,550 in ``sched_sinks``. That Verilator run was made before
+the stalling sink read the controller's slot at the falling edge, and was not
+repeated because the model build then ran out of memory. Verilator stops at the first failed check, which is the same one in
+``sched_down_midframe`` and ``sched_jitter``. ``sched_commits`` was not run in
+Verilator. The Verilator model simulates 280 to 470 ns a second on the loaded
+machine, so its 1.2 ms would take about an hour, past the time limit of the
+test flow. The two failing tests and ``sched_handback`` were run again in the
+simulator on a later commit of the drain unit, with the same results.
 
 ===================  =========  ======  ================================================
 test                 checks     failed  failures
@@ -542,42 +550,50 @@ Simulator results, each run with ``make test-one RUN=top.<test>.sim`` as
 test                    passed   failed  figures
 ======================  =======  ======  ==============================================
 rate_line64             643,850  9       ingress 100.00%, every uplink at 64.5% of line
-                                         rate (0.2 frames a cycle) and 40.7 us behind,
-                                         dequeue 1.60 against enqueue 2.48 frames a cycle
-rate_line65             737,579  18      uplinks at 65.3% and 40.5 us behind, 215 frames
-                                         discarded by ``DROP_LOSSY_SOP`` as the backlog grew
-rate_line_mix           291,422  0       uplinks at 99.0 to 100.4%, at most 675 ns behind
-rate_line_errors        87,088   28      140 good frames (38 lossless) lost to
+                                         rate (0.2 frames a cycle) and up to 41.1 us
+                                         behind, dequeue 1.60 against enqueue 2.48
+                                         frames a cycle
+rate_line65             737,327  18      uplinks at 65.3% and up to 40.5 us behind, 227
+                                         frames discarded by ``DROP_LOSSY_SOP`` as the
+                                         backlog grew
+rate_line_mix           291,422  0       uplinks at 99.0 to 100.5%, at most 670 ns behind
+rate_line_errors        90,273   26      134 good frames (37 lossless) lost to
                                          ``DROP_NOBUF`` with the buffer nearly empty
-rate_slot64             388,359  2       72 busy windows, the lowest at 66.2%
+rate_slot64             388,359  2       72 busy windows, the lowest at 65.5%
 rate_bank               511,096  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
-rate_packet_bound       31,894   0       packet path at 121.6% of line rate, wait at
-                                         most 2,331 ns against 3,940 ns
-rate_packet64           48,444   1       packet path at 49.5% of line rate (0.153 frames
-                                         a cycle), wait at most 1,852 ns against 2,436 ns
-rate_reclaim            6,016    24      3.19 cells a cycle offered, 0.999 returned a
-                                         cycle after the burst, 9 to 13 ``DROP_NOBUF`` a
-                                         port with at most 2,641 cells in use
-p12_c4k_line_mix        292,814  0       every uplink at most 665 ns behind
+rate_packet_bound       31,894   0       packet path at 124.7% of line rate, wait at
+                                         most 2,302 ns against 3,940 ns
+rate_packet64           48,339   1       packet path at 88.0% of line rate (0.273 frames
+                                         a cycle), wait at most 1,552 ns against 2,436 ns
+rate_reclaim            6,325    24      3.19 cells a cycle offered, 0.988 returned a
+                                         cycle after the burst, 7 to 12 ``DROP_NOBUF`` a
+                                         port with at most 2,609 cells in use
+p12_c4k_line_mix        292,814  0       every uplink at most 670 ns behind
 p12_c4k_errors          8,705    0
-p12_c4k_backpressure    15,617   0
-p12_c32k_line_mix       292,475  0       every uplink at most 667 ns behind
+p12_c4k_backpressure    15,532   2       uplink beats after ``circuit_down`` that are not
+                                         the marked end (the close rule of the sinks)
+p12_c32k_line_mix       292,475  0       every uplink at most 669 ns behind
 p12_c32k_errors         13,826   0
-p12_c32k_backpressure   45,461   0
-p16_line_mix            236,732  0       every uplink at most 660 ns behind
-p16_errors              13,962   4       three ``DROP_NOBUF`` at 30% load, two of them
-                                         of lossless frames
-p16_backpressure        63,357   0
+p12_c32k_backpressure   45,462   6       as ``p12_c4k_backpressure``
+p16_line_mix            236,732  0       every uplink at most 663 ns behind
+p16_errors              14,311   0
+p16_backpressure        P16BP
 p4_c32k_line_mix        97,571   0       every uplink at most 659 ns behind
 p4_c32k_errors          4,792    0
-p4_c32k_backpressure    16,199   0
+p4_c32k_backpressure    16,202   5       as ``p12_c4k_backpressure``
 ======================  =======  ======  ==============================================
 
 ``tready`` was high in every cycle of every run, and every port accepted 100%
-of line rate. The short frames show that an uplink and the packet path take
-one frame at most every five and six and a half cycles, while a port delivers
-a 64-byte frame every 3.2 cycles. Errored frames at line rate are returned at
-one cell a cycle, and cells of good frames are refused with ``DROP_NOBUF``
-meanwhile. The specification does not say what "in time" means for
-``DROP_NOBUF``. We count these discards as failures, because ``FREE_CELLS``
-showed more than 90% of the buffer free.
+of line rate. The short frames show that an uplink takes one frame at most
+every five cycles and the packet path one every 3.7 cycles, while a port
+delivers a 64-byte frame every 3.2 cycles. Errored frames at line rate are
+returned at about one cell a cycle, and cells of good frames are refused with
+``DROP_NOBUF`` meanwhile. The specification does not say what "in time" means
+for ``DROP_NOBUF``. We count these discards as failures, because
+``FREE_CELLS`` showed more than 90% of the buffer free.
+
+Verilator was run only on an earlier commit of the design and testbench.
+There ``rate_line_mix`` and the three ``p4_c32k`` runs passed with the same
+check counts as the simulator on that commit, and ``rate_line64``,
+``rate_line65``, ``rate_line_errors`` and ``rate_slot64`` stopped at the same
+first failed check. The other runs have not been taken in Verilator.
