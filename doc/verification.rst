@@ -577,7 +577,8 @@ p12_c32k_errors         13,826   0
 p12_c32k_backpressure   45,462   6       as ``p12_c4k_backpressure``
 p16_line_mix            236,732  0       every uplink at most 663 ns behind
 p16_errors              14,311   0
-p16_backpressure        P16BP
+p16_backpressure        -        -       timed out at 900 s on a loaded machine, after
+                                         close-rule failures as above
 p4_c32k_line_mix        97,571   0       every uplink at most 659 ns behind
 p4_c32k_errors          4,792    0
 p4_c32k_backpressure    16,202   5       as ``p12_c4k_backpressure``
