@@ -16,10 +16,11 @@ Structure
 module                contents
 ====================  ============================================================
 htm_drain             timebase and circuit event registers, handback timer,
-                      restore arbiter, one uplink part per uplink
+                      wire time table, restore arbiter, one uplink part per
+                      uplink
 htm_drain_uplink      window state, selection, fit check, start permission,
                       close and rewind of one uplink
-htm_drain_wire        wire time of one class's head frame, multiplier and cache
+htm_drain_wire        wire time of one class's head frame, multiply and cache
 htm_drain_list        dispatch list of one output, indexed by sequence number
 htm_drain_pkt         packet-path selection and its close for handback
 htm_drain_fence       path bits, fences, starvation scan, handback rows
@@ -84,11 +85,20 @@ After a dispatch the part waits one cycle for the eligibility to catch up,
 so an uplink dispatches at most one frame every three cycles. That is line
 rate down to 64-byte frames while the frames behind the heads are known.
 
+A class dequeued while the frame behind its head was not yet fetched may
+have a head whose descriptor is still on its way. Such a class waits until
+the view shows that frame or the one behind it fetched, or for 12 cycles.
+While it waits it holds back the lower levels, and it keeps its turn.
+
 The wire time ``ceil((len + WIRE_OVERHEAD) x TIME_PER_BYTE / 65536)`` is
-computed per class in four stages (sum, two 12-bit partial products, add,
-round up). Each class keeps the results for two lengths, the head and the
-frame behind it, so the wire time is ready when a dispatch shifts the head.
-A change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD`` empties the cache.
+computed per class in five stages: sum, look-up of each 4-bit digit of the
+sum in a table of the 16 multiples of ``TIME_PER_BYTE``, two digit pairs,
+the bits below 2^16, and the high part with its carry and round up. The
+table is kept once in ``htm_drain`` and rebuilt one multiple a cycle after
+a change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD``. Every cache is empty
+until the table is complete, 17 cycles after the change. Each class keeps
+the results for two lengths, the head and the frame behind it, so the wire
+time is ready when a dispatch shifts the head.
 
 Fit check
 ---------
@@ -102,7 +112,10 @@ moved to the reported first beat plus the wire times of the frames still
 unstarted at each ``rd_drn_start``, and pushed out by the length of every
 cycle reported in ``rd_drn_stall``. The check is kept as two rooms, deadline
 less ``now + DISPATCH_NS`` and deadline less ``busy_until``, and a class is
-eligible when its wire time fits both.
+eligible when its wire time fits both. Both rooms less the dispatched wire
+time are registered in the transfer cycle and the smaller one is taken in
+the next, when no pick can happen, so the eligibility of that cycle already
+sees it.
 
 ``DISPATCH_NS`` is 48 ns (23 cycles) and covers dispatch to first beat
 without a sink stall. We count two cycles for ``htm_qm`` to accept, two for
@@ -126,10 +139,29 @@ Packet path
 
 The packet path serves VOQs whose path bit is set. It picks a class by
 deficit round robin with ``WDRR_QUANTUM`` and within the class the next row in
-round-robin order, then reads that row's head through its view and dispatches
-it when it fits the deficit. One frame takes about six cycles, which is below
-line rate for frames under about 120 bytes. Its start permission is high for
-the oldest unstarted frame unless a close is pending, and it never truncates.
+round-robin order. A probe names the row, and two cycles later the view shows
+its heads. The probe then dispatches the head when it fits the deficit, and in
+the same cycle the next probe of the class names its row, so a frame can be
+dispatched every three cycles. The round-robin pointer moves past every row
+probed. A head that does not fit ends the turn of the class, unless the class
+is the only one with frames, which then starts its next turn at once.
+
+The last four dispatches are remembered with their age. A VOQ dispatched in
+the last two cycles is not yet in the view, so its next fields stand for its
+head. A VOQ dispatched less than 12 cycles ago is taken again only if the
+frame behind its earlier head was seen fetched, or the view now shows the
+frame behind its head fetched. A probe waits while the previous dispatch is
+not accepted or the list is full.
+
+The start permission is high for the next unstarted frame unless a close is
+pending, and follows the start pointer in the cycle after a start, so frames
+can start every other cycle. The packet path never truncates.
+
+With 64-byte frames over eight rows the packet path dispatches and starts a
+frame every 3.0 cycles, above the line rate of one every 3.23 cycles. A single
+VOQ is limited by the descriptor fetch of the queue manager, since the frame
+behind a new head is known two to four cycles after the dequeue and seen two
+cycles later. It reaches one frame every 5.2 cycles.
 
 Fences and path changes
 -----------------------
@@ -142,9 +174,12 @@ Fences and path changes
   whose age in 64-ns units exceeds ``STARVE_NS`` / 64 moves to the packet
   path, unless its row is served or about to be served by an uplink or an
   uplink still holds frames of it.
-* From ``HANDBACK_NS`` before a boundary, the rows of the next slot are
-  blocked for the packet path. If it holds unstarted frames of a blocked row
-  it closes without truncation and restores them. A row's path bits return to
+* From ``HANDBACK_NS`` plus 32 ns before a boundary, the rows of the next
+  slot are blocked for the packet path. The 32 ns cover the seven cycles from
+  the timebase to a withdrawn start permission, so no frame of the row starts
+  after ``HANDBACK_NS`` before the boundary. If the packet path holds
+  unstarted frames of a blocked row it closes without truncation and restores
+  them. A row's path bits return to
   the circuit path once an uplink works on that row and the packet path holds
   none of its frames.
 
@@ -203,6 +238,17 @@ utilization      two uplinks on backlogged rows, at least 95% of line rate and a
                  whose queued wire time exceeds the window
 packet_path      starvation of two classes in four rows, packet-path byte ratio
                  2.0 within 10%, then handback of two rows to uplinks
+packet_rate      64-byte frames in eight starved rows of one class, dispatch
+                 accepted at once: over 3,000 cycles a dispatch at least every
+                 3 cycles and first beats at line rate (one per 6.72 ns). One
+                 VOQ alone and the queue manager with bank waits are measured
+                 and printed, not checked
+handback         a row starved onto the packet path in a 10 us slot and served
+                 by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
+                 rounds. No packet-path first beat of the row at or after
+                 ``HANDBACK_NS`` before the boundary or in the serving slot,
+                 a packet-path start of the row within 300 ns before the
+                 handback, and a frame of the row on its uplink in the slot
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and
@@ -215,26 +261,59 @@ Results
 ==================  ==============================  =========  ======================
 simulator           parameters                      seeds      result
 ==================  ==============================  =========  ======================
-the simulator       default (8 ports, 64 rows)      1, 2, 3    11 passed, 0 failed
-the simulator       16 ports, 128 rows              1          11 passed, 0 failed
-the simulator       4 ports, 16 rows                1          11 passed, 0 failed
-Verilator           default                         1          11 passed, 0 failed
+the simulator       default (8 ports, 64 rows)      1, 2       13 passed, 0 failed
+the simulator       4 ports, 16 rows                1          13 passed, 0 failed
 ==================  ==============================  =========  ======================
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
-96.4% with at most 476 ns unused at the tail (one maximum frame is 739 ns),
-the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for quanta
-in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
+96.8% with at most 443 ns unused at the tail (one maximum frame is 739 ns),
+the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for
+quanta in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
+The packet path dispatches and starts a 64-byte frame every 3.00 cycles over
+eight rows, every 3.07 cycles with bank waits, and every 5.21 cycles from a
+single VOQ.
 
 Mutations were used to check that the testbench can fail: a start lead of
 0 ns and of 4 ns, uplink fences removed, duplicate rows not resolved and the
-reselect close removed are each reported by at least one scenario. Clearing
-the deficit whenever the ``next`` fields are low is not reported, it only
-moves the WDRR byte ratio to 3.14, inside the 5% tolerance.
+reselect close removed are each reported by at least one scenario. A handback
+window computed with the wrong sign stops the packet path from serving the
+row at all, and handback reports it. Without the 32 ns lead a packet-path
+frame of the row starts 2 ns after the handback began, which handback also
+reports. Clearing the deficit whenever the ``next`` fields are low is not
+reported, it only moves the WDRR byte ratio to 3.14, inside the 5% tolerance.
+Setting a list entry invalid at its push, so that the fences no longer see
+the frames an output holds, is not reported in seed 1 after these changes.
 
-Not covered here: the handback timing against a maximum frame on the packet
-path, a change of ``TIME_PER_BYTE`` while frames are queued, schedule starts
-with ``EPOCH`` already passed, and ``PRESELECT_NS`` below 32 ns.
+Not covered here: a change of ``TIME_PER_BYTE`` while frames are queued,
+schedule starts with ``EPOCH`` already passed, ``PRESELECT_NS`` below 32 ns,
+and, after these changes, the 16-port build and a Verilator run.
+
+Timing
+------
+
+Synthesis of the unit alone at the slow corner, before placement, with the
+unit constraints:
+
+=====================================  ==========  =====================================
+run                                    worst       worst endpoint
+=====================================  ==========  =====================================
+before these changes                   -36 ps      ``sel_deficit_q`` of an uplink
+after                                  -170 ps     room after a dispatch in an uplink
+=====================================  ==========  =====================================
+
+The unit still misses 480 MHz. The wire time stages now meet it with at
+least 60 ps to spare, and so do the packet path and the fences. The paths
+that miss are 34-bit subtracts of times and rooms in the uplink
+(``xfer_room_now_q``, ``room_busy_q``, ``room_init_q``, ``lst_pend_count``),
+which synthesis builds as ripple adders of about 60 ps a bit, with misses of
+50 to 170 ps that move from run to run. Carry-select halves or rooms
+saturated to fewer bits would be the next step.
+
+The unit constraints do not set the input delays, because synthesis does not
+know ``remove_from_collection``, so paths from input ports are not timed
+there. With the input delays set (a copy of the constraints that builds the
+list of data inputs with a loop), the paths from the view, ``rd_drn_start``
+and ``sched_drn_next_start`` miss by up to about 300 ps.
 
 Boundary notes
 --------------
@@ -242,10 +321,14 @@ Boundary notes
 * ``circuit_down`` is registered before use and ``drn_rd_start_ok`` is a flop,
   so a first beat can still occur in the cycle after a down. The frame is then
   truncated by the close that follows.
-* ``htm_rd`` does not know the deadline. A sink stall in the last cycles of a
-  frame that would end exactly at the deadline can push its last beat a few
-  nanoseconds past it before the close arrives. A per-output "end by" time
-  given to ``htm_rd`` would make the cut exact.
+* ``htm_rd`` does not know the deadline. A stall reported in the last 16 ns
+  before the deadline makes the frame late at once, and the close with
+  truncation follows three cycles after the stall report, so a frame whose
+  last beat falls within those cycles still ends untruncated up to about
+  8 ns past the deadline. A first beat held in the egress register by a sink
+  that is not ready is also not bounded, so its ``t_first`` can lie past the
+  latest start that the permission checked. A per-output latest start and
+  "end by" time given to ``htm_rd`` would make both exact.
 * With ``PRIO`` at its reset values every class has a level of its own, so
   the order of service on an uplink is fixed. A slot can then end with up to
   one maximum frame unused because the next head in line does not fit. In
