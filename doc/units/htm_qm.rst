@@ -9,7 +9,7 @@ parts under the wrapper ``htm_qm``, which only connects them:
   enqueues, dequeues and restores, and serves the views, ``qm_nonempty`` and
   the starvation scan.
 * ``htm_qm_walk`` holds the cell-link RAM, one cell walker per output and the
-  reclaim walker.
+  reclaim walkers.
 
 For each accepted dispatch the table hands the descriptor, VOQ and sequence
 number to the walker on ``tbl_walk_*`` in the transfer cycle.
@@ -29,6 +29,7 @@ next valid      1            a frame stands behind the head
 next ready      1            its descriptor is in ``next``; low while it is being fetched
 next            DESC_W       descriptor of the frame behind the head
 tail            CELL_W       first cell of the last frame
+pretail         CELL_W       first cell of the frame ahead of the tail
 stamp           STAMP_W      service stamp
 ==============  ===========  ==========================================================
 
@@ -39,14 +40,23 @@ except the tail has a valid entry, so the table only ever caches the first two
 frames of a queue.
 
 Enqueue onto a VOQ that is not empty writes the link entry of the old tail
-with the new descriptor and moves the tail. If nothing stood behind the head,
-the descriptor is also written into ``next``. Enqueue into an empty VOQ writes
-the head. A dequeue moves ``next`` into the head. If the new head is not the
-tail, the slot behind it is marked not ready and its link entry is fetched.
+with the new descriptor, moves the old tail into ``pretail`` and the new frame
+into the tail. If nothing stood behind the head, the descriptor is also written
+into ``next``. Enqueue into an empty VOQ writes the head. A dequeue moves
+``next`` into the head. If the new head is not the tail, the slot behind it is
+marked not ready and its link entry is fetched.
+
+Whether the new head is the tail is decided from the old head: a third frame
+is queued exactly when ``next`` is valid and the head's first cell differs from
+``pretail``. Both are flops, so the decision never waits for a descriptor that
+returns from the frame-link RAM in the same cycle. The returned descriptor is
+data only. A slot that is not ready takes the return bus every cycle, and only
+its ready flag waits for the hit.
 
 A restore puts the rewound frame in front of the head. Its link entry is
 written with the old head's descriptor, ``next`` takes the old head, and any
-fetch still out for the VOQ is dropped. On an empty VOQ the restored frame
+fetch still out for the VOQ is dropped. If the old head was the only frame,
+the restored frame becomes ``pretail``. On an empty VOQ the restored frame
 becomes head and tail.
 
 Rates and ready
@@ -104,6 +114,38 @@ Enqueue and restore ready fall when a queue holds more than four entries,
 which leaves room for the two cycles of writes that a registered ready lets
 through.
 
+Table timing
+------------
+
+The descriptor returning from the frame-link RAM fans out to every entry, so
+nothing but data follows it. The fetch lane decodes the VOQ of its fetch into
+a row one-hot and a class one-hot when the fetch starts, and an entry's hit is
+one AND of two flops. The dispatch, enqueue and restore VOQs are decoded once
+in the same way for all entries. In a frame-link bank the pop of the write
+queue follows the read arbitration, so each push lane's slot is counted
+without the pop, and the pop picks between two candidate slots at the end.
+The forwarding compare uses the registered index of the granted read in the
+data cycle instead of the arbitrated index in the grant cycle.
+
+Synthesis at the slow corner against the 2,083 ps clock, with ideal clocks
+and fan-out wire loads, before any repair, gave the following worst slack.
+The unit runs give 40% of the cycle to every port.
+
+=========================================  ===========  =============================
+run                                        worst slack  worst endpoint
+=========================================  ===========  =============================
+whole design, before the change            -352 ps      ``ent_next_q`` of an entry
+``htm_qm`` alone, pretail and hit decode   -64 ps       frame-link write queue slot
+``htm_qm_flink`` alone, before the bank    -57 ps       frame-link forwarding register
+``htm_qm_flink`` alone, after the bank     +71 ps       ``ret_desc`` port
+=========================================  ===========  =============================
+
+The ``htm_qm`` run after the pretail change took 63 minutes and was not
+repeated after the bank change. In it the entries met timing, the walk met it
+with 449 ps to spare, and ``qm_drn_disp_desc``, which is combinational from
+``drn_qm_disp_voq`` through the table, met it with 57 ps. It has 956,114
+cells, 109,731 flops and 48 RAM macros.
+
 Views, nonempty and scan
 ------------------------
 
@@ -123,9 +165,9 @@ Cell walkers
 ------------
 
 ``htm_qm_walk`` holds the cell-link RAM, one cell walker for every output and
-the reclaim walker. A walker turns each dispatched frame into cell read
+three reclaim walkers. A walker turns each dispatched frame into cell read
 requests, in cell order, by following the frame's two link chains at once.
-The reclaim walker does the same for discarded frames and frees their cells.
+The reclaim walkers do the same for discarded frames and free their cells.
 
 Structure
 ~~~~~~~~~
@@ -133,8 +175,8 @@ Structure
 ==============  ================================================================
 module          contents
 ==============  ================================================================
-htm_qm_walk     discard holding registers, the output walkers, two reclaim walkers,
-                the free register
+htm_qm_walk     discard holding registers, the output walkers, three reclaim
+                walkers, the free register
 htm_qm_clink    link write slots, per-bank arbitration, the link banks
 htm_qm_walker   frame queue, walk context, two chain queues, request register,
                 close
@@ -151,7 +193,7 @@ The RAM has ``NUM_BANKS`` single-port banks of ``BANK_DEPTH`` x ``CELL_W``
 bits, selected by the bank field of the cell pointer. Each ingress port has
 two write slots. A link write transfers into a free slot, and
 ``qm_ing_link_ready`` is high when a slot will be free in the next cycle. The
-readers are the two chains of every walker, ``2 x NUM_OUTPUTS + 4`` in all.
+readers are the two chains of every walker, ``2 x NUM_OUTPUTS + 6`` in all.
 
 A link read takes three cycles from request to data.
 
@@ -239,12 +281,21 @@ Reclaim
 
 Each ingress port has one holding register for a discard, and
 ``qm_ing_dis_ready`` is high while it is empty. One held discard a cycle moves
-to a reclaim walker, by round robin over the ports. The two reclaim walkers
-take frames in turn, or whichever has room. Each frees the cells of its frames
-in cell order, with the port of the descriptor and the class of the discard,
-and the two alternate into the free register behind ``qm_free_*``. One walker
-frees a long frame at two cells per three-cycle link round trip, so two are
-needed to come near the one cell a cycle that the free port takes.
+to a reclaim walker, by round robin over the ports. The three reclaim walkers
+take frames in round-robin order among those with room. Each frees the cells
+of its frames in cell order, with the port of the descriptor and the class of
+the discard, and a round robin over the walkers with a cell loads the free
+register behind ``qm_free_*``.
+
+The free port takes one cell a cycle, which is the most the unit can reclaim.
+One walker frees a long frame at two cells per three-cycle link round trip.
+Two walkers reach the port's rate only while their link reads find the banks
+idle. With the output walkers and the link writes busy, their reads wait for
+grants, and two walkers freed 0.942 to 0.969 cells a cycle (see Results). A
+third walker keeps enough reads in flight to fill every cycle of the port.
+With an even number of ports the walkers before it leave one read quad half
+used, and the third walker's chains fill it, so the bank arbitration does not
+grow.
 
 Timing
 ~~~~~~
@@ -335,17 +386,19 @@ The last column for short frames is below 0.5 because the testbench could not
 keep every walker's queue filled, and the start latency above then shows.
 
 The unit testbench of ``htm_qm`` is the lasting test of the walker. It passes
-at its four builds with this checker bound. In its 16-port build, with the
-discards backed up, the two reclaim walkers freed about 0.75 cells a cycle,
-where one walker had freed 0.6 and the build had timed out.
+at its four builds with this checker bound, and it measures the reclaim rate
+(see Results).
 
 Verification
 ------------
 
 The bound checker ``htm_qm_sva`` covers the table's handshakes, the ready
 parity, the walker hand-off, acceptance within two cycles, dequeues only from
-non-empty VOQs, no dequeue of a descriptor still being fetched, one dequeue
-per VOQ per cycle and the head-before-next invariant.
+non-empty VOQs, no dequeue of a descriptor still being fetched, no fetch of
+the link entry of a tail, one dequeue per VOQ per cycle and the
+head-before-next invariant. The tail check compares the fetched cell with the
+VOQ's tail, so it also checks the ``pretail`` decision against the full
+compare that it replaced.
 
 The unit testbench ``dv/unit/qm/tb_htm_qm.sv`` drives ``htm_qm`` through its
 ports. Its reference is a per-VOQ FIFO of descriptors written from the
@@ -356,9 +409,17 @@ checks that each frame's cells arrive in chain order with the right metadata,
 and its ingress model checks that the reclaim walker frees exactly the cells
 of each discarded frame. Directed cases cover the same-cycle collisions above,
 restores into empty and non-empty VOQs, and back-to-back dispatches of one
-VOQ, which must be spaced exactly two cycles. A random phase then mixes
-enqueues, discards, dispatches, closes and restores, and the test ends only
-when every frame has left and every cell is back.
+VOQ, which must be spaced exactly two cycles. Five reclaim bursts follow. In
+each, every port keeps two discards waiting until 16,384 cells have been
+discarded, the free port always takes, and in two of them frames are enqueued
+and dispatched meanwhile. The rate counts frees in the cycles where a port's
+discard has been held off for two cycles or more, after 64 cycles of warm-up,
+so that the unit and not the testbench sets the pace. Each burst prints its
+rate and fails below 0.999 cells a cycle. The free port takes at most one cell
+a cycle, so this allows one missed cycle in a thousand for a moment when every
+walker waits for a link read. A random phase then mixes enqueues,
+discards, dispatches, closes and restores, and the test ends only when every
+frame has left and every cell is back.
 
 The case of a restore meeting a descriptor fetch in flight is not reached,
 because every restore follows a close handshake that outlasts the fetch. The
@@ -374,20 +435,37 @@ initial state (``+verilator+rand+reset+2``).
 =======================================================  ====  =============  =============
 build                                                    seed  simulator      Verilator
 =======================================================  ====  =============  =============
-default                                                  1     pass           pass
-default                                                  2     pass           pass
-NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     pass           pass
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     fail           pass
+default                                                  1     pass           not run
+default                                                  2     pass           not run
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     pass           fail
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     pass           not run
 =======================================================  ====  =============  =============
 
-In the simulator's 16-port run one port's discard is never accepted
-(``qm_ing_dis_ready`` stays low for 2,000 cycles), so the drivers do not
-finish and the run fails. Every other check of that run passes. Verilator
-draws other random numbers for the same seed and does not meet the stall.
+The Verilator run at 4 ports passes every check except the coverage check of a
+fetch forwarded from a queued frame-link write, which it never met. Such a
+fetch is rare, one to eight in each simulator run, and the reclaim bursts
+shift the random draws of the phases after them. The default and 16-port
+builds were not run in Verilator after these changes.
 
-Verilator lint with ``-Wall`` and slang are clean on the table at the default
-build, at 4 ports with 16 destinations and 4,096 cells, at 12 ports with
-4,096 cells, and at 16 ports with 128 destinations and 4,096 cells.
+The reclaim rate of each burst, in cells a cycle over the backlogged cycles,
+was as follows in the simulator. The last column is the default build, seed 1,
+with two reclaim walkers, which is how the third walker was found to be needed.
+
+====================  =========  =========  ======  =======  ================
+burst                 default 1  default 2  4-port  16-port  two walkers
+====================  =========  =========  ======  =======  ================
+mixed lengths         1.0000     1.0000     1.0000  1.0000   1.000
+9,216 bytes           1.0000     1.0000     1.0000  1.0000   1.000
+64 to 256 bytes       1.0000     1.0000     1.0000  1.0000   1.000
+mixed, with traffic   1.0000     1.0000     1.0000  1.0000   0.969 (fails)
+9,216, with traffic   0.9999     1.0000     1.0000  1.0000   0.942 (fails)
+====================  =========  =========  ======  =======  ================
+
+Verilator lint with ``-Wall`` is clean on ``htm_qm`` at the default build, at
+4 ports with 16 destinations and 4,096 cells, at 12 ports with 4,096 cells and
+32 banks, and at 16 ports with 128 destinations, 32,768 cells and 32 banks.
+slang is clean on the whole design with the checkers bound at the four lint
+builds, and on the unit testbenches of the table and the two proofs.
 
 Known limits
 ------------
