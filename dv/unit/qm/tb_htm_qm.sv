@@ -7,9 +7,7 @@ module tb;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
   parameter RANDOM_CYCLES = 6000;
-  // The free port takes at most one cell a cycle, so the target allows one missed cycle in a
-  // thousand for a stall of every walker at once.
-  parameter real RECLAIM_TARGET = 0.999;  // cells a cycle
+  parameter real RECLAIM_TARGET = 1.0;  // cells a cycle
   parameter RECLAIM_CELLS = 16384;  // cells discarded in each reclaim burst
   parameter RECLAIM_WARMUP = 64;  // cycles from the first free before the rate counts
 
@@ -1088,7 +1086,7 @@ module tb;
         name, rate_cells, cycles, backlog_frees, backlog_cycles, rate);
     `QM_CHECK(backlog_cycles >= RECLAIM_CELLS / 4,
               $sformatf("reclaim burst %s backlogged for only %0d cycles", name, backlog_cycles))
-    `QM_CHECK(rate >= RECLAIM_TARGET, $sformatf("reclaim rate %s is %.3f cells a cycle, below %.2f",
+    `QM_CHECK(rate >= RECLAIM_TARGET, $sformatf("reclaim rate %s is %.4f cells a cycle, below %.2f",
                                                 name, rate, RECLAIM_TARGET))
     if (traffic) drain_all();
     wait_quiet();
