@@ -98,7 +98,7 @@ load average of about 65:
 =============  ==========================  =======  ========  ======
 model          size                        states   run time  result
 =============  ==========================  =======  ========  ======
-htm_fence      1 VOQ, 3 frames, 3 outputs  501,919  20 s      pass
+htm_fence      1 VOQ, 3 frames, 3 outputs  501,919  27 s      pass
 htm_qm_pipe    1 VOQ, 3 descriptors,       17,237   4 s       pass
                2 lanes, 8-entry write
                queue
