@@ -8,6 +8,7 @@ export BUILD
 
 include syn/asap7.mk
 include tools/tools.mk
+include dv/model/model.mk
 
 TESTFLOW := python3 scripts/testflow.py
 FLATTEN := python3 scripts/flatten_f.py

@@ -43,12 +43,14 @@ First review
      - high
      - All operations on one VOQ in a cycle are resolved in one place, in the
        order dequeue, restore, enqueues by port. A splice onto a head or
-       prefetched descriptor, or with its read outstanding, writes the table
-       and drops the returning read. Frame-link accesses of a bank stay in
+       prefetched descriptor writes the table. A restore with a descriptor
+       fetch outstanding fills the prefetched descriptor itself and drops the
+       returning read. A splice never meets a fetch, because a fetch never
+       reads the frame link of a tail. Frame-link accesses of a bank stay in
        order, with forwarding.
      - ``htm_qm`` unit testbench, directed collision cases and random mixes.
        Bounded formal proofs of per-VOQ order (``qm_order``) and free-list
-       ownership (``flist``).
+       ownership (``flist``). The queue-table pipeline model of ``make model``.
    * - 3
      - circuit_down with dispatched, unstarted frames leaves their reads in
        bank queues and the reorder buffer. They go out on the next circuit to
