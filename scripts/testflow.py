@@ -93,6 +93,14 @@ def build_key(scope, params):
     return scope + ("." + "_".join(p.replace("=", "") for p in params) if params else "")
 
 
+def simulators_of(scope, params):
+    """Top-level sweep builds run in the simulator only: each would add a long Verilator build
+    for two or three short runs, and coverage is taken at the default build."""
+    if scope == "top" and params:
+        return ("sim",)
+    return SIMULATORS
+
+
 def coverage_file(run):
     """Coverage data of one Verilator run, next to its status."""
     return f"{BUILD}/run/{run}.dat"
@@ -106,6 +114,7 @@ def write_makefile(out):
         sys.exit("testflow: two tests have the same name")
     lines = []
     all_status = []
+    all_runs = []
     models = {}
     for name, scope, files, top, params, plusargs in runs:
         gargs = " ".join(f"-G{p}" for p in params)
@@ -113,7 +122,9 @@ def write_makefile(out):
         seed = seed_of(plusargs)
         plus = " ".join(plusargs)
         model = f"{BUILD}/vl/{key}/V{top}"
-        if key not in models:
+        simulators = simulators_of(scope, params)
+        all_runs += [f"{name}.{simulator}" for simulator in simulators]
+        if "vl" in simulators and key not in models:
             models[key] = (model, scope == "top", not params)
             optimize = "$(VL_CXX_OPT_TOP)" if scope == "top" else ""
             lines += [f"{model}: $(TEST_SOURCES)",
@@ -121,7 +132,7 @@ def write_makefile(out):
                       f"\t+@$(TESTFLOW) build --dir {BUILD}/vl/{key} --timeout $(BUILD_TIMEOUT) -- "
                       f"'$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key},{optimize})'",
                       ""]
-        for simulator in SIMULATORS:
+        for simulator in simulators:
             run = f"{name}.{simulator}"
             status = f"{BUILD}/run/{run}.status"
             all_status.append((scope != "top", simulator != "vl", status))
@@ -147,7 +158,7 @@ def write_makefile(out):
     with open(out, "w") as handle:
         handle.write("\n".join(head + lines) + "\n")
     with open(f"{BUILD}/runs.txt", "w") as handle:
-        handle.write("\n".join(f"{n}.{s}" for n in names for s in SIMULATORS) + "\n")
+        handle.write("\n".join(all_runs) + "\n")
 
 
 def judge(returncode, log):
