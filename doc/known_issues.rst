@@ -7,29 +7,60 @@ Each entry has its reason. The test flow reads the bullets that start with a
 run name in literals (``top.<test>.<sim|vl>``, ``*`` for both simulators) and
 reports those runs as known failures instead of failing the target. The
 mutant flow reads the bullets that start with ``mutant`` and a row id the same
-way.
+way, and the coverage step a bullet that starts with ``coverage``.
 
 Failing tests
 -------------
 
-* ``top.uniform.*`` Uplink utilization below 95% of line rate in one busy
-  window (94.5%). The test uses 3 us slots. Classes have distinct priority
-  levels by default, so an uplink may end a slot with one maximum frame time
-  (739 ns) unused, which alone is more than 5% of a 2.75 us window. The target
-  is kept. A test with slots long enough for the target to be reachable has
-  not been written.
-* ``top.backpressure.*`` The same utilization check, with sinks at line rate
-  and random backpressure: two windows below 95%, the lowest 85.9%.
+Uplink rate with short frames. An uplink takes a new frame of one VOQ about
+every five cycles, while a 64-byte frame lasts 3.2 cycles at line rate. The
+drain waits for the queue manager's view to show the next descriptor fetched
+before it takes a VOQ again within 12 cycles of a dispatch, and the fetch of a
+descriptor from the frame-link RAM takes most of that time.
+
+* ``top.rate_line64.*`` Each uplink sends 64-byte frames at 64.5% of line rate
+  and falls behind a port at line rate.
+* ``top.rate_line65.*`` 65-byte frames go at 65.3% of line rate, and the
+  growing backlog is then discarded by the lossy threshold.
+* ``top.rate_slot64.*`` Slots with a backlog of 64-byte frames carry as little
+  as 65.5% of line rate, below the 95% target.
+
+Utilization in short slots. Classes have distinct priority levels by default,
+so an uplink may end a slot with one maximum frame time (739 ns) unused. In
+3 us slots that alone is more than 5% of a busy window. ``sched_util`` holds
+the target with 20 us slots (lowest window 98.9%).
+
+* ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots.
+* ``top.backpressure.*`` Busy windows below 95% in 3 us slots with random
+  sink backpressure.
+
+Discards of good frames. The no-buffer discard takes good frames while the
+buffer is nearly empty.
+
+* ``top.rate_line_errors.*`` With half the frames errored, runt or oversize at
+  line rate, 134 good frames (37 of them lossless) are counted in
+  ``DROP_NOBUF`` with the buffer almost empty.
+* ``top.rate_reclaim.*`` A burst of bad frames only gives 7 to 12
+  ``DROP_NOBUF`` per port with at most 2,609 cells in use, and the cells
+  come back at 0.988 a cycle.
+
+Other failing runs.
+
+* ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
+  line rate. The test takes line rate as its target, which the specification
+  does not state.
+* ``qm.seed1.*`` One reclaim burst frees 13,778 cells in 13,779 cycles
+  (0.9999 cells a cycle), below the one cell a cycle of the plan, in a cycle
+  when every reclaim walker waited for a frame-link read.
 
 Mutants that survive
 --------------------
 
 * mutant ``m07`` The changed reset value of the reorder-buffer ready flags in
-  ``htm_rd_out`` is overwritten before it is read. No test can see it, and a
-  bounded equivalence check ran out of memory. An invariant proof is needed.
-* mutant ``m19`` A real fault: the packet-path handback window starts at the
-  wrong time. No test yet runs packet-path frames of a row up to a slot that
-  serves the row with a nonzero ``HANDBACK_NS``.
+  ``htm_rd_out`` is overwritten before it is read. A slot's flag is read only
+  while the slot is the head with a nonzero count, and the allocation that
+  makes it so clears the flag in the same cycle. No proof by eqy or mcy has
+  been run.
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
@@ -37,22 +68,16 @@ Mutants that survive
 Missed targets
 --------------
 
-* Clock. ``make synth`` of the default build at the slow corner, before
-  placement, misses 480 MHz by 422 ps (first attempt, no path fixed yet). The
-  worst endpoint of each unit: ``htm_drain`` -422 ps (the wire-time multiply
-  stage), ``htm_qm`` -352 ps (VOQ entry next descriptor), ``htm_rd`` -267 ps
-  (request ready), ``htm_sched`` -202 ps, ``htm_buf`` -141 ps (bank macro
-  address), ``htm_csr`` -77 ps and ``htm_adm`` -5 ps. ``htm_ing`` meets it
-  with 66 ps to spare.
-* CI time. A clean ``make ci`` takes far longer than ten minutes, mostly the
-  C++ compile of the top-level Verilator models at the default size.
-* Reclaim rate. The reclaim walkers free about 0.75 cells a cycle under
-  backlog, below the one cell a cycle of the plan.
-* Packet path rate. The packet-path selector takes about 6 cycles a frame,
-  below line rate for frames under about 120 bytes.
-* Coverage. ``make coverage`` exists but no full figure has been measured,
-  because the top-level coverage build did not finish on the loaded machine.
-  It is not part of CI.
+* Clock. See ``make synth`` in the README for the last full figure. Synthesized
+  alone with the unit port budgets, ``htm_drain`` still misses 480 MHz by
+  170 ps at the 34-bit room subtracts of the uplink, which synthesis builds as
+  ripple adders. ``htm_sched`` (+160 ps), ``htm_csr`` (+90 ps), ``htm_rd``
+  (+46 ps), ``htm_buf`` and ``htm_adm`` meet it alone. ``htm_ing`` misses by
+  151 ps alone at its link queue and met it in the full run.
+* Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
+  single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
+  on the uplinks.
+* CI time. A clean ``make ci`` takes longer than the half hour it aims at.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
@@ -60,16 +85,15 @@ Missed targets
 Features not built or not tested
 --------------------------------
 
-* Top-level tests of the 1,000 safe commits target, of all uplinks opening at
-  one boundary, of circuit_down in mid-frame followed by service on another
-  uplink and on the packet path, of a starved VOQ returning to its circuit
-  with a maximum frame in flight, of threshold commits under lossless load,
-  of a buffer full of lossy cells when lossless frames arrive, of sink
-  stalls near the deadline, of the packet-path service bound, of bank
-  balancing after 1,230-byte frames, and of ports at 12 and 16. The
-  full-rate tests do not yet print enqueue and dequeue rates.
-* The reference model does not predict ``REWOUND`` or ``STARVED``, service
-  order by ``PRIO`` and ``WDRR_QUANTUM`` at the top level, or XON release.
+* The byte counters wrap after about 43 ms of line rate on one port and no
+  register presets them, so the wrap is not tested.
+* The reference model bounds ``REWOUND`` from above only. ``STARVED`` is
+  exact only in ``sched_handback``.
+* Two cases from the protocol models have no directed test yet:
+  ``circuit_down`` in the cycle of a first beat with a second frame
+  dispatched, then the VOQ on the other uplink in the next slot; and a
+  handback with no ``circuit_ready`` in its slot, after which the packet path
+  serves the VOQ again from the next slot.
 * Layout (``make pnr``), equivalence of a routed netlist, and a gate-level run
   of the synthesized netlist have not been set up.
 
@@ -78,16 +102,23 @@ Weaknesses
 
 * The schedule shadow in ``htm_csr`` and the active schedule in ``htm_sched``
   are flop arrays of 5,632 bits each at 8 ports, above the 4,096 bits at which
-  an array should be a RAM. A slot-indexed read port would let the shadow be a
-  RAM.
-* The VOQ table is 512 flop entries with many read ports. It is 43% of the
-  gates of the design and dominates synthesis and simulator build time.
+  an array should be a RAM. They cannot be RAMs while the shadow and active
+  tables cross the unit boundary as whole buses. The register block note
+  proposes a layout with both copies in RAMs inside ``htm_csr``.
+* The VOQ table is 512 flop entries with many read ports, 43% of the gates of
+  the design. Moving its views to RAM copies would remove only the view
+  multiplexers, because up to 19 entries change a cycle.
+* The queue manager's view does not say whether a head's descriptor is still
+  being fetched, so the drain waits up to 12 cycles before it takes a VOQ
+  again. This is the cause of the short-frame rate above.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
-* ``drn_rd_start_ok`` allows a first beat that then waits in the egress
-  register with no time bound if the sink is not ready. A sink stall in the
-  last cycles of a frame that ends right at the deadline can push its last
-  beat a few ns past it. The drain truncates a frame 16 ns early when its
-  projected end passes the deadline, which closes most but not all of this.
+* A first beat may wait in the egress register with no time bound if the sink
+  is not ready, and the close after a stall in the last 16 ns before the
+  deadline comes three cycles later, so such a frame can end up to about 8 ns
+  past the deadline.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
+* The specification does not state the admission lag, when a discarded
+  frame's cells are refunded, or how many frames an output selects ahead. The
+  tests bound these rather than check them exactly.

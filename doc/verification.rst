@@ -391,6 +391,15 @@ Open points in the specification
   is not stated. ``sched_handback`` expects one move per slot without the row.
 * How many frames an output selects ahead, and so ``REWOUND``, is not stated.
 
+Test flow
+---------
+
+``make test`` runs every line of the test lists in the simulator. In
+Verilator it runs the unit testbenches and the top-level tests of the default
+build, and each of those runs writes the coverage data that ``make coverage``
+reads. The top-level sweep builds (4, 12 and 16 ports) run in the simulator
+only, because each would add a long Verilator build for two or three runs.
+
 Results
 -------
 
