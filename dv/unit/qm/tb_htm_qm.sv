@@ -186,6 +186,20 @@ module tb;
     return c;
   endfunction
 
+  // A free cell of the given frame-link bank, for cases that aim at one bank.
+  function automatic int alloc_cell_in_bank(int bank);
+    int c;
+    foreach (free_cells[k]) begin
+      if ((free_cells[k] >> INDEX_W) == bank) begin
+        c = free_cells[k];
+        free_cells[k] = free_cells[free_cells.size()-1];
+        void'(free_cells.pop_back());
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic void release_frame(frame_t f);
     foreach (f.cells[k]) free_cells.push_back(f.cells[k]);
   endfunction
@@ -198,7 +212,7 @@ module tb;
     return (voq / NUM_CLASSES) % O;
   endfunction
 
-  function automatic frame_t new_frame(int port, int voq, int len);
+  function automatic frame_t new_frame(int port, int voq, int len, int first_bank = -1);
     frame_t f;
     f = new();
     f.id = next_id++;
@@ -206,7 +220,11 @@ module tb;
     f.voq = voq;
     f.len = len;
     f.ncells = (len + CELL_BYTES - 1) / CELL_BYTES;
-    for (int k = 0; k < f.ncells; k++) f.cells.push_back(alloc_cell());
+    for (int k = 0; k < f.ncells; k++) begin
+      int c;
+      c = (k == 0 && first_bank >= 0) ? alloc_cell_in_bank(first_bank) : alloc_cell();
+      f.cells.push_back(c);
+    end
     f.links_left = (f.ncells > 2) ? f.ncells - 2 : 0;
     f.out = -1;
     for (int k = 0; k + 2 < f.ncells; k++) begin
@@ -1029,6 +1047,71 @@ module tb;
     end
   endtask
 
+  // A frame C is spliced behind B in a VOQ holding A and B, and the VOQ's output dequeues A
+  // 'gap' cycles later, so the fetch of B's link entry meets the write of C. With a gap of one
+  // the write is still queued because the fetch holds the bank port. Longer gaps need older
+  // writes ahead of it: ports 0 to 3 splice one-cell frames onto filler VOQs whose tails lie
+  // in B's bank in the two cycles before C and beside it, which leaves C's write behind three
+  // others without raising the stall. Without the fillers, gaps of two and three read C's
+  // link from the RAM instead. The model checks C when it is dispatched.
+  task automatic case_forward();
+    for (int gap = 1; gap <= 3; gap++) begin
+      for (int backlog = 0; backlog < 2; backlog++) begin
+        int v;
+        int o;
+        int bank;
+        int par;
+        int e;
+        int fill_voq[4];
+        int forwarded_before;
+        v = voq_of((gap + 2 * backlog) % HOT_ROWS, (gap + backlog + 1) % NUM_CLASSES);
+        o = owner_of(v);
+        bank = $urandom_range(NUM_BANKS - 1);
+        for (int k = 0; k < 4; k++) begin
+          fill_voq[k] = voq_of((gap + 2 * backlog + 1 + k) % HOT_ROWS, (k + 3) % NUM_CLASSES);
+        end
+
+        // A, then B in the chosen bank, and one frame in that bank on every filler VOQ
+        enq_todo[0].push_back(new_frame(0, v, MIN_FRAME));
+        enq_at[0].push_back(0);
+        enq_todo[0].push_back(new_frame(0, v, MIN_FRAME, bank));
+        enq_at[0].push_back(0);
+        if (backlog) begin
+          for (int k = 0; k < 4; k++) begin
+            enq_todo[k].push_back(new_frame(k, fill_voq[k], MIN_FRAME, bank));
+            enq_at[k].push_back(0);
+          end
+        end
+        wait_quiet();
+
+        par = ((o - gap) % 2 + 2) % 2;
+        e   = slot_at(cyc + 6, par);
+        if (backlog) begin
+          enq_todo[par].push_back(new_frame(par, fill_voq[par], MIN_FRAME, bank));
+          enq_at[par].push_back(e - 2);
+          enq_todo[par+2].push_back(new_frame(par + 2, fill_voq[par+2], MIN_FRAME, bank));
+          enq_at[par+2].push_back(e - 2);
+          enq_todo[1-par].push_back(new_frame(1 - par, fill_voq[1-par], MIN_FRAME, bank));
+          enq_at[1-par].push_back(e - 1);
+          enq_todo[3-par].push_back(new_frame(3 - par, fill_voq[3-par], MIN_FRAME, bank));
+          enq_at[3-par].push_back(e - 1);
+          enq_todo[par].push_back(new_frame(par, fill_voq[par], MIN_FRAME, bank));
+          enq_at[par].push_back(e);
+        end
+        enq_todo[par+2].push_back(new_frame(par + 2, v, MIN_FRAME));
+        enq_at[par+2].push_back(e);
+        put_disp(o, v, e + gap);
+        forwarded_before = cov_forward;
+        wait_quiet();
+        $display("forward gap %0d backlog %0d: %0d forwarded", gap, backlog,
+                 cov_forward - forwarded_before);
+        drain_voq(v);
+        if (backlog) for (int k = 0; k < 4; k++) drain_voq(fill_voq[k]);
+        release_outstanding();
+      end
+    end
+  endtask
+
   // Every port keeps two discards of the given lengths waiting, their link entries written
   // first, until RECLAIM_CELLS cells have been discarded, and the free port always takes. The
   // rate counts the cycles in which a port's discard is held off, so that the unit and not
@@ -1172,6 +1255,8 @@ module tb;
     case_restore();
     $display("cycle %0d: back to back", cyc);
     case_back_to_back();
+    $display("cycle %0d: forwarding", cyc);
+    case_forward();
     $display("cycle %0d: reclaim rate", cyc);
     case_reclaim_rate("mixed", MIN_FRAME, MAX_FRAME, 0);
     case_reclaim_rate("long", MAX_FRAME, MAX_FRAME, 0);
