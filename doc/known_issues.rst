@@ -49,9 +49,6 @@ Other failing runs.
 * ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
   line rate. The test takes line rate as its target, which the specification
   does not state.
-* ``qm.seed1.*`` One reclaim burst frees 13,778 cells in 13,779 cycles
-  (0.9999 cells a cycle), below the one cell a cycle of the plan, in a cycle
-  when every reclaim walker waited for a frame-link read.
 
 Mutants that survive
 --------------------
@@ -117,6 +114,9 @@ Weaknesses
   is not ready, and the close after a stall in the last 16 ns before the
   deadline comes three cycles later, so such a frame can end up to about 8 ns
   past the deadline.
+* The reclaim walkers can all wait for frame-link reads in the same cycle. A
+  burst of an earlier queue-manager testbench stimulus freed 13,778 cells in
+  13,779 cycles. The current seeds reach one cell a cycle in every burst.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state the admission lag, when a discarded
