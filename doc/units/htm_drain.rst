@@ -54,6 +54,10 @@ draining (the kept frame still in progress).
   schedule stops. Every uplink close asserts ``drn_close_trunc``.
   ``htm_rd`` cuts the frame in progress only when there is one. A dispatch in
   flight is accepted before the close is raised.
+* The close after a down comes a few cycles late. A registered down that
+  ends an open window therefore raises ``drn_close_trunc`` alone in the cycle
+  after ``circuit_down``, and ``drn_rd_start_ok`` is dropped in that cycle
+  from the unregistered down.
 * A frame dispatched early can stop fitting, for example when the ready
   comes late. It would block every frame behind it, so after three cycles in
   that state the uplink closes without truncation, restores its unstarted
@@ -318,9 +322,13 @@ and ``sched_drn_next_start`` miss by up to about 300 ps.
 Boundary notes
 --------------
 
-* ``circuit_down`` is registered before use and ``drn_rd_start_ok`` is a flop,
-  so a first beat can still occur in the cycle after a down. The frame is then
-  truncated by the close that follows.
+* ``drn_close_trunc`` is also raised without ``drn_close_req`` for one cycle
+  after ``circuit_down``. This widens its meaning in the microarchitecture
+  note, where it is only given with the close.
+* A first beat loaded in the cycle of ``circuit_down`` is offered in the next
+  cycle. If the sink holds it past that cycle it transfers later than the
+  specification allows, because the stream cannot withdraw a beat once
+  offered. The frame is then truncated by its next beat.
 * ``htm_rd`` does not know the deadline. A stall reported in the last 16 ns
   before the deadline makes the frame late at once, and the close with
   truncation follows three cycles after the stall report, so a frame whose

@@ -121,18 +121,40 @@ any, is kept. Every other frame of the output is dropped without a free:
   its word returns,
 * a cell of another frame in the cell stage is discarded.
 
-With ``drn_close_trunc`` and the kept frame's last beat not yet loaded, the
-next beat loaded is the truncating beat: ``tlast``, the error marker set,
-``tkeep`` and data zero. The kept frame's remaining slots are then marked done
-without a read, and every remaining cell is freed as it reaches the head. The
-truncated frame ends when the truncating beat has transferred and its last
-cell has been freed. Without ``drn_close_trunc``, or when the last beat was
-already loaded, the frame ends normally.
-
 ``rd_close_ack`` is a flop. It rises when ``qm_close_ack`` is high, no request
 is offered, no frame is committed, and the reorder buffer, cell stage, output
 register and free queue are empty. It falls in the cycle after
 ``drn_close_req`` falls.
+
+Truncation
+----------
+
+``drn_close_trunc`` comes with a close, or alone for one cycle after a
+``circuit_down`` that ends the uplink's window. Either way it cuts the
+committed frame if its last beat is not yet loaded, and the cut is kept until
+the frame ends:
+
+* without a close, a beat of the frame that is offered for the first time in
+  that cycle, and is not its first beat, is marked at once with ``tlast`` and
+  the error marker, and stays marked if the sink holds it,
+* otherwise the next beat loaded is a truncating beat with ``tlast``, the
+  error marker, and ``tkeep`` and data zero,
+* the frame's remaining slots are marked done without a read, and every
+  remaining cell is freed as it reaches the cell stage or the head.
+
+A beat that the sink held from an earlier cycle is not changed, because the
+stream must keep a held beat as offered. A close keeps the truncating beat of
+its own, so the timing of a cut at the deadline is as before. The truncated
+frame ends when its marked beat has transferred and its last cell has been
+freed. The bytes of a marked beat are not counted in ``rd_ev_tx_bytes``.
+Without ``drn_close_trunc``, or when the last beat was already loaded, the
+frame ends normally.
+
+With ``circuit_down`` in cycle D the flag is high in D+1, so the first beat of
+a frame in progress that is offered after D is its end. A first beat offered
+in D+1 is permitted, and ``drn_rd_start_ok`` is already low in D+1, so no
+later first beat is loaded. A first beat loaded in D and held by the sink past
+D+1 is the one exception, see the boundary notes of the drain unit.
 
 Drain pulses and events
 -----------------------
@@ -180,7 +202,8 @@ The unit testbench ``dv/unit/rd/tb_htm_rd.sv`` runs ``htm_rd`` with
 port under the pair rotation and the hold, dispatch them to random outputs
 with their own ``seq``, walk their cells with random gaps, give start
 permissions (sometimes for a wrong ``seq``), close outputs with and without
-truncation and re-dispatch the rewound frames, and drive random ``tready`` and
+truncation, cut uplink frames with ``drn_close_trunc`` alone for one cycle,
+re-dispatch the rewound frames, and drive random ``tready`` and
 ``ing_rd_free_ready``. The expected bytes of each frame are the words the
 writer model wrote. Each frame is checked for its bytes, ``tkeep``, ``tlast``,
 ``tuser`` and order, each free for its cell, port and class, once, and only

@@ -1,6 +1,7 @@
 module htm_drain_sva (
     clk,
     rst_n,
+    circuit_down,
     drn_qm_disp_valid,
     drn_qm_disp_voq,
     drn_qm_disp_seq,
@@ -30,9 +31,11 @@ module htm_drain_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam O = NUM_OUTPUTS;
+  localparam P = NUM_PORTS;
 
   input wire clk;
   input wire rst_n;
+  input wire [P-1:0] circuit_down;
   input wire [O-1:0] drn_qm_disp_valid;
   input wire [O*VOQ_W-1:0] drn_qm_disp_voq;
   input wire [O*SEQ_W-1:0] drn_qm_disp_seq;
@@ -135,8 +138,18 @@ module htm_drain_sva (
       a_close_hold :
       assert property (@(posedge clk) disable iff (!rst_n) (drn_close_req[o] && !rd_close_ack[o]) |=>
           drn_close_req[o]);
-      a_trunc_with_close :
-      assert property (@(posedge clk) disable iff (!rst_n) drn_close_trunc[o] |-> drn_close_req[o]);
+      // a truncation without a close only follows circuit_down
+      if (o < P) begin : g_down
+        a_trunc_with_close :
+        assert property (@(posedge clk) disable iff (!rst_n) drn_close_trunc[o] |-> drn_close_req[o] || $past(
+            circuit_down[o]
+        ));
+        a_no_start_after_down :
+        assert property (@(posedge clk) disable iff (!rst_n) circuit_down[o] |=> !drn_rd_start_ok[o]);
+      end else begin : g_no_down
+        a_trunc_with_close :
+        assert property (@(posedge clk) disable iff (!rst_n) drn_close_trunc[o] |-> drn_close_req[o]);
+      end
       a_no_start_closing :
       assert property (@(posedge clk) disable iff (!rst_n) drn_close_req[o] |-> !drn_rd_start_ok[o]);
 

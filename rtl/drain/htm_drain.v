@@ -266,6 +266,7 @@ module htm_drain (
           .upl_next_deadline    (sched_drn_next_deadline[REL_W-1:0]),
           .upl_ready            (drn_ready_q[g]),
           .upl_down             (drn_down_q[g]),
+          .upl_down_now         (circuit_down[g]),
           .upl_wire_table       (wt_table),
           .upl_wire_overhead    (wt_cfg_q[OVH_W-1:0]),
           .upl_wire_flush       (wt_flush_q),

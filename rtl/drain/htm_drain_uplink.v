@@ -16,6 +16,7 @@ module htm_drain_uplink (
     upl_next_deadline,
     upl_ready,
     upl_down,
+    upl_down_now,
     upl_wire_table,
     upl_wire_overhead,
     upl_wire_flush,
@@ -98,6 +99,7 @@ module htm_drain_uplink (
   input wire [REL_W-1:0] upl_next_deadline;
   input wire upl_ready;
   input wire upl_down;
+  input wire upl_down_now;  // circuit_down as sampled, a cycle ahead of upl_down
   input wire [NUM_MULTIPLES*MULT_W-1:0] upl_wire_table;
   input wire [7:0] upl_wire_overhead;
   input wire upl_wire_flush;
@@ -685,9 +687,9 @@ module htm_drain_uplink (
       upl_start_ok <= 1'b0;
       upl_start_ok_seq <= {SEQ_W{1'b0}};
     end else begin
-      // a down seen now stops the permission at once, the open flag follows a cycle later
+      // A down stops the permission in the next cycle, and the open flag follows two cycles later.
       upl_start_ok <= (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && upl_open && !upl_down &&
-          lst_oldest_valid && oldest_fits;
+          !upl_down_now && lst_oldest_valid && oldest_fits;
       upl_start_ok_seq <= lst_oldest_seq;
     end
   end
@@ -739,7 +741,10 @@ module htm_drain_uplink (
   assign upl_disp_voq = {ctx_row_q, disp_class_q};
   assign upl_disp_seq = lst_tail_seq;
   assign upl_close_req = (upl_state_q == ST_CLOSE);
-  assign upl_close_trunc = (upl_state_q == ST_CLOSE) && (!ctx_reselect_q || dl_hit_q || slot_dead_q);
+  // The frame in progress is cut in the cycle after a down that ends the open window, ahead of the close that
+  // follows. A down with the boundary pulse belongs to the new slot.
+  assign upl_close_trunc = ((upl_state_q == ST_CLOSE) && (!ctx_reselect_q || dl_hit_q || slot_dead_q)) ||
+      (upl_down && upl_open && !sched_drn_boundary);
   assign upl_rew_valid = (upl_state_q == ST_REWIND) && (lst_unstarted != {LCNT_W{1'b0}});
   assign upl_ctx_active = ((upl_state_q == ST_PRE) || (upl_state_q == ST_ACTIVE)) && ctx_valid_q;
   assign upl_ctx_row = ctx_row_q;

@@ -793,13 +793,14 @@ module tb;
           end
           if (o == PKT_OUTPUT && drn_close_trunc[o]) fail("packet-path close with truncation");
         end
-        if (rd_inprog[o] >= 0 && drn_close_trunc[o] && !rd_truncated[o]) begin
-          rd_truncated[o] = 1'b1;
-          rd_free_wait[o] = 2;
-          trunc_count++;
-        end
       end else if (rd_closing[o]) begin
         rd_closing[o] = 1'b0;
+      end
+      // a truncation also comes alone in the cycle after circuit_down
+      if (rd_inprog[o] >= 0 && drn_close_trunc[o] && !rd_truncated[o]) begin
+        rd_truncated[o] = 1'b1;
+        rd_free_wait[o] = 2;
+        trunc_count++;
       end
 
       // frame in progress

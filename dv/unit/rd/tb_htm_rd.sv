@@ -259,6 +259,7 @@ module tb;
   int free_pct = 100;
   int start_pct = 100;
   int close_rate = 0;  // closes per 100000 cycles per output
+  int cut_rate = 0;  // truncations without a close, per 100000 cycles per uplink
   int req_pct = 100;
   int hog_bank = -1;
   int hog_until = 0;
@@ -503,8 +504,9 @@ module tb;
         end
       end
 
-      // truncating beat
+      // truncating beat, which may be the beat offered as the truncation arrives
       if (user[TUSER_OUT_W-1]) begin
+        if (drn_close_trunc[o] && (f_presented[f] || f_off[f] != 0)) f_trunc_ok[f] = 1;
         if (!f_trunc_ok[f]) begin
           fail($sformatf(
                "output %0d: %s ended with the error marker at byte %0d, no truncation asked",
@@ -903,7 +905,9 @@ module tb;
       drn_close_trunc[o] <= chance(60);
       drn_rd_start_ok[o] <= 1'b0;
     end
-    if (closing[o] && drn_close_req[o] && drn_close_trunc[o] && exp_q[o].size() != 0) begin
+    // a truncation alone for one cycle, as after circuit_down
+    if (!closing[o]) drn_close_trunc[o] <= (o < P) && (cut_rate != 0) && (rnd(100000) < cut_rate);
+    if (drn_close_trunc[o] && exp_q[o].size() != 0) begin
       int f;
       f = exp_q[o][0];
       if (f_presented[f] || f_off[f] != 0) f_trunc_ok[f] = 1;
@@ -1140,8 +1144,10 @@ module tb;
     start_pct = 80;
     req_pct = 80;
     close_rate = 400;
+    cut_rate = 300;
     run_cycles(PHASE_CYCLES);
     close_rate = 0;
+    cut_rate   = 0;
     gen_rate   = 0;
     wait_idle("close");
     $display("close: %0d closes, %0d truncated frames, %0d frames rewound", closes_done,
