@@ -157,11 +157,11 @@ test-one:
 # line, branch and user coverage on, so the test models are the coverage models too.
 # Verilator writes the C++ only, and the compile is a sub-make that takes its jobs from the
 # pool, so the builds and runs of CI never run more than NPROC jobs together.
-# Unit models are compiled without optimization. The top-level models are compiled at -O1
-# except for the code that runs once: that takes twice the compile time of -O0 and runs the
-# tests seven times faster, and the top-level tests are the long ones.
+# Models are compiled without optimization. The test sequences of the top-level testbench
+# become one C++ function of several hundred thousand lines, which takes four minutes at -O0
+# and more than half an hour at -O1.
 VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-VL_CXX_OPT_TOP := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_CXX_OPT_TOP := $(VL_CXX_OPT)
 VL_COVERAGE := --coverage-line --coverage-user
 # Verilator looks for an include only on the path, never beside the file that includes it, so
 # the folder of the macro wrappers is on the path for the benches that test them.

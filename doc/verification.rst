@@ -399,6 +399,9 @@ Verilator it runs the unit testbenches and the top-level tests of the default
 build, and each of those runs writes the coverage data that ``make coverage``
 reads. The top-level sweep builds (4, 12 and 16 ports) run in the simulator
 only, because each would add a long Verilator build for two or three runs.
+``sched_commits`` also runs in the simulator only (``+sim_only`` in its test
+line), because its 1.2 ms of simulated time take about an hour in the
+Verilator model.
 
 Results
 -------

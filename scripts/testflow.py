@@ -93,10 +93,11 @@ def build_key(scope, params):
     return scope + ("." + "_".join(p.replace("=", "") for p in params) if params else "")
 
 
-def simulators_of(scope, params):
+def simulators_of(scope, params, plusargs):
     """Top-level sweep builds run in the simulator only: each would add a long Verilator build
-    for two or three short runs, and coverage is taken at the default build."""
-    if scope == "top" and params:
+    for two or three short runs, and coverage is taken at the default build. A test line with
+    +sim_only runs in the simulator only."""
+    if (scope == "top" and params) or "+sim_only" in plusargs:
         return ("sim",)
     return SIMULATORS
 
@@ -122,7 +123,7 @@ def write_makefile(out):
         seed = seed_of(plusargs)
         plus = " ".join(plusargs)
         model = f"{BUILD}/vl/{key}/V{top}"
-        simulators = simulators_of(scope, params)
+        simulators = simulators_of(scope, params, plusargs)
         all_runs += [f"{name}.{simulator}" for simulator in simulators]
         if "vl" in simulators and key not in models:
             models[key] = (model, scope == "top", not params)
