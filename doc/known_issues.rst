@@ -31,8 +31,8 @@ so an uplink may end a slot with one maximum frame time (739 ns) unused. In
 the target with 20 us slots (lowest window 98.9%).
 
 * ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots.
-* ``top.backpressure.*`` Busy windows below 95% in 3 us slots with random
-  sink backpressure.
+Busy windows of ``backpressure`` also fall below 95%, listed below with its
+other failure.
 
 Discards of good frames. The no-buffer discard takes good frames while the
 buffer is nearly empty.
@@ -44,7 +44,29 @@ buffer is nearly empty.
   ``DROP_NOBUF`` per port with at most 2,609 cells in use, and the cells
   come back at 0.988 a cycle.
 
+Truncation at circuit loss. After ``circuit_down`` in cycle D the uplink
+sends normal beats in D+2 and D+3, sometimes D+4, before the marked end, and
+a first beat can still go in D+2. The interface specification lets only the
+next beat go, as the marked end.
+
+* ``top.sched_down_midframe.*`` Normal beats after ``circuit_down`` before
+  the marked end.
+* ``top.sched_jitter.*`` The same, 38 beats, and first beats two cycles after
+  ``circuit_down``.
+* ``top.backpressure.*`` Four such beats, besides the utilization above.
+* ``top.p12_c4k_backpressure.*`` Such beats at 12 ports.
+* ``top.p12_c32k_backpressure.*`` Such beats at 12 ports.
+* ``top.p4_c32k_backpressure.*`` Such beats at 4 ports.
+* ``top.p16_backpressure.*`` Such beats at 16 ports.
+
 Other failing runs.
+
+* ``top.sched_sinks.*`` A frame on a stalling sink is truncated before its
+  deadline and without ``circuit_down``. It passed before the drain's second
+  round of timing and packet-path changes.
+* ``qm.reclaim_rate*.*`` One reclaim burst with traffic frees 13,765 cells in
+  13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
+  plan, in a cycle when every reclaim walker waited for a frame-link read.
 
 * ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
   line rate. The test takes line rate as its target, which the specification
@@ -58,6 +80,10 @@ Mutants that survive
   while the slot is the head with a nonzero count, and the allocation that
   makes it so clears the flag in the same cycle. No proof by eqy or mcy has
   been run.
+* mutant ``m05`` Marking a drain list entry invalid at its push is no longer
+  seen by ``drain.seed1.sim`` after the drain's packet-path and fetch-wait
+  changes. It was killed before them. Whether the valid bit is still read has
+  not been settled.
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
@@ -65,12 +91,14 @@ Mutants that survive
 Missed targets
 --------------
 
-* Clock. See ``make synth`` in the README for the last full figure. Synthesized
-  alone with the unit port budgets, ``htm_drain`` still misses 480 MHz by
-  170 ps at the 34-bit room subtracts of the uplink, which synthesis builds as
-  ripple adders. ``htm_sched`` (+160 ps), ``htm_csr`` (+90 ps), ``htm_rd``
-  (+46 ps), ``htm_buf`` and ``htm_adm`` meet it alone. ``htm_ing`` misses by
-  151 ps alone at its link queue and met it in the full run.
+* Clock. ``make synth`` of the default build at the slow corner, before
+  placement, misses 480 MHz by 295 ps after the second round of pipelining
+  (422 ps in the first run). The worst endpoint of each unit: ``htm_qm``
+  -295 ps (a frame-link write-queue slot), ``htm_rd`` -293 ps (the copy of the
+  head slot's meta), ``htm_drain`` -256 ps (the 34-bit room subtracts of the
+  uplink, which synthesis builds as ripple adders), ``htm_sched`` -130 ps
+  (next slot entry) and the ``PRDATA`` output -6 ps. ``htm_adm``, ``htm_buf``,
+  ``htm_csr`` and ``htm_ing`` meet it.
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.
@@ -114,9 +142,6 @@ Weaknesses
   is not ready, and the close after a stall in the last 16 ns before the
   deadline comes three cycles later, so such a frame can end up to about 8 ns
   past the deadline.
-* The reclaim walkers can all wait for frame-link reads in the same cycle. A
-  burst of an earlier queue-manager testbench stimulus freed 13,778 cells in
-  13,779 cycles. The current seeds reach one cell a cycle in every burst.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state the admission lag, when a discarded
