@@ -157,8 +157,8 @@ entered into the specification before the units were written.
      - high
      - A lossless cell goes to headroom whenever its XOFF is asserted or the
        free shared pool is empty, whatever its count.
-     - Buffer full of lossy cells when lossless frames arrive at the top
-       level: not written yet.
+     - ``adm_lossy_full`` top-level test: lossy traffic exhausts the shared
+       pool, then lossless frames arrive and none is lost.
    * - 2
      - A commit raises XOFF_THR while a port holds 430 headroom cells under
        XOFF. XOFF falls, the MAC resumes, and when XOFF rises again only 50
@@ -166,7 +166,9 @@ entered into the specification before the units were written.
      - high
      - XOFF is released only when the count is below ``XON_THR``, the headroom
        count is zero and the free shared pool is at or above its floor.
-     - Threshold commits under lossless load: not written yet.
+     - ``adm_thr_commit`` (threshold commits under lossless load with the MAC
+       at its 1 us pause delay, no headroom overflow) and ``adm_xon_release``
+       (the release window of XOFF from the reference model).
    * - 3
      - A frame dispatched with a valid projection is held back by a sink stall
        and starts late enough to overrun the deadline. Closing at the deadline
@@ -175,8 +177,11 @@ entered into the specification before the units were written.
      - The first beat of every frame is gated by ``start_ok``, a fit check
        against the actual time. A frame still in progress at the deadline is
        truncated with the error marker.
-     - ``htm_drain`` unit testbench (``late_sink``, ``stall_and_down``).
-       Top-level sinks with long stalls near the deadline: not written yet.
+     - ``htm_drain`` unit testbench (``late_sink``, ``stall_and_down``) and
+       the ``sched_sinks`` top-level test with sinks that stall near the
+       deadline. ``sched_sinks`` fails on a frame truncated early, and a first
+       beat held by a stalled sink has no time bound: both are in the known
+       issues.
    * - 4
      - The plan does not say which slot of a new schedule runs after a
        commit. If the block continued at slot 10 while the optical controller
@@ -185,8 +190,10 @@ entered into the specification before the units were written.
      - The specification fixes it. A schedule commit on a running schedule
        starts the new table at slot 0 at the boundary, and the active epoch
        reads that boundary's time.
-     - ``commit`` top-level test (the optical controller model restarts at
-       slot 0) and the ``commit`` scenario of the ``htm_drain`` unit test.
+     - ``commit`` and ``sched_commits`` top-level tests (the optical
+       controller model restarts at slot 0 and reads the active epoch back
+       after each of 1,000 commits) and the ``commit`` scenario of the
+       ``htm_drain`` unit test.
    * - 5
      - Strict priority on the packet path lets a busy class 7 VOQ starve a
        class 0 VOQ there without limit, though every queued cell must leave
@@ -195,8 +202,9 @@ entered into the specification before the units were written.
      - The packet path serves by deficit round robin over classes with the
        class quanta, and round robin over rows within a class.
      - ``packet_path`` scenario of the ``htm_drain`` unit test, which
-       measures the share of two classes. The top-level service bound: not
-       written yet.
+       measures the share of two classes, and the ``rate_packet_bound``
+       top-level test, which checks every packet-path wait against the bound
+       derived from these rules.
    * - 6
      - With a fixed bank rotation, 1,230-byte frames arriving at one beat a
        cycle put 19 of every 20 cells into pairs of one parity. Half the banks
@@ -206,6 +214,6 @@ entered into the specification before the units were written.
      - The ingress balances occupancy. It prefers the emptier bank of a pair
        and may pass over a pair that is fuller than average while its FIFO has
        room.
-     - A committed test: not written yet. The case was reproduced in a
-       scratch testbench of the ingress, where the balanced allocation
-       dropped no frame and a fixed rotation dropped 5,902.
+     - ``rate_bank`` top-level test: every port at line rate with 1,230-byte
+       frames through a fill and a drain, with no ``tready`` drop and no loss.
+       The change to 65-byte frames after the fill is not in the test yet.

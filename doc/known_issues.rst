@@ -119,6 +119,9 @@ Features not built or not tested
   dispatched, then the VOQ on the other uplink in the next slot; and a
   handback with no ``circuit_ready`` in its slot, after which the packet path
   serves the VOQ again from the next slot.
+* The bank-balance test runs 1,230-byte frames through a fill and a drain,
+  but not the change to 65-byte frames after the fill that the second review
+  describes.
 * Layout (``make pnr``), equivalence of a routed netlist, and a gate-level run
   of the synthesized netlist have not been set up.
 
