@@ -218,7 +218,9 @@ sampled in a boundary cycle belongs to the new slot.
 * A frame in progress at ``circuit_down`` is truncated: its next beat ends it
   with the error marker. A frame still in progress when ``timebase_ns``
   reaches the deadline is truncated the same way. ``TRUNCATED`` of the uplink
-  counts each.
+  counts each. A beat that was already offered when ``circuit_down`` arrived,
+  a first beat included, stays offered unchanged until the sink takes it, as
+  AXI4-Stream requires, and the truncation comes with the beat after it.
 * Frames of the row that were selected but had not started are returned to
   their VOQs in their original order and leave later. ``REWOUND`` counts
   each.

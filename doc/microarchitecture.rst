@@ -177,7 +177,7 @@ drn_qm_rst_voq              VOQ_W
 drn_qm_rst_desc             DESC_W
 qm_drn_rst_ready            1
 drn_close_req               O                close output o, level until ``rd_close_ack``
-drn_close_trunc             O                truncate the frame in progress, with ``close_req``
+drn_close_trunc             O                truncate the frame in progress, with ``close_req``, or alone for one cycle after a ``circuit_down`` that ends the window
 qm_close_ack                O                walker of o has stopped, level while ``close_req``
 ==========================  ===============  =====================================================
 
@@ -279,7 +279,10 @@ rd_close_ack                O            close of o complete, level while ``clos
 ``drn_close_req`` is high. On ``drn_close_req`` it keeps the frame in progress,
 if any. With ``drn_close_trunc`` the next beat of that frame carries ``tlast``
 and the error marker, and its remaining cells are freed as they arrive. Without
-it the frame finishes normally. Every request and buffered cell of any other
+it the frame finishes normally. After ``circuit_down`` the drain raises
+``drn_close_trunc`` alone in the next cycle, before its close request, and
+drops ``drn_rd_start_ok`` at once, so the truncation and the last start meet
+the bound of the interface specification. Every request and buffered cell of any other
 frame of output o is dropped without a free. ``rd_close_ack`` rises when the
 kept frame has ended, ``qm_close_ack`` is high, and no read of output o is in
 flight.
