@@ -261,7 +261,9 @@ A packet-path VOQ returns to the circuit path when a slot begins in which an
 uplink serves its row. The handback starts ``HANDBACK_NS`` before that slot's
 boundary. From then on the packet path starts no new frame of that row, and
 its selected frames of that row that have not started are returned to their
-VOQs. A VOQ is never served by two outputs at once. Before a VOQ moves from one
+VOQs. This lasts until the end of that slot. If no uplink opens on the row in
+it, the VOQ stays on the packet path, which serves it again from the next
+slot. A VOQ is never served by two outputs at once. Before a VOQ moves from one
 output to another, every frame that the first output took from it has ended.
 This is what keeps the ordering rule above across a change of path.
 
