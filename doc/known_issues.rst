@@ -31,8 +31,8 @@ so an uplink may end a slot with one maximum frame time (739 ns) unused. In
 the target with 20 us slots (lowest window 98.9%).
 
 * ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots.
-Busy windows of ``backpressure`` also fall below 95%, listed below with its
-other failure.
+* ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
+  random sink backpressure.
 
 Discards of good frames. The no-buffer discard takes good frames while the
 buffer is nearly empty.
@@ -44,33 +44,23 @@ buffer is nearly empty.
   ``DROP_NOBUF`` per port with at most 2,609 cells in use, and the cells
   come back at 0.988 a cycle.
 
-Truncation at circuit loss. After ``circuit_down`` in cycle D the uplink
-sends normal beats in D+2 and D+3, sometimes D+4, before the marked end, and
-a first beat can still go in D+2. The interface specification lets only the
-next beat go, as the marked end.
-
-* ``top.sched_down_midframe.*`` Normal beats after ``circuit_down`` before
-  the marked end.
-* ``top.sched_jitter.*`` The same, 38 beats, and first beats two cycles after
-  ``circuit_down``.
-* ``top.backpressure.*`` Four such beats, besides the utilization above.
-* ``top.p12_c4k_backpressure.*`` Such beats at 12 ports.
-* ``top.p12_c32k_backpressure.*`` Such beats at 12 ports.
-* ``top.p4_c32k_backpressure.*`` Such beats at 4 ports.
-* ``top.p16_backpressure.*`` Such beats at 16 ports.
-
 Other failing runs.
 
-* ``top.sched_sinks.*`` A frame on a stalling sink is truncated before its
-  deadline and without ``circuit_down``. It passed before the drain's second
-  round of timing and packet-path changes.
-* ``qm.reclaim_rate*.*`` One reclaim burst with traffic frees 13,765 cells in
+* ``top.sched_sinks.sim`` A frame on a stalling sink is truncated before its
+  deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
+  Verilator run of the same seed passes. It passed in the simulator before
+  the drain's second round of timing and packet-path changes.
+* ``top.rate_packet_bound.vl`` Two frames of different ports into one VOQ
+  leave in the opposite order of their last beats, which came one cycle
+  apart (port 1 at cycle 1,762, port 0 at 1,763). The order of each flow
+  (ingress port, destination, class) holds, but the interface specification
+  orders the frames of one VOQ by completion unless they complete in the
+  same cycle. The likely cause, not confirmed, is that enqueues are taken in
+  port-pair time slots, which can swap completions one cycle apart. The
+  simulator run passes.
+* ``qm.reclaim_rate.vl`` One reclaim burst with traffic frees 13,765 cells in
   13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
   plan, in a cycle when every reclaim walker waited for a frame-link read.
-
-* ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
-  line rate. The test takes line rate as its target, which the specification
-  does not state.
 
 Mutants that survive
 --------------------
@@ -80,10 +70,6 @@ Mutants that survive
   while the slot is the head with a nonzero count, and the allocation that
   makes it so clears the flag in the same cycle. No proof by eqy or mcy has
   been run.
-* mutant ``m05`` Marking a drain list entry invalid at its push is no longer
-  seen by ``drain.seed1.sim`` after the drain's packet-path and fetch-wait
-  changes. It was killed before them. Whether the valid bit is still read has
-  not been settled.
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
