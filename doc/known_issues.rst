@@ -58,6 +58,10 @@ Other failing runs.
   same cycle. The likely cause, not confirmed, is that enqueues are taken in
   port-pair time slots, which can swap completions one cycle apart. The
   simulator run passes.
+* ``coverage`` The cover point of a truncated frame on each uplink cannot be
+  judged, because Verilator merges the hits of the generate instances into one
+  point (31 truncated frames in all). Lines (98.5%) and branches (98.7%) of
+  rtl/ meet the 90% target.
 * ``qm.reclaim_rate.vl`` One reclaim burst with traffic frees 13,765 cells in
   13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
   plan, in a cycle when every reclaim walker waited for a frame-link read.
@@ -88,7 +92,10 @@ Missed targets
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.
-* CI time. A clean ``make ci`` takes longer than the half hour it aims at.
+* CI time. A clean ``.ci/run`` took about 33 minutes on this machine, above
+  the half hour it aims at. The longest steps are the Verilator builds of the
+  top-level model (12 minutes) and of the 16-port queue-manager testbench
+  (11 minutes), and the 16-port queue-manager run in Verilator (12 minutes).
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
