@@ -46,6 +46,9 @@ buffer is nearly empty.
 
 Other failing runs.
 
+* ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
+  line rate. The test takes line rate as its target, which the specification
+  does not state.
 * ``top.sched_sinks.sim`` A frame on a stalling sink is truncated before its
   deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
   Verilator run of the same seed passes. It passed in the simulator before
