@@ -95,10 +95,13 @@ Missed targets
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.
-* CI time. A clean ``.ci/run`` took about 33 minutes on this machine, above
-  the half hour it aims at. The longest steps are the Verilator builds of the
-  top-level model (12 minutes) and of the 16-port queue-manager testbench
-  (11 minutes), and the 16-port queue-manager run in Verilator (12 minutes).
+* CI time. In a clean ``.ci/run`` on this machine, lint, the tests and the
+  proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
+  above the half hour CI aims at. The longest steps are the Verilator builds
+  of the top-level model (12 minutes) and of the 16-port queue-manager
+  testbench (11 minutes), the 16-port queue-manager run in Verilator
+  (12 minutes), and mutant m14, whose test waits for the wall-clock limit
+  after its checks have failed.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
