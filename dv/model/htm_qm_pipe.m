@@ -67,11 +67,8 @@ begin
   write_reg_count := write_reg_count + 1;
 end;
 
--- The bank read forwards the youngest queued write, not the write register.
-function bank_read(addr : slot_t) : slot_t;
-var
-  found : boolean;
-  value : slot_t;
+-- The youngest write to an entry still in the write queue.
+procedure find_queued(addr : slot_t; var found : boolean; var value : slot_t);
 begin
   found := false;
   for i := 0 to WQ_DEPTH - 1 do
@@ -82,6 +79,15 @@ begin
       end;
     end;
   end;
+end;
+
+-- The bank read forwards the youngest queued write, not the write register.
+function bank_read(addr : slot_t) : slot_t;
+var
+  found : boolean;
+  value : slot_t;
+begin
+  find_queued(addr, found, value);
   if found then
     return value;
   end;
@@ -95,15 +101,7 @@ var
   found : boolean;
   value : slot_t;
 begin
-  found := false;
-  for i := 0 to WQ_DEPTH - 1 do
-    if i < write_count then
-      if write_queue[i].addr = addr then
-        found := true;
-        value := write_queue[i].data;
-      end;
-    end;
-  end;
+  find_queued(addr, found, value);
   for i := 0 to 2 do
     if i < write_reg_count then
       if write_reg[i].addr = addr then
@@ -123,6 +121,17 @@ end;
 
 -- TABLE OPERATIONS
 
+-- A descriptor into an empty VOQ becomes its head and tail.
+procedure start_queue(d : slot_t);
+begin
+  head_valid := true;
+  head := d;
+  tail := d;
+  next_valid := false;
+  undefine next;
+  undefine pretail;
+end;
+
 procedure enqueue(d : slot_t);
 begin
   if head_valid then
@@ -135,12 +144,7 @@ begin
       next_ready := true;
     end;
   else
-    head_valid := true;
-    head := d;
-    tail := d;
-    next_valid := false;
-    undefine next;
-    undefine pretail;
+    start_queue(d);
   end;
 end;
 
@@ -160,12 +164,7 @@ begin
     undefine fetch_addr;
     undefine fetch_data;
   else
-    head_valid := true;
-    head := d;
-    tail := d;
-    next_valid := false;
-    undefine next;
-    undefine pretail;
+    start_queue(d);
   end;
 end;
 
