@@ -49,8 +49,9 @@ a one-cell frame ``second`` is not defined.
 
 A frame of n cells is held as two interleaved chains. The cell-link entry of
 cell k holds the pointer of cell k+2, for k from 0 to n-3. The entries of the
-last two cells are not written. The frame-link entry of a frame, indexed by its
-first cell, holds the descriptor of the frame behind it in its VOQ.
+last two cells are not written. A VOQ is held the same way, as two interleaved
+frame chains: the frame-link entry of frame F, indexed by F's first cell, holds
+the descriptor of the frame two behind F in its VOQ.
 
 A cell read request carries ``{port, voq, seq, bytes, eop, sop}``: the ingress
 port and VOQ of its frame, the output's dispatch sequence number of the frame,
@@ -119,39 +120,43 @@ ing_qm_enq_valid            P            enqueue a complete frame
 ing_qm_enq_voq              P x VOQ_W
 ing_qm_enq_desc             P x DESC_W
 qm_ing_enq_ready            P
-ing_qm_dis_valid            P            discard a frame: return its stored cells
-ing_qm_dis_desc             P x DESC_W   length is the bytes stored, at least one cell
-ing_qm_dis_class            P x 3
-qm_ing_dis_ready            P
 ==========================  ===========  =========================================================
 
-``htm_ing`` raises an enqueue or a discard only after every cell-link write of
-the frame has transferred. A link read that ``htm_qm`` starts after a link
-write has transferred returns the written value. Enqueues of one port transfer
-in the order of the frames' last beats.
+``htm_ing`` raises an enqueue only after every cell-link write of the frame has
+transferred. A link read that ``htm_qm`` starts after a link write has
+transferred returns the written value. Enqueues of one port transfer in the
+order of the frames' last beats. A discarded frame never reaches ``htm_qm``:
+its port returns its cells from its own cell log (below).
 
 Frees
 -----
 
-Cells leave the buffer through two kinds of free port. ``htm_ing`` puts the
-cell on its bank's free list, and ``htm_adm`` refunds the charge, both on the
-transfer.
+Cells reach the free lists from two kinds of source: the outputs, for cells
+that left on the wire or were cut, and the cell log of each port, for the
+cells of a discarded frame. Both sit in ``htm_ing``'s free-list path, which
+holds them in per-bank return queues and pushes at least two indices a cycle
+onto every free list. Any source may be held back without losing a cell. A
+cell's charge is refunded by ``htm_adm`` in the cycle its index is pushed onto
+a free list, never earlier, so cells awaiting return stay charged.
 
-==========================  ===========  =========================================================
-signal                      width        meaning
-==========================  ===========  =========================================================
-rd_free_valid               O            a cell of output o has left, free it
+==========================  ================  ====================================================
+signal                      width             meaning
+==========================  ================  ====================================================
+rd_free_valid               O                 a cell of output o has left, free it
 rd_free_cell                O x CELL_W
-rd_free_port                O x PORT_W   ingress port and class of the cell's frame
+rd_free_port                O x PORT_W        ingress port and class of the cell's frame
 rd_free_class               O x 3
-ing_rd_free_ready           O
-qm_free_valid               1            reclaim walker frees a cell of a discarded frame
-qm_free_cell                CELL_W
-qm_free_port                PORT_W
-qm_free_class               3
-ing_qm_free_ready           1
-ing_free_count              CNT_W        cells on the free lists and never used
-==========================  ===========  =========================================================
+ing_rd_free_ready           O                 the free is taken; may be low in any cycle
+ing_adm_ref_valid           REF_LANES         a cell of (port, class) was pushed onto a free list
+ing_adm_ref_port            REF_LANES x PORT_W
+ing_adm_ref_class           REF_LANES x 3
+ing_free_count              CNT_W             indices on the free lists and never used
+==========================  ================  ====================================================
+
+``REF_LANES`` is a localparam of ``htm_defs.vh``, the most pushes of all free
+lists together in one cycle. The unit notes of ``htm_ing`` and ``htm_adm``
+state the return rate that the arbitration guarantees and the depth of the
+cell log that follows from it.
 
 htm_drain and htm_qm
 --------------------
@@ -167,6 +172,7 @@ qm_drn_disp_desc            O x DESC_W       the dequeued descriptor, valid in t
 drn_qm_view_row             O x ROW_W        row whose heads output o wants to see
 qm_drn_view_head_valid      O x 8            head frame of (row, c) exists
 qm_drn_view_head_len        O x 8 x LEN_W    its length
+qm_drn_view_head_ready      O x 8            the head's descriptor is held in the table, so its dispatch waits for no fetch
 qm_drn_view_next_valid      O x 8            the frame behind the head and its length are known
 qm_drn_view_next_len        O x 8 x LEN_W    its length
 qm_nonempty                 NUM_VOQS         VOQ holds at least one frame
@@ -177,15 +183,21 @@ drn_qm_rst_voq              VOQ_W
 drn_qm_rst_desc             DESC_W
 qm_drn_rst_ready            1
 drn_close_req               O                close output o, level until ``rd_close_ack``
-drn_close_trunc             O                truncate the frame in progress, with ``close_req``, or alone for one cycle after a ``circuit_down`` that ends the window
+drn_close_trunc             O                with ``close_req``: truncate the frame in progress (deadline)
 qm_close_ack                O                walker of o has stopped, level while ``close_req``
 ==========================  ===============  =====================================================
 
 The view of output o shows, in cycle t, the row that o named in cycle t-2,
 with the VOQ table as it stood at the end of cycle t-2. ``qm_nonempty`` shows
-the table at the end of cycle t-2 as well. After a dequeue the next fields
-stay low for a few cycles while the descriptor behind the new head is fetched
-from the frame-link RAM. The service stamp is ``timebase_ns >> STAMP_SHIFT``,
+the table at the end of cycle t-2 as well. A dispatch of frame F in cycle d
+makes the frame behind it the head, ready if its descriptor was held, and
+starts the frame-link read of the frame two behind F. That read completes at
+the view (``next_valid`` of the new head, and ``head_ready`` once that frame is
+the head) by cycle d+6 unless its frame-link bank is held by other refill
+reads. So one VOQ can be dispatched from every third cycle, which carries
+64-byte frames at line rate. ``htm_drain`` takes a VOQ again as soon as the
+view shows its head ready, allowing for the two cycles of view lag after its
+own dispatch. The service stamp is ``timebase_ns >> STAMP_SHIFT``,
 truncated to ``STAMP_W`` bits, of the last dispatch from the VOQ or of its
 change from empty to not empty, whichever is later.
 
@@ -194,8 +206,8 @@ yet retired or rewound, so queues sized for that never overflow.
 
 ``htm_qm`` is two parts under one wrapper. ``htm_qm_table`` holds the VOQ
 table and the frame-link RAM and does enqueue, dequeue, restore, the views and
-the scan. ``htm_qm_walk`` holds the cell-link RAM, one cell walker per output
-and the reclaim walker. For each accepted dispatch the table passes
+the scan. ``htm_qm_walk`` holds the cell-link RAM and one cell walker per
+output. For each accepted dispatch the table passes
 ``tbl_walk_valid``, ``tbl_walk_desc``, ``tbl_walk_voq`` and ``tbl_walk_seq``
 of that output to the walker in the transfer cycle. The walker always takes
 them, into a queue of ``DISP_MAX`` frames per output.
@@ -279,10 +291,11 @@ rd_close_ack                O            close of o complete, level while ``clos
 ``drn_close_req`` is high. On ``drn_close_req`` it keeps the frame in progress,
 if any. With ``drn_close_trunc`` the next beat of that frame carries ``tlast``
 and the error marker, and its remaining cells are freed as they arrive. Without
-it the frame finishes normally. After ``circuit_down`` the drain raises
-``drn_close_trunc`` alone in the next cycle, before its close request, and
-drops ``drn_rd_start_ok`` at once, so the truncation and the last start meet
-the bound of the interface specification. Every request and buffered cell of any other
+it the frame finishes normally. ``drn_rd_down`` is ``circuit_down`` of an open
+uplink, one cycle after the drain registers it. ``htm_rd`` truncates the frame
+in progress of that output on it the same way and starts no frame until the
+close that follows, while the drain drops ``drn_rd_start_ok`` at once. A beat
+already offered stays offered, as the interface specification says. Every request and buffered cell of any other
 frame of output o is dropped without a free. ``rd_close_ack`` rises when the
 kept frame has ended, ``qm_close_ack`` is high, and no read of output o is in
 flight.
@@ -311,6 +324,7 @@ sched_drn_next_valid        P            as ``cur_valid``, for the slot after th
 sched_drn_next_row          P x ROW_W
 sched_drn_next_start        64           time of the next boundary
 sched_drn_next_deadline     64
+sched_drn_hb_rows           NUM_DESTS        rows that an uplink serves in a slot that begins within the handback lead, until that slot ends
 ==========================  ===========  =========================================================
 
 The commit decision for a boundary is taken ``PRESELECT_NS`` before it, when
@@ -322,6 +336,12 @@ in the cycle after the boundary cycle. ``htm_drain`` registers
 the boundary cycle meets the new slot. Duplicate rows are resolved in both
 sets.
 
+``htm_sched`` reads slot entries ahead by time, as many as cover the
+handback lead (``HANDBACK_NS`` plus ``HB_MARGIN_NS`` of ``htm_defs.vh``), so
+``sched_drn_hb_rows`` sets a row's bit at least that long before the boundary
+of a slot in which an uplink serves it, however short the slots before it.
+The packet path starts no new frame of a row whose bit is set.
+
 ``htm_sched`` pulses ``sched_thr_load`` in the
 cycle a threshold commit is applied. ``htm_adm`` loads ``csr_thr_shadow`` into
 its active table on that pulse and returns the active table as
@@ -330,15 +350,19 @@ its active table on that pulse and returns the active table as
 htm_csr
 -------
 
-``htm_csr`` owns the plain registers and the shadow tables and drives them as
-buses. The units hold the active tables and return them for readback.
+``htm_csr`` owns the plain registers and the remap and threshold shadows and
+drives them as buses. The units hold the active tables and return them for
+readback. The schedule is different: both copies sit in one RAM inside
+``htm_sched``, and ``htm_csr`` reaches the shadow copy through a narrow request
+port (``csr_sch_*`` and ``sched_csr_*``, one 32-bit word an access), which may
+hold an access, and so ``PREADY``, while ``htm_sched`` copies the new active
+table into the shadow after a commit. No schedule table crosses the boundary.
 
 ==========================  ====================  ===============================================
 signal                      width                 meaning
 ==========================  ====================  ===============================================
 csr_commit_pending          3                     {thresholds, remap, schedule} commits pending
 sched_commit_done           3                     pulse, those commits were applied this cycle
-csr_sched_shadow            64 x SLOT_ENTRY_W     schedule shadow
 csr_num_slots_shadow        7
 csr_epoch_shadow            64
 csr_guard_shadow            NS_W
@@ -352,7 +376,6 @@ csr_prio                    8 x 3
 csr_quantum                 8 x 16
 csr_starve_ns               8 x NS_W
 csr_pause_quanta            8 x 16
-sched_act_sched             64 x SLOT_ENTRY_W     active tables for readback
 sched_act_num_slots         7
 sched_act_epoch             64
 sched_act_guard             NS_W

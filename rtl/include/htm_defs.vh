@@ -72,6 +72,7 @@ localparam SLOT_W      = 6;
 localparam TPB_FRAC    = 16;                    // time per byte is in units of 2^-16 ns
 localparam STAMP_SHIFT = 6;                     // VOQ service stamps count 64 ns
 localparam STAMP_W     = 24;
+localparam HB_MARGIN_NS = 32;                    // handback lead beyond HANDBACK_NS, timebase to start permission
 
 // CONFIGURATION FIELDS
 localparam THR_W     = 16;                      // thresholds and headroom in cells
