@@ -221,6 +221,17 @@ sampled in a boundary cycle belongs to the new slot.
   counts each. A beat that was already offered when ``circuit_down`` arrived,
   a first beat included, stays offered unchanged until the sink takes it, as
   AXI4-Stream requires, and the truncation comes with the beat after it.
+* A frame is in progress from the cycle its first beat is offered. Let D be
+  the first cycle in which ``timebase_ns`` is at or past the deadline, or the
+  cycle after ``circuit_down`` is sampled. No first beat is offered from D on.
+  A beat of a frame in progress that is first offered later than
+  D + ``TRUNC_LAG`` cycles is the frame's truncating beat (``tlast`` and the
+  error marker), and it is offered no later than the later of
+  D + ``TRUNC_LAG`` + 1 and the cycle after the sink takes the beat that was
+  offered at D + ``TRUNC_LAG``. ``TRUNC_LAG`` is 4. This is the one case in
+  which a frame ends after the deadline: the sink held a beat that the block
+  had already offered. A beat offered at D + ``TRUNC_LAG`` that carries
+  ``tlast`` ends its frame without the error marker.
 * Frames of the row that were selected but had not started are returned to
   their VOQs in their original order and leave later. ``REWOUND`` counts
   each.

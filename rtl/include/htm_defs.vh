@@ -63,6 +63,7 @@ localparam META_W          = META_PORT_LSB + PORT_W;
 localparam ROB_DEPTH  = 16;
 localparam ROB_W      = 4;
 localparam BUF_RD_LAT = 3;                      // bank read issue to data at the output lane
+localparam TRUNC_LAG   = 4;                      // deadline or circuit_down cycle to the last plain beat
 
 // TIME AND SCHEDULE
 localparam TIME_W      = 64;
