@@ -236,9 +236,9 @@ sampled in a boundary cycle belongs to the new slot.
   their VOQs in their original order and leave later. ``REWOUND`` counts
   each.
 
-It follows that on every uplink the last beat of every frame that is not
-truncated is transferred no later than the deadline of the slot in which it
-started.
+It follows that on every uplink whose sink takes every beat it is offered
+before the deadline, the last beat of every frame that is not truncated is
+transferred no later than the deadline of the slot in which it started.
 
 Service order on an uplink
 --------------------------
