@@ -168,8 +168,11 @@ Frames of one flow, that is one (ingress port, destination, class), leave in
 the order in which they arrived, across all outputs. If frame A of a flow
 arrived before frame B and both leave (on any outputs), the last beat of A is
 transferred before the first beat of B. A frame that is truncated is not sent
-again, and a later frame of its flow may follow it. Frames of different ingress
-ports whose last beats arrive in the same cycle may leave in either order.
+again, and a later frame of its flow may follow it.
+
+Frames of one VOQ from different ingress ports leave in the order of their
+last beats, except that two such frames whose last beats arrive fewer than
+``ORDER_WINDOW`` = 8 cycles apart may leave in either order.
 
 A frame is never duplicated. Every enqueued frame leaves exactly once, in full
 or truncated, unless a reset intervenes.
@@ -291,13 +294,21 @@ tables at once, all in one cycle, at a slot boundary:
   ``EPOCH`` reads back the actual start. Pending remap and threshold commits
   are applied at once when no schedule is running.
 * If a schedule is running, pending commits are applied at the first boundary
-  that is at least ``PRESELECT_NS`` after the ``COMMIT`` write. A schedule
+  that is at least the larger of ``PRESELECT_NS`` and the handback lead
+  (``HANDBACK_NS`` + 32 ns) after the ``COMMIT`` write completes. A schedule
   commit starts the new table at its slot 0 at that boundary, and the active
   ``EPOCH`` reads back that boundary's time.
 * A schedule committed with ``NUM_SLOTS`` of zero stops the schedule at that
   boundary. Every uplink closes.
 * ``circuit_ready`` in the boundary cycle of a commit belongs to the new slot
   of the new table.
+
+After a schedule commit is applied, the block copies the new active schedule
+into the shadow, so that the shadow reads back as the live table. An access to
+a schedule shadow entry, or a ``COMMIT`` write, that arrives during the copy
+waits with ``PREADY`` low until the copy has ended, at most
+``SCHED_COPY_CYCLES`` = 80 cycles after the boundary cycle. Every other APB
+access completes with zero wait states.
 
 A write to a shadow entry whose commit is pending is refused with
 ``PSLVERR`` and changes nothing. A threshold commit is refused with
@@ -352,7 +363,8 @@ frames of maximum size.
 Register map
 ------------
 
-APB accesses complete with zero wait states. Registers are 32 bits. A write
+APB accesses complete with zero wait states, except during the schedule copy
+after a commit (see Commits). Registers are 32 bits. A write
 applies the byte lanes enabled by ``PSTRB``. ``PSLVERR`` is returned, and
 nothing changes, for an unmapped address, a write to a read-only register, a
 write to a shadow entry whose commit is pending, and a refused threshold
