@@ -55,6 +55,7 @@ module htm_tb_mac #(
   function automatic bit pick_frame(longint ns);
     int choices[$];
     int kind;
+    int bad_pct;
     for (int c = 0; c < NumClasses; c++)
     if (traffic.class_enable[c] && !class_paused(c, ns)) choices.push_back(c);
     if (choices.size() == 0) return 0;
@@ -63,8 +64,10 @@ module htm_tb_mac #(
     len  = rng.range(traffic.len_min, traffic.len_max);
     err  = 0;
     if (traffic.port_dest[PORT] >= 0) dest = traffic.port_dest[PORT];
-    if (traffic.bad_pct > 0 && rng.percent(traffic.bad_pct)) begin
-      kind = rng.range(0, traffic.allow_dest_error ? 3 : 2);
+    bad_pct = (traffic.port_bad_pct[PORT] >= 0) ? traffic.port_bad_pct[PORT] : traffic.bad_pct;
+    if (bad_pct > 0 && rng.percent(bad_pct)) begin
+      kind = (traffic.bad_kind >= 0) ? traffic.bad_kind :
+          rng.range(0, traffic.allow_dest_error ? 3 : 2);
       case (kind)
         0: err = 1;
         1: len = rng.range(1, MinFrame - 1);

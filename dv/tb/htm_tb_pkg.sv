@@ -173,6 +173,8 @@ package htm_tb_pkg;
     int port_dest[];  // one destination per port, negative for the range above
     bit class_enable[NumClasses];
     int bad_pct;  // frames with a discard reason of the stimulus
+    int port_bad_pct[];  // per port, negative for bad_pct
+    int bad_kind;  // 0 error bit, 1 runt, 2 oversize, 3 destination, negative for any
     bit allow_dest_error;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
     int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
@@ -185,11 +187,13 @@ package htm_tb_pkg;
       enable = new[ports];
       load_pct = new[ports];
       port_dest = new[ports];
+      port_bad_pct = new[ports];
       sink_mode = new[ports + 1];
       foreach (enable[p]) begin
         enable[p]    = 0;
         load_pct[p]  = 100;
         port_dest[p] = -1;
+        port_bad_pct[p] = -1;
       end
       foreach (sink_mode[o]) sink_mode[o] = 0;
       len_min = MinFrame;
@@ -198,6 +202,7 @@ package htm_tb_pkg;
       dest_hi = 0;
       foreach (class_enable[c]) class_enable[c] = 1;
       bad_pct = 0;
+      bad_kind = -1;
       allow_dest_error = 0;
       xoff_delay_ns = 500;
       sink_ready_pct = 70;
