@@ -53,6 +53,8 @@ package htm_tb_ref_pkg;
     int len;
   } directed_t;
 
+  localparam int OrderWindow = 8;  // ORDER_WINDOW, cycles
+
   // Outcomes the admission rules allow a frame, one bit each
   localparam int AdmAdmit = 1;
   localparam int AdmSop = 2;
@@ -155,6 +157,16 @@ package htm_tb_ref_pkg;
 
     function longint flow_key(int port, int dest, int cls);
       return (longint'(port) << 32) | (longint'(dest) << 8) | longint'(cls);
+    endfunction
+
+    // ORDER WITHIN A VOQ
+    // Whether frame a may leave before frame b of the same VOQ: a flow keeps its arrival order,
+    // and frames of two ports may swap when their last beats came fewer than ORDER_WINDOW
+    // cycles apart.
+    function bit order_allows(int unsigned a, int unsigned b);
+      if (frames[a].arrive_last_cycle <= frames[b].arrive_last_cycle) return 1;
+      if (frames[a].port == frames[b].port) return 0;
+      return frames[a].arrive_last_cycle - frames[b].arrive_last_cycle < OrderWindow;
     endfunction
 
     // INGRESS

@@ -282,25 +282,36 @@ package htm_tb_sb_pkg;
     endfunction
 
     // ORDER AFTER THE RUN
-    // Per VOQ: frames leave one at a time and in the order their last beats arrived.
+    // Per VOQ: frames leave one at a time, and no frame leaves ahead of one it must follow.
+    // The latest arrival seen so far on each port stands for every earlier frame of that port.
     function void check_order();
       int by_voq[longint][$];
       int ids[$];
+      int latest[int];  // port to the latest-arriving frame that has left
       frame_t a;
       frame_t b;
       int violations;
+      int overlaps;
       violations = 0;
+      overlaps = 0;
       foreach (m.frames[i])
       if (m.frames[i].departures > 0)
         by_voq[(longint'(m.frames[i].dest)<<3)|m.frames[i].cls].push_back(i);
       foreach (by_voq[v]) begin
         ids = by_voq[v];
         ids.sort() with (m.frames[item].leave_first_cycle);
-        for (int k = 1; k < ids.size(); k++) begin
-          a = m.frames[ids[k-1]];
+        latest.delete();
+        for (int k = 0; k < ids.size(); k++) begin
           b = m.frames[ids[k]];
-          if (a.leave_last_cycle >= b.leave_first_cycle || a.arrive_last_cycle > b.arrive_last_cycle)
-          begin
+          if (k > 0 && m.frames[ids[k-1]].leave_last_cycle >= b.leave_first_cycle) begin
+            overlaps++;
+            if (overlaps <= 5)
+              $display("order: frame %0d starts at cycle %0d before frame %0d of its VOQ ends",
+                       b.id, b.leave_first_cycle, ids[k-1]);
+          end
+          foreach (latest[p])
+          if (!m.order_allows(latest[p], ids[k])) begin
+            a = m.frames[latest[p]];
             violations++;
             if (violations <= 5)
               $display(
@@ -319,9 +330,15 @@ package htm_tb_sb_pkg;
                   b.leave_last_cycle
               );
           end
+          if (!latest.exists(b.port) ||
+              m.frames[latest[b.port]].arrive_last_cycle < b.arrive_last_cycle)
+            latest[b.port] = ids[k];
         end
       end
-      check(violations == 0, $sformatf("%0d frames leave out of VOQ order", violations));
+      check(overlaps == 0, $sformatf("%0d frames start before the frame ahead in their VOQ ends",
+                                     overlaps));
+      check(violations == 0, $sformatf(
+            "%0d frames leave out of VOQ order (ORDER_WINDOW %0d cycles)", violations, OrderWindow));
     endfunction
 
   endclass
