@@ -13,6 +13,8 @@ localparam int RatePacketRows = 4;
 localparam int RateRecoverNs = 20000;
 localparam int OffQuantum = 4;
 localparam int RateBadPct = 50;  // errored, runt or oversize frames in the line-rate error mix
+localparam int RateClass = 0;  // the one class of the single-VOQ runs
+localparam int RateBankShortNs = 4000;  // 65-byte frames after the bank fill, circuits still closed
 
 // RATE STATE
 int rate_tready_low;  // cycles outside reset with any tready low
@@ -235,6 +237,7 @@ endtask
 task automatic rate_start_ports(input int len_min, input int len_max);
   traffic.len_min = len_min;
   traffic.len_max = len_max;
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = 1;
   foreach (traffic.enable[p]) begin
     traffic.port_dest[p] = (p + 1) % NUM_PORTS;
     traffic.load_pct[p]  = 100;
@@ -242,19 +245,33 @@ task automatic rate_start_ports(input int len_min, input int len_max);
   end
 endtask
 
+// One class only, so each uplink drains exactly one VOQ
+task automatic rate_one_class();
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == RateClass);
+endtask
+
 // FULL-RATE BUFFER PATH
-task automatic test_rate_line(input int len_min, input int len_max, input int bad_pct);
+task automatic test_rate_line(input int len_min, input int len_max, input int bad_pct,
+                              input bit one_voq);
+  longint start_cycle;
   exact_drops = 1;
   traffic.bad_pct = bad_pct;
   traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
   ends_with_drain = 0;
+  start_cycle = longint'(cycle);
   fork
     rate_watch_ready();
   join_none
   rate_open_circuits();
   wait_ns(1500);
   rate_start_ports(len_min, len_max);
+  if (one_voq) rate_one_class();
+  rate_polling = 1;
+  fork
+    rate_poll_free();
+  join_none
   run_traffic(traffic_ns);
+  rate_polling = 0;
   drain(drain_limit_ns);
   final_checks();
   rate_report_ingress(1);
@@ -262,6 +279,8 @@ task automatic test_rate_line(input int len_min, input int len_max, input int ba
   rate_report_keep_up(len_max);
   rate_report_flows();
   rate_report_discards();
+  rate_report_nobuf();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
 // SHORT FRAMES IN SLOTS
@@ -275,6 +294,7 @@ task automatic test_rate_slot64();
     rate_watch_ready();
   join_none
   rate_start_ports(MinFrame, MinFrame);
+  rate_one_class();
   wait_ns(RateFillNs);
   foreach (entries[u]) entries[u] = u;
   u_optical.program_slot(0, slot_ns, entries);
@@ -328,9 +348,11 @@ endtask
 // so the frames are written while a large part of the buffer is in use.
 localparam int RateBankFrame = 1230;
 
-task automatic test_rate_bank();
+task automatic test_rate_bank(input bit short_after);
+  longint start_cycle;
   exact_drops = 1;
   ends_with_drain = 0;
+  start_cycle = longint'(cycle);
   fork
     rate_watch_ready();
   join_none
@@ -340,6 +362,13 @@ task automatic test_rate_bank();
     rate_poll_free();
   join_none
   wait_ns(RateFillNs);
+
+  // 65-byte frames into the banks the fill left, before anything is read out
+  if (short_after) begin
+    traffic.len_min = MinFrame + 1;
+    traffic.len_max = MinFrame + 1;
+    wait_ns(RateBankShortNs);
+  end
   rate_open_circuits();
   run_traffic(traffic_ns);
   rate_polling = 0;
@@ -355,12 +384,15 @@ task automatic test_rate_bank();
       NUM_PORTS * int'(real'(RateFillNs) * RateLineBytesPerNs / (RateBankFrame + FrameOverhead)) * cells_of(
       RateBankFrame));
   check(rate_min_free < NUM_CELLS, "FREE_CELLS never fell during the fill");
+  rate_report_discards();
+  rate_report_nobuf();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
 // PACKET PATH
 // Rows 1 to RatePacketRows, which no slot serves, from ports 0 and 1 at line rate each, so the
 // packet path holds a backlog for the whole run.
-task automatic rate_packet_setup(input int len_min, input int len_max);
+task automatic rate_packet_setup(input int len_min, input int len_max, input bit one_voq);
   int entries[NUM_PORTS];
   for (int c = 0; c < NumClasses; c++) begin
     u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, RateStarveNs);
@@ -378,7 +410,8 @@ task automatic rate_packet_setup(input int len_min, input int len_max);
   traffic.len_min = len_min;
   traffic.len_max = len_max;
   traffic.dest_lo = 1;
-  traffic.dest_hi = RatePacketRows;
+  traffic.dest_hi = one_voq ? 1 : RatePacketRows;
+  if (one_voq) rate_one_class();
   for (int p = 0; p < 2; p++) begin
     traffic.load_pct[p] = 100;
     traffic.enable[p]   = 1;
@@ -465,11 +498,12 @@ task automatic rate_report_packet_rate(input bit check_line);
           "packet path at %.2f%% of line rate", rate_pct(bytes_per_ns)));
 endtask
 
-task automatic test_rate_packet(input int len_min, input int len_max, input bit check_line);
+task automatic test_rate_packet(input int len_min, input int len_max, input bit check_line,
+                                input bit one_voq);
   fork
     rate_watch_ready();
   join_none
-  rate_packet_setup(len_min, len_max);
+  rate_packet_setup(len_min, len_max, one_voq);
   run_traffic(traffic_ns);
   drain(drain_limit_ns);
   final_checks();
@@ -550,11 +584,13 @@ task automatic test_rate_reclaim();
       "deficit after the last beat: %0d cells, returned in %0d cycles, %.3f per cycle (no figure in the specification)",
       deficit, (done_cycle > last_cycle) ? done_cycle - last_cycle : 0, recover_per_cycle);
 
-  // With the deficit under an eighth of the buffer no buffer rule can refuse a cell, so every
-  // discard has the reason of its stimulus.
-  exact_drops = (NUM_CELLS - rate_min_free <= NUM_CELLS / 8);
-  $display("discard reasons checked exactly: %0d", exact_drops);
+  // Above the free-count bound no cell may find the buffer short, so every discard has the
+  // reason of its stimulus.
+  exact_drops = (rate_min_free > rate_nobuf_bound());
+  $display("lowest FREE_CELLS %0d, bound %0d, discard reasons checked exactly: %0d",
+           rate_min_free, rate_nobuf_bound(), exact_drops);
   rate_report_discards();
+  rate_report_nobuf();
   wait_ns(1000);
   final_checks();
   rate_report_ingress(0);
@@ -575,6 +611,54 @@ task automatic rate_report_discards();
   end
 endtask
 
+// NO-BUFFER DISCARDS OF GOOD FRAMES
+// The test's own bound until the specification gives the condition: no good frame is discarded
+// for no buffer while FREE_CELLS stays above 4 x NUM_PORTS x the cells of a maximum frame.
+function automatic int rate_nobuf_bound();
+  return 4 * NUM_PORTS * cells_of(MaxFrame);
+endfunction
+
+// Good frames in DROP_NOBUF, at least: what the counter holds beyond the bad frames that were
+// not counted under their own reason, and the good frames lost beyond the other buffer reasons.
+task automatic rate_report_nobuf();
+  logic [31:0] v;
+  int drops[NUM_DROPS];
+  int bad;
+  int good_lost;
+  int from_counter;
+  int from_lost;
+  int good_nobuf;
+  int total;
+  total = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bad = 0;
+    good_lost = 0;
+    foreach (model.frames[i])
+      if (model.frames[i].port == p && rate_in_run(i)) begin
+        if (model.frames[i].fate == FATE_ELIGIBLE) good_lost += (model.frames[i].departures == 0);
+        else bad++;
+      end
+    for (int r = 0; r < NUM_DROPS; r++) begin
+      read_reg(RegPortCounters + 16'h40 * p + 16'h0C + 4 * r, v);
+      drops[r] = int'(v);
+    end
+    from_counter = drops[7] - (bad - drops[0] - drops[1] - drops[2] - drops[3]);
+    from_lost = good_lost - drops[4] - drops[5] - drops[6];
+    good_nobuf = (from_counter > from_lost) ? from_counter : from_lost;
+    if (good_nobuf < 0) good_nobuf = 0;
+    total += good_nobuf;
+    if (good_nobuf > 0)
+      $display("port %0d: %0d good frames lost, DROP_NOBUF %0d, at least %0d good frames in it",
+               p, good_lost, drops[7], good_nobuf);
+  end
+  $display("good frames in DROP_NOBUF: at least %0d, lowest FREE_CELLS %0d (bound %0d)", total,
+           rate_min_free, rate_nobuf_bound());
+  if (rate_min_free > rate_nobuf_bound())
+    check(total == 0, $sformatf(
+          "%0d good frames discarded for no buffer with FREE_CELLS at least %0d", total,
+          rate_min_free));
+endtask
+
 // The errors test of the first list with the discard counters printed, for the sweep sizes
 task automatic test_rate_errors();
   configure_errors();
@@ -588,14 +672,17 @@ endtask
 task automatic tests_rate(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "rate_line64": test_rate_line(MinFrame, MinFrame, 0);
-    "rate_line65": test_rate_line(MinFrame + 1, MinFrame + 1, 0);
-    "rate_line_mix": test_rate_line(MinFrame, MaxFrame, 0);
-    "rate_line_errors": test_rate_line(MinFrame, MaxFrame, RateBadPct);
+    "rate_line64": test_rate_line(MinFrame, MinFrame, 0, 1);
+    "rate_line65": test_rate_line(MinFrame + 1, MinFrame + 1, 0, 1);
+    "rate_line_mix": test_rate_line(MinFrame, MaxFrame, 0, 0);
+    "rate_line_errors": test_rate_line(MinFrame, MaxFrame, RateBadPct, 0);
+    "rate_line65_all": test_rate_line(MinFrame + 1, MinFrame + 1, 0, 0);
     "rate_slot64": test_rate_slot64();
-    "rate_bank": test_rate_bank();
-    "rate_packet_bound": test_rate_packet(MinFrame, RateQuantum, 0);
-    "rate_packet64": test_rate_packet(MinFrame, MinFrame, 1);
+    "rate_bank": test_rate_bank(0);
+    "rate_bank65": test_rate_bank(1);
+    "rate_packet_bound": test_rate_packet(MinFrame, RateQuantum, 0, 0);
+    "rate_packet64": test_rate_packet(MinFrame, MinFrame, 1, 0);
+    "rate_packet64_voq": test_rate_packet(MinFrame, MinFrame, 1, 1);
     "rate_reclaim": test_rate_reclaim();
     "rate_errors": test_rate_errors();
     default: found = 1'b0;
