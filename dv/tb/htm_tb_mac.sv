@@ -57,7 +57,9 @@ module htm_tb_mac #(
     int kind;
     int bad_pct;
     for (int c = 0; c < NumClasses; c++)
-    if (traffic.class_enable[c] && !class_paused(c, ns)) choices.push_back(c);
+    if (traffic.class_enable[c] && !class_paused(c, ns) &&
+        (traffic.port_classes[PORT] < 0 || traffic.port_classes[PORT][c]))
+      choices.push_back(c);
     if (choices.size() == 0) return 0;
     cls  = choices[rng.range(0, choices.size()-1)];
     dest = rng.range(traffic.dest_lo, traffic.dest_hi);

@@ -174,6 +174,7 @@ package htm_tb_pkg;
     bit class_enable[NumClasses];
     int bad_pct;  // frames with a discard reason of the stimulus
     int port_bad_pct[];  // per port, negative for bad_pct
+    int port_classes[];  // per port, a mask of classes, negative for class_enable alone
     int bad_kind;  // 0 error bit, 1 runt, 2 oversize, 3 destination, negative for any
     bit allow_dest_error;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
@@ -188,12 +189,14 @@ package htm_tb_pkg;
       load_pct = new[ports];
       port_dest = new[ports];
       port_bad_pct = new[ports];
+      port_classes = new[ports];
       sink_mode = new[ports + 1];
       foreach (enable[p]) begin
         enable[p]    = 0;
         load_pct[p]  = 100;
         port_dest[p] = -1;
         port_bad_pct[p] = -1;
+        port_classes[p] = -1;
       end
       foreach (sink_mode[o]) sink_mode[o] = 0;
       len_min = MinFrame;
