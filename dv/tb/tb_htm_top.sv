@@ -1024,12 +1024,14 @@ module tb_htm_top;
   `include "htm_tb_tests_sched.svh"
   `include "htm_tb_tests_csr.svh"
   `include "htm_tb_tests_rate.svh"
+  `include "htm_tb_tests_discard.svh"
 
   task automatic run_group(input int group, input string name, output bit found);
     case (group)
       0: tests_adm(name, found);
       1: tests_sched(name, found);
       2: tests_csr(name, found);
+      3: tests_discard(name, found);
       default: tests_rate(name, found);
     endcase
   endtask
@@ -1106,7 +1108,7 @@ module tb_htm_top;
       "starve": test_starve();
       default: begin
         found = 1'b0;
-        for (int group = 0; group < 4 && !found; group++) run_group(group, test_name, found);
+        for (int group = 0; group < 5 && !found; group++) run_group(group, test_name, found);
         if (!found) begin
           check(0, $sformatf("unknown test %s", test_name));
           ends_with_drain = 0;
