@@ -14,7 +14,7 @@ localparam int RateRecoverNs = 20000;
 localparam int OffQuantum = 4;
 localparam int RateBadPct = 50;  // errored, runt or oversize frames in the line-rate error mix
 localparam int RateClass = 0;  // the one class of the single-VOQ runs
-localparam int RateBankShortNs = 4000;  // 65-byte frames after the bank fill, circuits still closed
+localparam int RateBankShortNs = 2000;  // 65-byte frames after the bank fill, circuits still closed
 
 // RATE STATE
 int rate_tready_low;  // cycles outside reset with any tready low
