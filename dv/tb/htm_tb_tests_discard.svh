@@ -9,6 +9,7 @@ localparam int DiscGoodLoad = 30;
 localparam int DiscGoodLenMax = 2000;
 localparam int DiscFillNs = 20000;  // bus rate from every port empties the shared pool in 13 us
 localparam int DiscLosslessNs = 10000;
+localparam int DiscSwitchCells = 4000;  // shared cells left when the lossless ports start
 localparam int DiscGapNs = 10000;
 localparam int DiscKindError = 0;
 localparam int DiscKindRunt = 1;
@@ -256,8 +257,9 @@ task automatic test_disc_reclaim();
         "FREE_CELLS %0d of %0d after the burst", free_cells, NUM_CELLS));
   recovered = (done_cycle > burst_end && deficit_end > 0) ?
       real'(deficit_end) / real'(done_cycle - burst_end) : 0.0;
-  $display("deficit at the end of the burst: %0d cells, back in %0d cycles (%.3f a cycle)",
-           deficit_end, (done_cycle > burst_end) ? done_cycle - burst_end : 0, recovered);
+  $display("deficit at the end of the burst: %0d cells, back in %0d cycles (%.3f a cycle%s)",
+           deficit_end, (done_cycle > burst_end) ? done_cycle - burst_end : 0, recovered,
+           (kind == DiscKindLossyMid) ? ", most of them read out on the uplink" : "");
 
   // reasons are exact while the free count stays above the no-buffer bound
   exact_drops = (kind != DiscKindLossyMid) && (lowest > rate_nobuf_bound());
@@ -331,16 +333,21 @@ task automatic test_disc_error_port();
 endtask
 
 // LOSSY DISCARDS MID-FRAME WHILE LOSSLESS FRAMES ARRIVE
-// Every port fills the buffer with lossy frames to a row no circuit serves, until the shared
-// pool is empty. Half the ports go on at bus rate, so lossy frames keep being cut mid-frame and
-// returned, while the other half send lossless frames at line rate. These find the pool empty
-// and must be kept in headroom.
+// Every port fills the buffer with lossy frames to a row no circuit serves. Shortly before the
+// shared pool is empty, half the ports switch to lossless frames at line rate, which go on for
+// the MAC delay after the floor asserts XOFF and so arrive with the pool empty. The other half
+// go on at bus rate, so lossy frames keep being cut mid-frame and returned meanwhile.
 task automatic test_disc_lossy_lossless();
   longint start_cycle;
+  longint switch_cycle;
+  longint empty_cycle;
+  longint end_ns;
+  int reserved;
   int mid_before;
   int mid_after;
   int headroom_drops;
   int lossless_sent;
+  int lossless_late;
   logic [31:0] v;
   start_cycle = longint'(cycle);
   ends_with_drain = 0;
@@ -353,46 +360,67 @@ task automatic test_disc_lossy_lossless();
   traffic.len_min = MinFrame;
   traffic.len_max = MaxFrame;
   foreach (traffic.class_enable[c]) traffic.class_enable[c] = 1;
+  reserved = NUM_CELLS - model.shared_pool();
 
-  // fill
+  // fill until about 1 us of bus-rate cells is left in the shared pool
   foreach (traffic.port_dest[p]) begin
     traffic.port_dest[p] = DiscHeldRow;
     traffic.port_classes[p] = disc_lossy_mask();
   end
-  rate_polling = 1;
-  fork
-    rate_poll_free();
-  join_none
   disc_start_ports(0);
-  wait_ns(DiscFillNs);
-  disc_sum_drops(PortDropMid, mid_before);
-  read_reg(RegFreeCells, v);
-  $display("after the fill: FREE_CELLS %0d, %0d lossy frames discarded mid-frame", v, mid_before);
-  check(mid_before > 0, "the fill discarded no lossy frame mid-frame");
+  end_ns = longint'(timebase_ns) + DiscFillNs;
+  v = NUM_CELLS;
+  while (int'(v) > reserved + DiscSwitchCells && longint'(timebase_ns) < end_ns)
+    read_reg(RegFreeCells, v);
+  check(int'(v) <= reserved + DiscSwitchCells, $sformatf(
+        "FREE_CELLS %0d after %0d ns of lossy fill", v, DiscFillNs));
 
   // lossless on the upper half of the ports, at line rate to their own uplink's row
+  switch_cycle = longint'(cycle);
+  disc_sum_drops(PortDropMid, mid_before);
   for (int p = NUM_PORTS / 2; p < NUM_PORTS; p++) begin
     traffic.port_dest[p] = p;
     traffic.port_classes[p] = disc_lossless_mask();
     traffic.load_pct[p] = 100;
   end
+  disc_polling = 1;
+  fork
+    disc_poll_free();
+  join_none
   wait_ns(DiscLosslessNs);
+  disc_polling = 0;
   disc_sum_drops(PortDropMid, mid_after);
   disc_sum_drops(PortDropHeadroom, headroom_drops);
+
+  // lossless frames that started with the shared pool already empty
+  empty_cycle = -1;
+  foreach (disc_sample_free[i])
+    if (empty_cycle < 0 && disc_sample_free[i] <= reserved + 4 * NUM_PORTS)
+      empty_cycle = disc_sample_cycle[i];
   lossless_sent = 0;
+  lossless_late = 0;
   foreach (model.frames[i])
-    if (rate_in_run(i) && model.lossless[model.frames[i].cls]) lossless_sent++;
-  $display("while lossless frames arrive: %0d lossy frames discarded mid-frame, %0d lossless frames sent, DROP_HEADROOM %0d",
-           mid_after - mid_before, lossless_sent, headroom_drops);
-  check(mid_after > mid_before, "no lossy frame discarded mid-frame while lossless frames arrive");
-  check(lossless_sent > 0, "no lossless frame sent");
+    if (rate_in_run(i) && model.lossless[model.frames[i].cls]) begin
+      lossless_sent++;
+      if (empty_cycle >= 0 && model.frames[i].arrive_first_cycle >= empty_cycle) lossless_late++;
+    end
+  $display("lossy fill: %0d cycles, lossy frames cut mid-frame before the switch: %0d", switch_cycle -
+           start_cycle, mid_before);
+  $display("shared pool empty from cycle %0d, lowest FREE_CELLS %0d (reserved %0d)", empty_cycle,
+           disc_lowest_free(), reserved);
+  $display("lossless frames: %0d sent, %0d started with the pool empty, DROP_HEADROOM %0d",
+           lossless_sent, lossless_late, headroom_drops);
+  $display("lossy frames cut mid-frame while lossless frames arrive: %0d", mid_after - mid_before);
+  check(empty_cycle >= 0, "the shared pool never emptied");
+  check(lossless_late > 0, "no lossless frame started with the shared pool empty");
+  check(mid_after > mid_before, "no lossy frame cut mid-frame while lossless frames arrive");
 
   // circuits open, lossy ports stop, lossless go on a while
   for (int p = 0; p < NUM_PORTS / 2; p++) traffic.enable[p] = 0;
   rate_open_circuits();
   run_traffic(DiscGoodNs);
-  rate_polling = 0;
   drain(drain_limit_ns);
+  rate_min_free = disc_lowest_free();
   final_checks();
   rate_report_discards();
   rate_report_nobuf();
