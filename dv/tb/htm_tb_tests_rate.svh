@@ -364,8 +364,8 @@ task automatic test_rate_bank(input bit short_after);
   wait_ns(RateFillNs);
 
   // 65-byte frames into the banks the fill left, before anything is read out
-  // The long frames come back with the circuits, because an uplink drains 65-byte frames
-  // slower than line rate and the growing backlog would hide the bank effect.
+  // Long frames come back with the circuits, so that the uplink rate of short frames, which
+  // the line-rate tests measure, stays out of this one.
   if (short_after) begin
     traffic.len_min = MinFrame + 1;
     traffic.len_max = MinFrame + 1;
