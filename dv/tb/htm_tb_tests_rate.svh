@@ -504,6 +504,8 @@ endtask
 
 task automatic test_rate_packet(input int len_min, input int len_max, input bit check_line,
                                 input bit one_voq);
+  longint start_cycle;
+  start_cycle = longint'(cycle);
   fork
     rate_watch_ready();
   join_none
@@ -515,6 +517,7 @@ task automatic test_rate_packet(input int len_min, input int len_max, input bit 
   rate_report_packet_rate(check_line);
   rate_report_packet_bound(len_max);
   rate_report_flows();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
 // RECLAIM
