@@ -217,3 +217,66 @@ entered into the specification before the units were written.
      - ``rate_bank`` top-level test: every port at line rate with 1,230-byte
        frames through a fill and a drain, with no ``tready`` drop and no loss.
        The change to 65-byte frames after the fill is not in the test yet.
+
+Review of the plan changes
+--------------------------
+
+The plan changed after the first build in three places: discarded frames are
+returned by each port's own cell log, the schedule is double-buffered, and the
+queue manager shows whether a head is ready so that one VOQ can go at line
+rate. One reviewer who had no part in the changes worked cases through them.
+The rows below keep the numbers of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 10
+     - One VOQ of 64-byte frames. With one frame chain the fetch of frame k+2
+       needs the descriptor of frame k+1, so dispatches come one per fetch
+       round trip (about every 6 cycles, 54% of line rate) however many
+       descriptors the table holds. Strict priority then falls to a lower
+       class in every gap.
+     - high
+     - Two interleaved frame chains, in which a frame links to the frame two
+       behind it, so a dispatch of F starts the fetch of F+2. Refill reads go
+       ahead of splice writes at a frame-link bank, and the view carries a
+       head-ready bit.
+     - ``rate_line64`` and ``rate_line65`` (one VOQ per uplink at line rate,
+       no growing backlog), ``rate_slot64`` (busy slots of one VOQ at 95%)
+       and ``rate_packet64_voq`` (one VOQ on the packet path at line rate).
+       All four fail on the current design, see the known issues.
+   * - 11
+     - Cell-log returns. Two ports whose frames started one cycle apart put
+       cell i of both frames in the same bank pair, so both logs push to one
+       free list every cycle. With eight ports staggered, eight pushes a cycle
+       meet on a free list that takes one. The worst discard rate is also 2/3
+       of a cell a cycle per port (65-byte frames), not 1/2.
+     - high
+     - Per-bank return queues with an arbiter that may stall a log, free lists
+       that take at least two pushes a cycle, every free source able to wait
+       without losing a cell, a log depth from the guaranteed return rate, and
+       the refund when the index is pushed.
+     - The ``disc_err65_*``, ``disc_err9216_*``, ``disc_runt_same`` and
+       ``disc_oversize_apart`` runs: every port discarding at bus rate for
+       50 us with aligned and staggered starts, ``FREE_CELLS`` back to
+       NUM_CELLS, the return rate against NUM_PORTS x 2/3 cells a cycle. The
+       free-list conservation proof belongs to the queue manager.
+   * - 12
+     - Lossy frames empty the shared pool and are dropped mid-frame, and their
+       cells stay charged while the logs return them. A lossless cell below
+       its XOFF threshold then finds no shared pool and is dropped with its
+       headroom unused.
+     - high
+     - Already in the design (second review, case 1). A lossless cell is
+       charged to headroom while its XOFF is asserted for any reason or the
+       shared pool is empty.
+     - ``disc_lossy_lossless``: the buffer full of lossy cells with lossy
+       frames cut mid-frame and returned, then lossless frames at line rate,
+       with no lossless frame lost and ``DROP_HEADROOM`` zero.
+       ``disc_lossy_mid`` keeps every port cutting lossy frames for 50 us.

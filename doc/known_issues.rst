@@ -18,12 +18,19 @@ drain waits for the queue manager's view to show the next descriptor fetched
 before it takes a VOQ again within 12 cycles of a dispatch, and the fetch of a
 descriptor from the frame-link RAM takes most of that time.
 
-* ``top.rate_line64.*`` Each uplink sends 64-byte frames at 64.5% of line rate
-  and falls behind a port at line rate.
-* ``top.rate_line65.*`` 65-byte frames go at 65.3% of line rate, and the
-  growing backlog is then discarded by the lossy threshold.
-* ``top.rate_slot64.*`` Slots with a backlog of 64-byte frames carry as little
-  as 65.5% of line rate, below the 95% target.
+* ``top.rate_line64.*`` Each uplink sends 64-byte frames of one VOQ at 64.5%
+  of line rate and falls up to 16.6 us behind a port at line rate.
+* ``top.rate_line65.*`` 65-byte frames of one VOQ go at 65.3% of line rate,
+  and the growing backlog is then discarded by the lossy threshold (144 frames
+  a port).
+* ``top.rate_slot64.*`` Slots with a backlog of 64-byte frames of one VOQ
+  carry as little as 66.4% of line rate, below the 95% target.
+* ``top.p12_c32k_line65.sim`` and ``top.p16_line65.sim`` At 12 and 16 ports
+  with 65-byte frames of every class, every port is accepted at line rate with
+  no discard, but each uplink carries 65.3% of line rate, the same as from one
+  VOQ, and falls about 13 us behind.
+* ``top.rate_packet64_voq.*`` The packet path carries 64-byte frames of one
+  VOQ at 80.6% of line rate (a frame every four cycles).
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with one maximum frame time (739 ns) unused. In
@@ -34,21 +41,37 @@ the target with 20 us slots (lowest window 98.9%).
 * ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
   random sink backpressure.
 
-Discards of good frames. The no-buffer discard takes good frames while the
-buffer is nearly empty.
+Discards with the buffer nearly empty. The no-buffer discard takes frames
+while ``FREE_CELLS`` is far above the tests' bound of 4 x NUM_PORTS x 144
+cells (4,608).
 
 * ``top.rate_line_errors.*`` With half the frames errored, runt or oversize at
-  line rate, 134 good frames (37 of them lossless) are counted in
-  ``DROP_NOBUF`` with the buffer almost empty.
+  line rate, at least 134 good frames are counted in ``DROP_NOBUF`` with
+  ``FREE_CELLS`` at least 30,493.
 * ``top.rate_reclaim.*`` A burst of bad frames only gives 7 to 12
-  ``DROP_NOBUF`` per port with at most 2,609 cells in use, and the cells
-  come back at 0.988 a cycle.
+  ``DROP_NOBUF`` per port with ``FREE_CELLS`` at least 30,159, where the
+  reason must be the frame's own, and the cells come back at 0.988 a cycle.
+* ``top.disc_err65_same.*`` and ``top.disc_err65_apart.*`` With every port
+  sending 65-byte errored frames at bus rate, the cells come back as fast as
+  they are taken (5.334 a cycle, at most 43 cells out), but about 4,990 of
+  8,000 frames a port are counted in ``DROP_NOBUF`` instead of
+  ``DROP_ERROR``.
+* ``top.disc_err9216_same.*``, ``top.disc_err9216_apart.*`` and
+  ``top.disc_oversize_apart.*`` With 9,216-byte errored frames or oversize
+  frames from every port at bus rate, the returns fall behind: the deficit
+  grows by 870 to 1,484 cells over 25 us (3.88 to 3.92 cells a cycle returned
+  against 3.97 to 4.00 written), and 58 to 66 of about 84 frames a port are
+  counted in ``DROP_NOBUF`` with ``FREE_CELLS`` at least 29,371.
+* ``top.disc_lossy_mid.*`` With lossy frames cut mid-frame at bus rate into a
+  row without a circuit, 98 lossy frames of ports 2 to 7 are counted in
+  ``DROP_NOBUF`` while the shared pool is empty but ``FREE_CELLS`` is at least
+  7,698. The rules give ``DROP_LOSSY_MID`` for these.
 
 Other failing runs.
 
-* ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
-  line rate. The test takes line rate as its target, which the specification
-  does not state.
+* ``top.rate_packet64.*`` The packet path carries 64-byte frames from 32
+  VOQs at 88% of line rate. The interface specification states no packet-path
+  rate, so the test takes the line rate of the 100 Gb/s port.
 * ``top.sched_sinks.sim`` A frame on a stalling sink is truncated before its
   deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
   Verilator run of the same seed passes. It passed in the simulator before
@@ -92,9 +115,9 @@ Missed targets
   uplink, which synthesis builds as ripple adders), ``htm_sched`` -130 ps
   (next slot entry) and the ``PRDATA`` output -6 ps. ``htm_adm``, ``htm_buf``,
   ``htm_csr`` and ``htm_ing`` meet it.
-* Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
-  single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
-  on the uplinks.
+* Packet path rate. 64-byte frames from 32 VOQs go at one every 3.7 cycles
+  and from a single VOQ at one every 4 cycles, against one every 3.2 cycles at
+  line rate (``rate_packet64``, ``rate_packet64_voq``).
 * CI time. In a clean ``.ci/run`` on this machine, lint, the tests and the
   proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
   above the half hour CI aims at. The longest steps are the Verilator builds
@@ -118,9 +141,6 @@ Features not built or not tested
   dispatched, then the VOQ on the other uplink in the next slot; and a
   handback with no ``circuit_ready`` in its slot, after which the packet path
   serves the VOQ again from the next slot.
-* The bank-balance test runs 1,230-byte frames through a fill and a drain,
-  but not the change to 65-byte frames after the fill that the second review
-  describes.
 * Layout (``make pnr``), equivalence of a routed netlist, and a gate-level run
   of the synthesized netlist have not been set up.
 

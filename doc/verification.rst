@@ -90,9 +90,12 @@ The scoreboard checks each output beat as it is transferred:
 * no VOQ has frames in progress on two outputs at once.
 
 After the drain, the frames of each VOQ, taken in the order they left, must
-each end before the next starts and must have arrived in the same order
-(last beats in the same cycle may swap). This covers the per-flow order of
-the specification.
+each end before the next starts. Every pair of them is checked against the
+order rule of the reference model. Frames of one port must leave in the order
+of their last beats. Frames of two ports may leave in either order when their
+last beats came fewer than ``ORDER_WINDOW`` (8) cycles apart, and otherwise
+must leave in the order of their last beats. This covers the per-flow order
+of the specification.
 
 At the end of every traffic test the testbench reads over APB and compares:
 
@@ -507,35 +510,49 @@ port with its circuit open for the whole run, and every sink is always ready.
 ===================  ================================================================
 test                 stimulus and checks
 ===================  ================================================================
-rate_line64,         every port at 100% for 30 us with 64-byte, 65-byte or 64 to
-rate_line65,         9,216-byte frames of every class. Each port accepts at least
-rate_line_mix        99.9% of line rate, ``s_axis_tready`` is never low, no frame is
-                     lost, truncated, discarded or out of flow order, no uplink
-                     falls more than two maximum frame times plus 500 ns behind its
-                     ingress, and the dequeue rate keeps up with the enqueue rate
+rate_line64,         every port at 100% for 30 us with 64-byte or 65-byte frames of
+rate_line65          class 0 only, so each uplink drains exactly one VOQ. Each port
+                     accepts at least 99.9% of line rate, ``s_axis_tready`` is never
+                     low, no frame is lost, truncated, discarded or out of flow
+                     order, no uplink falls more than two maximum frame times plus
+                     500 ns behind its ingress, and the dequeue rate keeps up with
+                     the enqueue rate
+rate_line_mix,       the same with 64 to 9,216-byte or 65-byte frames of every
+rate_line65_all      class
 rate_line_errors     as ``rate_line_mix`` with half the frames errored, runt or
-                     oversize. Discard reasons exact, the good frames as above
-rate_slot64          64-byte frames for 8 us before slots of 3 us open, uplink u on
-                     destination u, then 10 us more. The 95% utilization target in
-                     every window whose backlog exceeds its capacity
+                     oversize. Discard reasons exact, the good frames as above, no
+                     good frame in ``DROP_NOBUF`` above the free-count bound
+rate_slot64          64-byte frames of class 0 for 8 us before slots of 3 us open,
+                     uplink u on destination u, then 10 us more. The 95%
+                     utilization target in every window whose backlog exceeds its
+                     capacity
 rate_bank            1,230-byte frames (20 cells, 14 bytes in the last) for 8 us
                      before the circuits open, then 40 us more. Ingress rate and
                      ``tready``, no loss, lowest ``FREE_CELLS``
+rate_bank65          the same fill, then 65-byte frames at line rate for 2 us with
+                     the circuits still closed, then 10 us with them open. About
+                     17,500 cells are in use when the circuits open, which leaves
+                     every port and class far below the dynamic threshold, so no
+                     frame may be discarded
 rate_packet_bound    ports 0 and 1 at 100% to rows 1 to 4, which no slot serves,
                      64 to 512 bytes, ``STARVE_NS`` of 2 us and ``WDRR_QUANTUM`` of
                      512 for every class. Every frame on the packet path within the
                      bound below
 rate_packet64        the same with 64-byte frames. Packet-path rate at least line
                      rate
+rate_packet64_voq    ports 0 and 1 at 100% into one VOQ (row 1, class 0) with
+                     64-byte frames. Packet-path rate from one VOQ at least line rate
 rate_reclaim         every port at 100% with errored, runt and oversize frames only
                      for 10 us, no schedule. ``FREE_CELLS`` read over APB through the
                      burst and until it is back at NUM_CELLS, cells returned per
-                     cycle, discard reasons exact while the deficit stays under an
-                     eighth of the buffer
+                     cycle, discard reasons exact while ``FREE_CELLS`` stays above
+                     the free-count bound
 p12_c4k_*,           ``rate_line_mix``, ``rate_errors`` (the ``errors`` test with the
 p12_c32k_*,          discard counters printed) and ``backpressure``, at 12 ports with
 p16_*,               4,096 and 32,768 cells, 16 ports with 128 destinations, and 4
-p4_c32k_*            ports with 32,768 cells
+p4_c32k_*            ports with 32,768 cells. ``p12_c32k_line65`` and ``p16_line65``
+                     run ``rate_line65_all`` for 10 us, full load of 65-byte frames
+                     on the 12-port and 16-port bank counts
 ===================  ================================================================
 
 The ingress rate of a port is the wire bytes of every frame but the last over
@@ -551,35 +568,53 @@ one frame, a round is one turn of every class, and a VOQ waits at most one
 round for each packet-path row of its class. A frame must start within that
 wait plus 500 ns of the later of its arrival plus ``STARVE_NS`` and the end of
 the frame before it in its VOQ. This is 3,940 ns for frames up to 512 bytes
-and 2,436 ns for 64-byte frames. The specification gives no rate for the packet
-path and none for reclaim, so we take line rate as the packet-path target and
-print the reclaim rate without one.
+and 2,436 ns for 64-byte frames. The interface specification gives no rate
+for the packet path. It is a 100 Gb/s port, so we take line rate at every
+frame size as its target, from one VOQ and from many.
+
+The specification does not yet give the exact condition of ``DROP_NOBUF``.
+Until it does, the tests hold the block to a bound of their own: a lossless
+frame within its headroom is never discarded, and no good frame is discarded
+for no buffer while ``FREE_CELLS`` stays above 4 x NUM_PORTS x 144 cells (the
+cells of a maximum frame), 4,608 in the default build. ``FREE_CELLS`` is read
+over APB every few cycles through the run. Because the counter holds good
+and bad frames alike, the test takes as the good frames in it the larger of
+two lower bounds: ``DROP_NOBUF`` less the bad frames not counted under their
+own reason, and the good frames lost less the other buffer reasons. Where all
+discards come from the stimulus, every reason must be exact while the bound
+holds.
 
 Simulator results, each run with ``make test-one RUN=top.<test>.sim`` as
-``make test`` runs it:
+``make test`` runs it. The runs above the line were taken on the commit that
+added the single-VOQ runs and the free-count bound. The runs below it were
+taken on an earlier commit and have not been repeated.
 
 ======================  =======  ======  ==============================================
 test                    passed   failed  figures
 ======================  =======  ======  ==============================================
-rate_line64             643,850  9       ingress 100.00%, every uplink at 64.5% of line
-                                         rate (0.2 frames a cycle) and up to 41.1 us
-                                         behind, dequeue 1.60 against enqueue 2.48
-                                         frames a cycle
-rate_line65             737,327  18      uplinks at 65.3% and up to 40.5 us behind, 227
-                                         frames discarded by ``DROP_LOSSY_SOP`` as the
-                                         backlog grew
-rate_line_mix           291,422  0       uplinks at 99.0 to 100.5%, at most 670 ns behind
-rate_line_errors        90,273   26      134 good frames (37 lossless) lost to
-                                         ``DROP_NOBUF`` with the buffer nearly empty
-rate_slot64             388,359  2       72 busy windows, the lowest at 65.5%
-rate_bank               511,096  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
-rate_packet_bound       31,894   0       packet path at 124.7% of line rate, wait at
+rate_line64             652,972  9       ingress 100.00%, every uplink at 64.5% of line
+                                         rate from one VOQ and up to 16.6 us behind,
+                                         dequeue 1.60 against enqueue 2.48 frames a
+                                         cycle, 24,447 cycles
+rate_line65             727,015  18      uplinks at 65.3% from one VOQ and up to 14.5 us
+                                         behind, 144 frames a port discarded by
+                                         ``DROP_LOSSY_SOP`` as the backlog grew
+rate_line_mix           300,544  0       uplinks at most 670 ns behind
+rate_line_errors        99,394   27      at least 134 good frames in ``DROP_NOBUF``
+                                         with ``FREE_CELLS`` at least 30,493
+rate_slot64             388,360  2       72 busy windows of one VOQ, the lowest at 66.4%
+rate_packet_bound       31,895   0       packet path at 124.7% of line rate, wait at
                                          most 2,302 ns against 3,940 ns
-rate_packet64           48,339   1       packet path at 88.0% of line rate (0.273 frames
-                                         a cycle), wait at most 1,552 ns against 2,436 ns
-rate_reclaim            6,325    24      3.19 cells a cycle offered, 0.988 returned a
-                                         cycle after the burst, 7 to 12 ``DROP_NOBUF`` a
-                                         port with at most 2,609 cells in use
+rate_packet64           48,340   1       packet path at 88.0% of line rate from four
+                                         rows of eight classes
+rate_packet64_voq       48,352   1       packet path at 80.6% of line rate from one VOQ
+                                         (0.250 frames a cycle)
+rate_reclaim            6,519    24      3.19 cells a cycle offered, 0.988 returned a
+                                         cycle after the burst, 7 to 12 ``DROP_NOBUF``
+                                         of errored, runt and oversize frames a port
+                                         with ``FREE_CELLS`` at least 30,159
+----------------------  -------  ------  ----------------------------------------------
+rate_bank               511,096  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
 p12_c4k_line_mix        292,814  0       every uplink at most 670 ns behind
 p12_c4k_errors          8,705    0
 p12_c4k_backpressure    15,532   2       uplink beats after ``circuit_down`` that are not
@@ -597,16 +632,116 @@ p4_c32k_backpressure    16,202   5       as ``p12_c4k_backpressure``
 ======================  =======  ======  ==============================================
 
 ``tready`` was high in every cycle of every run, and every port accepted 100%
-of line rate. The short frames show that an uplink takes one frame at most
-every five cycles and the packet path one every 3.7 cycles, while a port
-delivers a 64-byte frame every 3.2 cycles. Errored frames at line rate are
-returned at about one cell a cycle, and cells of good frames are refused with
-``DROP_NOBUF`` meanwhile. The specification does not say what "in time" means
-for ``DROP_NOBUF``. We count these discards as failures, because
-``FREE_CELLS`` showed more than 90% of the buffer free.
+of line rate. The short frames show that an uplink takes one frame of a VOQ
+at most every five cycles, and the packet path one every four cycles from one
+VOQ and one every 3.7 cycles from many, while a port delivers a 64-byte frame every 3.2 cycles. Good frames are counted in
+``DROP_NOBUF`` with more than 90% of the buffer free, far above the
+free-count bound.
 
 Verilator was run only on an earlier commit of the design and testbench.
 There ``rate_line_mix`` and the three ``p4_c32k`` runs passed with the same
 check counts as the simulator on that commit, and ``rate_line64``,
 ``rate_line65``, ``rate_line_errors`` and ``rate_slot64`` stopped at the same
 first failed check. The other runs have not been taken in Verilator.
+
+Discard and reclaim tests
+-------------------------
+
+These are listed in ``dv/tb/tests_discard.txt``. They keep every port busy
+with frames that the block must discard, and check that the cells come back
+as fast as they are taken, that none is lost or returned twice, and that
+good frames, lossless ones above all, are not hurt meanwhile. Bus rate means
+one beat a cycle with no gap between frames, 122.9 Gb/s, which is more than
+line rate and so the worst a port can offer.
+
+====================  ================================================================
+test                  stimulus and checks
+====================  ================================================================
+disc_err65_same,      every port at bus rate for 50 us with 65-byte frames with the
+disc_err65_apart      error bit (two cells every three cycles a port, the worst
+                      discard rate), every port starting in the same cycle or each
+                      one cycle after the one before
+disc_err9216_same,    the same with 9,216-byte errored frames
+disc_err9216_apart
+disc_runt_same        the same with runts of 1 to 63 bytes
+disc_oversize_apart   the same with frames of 9,217 to 9,416 bytes
+disc_lossy_mid        lossy frames of 9,216 bytes at bus rate with ``ALPHA`` 15 into
+                      row 0, which no circuit serves, for 50 us. The shared pool
+                      empties after about 13 us and later frames are cut mid-frame.
+                      Then the circuits open and row 0 drains
+disc_error_port       port 0 at bus rate with errored frames of 64 to 9,216 bytes and
+                      every class, ports 1 to 7 at line rate with lossless frames to
+                      every row, on the default rows with a 10 us slot without
+                      circuits in each round, MAC delay 1 us, for 34 us
+disc_lossy_lossless   every port fills row 0 with lossy frames at bus rate and
+                      ``ALPHA`` 15. With 4,000 shared cells left, ports 4 to 7 turn to
+                      lossless frames at line rate to their own rows, while ports 0
+                      to 3 go on, for 10 us. Then the circuits open
+====================  ================================================================
+
+In every run of ``disc_reclaim`` (the first seven), ``FREE_CELLS`` is read
+over APB every few cycles through the burst, must never exceed NUM_CELLS and
+must be back at NUM_CELLS within 20 us of the last beat (200 us for
+``disc_lossy_mid``, whose row 0 must drain on its uplink). Then every port
+sends good frames of 64 to 2,000 bytes at 30% load for 5 us on open
+circuits, which are drained and checked as in every traffic test, so a cell
+returned twice would show as a corrupt or duplicated frame. Discard reasons
+must be exact while the free-count bound holds.
+
+The return rate is measured over the second half of the burst. The stimulus
+gives the cells written in that time (a cell is complete at every second beat
+and at the last beat, and an oversize frame stores 144 or 145 cells). The
+cells returned are those less the growth of the ``FREE_CELLS`` deficit, and
+the test fails if the deficit grows by more than 16 cells a port, which covers
+the uncertainty of a read's cycle and of the write pipeline at either end of
+the window. The figure is printed against NUM_PORTS x 2/3 cells a cycle, the
+worst discard rate. Where frames are cut short by ``DROP_NOBUF`` the cells
+written are fewer than the stimulus offers, so the printed return rate is then
+an upper bound. For ``disc_lossy_mid`` no return rate is computed, because the
+admission decides how many cells each frame stores. There the test counts
+the frames cut mid-frame, which must be more than zero.
+
+``disc_error_port`` and ``disc_lossy_lossless`` must lose no lossless frame
+and count no ``DROP_HEADROOM``. ``disc_lossy_lossless`` also checks that the
+shared pool emptied, that lossless frames started after it had, and that lossy
+frames were cut mid-frame while they arrived. Both leave out the drain-start
+and utilization measurements, which belong to the line-rate and schedule
+tests.
+
+Simulator results, each run with ``make test-one RUN=top.<test>.sim``:
+
+====================  =======  ======  =======  ================================================
+test                  passed   failed  cycles   figures
+====================  =======  ======  =======  ================================================
+disc_err65_same       39,465   16      28,540   5.334 cells a cycle returned against 5.333
+                                                written, deficit at most 43 cells, but 4,988
+                                                of 8,000 errored frames a port counted in
+                                                ``DROP_NOBUF``
+disc_err65_apart      39,477   16      28,550   as ``disc_err65_same``, 4,990 a port in
+                                                ``DROP_NOBUF``
+disc_err9216_same     42,667   17      31,148   4.000 cells a cycle written, 3.916 returned,
+                                                deficit grew by 1,020 cells, 62 of 84 frames a
+                                                port in ``DROP_NOBUF`` with ``FREE_CELLS`` at
+                                                least 29,530
+disc_err9216_apart    44,072   17      32,067   3.878 returned, deficit grew by 1,484 cells,
+                                                58 to 66 frames a port in ``DROP_NOBUF``
+disc_runt_same        39,396   0       28,447   ``FREE_CELLS`` never left NUM_CELLS
+disc_oversize_apart   42,523   17      30,855   3.874 returned against 3.972 written, deficit
+                                                grew by 870 cells, 64 to 65 frames a port in
+                                                ``DROP_NOBUF``
+disc_lossy_mid        254,574  1       78,400   396 frames cut mid-frame, but 98 lossy frames
+                                                of ports 2 to 7 in ``DROP_NOBUF`` with
+                                                ``FREE_CELLS`` at least 7,698
+disc_error_port       210,072  0       37,770   no lossless frame lost, 106 errored frames all
+                                                in ``DROP_ERROR``, lowest ``FREE_CELLS`` 17,469
+disc_lossy_lossless   189,112  0       59,017   13 lossless frames started with the pool empty,
+                                                59 lossy frames cut meanwhile, lowest
+                                                ``FREE_CELLS`` 6,659, no lossless frame lost
+====================  =======  ======  =======  ================================================
+
+Every cell came back in every run, and ``FREE_CELLS`` never read above
+NUM_CELLS. The 65-byte runs show that the logs keep up with the worst discard
+rate. The long errored and oversize frames show the opposite, a deficit that
+grows by about 0.1 cell a cycle while every port discards. In all of these the
+reason counted is wrong for most frames, which go to ``DROP_NOBUF`` with
+nearly the whole buffer free.
