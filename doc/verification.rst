@@ -613,6 +613,10 @@ rate_reclaim            6,519    24      3.19 cells a cycle offered, 0.988 retur
                                          cycle after the burst, 7 to 12 ``DROP_NOBUF``
                                          of errored, runt and oversize frames a port
                                          with ``FREE_CELLS`` at least 30,159
+p12_c32k_line65         375,342  13      every port accepted at line rate with no
+                                         discard, uplinks at 65.2 to 65.3% and up to
+                                         13.5 us behind, 9,897 cycles
+p16_line65              499,370  17      as ``p12_c32k_line65``, 10,293 cycles
 ----------------------  -------  ------  ----------------------------------------------
 rate_bank               511,096  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
 p12_c4k_line_mix        292,814  0       every uplink at most 670 ns behind

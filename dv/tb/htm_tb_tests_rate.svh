@@ -363,9 +363,8 @@ task automatic test_rate_bank(input bit short_after);
   join_none
   wait_ns(RateFillNs);
 
-  // 65-byte frames into the banks the fill left, before anything is read out
-  // Long frames come back with the circuits, so that the uplink rate of short frames, which
-  // the line-rate tests measure, stays out of this one.
+  // 65-byte frames into the banks the fill left, before anything is read out. Long frames come
+  // back with the circuits, so that the uplink rate of short frames stays out of this test.
   if (short_after) begin
     traffic.len_min = MinFrame + 1;
     traffic.len_max = MinFrame + 1;
