@@ -109,8 +109,10 @@ First review
        2 x NUM_PORTS, with rotation over NUM_BANKS / 2 pairs. The VOQ table
        takes enqueues and dequeues in port-pair and output-pair slots.
      - Lint of the 4, 8, 12 and 16-port builds, the ``htm_qm`` and ``htm_rd``
-       unit tests at 16 ports, and the top-level sweep at 4 ports. Full-load
-       top-level tests at 12 and 16 ports: not written yet.
+       unit tests at 16 ports, and the top-level sweep at 4 ports.
+       ``p12_c32k_line65`` and ``p16_line65`` load every port of the 12 and
+       16-port builds with 65-byte frames at line rate. Every frame is
+       accepted, and both fail only on the uplink rate of short frames.
    * - 8
      - A starved VOQ returning from the packet path to its circuit waits for a
        9,216-byte packet-path frame. The first uplink beat comes about 370
@@ -216,7 +218,8 @@ entered into the specification before the units were written.
        room.
      - ``rate_bank`` top-level test: every port at line rate with 1,230-byte
        frames through a fill and a drain, with no ``tready`` drop and no loss.
-       The change to 65-byte frames after the fill is not in the test yet.
+       ``rate_bank65`` follows the fill with 65-byte frames at line rate
+       before the circuits open, with no discard.
 
 Review of the plan changes
 --------------------------

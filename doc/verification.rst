@@ -608,7 +608,9 @@ rate_packet_bound       31,895   0       packet path at 124.7% of line rate, wai
 rate_packet64           48,340   1       packet path at 88.0% of line rate from four
                                          rows of eight classes
 rate_packet64_voq       48,352   1       packet path at 80.6% of line rate from one VOQ
-                                         (0.250 frames a cycle)
+                                         (0.250 frames a cycle), 14,520 cycles
+rate_bank65             241,935  0       no discard, lowest ``FREE_CELLS`` 13,492, uplinks
+                                         at 113.5%, 15,282 cycles
 rate_reclaim            6,519    24      3.19 cells a cycle offered, 0.988 returned a
                                          cycle after the burst, 7 to 12 ``DROP_NOBUF``
                                          of errored, runt and oversize frames a port
