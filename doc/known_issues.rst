@@ -63,9 +63,10 @@ cells (4,608).
   against 3.97 to 4.00 written), and 58 to 66 of about 84 frames a port are
   counted in ``DROP_NOBUF`` with ``FREE_CELLS`` at least 29,371.
 * ``top.disc_lossy_mid.*`` With lossy frames cut mid-frame at bus rate into a
-  row without a circuit, 98 lossy frames of ports 2 to 7 are counted in
-  ``DROP_NOBUF`` while the shared pool is empty but ``FREE_CELLS`` is at least
-  7,698. The rules give ``DROP_LOSSY_MID`` for these.
+  row without a circuit, 98 lossy frames of ports 2 to 7 (117 in Verilator)
+  are counted in ``DROP_NOBUF`` while the shared pool is empty but
+  ``FREE_CELLS`` is at least 7,698. The rules give ``DROP_LOSSY_MID`` for
+  these.
 
 Other failing runs.
 
@@ -76,14 +77,6 @@ Other failing runs.
   deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
   Verilator run of the same seed passes. It passed in the simulator before
   the drain's second round of timing and packet-path changes.
-* ``top.rate_packet_bound.vl`` Two frames of different ports into one VOQ
-  leave in the opposite order of their last beats, which came one cycle
-  apart (port 1 at cycle 1,762, port 0 at 1,763). The order of each flow
-  (ingress port, destination, class) holds, but the interface specification
-  orders the frames of one VOQ by completion unless they complete in the
-  same cycle. The likely cause, not confirmed, is that enqueues are taken in
-  port-pair time slots, which can swap completions one cycle apart. The
-  simulator run passes.
 * ``coverage`` The cover point of a truncated frame on each uplink cannot be
   judged, because Verilator merges the hits of the generate instances into one
   point (31 truncated frames in all). Lines (98.5%) and branches (98.7%) of

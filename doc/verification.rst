@@ -644,11 +644,15 @@ VOQ and one every 3.7 cycles from many, while a port delivers a 64-byte frame ev
 ``DROP_NOBUF`` with more than 90% of the buffer free, far above the
 free-count bound.
 
-Verilator was run only on an earlier commit of the design and testbench.
-There ``rate_line_mix`` and the three ``p4_c32k`` runs passed with the same
-check counts as the simulator on that commit, and ``rate_line64``,
-``rate_line65``, ``rate_line_errors`` and ``rate_slot64`` stopped at the same
-first failed check. The other runs have not been taken in Verilator.
+The runs above the line were also taken in Verilator on the same commit
+(``make test-one RUN=top.<test>.vl``), except ``rate_line_mix``, which was
+not repeated there, and the 12 and 16-port runs, which the test flow runs in
+the simulator only. ``rate_packet_bound`` and
+``rate_bank65`` passed with the same check counts. Verilator stops at the
+first failed check, and every failing run stopped at the first failure that
+the simulator reports, with the same figure. ``rate_packet_bound`` had failed
+in Verilator before on a swap of two frames of different ports whose last
+beats came one cycle apart, which the ``ORDER_WINDOW`` rule now allows.
 
 Discard and reclaim tests
 -------------------------
@@ -751,3 +755,10 @@ rate. The long errored and oversize frames show the opposite, a deficit that
 grows by about 0.1 cell a cycle while every port discards. In all of these the
 reason counted is wrong for most frames, which go to ``DROP_NOBUF`` with
 nearly the whole buffer free.
+
+Every run above was also taken in Verilator on the same commit. The three
+passing runs gave the same check counts. Each failing run stopped at the
+first failure that the simulator reports, with the same figure, except that
+``disc_lossy_mid`` counted 117 good frames in ``DROP_NOBUF`` there. The
+Verilator model starts from random register values, which can shift the
+admission decisions near an empty pool.
