@@ -25,10 +25,10 @@ descriptor from the frame-link RAM takes most of that time.
   a port).
 * ``top.rate_slot64.*`` Slots with a backlog of 64-byte frames of one VOQ
   carry as little as 66.4% of line rate, below the 95% target.
-* ``top.p12_c32k_line65.sim`` and ``top.p16_line65.sim`` At 12 and 16 ports
-  with 65-byte frames of every class, every port is accepted at line rate with
-  no discard, but each uplink carries 65.3% of line rate, the same as from one
-  VOQ, and falls about 13 us behind.
+* ``top.p12_c32k_line65.sim`` At 12 ports with 65-byte frames of every class,
+  every port is accepted at line rate with no discard, but each uplink carries
+  65.3% of line rate, the same as from one VOQ, and falls about 13 us behind.
+* ``top.p16_line65.sim`` The same at 16 ports.
 * ``top.rate_packet64_voq.*`` The packet path carries 64-byte frames of one
   VOQ at 80.6% of line rate (a frame every four cycles).
 
@@ -51,17 +51,23 @@ cells (4,608).
 * ``top.rate_reclaim.*`` A burst of bad frames only gives 7 to 12
   ``DROP_NOBUF`` per port with ``FREE_CELLS`` at least 30,159, where the
   reason must be the frame's own, and the cells come back at 0.988 a cycle.
-* ``top.disc_err65_same.*`` and ``top.disc_err65_apart.*`` With every port
-  sending 65-byte errored frames at bus rate, the cells come back as fast as
-  they are taken (5.334 a cycle, at most 43 cells out), but about 4,990 of
-  8,000 frames a port are counted in ``DROP_NOBUF`` instead of
-  ``DROP_ERROR``.
-* ``top.disc_err9216_same.*``, ``top.disc_err9216_apart.*`` and
-  ``top.disc_oversize_apart.*`` With 9,216-byte errored frames or oversize
-  frames from every port at bus rate, the returns fall behind: the deficit
-  grows by 870 to 1,484 cells over 25 us (3.88 to 3.92 cells a cycle returned
-  against 3.97 to 4.00 written), and 58 to 66 of about 84 frames a port are
-  counted in ``DROP_NOBUF`` with ``FREE_CELLS`` at least 29,371.
+* ``top.disc_err65_same.*`` With every port sending 65-byte errored frames at
+  bus rate from the same cycle, the cells come back as fast as they are taken
+  (5.334 a cycle, at most 43 cells out), but 4,988 of 8,000 frames a port are
+  counted in ``DROP_NOBUF`` instead of ``DROP_ERROR``.
+* ``top.disc_err65_apart.*`` The same with the ports one cycle apart, 4,990
+  frames a port in ``DROP_NOBUF``.
+* ``top.disc_err9216_same.*`` With 9,216-byte errored frames from every port
+  at bus rate, the returns fall behind: the deficit grows by 1,020 cells over
+  25 us (3.92 cells a cycle returned against 4.00 written), and 62 of 84
+  frames a port are counted in ``DROP_NOBUF`` with ``FREE_CELLS`` at least
+  29,530.
+* ``top.disc_err9216_apart.*`` The same with the ports one cycle apart, the
+  deficit grows by 1,484 cells (3.88 returned), 58 to 66 frames a port in
+  ``DROP_NOBUF``.
+* ``top.disc_oversize_apart.*`` Oversize frames from every port, one cycle
+  apart: the deficit grows by 870 cells (3.87 returned against at least 3.95
+  written), 64 to 65 frames a port in ``DROP_NOBUF``.
 * ``top.disc_lossy_mid.*`` With lossy frames cut mid-frame at bus rate into a
   row without a circuit, 98 lossy frames of ports 2 to 7 (117 in Verilator)
   are counted in ``DROP_NOBUF`` while the shared pool is empty but
