@@ -530,10 +530,10 @@ rate_bank            1,230-byte frames (20 cells, 14 bytes in the last) for 8 us
                      before the circuits open, then 40 us more. Ingress rate and
                      ``tready``, no loss, lowest ``FREE_CELLS``
 rate_bank65          the same fill, then 65-byte frames at line rate for 2 us with
-                     the circuits still closed, then 10 us with them open. About
-                     17,500 cells are in use when the circuits open, which leaves
-                     every port and class far below the dynamic threshold, so no
-                     frame may be discarded
+                     the circuits still closed, then 1,230-byte frames for 10 us
+                     with them open. About 19,000 cells are in use when the
+                     circuits open, which leaves every port and class far below
+                     the dynamic threshold, so no frame may be discarded
 rate_packet_bound    ports 0 and 1 at 100% to rows 1 to 4, which no slot serves,
                      64 to 512 bytes, ``STARVE_NS`` of 2 us and ``WDRR_QUANTUM`` of
                      512 for every class. Every frame on the packet path within the
@@ -619,8 +619,8 @@ p12_c32k_line65         375,342  13      every port accepted at line rate with n
                                          discard, uplinks at 65.2 to 65.3% and up to
                                          13.5 us behind, 9,897 cycles
 p16_line65              499,370  17      as ``p12_c32k_line65``, 10,293 cycles
+rate_bank               511,482  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
 ----------------------  -------  ------  ----------------------------------------------
-rate_bank               511,096  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
 p12_c4k_line_mix        292,814  0       every uplink at most 670 ns behind
 p12_c4k_errors          8,705    0
 p12_c4k_backpressure    15,532   2       uplink beats after ``circuit_down`` that are not
