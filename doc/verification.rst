@@ -645,10 +645,9 @@ VOQ and one every 3.7 cycles from many, while a port delivers a 64-byte frame ev
 free-count bound.
 
 The runs above the line were also taken in Verilator on the same commit
-(``make test-one RUN=top.<test>.vl``), except ``rate_line_mix``, which was
-not repeated there, and the 12 and 16-port runs, which the test flow runs in
-the simulator only. ``rate_packet_bound`` and
-``rate_bank65`` passed with the same check counts. Verilator stops at the
+(``make test-one RUN=top.<test>.vl``), except the 12 and 16-port runs, which
+the test flow runs in the simulator only. ``rate_line_mix``, ``rate_bank``,
+``rate_packet_bound`` and ``rate_bank65`` passed with the same check counts. Verilator stops at the
 first failed check, and every failing run stopped at the first failure that
 the simulator reports, with the same figure. ``rate_packet_bound`` had failed
 in Verilator before on a swap of two frames of different ports whose last
