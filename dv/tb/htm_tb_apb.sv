@@ -14,10 +14,68 @@ module htm_tb_apb (
 );
   import htm_tb_pkg::*;
 
-  localparam int MaxWait = 64;
+  localparam int MaxWait = 400;  // a PREADY that stays low longer than this never rises
+  localparam int SchedCopyCycles = 80;
+  localparam logic [15:0] RegCommit = 16'h0010;
+  localparam logic [15:0] ShadowFirst = 16'h4000;
+  localparam logic [15:0] ShadowLast = 16'h5FFC;
 
   bit busy;
-  int wait_limit_hits;
+
+  // SCHEDULE COPY WINDOWS AND WAIT FIGURES
+  longint copy_start[$];  // boundary cycles of applied schedule commits
+  longint done_cycle;  // cycle whose closing edge completed the last transfer
+  int waited_accesses;
+  int longest_wait;
+  longint longest_wait_addr;
+  longint latest_end_after_copy;  // completion cycle minus the boundary cycle, at most 80
+
+  // The controller model reports the boundary cycle of every schedule commit it applies.
+  function automatic void note_copy(input longint boundary_cycle);
+    copy_start.push_back(boundary_cycle);
+    if (copy_start.size() > 16) void'(copy_start.pop_front());
+  endfunction
+
+  function automatic void clear_waits();
+    waited_accesses = 0;
+    longest_wait = 0;
+    longest_wait_addr = 0;
+    latest_end_after_copy = -1;
+  endfunction
+
+  // Only a schedule shadow entry or a COMMIT write may wait, and only until the copy that
+  // follows a schedule commit has ended.
+  function automatic void check_wait(input bit write, input logic [15:0] addr,
+                                     input longint first_cycle, input longint end_cycle,
+                                     input int waits);
+    bit may_wait;
+    longint boundary;
+    if (waits == 0) return;
+    waited_accesses++;
+    if (waits > longest_wait) begin
+      longest_wait = waits;
+      longest_wait_addr = addr;
+    end
+    may_wait = (addr >= ShadowFirst && addr <= ShadowLast) || (write && addr == RegCommit);
+    boundary = -1;
+    foreach (copy_start[i])
+    if (copy_start[i] <= end_cycle && copy_start[i] + SchedCopyCycles >= first_cycle)
+      boundary = copy_start[i];
+    if (boundary >= 0 && end_cycle - boundary > latest_end_after_copy)
+      latest_end_after_copy = end_cycle - boundary;
+    check(may_wait, $sformatf(
+          "APB %s of %h took %0d wait states, only schedule shadow entries and COMMIT writes wait",
+          write ? "write" : "read", addr, waits));
+    check(boundary >= 0 && end_cycle <= boundary + SchedCopyCycles, $sformatf(
+          "APB %s of %h waited %0d cycles and completed in cycle %0d, %s",
+          write ? "write" : "read",
+          addr,
+          waits,
+          end_cycle,
+          (boundary < 0) ? "with no schedule copy running" :
+              $sformatf("%0d cycles after the boundary cycle %0d", end_cycle - boundary, boundary)
+          ));
+  endfunction
 
   initial begin
     PSEL = 1'b0;
@@ -28,6 +86,7 @@ module htm_tb_apb (
     PSTRB = '0;
     PPROT = '0;
     busy = 0;
+    clear_waits();
   end
 
   // REQUEST AND ENGINE
@@ -58,6 +117,7 @@ module htm_tb_apb (
   // Setup on one edge, access on the next, sampled before the edge that completes it.
   initial begin
     int waits;
+    longint first_cycle;
     req_valid = 0;
     forever begin
       wait (req_valid);
@@ -72,15 +132,18 @@ module htm_tb_apb (
       @(posedge clk);
       PENABLE <= 1'b1;
       waits = 0;
+      @(negedge clk);
+      first_cycle = longint'(tb_htm_top.cycle);
       forever begin
-        @(negedge clk);
         if (PREADY === 1'b1) break;
         waits++;
         if (waits > MaxWait) break;
         @(posedge clk);
+        @(negedge clk);
       end
+      done_cycle = longint'(tb_htm_top.cycle);
       check(waits <= MaxWait, $sformatf("APB access to %h: PREADY never rose", req_addr));
-      check(waits == 0, $sformatf("APB access to %h took %0d wait states", req_addr, waits));
+      check_wait(req_write, req_addr, first_cycle, done_cycle, waits);
       rsp_rdata = PRDATA;
       rsp_err   = PSLVERR;
       @(posedge clk);

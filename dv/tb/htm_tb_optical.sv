@@ -16,6 +16,7 @@ module htm_tb_optical #(
   localparam int MaxSlots = 64;
   localparam int MinDuration = 1024;
   localparam int MinPreselect = 32;
+  localparam int HandbackMargin = 32;  // a commit also waits for the handback lead plus this
   localparam int StartLead = 128;  // a schedule starts at EPOCH only this far after the commit
   localparam int RegEpochLoAct = 16'h0060;
   localparam int RegEpochHiAct = 16'h0064;
@@ -42,6 +43,10 @@ module htm_tb_optical #(
   int mid_frame_uplinks = -1;  // mask of the uplinks this applies to
   int mid_frame_beats = 3;  // beats of that frame transferred before the loss
   int stray_down_pct = 0;  // a down before the ready, which closes nothing
+  int skip_ready_slot = -1;  // slot of the table whose entries get no circuit_ready
+  int skip_ready_uplinks = 0;  // mask of the uplinks this applies to
+  int first_beat_down_uplinks = 0;  // mask: down in the cycle the sink takes a held first beat
+  longint first_beat_down_cycle[NUM_PORTS];
 
   // SHADOW AND ACTIVE TABLES
   int shadow_slots;
@@ -92,6 +97,8 @@ module htm_tb_optical #(
   slot_entry_t slot_entries[$];
   int entry_of[NUM_PORTS];
   longint commit_boundaries[$];  // boundaries at which a commit was applied
+  longint commit_boundary_cycles[$];
+  longint commit_write_cycles[$];  // completion of each COMMIT write
 
   initial rng = null;
 
@@ -129,9 +136,12 @@ module htm_tb_optical #(
       cut_mid_frame[u] = 0;
       beats_in_frame[u] = 0;
       stray_down_ns[u] = -1;
+      first_beat_down_cycle[u] = -1;
     end
     slot_entries.delete();
     commit_boundaries.delete();
+    commit_boundary_cycles.delete();
+    commit_write_cycles.delete();
   endfunction
 
   initial clear_tables();
@@ -167,13 +177,21 @@ module htm_tb_optical #(
     preselect_ns = (ns < MinPreselect) ? MinPreselect : ns;
   endtask
 
-  // The write completes in the cycle after the call returns its access phase.
+  // Lead of a commit on a running schedule
+  function automatic longint commit_lead_ns();
+    longint handback_lead;
+    handback_lead = longint'(model.handback_ns) + HandbackMargin;
+    return (handback_lead > preselect_ns) ? handback_lead : longint'(preselect_ns);
+  endfunction
+
+  // Times are taken from the cycle in which the write completed, after any wait states.
   task automatic commit(input int mask);
     bit err;
     longint now_ns;
     tb_htm_top.u_apb.write(16'(RegCommit), 32'(mask), err);
     check(!err, $sformatf("COMMIT write %0h refused", mask));
-    now_ns = cycle_to_ns(longint'(cycle));
+    now_ns = cycle_to_ns(tb_htm_top.u_apb.done_cycle);
+    commit_write_cycles.push_back(tb_htm_top.u_apb.done_cycle);
     if (!running && !start_pending && mask != 0) model.commits++;
     if (mask & CommitRemap) begin
       if (!running && !start_pending) apply_remap();
@@ -182,6 +200,7 @@ module htm_tb_optical #(
     if (mask & CommitSchedule) begin
       if (!running && !start_pending) begin
         apply_schedule();
+        tb_htm_top.u_apb.note_copy(tb_htm_top.u_apb.done_cycle);
         if (active_slots > 0 && shadow_epoch >= now_ns + StartLead) begin
           start_pending = 1;
           start_ns = shadow_epoch;
@@ -274,6 +293,13 @@ module htm_tb_optical #(
             rng.range(loss_min_ns, (loss_max_ns < 0) ? int'(duration) : loss_max_ns);
         if (rng.percent(repeat_ready_pct)) repeat_ns[u] = down_ns[u] + 20;
       end
+      if (slot == skip_ready_slot && skip_ready_uplinks[u]) begin
+        ready_ns[u] = -1;
+        down_ns[u] = -1;
+        repeat_ns[u] = -1;
+        cut_mid_frame[u] = 0;
+        ready_together[u] = 0;
+      end
     end
   endfunction
 
@@ -305,16 +331,20 @@ module htm_tb_optical #(
         running = 1;
         slot = 0;
         slot_count = 0;
+        tb_htm_top.u_apb.note_copy(next_cycle);
         begin_slot(start_ns);
       end else if (running && next_ns >= slot_end) begin
-        if ((schedule_pending || remap_pending) && slot_end - commit_write_ns >= preselect_ns) begin
+        if ((schedule_pending || remap_pending) && slot_end - commit_write_ns >= commit_lead_ns())
+        begin
           if (remap_pending) apply_remap();
           if (schedule_pending) begin
             apply_schedule();
             slot = -1;
+            tb_htm_top.u_apb.note_copy(next_cycle);
           end
           model.commits++;
           commit_boundaries.push_back(slot_end);
+          commit_boundary_cycles.push_back(next_cycle);
         end
         if (active_slots == 0) begin
           running = 0;
@@ -366,6 +396,15 @@ module htm_tb_optical #(
             // the beat count is of the edge that ends this cycle, so the loss lands mid-frame
             circuit_down[u] <= 1'b1;
             cut_mid_frame[u] = 0;
+            model.windows[window_of[u]].down_cycle = next_cycle;
+          end else if (first_beat_down_uplinks[u] && window_of[u] >= 0 && ready_ns[u] < 0 &&
+                       model.windows[window_of[u]].down_cycle < 0 &&
+                       tb_htm_top.m_axis_tvalid[u] && !tb_htm_top.m_axis_tready[u] &&
+                       beats_in_frame[u] == 0) begin
+            // a first beat is held this cycle and the sink takes it in the next, with the down
+            circuit_down[u] <= 1'b1;
+            first_beat_down_uplinks[u] = 1'b0;
+            first_beat_down_cycle[u] = next_cycle;
             model.windows[window_of[u]].down_cycle = next_cycle;
           end else if (stray_down_ns[u] >= 0 && next_ns >= stray_down_ns[u]) begin
             circuit_down[u] <= 1'b1;

@@ -21,6 +21,10 @@ package htm_tb_sb_pkg;
     int num_outputs;
     out_state_t st[];
     int voq_busy[longint];  // output carrying a frame of the VOQ
+    longint offer_cycle[];  // set by the sink: first cycle the beat was offered
+    int offer_window[];  // set by the sink: window open when the first beat was offered
+    bit frame_held[];  // set by the sink: a beat of the frame waited before the deadline
+    bit held_frames[int];
 
     // per output results
     int tx_frames[];
@@ -34,6 +38,10 @@ package htm_tb_sb_pkg;
       tx_frames = new[num_outputs];
       tx_bytes = new[num_outputs];
       truncated = new[num_outputs];
+      offer_cycle = new[num_outputs];
+      offer_window = new[num_outputs];
+      foreach (offer_window[o]) offer_window[o] = -1;
+      frame_held = new[num_outputs];
       reset();
     endfunction
 
@@ -144,15 +152,21 @@ package htm_tb_sb_pkg;
       int w;
       window_t win;
       frame_t f;
+      longint offered;
+      longint offered_ns;
       f = m.frames[id];
-      w = m.open_window[o];
+      // a first beat held by the sink may be taken after its slot has ended
+      w = offer_window[o];
       check(w >= 0, $sformatf("%s: uplink not open", where));
       if (w < 0) return;
       win = m.windows[w];
       st[o].window = w;
       m.frames[id].window = w;
-      // a first beat in the cycle of circuit_down or the one after has started and is truncated
-      check(cycle > win.open_cycle && (win.down_cycle < 0 || cycle <= win.down_cycle + 1),
+      // A first beat in the cycle of circuit_down or the one after has started and is truncated.
+      // A first beat held by the sink is judged by the cycle it was first offered.
+      offered = (offer_cycle[o] > 0 && offer_cycle[o] <= cycle) ? offer_cycle[o] : cycle;
+      offered_ns = cycle_to_ns(offered);
+      check(offered > win.open_cycle && (win.down_cycle < 0 || offered <= win.down_cycle + 1),
             $sformatf(
             "%s: outside the window (open cycle %0d, down cycle %0d)",
             where,
@@ -160,10 +174,10 @@ package htm_tb_sb_pkg;
             win.down_cycle
             ));
       check(f.dest == win.row, $sformatf("%s: uplink serves row %0d", where, win.row));
-      check(ns + m.frame_wire_ns(f.len) <= win.deadline_ns, $sformatf(
+      check(offered_ns + m.frame_wire_ns(f.len) <= win.deadline_ns, $sformatf(
             "%s: starts at %0d ns, wire time %0d ns passes the deadline %0d ns",
             where,
-            ns,
+            offered_ns,
             m.frame_wire_ns(
                 f.len
             ),
@@ -258,10 +272,18 @@ package htm_tb_sb_pkg;
         check(
             (m.windows[w].down_cycle >= 0 && cycle >= m.windows[w].down_cycle) ||
                   ns >= m.windows[w].deadline_ns,
-            $sformatf("%s: truncated before circuit_down or the deadline", where));
+            $sformatf(
+            "%s: truncated at %0d ns, before circuit_down (cycle %0d) or the deadline (%0d ns)",
+            where,
+            ns,
+            m.windows[w].down_cycle,
+            m.windows[w].deadline_ns
+            ));
       end else begin
+        // a frame whose sink held a beat before the deadline may end after it
+        if (frame_held[o]) held_frames[id] = 1;
         check(
-            ns <= m.windows[w].deadline_ns, $sformatf(
+            ns <= m.windows[w].deadline_ns || frame_held[o], $sformatf(
             "%s: last beat at %0d ns after the deadline %0d ns", where, ns, m.windows[w].deadline_ns
             ));
         m.windows[w].carried_ns += m.frame_wire_ns(f.len);
