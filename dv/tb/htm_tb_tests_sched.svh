@@ -197,6 +197,14 @@ task automatic sched_final_checks();
     check(v == sched_expected_starved, $sformatf(
           "STARVED %0d, expected %0d", v, sched_expected_starved));
 
+  $display("frames in progress at D: %0d, %0d truncated, truncating beat at most %0d cycles after D",
+           htm_tb_sink_pkg::rule_frames, htm_tb_sink_pkg::rule_truncated,
+           htm_tb_sink_pkg::rule_late_max);
+  if (htm_tb_sink_pkg::rule_bound_max > -(1 << 30))
+    $display("truncating beat offered at most %0d cycles after its bound (target 0 or less)",
+             htm_tb_sink_pkg::rule_bound_max);
+  sched_print_apb_waits();
+
   violations = sched_handback_violations();
   $display("packet-path frames started inside a handback lead: %0d (target 0)", violations);
   check(violations == 0, $sformatf(
@@ -706,6 +714,8 @@ task automatic test_sched_sinks();
       if (model.windows[f.window].down_cycle < 0) at_deadline++;
       continue;
     end
+    // the sink held a beat before the deadline, so the frame may end after it
+    if (sb.held_frames.exists(i)) continue;
     margin = model.windows[f.window].deadline_ns - f.leave_last_ns;
     if (margin < worst_margin) worst_margin = margin;
   end
@@ -767,13 +777,578 @@ task automatic test_sched_jitter();
   check(sb.truncated.sum() > 0, "no circuit loss cut a frame");
 endtask
 
+// WINDOW FIGURES OF THE NEW TESTS
+// A window has a frame waiting when a frame of its row that left on an uplink had arrived in
+// time to be served at the open and fits after the drain start.
+function automatic bit sched_frame_waiting(input int index);
+  window_t w;
+  frame_t f;
+  int row_ids[$];
+  w = model.windows[index];
+  if (!model.frames_of_row.exists(w.row)) return 0;
+  row_ids = model.frames_of_row[w.row];
+  foreach (row_ids[k]) begin
+    f = model.frames[row_ids[k]];
+    if (f.departures > 0 && f.out < NUM_PORTS &&
+        f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
+        f.leave_first_cycle > w.open_cycle &&
+        w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns)
+      return 1;
+  end
+  return 0;
+endfunction
+
+function automatic int sched_drain_start_of(input int index);
+  if (model.windows[index].first_beat_cycle < 0) return 1 << 30;
+  return int'(model.windows[index].first_beat_cycle - model.windows[index].open_cycle);
+endfunction
+
+// A packet-path frame of the row in flight at the given time
+function automatic int sched_packet_frame_at(input int row, input longint ns);
+  foreach (model.frames[i])
+  if (model.frames[i].departures > 0 && model.frames[i].out == NUM_PORTS &&
+      model.frames[i].dest == row && model.frames[i].leave_first_ns <= ns &&
+      model.frames[i].leave_last_ns > ns)
+    return i;
+  return -1;
+endfunction
+
+task automatic sched_print_apb_waits();
+  $display("APB accesses with wait states: %0d, longest %0d cycles (at %h)",
+           u_apb.waited_accesses, u_apb.longest_wait, u_apb.longest_wait_addr);
+  if (u_apb.latest_end_after_copy >= 0)
+    $display("latest waited access completed %0d cycles after its boundary (target %0d)",
+             u_apb.latest_end_after_copy, u_apb.SchedCopyCycles);
+endtask
+
+// 10. SINK STALLS IN THE LAST 100 NS BEFORE THE DEADLINE
+// Port p fills row p at line rate and uplink u serves row u in every slot of 1,200 ns, into a
+// sink paced to line rate, so each uplink is busy at its deadline. Every sink stalls once a
+// window, from an offset of 0 to 48 cycles before the deadline cycle, on the next first, middle
+// or last beat, for 1 to 64 cycles. The plans of the eight uplinks are staggered, so the slots
+// sweep every offset and kind twice. The sinks check the truncation rule on every frame in
+// progress at the deadline.
+task automatic test_sched_stall_sweep();
+  int rows[NUM_PORTS];
+  int covered[3];
+  int hits[3];
+  string kinds[3];
+  string missed;
+  kinds = '{"first", "middle", "last"};
+  check_drain_start = 0;
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    traffic.sink_mode[u] = 5;
+    htm_tb_sink_pkg::sweep_index[u] = u * 37;
+  end
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  foreach (rows[u]) rows[u] = u;
+  sched_slot(0, 1200, rows);
+  sched_start(1, 3000, 100);
+  foreach (traffic.port_dest[p]) traffic.port_dest[p] = p;
+  sched_traffic(0, NUM_PORTS - 1, 100);
+  wait_ns(50000);
+  sched_stop_traffic();
+  foreach (rows[u]) traffic.sink_mode[u] = 0;
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  for (int k = 0; k < 3; k++) begin
+    covered[k] = 0;
+    hits[k] = 0;
+    for (int i = 0; i <= htm_tb_sink_pkg::SweepCycles; i++) begin
+      if (htm_tb_sink_pkg::stall_hits[k][i] > 0) covered[k]++;
+      hits[k] += htm_tb_sink_pkg::stall_hits[k][i];
+    end
+    missed = "";
+    for (int i = 0; i <= htm_tb_sink_pkg::SweepCycles; i++)
+      if (htm_tb_sink_pkg::stall_hits[k][i] == 0) missed = $sformatf("%s %0d", missed, i);
+    $display("stalls begun on a %s beat: %0d, at %0d of %0d offsets before the deadline cycle (missed:%s)",
+             kinds[k], hits[k], covered[k], htm_tb_sink_pkg::SweepCycles + 1, missed);
+    check(covered[k] >= 20, $sformatf(
+          "stalls on %s beats reached only %0d offsets", kinds[k], covered[k]));
+  end
+
+  // A fit-checked uplink paced to line rate rarely has a middle beat in its last cycles before
+  // the deadline, and a stall planned far out on a first beat begins at the next gap between
+  // frames, so each kind misses some offsets. Every offset must still see a stall.
+  missed = "";
+  for (int i = 0; i <= htm_tb_sink_pkg::SweepCycles; i++)
+    if (htm_tb_sink_pkg::stall_hits[0][i] + htm_tb_sink_pkg::stall_hits[1][i] +
+        htm_tb_sink_pkg::stall_hits[2][i] == 0)
+      missed = $sformatf("%s %0d", missed, i);
+  $display("offsets with no stall:%s", (missed == "") ? " none" : missed);
+  check(missed == "", $sformatf("no stall began at offsets%s", missed));
+  $display("stalls that held a beat past D + TRUNC_LAG: %0d", htm_tb_sink_pkg::stalls_past_lag);
+  check(htm_tb_sink_pkg::stalls_past_lag > 0, "no stall held a beat past D + TRUNC_LAG");
+  check(htm_tb_sink_pkg::rule_truncated > 0, "no frame was truncated at a deadline");
+endtask
+
+// 11. COMMITS AND SHADOW ACCESSES DURING THE SCHEDULE COPY
+// Tables of 64 slots, half of them written shorter than the copy and taken as 1,024 ns. Each
+// round writes a table that differs from the live one in every entry and commits it, then in
+// the cycles after its flip either commits again at once or changes a few entries and commits.
+// The second table must be the live one with those changes, never a half-copied shadow.
+function automatic int sched_copy_dest(input int u, input int s, input int k);
+  int group;
+  group = (NUM_DESTS + NUM_PORTS - 1) / NUM_PORTS;
+  return u * group + ((s + u + k) % group);
+endfunction
+
+function automatic int sched_copy_duration(input int s, input int k);
+  return ((s + k) % 2 == 0) ? 100 + 8 * (s % 8) : 1024 + 64 * ((s + k) % 4);
+endfunction
+
+task automatic sched_wait_flip(input int flips);
+  while (u_optical.commit_boundaries.size() == flips) @(posedge clk);
+endtask
+
+// Active (or shadow) entries of one slot against the controller model's live table
+task automatic sched_compare_slot(input int s, input bit shadow, input string when);
+  logic [31:0] v;
+  logic [31:0] expected;
+  logic [15:0] base;
+  base = (shadow ? RegSlot : RegSlotAct) + 16'h80 * s;
+  read_reg(base, v);
+  check(v == 32'(u_optical.active_duration[s]), $sformatf(
+        "%s: %s DURATION_NS[%0d] reads %0d, live table %0d",
+        when, shadow ? "shadow" : "active", s, v, u_optical.active_duration[s]));
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    read_reg(base + 16'(4 + 4 * u), v);
+    expected = (u_optical.active_entry[s][u] < 0) ? 0 : 32'h8000_0000 | u_optical.active_entry[s][u];
+    check((v & (32'h8000_0000 | ((1 << DEST_W) - 1))) == expected, $sformatf(
+          "%s: %s ENTRY[%0d][%0d] reads %h, live table %h",
+          when, shadow ? "shadow" : "active", s, u, v, expected));
+  end
+endtask
+
+task automatic test_sched_copy();
+  int rows[NUM_PORTS];
+  int rounds;
+  int flips;
+  int delay;
+  int slots;
+  logic [31:0] epoch_low;
+  slots = 64;
+  rounds = 12;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  for (int s = 0; s < slots; s++) begin
+    foreach (rows[u]) rows[u] = sched_copy_dest(u, s, 0);
+    sched_slot(s, sched_copy_duration(s, 0), rows);
+  end
+  sched_start(slots, 1000, 100);
+  sched_wait_applied();
+  sched_traffic(0, NUM_PORTS - 1, 30);
+  u_apb.clear_waits();
+
+  for (int r = 0; r < rounds; r++) begin
+    // a table that differs from the live one in every entry
+    for (int s = 0; s < slots; s++) begin
+      foreach (rows[u]) rows[u] = sched_copy_dest(u, s, 2 * r + 1);
+      sched_slot(s, sched_copy_duration(s, 2 * r + 1), rows);
+    end
+    flips = u_optical.commit_boundaries.size();
+    u_optical.commit(CommitSchedule);
+    sched_wait_flip(flips);
+
+    // in the cycles after the flip: commit the live table again, or change slots 0 and 1 first
+    delay = (r * 8) % 96;
+    flips = u_optical.commit_boundaries.size();
+    repeat (delay) @(posedge clk);
+    if (r % 2 == 1) begin
+      for (int s = 0; s < 2; s++) begin
+        foreach (rows[u]) rows[u] = sched_copy_dest(u, s, 2 * r + 2);
+        sched_slot(s, sched_copy_duration(s, 2 * r + 2), rows);
+      end
+    end
+    u_optical.commit(CommitSchedule);
+    $display("round %0d: second commit issued %0d cycles after the flip at %0d ns, written at %0d ns",
+             r, delay, u_optical.commit_boundaries[$], cycle_to_ns(u_apb.done_cycle));
+    sched_wait_flip(flips);
+
+    // the shadow reads back as the live table, the first reads during the copy
+    foreach (u_optical.active_duration[s])
+      if (s < 2 || s == 31 || s == slots - 1) sched_compare_slot(s, 1, $sformatf("round %0d", r));
+    read_reg(RegEpochLoAct, epoch_low);
+    check(epoch_low == u_optical.commit_boundaries[$][31:0], $sformatf(
+          "round %0d: EPOCH_LO_ACT %0d, expected the boundary %0d",
+          r, epoch_low, u_optical.commit_boundaries[$]));
+    if (r % 3 == 0)
+      for (int s = 0; s < slots; s++) sched_compare_slot(s, 0, $sformatf("round %0d", r));
+  end
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+  sched_print_apb_waits();
+endtask
+
+// 12. COMMITS NEAR THE HANDBACK LEAD AND A SHORT SLOT BEFORE THE CIRCUIT
+// Row 6 class 2 receives maximum frames faster than the packet path, paced to line rate,
+// carries them, so a maximum frame is on the packet path whenever the row is starved. A table
+// that opens the row on uplink 2 is committed just inside the lead of a boundary (it must wait
+// for the next one) and just outside it (it applies at that boundary). Then a table with a
+// slot of 1,024 ns before the slot of the row runs two rounds. Every circuit comes up in its
+// boundary cycle.
+task automatic sched_commit_near(input int lead_ns, input string what, output int boundary_index);
+  longint boundary;
+  longint expected;
+  int flips;
+  boundary = u_optical.slot_end;
+  if (longint'(timebase_ns) + lead_ns + 50 > boundary) begin
+    wait_for_slot_time(0);
+    boundary = u_optical.slot_end;
+  end
+  while (longint'(timebase_ns) < boundary - lead_ns) @(posedge clk);
+  flips = u_optical.commit_boundaries.size();
+  u_optical.commit(CommitSchedule);
+  expected = (boundary - cycle_to_ns(u_apb.done_cycle) >= u_optical.commit_lead_ns()) ?
+      boundary : boundary + u_optical.active_duration[u_optical.slot];
+  $display("%s: COMMIT written %0d ns before the boundary at %0d ns (lead %0d ns)", what,
+           boundary - cycle_to_ns(u_apb.done_cycle), boundary, u_optical.commit_lead_ns());
+  sched_wait_flip(flips);
+  boundary_index = u_optical.commit_boundaries.size() - 1;
+  check(u_optical.commit_boundaries[$] == expected, $sformatf(
+        "%s: the controller model applied the commit at %0d ns, expected %0d ns",
+        what, u_optical.commit_boundaries[$], expected));
+endtask
+
+task automatic test_sched_handback_lead();
+  int rows[NUM_PORTS];
+  int row;
+  int cls;
+  int commit_inside;
+  int commit_outside;
+  longint boundaries[$];
+  string names[$];
+  int index;
+  int pp_frame;
+  int worst;
+  int opened;
+  int in_flight;
+  logic [31:0] epoch_low;
+  row = 6;
+  cls = 2;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  u_apb.write_ok(RegClassBase + ClassStride * cls + OffStarve, 2000);
+  model.starve_ns[cls] = 2000;
+  traffic.sink_mode[NUM_PORTS] = 1;
+  u_optical.gap_min_ns = 0;
+  u_optical.gap_max_ns = 0;
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == cls);
+  traffic.len_min = MaxFrame;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+
+  // a table without the row
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(0, 6000, rows);
+  sched_start(1, 1000, 100);
+  sched_wait_applied();
+  sched_traffic(0, 0, 100);
+  sched_traffic(1, 1, 40);
+  wait_ns(4000);
+
+  // just inside the lead: the row opens one slot later
+  sched_no_entries(rows);
+  rows[2] = row;
+  sched_slot(0, 4000, rows);
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(1, 6000, rows);
+  u_optical.program_schedule(2, 0, 100);
+  sched_commit_near(model.handback_ns + 32 - 24, "inside the lead", commit_inside);
+  boundaries.push_back(u_optical.commit_boundaries[commit_inside]);
+  names.push_back("commit inside the lead");
+  repeat (4) @(posedge clk);
+  read_reg(RegEpochLoAct, epoch_low);
+  check(epoch_low == u_optical.commit_boundaries[commit_inside][31:0], $sformatf(
+        "EPOCH_LO_ACT %0d after the commit inside the lead, expected %0d", epoch_low,
+        u_optical.commit_boundaries[commit_inside]));
+
+  // back to the table without the row, then just outside the lead
+  wait_for_slot_time(500);
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(0, 6000, rows);
+  u_optical.program_schedule(1, 0, 100);
+  sched_commit_near(3000, "table without the row", index);
+  wait_ns(3000);
+  sched_no_entries(rows);
+  rows[2] = row;
+  sched_slot(0, 4000, rows);
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(1, 6000, rows);
+  u_optical.program_schedule(2, 0, 100);
+  sched_commit_near(model.handback_ns + 32 + 24, "outside the lead", commit_outside);
+  boundaries.push_back(u_optical.commit_boundaries[commit_outside]);
+  names.push_back("commit outside the lead");
+  repeat (4) @(posedge clk);
+  read_reg(RegEpochLoAct, epoch_low);
+  check(epoch_low == u_optical.commit_boundaries[commit_outside][31:0], $sformatf(
+        "EPOCH_LO_ACT %0d after the commit outside the lead, expected %0d", epoch_low,
+        u_optical.commit_boundaries[commit_outside]));
+
+  // a slot of 1,024 ns before the slot of the row, two rounds
+  wait_for_slot_time(500);
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(0, 6000, rows);
+  rows[1] = 21;
+  sched_slot(1, 1024, rows);
+  sched_no_entries(rows);
+  rows[2] = row;
+  sched_slot(2, 3000, rows);
+  u_optical.program_schedule(3, 0, 100);
+  sched_commit_near(3000, "table with the short slot", index);
+  for (int round = 0; round < 2; round++) begin
+    boundaries.push_back(u_optical.commit_boundaries[index] + longint'(round) * 10024 + 7024);
+    names.push_back($sformatf("short slot, round %0d", round));
+  end
+  while (longint'(timebase_ns) < boundaries[$] + 3000) @(posedge clk);
+  sched_stop_traffic();
+  traffic.sink_mode[NUM_PORTS] = 0;
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  // each case: a maximum packet-path frame of the row in flight at the handback start, and
+  // the drain start of the window of the row at its boundary
+  foreach (boundaries[b]) begin
+    pp_frame = sched_packet_frame_at(row, boundaries[b] - model.handback_ns);
+    in_flight = (pp_frame >= 0) ? model.frames[pp_frame].len : 0;
+    opened = -1;
+    foreach (model.windows[i])
+    if (model.windows[i].row == row && model.windows[i].slot_start_ns == boundaries[b])
+      opened = i;
+    worst = (opened >= 0) ? sched_drain_start_of(opened) : 1 << 30;
+    $display("%s: boundary %0d ns, packet-path frame in flight at the handback start %0d bytes, drain start %0d cycles (target %0d)",
+             names[b], boundaries[b], in_flight, worst, DrainStartLimit);
+    check(in_flight == MaxFrame, $sformatf(
+          "%s: no maximum packet-path frame of row %0d in flight at the handback start",
+          names[b], row));
+    check(opened >= 0, $sformatf("%s: no window of row %0d at %0d ns", names[b], row, boundaries[b]));
+    check(worst <= DrainStartLimit, $sformatf(
+          "%s: drain start %0d cycles at the boundary %0d ns", names[b], worst, boundaries[b]));
+  end
+endtask
+
+// 13. CIRCUIT_DOWN IN THE CYCLE OF A FIRST BEAT
+// Row 5 waits with frames of one class. The sink of uplink 0 holds the first beat of its window
+// one cycle and the circuit is lost in the cycle the sink takes it, while the next frame is
+// already chosen. Uplink 4 serves the row in the next slot.
+task automatic test_sched_down_first();
+  int rows[NUM_PORTS];
+  int row;
+  int first;
+  int next_slot;
+  window_t w;
+  row = 5;
+  exact_drops = 1;
+  check_drain_start = 0;
+  traffic.sink_mode[0] = 6;
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == 2);
+  traffic.len_min = 1500;
+  traffic.len_max = 3000;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+  sched_no_entries(rows);
+  rows[0] = row;
+  sched_slot(0, 4000, rows);
+  sched_no_entries(rows);
+  rows[4] = row;
+  sched_slot(1, 4000, rows);
+  sched_no_entries(rows);
+  rows[1] = 0;
+  sched_slot(2, 4000, rows);
+  sched_traffic(0, 0, 50);
+  wait_ns(6000);
+  sched_stop_traffic();
+  u_optical.first_beat_down_uplinks = 1;
+  sched_start(3, 1000, 100);
+  sched_wait_applied();
+  wait_for_slot_time(0);
+  wait_for_slot_time(3000);
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  first = -1;
+  foreach (model.windows[i]) if (model.windows[i].uplink == 0 && first < 0) first = i;
+  check(first >= 0, "uplink 0 never opened");
+  if (first < 0) return;
+  w = model.windows[first];
+  $display("uplink 0: circuit_down in cycle %0d, first beat taken in cycle %0d, %0d frame(s), %0d truncated",
+           w.down_cycle, w.first_beat_cycle, w.frames, w.truncated);
+  check(w.down_cycle >= 0 && w.down_cycle == w.first_beat_cycle, $sformatf(
+        "circuit_down in cycle %0d, not in the cycle of the first beat (%0d)", w.down_cycle,
+        w.first_beat_cycle));
+  check(w.frames == 1 && w.truncated == 1, $sformatf(
+        "window of uplink 0 carried %0d frames, %0d truncated, expected one truncated",
+        w.frames, w.truncated));
+  next_slot = 0;
+  foreach (model.frames[i])
+  if (model.frames[i].departures > 0 && model.frames[i].out == 4 && model.frames[i].window >= 0 &&
+      model.windows[model.frames[i].window].slot_count == w.slot_count + 1)
+    next_slot++;
+  $display("frames of row %0d on uplink 4 in the next slot: %0d", row, next_slot);
+  check(next_slot > 0, "the row did not leave on uplink 4 in the next slot");
+endtask
+
+// 14. HANDBACK WITHOUT CIRCUIT_READY
+// Row 6 class 2 is on the packet path. Slot 1 gives the row to uplink 2, but its circuit never
+// comes up. The packet path starts nothing of the row from the handback lead to the end of
+// that slot, and serves the row again from the next slot.
+task automatic test_sched_no_ready();
+  int rows[NUM_PORTS];
+  int row;
+  int cls;
+  int started;
+  int resumed;
+  int cases;
+  longint first_after;
+  longint worst_resume;
+  frame_t f;
+  bit waiting;
+  row = 6;
+  cls = 2;
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  u_apb.write_ok(RegClassBase + ClassStride * cls + OffStarve, 2000);
+  model.starve_ns[cls] = 2000;
+  u_optical.skip_ready_slot = 1;
+  u_optical.skip_ready_uplinks = 1 << 2;
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == cls);
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+  sched_no_entries(rows);
+  rows[1] = 20;
+  sched_slot(0, 5000, rows);
+  sched_no_entries(rows);
+  rows[2] = row;
+  sched_slot(1, 3000, rows);
+  sched_no_entries(rows);
+  rows[1] = 21;
+  sched_slot(2, 5000, rows);
+  sched_start(3, 1000, 100);
+  sched_traffic(0, 0, 40);
+  wait_ns(28000);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  started = 0;
+  resumed = 0;
+  cases = 0;
+  worst_resume = 0;
+  check(sched_departed(2, row, 0, 7) == 0, "a frame of the row left on uplink 2 without a circuit");
+  foreach (u_optical.slot_entries[e]) begin
+    if (u_optical.slot_entries[e].uplink != 2 || u_optical.slot_entries[e].row != row) continue;
+    check(u_optical.slot_entries[e].window < 0, "uplink 2 opened without circuit_ready");
+    waiting = 0;
+    first_after = -1;
+    foreach (model.frames[i]) begin
+      f = model.frames[i];
+      if (f.departures == 0 || f.out != NUM_PORTS || f.dest != row) continue;
+      if (f.leave_first_ns >= u_optical.slot_entries[e].start_ns - model.handback_ns &&
+          f.leave_first_ns < u_optical.slot_entries[e].end_ns) begin
+        started++;
+        if (started <= 3)
+          $display("packet path: frame %0d of row %0d starts at %0d ns, in the handback of the slot %0d..%0d ns",
+                   i, row, f.leave_first_ns, u_optical.slot_entries[e].start_ns,
+                   u_optical.slot_entries[e].end_ns);
+      end
+      if (f.arrive_last_ns < u_optical.slot_entries[e].end_ns &&
+          f.leave_first_ns >= u_optical.slot_entries[e].end_ns)
+        waiting = 1;
+      if (f.leave_first_ns >= u_optical.slot_entries[e].end_ns &&
+          (first_after < 0 || f.leave_first_ns < first_after))
+        first_after = f.leave_first_ns;
+    end
+    if (!waiting) continue;
+    cases++;
+    if (first_after >= 0 && first_after < u_optical.slot_entries[e].end_ns + 5000) resumed++;
+    if (first_after - u_optical.slot_entries[e].end_ns > worst_resume)
+      worst_resume = first_after - u_optical.slot_entries[e].end_ns;
+  end
+  $display("slots of row %0d without a circuit with frames waiting: %0d, served again in the next slot: %0d, first frame at most %0d ns after the slot",
+           row, cases, resumed, worst_resume);
+  $display("packet-path frames of row %0d started from the handback lead to the slot end: %0d (target 0)",
+           row, started);
+  check(started == 0, $sformatf("%0d packet-path frames start during the handback", started));
+  check(cases >= 2, $sformatf("only %0d slots without a circuit had frames waiting", cases));
+  check(resumed == cases, $sformatf(
+        "the packet path served the row in the next slot after %0d of %0d slots", resumed, cases));
+endtask
+
+// 15. EVERY UPLINK OPENS AT ONE BOUNDARY
+// Two slots of 2 us give uplink u rows u and u + NUM_PORTS, and every circuit comes up in the
+// boundary cycle, so every uplink starts at once. Drain start is measured on each uplink.
+task automatic test_sched_all_open();
+  int rows[NUM_PORTS];
+  int worst[NUM_PORTS];
+  int measured[NUM_PORTS];
+  int apart;
+  longint open_at[longint];
+  u_optical.gap_min_ns = 0;
+  u_optical.gap_max_ns = 0;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = 2 * NUM_PORTS - 1;
+  foreach (rows[u]) rows[u] = u;
+  sched_slot(0, 2000, rows);
+  foreach (rows[u]) rows[u] = u + NUM_PORTS;
+  sched_slot(1, 2000, rows);
+  sched_start(2, 3000, 100);
+  sched_traffic(0, NUM_PORTS - 1, 60);
+  wait_ns(24000);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  apart = 0;
+  foreach (worst[u]) begin
+    worst[u] = 0;
+    measured[u] = 0;
+  end
+  foreach (model.windows[i]) begin
+    if (!open_at.exists(model.windows[i].slot_start_ns))
+      open_at[model.windows[i].slot_start_ns] = model.windows[i].open_cycle;
+    else if (open_at[model.windows[i].slot_start_ns] != model.windows[i].open_cycle) apart++;
+    if (!sched_frame_waiting(i)) continue;
+    measured[model.windows[i].uplink]++;
+    if (sched_drain_start_of(i) > worst[model.windows[i].uplink])
+      worst[model.windows[i].uplink] = sched_drain_start_of(i);
+  end
+  check(apart == 0, $sformatf("%0d windows opened apart from the other uplinks of their slot", apart));
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    $display("uplink %0d: drain start max %0d cycles over %0d windows (target %0d)", u, worst[u],
+             measured[u], DrainStartLimit);
+    check(measured[u] >= 8, $sformatf("uplink %0d: only %0d windows had a frame waiting", u,
+          measured[u]));
+    check(worst[u] <= DrainStartLimit, $sformatf("uplink %0d: drain start %0d cycles", u, worst[u]));
+  end
+endtask
+
 task automatic tests_sched(input string name, output bit found);
+  longint start_cycle;
   found = 1'b1;
   // Only the test with slots of 20 us holds the uplinks to the utilization target. The others
   // print it, but their slots are too short for it.
   if (name inside {"sched_commits", "sched_drain_start", "sched_short_slot", "sched_down_midframe",
-                   "sched_handback", "sched_remap", "sched_sinks", "sched_jitter"})
+                   "sched_handback", "sched_remap", "sched_sinks", "sched_jitter",
+                   "sched_stall_sweep", "sched_copy", "sched_handback_lead", "sched_down_first",
+                   "sched_no_ready", "sched_all_open"})
     check_utilization = 0;
+  start_cycle = longint'(cycle);
   case (name)
     "sched_util": test_sched_util();
     "sched_commits": test_sched_commits();
@@ -784,7 +1359,16 @@ task automatic tests_sched(input string name, output bit found);
     "sched_remap": test_sched_remap();
     "sched_sinks": test_sched_sinks();
     "sched_jitter": test_sched_jitter();
+    "sched_stall_sweep": test_sched_stall_sweep();
+    "sched_copy": test_sched_copy();
+    "sched_handback_lead": test_sched_handback_lead();
+    "sched_down_first": test_sched_down_first();
+    "sched_no_ready": test_sched_no_ready();
+    "sched_all_open": test_sched_all_open();
     default: found = 1'b0;
   endcase
-  if (found) sched_no_drain();
+  if (found) begin
+    sched_no_drain();
+    $display("test cycles: %0d", longint'(cycle) - start_cycle);
+  end
 endtask
