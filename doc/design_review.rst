@@ -64,8 +64,9 @@ First review
        VOQ with a restore pending.
      - ``htm_rd`` and ``htm_drain`` unit testbenches (close cases). The
        top-level ``backpressure`` test loses the circuit early in 20% of slots.
-       A directed top-level case that then serves the same VOQs on another
-       uplink and on the packet path: not written yet.
+       ``sched_down_first`` loses it in the cycle of a first beat and serves
+       the row on another uplink in the next slot, and ``sched_down_midframe``
+       sends the rest on another uplink and on the packet path.
    * - 4
      - Drain start misses 24 cycles when every uplink opens at one boundary,
        because the first read queues behind older reads and writes, and when
@@ -78,8 +79,8 @@ First review
        takes the following boundary.
      - Drain start is measured in every top-level test with circuits (at
        most 8 cycles). Ready on a commit's boundary cycle is in the
-       ``htm_drain`` unit test. All uplinks opening together at the top level:
-       not written yet.
+       ``htm_drain`` unit test. All uplinks opening in one boundary cycle,
+       measured on each uplink: ``sched_all_open``.
    * - 5
      - A threshold commit that lowers XOFF under load reclassifies shared cells
        as headroom. The MAC's in-flight data then overflows headroom and
@@ -217,3 +218,42 @@ entered into the specification before the units were written.
      - ``rate_bank`` top-level test: every port at line rate with 1,230-byte
        frames through a fill and a drain, with no ``tready`` drop and no loss.
        The change to 65-byte frames after the fill is not in the test yet.
+   * - 13
+     - A commit written 100 cycles before a boundary loads a table that opens a
+       row whose class is on the packet path, where a maximum (9,216-byte)
+       frame has just started. The handback should have begun
+       ``HANDBACK_NS`` before that boundary, but the row was not known to be
+       served until the commit. The packet-path frame runs on past the
+       boundary, and the uplink starts hundreds of cycles after
+       ``circuit_ready``. A short slot (1,024 ns) before the slot of the row
+       gives the same result if the handback waits for the slot entries of
+       the current slot.
+     - high
+     - A commit on a running schedule is applied at the first boundary at
+       least the larger of ``PRESELECT_NS`` and ``HANDBACK_NS`` + 32 ns after
+       the ``COMMIT`` write completes, so the handback of every row of the new
+       table can start a full lead ahead. Slot entries are read ahead of the
+       boundary, so the lead also holds after a short slot.
+     - ``sched_handback_lead`` top-level test: commits 24 ns inside and 24 ns
+       outside that lead, and two rounds of a 1,024 ns slot before the slot
+       of the row, each with a maximum packet-path frame of the row in flight
+       at the start of the handback. Drain start at most 24 cycles, no
+       packet-path frame of the row started in the lead, order kept.
+   * - 14
+     - With the schedule double-buffered, a commit flips to the other half and
+       the new table is then copied back into the shadow half in the
+       background. A commit in the cycles after the flip would flip to a
+       half-copied table, whose uncopied slots still hold the table from
+       before the previous commit, and uplinks would open on the wrong rows. A
+       shadow write in that time would be overwritten by the copy.
+     - high
+     - An access to a schedule shadow entry, or a ``COMMIT`` write, during the
+       copy waits with ``PREADY`` low until the copy has ended, at most
+       ``SCHED_COPY_CYCLES`` (80) cycles after the boundary cycle. Every
+       other APB access keeps zero wait states.
+     - ``sched_copy`` top-level test: tables of 64 slots, a second commit 0
+       to 88 cycles after each flip, with or without shadow writes first,
+       every frame against the model's table, shadow and active tables read
+       back, every wait checked against the bound and the longest printed.
+       ``sched_commits`` runs 1,000 commits with the same checks on the APB
+       waits.

@@ -44,13 +44,49 @@ buffer is nearly empty.
   ``DROP_NOBUF`` per port with at most 2,609 cells in use, and the cells
   come back at 0.988 a cycle.
 
+Commit lead and schedule copy. The design applies a commit on a running
+schedule at the first boundary at least ``PRESELECT_NS`` after the ``COMMIT``
+write, and its schedule has no background copy. The interface specification
+now asks for the larger of ``PRESELECT_NS`` and ``HANDBACK_NS`` + 32 ns, and
+the controller model follows it, so from the first such commit the block runs
+one slot ahead of the model.
+
+* ``top.sched_copy.*`` The first commit is applied at 8,972 ns where the
+  model expects 9,996 ns. Frames then leave on rows that the model's table
+  does not give their uplink (the first in cycle 4,340), and ``EPOCH_LO_ACT``
+  reads the earlier boundary. With the model's lead cut to ``PRESELECT_NS``
+  alone the same run passes (293,115 checks), but no APB access waits,
+  because the design has no copy.
+* ``top.sched_handback_lead.*`` The commit written 1,025 ns before a boundary
+  is applied at that boundary (``EPOCH_LO_ACT`` 7,083 ns, expected
+  13,083 ns), after which the tables differ and the drain does not finish in
+  60 us. With the model's lead cut to ``PRESELECT_NS`` the run shows the fault
+  that the longer lead removes: for the commits 1,025 and 1,073 ns before
+  their boundaries, packet-path frames of the row start 431 and 294 ns before
+  the boundary, and the uplink starts 179 and 255 cycles after
+  ``circuit_ready``. The short slot before the slot of the row passes (drain
+  start 17 and 16 cycles).
+* ``top.sched_commits.sim`` As in ``sched_copy``, ``EPOCH_LO_ACT`` reads a
+  boundary one slot early from the first commit on, and 7,144 checks fail,
+  among them shadow writes refused while the block held a commit the model
+  had already applied.
+
+Truncation before the deadline. A frame whose sink stalled shortly before the
+deadline can be truncated a few cycles early, without ``circuit_down``.
+
+* ``top.sched_stall_sweep.*`` Eight of the 136 frames in progress at D are
+  truncated 2 to 9 ns before the deadline (the first on uplink 6, frame 1,001
+  of 777 bytes, truncating beat at 8,972 ns against the deadline at
+  8,977 ns). Every other frame keeps the truncation rule.
+
 Other failing runs.
 
 * ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
   line rate. The test takes line rate as its target, which the specification
   does not state.
 * ``top.sched_sinks.sim`` A frame on a stalling sink is truncated before its
-  deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
+  deadline and without ``circuit_down`` (uplink 5, cycle 24,492, at
+  51,025 ns against the deadline at 51,033 ns). The
   Verilator run of the same seed passes. It passed in the simulator before
   the drain's second round of timing and packet-path changes.
 * ``top.rate_packet_bound.vl`` Two frames of different ports into one VOQ
@@ -113,11 +149,6 @@ Features not built or not tested
   register presets them, so the wrap is not tested.
 * The reference model bounds ``REWOUND`` from above only. ``STARVED`` is
   exact only in ``sched_handback``.
-* Two cases from the protocol models have no directed test yet:
-  ``circuit_down`` in the cycle of a first beat with a second frame
-  dispatched, then the VOQ on the other uplink in the next slot; and a
-  handback with no ``circuit_ready`` in its slot, after which the packet path
-  serves the VOQ again from the next slot.
 * The bank-balance test runs 1,230-byte frames through a fill and a drain,
   but not the change to 65-byte frames after the fill that the second review
   describes.

@@ -57,10 +57,36 @@ a commit was applied.
 
 Sinks hold ``tready`` high (bus rate), pace it to line rate, drop it at random,
 stall for random runs of cycles, or nearly stop it from 300 ns before each
-deadline. Each uplink sink also checks the close rule. Once an uplink has
-closed by ``circuit_down`` or at the deadline, a beat first offered two or
-more cycles later must be the last beat, with the error marker. A beat offered
-earlier was already on its way, and a stalled beat must be held as offered.
+deadline. Two more patterns serve the schedule tests. One paces to line rate
+and stalls once a window, from a planned offset before the deadline cycle, on
+the next first, middle or last beat. The other holds the first beat offered in
+each window for one cycle.
+
+Each uplink sink checks the truncation rule of the specification exactly. D
+is the first cycle at or past the deadline, or the cycle after
+``circuit_down``, whichever comes first. For every frame in progress at D
+(its first beat offered before D):
+
+* no first beat is offered from D on,
+* a beat first offered later than D + 4 (``TRUNC_LAG``) is the truncating
+  beat, with ``tlast`` and the error marker,
+* that beat is offered no later than the later of D + 5 and the cycle after
+  the sink takes the beat offered at D + 4. If no beat was offered at D + 4,
+  the bound is D + 5.
+
+The sinks count the frames in progress at D, those truncated, and the latest
+truncating beat relative to D and to its bound, and the schedule tests print
+them.
+
+The APB master accepts wait states where the register map allows them. A
+transfer may wait only if it reads or writes a schedule shadow entry or writes
+``COMMIT``, and it must complete no later than 80 cycles
+(``SCHED_COPY_CYCLES``) after the boundary cycle of a schedule commit that the
+controller model applied. The immediate start of a schedule with none running
+also counts as such a boundary, from the cycle the ``COMMIT`` write completes.
+Every other transfer must complete with zero wait states. The master keeps the
+longest wait and its address, which the schedule tests print. The controller
+model times a commit from the cycle in which the ``COMMIT`` write completed.
 
 Reference model and scoreboard
 ------------------------------
@@ -81,9 +107,11 @@ The scoreboard checks each output beat as it is transferred:
 * on an uplink, the first beat falls inside a recorded window of a row equal
   to the frame's destination, after its ``circuit_ready`` and no later than
   the cycle after its ``circuit_down``, and its wire time ends at or before
-  the deadline,
-* a complete frame's last beat is at or before the deadline, and a truncated
-  frame ends at or after ``circuit_down`` or the deadline,
+  the deadline. A first beat that the sink held is judged by the window, cycle
+  and time of its first offer,
+* a complete frame's last beat is at or before the deadline unless the sink
+  held a beat of it before the deadline, and a truncated frame ends at or
+  after ``circuit_down`` or the deadline,
 * the packet path carries only classes with a nonzero ``STARVE_NS``, and no
   frame of a row starts there within ``HANDBACK_NS`` before a slot that
   serves the row,
@@ -200,7 +228,46 @@ sched_sinks          eight uplinks with six sink patterns, rows loaded past what
 sched_jitter         ready 0 to 5 us after the boundary of 5 us slots, loss within
                      400 ns of ready or mid-frame, downs before ready, second
                      readies, ready with down. Every frame against its window
+sched_stall_sweep    port p fills row p at line rate, uplink u serves row u in slots
+                     of 1,200 ns, sinks paced to line rate. Each sink stalls once a
+                     window for 1 to 64 cycles, from 0 to 48 cycles (100 ns) before
+                     the deadline cycle, on a first, middle or last beat, two
+                     passes over every offset and kind. The truncation rule on
+                     every frame, a stall begun at every offset and at 20 or more
+                     offsets for each kind
+sched_copy           tables of 64 slots, half written as 100 to 156 ns. Twelve
+                     rounds of a table that changes every entry, then a second
+                     commit 0 to 88 cycles after its flip, alone or after writes
+                     to slots 0 and 1. Every frame against the model's table,
+                     shadow slots 0, 1, 31 and 63 read back as the live table at
+                     once, the whole active table every third round,
+                     ``EPOCH_LO_ACT``, every APB wait within the bound
+sched_handback_lead  row 6 class 2 with maximum frames from two ports, starved onto
+                     a packet path paced to line rate. A table opening the row is
+                     committed 24 ns inside and 24 ns outside the commit lead
+                     (``HANDBACK_NS`` + 32 ns), then a 1,024 ns slot comes before
+                     the slot of the row for two rounds, circuits up in the
+                     boundary cycle. Per case a maximum packet-path frame of the
+                     row in flight at the handback start, drain start, the
+                     boundary at which each commit applied
+sched_down_first     row 5 with frames of 1,500 to 3,000 bytes. The sink of uplink 0
+                     holds the first beat one cycle and ``circuit_down`` comes in
+                     the cycle it is taken. One frame, truncated, on uplink 0, the
+                     row on uplink 4 in the next slot, order kept
+sched_no_ready       row 6 starved onto the packet path, a slot that gives it to
+                     uplink 2 without ``circuit_ready``. No uplink frame, no
+                     packet-path frame of the row started from the handback lead
+                     to the end of that slot, the packet path serving the row again
+                     in the next slot
+sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
+                     circuit up in the boundary cycle. All uplinks of a slot open in
+                     one cycle, drain start on each uplink over at least eight
+                     windows with a frame waiting
 ===================  ================================================================
+
+Every schedule test prints the cycles it took from the start of the test
+sequence. Each new test line sets ``+max_cycles`` above that figure plus the
+drain limit, so a test that hangs ends at the watchdog.
 
 ``REWOUND`` cannot be predicted exactly, because the specification does not
 say how many frames an output selects ahead. We bound it from above. A frame
@@ -382,10 +449,12 @@ Open points in the specification
   one event is inferred, not stated.
 * The register bits outside a field are not defined, so only field bits are
   compared.
-* "Its next beat ends it with the error marker" does not allow for the beat of
-  the cycle after ``circuit_down``, although a first beat in that cycle is
-  allowed. We allow that one beat, and a beat stalled by the sink before the
-  close.
+* "t_first + wire_ns(L) <= deadline" does not say whether t_first is the time
+  a first beat is offered or the time it is taken, while a first beat that a
+  sink holds must stay offered. We use the time of the first offer.
+* Whether the schedule copy, and so its wait, follows a schedule commit that
+  starts a schedule with none running is not stated. The APB master allows
+  the wait after the ``COMMIT`` write and after the start boundary.
 * Whether the starvation time of a VOQ that has just returned to its circuit
   counts from its last uplink frame, possibly long before, or from the return
   is not stated. ``sched_handback`` expects one move per slot without the row.
@@ -480,11 +549,54 @@ frames started that cross a deadline  0                           0
 latest complete frame vs. deadline    11 ns before it             not after it
 ====================================  ==========================  ============
 
-With the close rule in the sinks, ``backpressure`` also fails it, four beats in
-two windows. The circuit is lost in cycle D and the frame goes on with normal
-beats in cycles D+2 and D+3, sometimes D+4, before the marked end. In the same
-way a first beat can come in cycle D+2. ``sched_commits`` takes about 11 minutes
-of wall time on the loaded machine and ``sched_util`` about 3.
+These runs checked an earlier close rule, under which a beat first offered two
+or more cycles after the close had to be the marked end. Under it
+``backpressure`` also failed, with normal beats in cycles D+2 to D+4. The
+specification now allows ``TRUNC_LAG`` (4 cycles), and the sinks check the rule
+given under Testbench. With it, on the present design in the simulator,
+``backpressure`` keeps only its utilization failure (89,346 checks passed),
+``sched_down_midframe`` (9,867) and ``sched_jitter`` (109,830) pass, and
+``sched_sinks`` keeps its one failure. ``sched_commits`` took 344 s of wall
+time for 1,024,362 cycles in its last run, and ``sched_util`` takes about
+3 minutes.
+
+Truncation rule, commit lead and copy wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The six tests below were run in the simulator with ``make test-one
+RUN=top.<test>.sim``, on a design that still applies a commit after
+``PRESELECT_NS`` alone and has no schedule copy. The tests follow the
+specification, so ``sched_copy``, ``sched_handback_lead`` and
+``sched_commits`` fail on it, as the known issues describe. The cycles are
+those of the test sequence as the test prints them.
+
+===================  =======  ======  =======  ==========================================
+test                 passed   failed  cycles   figures
+===================  =======  ======  =======  ==========================================
+sched_stall_sweep    540,271  8       32,247   136 frames in progress at D, 80 truncated,
+                                               truncating beat at most 52 cycles after D
+                                               and never after its bound, 62 stalls past
+                                               D+4, 8 frames truncated before the deadline
+sched_copy           297,480  2,376   81,149   commits one slot earlier than the model,
+                                               no APB wait
+sched_handback_lead  87,847   18      58,205   commits one slot earlier than the model
+sched_down_first     4,149    0       10,365   ``circuit_down`` in the cycle the held first
+                                               beat was taken, truncating beat at D, one
+                                               frame on uplink 0, 17 frames of the row on
+                                               uplink 4 in the next slot
+sched_no_ready       15,199   0       15,183   two slots without a circuit and with frames
+                                               waiting, no packet-path frame of the row in
+                                               them, the row served again at most 586 ns
+                                               after each
+sched_all_open       156,657  0       13,476   drain start 17 to 21 cycles on each uplink,
+                                               12 windows each
+===================  =======  ======  =======  ==========================================
+
+Stalls began at every offset from 0 to 48 cycles before the deadline cycle,
+on first beats at 36 offsets, on middle beats at 36 and on last beats at 31.
+A middle beat in the last 14 cycles is rare, because an uplink paced to line
+rate ends its frames by the deadline. No APB access waited in any run, so the
+longest wait and the bound of 80 cycles are checked but not yet exercised.
 
 Not covered yet
 ---------------
