@@ -223,8 +223,9 @@ sched_remap          default schedule at 40% load with 16 remap commits, some wi
                      two destinations of one slot on one row. Rows of every frame,
                      ``DUP_ROW``, ``COMMITS``
 sched_sinks          eight uplinks with six sink patterns, rows loaded past what the
-                     uplinks carry in 10 us slots. No complete frame ends after its
-                     deadline, frames stalled into it are truncated
+                     uplinks carry in 10 us slots. No complete frame whose beats the
+                     sink never held ends after its deadline, frames stalled into it
+                     are truncated
 sched_jitter         ready 0 to 5 us after the boundary of 5 us slots, loss within
                      400 ns of ready or mid-frame, downs before ready, second
                      readies, ready with down. Every frame against its window
