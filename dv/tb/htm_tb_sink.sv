@@ -23,17 +23,6 @@ package htm_tb_sink_pkg;
   int rule_late_max = -1;  // latest truncating beat offered, in cycles after D
   int rule_bound_max = -1 << 30;  // latest truncating beat offered, in cycles after its bound
   int rule_violations;
-
-  function automatic void clear();
-    foreach (sweep_index[o]) sweep_index[o] = 0;
-    foreach (stall_hits[k, i]) stall_hits[k][i] = 0;
-    stalls_past_lag = 0;
-    rule_frames = 0;
-    rule_truncated = 0;
-    rule_late_max = -1;
-    rule_bound_max = -1 << 30;
-    rule_violations = 0;
-  endfunction
 endpackage
 
 module htm_tb_sink #(
