@@ -599,6 +599,22 @@ A middle beat in the last 14 cycles is rare, because an uplink paced to line
 rate ends its frames by the deadline. No APB access waited in any run, so the
 longest wait and the bound of 80 cycles are checked but not yet exercised.
 
+The register tests pass in the simulator with the wait check of the APB
+master: ``regs`` (5,629 checks), ``commit`` (171), ``random_init`` (6,988),
+``csr_reset_traffic`` (169,807) and ``csr_counter_clear`` (64,462). Their
+counts are lower than in the tables above because a transfer without wait
+states is no longer counted as a check.
+
+In Verilator (``make test-one RUN=top.<test>.vl`` on the same commit, after a
+model build of 1,313 s) ``sched_down_first``, ``sched_no_ready`` and
+``sched_all_open`` pass with the same check counts, and ``sched_stall_sweep``,
+``sched_copy`` and ``sched_handback_lead`` stop at the same first failed check
+as in the simulator. With the same model, ``sched_down_midframe``,
+``sched_jitter``, ``regs`` and ``commit`` pass with the simulator's counts,
+``sched_sinks`` passes (406,279 checks, where the simulator run has its one
+failure) and ``backpressure`` misses only the utilization target, as in the
+simulator. ``sched_commits`` was not run in Verilator.
+
 Not covered yet
 ---------------
 
