@@ -82,8 +82,8 @@ The APB master accepts wait states where the register map allows them. A
 transfer may wait only if it reads or writes a schedule shadow entry or writes
 ``COMMIT``, and it must complete no later than 80 cycles
 (``SCHED_COPY_CYCLES``) after the boundary cycle of a schedule commit that the
-controller model applied. The immediate start of a schedule with none running
-also counts as such a boundary, from the cycle the ``COMMIT`` write completes.
+controller model applied. A schedule commit with none running counts twice,
+from the cycle its ``COMMIT`` write completes and from the start of slot 0.
 Every other transfer must complete with zero wait states. The master keeps the
 longest wait and its address, which the schedule tests print. The controller
 model times a commit from the cycle in which the ``COMMIT`` write completed.

@@ -229,6 +229,7 @@ module htm_tb_optical #(
     running = 1;
     slot = 0;
     slot_count = 0;
+    tb_htm_top.u_apb.note_copy((actual * 12 + 24) / 25);
     begin_slot(actual);
   endtask
 
