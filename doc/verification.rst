@@ -607,7 +607,8 @@ states is no longer counted as a check.
 
 In Verilator (``make test-one RUN=top.<test>.vl``, after a model build of
 1,313 s, on the testbench before the copy window after a late start was
-added, which no run here reaches) ``sched_down_first``, ``sched_no_ready`` and
+added, which changes no result here because no access waited)
+``sched_down_first``, ``sched_no_ready`` and
 ``sched_all_open`` pass with the same check counts, and ``sched_stall_sweep``,
 ``sched_copy`` and ``sched_handback_lead`` stop at the same first failed check
 as in the simulator. With the same model, ``sched_down_midframe``,
