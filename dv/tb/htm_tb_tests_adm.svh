@@ -403,8 +403,8 @@ task automatic test_adm_thr_commit();
     expect_reg(RegCommit, CommitThresholds, 32'h7, "threshold commit pending while running");
     expect_write(16'(RegThrBase + ClassStride * 3 + OffXoffThr), 1, 1,
                  "XOFF_THR shadow while its commit is pending");
-    // applied at the first boundary PRESELECT_NS after the write
-    if (u_optical.slot_end - write_ns < u_optical.preselect_ns) wait_for_slot_time(100);
+    // applied at the first boundary a commit lead after the write
+    if (u_optical.slot_end - write_ns < u_optical.commit_lead_ns()) wait_for_slot_time(100);
     wait_for_slot_time(100);
     adm_model_from_shadow();
     expect_reg(RegCommit, 0, 32'h7, "threshold commit pending after its boundary");
