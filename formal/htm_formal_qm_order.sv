@@ -129,6 +129,7 @@ module htm_formal_qm_order (
       .drn_qm_view_row       ({(O * ROW_W) {1'b0}}),
       .qm_drn_view_head_valid(),
       .qm_drn_view_head_len  (),
+      .qm_drn_view_head_ready(),
       .qm_drn_view_next_valid(),
       .qm_drn_view_next_len  (),
       .qm_nonempty           (qm_nonempty),

@@ -1,13 +1,10 @@
-// Cell walkers with every output and the reclaim walker busy, and the first-request and gap bounds of output 0.
+// Cell walkers with every output busy, and the first-request and gap bounds of output 0.
 module htm_formal_walk_progress (
     clk,
     rst_n,
     env_disp,
     env_disp_desc,
-    env_dis,
-    env_dis_desc,
-    env_req_ready,
-    env_free_ready
+    env_req_ready
 );
 
   parameter NUM_PORTS = 2;
@@ -33,13 +30,10 @@ module htm_formal_walk_progress (
   /* verilator lint_on SYNCASYNCNET */
   input wire [O-1:0] env_disp;
   input wire [O*DESC_W-1:0] env_disp_desc;
-  input wire [P-1:0] env_dis;
-  input wire [P*DESC_W-1:0] env_dis_desc;
   // Output 0 always takes its requests.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [O-1:0] env_req_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire env_free_ready;
 
   // LEGAL LENGTHS
   function [DESC_W-1:0] legal_desc;
@@ -58,9 +52,6 @@ module htm_formal_walk_progress (
   // DESIGN
   wire [O-1:0] tbl_walk_valid;
   wire [O*DESC_W-1:0] tbl_walk_desc;
-  wire [P-1:0] ing_qm_dis_valid;
-  wire [P*DESC_W-1:0] ing_qm_dis_desc;
-  wire [P-1:0] qm_ing_dis_ready;
   wire [O-1:0] qm_rd_req_valid;
   wire [O*META_W-1:0] qm_rd_req_meta;
   wire [O-1:0] rd_qm_req_ready = {env_req_ready[O-1:1], 1'b1};
@@ -79,15 +70,6 @@ module htm_formal_walk_progress (
       .ing_qm_link_cell ({(P * CELL_W) {1'b0}}),
       .ing_qm_link_next ({(P * CELL_W) {1'b0}}),
       .qm_ing_link_ready(),
-      .ing_qm_dis_valid (ing_qm_dis_valid),
-      .ing_qm_dis_desc  (ing_qm_dis_desc),
-      .ing_qm_dis_class ({(P * CLASS_W) {1'b0}}),
-      .qm_ing_dis_ready (qm_ing_dis_ready),
-      .qm_free_valid    (),
-      .qm_free_cell     (),
-      .qm_free_port     (),
-      .qm_free_class    (),
-      .ing_qm_free_ready(env_free_ready),
       .tbl_walk_valid   (tbl_walk_valid),
       .tbl_walk_desc    (tbl_walk_desc),
       .tbl_walk_voq     ({(O * VOQ_W) {1'b0}}),
@@ -124,35 +106,11 @@ module htm_formal_walk_progress (
     end
   endgenerate
 
-  // DISCARDS
-  reg [P-1:0] dis_valid_q;
-  reg [P*DESC_W-1:0] dis_desc_q;
-
-  assign ing_qm_dis_valid = dis_valid_q;
-  assign ing_qm_dis_desc  = dis_desc_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dis_valid_q <= {P{1'b0}};
-    end else begin
-      dis_valid_q <= (dis_valid_q & ~qm_ing_dis_ready) | (~dis_valid_q & env_dis);
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < P; i = i + 1) begin
-      if (!dis_valid_q[i]) begin
-        dis_desc_q[i*DESC_W+:DESC_W] <= legal_desc(env_dis_desc[i*DESC_W+:DESC_W]);
-      end
-    end
-  end
-
   // PROGRESS OF OUTPUT 0
   // first_wait counts from a dispatch into an idle walker to its first
-  // request. It is armed only while the other walkers and the reclaim walker
-  // have never had work since the dispatch, so that no link read competes.
+  // request. It is armed only while the other walkers have had no work since
+  // the dispatch, so that no link read competes.
   reg first_armed_q;
-  reg dis_seen_q;
   reg others_busy;
   reg [WAIT_W-1:0] first_wait_q;
   reg [WAIT_W-1:0] gap_q;
@@ -162,7 +120,7 @@ module htm_formal_walk_progress (
   wire gap_run = !walker_idle && !req_take[0];
 
   always @* begin
-    others_busy = dis_seen_q;
+    others_busy = 1'b0;
     for (i = 1; i < O; i = i + 1) begin
       others_busy = others_busy || (frames_q[i] != {FCNT_W{1'b0}}) || tbl_walk_valid[i];
     end
@@ -173,7 +131,6 @@ module htm_formal_walk_progress (
       for (i = 0; i < O; i = i + 1) begin
         frames_q[i] <= {FCNT_W{1'b0}};
       end
-      dis_seen_q    <= 1'b0;
       first_armed_q <= 1'b0;
       first_wait_q  <= {WAIT_W{1'b0}};
       gap_q         <= {WAIT_W{1'b0}};
@@ -182,7 +139,6 @@ module htm_formal_walk_progress (
         frames_q[i] <= frames_q[i] + {{(FCNT_W - 1) {1'b0}}, tbl_walk_valid[i]} -
             {{(FCNT_W - 1) {1'b0}}, req_last[i]};
       end
-      dis_seen_q <= dis_seen_q || (|(dis_valid_q & qm_ing_dis_ready));
       if (first_arm) begin
         first_armed_q <= 1'b1;
         first_wait_q  <= {WAIT_W{1'b0}};

@@ -131,9 +131,11 @@ module htm_top (
   wire [        P*VOQ_W-1:0] ing_qm_enq_voq;
   wire [       P*DESC_W-1:0] ing_qm_enq_desc;
   wire [              P-1:0] qm_ing_enq_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              P-1:0] ing_qm_dis_valid;
   wire [       P*DESC_W-1:0] ing_qm_dis_desc;
   wire [      P*CLASS_W-1:0] ing_qm_dis_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              P-1:0] qm_ing_dis_ready;
 
   // FREES
@@ -158,6 +160,9 @@ module htm_top (
   wire [        O*ROW_W-1:0] drn_qm_view_row;
   wire [  O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [  O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   wire [       NUM_VOQS-1:0] qm_nonempty;
@@ -301,6 +306,13 @@ module htm_top (
       .ing_ev_drop       (ing_ev_drop)
   );
 
+  // The queue manager takes no discards and frees no cells.
+  assign qm_ing_dis_ready = {P{1'b1}};
+  assign qm_free_valid = 1'b0;
+  assign qm_free_cell = {CELL_W{1'b0}};
+  assign qm_free_port = {PORT_W{1'b0}};
+  assign qm_free_class = {CLASS_W{1'b0}};
+
   // ADMISSION
   htm_adm #(
       .NUM_PORTS(NUM_PORTS),
@@ -372,15 +384,6 @@ module htm_top (
       .ing_qm_enq_voq        (ing_qm_enq_voq),
       .ing_qm_enq_desc       (ing_qm_enq_desc),
       .qm_ing_enq_ready      (qm_ing_enq_ready),
-      .ing_qm_dis_valid      (ing_qm_dis_valid),
-      .ing_qm_dis_desc       (ing_qm_dis_desc),
-      .ing_qm_dis_class      (ing_qm_dis_class),
-      .qm_ing_dis_ready      (qm_ing_dis_ready),
-      .qm_free_valid         (qm_free_valid),
-      .qm_free_cell          (qm_free_cell),
-      .qm_free_port          (qm_free_port),
-      .qm_free_class         (qm_free_class),
-      .ing_qm_free_ready     (ing_qm_free_ready),
       .drn_qm_disp_valid     (drn_qm_disp_valid),
       .drn_qm_disp_voq       (drn_qm_disp_voq),
       .drn_qm_disp_seq       (drn_qm_disp_seq),
@@ -389,6 +392,7 @@ module htm_top (
       .drn_qm_view_row       (drn_qm_view_row),
       .qm_drn_view_head_valid(qm_drn_view_head_valid),
       .qm_drn_view_head_len  (qm_drn_view_head_len),
+      .qm_drn_view_head_ready(qm_drn_view_head_ready),
       .qm_drn_view_next_valid(qm_drn_view_next_valid),
       .qm_drn_view_next_len  (qm_drn_view_next_len),
       .qm_nonempty           (qm_nonempty),

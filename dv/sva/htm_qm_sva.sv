@@ -19,17 +19,17 @@ module htm_qm_sva #(
     input logic tbl_phase_q,
     input logic [NUM_DESTS*8-1:0] ent_hv,
     input logic [NUM_DESTS*8-1:0] ent_nv,
-    input logic [NUM_DESTS*8-1:0] ent_nf,
+    input logic [NUM_DESTS*8-1:0] ent_nr,
     input logic [NUM_DESTS*8*$clog2(NUM_CELLS)-1:0] ent_tail,
+    input logic [NUM_DESTS*8*$clog2(NUM_CELLS)-1:0] ent_pretail,
     input logic [(NUM_PORTS+1)*$clog2(NUM_CELLS)-1:0] fetch_cell,
     input logic [(NUM_PORTS+2)/2-1:0] disp_fire,
     input logic [(NUM_PORTS+2)/2*($clog2(NUM_DESTS)+3)-1:0] disp_voq,
-    input logic [NUM_PORTS:0] ret_valid,
-    input logic [(NUM_PORTS+1)*($clog2(NUM_DESTS)+3)-1:0] ret_voq,
     input logic [NUM_PORTS:0] fetch_start,
     input logic [NUM_PORTS:0] fetch_busy_next,
     input logic wq_stall_next,
     input logic [(NUM_PORTS+1)*8-1:0] qm_drn_view_head_valid,
+    input logic [(NUM_PORTS+1)*8-1:0] qm_drn_view_head_ready,
     input logic [(NUM_PORTS+1)*8-1:0] qm_drn_view_next_valid
 );
 
@@ -81,12 +81,13 @@ module htm_qm_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) fetch_start[g] |=> !qm_drn_disp_ready[g])
       else $error("output %0d ready while its fetch is waiting", g);
 
-      // The tail has no frame-link entry, so it is never fetched.
+      // The last two frames have no frame-link entry, so they are never fetched.
       a_fetch_not_tail :
       assert property (@(posedge clk) disable iff (!rst_n)
           fetch_start[g] |->
-          fetch_cell[g*CELL_W+:CELL_W] != ent_tail[drn_qm_disp_voq[g*VOQ_W+:VOQ_W]*CELL_W+:CELL_W])
-      else $error("output %0d fetches the link entry of a tail", g);
+          fetch_cell[g*CELL_W+:CELL_W] != ent_tail[drn_qm_disp_voq[g*VOQ_W+:VOQ_W]*CELL_W+:CELL_W] &&
+          fetch_cell[g*CELL_W+:CELL_W] != ent_pretail[drn_qm_disp_voq[g*VOQ_W+:VOQ_W]*CELL_W+:CELL_W])
+      else $error("output %0d fetches the link entry of one of the last two frames", g);
 
       a_fetch_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,23 +103,15 @@ module htm_qm_sva #(
 
     for (g = 0; g < DISP_LANES; g = g + 1) begin : g_lane
       wire [VOQ_W-1:0] lane_voq = disp_voq[g*VOQ_W+:VOQ_W];
-      reg lane_ret;
-      integer r;
-      always @* begin
-        lane_ret = 1'b0;
-        for (r = 0; r < O; r = r + 1) begin
-          if (ret_valid[r] && (ret_voq[r*VOQ_W+:VOQ_W] == lane_voq)) lane_ret = 1'b1;
-        end
-      end
 
       a_disp_nonempty :
       assert property (@(posedge clk) disable iff (!rst_n) disp_fire[g] |-> ent_hv[lane_voq])
       else $error("dispatch lane %0d took from empty VOQ %0d", g, lane_voq);
 
-      a_disp_fetched :
+      a_disp_not_rst :
       assert property (@(posedge clk) disable iff (!rst_n)
-          disp_fire[g] && ent_nv[lane_voq] && !ent_nf[lane_voq] |-> lane_ret)
-      else $error("dispatch lane %0d promoted an unfetched descriptor of VOQ %0d", g, lane_voq);
+          disp_fire[g] && drn_qm_rst_valid && qm_drn_rst_ready |-> lane_voq != drn_qm_rst_voq)
+      else $error("dispatch lane %0d met a restore of VOQ %0d", g, lane_voq);
 
       if (g > 0) begin : g_pair
         integer k;
@@ -144,6 +137,14 @@ module htm_qm_sva #(
   ))
   else $error("restore dropped or changed before its transfer");
 
+  // The frame behind the head, which a restore writes into the restored frame's link entry,
+  // is held in the table.
+  a_rst_next_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_qm_rst_valid && qm_drn_rst_ready && ent_hv[drn_qm_rst_voq] && ent_nv[drn_qm_rst_voq] |->
+      ent_nr[drn_qm_rst_voq])
+  else $error("restore into VOQ %0d while a descriptor fetch is out", drn_qm_rst_voq);
+
   a_rst_stall :
   assert property (@(posedge clk) disable iff (!rst_n) wq_stall_next |=> !qm_drn_rst_ready)
   else $error("restore ready while frame-link writes are backed up");
@@ -152,6 +153,11 @@ module htm_qm_sva #(
   a_next_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) (ent_nv & ~ent_hv) == '0)
   else $error("a VOQ holds a frame behind an empty head");
+
+  a_view_ready_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (qm_drn_view_head_ready & ~qm_drn_view_head_valid) == '0)
+  else $error("a view shows an empty head ready");
 
   a_view_next_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,16 +187,40 @@ bind htm_qm_table htm_qm_sva #(
     .tbl_phase_q           (tbl_phase_q),
     .ent_hv                (ent_hv),
     .ent_nv                (ent_nv),
-    .ent_nf                (ent_nf),
+    .ent_nr                (ent_nr),
     .ent_tail              (ent_tail),
+    .ent_pretail           (ent_pretail),
     .fetch_cell            (fetch_cell),
     .disp_fire             (disp_fire),
     .disp_voq              (disp_voq),
-    .ret_valid             (ret_valid),
-    .ret_voq               (ret_voq),
     .fetch_start           (fetch_start),
     .fetch_busy_next       (fetch_busy_next),
     .wq_stall_next         (wq_stall_next),
     .qm_drn_view_head_valid(qm_drn_view_head_valid),
+    .qm_drn_view_head_ready(qm_drn_view_head_ready),
     .qm_drn_view_next_valid(qm_drn_view_next_valid)
+);
+
+// A dequeue never promotes a slot whose fetch has not returned by its cycle.
+module htm_qm_entry_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic disp_any,
+    input logic ent_hv_q,
+    input logic ent_nv_q,
+    input logic ent_nr_r
+);
+  a_promote_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_any && ent_hv_q && ent_nv_q |-> ent_nr_r)
+  else $error("a dequeue promoted a descriptor still being fetched");
+endmodule
+
+bind htm_qm_entry htm_qm_entry_sva u_entry_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .disp_any(|disp_hit),
+    .ent_hv_q(ent_hv_q),
+    .ent_nv_q(ent_nv_q),
+    .ent_nr_r(ent_nr_r)
 );

@@ -1,4 +1,4 @@
-// Bound checker of htm_qm_walk: handshakes, request order per output, reclaim counts, close.
+// Bound checker of htm_qm_walk: handshakes, request order per output, close.
 module htm_qm_walk_sva (
     clk,
     rst_n,
@@ -6,15 +6,6 @@ module htm_qm_walk_sva (
     ing_qm_link_cell,
     ing_qm_link_next,
     qm_ing_link_ready,
-    ing_qm_dis_valid,
-    ing_qm_dis_desc,
-    ing_qm_dis_class,
-    qm_ing_dis_ready,
-    qm_free_valid,
-    qm_free_cell,
-    qm_free_port,
-    qm_free_class,
-    ing_qm_free_ready,
     tbl_walk_valid,
     tbl_walk_desc,
     tbl_walk_voq,
@@ -27,11 +18,7 @@ module htm_qm_walk_sva (
     rd_qm_req_ready,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
-    walk_frame_full,
-    rec_frame_push,
-    rec_frame_desc,
-    rec_free_meta,
-    rec_free_walker
+    walk_frame_full
 );
 
   parameter NUM_PORTS = 8;
@@ -47,15 +34,9 @@ module htm_qm_walk_sva (
   localparam O = NUM_OUTPUTS;
   localparam P = NUM_PORTS;
   localparam NUM_SEQS = 1 << SEQ_W;
-  localparam REC_WALKERS = 3;
-  localparam REC_W = $clog2(REC_WALKERS);
-  localparam REC_RING = 32;  // discarded frames between the queue and their last free
-  localparam RING_W = $clog2(REC_RING);
   localparam OFFSET_W = $clog2(CELL_BYTES);
-  localparam [RING_W:0] RING_FULL = REC_RING;
   localparam [CBYTES_W-1:0] FULL_BYTES = CELL_BYTES;
   localparam [LEN_W-1:0] CELL_ROUND = CELL_BYTES - 1;
-  localparam [LEN_W-1:0] LONGEST = MAX_FRAME;
 
   /* verilator lint_off UNUSEDSIGNAL */
   input wire clk;
@@ -64,15 +45,6 @@ module htm_qm_walk_sva (
   input wire [P*CELL_W-1:0] ing_qm_link_cell;
   input wire [P*CELL_W-1:0] ing_qm_link_next;
   input wire [P-1:0] qm_ing_link_ready;
-  input wire [P-1:0] ing_qm_dis_valid;
-  input wire [P*DESC_W-1:0] ing_qm_dis_desc;
-  input wire [P*CLASS_W-1:0] ing_qm_dis_class;
-  input wire [P-1:0] qm_ing_dis_ready;
-  input wire qm_free_valid;
-  input wire [CELL_W-1:0] qm_free_cell;
-  input wire [PORT_W-1:0] qm_free_port;
-  input wire [CLASS_W-1:0] qm_free_class;
-  input wire ing_qm_free_ready;
   input wire [O-1:0] tbl_walk_valid;
   input wire [O*DESC_W-1:0] tbl_walk_desc;
   input wire [O*VOQ_W-1:0] tbl_walk_voq;
@@ -86,10 +58,6 @@ module htm_qm_walk_sva (
   input wire [O-1:0] rd_qm_busy_valid;
   input wire [O*SEQ_W-1:0] rd_qm_busy_seq;
   input wire [O-1:0] walk_frame_full;
-  input wire [REC_WALKERS-1:0] rec_frame_push;
-  input wire [DESC_W-1:0] rec_frame_desc;
-  input wire [META_W-1:0] rec_free_meta;
-  input wire [REC_W-1:0] rec_free_walker;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic [CCNT_W-1:0] cells_of(input [LEN_W-1:0] len);
@@ -125,20 +93,6 @@ module htm_qm_walk_sva (
       ) && $stable(
           ing_qm_link_next[p*CELL_W+:CELL_W]
       ));
-
-      a_dis_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ing_qm_dis_valid[p] && !qm_ing_dis_ready[p] |=> ing_qm_dis_valid[p] &&
-          $stable(
-          ing_qm_dis_desc[p*DESC_W+:DESC_W]
-      ) && $stable(
-          ing_qm_dis_class[p*CLASS_W+:CLASS_W]
-      ));
-
-      a_dis_length :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ing_qm_dis_valid[p] |-> ing_qm_dis_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] != 0 &&
-          ing_qm_dis_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] <= LONGEST);
     end
   endgenerate
 
@@ -242,69 +196,6 @@ module htm_qm_walk_sva (
       )) |-> rd_qm_busy_valid[o] && meta_seq == rd_qm_busy_seq[o*SEQ_W+:SEQ_W]);
     end
   endgenerate
-
-  // RECLAIM
-  // Each reclaim walker frees its frames in the order they reach it, and each
-  // frame exactly as many cells as its length covers.
-  wire free_fire = qm_free_valid && ing_qm_free_ready;
-
-  genvar k;
-  generate
-    for (k = 0; k < REC_WALKERS; k = k + 1) begin : g_rec
-      reg [CCNT_W-1:0] ring_cells[0:REC_RING-1];
-      reg [PORT_W-1:0] ring_port[0:REC_RING-1];
-      reg [RING_W-1:0] ring_head_q;
-      reg [RING_W:0] ring_fill_q;
-      reg [CCNT_W-1:0] freed_q;
-      wire fire = free_fire && (rec_free_walker == k);
-      wire [RING_W-1:0] ring_tail = ring_head_q + ring_fill_q[RING_W-1:0];
-      wire [CCNT_W-1:0] head_cells = ring_cells[ring_head_q];
-      wire last = (freed_q + 1'b1) == head_cells;
-      wire ok = (ring_fill_q != 0) && (rec_free_meta[META_SOP] == (freed_q == 0)) &&
-          (rec_free_meta[META_EOP] == last) && (qm_free_port == ring_port[ring_head_q]);
-
-      always @(posedge clk) begin
-        if (rec_frame_push[k]) begin
-          ring_cells[ring_tail] <= cells_of(rec_frame_desc[DESC_LEN_LSB+:LEN_W]);
-          ring_port[ring_tail]  <= rec_frame_desc[DESC_PORT_LSB+:PORT_W];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          ring_head_q <= {RING_W{1'b0}};
-          ring_fill_q <= {(RING_W + 1) {1'b0}};
-          freed_q     <= {CCNT_W{1'b0}};
-        end else begin
-          if (fire && last) begin
-            ring_head_q <= ring_head_q + 1'b1;
-            freed_q     <= {CCNT_W{1'b0}};
-          end else if (fire) begin
-            freed_q <= freed_q + 1'b1;
-          end
-          ring_fill_q <= ring_fill_q + {{RING_W{1'b0}}, rec_frame_push[k]} -
-              {{RING_W{1'b0}}, fire && last};
-        end
-      end
-
-      a_free_count :
-      assert property (@(posedge clk) disable iff (!rst_n) fire |-> ok);
-
-      a_ring_room :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rec_frame_push[k] |-> ring_fill_q < RING_FULL);
-    end
-  endgenerate
-
-  a_free_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      qm_free_valid && !ing_qm_free_ready |=> qm_free_valid && $stable(
-      qm_free_cell
-  ) && $stable(
-      qm_free_port
-  ) && $stable(
-      qm_free_class
-  ));
 
 endmodule
 

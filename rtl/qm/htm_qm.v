@@ -11,15 +11,6 @@ module htm_qm (
     ing_qm_enq_voq,
     ing_qm_enq_desc,
     qm_ing_enq_ready,
-    ing_qm_dis_valid,
-    ing_qm_dis_desc,
-    ing_qm_dis_class,
-    qm_ing_dis_ready,
-    qm_free_valid,
-    qm_free_cell,
-    qm_free_port,
-    qm_free_class,
-    ing_qm_free_ready,
     drn_qm_disp_valid,
     drn_qm_disp_voq,
     drn_qm_disp_seq,
@@ -28,6 +19,7 @@ module htm_qm (
     drn_qm_view_row,
     qm_drn_view_head_valid,
     qm_drn_view_head_len,
+    qm_drn_view_head_ready,
     qm_drn_view_next_valid,
     qm_drn_view_next_len,
     qm_nonempty,
@@ -73,17 +65,6 @@ module htm_qm (
   input wire [P*DESC_W-1:0] ing_qm_enq_desc;
   output wire [P-1:0] qm_ing_enq_ready;
 
-  // DISCARD AND RECLAIM
-  input wire [P-1:0] ing_qm_dis_valid;
-  input wire [P*DESC_W-1:0] ing_qm_dis_desc;
-  input wire [P*CLASS_W-1:0] ing_qm_dis_class;
-  output wire [P-1:0] qm_ing_dis_ready;
-  output wire qm_free_valid;
-  output wire [CELL_W-1:0] qm_free_cell;
-  output wire [PORT_W-1:0] qm_free_port;
-  output wire [CLASS_W-1:0] qm_free_class;
-  input wire ing_qm_free_ready;
-
   // DISPATCH
   input wire [O-1:0] drn_qm_disp_valid;
   input wire [O*VOQ_W-1:0] drn_qm_disp_voq;
@@ -95,6 +76,7 @@ module htm_qm (
   input wire [O*ROW_W-1:0] drn_qm_view_row;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   output wire [NUM_VOQS-1:0] qm_nonempty;
@@ -149,6 +131,7 @@ module htm_qm (
       .drn_qm_view_row(drn_qm_view_row),
       .qm_drn_view_head_valid(qm_drn_view_head_valid),
       .qm_drn_view_head_len(qm_drn_view_head_len),
+      .qm_drn_view_head_ready(qm_drn_view_head_ready),
       .qm_drn_view_next_valid(qm_drn_view_next_valid),
       .qm_drn_view_next_len(qm_drn_view_next_len),
       .qm_nonempty(qm_nonempty),
@@ -177,15 +160,6 @@ module htm_qm (
       .ing_qm_link_cell(ing_qm_link_cell),
       .ing_qm_link_next(ing_qm_link_next),
       .qm_ing_link_ready(qm_ing_link_ready),
-      .ing_qm_dis_valid(ing_qm_dis_valid),
-      .ing_qm_dis_desc(ing_qm_dis_desc),
-      .ing_qm_dis_class(ing_qm_dis_class),
-      .qm_ing_dis_ready(qm_ing_dis_ready),
-      .qm_free_valid(qm_free_valid),
-      .qm_free_cell(qm_free_cell),
-      .qm_free_port(qm_free_port),
-      .qm_free_class(qm_free_class),
-      .ing_qm_free_ready(ing_qm_free_ready),
       .tbl_walk_valid(tbl_walk_valid),
       .tbl_walk_desc(tbl_walk_desc),
       .tbl_walk_voq(tbl_walk_voq),

@@ -18,14 +18,13 @@ module htm_qm_clink (
   parameter NUM_DESTS = 64;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
-  parameter REC_WALKERS = 3;
 
   // Not every unit uses every shared definition.
   /* verilator lint_off UNUSEDPARAM */
   `include "htm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NUM_READERS = 2 * (NUM_OUTPUTS + REC_WALKERS);  // two chains per walker
+  localparam NUM_READERS = 2 * NUM_OUTPUTS;  // two chains per walker
   localparam WR_SLOTS = 2;  // link writes held per port
   localparam NUM_WRITERS = NUM_PORTS * WR_SLOTS;
   localparam NUM_WR_PAIRS = NUM_WRITERS / 2;

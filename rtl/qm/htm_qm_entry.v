@@ -17,6 +17,7 @@ module htm_qm_entry (
     ent_head,
     ent_next,
     ent_tail,
+    ent_pretail,
     ent_stamp
 );
 
@@ -53,11 +54,12 @@ module htm_qm_entry (
   output wire [DESC_W-1:0] ent_head;
   output wire [DESC_W-1:0] ent_next;
   output wire [CELL_W-1:0] ent_tail;
+  output wire [CELL_W-1:0] ent_pretail;
   output wire [STAMP_W-1:0] ent_stamp;
 
-  reg ent_hv_q;  // a head frame exists
+  reg ent_hv_q;  // a head frame exists, its descriptor in ent_head_q
   reg ent_nv_q;  // a frame stands behind the head
-  reg ent_nf_q;  // that frame's descriptor is in ent_next_q
+  reg ent_nr_q;  // its descriptor is in ent_next_q
   reg [DESC_W-1:0] ent_head_q;
   reg [DESC_W-1:0] ent_next_q;
   reg [CELL_W-1:0] ent_tail_q;
@@ -66,8 +68,8 @@ module htm_qm_entry (
 
   // THIRD FRAME
   // With a frame behind the head, a third frame is queued exactly when the head is not the
-  // tail's predecessor. Both operands are flops, so a dequeue learns whether its new head is
-  // the tail without waiting for a descriptor returning in the same cycle.
+  // tail's predecessor. Both operands are flops, so a dequeue learns whether to fetch without
+  // waiting for a descriptor returning in the same cycle.
   wire ent_third = ent_nv_q && (ent_head_q[DESC_FIRST_LSB+:CELL_W] != ent_pretail_q);
 
   // FETCH RETURN
@@ -83,16 +85,18 @@ module htm_qm_entry (
     end
   end
 
-  // A slot that is not ready holds no descriptor, so it takes the return bus unconditionally
-  // and only the ready flag waits for the hit.
-  wire [DESC_W-1:0] ent_next_r = ent_nf_q ? ent_next_q : ent_ret_desc;
-  wire ent_nf_r = ent_nf_q || (ent_nv_q && (|ret_hit));
+  // A fetch returns at the latest in the cycle of the output's next dispatch, because that
+  // dispatch waits for the fetch's bank grant. The head is therefore always held, and a return
+  // fills the slot behind it. A waiting slot takes the return bus every cycle and only its
+  // ready flag waits for the hit.
+  wire [DESC_W-1:0] ent_next_r = ent_nr_q ? ent_next_q : ent_ret_desc;
+  wire ent_nr_r = ent_nr_q || (ent_nv_q && (|ret_hit));
 
   // UPDATE CHAIN
   // Order within a cycle: fetch return, dequeue, restore, enqueues in port order.
   reg ent_hv_d;
   reg ent_nv_d;
-  reg ent_nf_d;
+  reg ent_nr_d;
   reg [DESC_W-1:0] ent_head_d;
   reg [DESC_W-1:0] ent_next_d;
   reg [CELL_W-1:0] ent_tail_d;
@@ -102,7 +106,7 @@ module htm_qm_entry (
   always @* begin
     ent_hv_d      = ent_hv_q;
     ent_nv_d      = ent_nv_q;
-    ent_nf_d      = ent_nf_r;
+    ent_nr_d      = ent_nr_r;
     ent_head_d    = ent_head_q;
     ent_next_d    = ent_next_r;
     ent_tail_d    = ent_tail_q;
@@ -114,8 +118,8 @@ module htm_qm_entry (
       ent_stamp_d = now_stamp;
       if (ent_nv_d) begin
         ent_head_d = ent_next_r;
-        ent_nf_d   = 1'b0;
         ent_nv_d   = ent_third;
+        ent_nr_d   = 1'b0;
       end else begin
         ent_hv_d = 1'b0;
       end
@@ -128,8 +132,8 @@ module htm_qm_entry (
           ent_pretail_d = rst_desc[DESC_FIRST_LSB+:CELL_W];
         end
         ent_next_d = ent_head_d;
+        ent_nr_d   = 1'b1;
         ent_nv_d   = 1'b1;
-        ent_nf_d   = 1'b1;
       end else begin
         ent_hv_d    = 1'b1;
         ent_nv_d    = 1'b0;
@@ -150,7 +154,7 @@ module htm_qm_entry (
         end else begin
           if (!ent_nv_d) begin
             ent_nv_d   = 1'b1;
-            ent_nf_d   = 1'b1;
+            ent_nr_d   = 1'b1;
             ent_next_d = enq_desc[i*DESC_W+:DESC_W];
           end
           ent_pretail_d = ent_tail_d;
@@ -165,11 +169,11 @@ module htm_qm_entry (
     if (!rst_n) begin
       ent_hv_q <= 1'b0;
       ent_nv_q <= 1'b0;
-      ent_nf_q <= 1'b0;
+      ent_nr_q <= 1'b0;
     end else begin
       ent_hv_q <= ent_hv_d;
       ent_nv_q <= ent_nv_d;
-      ent_nf_q <= ent_nf_d;
+      ent_nr_q <= ent_nr_d;
     end
   end
 
@@ -184,11 +188,12 @@ module htm_qm_entry (
 
   assign ent_head_valid = ent_hv_q;
   assign ent_next_valid = ent_nv_q;
-  assign ent_next_ready = ent_nf_q;
+  assign ent_next_ready = ent_nr_q;
   assign ent_more       = ent_third;
   assign ent_head       = ent_head_q;
   assign ent_next       = ent_next_q;
   assign ent_tail       = ent_tail_q;
+  assign ent_pretail    = ent_pretail_q;
   assign ent_stamp      = ent_stamp_q;
 
 endmodule

@@ -8,11 +8,9 @@ module htm_qm_flink (
     fetch_start,
     fetch_cell,
     fetch_voq,
-    rst_fire,
     rst_voq,
+    rst_block,
     fetch_busy_next,
-    ret_valid,
-    ret_voq,
     ret_row_hot,
     ret_class_hot,
     ret_desc,
@@ -43,11 +41,9 @@ module htm_qm_flink (
   input wire [O-1:0] fetch_start;
   input wire [O*CELL_W-1:0] fetch_cell;
   input wire [O*VOQ_W-1:0] fetch_voq;
-  input wire rst_fire;
   input wire [VOQ_W-1:0] rst_voq;
+  output wire rst_block;  // a fetch of rst_voq may return next cycle
   output wire [O-1:0] fetch_busy_next;
-  output wire [O-1:0] ret_valid;
-  output wire [O*VOQ_W-1:0] ret_voq;
   output wire [O*NUM_DESTS-1:0] ret_row_hot;  // row of ret_voq, one-hot
   output wire [O*NUM_CLASSES-1:0] ret_class_hot;  // its class, one-hot and gated by ret_valid
   output wire [O*DESC_W-1:0] ret_desc;
@@ -75,36 +71,30 @@ module htm_qm_flink (
   // FETCH LANES
   reg  [            O-1:0] fl_req_q;  // waiting for its bank
   reg  [            O-1:0] fl_ret_q;  // data returns this cycle
-  reg  [            O-1:0] fl_cancel_q;  // a restore replaced the slot being fetched
   reg  [     O*CELL_W-1:0] fl_cell_q;
   reg  [      O*VOQ_W-1:0] fl_voq_q;
   reg  [  O*NUM_DESTS-1:0] fl_row_hot_q;
   reg  [O*NUM_CLASSES-1:0] fl_class_hot_q;
   wire [            O-1:0] fl_grant;
   wire [            O-1:0] fl_rst_hit;
+  wire [            O-1:0] ret_valid;
 
   genvar g;
   generate
     for (g = 0; g < O; g = g + 1) begin : g_lane
-      assign fl_rst_hit[g] = rst_fire && (fl_voq_q[g*VOQ_W+:VOQ_W] == rst_voq);
+      assign fl_rst_hit[g] = (fetch_start[g] && (fetch_voq[g*VOQ_W+:VOQ_W] == rst_voq)) ||
+          (fl_req_q[g] && (fl_voq_q[g*VOQ_W+:VOQ_W] == rst_voq));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          fl_req_q[g]    <= 1'b0;
-          fl_ret_q[g]    <= 1'b0;
-          fl_cancel_q[g] <= 1'b0;
+          fl_req_q[g] <= 1'b0;
+          fl_ret_q[g] <= 1'b0;
         end else begin
           fl_ret_q[g] <= fl_grant[g];
           if (fetch_start[g]) begin
-            fl_req_q[g]    <= 1'b1;
-            fl_cancel_q[g] <= 1'b0;
-          end else begin
-            if (fl_grant[g]) begin
-              fl_req_q[g] <= 1'b0;
-            end
-            if (fl_rst_hit[g]) begin
-              fl_cancel_q[g] <= 1'b1;
-            end
+            fl_req_q[g] <= 1'b1;
+          end else if (fl_grant[g]) begin
+            fl_req_q[g] <= 1'b0;
           end
         end
       end
@@ -137,8 +127,7 @@ module htm_qm_flink (
       end
 
       assign fetch_busy_next[g] = fetch_start[g] || (fl_req_q[g] && !fl_grant[g]);
-      assign ret_valid[g] = fl_ret_q[g] && !fl_cancel_q[g];
-      assign ret_voq[g*VOQ_W+:VOQ_W] = fl_voq_q[g*VOQ_W+:VOQ_W];
+      assign ret_valid[g] = fl_ret_q[g];
       assign ret_row_hot[g*NUM_DESTS+:NUM_DESTS] = fl_row_hot_q[g*NUM_DESTS+:NUM_DESTS];
     end
   endgenerate
@@ -209,5 +198,6 @@ module htm_qm_flink (
   endgenerate
 
   assign wq_stall_next = |bank_stall;
+  assign rst_block = |fl_rst_hit;
 
 endmodule

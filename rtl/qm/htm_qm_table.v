@@ -15,6 +15,7 @@ module htm_qm_table (
     drn_qm_view_row,
     qm_drn_view_head_valid,
     qm_drn_view_head_len,
+    qm_drn_view_head_ready,
     qm_drn_view_next_valid,
     qm_drn_view_next_len,
     qm_nonempty,
@@ -68,6 +69,7 @@ module htm_qm_table (
   input wire [O*ROW_W-1:0] drn_qm_view_row;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   output wire [NUM_VOQS-1:0] qm_nonempty;
@@ -91,23 +93,23 @@ module htm_qm_table (
   // TABLE STATE
   wire [NUM_VOQS-1:0] ent_hv;
   wire [NUM_VOQS-1:0] ent_nv;
-  wire [NUM_VOQS-1:0] ent_nf;
+  wire [NUM_VOQS-1:0] ent_nr;
   wire [NUM_VOQS-1:0] ent_more;
   wire [NUM_VOQS*DESC_W-1:0] ent_head;
   wire [NUM_VOQS*DESC_W-1:0] ent_next;
   wire [NUM_VOQS*CELL_W-1:0] ent_tail;
+  wire [NUM_VOQS*CELL_W-1:0] ent_pretail;
   wire [NUM_VOQS*STAMP_W-1:0] ent_stamp;
 
   // FETCH LANES
   wire [O-1:0] fetch_start;
   wire [O*CELL_W-1:0] fetch_cell;
   wire [O-1:0] fetch_busy_next;
-  wire [O-1:0] ret_valid;
-  wire [O*VOQ_W-1:0] ret_voq;
   wire [O*NUM_DESTS-1:0] ret_row_hot;
   wire [O*NUM_CLASSES-1:0] ret_class_hot;
   wire [O*DESC_W-1:0] ret_desc;
   wire wq_stall_next;
+  wire rst_block;
 
   // FRAME-LINK WRITES
   wire [WR_LANES-1:0] wr_valid;
@@ -122,6 +124,11 @@ module htm_qm_table (
   reg [P-1:0] enq_ready_q;
   reg [O-1:0] disp_ready_q;
   reg rst_ready_q;
+
+  // A restore is taken only when no descriptor fetch of its VOQ can return in its cycle, so
+  // both slots it shifts hold their descriptors. Ready is judged on the VOQ presented the cycle
+  // before, and so falls for one cycle after every restore.
+  wire rst_fire = drn_qm_rst_valid && rst_ready_q;
 
   genvar g;
   generate
@@ -152,16 +159,13 @@ module htm_qm_table (
       rst_ready_q <= 1'b0;
     end else begin
       tbl_phase_q <= ~tbl_phase_q;
-      rst_ready_q <= !wq_stall_next;
+      rst_ready_q <= drn_qm_rst_valid && !rst_fire && !rst_block && !wq_stall_next;
     end
   end
 
   assign qm_ing_enq_ready  = enq_ready_q;
   assign qm_drn_disp_ready = disp_ready_q;
   assign qm_drn_rst_ready  = rst_ready_q;
-
-  // RESTORE LANE
-  wire rst_fire = drn_qm_rst_valid && rst_ready_q;
 
   // DISPATCH LANES
   wire [DISP_LANES-1:0] disp_fire;
@@ -182,35 +186,17 @@ module htm_qm_table (
 
       // table read
       wire [DESC_W-1:0] lane_head = ent_head[lane_voq*DESC_W+:DESC_W];
-      wire [CELL_W-1:0] lane_next_first = ent_next[lane_voq*DESC_W+DESC_FIRST_LSB+:CELL_W];
-      wire lane_more = ent_more[lane_voq];
-      wire lane_nf = ent_nf[lane_voq];
-
-      // a fetch returning this cycle stands in for the slot behind the head
-      reg [CELL_W-1:0] lane_ret_first;
-      integer r;
-      always @* begin
-        lane_ret_first = {CELL_W{1'b0}};
-        for (r = 0; r < O; r = r + 1) begin
-          if (ret_valid[r] && (ret_voq[r*VOQ_W+:VOQ_W] == lane_voq)) begin
-            lane_ret_first = lane_ret_first | ret_desc[r*DESC_W+DESC_FIRST_LSB+:CELL_W];
-          end
-        end
-      end
-
-      wire [CELL_W-1:0] lane_new_first = lane_nf ? lane_next_first : lane_ret_first;
-      wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
-      wire lane_fetch = lane_fire && lane_more && !lane_rst_same;
+      wire lane_fetch = lane_fire && ent_more[lane_voq];
 
       assign disp_fire[g] = lane_fire;
       assign disp_voq[g*VOQ_W+:VOQ_W] = lane_voq;
       assign disp_head[g*DESC_W+:DESC_W] = lane_head;
 
       assign fetch_start[EVEN_OUT] = lane_fetch && !tbl_phase_q;
-      assign fetch_cell[EVEN_OUT*CELL_W+:CELL_W] = lane_new_first;
+      assign fetch_cell[EVEN_OUT*CELL_W+:CELL_W] = lane_head[DESC_FIRST_LSB+:CELL_W];
       if (HAS_ODD) begin : g_odd
         assign fetch_start[ODD_OUT] = lane_fetch && tbl_phase_q;
-        assign fetch_cell[ODD_OUT*CELL_W+:CELL_W] = lane_new_first;
+        assign fetch_cell[ODD_OUT*CELL_W+:CELL_W] = lane_head[DESC_FIRST_LSB+:CELL_W];
       end
     end
 
@@ -226,37 +212,13 @@ module htm_qm_table (
   endgenerate
 
   // RESTORE FRAME LINK
-  // The restored frame's link entry takes the head as it stands after any dequeue of this cycle.
-  reg [DESC_W-1:0] rst_ret_desc;
-  reg rst_disp_same;
-  integer r;
+  // The restored frame takes the head's place in the interleaving, so its link entry names the
+  // frame behind the old head. The drain dispatches nothing from a VOQ with a restore pending.
+  wire rst_nv = ent_hv[drn_qm_rst_voq] && ent_nv[drn_qm_rst_voq];
 
-  always @* begin
-    rst_ret_desc = {DESC_W{1'b0}};
-    for (r = 0; r < O; r = r + 1) begin
-      if (ret_valid[r] && (ret_voq[r*VOQ_W+:VOQ_W] == drn_qm_rst_voq)) begin
-        rst_ret_desc = rst_ret_desc | ret_desc[r*DESC_W+:DESC_W];
-      end
-    end
-    rst_disp_same = 1'b0;
-    for (r = 0; r < DISP_LANES; r = r + 1) begin
-      if (disp_fire[r] && (disp_voq[r*VOQ_W+:VOQ_W] == drn_qm_rst_voq)) begin
-        rst_disp_same = 1'b1;
-      end
-    end
-  end
-
-  wire rst_hv = ent_hv[drn_qm_rst_voq];
-  wire rst_nv = ent_nv[drn_qm_rst_voq];
-  wire rst_nf = ent_nf[drn_qm_rst_voq];
-  wire [DESC_W-1:0] rst_head = ent_head[drn_qm_rst_voq*DESC_W+:DESC_W];
-  wire [DESC_W-1:0] rst_next = ent_next[drn_qm_rst_voq*DESC_W+:DESC_W];
-  wire rst_hv_after = rst_hv && !(rst_disp_same && !rst_nv);
-  wire [DESC_W-1:0] rst_head_after = !rst_disp_same ? rst_head : rst_nf ? rst_next : rst_ret_desc;
-
-  assign wr_valid[WR_RST] = rst_fire && rst_hv_after;
+  assign wr_valid[WR_RST] = rst_fire && rst_nv;
   assign wr_cell[WR_RST*CELL_W+:CELL_W] = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
-  assign wr_desc[WR_RST*DESC_W+:DESC_W] = rst_head_after;
+  assign wr_desc[WR_RST*DESC_W+:DESC_W] = ent_next[drn_qm_rst_voq*DESC_W+:DESC_W];
 
   // ENQUEUE LANES
   wire [ENQ_LANES-1:0] enq_fire;
@@ -278,16 +240,19 @@ module htm_qm_table (
                                                    : ing_qm_enq_desc[EVEN_PORT*DESC_W+:DESC_W];
     end
 
-    // The splice point of lane g follows the chain of the cycle up to it.
+    // SPLICE POINTS
+    // Lane g splices behind the VOQ as the dequeue, the restore and the lanes before it left it.
+    // A frame joining a VOQ of one or no frame goes into the table, and every later one writes
+    // the link entry of the frame two ahead of it.
     for (g = 0; g < ENQ_LANES; g = g + 1) begin : g_splice
       wire [VOQ_W-1:0] lane_voq = enq_voq[g*VOQ_W+:VOQ_W];
-      wire lane_hv = ent_hv[lane_voq];
-      wire lane_nv = ent_nv[lane_voq];
-      wire [CELL_W-1:0] lane_tail = ent_tail[lane_voq*CELL_W+:CELL_W];
       wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
+      wire [CELL_W-1:0] rst_first = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
       reg lane_disp_same;
       reg lane_hv_before;
+      reg lane_nv_before;
       reg [CELL_W-1:0] lane_tail_before;
+      reg [CELL_W-1:0] lane_pretail_before;
       integer j;
 
       always @* begin
@@ -297,22 +262,43 @@ module htm_qm_table (
             lane_disp_same = 1'b1;
           end
         end
-        lane_hv_before   = lane_hv && !(lane_disp_same && !lane_nv);
-        lane_tail_before = lane_tail;
-        if (lane_rst_same && !lane_hv_before) begin
-          lane_tail_before = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
+        lane_hv_before = ent_hv[lane_voq];
+        lane_nv_before = ent_hv[lane_voq] && ent_nv[lane_voq];
+        lane_tail_before = ent_tail[lane_voq*CELL_W+:CELL_W];
+        lane_pretail_before = ent_pretail[lane_voq*CELL_W+:CELL_W];
+
+        // dequeue
+        if (lane_disp_same) begin
+          lane_hv_before = lane_nv_before;
+          lane_nv_before = lane_nv_before && ent_more[lane_voq];
         end
-        lane_hv_before = lane_hv_before || lane_rst_same;
+
+        // restore
+        if (lane_rst_same) begin
+          if (!lane_hv_before) begin
+            lane_tail_before = rst_first;
+          end else if (!lane_nv_before) begin
+            lane_pretail_before = rst_first;
+          end
+          lane_nv_before = lane_hv_before;
+          lane_hv_before = 1'b1;
+        end
+
+        // earlier lanes
         for (j = 0; j < g; j = j + 1) begin
           if (enq_fire[j] && (enq_voq[j*VOQ_W+:VOQ_W] == lane_voq)) begin
+            if (lane_hv_before) begin
+              lane_pretail_before = lane_tail_before;
+            end
+            lane_nv_before   = lane_hv_before;
             lane_hv_before   = 1'b1;
             lane_tail_before = enq_desc[j*DESC_W+DESC_FIRST_LSB+:CELL_W];
           end
         end
       end
 
-      assign wr_valid[WR_RST+1+g] = enq_fire[g] && lane_hv_before;
-      assign wr_cell[(WR_RST+1+g)*CELL_W+:CELL_W] = lane_tail_before;
+      assign wr_valid[WR_RST+1+g] = enq_fire[g] && lane_nv_before;
+      assign wr_cell[(WR_RST+1+g)*CELL_W+:CELL_W] = lane_pretail_before;
       assign wr_desc[(WR_RST+1+g)*DESC_W+:DESC_W] = enq_desc[g*DESC_W+:DESC_W];
     end
   endgenerate
@@ -389,11 +375,12 @@ module htm_qm_table (
           .enq_desc      (enq_desc),
           .ent_head_valid(ent_hv[g]),
           .ent_next_valid(ent_nv[g]),
-          .ent_next_ready(ent_nf[g]),
+          .ent_next_ready(ent_nr[g]),
           .ent_more      (ent_more[g]),
           .ent_head      (ent_head[g*DESC_W+:DESC_W]),
           .ent_next      (ent_next[g*DESC_W+:DESC_W]),
           .ent_tail      (ent_tail[g*CELL_W+:CELL_W]),
+          .ent_pretail   (ent_pretail[g*CELL_W+:CELL_W]),
           .ent_stamp     (ent_stamp[g*STAMP_W+:STAMP_W])
       );
     end
@@ -414,11 +401,9 @@ module htm_qm_table (
       .fetch_start    (fetch_start),
       .fetch_cell     (fetch_cell),
       .fetch_voq      (drn_qm_disp_voq),
-      .rst_fire       (rst_fire),
       .rst_voq        (drn_qm_rst_voq),
+      .rst_block      (rst_block),
       .fetch_busy_next(fetch_busy_next),
-      .ret_valid      (ret_valid),
-      .ret_voq        (ret_voq),
       .ret_row_hot    (ret_row_hot),
       .ret_class_hot  (ret_class_hot),
       .ret_desc       (ret_desc),
@@ -454,7 +439,7 @@ module htm_qm_table (
         end else begin
           view_hv_q[g] <= ent_hv[view_voq];
           // a slot still being fetched has no length yet
-          view_nv_q[g] <= ent_hv[view_voq] && ent_nv[view_voq] && ent_nf[view_voq];
+          view_nv_q[g] <= ent_hv[view_voq] && ent_nv[view_voq] && ent_nr[view_voq];
         end
       end
 
@@ -467,6 +452,8 @@ module htm_qm_table (
 
   assign qm_drn_view_head_valid = view_hv_q;
   assign qm_drn_view_head_len   = view_hlen_q;
+  // The head's descriptor is always in the table, so a head is ready as soon as it exists.
+  assign qm_drn_view_head_ready = view_hv_q;
   assign qm_drn_view_next_valid = view_nv_q;
   assign qm_drn_view_next_len   = view_nlen_q;
 

@@ -17,10 +17,7 @@ module tb_htm_formal_walk_progress;
   logic rst_n = 1'b0;
   logic [O-1:0] env_disp;
   logic [O*DESC_W-1:0] env_disp_desc;
-  logic [P-1:0] env_dis;
-  logic [P*DESC_W-1:0] env_dis_desc;
   logic [O-1:0] env_req_ready;
-  logic env_free_ready;
   int seed;
   int cycles = 30000;
   int requests = 0;
@@ -34,14 +31,11 @@ module tb_htm_formal_walk_progress;
       .NUM_CELLS(NUM_CELLS),
       .NUM_BANKS(NUM_BANKS)
   ) u_harness (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .env_disp      (env_disp),
-      .env_disp_desc (env_disp_desc),
-      .env_dis       (env_dis),
-      .env_dis_desc  (env_dis_desc),
-      .env_req_ready (env_req_ready),
-      .env_free_ready(env_free_ready)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .env_disp     (env_disp),
+      .env_disp_desc(env_disp_desc),
+      .env_req_ready(env_req_ready)
   );
 
   // LINK RAM CONTENTS
@@ -61,7 +55,6 @@ module tb_htm_formal_walk_progress;
   // STIMULUS
   // Short frames most of the time, so that walkers go idle often.
   int disp_pct;
-  int dis_pct;
 
   function automatic logic [DESC_W-1:0] random_desc();
     logic [DESC_W-1:0] desc;
@@ -80,26 +73,19 @@ module tb_htm_formal_walk_progress;
       env_disp_desc[o*DESC_W+:DESC_W] = random_desc();
       env_req_ready[o] = ($urandom % 4) != 0;
     end
-    for (int p = 0; p < P; p++) begin
-      env_dis[p] = ($urandom % 100) < dis_pct;
-      env_dis_desc[p*DESC_W+:DESC_W] = random_desc();
-    end
-    env_free_ready = ($urandom % 4) != 0;
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     void'($value$plusargs("cycles=%d", cycles));
-    {env_disp, env_dis, env_req_ready, env_free_ready} = '0;
+    {env_disp, env_req_ready} = '0;
     env_disp_desc = '0;
-    env_dis_desc = '0;
     for (int t = 0; t < cycles; t++) begin
       // each stretch starts from reset, so that first-request checks are armed again
       if (t % 1500 == 0) begin
         rst_n = 1'b0;
         disp_pct = 1 + $urandom % 30;
-        dis_pct = ($urandom % 2) ? 0 : $urandom % 10;
         repeat (2) @(negedge clk);
         rst_n = 1'b1;
       end

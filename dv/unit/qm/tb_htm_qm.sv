@@ -6,11 +6,7 @@ module tb;
   parameter NUM_DESTS = 64;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
-  parameter RANDOM_CYCLES = 6000;
-  parameter real RECLAIM_TARGET = 1.0;  // cells a cycle
-  parameter RECLAIM_CELLS = 16384;
-  bit judge_reclaim_rate;  // cells discarded in each reclaim burst
-  parameter RECLAIM_WARMUP = 64;  // cycles from the first free before the rate counts
+  parameter RANDOM_CYCLES = 6000;  // +cycles=N overrides
 
   `include "htm_defs.vh"
 
@@ -18,6 +14,7 @@ module tb;
   localparam O = NUM_OUTPUTS;
   localparam VIEW_LAG = 2;
   localparam NEXT_HIDE_MAX = 12;  // cycles a fetched slot may stay hidden from the view
+  localparam FETCH_BOUND = 6;  // dispatch to the fetched frame at the view, banks otherwise idle
   localparam HOT_ROWS = (2 * O < NUM_DESTS) ? 2 * O : NUM_DESTS;
 
   // FRAMES
@@ -33,7 +30,6 @@ module tb;
     bit started;
     int cells_seen;
     int links_left;
-    bit discard;
 
     function logic [DESC_W-1:0] desc();
       logic [DESC_W-1:0] d;
@@ -63,15 +59,6 @@ module tb;
   logic [P*VOQ_W-1:0] ing_qm_enq_voq;
   logic [P*DESC_W-1:0] ing_qm_enq_desc;
   wire [P-1:0] qm_ing_enq_ready;
-  logic [P-1:0] ing_qm_dis_valid;
-  logic [P*DESC_W-1:0] ing_qm_dis_desc;
-  logic [P*CLASS_W-1:0] ing_qm_dis_class;
-  wire [P-1:0] qm_ing_dis_ready;
-  wire qm_free_valid;
-  wire [CELL_W-1:0] qm_free_cell;
-  wire [PORT_W-1:0] qm_free_port;
-  wire [CLASS_W-1:0] qm_free_class;
-  logic ing_qm_free_ready;
   logic [O-1:0] drn_qm_disp_valid;
   logic [O*VOQ_W-1:0] drn_qm_disp_voq;
   logic [O*SEQ_W-1:0] drn_qm_disp_seq;
@@ -80,6 +67,7 @@ module tb;
   logic [O*ROW_W-1:0] drn_qm_view_row;
   wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   wire [NUM_VOQS-1:0] qm_nonempty;
@@ -115,15 +103,6 @@ module tb;
       .ing_qm_enq_voq        (ing_qm_enq_voq),
       .ing_qm_enq_desc       (ing_qm_enq_desc),
       .qm_ing_enq_ready      (qm_ing_enq_ready),
-      .ing_qm_dis_valid      (ing_qm_dis_valid),
-      .ing_qm_dis_desc       (ing_qm_dis_desc),
-      .ing_qm_dis_class      (ing_qm_dis_class),
-      .qm_ing_dis_ready      (qm_ing_dis_ready),
-      .qm_free_valid         (qm_free_valid),
-      .qm_free_cell          (qm_free_cell),
-      .qm_free_port          (qm_free_port),
-      .qm_free_class         (qm_free_class),
-      .ing_qm_free_ready     (ing_qm_free_ready),
       .drn_qm_disp_valid     (drn_qm_disp_valid),
       .drn_qm_disp_voq       (drn_qm_disp_voq),
       .drn_qm_disp_seq       (drn_qm_disp_seq),
@@ -132,6 +111,7 @@ module tb;
       .drn_qm_view_row       (drn_qm_view_row),
       .qm_drn_view_head_valid(qm_drn_view_head_valid),
       .qm_drn_view_head_len  (qm_drn_view_head_len),
+      .qm_drn_view_head_ready(qm_drn_view_head_ready),
       .qm_drn_view_next_valid(qm_drn_view_next_valid),
       .qm_drn_view_next_len  (qm_drn_view_next_len),
       .qm_nonempty           (qm_nonempty),
@@ -160,18 +140,12 @@ module tb;
     $error("FAIL cycle %0d: %s", cyc, what);
   endfunction
 
-  // LINK WRITES, DISCARDS AND FREES
+  // LINK WRITES
   int link_cell_todo[P][$];
   int link_next_todo[P][$];
   frame_t link_frame_todo[P][$];
   frame_t link_cur[P];
   bit link_fired[P];
-  frame_t dis_todo[P][$];
-  frame_t dis_cur[P];
-  bit dis_fired[P];
-  frame_t dis_owner[int];  // cells of discarded frames not yet freed
-  int dis_total = 0;
-  int freed_total = 0;
 
   // CELL POOL
   int free_cells[$];
@@ -260,6 +234,7 @@ module tb;
   int disp_seq[O];
   frame_t outstanding[O][$];  // dispatched and not retired
   int last_disp_cyc[O];
+  int first_disp_cyc[O];
   int disp_gap_max[O];
   frame_t rst_todo[$];
   bit enq_fired[P];  // transfers seen at the last edge
@@ -269,9 +244,6 @@ module tb;
   bit rand_enq = 0;
   bit rand_disp = 0;
   bit rand_rewind = 0;
-  bit dis_gate = 0;  // discards wait while a burst is prepared
-  bit rand_discard = 1;
-  bit free_always = 0;
   bit closing[O];
   int enq_total = 0;
   int retire_total = 0;
@@ -284,17 +256,6 @@ module tb;
   int cells_checked = 0;
   int dropped_total = 0;
 
-  // RECLAIM RATE
-  bit rate_on = 0;
-  int rate_first = -1;
-  int rate_last = -1;
-  int rate_cells = 0;
-  int burst_left = 0;  // cells of the burst's frames not yet freed
-  int burst_to_take = 0;  // frames of the burst not yet handed to the unit
-  int backlog_cycles = 0;
-  int backlog_frees = 0;
-  int dis_wait[P];  // cycles each port's discard has been held off
-
   // COVERAGE OF THE DIRECTED CASES
   int cov_only_and_splice = 0;
   int cov_splice_in_flight = 0;
@@ -304,21 +265,49 @@ module tb;
   int cov_rst_empty = 0;
   int cov_rst_nonempty = 0;
   int cov_disp_and_rst = 0;
+  int cov_meet = 0;  // a refill read and a splice write reach one bank in one cycle
+  int cov_rst_chain[2];  // restores that leave the old head in the even or odd chain
 
-  // A fetch served from a queued frame-link write
+  // A fetch served from a queued frame-link write, and reads meeting writes at a bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fwd_cov
     always @(posedge clk) begin
       if (dut.u_table.u_flink.g_bank[b].u_bank.fwd_use) cov_forward++;
+      if (rst_n && dut.u_table.u_flink.g_bank[b].u_bank.rd_any &&
+          (|dut.u_table.u_flink.g_bank[b].u_bank.push_valid))
+        cov_meet++;
     end
   end
 
   // VIEW HISTORY
   bit snap_hv[VIEW_LAG+1][O][NUM_CLASSES];
   int snap_hlen[VIEW_LAG+1][O][NUM_CLASSES];
+  int snap_hid[VIEW_LAG+1][O][NUM_CLASSES];
   bit snap_nv[VIEW_LAG+1][O][NUM_CLASSES];
   int snap_nlen[VIEW_LAG+1][O][NUM_CLASSES];
+  int snap_nid[VIEW_LAG+1][O][NUM_CLASSES];
+  int snap_row[VIEW_LAG+1][O];
   bit [NUM_VOQS-1:0] snap_ne[VIEW_LAG+1];
   int next_hidden[O][NUM_CLASSES];
+  int head_hidden[O][NUM_CLASSES];
+
+  // DISPATCH LEGALITY
+  // As the drain does, a head is taken only once a view that already shows the VOQ's last
+  // dispatch or restore has shown it ready, or has shown it fetched as the frame behind the
+  // head that was dispatched since.
+  bit view_ready[NUM_VOQS];
+  bit view_next_ready[NUM_VOQS];
+  int last_change[NUM_VOQS];
+  int view_pin[O];  // row the view of an output must show, or -1
+
+  // FETCH BOUND
+  // Each dispatch that leaves two frames in its VOQ fetches the second of them, which must
+  // reach the view within FETCH_BOUND cycles while the bound is judged.
+  bit fetch_judge = 0;
+  int fetch_frame[$];
+  int fetch_voq[$];
+  int fetch_cyc[$];
+  int fetch_worst = 0;
+  int fetch_checked = 0;
   bit scan_expect_valid = 0;
   int scan_expect = 0;
   int scan_voq_prev = 0;
@@ -358,10 +347,23 @@ module tb;
                     qm_drn_view_head_valid[b],
                     snap_hv[old][o][c]
                     ))
-          if (snap_hv[old][o][c]) begin
+          if (qm_drn_view_head_ready[b]) begin
+            `QM_CHECK(snap_hv[old][o][c],
+                      $sformatf("view head_ready of output %0d class %0d on an empty VOQ", o, c))
             `QM_CHECK(qm_drn_view_head_len[b*LEN_W+:LEN_W] == snap_hlen[old][o][c],
                       $sformatf("view head_len of output %0d class %0d is %0d, model %0d", o, c,
                                 qm_drn_view_head_len[b*LEN_W+:LEN_W], snap_hlen[old][o][c]))
+            head_hidden[o][c] = 0;
+          end else if (snap_hv[old][o][c]) begin
+            head_hidden[o][c]++;
+            if (head_hidden[o][c] > NEXT_HIDE_MAX) begin
+              fail($sformatf(
+                   "head of output %0d class %0d not ready for %0d cycles", o, c, head_hidden[o][c]
+                   ));
+              head_hidden[o][c] = 0;
+            end
+          end else begin
+            head_hidden[o][c] = 0;
           end
           if (qm_drn_view_next_valid[b]) begin
             `QM_CHECK(snap_nv[old][o][c],
@@ -384,8 +386,17 @@ module tb;
           end else begin
             next_hidden[o][c] = 0;
           end
+          begin
+            int v;
+            v = voq_of(snap_row[old][o], c);
+            if (cyc - VIEW_LAG >= last_change[v]) begin
+              view_ready[v] = qm_drn_view_head_ready[b];
+              view_next_ready[v] = qm_drn_view_next_valid[b];
+            end
+          end
         end
       end
+      if (fetch_judge) check_fetches(old);
       if (qm_nonempty != snap_ne[old]) begin
         for (int v = 0; v < NUM_VOQS; v++) begin
           if (qm_nonempty[v] != snap_ne[old][v])
@@ -414,8 +425,8 @@ module tb;
         v = ing_qm_enq_voq[p*VOQ_W+:VOQ_W];
         enq_voq_seen.push_back(v);
         enq_count[v] = enq_count.exists(v) ? enq_count[v] + 1 : 1;
-        if (dut.u_table.ent_nv[v] && !dut.u_table.ent_nf[v]) cov_splice_in_flight++;
-        if (dut.u_table.ent_nv[v] && dut.u_table.ent_nf[v] &&
+        if (dut.u_table.ent_nv[v] && !dut.u_table.ent_nr[v]) cov_splice_in_flight++;
+        if (dut.u_table.ent_nv[v] && dut.u_table.ent_nr[v] &&
             dut.u_table.ent_tail[v*CELL_W+:CELL_W] ==
             dut.u_table.ent_next[v*DESC_W+DESC_FIRST_LSB+:CELL_W])
           cov_splice_on_next++;
@@ -433,6 +444,12 @@ module tb;
         frame_t f;
         v = drn_qm_disp_voq[o*VOQ_W+:VOQ_W];
         disp_hit[v] = 1;
+        `QM_CHECK(view_ready[v],
+                  $sformatf("output %0d dispatched VOQ %0d before the view showed its head ready",
+                            o, v))
+        view_ready[v] = view_next_ready[v];
+        view_next_ready[v] = 0;
+        last_change[v] = cyc;
         if (model_q[v].size() == 0) begin
           fail($sformatf("output %0d dispatched empty VOQ %0d", o, v));
         end else begin
@@ -451,10 +468,16 @@ module tb;
                 dut.tbl_walk_seq[o*SEQ_W+:SEQ_W] == drn_qm_disp_seq[o*SEQ_W+:SEQ_W],
               $sformatf("walker hand-off of output %0d carries the wrong frame", o))
           if (model_q[v].size() == 0 && enq_count.exists(v)) cov_only_and_splice++;
+          if (fetch_judge && model_q[v].size() >= 2) begin
+            fetch_frame.push_back(model_q[v][1].id);
+            fetch_voq.push_back(v);
+            fetch_cyc.push_back(cyc);
+          end
           f.seq = drn_qm_disp_seq[o*SEQ_W+:SEQ_W];
           f.out = o;
           outstanding[o].push_back(f);
           model_stamp[v] = now_stamp();
+          if (last_disp_cyc[o] < 0) first_disp_cyc[o] = cyc;
           if (last_disp_cyc[o] >= 0 && cyc - last_disp_cyc[o] > disp_gap_max[o])
             disp_gap_max[o] = cyc - last_disp_cyc[o];
           last_disp_cyc[o] = cyc;
@@ -476,6 +499,12 @@ module tb;
         cov_rst_nonempty++;
       end
       if (disp_hit.exists(f.voq)) cov_disp_and_rst++;
+      // The frames of a VOQ alternate between two link chains, so a restore moves every frame
+      // behind it to the other chain.
+      if (model_q[f.voq].size() >= 2) cov_rst_chain[restore_total%2]++;
+      view_ready[f.voq] = 0;
+      view_next_ready[f.voq] = 0;
+      last_change[f.voq] = cyc;
       model_q[f.voq].push_front(f);
       rst_pending[f.voq]--;
       for (int k = 0; k < outstanding[f.out].size(); k++) begin
@@ -510,74 +539,23 @@ module tb;
         v = voq_of(row, c);
         snap_hv[slot][o][c] = (model_q[v].size() > 0);
         snap_hlen[slot][o][c] = (model_q[v].size() > 0) ? model_q[v][0].len : 0;
+        snap_hid[slot][o][c] = (model_q[v].size() > 0) ? model_q[v][0].id : -1;
         snap_nv[slot][o][c] = (model_q[v].size() > 1);
         snap_nlen[slot][o][c] = (model_q[v].size() > 1) ? model_q[v][1].len : 0;
+        snap_nid[slot][o][c] = (model_q[v].size() > 1) ? model_q[v][1].id : -1;
       end
+      snap_row[slot][o] = row;
     end
     for (int v = 0; v < NUM_VOQS; v++) snap_ne[slot][v] = (model_q[v].size() > 0);
 
     sample_walk();
   endtask
 
-  // Link writes, discards, frees and cell read requests.
+  // Link writes and cell read requests.
   task automatic sample_walk();
-    bit backlog;
     for (int p = 0; p < P; p++) begin
       link_fired[p] = ing_qm_link_valid[p] && qm_ing_link_ready[p];
       if (link_fired[p]) link_cur[p].links_left--;
-      dis_fired[p] = ing_qm_dis_valid[p] && qm_ing_dis_ready[p];
-      if (dis_fired[p]) begin
-        if (dis_cur[p].discard) burst_to_take--;
-        for (int k = 0; k < dis_cur[p].ncells; k++) dis_owner[dis_cur[p].cells[k]] = dis_cur[p];
-        dis_total++;
-      end
-    end
-
-    if (qm_free_valid && ing_qm_free_ready) begin
-      int c;
-      c = qm_free_cell;
-      if (!dis_owner.exists(c)) begin
-        fail($sformatf("reclaim freed cell %0d, which no discarded frame holds", c));
-      end else begin
-        `QM_CHECK(
-            qm_free_port == dis_owner[c].port && qm_free_class == dis_owner[c].voq % NUM_CLASSES,
-            $sformatf(
-            "reclaim of cell %0d carries port %0d class %0d, frame %0d is %0d/%0d",
-            c,
-            qm_free_port,
-            qm_free_class,
-            dis_owner[c].id,
-            dis_owner[c].port,
-            dis_owner[c].voq % NUM_CLASSES
-            ))
-        free_cells.push_back(c);
-        freed_total++;
-        if (dis_owner[c].discard) burst_left--;
-        if (rate_on && burst_to_take > 0) begin
-          if (rate_first < 0) rate_first = cyc;
-          rate_last = cyc;
-          rate_cells++;
-        end
-        dis_owner.delete(c);
-      end
-    end
-
-    // A cycle after the warm-up is backlogged when a port's discard has been held off for two
-    // cycles or more. Ready is a flop, so a wait of one cycle is normal even when the walkers
-    // are idle.
-    backlog = 0;
-    for (int p = 0; p < P; p++) begin
-      if (ing_qm_dis_valid[p] && !qm_ing_dis_ready[p]) begin
-        dis_wait[p]++;
-        if (dis_wait[p] >= 2) backlog = 1;
-      end else begin
-        dis_wait[p] = 0;
-      end
-    end
-    if (rate_on && rate_first >= 0 && cyc >= rate_first + RECLAIM_WARMUP && burst_to_take > 0 &&
-        backlog) begin
-      backlog_cycles++;
-      if (qm_free_valid && ing_qm_free_ready) backlog_frees++;
     end
 
     for (int o = 0; o < O; o++) begin
@@ -592,6 +570,49 @@ module tb;
         end
         rewind(o, outstanding[o].size());
         close_wait[o] = 0;
+      end
+    end
+  endtask
+
+  // A fetched frame counts as arrived once the view shows it ready as the head or as the frame
+  // behind the head, or once it has left the VOQ.
+  task automatic check_fetches(int old);
+    int k;
+    k = 0;
+    while (k < fetch_frame.size()) begin
+      int v;
+      int id;
+      bit seen;
+      v = fetch_voq[k];
+      id = fetch_frame[k];
+      seen = 1;
+      foreach (model_q[v][n]) if (model_q[v][n].id == id) seen = 0;
+      for (int o = 0; o < O; o++) begin
+        int b;
+        if (snap_row[old][o] != v / NUM_CLASSES) continue;
+        b = o * NUM_CLASSES + v % NUM_CLASSES;
+        if (qm_drn_view_head_ready[b] && snap_hid[old][o][v%NUM_CLASSES] == id) seen = 1;
+        if (qm_drn_view_next_valid[b] && snap_nid[old][o][v%NUM_CLASSES] == id) seen = 1;
+      end
+      if (seen) begin
+        if (cyc - fetch_cyc[k] > fetch_worst) fetch_worst = cyc - fetch_cyc[k];
+        fetch_checked++;
+        fetch_frame.delete(k);
+        fetch_voq.delete(k);
+        fetch_cyc.delete(k);
+      end else if (cyc - fetch_cyc[k] >= FETCH_BOUND) begin
+        fail($sformatf(
+             "frame %0d of VOQ %0d fetched by the dispatch in cycle %0d not at the view by %0d",
+             id,
+             v,
+             fetch_cyc[k],
+             fetch_cyc[k] + FETCH_BOUND
+             ));
+        fetch_frame.delete(k);
+        fetch_voq.delete(k);
+        fetch_cyc.delete(k);
+      end else begin
+        k++;
       end
     end
   endtask
@@ -654,10 +675,6 @@ module tb;
     ing_qm_enq_valid <= '0;
     ing_qm_enq_voq <= '0;
     ing_qm_enq_desc <= '0;
-    ing_qm_dis_valid <= '0;
-    ing_qm_dis_desc <= '0;
-    ing_qm_dis_class <= '0;
-    ing_qm_free_ready <= 1'b1;
     drn_qm_disp_valid <= '0;
     drn_qm_disp_voq <= '0;
     drn_qm_disp_seq <= '0;
@@ -706,7 +723,7 @@ module tb;
         v = -1;
         drn_qm_disp_valid[o] <= 1'b0;
         if (disp_todo[o].size() > 0) begin
-          if (disp_at[o][0] <= cyc) begin
+          if (disp_at[o][0] <= cyc && view_ready[disp_todo[o][0]]) begin
             v = disp_todo[o].pop_front();
             void'(disp_at[o].pop_front());
           end
@@ -748,7 +765,13 @@ module tb;
 
     // views and scan
     for (int o = 0; o < O; o++) begin
-      drn_qm_view_row[o*ROW_W+:ROW_W] <= $urandom_range(HOT_ROWS - 1);
+      int row;
+      if (view_pin[o] >= 0) row = view_pin[o];
+      else if (disp_todo[o].size() > 0) row = disp_todo[o][0] / NUM_CLASSES;
+      else if (o < HOT_ROWS && $urandom_range(3) != 0)
+        row = o + O * $urandom_range((HOT_ROWS - 1 - o) / O);
+      else row = $urandom_range(HOT_ROWS - 1);
+      drn_qm_view_row[o*ROW_W+:ROW_W] <= row;
     end
     drn_qm_scan_voq <= $urandom_range(HOT_ROWS * NUM_CLASSES - 1);
 
@@ -767,17 +790,7 @@ module tb;
           ing_qm_link_next[p*CELL_W+:CELL_W] <= link_next_todo[p].pop_front();
         end
       end
-      if (!(ing_qm_dis_valid[p] && !dis_fired[p])) begin
-        ing_qm_dis_valid[p] <= 1'b0;
-        if (!dis_gate && dis_todo[p].size() > 0 && dis_todo[p][0].links_left == 0) begin
-          dis_cur[p] = dis_todo[p].pop_front();
-          ing_qm_dis_valid[p] <= 1'b1;
-          ing_qm_dis_desc[p*DESC_W+:DESC_W] <= dis_cur[p].desc();
-          ing_qm_dis_class[p*CLASS_W+:CLASS_W] <= dis_cur[p].voq % NUM_CLASSES;
-        end
-      end
     end
-    ing_qm_free_ready <= free_always || ($urandom_range(3) != 0);
     for (int o = 0; o < O; o++) begin
       // the read path drops what it takes during a close, so it keeps taking
       rd_qm_req_ready[o] <= (close_wait[o] || !rd_block[o]) && ($urandom_range(3) != 0);
@@ -793,8 +806,7 @@ module tb;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         int v;
         v = voq_of(r, c);
-        if (model_q[v].size() > 0 && rst_pending[v] == 0 && !(drn_qm_disp_valid[o]))
-          cand.push_back(v);
+        if (model_q[v].size() > 0 && rst_pending[v] == 0 && view_ready[v]) cand.push_back(v);
       end
     end
     if (cand.size() == 0 || $urandom_range(3) == 0) return -1;
@@ -818,10 +830,6 @@ module tb;
           ) == 0) begin
         int v;
         v = voq_of($urandom_range(HOT_ROWS - 1), $urandom_range(NUM_CLASSES - 1));
-        if (rand_discard && $urandom_range(9) == 0) begin
-          dis_todo[p].push_back(new_frame(p, v, rand_len()));
-          continue;
-        end
         enq_todo[p].push_back(new_frame(p, v, rand_len()));
         enq_at[p].push_back(0);
       end
@@ -854,16 +862,13 @@ module tb;
     end while (guard < 2000 && (busy_drivers() || rst_todo.size() > 0 || drn_qm_rst_valid));
     if (guard >= 2000) begin
       for (int p = 0; p < P; p++) begin
-        if (enq_todo[p].size() > 0 || ing_qm_enq_valid[p] || dis_todo[p].size() > 0 ||
-            ing_qm_dis_valid[p] || link_cell_todo[p].size() > 0)
+        if (enq_todo[p].size() > 0 || ing_qm_enq_valid[p] || link_cell_todo[p].size() > 0)
           $display(
-              "port %0d: %0d enqueues, %0d discards, %0d link writes waiting, valid %b%b%b",
+              "port %0d: %0d enqueues, %0d link writes waiting, valid %b%b",
               p,
               enq_todo[p].size(),
-              dis_todo[p].size(),
               link_cell_todo[p].size(),
               ing_qm_enq_valid[p],
-              ing_qm_dis_valid[p],
               ing_qm_link_valid[p]
           );
       end
@@ -885,7 +890,6 @@ module tb;
 
   function automatic bit busy_drivers();
     for (int p = 0; p < P; p++) if (enq_todo[p].size() > 0 || ing_qm_enq_valid[p]) return 1;
-    for (int p = 0; p < P; p++) if (dis_todo[p].size() > 0 || ing_qm_dis_valid[p]) return 1;
     for (int o = 0; o < O; o++) if (close_wait[o]) return 1;
     for (int o = 0; o < O; o++) if (disp_todo[o].size() > 0 || drn_qm_disp_valid[o]) return 1;
     return 0;
@@ -995,7 +999,7 @@ module tb;
   endtask
 
   task automatic case_restore();
-    for (int depth = 1; depth <= 4; depth++) begin
+    for (int depth = 1; depth <= 5; depth++) begin
       for (int taken = 1; taken <= depth; taken++) begin
         for (int late = 0; late < 2; late++) begin
           int v;
@@ -1020,6 +1024,12 @@ module tb;
           wait_quiet();
           `QM_CHECK(model_q[v].size() == depth, $sformatf(
                     "restore left VOQ %0d with %0d frames", v, model_q[v].size()))
+          // later frames splice behind restored ones in both chains
+          if (late) begin
+            put_frame(1 % P, v, 0);
+            put_frame(2 % P, v, 0);
+            wait_quiet();
+          end
           drain_voq(v);
           release_outstanding();
         end
@@ -1027,6 +1037,8 @@ module tb;
     end
   endtask
 
+  // Ten frames of one VOQ leave as fast as the view lets them, with the view of the output
+  // held on the VOQ's row, so that every fetch is timed.
   task automatic case_back_to_back();
     for (int k = 0; k < 3; k++) begin
       int v;
@@ -1035,16 +1047,86 @@ module tb;
       o = owner_of(v);
       for (int n = 0; n < 10; n++) put_frame(n % P, v, 0);
       wait_quiet();
+      view_pin[o] = v / NUM_CLASSES;
+      fetch_judge = 1;
       last_disp_cyc[o] = -1;
-      disp_gap_max[o]  = 0;
+      disp_gap_max[o] = 0;
       for (int n = 0; n < 10; n++) put_disp(o, v, 0);
       wait_quiet();
-      `QM_CHECK(disp_gap_max[o] == 2, $sformatf(
-                "back-to-back dispatches of VOQ %0d on output %0d spaced up to %0d cycles",
+      fetch_judge = 0;
+      view_pin[o] = -1;
+      // The view shows a fetched frame two cycles late, so the gaps alternate between two and
+      // four cycles, one dispatch every third cycle on average.
+      `QM_CHECK(disp_gap_max[o] <= 4 && (last_disp_cyc[o] - first_disp_cyc[o]) <= 3 * 9, $sformatf(
+                "back-to-back dispatches of VOQ %0d on output %0d spaced up to %0d cycles, %0d in all",
                 v,
                 o,
-                disp_gap_max[o]
+                disp_gap_max[o],
+                last_disp_cyc[o] - first_disp_cyc[o]
                 ))
+      $display("back to back VOQ %0d: 10 dispatches in %0d cycles, widest gap %0d", v,
+               last_disp_cyc[o] - first_disp_cyc[o], disp_gap_max[o]);
+    end
+    `QM_CHECK(fetch_checked >= 3 * 8, $sformatf("only %0d fetches timed", fetch_checked))
+    $display("fetch to view: %0d fetches timed, slowest %0d cycles", fetch_checked, fetch_worst);
+  endtask
+
+  // The dispatch of A starts the read of A's link entry in bank b, and in the same cycle every
+  // port of the dispatch's parity splices onto a filler VOQ whose frame ahead of the tail lies
+  // in bank b, and a second output dispatches a head that also lies in bank b. The reads must go
+  // first and the writes must still land in order, which the model checks when the VOQs drain.
+  task automatic case_meet();
+    for (int rep = 0; rep < 4; rep++) begin
+      int bank;
+      int v;
+      int v2;
+      int o;
+      int o2;
+      int t;
+      int meets_before;
+      int fill_voq[$];
+      int fill_port[$];
+      bank = $urandom_range(NUM_BANKS - 1);
+      v = voq_of(rep % HOT_ROWS, rep % NUM_CLASSES);
+      o = owner_of(v);
+      o2 = (o + 2 < O) ? o + 2 : o - 2;
+      v2 = voq_of(o2, (rep + 3) % NUM_CLASSES);
+      for (int n = 0; n < 3; n++) begin
+        enq_todo[0].push_back(new_frame(0, v, MIN_FRAME + 64 * n, (n == 0) ? bank : -1));
+        enq_at[0].push_back(0);
+        enq_todo[1].push_back(new_frame(1, v2, MIN_FRAME + 64 * n, (n == 0) ? bank : -1));
+        enq_at[1].push_back(0);
+      end
+      for (int p = o % 2; p < P; p += 2) begin
+        int w;
+        w = voq_of((rep + 2 + p) % HOT_ROWS, (p + 5) % NUM_CLASSES);
+        if (owner_of(w) == o || owner_of(w) == o2 || w == v || w == v2) continue;
+        fill_voq.push_back(w);
+        fill_port.push_back(p);
+        enq_todo[p].push_back(new_frame(p, w, MIN_FRAME, bank));
+        enq_at[p].push_back(0);
+        enq_todo[p].push_back(new_frame(p, w, MIN_FRAME));
+        enq_at[p].push_back(0);
+      end
+      wait_quiet();
+
+      t = slot_at(cyc + 5, o % 2);
+      put_disp(o, v, t);
+      put_disp(o2, v2, t);
+      foreach (fill_voq[k]) begin
+        enq_todo[fill_port[k]].push_back(new_frame(fill_port[k], fill_voq[k], MIN_FRAME));
+        enq_at[fill_port[k]].push_back(t);
+      end
+      meets_before = cov_meet;
+      wait_quiet();
+      $display("meet %0d: bank %0d, %0d splices, %0d cycles of reads meeting writes", rep, bank,
+               fill_voq.size(), cov_meet - meets_before);
+      `QM_CHECK(cov_meet > meets_before, $sformatf(
+                "meet %0d: no read met a write at bank %0d", rep, bank))
+      drain_voq(v);
+      drain_voq(v2);
+      foreach (fill_voq[k]) drain_voq(fill_voq[k]);
+      release_outstanding();
     end
   endtask
 
@@ -1113,92 +1195,13 @@ module tb;
     end
   endtask
 
-  // Every port keeps two discards of the given lengths waiting, their link entries written
-  // first, until RECLAIM_CELLS cells have been discarded, and the free port always takes. The
-  // rate counts the cycles in which a port's discard is held off, so that the unit and not
-  // the testbench sets the pace. With traffic, frames are enqueued and dispatched meanwhile,
-  // so the output walkers and more link writes contend for the banks.
-  task automatic case_reclaim_rate(string name, int min_len, int max_len, bit traffic);
-    int  made;
-    int  guard;
-    int  cycles;
-    real rate;
-    made = 0;
-    burst_left = 0;
-    burst_to_take = 0;
-    rand_enq = traffic;
-    rand_disp = traffic;
-    rand_discard = 0;
-    free_always = 1;
-    rate_on = 1;
-    rate_first = -1;
-    rate_cells = 0;
-    backlog_cycles = 0;
-    backlog_frees = 0;
-    guard = 0;
-    while (guard < 400000 && (made < RECLAIM_CELLS || burst_left > 0)) begin
-      for (int p = 0; p < P && made < RECLAIM_CELLS; p++) begin
-        if (dis_todo[p].size() < 2 && free_cells.size() > 2 * MAX_CELLS) begin
-          int v;
-          frame_t f;
-          v = voq_of($urandom_range(HOT_ROWS - 1), $urandom_range(NUM_CLASSES - 1));
-          f = new_frame(
-              p,
-              v,
-              (min_len == max_len) ? min_len : (max_len > 1518) ? rand_len() : $urandom_range(
-                  min_len, max_len)
-          );
-          f.discard = 1;
-          dis_todo[p].push_back(f);
-          made += f.ncells;
-          burst_left += f.ncells;
-          burst_to_take++;
-        end
-      end
-      @(posedge clk);
-      guard++;
-    end
-    `QM_CHECK(burst_left == 0, $sformatf("reclaim burst %s left %0d cells held", name, burst_left))
-    rate_on = 0;
-    free_always = 0;
-    rand_enq = 0;
-    rand_discard = 1;
-    cycles = rate_last - rate_first + 1;
-    rate = (backlog_cycles > 0) ? real'(backlog_frees) / real'(backlog_cycles) : 0.0;
-    $display(
-        "reclaim rate %s: %0d cells in %0d cycles; %0d cells in the %0d backlogged ones, %.4f cells a cycle",
-        name, rate_cells, cycles, backlog_frees, backlog_cycles, rate);
-    `QM_CHECK(backlog_cycles >= RECLAIM_CELLS / 4,
-              $sformatf("reclaim burst %s backlogged for only %0d cycles", name, backlog_cycles))
-    // Only the reclaim_rate runs judge the rate, so that a short stall of the walkers does not
-    // hide the other checks of a run behind the known failure.
-    if (judge_reclaim_rate) begin
-      `QM_CHECK(rate >= RECLAIM_TARGET, $sformatf("reclaim rate %s is %.4f cells a cycle, below %.2f",
-                                                  name, rate, RECLAIM_TARGET))
-    end
-    if (traffic) drain_all();
-    wait_quiet();
-  endtask
-
-  // Let the drain empty every VOQ and the read path finish.
-  task automatic drain_all();
-    int guard;
-    rand_disp = 1;
-    guard = 0;
-    while (guard < 20000 && (!all_empty() || rst_todo.size() > 0 || drn_qm_rst_valid)) begin
-      @(posedge clk);
-      guard++;
-    end
-    rand_disp = 0;
-    wait_quiet();
-    release_outstanding();
-  endtask
+  int random_cycles = RANDOM_CYCLES;
 
   task automatic case_random();
     rand_enq = 1;
     rand_disp = 1;
     rand_rewind = 1;
-    wait_cycles(RANDOM_CYCLES);
+    wait_cycles(random_cycles);
     rand_enq = 0;
     rand_rewind = 0;
     wait_quiet();
@@ -1221,56 +1224,82 @@ module tb;
     return 1;
   endfunction
 
+  // WATCHDOG
+  // Every phase has a cycle budget, so a run that hangs ends with a failure of its own.
+  string phase_name = "reset";
+  int phase_start = 0;
+  int phase_limit = 1000;
+
+  task automatic phase(string name, int limit);
+    phase_name  = name;
+    phase_start = cyc;
+    phase_limit = limit;
+    $display("cycle %0d: %s", cyc, name);
+  endtask
+
+  always @(posedge clk) begin
+    if (cyc - phase_start > phase_limit) begin
+      fail($sformatf("phase %s ran past its %0d cycles", phase_name, phase_limit));
+      $display("%0d passed, %0d failed", n_pass, n_fail);
+      $finish;
+    end
+  end
+
   // SEQUENCE
   initial begin
+    void'($value$plusargs("cycles=%d", random_cycles));
     for (int c = 0; c < NUM_CELLS; c++) free_cells.push_back(c);
     for (int o = 0; o < O; o++) begin
       disp_seq[o] = 0;
       last_disp_cyc[o] = -1;
+      first_disp_cyc[o] = -1;
       disp_gap_max[o] = 0;
       closing[o] = 0;
       close_wait[o] = 0;
       rd_block[o] = 0;
       disp_fired[o] = 0;
-      for (int c = 0; c < NUM_CLASSES; c++) next_hidden[o][c] = 0;
+      view_pin[o] = -1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        next_hidden[o][c] = 0;
+        head_hidden[o][c] = 0;
+      end
     end
     for (int p = 0; p < P; p++) begin
       enq_fired[p]  = 0;
       link_fired[p] = 0;
-      dis_fired[p]  = 0;
-      dis_wait[p]   = 0;
     end
     rst_fired = 0;
+    cov_rst_chain[0] = 0;
+    cov_rst_chain[1] = 0;
     for (int v = 0; v < NUM_VOQS; v++) begin
       rst_pending[v] = 0;
       model_stamp[v] = 0;
+      view_ready[v] = 0;
+      view_next_ready[v] = 0;
+      last_change[v] = -1;
     end
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(4);
 
-    $display("cycle %0d: only and splice", cyc);
+    phase("only and splice", 4000);
     case_only_and_splice();
-    $display("cycle %0d: splice in flight", cyc);
+    phase("splice in flight", 10000);
     case_splice_in_flight();
-    $display("cycle %0d: two ports", cyc);
+    phase("two ports", 6000);
     case_two_ports();
-    $display("cycle %0d: restore", cyc);
+    phase("restore", 40000);
     case_restore();
-    $display("cycle %0d: back to back", cyc);
+    phase("back to back", 4000);
     case_back_to_back();
-    $display("cycle %0d: forwarding", cyc);
+    phase("forwarding", 10000);
     case_forward();
-    judge_reclaim_rate = $test$plusargs("reclaim_rate");
-    $display("cycle %0d: reclaim rate, %0s", cyc, judge_reclaim_rate ? "judged" : "printed only");
-    case_reclaim_rate("mixed", MIN_FRAME, MAX_FRAME, 0);
-    case_reclaim_rate("long", MAX_FRAME, MAX_FRAME, 0);
-    case_reclaim_rate("short", MIN_FRAME, 256, 0);
-    case_reclaim_rate("mixed with traffic", MIN_FRAME, MAX_FRAME, 1);
-    case_reclaim_rate("long with traffic", MAX_FRAME, MAX_FRAME, 1);
-    $display("cycle %0d: random", cyc);
+    phase("reads meeting writes", 10000);
+    case_meet();
+    phase("random", random_cycles + 40000);
     case_random();
+    phase("end checks", 1000);
 
     // END OF TEST
     `QM_CHECK(all_empty(), "VOQs left non-empty in the model")
@@ -1284,18 +1313,10 @@ module tb;
     `QM_CHECK(cov_forward > 0, "no fetch was forwarded from a queued link write")
     `QM_CHECK(cov_rst_empty > 0, "no restore into an empty VOQ")
     `QM_CHECK(cov_rst_nonempty > 0, "no restore into a non-empty VOQ")
-    begin
-      int guard;
-      guard = 0;
-      while (guard < 20000 && dis_owner.size() > 0) begin
-        @(posedge clk);
-        guard++;
-      end
-    end
-    `QM_CHECK(dis_owner.size() == 0, $sformatf(
-              "%0d cells of discarded frames never freed", dis_owner.size()))
+    `QM_CHECK(cov_rst_chain[0] > 0 && cov_rst_chain[1] > 0,
+              "restores in front of two or more frames did not alternate")
+    `QM_CHECK(cov_meet > 0, "no refill read met a splice write at a bank")
     `QM_CHECK(cells_checked > 0, "no cell read request checked")
-    `QM_CHECK(dis_total > 0, "no frame discarded")
     wait_cycles(4);
     `QM_CHECK(free_cells.size() == NUM_CELLS, $sformatf(
               "%0d cells not returned", NUM_CELLS - free_cells.size()))
@@ -1303,16 +1324,10 @@ module tb;
         "frames %0d enqueued, %0d restored; splice in flight %0d, on next %0d, two ports %0d, forwarded %0d",
         enq_total, restore_total, cov_splice_in_flight, cov_splice_on_next, cov_two_ports,
         cov_forward);
-    $display("cells checked %0d, discards %0d, cells reclaimed %0d, requests dropped in close %0d",
-             cells_checked, dis_total, freed_total, dropped_total);
+    $display("reads meeting writes %0d, restores by chain %0d/%0d", cov_meet, cov_rst_chain[0],
+             cov_rst_chain[1]);
+    $display("cells checked %0d, requests dropped in close %0d", cells_checked, dropped_total);
     $display("%0d passed, %0d failed", n_pass, n_fail);
-    $finish;
-  end
-
-  initial begin
-    #1000000;
-    $error("FAIL: time-out");
-    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
     $finish;
   end
 
