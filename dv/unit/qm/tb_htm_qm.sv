@@ -1086,6 +1086,7 @@ module tb;
       int meets_before;
       int fill_voq[$];
       int fill_port[$];
+      int fill_row[$];
       bank = $urandom_range(NUM_BANKS - 1);
       v = voq_of(rep % HOT_ROWS, rep % NUM_CLASSES);
       o = owner_of(v);
@@ -1099,8 +1100,15 @@ module tb;
       end
       for (int p = o % 2; p < P; p += 2) begin
         int w;
-        w = voq_of((rep + 2 + p) % HOT_ROWS, (p + 5) % NUM_CLASSES);
-        if (owner_of(w) == o || owner_of(w) == o2 || w == v || w == v2) continue;
+        w = -1;
+        for (int r = 0; r < HOT_ROWS && w < 0; r++) begin
+          int row;
+          row = (3 * rep + p + r) % HOT_ROWS;
+          if (row % O != o && row % O != o2 && !(row inside {fill_row}))
+            w = voq_of(row, (p + 5) % NUM_CLASSES);
+        end
+        if (w < 0) continue;
+        fill_row.push_back(w / NUM_CLASSES);
         fill_voq.push_back(w);
         fill_port.push_back(p);
         enq_todo[p].push_back(new_frame(p, w, MIN_FRAME, bank));
