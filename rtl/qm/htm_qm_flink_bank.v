@@ -22,11 +22,8 @@ module htm_qm_flink_bank (
   localparam ENQ_LANES = (NUM_PORTS + 1) / 2;
   localparam WR_LANES = ENQ_LANES + 1;  // enqueue lanes and the restore
   localparam WQ_DEPTH = 2 * WR_LANES + 4;
-  localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   // Ready is a flop, so two cycles of writes may still arrive after a stall decision.
-  localparam STALL_LEVEL = WQ_DEPTH - 2 * WR_LANES;
-  localparam [WQ_CNT_W-1:0] WQ_STALL_AT = STALL_LEVEL[WQ_CNT_W-1:0];
-  localparam [WQ_CNT_W-1:0] WQ_STALL_POP = WQ_STALL_AT + 1'b1;  // the same level counted before a pop
+  localparam WQ_STALL_AT = WQ_DEPTH - 2 * WR_LANES;  // stall with more writes queued than this
 
   input wire clk;
   input wire rst_n;
@@ -44,10 +41,10 @@ module htm_qm_flink_bank (
 
   output wire bank_stall;
 
-  reg  [ INDEX_W-1:0] wq_index_q [0:WQ_DEPTH-1];
-  reg  [  DESC_W-1:0] wq_desc_q  [0:WQ_DEPTH-1];
-  reg  [WQ_CNT_W-1:0] wq_count_q;
-  wire [  DESC_W-1:0] ram_rdata;
+  reg [INDEX_W-1:0] wq_index_q[0:WQ_DEPTH-1];
+  reg [DESC_W-1:0] wq_desc_q[0:WQ_DEPTH-1];
+  reg [WQ_DEPTH-1:0] wq_fill_q;  // slot s holds a write, filled from slot 0
+  wire [DESC_W-1:0] ram_rdata;
 
   // READ ARBITER
   htm_rr_arb #(
@@ -102,7 +99,7 @@ module htm_qm_flink_bank (
     fwd_hit  = 1'b0;
     fwd_desc = {DESC_W{1'b0}};
     for (i = 0; i < WQ_DEPTH; i = i + 1) begin
-      if ((i < wq_count_q) && (wq_index_q[i] == rd_index_q)) begin
+      if (wq_fill_q[i] && (wq_index_q[i] == rd_index_q)) begin
         fwd_hit  = 1'b1;
         fwd_desc = wq_desc_q[i];
       end
@@ -112,7 +109,7 @@ module htm_qm_flink_bank (
   wire fwd_use = rd_valid_q && fwd_hit;
 
   // RAM PORT
-  wire wq_pop = !rd_any && (wq_count_q != {WQ_CNT_W{1'b0}});
+  wire wq_pop = !rd_any && wq_fill_q[0];
 
   htm_ram_sp #(
       .DEPTH(BANK_DEPTH),
@@ -129,48 +126,82 @@ module htm_qm_flink_bank (
   assign rd_desc = fwd_use ? fwd_desc : ram_rdata;
 
   // WRITE QUEUE
-  // Slot 0 is the oldest. Pushes of one cycle land in lane order behind the survivors. The pop
-  // follows the read arbitration, so each lane's slot is counted without it and the pop only
-  // picks between the two candidate slots at the end.
-  reg [WQ_CNT_W-1:0] wq_pos[0:WR_LANES-1];  // slot of the lane if nothing pops
-  reg [WQ_CNT_W-1:0] wq_count_push;  // count after the pushes, before the pop
+  // Slot 0 is the oldest. Pushes of one cycle land in lane order behind the survivors. The fill
+  // is a thermometer, so the first free slot is one-hot, and each lane's rank among the pushes
+  // is one-hot too. A slot then finds its lane from two-input terms instead of adding and
+  // comparing counts. The pop follows the read arbitration, so both the slot without a pop and
+  // the one below it are worked out, and the pop only picks between them at the end.
+  wire [WQ_DEPTH:0] wq_free_at = {wq_fill_q, 1'b1} & ~{1'b0, wq_fill_q};  // one-hot fill count
+  reg [WR_LANES-1:0] push_rank[0:WR_LANES-1];  // bit r: r pushes in the lanes before
+  reg [WR_LANES-1:0] take_stay[0:WQ_DEPTH-1];  // lanes that land in slot s without a pop
+  reg [WR_LANES-1:0] take_pop[0:WQ_DEPTH-1];  // the same with a pop
+  reg [WR_LANES-1:0] take[0:WQ_DEPTH-1];
+  reg [INDEX_W-1:0] take_index[0:WQ_DEPTH-1];
+  reg [DESC_W-1:0] take_desc[0:WQ_DEPTH-1];
+  reg [WQ_DEPTH-1:0] wq_fill_push;  // fill after the pushes, before the pop
+  reg [WQ_DEPTH-1:0] wq_fill_d;
   integer s;
   integer l;
+  integer r;
 
   always @* begin
-    wq_count_push = wq_count_q;
-    for (l = 0; l < WR_LANES; l = l + 1) begin
-      wq_pos[l]     = wq_count_push;
-      wq_count_push = wq_count_push + {{(WQ_CNT_W - 1) {1'b0}}, push_valid[l]};
+    push_rank[0] = {{(WR_LANES - 1) {1'b0}}, 1'b1};
+    for (l = 1; l < WR_LANES; l = l + 1) begin
+      push_rank[l] = push_valid[l-1] ? (push_rank[l-1] << 1) : push_rank[l-1];
     end
-  end
 
-  wire [WQ_CNT_W-1:0] wq_count_d = wq_count_push - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop};
+    for (s = 0; s < WQ_DEPTH; s = s + 1) begin
+      for (l = 0; l < WR_LANES; l = l + 1) begin
+        take_stay[s][l] = 1'b0;
+        take_pop[s][l]  = 1'b0;
+        for (r = 0; r < WR_LANES; r = r + 1) begin
+          if (s >= r) begin
+            take_stay[s][l] = take_stay[s][l] || (push_rank[l][r] && wq_free_at[s-r]);
+          end
+          if (s + 1 >= r) begin
+            take_pop[s][l] = take_pop[s][l] || (push_rank[l][r] && wq_free_at[s+1-r]);
+          end
+        end
+        take_stay[s][l] = take_stay[s][l] && push_valid[l];
+        take_pop[s][l]  = take_pop[s][l] && push_valid[l];
+      end
+      take[s] = wq_pop ? take_pop[s] : take_stay[s];
+      wq_fill_push[s] = wq_fill_q[s] || (|take_stay[s]);
+    end
+
+    // one lane at most takes a slot, so an AND-OR picks its data
+    for (s = 0; s < WQ_DEPTH; s = s + 1) begin
+      take_index[s] = {INDEX_W{1'b0}};
+      take_desc[s]  = {DESC_W{1'b0}};
+      for (l = 0; l < WR_LANES; l = l + 1) begin
+        take_index[s] = take_index[s] | ({INDEX_W{take[s][l]}} & push_index[l*INDEX_W+:INDEX_W]);
+        take_desc[s]  = take_desc[s] | ({DESC_W{take[s][l]}} & push_desc[l*DESC_W+:DESC_W]);
+      end
+    end
+
+    wq_fill_d = wq_pop ? (wq_fill_push >> 1) : wq_fill_push;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wq_count_q <= {WQ_CNT_W{1'b0}};
+      wq_fill_q <= {WQ_DEPTH{1'b0}};
     end else begin
-      wq_count_q <= wq_count_d;
+      wq_fill_q <= wq_fill_d;
     end
   end
 
   always @(posedge clk) begin
     for (s = 0; s < WQ_DEPTH; s = s + 1) begin
-      if (wq_pop && (s < WQ_DEPTH - 1)) begin
+      if (|take[s]) begin
+        wq_index_q[s] <= take_index[s];
+        wq_desc_q[s]  <= take_desc[s];
+      end else if (wq_pop && (s < WQ_DEPTH - 1)) begin
         wq_index_q[s] <= wq_index_q[s+1];
         wq_desc_q[s]  <= wq_desc_q[s+1];
-      end
-      for (l = 0; l < WR_LANES; l = l + 1) begin
-        if (push_valid[l] && (wq_pop ? (wq_pos[l] == s[WQ_CNT_W-1:0] + 1'b1) :
-                                       (wq_pos[l] == s[WQ_CNT_W-1:0]))) begin
-          wq_index_q[s] <= push_index[l*INDEX_W+:INDEX_W];
-          wq_desc_q[s]  <= push_desc[l*DESC_W+:DESC_W];
-        end
       end
     end
   end
 
-  assign bank_stall = wq_pop ? (wq_count_push > WQ_STALL_POP) : (wq_count_push > WQ_STALL_AT);
+  assign bank_stall = wq_fill_d[WQ_STALL_AT];
 
 endmodule
