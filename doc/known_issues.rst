@@ -65,9 +65,6 @@ Other failing runs.
   judged, because Verilator merges the hits of the generate instances into one
   point (31 truncated frames in all). Lines (98.5%) and branches (98.7%) of
   rtl/ meet the 90% target.
-* ``qm.reclaim_rate.vl`` One reclaim burst with traffic frees 13,765 cells in
-  13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
-  plan, in a cycle when every reclaim walker waited for a frame-link read.
 
 Mutants that survive
 --------------------

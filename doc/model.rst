@@ -58,6 +58,8 @@ Queue table pipeline model
 It holds the entry (head, next with its ready flag, tail, pretail), the
 frame-link RAM, the write register, the ordered write queue with forwarding of
 the youngest queued match, the fetch lane of one output and the ready flops.
+The VOQ is two interleaved frame chains, so the link entry of a frame names
+the frame two behind it and a dequeue fetches the entry of the frame it takes.
 Each cycle applies, in this order, the returning fetch, the bank port (a fetch
 is issued the cycle after its dequeue, reads in the cycle it is granted and
 returns one cycle later; a write drains in a cycle without a read), the
@@ -65,8 +67,11 @@ registered writes into the queue, the dequeue, the restore and the enqueues of
 two lanes in lane order. The bank can be taken by another output's fetch in
 any cycle. Dispatch needs the dispatch ready flop, which is high in even
 cycles unless the fetch waits for its bank. Enqueue and restore need the
-write-queue ready flop. The output closes, restores its unstarted frames
-newest first and retires its oldest frame at any time.
+write-queue ready flop, and a restore also needs the fetch lane idle. The
+output closes, restores its unstarted frames newest first and retires its
+oldest frame at any time, except a frame whose link entry is still being
+read. That frame's walk and the read of its cells outlast the wait of a fetch
+for its bank, which is at most one grant per other output.
 
 The reference is a FIFO of descriptors updated in the same order. Descriptors
 are a symmetric set and are reused as soon as they are freed, and a freed
@@ -77,12 +82,15 @@ property               check
 =====================  =========================================================
 dispatch               every dequeued descriptor is the head of the reference
 table                  head, tail, ready ``next`` and ``pretail`` match the
-                       reference, and every frame but the tail links to the
-                       frame behind it once the queued writes land
-fetch                  a slot that is not ready has a fetch out, a fetch in
-                       flight carries the frame behind the head, no fetch reads
-                       an entry never written, and no dequeue takes a
-                       descriptor still being fetched
+                       reference, and every frame but the last two links to
+                       the frame two behind it once the queued writes land
+fetch                  a slot that is not ready has a fetch out, a fetch
+                       waiting for the bank reads an entry that will name the
+                       frame behind the head, a fetch in flight carries that
+                       frame, no fetch reads an entry never written, and no
+                       dequeue takes a descriptor still being fetched
+restore                no restore meets a fetch out, and the frame behind the
+                       head is held when a restore shifts it
 no loss or duplicate   a descriptor in use is in the reference or in the
                        dispatch list, and the reference holds it once
 drain                  from every state a state with the VOQ and the dispatch
@@ -93,20 +101,26 @@ Results
 -------
 
 ``make model`` on the shared machine, with two checker threads each, under a
-load average of about 65:
+load average of about 65 for the fence model and about 30 for the pipeline
+model. The second pipeline row is the same model with ``NUM_DESC`` set to 4
+in a copy, run by ``make model-htm_qm_pipe`` with ``MODEL_TIMEOUT=600``.
 
 =============  ==========================  =======  ========  ======
 model          size                        states   run time  result
 =============  ==========================  =======  ========  ======
 htm_fence      1 VOQ, 3 frames, 3 outputs  501,919  27 s      pass
-htm_qm_pipe    1 VOQ, 3 descriptors,       17,237   4 s       pass
-               2 lanes, 8-entry write
-               queue
+htm_qm_pipe    1 VOQ, 3 descriptors,       5,298    4 s       pass
+               2 lanes, 8-entry write      (30,372
+               queue                       rules)
+htm_qm_pipe    the same, 4 descriptors     282,448  485 s     pass
+                                           (1,525,510
+                                           rules)
 =============  ==========================  =======  ========  ======
 
-At four descriptors the pipeline model ran past five minutes, so it is kept at
-three, which still reaches a fetch behind a three-frame queue, a restore over
-a fetch in flight and the reuse of every descriptor.
+At four descriptors the pipeline model runs past the five-minute limit of
+``make model``, so it is kept at three. Three descriptors reach one link
+between frames two apart, a fetch behind a three-frame queue and the reuse of
+every descriptor. Four reach links in both chains at once.
 
 Neither model found a counterexample to the documented protocol. To show that
 the checks can fail we planted one fault at a time in a copy of a model:
@@ -116,8 +130,8 @@ fault                                               reported as
 ==================================================  ==========================================
 fetch does not forward from the write queue         fetch of a link entry never written
 fetch issued for every new head, tail included      table does not match the reference
-restore does not drop the fetch in flight           fetch in flight does not carry the frame
-                                                    behind the head
+splice writes the tail's entry, not the pretail's   links of frames two apart
+restore writes the head into its link entry         links of frames two apart
 no fence between outputs                            ownership
 restored frames put back oldest first               order
 rewind begins at the close, not at its acknowledge  unexpected close acknowledge
@@ -138,14 +152,14 @@ These points are not fixed by the documents and were chosen as follows.
 * The handback block lasts until the end of the slot it was raised for. If
   the uplink does not open in that slot, the VOQ stays on the packet path and
   the packet path serves it again from the next slot.
-* A splice never drops a fetch. While a fetch is out, ``next`` is valid, so a
-  splice writes only the old tail's link entry, which no fetch reads. Only a
-  restore drops a fetch.
+* A splice never drops a fetch. A splice writes the link entry of a frame
+  still queued and a fetch reads the entry of a frame already dispatched, so
+  they never meet. A restore waits until no fetch of its VOQ is out.
 * The bank read forwards from the write queue only, not from the write
-  register. The earliest fetch of an entry comes two cycles after the splice
-  that wrote it (splice, dequeue of the frame ahead, fetch), and three after a
-  restore, so the write has entered the queue. The margin is one cycle, and
-  the model does not try a shorter one.
+  register. The earliest fetch of an entry comes one cycle after the splice
+  that wrote it (splice, dispatch of that frame, fetch), so the write has
+  entered the queue by the data cycle of the read. The model does not try a
+  shorter margin.
 * The table's own dispatch ready is enough to keep a dequeue from taking a
   descriptor still being fetched. The drain's wait after a dequeue is needed
   for its views, not for the table.

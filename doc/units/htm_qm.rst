@@ -8,11 +8,12 @@ parts under the wrapper ``htm_qm``, which only connects them:
 * ``htm_qm_table`` holds the VOQ table and the frame-link RAM. It does the
   enqueues, dequeues and restores, and serves the views, ``qm_nonempty`` and
   the starvation scan.
-* ``htm_qm_walk`` holds the cell-link RAM, one cell walker per output and the
-  reclaim walkers.
+* ``htm_qm_walk`` holds the cell-link RAM and one cell walker per output.
 
 For each accepted dispatch the table hands the descriptor, VOQ and sequence
-number to the walker on ``tbl_walk_*`` in the transfer cycle.
+number to the walker on ``tbl_walk_*`` in the transfer cycle. Discarded frames
+never reach the unit, because each ingress port returns their cells from its
+own cell log.
 
 VOQ table
 ---------
@@ -26,38 +27,78 @@ field           width        meaning
 head valid      1            the VOQ holds at least one frame
 head            DESC_W       descriptor of the head frame
 next valid      1            a frame stands behind the head
-next ready      1            its descriptor is in ``next``; low while it is being fetched
+next ready      1            its descriptor is in ``next``, low while it is being fetched
 next            DESC_W       descriptor of the frame behind the head
 tail            CELL_W       first cell of the last frame
 pretail         CELL_W       first cell of the frame ahead of the tail
 stamp           STAMP_W      service stamp
 ==============  ===========  ==========================================================
 
-The frame-link RAM has one entry per cell, indexed by a frame's first cell,
-in ``NUM_BANKS`` single-port banks of ``BANK_DEPTH`` x ``DESC_W``. The entry of
-frame F holds the descriptor of the frame behind F. Every frame in a VOQ
-except the tail has a valid entry, so the table only ever caches the first two
-frames of a queue.
+A VOQ is held as two interleaved frame chains. The frame-link RAM has one
+entry per cell, indexed by a frame's first cell, in ``NUM_BANKS`` single-port
+banks of ``BANK_DEPTH`` x ``DESC_W``. The entry of frame F holds the
+descriptor of the frame two behind F in its VOQ. Every frame except the last
+two has a valid entry, and the table holds the first two frames of a queue and
+the first cells of the last two.
 
-Enqueue onto a VOQ that is not empty writes the link entry of the old tail
-with the new descriptor, moves the old tail into ``pretail`` and the new frame
-into the tail. If nothing stood behind the head, the descriptor is also written
-into ``next``. Enqueue into an empty VOQ writes the head. A dequeue moves
-``next`` into the head. If the new head is not the tail, the slot behind it is
-marked not ready and its link entry is fetched.
+Enqueue into an empty VOQ writes the head. Enqueue onto a VOQ of one frame
+writes ``next``, with no link write. Onto a longer VOQ it writes the link
+entry of ``pretail`` with the new descriptor. In both cases the old tail moves
+into ``pretail`` and the new frame becomes the tail.
 
-Whether the new head is the tail is decided from the old head: a third frame
-is queued exactly when ``next`` is valid and the head's first cell differs from
-``pretail``. Both are flops, so the decision never waits for a descriptor that
-returns from the frame-link RAM in the same cycle. The returned descriptor is
-data only. A slot that is not ready takes the return bus every cycle, and only
-its ready flag waits for the hit.
+A dispatch of frame F moves ``next`` into the head. If a third frame is
+queued, the slot behind the new head is marked not ready and F's own link
+entry is fetched, which names the frame two behind F, the new ``next``. The
+fetch address is the first cell of the dispatched head, a flop, so a dispatch
+never waits for the data of the fetch before it. Two fetches of one VOQ can be
+in flight, the one of the last dispatch in its data cycle while the next
+dispatch issues its own.
 
-A restore puts the rewound frame in front of the head. Its link entry is
-written with the old head's descriptor, ``next`` takes the old head, and any
-fetch still out for the VOQ is dropped. If the old head was the only frame,
-the restored frame becomes ``pretail``. On an empty VOQ the restored frame
-becomes head and tail.
+Whether a third frame is queued is decided from flops: it is exactly when
+``next`` is valid and the head's first cell differs from ``pretail``. The
+returned descriptor is data only. A slot that is not ready takes the return
+bus every cycle, and only its ready flag waits for the hit.
+
+A restore puts the rewound frame R in front of the head. If the VOQ holds two
+or more frames, R takes the head's place in the interleaving, so R's link
+entry is written with ``next``, the frame that is now two behind R. The old
+head moves into ``next``, and if it was the only frame R becomes ``pretail``.
+On an empty VOQ R becomes head and tail. The restore needs ``next`` in the
+table, so ``qm_drn_rst_ready`` stays low while a fetch of the restored VOQ
+could return in the restore's cycle. Ready is judged on the VOQ presented in
+the cycle before, so it rises at the earliest in the cycle after
+``drn_qm_rst_valid`` and falls for one cycle after every restore.
+
+Fetch timing
+------------
+
+A fetch is issued in the cycle after its dispatch and, with its bank free, is
+granted in that cycle. The descriptor returns one cycle later and is
+forwarded into a dequeue of the same cycle. The view shows it two cycles after
+that.
+
+===========  ============================================================
+cycle        event
+===========  ============================================================
+d            dispatch of F, ``next`` becomes the head
+d+1          link read of F granted
+d+2          descriptor in the table, or forwarded into a dispatch of d+2
+d+4          ``next_valid`` of the new head at the view
+===========  ============================================================
+
+The microarchitecture bounds this at cycle d+6, which leaves two cycles for a
+fetch that waits behind other fetches at its bank. The unit testbench holds a
+VOQ's view on its row while it is dispatched as fast as the view allows and
+fails any fetch that reaches the view later than d+6.
+
+An output's next dispatch is accepted only once its previous fetch has been
+granted a bank, so that fetch has returned by the cycle the dispatch moves its
+slot. The head is therefore always held in the table, and
+``qm_drn_view_head_ready`` is high exactly when ``qm_drn_view_head_valid``
+is. The drain may still wait for it as the microarchitecture describes. With
+the drain taking a VOQ again as soon as the view allows, the gaps between its
+dispatches alternate between two and four cycles, one every third cycle on
+average.
 
 Rates and ready
 ---------------
@@ -72,15 +113,10 @@ ready               high in a cycle of its parity, unless
 ==================  ==============================================================
 qm_ing_enq_ready    a frame-link write queue is near full
 qm_drn_disp_ready   the output's last descriptor fetch has not been granted a bank
-qm_drn_rst_ready    a frame-link write queue is near full (any cycle)
+qm_drn_rst_ready    (any cycle) no restore was presented in the cycle before, one
+                    transferred then, a fetch of its VOQ may return, or a
+                    frame-link write queue is near full
 ==================  ==============================================================
-
-A dispatch is accepted within two cycles unless the fetch of the output's
-previous dispatch is still waiting for its bank. A fetch is issued the cycle
-after its dequeue and returns one cycle later, and the returning descriptor is
-forwarded into a dequeue of the same cycle. Dispatches of one VOQ from its
-output therefore run every other cycle with no gap, as long as no other
-output's fetch meets the same bank.
 
 Same-cycle resolution
 ---------------------
@@ -89,30 +125,34 @@ All operations of one cycle on a VOQ are applied in the entry in a fixed
 order: the returning fetch, the dequeue, the restore, then the enqueues in
 port order. Each enqueue lane derives its splice point from the same chain, so
 two ports enqueueing into one VOQ in one cycle splice one behind the other.
-The cases that were known to lose frames resolve as follows:
 
 * Dequeue of the only frame while another is spliced on: the dequeue empties
   the VOQ first, and the enqueue then writes the head.
-* Splice onto a tail that is the head: the descriptor goes into ``next``,
-  and no fetch is issued, because a fetch is only issued when the new head is
-  not the tail.
-* A fetch in flight never reads the link entry that a splice of the same or
-  a later cycle writes, because that entry belongs to the tail.
-* A restore while a fetch is out fills ``next`` itself and cancels the fetch
-  lane, so the returning read is dropped.
+* Splice onto a VOQ whose head is its only frame, also after a dequeue of the
+  same cycle: the descriptor goes into ``next`` in the table, and no link is
+  written.
+* Splice onto a VOQ of two frames: the head's link entry is written. The
+  head's own dispatch comes at least one cycle later, and its fetch finds the
+  write queued or in the RAM.
+* A splice writes the link entry of a frame still queued, and a fetch reads
+  the entry of a frame already dispatched, so a fetch in flight never meets a
+  splice to its entry.
+* A restore never meets a fetch of its VOQ (ready above) nor a dispatch of it
+  (the drain's rule, asserted by the bound checker).
 
 Frame-link banks
 ----------------
 
 Each bank (``htm_qm_flink_bank``) has one port shared by reads and writes.
 Reads come from the per-output fetch lanes, one outstanding per output, and a
-round-robin arbiter picks one a cycle. Writes wait in an ordered queue of
-``2 x (ceil(P/2) + 1) + 4`` entries and use the port in cycles without a read.
-A read whose address matches a queued write takes the youngest match instead
-of the RAM word. Writes are registered once before they enter the queue.
-Enqueue and restore ready fall when a queue holds more than four entries,
-which leaves room for the two cycles of writes that a registered ready lets
-through.
+round-robin arbiter picks one a cycle. Refill reads go ahead of splice writes.
+Writes wait in an ordered queue of ``2 x (ceil(P/2) + 1) + 4`` entries and use
+the port in cycles without a read, so a read and the writes that reach its
+bank in the same cycle are served read first. A read whose address matches a
+queued write takes the youngest match instead of the RAM word. Writes are
+registered once before they enter the queue. Enqueue and restore ready fall
+when a queue holds more than four entries, which leaves room for the two
+cycles of writes that a registered ready lets through.
 
 Table timing
 ------------
@@ -127,24 +167,7 @@ without the pop, and the pop picks between two candidate slots at the end.
 The forwarding compare uses the registered index of the granted read in the
 data cycle instead of the arbitrated index in the grant cycle.
 
-Synthesis at the slow corner against the 2,083 ps clock, with ideal clocks
-and fan-out wire loads, before any repair, gave the following worst slack.
-The unit runs give 40% of the cycle to every port.
-
-=========================================  ===========  =============================
-run                                        worst slack  worst endpoint
-=========================================  ===========  =============================
-whole design, before the change            -352 ps      ``ent_next_q`` of an entry
-``htm_qm`` alone, pretail and hit decode   -64 ps       frame-link write queue slot
-``htm_qm_flink`` alone, before the bank    -57 ps       frame-link forwarding register
-``htm_qm_flink`` alone, after the bank     +71 ps       ``ret_desc`` port
-=========================================  ===========  =============================
-
-The ``htm_qm`` run after the pretail change took 63 minutes and was not
-repeated after the bank change. In it the entries met timing, the walk met it
-with 449 ps to spare, and ``qm_drn_disp_desc``, which is combinational from
-``drn_qm_disp_voq`` through the table, met it with 57 ps. It has 956,114
-cells, 109,731 flops and 48 RAM macros.
+SYNTHESIS_PLACEHOLDER
 
 Views, nonempty and scan
 ------------------------
@@ -152,11 +175,12 @@ Views, nonempty and scan
 The view row is registered, the row of 8 entries is read in the next cycle
 and registered again, so output o sees in cycle t the row named in t-2 with
 the table at the end of t-2. ``next_valid`` of a class is high only while the
-descriptor behind the head is in the table, so it can be low for a few cycles
-after a dequeue while the fetch is out. ``qm_nonempty`` is a registered copy
-of the head-valid flags and so shows the same table state as the views. The
-scan stamp is registered from the stamp of the named VOQ as it stands in the
-cycle of the request.
+descriptor behind the head is in the table, so it is low for two cycles after
+a dispatch that starts a fetch. ``head_len`` and ``next_len`` are defined
+while ``head_ready`` and ``next_valid`` are high. ``qm_nonempty`` is a
+registered copy of the head-valid flags and so shows the same table state as
+the views. The scan stamp is registered from the stamp of the named VOQ as it
+stands in the cycle of the request.
 
 The stamp is ``timebase_ns[STAMP_SHIFT +: STAMP_W]`` of the cycle of each
 dequeue and of each change from empty to not empty.
@@ -164,10 +188,9 @@ dequeue and of each change from empty to not empty.
 Cell walkers
 ------------
 
-``htm_qm_walk`` holds the cell-link RAM, one cell walker for every output and
-three reclaim walkers. A walker turns each dispatched frame into cell read
-requests, in cell order, by following the frame's two link chains at once.
-The reclaim walkers do the same for discarded frames and free their cells.
+``htm_qm_walk`` holds the cell-link RAM and one cell walker for every output.
+A walker turns each dispatched frame into cell read requests, in cell order,
+by following the frame's two link chains at once.
 
 Structure
 ~~~~~~~~~
@@ -175,16 +198,11 @@ Structure
 ==============  ================================================================
 module          contents
 ==============  ================================================================
-htm_qm_walk     discard holding registers, the output walkers, three reclaim
-                walkers, the free register
+htm_qm_walk     the cell-link RAM and the output walkers
 htm_qm_clink    link write slots, per-bank arbitration, the link banks
 htm_qm_walker   frame queue, walk context, two chain queues, request register,
                 close
 ==============  ================================================================
-
-A reclaim walker is an ``htm_qm_walker`` with a queue of two frames. The class
-of a discarded frame travels in the class field of the VOQ, and a reclaim
-walker never sees a close.
 
 Cell-link RAM
 ~~~~~~~~~~~~~
@@ -193,7 +211,7 @@ The RAM has ``NUM_BANKS`` single-port banks of ``BANK_DEPTH`` x ``CELL_W``
 bits, selected by the bank field of the cell pointer. Each ingress port has
 two write slots. A link write transfers into a free slot, and
 ``qm_ing_link_ready`` is high when a slot will be free in the next cycle. The
-readers are the two chains of every walker, ``2 x NUM_OUTPUTS + 6`` in all.
+readers are the two chains of every walker, ``2 x NUM_OUTPUTS`` in all.
 
 A link read takes three cycles from request to data.
 
@@ -217,7 +235,7 @@ chains of a walker, form a pair, and two neighbouring pairs form a quad. A
 round robin over the quads picks one, and below it the member that was not
 granted last goes first, at each level. The pair order is kept per pair and
 the quad order per bank. At 16 ports the round robin thus spans 8 write quads
-and 10 read quads, where one over every requester would span 32 and 38 and
+and 9 read quads, where one over every requester would span 32 and 34 and
 would not meet the clock.
 
 Writes go before reads at every bank, and every held write asks for its bank,
@@ -276,27 +294,6 @@ A request that is already in the request register when the close begins is
 held until it transfers, as the handshake requires. ``htm_rd`` drops it when
 it belongs to another frame.
 
-Reclaim
-~~~~~~~
-
-Each ingress port has one holding register for a discard, and
-``qm_ing_dis_ready`` is high while it is empty. One held discard a cycle moves
-to a reclaim walker, by round robin over the ports. The three reclaim walkers
-take frames in round-robin order among those with room. Each frees the cells
-of its frames in cell order, with the port of the descriptor and the class of
-the discard, and a round robin over the walkers with a cell loads the free
-register behind ``qm_free_*``.
-
-The free port takes one cell a cycle, which is the most the unit can reclaim.
-One walker frees a long frame at two cells per three-cycle link round trip.
-Two walkers reach the port's rate only while their link reads find the banks
-idle. With the output walkers and the link writes busy, their reads wait for
-grants, and two walkers freed 0.942 to 0.969 cells a cycle (see Results). A
-third walker keeps enough reads in flight to fill every cycle of the port.
-With an even number of ports the walkers before it leave one read quad half
-used, and the third walker's chains fill it, so the bank arbitration does not
-grow.
-
 Timing
 ~~~~~~
 
@@ -307,7 +304,8 @@ the grant and the data mux after the bank each have a cycle of their own.
 
 We synthesized the unit alone at the slow corner against the 2,083 ps clock,
 with 30% of the cycle given to each port, ideal clocks and fan-out wire loads,
-before any repair.
+before any repair. These runs still had three reclaim walkers and were not
+repeated after their removal, which takes six chains off the bank arbitration.
 
 ==================  =======  ======  ==========  ===========
 configuration       cells    flops   RAM macros  worst slack
@@ -332,27 +330,24 @@ a_req_start               a first cell follows a last cell, or a close
 a_req_continue            a later cell continues the open frame
 a_req_fields              eop, bytes, VOQ and port match the dispatched frame,
                           and the cell count stays within its length
-a_req_hold, a_free_hold   a request and a free hold until they transfer
+a_req_hold                a request holds until it transfers
 a_queue_room              a dispatch never meets a full frame queue
 a_ack_in_close            the acknowledge follows a close request
 a_ack_held, a_ack_falls   it holds through the close and falls after it
 a_close_keep              a request loaded in a close is of the frame in
                           progress
-a_free_count              each reclaim walker frees its frames in order, each
-                          exactly ceil(length / 64) cells, first and last
-                          marked, with the frame's port
-a_link_hold, a_dis_hold   the ingress holds link writes and discards
+a_link_hold               the ingress holds link writes
 ========================  ======================================================
 
 A standalone testbench with its own model of the link contents drove the unit
 in both simulators. It writes the chains of random frames (1 to 9,216 bytes)
 from every port, dispatches them on every output, sometimes in the cycle of
-their last link write, applies random read and free backpressure, closes
-outputs at random with and without a frame in progress, and re-dispatches the
-rewound frames. Cells are freed one by one as the egress would, and a freed
-cell's link entry is often rewritten at once. Every request and free is
-checked against the model, and no cell may leak. The table below is from the
-four-state simulator. Verilator ran one seed of each of the first three
+their last link write, applies random read backpressure, closes outputs at
+random with and without a frame in progress, and re-dispatches the rewound
+frames. Cells are freed one by one as the egress would, and a freed cell's
+link entry is often rewritten at once. Every request is checked against the
+model, and no cell may leak. The table below is from the four-state simulator
+and predates the removal of the reclaim walkers. Verilator ran one seed of each of the first three
 configurations, with the checker bound, and passed. Five planted faults (a
 wrong last cell, reads ahead of writes, a lone cell released before its link
 read, no kept frame in a close, no drop in a close) each failed the testbench.
@@ -385,91 +380,73 @@ Rates are in cells a cycle on the slowest output.
 The last column for short frames is below 0.5 because the testbench could not
 keep every walker's queue filled, and the start latency above then shows.
 
-The unit testbench of ``htm_qm`` is the lasting test of the walker. It passes
-at its four builds with this checker bound, and it measures the reclaim rate
-(see Results).
+The unit testbench of ``htm_qm`` is the lasting test of the walker, and it
+runs with this checker bound (see Results).
 
 Verification
 ------------
 
 The bound checker ``htm_qm_sva`` covers the table's handshakes, the ready
 parity, the walker hand-off, acceptance within two cycles, dequeues only from
-non-empty VOQs, no dequeue of a descriptor still being fetched, no fetch of
-the link entry of a tail, one dequeue per VOQ per cycle and the
-head-before-next invariant. The tail check compares the fetched cell with the
-VOQ's tail, so it also checks the ``pretail`` decision against the full
-compare that it replaced.
+non-empty VOQs, no fetch of the link entry of either of the last two frames,
+one dequeue per VOQ per cycle and the head-before-next invariant. For
+restores it checks that ready falls while the write queues are backed up, that
+the frame behind the head is held when a restore shifts it, and that no
+dispatch of the restored VOQ comes in the same cycle. A small checker bound to
+every entry asserts that a dequeue never promotes a slot whose fetch has not
+returned.
 
 The unit testbench ``dv/unit/qm/tb_htm_qm.sv`` drives ``htm_qm`` through its
 ports. Its reference is a per-VOQ FIFO of descriptors written from the
-specification, updated at each transfer in the order dequeue, restore,
-enqueues. It checks every dispatched descriptor and walker hand-off, the views
-and ``qm_nonempty`` two cycles late, and the scan stamp. Its read-path model
-checks that each frame's cells arrive in chain order with the right metadata,
-and its ingress model checks that the reclaim walker frees exactly the cells
-of each discarded frame. Directed cases cover the same-cycle collisions above,
-restores into empty and non-empty VOQs, and back-to-back dispatches of one
-VOQ, which must be spaced exactly two cycles. Five reclaim bursts follow. In
-each, every port keeps two discards waiting until 16,384 cells have been
-discarded, the free port always takes, and in two of them frames are enqueued
-and dispatched meanwhile. The rate counts frees in the cycles where a port's
-discard has been held off for two cycles or more, after 64 cycles of warm-up,
-so that the unit and not the testbench sets the pace. Each burst prints its
-rate and fails below 0.999 cells a cycle. The free port takes at most one cell
-a cycle, so this allows one missed cycle in a thousand for a moment when every
-walker waits for a link read. A random phase then mixes enqueues,
-discards, dispatches, closes and restores, and the test ends only when every
-frame has left and every cell is back.
+microarchitecture, updated at each transfer in the order dequeue, restore,
+enqueues. It knows nothing of the link chains. It checks every dispatched
+descriptor and walker hand-off, the views and ``qm_nonempty`` two cycles late,
+and the scan stamp. ``head_len`` is compared while ``head_ready`` is shown,
+and a head or a frame behind it that stays hidden from the view for more than
+12 cycles fails. Its read-path model checks that each frame's cells arrive in
+chain order with the right metadata.
 
-The case of a restore meeting a descriptor fetch in flight is not reached,
-because every restore follows a close handshake that outlasts the fetch. The
-entry drops a late fetch on its own in that case, and the fetch lane cancels
-it as well.
+Dispatches follow the drain's rule. A head is taken once a view that already
+shows the VOQ's last dispatch or restore has shown it ready, or has shown it
+fetched as the frame behind the head that was dispatched since. A dispatch
+that breaks the rule fails the run, so the testbench checks itself.
+
+The phases are:
+
+* same-cycle collisions: a dequeue of the only frame with a splice, splices
+  from two cycles before to three after a dequeue onto VOQs of two to four
+  frames, and every port of one parity enqueueing into one VOQ;
+* restores: one to five frames queued, one to all of them dispatched and
+  rewound by a close, restored newest first, with two frames spliced behind
+  them in half of the cases, which puts restored frames into both chains;
+* back to back: ten frames of one VOQ dispatched as fast as the view allows,
+  three times, with the view of the output held on the VOQ's row. Every
+  fetch must reach the view by cycle d+6, the gaps must not exceed four
+  cycles and the ten dispatches must take at most 27 cycles;
+* forwarding: a fetch meets a queued write to its own entry, with and without
+  older writes ahead of it in the bank;
+* reads meeting writes: a dispatch whose fetch reads bank b, a second
+  output's fetch in bank b and a splice on every port of the dispatch's
+  parity whose link write goes to bank b, all in one cycle, four times;
+* random mix: enqueues of 64 to 9,216 bytes, dispatches, closes and restores
+  for 6,000 cycles (``+cycles``), after which every VOQ is drained.
+
+Every phase has a cycle budget and a run that exceeds it fails and stops. The
+run ends with the coverage checks of the cases above and a check that every
+cell is back.
 
 Results
 -------
 
-Each run ends with its ``N passed, N failed`` line. Verilator ran with random
-initial state (``+verilator+rand+reset+2``).
-
-=======================================================  ====  =============  =============
-build                                                    seed  simulator      Verilator
-=======================================================  ====  =============  =============
-default                                                  1     pass           not run
-default                                                  2     pass           not run
-NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     pass           fail
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     pass           not run
-=======================================================  ====  =============  =============
-
-The Verilator run at 4 ports passes every check except the coverage check of a
-fetch forwarded from a queued frame-link write, which it never met. Such a
-fetch is rare, one to eight in each simulator run, and the reclaim bursts
-shift the random draws of the phases after them. The default and 16-port
-builds were not run in Verilator after these changes.
-
-The reclaim rate of each burst, in cells a cycle over the backlogged cycles,
-was as follows in the simulator. The last column is the default build, seed 1,
-with two reclaim walkers, which is how the third walker was found to be needed.
-
-====================  =========  =========  ======  =======  ================
-burst                 default 1  default 2  4-port  16-port  two walkers
-====================  =========  =========  ======  =======  ================
-mixed lengths         1.0000     1.0000     1.0000  1.0000   1.000
-9,216 bytes           1.0000     1.0000     1.0000  1.0000   1.000
-64 to 256 bytes       1.0000     1.0000     1.0000  1.0000   1.000
-mixed, with traffic   1.0000     1.0000     1.0000  1.0000   0.969 (fails)
-9,216, with traffic   0.9999     1.0000     1.0000  1.0000   0.942 (fails)
-====================  =========  =========  ======  =======  ================
-
-Verilator lint with ``-Wall`` is clean on ``htm_qm`` at the default build, at
-4 ports with 16 destinations and 4,096 cells, at 12 ports with 4,096 cells and
-32 banks, and at 16 ports with 128 destinations, 32,768 cells and 32 banks.
-slang is clean on the whole design with the checkers bound at the four lint
-builds, and on the unit testbenches of the table and the two proofs.
+RESULTS_PLACEHOLDER
 
 Known limits
 ------------
 
 * A fetch that loses its bank to another output's fetch delays that output's
-  next dispatch by two cycles.
-* ``next_valid`` in the view lags a dequeue by the fetch latency.
+  next dispatch by two cycles, and can delay the fetched frame at the view
+  past cycle d+6.
+* ``next_valid`` in the view lags a dispatch that starts a fetch by four
+  cycles, so the drain takes one VOQ every third cycle on average.
+* ``qm_drn_rst_ready`` rises one cycle after ``drn_qm_rst_valid`` at the
+  earliest, so restores of one close go at most every other cycle.

@@ -3,7 +3,8 @@
 -- One VOQ entry, two enqueue lanes in every cycle, one output that dispatches
 -- in even cycles and restores, and one frame-link bank shared with the fetches
 -- of other outputs. Descriptors stand for a frame's first cell and are reused
--- as soon as they are freed.
+-- as soon as they are freed. The VOQ is two interleaved frame chains: the link
+-- entry of a frame names the frame two behind it.
 
 const
   NUM_DESC : 3;                  -- frames in the model, including dispatched ones
@@ -135,34 +136,37 @@ end;
 procedure enqueue(d : slot_t);
 begin
   if head_valid then
-    push_write(tail, d);
-    pretail := tail;
-    tail := d;
-    if !next_valid then
+    if next_valid then
+      push_write(pretail, d);
+    else
       next := d;
       next_valid := true;
       next_ready := true;
     end;
+    pretail := tail;
+    tail := d;
   else
     start_queue(d);
   end;
 end;
 
+-- The restored frame takes the head's place in the interleaving. Ready keeps
+-- restores away from a VOQ with a fetch out, so the frame behind the head is
+-- held.
 procedure restore(d : slot_t);
 begin
+  assert fetch = FETCH_IDLE "restore with a fetch out";
   if head_valid then
-    push_write(d, head);
-    if !next_valid then
+    if next_valid then
+      assert next_ready "restore of a VOQ whose next frame is being fetched";
+      push_write(d, next);
+    else
       pretail := d;
     end;
     next := head;
     next_valid := true;
     next_ready := true;
     head := d;
-    -- any fetch still out for the VOQ is dropped
-    fetch := FETCH_IDLE;
-    undefine fetch_addr;
-    undefine fetch_data;
   else
     start_queue(d);
   end;
@@ -176,13 +180,15 @@ begin
   if next_valid then
     assert next_ready "dequeue of a descriptor still being fetched";
     third := head != pretail;
+    if third then
+      assert fetch = FETCH_IDLE "second fetch while one is out";
+      fetch := FETCH_ISSUE;
+      fetch_addr := head;
+    end;
     head := next;
     if third then
       next_ready := false;
       undefine next;
-      assert fetch = FETCH_IDLE "second fetch while one is out";
-      fetch := FETCH_ISSUE;
-      fetch_addr := head;
     else
       next_valid := false;
       undefine next;
@@ -262,13 +268,24 @@ end;
 -- holds the bank; close: the output closes and rewinds; retire: the oldest
 -- dispatched frame ends and its descriptor is freed.
 
+-- A frame's link entry is read after its dispatch. The frame's walk and the
+-- read of its cells outlast the longest wait of that read for the bank, so its
+-- first cell is never freed and reused while the read is out.
+function fetches(d : slot_t) : boolean;
+begin
+  if fetch = FETCH_IDLE then
+    return false;
+  end;
+  return fetch_addr = d;
+end;
+
 function inputs_ok(deq : boolean; rst : boolean; busy : boolean; close : boolean;
                    retire : boolean) : boolean;
 begin
   return (!deq | (mode = MODE_DISPATCH & disp_ready & head_valid & disp_count < DISP_MAX))
-         & (!rst | (mode = MODE_REWIND & enq_ready & disp_count > 0))
+         & (!rst | (mode = MODE_REWIND & enq_ready & disp_count > 0 & fetch = FETCH_IDLE))
          & (!close | (mode = MODE_DISPATCH & disp_count > 0 & !deq))
-         & (!retire | (mode = MODE_DISPATCH & disp_count > 0 & !close))
+         & (!retire | (mode = MODE_DISPATCH & disp_count > 0 & !close & !fetches(disp_list[0])))
          & (!busy | fetch != FETCH_IDLE | write_count > 0);
 end;
 
@@ -419,9 +436,9 @@ invariant "table matches the reference FIFO"
   & ((next_valid & next_ready) -> next = ref_queue[1])
   & ((ref_count >= 2) -> pretail = ref_queue[ref_count - 2]);
 
-invariant "every frame but the tail links to the one behind it"
-  forall i : 0..NUM_DESC - 2 do
-    i + 1 < ref_count -> links_to(ref_queue[i], ref_queue[i + 1])
+invariant "every frame but the last two links to the one two behind it"
+  forall i : 0..NUM_DESC - 3 do
+    i + 2 < ref_count -> links_to(ref_queue[i], ref_queue[i + 2])
   end;
 
 invariant "a slot that is not ready has a fetch out"
@@ -429,6 +446,10 @@ invariant "a slot that is not ready has a fetch out"
 
 invariant "a fetch in flight carries the frame behind the head"
   fetch = FETCH_FLIGHT -> (next_valid & !next_ready & fetch_data = ref_queue[1]);
+
+invariant "a fetch waiting for the bank reads the entry of the frame two ahead of the next"
+  (fetch = FETCH_ISSUE | fetch = FETCH_WAIT) -> (next_valid & !next_ready
+    & links_to(fetch_addr, ref_queue[1]));
 
 invariant "no descriptor lost or duplicated"
   forall d : slot_t do
