@@ -108,10 +108,11 @@ module htm_qm_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) disp_fire[g] |-> ent_hv[lane_voq])
       else $error("dispatch lane %0d took from empty VOQ %0d", g, lane_voq);
 
+      // The drain dispatches nothing from a VOQ with a restore pending.
       a_disp_not_rst :
       assert property (@(posedge clk) disable iff (!rst_n)
-          disp_fire[g] && drn_qm_rst_valid && qm_drn_rst_ready |-> lane_voq != drn_qm_rst_voq)
-      else $error("dispatch lane %0d met a restore of VOQ %0d", g, lane_voq);
+          disp_fire[g] && drn_qm_rst_valid |-> lane_voq != drn_qm_rst_voq)
+      else $error("dispatch lane %0d took VOQ %0d with a restore pending", g, lane_voq);
 
       if (g > 0) begin : g_pair
         integer k;

@@ -42,7 +42,7 @@ module htm_qm_flink (
   input wire [O*CELL_W-1:0] fetch_cell;
   input wire [O*VOQ_W-1:0] fetch_voq;
   input wire [VOQ_W-1:0] rst_voq;
-  output wire rst_block;  // a fetch of rst_voq may return next cycle
+  output wire rst_block;  // a fetch of rst_voq waits or is granted
   output wire [O-1:0] fetch_busy_next;
   output wire [O*NUM_DESTS-1:0] ret_row_hot;  // row of ret_voq, one-hot
   output wire [O*NUM_CLASSES-1:0] ret_class_hot;  // its class, one-hot and gated by ret_valid
@@ -82,8 +82,7 @@ module htm_qm_flink (
   genvar g;
   generate
     for (g = 0; g < O; g = g + 1) begin : g_lane
-      assign fl_rst_hit[g] = (fetch_start[g] && (fetch_voq[g*VOQ_W+:VOQ_W] == rst_voq)) ||
-          (fl_req_q[g] && (fl_voq_q[g*VOQ_W+:VOQ_W] == rst_voq));
+      assign fl_rst_hit[g] = fl_req_q[g] && (fl_voq_q[g*VOQ_W+:VOQ_W] == rst_voq);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

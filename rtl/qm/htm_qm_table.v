@@ -127,8 +127,21 @@ module htm_qm_table (
 
   // A restore is taken only when no descriptor fetch of its VOQ can return in its cycle, so
   // both slots it shifts hold their descriptors. Ready is judged on the VOQ presented the cycle
-  // before, and so falls for one cycle after every restore.
+  // before, and so falls for one cycle after every restore. Any dispatch of the VOQ counts, not
+  // only one that starts a fetch, to keep the table lookup off this path.
   wire rst_fire = drn_qm_rst_valid && rst_ready_q;
+  reg rst_disp_hit;
+  integer d;
+
+  always @* begin
+    rst_disp_hit = 1'b0;
+    for (d = 0; d < O; d = d + 1) begin
+      if (drn_qm_disp_valid[d] && disp_ready_q[d] &&
+          (drn_qm_disp_voq[d*VOQ_W+:VOQ_W] == drn_qm_rst_voq)) begin
+        rst_disp_hit = 1'b1;
+      end
+    end
+  end
 
   genvar g;
   generate
@@ -159,7 +172,7 @@ module htm_qm_table (
       rst_ready_q <= 1'b0;
     end else begin
       tbl_phase_q <= ~tbl_phase_q;
-      rst_ready_q <= drn_qm_rst_valid && !rst_fire && !rst_block && !wq_stall_next;
+      rst_ready_q <= drn_qm_rst_valid && !rst_fire && !rst_block && !rst_disp_hit && !wq_stall_next;
     end
   end
 
