@@ -131,10 +131,13 @@ module htm_top (
   wire [        P*VOQ_W-1:0] ing_qm_enq_voq;
   wire [       P*DESC_W-1:0] ing_qm_enq_desc;
   wire [              P-1:0] qm_ing_enq_ready;
-  wire [              P-1:0] ing_qm_dis_valid;
-  wire [       P*DESC_W-1:0] ing_qm_dis_desc;
-  wire [      P*CLASS_W-1:0] ing_qm_dis_class;
+  // Discards no longer reach the queue manager, so its discard and reclaim ports are idle.
+  wire [              P-1:0] ing_qm_dis_valid = {P{1'b0}};
+  wire [       P*DESC_W-1:0] ing_qm_dis_desc = {(P * DESC_W) {1'b0}};
+  wire [      P*CLASS_W-1:0] ing_qm_dis_class = {(P * CLASS_W) {1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              P-1:0] qm_ing_dis_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // FREES
   wire [              O-1:0] rd_free_valid;
@@ -142,11 +145,16 @@ module htm_top (
   wire [       O*PORT_W-1:0] rd_free_port;
   wire [      O*CLASS_W-1:0] rd_free_class;
   wire [              O-1:0] ing_rd_free_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                       qm_free_valid;
   wire [         CELL_W-1:0] qm_free_cell;
   wire [         PORT_W-1:0] qm_free_port;
   wire [        CLASS_W-1:0] qm_free_class;
-  wire                       ing_qm_free_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       ing_qm_free_ready = 1'b0;
+  wire [      REF_LANES-1:0] ing_adm_ref_valid;
+  wire [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
+  wire [REF_LANES*CLASS_W-1:0] ing_adm_ref_class;
   wire [          CNT_W-1:0] ing_free_count;
 
   // DRAIN TO QUEUE MANAGER
@@ -285,16 +293,14 @@ module htm_top (
       .ing_qm_enq_voq    (ing_qm_enq_voq),
       .ing_qm_enq_desc   (ing_qm_enq_desc),
       .qm_ing_enq_ready  (qm_ing_enq_ready),
-      .ing_qm_dis_valid  (ing_qm_dis_valid),
-      .ing_qm_dis_desc   (ing_qm_dis_desc),
-      .ing_qm_dis_class  (ing_qm_dis_class),
-      .qm_ing_dis_ready  (qm_ing_dis_ready),
       .rd_free_valid     (rd_free_valid),
       .rd_free_cell      (rd_free_cell),
+      .rd_free_port      (rd_free_port),
+      .rd_free_class     (rd_free_class),
       .ing_rd_free_ready (ing_rd_free_ready),
-      .qm_free_valid     (qm_free_valid),
-      .qm_free_cell      (qm_free_cell),
-      .ing_qm_free_ready (ing_qm_free_ready),
+      .ing_adm_ref_valid (ing_adm_ref_valid),
+      .ing_adm_ref_port  (ing_adm_ref_port),
+      .ing_adm_ref_class (ing_adm_ref_class),
       .ing_free_count    (ing_free_count),
       .ing_ev_rx_frame   (ing_ev_rx_frame),
       .ing_ev_rx_bytes   (ing_ev_rx_bytes),
@@ -316,14 +322,9 @@ module htm_top (
       .adm_ing_admit_sop (adm_ing_admit_sop),
       .adm_ing_admit_cell(adm_ing_admit_cell),
       .adm_ing_lossless  (adm_ing_lossless),
-      .rd_free_valid     (rd_free_valid),
-      .rd_free_port      (rd_free_port),
-      .rd_free_class     (rd_free_class),
-      .ing_rd_free_ready (ing_rd_free_ready),
-      .qm_free_valid     (qm_free_valid),
-      .qm_free_port      (qm_free_port),
-      .qm_free_class     (qm_free_class),
-      .ing_qm_free_ready (ing_qm_free_ready),
+      .ing_adm_ref_valid (ing_adm_ref_valid),
+      .ing_adm_ref_port  (ing_adm_ref_port),
+      .ing_adm_ref_class (ing_adm_ref_class),
       .csr_thr_shadow    (csr_thr_shadow),
       .sched_thr_load    (sched_thr_load),
       .adm_thr_active    (adm_thr_active),

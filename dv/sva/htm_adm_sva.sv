@@ -25,7 +25,7 @@ module htm_adm_sva (
   `include "htm_defs.vh"
 
   localparam int P = NUM_PORTS;
-  localparam int RefN = NUM_OUTPUTS + 1;
+  localparam int RefN = REF_LANES;
   localparam int RcntW = $clog2(RefN + 1);
   localparam int PcntW = $clog2(P + 1);
   localparam int TotalW = CNT_W + 1;

@@ -17,16 +17,14 @@ module htm_ing_sva (
     ing_qm_enq_voq,
     ing_qm_enq_desc,
     qm_ing_enq_ready,
-    ing_qm_dis_valid,
-    ing_qm_dis_desc,
-    ing_qm_dis_class,
-    qm_ing_dis_ready,
     rd_free_valid,
     rd_free_cell,
+    rd_free_port,
+    rd_free_class,
     ing_rd_free_ready,
-    qm_free_valid,
-    qm_free_cell,
-    ing_qm_free_ready,
+    ing_adm_ref_valid,
+    ing_adm_ref_port,
+    ing_adm_ref_class,
     ing_free_count,
     ing_ev_rx_frame,
     ing_ev_rx_bytes,
@@ -37,18 +35,26 @@ module htm_ing_sva (
     free_ram_wr,
     free_ram_rd,
     free_ram_count,
-    port_cf_full
+    port_cf_full,
+    log_ret_valid,
+    log_ret_cell,
+    log_ret_class,
+    log_ret_pop,
+    port_log_used
 );
 
   parameter NUM_PORTS = 8;
   parameter NUM_DESTS = 64;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
+  parameter LOG_DEPTH = 512;
 
   `include "htm_defs.vh"
 
   localparam int P = NUM_PORTS;
   localparam int ListW = INDEX_W + 1;
+  localparam int LogDepth = LOG_DEPTH;
+  localparam int LogPtrW = $clog2(LogDepth) + 1;
 
   input wire clk;
   input wire rst_n;
@@ -68,27 +74,30 @@ module htm_ing_sva (
   input wire [P*VOQ_W-1:0] ing_qm_enq_voq;
   input wire [P*DESC_W-1:0] ing_qm_enq_desc;
   input wire [P-1:0] qm_ing_enq_ready;
-  input wire [P-1:0] ing_qm_dis_valid;
-  input wire [P*DESC_W-1:0] ing_qm_dis_desc;
-  input wire [P*CLASS_W-1:0] ing_qm_dis_class;
-  input wire [P-1:0] qm_ing_dis_ready;
   input wire [NUM_OUTPUTS-1:0] rd_free_valid;
   input wire [NUM_OUTPUTS*CELL_W-1:0] rd_free_cell;
+  input wire [NUM_OUTPUTS*PORT_W-1:0] rd_free_port;
+  input wire [NUM_OUTPUTS*CLASS_W-1:0] rd_free_class;
   input wire [NUM_OUTPUTS-1:0] ing_rd_free_ready;
-  input wire qm_free_valid;
-  input wire [CELL_W-1:0] qm_free_cell;
-  input wire ing_qm_free_ready;
+  input wire [REF_LANES-1:0] ing_adm_ref_valid;
+  input wire [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
+  input wire [REF_LANES*CLASS_W-1:0] ing_adm_ref_class;
   input wire [CNT_W-1:0] ing_free_count;
   input wire [P-1:0] ing_ev_rx_frame;
   input wire [P*LEN_W-1:0] ing_ev_rx_bytes;
   input wire [P*NUM_DROPS-1:0] ing_ev_drop;
   input wire [NUM_BANKS-1:0] free_bank_pop;
   input wire [NUM_BANKS-1:0] free_bank_avail;
-  input wire [NUM_BANKS-1:0] free_bank_push;
+  input wire [2*NUM_BANKS-1:0] free_bank_push;
   input wire [NUM_BANKS-1:0] free_ram_wr;
   input wire [NUM_BANKS-1:0] free_ram_rd;
   input wire [NUM_BANKS*ListW-1:0] free_ram_count;
   input wire [P-1:0] port_cf_full;
+  input wire [P-1:0] log_ret_valid;
+  input wire [P*CELL_W-1:0] log_ret_cell;
+  input wire [P*CLASS_W-1:0] log_ret_class;
+  input wire [P-1:0] log_ret_pop;
+  input wire [P*LogPtrW-1:0] port_log_used;
 
   // CYCLE COUNT
   // t of the pair rotation, zero in the first cycle out of reset
@@ -158,15 +167,6 @@ module htm_ing_sva (
         ing_qm_enq_desc[p*DESC_W+:DESC_W]
     ));
 
-    a_dis_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ing_qm_dis_valid[p] && !qm_ing_dis_ready[p] |=> ing_qm_dis_valid[p] &&
-        $stable(
-        ing_qm_dis_desc[p*DESC_W+:DESC_W]
-    ) && $stable(
-        ing_qm_dis_class[p*CLASS_W+:CLASS_W]
-    ));
-
     a_enq_desc :
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_qm_enq_valid[p] |->
@@ -174,17 +174,33 @@ module htm_ing_sva (
         ing_qm_enq_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] >= MIN_FRAME &&
         ing_qm_enq_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] <= MAX_FRAME);
 
-    a_dis_desc :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ing_qm_dis_valid[p] |->
-        ing_qm_dis_desc[p*DESC_W+DESC_PORT_LSB+:PORT_W] == PORT_W'(p) &&
-        ing_qm_dis_desc[p*DESC_W+DESC_LEN_LSB+:LEN_W] != '0 &&
-        ing_qm_dis_desc[p*DESC_W+DESC_LEN_LSB+:6] == '0);
-
     a_one_at_a_time :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(ing_qm_enq_valid[p] && ing_qm_dis_valid[p]) && !(ing_qm_link_valid[p] &&
-        (ing_qm_enq_valid[p] || ing_qm_dis_valid[p])));
+        !(ing_qm_link_valid[p] && ing_qm_enq_valid[p]));
+
+    a_log_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_log_used[p*LogPtrW+:LogPtrW] <= LogDepth);
+
+    a_log_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) log_ret_pop[p] |-> log_ret_valid[p]);
+
+    a_log_ret_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        log_ret_valid[p] && !log_ret_pop[p] |=> log_ret_valid[p] &&
+        $stable(
+        log_ret_cell[p*CELL_W+:CELL_W]
+    ) && $stable(
+        log_ret_class[p*CLASS_W+:CLASS_W]
+    ));
+
+    a_log_refund :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        log_ret_pop[p] |=> ing_adm_ref_valid[NUM_OUTPUTS+p] &&
+        ing_adm_ref_port[(NUM_OUTPUTS+p)*PORT_W+:PORT_W] == PORT_W'(p) &&
+        ing_adm_ref_class[(NUM_OUTPUTS+p)*CLASS_W+:CLASS_W] == $past(
+        log_ret_class[p*CLASS_W+:CLASS_W]
+    ));
 
     a_one_reason :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -206,20 +222,24 @@ module htm_ing_sva (
         rd_free_valid[o] && !ing_rd_free_ready[o] |=> rd_free_valid[o] &&
         $stable(
         rd_free_cell[o*CELL_W+:CELL_W]
+    ) && $stable(
+        rd_free_port[o*PORT_W+:PORT_W]
+    ) && $stable(
+        rd_free_class[o*CLASS_W+:CLASS_W]
     ));
   end
 
-  a_qm_free_hold :
+  // REFUNDS
+  // One refund a cycle for every index pushed onto a free list, in the same cycle.
+  a_refund_with_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qm_free_valid && !ing_qm_free_ready |=> qm_free_valid && $stable(
-      qm_free_cell
-  ));
+      $countones(ing_adm_ref_valid) == $countones(free_bank_push));
 
   // FREE LISTS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
     a_list_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_ram_wr[b] |-> free_ram_count[b*ListW+:ListW] < BANK_DEPTH);
+        free_ram_wr[b] |-> free_ram_count[b*ListW+:ListW] < BANK_DEPTH / 2);
 
     a_list_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,7 +265,8 @@ module htm_ing_sva (
     for (int o = 0; o < NUM_OUTPUTS; o++)
     if (rd_free_valid[o] && ing_rd_free_ready[o] && shadow_free_q[rd_free_cell[o*CELL_W+:CELL_W]])
       double_free = 1'b1;
-    if (qm_free_valid && ing_qm_free_ready && shadow_free_q[qm_free_cell]) double_free = 1'b1;
+    for (int p = 0; p < P; p++)
+    if (log_ret_pop[p] && shadow_free_q[log_ret_cell[p*CELL_W+:CELL_W]]) double_free = 1'b1;
     for (int p = 0; p < P; p++)
     if (ing_buf_wr_valid[p] && !shadow_free_q[ing_buf_wr_cell[p*CELL_W+:CELL_W]]) alloc_used = 1'b1;
   end
@@ -258,7 +279,8 @@ module htm_ing_sva (
       for (int o = 0; o < NUM_OUTPUTS; o++)
       if (rd_free_valid[o] && ing_rd_free_ready[o])
         shadow_free_q[rd_free_cell[o*CELL_W+:CELL_W]] <= 1'b1;
-      if (qm_free_valid && ing_qm_free_ready) shadow_free_q[qm_free_cell] <= 1'b1;
+      for (int p = 0; p < P; p++)
+      if (log_ret_pop[p]) shadow_free_q[log_ret_cell[p*CELL_W+:CELL_W]] <= 1'b1;
     end
 
   a_no_double_free :
@@ -273,5 +295,6 @@ bind htm_ing htm_ing_sva #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_DESTS(NUM_DESTS),
     .NUM_CELLS(NUM_CELLS),
-    .NUM_BANKS(NUM_BANKS)
+    .NUM_BANKS(NUM_BANKS),
+    .LOG_DEPTH(LOG_DEPTH)
 ) u_ing_sva (.*);

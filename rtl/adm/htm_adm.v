@@ -8,14 +8,9 @@ module htm_adm (
     adm_ing_admit_sop,
     adm_ing_admit_cell,
     adm_ing_lossless,
-    rd_free_valid,
-    rd_free_port,
-    rd_free_class,
-    ing_rd_free_ready,
-    qm_free_valid,
-    qm_free_port,
-    qm_free_class,
-    ing_qm_free_ready,
+    ing_adm_ref_valid,
+    ing_adm_ref_port,
+    ing_adm_ref_class,
     csr_thr_shadow,
     sched_thr_load,
     adm_thr_active,
@@ -36,9 +31,8 @@ module htm_adm (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam P = NUM_PORTS;
-  localparam O = NUM_OUTPUTS;
   localparam NUM_PC = P * NUM_CLASSES;
-  localparam REF_N = O + 1;  // rd frees plus the reclaim free
+  localparam REF_N = REF_LANES;
   localparam RCNT_W = $clog2(REF_N + 1);
   localparam SCALE_W = CNT_W + 4;
   localparam TOTAL_W = CNT_W + 1;  // refunds are counted late, so the total may overshoot
@@ -64,14 +58,9 @@ module htm_adm (
   output wire [NUM_CLASSES-1:0] adm_ing_lossless;
 
   // REFUNDS
-  input wire [O-1:0] rd_free_valid;
-  input wire [O*PORT_W-1:0] rd_free_port;
-  input wire [O*CLASS_W-1:0] rd_free_class;
-  input wire [O-1:0] ing_rd_free_ready;
-  input wire qm_free_valid;
-  input wire [PORT_W-1:0] qm_free_port;
-  input wire [CLASS_W-1:0] qm_free_class;
-  input wire ing_qm_free_ready;
+  input wire [REF_N-1:0] ing_adm_ref_valid;
+  input wire [REF_N*PORT_W-1:0] ing_adm_ref_port;
+  input wire [REF_N*CLASS_W-1:0] ing_adm_ref_class;
 
   // THRESHOLDS
   input wire [THR_BUS_W-1:0] csr_thr_shadow;
@@ -120,8 +109,8 @@ module htm_adm (
   genvar gp, gc, gi;
 
   // SMALL SUMS
-  // Balanced adder tree over up to 32 values of up to 8 bits, five adds deep.
-  localparam TREE_N = 32;
+  // Balanced adder tree over up to 64 values of up to 8 bits, six adds deep.
+  localparam TREE_N = 64;
   localparam TREE_W = 8;
 
   function [TREE_W-1:0] tree_sum;
@@ -290,13 +279,13 @@ module htm_adm (
     if (!rst_n) begin
       ref_valid_r1 <= {REF_N{1'b0}};
     end else begin
-      ref_valid_r1 <= {ing_qm_free_ready && qm_free_valid, ing_rd_free_ready & rd_free_valid};
+      ref_valid_r1 <= ing_adm_ref_valid;
     end
   end
 
   always @(posedge clk) begin
-    ref_port_r1  <= {qm_free_port, rd_free_port};
-    ref_class_r1 <= {qm_free_class, rd_free_class};
+    ref_port_r1  <= ing_adm_ref_port;
+    ref_class_r1 <= ing_adm_ref_class;
   end
 
   // REFUNDS PER COUNTER
@@ -314,7 +303,7 @@ module htm_adm (
 
         reg [TREE_N*TREE_W-1:0] hit_values;
         /* verilator lint_off UNUSEDSIGNAL */
-        reg [TREE_W-1:0] hit_count;  // at most NUM_OUTPUTS + 1
+        reg [TREE_W-1:0] hit_count;  // at most REF_LANES
         /* verilator lint_on UNUSEDSIGNAL */
         integer h;
         always @(*) begin

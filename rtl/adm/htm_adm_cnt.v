@@ -33,7 +33,7 @@ module htm_adm_cnt (
   `include "htm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REF_N = NUM_OUTPUTS + 1;  // rd frees plus the reclaim free
+  localparam REF_N = REF_LANES;
   localparam RCNT_W = $clog2(REF_N + 1);
   localparam SCALE_W = CNT_W + 4;  // count x 16 against free x 2^ALPHA
   localparam CMP_W = (CNT_W > THR_W) ? CNT_W : THR_W;

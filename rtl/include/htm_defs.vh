@@ -23,6 +23,7 @@ localparam BANK_DEPTH = NUM_CELLS / NUM_BANKS;
 localparam NUM_PAIRS  = NUM_BANKS / 2;
 localparam PAIR_W     = BANK_W - 1;
 localparam CNT_W      = CELL_W + 1;             // a count of cells, 0..NUM_CELLS
+localparam REF_LANES  = NUM_OUTPUTS + NUM_PORTS;  // refund lanes, one a free source
 
 // FRAMES
 localparam MIN_FRAME   = 64;

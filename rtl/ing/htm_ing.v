@@ -27,16 +27,14 @@ module htm_ing (
     ing_qm_enq_voq,
     ing_qm_enq_desc,
     qm_ing_enq_ready,
-    ing_qm_dis_valid,
-    ing_qm_dis_desc,
-    ing_qm_dis_class,
-    qm_ing_dis_ready,
     rd_free_valid,
     rd_free_cell,
+    rd_free_port,
+    rd_free_class,
     ing_rd_free_ready,
-    qm_free_valid,
-    qm_free_cell,
-    ing_qm_free_ready,
+    ing_adm_ref_valid,
+    ing_adm_ref_port,
+    ing_adm_ref_class,
     ing_free_count,
     ing_ev_rx_frame,
     ing_ev_rx_bytes,
@@ -52,6 +50,8 @@ module htm_ing (
 
   localparam P = NUM_PORTS;
   localparam LIST_W = INDEX_W + 1;
+  localparam LOG_DEPTH = 512;  // cell log entries a port
+  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
 
   input wire clk;
   input wire rst_n;
@@ -88,18 +88,16 @@ module htm_ing (
   output wire [P*VOQ_W-1:0] ing_qm_enq_voq;
   output wire [P*DESC_W-1:0] ing_qm_enq_desc;
   input wire [P-1:0] qm_ing_enq_ready;
-  output wire [P-1:0] ing_qm_dis_valid;
-  output wire [P*DESC_W-1:0] ing_qm_dis_desc;
-  output wire [P*CLASS_W-1:0] ing_qm_dis_class;
-  input wire [P-1:0] qm_ing_dis_ready;
 
   // FREES
   input wire [NUM_OUTPUTS-1:0] rd_free_valid;
   input wire [NUM_OUTPUTS*CELL_W-1:0] rd_free_cell;
+  input wire [NUM_OUTPUTS*PORT_W-1:0] rd_free_port;
+  input wire [NUM_OUTPUTS*CLASS_W-1:0] rd_free_class;
   output wire [NUM_OUTPUTS-1:0] ing_rd_free_ready;
-  input wire qm_free_valid;
-  input wire [CELL_W-1:0] qm_free_cell;
-  output wire ing_qm_free_ready;
+  output wire [REF_LANES-1:0] ing_adm_ref_valid;
+  output wire [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
+  output wire [REF_LANES*CLASS_W-1:0] ing_adm_ref_class;
   output wire [CNT_W-1:0] ing_free_count;
 
   // EVENTS
@@ -117,9 +115,13 @@ module htm_ing (
   wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
   wire [        NUM_PAIRS-1:0] free_pair_low;
   wire [        NUM_PAIRS-1:0] free_pair_pref_hi;
+  wire [                P-1:0] log_ret_valid;
+  wire [         P*CELL_W-1:0] log_ret_cell;
+  wire [        P*CLASS_W-1:0] log_ret_class;
+  wire [                P-1:0] log_ret_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
-  wire [        NUM_BANKS-1:0] free_bank_push;
+  wire [      2*NUM_BANKS-1:0] free_bank_push;
   wire [        NUM_BANKS-1:0] free_ram_wr;
   wire [        NUM_BANKS-1:0] free_ram_rd;
   wire [ NUM_BANKS*LIST_W-1:0] free_ram_count;
@@ -135,10 +137,16 @@ module htm_ing (
       .rst_n            (rst_n),
       .rd_free_valid    (rd_free_valid),
       .rd_free_cell     (rd_free_cell),
+      .rd_free_port     (rd_free_port),
+      .rd_free_class    (rd_free_class),
       .ing_rd_free_ready(ing_rd_free_ready),
-      .qm_free_valid    (qm_free_valid),
-      .qm_free_cell     (qm_free_cell),
-      .ing_qm_free_ready(ing_qm_free_ready),
+      .log_ret_valid    (log_ret_valid),
+      .log_ret_cell     (log_ret_cell),
+      .log_ret_class    (log_ret_class),
+      .log_ret_pop      (log_ret_pop),
+      .ing_adm_ref_valid(ing_adm_ref_valid),
+      .ing_adm_ref_port (ing_adm_ref_port),
+      .ing_adm_ref_class(ing_adm_ref_class),
       .free_bank_pop    (free_bank_pop),
       .free_bank_avail  (free_bank_avail),
       .free_bank_head   (free_bank_head),
@@ -156,6 +164,7 @@ module htm_ing (
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
   wire [          P-1:0] port_cf_full;
+  wire [P*LOG_PTR_W-1:0] port_log_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar p;
@@ -166,7 +175,8 @@ module htm_ing (
           .NUM_DESTS(NUM_DESTS),
           .NUM_CELLS(NUM_CELLS),
           .NUM_BANKS(NUM_BANKS),
-          .PORT_ID  (p)
+          .PORT_ID  (p),
+          .LOG_DEPTH(LOG_DEPTH)
       ) u_port (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -198,14 +208,15 @@ module htm_ing (
           .port_enq_voq     (ing_qm_enq_voq[p*VOQ_W+:VOQ_W]),
           .port_enq_desc    (ing_qm_enq_desc[p*DESC_W+:DESC_W]),
           .port_enq_ready   (qm_ing_enq_ready[p]),
-          .port_dis_valid   (ing_qm_dis_valid[p]),
-          .port_dis_desc    (ing_qm_dis_desc[p*DESC_W+:DESC_W]),
-          .port_dis_class   (ing_qm_dis_class[p*CLASS_W+:CLASS_W]),
-          .port_dis_ready   (qm_ing_dis_ready[p]),
+          .port_ret_valid   (log_ret_valid[p]),
+          .port_ret_cell    (log_ret_cell[p*CELL_W+:CELL_W]),
+          .port_ret_class   (log_ret_class[p*CLASS_W+:CLASS_W]),
+          .port_ret_pop     (log_ret_pop[p]),
           .port_ev_rx_frame (ing_ev_rx_frame[p]),
           .port_ev_rx_bytes (ing_ev_rx_bytes[p*LEN_W+:LEN_W]),
           .port_ev_drop     (ing_ev_drop[p*NUM_DROPS+:NUM_DROPS]),
-          .port_cf_full     (port_cf_full[p])
+          .port_cf_full     (port_cf_full[p]),
+          .port_log_used    (port_log_used[p*LOG_PTR_W+:LOG_PTR_W])
       );
     end
   endgenerate

@@ -1,13 +1,12 @@
-// Free list of one bank: never-used counter, returned indices in a RAM, head cache and push staging.
+// Free list of one bank, two pushes and one pop a cycle, returned indices kept in pairs.
 module htm_ing_flist (
     clk,
     rst_n,
     flist_pop,
     flist_avail,
     flist_head,
-    flist_push,
+    flist_push_valid,
     flist_push_index,
-    flist_can_take,
     flist_count,
     flist_ram_wr,
     flist_ram_rd,
@@ -22,13 +21,14 @@ module htm_ing_flist (
   `include "htm_defs.vh"
 
   localparam LIST_W = INDEX_W + 1;
+  localparam WORD_DEPTH = BANK_DEPTH / 2;  // two indices a RAM word
+  localparam WORD_PTR_W = INDEX_W - 1;
   localparam [LIST_W-1:0] LIST_FULL = BANK_DEPTH[LIST_W-1:0];
-  localparam CACHE_DEPTH = 4;
-  localparam CACHE_CNT_W = $clog2(CACHE_DEPTH + 1);
-  localparam [CACHE_CNT_W-1:0] CACHE_LIMIT = CACHE_DEPTH;
-  localparam STAGE_DEPTH = 2;
-  localparam STAGE_CNT_W = $clog2(STAGE_DEPTH + 1);
-  localparam [STAGE_CNT_W-1:0] STAGE_LIMIT = STAGE_DEPTH;
+  localparam CACHE_DEPTH = 8;
+  localparam CACHE_PTR_W = 3;
+  localparam CACHE_CNT_W = 4;
+  localparam [CACHE_CNT_W-1:0] CACHE_FILL_MAX = CACHE_DEPTH - 2;  // two kept for a RAM word in flight
+  localparam [CACHE_CNT_W-1:0] REFILL_LEVEL = 2;
 
   input wire clk;
   input wire rst_n;
@@ -36,137 +36,159 @@ module htm_ing_flist (
   input wire flist_pop;
   output wire flist_avail;
   output wire [INDEX_W-1:0] flist_head;
-  input wire flist_push;
-  input wire [INDEX_W-1:0] flist_push_index;
-  output wire flist_can_take;
+  input wire [1:0] flist_push_valid;
+  input wire [2*INDEX_W-1:0] flist_push_index;
   output reg [LIST_W-1:0] flist_count;  // free cells of the bank
   output wire flist_ram_wr;
   output wire flist_ram_rd;
-  output reg [LIST_W-1:0] flist_ram_count;
+  output reg [LIST_W-1:0] flist_ram_count;  // RAM words in use
 
   // STATE
-  reg  [     LIST_W-1:0] flist_fresh_q;  // next never-used index, before a pending pop
-  reg                    flist_fresh_pend_q;  // a never-used index was popped last cycle
-  reg  [    INDEX_W-1:0] flist_wr_ptr_q;
-  reg  [    INDEX_W-1:0] flist_rd_ptr_q;
-  reg                    flist_rd_pending_q;  // RAM word arrives this cycle
+  reg [LIST_W-1:0] fresh_q;  // next never-used index, before a pending pop
+  reg fresh_pend_q;  // a never-used index was popped last cycle
+  reg [WORD_PTR_W-1:0] ram_wr_ptr_q;
+  reg [WORD_PTR_W-1:0] ram_rd_ptr_q;
+  reg ram_landing_q;  // RAM word arrives this cycle
+  reg odd_valid_q;  // a returned index waiting for a partner
+  reg [INDEX_W-1:0] odd_index_q;
+  reg [INDEX_W-1:0] cache_q[0:CACHE_DEPTH-1];
+  reg [CACHE_PTR_W-1:0] cache_rd_q;
+  reg [CACHE_CNT_W-1:0] cache_count_q;
 
-  wire                   cache_empty;
-  wire [    INDEX_W-1:0] cache_head;
-  wire [CACHE_CNT_W-1:0] cache_count;
-  wire                   stage_empty;
-  wire [    INDEX_W-1:0] stage_head;
-  wire [STAGE_CNT_W-1:0] stage_count;
-  wire [    INDEX_W-1:0] ram_rdata;
+  wire [2*INDEX_W-1:0] ram_rdata;
+  wire [INDEX_W-1:0] in0 = flist_push_index[0+:INDEX_W];
+  wire [INDEX_W-1:0] in1 = flist_push_index[INDEX_W+:INDEX_W];
+  wire [1:0] in_count = {1'b0, flist_push_valid[0]} + {1'b0, flist_push_valid[1]};
+  wire cache_empty = (cache_count_q == {CACHE_CNT_W{1'b0}});
 
   // POP
-  // Returned indices go out first. The never-used counter serves when the cache is empty.
-  // The counter steps a cycle after its pop, so the pop only sets a flag and
-  // the index on offer is corrected from flops.
-  wire [     LIST_W-1:0] fresh_now = flist_fresh_q + {{INDEX_W{1'b0}}, flist_fresh_pend_q};
-  wire                   fresh_left = (fresh_now != LIST_FULL);
-  wire                   cache_pop = flist_pop && !cache_empty;
-  wire                   fresh_pop = flist_pop && cache_empty;
+  // Returned indices go out first. The never-used counter steps a cycle after
+  // its pop, so the pop only sets a flag and the index on offer comes from flops.
+  wire [LIST_W-1:0] fresh_now = fresh_q + {{INDEX_W{1'b0}}, fresh_pend_q};
+  wire fresh_left = (fresh_now != LIST_FULL);
+  wire cache_pop = flist_pop && !cache_empty;
+  wire fresh_pop = flist_pop && cache_empty;
 
   assign flist_avail = !cache_empty || fresh_left;
-  assign flist_head  = cache_empty ? fresh_now[INDEX_W-1:0] : cache_head;
+  assign flist_head  = cache_empty ? fresh_now[INDEX_W-1:0] : cache_q[cache_rd_q];
 
-  // PUSH
-  // A free goes straight to the cache when no RAM word lands there this cycle.
-  wire direct_push = flist_push && !flist_rd_pending_q && (cache_count < CACHE_LIMIT);
-  wire stage_push = flist_push && !direct_push;
-  // A refill keeps one cache entry spare for a free in the same cycle, so it
-  // does not wait for the free-port arbitration.
-  wire [CACHE_CNT_W:0] cache_claim = {1'b0, cache_count} +
-      {{CACHE_CNT_W{1'b0}}, flist_rd_pending_q} + 1'b1;
+  // PUSH ROUTING
+  // Pushes go straight into the cache while it has room, the waiting odd index
+  // with them. Otherwise they are paired with each other or with the odd index
+  // and written to the RAM as one word. A landing RAM word takes the cache
+  // write for its cycle.
+  wire [CACHE_CNT_W-1:0] fill_in = cache_count_q + {2'b00, in_count};
+  wire [CACHE_CNT_W-1:0] fill_in_odd = fill_in + {{(CACHE_CNT_W - 1) {1'b0}}, odd_valid_q};
+  wire odd_along = odd_valid_q && (in_count != 2'd2) && !ram_landing_q &&
+      (fill_in_odd <= CACHE_FILL_MAX);
+  wire direct = !ram_landing_q && (fill_in <= CACHE_FILL_MAX);
+  wire pair_in = !direct && (in_count == 2'd2);
+  wire pair_odd = !direct && (in_count == 2'd1) && odd_valid_q;
+  wire odd_keep = !direct && (in_count == 2'd1) && !odd_valid_q;
+  wire [INDEX_W-1:0] in_one = flist_push_valid[0] ? in0 : in1;
 
-  assign flist_can_take = (stage_count < STAGE_LIMIT);
+  // CACHE WRITE
+  reg [1:0] cache_wr_count;
+  reg [INDEX_W-1:0] cache_wr0;
+  reg [INDEX_W-1:0] cache_wr1;
+
+  always @(*) begin
+    cache_wr_count = 2'd0;
+    cache_wr0 = ram_rdata[0+:INDEX_W];
+    cache_wr1 = ram_rdata[INDEX_W+:INDEX_W];
+    if (ram_landing_q) begin
+      cache_wr_count = 2'd2;
+    end else if (direct) begin
+      cache_wr_count = in_count + {1'b0, odd_along};
+      if (in_count == 2'd2) begin
+        cache_wr0 = in0;
+        cache_wr1 = in1;
+      end else if (in_count == 2'd1) begin
+        cache_wr0 = in_one;
+        cache_wr1 = odd_index_q;
+      end else begin
+        cache_wr0 = odd_index_q;
+        cache_wr1 = odd_index_q;
+      end
+    end
+  end
 
   // RAM PORT
-  // The staged write goes first, and a refill read takes the port otherwise.
-  assign flist_ram_wr = !stage_empty;
-  assign flist_ram_rd = stage_empty && (flist_ram_count != {LIST_W{1'b0}}) &&
-      (cache_claim < {1'b0, CACHE_LIMIT});
+  // A pair write goes first. A refill read waits for a cycle without one.
+  wire [  2*INDEX_W-1:0] ram_wdata = pair_in ? {in1, in0} : {in_one, odd_index_q};
+  wire [CACHE_CNT_W-1:0] cache_claim = cache_count_q + {2'b00, ram_landing_q, 1'b0};
+
+  assign flist_ram_wr = pair_in || pair_odd;
+  assign flist_ram_rd = !flist_ram_wr && (flist_ram_count != {LIST_W{1'b0}}) &&
+      (cache_claim <= REFILL_LEVEL);
 
   htm_ram_sp #(
-      .DEPTH(BANK_DEPTH),
-      .WIDTH(INDEX_W)
+      .DEPTH(WORD_DEPTH),
+      .WIDTH(2 * INDEX_W)
   ) u_ram (
       .clk  (clk),
       .en   (flist_ram_wr || flist_ram_rd),
       .we   (flist_ram_wr),
-      .addr (flist_ram_wr ? flist_wr_ptr_q : flist_rd_ptr_q),
-      .wdata(stage_head),
+      .addr (flist_ram_wr ? ram_wr_ptr_q : ram_rd_ptr_q),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 
-  htm_fifo #(
-      .WIDTH(INDEX_W),
-      .DEPTH(CACHE_DEPTH)
-  ) u_cache (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (flist_rd_pending_q || direct_push),
-      .push_data(flist_rd_pending_q ? ram_rdata : flist_push_index),
-      .pop      (cache_pop),
-      .pop_data (cache_head),
-      .empty    (cache_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the count covers it
-      .full     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .count    (cache_count)
-  );
+  // CACHE
+  wire [CACHE_PTR_W-1:0] cache_wr_ptr = cache_rd_q + cache_count_q[CACHE_PTR_W-1:0];
+  wire [CACHE_PTR_W-1:0] cache_wr_ptr1 = cache_wr_ptr + 1'b1;
 
-  htm_fifo #(
-      .WIDTH(INDEX_W),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (stage_push),
-      .push_data(flist_push_index),
-      .pop      (flist_ram_wr),
-      .pop_data (stage_head),
-      .empty    (stage_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the count covers it
-      .full     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .count    (stage_count)
-  );
+  always @(posedge clk) begin
+    if (cache_wr_count != 2'd0) begin
+      cache_q[cache_wr_ptr] <= cache_wr0;
+    end
+    if (cache_wr_count == 2'd2) begin
+      cache_q[cache_wr_ptr1] <= cache_wr1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (odd_keep) begin
+      odd_index_q <= in_one;
+    end
+  end
 
   // COUNTERS AND POINTERS
   // The pop arrives late in the cycle, so both count steps are ready before it.
-  wire [LIST_W-1:0] flist_count_up = flist_count + 1'b1;
-  wire [LIST_W-1:0] flist_count_down = flist_count - 1'b1;
+  wire [LIST_W-1:0] count_in = flist_count + {{(LIST_W - 2) {1'b0}}, in_count};
+  wire [LIST_W-1:0] count_in_pop = count_in - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flist_fresh_q      <= {LIST_W{1'b0}};
-      flist_fresh_pend_q <= 1'b0;
-      flist_wr_ptr_q     <= {INDEX_W{1'b0}};
-      flist_rd_ptr_q     <= {INDEX_W{1'b0}};
-      flist_rd_pending_q <= 1'b0;
-      flist_ram_count    <= {LIST_W{1'b0}};
-      flist_count        <= LIST_FULL;
+      fresh_q         <= {LIST_W{1'b0}};
+      fresh_pend_q    <= 1'b0;
+      ram_wr_ptr_q    <= {WORD_PTR_W{1'b0}};
+      ram_rd_ptr_q    <= {WORD_PTR_W{1'b0}};
+      ram_landing_q   <= 1'b0;
+      odd_valid_q     <= 1'b0;
+      cache_rd_q      <= {CACHE_PTR_W{1'b0}};
+      cache_count_q   <= {CACHE_CNT_W{1'b0}};
+      flist_ram_count <= {LIST_W{1'b0}};
+      flist_count     <= LIST_FULL;
     end else begin
-      flist_rd_pending_q <= flist_ram_rd;
-      flist_fresh_q      <= fresh_now;
-      flist_fresh_pend_q <= fresh_pop;
+      fresh_q       <= fresh_now;
+      fresh_pend_q  <= fresh_pop;
+      ram_landing_q <= flist_ram_rd;
+      odd_valid_q   <= odd_keep || (odd_valid_q && !odd_along && !pair_odd);
       if (flist_ram_wr) begin
-        flist_wr_ptr_q <= flist_wr_ptr_q + 1'b1;
+        ram_wr_ptr_q <= ram_wr_ptr_q + 1'b1;
       end
       if (flist_ram_rd) begin
-        flist_rd_ptr_q <= flist_rd_ptr_q + 1'b1;
+        ram_rd_ptr_q <= ram_rd_ptr_q + 1'b1;
       end
+      if (cache_pop) begin
+        cache_rd_q <= cache_rd_q + 1'b1;
+      end
+      cache_count_q <= cache_count_q + {2'b00, cache_wr_count} -
+          {{(CACHE_CNT_W - 1) {1'b0}}, cache_pop};
       flist_ram_count <= flist_ram_count + {{INDEX_W{1'b0}}, flist_ram_wr} -
           {{INDEX_W{1'b0}}, flist_ram_rd};
-      if (flist_push && !flist_pop) begin
-        flist_count <= flist_count_up;
-      end else if (flist_pop && !flist_push) begin
-        flist_count <= flist_count_down;
-      end
+      flist_count <= flist_pop ? count_in_pop : count_in;
     end
   end
 

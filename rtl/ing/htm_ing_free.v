@@ -1,13 +1,19 @@
-// Free ports, per-bank free lists, free-cell count and bank occupancy status.
+// Free sources, per-bank return queues and arbitration, free lists, refunds, free count and bank occupancy.
 module htm_ing_free (
     clk,
     rst_n,
     rd_free_valid,
     rd_free_cell,
+    rd_free_port,
+    rd_free_class,
     ing_rd_free_ready,
-    qm_free_valid,
-    qm_free_cell,
-    ing_qm_free_ready,
+    log_ret_valid,
+    log_ret_cell,
+    log_ret_class,
+    log_ret_pop,
+    ing_adm_ref_valid,
+    ing_adm_ref_port,
+    ing_adm_ref_class,
     free_bank_pop,
     free_bank_avail,
     free_bank_head,
@@ -27,7 +33,10 @@ module htm_ing_free (
 
   `include "htm_defs.vh"
 
-  localparam NUM_SRCS = NUM_OUTPUTS + 1;  // read path outputs, then the reclaim walker
+  localparam O = NUM_OUTPUTS;
+  localparam P = NUM_PORTS;
+  localparam NUM_SRCS = O + P;  // read path outputs, then the port logs
+  localparam SRC_W = CELL_W + PORT_W + CLASS_W;  // {class, port, cell}
   localparam LIST_W = INDEX_W + 1;
   localparam PFREE_W = INDEX_W + 2;  // free cells of a pair
   localparam BALANCE_SHIFT = 3;  // a pair more than 1/8 below average is passed over
@@ -35,120 +44,182 @@ module htm_ing_free (
   localparam SKID_CNT_W = $clog2(SKID_DEPTH + 1);
   localparam [SKID_CNT_W-1:0] SKID_LIMIT = SKID_DEPTH;
   localparam [CNT_W-1:0] CELLS_ALL = NUM_CELLS[CNT_W-1:0];
+  localparam PUSH_SUM_W = BANK_W + 2;  // up to two pushes a bank
 
   input wire clk;
   input wire rst_n;
 
-  input wire [NUM_OUTPUTS-1:0] rd_free_valid;
-  input wire [NUM_OUTPUTS*CELL_W-1:0] rd_free_cell;
-  output wire [NUM_OUTPUTS-1:0] ing_rd_free_ready;
-  input wire qm_free_valid;
-  input wire [CELL_W-1:0] qm_free_cell;
-  output wire ing_qm_free_ready;
+  input wire [O-1:0] rd_free_valid;
+  input wire [O*CELL_W-1:0] rd_free_cell;
+  input wire [O*PORT_W-1:0] rd_free_port;
+  input wire [O*CLASS_W-1:0] rd_free_class;
+  output wire [O-1:0] ing_rd_free_ready;
+
+  input wire [P-1:0] log_ret_valid;
+  input wire [P*CELL_W-1:0] log_ret_cell;
+  input wire [P*CLASS_W-1:0] log_ret_class;
+  output wire [P-1:0] log_ret_pop;
+
+  output reg [REF_LANES-1:0] ing_adm_ref_valid;
+  output reg [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
+  output reg [REF_LANES*CLASS_W-1:0] ing_adm_ref_class;
 
   input wire [NUM_BANKS-1:0] free_bank_pop;
   output wire [NUM_BANKS-1:0] free_bank_avail;
   output wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
   output reg [NUM_PAIRS-1:0] free_pair_low;
   output reg [NUM_PAIRS-1:0] free_pair_pref_hi;
-  output wire [NUM_BANKS-1:0] free_bank_push;
+  output wire [2*NUM_BANKS-1:0] free_bank_push;  // lane 0 and 1 of each bank
   output wire [NUM_BANKS-1:0] free_ram_wr;
   output wire [NUM_BANKS-1:0] free_ram_rd;
   output wire [NUM_BANKS*LIST_W-1:0] free_ram_count;
   output reg [CNT_W-1:0] ing_free_count;
 
-  // SOURCES
-  wire [NUM_SRCS-1:0] src_valid = {qm_free_valid, rd_free_valid};
-  wire [NUM_SRCS*CELL_W-1:0] src_cell = {qm_free_cell, rd_free_cell};
-  reg [NUM_SRCS-1:0] src_ready_q;
+  // READ PATH SKID BUFFERS
+  // Ready is a flop, so each output has two entries and ready falls only when
+  // its frees wait for a busy bank.
+  reg [O-1:0] rd_ready_q;
+  wire [O-1:0] rd_empty;
+  wire [O*SRC_W-1:0] rd_head;
   wire [NUM_SRCS-1:0] src_pop;
-  wire [NUM_SRCS-1:0] src_empty;
-  wire [NUM_SRCS*CELL_W-1:0] src_head;
-  wire [NUM_SRCS*SKID_CNT_W-1:0] src_count;
 
-  assign ing_rd_free_ready = src_ready_q[NUM_OUTPUTS-1:0];
-  assign ing_qm_free_ready = src_ready_q[NUM_OUTPUTS];
+  assign ing_rd_free_ready = rd_ready_q;
 
-  // SKID BUFFERS
-  // Ready is a flop, so each source has two entries and ready falls only when
-  // frees wait for a busy bank.
   genvar s;
   generate
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_src
-      wire src_push = src_valid[s] && src_ready_q[s];
-      wire [SKID_CNT_W-1:0] src_count_next = src_count[s*SKID_CNT_W+:SKID_CNT_W] +
-          {{(SKID_CNT_W - 1) {1'b0}}, src_push} - {{(SKID_CNT_W - 1) {1'b0}}, src_pop[s]};
+    for (s = 0; s < O; s = s + 1) begin : g_rd
+      wire rd_push = rd_free_valid[s] && rd_ready_q[s];
+      wire [SKID_CNT_W-1:0] rd_count;
+      wire [SKID_CNT_W-1:0] rd_count_next = rd_count + {{(SKID_CNT_W - 1) {1'b0}}, rd_push} -
+          {{(SKID_CNT_W - 1) {1'b0}}, src_pop[s]};
 
       htm_fifo #(
-          .WIDTH(CELL_W),
+          .WIDTH(SRC_W),
           .DEPTH(SKID_DEPTH)
       ) u_skid (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (src_push),
-          .push_data(src_cell[s*CELL_W+:CELL_W]),
-          .pop      (src_pop[s]),
-          .pop_data (src_head[s*CELL_W+:CELL_W]),
-          .empty    (src_empty[s]),
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(rd_push),
+          .push_data({
+            rd_free_class[s*CLASS_W+:CLASS_W],
+            rd_free_port[s*PORT_W+:PORT_W],
+            rd_free_cell[s*CELL_W+:CELL_W]
+          }),
+          .pop(src_pop[s]),
+          .pop_data(rd_head[s*SRC_W+:SRC_W]),
+          .empty(rd_empty[s]),
           /* verilator lint_off PINCONNECTEMPTY */
           // the count covers it
-          .full     (),
+          .full(),
           /* verilator lint_on PINCONNECTEMPTY */
-          .count    (src_count[s*SKID_CNT_W+:SKID_CNT_W])
+          .count(rd_count)
       );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          src_ready_q[s] <= 1'b1;
+          rd_ready_q[s] <= 1'b1;
         end else begin
-          src_ready_q[s] <= (src_count_next < SKID_LIMIT);
+          rd_ready_q[s] <= (rd_count_next < SKID_LIMIT);
         end
       end
     end
   endgenerate
 
-  // BANK ARBITRATION
-  // Each bank takes one free a cycle, round robin over the sources that name it.
-  wire [NUM_BANKS-1:0] bank_can_take;
+  // SOURCE HEADS
+  wire [NUM_SRCS-1:0] src_valid;
+  wire [NUM_SRCS*SRC_W-1:0] src_head;
+
+  generate
+    for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_src
+      if (s < O) begin : g_out
+        assign src_valid[s] = !rd_empty[s];
+        assign src_head[s*SRC_W+:SRC_W] = rd_head[s*SRC_W+:SRC_W];
+      end else begin : g_log
+        localparam integer LOG_PORT_NUM = s - O;
+        localparam [PORT_W-1:0] LOG_PORT = LOG_PORT_NUM[PORT_W-1:0];
+        assign src_valid[s] = log_ret_valid[s-O];
+        assign src_head[s*SRC_W+:SRC_W] = {
+          log_ret_class[(s-O)*CLASS_W+:CLASS_W], LOG_PORT, log_ret_cell[(s-O)*CELL_W+:CELL_W]
+        };
+      end
+    end
+  endgenerate
+
+  assign log_ret_pop = src_pop[NUM_SRCS-1:O];
+
+  // BANK ARBITRATION AND RETURN QUEUES
+  // Each bank grants up to two sources a cycle, round robin from one pointer,
+  // into its return queue of two lanes. The queue pushes both lanes onto the
+  // free list in the next cycle, and the list always takes them.
   wire [NUM_BANKS*NUM_SRCS-1:0] bank_grant;
-  wire [NUM_BANKS*INDEX_W-1:0] bank_push_index;
   wire [NUM_BANKS*LIST_W-1:0] bank_count;
+  reg [2*NUM_BANKS-1:0] retq_valid_q;
+  reg [2*NUM_BANKS*INDEX_W-1:0] retq_index_q;
 
   genvar b;
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK_ID = b;
       reg [NUM_SRCS-1:0] arb_req;
-      reg [INDEX_W-1:0] arb_index;
+      reg [NUM_SRCS-1:0] arb_mask_q;  // sources after the last grant
+      reg [INDEX_W-1:0] lane0_index;
+      reg [INDEX_W-1:0] lane1_index;
       integer i;
 
       always @(*) begin
         for (i = 0; i < NUM_SRCS; i = i + 1) begin
-          arb_req[i] = bank_can_take[b] && !src_empty[i] &&
-              (src_head[i*CELL_W+INDEX_W+:BANK_W] == BANK_ID);
+          arb_req[i] = src_valid[i] && (src_head[i*SRC_W+INDEX_W+:BANK_W] == BANK_ID);
         end
       end
 
-      htm_rr_arb #(
-          .N(NUM_SRCS)
-      ) u_arb (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .req   (arb_req),
-          .accept(1'b1),
-          .grant (bank_grant[b*NUM_SRCS+:NUM_SRCS])
-      );
+      // FIRST GRANT
+      wire [NUM_SRCS-1:0] req_hi = arb_req & arb_mask_q;
+      wire [NUM_SRCS-1:0] first_hi = req_hi & (~req_hi + 1'b1);
+      wire [NUM_SRCS-1:0] first_lo = arb_req & (~arb_req + 1'b1);
+      wire [NUM_SRCS-1:0] grant0 = (|req_hi) ? first_hi : first_lo;
+
+      // SECOND GRANT
+      // The next requester after the first, wrapping once.
+      wire [NUM_SRCS-1:0] above0 = ~((grant0 - 1'b1) | grant0);
+      wire [NUM_SRCS-1:0] rest = arb_req & ~grant0;
+      wire [NUM_SRCS-1:0] rest_hi = rest & above0;
+      wire [NUM_SRCS-1:0] second_hi = rest_hi & (~rest_hi + 1'b1);
+      wire [NUM_SRCS-1:0] second_lo = rest & (~rest + 1'b1);
+      wire [NUM_SRCS-1:0] grant1 = (|rest_hi) ? second_hi : second_lo;
+
+      wire [NUM_SRCS-1:0] grant_last = (|grant1) ? grant1 : grant0;
+      wire [NUM_SRCS-1:0] mask_next = ~((grant_last - 1'b1) | grant_last);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arb_mask_q <= {NUM_SRCS{1'b1}};
+        end else if (|arb_req) begin
+          arb_mask_q <= (mask_next == {NUM_SRCS{1'b0}}) ? {NUM_SRCS{1'b1}} : mask_next;
+        end
+      end
+
+      assign bank_grant[b*NUM_SRCS+:NUM_SRCS] = grant0 | grant1;
 
       always @(*) begin
-        arb_index = {INDEX_W{1'b0}};
+        lane0_index = {INDEX_W{1'b0}};
+        lane1_index = {INDEX_W{1'b0}};
         for (i = 0; i < NUM_SRCS; i = i + 1) begin
-          arb_index = arb_index |
-              ({INDEX_W{bank_grant[b*NUM_SRCS+i]}} & src_head[i*CELL_W+:INDEX_W]);
+          lane0_index = lane0_index | ({INDEX_W{grant0[i]}} & src_head[i*SRC_W+:INDEX_W]);
+          lane1_index = lane1_index | ({INDEX_W{grant1[i]}} & src_head[i*SRC_W+:INDEX_W]);
         end
       end
 
-      assign bank_push_index[b*INDEX_W+:INDEX_W] = arb_index;
-      assign free_bank_push[b] = |bank_grant[b*NUM_SRCS+:NUM_SRCS];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          retq_valid_q[2*b+:2] <= 2'b00;
+        end else begin
+          retq_valid_q[2*b+:2] <= {|grant1, |grant0};
+        end
+      end
+
+      always @(posedge clk) begin
+        retq_index_q[2*b*INDEX_W+:2*INDEX_W] <= {lane1_index, lane0_index};
+      end
 
       htm_ing_flist #(
           .NUM_PORTS(NUM_PORTS),
@@ -161,9 +232,8 @@ module htm_ing_free (
           .flist_pop       (free_bank_pop[b]),
           .flist_avail     (free_bank_avail[b]),
           .flist_head      (free_bank_head[b*INDEX_W+:INDEX_W]),
-          .flist_push      (free_bank_push[b]),
-          .flist_push_index(bank_push_index[b*INDEX_W+:INDEX_W]),
-          .flist_can_take  (bank_can_take[b]),
+          .flist_push_valid(retq_valid_q[2*b+:2]),
+          .flist_push_index(retq_index_q[2*b*INDEX_W+:2*INDEX_W]),
           .flist_count     (bank_count[b*LIST_W+:LIST_W]),
           .flist_ram_wr    (free_ram_wr[b]),
           .flist_ram_rd    (free_ram_rd[b]),
@@ -172,49 +242,71 @@ module htm_ing_free (
     end
   endgenerate
 
+  assign free_bank_push = retq_valid_q;
+
   // SOURCE POP
-  genvar g;
   generate
-    for (g = 0; g < NUM_SRCS; g = g + 1) begin : g_pop
+    for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_pop
       reg src_granted;
       integer j;
       always @(*) begin
         src_granted = 1'b0;
         for (j = 0; j < NUM_BANKS; j = j + 1) begin
-          src_granted = src_granted | bank_grant[j*NUM_SRCS+g];
+          src_granted = src_granted | bank_grant[j*NUM_SRCS+s];
         end
       end
-      assign src_pop[g] = src_granted;
+      assign src_pop[s] = src_granted;
     end
   endgenerate
 
+  // REFUNDS
+  // Lane s carries the cell of source s, in the cycle its index reaches the free list.
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_adm_ref_valid <= {REF_LANES{1'b0}};
+    end else begin
+      ing_adm_ref_valid <= src_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < REF_LANES; r = r + 1) begin
+      ing_adm_ref_port[r*PORT_W+:PORT_W]    <= src_head[r*SRC_W+CELL_W+:PORT_W];
+      ing_adm_ref_class[r*CLASS_W+:CLASS_W] <= src_head[r*SRC_W+CELL_W+PORT_W+:CLASS_W];
+    end
+  end
+
   // FREE COUNT
   // Pushes and pops are counted a cycle late to keep the adder off the bank paths.
-  reg [NUM_BANKS-1:0] count_push_q;
+  reg [2*NUM_BANKS-1:0] count_push_q;
   reg [NUM_BANKS-1:0] count_pop_q;
-  reg [   BANK_W:0] count_push_sum;
-  reg [   BANK_W:0] count_pop_sum;
+  reg [PUSH_SUM_W-1:0] count_push_sum;
+  reg [PUSH_SUM_W-1:0] count_pop_sum;
   integer n;
 
   always @(*) begin
-    count_push_sum = {(BANK_W + 1) {1'b0}};
-    count_pop_sum  = {(BANK_W + 1) {1'b0}};
+    count_push_sum = {PUSH_SUM_W{1'b0}};
+    count_pop_sum  = {PUSH_SUM_W{1'b0}};
+    for (n = 0; n < 2 * NUM_BANKS; n = n + 1) begin
+      count_push_sum = count_push_sum + {{(PUSH_SUM_W - 1) {1'b0}}, count_push_q[n]};
+    end
     for (n = 0; n < NUM_BANKS; n = n + 1) begin
-      count_push_sum = count_push_sum + {{BANK_W{1'b0}}, count_push_q[n]};
-      count_pop_sum  = count_pop_sum + {{BANK_W{1'b0}}, count_pop_q[n]};
+      count_pop_sum = count_pop_sum + {{(PUSH_SUM_W - 1) {1'b0}}, count_pop_q[n]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_push_q   <= {NUM_BANKS{1'b0}};
+      count_push_q   <= {(2 * NUM_BANKS) {1'b0}};
       count_pop_q    <= {NUM_BANKS{1'b0}};
       ing_free_count <= CELLS_ALL;
     end else begin
       count_push_q <= free_bank_push;
       count_pop_q <= free_bank_pop;
-      ing_free_count <= ing_free_count + {{(CNT_W - BANK_W - 1) {1'b0}}, count_push_sum} -
-          {{(CNT_W - BANK_W - 1) {1'b0}}, count_pop_sum};
+      ing_free_count <= ing_free_count + {{(CNT_W - PUSH_SUM_W) {1'b0}}, count_push_sum} -
+          {{(CNT_W - PUSH_SUM_W) {1'b0}}, count_pop_sum};
     end
   end
 

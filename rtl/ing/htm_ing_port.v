@@ -30,14 +30,15 @@ module htm_ing_port (
     port_enq_voq,
     port_enq_desc,
     port_enq_ready,
-    port_dis_valid,
-    port_dis_desc,
-    port_dis_class,
-    port_dis_ready,
+    port_ret_valid,
+    port_ret_cell,
+    port_ret_class,
+    port_ret_pop,
     port_ev_rx_frame,
     port_ev_rx_bytes,
     port_ev_drop,
-    port_cf_full
+    port_cf_full,
+    port_log_used
 );
 
   parameter NUM_PORTS = 8;
@@ -45,6 +46,7 @@ module htm_ing_port (
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
   parameter PORT_ID = 0;
+  parameter LOG_DEPTH = 512;
 
   `include "htm_defs.vh"
 
@@ -59,6 +61,7 @@ module htm_ing_port (
   localparam LQ_DEPTH = 8;
   localparam EQ_DEPTH = 4;
   localparam SEQN_W = $clog2(LQ_DEPTH) + 2;  // link sequence, wraps
+  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
   localparam [PAIR_W-1:0] PORT_PAIR_NEXT = PORT_ID[PAIR_W-1:0] + 1'b1;  // pair of cycle 1
   localparam [PORT_W-1:0] PORT_NUM = PORT_ID;
 
@@ -73,15 +76,12 @@ module htm_ing_port (
   localparam CF_ROW_LSB = CF_CLASS_LSB + CLASS_W;
   localparam CF_META_W = CF_ROW_LSB + ROW_W;
 
-  // END ENTRY {kind, seq, row, class, desc}
+  // END ENTRY {seq, row, class, desc}
   localparam END_DESC_LSB = 0;
   localparam END_CLASS_LSB = DESC_W;
   localparam END_ROW_LSB = END_CLASS_LSB + CLASS_W;
   localparam END_SEQ_LSB = END_ROW_LSB + ROW_W;
-  localparam END_KIND_BIT = END_SEQ_LSB + SEQN_W;
-  localparam END_W = END_KIND_BIT + 1;
-  localparam KIND_ENQ = 1'b1;
-  localparam KIND_DIS = 1'b0;
+  localparam END_W = END_SEQ_LSB + SEQN_W;
 
   input wire clk;
   input wire rst_n;
@@ -118,16 +118,17 @@ module htm_ing_port (
   output wire [VOQ_W-1:0] port_enq_voq;
   output wire [DESC_W-1:0] port_enq_desc;
   input wire port_enq_ready;
-  output wire port_dis_valid;
-  output wire [DESC_W-1:0] port_dis_desc;
-  output wire [CLASS_W-1:0] port_dis_class;
-  input wire port_dis_ready;
+  output wire port_ret_valid;
+  output wire [CELL_W-1:0] port_ret_cell;
+  output wire [CLASS_W-1:0] port_ret_class;
+  input wire port_ret_pop;
 
   output reg port_ev_rx_frame;
   output reg [LEN_W-1:0] port_ev_rx_bytes;
   output reg [NUM_DROPS-1:0] port_ev_drop;
 
   output wire port_cf_full;
+  output wire [LOG_PTR_W-1:0] port_log_used;
 
   // SEGMENTATION
   wire                   seg_cell_write;
@@ -307,7 +308,8 @@ module htm_ing_port (
   wire lq_room = !fr_need_link || !lq_full;
   wire eq_room = !h_sop || !eq_full;
   wire skip = own_low && (cf_level_q < SKIP_LEVEL);
-  wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && !skip;
+  wire log_room;
+  wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && log_room && !skip;
   wire nobuf = (cf_level_q >= NOBUF_LEVEL);
 
   // DECISION
@@ -423,22 +425,19 @@ module htm_ing_port (
 
   // END QUEUE
   // An entry waits until the link count reaches the one it was pushed with,
-  // so a frame's enqueue or discard follows its last link write.
+  // so a frame's enqueue follows its last link write.
   wire enq_push = al_store && h_eop;
   wire dis_push = al_finish_drop && !fr_none;
-  wire eq_push = enq_push || dis_push;
+  wire eq_push = enq_push;
   wire eq_pop;
   wire eq_empty;
   wire [END_W-1:0] eq_head;
 
-  wire [LEN_W-1:0] end_len = enq_push ? (fr_bytes + {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes}) :
-                                        fr_bytes;
+  wire [LEN_W-1:0] end_len = fr_bytes + {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes};
   wire [CELL_W-1:0] end_first = fr_none ? own_cell : fr_first_q;
   wire [CELL_W-1:0] end_second = fr_one ? own_cell : fr_none ? own_cell : fr_second_q;
   wire [DESC_W-1:0] end_desc = {PORT_NUM, end_len, end_second, end_first};
-  wire [END_W-1:0] eq_push_data = {
-    enq_push ? KIND_ENQ : KIND_DIS, lq_pushed_next, h_row, h_class, end_desc
-  };
+  wire [END_W-1:0] eq_push_data = {lq_pushed_next, h_row, h_class, end_desc};
 
   htm_fifo #(
       .WIDTH(END_W),
@@ -460,20 +459,58 @@ module htm_ing_port (
 
   // QUEUE MANAGER PORTS
   wire eq_go = !eq_empty && (eq_head[END_SEQ_LSB+:SEQN_W] == lq_sent_q);
-  wire eq_kind = eq_head[END_KIND_BIT];
 
   assign port_link_valid = !lq_empty && !eq_go;
   assign port_link_cell  = lq_head[CELL_W+:CELL_W];
   assign port_link_next  = lq_head[0+:CELL_W];
   assign lq_pop          = port_link_valid && port_link_ready;
 
-  assign port_enq_valid  = eq_go && (eq_kind == KIND_ENQ);
+  assign port_enq_valid  = eq_go;
   assign port_enq_voq    = {eq_head[END_ROW_LSB+:ROW_W], eq_head[END_CLASS_LSB+:CLASS_W]};
   assign port_enq_desc   = eq_head[END_DESC_LSB+:DESC_W];
-  assign port_dis_valid  = eq_go && (eq_kind == KIND_DIS);
-  assign port_dis_desc   = eq_head[END_DESC_LSB+:DESC_W];
-  assign port_dis_class  = eq_head[END_CLASS_LSB+:CLASS_W];
-  assign eq_pop          = (port_enq_valid && port_enq_ready) || (port_dis_valid && port_dis_ready);
+  assign eq_pop          = port_enq_valid && port_enq_ready;
+
+  // CELL LOG
+  // The end of a frame that stored cells reaches the log with its last write.
+  reg log_end_valid_q;
+  reg log_end_good_q;
+  reg [CLASS_W-1:0] log_end_class_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_end_valid_q <= 1'b0;
+      log_end_good_q  <= 1'b0;
+      log_end_class_q <= {CLASS_W{1'b0}};
+    end else begin
+      log_end_valid_q <= enq_push || dis_push;
+      log_end_good_q  <= enq_push;
+      if (enq_push || dis_push) begin
+        log_end_class_q <= h_class;
+      end
+    end
+  end
+
+  htm_ing_log #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_log (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .log_wr_valid (port_wr_valid),
+      .log_wr_cell  (port_wr_cell),
+      .log_end_valid(log_end_valid_q),
+      .log_end_good (log_end_good_q),
+      .log_end_class(log_end_class_q),
+      .log_room     (log_room),
+      .log_ret_valid(port_ret_valid),
+      .log_ret_cell (port_ret_cell),
+      .log_ret_class(port_ret_class),
+      .log_ret_pop  (port_ret_pop),
+      .log_used     (port_log_used)
+  );
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
