@@ -1,28 +1,37 @@
-// Free lists of htm_ing driven by a legal allocator and free sources, with the ownership checks.
+// Cell logs, return queues and free lists of htm_ing with a legal allocator, frame ends and output frees.
 module htm_formal_flist (
     clk,
     rst_n,
-    env_pop,
+    env_store,
+    env_bank,
+    env_end,
+    env_good,
+    env_class,
     env_free_start,
-    env_free_cell,
-    track_cell
+    env_free_cell
 );
 
   parameter NUM_PORTS = 2;
   parameter NUM_DESTS = 2;
   parameter NUM_CELLS = 32;
   parameter NUM_BANKS = 4;
+  parameter LOG_DEPTH = 8;
+  parameter RQ_DEPTH = 4;
+  parameter PUSH_BOUND = 3;  // cycles a returning cell may wait with no push at all
+  parameter AVAIL_BOUND = 4;  // cycles a bank with free cells may offer none
 
   `include "htm_defs.vh"
 
-  localparam NUM_SRCS = NUM_OUTPUTS + 1;  // read path outputs, then the reclaim walker
-  localparam LIST_W = INDEX_W + 1;
-  localparam SKID_DEPTH = 2;
-  localparam FLIGHT_W = $clog2(NUM_SRCS * SKID_DEPTH + 1) + 1;
-  localparam WAIT_W = 4;
-  localparam PUSH_BOUND = 3;  // cycles a waiting free may go without any bank push
-  localparam AVAIL_BOUND = 4;  // cycles a bank with cells may show none
-  localparam [LIST_W-1:0] LIST_FULL = BANK_DEPTH[LIST_W-1:0];
+  localparam P = NUM_PORTS;
+  localparam O = NUM_OUTPUTS;
+  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;  // on a free list
+  localparam [ST_W-1:0] ST_CUR = 3'd1;  // stored by the frame in progress of its port
+  localparam [ST_W-1:0] ST_DIS = 3'd2;  // in the log of its port, frame discarded
+  localparam [ST_W-1:0] ST_OUT = 3'd3;  // enqueued, held by the outputs
+  localparam [ST_W-1:0] ST_RDQ = 3'd4;  // offered on an output free port
+  localparam [ST_W-1:0] ST_RET = 3'd5;  // taken by the return path, not yet on a free list
   localparam [CNT_W-1:0] CELLS_ALL = NUM_CELLS[CNT_W-1:0];
 
   input wire clk;
@@ -30,23 +39,38 @@ module htm_formal_flist (
   /* verilator lint_off SYNCASYNCNET */
   input wire rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  input wire [NUM_BANKS-1:0] env_pop;
-  input wire [NUM_SRCS-1:0] env_free_start;
-  input wire [NUM_SRCS*CELL_W-1:0] env_free_cell;
-  input wire [CELL_W-1:0] track_cell;  // any cell, constant over the run
+  input wire [P-1:0] env_store;
+  input wire [P*BANK_W-1:0] env_bank;
+  input wire [P-1:0] env_end;
+  input wire [P-1:0] env_good;
+  input wire [P*CLASS_W-1:0] env_class;
+  input wire [O-1:0] env_free_start;
+  input wire [O*CELL_W-1:0] env_free_cell;
 
   // DESIGN
-  wire [NUM_OUTPUTS-1:0] rd_free_valid;
-  wire [NUM_OUTPUTS*CELL_W-1:0] rd_free_cell;
-  wire [NUM_OUTPUTS-1:0] ing_rd_free_ready;
-  wire qm_free_valid;
-  wire [CELL_W-1:0] qm_free_cell;
-  wire ing_qm_free_ready;
+  wire [O-1:0] rd_free_valid;
+  wire [O*CELL_W-1:0] rd_free_cell;
+  wire [O*PORT_W-1:0] rd_free_port;
+  wire [O*CLASS_W-1:0] rd_free_class;
+  wire [O-1:0] ing_rd_free_ready;
+  wire [P-1:0] log_ret_valid;
+  wire [P*CELL_W-1:0] log_ret_cell;
+  wire [P*CLASS_W-1:0] log_ret_class;
+  wire [P-1:0] log_ret_pop;
+  wire [P-1:0] log_room;
+  // read by the checks only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [P*LOG_PTR_W-1:0] log_used;
+  wire [CNT_W-1:0] ing_free_count;
+  wire [REF_LANES-1:0] ing_adm_ref_valid;
+  wire [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
+  wire [REF_LANES*CLASS_W-1:0] ing_adm_ref_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_BANKS-1:0] free_bank_pop;
   wire [NUM_BANKS-1:0] free_bank_avail;
   wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
-  wire [NUM_BANKS-1:0] free_bank_push;
-  wire [CNT_W-1:0] ing_free_count;
+  wire [2*NUM_BANKS-1:0] free_bank_push;
+  wire [2*NUM_BANKS*INDEX_W-1:0] free_bank_push_index;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // balance status and RAM activity are not checked here
@@ -56,97 +80,223 @@ module htm_formal_flist (
       .NUM_CELLS(NUM_CELLS),
       .NUM_BANKS(NUM_BANKS)
   ) u_free (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rd_free_valid    (rd_free_valid),
-      .rd_free_cell     (rd_free_cell),
-      .ing_rd_free_ready(ing_rd_free_ready),
-      .qm_free_valid    (qm_free_valid),
-      .qm_free_cell     (qm_free_cell),
-      .ing_qm_free_ready(ing_qm_free_ready),
-      .free_bank_pop    (free_bank_pop),
-      .free_bank_avail  (free_bank_avail),
-      .free_bank_head   (free_bank_head),
-      .free_pair_low    (),
-      .free_pair_pref_hi(),
-      .free_bank_push   (free_bank_push),
-      .free_ram_wr      (),
-      .free_ram_rd      (),
-      .free_ram_count   (),
-      .ing_free_count   (ing_free_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rd_free_valid       (rd_free_valid),
+      .rd_free_cell        (rd_free_cell),
+      .rd_free_port        (rd_free_port),
+      .rd_free_class       (rd_free_class),
+      .ing_rd_free_ready   (ing_rd_free_ready),
+      .log_ret_valid       (log_ret_valid),
+      .log_ret_cell        (log_ret_cell),
+      .log_ret_class       (log_ret_class),
+      .log_ret_pop         (log_ret_pop),
+      .ing_adm_ref_valid   (ing_adm_ref_valid),
+      .ing_adm_ref_port    (ing_adm_ref_port),
+      .ing_adm_ref_class   (ing_adm_ref_class),
+      .free_bank_pop       (free_bank_pop),
+      .free_bank_avail     (free_bank_avail),
+      .free_bank_head      (free_bank_head),
+      .free_pair_low       (),
+      .free_pair_pref_hi   (),
+      .free_bank_push      (free_bank_push),
+      .free_bank_push_index(free_bank_push_index),
+      .free_ram_wr         (),
+      .free_ram_rd         (),
+      .free_ram_count      (),
+      .ing_free_count      (ing_free_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // ALLOCATOR
-  // A bank is popped only when it offers a cell, as the ingress ports do.
-  assign free_bank_pop = env_pop & free_bank_avail;
-
-  // FREE SOURCES
-  // A free of bank b starts only while more cells of b are held than wait at
-  // the ports, so no list ever holds more than BANK_DEPTH entries. The tracked
-  // cell is freed only while it is held and not already waiting.
-  reg track_held_q;
-  reg track_back_q;
-  reg [LIST_W-1:0] held_q[0:NUM_BANKS-1];  // cells of the bank popped and not handed back
-  reg [LIST_W-1:0] back_q[0:NUM_BANKS-1];  // of those, waiting at a free port
-  reg [NUM_SRCS-1:0] src_valid_q;
-  reg [NUM_SRCS*CELL_W-1:0] src_cell_q;
-  wire [NUM_SRCS-1:0] src_ready = {ing_qm_free_ready, ing_rd_free_ready};
-  wire [NUM_SRCS-1:0] src_take = src_valid_q & src_ready;
-
-  assign rd_free_valid = src_valid_q[NUM_OUTPUTS-1:0];
-  assign rd_free_cell  = src_cell_q[NUM_OUTPUTS*CELL_W-1:0];
-  assign qm_free_valid = src_valid_q[NUM_OUTPUTS];
-  assign qm_free_cell  = src_cell_q[NUM_OUTPUTS*CELL_W+:CELL_W];
-
-  reg [NUM_SRCS-1:0] src_start;
-  reg [LIST_W-1:0] back_step[0:NUM_BANKS-1];
-  reg [LIST_W-1:0] held_step[0:NUM_BANKS-1];
-  reg track_claim;
-  reg track_pop;
-  reg track_take;
-  reg [BANK_W-1:0] start_bank;
-  reg [BANK_W-1:0] take_bank;
-  integer s;
-  integer b;
+  // PORTS
+  // As in the ingress, the log sees a store and a frame end one cycle after the decision.
+  reg [P-1:0] wr_valid_q;
+  reg [P*CELL_W-1:0] wr_cell_q;
+  reg [P-1:0] end_valid_q;
+  reg [P-1:0] end_good_q;
+  reg [P*CLASS_W-1:0] end_class_q;
+  reg [P*CLASS_W-1:0] frame_class_q;  // class of the frame in progress
+  reg [P-1:0] frame_open_q;  // the frame in progress has stored cells
+  reg [P-1:0] store;
+  reg [P-1:0] end_good;
+  reg [P-1:0] end_dis;
+  reg [P*CELL_W-1:0] store_cell;
+  reg [NUM_BANKS-1:0] pop_any;
+  reg [BANK_W-1:0] bank_pick;
+  integer p;
 
   always @* begin
-    start_bank = {BANK_W{1'b0}};
-    take_bank  = {BANK_W{1'b0}};
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      back_step[b] = back_q[b];
-      held_step[b] = held_q[b];
+    pop_any = {NUM_BANKS{1'b0}};
+    for (p = 0; p < P; p = p + 1) begin
+      bank_pick = env_bank[p*BANK_W+:BANK_W];
+      store[p]  = env_store[p] && log_room[p] && free_bank_avail[bank_pick] && !pop_any[bank_pick];
+      if (store[p]) begin
+        pop_any[bank_pick] = 1'b1;
+      end
+      store_cell[p*CELL_W+:CELL_W] = {bank_pick, free_bank_head[bank_pick*INDEX_W+:INDEX_W]};
+      end_good[p] = env_end[p] && env_good[p] && (frame_open_q[p] || store[p]);
+      end_dis[p] = env_end[p] && !env_good[p] && frame_open_q[p] && !store[p];
     end
-    track_claim = track_back_q;
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin
-      start_bank = env_free_cell[s*CELL_W+INDEX_W+:BANK_W];
-      src_start[s] = !src_valid_q[s] && env_free_start[s] &&
-          (back_step[start_bank] < held_q[start_bank]) &&
-          ((env_free_cell[s*CELL_W+:CELL_W] != track_cell) || (track_held_q && !track_claim));
-      if (src_start[s]) begin
-        back_step[start_bank] = back_step[start_bank] + 1'b1;
-        if (env_free_cell[s*CELL_W+:CELL_W] == track_cell) begin
-          track_claim = 1'b1;
+  end
+
+  assign free_bank_pop = pop_any;
+
+  genvar g;
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_log
+      wire [CLASS_W-1:0] frame_class = frame_open_q[g] ? frame_class_q[g*CLASS_W+:CLASS_W] :
+                                                         env_class[g*CLASS_W+:CLASS_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_valid_q[g]   <= 1'b0;
+          end_valid_q[g]  <= 1'b0;
+          end_good_q[g]   <= 1'b0;
+          frame_open_q[g] <= 1'b0;
+        end else begin
+          wr_valid_q[g]   <= store[g];
+          end_valid_q[g]  <= end_good[g] || end_dis[g];
+          end_good_q[g]   <= end_good[g];
+          frame_open_q[g] <= (frame_open_q[g] || store[g]) && !end_good[g] && !end_dis[g];
         end
       end
-    end
-    track_take = 1'b0;
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin
-      if (src_take[s]) begin
-        take_bank = src_cell_q[s*CELL_W+INDEX_W+:BANK_W];
-        back_step[take_bank] = back_step[take_bank] - 1'b1;
-        held_step[take_bank] = held_step[take_bank] - 1'b1;
-        if (src_cell_q[s*CELL_W+:CELL_W] == track_cell) begin
-          track_take = 1'b1;
+
+      always @(posedge clk) begin
+        wr_cell_q[g*CELL_W+:CELL_W] <= store_cell[g*CELL_W+:CELL_W];
+        end_class_q[g*CLASS_W+:CLASS_W] <= frame_class;
+        if (store[g] && !frame_open_q[g]) begin
+          frame_class_q[g*CLASS_W+:CLASS_W] <= env_class[g*CLASS_W+:CLASS_W];
         end
       end
+
+      htm_ing_log #(
+          .NUM_PORTS(NUM_PORTS),
+          .NUM_DESTS(NUM_DESTS),
+          .NUM_CELLS(NUM_CELLS),
+          .NUM_BANKS(NUM_BANKS),
+          .LOG_DEPTH(LOG_DEPTH),
+          .RQ_DEPTH (RQ_DEPTH)
+      ) u_log (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .log_wr_valid (wr_valid_q[g]),
+          .log_wr_cell  (wr_cell_q[g*CELL_W+:CELL_W]),
+          .log_end_valid(end_valid_q[g]),
+          .log_end_good (end_good_q[g]),
+          .log_end_class(end_class_q[g*CLASS_W+:CLASS_W]),
+          .log_room     (log_room[g]),
+          .log_ret_valid(log_ret_valid[g]),
+          .log_ret_cell (log_ret_cell[g*CELL_W+:CELL_W]),
+          .log_ret_class(log_ret_class[g*CLASS_W+:CLASS_W]),
+          .log_ret_pop  (log_ret_pop[g]),
+          .log_used     (log_used[g*LOG_PTR_W+:LOG_PTR_W])
+      );
     end
-    track_pop = 1'b0;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      if (free_bank_pop[b]) begin
-        held_step[b] = held_step[b] + 1'b1;
-        if ({b[BANK_W-1:0], free_bank_head[b*INDEX_W+:INDEX_W]} == track_cell) begin
-          track_pop = 1'b1;
+  endgenerate
+
+  // CELL OWNERSHIP
+  // One state per cell. Every move of a cell checks the state it leaves.
+  reg [ST_W-1:0] state_q[0:NUM_CELLS-1];
+  reg [PORT_W-1:0] owner_q[0:NUM_CELLS-1];
+  reg [CLASS_W-1:0] class_q[0:NUM_CELLS-1];
+  reg [ST_W-1:0] state_d[0:NUM_CELLS-1];
+  reg [PORT_W-1:0] owner_d[0:NUM_CELLS-1];
+  reg [O-1:0] src_valid_q;
+  reg [O*CELL_W-1:0] src_cell_q;
+  reg [O-1:0] src_start;
+  reg [O-1:0] src_take;
+  reg [CELL_W-1:0] cell_id;
+  reg [CNT_W-1:0] free_cells_d;
+  reg [CNT_W-1:0] free_cells_q;  // cells in ST_FREE
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg bad_pop;  // a cell handed out that is not free
+  reg bad_push;  // an index pushed that was not being returned
+  reg bad_return;  // a log returned a cell that is not of its discarded frames
+  reg bad_refund;  // refund lanes and pushes differ
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer c;
+  integer o;
+  integer b;
+
+  assign rd_free_valid = src_valid_q;
+  assign rd_free_cell  = src_cell_q;
+
+  generate
+    for (g = 0; g < O; g = g + 1) begin : g_src_meta
+      assign rd_free_port[g*PORT_W+:PORT_W] = owner_q[src_cell_q[g*CELL_W+:CELL_W]];
+      assign rd_free_class[g*CLASS_W+:CLASS_W] = class_q[src_cell_q[g*CELL_W+:CELL_W]];
+    end
+  endgenerate
+
+  always @* begin
+    bad_pop = 1'b0;
+    bad_push = 1'b0;
+    bad_return = 1'b0;
+    free_cells_d = free_cells_q;
+    for (c = 0; c < NUM_CELLS; c = c + 1) begin
+      state_d[c] = state_q[c];
+      owner_d[c] = owner_q[c];
+    end
+
+    // output frees: only enqueued cells, one offer at a time
+    src_take = src_valid_q & ing_rd_free_ready;
+    for (o = 0; o < O; o = o + 1) begin
+      if (src_take[o]) begin
+        state_d[src_cell_q[o*CELL_W+:CELL_W]] = ST_RET;
+      end
+    end
+    for (o = 0; o < O; o = o + 1) begin
+      cell_id = env_free_cell[o*CELL_W+:CELL_W];
+      src_start[o] = (!src_valid_q[o] || src_take[o]) && env_free_start[o] &&
+          (state_d[cell_id] == ST_OUT);
+      if (src_start[o]) begin
+        state_d[cell_id] = ST_RDQ;
+      end
+    end
+
+    // log returns
+    for (p = 0; p < P; p = p + 1) begin
+      cell_id = log_ret_cell[p*CELL_W+:CELL_W];
+      if (log_ret_pop[p]) begin
+        if ((state_q[cell_id] != ST_DIS) || (owner_q[cell_id] != p[PORT_W-1:0])) begin
+          bad_return = 1'b1;
+        end
+        state_d[cell_id] = ST_RET;
+      end
+    end
+
+    // pushes onto the free lists
+    for (b = 0; b < 2 * NUM_BANKS; b = b + 1) begin
+      if (free_bank_push[b]) begin
+        cell_id = {b[BANK_W:1], free_bank_push_index[b*INDEX_W+:INDEX_W]};
+        if (state_q[cell_id] != ST_RET) begin
+          bad_push = 1'b1;
+        end
+        state_d[cell_id] = ST_FREE;
+        free_cells_d = free_cells_d + 1'b1;
+      end
+    end
+
+    // stores and frame ends
+    for (p = 0; p < P; p = p + 1) begin
+      if (store[p]) begin
+        cell_id = store_cell[p*CELL_W+:CELL_W];
+        if (state_q[cell_id] != ST_FREE) begin
+          bad_pop = 1'b1;
+        end
+        state_d[cell_id] = ST_CUR;
+        owner_d[cell_id] = p[PORT_W-1:0];
+        free_cells_d = free_cells_d - 1'b1;
+      end
+    end
+    for (p = 0; p < P; p = p + 1) begin
+      for (c = 0; c < NUM_CELLS; c = c + 1) begin
+        if ((state_d[c] == ST_CUR) && (owner_d[c] == p[PORT_W-1:0])) begin
+          if (end_good[p]) begin
+            state_d[c] = ST_OUT;
+          end else if (end_dis[p]) begin
+            state_d[c] = ST_DIS;
+          end
         end
       end
     end
@@ -154,92 +304,124 @@ module htm_formal_flist (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_held_q <= 1'b0;
-      track_back_q <= 1'b0;
-      src_valid_q  <= {NUM_SRCS{1'b0}};
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        held_q[b] <= {LIST_W{1'b0}};
-        back_q[b] <= {LIST_W{1'b0}};
+      src_valid_q  <= {O{1'b0}};
+      free_cells_q <= CELLS_ALL;
+      for (c = 0; c < NUM_CELLS; c = c + 1) begin
+        state_q[c] <= ST_FREE;
       end
     end else begin
-      track_held_q <= (track_held_q && !track_take) || track_pop;
-      track_back_q <= track_claim && !track_take;
       src_valid_q  <= (src_valid_q & ~src_take) | src_start;
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        held_q[b] <= held_step[b];
-        back_q[b] <= back_step[b];
+      free_cells_q <= free_cells_d;
+      for (c = 0; c < NUM_CELLS; c = c + 1) begin
+        state_q[c] <= state_d[c];
       end
     end
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin
-      if (src_start[s]) begin
-        src_cell_q[s*CELL_W+:CELL_W] <= env_free_cell[s*CELL_W+:CELL_W];
+    for (o = 0; o < O; o = o + 1) begin
+      if (src_start[o]) begin
+        src_cell_q[o*CELL_W+:CELL_W] <= env_free_cell[o*CELL_W+:CELL_W];
+      end
+    end
+    for (c = 0; c < NUM_CELLS; c = c + 1) begin
+      owner_q[c] <= owner_d[c];
+    end
+    for (p = 0; p < P; p = p + 1) begin
+      if (store[p]) begin
+        class_q[store_cell[p*CELL_W+:CELL_W]] <= frame_open_q[p] ?
+            frame_class_q[p*CLASS_W+:CLASS_W] : env_class[p*CLASS_W+:CLASS_W];
       end
     end
   end
 
-  // COUNTS AT THE BOUNDARY
-  // list: cells a bank has per its pops and pushes. flight: frees taken and not yet pushed.
-  reg [LIST_W-1:0] list_count_q[0:NUM_BANKS-1];
-  reg [FLIGHT_W-1:0] flight_q[0:NUM_BANKS-1];
-  reg [FLIGHT_W-1:0] flight_in[0:NUM_BANKS-1];
-  reg [FLIGHT_W-1:0] flight_total;
-  reg [CNT_W-1:0] expect_count_q;  // cells on the lists, one cycle behind
-  reg [CNT_W-1:0] expect_count_d;
+  // REFUNDS
+  // A refund lane is valid exactly when an index of its source is pushed.
+  reg [CELL_W:0] refunds;
+  reg [CELL_W:0] pushes;
 
   always @* begin
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      flight_in[b] = {FLIGHT_W{1'b0}};
+    refunds = {(CELL_W + 1) {1'b0}};
+    pushes  = {(CELL_W + 1) {1'b0}};
+    for (b = 0; b < REF_LANES; b = b + 1) begin
+      refunds = refunds + {{CELL_W{1'b0}}, ing_adm_ref_valid[b]};
     end
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin
-      if (src_take[s]) begin
-        flight_in[src_cell_q[s*CELL_W+INDEX_W+:BANK_W]] =
-            flight_in[src_cell_q[s*CELL_W+INDEX_W+:BANK_W]] + 1'b1;
+    for (b = 0; b < 2 * NUM_BANKS; b = b + 1) begin
+      pushes = pushes + {{CELL_W{1'b0}}, free_bank_push[b]};
+    end
+    bad_refund = (refunds != pushes);
+    for (p = 0; p < P; p = p + 1) begin
+      if (ing_adm_ref_valid[O+p] && (ing_adm_ref_port[(O+p)*PORT_W+:PORT_W] != p[PORT_W-1:0])) begin
+        bad_refund = 1'b1;
       end
-    end
-    flight_total = {FLIGHT_W{1'b0}};
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      flight_total = flight_total + flight_q[b];
-    end
-    // cells on the lists by the pops and pushes seen so far, as the design must count them
-    expect_count_d = expect_count_q;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      expect_count_d = expect_count_d + {{(CNT_W - 1) {1'b0}}, free_bank_push[b]} -
-          {{(CNT_W - 1) {1'b0}}, free_bank_pop[b]};
     end
   end
 
-  reg [WAIT_W-1:0] push_wait_q;
-  reg [WAIT_W-1:0] avail_wait_q[0:NUM_BANKS-1];
-  reg [CNT_W-1:0] count_expect_q;  // what the design shows, two cycles behind the lists
+  // FREE COUNT
+  // The design counts pushes and pops two cycles late.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CNT_W-1:0] count_expect_q;
   reg count_known_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        list_count_q[b] <= LIST_FULL;
-        flight_q[b]     <= {FLIGHT_W{1'b0}};
-        avail_wait_q[b] <= {WAIT_W{1'b0}};
-      end
-      push_wait_q    <= {WAIT_W{1'b0}};
-      expect_count_q <= CELLS_ALL;
       count_expect_q <= CELLS_ALL;
       count_known_q  <= 1'b0;
     end else begin
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        list_count_q[b] <= list_count_q[b] + {{(LIST_W - 1) {1'b0}}, free_bank_push[b]} -
-            {{(LIST_W - 1) {1'b0}}, free_bank_pop[b]};
-        flight_q[b] <= flight_q[b] + flight_in[b] - {{(FLIGHT_W - 1) {1'b0}}, free_bank_push[b]};
-        avail_wait_q[b] <= ((list_count_q[b] != {LIST_W{1'b0}}) && !free_bank_avail[b]) ?
-            avail_wait_q[b] + 1'b1 : {WAIT_W{1'b0}};
+      count_expect_q <= free_cells_q;
+      count_known_q  <= 1'b1;
+    end
+  end
+
+  // PROGRESS
+  // While a cell waits in the return path some index reaches a free list within PUSH_BOUND cycles.
+  localparam WAIT_W = 3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WAIT_W-1:0] push_wait_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg returning;
+
+  always @* begin
+    returning = 1'b0;
+    for (c = 0; c < NUM_CELLS; c = c + 1) begin
+      if (state_q[c] == ST_RET) begin
+        returning = 1'b1;
       end
-      push_wait_q <= ((flight_total != {FLIGHT_W{1'b0}}) && !(|free_bank_push)) ?
-          push_wait_q + 1'b1 : {WAIT_W{1'b0}};
-      expect_count_q <= expect_count_d;
-      count_expect_q <= expect_count_q;
-      count_known_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_wait_q <= {WAIT_W{1'b0}};
+    end else begin
+      push_wait_q <= (returning && !(|free_bank_push)) ? push_wait_q + 1'b1 : {WAIT_W{1'b0}};
+    end
+  end
+
+  // A bank that holds free cells offers one within AVAIL_BOUND cycles.
+  reg [NUM_BANKS-1:0] bank_has_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [NUM_BANKS*WAIT_W-1:0] avail_wait_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    bank_has_free = {NUM_BANKS{1'b0}};
+    for (c = 0; c < NUM_CELLS; c = c + 1) begin
+      if (state_q[c] == ST_FREE) begin
+        bank_has_free[c/BANK_DEPTH] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_wait_q <= {(NUM_BANKS * WAIT_W) {1'b0}};
+    end else begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        avail_wait_q[b*WAIT_W+:WAIT_W] <= (bank_has_free[b] && !free_bank_avail[b]) ?
+            avail_wait_q[b*WAIT_W+:WAIT_W] + 1'b1 : {WAIT_W{1'b0}};
+      end
     end
   end
 
@@ -251,61 +433,33 @@ module htm_formal_flist (
     formal_started <= 1'b1;
   end
 
-  reg [CELL_W-1:0] formal_track_q;
-
-  always @(posedge clk) begin
-    formal_track_q <= track_cell;
-  end
-
   always @* begin
     if (!formal_started) begin
       assume (!rst_n);
     end else begin
       assume (rst_n);
-      assume (track_cell == formal_track_q);
     end
   end
-`endif
-
-  // FLAT COPIES FOR THE CONCURRENT CHECKER
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  NUM_BANKS*LIST_W-1:0] list_count_all;
-  wire [NUM_BANKS*FLIGHT_W-1:0] flight_all;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar f;
-  generate
-    for (f = 0; f < NUM_BANKS; f = f + 1) begin : g_flat
-      assign list_count_all[f*LIST_W+:LIST_W] = list_count_q[f];
-      assign flight_all[f*FLIGHT_W+:FLIGHT_W] = flight_q[f];
-    end
-  endgenerate
 
   // CHECKS
   always @(posedge clk) begin
     if (rst_n) begin
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        // a bank offers a cell only while it has one
-        if (free_bank_avail[b]) begin
-          assert (list_count_q[b] != {LIST_W{1'b0}});
-        end
-        // a bank takes only frees that were given for it
-        if (free_bank_push[b]) begin
-          assert (flight_q[b] != {FLIGHT_W{1'b0}});
-        end
-        assert (avail_wait_q[b] < AVAIL_BOUND);
+      assert (!bad_pop);
+      assert (!bad_push);
+      assert (!bad_return);
+      assert (!bad_refund);
+      for (p = 0; p < P; p = p + 1) begin
+        assert (log_used[p*LOG_PTR_W+:LOG_PTR_W] <= LOG_DEPTH);
       end
-      // the tracked cell is handed out only while nobody holds it
-      if (track_pop) begin
-        assert (!track_held_q);
-      end
-      assert (flight_total <= NUM_SRCS * SKID_DEPTH);
-      assert (push_wait_q < PUSH_BOUND);
       if (count_known_q) begin
         assert (ing_free_count == count_expect_q);
       end
+      assert (push_wait_q < PUSH_BOUND);
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        assert (avail_wait_q[b*WAIT_W+:WAIT_W] < AVAIL_BOUND);
+      end
     end
   end
+`endif
 
 endmodule

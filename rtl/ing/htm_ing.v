@@ -110,21 +110,22 @@ module htm_ing (
   assign s_axis_tready = {P{rst_n}};
 
   // FREE LISTS
-  wire [        NUM_BANKS-1:0] free_bank_pop;
-  wire [        NUM_BANKS-1:0] free_bank_avail;
-  wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
-  wire [        NUM_PAIRS-1:0] free_pair_low;
-  wire [        NUM_PAIRS-1:0] free_pair_pref_hi;
-  wire [                P-1:0] log_ret_valid;
-  wire [         P*CELL_W-1:0] log_ret_cell;
-  wire [        P*CLASS_W-1:0] log_ret_class;
-  wire [                P-1:0] log_ret_pop;
+  wire [          NUM_BANKS-1:0] free_bank_pop;
+  wire [          NUM_BANKS-1:0] free_bank_avail;
+  wire [  NUM_BANKS*INDEX_W-1:0] free_bank_head;
+  wire [          NUM_PAIRS-1:0] free_pair_low;
+  wire [          NUM_PAIRS-1:0] free_pair_pref_hi;
+  wire [                  P-1:0] log_ret_valid;
+  wire [           P*CELL_W-1:0] log_ret_cell;
+  wire [          P*CLASS_W-1:0] log_ret_class;
+  wire [                  P-1:0] log_ret_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
-  wire [      2*NUM_BANKS-1:0] free_bank_push;
-  wire [        NUM_BANKS-1:0] free_ram_wr;
-  wire [        NUM_BANKS-1:0] free_ram_rd;
-  wire [ NUM_BANKS*LIST_W-1:0] free_ram_count;
+  wire [        2*NUM_BANKS-1:0] free_bank_push;
+  wire [2*NUM_BANKS*INDEX_W-1:0] free_bank_push_index;
+  wire [          NUM_BANKS-1:0] free_ram_wr;
+  wire [          NUM_BANKS-1:0] free_ram_rd;
+  wire [   NUM_BANKS*LIST_W-1:0] free_ram_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   htm_ing_free #(
@@ -133,30 +134,31 @@ module htm_ing (
       .NUM_CELLS(NUM_CELLS),
       .NUM_BANKS(NUM_BANKS)
   ) u_free (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rd_free_valid    (rd_free_valid),
-      .rd_free_cell     (rd_free_cell),
-      .rd_free_port     (rd_free_port),
-      .rd_free_class    (rd_free_class),
-      .ing_rd_free_ready(ing_rd_free_ready),
-      .log_ret_valid    (log_ret_valid),
-      .log_ret_cell     (log_ret_cell),
-      .log_ret_class    (log_ret_class),
-      .log_ret_pop      (log_ret_pop),
-      .ing_adm_ref_valid(ing_adm_ref_valid),
-      .ing_adm_ref_port (ing_adm_ref_port),
-      .ing_adm_ref_class(ing_adm_ref_class),
-      .free_bank_pop    (free_bank_pop),
-      .free_bank_avail  (free_bank_avail),
-      .free_bank_head   (free_bank_head),
-      .free_pair_low    (free_pair_low),
-      .free_pair_pref_hi(free_pair_pref_hi),
-      .free_bank_push   (free_bank_push),
-      .free_ram_wr      (free_ram_wr),
-      .free_ram_rd      (free_ram_rd),
-      .free_ram_count   (free_ram_count),
-      .ing_free_count   (ing_free_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rd_free_valid       (rd_free_valid),
+      .rd_free_cell        (rd_free_cell),
+      .rd_free_port        (rd_free_port),
+      .rd_free_class       (rd_free_class),
+      .ing_rd_free_ready   (ing_rd_free_ready),
+      .log_ret_valid       (log_ret_valid),
+      .log_ret_cell        (log_ret_cell),
+      .log_ret_class       (log_ret_class),
+      .log_ret_pop         (log_ret_pop),
+      .ing_adm_ref_valid   (ing_adm_ref_valid),
+      .ing_adm_ref_port    (ing_adm_ref_port),
+      .ing_adm_ref_class   (ing_adm_ref_class),
+      .free_bank_pop       (free_bank_pop),
+      .free_bank_avail     (free_bank_avail),
+      .free_bank_head      (free_bank_head),
+      .free_pair_low       (free_pair_low),
+      .free_pair_pref_hi   (free_pair_pref_hi),
+      .free_bank_push      (free_bank_push),
+      .free_bank_push_index(free_bank_push_index),
+      .free_ram_wr         (free_ram_wr),
+      .free_ram_rd         (free_ram_rd),
+      .free_ram_count      (free_ram_count),
+      .ing_free_count      (ing_free_count)
   );
 
   // PORTS

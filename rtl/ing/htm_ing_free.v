@@ -20,6 +20,7 @@ module htm_ing_free (
     free_pair_low,
     free_pair_pref_hi,
     free_bank_push,
+    free_bank_push_index,
     free_ram_wr,
     free_ram_rd,
     free_ram_count,
@@ -70,6 +71,7 @@ module htm_ing_free (
   output reg [NUM_PAIRS-1:0] free_pair_low;
   output reg [NUM_PAIRS-1:0] free_pair_pref_hi;
   output wire [2*NUM_BANKS-1:0] free_bank_push;  // lane 0 and 1 of each bank
+  output wire [2*NUM_BANKS*INDEX_W-1:0] free_bank_push_index;
   output wire [NUM_BANKS-1:0] free_ram_wr;
   output wire [NUM_BANKS-1:0] free_ram_rd;
   output wire [NUM_BANKS*LIST_W-1:0] free_ram_count;
@@ -148,9 +150,37 @@ module htm_ing_free (
   assign log_ret_pop = src_pop[NUM_SRCS-1:O];
 
   // BANK ARBITRATION AND RETURN QUEUES
-  // Each bank grants up to two sources a cycle, round robin from one pointer,
-  // into its return queue of two lanes. The queue pushes both lanes onto the
-  // free list in the next cycle, and the list always takes them.
+  // Each bank grants up to two sources a cycle into its return queue of two
+  // lanes: the first requester at or after a rotating position, and the last
+  // one in the same cyclic order. The queue pushes both lanes onto the free
+  // list in the next cycle, and the list always takes them. The position moves
+  // every cycle, not past the grants, so no grant feeds back into it.
+  localparam RR_W = $clog2(NUM_SRCS);
+  localparam [RR_W-1:0] RR_LAST = NUM_SRCS - 1;
+
+  reg [RR_W-1:0] rr_pos_q;
+  reg [NUM_SRCS-1:0] rr_mask_q;  // sources at or after the position
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_pos_q  <= {RR_W{1'b0}};
+      rr_mask_q <= {NUM_SRCS{1'b1}};
+    end else begin
+      rr_pos_q  <= (rr_pos_q == RR_LAST) ? {RR_W{1'b0}} : rr_pos_q + 1'b1;
+      rr_mask_q <= (rr_pos_q == RR_LAST) ? {NUM_SRCS{1'b1}} : {rr_mask_q[NUM_SRCS-2:0], 1'b0};
+    end
+  end
+
+  function [NUM_SRCS-1:0] reverse;
+    input [NUM_SRCS-1:0] bits;
+    integer k;
+    begin
+      for (k = 0; k < NUM_SRCS; k = k + 1) begin
+        reverse[k] = bits[NUM_SRCS-1-k];
+      end
+    end
+  endfunction
+
   wire [NUM_BANKS*NUM_SRCS-1:0] bank_grant;
   wire [NUM_BANKS*LIST_W-1:0] bank_count;
   reg [2*NUM_BANKS-1:0] retq_valid_q;
@@ -161,7 +191,6 @@ module htm_ing_free (
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK_ID = b;
       reg [NUM_SRCS-1:0] arb_req;
-      reg [NUM_SRCS-1:0] arb_mask_q;  // sources after the last grant
       reg [INDEX_W-1:0] lane0_index;
       reg [INDEX_W-1:0] lane1_index;
       integer i;
@@ -172,31 +201,19 @@ module htm_ing_free (
         end
       end
 
-      // FIRST GRANT
-      wire [NUM_SRCS-1:0] req_hi = arb_req & arb_mask_q;
+      // FIRST IN CYCLIC ORDER
+      wire [NUM_SRCS-1:0] req_hi = arb_req & rr_mask_q;
       wire [NUM_SRCS-1:0] first_hi = req_hi & (~req_hi + 1'b1);
       wire [NUM_SRCS-1:0] first_lo = arb_req & (~arb_req + 1'b1);
       wire [NUM_SRCS-1:0] grant0 = (|req_hi) ? first_hi : first_lo;
 
-      // SECOND GRANT
-      // The next requester after the first, wrapping once.
-      wire [NUM_SRCS-1:0] above0 = ~((grant0 - 1'b1) | grant0);
-      wire [NUM_SRCS-1:0] rest = arb_req & ~grant0;
-      wire [NUM_SRCS-1:0] rest_hi = rest & above0;
-      wire [NUM_SRCS-1:0] second_hi = rest_hi & (~rest_hi + 1'b1);
-      wire [NUM_SRCS-1:0] second_lo = rest & (~rest + 1'b1);
-      wire [NUM_SRCS-1:0] grant1 = (|rest_hi) ? second_hi : second_lo;
-
-      wire [NUM_SRCS-1:0] grant_last = (|grant1) ? grant1 : grant0;
-      wire [NUM_SRCS-1:0] mask_next = ~((grant_last - 1'b1) | grant_last);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          arb_mask_q <= {NUM_SRCS{1'b1}};
-        end else if (|arb_req) begin
-          arb_mask_q <= (mask_next == {NUM_SRCS{1'b0}}) ? {NUM_SRCS{1'b1}} : mask_next;
-        end
-      end
+      // LAST IN CYCLIC ORDER
+      wire [NUM_SRCS-1:0] req_lo_rev = reverse(arb_req & ~rr_mask_q);
+      wire [NUM_SRCS-1:0] req_rev = reverse(arb_req);
+      wire [NUM_SRCS-1:0] last_lo = reverse(req_lo_rev & (~req_lo_rev + 1'b1));
+      wire [NUM_SRCS-1:0] last_hi = reverse(req_rev & (~req_rev + 1'b1));
+      wire [NUM_SRCS-1:0] last_any = (|req_lo_rev) ? last_lo : last_hi;
+      wire [NUM_SRCS-1:0] grant1 = (last_any == grant0) ? {NUM_SRCS{1'b0}} : last_any;
 
       assign bank_grant[b*NUM_SRCS+:NUM_SRCS] = grant0 | grant1;
 
@@ -243,6 +260,7 @@ module htm_ing_free (
   endgenerate
 
   assign free_bank_push = retq_valid_q;
+  assign free_bank_push_index = retq_index_q;
 
   // SOURCE POP
   generate

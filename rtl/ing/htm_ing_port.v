@@ -391,7 +391,7 @@ module htm_ing_port (
   reg  [  SEQN_W-1:0] lq_pushed_q;
   reg  [  SEQN_W-1:0] lq_sent_q;
 
-  htm_fifo #(
+  htm_fifo_ahead #(
       .WIDTH(2 * CELL_W),
       .DEPTH(LQ_DEPTH)
   ) u_lq (
@@ -439,7 +439,7 @@ module htm_ing_port (
   wire [DESC_W-1:0] end_desc = {PORT_NUM, end_len, end_second, end_first};
   wire [END_W-1:0] eq_push_data = {lq_pushed_next, h_row, h_class, end_desc};
 
-  htm_fifo #(
+  htm_fifo_ahead #(
       .WIDTH(END_W),
       .DEPTH(EQ_DEPTH)
   ) u_eq (

@@ -1,7 +1,8 @@
 +incdir+rtl/include
 rtl/common/htm_ram_sp.v
+rtl/common/htm_ram_1r1w.v
 rtl/common/htm_fifo.v
-rtl/common/htm_rr_arb.v
+rtl/ing/htm_ing_log.v
 rtl/ing/htm_ing_flist.v
 rtl/ing/htm_ing_free.v
 formal/htm_formal_flist.sv

@@ -8,19 +8,22 @@ module tb_htm_formal_flist;
 
   `include "htm_defs.vh"
 
-  localparam int NumSrcs = NUM_OUTPUTS + 1;
+  localparam int O = NUM_OUTPUTS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [NUM_BANKS-1:0] env_pop;
-  logic [NumSrcs-1:0] env_free_start;
-  logic [NumSrcs*CELL_W-1:0] env_free_cell;
-  logic [CELL_W-1:0] track_cell;
+  logic [NUM_PORTS-1:0] env_store;
+  logic [NUM_PORTS*BANK_W-1:0] env_bank;
+  logic [NUM_PORTS-1:0] env_end;
+  logic [NUM_PORTS-1:0] env_good;
+  logic [NUM_PORTS*CLASS_W-1:0] env_class;
+  logic [O-1:0] env_free_start;
+  logic [O*CELL_W-1:0] env_free_cell;
   int seed;
   int cycles = 20000;
-  int pops = 0;
-  int frees = 0;
-  int track_pops = 0;
+  int stores = 0;
+  int log_returns = 0;
+  int out_frees = 0;
 
   always #1 clk = ~clk;
 
@@ -32,22 +35,35 @@ module tb_htm_formal_flist;
   ) u_harness (
       .clk           (clk),
       .rst_n         (rst_n),
-      .env_pop       (env_pop),
+      .env_store     (env_store),
+      .env_bank      (env_bank),
+      .env_end       (env_end),
+      .env_good      (env_good),
+      .env_class     (env_class),
       .env_free_start(env_free_start),
-      .env_free_cell (env_free_cell),
-      .track_cell    (track_cell)
+      .env_free_cell (env_free_cell)
   );
 
   // STIMULUS
-  // Phases alternate between filling and draining so that both empty and full banks occur.
-  int pop_pct;
+  // Phases change the store, end, discard and free rates so that full and empty lists,
+  // full logs and long discard backlogs all occur. Frees name random cells, and the
+  // harness starts only those of enqueued frames.
+  int store_pct;
+  int end_pct;
+  int good_pct;
   int free_pct;
 
   task automatic drive();
-    for (int b = 0; b < NUM_BANKS; b++) env_pop[b] = ($urandom % 100) < pop_pct;
-    for (int s = 0; s < NumSrcs; s++) begin
-      env_free_start[s] = ($urandom % 100) < free_pct;
-      env_free_cell[s*CELL_W+:CELL_W] = CELL_W'($urandom);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env_store[p] = ($urandom % 100) < store_pct;
+      env_bank[p*BANK_W+:BANK_W] = BANK_W'($urandom);
+      env_end[p] = ($urandom % 100) < end_pct;
+      env_good[p] = ($urandom % 100) < good_pct;
+      env_class[p*CLASS_W+:CLASS_W] = CLASS_W'($urandom);
+    end
+    for (int o = 0; o < O; o++) begin
+      env_free_start[o] = ($urandom % 100) < free_pct;
+      env_free_cell[o*CELL_W+:CELL_W] = CELL_W'($urandom);
     end
   endtask
 
@@ -55,16 +71,21 @@ module tb_htm_formal_flist;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     void'($value$plusargs("cycles=%d", cycles));
-    track_cell = CELL_W'($urandom);
-    env_pop = '0;
+    env_store = '0;
+    env_bank = '0;
+    env_end = '0;
+    env_good = '0;
+    env_class = '0;
     env_free_start = '0;
     env_free_cell = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     for (int t = 0; t < cycles; t++) begin
       if (t % 2000 == 0) begin
-        pop_pct  = 10 + $urandom % 90;
-        free_pct = 10 + $urandom % 90;
+        store_pct = 10 + $urandom % 90;
+        end_pct   = 5 + $urandom % 60;
+        good_pct  = $urandom % 101;
+        free_pct  = 10 + $urandom % 90;
       end
       @(negedge clk);
       drive();
@@ -76,9 +97,9 @@ module tb_htm_formal_flist;
       end
     end
     @(negedge clk);
-    $display("pops %0d, frees %0d, tracked cell handed out %0d times", pops, frees, track_pops);
-    if (pops > cycles / 10 && frees > cycles / 10 && track_pops > 0) begin
-      $display("%0d passed, 0 failed", pops + frees);
+    $display("stores %0d, log returns %0d, output frees %0d", stores, log_returns, out_frees);
+    if (stores > cycles / 10 && log_returns > cycles / 20 && out_frees > cycles / 20) begin
+      $display("%0d passed, 0 failed", stores + log_returns + out_frees);
     end else begin
       $error("too little traffic");
       $display("0 passed, 1 failed");
@@ -88,9 +109,9 @@ module tb_htm_formal_flist;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      pops <= pops + $countones(u_harness.free_bank_pop);
-      frees <= frees + $countones(u_harness.src_take);
-      track_pops <= track_pops + int'(u_harness.track_pop);
+      stores <= stores + $countones(u_harness.store);
+      log_returns <= log_returns + $countones(u_harness.log_ret_pop);
+      out_frees <= out_frees + $countones(u_harness.src_take);
     end
   end
 
@@ -101,7 +122,7 @@ bind htm_formal_flist htm_formal_flist_sva #(
     .NUM_DESTS  (NUM_DESTS),
     .NUM_CELLS  (NUM_CELLS),
     .NUM_BANKS  (NUM_BANKS),
-    .FLIGHT_W   (FLIGHT_W),
+    .LOG_DEPTH  (LOG_DEPTH),
     .PUSH_BOUND (PUSH_BOUND),
     .AVAIL_BOUND(AVAIL_BOUND)
 ) u_formal_flist_sva (.*);
