@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 16
+depth 12
 timeout 1200
 
 [engines]

@@ -15,8 +15,8 @@ module htm_formal_flist (
   parameter NUM_DESTS = 2;
   parameter NUM_CELLS = 32;
   parameter NUM_BANKS = 4;
-  parameter LOG_DEPTH = 8;
-  parameter RQ_DEPTH = 4;
+  parameter LOG_DEPTH = 4;
+  parameter RQ_DEPTH = 3;
   parameter PUSH_BOUND = 3;  // cycles a returning cell may wait with no push at all
   parameter AVAIL_BOUND = 4;  // cycles a bank with free cells may offer none
 

@@ -40,7 +40,10 @@ module htm_ing_sva (
     log_ret_cell,
     log_ret_class,
     log_ret_pop,
-    port_log_used
+    port_log_used,
+    s_axis_tlast,
+    port_frame_end,
+    port_frame_enq
 );
 
   parameter NUM_PORTS = 8;
@@ -48,6 +51,10 @@ module htm_ing_sva (
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
   parameter LOG_DEPTH = 512;
+  // A good frame is enqueued 3 cycles after its last beat at the earliest, so with
+  // at most 10 two frames whose last beats are ORDER_WINDOW (8) or more cycles
+  // apart are enqueued in order.
+  parameter ENQ_LAG_MAX = 10;
 
   `include "htm_defs.vh"
 
@@ -55,6 +62,8 @@ module htm_ing_sva (
   localparam int ListW = INDEX_W + 1;
   localparam int LogDepth = LOG_DEPTH;
   localparam int LogPtrW = $clog2(LogDepth) + 1;
+  localparam int LagRing = 32;
+  localparam int LagRingW = 5;
 
   input wire clk;
   input wire rst_n;
@@ -98,10 +107,18 @@ module htm_ing_sva (
   input wire [P*CLASS_W-1:0] log_ret_class;
   input wire [P-1:0] log_ret_pop;
   input wire [P*LogPtrW-1:0] port_log_used;
+  input wire [P-1:0] s_axis_tlast;
+  input wire [P-1:0] port_frame_end;
+  input wire [P-1:0] port_frame_enq;
 
   // CYCLE COUNT
   // t of the pair rotation, zero in the first cycle out of reset
   logic [PAIR_W-1:0] cycle_q;
+  logic [31:0] now_q;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) now_q <= '0;
+    else now_q <= now_q + 1'b1;
 
   always @(posedge clk or negedge rst_n)
     if (!rst_n) cycle_q <= '0;
@@ -213,6 +230,64 @@ module htm_ing_sva (
 
     a_cell_fifo_room :
     assert property (@(posedge clk) disable iff (!rst_n) !port_cf_full[p]);
+
+    // ENQUEUE LAG
+    // Frames end in the order of their last beats, enqueued or not, so the
+    // k-th frame end is the frame of the k-th last beat.
+    logic [31:0] last_beat_q[LagRing];
+    logic [31:0] enq_beat_q[LagRing];
+    logic [LagRingW-1:0] beats_q;
+    logic [LagRingW-1:0] ends_q;
+    logic [LagRingW-1:0] enq_in_q;
+    logic [LagRingW-1:0] enq_out_q;
+    logic [31:0] enq_lag;
+
+    always @(posedge clk or negedge rst_n)
+      if (!rst_n) begin
+        beats_q   <= '0;
+        ends_q    <= '0;
+        enq_in_q  <= '0;
+        enq_out_q <= '0;
+      end else begin
+        if (s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p]) begin
+          last_beat_q[beats_q] <= now_q;
+          beats_q <= beats_q + 1'b1;
+        end
+        if (port_frame_end[p]) ends_q <= ends_q + 1'b1;
+        if (port_frame_enq[p]) begin
+          enq_beat_q[enq_in_q] <= last_beat_q[ends_q];
+          enq_in_q <= enq_in_q + 1'b1;
+        end
+        if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) enq_out_q <= enq_out_q + 1'b1;
+      end
+
+    assign enq_lag = now_q - enq_beat_q[enq_out_q];
+
+    a_enq_lag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_qm_enq_valid[p] && qm_ing_enq_ready[p] |-> enq_lag <= ENQ_LAG_MAX);
+
+    // FIGURES FOR THE UNIT NOTE
+    int lag_min = 0;
+    int lag_max = 0;
+    int log_peak = 0;
+    always @(posedge clk)
+      if (rst_n) begin
+        if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) begin
+          if (lag_min == 0 || int'(enq_lag) < lag_min) lag_min = int'(enq_lag);
+          if (int'(enq_lag) > lag_max) lag_max = int'(enq_lag);
+        end
+        if (int'(port_log_used[p*LogPtrW+:LogPtrW]) > log_peak)
+          log_peak = int'(port_log_used[p*LogPtrW+:LogPtrW]);
+      end
+    final
+      $display(
+          "ingress port %0d: enqueue lag %0d to %0d cycles, cell log peak %0d entries",
+          p,
+          lag_min,
+          lag_max,
+          log_peak
+      );
   end
 
   // FREE PORTS
@@ -232,8 +307,11 @@ module htm_ing_sva (
   // REFUNDS
   // One refund a cycle for every index pushed onto a free list, in the same cycle.
   a_refund_with_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(ing_adm_ref_valid) == $countones(free_bank_push));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      ing_adm_ref_valid
+  ) == $countones(
+      free_bank_push
+  ));
 
   // FREE LISTS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank

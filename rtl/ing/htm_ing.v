@@ -167,6 +167,8 @@ module htm_ing (
   // status observed by the bound checker
   wire [          P-1:0] port_cf_full;
   wire [P*LOG_PTR_W-1:0] port_log_used;
+  wire [          P-1:0] port_frame_end;
+  wire [          P-1:0] port_frame_enq;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar p;
@@ -218,7 +220,9 @@ module htm_ing (
           .port_ev_rx_bytes (ing_ev_rx_bytes[p*LEN_W+:LEN_W]),
           .port_ev_drop     (ing_ev_drop[p*NUM_DROPS+:NUM_DROPS]),
           .port_cf_full     (port_cf_full[p]),
-          .port_log_used    (port_log_used[p*LOG_PTR_W+:LOG_PTR_W])
+          .port_log_used    (port_log_used[p*LOG_PTR_W+:LOG_PTR_W]),
+          .port_frame_end   (port_frame_end[p]),
+          .port_frame_enq   (port_frame_enq[p])
       );
     end
   endgenerate

@@ -38,7 +38,7 @@ module htm_ing_flist (
   output wire [INDEX_W-1:0] flist_head;
   input wire [1:0] flist_push_valid;
   input wire [2*INDEX_W-1:0] flist_push_index;
-  output reg [LIST_W-1:0] flist_count;  // free cells of the bank
+  output reg [LIST_W-1:0] flist_count;  // free cells of the bank, pops a cycle late
   output wire flist_ram_wr;
   output wire flist_ram_rd;
   output reg [LIST_W-1:0] flist_ram_count;  // RAM words in use
@@ -154,9 +154,11 @@ module htm_ing_flist (
   end
 
   // COUNTERS AND POINTERS
-  // The pop arrives late in the cycle, so both count steps are ready before it.
-  wire [LIST_W-1:0] count_in = flist_count + {{(LIST_W - 2) {1'b0}}, in_count};
-  wire [LIST_W-1:0] count_in_pop = count_in - 1'b1;
+  // The pop arrives late in the cycle. The cache count has both steps ready
+  // before it, and the free count takes the pop a cycle later.
+  reg pop_q;
+  wire [CACHE_CNT_W-1:0] cache_fill = cache_count_q + {2'b00, cache_wr_count};
+  wire [CACHE_CNT_W-1:0] cache_fill_pop = cache_fill - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,6 +170,7 @@ module htm_ing_flist (
       odd_valid_q     <= 1'b0;
       cache_rd_q      <= {CACHE_PTR_W{1'b0}};
       cache_count_q   <= {CACHE_CNT_W{1'b0}};
+      pop_q           <= 1'b0;
       flist_ram_count <= {LIST_W{1'b0}};
       flist_count     <= LIST_FULL;
     end else begin
@@ -184,11 +187,12 @@ module htm_ing_flist (
       if (cache_pop) begin
         cache_rd_q <= cache_rd_q + 1'b1;
       end
-      cache_count_q <= cache_count_q + {2'b00, cache_wr_count} -
-          {{(CACHE_CNT_W - 1) {1'b0}}, cache_pop};
+      cache_count_q <= cache_pop ? cache_fill_pop : cache_fill;
+      pop_q <= flist_pop;
       flist_ram_count <= flist_ram_count + {{INDEX_W{1'b0}}, flist_ram_wr} -
           {{INDEX_W{1'b0}}, flist_ram_rd};
-      flist_count <= flist_pop ? count_in_pop : count_in;
+      flist_count <= flist_count + {{(LIST_W - 2) {1'b0}}, in_count} -
+          {{(LIST_W - 1) {1'b0}}, pop_q};
     end
   end
 

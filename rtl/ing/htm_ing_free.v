@@ -41,9 +41,6 @@ module htm_ing_free (
   localparam LIST_W = INDEX_W + 1;
   localparam PFREE_W = INDEX_W + 2;  // free cells of a pair
   localparam BALANCE_SHIFT = 3;  // a pair more than 1/8 below average is passed over
-  localparam SKID_DEPTH = 2;
-  localparam SKID_CNT_W = $clog2(SKID_DEPTH + 1);
-  localparam [SKID_CNT_W-1:0] SKID_LIMIT = SKID_DEPTH;
   localparam [CNT_W-1:0] CELLS_ALL = NUM_CELLS[CNT_W-1:0];
   localparam PUSH_SUM_W = BANK_W + 2;  // up to two pushes a bank
 
@@ -77,12 +74,14 @@ module htm_ing_free (
   output wire [NUM_BANKS*LIST_W-1:0] free_ram_count;
   output reg [CNT_W-1:0] ing_free_count;
 
-  // READ PATH SKID BUFFERS
-  // Ready is a flop, so each output has two entries and ready falls only when
-  // its frees wait for a busy bank.
+  // READ PATH HEAD AND SPARE
+  // Each output has a head register, which the arbitration reads, and a spare
+  // behind it. Ready is a flop, high while the spare is free after this cycle.
   reg [O-1:0] rd_ready_q;
-  wire [O-1:0] rd_empty;
-  wire [O*SRC_W-1:0] rd_head;
+  reg [O-1:0] rd_head_valid_q;
+  reg [O*SRC_W-1:0] rd_head_q;
+  reg [O-1:0] rd_spare_valid_q;
+  reg [O*SRC_W-1:0] rd_spare_q;
   wire [NUM_SRCS-1:0] src_pop;
 
   assign ing_rd_free_ready = rd_ready_q;
@@ -91,37 +90,34 @@ module htm_ing_free (
   generate
     for (s = 0; s < O; s = s + 1) begin : g_rd
       wire rd_push = rd_free_valid[s] && rd_ready_q[s];
-      wire [SKID_CNT_W-1:0] rd_count;
-      wire [SKID_CNT_W-1:0] rd_count_next = rd_count + {{(SKID_CNT_W - 1) {1'b0}}, rd_push} -
-          {{(SKID_CNT_W - 1) {1'b0}}, src_pop[s]};
-
-      htm_fifo #(
-          .WIDTH(SRC_W),
-          .DEPTH(SKID_DEPTH)
-      ) u_skid (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push(rd_push),
-          .push_data({
-            rd_free_class[s*CLASS_W+:CLASS_W],
-            rd_free_port[s*PORT_W+:PORT_W],
-            rd_free_cell[s*CELL_W+:CELL_W]
-          }),
-          .pop(src_pop[s]),
-          .pop_data(rd_head[s*SRC_W+:SRC_W]),
-          .empty(rd_empty[s]),
-          /* verilator lint_off PINCONNECTEMPTY */
-          // the count covers it
-          .full(),
-          /* verilator lint_on PINCONNECTEMPTY */
-          .count(rd_count)
-      );
+      wire [SRC_W-1:0] rd_in = {
+        rd_free_class[s*CLASS_W+:CLASS_W],
+        rd_free_port[s*PORT_W+:PORT_W],
+        rd_free_cell[s*CELL_W+:CELL_W]
+      };
+      wire head_open = !rd_head_valid_q[s] || src_pop[s];
+      wire head_valid_next = head_open ? (rd_spare_valid_q[s] || rd_push) : 1'b1;
+      wire spare_valid_next = head_open ? (rd_spare_valid_q[s] && rd_push) :
+                                          (rd_spare_valid_q[s] || rd_push);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rd_ready_q[s] <= 1'b1;
+          rd_ready_q[s]       <= 1'b1;
+          rd_head_valid_q[s]  <= 1'b0;
+          rd_spare_valid_q[s] <= 1'b0;
         end else begin
-          rd_ready_q[s] <= (rd_count_next < SKID_LIMIT);
+          rd_head_valid_q[s]  <= head_valid_next;
+          rd_spare_valid_q[s] <= spare_valid_next;
+          rd_ready_q[s]       <= !spare_valid_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (head_open) begin
+          rd_head_q[s*SRC_W+:SRC_W] <= rd_spare_valid_q[s] ? rd_spare_q[s*SRC_W+:SRC_W] : rd_in;
+        end
+        if (rd_push && !(head_open && !rd_spare_valid_q[s])) begin
+          rd_spare_q[s*SRC_W+:SRC_W] <= rd_in;
         end
       end
     end
@@ -134,8 +130,8 @@ module htm_ing_free (
   generate
     for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_src
       if (s < O) begin : g_out
-        assign src_valid[s] = !rd_empty[s];
-        assign src_head[s*SRC_W+:SRC_W] = rd_head[s*SRC_W+:SRC_W];
+        assign src_valid[s] = rd_head_valid_q[s];
+        assign src_head[s*SRC_W+:SRC_W] = rd_head_q[s*SRC_W+:SRC_W];
       end else begin : g_log
         localparam integer LOG_PORT_NUM = s - O;
         localparam [PORT_W-1:0] LOG_PORT = LOG_PORT_NUM[PORT_W-1:0];
@@ -171,6 +167,17 @@ module htm_ing_free (
     end
   end
 
+  // Lowest set bit, each position gated by an OR of the bits below it.
+  function [NUM_SRCS-1:0] lowest;
+    input [NUM_SRCS-1:0] bits;
+    integer k;
+    begin
+      for (k = 0; k < NUM_SRCS; k = k + 1) begin
+        lowest[k] = bits[k] && !(|(bits & ({NUM_SRCS{1'b1}} >> (NUM_SRCS - k))));
+      end
+    end
+  endfunction
+
   function [NUM_SRCS-1:0] reverse;
     input [NUM_SRCS-1:0] bits;
     integer k;
@@ -203,15 +210,15 @@ module htm_ing_free (
 
       // FIRST IN CYCLIC ORDER
       wire [NUM_SRCS-1:0] req_hi = arb_req & rr_mask_q;
-      wire [NUM_SRCS-1:0] first_hi = req_hi & (~req_hi + 1'b1);
-      wire [NUM_SRCS-1:0] first_lo = arb_req & (~arb_req + 1'b1);
+      wire [NUM_SRCS-1:0] first_hi = lowest(req_hi);
+      wire [NUM_SRCS-1:0] first_lo = lowest(arb_req);
       wire [NUM_SRCS-1:0] grant0 = (|req_hi) ? first_hi : first_lo;
 
       // LAST IN CYCLIC ORDER
       wire [NUM_SRCS-1:0] req_lo_rev = reverse(arb_req & ~rr_mask_q);
       wire [NUM_SRCS-1:0] req_rev = reverse(arb_req);
-      wire [NUM_SRCS-1:0] last_lo = reverse(req_lo_rev & (~req_lo_rev + 1'b1));
-      wire [NUM_SRCS-1:0] last_hi = reverse(req_rev & (~req_rev + 1'b1));
+      wire [NUM_SRCS-1:0] last_lo = reverse(lowest(req_lo_rev));
+      wire [NUM_SRCS-1:0] last_hi = reverse(lowest(req_rev));
       wire [NUM_SRCS-1:0] last_any = (|req_lo_rev) ? last_lo : last_hi;
       wire [NUM_SRCS-1:0] grant1 = (last_any == grant0) ? {NUM_SRCS{1'b0}} : last_any;
 

@@ -31,11 +31,12 @@ module htm_ing_log (
   localparam PTR_W = LOG_W + 1;  // one wrap bit
   localparam RANGE_W = 2 * PTR_W + CLASS_W;  // {class, end, start}
   localparam RQ_CNT_W = $clog2(RQ_DEPTH + 1);
-  localparam OUT_DEPTH = 4;
+  localparam OUT_DEPTH = 3;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam [PTR_W-1:0] USED_MAX = LOG_DEPTH - 2;  // two stores are decided before the room flag sees them
   localparam [RQ_CNT_W:0] RQ_MAX = RQ_DEPTH - 2;
   localparam [OUT_CNT_W-1:0] OUT_ISSUE_MAX = OUT_DEPTH - 1;
+  localparam RET_W = CELL_W + CLASS_W;
 
   input wire clk;
   input wire rst_n;
@@ -154,20 +155,24 @@ module htm_ing_log (
     end
   end
 
-  // OUTPUT QUEUE
+  // OUTPUT QUEUE AND HEAD
+  // The head is a register of its own, so the return arbitration starts from flops.
   wire out_empty;
-  wire [CELL_W+CLASS_W-1:0] out_head;
+  wire [RET_W-1:0] out_first;
+  wire out_pop;
+  reg head_valid_q;
+  reg [RET_W-1:0] head_q;
 
   htm_fifo #(
-      .WIDTH(CELL_W + CLASS_W),
+      .WIDTH(RET_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (rd_landing_q),
       .push_data({rd_landing_class_q, ram_rdata}),
-      .pop      (log_ret_pop),
-      .pop_data (out_head),
+      .pop      (out_pop),
+      .pop_data (out_first),
       .empty    (out_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       // reads are issued against the count
@@ -176,9 +181,25 @@ module htm_ing_log (
       .count    (out_count)
   );
 
-  assign log_ret_valid = !out_empty;
-  assign log_ret_cell  = out_head[0+:CELL_W];
-  assign log_ret_class = out_head[CELL_W+:CLASS_W];
+  assign out_pop = !out_empty && (!head_valid_q || log_ret_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (!head_valid_q || log_ret_pop) begin
+      head_valid_q <= !out_empty;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_pop) begin
+      head_q <= out_first;
+    end
+  end
+
+  assign log_ret_valid = head_valid_q;
+  assign log_ret_cell  = head_q[0+:CELL_W];
+  assign log_ret_class = head_q[CELL_W+:CLASS_W];
 
   // ROOM
   // The oldest live entry is the reader position, else the start of the next

@@ -38,7 +38,9 @@ module htm_ing_port (
     port_ev_rx_bytes,
     port_ev_drop,
     port_cf_full,
-    port_log_used
+    port_log_used,
+    port_frame_end,
+    port_frame_enq
 );
 
   parameter NUM_PORTS = 8;
@@ -129,6 +131,8 @@ module htm_ing_port (
 
   output wire port_cf_full;
   output wire [LOG_PTR_W-1:0] port_log_used;
+  output wire port_frame_end;  // a frame ended at the decision, stored or dropped
+  output wire port_frame_enq;  // and it is enqueued
 
   // SEGMENTATION
   wire                   seg_cell_write;
@@ -429,6 +433,9 @@ module htm_ing_port (
   wire enq_push = al_store && h_eop;
   wire dis_push = al_finish_drop && !fr_none;
   wire eq_push = enq_push;
+
+  assign port_frame_end = enq_push || al_finish_drop;
+  assign port_frame_enq = enq_push;
   wire eq_pop;
   wire eq_empty;
   wire [END_W-1:0] eq_head;
