@@ -143,8 +143,31 @@ DROP_RUNT            fewer than 64 bytes at the last beat
 ===================  ===========================================================================
 
 A discarded frame's beats are still accepted until ``tlast``. The cells it had
-stored are returned to the free pool. A frame that is not discarded is
-*enqueued*: ``RX_FRAMES`` and ``RX_BYTES`` of its port count it.
+stored are returned to the free pool in the order they were stored, and each
+stays charged until it is back (see Admission and flow control). A frame that
+is not discarded is *enqueued*: ``RX_FRAMES`` and ``RX_BYTES`` of its port
+count it.
+
+A cell is stored when it reaches the head of its port's cell queue, which
+holds 15 cells and frame-end markers, unless it has to wait. It waits only
+while one of these holds:
+
+* neither bank that its port may write in that cycle has a free cell that is
+  not held back for an urgent read,
+* its port's cell log has fewer than 2 free entries of its 512, or 7 of the
+  port's discarded frames wait for their return to start. The log holds the
+  port's cells in the order they were stored, from the oldest one that is not
+  yet enqueued or returned to the newest,
+* the queue manager has held off the port's cell links or enqueues until 8
+  links or 4 frame ends wait.
+
+A frame is discarded with DROP_NOBUF exactly when one of its cells waits while
+its port's cell queue is full. Discarded frames do not cause it in the default
+build, even when every port discards at line rate while every output drains
+at line rate, because their cells go back faster than a port stores them. A
+lossless frame within its headroom is never discarded with DROP_NOBUF, because
+the headroom it has not used is kept out of the shared pool and so stays on
+the free lists.
 
 Egress ports
 ------------
@@ -344,10 +367,23 @@ saturating at zero.
 * ``pfc_xoff[8p+c]`` is the XOFF of (p, c). ``pfc_quanta`` of (p, c) is the
   class's ``PAUSE_QUANTA`` while XOFF is asserted and zero otherwise.
 
-The admission status lags the charges by a few cycles. To keep the lag from
-taking cells that belong to headroom, the block treats the free shared pool as
-empty while it holds fewer than 4 x NUM_PORTS cells, so lossy frames may be
-refused slightly earlier than the rules above say.
+A cell is charged in the cycle it is written to the buffer. It is refunded in
+the cycle its index is back on a free list, never earlier, so cells on their
+way back stay charged and the free shared pool never counts a cell that cannot
+be handed out. A cell that left on an output is back a few cycles after the
+read path frees it. The cells of a discarded frame are returned by its port,
+in the order they were stored, the first no earlier than 9 cycles after the
+beat that ends the frame and then one a cycle while their banks are free. When
+several returns meet on one bank, the block puts at least two of them a cycle
+on its free list, and a waiting cell is taken within 2 x NUM_PORTS + 1 cycles.
+
+The admission status lags the charges by 3 cycles and the refunds by 7
+cycles: a charge or refund in cycle t is seen by every admission decision from
+cycle t + 3 or t + 7 on. To keep the charge lag from taking cells that belong
+to headroom, the block treats the free shared pool as empty while it holds
+fewer than 4 x NUM_PORTS cells, so lossy frames may be refused slightly
+earlier than the rules above say. The refund lag only makes the pool look
+smaller.
 
 The MAC contract is that after XOFF a MAC may start frames for 1 microsecond
 and then finishes the frame in progress. In the default build the reset

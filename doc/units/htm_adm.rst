@@ -40,11 +40,32 @@ most three cycles of charges from every port are unaccounted. The margin of
 4 x ``NUM_PORTS`` cells covers them. XOFF rises three cycles after the cell
 write that crosses, well inside the eight allowed.
 
-Refunds are registered (r1), counted per pair (r2, a sum of up to
-``NUM_OUTPUTS`` + 1 match bits) and applied to the counts in the next cycle.
-The shared part of each refund is then summed per port and over ports in two
-more stages before it leaves the shared total. A late refund only makes the
-free pool look smaller, so it never admits a cell that the rules refuse.
+Refunds arrive on the ``REF_LANES`` refund lanes of ``htm_ing`` (17 in the
+default build, one per free source) in the cycle the cell's index is pushed
+onto a free list. A discarded frame's cells therefore stay charged until its
+port's cell log has returned them, and the free pool never counts a cell that
+the free lists cannot hand out. The lanes are registered (r1), counted per
+pair (r2, a sum of up to ``REF_LANES`` match bits in a six-level tree) and
+applied to the counts in the next cycle. The shared part of each refund is
+then summed per port and over ports in two more stages before it leaves the
+shared total. A late refund only makes the free pool look smaller, so it
+never admits a cell that the rules refuse.
+
+==========  =================================================================
+cycle       where the refund is
+==========  =================================================================
+t           ``ing_adm_ref_*`` lane, the index is pushed in this cycle
+t+1         registered lanes (r1)
+t+2         per-pair refund count (r2), split into headroom and shared
+t+3         headroom and shared counts, per-port sum of the shared part
+t+4         sum over ports
+t+5         shared total
+t+6         free-pool flags and ``free x 2^ALPHA``
+t+7         admit status
+==========  =================================================================
+
+So the admit status lags a charge by 3 cycles and a refund by 7 cycles, as
+the interface specification states in "Admission and flow control".
 
 The split of a refund between the two counts is on the longest path of the
 unit. Each counter keeps a flag, registered with the headroom count, that its
@@ -90,6 +111,9 @@ Known limits
   new shared charges until enough cells are freed. Counts are never moved
   between shared and headroom.
 * ``ing_adm_chg_sop`` is not used, because every cell is charged alike.
+* The per-pair refund count grows with ``REF_LANES``. At 16 ports it sums 33
+  lanes, which the six-level tree covers. Larger builds would need a wider
+  tree.
 
 Verification
 ------------

@@ -3,10 +3,12 @@ htm_ing: ingress, bank allocation and free lists
 
 ``htm_ing`` takes one beat a cycle on every ingress port, cuts each frame into
 64-byte cells, asks ``htm_adm`` whether each cell may be stored, picks a bank
-and a free cell for it, writes it through ``htm_buf`` and hands the frame to
-``htm_qm`` as cell links followed by an enqueue or a discard. It also keeps
-the free lists of every bank, fed by the free ports of ``htm_rd`` and
-``htm_qm``. The behaviour at the ports is that of "Hartland-TM interface
+and a free cell for it, writes it through ``htm_buf`` and hands a good frame
+to ``htm_qm`` as cell links followed by an enqueue. Every port logs the cells
+it stores, and a discarded frame's cells go back to the free lists from that
+log. The unit also keeps the free lists of every bank, fed by the logs and by
+the free ports of ``htm_rd``, and raises a refund to ``htm_adm`` for every
+index it pushes. The behaviour at the ports is that of "Hartland-TM interface
 specification", sections "Ingress ports" and "Admission and flow control".
 
 Structure
@@ -19,10 +21,12 @@ htm_ing          ready, wiring, bank pop merge, write mask
 htm_ing_port     one per port: cell FIFO, pair counter, admission, bank choice,
                  frame state, link queue, end queue, events
 htm_ing_seg      beat register, byte count, drop checks on the beat, cell assembly
-htm_ing_free     free-port skid buffers, per-bank round robin, free count,
-                 pair occupancy status
-htm_ing_flist    one per bank: never-used counter, returned indices in a RAM,
-                 head cache, push staging
+htm_ing_log      one per port: cell log RAM, ranges of discarded frames, reader,
+                 output queue and head register
+htm_ing_free     output free registers, per-bank two-grant arbitration, return
+                 queues, refund lanes, free count, pair occupancy status
+htm_ing_flist    one per bank: never-used counter, returned indices two to a
+                 RAM word, odd index register, head cache
 ===============  ================================================================
 
 ``s_axis_tready`` is the synchronized reset itself, so it is low through the
@@ -81,8 +85,8 @@ Each cycle the head entry is handled in this order:
    is lossless, otherwise ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``.
 #. The last cell of a frame with the error bit or a runt: the frame ends with
    ``DROP_ERROR``, else ``DROP_RUNT``. The cell is not stored.
-#. A bank of the owned pair can take it and the queues have room: the cell is
-   stored and charged.
+#. A bank of the owned pair can take it, the queues have room and the cell log
+   has room: the cell is stored and charged.
 #. The FIFO holds ``NOBUF_LEVEL`` (15) entries or more: the frame is dropped
    with ``DROP_NOBUF``.
 #. Otherwise the entry waits.
@@ -126,17 +130,32 @@ Links and frame end
 The stored cell k of a frame, for k of 2 or more, pushes the link
 ``(cell k-2, cell k)`` into the link queue, so the two chains of
 "Hartland-TM microarchitecture", section "Formats", are written in cell
-order. A frame's end pushes one
-entry into the end queue: an enqueue with ``{port, length, second, first}``
-and ``{row, class}``, or a discard with the bytes stored (always whole cells)
-when at least one cell was stored. The discard of a frame with no stored
-cell has no entry.
+order. The end of a good frame pushes one entry into the end queue, an
+enqueue with ``{port, length, second, first}`` and ``{row, class}``. A
+discarded frame has no entry and sends nothing to ``htm_qm``.
 
 Each end entry records how many links had been pushed when it was written.
 The end queue head is offered only when that many links have transferred,
-and while it waits no further link is offered. Links, enqueues and discards
-of a port therefore leave in the order they were made, one a cycle, and the
-enqueues in the order of the frames' last beats.
+and while it waits no further link is offered. Links and enqueues of a port
+therefore leave in the order they were made, one a cycle, and the enqueues in
+the order of the frames' last beats.
+
+The link and end queues are ``htm_fifo_ahead`` instances. They write the
+free slot at the write pointer in every cycle and move the pointer on a push,
+so the decision drives no storage enable.
+
+Enqueue lag
+-----------
+
+A good frame's enqueue transfers 3 cycles after its last beat at the earliest:
+beat register, cell FIFO, decision, end queue. Each cell that waits ahead of
+the last one, and each link still queued, adds a cycle, and so does every
+cycle that ``htm_qm`` holds the link or enqueue ready low. The interface
+specification lets frames of one VOQ from two ports leave in either order
+only when their last beats are fewer than ``ORDER_WINDOW`` (8) cycles apart,
+so the enqueue lag must stay between 3 and 10 cycles. The bound checker
+asserts this (``a_enq_lag``). In the top-level runs listed under
+Verification the lag was 3 to 5 cycles on every port.
 
 Events
 ------
@@ -146,28 +165,91 @@ handled, so one reason per discarded frame. ``ing_ev_rx_frame`` and
 ``ing_ev_rx_bytes`` pulse in the cycle after the enqueue transfers, and the
 byte count is zero in other cycles.
 
+Cell log
+--------
+
+Every cell a port stores is written, in order, into the port's cell log, an
+``htm_ram_1r1w`` of ``LOG_DEPTH`` (512) entries of ``CELL_W`` bits. The write
+comes from the registered write bus, one cycle after the decision, together
+with a registered frame end (good or discarded, and the class). The log keeps
+three pointers: the tail, the first entry of the frame in progress, and the
+reader.
+
+* The end of a good frame moves the frame pointer to the tail. Its entries
+  are released without a read.
+* The end of a discarded frame pushes the range ``{class, end, start}`` into
+  the range queue (``RQ_DEPTH``, 8 entries) and moves the frame pointer too.
+* The reader takes one range at a time and reads one entry a cycle while its
+  output queue (3 entries and a head register) has room. The head register
+  is the log's free source.
+
+The oldest live entry is the reader position, else the start of the next
+range, else the frame pointer. The room flag that the decision sees is a
+flop. It falls when fewer than 2 entries are free or more than 6 ranges wait,
+because two more stores and one more discard can be decided before the flag
+follows. So a discard always finds space in the range queue and no store
+overwrites an entry that is still to be read.
+
+Return path
+-----------
+
+The free sources are the ``NUM_OUTPUTS`` read-path outputs and the
+``NUM_PORTS`` logs, 17 in the default build. Each output has a head register
+and a spare behind it. Its ready is a flop that is high while the spare is
+empty, so ``ing_rd_free_ready`` falls only while a free waits for its bank. A
+log just stops reading while its head waits.
+
+Each bank grants up to two sources a cycle, reading only the source head
+flops: the first requester at or after a rotating position, and the last one
+in the same cyclic order. The position steps every cycle over all sources and
+does not depend on the grants, to keep the grants off the arbiter state. The
+grants load the bank's return queue, two registered lanes, which the free
+list takes in the next cycle. In that cycle refund lane s carries the port and
+class of the cell of source s, so ``REF_LANES`` is ``NUM_OUTPUTS +
+NUM_PORTS`` and a refund never comes before its push.
+
+The arbitration guarantees the following return rates:
+
+* A bank with two or more waiting sources takes two cells a cycle.
+* A waiting source is granted within ``NUM_OUTPUTS + NUM_PORTS`` cycles (17),
+  however many others wait for the same bank. So every log returns at least
+  1/17 of a cell a cycle, and one a cycle while its banks are free.
+* When the eight logs of the default build meet on one bank, as staggered
+  ports with discarded frames can make them, each gets a quarter of a cell a
+  cycle.
+
+We size the log from the first frame and the guaranteed rate. One maximum
+frame in progress takes 144 entries, and 2 are kept for the room flag, so 366
+entries are left for the cells of discarded frames. A port discards at most
+2/3 of a cell a cycle (65-byte frames at bus rate), so at the guaranteed rate
+the backlog grows by at most 0.61 cells a cycle and the spare entries last
+600 cycles of contention at the worst. At a quarter of a cell a cycle they
+last 880 cycles, and the block as a whole takes up to 32 returns a cycle
+against the 11 a cycle (peaks near 17) of every port discarding at bus rate
+with the outputs draining. Only a port whose log fills waits, and only its
+frames can then reach ``DROP_NOBUF``.
+
 Free lists
 ----------
 
-Every free port (``NUM_OUTPUTS`` read-path outputs and the reclaim walker)
-has a two-entry skid buffer whose ready is a flop, high while an entry is
-free. Each bank takes one free a cycle, by round robin over the sources whose
-head names it, so ready falls only when frees wait for a busy bank.
+A bank's free list takes two pushes and one pop a cycle and never refuses a
+push, which is what lets the return queue be two registers. Pops come from an
+eight-entry head cache, or from the counter of never-used indices while the
+cache is empty. Pushes go straight into the cache while it has room, keeping
+two entries for a RAM word in flight, and a waiting odd index goes with them.
+Otherwise two pushes are written as one RAM word, one push is paired with the
+odd index, or it becomes the odd index. The single-port RAM holds
+``BANK_DEPTH / 2`` words of two indices. A pair write goes first. A refill
+reads one word when the cache holds 2 entries or fewer, a word in flight
+included, so a pop in every cycle never empties the cache. Reset clears the
+counters only, and the RAM is never read at a word that was not written
+since. The never-used counter steps one cycle after its pop, so no adder
+follows the pop.
 
-A bank's free list pops from a four-entry head cache, or from its counter of
-never-used indices when the cache is empty. A free goes straight into the
-cache when no RAM word lands there in that cycle, and otherwise into a
-two-entry staging FIFO. The single-port RAM (``BANK_DEPTH`` x ``INDEX_W``)
-writes the staged entry first and otherwise refills the cache. Reset clears
-the counters only, and the RAM is never read at an index that was not
-written since. A bank can pop in every cycle and take a free in the same
-cycle. The never-used counter steps one cycle after its pop. The pop only
-sets a flag, and the index on offer is the counter plus that flag, so no
-adder follows the pop.
-
-``ing_free_count`` adds the bank pushes and subtracts the bank pops of the
-previous cycle, so it lags them by two cycles. It is ``NUM_CELLS`` after
-reset. Frees waiting in the skid buffers are not yet counted.
+``ing_free_count`` adds the pushes and subtracts the pops of the previous
+cycle, so it lags them by two cycles. It is ``NUM_CELLS`` after reset. Cells
+in the return path are not counted yet, because they are still charged. The
+per-bank count behind the pair balance takes pops a cycle late.
 
 Parameters and limits
 ---------------------
