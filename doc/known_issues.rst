@@ -34,16 +34,6 @@ the target with 20 us slots (lowest window 98.9%).
 * ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
   random sink backpressure.
 
-Discards of good frames. The no-buffer discard takes good frames while the
-buffer is nearly empty.
-
-* ``top.rate_line_errors.*`` With half the frames errored, runt or oversize at
-  line rate, 134 good frames (37 of them lossless) are counted in
-  ``DROP_NOBUF`` with the buffer almost empty.
-* ``top.rate_reclaim.*`` A burst of bad frames only gives 7 to 12
-  ``DROP_NOBUF`` per port with at most 2,609 cells in use, and the cells
-  come back at 0.988 a cycle.
-
 Other failing runs.
 
 * ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
@@ -146,6 +136,17 @@ Weaknesses
   past the deadline.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
-* The specification does not state the admission lag, when a discarded
-  frame's cells are refunded, or how many frames an output selects ahead. The
-  tests bound these rather than check them exactly.
+* The specification does not state how many frames an output selects ahead.
+  The tests bound it rather than check it exactly. The admission lag and the
+  refund of a discarded frame's cells are now stated, but the reference model
+  and the tests have not yet been changed to check them exactly.
+* The arbitration of the free return path guarantees a waiting cell log only
+  one cell every 17 cycles when every free source waits on one bank. A port
+  that discards at bus rate under such contention for more than about 600
+  cycles fills its cell log and then waits, so its frames can reach
+  ``DROP_NOBUF``. No test forces that contention.
+* The ingress keeps the enqueue of a good frame within 10 cycles of its last
+  beat, which the ordering window between ports relies on, only while its
+  cells find banks at once and the queue manager keeps the link and enqueue
+  ready high. The bound checker asserts the bound in every top-level run, but
+  nothing in the design enforces it.

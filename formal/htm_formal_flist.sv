@@ -17,8 +17,11 @@ module htm_formal_flist (
   parameter NUM_BANKS = 4;
   parameter LOG_DEPTH = 4;
   parameter RQ_DEPTH = 3;
+  // read by the formal checks and the bound checker
+  /* verilator lint_off UNUSEDPARAM */
   parameter PUSH_BOUND = 3;  // cycles a returning cell may wait with no push at all
   parameter AVAIL_BOUND = 4;  // cycles a bank with free cells may offer none
+  /* verilator lint_on UNUSEDPARAM */
 
   `include "htm_defs.vh"
 
@@ -56,6 +59,7 @@ module htm_formal_flist (
   wire [P-1:0] log_ret_valid;
   wire [P*CELL_W-1:0] log_ret_cell;
   wire [P*CLASS_W-1:0] log_ret_class;
+  wire [P*NUM_BANKS-1:0] log_ret_bank;
   wire [P-1:0] log_ret_pop;
   wire [P-1:0] log_room;
   // read by the checks only
@@ -90,6 +94,7 @@ module htm_formal_flist (
       .log_ret_valid       (log_ret_valid),
       .log_ret_cell        (log_ret_cell),
       .log_ret_class       (log_ret_class),
+      .log_ret_bank        (log_ret_bank),
       .log_ret_pop         (log_ret_pop),
       .ing_adm_ref_valid   (ing_adm_ref_valid),
       .ing_adm_ref_port    (ing_adm_ref_port),
@@ -188,6 +193,7 @@ module htm_formal_flist (
           .log_ret_valid(log_ret_valid[g]),
           .log_ret_cell (log_ret_cell[g*CELL_W+:CELL_W]),
           .log_ret_class(log_ret_class[g*CLASS_W+:CLASS_W]),
+          .log_ret_bank (log_ret_bank[g*NUM_BANKS+:NUM_BANKS]),
           .log_ret_pop  (log_ret_pop[g]),
           .log_used     (log_used[g*LOG_PTR_W+:LOG_PTR_W])
       );

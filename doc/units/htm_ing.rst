@@ -258,9 +258,10 @@ Parameters and limits
   ``NUM_BANKS`` of ``htm_top`` always gives. With more ports two ports would
   own one pair.
 * Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15, link
-  queue 8, end queue 4, head cache 4, staging 2, skid 2. They are localparams
-  of ``htm_ing_port``, ``htm_ing_flist`` and ``htm_ing_free``. No shared
-  constant was added.
+  queue 8, end queue 4, ``LOG_DEPTH`` 512, ``RQ_DEPTH`` 8, log output queue
+  3 and head, head cache 8, output free head and spare. They are localparams
+  of ``htm_ing``, ``htm_ing_port``, ``htm_ing_log``, ``htm_ing_flist`` and
+  ``htm_ing_free``. The only shared constant is ``REF_LANES``.
 * A port that ``htm_qm`` holds off for long fills its queues and then drops
   frames with ``DROP_NOBUF``, counted, rather than stalling the port.
 * Bytes of a cell past the end of the frame are not defined.
@@ -296,69 +297,85 @@ a_no_bank_conflict         no two ports write one bank in a cycle
 a_wr_mask                  ``ing_bank_wr_mask`` is the decode of the writes
 a_owned_pair               each write is to the pair ``(p + t) mod NUM_PAIRS``
 a_charge_with_write        a charge comes with every write and only then
-a_link_hold, a_enq_hold,   payloads hold while valid waits for ready
-a_dis_hold
-a_enq_desc, a_dis_desc     port field, enqueue length 64 to 9,216, whole-cell discard
-a_one_at_a_time            a port offers one link, enqueue or discard at a time
+a_link_hold, a_enq_hold    payloads hold while valid waits for ready
+a_enq_desc                 port field, enqueue length 64 to 9,216
+a_one_at_a_time            a port offers one link or enqueue at a time
 a_one_reason               at most one drop reason per port per cycle
 a_cell_fifo_room           the cell FIFO never reaches ``CF_DEPTH`` entries
-a_free_hold                the free ports hold their payload
-a_list_no_overflow,        the free-list RAM FIFO of a bank never over- or underflows
-a_list_no_underflow
+a_enq_lag                  an enqueue transfers at most 10 cycles after the last
+                           beat of its frame
+a_log_bound                a cell log never holds more than ``LOG_DEPTH`` entries
+a_log_pop_valid,           a log is taken only while its head is valid, and the
+a_log_ret_hold             head holds until it is taken
+a_log_refund               a cell taken from a log is refunded in the next cycle
+                           on the lane of its port, with its class
+a_refund_with_push         as many refunds as free-list pushes in every cycle
+a_free_hold                the output free ports hold their payload
+a_list_no_overflow,        the RAM of a free list never holds more than
+a_list_no_underflow        ``BANK_DEPTH / 2`` words and is never read empty
 a_pop_available            a bank is popped only when it can pop
 a_free_count_max           ``ing_free_count`` never exceeds ``NUM_CELLS``
 a_free_count_reset         it is ``NUM_CELLS`` after reset
-a_no_double_free           (deep) a cell is not freed while free
+a_no_double_free           (deep) a cell is not freed while free, by an output or a log
 a_alloc_free_cell          (deep) a write uses a free cell
 =========================  ===========================================================
 
 The deep properties keep a shadow bit per cell and are built with
-``HTM_SVA_DEEP``.
+``HTM_SVA_DEEP``. At the end of a run the checker prints each port's enqueue
+lag range and the peak use of its cell log.
 
-A scratch testbench drove the unit alone, with models of the buffer, the cell
-links, the queue manager (random ready), admission and the read path (frees
-after random delays on random outputs, random bank holds). Frame contents
-carry the frame number, and the expected outcome of every frame comes from a
-model of the specification's rules: the table order of reasons, with a static
-admission pattern per class (refused at the first cell, refused at later
-cells, lossless refused at either). At each enqueue the frame is walked
-through the first and second pointers and the written links, and every byte
-is compared. Discards are walked the same way and their cells are freed on
-the reclaim port. The phases were:
+Free-list conservation proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* mixed lengths of 1 to 9,616 bytes, with runts, oversize frames around the
-  limit, error bits and destinations out of range (16-destination build),
-* short frames at line rate with qm ready at 60% and 10% bank holds,
-* 1,230-byte frames every 48 cycles, held in the buffer until it is 60%
-  full, then 65-byte frames back to back on every port over the held cells,
-* a reset in the middle of traffic, then mixed frames again,
-* frees held until the buffer is empty, then released.
+``make formal`` runs the bounded proof of ``formal/flist.sby`` on the
+harness ``htm_formal_flist`` at 2 ports, 4 banks and 32 cells. The harness
+holds two cell logs, the return path and the free lists. Its environment
+stores cells by popping a free list that offers one, as the ports do, ends
+frames as good or discarded at random, and frees the cells of good frames on
+random output free ports that may be held off. It keeps the state of every
+cell: on a free list, in the frame in progress of a port, in a port's log
+after a discard, enqueued, offered on an output free port, or in the return
+path. The checks are:
 
-Each phase ends with the free count back at ``NUM_CELLS``, no cell in use,
-and the per-reason drop and rx counts equal to the model's.
+* a cell is handed out only while it is on a free list,
+* an index is pushed only while its cell is in the return path,
+* a log returns only cells of its own discarded frames,
+* the refund lanes carry as many refunds as there are pushes, the log lanes
+  with their own port,
+* ``ing_free_count`` equals the cells on the lists, two cycles late,
+* a bank that holds free cells offers one within 4 cycles, and while cells
+  wait in the return path some index is pushed within 3 cycles,
+* no log holds more than its depth.
 
-==========================================  ==============  ===============  ======
-build                                       simulator       seeds            result
-==========================================  ==============  ===============  ======
-8 ports, 64 dests, 32,768 cells             both            1, 21 to 23      pass
-16 ports, 32 banks, 4,096 cells             Verilator       21 to 23         pass
-16 ports, 32 banks, 4,096 cells             the simulator   11               pass
-12 ports, 128 dests, 32 banks, 8,192 cells  the simulator   21 to 23         pass
-4 ports, 16 dests, 4,096 cells              both            21 to 23         pass
-2 ports, 2 dests, 4 banks, 32 cells         both            21 to 23         pass
-==========================================  ==============  ===============  ======
+Together these keep every cell in exactly one place: the logs, the return
+queues or the free lists. The proof uses logs of 4 entries and range queues of
+3, smaller than the shipped 512 and 8, so that a cell can go round once,
+from pop through a discard and its return to the next pop, within the bound.
+The bound is RESULT_DEPTH.
 
-The 32-cell build runs short clean frames only, because most frames do not
-fit. Its buffer runs out often and about a third of the frames end with
-``DROP_NOBUF``. Assertions, the deep ones included, were on in every run.
+The same checks run as concurrent assertions in ``htm_formal_flist_sva``,
+bound to the harness in the simulator testbench ``dv/unit/formal_flist``
+(runs ``formal_flist.seed1``, ``seed2`` and ``p4``, the last at 4 ports, 16
+banks and 4,096 cells). Two planted faults were each caught there: a log that
+also returned the cells of good frames (``a_return_discarded``), and a free
+list that dropped a pair of pushes when its cache was full
+(``a_avail_progress``).
 
-In the 65-byte phase no frame was dropped at any build. With the balancing
-taken out (fixed rotation, low bank first) the same phase dropped 5,902 of
-12,000 frames with ``DROP_NOBUF``, and the fill left 21 to 2,048 cells per
-bank against 1,096 to 1,342 with it. Planted faults in the link order, the
-reason order, the pair rotation and the head cache refill were each caught.
-Lint with Verilator ``-Wall`` and slang is clean at the default build, at 16
-ports with 4,096 cells, at 4 and 12 ports, and at the 4-bank formal size.
+Top-level runs
+~~~~~~~~~~~~~~
 
-Not done: no formal proof of the unit, no coverage measurement, and the
-scratch testbench is not part of the regression.
+RESULT_TABLE
+
+Lint with Verilator ``-Wall`` is clean at the default build, and slang with
+the bound checkers is clean at the default build and at 4, 12 and 16 ports.
+
+Before the cell logs, a scratch testbench drove the unit alone against a model
+of the specification's rules, with discards returned through the queue
+manager. It is not part of the regression and was not rerun for the cell
+logs. It showed the value of the bank balancing: with the balancing taken out
+(fixed rotation, low bank first), 65-byte frames on every port over a buffer
+held 60% full dropped 5,902 of 12,000 frames with ``DROP_NOBUF``, and none
+with it.
+
+Not done: no coverage measurement of the new modules, no unbounded proof, and
+no test that forces every free source onto one bank for long.

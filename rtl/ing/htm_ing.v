@@ -118,6 +118,7 @@ module htm_ing (
   wire [                  P-1:0] log_ret_valid;
   wire [           P*CELL_W-1:0] log_ret_cell;
   wire [          P*CLASS_W-1:0] log_ret_class;
+  wire [        P*NUM_BANKS-1:0] log_ret_bank;
   wire [                  P-1:0] log_ret_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
@@ -144,6 +145,7 @@ module htm_ing (
       .log_ret_valid       (log_ret_valid),
       .log_ret_cell        (log_ret_cell),
       .log_ret_class       (log_ret_class),
+      .log_ret_bank        (log_ret_bank),
       .log_ret_pop         (log_ret_pop),
       .ing_adm_ref_valid   (ing_adm_ref_valid),
       .ing_adm_ref_port    (ing_adm_ref_port),
@@ -215,6 +217,7 @@ module htm_ing (
           .port_ret_valid   (log_ret_valid[p]),
           .port_ret_cell    (log_ret_cell[p*CELL_W+:CELL_W]),
           .port_ret_class   (log_ret_class[p*CLASS_W+:CLASS_W]),
+          .port_ret_bank    (log_ret_bank[p*NUM_BANKS+:NUM_BANKS]),
           .port_ret_pop     (log_ret_pop[p]),
           .port_ev_rx_frame (ing_ev_rx_frame[p]),
           .port_ev_rx_bytes (ing_ev_rx_bytes[p*LEN_W+:LEN_W]),

@@ -41,7 +41,7 @@ module htm_ing_flist (
   output reg [LIST_W-1:0] flist_count;  // free cells of the bank, pops a cycle late
   output wire flist_ram_wr;
   output wire flist_ram_rd;
-  output reg [LIST_W-1:0] flist_ram_count;  // RAM words in use
+  output wire [LIST_W-1:0] flist_ram_count;  // RAM words in use
 
   // STATE
   reg [LIST_W-1:0] fresh_q;  // next never-used index, before a pending pop
@@ -53,13 +53,18 @@ module htm_ing_flist (
   reg [INDEX_W-1:0] odd_index_q;
   reg [INDEX_W-1:0] cache_q[0:CACHE_DEPTH-1];
   reg [CACHE_PTR_W-1:0] cache_rd_q;
-  reg [CACHE_CNT_W-1:0] cache_count_q;
+  reg [CACHE_CNT_W-1:0] cache_count_q;  // entries before the pop of last cycle
+  reg cache_pop_q;
+  reg [CACHE_PTR_W-1:0] cache_wr_q;
 
   wire [2*INDEX_W-1:0] ram_rdata;
   wire [INDEX_W-1:0] in0 = flist_push_index[0+:INDEX_W];
   wire [INDEX_W-1:0] in1 = flist_push_index[INDEX_W+:INDEX_W];
   wire [1:0] in_count = {1'b0, flist_push_valid[0]} + {1'b0, flist_push_valid[1]};
-  wire cache_empty = (cache_count_q == {CACHE_CNT_W{1'b0}});
+  // The pop arrives late in the cycle, so the cache count takes it a cycle
+  // later and every use starts from the corrected count.
+  wire [CACHE_CNT_W-1:0] cache_count = cache_count_q - {{(CACHE_CNT_W - 1) {1'b0}}, cache_pop_q};
+  wire cache_empty = (cache_count == {CACHE_CNT_W{1'b0}});
 
   // POP
   // Returned indices go out first. The never-used counter steps a cycle after
@@ -77,7 +82,7 @@ module htm_ing_flist (
   // with them. Otherwise they are paired with each other or with the odd index
   // and written to the RAM as one word. A landing RAM word takes the cache
   // write for its cycle.
-  wire [CACHE_CNT_W-1:0] fill_in = cache_count_q + {2'b00, in_count};
+  wire [CACHE_CNT_W-1:0] fill_in = cache_count + {2'b00, in_count};
   wire [CACHE_CNT_W-1:0] fill_in_odd = fill_in + {{(CACHE_CNT_W - 1) {1'b0}}, odd_valid_q};
   wire odd_along = odd_valid_q && (in_count != 2'd2) && !ram_landing_q &&
       (fill_in_odd <= CACHE_FILL_MAX);
@@ -114,12 +119,21 @@ module htm_ing_flist (
   end
 
   // RAM PORT
-  // A pair write goes first. A refill read waits for a cycle without one.
+  // A pair write goes first. A refill read waits for a cycle without one. The
+  // word count takes the reads and writes a cycle late, so they leave the
+  // adder off the push decision.
+  reg ram_wr_q;
+  reg ram_rd_q;
+  reg [LIST_W-1:0] ram_count_q;
+  wire [LIST_W-1:0] ram_words = ram_count_q + {{INDEX_W{1'b0}}, ram_wr_q} -
+      {{INDEX_W{1'b0}}, ram_rd_q};
+
+  assign flist_ram_count = ram_words;
   wire [  2*INDEX_W-1:0] ram_wdata = pair_in ? {in1, in0} : {in_one, odd_index_q};
-  wire [CACHE_CNT_W-1:0] cache_claim = cache_count_q + {2'b00, ram_landing_q, 1'b0};
+  wire [CACHE_CNT_W-1:0] cache_claim = cache_count + {2'b00, ram_landing_q, 1'b0};
 
   assign flist_ram_wr = pair_in || pair_odd;
-  assign flist_ram_rd = !flist_ram_wr && (flist_ram_count != {LIST_W{1'b0}}) &&
+  assign flist_ram_rd = !flist_ram_wr && (ram_words != {LIST_W{1'b0}}) &&
       (cache_claim <= REFILL_LEVEL);
 
   htm_ram_sp #(
@@ -135,8 +149,8 @@ module htm_ing_flist (
   );
 
   // CACHE
-  wire [CACHE_PTR_W-1:0] cache_wr_ptr = cache_rd_q + cache_count_q[CACHE_PTR_W-1:0];
-  wire [CACHE_PTR_W-1:0] cache_wr_ptr1 = cache_wr_ptr + 1'b1;
+  wire [CACHE_PTR_W-1:0] cache_wr_ptr = cache_wr_q;
+  wire [CACHE_PTR_W-1:0] cache_wr_ptr1 = cache_wr_q + 1'b1;
 
   always @(posedge clk) begin
     if (cache_wr_count != 2'd0) begin
@@ -154,25 +168,27 @@ module htm_ing_flist (
   end
 
   // COUNTERS AND POINTERS
-  // The pop arrives late in the cycle. The cache count has both steps ready
-  // before it, and the free count takes the pop a cycle later.
+  // The free count takes the pop a cycle later too.
   reg pop_q;
-  wire [CACHE_CNT_W-1:0] cache_fill = cache_count_q + {2'b00, cache_wr_count};
-  wire [CACHE_CNT_W-1:0] cache_fill_pop = cache_fill - 1'b1;
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fresh_q         <= {LIST_W{1'b0}};
-      fresh_pend_q    <= 1'b0;
-      ram_wr_ptr_q    <= {WORD_PTR_W{1'b0}};
-      ram_rd_ptr_q    <= {WORD_PTR_W{1'b0}};
-      ram_landing_q   <= 1'b0;
-      odd_valid_q     <= 1'b0;
-      cache_rd_q      <= {CACHE_PTR_W{1'b0}};
-      cache_count_q   <= {CACHE_CNT_W{1'b0}};
-      pop_q           <= 1'b0;
-      flist_ram_count <= {LIST_W{1'b0}};
-      flist_count     <= LIST_FULL;
+      fresh_q       <= {LIST_W{1'b0}};
+      fresh_pend_q  <= 1'b0;
+      ram_wr_ptr_q  <= {WORD_PTR_W{1'b0}};
+      ram_rd_ptr_q  <= {WORD_PTR_W{1'b0}};
+      ram_landing_q <= 1'b0;
+      odd_valid_q   <= 1'b0;
+      cache_rd_q    <= {CACHE_PTR_W{1'b0}};
+      cache_count_q <= {CACHE_CNT_W{1'b0}};
+      cache_pop_q   <= 1'b0;
+      cache_wr_q    <= {CACHE_PTR_W{1'b0}};
+      pop_q         <= 1'b0;
+      ram_count_q   <= {LIST_W{1'b0}};
+      ram_wr_q      <= 1'b0;
+      ram_rd_q      <= 1'b0;
+      flist_count   <= LIST_FULL;
     end else begin
       fresh_q       <= fresh_now;
       fresh_pend_q  <= fresh_pop;
@@ -187,10 +203,13 @@ module htm_ing_flist (
       if (cache_pop) begin
         cache_rd_q <= cache_rd_q + 1'b1;
       end
-      cache_count_q <= cache_pop ? cache_fill_pop : cache_fill;
+      cache_count_q <= cache_count + {2'b00, cache_wr_count};
+      cache_pop_q <= cache_pop;
+      cache_wr_q <= cache_wr_q + {1'b0, cache_wr_count};
       pop_q <= flist_pop;
-      flist_ram_count <= flist_ram_count + {{INDEX_W{1'b0}}, flist_ram_wr} -
-          {{INDEX_W{1'b0}}, flist_ram_rd};
+      ram_wr_q <= flist_ram_wr;
+      ram_rd_q <= flist_ram_rd;
+      ram_count_q <= ram_words;
       flist_count <= flist_count + {{(LIST_W - 2) {1'b0}}, in_count} -
           {{(LIST_W - 1) {1'b0}}, pop_q};
     end

@@ -10,6 +10,7 @@ module htm_ing_free (
     log_ret_valid,
     log_ret_cell,
     log_ret_class,
+    log_ret_bank,
     log_ret_pop,
     ing_adm_ref_valid,
     ing_adm_ref_port,
@@ -56,6 +57,7 @@ module htm_ing_free (
   input wire [P-1:0] log_ret_valid;
   input wire [P*CELL_W-1:0] log_ret_cell;
   input wire [P*CLASS_W-1:0] log_ret_class;
+  input wire [P*NUM_BANKS-1:0] log_ret_bank;  // bank of the head, one-hot
   output wire [P-1:0] log_ret_pop;
 
   output reg [REF_LANES-1:0] ing_adm_ref_valid;
@@ -82,6 +84,7 @@ module htm_ing_free (
   reg [O*SRC_W-1:0] rd_head_q;
   reg [O-1:0] rd_spare_valid_q;
   reg [O*SRC_W-1:0] rd_spare_q;
+  reg [O*NUM_BANKS-1:0] rd_head_bank_q;  // bank of the head, one-hot
   wire [NUM_SRCS-1:0] src_pop;
 
   assign ing_rd_free_ready = rd_ready_q;
@@ -112,9 +115,13 @@ module htm_ing_free (
         end
       end
 
+      wire [SRC_W-1:0] head_next = rd_spare_valid_q[s] ? rd_spare_q[s*SRC_W+:SRC_W] : rd_in;
+
       always @(posedge clk) begin
         if (head_open) begin
-          rd_head_q[s*SRC_W+:SRC_W] <= rd_spare_valid_q[s] ? rd_spare_q[s*SRC_W+:SRC_W] : rd_in;
+          rd_head_q[s*SRC_W+:SRC_W] <= head_next;
+          rd_head_bank_q[s*NUM_BANKS+:NUM_BANKS] <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} <<
+              head_next[INDEX_W+:BANK_W];
         end
         if (rd_push && !(head_open && !rd_spare_valid_q[s])) begin
           rd_spare_q[s*SRC_W+:SRC_W] <= rd_in;
@@ -126,16 +133,19 @@ module htm_ing_free (
   // SOURCE HEADS
   wire [NUM_SRCS-1:0] src_valid;
   wire [NUM_SRCS*SRC_W-1:0] src_head;
+  wire [NUM_SRCS*NUM_BANKS-1:0] src_bank;
 
   generate
     for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_src
       if (s < O) begin : g_out
         assign src_valid[s] = rd_head_valid_q[s];
         assign src_head[s*SRC_W+:SRC_W] = rd_head_q[s*SRC_W+:SRC_W];
+        assign src_bank[s*NUM_BANKS+:NUM_BANKS] = rd_head_bank_q[s*NUM_BANKS+:NUM_BANKS];
       end else begin : g_log
         localparam integer LOG_PORT_NUM = s - O;
         localparam [PORT_W-1:0] LOG_PORT = LOG_PORT_NUM[PORT_W-1:0];
         assign src_valid[s] = log_ret_valid[s-O];
+        assign src_bank[s*NUM_BANKS+:NUM_BANKS] = log_ret_bank[(s-O)*NUM_BANKS+:NUM_BANKS];
         assign src_head[s*SRC_W+:SRC_W] = {
           log_ret_class[(s-O)*CLASS_W+:CLASS_W], LOG_PORT, log_ret_cell[(s-O)*CELL_W+:CELL_W]
         };
@@ -167,14 +177,18 @@ module htm_ing_free (
     end
   end
 
-  // Lowest set bit, each position gated by an OR of the bits below it.
+  // Lowest set bit. The ORs of the bits below each position are built as a
+  // prefix tree, log2(NUM_SRCS) levels, to keep synthesis from a ripple chain.
   function [NUM_SRCS-1:0] lowest;
     input [NUM_SRCS-1:0] bits;
-    integer k;
+    reg [NUM_SRCS-1:0] below;
+    integer d;
     begin
-      for (k = 0; k < NUM_SRCS; k = k + 1) begin
-        lowest[k] = bits[k] && !(|(bits & ({NUM_SRCS{1'b1}} >> (NUM_SRCS - k))));
+      below = bits;
+      for (d = 1; d < NUM_SRCS; d = d * 2) begin
+        below = below | (below << d);
       end
+      lowest = bits & ~(below << 1);
     end
   endfunction
 
@@ -196,7 +210,6 @@ module htm_ing_free (
   genvar b;
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK_ID = b;
       reg [NUM_SRCS-1:0] arb_req;
       reg [INDEX_W-1:0] lane0_index;
       reg [INDEX_W-1:0] lane1_index;
@@ -204,7 +217,7 @@ module htm_ing_free (
 
       always @(*) begin
         for (i = 0; i < NUM_SRCS; i = i + 1) begin
-          arb_req[i] = src_valid[i] && (src_head[i*SRC_W+INDEX_W+:BANK_W] == BANK_ID);
+          arb_req[i] = src_valid[i] && src_bank[i*NUM_BANKS+b];
         end
       end
 
@@ -220,7 +233,7 @@ module htm_ing_free (
       wire [NUM_SRCS-1:0] last_lo = reverse(lowest(req_lo_rev));
       wire [NUM_SRCS-1:0] last_hi = reverse(lowest(req_rev));
       wire [NUM_SRCS-1:0] last_any = (|req_lo_rev) ? last_lo : last_hi;
-      wire [NUM_SRCS-1:0] grant1 = (last_any == grant0) ? {NUM_SRCS{1'b0}} : last_any;
+      wire [NUM_SRCS-1:0] grant1 = last_any & ~grant0;
 
       assign bank_grant[b*NUM_SRCS+:NUM_SRCS] = grant0 | grant1;
 

@@ -11,6 +11,7 @@ module htm_ing_log (
     log_ret_valid,
     log_ret_cell,
     log_ret_class,
+    log_ret_bank,
     log_ret_pop,
     log_used
 );
@@ -51,6 +52,7 @@ module htm_ing_log (
   output wire log_ret_valid;
   output wire [CELL_W-1:0] log_ret_cell;
   output wire [CLASS_W-1:0] log_ret_class;
+  output reg [NUM_BANKS-1:0] log_ret_bank;  // bank of the head, one-hot
   input wire log_ret_pop;
 
   output reg [PTR_W-1:0] log_used;
@@ -194,6 +196,7 @@ module htm_ing_log (
   always @(posedge clk) begin
     if (out_pop) begin
       head_q <= out_first;
+      log_ret_bank <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << out_first[INDEX_W+:BANK_W];
     end
   end
 

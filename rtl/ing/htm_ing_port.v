@@ -33,6 +33,7 @@ module htm_ing_port (
     port_ret_valid,
     port_ret_cell,
     port_ret_class,
+    port_ret_bank,
     port_ret_pop,
     port_ev_rx_frame,
     port_ev_rx_bytes,
@@ -123,6 +124,7 @@ module htm_ing_port (
   output wire port_ret_valid;
   output wire [CELL_W-1:0] port_ret_cell;
   output wire [CLASS_W-1:0] port_ret_class;
+  output wire [NUM_BANKS-1:0] port_ret_bank;
   input wire port_ret_pop;
 
   output reg port_ev_rx_frame;
@@ -203,9 +205,31 @@ module htm_ing_port (
   wire cf_push = seg_cell_valid;
   wire cf_behind = (cf_level_q > 1);
 
+  // The pop is decided late in the cycle, so both level steps are ready before it.
+  wire [CF_CNT_W-1:0] cf_level_push = cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, cf_push};
+  wire [CF_CNT_W-1:0] cf_level_push_pop = cf_level_push - 1'b1;
+
+  // The metadata slot is written in every cycle, beat or not, to keep the
+  // beat flag off the enables of the whole array.
   always @(posedge clk) begin
-    if (seg_cell_write) begin
-      cf_meta_q[cf_wr_ptr_q] <= cf_push_meta;
+    cf_meta_q[cf_wr_ptr_q] <= cf_push_meta;
+  end
+
+  // The admit bits that the head will sample are selected by one-hot flops
+  // loaded with it, so the late admit inputs meet a single AND-OR.
+  reg [NUM_CLASSES-1:0] cf_sel_sop_q;
+  reg [NUM_CLASSES-1:0] cf_sel_cell_q;
+  wire [CF_META_W-1:0] cf_head_next = cf_behind ? cf_meta_q[cf_next_ptr_q] : cf_push_meta;
+  wire [NUM_CLASSES-1:0] cf_class_oh_next = {{(NUM_CLASSES - 1) {1'b0}}, 1'b1} <<
+      cf_head_next[CF_CLASS_LSB+:CLASS_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_sel_sop_q  <= {NUM_CLASSES{1'b0}};
+      cf_sel_cell_q <= {NUM_CLASSES{1'b0}};
+    end else if (!cf_head_valid_q || cf_pop) begin
+      cf_sel_sop_q  <= cf_head_next[CF_SOP_BIT] ? cf_class_oh_next : {NUM_CLASSES{1'b0}};
+      cf_sel_cell_q <= cf_head_next[CF_SOP_BIT] ? {NUM_CLASSES{1'b0}} : cf_class_oh_next;
     end
   end
 
@@ -220,7 +244,7 @@ module htm_ing_port (
     end else begin
       if (!cf_head_valid_q || cf_pop) begin
         cf_head_valid_q <= cf_behind || cf_push;
-        cf_head_q       <= cf_behind ? cf_meta_q[cf_next_ptr_q] : cf_push_meta;
+        cf_head_q       <= cf_head_next;
       end
       if (cf_push) begin
         cf_wr_ptr_q <= cf_wr_ptr_q + 1'b1;
@@ -229,8 +253,7 @@ module htm_ing_port (
         cf_rd_ptr_q   <= cf_next_ptr_q;
         cf_next_ptr_q <= cf_next_ptr_q + 1'b1;
       end
-      cf_level_q <= cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, cf_push} -
-          {{(CF_CNT_W - 1) {1'b0}}, cf_pop};
+      cf_level_q <= cf_pop ? cf_level_push_pop : cf_level_push;
     end
   end
 
@@ -265,33 +288,51 @@ module htm_ing_port (
   reg [REASON_W-1:0] fr_reason_q;
   reg fr_one_q;  // one cell of the frame stored
   reg fr_many_q;  // two or more stored
-  reg [LEN_W-1:0] fr_bytes_q;
+  reg [LEN_W-1:0] fr_bytes_q;  // bytes stored before the last decision
+  reg [CBYTES_W-1:0] fr_add_q;  // bytes of the cell stored at the last decision
   reg [CELL_W-1:0] fr_first_q;
   reg [CELL_W-1:0] fr_second_q;
   reg [CELL_W-1:0] fr_prev1_q;  // last cell stored
   reg [CELL_W-1:0] fr_prev2_q;  // the one before
 
   wire fr_dropping = fr_drop_q && !h_sop;
-  wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} : fr_bytes_q;
+  // The store decision arrives late, so its bytes are added in the next cycle.
+  wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} :
+      fr_bytes_q + {{(LEN_W - CBYTES_W) {1'b0}}, fr_add_q};
   wire fr_none = h_sop || (!fr_one_q && !fr_many_q);
   wire fr_one = !h_sop && fr_one_q;
   wire fr_need_link = !h_sop && fr_many_q;
 
   // OWNED PAIR
   // The write bus is registered, so the choice made now is for pair (p + t + 1).
+  // A one-hot copy of the pair selects the hold inputs with one AND-OR.
   reg [PAIR_W-1:0] own_pair_q;
+  reg [NUM_PAIRS-1:0] own_pair_oh_q;
+  localparam [NUM_PAIRS-1:0] PORT_PAIR_OH = {{(NUM_PAIRS - 1) {1'b0}}, 1'b1} << PORT_PAIR_NEXT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_pair_q <= PORT_PAIR_NEXT;
+      own_pair_q    <= PORT_PAIR_NEXT;
+      own_pair_oh_q <= PORT_PAIR_OH;
     end else begin
-      own_pair_q <= own_pair_q + 1'b1;
+      own_pair_q    <= own_pair_q + 1'b1;
+      own_pair_oh_q <= {own_pair_oh_q[NUM_PAIRS-2:0], own_pair_oh_q[NUM_PAIRS-1]};
     end
   end
 
-  wire [NUM_BANKS-1:0] bank_ok = port_bank_avail & ~port_bank_hold;
-  wire own_ok_lo = bank_ok[{own_pair_q, 1'b0}];
-  wire own_ok_hi = bank_ok[{own_pair_q, 1'b1}];
+  reg [NUM_PAIRS-1:0] ok_lo_all;
+  reg [NUM_PAIRS-1:0] ok_hi_all;
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < NUM_PAIRS; q = q + 1) begin
+      ok_lo_all[q] = port_bank_avail[2*q] && !port_bank_hold[2*q];
+      ok_hi_all[q] = port_bank_avail[2*q+1] && !port_bank_hold[2*q+1];
+    end
+  end
+
+  wire own_ok_lo = |(ok_lo_all & own_pair_oh_q);
+  wire own_ok_hi = |(ok_hi_all & own_pair_oh_q);
   wire own_low = port_pair_low[own_pair_q];
   wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair_q]);
   wire [BANK_W-1:0] own_bank = {own_pair_q, own_pick_hi};
@@ -299,7 +340,7 @@ module htm_ing_port (
   wire [CELL_W-1:0] own_cell = {own_bank, own_index};
 
   // ADMISSION
-  wire admit = h_sop ? port_admit_sop[h_class] : port_admit_cell[h_class];
+  wire admit = |(port_admit_sop & cf_sel_sop_q) || |(port_admit_cell & cf_sel_cell_q);
   wire [REASON_W-1:0] refuse_reason = port_lossless[h_class] ? DROP_HEADROOM[REASON_W-1:0] :
                                       h_sop ? DROP_LOSSY_SOP[REASON_W-1:0] :
                                               DROP_LOSSY_MID[REASON_W-1:0];
@@ -331,7 +372,11 @@ module htm_ing_port (
   wire al_finish_drop = (al_new_drop || al_skip) && h_eop;
   wire [REASON_W-1:0] al_finish_reason = al_skip ? fr_reason_q : al_reason;
 
-  assign cf_pop = al_skip || al_new_drop || al_store;
+  // Same as al_skip || al_new_drop || al_store, with the late admit and bank
+  // terms last.
+  wire pop_base = h_valid && (fr_dropping || !h_store || h_late);
+  wire pop_try = h_valid && !fr_dropping && h_store && !h_late;
+  assign cf_pop = pop_base || (pop_try && (!admit || can_store || nobuf));
   assign port_bank_pop = al_store ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << own_bank) :
                                     {NUM_BANKS{1'b0}};
 
@@ -343,6 +388,7 @@ module htm_ing_port (
       fr_one_q    <= 1'b0;
       fr_many_q   <= 1'b0;
       fr_bytes_q  <= {LEN_W{1'b0}};
+      fr_add_q <= {CBYTES_W{1'b0}};
       fr_first_q  <= {CELL_W{1'b0}};
       fr_second_q <= {CELL_W{1'b0}};
       fr_prev1_q  <= {CELL_W{1'b0}};
@@ -351,7 +397,8 @@ module htm_ing_port (
       fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
       fr_one_q   <= al_store ? fr_none : fr_one;
       fr_many_q  <= fr_need_link || (al_store && fr_one);
-      fr_bytes_q <= fr_bytes + (al_store ? {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes} : {LEN_W{1'b0}});
+      fr_bytes_q <= fr_bytes;
+      fr_add_q   <= al_store ? h_bytes : {CBYTES_W{1'b0}};
       if (al_new_drop) begin
         fr_reason_q <= al_reason;
       end
@@ -515,6 +562,7 @@ module htm_ing_port (
       .log_ret_valid(port_ret_valid),
       .log_ret_cell (port_ret_cell),
       .log_ret_class(port_ret_class),
+      .log_ret_bank (port_ret_bank),
       .log_ret_pop  (port_ret_pop),
       .log_used     (port_log_used)
   );
