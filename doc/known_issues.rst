@@ -193,6 +193,17 @@ Weaknesses
   past the deadline.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
-* The specification does not state the admission lag, when a discarded
-  frame's cells are refunded, or how many frames an output selects ahead. The
-  tests bound these rather than check them exactly.
+* The specification does not state how many frames an output selects ahead.
+  The tests bound it rather than check it exactly. The admission lag and the
+  refund of a discarded frame's cells are now stated, but the reference model
+  and the tests have not yet been changed to check them exactly.
+* The arbitration of the free return path guarantees a waiting cell log only
+  one cell every 17 cycles when every free source waits on one bank. A port
+  that discards at bus rate under such contention for more than about 600
+  cycles fills its cell log and then waits, so its frames can reach
+  ``DROP_NOBUF``. No test forces that contention.
+* The ingress keeps the enqueue of a good frame within 10 cycles of its last
+  beat, which the ordering window between ports relies on, only while its
+  cells find banks at once and the queue manager keeps the link and enqueue
+  ready high. The bound checker asserts the bound in every top-level run, but
+  nothing in the design enforces it.

@@ -30,14 +30,18 @@ module htm_ing_port (
     port_enq_voq,
     port_enq_desc,
     port_enq_ready,
-    port_dis_valid,
-    port_dis_desc,
-    port_dis_class,
-    port_dis_ready,
+    port_ret_valid,
+    port_ret_cell,
+    port_ret_class,
+    port_ret_bank,
+    port_ret_pop,
     port_ev_rx_frame,
     port_ev_rx_bytes,
     port_ev_drop,
-    port_cf_full
+    port_cf_full,
+    port_log_used,
+    port_frame_end,
+    port_frame_enq
 );
 
   parameter NUM_PORTS = 8;
@@ -45,6 +49,7 @@ module htm_ing_port (
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
   parameter PORT_ID = 0;
+  parameter LOG_DEPTH = 512;
 
   `include "htm_defs.vh"
 
@@ -59,6 +64,7 @@ module htm_ing_port (
   localparam LQ_DEPTH = 8;
   localparam EQ_DEPTH = 4;
   localparam SEQN_W = $clog2(LQ_DEPTH) + 2;  // link sequence, wraps
+  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
   localparam [PAIR_W-1:0] PORT_PAIR_NEXT = PORT_ID[PAIR_W-1:0] + 1'b1;  // pair of cycle 1
   localparam [PORT_W-1:0] PORT_NUM = PORT_ID;
 
@@ -73,15 +79,12 @@ module htm_ing_port (
   localparam CF_ROW_LSB = CF_CLASS_LSB + CLASS_W;
   localparam CF_META_W = CF_ROW_LSB + ROW_W;
 
-  // END ENTRY {kind, seq, row, class, desc}
+  // END ENTRY {seq, row, class, desc}
   localparam END_DESC_LSB = 0;
   localparam END_CLASS_LSB = DESC_W;
   localparam END_ROW_LSB = END_CLASS_LSB + CLASS_W;
   localparam END_SEQ_LSB = END_ROW_LSB + ROW_W;
-  localparam END_KIND_BIT = END_SEQ_LSB + SEQN_W;
-  localparam END_W = END_KIND_BIT + 1;
-  localparam KIND_ENQ = 1'b1;
-  localparam KIND_DIS = 1'b0;
+  localparam END_W = END_SEQ_LSB + SEQN_W;
 
   input wire clk;
   input wire rst_n;
@@ -118,16 +121,20 @@ module htm_ing_port (
   output wire [VOQ_W-1:0] port_enq_voq;
   output wire [DESC_W-1:0] port_enq_desc;
   input wire port_enq_ready;
-  output wire port_dis_valid;
-  output wire [DESC_W-1:0] port_dis_desc;
-  output wire [CLASS_W-1:0] port_dis_class;
-  input wire port_dis_ready;
+  output wire port_ret_valid;
+  output wire [CELL_W-1:0] port_ret_cell;
+  output wire [CLASS_W-1:0] port_ret_class;
+  output wire [NUM_BANKS-1:0] port_ret_bank;
+  input wire port_ret_pop;
 
   output reg port_ev_rx_frame;
   output reg [LEN_W-1:0] port_ev_rx_bytes;
   output reg [NUM_DROPS-1:0] port_ev_drop;
 
   output wire port_cf_full;
+  output wire [LOG_PTR_W-1:0] port_log_used;
+  output wire port_frame_end;  // a frame ended at the decision, stored or dropped
+  output wire port_frame_enq;  // and it is enqueued
 
   // SEGMENTATION
   wire                   seg_cell_write;
@@ -198,9 +205,31 @@ module htm_ing_port (
   wire cf_push = seg_cell_valid;
   wire cf_behind = (cf_level_q > 1);
 
+  // The pop is decided late in the cycle, so both level steps are ready before it.
+  wire [CF_CNT_W-1:0] cf_level_push = cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, cf_push};
+  wire [CF_CNT_W-1:0] cf_level_push_pop = cf_level_push - 1'b1;
+
+  // The metadata slot is written in every cycle, beat or not, to keep the
+  // beat flag off the enables of the whole array.
   always @(posedge clk) begin
-    if (seg_cell_write) begin
-      cf_meta_q[cf_wr_ptr_q] <= cf_push_meta;
+    cf_meta_q[cf_wr_ptr_q] <= cf_push_meta;
+  end
+
+  // The admit bits that the head will sample are selected by one-hot flops
+  // loaded with it, so the late admit inputs meet a single AND-OR.
+  reg [NUM_CLASSES-1:0] cf_sel_sop_q;
+  reg [NUM_CLASSES-1:0] cf_sel_cell_q;
+  wire [CF_META_W-1:0] cf_head_next = cf_behind ? cf_meta_q[cf_next_ptr_q] : cf_push_meta;
+  wire [NUM_CLASSES-1:0] cf_class_oh_next = {{(NUM_CLASSES - 1) {1'b0}}, 1'b1} <<
+      cf_head_next[CF_CLASS_LSB+:CLASS_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_sel_sop_q  <= {NUM_CLASSES{1'b0}};
+      cf_sel_cell_q <= {NUM_CLASSES{1'b0}};
+    end else if (!cf_head_valid_q || cf_pop) begin
+      cf_sel_sop_q  <= cf_head_next[CF_SOP_BIT] ? cf_class_oh_next : {NUM_CLASSES{1'b0}};
+      cf_sel_cell_q <= cf_head_next[CF_SOP_BIT] ? {NUM_CLASSES{1'b0}} : cf_class_oh_next;
     end
   end
 
@@ -215,7 +244,7 @@ module htm_ing_port (
     end else begin
       if (!cf_head_valid_q || cf_pop) begin
         cf_head_valid_q <= cf_behind || cf_push;
-        cf_head_q       <= cf_behind ? cf_meta_q[cf_next_ptr_q] : cf_push_meta;
+        cf_head_q       <= cf_head_next;
       end
       if (cf_push) begin
         cf_wr_ptr_q <= cf_wr_ptr_q + 1'b1;
@@ -224,8 +253,7 @@ module htm_ing_port (
         cf_rd_ptr_q   <= cf_next_ptr_q;
         cf_next_ptr_q <= cf_next_ptr_q + 1'b1;
       end
-      cf_level_q <= cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, cf_push} -
-          {{(CF_CNT_W - 1) {1'b0}}, cf_pop};
+      cf_level_q <= cf_pop ? cf_level_push_pop : cf_level_push;
     end
   end
 
@@ -260,33 +288,51 @@ module htm_ing_port (
   reg [REASON_W-1:0] fr_reason_q;
   reg fr_one_q;  // one cell of the frame stored
   reg fr_many_q;  // two or more stored
-  reg [LEN_W-1:0] fr_bytes_q;
+  reg [LEN_W-1:0] fr_bytes_q;  // bytes stored before the last decision
+  reg [CBYTES_W-1:0] fr_add_q;  // bytes of the cell stored at the last decision
   reg [CELL_W-1:0] fr_first_q;
   reg [CELL_W-1:0] fr_second_q;
   reg [CELL_W-1:0] fr_prev1_q;  // last cell stored
   reg [CELL_W-1:0] fr_prev2_q;  // the one before
 
   wire fr_dropping = fr_drop_q && !h_sop;
-  wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} : fr_bytes_q;
+  // The store decision arrives late, so its bytes are added in the next cycle.
+  wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} :
+      fr_bytes_q + {{(LEN_W - CBYTES_W) {1'b0}}, fr_add_q};
   wire fr_none = h_sop || (!fr_one_q && !fr_many_q);
   wire fr_one = !h_sop && fr_one_q;
   wire fr_need_link = !h_sop && fr_many_q;
 
   // OWNED PAIR
   // The write bus is registered, so the choice made now is for pair (p + t + 1).
+  // A one-hot copy of the pair selects the hold inputs with one AND-OR.
   reg [PAIR_W-1:0] own_pair_q;
+  reg [NUM_PAIRS-1:0] own_pair_oh_q;
+  localparam [NUM_PAIRS-1:0] PORT_PAIR_OH = {{(NUM_PAIRS - 1) {1'b0}}, 1'b1} << PORT_PAIR_NEXT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_pair_q <= PORT_PAIR_NEXT;
+      own_pair_q    <= PORT_PAIR_NEXT;
+      own_pair_oh_q <= PORT_PAIR_OH;
     end else begin
-      own_pair_q <= own_pair_q + 1'b1;
+      own_pair_q    <= own_pair_q + 1'b1;
+      own_pair_oh_q <= {own_pair_oh_q[NUM_PAIRS-2:0], own_pair_oh_q[NUM_PAIRS-1]};
     end
   end
 
-  wire [NUM_BANKS-1:0] bank_ok = port_bank_avail & ~port_bank_hold;
-  wire own_ok_lo = bank_ok[{own_pair_q, 1'b0}];
-  wire own_ok_hi = bank_ok[{own_pair_q, 1'b1}];
+  reg [NUM_PAIRS-1:0] ok_lo_all;
+  reg [NUM_PAIRS-1:0] ok_hi_all;
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < NUM_PAIRS; q = q + 1) begin
+      ok_lo_all[q] = port_bank_avail[2*q] && !port_bank_hold[2*q];
+      ok_hi_all[q] = port_bank_avail[2*q+1] && !port_bank_hold[2*q+1];
+    end
+  end
+
+  wire own_ok_lo = |(ok_lo_all & own_pair_oh_q);
+  wire own_ok_hi = |(ok_hi_all & own_pair_oh_q);
   wire own_low = port_pair_low[own_pair_q];
   wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair_q]);
   wire [BANK_W-1:0] own_bank = {own_pair_q, own_pick_hi};
@@ -294,7 +340,7 @@ module htm_ing_port (
   wire [CELL_W-1:0] own_cell = {own_bank, own_index};
 
   // ADMISSION
-  wire admit = h_sop ? port_admit_sop[h_class] : port_admit_cell[h_class];
+  wire admit = |(port_admit_sop & cf_sel_sop_q) || |(port_admit_cell & cf_sel_cell_q);
   wire [REASON_W-1:0] refuse_reason = port_lossless[h_class] ? DROP_HEADROOM[REASON_W-1:0] :
                                       h_sop ? DROP_LOSSY_SOP[REASON_W-1:0] :
                                               DROP_LOSSY_MID[REASON_W-1:0];
@@ -307,7 +353,8 @@ module htm_ing_port (
   wire lq_room = !fr_need_link || !lq_full;
   wire eq_room = !h_sop || !eq_full;
   wire skip = own_low && (cf_level_q < SKIP_LEVEL);
-  wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && !skip;
+  wire log_room;
+  wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && log_room && !skip;
   wire nobuf = (cf_level_q >= NOBUF_LEVEL);
 
   // DECISION
@@ -325,7 +372,11 @@ module htm_ing_port (
   wire al_finish_drop = (al_new_drop || al_skip) && h_eop;
   wire [REASON_W-1:0] al_finish_reason = al_skip ? fr_reason_q : al_reason;
 
-  assign cf_pop = al_skip || al_new_drop || al_store;
+  // Same as al_skip || al_new_drop || al_store, with the late admit and bank
+  // terms last.
+  wire pop_base = h_valid && (fr_dropping || !h_store || h_late);
+  wire pop_try = h_valid && !fr_dropping && h_store && !h_late;
+  assign cf_pop = pop_base || (pop_try && (!admit || can_store || nobuf));
   assign port_bank_pop = al_store ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << own_bank) :
                                     {NUM_BANKS{1'b0}};
 
@@ -337,6 +388,7 @@ module htm_ing_port (
       fr_one_q    <= 1'b0;
       fr_many_q   <= 1'b0;
       fr_bytes_q  <= {LEN_W{1'b0}};
+      fr_add_q <= {CBYTES_W{1'b0}};
       fr_first_q  <= {CELL_W{1'b0}};
       fr_second_q <= {CELL_W{1'b0}};
       fr_prev1_q  <= {CELL_W{1'b0}};
@@ -345,7 +397,8 @@ module htm_ing_port (
       fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
       fr_one_q   <= al_store ? fr_none : fr_one;
       fr_many_q  <= fr_need_link || (al_store && fr_one);
-      fr_bytes_q <= fr_bytes + (al_store ? {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes} : {LEN_W{1'b0}});
+      fr_bytes_q <= fr_bytes;
+      fr_add_q   <= al_store ? h_bytes : {CBYTES_W{1'b0}};
       if (al_new_drop) begin
         fr_reason_q <= al_reason;
       end
@@ -389,7 +442,7 @@ module htm_ing_port (
   reg  [  SEQN_W-1:0] lq_pushed_q;
   reg  [  SEQN_W-1:0] lq_sent_q;
 
-  htm_fifo #(
+  htm_fifo_ahead #(
       .WIDTH(2 * CELL_W),
       .DEPTH(LQ_DEPTH)
   ) u_lq (
@@ -423,24 +476,24 @@ module htm_ing_port (
 
   // END QUEUE
   // An entry waits until the link count reaches the one it was pushed with,
-  // so a frame's enqueue or discard follows its last link write.
+  // so a frame's enqueue follows its last link write.
   wire enq_push = al_store && h_eop;
   wire dis_push = al_finish_drop && !fr_none;
-  wire eq_push = enq_push || dis_push;
+  wire eq_push = enq_push;
+
+  assign port_frame_end = enq_push || al_finish_drop;
+  assign port_frame_enq = enq_push;
   wire eq_pop;
   wire eq_empty;
   wire [END_W-1:0] eq_head;
 
-  wire [LEN_W-1:0] end_len = enq_push ? (fr_bytes + {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes}) :
-                                        fr_bytes;
+  wire [LEN_W-1:0] end_len = fr_bytes + {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes};
   wire [CELL_W-1:0] end_first = fr_none ? own_cell : fr_first_q;
   wire [CELL_W-1:0] end_second = fr_one ? own_cell : fr_none ? own_cell : fr_second_q;
   wire [DESC_W-1:0] end_desc = {PORT_NUM, end_len, end_second, end_first};
-  wire [END_W-1:0] eq_push_data = {
-    enq_push ? KIND_ENQ : KIND_DIS, lq_pushed_next, h_row, h_class, end_desc
-  };
+  wire [END_W-1:0] eq_push_data = {lq_pushed_next, h_row, h_class, end_desc};
 
-  htm_fifo #(
+  htm_fifo_ahead #(
       .WIDTH(END_W),
       .DEPTH(EQ_DEPTH)
   ) u_eq (
@@ -460,20 +513,59 @@ module htm_ing_port (
 
   // QUEUE MANAGER PORTS
   wire eq_go = !eq_empty && (eq_head[END_SEQ_LSB+:SEQN_W] == lq_sent_q);
-  wire eq_kind = eq_head[END_KIND_BIT];
 
   assign port_link_valid = !lq_empty && !eq_go;
   assign port_link_cell  = lq_head[CELL_W+:CELL_W];
   assign port_link_next  = lq_head[0+:CELL_W];
   assign lq_pop          = port_link_valid && port_link_ready;
 
-  assign port_enq_valid  = eq_go && (eq_kind == KIND_ENQ);
+  assign port_enq_valid  = eq_go;
   assign port_enq_voq    = {eq_head[END_ROW_LSB+:ROW_W], eq_head[END_CLASS_LSB+:CLASS_W]};
   assign port_enq_desc   = eq_head[END_DESC_LSB+:DESC_W];
-  assign port_dis_valid  = eq_go && (eq_kind == KIND_DIS);
-  assign port_dis_desc   = eq_head[END_DESC_LSB+:DESC_W];
-  assign port_dis_class  = eq_head[END_CLASS_LSB+:CLASS_W];
-  assign eq_pop          = (port_enq_valid && port_enq_ready) || (port_dis_valid && port_dis_ready);
+  assign eq_pop          = port_enq_valid && port_enq_ready;
+
+  // CELL LOG
+  // The end of a frame that stored cells reaches the log with its last write.
+  reg log_end_valid_q;
+  reg log_end_good_q;
+  reg [CLASS_W-1:0] log_end_class_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_end_valid_q <= 1'b0;
+      log_end_good_q  <= 1'b0;
+      log_end_class_q <= {CLASS_W{1'b0}};
+    end else begin
+      log_end_valid_q <= enq_push || dis_push;
+      log_end_good_q  <= enq_push;
+      if (enq_push || dis_push) begin
+        log_end_class_q <= h_class;
+      end
+    end
+  end
+
+  htm_ing_log #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_log (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .log_wr_valid (port_wr_valid),
+      .log_wr_cell  (port_wr_cell),
+      .log_end_valid(log_end_valid_q),
+      .log_end_good (log_end_good_q),
+      .log_end_class(log_end_class_q),
+      .log_room     (log_room),
+      .log_ret_valid(port_ret_valid),
+      .log_ret_cell (port_ret_cell),
+      .log_ret_class(port_ret_class),
+      .log_ret_bank (port_ret_bank),
+      .log_ret_pop  (port_ret_pop),
+      .log_used     (port_log_used)
+  );
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
