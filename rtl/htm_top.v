@@ -158,6 +158,7 @@ module htm_top (
   wire [        O*ROW_W-1:0] drn_qm_view_row;
   wire [  O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  wire [  O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   wire [  O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   wire [       NUM_VOQS-1:0] qm_nonempty;
@@ -389,6 +390,7 @@ module htm_top (
       .drn_qm_view_row       (drn_qm_view_row),
       .qm_drn_view_head_valid(qm_drn_view_head_valid),
       .qm_drn_view_head_len  (qm_drn_view_head_len),
+      .qm_drn_view_head_ready(qm_drn_view_head_ready),
       .qm_drn_view_next_valid(qm_drn_view_next_valid),
       .qm_drn_view_next_len  (qm_drn_view_next_len),
       .qm_nonempty           (qm_nonempty),

@@ -28,6 +28,7 @@ module htm_qm (
     drn_qm_view_row,
     qm_drn_view_head_valid,
     qm_drn_view_head_len,
+    qm_drn_view_head_ready,
     qm_drn_view_next_valid,
     qm_drn_view_next_len,
     qm_nonempty,
@@ -95,6 +96,7 @@ module htm_qm (
   input wire [O*ROW_W-1:0] drn_qm_view_row;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   output wire [NUM_VOQS-1:0] qm_nonempty;
@@ -149,6 +151,7 @@ module htm_qm (
       .drn_qm_view_row(drn_qm_view_row),
       .qm_drn_view_head_valid(qm_drn_view_head_valid),
       .qm_drn_view_head_len(qm_drn_view_head_len),
+      .qm_drn_view_head_ready(qm_drn_view_head_ready),
       .qm_drn_view_next_valid(qm_drn_view_next_valid),
       .qm_drn_view_next_len(qm_drn_view_next_len),
       .qm_nonempty(qm_nonempty),

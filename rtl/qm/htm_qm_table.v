@@ -15,6 +15,7 @@ module htm_qm_table (
     drn_qm_view_row,
     qm_drn_view_head_valid,
     qm_drn_view_head_len,
+    qm_drn_view_head_ready,
     qm_drn_view_next_valid,
     qm_drn_view_next_len,
     qm_nonempty,
@@ -68,6 +69,7 @@ module htm_qm_table (
   input wire [O*ROW_W-1:0] drn_qm_view_row;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  output wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   output wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   output wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   output wire [NUM_VOQS-1:0] qm_nonempty;
@@ -467,6 +469,8 @@ module htm_qm_table (
 
   assign qm_drn_view_head_valid = view_hv_q;
   assign qm_drn_view_head_len   = view_hlen_q;
+  // A dispatch is accepted only once its output's previous fetch has returned, so a head is always held.
+  assign qm_drn_view_head_ready = view_hv_q;
   assign qm_drn_view_next_valid = view_nv_q;
   assign qm_drn_view_next_len   = view_nlen_q;
 
