@@ -546,6 +546,7 @@ module htm_top (
       .drn_qm_view_row        (drn_qm_view_row),
       .qm_drn_view_head_valid (qm_drn_view_head_valid),
       .qm_drn_view_head_len   (qm_drn_view_head_len),
+      .qm_drn_view_head_ready (qm_drn_view_head_ready),
       .qm_drn_view_next_valid (qm_drn_view_next_valid),
       .qm_drn_view_next_len   (qm_drn_view_next_len),
       .qm_nonempty            (qm_nonempty),

@@ -31,6 +31,7 @@ module htm_drain (
     drn_qm_view_row,
     qm_drn_view_head_valid,
     qm_drn_view_head_len,
+    qm_drn_view_head_ready,
     qm_drn_view_next_valid,
     qm_drn_view_next_len,
     qm_nonempty,
@@ -107,6 +108,7 @@ module htm_drain (
   output wire [O*ROW_W-1:0] drn_qm_view_row;
   input wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   input wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  input wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   input wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   input wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   input wire [NUM_VOQS-1:0] qm_nonempty;
@@ -276,6 +278,7 @@ module htm_drain (
           .upl_view_row         (drn_qm_view_row[g*ROW_W+:ROW_W]),
           .upl_view_head_valid  (qm_drn_view_head_valid[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_head_len    (qm_drn_view_head_len[g*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
+          .upl_view_head_ready  (qm_drn_view_head_ready[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_next_valid  (qm_drn_view_next_valid[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_next_len    (qm_drn_view_next_len[g*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
           .upl_disp_valid       (drn_qm_disp_valid[g]),
@@ -322,6 +325,7 @@ module htm_drain (
       .pkt_view_row       (drn_qm_view_row[PKT_OUTPUT*ROW_W+:ROW_W]),
       .pkt_view_head_valid(qm_drn_view_head_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_head_len  (qm_drn_view_head_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
+      .pkt_view_head_ready(qm_drn_view_head_ready[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_next_valid(qm_drn_view_next_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_next_len  (qm_drn_view_next_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
       .pkt_disp_valid     (drn_qm_disp_valid[PKT_OUTPUT]),

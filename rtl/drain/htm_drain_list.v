@@ -132,14 +132,20 @@ module htm_drain_list (
     end
   end
 
-  // The registered wire times stand for the entries at the pointers: a start comes at least three cycles after
-  // the oldest entry changes, and a rewind pops at most every other cycle with no push in between.
+  // The registered wire times stand for the entries at the pointers: the oldest one follows the start pointer
+  // in the cycle after a start, and a rewind pops at most every other cycle with no push in between.
   always @(posedge clk) begin
     lst_newest_wire_q <= lst_wire_q[lst_newest];
   end
 
   // OLDEST UNSTARTED FRAME
-  // Registered one cycle behind the start pointer, a stale value names a frame already started.
+  // Both candidates are read from the flopped pointer and the start only selects, so the next frame's
+  // permission can be raised two cycles after a start. An entry pushed in this cycle shows up one cycle later.
+  wire [SEQ_W-1:0] lst_start_after = lst_start_q + 1'b1;
+  wire lst_oldest_unstarted = lst_start ? lst_unstarted_q[lst_start_after] : lst_unstarted_q[lst_start_q];
+  wire [WIRE_W-1:0] lst_oldest_wire_next = lst_start ? lst_wire_q[lst_start_after] : lst_wire_q[lst_start_q];
+  wire [REL_W-1:0] lst_oldest_latest_next = lst_start ? lst_latest_q[lst_start_after] : lst_latest_q[lst_start_q];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lst_oldest_valid <= 1'b0;
@@ -148,10 +154,10 @@ module htm_drain_list (
       lst_oldest_latest <= {REL_W{1'b0}};
       lst_class_mask <= {NUM_CLASSES{1'b0}};
     end else begin
-      lst_oldest_valid <= lst_unstarted_q[lst_start_q] && !lst_start;
-      lst_oldest_seq <= lst_start_q;
-      lst_oldest_wire <= lst_wire_q[lst_start_q];
-      lst_oldest_latest <= lst_latest_q[lst_start_q];
+      lst_oldest_valid <= lst_oldest_unstarted;
+      lst_oldest_seq <= lst_start_next;
+      lst_oldest_wire <= lst_oldest_wire_next;
+      lst_oldest_latest <= lst_oldest_latest_next;
       lst_class_mask <= {NUM_CLASSES{1'b0}};
       for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
         if (lst_valid_q[e]) begin

@@ -8,6 +8,7 @@ module htm_drain_pkt (
     pkt_view_row,
     pkt_view_head_valid,
     pkt_view_head_len,
+    pkt_view_head_ready,
     pkt_view_next_valid,
     pkt_view_next_len,
     pkt_disp_valid,
@@ -49,11 +50,9 @@ module htm_drain_pkt (
   localparam LCNT_W = SEQ_W + 1;
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
   localparam [1:0] LOOK_AGE = 2'd2;  // the view shows a row two cycles after it is named
-  localparam NUM_RECENT = 4;
-  localparam AGE_W = 4;
-  // A head is trusted without its fetch seen once its last dequeue is this old. Probes look at most every
-  // three cycles, so four recent dispatches cover the window.
-  localparam [AGE_W-1:0] FETCH_CYCLES = 4'd12;
+  localparam NUM_RECENT = 2;  // probes look at most every three cycles
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_SEEN = 2'd2;  // from this age the view shows the dispatch
 
   localparam ST_W = 2;
   localparam [ST_W-1:0] ST_SELECT = 2'd0;
@@ -69,6 +68,7 @@ module htm_drain_pkt (
   output reg [ROW_W-1:0] pkt_view_row;
   input wire [NUM_CLASSES-1:0] pkt_view_head_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] pkt_view_head_len;
+  input wire [NUM_CLASSES-1:0] pkt_view_head_ready;
   input wire [NUM_CLASSES-1:0] pkt_view_next_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] pkt_view_next_len;
   output reg pkt_disp_valid;
@@ -107,7 +107,6 @@ module htm_drain_pkt (
   // RECENT DISPATCHES, NEWEST FIRST
   reg [VOQ_W-1:0] rct_voq_q[0:NUM_RECENT-1];
   reg [AGE_W-1:0] rct_age_q[0:NUM_RECENT-1];  // cycles since the transfer, zero while it waits
-  reg [NUM_RECENT-1:0] rct_known_q;  // the frame behind it was fetched when it was chosen
 
   // ROW PICK PER CLASS
   reg [NUM_CLASSES-1:0] pkt_any_q;
@@ -172,35 +171,32 @@ module htm_drain_pkt (
 
   // LOOK
   // A probe names its row, waits for the view, and decides in the look cycle. A VOQ dispatched in the last two
-  // cycles still shows the dispatched frame as its head, so its next fields stand for the head. A VOQ
-  // dispatched a little earlier is taken again only once the frame behind that dispatch was seen fetched.
-  reg look_recent;
+  // cycles still shows the dispatched frame as its head, so its next fields stand for the head.
   reg look_shifted;
-  reg look_known;
 
   always @(*) begin
-    look_recent  = 1'b0;
     look_shifted = 1'b0;
-    look_known   = 1'b1;
     for (i = NUM_RECENT - 1; i >= 0; i = i - 1) begin
-      if ((rct_voq_q[i] == pkt_probe_voq) && (rct_age_q[i] < FETCH_CYCLES)) begin
-        look_recent  = 1'b1;
-        look_shifted = (rct_age_q[i] < 4'd2);
-        look_known   = rct_known_q[i];
+      if ((rct_voq_q[i] == pkt_probe_voq) && (rct_age_q[i] != AGE_SEEN)) begin
+        look_shifted = 1'b1;
       end
     end
   end
 
   wire look = prb_valid_q && (prb_age_q == LOOK_AGE);
   wire look_room = ({1'b0, lst_count} + {{LCNT_W{1'b0}}, pkt_disp_valid}) < {1'b0, DISP_LIMIT};
-  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready));
-  wire look_go = look && !look_wait;
   wire look_head_valid = pkt_view_head_valid[pkt_class_q];
+  wire look_head_ready = pkt_view_head_ready[pkt_class_q];
   wire look_next_valid = pkt_view_next_valid[pkt_class_q];
   wire [LEN_W-1:0] look_head_len = pkt_view_head_len[pkt_class_q*LEN_W+:LEN_W];
   wire [LEN_W-1:0] look_next_len = pkt_view_next_len[pkt_class_q*LEN_W+:LEN_W];
-  wire look_valid = look_shifted ? look_next_valid :
-      (look_head_valid && (!look_recent || look_known || look_next_valid));
+  // The probe stays on a VOQ whose next head is not ready yet, and looks again in the next cycle with the
+  // view of the same row. The wait is short and a lone VOQ would lose a whole probe otherwise.
+  wire look_unready = pkt_elig[pkt_probe_voq] && (look_shifted ? !look_next_valid :
+      (look_head_valid && !look_head_ready));
+  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready);
+  wire look_go = look && !look_wait;
+  wire look_valid = look_shifted ? look_next_valid : (look_head_valid && look_head_ready);
   wire [LEN_W-1:0] look_len = look_shifted ? look_next_len : look_head_len;
   wire look_drop = pkt_hb_close || !pkt_elig[pkt_probe_voq] || !look_valid;
   wire look_fits = pkt_deficit_q[pkt_class_q] >= {{(DEF_W - LEN_W) {1'b0}}, look_len};
@@ -310,37 +306,34 @@ module htm_drain_pkt (
     if (!rst_n) begin
       for (i = 0; i < NUM_RECENT; i = i + 1) begin
         rct_voq_q[i] <= {VOQ_W{1'b0}};
-        rct_age_q[i] <= FETCH_CYCLES;
+        rct_age_q[i] <= AGE_SEEN;
       end
-      rct_known_q <= {NUM_RECENT{1'b0}};
     end else begin
       for (i = 0; i < NUM_RECENT; i = i + 1) begin
         if ((i == 0) && pkt_xfer) begin
-          rct_age_q[i] <= 4'd1;
-        end else if ((rct_age_q[i] != 4'd0) && (rct_age_q[i] != FETCH_CYCLES)) begin
+          rct_age_q[i] <= 2'd1;
+        end else if ((rct_age_q[i] != 2'd0) && (rct_age_q[i] != AGE_SEEN)) begin
           rct_age_q[i] <= rct_age_q[i] + 1'b1;
         end
       end
       if (look_disp) begin
         for (i = 1; i < NUM_RECENT; i = i + 1) begin
-          rct_voq_q[i]   <= rct_voq_q[i-1];
-          rct_known_q[i] <= rct_known_q[i-1];
+          rct_voq_q[i] <= rct_voq_q[i-1];
           if ((i == 1) && pkt_xfer) begin
-            rct_age_q[i] <= 4'd1;
-          end else if ((rct_age_q[i-1] != 4'd0) && (rct_age_q[i-1] != FETCH_CYCLES)) begin
+            rct_age_q[i] <= 2'd1;
+          end else if ((rct_age_q[i-1] != 2'd0) && (rct_age_q[i-1] != AGE_SEEN)) begin
             rct_age_q[i] <= rct_age_q[i-1] + 1'b1;
           end else begin
             rct_age_q[i] <= rct_age_q[i-1];
           end
         end
-        rct_voq_q[0]   <= pkt_probe_voq;
-        rct_age_q[0]   <= 4'd0;
-        rct_known_q[0] <= !look_shifted && look_next_valid;
+        rct_voq_q[0] <= pkt_probe_voq;
+        rct_age_q[0] <= 2'd0;
       end
-      // restores leave every head fetched
+      // restores are in the view by the end of the settle state
       if (pkt_state_q == ST_SETTLE) begin
         for (i = 0; i < NUM_RECENT; i = i + 1) begin
-          rct_age_q[i] <= FETCH_CYCLES;
+          rct_age_q[i] <= AGE_SEEN;
         end
       end
     end

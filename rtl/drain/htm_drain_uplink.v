@@ -26,6 +26,7 @@ module htm_drain_uplink (
     upl_view_row,
     upl_view_head_valid,
     upl_view_head_len,
+    upl_view_head_ready,
     upl_view_next_valid,
     upl_view_next_len,
     upl_disp_valid,
@@ -70,9 +71,6 @@ module htm_drain_uplink (
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
   localparam TRUNC_MARGIN_NS = 16;  // a late frame is cut this long before the deadline
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
-  localparam AGE_W = 4;
-  // A head is trusted without its fetch seen once its class's last dequeue is this old.
-  localparam [AGE_W-1:0] FETCH_CYCLES = 4'd12;
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
 
   localparam ST_W = 3;
@@ -109,6 +107,7 @@ module htm_drain_uplink (
   output wire [ROW_W-1:0] upl_view_row;
   input wire [NUM_CLASSES-1:0] upl_view_head_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] upl_view_head_len;
+  input wire [NUM_CLASSES-1:0] upl_view_head_ready;
   input wire [NUM_CLASSES-1:0] upl_view_next_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] upl_view_next_len;
   output reg upl_disp_valid;
@@ -172,7 +171,7 @@ module htm_drain_uplink (
 
   // SELECTION
   reg [NUM_CLASSES-1:0] sel_elig_q;
-  reg [NUM_CLASSES-1:0] sel_wait_q;  // would be eligible but for its head fetch, holds lower levels back
+  reg [NUM_CLASSES-1:0] sel_wait_q;  // eligible but for a head not yet ready, holds lower levels back
   reg [NUM_CLASSES-1:0] sel_def_ok_q;
   reg [NUM_CLASSES-1:0] sel_turn_ok_q;  // the head fits the deficit plus a new quantum
   reg [DEF_W-1:0] sel_turn_left_q[0:NUM_CLASSES-1];  // deficit plus quantum less the head
@@ -180,10 +179,6 @@ module htm_drain_uplink (
   reg [DEF_W-1:0] sel_def_left_q[0:NUM_CLASSES-1];  // deficit less the head
   reg [NUM_CLASSES*NUM_CLASSES-1:0] sel_above_q;  // bit c*8+d: class d has a higher PRIO than class c
   reg [NUM_CLASSES-1:0] sel_empty_q;
-  reg [NUM_CLASSES-1:0] sel_behind_known_q;  // the frame behind the candidate was fetched
-  reg [NUM_CLASSES-1:0] fetch_wait_q;  // the head may still be in its descriptor fetch
-  reg [AGE_W-1:0] fetch_age_q[0:NUM_CLASSES-1];
-  reg disp_behind_known_q;
   reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
   reg [CLASS_W-1:0] sel_rr_q;
@@ -476,6 +471,7 @@ module htm_drain_uplink (
   wire [NUM_CLASSES-1:0] cand_known;
   wire [NUM_CLASSES*WIRE_W-1:0] cand_wire;
   wire [NUM_CLASSES-1:0] cand_shifted;
+  wire [NUM_CLASSES-1:0] cand_ready;
 
   genvar g;
   generate
@@ -483,6 +479,8 @@ module htm_drain_uplink (
       wire shifted = xfer_onehot_q1[g];
       assign cand_shifted[g] = shifted;
       assign cand_valid[g] = shifted ? upl_view_next_valid[g] : upl_view_head_valid[g];
+      // a known frame behind the head is held in the table, so it is ready once it becomes the head
+      assign cand_ready[g] = shifted || upl_view_head_ready[g];
       assign cand_len[g*LEN_W+:LEN_W] = shifted ? upl_view_next_len[g*LEN_W+:LEN_W] :
           upl_view_head_len[g*LEN_W+:LEN_W];
 
@@ -492,7 +490,7 @@ module htm_drain_uplink (
           .wire_table     (upl_wire_table),
           .wire_overhead  (upl_wire_overhead),
           .wire_flush     (upl_wire_flush),
-          .wire_head_valid(upl_view_head_valid[g] && ctx_view_ok),
+          .wire_head_valid(upl_view_head_valid[g] && upl_view_head_ready[g] && ctx_view_ok),
           .wire_head_len  (upl_view_head_len[g*LEN_W+:LEN_W]),
           .wire_next_valid(upl_view_next_valid[g] && ctx_view_ok),
           .wire_next_len  (upl_view_next_len[g*LEN_W+:LEN_W]),
@@ -500,33 +498,6 @@ module htm_drain_uplink (
           .wire_known     (cand_known[g]),
           .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W])
       );
-    end
-  endgenerate
-
-  // HEAD FETCH
-  // A class dequeued while the frame behind its head was not yet fetched has a new head whose descriptor may
-  // still be on its way. It waits until the view shows that frame fetched, or the frame behind it, or until
-  // the fetch must have ended.
-  wire [NUM_CLASSES-1:0] fetch_pending;
-
-  generate
-    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_fetch
-      assign fetch_pending[g] = fetch_wait_q[g] && !upl_view_next_valid[g];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fetch_wait_q[g] <= 1'b0;
-          fetch_age_q[g]  <= {AGE_W{1'b0}};
-        end else if (disp_xfer && (disp_class_q == g[CLASS_W-1:0])) begin
-          fetch_wait_q[g] <= !disp_behind_known_q;
-          fetch_age_q[g]  <= {AGE_W{1'b0}};
-        end else if (fetch_wait_q[g]) begin
-          fetch_age_q[g] <= fetch_age_q[g] + 1'b1;
-          if ((ctx_view_ok && upl_view_next_valid[g]) || (fetch_age_q[g] == FETCH_CYCLES)) begin
-            fetch_wait_q[g] <= 1'b0;
-          end
-        end
-      end
     end
   endgenerate
 
@@ -549,19 +520,20 @@ module htm_drain_uplink (
       sel_def_ok_q <= {NUM_CLASSES{1'b0}};
       sel_turn_ok_q <= {NUM_CLASSES{1'b0}};
       sel_empty_q <= {NUM_CLASSES{1'b0}};
-      sel_behind_known_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         wire_rel = {{(REL_W - WIRE_W) {1'b0}}, cand_wire[c*WIRE_W+:WIRE_W]};
         elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && (wire_rel <= room_now_q) &&
             (wire_rel <= room_busy_eff);
-        sel_elig_q[c] <= elig_base && !fetch_pending[c];
-        sel_wait_q[c] <= elig_base && fetch_pending[c];
+        sel_elig_q[c] <= elig_base && cand_ready[c];
+        // The length of a head that is not ready is not known yet, so the wait cannot depend on the fit. Right
+        // after a dispatch an unknown next frame may still exist, so the class waits a cycle for the real head.
+        sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && upl_view_head_valid[c] &&
+            (cand_shifted[c] ? !upl_view_next_valid[c] : !upl_view_head_ready[c]);
         sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
         sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W+1] >= {{(DEF_W + 1 - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
-        sel_behind_known_q[c] <= !cand_shifted[c] && upl_view_next_valid[c];
       end
     end
   end
@@ -632,7 +604,6 @@ module htm_drain_uplink (
       upl_disp_valid <= 1'b0;
       disp_class_q <= {CLASS_W{1'b0}};
       disp_wire_q <= {WIRE_W{1'b0}};
-      disp_behind_known_q <= 1'b0;
       sel_rr_q <= {CLASS_W{1'b0}};
       sel_cool_q <= 1'b0;
       sel_turn_q <= 1'b0;
@@ -662,7 +633,6 @@ module htm_drain_uplink (
             upl_disp_valid <= 1'b1;
             disp_class_q <= pick_class;
             disp_wire_q <= sel_wire_q[pick_class];
-            disp_behind_known_q <= sel_behind_known_q[pick_class];
             sel_deficit_q[pick_class] <= sel_turn_left_q[pick_class];
           end else begin
             sel_deficit_q[pick_class] <= sel_turn_sum_q[pick_class];
@@ -671,7 +641,6 @@ module htm_drain_uplink (
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
           disp_wire_q <= sel_wire_q[pick_class];
-          disp_behind_known_q <= sel_behind_known_q[pick_class];
           sel_deficit_q[pick_class] <= sel_def_left_q[pick_class];
         end else begin
           sel_rr_q   <= pick_class + 1'b1;

@@ -74,6 +74,7 @@ module tb;
   wire [O*ROW_W-1:0] drn_qm_view_row;
   logic [O*NUM_CLASSES-1:0] qm_drn_view_head_valid = '0;
   logic [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len = '0;
+  logic [O*NUM_CLASSES-1:0] qm_drn_view_head_ready = '0;
   logic [O*NUM_CLASSES-1:0] qm_drn_view_next_valid = '0;
   logic [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len = '0;
   logic [NUM_VOQS-1:0] qm_nonempty = '0;
@@ -174,6 +175,7 @@ module tb;
       .drn_qm_view_row        (drn_qm_view_row),
       .qm_drn_view_head_valid (qm_drn_view_head_valid),
       .qm_drn_view_head_len   (qm_drn_view_head_len),
+      .qm_drn_view_head_ready (qm_drn_view_head_ready),
       .qm_drn_view_next_valid (qm_drn_view_next_valid),
       .qm_drn_view_next_len   (qm_drn_view_next_len),
       .qm_nonempty            (qm_nonempty),
@@ -200,6 +202,8 @@ module tb;
   // SCENARIO SETTINGS
   string scen_name;
   int scen_errors;
+  string phase_name;
+  longint phase_end;  // watchdog, the cycle by which the phase must be over
   int total_pass;
   int total_fail;
   int msg_count;
@@ -212,6 +216,7 @@ module tb;
   bit lazy_sink;
   bit check_safety;
   bit qm_fast;  // dispatches accepted at once and no bank waits
+  int fetch_max;  // longest frame-link read without a bank wait, from two cycles
 
   // FRAMES
   int f_len[MAXF];
@@ -485,6 +490,7 @@ module tb;
   // VIEW PIPELINE
   logic [O*NUM_CLASSES-1:0] view_hv_s1;
   logic [O*NUM_CLASSES*LEN_W-1:0] view_hl_s1;
+  logic [O*NUM_CLASSES-1:0] view_hr_s1;
   logic [O*NUM_CLASSES-1:0] view_nv_s1;
   logic [O*NUM_CLASSES*LEN_W-1:0] view_nl_s1;
 
@@ -939,12 +945,13 @@ module tb;
                  "output %0d dispatches VOQ %0d before its head descriptor is fetched", o, v));
           id = voq_q[v].pop_front();
           qm_version++;
-          // the new head was the known next, the frame behind it comes from the frame-link RAM
+          // Two frame chains: the new head is the known next, and the read of the frame two behind the
+          // dispatched one starts now. It is in the view by the sixth cycle unless its bank is held.
           begin
             int bank_wait;
             bank_wait = (!qm_fast && $urandom_range(0, 9) == 0) ? $urandom_range(1, 6) : 0;
             head_known[v] = (next_known[v] > cycle) ? next_known[v] : cycle;
-            next_known[v] = head_known[v] + bank_wait + $urandom_range(2, 4);
+            next_known[v] = cycle + bank_wait + $urandom_range(2, fetch_max);
             fetch_hold[o] = cycle + bank_wait;
           end
           if (voq_owner[v] >= 0 && voq_owner[v] != o)
@@ -1051,7 +1058,10 @@ module tb;
         int v;
         v = row * NUM_CLASSES + c;
         view_hv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 0);
-        view_hl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 0) ? LEN_W'(f_len[voq_q[v][0]]) : '0;
+        // a head still in its fetch has no length yet
+        view_hl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() == 0) ? '0 :
+            (cycle >= head_known[v]) ? LEN_W'(f_len[voq_q[v][0]]) : LEN_W'($urandom);
+        view_hr_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 0) && (cycle >= head_known[v]);
         view_nv_s1[o*NUM_CLASSES+c] <= (voq_q[v].size() > 1) && (cycle >= next_known[v]);
         view_nl_s1[(o*NUM_CLASSES+c)*LEN_W+:LEN_W] <= (voq_q[v].size() > 1 && cycle >= next_known[v]) ?
             LEN_W'(f_len[voq_q[v][1]]) : '0;
@@ -1059,6 +1069,7 @@ module tb;
     end
     qm_drn_view_head_valid <= view_hv_s1;
     qm_drn_view_head_len   <= view_hl_s1;
+    qm_drn_view_head_ready <= view_hr_s1;
     qm_drn_view_next_valid <= view_nv_s1;
     qm_drn_view_next_len   <= view_nl_s1;
     for (int v = 0; v < NUM_VOQS; v++) qm_nonempty[v] <= (voq_q[v].size() > 0);
@@ -1212,6 +1223,7 @@ module tb;
     ack_delay_max = 4;
     lazy_sink = 1'b0;
     qm_fast = 1'b0;
+    fetch_max = 4;
     hb_check = 1'b0;
     hb_row = 0;
     hb_serving = 1'b0;
@@ -1245,20 +1257,37 @@ module tb;
     qm_drn_rst_ready = 1'b0;
     qm_drn_disp_ready = '0;
     qm_drn_view_head_valid = '0;
+    qm_drn_view_head_ready = '0;
     qm_drn_view_next_valid = '0;
     qm_nonempty = '0;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
+    phase("traffic", 80000);
   endtask
 
   task automatic run_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
 
+  // WATCHDOG
+  task automatic phase(string name, int budget);
+    phase_name = name;
+    phase_end  = cycle + budget;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && phase_name != "" && cycle > phase_end) begin
+      $display("FAIL [%s] watchdog: phase %s still running at cycle %0d", scen_name, phase_name, cycle);
+      $error("drain unit test stopped by the watchdog");
+      $finish;
+    end
+  end
+
   // every frame is queued, sent or in flight, and the restores match the rewind events
   task automatic final_checks();
     int queued;
     int lost;
+    phase("final checks", 4100);
     for (int k = 0; k < 4000; k++) begin
       int open_rewinds;
       open_rewinds = 0;
@@ -1550,7 +1579,7 @@ module tb;
   endtask
 
   // back-to-back 64-byte frames on the packet path, across rows of one class and from one VOQ
-  task automatic rate_phase(string what, int rows, int frames, bit fast, bit checked);
+  task automatic rate_phase(string what, int rows, int frames, bit fast, int fetch, bit checked);
     int base;
     int first;
     longint d0;
@@ -1560,14 +1589,17 @@ module tb;
     real start_interval;
     reset_all();
     qm_fast = fast;
+    fetch_max = fetch;
     first = NUM_DESTS / 2 - 4;
     csr_starve_ns[3*NS_W+:NS_W] = 500;
     for (int k = 0; k < frames; k++) begin
       for (int r = first; r < first + rows; r++) add_frame(r, 3, 64);
     end
+    phase("starvation", 4100);
     for (int k = 0; k < 4000 && starved_seen < rows; k++) run_cycles(1);
     if (starved_seen < rows)
       fail($sformatf("%s: %0d of %0d VOQs moved to the packet path", what, starved_seen, rows));
+    phase("rate window", 3300);
     run_cycles(200);
     d0 = disp_count[PKT_OUTPUT];
     s0 = start_count[PKT_OUTPUT];
@@ -1579,7 +1611,7 @@ module tb;
         "  packet_rate %s: %0d dispatches and %0d starts in %0d cycles, %f and %f cycles apart",
         what, disp_count[PKT_OUTPUT] - d0, start_count[PKT_OUTPUT] - s0, window, interval,
         start_interval);
-    if (checked && (disp_count[PKT_OUTPUT] - d0) * 3 < window)
+    if (checked && rows > 1 && (disp_count[PKT_OUTPUT] - d0) * 3 < window)
       fail($sformatf(
            "%s: packet-path dispatches %f cycles apart, expected at most 3", what, interval));
     // line rate of 64-byte frames with 20 bytes of overhead at 100 Gb/s is one frame every 6.72 ns
@@ -1595,16 +1627,64 @@ module tb;
     scen_name   = "packet_rate";
     scen_errors = 0;
     msg_count   = 0;
-    rate_phase("eight rows", 8, 300, 1'b1, 1'b1);
+    rate_phase("eight rows", 8, 300, 1'b1, 4, 1'b1);
     begin
       int errors;
       errors = scen_errors;
-      rate_phase("one VOQ", 1, 1400, 1'b1, 1'b0);
+      rate_phase("one VOQ", 1, 1400, 1'b1, 2, 1'b1);
       scen_errors += errors;
       errors = scen_errors;
-      rate_phase("eight rows, queue manager with bank waits", 8, 300, 1'b0, 1'b0);
+      rate_phase("one VOQ, frame-link reads in 2 to 4 cycles", 1, 1400, 1'b1, 4, 1'b0);
+      scen_errors += errors;
+      errors = scen_errors;
+      rate_phase("eight rows, queue manager with bank waits", 8, 300, 1'b0, 4, 1'b0);
       scen_errors += errors;
     end
+    finish_scenario();
+  endtask
+
+  // one VOQ of 64-byte frames on one uplink in a long slot, first beats at line rate
+  task automatic upl_rate_phase(string what, bit fast, int fetch, bit checked);
+    longint s0;
+    longint d0;
+    longint window;
+    real start_interval;
+    reset_all();
+    qm_fast = fast;
+    fetch_max = fetch;
+    ready_delay_max = 0;
+    for (int k = 0; k < 4000; k++) add_frame(5, 2, 64);
+    make_schedule(1, 40000, 100, 5, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    phase("uplink rate window", 8300);
+    run_cycles(2000);
+    s0 = start_count[0];
+    d0 = disp_count[0];
+    window = 6000;
+    run_cycles(int'(window));
+    start_interval = real'(window) / real'((start_count[0] > s0) ? start_count[0] - s0 : 1);
+    $display("  uplink_rate %s: %0d dispatches and %0d starts in %0d cycles, first beats %f cycles apart",
+             what, disp_count[0] - d0, start_count[0] - s0, window, start_interval);
+    // line rate of 64-byte frames with 20 bytes of overhead at 100 Gb/s is one frame every 6.72 ns
+    if (checked && real'(start_count[0] - s0) < real'(tb_at(window)) / 6.72)
+      fail($sformatf("%s: uplink first beats %f cycles apart, below line rate", what, start_interval));
+    if (voq_q[5*NUM_CLASSES+2].size() == 0) fail($sformatf("%s: the VOQ ran empty inside the window", what));
+  endtask
+
+  task automatic scen_upl_rate();
+    int errors;
+    scen_name   = "uplink_rate";
+    scen_errors = 0;
+    msg_count   = 0;
+    upl_rate_phase("one VOQ", 1'b1, 2, 1'b1);
+    errors = scen_errors;
+    upl_rate_phase("one VOQ, frame-link reads in 2 to 4 cycles", 1'b1, 4, 1'b0);
+    scen_errors += errors;
+    errors = scen_errors;
+    upl_rate_phase("one VOQ, queue manager with bank waits", 1'b0, 4, 1'b0);
+    scen_errors += errors;
     finish_scenario();
   endtask
 
@@ -1655,6 +1735,7 @@ module tb;
     if (only == "" || only == "dup_row") scen_dup();
     if (only == "" || only == "packet_path") scen_pkt();
     if (only == "" || only == "packet_rate") scen_pkt_rate();
+    if (only == "" || only == "uplink_rate") scen_upl_rate();
     if (only == "" || only == "handback") scen_handback();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
