@@ -266,7 +266,10 @@ Packet path
 A VOQ that is not empty and has had no frame sent on an uplink for longer than
 its class's ``STARVE_NS`` moves to the packet path. ``STARVE_NS`` of zero
 disables this for the class. The packet-path port sends the frames of packet-
-path VOQs whenever its sink is ready, with no deadline. It serves those VOQs by
+path VOQs whenever its sink is ready, with no deadline. While those VOQs hold
+frames and the sink is ready, it sends at the 100 Gb/s line rate for every
+frame size, whether the frames come from one VOQ or from many. It serves
+those VOQs by
 deficit round robin over classes with the ``WDRR_QUANTUM`` of each class, and
 round robin over rows within a class, so every packet-path VOQ is served
 within a bound.
