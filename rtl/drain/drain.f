@@ -1,3 +1,4 @@
+rtl/drain/htm_drain_add.v
 rtl/drain/htm_drain_wire.v
 rtl/drain/htm_drain_list.v
 rtl/drain/htm_drain_uplink.v

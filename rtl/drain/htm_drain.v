@@ -139,6 +139,9 @@ module htm_drain (
   reg [16:0] hb_lead_q;
   reg hb_active_q;
 
+  // QUANTA
+  reg [NUM_CLASSES*QUANTUM_W-1:0] drn_quantum_q;
+
   // PATH AND FENCES
   reg [NUM_VOQS-1:0] pkt_elig_q;
   reg [P*NUM_CLASSES-1:0] upl_blocked_q;
@@ -203,6 +206,16 @@ module htm_drain (
     end
   end
 
+
+  // QUANTA
+  // The quanta are static while traffic flows, so they are registered once for every output.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_quantum_q <= {(NUM_CLASSES * QUANTUM_W) {1'b0}};
+    end else begin
+      drn_quantum_q <= csr_quantum;
+    end
+  end
 
   // WIRE TIME TABLE
   // The wire time multiplies look up the multiples of TIME_PER_BYTE, which are rebuilt one per cycle after a
@@ -273,7 +286,7 @@ module htm_drain (
           .upl_wire_overhead    (wt_cfg_q[OVH_W-1:0]),
           .upl_wire_flush       (wt_flush_q),
           .csr_prio             (csr_prio),
-          .csr_quantum          (csr_quantum),
+          .csr_quantum          (drn_quantum_q),
           .upl_blocked          (upl_blocked_q[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_row         (drn_qm_view_row[g*ROW_W+:ROW_W]),
           .upl_view_head_valid  (qm_drn_view_head_valid[g*NUM_CLASSES+:NUM_CLASSES]),
@@ -319,7 +332,7 @@ module htm_drain (
   ) u_pkt (
       .clk                (clk),
       .rst_n              (rst_n),
-      .csr_quantum        (csr_quantum),
+      .csr_quantum        (drn_quantum_q),
       .pkt_elig           (pkt_elig_q),
       .pkt_hb_close       (pkt_hb_close_q),
       .pkt_view_row       (drn_qm_view_row[PKT_OUTPUT*ROW_W+:ROW_W]),

@@ -94,6 +94,7 @@ module htm_drain_fence (
   integer e;
   integer v;
 
+  wire [STAMP_W-1:0] scan_age_s1;
   wire [ROW_W-1:0] scan_row_s1 = scan_voq_s1[VOQ_W-1:CLASS_W];
   wire [CLASS_W-1:0] scan_class_s1 = scan_voq_s1[CLASS_W-1:0];
   wire [ROW_W-1:0] scan_row_s2 = scan_voq_s2[VOQ_W-1:CLASS_W];
@@ -173,6 +174,16 @@ module htm_drain_fence (
 
   // STARVATION SCAN
   // One VOQ a cycle, the stamp returns one cycle after the address.
+  htm_drain_add #(
+      .WIDTH(STAMP_W),
+      .CHUNK(8)
+  ) u_scan_age (
+      .add_a  (drn_tb_q),
+      .add_b  (~qm_drn_scan_stamp),
+      .add_cin(1'b1),
+      .add_sum(scan_age_s1)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drn_qm_scan_voq <= {VOQ_W{1'b0}};
@@ -185,7 +196,7 @@ module htm_drain_fence (
       drn_qm_scan_voq <= drn_qm_scan_voq + 1'b1;
       scan_voq_s1 <= drn_qm_scan_voq;
       scan_voq_s2 <= scan_voq_s1;
-      scan_age_s2 <= drn_tb_q - qm_drn_scan_stamp;
+      scan_age_s2 <= scan_age_s1;
       scan_bound_s2 <= scan_starve_s1[NS_W-1:STAMP_SHIFT];
       scan_cand_s2 <= qm_nonempty[scan_voq_s1] && !fen_path_pkt[scan_voq_s1] && !scan_held_s1 &&
           (scan_starve_s1 != {NS_W{1'b0}});

@@ -90,6 +90,77 @@ module htm_drain_list (
 
   integer e;
 
+  // PENDING WIRE TIME
+  // Push, start and pop arrive late in the cycle, so every sum they can pick is formed from flops and they only
+  // select. A pop comes only while rewinding, when nothing is pushed or started.
+  wire [PEND_W-1:0] pend_push_wire = {{(PEND_W - WIRE_W) {1'b0}}, lst_push_wire};
+  wire [PEND_W-1:0] pend_start_wire = {{(PEND_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+  wire [PEND_W-1:0] pend_pop_wire = {{(PEND_W - WIRE_W) {1'b0}}, lst_newest_wire_q};
+  wire [PEND_W-1:0] pend_after_push;
+  wire [PEND_W-1:0] pend_after_start;
+  wire [PEND_W-1:0] pend_after_both;
+  wire [PEND_W-1:0] pend_after_pop;
+
+  // both at once as one carry-save row and one add: count + push + ~oldest + 1
+  wire [PEND_W-1:0] pend_both_sum = lst_pend_count ^ pend_push_wire ^ ~pend_start_wire;
+  wire [PEND_W-2:0] pend_both_carry = (lst_pend_count[PEND_W-2:0] & pend_push_wire[PEND_W-2:0]) |
+      (lst_pend_count[PEND_W-2:0] & ~pend_start_wire[PEND_W-2:0]) |
+      (pend_push_wire[PEND_W-2:0] & ~pend_start_wire[PEND_W-2:0]);
+
+  htm_drain_add #(
+      .WIDTH(PEND_W),
+      .CHUNK(7)
+  ) u_pend_push (
+      .add_a  (lst_pend_count),
+      .add_b  (pend_push_wire),
+      .add_cin(1'b0),
+      .add_sum(pend_after_push)
+  );
+
+  htm_drain_add #(
+      .WIDTH(PEND_W),
+      .CHUNK(7)
+  ) u_pend_start (
+      .add_a  (lst_pend_count),
+      .add_b  (~pend_start_wire),
+      .add_cin(1'b1),
+      .add_sum(pend_after_start)
+  );
+
+  htm_drain_add #(
+      .WIDTH(PEND_W),
+      .CHUNK(7)
+  ) u_pend_both (
+      .add_a  (pend_both_sum),
+      .add_b  ({pend_both_carry, 1'b0}),
+      .add_cin(1'b1),
+      .add_sum(pend_after_both)
+  );
+
+  htm_drain_add #(
+      .WIDTH(PEND_W),
+      .CHUNK(7)
+  ) u_pend_pop (
+      .add_a  (lst_pend_count),
+      .add_b  (~pend_pop_wire),
+      .add_cin(1'b1),
+      .add_sum(pend_after_pop)
+  );
+
+  reg [PEND_W-1:0] pend_next;
+
+  always @(*) begin
+    case ({
+      lst_rew_pop, lst_push, lst_start
+    })
+      3'b001:  pend_next = pend_after_start;
+      3'b010:  pend_next = pend_after_push;
+      3'b011:  pend_next = pend_after_both;
+      3'b100:  pend_next = pend_after_pop;
+      default: pend_next = lst_pend_count;
+    endcase
+  end
+
   always @(posedge clk) begin
     if (lst_push) begin
       lst_voq_q[lst_tail_q] <= lst_push_voq;
@@ -125,10 +196,7 @@ module htm_drain_list (
         lst_valid_q[lst_tail_q] <= 1'b1;
         lst_unstarted_q[lst_tail_q] <= 1'b1;
       end
-      lst_pend_count <= lst_pend_count
-          + (lst_push ? {{(PEND_W - WIRE_W) {1'b0}}, lst_push_wire} : {PEND_W{1'b0}})
-          - (lst_start ? {{(PEND_W - WIRE_W) {1'b0}}, lst_oldest_wire} : {PEND_W{1'b0}})
-          - (lst_rew_pop ? {{(PEND_W - WIRE_W) {1'b0}}, lst_newest_wire_q} : {PEND_W{1'b0}});
+      lst_pend_count <= pend_next;
     end
   end
 

@@ -204,6 +204,31 @@ module htm_drain_pkt (
   wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
   wire look_renew = !look_fits && look_lone && (pkt_renew_q >= {{(DEF_W - LEN_W) {1'b0}}, look_len});
   wire look_disp = look_go && !look_drop && (look_fits || look_renew);
+
+  // Both deficits after the frame are formed at once, and the fit of the length from the view picks one.
+  wire [DEF_W-1:0] look_len_ext = {{(DEF_W - LEN_W) {1'b0}}, look_len};
+  wire [DEF_W-1:0] look_def_after_fit;
+  wire [DEF_W-1:0] look_def_after_renew;
+
+  htm_drain_add #(
+      .WIDTH(DEF_W),
+      .CHUNK(6)
+  ) u_def_after_fit (
+      .add_a  (pkt_deficit_q[pkt_class_q]),
+      .add_b  (~look_len_ext),
+      .add_cin(1'b1),
+      .add_sum(look_def_after_fit)
+  );
+
+  htm_drain_add #(
+      .WIDTH(DEF_W),
+      .CHUNK(6)
+  ) u_def_after_renew (
+      .add_a  (pkt_renew_q),
+      .add_b  (~look_len_ext),
+      .add_cin(1'b1),
+      .add_sum(look_def_after_renew)
+  );
   wire look_short = look_go && !look_drop && !look_fits && !look_renew;
 
   // the next probe of the class is named in the look cycle, so a probe is decided every three cycles
@@ -242,8 +267,7 @@ module htm_drain_pkt (
       pkt_renew_q <= pkt_deficit_q[pkt_class_q] +
           {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
       if (look_disp) begin
-        pkt_deficit_q[pkt_class_q] <= (look_fits ? pkt_deficit_q[pkt_class_q] : pkt_renew_q) -
-            {{(DEF_W - LEN_W) {1'b0}}, look_len};
+        pkt_deficit_q[pkt_class_q] <= look_fits ? look_def_after_fit : look_def_after_renew;
         pkt_disp_valid <= 1'b1;
         pkt_disp_voq <= pkt_probe_voq;
       end

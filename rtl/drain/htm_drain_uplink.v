@@ -138,7 +138,6 @@ module htm_drain_uplink (
   reg [REL_W-1:0] ctx_deadline_q;
   reg [REL_W-1:0] ctx_start_q;
   reg [REL_W-1:0] ctx_dl_start_q;  // deadline less the start lag
-  reg [REL_W-WIRE_W-1:0] ctx_dl_start_high_q;  // its bits above the wire time, less one
   reg [REL_W-1:0] ctx_dl_disp_q;  // deadline less the start lag and the dispatch bound
   reg [1:0] ctx_view_age_q;
   reg ctx_close_want_q;
@@ -219,10 +218,40 @@ module htm_drain_uplink (
   wire ctx_view_ok = (ctx_view_age_q == 2'd2);
   wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
   wire [REL_W-1:0] upl_tb_minus_trunc = upl_tb - ctx_dl_trunc_q;
-  wire [REL_W-1:0] start_margin = upl_tb - lst_oldest_latest;
-  wire oldest_fits = start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}});
   wire inprog_late = inprog_q && inprog_room_q[REL_W-1];
   wire [2:0] upl_tb_step = upl_tb[2:0] - upl_tb_q[2:0];
+
+  // ARITHMETIC
+  // A room holds a wire time when it is not negative and reaches it. Wire times fit below bit WIRE_W, so the
+  // higher bits of the room need no compare.
+  function automatic room_fits;
+    input [REL_W-1:0] room;
+    input [WIRE_W-1:0] wire_time;
+    begin
+      room_fits = !room[REL_W-1] && ((|room[REL_W-2:WIRE_W]) || (room[WIRE_W-1:0] >= wire_time));
+    end
+  endfunction
+
+  wire [REL_W-1:0] oldest_margin;  // latest start of the oldest frame less the registered timebase
+  wire [REL_W-1:0] room_now_next;
+  wire [REL_W-1:0] dl_start_less_wire_next;
+  wire [REL_W-1:0] rebase_room_next;
+  wire [REL_W-1:0] busy_rebase_next;
+  wire [REL_W-1:0] busy_stall_next;
+  wire [REL_W-1:0] room_init_next;
+  wire [REL_W-1:0] room_now_after;
+  wire [REL_W-1:0] room_busy_after;
+  wire [REL_W-1:0] disp_latest;
+
+  htm_drain_add u_oldest_margin (
+      .add_a  (lst_oldest_latest),
+      .add_b  (~upl_tb_q),
+      .add_cin(1'b1),
+      .add_sum(oldest_margin)
+  );
+
+  // The timebase moved on by upl_tb_step since the register, so the live compare needs only three bits of it.
+  wire oldest_fits = !oldest_margin[REL_W-1] && ((|oldest_margin[REL_W-2:3]) || (oldest_margin[2:0] >= upl_tb_step));
 
   integer c;
 
@@ -368,29 +397,77 @@ module htm_drain_uplink (
   // ROOM
   always @(posedge clk) begin
     ctx_dl_start_q <= ctx_deadline_q - START_LAG_NS;
-    ctx_dl_start_high_q <= ctx_dl_start_q[REL_W-1:WIRE_W] - 1'b1;
     ctx_dl_trunc_q <= ctx_deadline_q - TRUNC_MARGIN_NS;
     ctx_dl_disp_q <= ctx_deadline_q - (START_LAG_NS + DISPATCH_NS);
-    room_now_q <= ctx_dl_disp_q - upl_tb_q;
+    room_now_q <= room_now_next;
     upl_tb_q2 <= upl_tb_q;
     // The oldest frame is known cycles before its start, so its wire time is taken off ahead.
     dl_less_wire_q <= ctx_deadline_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
-    dl_start_less_wire_q <= ctx_dl_start_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+    dl_start_less_wire_q <= dl_start_less_wire_next;
   end
 
-  // The wire time only reaches the low bits, and a borrow selects the decremented high bits.
-  wire [WIRE_W:0] now_low_after = {1'b0, room_now_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
-  wire [WIRE_W:0] busy_low_after = {1'b0, room_busy_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
-  wire [REL_W-WIRE_W-1:0] now_high = room_now_q[REL_W-1:WIRE_W];
-  wire [REL_W-WIRE_W-1:0] busy_high = room_busy_q[REL_W-1:WIRE_W];
-  wire [REL_W-WIRE_W-1:0] now_high_less = now_high - 1'b1;
-  wire [REL_W-WIRE_W-1:0] busy_high_less = busy_high - 1'b1;
-  wire signed [REL_W-1:0] room_now_after = {
-    now_low_after[WIRE_W] ? now_high_less : now_high, now_low_after[WIRE_W-1:0]
-  };
-  wire signed [REL_W-1:0] room_busy_after = {
-    busy_low_after[WIRE_W] ? busy_high_less : busy_high, busy_low_after[WIRE_W-1:0]
-  };
+  htm_drain_add u_room_now (
+      .add_a  (ctx_dl_disp_q),
+      .add_b  (~upl_tb_q),
+      .add_cin(1'b1),
+      .add_sum(room_now_next)
+  );
+
+  htm_drain_add u_dl_start_less_wire (
+      .add_a  (ctx_dl_start_q),
+      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire}),
+      .add_cin(1'b1),
+      .add_sum(dl_start_less_wire_next)
+  );
+
+  htm_drain_add u_rebase_room (
+      .add_a  (dl_start_less_wire_q),
+      .add_b  (~upl_tb_q2),
+      .add_cin(1'b1),
+      .add_sum(rebase_room_next)
+  );
+
+  htm_drain_add u_busy_rebase (
+      .add_a  (rebase_room_q),
+      .add_b  (~lst_pend_wire),
+      .add_cin(1'b1),
+      .add_sum(busy_rebase_next)
+  );
+
+  htm_drain_add u_busy_stall (
+      .add_a  (room_busy_q),
+      .add_b  (~{{(REL_W - 6) {1'b0}}, stall_acc_q}),
+      .add_cin(1'b1),
+      .add_sum(busy_stall_next)
+  );
+
+  htm_drain_add u_room_init (
+      .add_a  (ctx_dl_start_q),
+      .add_b  (~ctx_start_q),
+      .add_cin(1'b1),
+      .add_sum(room_init_next)
+  );
+
+  htm_drain_add u_room_now_after (
+      .add_a  (room_now_q),
+      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_cin(1'b1),
+      .add_sum(room_now_after)
+  );
+
+  htm_drain_add u_room_busy_after (
+      .add_a  (room_busy_q),
+      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_cin(1'b1),
+      .add_sum(room_busy_after)
+  );
+
+  htm_drain_add u_disp_latest (
+      .add_a  (ctx_dl_start_q),
+      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_cin(1'b1),
+      .add_sum(disp_latest)
+  );
 
   // A dispatch moves the projection in the cycle after its transfer, when no other dispatch can be picked, so
   // the compare and the subtractors each get a cycle. Selection in that cycle reads the chosen room at once.
@@ -422,7 +499,7 @@ module htm_drain_uplink (
         end
       end
       if (upl_start) begin
-        rebase_room_q <= dl_start_less_wire_q - upl_tb_q2;
+        rebase_room_q <= rebase_room_next;
         rebase_pending_q <= 1'b1;
       end
       room_fresh_q <= !ctx_view_ok;
@@ -437,12 +514,13 @@ module htm_drain_uplink (
         room_busy_q <= room_busy_xfer;
         stall_acc_q <= stall_add;
       end else if (rebase_pending_q && !upl_start) begin
-        room_busy_q <= rebase_room_q - lst_pend_wire;
+        room_busy_q <= busy_rebase_next;
         rebase_pending_q <= 1'b0;
         stall_acc_q <= 6'd0;
       end else begin
-        room_busy_q <= room_busy_q - {{(REL_W - 6) {1'b0}}, stall_add};
-        stall_acc_q <= 6'd0;
+        // A stall reaches the projection a cycle later than its report, which only the fit at dispatch sees.
+        room_busy_q <= busy_stall_next;
+        stall_acc_q <= upl_stall ? {3'd0, upl_tb_step} : 6'd0;
       end
     end
   end
@@ -461,7 +539,7 @@ module htm_drain_uplink (
 
   // projection starts at the slot start, or now for a late load
   always @(posedge clk) begin
-    room_init_q <= ctx_dl_start_q - ctx_start_q;
+    room_init_q <= room_init_next;
   end
 
   // CANDIDATES
@@ -472,6 +550,10 @@ module htm_drain_uplink (
   wire [NUM_CLASSES*WIRE_W-1:0] cand_wire;
   wire [NUM_CLASSES-1:0] cand_shifted;
   wire [NUM_CLASSES-1:0] cand_ready;
+  wire [NUM_CLASSES-1:0] cand_fits;
+  wire [NUM_CLASSES*DEF_W-1:0] cand_turn_left;
+  wire [NUM_CLASSES*DEF_W-1:0] cand_def_left;
+  reg [NUM_CLASSES*(DEF_W+1)-1:0] turn_sum;
 
   genvar g;
   generate
@@ -483,6 +565,10 @@ module htm_drain_uplink (
       assign cand_ready[g] = shifted || upl_view_head_ready[g];
       assign cand_len[g*LEN_W+:LEN_W] = shifted ? upl_view_next_len[g*LEN_W+:LEN_W] :
           upl_view_head_len[g*LEN_W+:LEN_W];
+
+      wire [2*WIRE_W-1:0] way_wire;
+      wire way_sel;
+      wire [DEF_W-1:0] len_ext = {{(DEF_W - LEN_W) {1'b0}}, cand_len[g*LEN_W+:LEN_W]};
 
       htm_drain_wire u_wire (
           .clk            (clk),
@@ -496,14 +582,48 @@ module htm_drain_uplink (
           .wire_next_len  (upl_view_next_len[g*LEN_W+:LEN_W]),
           .wire_shifted   (shifted),
           .wire_known     (cand_known[g]),
-          .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W])
+          .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W]),
+          .wire_way_ns    (way_wire),
+          .wire_way_sel   (way_sel)
+      );
+
+      // Both cached wire times are checked against the rooms, which are flops, and the length from the view
+      // only picks one of the results.
+      wire way0_fits = room_fits(
+          room_now_q, way_wire[0+:WIRE_W]
+      ) && room_fits(
+          room_busy_eff, way_wire[0+:WIRE_W]
+      );
+      wire way1_fits = room_fits(
+          room_now_q, way_wire[WIRE_W+:WIRE_W]
+      ) && room_fits(
+          room_busy_eff, way_wire[WIRE_W+:WIRE_W]
+      );
+      assign cand_fits[g] = way_sel ? way1_fits : way0_fits;
+
+      htm_drain_add #(
+          .WIDTH(DEF_W),
+          .CHUNK(6)
+      ) u_turn_left (
+          .add_a  (turn_sum[g*(DEF_W+1)+:DEF_W]),
+          .add_b  (~len_ext),
+          .add_cin(1'b1),
+          .add_sum(cand_turn_left[g*DEF_W+:DEF_W])
+      );
+
+      htm_drain_add #(
+          .WIDTH(DEF_W),
+          .CHUNK(6)
+      ) u_def_left (
+          .add_a  (sel_deficit_q[g]),
+          .add_b  (~len_ext),
+          .add_cin(1'b1),
+          .add_sum(cand_def_left[g*DEF_W+:DEF_W])
       );
     end
   endgenerate
 
   // ELIGIBILITY
-  reg [NUM_CLASSES*(DEF_W+1)-1:0] turn_sum;
-
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       turn_sum[c*(DEF_W+1)+:DEF_W+1] = {1'b0, sel_deficit_q[c]} +
@@ -512,7 +632,6 @@ module htm_drain_uplink (
   end
 
   always @(posedge clk or negedge rst_n) begin : sel_elig
-    reg signed [REL_W-1:0] wire_rel;
     reg elig_base;
     if (!rst_n) begin
       sel_elig_q <= {NUM_CLASSES{1'b0}};
@@ -522,9 +641,7 @@ module htm_drain_uplink (
       sel_empty_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        wire_rel = {{(REL_W - WIRE_W) {1'b0}}, cand_wire[c*WIRE_W+:WIRE_W]};
-        elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && (wire_rel <= room_now_q) &&
-            (wire_rel <= room_busy_eff);
+        elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && cand_fits[c];
         sel_elig_q[c] <= elig_base && cand_ready[c];
         // The length of a head that is not ready is not known yet, so the wait cannot depend on the fit. Right
         // after a dispatch an unknown next frame may still exist, so the class waits a cycle for the real head.
@@ -541,10 +658,9 @@ module htm_drain_uplink (
   always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
-      sel_turn_left_q[c] <= sel_deficit_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} -
-          {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+      sel_turn_left_q[c] <= cand_turn_left[c*DEF_W+:DEF_W];
       sel_turn_sum_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W];
-      sel_def_left_q[c] <= sel_deficit_q[c] - {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+      sel_def_left_q[c] <= cand_def_left[c*DEF_W+:DEF_W];
     end
   end
 
@@ -662,14 +778,6 @@ module htm_drain_uplink (
       upl_start_ok_seq <= lst_oldest_seq;
     end
   end
-
-  // LATEST START
-  // The wire time only reaches the low bits, and a borrow selects the decremented high bits.
-  wire [WIRE_W:0] latest_low = {1'b0, ctx_dl_start_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
-  wire [REL_W-1:0] disp_latest = {
-    latest_low[WIRE_W] ? ctx_dl_start_high_q : ctx_dl_start_q[REL_W-1:WIRE_W],
-    latest_low[WIRE_W-1:0]
-  };
 
   // DISPATCH LIST
   htm_drain_list #(

@@ -11,7 +11,9 @@ module htm_drain_wire (
     wire_next_len,
     wire_shifted,
     wire_known,
-    wire_ns
+    wire_ns,
+    wire_way_ns,
+    wire_way_sel
 );
 
   localparam LEN_W = 14;
@@ -38,6 +40,8 @@ module htm_drain_wire (
   input wire wire_shifted;  // the head was dequeued last cycle, the frame behind it stands for the head
   output wire wire_known;  // comb, the head's wire time is in the cache
   output wire [WIRE_W-1:0] wire_ns;
+  output wire [NUM_WAYS*WIRE_W-1:0] wire_way_ns;  // both cached wire times, for checks made ahead of the look-up
+  output wire wire_way_sel;  // comb, the head's wire time is in way 1
 
   // CACHE
   reg [NUM_WAYS-1:0] wc_valid_q;
@@ -45,6 +49,8 @@ module htm_drain_wire (
   reg [WIRE_W-1:0] wc_wire_q[0:NUM_WAYS-1];
 
   // MULTIPLY PIPELINE
+  reg mul_valid_s0;
+  reg [LEN_W-1:0] mul_len_s0;
   reg mul_valid_s1;
   reg [LEN_W-1:0] mul_len_s1;
   reg [SUM_W-1:0] mul_sum_s1;
@@ -102,11 +108,13 @@ module htm_drain_wire (
   integer d;
 
   // MULTIPLY
-  // ceil((len + overhead) * tpb / 2^16) in five stages: sum, table look-up per digit, digit pairs, the bits
-  // below 2^16, and the high part with its carry and round up.
+  // ceil((len + overhead) * tpb / 2^16) in six stages: the length from the view, sum, table look-up per
+  // digit, digit pairs, the bits below 2^16, and the high part with its carry and round up.
   always @(posedge clk) begin
-    mul_len_s1 <= mul_len;
-    mul_sum_s1 <= {1'b0, mul_len} + {{(SUM_W - OVH_W) {1'b0}}, wire_overhead};
+    mul_len_s0 <= mul_len;
+
+    mul_len_s1 <= mul_len_s0;
+    mul_sum_s1 <= {1'b0, mul_len_s0} + {{(SUM_W - OVH_W) {1'b0}}, wire_overhead};
 
     mul_len_s2 <= mul_len_s1;
     for (d = 0; d < 4; d = d + 1) begin
@@ -129,6 +137,7 @@ module htm_drain_wire (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mul_valid_s0 <= 1'b0;
       mul_valid_s1 <= 1'b0;
       mul_valid_s2 <= 1'b0;
       mul_valid_s3 <= 1'b0;
@@ -136,7 +145,8 @@ module htm_drain_wire (
       mul_valid_s5 <= 1'b0;
       wc_valid_q   <= {NUM_WAYS{1'b0}};
     end else begin
-      mul_valid_s1 <= mul_take && !wire_flush;
+      mul_valid_s0 <= mul_take && !wire_flush;
+      mul_valid_s1 <= mul_valid_s0 && !wire_flush;
       mul_valid_s2 <= mul_valid_s1 && !wire_flush;
       mul_valid_s3 <= mul_valid_s2 && !wire_flush;
       mul_valid_s4 <= mul_valid_s3 && !wire_flush;
@@ -159,5 +169,7 @@ module htm_drain_wire (
   // LOOKUP
   assign wire_known = cand_valid && (cand_hit0 || cand_hit1) && !wire_flush;
   assign wire_ns = cand_hit1 ? wc_wire_q[1] : wc_wire_q[0];
+  assign wire_way_ns = {wc_wire_q[1], wc_wire_q[0]};
+  assign wire_way_sel = cand_hit1;
 
 endmodule
