@@ -170,20 +170,3 @@ bind htm_drain htm_drain_sva #(
     .NUM_CELLS(NUM_CELLS),
     .NUM_BANKS(NUM_BANKS)
 ) u_drain_sva (.*);
-
-// A dispatch list pops only while rewinding, never with a push or a start, because its pending wire time
-// has no sum for those together.
-module htm_drain_list_sva (
-    input wire clk,
-    input wire rst_n,
-    input wire lst_push,
-    input wire lst_start,
-    input wire lst_rew_pop
-);
-
-  a_pop_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) lst_rew_pop |-> !lst_push && !lst_start);
-
-endmodule
-
-bind htm_drain_list htm_drain_list_sva u_list_sva (.*);

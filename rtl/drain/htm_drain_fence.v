@@ -175,13 +175,15 @@ module htm_drain_fence (
   // STARVATION SCAN
   // One VOQ a cycle, the stamp returns one cycle after the address.
   htm_drain_add #(
-      .WIDTH(STAMP_W),
-      .CHUNK(8)
+      .WIDTH(STAMP_W)
   ) u_scan_age (
-      .add_a  (drn_tb_q),
-      .add_b  (~qm_drn_scan_stamp),
+      .add_a(drn_tb_q),
+      .add_b(~qm_drn_scan_stamp),
       .add_cin(1'b1),
-      .add_sum(scan_age_s1)
+      .add_sum(scan_age_s1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always @(posedge clk or negedge rst_n) begin

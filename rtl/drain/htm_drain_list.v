@@ -91,75 +91,64 @@ module htm_drain_list (
   integer e;
 
   // PENDING WIRE TIME
-  // Push, start and pop arrive late in the cycle, so every sum they can pick is formed from flops and they only
-  // select. A pop comes only while rewinding, when nothing is pushed or started.
-  wire [PEND_W-1:0] pend_push_wire = {{(PEND_W - WIRE_W) {1'b0}}, lst_push_wire};
-  wire [PEND_W-1:0] pend_start_wire = {{(PEND_W - WIRE_W) {1'b0}}, lst_oldest_wire};
-  wire [PEND_W-1:0] pend_pop_wire = {{(PEND_W - WIRE_W) {1'b0}}, lst_newest_wire_q};
-  wire [PEND_W-1:0] pend_after_push;
-  wire [PEND_W-1:0] pend_after_start;
-  wire [PEND_W-1:0] pend_after_both;
-  wire [PEND_W-1:0] pend_after_pop;
+  // Push, start and pop arrive late in the cycle, so they are registered with their wire times and counted a
+  // cycle later. The uplink waits for that before it rebases its projection on the count.
+  reg pend_push_q;
+  reg pend_start_q;
+  reg pend_pop_q;
+  reg [WIRE_W-1:0] pend_push_wire_q;
+  reg [WIRE_W-1:0] pend_start_wire_q;
+  reg [WIRE_W-1:0] pend_pop_wire_q;
 
-  // both at once as one carry-save row and one add: count + push + ~oldest + 1
-  wire [PEND_W-1:0] pend_both_sum = lst_pend_count ^ pend_push_wire ^ ~pend_start_wire;
-  wire [PEND_W-2:0] pend_both_carry = (lst_pend_count[PEND_W-2:0] & pend_push_wire[PEND_W-2:0]) |
-      (lst_pend_count[PEND_W-2:0] & ~pend_start_wire[PEND_W-2:0]) |
-      (pend_push_wire[PEND_W-2:0] & ~pend_start_wire[PEND_W-2:0]);
-
-  htm_drain_add #(
-      .WIDTH(PEND_W),
-      .CHUNK(7)
-  ) u_pend_push (
-      .add_a  (lst_pend_count),
-      .add_b  (pend_push_wire),
-      .add_cin(1'b0),
-      .add_sum(pend_after_push)
-  );
-
-  htm_drain_add #(
-      .WIDTH(PEND_W),
-      .CHUNK(7)
-  ) u_pend_start (
-      .add_a  (lst_pend_count),
-      .add_b  (~pend_start_wire),
-      .add_cin(1'b1),
-      .add_sum(pend_after_start)
-  );
-
-  htm_drain_add #(
-      .WIDTH(PEND_W),
-      .CHUNK(7)
-  ) u_pend_both (
-      .add_a  (pend_both_sum),
-      .add_b  ({pend_both_carry, 1'b0}),
-      .add_cin(1'b1),
-      .add_sum(pend_after_both)
-  );
-
-  htm_drain_add #(
-      .WIDTH(PEND_W),
-      .CHUNK(7)
-  ) u_pend_pop (
-      .add_a  (lst_pend_count),
-      .add_b  (~pend_pop_wire),
-      .add_cin(1'b1),
-      .add_sum(pend_after_pop)
-  );
-
-  reg [PEND_W-1:0] pend_next;
-
-  always @(*) begin
-    case ({
-      lst_rew_pop, lst_push, lst_start
-    })
-      3'b001:  pend_next = pend_after_start;
-      3'b010:  pend_next = pend_after_push;
-      3'b011:  pend_next = pend_after_both;
-      3'b100:  pend_next = pend_after_pop;
-      default: pend_next = lst_pend_count;
-    endcase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_push_q  <= 1'b0;
+      pend_start_q <= 1'b0;
+      pend_pop_q   <= 1'b0;
+    end else begin
+      pend_push_q  <= lst_push;
+      pend_start_q <= lst_start;
+      pend_pop_q   <= lst_rew_pop;
+    end
   end
+
+  always @(posedge clk) begin
+    pend_push_wire_q  <= lst_push_wire;
+    pend_start_wire_q <= lst_oldest_wire;
+    pend_pop_wire_q   <= lst_newest_wire_q;
+  end
+
+  // count + push - start - pop, each subtract as its complement plus one, in two carry-save rows
+  wire [PEND_W-1:0] pend_push_term = {
+    {(PEND_W - WIRE_W) {1'b0}}, pend_push_q ? pend_push_wire_q : {WIRE_W{1'b0}}
+  };
+  wire [PEND_W-1:0] pend_start_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_start_q ? pend_start_wire_q : {WIRE_W{1'b0}}};
+  wire [PEND_W-1:0] pend_pop_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_pop_q ? pend_pop_wire_q : {WIRE_W{1'b0}}};
+  wire [PEND_W-1:0] pend_row1_sum = lst_pend_count ^ pend_push_term ^ pend_start_term;
+  wire [PEND_W-1:0] pend_row1_carry = (lst_pend_count & pend_push_term) | (lst_pend_count & pend_start_term) |
+      (pend_push_term & pend_start_term);
+  wire [PEND_W-1:0] pend_row1_shift = {pend_row1_carry[PEND_W-2:0], 1'b1};
+  wire [PEND_W-1:0] pend_row2_sum = pend_row1_sum ^ pend_row1_shift ^ pend_pop_term;
+  wire [PEND_W-1:0] pend_row2_carry = (pend_row1_sum & pend_row1_shift) | (pend_row1_sum & pend_pop_term) |
+      (pend_row1_shift & pend_pop_term);
+  wire [PEND_W-1:0] pend_next;
+
+  htm_drain_add #(
+      .WIDTH(PEND_W)
+  ) u_pend (
+      .add_a   (pend_row2_sum),
+      .add_b   ({pend_row2_carry[PEND_W-2:0], 1'b1}),
+      .add_cin (1'b0),
+      .add_sum (pend_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The top carries of the rows fall out of the count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pend_carry_unused = pend_row1_carry[PEND_W-1] ^ pend_row2_carry[PEND_W-1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (lst_push) begin

@@ -199,10 +199,11 @@ module htm_drain_pkt (
   wire look_valid = look_shifted ? look_next_valid : (look_head_valid && look_head_ready);
   wire [LEN_W-1:0] look_len = look_shifted ? look_next_len : look_head_len;
   wire look_drop = pkt_hb_close || !pkt_elig[pkt_probe_voq] || !look_valid;
-  wire look_fits = pkt_deficit_q[pkt_class_q] >= {{(DEF_W - LEN_W) {1'b0}}, look_len};
+  wire look_fits;  // the deficit reaches the length
+  wire look_renew_fits;  // the deficit plus a quantum reaches it
   // A class alone on the packet path starts its next turn at once, as the round would.
   wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
-  wire look_renew = !look_fits && look_lone && (pkt_renew_q >= {{(DEF_W - LEN_W) {1'b0}}, look_len});
+  wire look_renew = !look_fits && look_lone && look_renew_fits;
   wire look_disp = look_go && !look_drop && (look_fits || look_renew);
 
   // Both deficits after the frame are formed at once, and the fit of the length from the view picks one.
@@ -211,23 +212,23 @@ module htm_drain_pkt (
   wire [DEF_W-1:0] look_def_after_renew;
 
   htm_drain_add #(
-      .WIDTH(DEF_W),
-      .CHUNK(6)
+      .WIDTH(DEF_W)
   ) u_def_after_fit (
-      .add_a  (pkt_deficit_q[pkt_class_q]),
-      .add_b  (~look_len_ext),
+      .add_a(pkt_deficit_q[pkt_class_q]),
+      .add_b(~look_len_ext),
       .add_cin(1'b1),
-      .add_sum(look_def_after_fit)
+      .add_sum(look_def_after_fit),
+      .add_cout(look_fits)
   );
 
   htm_drain_add #(
-      .WIDTH(DEF_W),
-      .CHUNK(6)
+      .WIDTH(DEF_W)
   ) u_def_after_renew (
-      .add_a  (pkt_renew_q),
-      .add_b  (~look_len_ext),
+      .add_a(pkt_renew_q),
+      .add_b(~look_len_ext),
       .add_cin(1'b1),
-      .add_sum(look_def_after_renew)
+      .add_sum(look_def_after_renew),
+      .add_cout(look_renew_fits)
   );
   wire look_short = look_go && !look_drop && !look_fits && !look_renew;
 

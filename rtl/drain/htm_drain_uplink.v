@@ -166,6 +166,7 @@ module htm_drain_uplink (
   reg [REL_W-1:0] dl_start_less_wire_q;
   reg [REL_W-1:0] upl_tb_q2;
   reg rebase_pending_q;
+  reg upl_start_q1;  // the list counts a start one cycle late
   reg [5:0] stall_acc_q;
 
   // SELECTION
@@ -222,16 +223,6 @@ module htm_drain_uplink (
   wire [2:0] upl_tb_step = upl_tb[2:0] - upl_tb_q[2:0];
 
   // ARITHMETIC
-  // A room holds a wire time when it is not negative and reaches it. Wire times fit below bit WIRE_W, so the
-  // higher bits of the room need no compare.
-  function automatic room_fits;
-    input [REL_W-1:0] room;
-    input [WIRE_W-1:0] wire_time;
-    begin
-      room_fits = !room[REL_W-1] && ((|room[REL_W-2:WIRE_W]) || (room[WIRE_W-1:0] >= wire_time));
-    end
-  endfunction
-
   wire [REL_W-1:0] oldest_margin;  // latest start of the oldest frame less the registered timebase
   wire [REL_W-1:0] room_now_next;
   wire [REL_W-1:0] dl_start_less_wire_next;
@@ -244,10 +235,13 @@ module htm_drain_uplink (
   wire [REL_W-1:0] disp_latest;
 
   htm_drain_add u_oldest_margin (
-      .add_a  (lst_oldest_latest),
-      .add_b  (~upl_tb_q),
+      .add_a(lst_oldest_latest),
+      .add_b(~upl_tb_q),
       .add_cin(1'b1),
-      .add_sum(oldest_margin)
+      .add_sum(oldest_margin),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // The timebase moved on by upl_tb_step since the register, so the live compare needs only three bits of it.
@@ -407,66 +401,93 @@ module htm_drain_uplink (
   end
 
   htm_drain_add u_room_now (
-      .add_a  (ctx_dl_disp_q),
-      .add_b  (~upl_tb_q),
+      .add_a(ctx_dl_disp_q),
+      .add_b(~upl_tb_q),
       .add_cin(1'b1),
-      .add_sum(room_now_next)
+      .add_sum(room_now_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_dl_start_less_wire (
-      .add_a  (ctx_dl_start_q),
-      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire}),
+      .add_a(ctx_dl_start_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire}),
       .add_cin(1'b1),
-      .add_sum(dl_start_less_wire_next)
+      .add_sum(dl_start_less_wire_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_rebase_room (
-      .add_a  (dl_start_less_wire_q),
-      .add_b  (~upl_tb_q2),
+      .add_a(dl_start_less_wire_q),
+      .add_b(~upl_tb_q2),
       .add_cin(1'b1),
-      .add_sum(rebase_room_next)
+      .add_sum(rebase_room_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_busy_rebase (
-      .add_a  (rebase_room_q),
-      .add_b  (~lst_pend_wire),
+      .add_a(rebase_room_q),
+      .add_b(~lst_pend_wire),
       .add_cin(1'b1),
-      .add_sum(busy_rebase_next)
+      .add_sum(busy_rebase_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_busy_stall (
-      .add_a  (room_busy_q),
-      .add_b  (~{{(REL_W - 6) {1'b0}}, stall_acc_q}),
+      .add_a(room_busy_q),
+      .add_b(~{{(REL_W - 6) {1'b0}}, stall_acc_q}),
       .add_cin(1'b1),
-      .add_sum(busy_stall_next)
+      .add_sum(busy_stall_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_room_init (
-      .add_a  (ctx_dl_start_q),
-      .add_b  (~ctx_start_q),
+      .add_a(ctx_dl_start_q),
+      .add_b(~ctx_start_q),
       .add_cin(1'b1),
-      .add_sum(room_init_next)
+      .add_sum(room_init_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_room_now_after (
-      .add_a  (room_now_q),
-      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_a(room_now_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
       .add_cin(1'b1),
-      .add_sum(room_now_after)
+      .add_sum(room_now_after),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_room_busy_after (
-      .add_a  (room_busy_q),
-      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_a(room_busy_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
       .add_cin(1'b1),
-      .add_sum(room_busy_after)
+      .add_sum(room_busy_after),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add u_disp_latest (
-      .add_a  (ctx_dl_start_q),
-      .add_b  (~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_a(ctx_dl_start_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
       .add_cin(1'b1),
-      .add_sum(disp_latest)
+      .add_sum(disp_latest),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // A dispatch moves the projection in the cycle after its transfer, when no other dispatch can be picked, so
@@ -481,6 +502,7 @@ module htm_drain_uplink (
       room_fresh_q <= 1'b0;
       rebase_room_q <= {REL_W{1'b0}};
       rebase_pending_q <= 1'b0;
+      upl_start_q1 <= 1'b0;
       stall_acc_q <= 6'd0;
       inprog_q <= 1'b0;
       inprog_room_q <= {REL_W{1'b0}};
@@ -502,6 +524,7 @@ module htm_drain_uplink (
         rebase_room_q <= rebase_room_next;
         rebase_pending_q <= 1'b1;
       end
+      upl_start_q1 <= upl_start;
       room_fresh_q <= !ctx_view_ok;
       if (!ctx_view_ok) begin
         stall_acc_q <= 6'd0;
@@ -513,7 +536,7 @@ module htm_drain_uplink (
       end else if (xfer_q1) begin
         room_busy_q <= room_busy_xfer;
         stall_acc_q <= stall_add;
-      end else if (rebase_pending_q && !upl_start) begin
+      end else if (rebase_pending_q && !upl_start && !upl_start_q1) begin
         room_busy_q <= busy_rebase_next;
         rebase_pending_q <= 1'b0;
         stall_acc_q <= 6'd0;
@@ -553,9 +576,12 @@ module htm_drain_uplink (
   wire [NUM_CLASSES-1:0] cand_fits;
   wire [NUM_CLASSES*DEF_W-1:0] cand_turn_left;
   wire [NUM_CLASSES*DEF_W-1:0] cand_def_left;
+  wire [NUM_CLASSES-1:0] cand_turn_reach;  // low bits of deficit plus quantum reach the length
+  wire [NUM_CLASSES-1:0] cand_def_ok;
   reg [NUM_CLASSES*(DEF_W+1)-1:0] turn_sum;
 
   genvar g;
+  genvar k;
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_class
       wire shifted = xfer_onehot_q1[g];
@@ -587,38 +613,51 @@ module htm_drain_uplink (
           .wire_way_sel   (way_sel)
       );
 
-      // Both cached wire times are checked against the rooms, which are flops, and the length from the view
-      // only picks one of the results.
-      wire way0_fits = room_fits(
-          room_now_q, way_wire[0+:WIRE_W]
-      ) && room_fits(
-          room_busy_eff, way_wire[0+:WIRE_W]
-      );
-      wire way1_fits = room_fits(
-          room_now_q, way_wire[WIRE_W+:WIRE_W]
-      ) && room_fits(
-          room_busy_eff, way_wire[WIRE_W+:WIRE_W]
-      );
+      // Both cached wire times are checked against both rooms, which come from flops, and the length from the
+      // view only picks one of the results. A room holds a wire time when it is not negative and either has a
+      // bit above the wire time's width or reaches it in the low bits.
+      wire now_neg = room_now_q[REL_W-1];
+      wire busy_neg = room_busy_eff[REL_W-1];
+      wire now_high = !now_neg && (|room_now_q[REL_W-2:WIRE_W]);
+      wire busy_high = !busy_neg && (|room_busy_eff[REL_W-2:WIRE_W]);
+      wire [3:0] low_fits;  // bit 2 x way + room, room 0 for now and 1 for busy
+
+      for (k = 0; k < 4; k = k + 1) begin : g_fit
+        htm_drain_add #(
+            .WIDTH(WIRE_W)
+        ) u_low_fit (
+            .add_a   ((k % 2 == 1) ? room_busy_eff[WIRE_W-1:0] : room_now_q[WIRE_W-1:0]),
+            .add_b   (~way_wire[(k/2)*WIRE_W+:WIRE_W]),
+            .add_cin (1'b1),
+            /* verilator lint_off PINCONNECTEMPTY */
+            .add_sum ()
+            /* verilator lint_on PINCONNECTEMPTY */,
+            .add_cout(low_fits[k])
+        );
+      end
+
+      wire way0_fits = (now_high || (!now_neg && low_fits[0])) && (busy_high || (!busy_neg && low_fits[1]));
+      wire way1_fits = (now_high || (!now_neg && low_fits[2])) && (busy_high || (!busy_neg && low_fits[3]));
       assign cand_fits[g] = way_sel ? way1_fits : way0_fits;
 
       htm_drain_add #(
-          .WIDTH(DEF_W),
-          .CHUNK(6)
+          .WIDTH(DEF_W)
       ) u_turn_left (
-          .add_a  (turn_sum[g*(DEF_W+1)+:DEF_W]),
-          .add_b  (~len_ext),
+          .add_a(turn_sum[g*(DEF_W+1)+:DEF_W]),
+          .add_b(~len_ext),
           .add_cin(1'b1),
-          .add_sum(cand_turn_left[g*DEF_W+:DEF_W])
+          .add_sum(cand_turn_left[g*DEF_W+:DEF_W]),
+          .add_cout(cand_turn_reach[g])
       );
 
       htm_drain_add #(
-          .WIDTH(DEF_W),
-          .CHUNK(6)
+          .WIDTH(DEF_W)
       ) u_def_left (
-          .add_a  (sel_deficit_q[g]),
-          .add_b  (~len_ext),
+          .add_a(sel_deficit_q[g]),
+          .add_b(~len_ext),
           .add_cin(1'b1),
-          .add_sum(cand_def_left[g*DEF_W+:DEF_W])
+          .add_sum(cand_def_left[g*DEF_W+:DEF_W]),
+          .add_cout(cand_def_ok[g])
       );
     end
   endgenerate
@@ -647,8 +686,8 @@ module htm_drain_uplink (
         // after a dispatch an unknown next frame may still exist, so the class waits a cycle for the real head.
         sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && upl_view_head_valid[c] &&
             (cand_shifted[c] ? !upl_view_next_valid[c] : !upl_view_head_ready[c]);
-        sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
-        sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W+1] >= {{(DEF_W + 1 - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+        sel_def_ok_q[c] <= cand_def_ok[c];
+        sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+DEF_W] || cand_turn_reach[c];
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
       end
