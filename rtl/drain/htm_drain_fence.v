@@ -76,9 +76,13 @@ module htm_drain_fence (
   // SCAN PIPELINE
   reg [VOQ_W-1:0] scan_voq_s1;
   reg [VOQ_W-1:0] scan_voq_s2;
-  reg [STAMP_W-1:0] scan_age_s2;
+  reg [STAMP_W-1:0] scan_stamp_s2;
   reg [STARVE_W-1:0] scan_bound_s2;
   reg scan_cand_s2;
+  reg [VOQ_W-1:0] scan_voq_s3;
+  reg [STAMP_W-1:0] scan_age_s3;
+  reg [STARVE_W-1:0] scan_bound_s3;
+  reg scan_cand_s3;
 
   // PACKET PATH HOLDS
   reg [P-1:0] pkt_holds;
@@ -94,10 +98,10 @@ module htm_drain_fence (
   integer e;
   integer v;
 
-  wire [STAMP_W-1:0] scan_age_s1;
+  wire [STAMP_W-1:0] scan_age_s2;
   wire [ROW_W-1:0] scan_row_s1 = scan_voq_s1[VOQ_W-1:CLASS_W];
   wire [CLASS_W-1:0] scan_class_s1 = scan_voq_s1[CLASS_W-1:0];
-  wire [ROW_W-1:0] scan_row_s2 = scan_voq_s2[VOQ_W-1:CLASS_W];
+  wire [ROW_W-1:0] scan_row_s3 = scan_voq_s3[VOQ_W-1:CLASS_W];
   wire [NS_W-1:0] scan_starve_s1 = csr_starve_ns[scan_class_s1*NS_W+:NS_W];
 
   // ROWS AND FENCES
@@ -173,14 +177,14 @@ module htm_drain_fence (
   end
 
   // STARVATION SCAN
-  // One VOQ a cycle, the stamp returns one cycle after the address.
+  // One VOQ a cycle, the stamp returns one cycle after the address and is registered before its age is taken.
   htm_drain_add #(
       .WIDTH(STAMP_W)
   ) u_scan_age (
       .add_a(drn_tb_q),
-      .add_b(~qm_drn_scan_stamp),
+      .add_b(~scan_stamp_s2),
       .add_cin(1'b1),
-      .add_sum(scan_age_s1),
+      .add_sum(scan_age_s2),
       /* verilator lint_off PINCONNECTEMPTY */
       .add_cout()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -191,22 +195,30 @@ module htm_drain_fence (
       drn_qm_scan_voq <= {VOQ_W{1'b0}};
       scan_voq_s1 <= {VOQ_W{1'b0}};
       scan_voq_s2 <= {VOQ_W{1'b0}};
-      scan_age_s2 <= {STAMP_W{1'b0}};
+      scan_stamp_s2 <= {STAMP_W{1'b0}};
       scan_bound_s2 <= {STARVE_W{1'b0}};
       scan_cand_s2 <= 1'b0;
+      scan_voq_s3 <= {VOQ_W{1'b0}};
+      scan_age_s3 <= {STAMP_W{1'b0}};
+      scan_bound_s3 <= {STARVE_W{1'b0}};
+      scan_cand_s3 <= 1'b0;
     end else begin
       drn_qm_scan_voq <= drn_qm_scan_voq + 1'b1;
       scan_voq_s1 <= drn_qm_scan_voq;
       scan_voq_s2 <= scan_voq_s1;
-      scan_age_s2 <= scan_age_s1;
+      scan_stamp_s2 <= qm_drn_scan_stamp;
       scan_bound_s2 <= scan_starve_s1[NS_W-1:STAMP_SHIFT];
       scan_cand_s2 <= qm_nonempty[scan_voq_s1] && !fen_path_pkt[scan_voq_s1] && !scan_held_s1 &&
           (scan_starve_s1 != {NS_W{1'b0}});
+      scan_voq_s3 <= scan_voq_s2;
+      scan_age_s3 <= scan_age_s2;
+      scan_bound_s3 <= scan_bound_s2;
+      scan_cand_s3 <= scan_cand_s2;
     end
   end
 
-  wire scan_starved = scan_cand_s2 && !fen_row_blocked[scan_row_s2] &&
-      ({{(STARVE_W - STAMP_W) {1'b0}}, scan_age_s2} > scan_bound_s2);
+  wire scan_starved = scan_cand_s3 && !fen_row_blocked[scan_row_s3] &&
+      ({{(STARVE_W - STAMP_W) {1'b0}}, scan_age_s3} > scan_bound_s3);
 
   // PATH STATE
   always @(posedge clk or negedge rst_n) begin
@@ -214,9 +226,9 @@ module htm_drain_fence (
       fen_path_pkt   <= {NUM_VOQS{1'b0}};
       fen_ev_starved <= 1'b0;
     end else begin
-      fen_ev_starved <= scan_starved && !fen_path_pkt[scan_voq_s2];
+      fen_ev_starved <= scan_starved && !fen_path_pkt[scan_voq_s3];
       if (scan_starved) begin
-        fen_path_pkt[scan_voq_s2] <= 1'b1;
+        fen_path_pkt[scan_voq_s3] <= 1'b1;
       end
       for (u = 0; u < P; u = u + 1) begin
         if (path_clear[u]) begin

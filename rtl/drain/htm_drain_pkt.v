@@ -206,30 +206,34 @@ module htm_drain_pkt (
   wire look_renew = !look_fits && look_lone && look_renew_fits;
   wire look_disp = look_go && !look_drop && (look_fits || look_renew);
 
-  // Both deficits after the frame are formed at once, and the fit of the length from the view picks one.
-  wire [DEF_W-1:0] look_len_ext = {{(DEF_W - LEN_W) {1'b0}}, look_len};
-  wire [DEF_W-1:0] look_def_after_fit;
-  wire [DEF_W-1:0] look_def_after_renew;
+  // DEFICIT TERMS
+  // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
+  // bits less one come from flops a cycle behind. A look comes at least three cycles after the deficit or the
+  // class last changed.
+  localparam HIGH_W = DEF_W - LEN_W;
+  wire [DEF_W-1:0] look_deficit = pkt_deficit_q[pkt_class_q];
+  wire [DEF_W-1:0] look_renew_sum = look_deficit + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+  reg [HIGH_W-1:0] def_high_less_q;
+  reg [HIGH_W-1:0] renew_high_less_q;
 
-  htm_drain_add #(
-      .WIDTH(DEF_W)
-  ) u_def_after_fit (
-      .add_a(pkt_deficit_q[pkt_class_q]),
-      .add_b(~look_len_ext),
-      .add_cin(1'b1),
-      .add_sum(look_def_after_fit),
-      .add_cout(look_fits)
-  );
+  always @(posedge clk) begin
+    def_high_less_q   <= look_deficit[DEF_W-1:LEN_W] - 1'b1;
+    renew_high_less_q <= look_renew_sum[DEF_W-1:LEN_W] - 1'b1;
+  end
 
-  htm_drain_add #(
-      .WIDTH(DEF_W)
-  ) u_def_after_renew (
-      .add_a(pkt_renew_q),
-      .add_b(~look_len_ext),
-      .add_cin(1'b1),
-      .add_sum(look_def_after_renew),
-      .add_cout(look_renew_fits)
-  );
+  wire [LEN_W:0] fit_low = {1'b0, look_deficit[LEN_W-1:0]} - {1'b0, look_len};
+  wire [HIGH_W-1:0] fit_high = look_deficit[DEF_W-1:LEN_W];
+  wire [LEN_W:0] renew_low = {1'b0, pkt_renew_q[LEN_W-1:0]} - {1'b0, look_len};
+  wire [HIGH_W-1:0] renew_high = pkt_renew_q[DEF_W-1:LEN_W];
+  wire [DEF_W-1:0] look_def_after_fit = {
+    fit_low[LEN_W] ? def_high_less_q : fit_high, fit_low[LEN_W-1:0]
+  };
+  wire [DEF_W-1:0] look_def_after_renew = {
+    renew_low[LEN_W] ? renew_high_less_q : renew_high, renew_low[LEN_W-1:0]
+  };
+  assign look_fits = (fit_high != {HIGH_W{1'b0}}) || !fit_low[LEN_W];
+  assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || !renew_low[LEN_W];
+
   wire look_short = look_go && !look_drop && !look_fits && !look_renew;
 
   // the next probe of the class is named in the look cycle, so a probe is decided every three cycles
@@ -265,8 +269,7 @@ module htm_drain_pkt (
       if (look_go) begin
         prb_valid_q <= 1'b0;
       end
-      pkt_renew_q <= pkt_deficit_q[pkt_class_q] +
-          {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+      pkt_renew_q <= look_renew_sum;
       if (look_disp) begin
         pkt_deficit_q[pkt_class_q] <= look_fits ? look_def_after_fit : look_def_after_renew;
         pkt_disp_valid <= 1'b1;

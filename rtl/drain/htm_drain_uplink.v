@@ -576,9 +576,29 @@ module htm_drain_uplink (
   wire [NUM_CLASSES-1:0] cand_fits;
   wire [NUM_CLASSES*DEF_W-1:0] cand_turn_left;
   wire [NUM_CLASSES*DEF_W-1:0] cand_def_left;
-  wire [NUM_CLASSES-1:0] cand_turn_reach;  // low bits of deficit plus quantum reach the length
+  wire [NUM_CLASSES-1:0] cand_turn_ok;
   wire [NUM_CLASSES-1:0] cand_def_ok;
-  reg [NUM_CLASSES*(DEF_W+1)-1:0] turn_sum;
+
+  // DEFICIT TERMS
+  // The length from the view arrives late, so it only meets the low bits of the deficit and of the deficit
+  // plus a quantum, and the high bits less one come from flops. Those follow the deficit a cycle late, which
+  // matters only for a pick in the second cycle after a write. Such a pick starts a new turn of a class whose
+  // head did not fit the last one, and it finds the head still not fitting.
+  localparam HIGH_W = DEF_W - LEN_W;
+  reg [DEF_W:0] turn_sum_q[0:NUM_CLASSES-1];  // deficit plus quantum
+  reg [HIGH_W-1:0] turn_high_less_q[0:NUM_CLASSES-1];
+  reg [HIGH_W-1:0] def_high_less_q[0:NUM_CLASSES-1];
+
+  always @(posedge clk) begin : deficit_terms
+    reg [DEF_W:0] sum;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      sum = {1'b0, sel_empty_q[c] ? {DEF_W{1'b0}} : sel_deficit_q[c]} +
+          {{(DEF_W + 1 - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
+      turn_sum_q[c] <= sum;
+      turn_high_less_q[c] <= sum[DEF_W-1:LEN_W] - 1'b1;
+      def_high_less_q[c] <= sel_deficit_q[c][DEF_W-1:LEN_W] - 1'b1;
+    end
+  end
 
   genvar g;
   genvar k;
@@ -594,7 +614,6 @@ module htm_drain_uplink (
 
       wire [2*WIRE_W-1:0] way_wire;
       wire way_sel;
-      wire [DEF_W-1:0] len_ext = {{(DEF_W - LEN_W) {1'b0}}, cand_len[g*LEN_W+:LEN_W]};
 
       htm_drain_wire u_wire (
           .clk            (clk),
@@ -640,36 +659,22 @@ module htm_drain_uplink (
       wire way1_fits = (now_high || (!now_neg && low_fits[2])) && (busy_high || (!busy_neg && low_fits[3]));
       assign cand_fits[g] = way_sel ? way1_fits : way0_fits;
 
-      htm_drain_add #(
-          .WIDTH(DEF_W)
-      ) u_turn_left (
-          .add_a(turn_sum[g*(DEF_W+1)+:DEF_W]),
-          .add_b(~len_ext),
-          .add_cin(1'b1),
-          .add_sum(cand_turn_left[g*DEF_W+:DEF_W]),
-          .add_cout(cand_turn_reach[g])
-      );
-
-      htm_drain_add #(
-          .WIDTH(DEF_W)
-      ) u_def_left (
-          .add_a(sel_deficit_q[g]),
-          .add_b(~len_ext),
-          .add_cin(1'b1),
-          .add_sum(cand_def_left[g*DEF_W+:DEF_W]),
-          .add_cout(cand_def_ok[g])
-      );
+      wire [LEN_W:0] turn_low = {1'b0, turn_sum_q[g][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
+      wire [HIGH_W-1:0] turn_high = turn_sum_q[g][DEF_W-1:LEN_W];
+      wire [LEN_W:0] def_low = {1'b0, sel_deficit_q[g][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
+      wire [HIGH_W-1:0] def_high = sel_deficit_q[g][DEF_W-1:LEN_W];
+      assign cand_turn_left[g*DEF_W+:DEF_W] = {
+        turn_low[LEN_W] ? turn_high_less_q[g] : turn_high, turn_low[LEN_W-1:0]
+      };
+      assign cand_turn_ok[g] = turn_sum_q[g][DEF_W] || (turn_high != {HIGH_W{1'b0}}) || !turn_low[LEN_W];
+      assign cand_def_left[g*DEF_W+:DEF_W] = {
+        def_low[LEN_W] ? def_high_less_q[g] : def_high, def_low[LEN_W-1:0]
+      };
+      assign cand_def_ok[g] = (def_high != {HIGH_W{1'b0}}) || !def_low[LEN_W];
     end
   endgenerate
 
   // ELIGIBILITY
-  always @(*) begin
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      turn_sum[c*(DEF_W+1)+:DEF_W+1] = {1'b0, sel_deficit_q[c]} +
-          {{(DEF_W + 1 - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin : sel_elig
     reg elig_base;
     if (!rst_n) begin
@@ -687,7 +692,7 @@ module htm_drain_uplink (
         sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && upl_view_head_valid[c] &&
             (cand_shifted[c] ? !upl_view_next_valid[c] : !upl_view_head_ready[c]);
         sel_def_ok_q[c] <= cand_def_ok[c];
-        sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+DEF_W] || cand_turn_reach[c];
+        sel_turn_ok_q[c] <= cand_turn_ok[c];
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
       end
@@ -698,7 +703,7 @@ module htm_drain_uplink (
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
       sel_turn_left_q[c] <= cand_turn_left[c*DEF_W+:DEF_W];
-      sel_turn_sum_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W];
+      sel_turn_sum_q[c] <= turn_sum_q[c][DEF_W-1:0];
       sel_def_left_q[c] <= cand_def_left[c*DEF_W+:DEF_W];
     end
   end
