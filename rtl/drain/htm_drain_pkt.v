@@ -231,8 +231,36 @@ module htm_drain_pkt (
   wire [DEF_W-1:0] look_def_after_renew = {
     renew_low[LEN_W] ? renew_high_less_q : renew_high, renew_low[LEN_W-1:0]
   };
-  assign look_fits = (fit_high != {HIGH_W{1'b0}}) || !fit_low[LEN_W];
-  assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || !renew_low[LEN_W];
+  wire fit_low_reach;
+  wire renew_low_reach;
+
+  // The fits steer the whole look, so they come from prefix compares of the low bits rather than the borrows.
+  htm_drain_add #(
+      .WIDTH(LEN_W)
+  ) u_fit_reach (
+      .add_a(look_deficit[LEN_W-1:0]),
+      .add_b(~look_len),
+      .add_cin(1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_sum(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .add_cout(fit_low_reach)
+  );
+
+  htm_drain_add #(
+      .WIDTH(LEN_W)
+  ) u_renew_reach (
+      .add_a(pkt_renew_q[LEN_W-1:0]),
+      .add_b(~look_len),
+      .add_cin(1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_sum(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .add_cout(renew_low_reach)
+  );
+
+  assign look_fits = (fit_high != {HIGH_W{1'b0}}) || fit_low_reach;
+  assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || renew_low_reach;
 
   wire look_short = look_go && !look_drop && !look_fits && !look_renew;
 
