@@ -93,37 +93,26 @@ module htm_drain_list (
   // PENDING WIRE TIME
   // Push, start and pop arrive late in the cycle, so they are registered with their wire times and counted a
   // cycle later. The uplink waits for that before it rebases its projection on the count.
-  reg pend_push_q;
-  reg pend_start_q;
-  reg pend_pop_q;
-  reg [WIRE_W-1:0] pend_push_wire_q;
+  reg [WIRE_W-1:0] pend_push_wire_q;  // wire time pushed last cycle, else zero
   reg [WIRE_W-1:0] pend_start_wire_q;
   reg [WIRE_W-1:0] pend_pop_wire_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_push_q  <= 1'b0;
-      pend_start_q <= 1'b0;
-      pend_pop_q   <= 1'b0;
+      pend_push_wire_q  <= {WIRE_W{1'b0}};
+      pend_start_wire_q <= {WIRE_W{1'b0}};
+      pend_pop_wire_q   <= {WIRE_W{1'b0}};
     end else begin
-      pend_push_q  <= lst_push;
-      pend_start_q <= lst_start;
-      pend_pop_q   <= lst_rew_pop;
+      pend_push_wire_q  <= lst_push ? lst_push_wire : {WIRE_W{1'b0}};
+      pend_start_wire_q <= lst_start ? lst_oldest_wire : {WIRE_W{1'b0}};
+      pend_pop_wire_q   <= lst_rew_pop ? lst_newest_wire_q : {WIRE_W{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    pend_push_wire_q  <= lst_push_wire;
-    pend_start_wire_q <= lst_oldest_wire;
-    pend_pop_wire_q   <= lst_newest_wire_q;
-  end
-
   // count + push - start - pop, each subtract as its complement plus one, in two carry-save rows
-  wire [PEND_W-1:0] pend_push_term = {
-    {(PEND_W - WIRE_W) {1'b0}}, pend_push_q ? pend_push_wire_q : {WIRE_W{1'b0}}
-  };
-  wire [PEND_W-1:0] pend_start_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_start_q ? pend_start_wire_q : {WIRE_W{1'b0}}};
-  wire [PEND_W-1:0] pend_pop_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_pop_q ? pend_pop_wire_q : {WIRE_W{1'b0}}};
+  wire [PEND_W-1:0] pend_push_term = {{(PEND_W - WIRE_W) {1'b0}}, pend_push_wire_q};
+  wire [PEND_W-1:0] pend_start_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_start_wire_q};
+  wire [PEND_W-1:0] pend_pop_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_pop_wire_q};
   wire [PEND_W-1:0] pend_row1_sum = lst_pend_count ^ pend_push_term ^ pend_start_term;
   wire [PEND_W-1:0] pend_row1_carry = (lst_pend_count & pend_push_term) | (lst_pend_count & pend_start_term) |
       (pend_push_term & pend_start_term);

@@ -204,7 +204,10 @@ module htm_drain_uplink (
   wire [SEQ_W-1:0] lst_oldest_seq;
   wire [WIRE_W-1:0] lst_oldest_wire;
   wire [REL_W-1:0] lst_oldest_latest;
+  // the pending wire time never reaches above PEND_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [REL_W-1:0] lst_pend_wire;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_CLASSES-1:0] lst_class_mask;
   // The uplink needs no per-entry view of its list.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -430,15 +433,31 @@ module htm_drain_uplink (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  htm_drain_add u_busy_rebase (
-      .add_a(rebase_room_q),
-      .add_b(~lst_pend_wire),
+  // The pending wire time fits in its PEND_W bits, so the subtract runs over those, and a borrow takes the
+  // high bits less one. They are registered a cycle after the rebase room, and the rebase waits two cycles.
+  localparam PEND_W = WIRE_W + SEQ_W;
+  reg [REL_W-PEND_W-1:0] rebase_high_less_q;
+  wire [PEND_W:0] rebase_low;
+
+  always @(posedge clk) begin
+    rebase_high_less_q <= rebase_room_q[REL_W-1:PEND_W] - 1'b1;
+  end
+
+  htm_drain_add #(
+      .WIDTH(PEND_W + 1)
+  ) u_busy_rebase (
+      .add_a({1'b0, rebase_room_q[PEND_W-1:0]}),
+      .add_b(~{1'b0, lst_pend_wire[PEND_W-1:0]}),
       .add_cin(1'b1),
-      .add_sum(busy_rebase_next),
+      .add_sum(rebase_low),
       /* verilator lint_off PINCONNECTEMPTY */
       .add_cout()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign busy_rebase_next = {
+    rebase_low[PEND_W] ? rebase_high_less_q : rebase_room_q[REL_W-1:PEND_W], rebase_low[PEND_W-1:0]
+  };
 
   htm_drain_add u_busy_stall (
       .add_a(room_busy_q),
