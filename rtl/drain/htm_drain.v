@@ -31,6 +31,7 @@ module htm_drain (
     drn_qm_view_row,
     qm_drn_view_head_valid,
     qm_drn_view_head_len,
+    qm_drn_view_head_ready,
     qm_drn_view_next_valid,
     qm_drn_view_next_len,
     qm_nonempty,
@@ -107,6 +108,7 @@ module htm_drain (
   output wire [O*ROW_W-1:0] drn_qm_view_row;
   input wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
   input wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  input wire [O*NUM_CLASSES-1:0] qm_drn_view_head_ready;
   input wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
   input wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   input wire [NUM_VOQS-1:0] qm_nonempty;
@@ -136,6 +138,9 @@ module htm_drain (
   reg signed [REL_W-1:0] hb_target_q;
   reg [16:0] hb_lead_q;
   reg hb_active_q;
+
+  // QUANTA
+  reg [NUM_CLASSES*QUANTUM_W-1:0] drn_quantum_q;
 
   // PATH AND FENCES
   reg [NUM_VOQS-1:0] pkt_elig_q;
@@ -201,6 +206,16 @@ module htm_drain (
     end
   end
 
+
+  // QUANTA
+  // The quanta are static while traffic flows, so they are registered once for every output.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_quantum_q <= {(NUM_CLASSES * QUANTUM_W) {1'b0}};
+    end else begin
+      drn_quantum_q <= csr_quantum;
+    end
+  end
 
   // WIRE TIME TABLE
   // The wire time multiplies look up the multiples of TIME_PER_BYTE, which are rebuilt one per cycle after a
@@ -271,11 +286,12 @@ module htm_drain (
           .upl_wire_overhead    (wt_cfg_q[OVH_W-1:0]),
           .upl_wire_flush       (wt_flush_q),
           .csr_prio             (csr_prio),
-          .csr_quantum          (csr_quantum),
+          .csr_quantum          (drn_quantum_q),
           .upl_blocked          (upl_blocked_q[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_row         (drn_qm_view_row[g*ROW_W+:ROW_W]),
           .upl_view_head_valid  (qm_drn_view_head_valid[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_head_len    (qm_drn_view_head_len[g*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
+          .upl_view_head_ready  (qm_drn_view_head_ready[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_next_valid  (qm_drn_view_next_valid[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_next_len    (qm_drn_view_next_len[g*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
           .upl_disp_valid       (drn_qm_disp_valid[g]),
@@ -316,12 +332,13 @@ module htm_drain (
   ) u_pkt (
       .clk                (clk),
       .rst_n              (rst_n),
-      .csr_quantum        (csr_quantum),
+      .csr_quantum        (drn_quantum_q),
       .pkt_elig           (pkt_elig_q),
       .pkt_hb_close       (pkt_hb_close_q),
       .pkt_view_row       (drn_qm_view_row[PKT_OUTPUT*ROW_W+:ROW_W]),
       .pkt_view_head_valid(qm_drn_view_head_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_head_len  (qm_drn_view_head_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
+      .pkt_view_head_ready(qm_drn_view_head_ready[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_next_valid(qm_drn_view_next_valid[PKT_OUTPUT*NUM_CLASSES+:NUM_CLASSES]),
       .pkt_view_next_len  (qm_drn_view_next_len[PKT_OUTPUT*NUM_CLASSES*LEN_W+:NUM_CLASSES*LEN_W]),
       .pkt_disp_valid     (drn_qm_disp_valid[PKT_OUTPUT]),

@@ -90,6 +90,55 @@ module htm_drain_list (
 
   integer e;
 
+  // PENDING WIRE TIME
+  // Push, start and pop arrive late in the cycle, so they are registered with their wire times and counted a
+  // cycle later. The uplink waits for that before it rebases its projection on the count.
+  reg [WIRE_W-1:0] pend_push_wire_q;  // wire time pushed last cycle, else zero
+  reg [WIRE_W-1:0] pend_start_wire_q;
+  reg [WIRE_W-1:0] pend_pop_wire_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_push_wire_q  <= {WIRE_W{1'b0}};
+      pend_start_wire_q <= {WIRE_W{1'b0}};
+      pend_pop_wire_q   <= {WIRE_W{1'b0}};
+    end else begin
+      pend_push_wire_q  <= lst_push ? lst_push_wire : {WIRE_W{1'b0}};
+      pend_start_wire_q <= lst_start ? lst_oldest_wire : {WIRE_W{1'b0}};
+      pend_pop_wire_q   <= lst_rew_pop ? lst_newest_wire_q : {WIRE_W{1'b0}};
+    end
+  end
+
+  // count + push - start - pop, each subtract as its complement plus one, in two carry-save rows
+  wire [PEND_W-1:0] pend_push_term = {{(PEND_W - WIRE_W) {1'b0}}, pend_push_wire_q};
+  wire [PEND_W-1:0] pend_start_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_start_wire_q};
+  wire [PEND_W-1:0] pend_pop_term = ~{{(PEND_W - WIRE_W) {1'b0}}, pend_pop_wire_q};
+  wire [PEND_W-1:0] pend_row1_sum = lst_pend_count ^ pend_push_term ^ pend_start_term;
+  wire [PEND_W-1:0] pend_row1_carry = (lst_pend_count & pend_push_term) | (lst_pend_count & pend_start_term) |
+      (pend_push_term & pend_start_term);
+  wire [PEND_W-1:0] pend_row1_shift = {pend_row1_carry[PEND_W-2:0], 1'b1};
+  wire [PEND_W-1:0] pend_row2_sum = pend_row1_sum ^ pend_row1_shift ^ pend_pop_term;
+  wire [PEND_W-1:0] pend_row2_carry = (pend_row1_sum & pend_row1_shift) | (pend_row1_sum & pend_pop_term) |
+      (pend_row1_shift & pend_pop_term);
+  wire [PEND_W-1:0] pend_next;
+
+  htm_drain_add #(
+      .WIDTH(PEND_W)
+  ) u_pend (
+      .add_a   (pend_row2_sum),
+      .add_b   ({pend_row2_carry[PEND_W-2:0], 1'b1}),
+      .add_cin (1'b0),
+      .add_sum (pend_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The top carries of the rows fall out of the count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pend_carry_unused = pend_row1_carry[PEND_W-1] ^ pend_row2_carry[PEND_W-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (lst_push) begin
       lst_voq_q[lst_tail_q] <= lst_push_voq;
@@ -125,21 +174,24 @@ module htm_drain_list (
         lst_valid_q[lst_tail_q] <= 1'b1;
         lst_unstarted_q[lst_tail_q] <= 1'b1;
       end
-      lst_pend_count <= lst_pend_count
-          + (lst_push ? {{(PEND_W - WIRE_W) {1'b0}}, lst_push_wire} : {PEND_W{1'b0}})
-          - (lst_start ? {{(PEND_W - WIRE_W) {1'b0}}, lst_oldest_wire} : {PEND_W{1'b0}})
-          - (lst_rew_pop ? {{(PEND_W - WIRE_W) {1'b0}}, lst_newest_wire_q} : {PEND_W{1'b0}});
+      lst_pend_count <= pend_next;
     end
   end
 
-  // The registered wire times stand for the entries at the pointers: a start comes at least three cycles after
-  // the oldest entry changes, and a rewind pops at most every other cycle with no push in between.
+  // The registered wire times stand for the entries at the pointers: the oldest one follows the start pointer
+  // in the cycle after a start, and a rewind pops at most every other cycle with no push in between.
   always @(posedge clk) begin
     lst_newest_wire_q <= lst_wire_q[lst_newest];
   end
 
   // OLDEST UNSTARTED FRAME
-  // Registered one cycle behind the start pointer, a stale value names a frame already started.
+  // Both candidates are read from the flopped pointer and the start only selects, so the next frame's
+  // permission can be raised two cycles after a start. An entry pushed in this cycle shows up one cycle later.
+  wire [SEQ_W-1:0] lst_start_after = lst_start_q + 1'b1;
+  wire lst_oldest_unstarted = lst_start ? lst_unstarted_q[lst_start_after] : lst_unstarted_q[lst_start_q];
+  wire [WIRE_W-1:0] lst_oldest_wire_next = lst_start ? lst_wire_q[lst_start_after] : lst_wire_q[lst_start_q];
+  wire [REL_W-1:0] lst_oldest_latest_next = lst_start ? lst_latest_q[lst_start_after] : lst_latest_q[lst_start_q];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lst_oldest_valid <= 1'b0;
@@ -148,10 +200,10 @@ module htm_drain_list (
       lst_oldest_latest <= {REL_W{1'b0}};
       lst_class_mask <= {NUM_CLASSES{1'b0}};
     end else begin
-      lst_oldest_valid <= lst_unstarted_q[lst_start_q] && !lst_start;
-      lst_oldest_seq <= lst_start_q;
-      lst_oldest_wire <= lst_wire_q[lst_start_q];
-      lst_oldest_latest <= lst_latest_q[lst_start_q];
+      lst_oldest_valid <= lst_oldest_unstarted;
+      lst_oldest_seq <= lst_start_next;
+      lst_oldest_wire <= lst_oldest_wire_next;
+      lst_oldest_latest <= lst_oldest_latest_next;
       lst_class_mask <= {NUM_CLASSES{1'b0}};
       for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
         if (lst_valid_q[e]) begin

@@ -8,6 +8,7 @@ module htm_drain_pkt (
     pkt_view_row,
     pkt_view_head_valid,
     pkt_view_head_len,
+    pkt_view_head_ready,
     pkt_view_next_valid,
     pkt_view_next_len,
     pkt_disp_valid,
@@ -49,11 +50,9 @@ module htm_drain_pkt (
   localparam LCNT_W = SEQ_W + 1;
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
   localparam [1:0] LOOK_AGE = 2'd2;  // the view shows a row two cycles after it is named
-  localparam NUM_RECENT = 4;
-  localparam AGE_W = 4;
-  // A head is trusted without its fetch seen once its last dequeue is this old. Probes look at most every
-  // three cycles, so four recent dispatches cover the window.
-  localparam [AGE_W-1:0] FETCH_CYCLES = 4'd12;
+  localparam NUM_RECENT = 2;  // probes look at most every three cycles
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_SEEN = 2'd2;  // from this age the view shows the dispatch
 
   localparam ST_W = 2;
   localparam [ST_W-1:0] ST_SELECT = 2'd0;
@@ -69,6 +68,7 @@ module htm_drain_pkt (
   output reg [ROW_W-1:0] pkt_view_row;
   input wire [NUM_CLASSES-1:0] pkt_view_head_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] pkt_view_head_len;
+  input wire [NUM_CLASSES-1:0] pkt_view_head_ready;
   input wire [NUM_CLASSES-1:0] pkt_view_next_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] pkt_view_next_len;
   output reg pkt_disp_valid;
@@ -107,7 +107,6 @@ module htm_drain_pkt (
   // RECENT DISPATCHES, NEWEST FIRST
   reg [VOQ_W-1:0] rct_voq_q[0:NUM_RECENT-1];
   reg [AGE_W-1:0] rct_age_q[0:NUM_RECENT-1];  // cycles since the transfer, zero while it waits
-  reg [NUM_RECENT-1:0] rct_known_q;  // the frame behind it was fetched when it was chosen
 
   // ROW PICK PER CLASS
   reg [NUM_CLASSES-1:0] pkt_any_q;
@@ -172,42 +171,97 @@ module htm_drain_pkt (
 
   // LOOK
   // A probe names its row, waits for the view, and decides in the look cycle. A VOQ dispatched in the last two
-  // cycles still shows the dispatched frame as its head, so its next fields stand for the head. A VOQ
-  // dispatched a little earlier is taken again only once the frame behind that dispatch was seen fetched.
-  reg look_recent;
+  // cycles still shows the dispatched frame as its head, so its next fields stand for the head.
   reg look_shifted;
-  reg look_known;
 
   always @(*) begin
-    look_recent  = 1'b0;
     look_shifted = 1'b0;
-    look_known   = 1'b1;
     for (i = NUM_RECENT - 1; i >= 0; i = i - 1) begin
-      if ((rct_voq_q[i] == pkt_probe_voq) && (rct_age_q[i] < FETCH_CYCLES)) begin
-        look_recent  = 1'b1;
-        look_shifted = (rct_age_q[i] < 4'd2);
-        look_known   = rct_known_q[i];
+      if ((rct_voq_q[i] == pkt_probe_voq) && (rct_age_q[i] != AGE_SEEN)) begin
+        look_shifted = 1'b1;
       end
     end
   end
 
   wire look = prb_valid_q && (prb_age_q == LOOK_AGE);
   wire look_room = ({1'b0, lst_count} + {{LCNT_W{1'b0}}, pkt_disp_valid}) < {1'b0, DISP_LIMIT};
-  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready));
-  wire look_go = look && !look_wait;
   wire look_head_valid = pkt_view_head_valid[pkt_class_q];
+  wire look_head_ready = pkt_view_head_ready[pkt_class_q];
   wire look_next_valid = pkt_view_next_valid[pkt_class_q];
   wire [LEN_W-1:0] look_head_len = pkt_view_head_len[pkt_class_q*LEN_W+:LEN_W];
   wire [LEN_W-1:0] look_next_len = pkt_view_next_len[pkt_class_q*LEN_W+:LEN_W];
-  wire look_valid = look_shifted ? look_next_valid :
-      (look_head_valid && (!look_recent || look_known || look_next_valid));
+  // The probe stays on a VOQ whose next head is not ready yet, and looks again in the next cycle with the
+  // view of the same row. The wait is short and a lone VOQ would lose a whole probe otherwise.
+  wire look_unready = pkt_elig[pkt_probe_voq] && (look_shifted ? !look_next_valid :
+      (look_head_valid && !look_head_ready));
+  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready);
+  wire look_go = look && !look_wait;
+  wire look_valid = look_shifted ? look_next_valid : (look_head_valid && look_head_ready);
   wire [LEN_W-1:0] look_len = look_shifted ? look_next_len : look_head_len;
   wire look_drop = pkt_hb_close || !pkt_elig[pkt_probe_voq] || !look_valid;
-  wire look_fits = pkt_deficit_q[pkt_class_q] >= {{(DEF_W - LEN_W) {1'b0}}, look_len};
+  wire look_fits;  // the deficit reaches the length
+  wire look_renew_fits;  // the deficit plus a quantum reaches it
   // A class alone on the packet path starts its next turn at once, as the round would.
   wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
-  wire look_renew = !look_fits && look_lone && (pkt_renew_q >= {{(DEF_W - LEN_W) {1'b0}}, look_len});
+  wire look_renew = !look_fits && look_lone && look_renew_fits;
   wire look_disp = look_go && !look_drop && (look_fits || look_renew);
+
+  // DEFICIT TERMS
+  // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
+  // bits less one come from flops a cycle behind. A look comes at least three cycles after the deficit or the
+  // class last changed.
+  localparam HIGH_W = DEF_W - LEN_W;
+  wire [DEF_W-1:0] look_deficit = pkt_deficit_q[pkt_class_q];
+  wire [DEF_W-1:0] look_renew_sum = look_deficit + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+  reg [HIGH_W-1:0] def_high_less_q;
+  reg [HIGH_W-1:0] renew_high_less_q;
+
+  always @(posedge clk) begin
+    def_high_less_q   <= look_deficit[DEF_W-1:LEN_W] - 1'b1;
+    renew_high_less_q <= look_renew_sum[DEF_W-1:LEN_W] - 1'b1;
+  end
+
+  wire [LEN_W:0] fit_low = {1'b0, look_deficit[LEN_W-1:0]} - {1'b0, look_len};
+  wire [HIGH_W-1:0] fit_high = look_deficit[DEF_W-1:LEN_W];
+  wire [LEN_W:0] renew_low = {1'b0, pkt_renew_q[LEN_W-1:0]} - {1'b0, look_len};
+  wire [HIGH_W-1:0] renew_high = pkt_renew_q[DEF_W-1:LEN_W];
+  wire [DEF_W-1:0] look_def_after_fit = {
+    fit_low[LEN_W] ? def_high_less_q : fit_high, fit_low[LEN_W-1:0]
+  };
+  wire [DEF_W-1:0] look_def_after_renew = {
+    renew_low[LEN_W] ? renew_high_less_q : renew_high, renew_low[LEN_W-1:0]
+  };
+  wire fit_low_reach;
+  wire renew_low_reach;
+
+  // The fits steer the whole look, so they come from prefix compares of the low bits rather than the borrows.
+  htm_drain_add #(
+      .WIDTH(LEN_W)
+  ) u_fit_reach (
+      .add_a(look_deficit[LEN_W-1:0]),
+      .add_b(~look_len),
+      .add_cin(1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_sum(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .add_cout(fit_low_reach)
+  );
+
+  htm_drain_add #(
+      .WIDTH(LEN_W)
+  ) u_renew_reach (
+      .add_a(pkt_renew_q[LEN_W-1:0]),
+      .add_b(~look_len),
+      .add_cin(1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_sum(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .add_cout(renew_low_reach)
+  );
+
+  assign look_fits = (fit_high != {HIGH_W{1'b0}}) || fit_low_reach;
+  assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || renew_low_reach;
+
   wire look_short = look_go && !look_drop && !look_fits && !look_renew;
 
   // the next probe of the class is named in the look cycle, so a probe is decided every three cycles
@@ -243,11 +297,9 @@ module htm_drain_pkt (
       if (look_go) begin
         prb_valid_q <= 1'b0;
       end
-      pkt_renew_q <= pkt_deficit_q[pkt_class_q] +
-          {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+      pkt_renew_q <= look_renew_sum;
       if (look_disp) begin
-        pkt_deficit_q[pkt_class_q] <= (look_fits ? pkt_deficit_q[pkt_class_q] : pkt_renew_q) -
-            {{(DEF_W - LEN_W) {1'b0}}, look_len};
+        pkt_deficit_q[pkt_class_q] <= look_fits ? look_def_after_fit : look_def_after_renew;
         pkt_disp_valid <= 1'b1;
         pkt_disp_voq <= pkt_probe_voq;
       end
@@ -310,37 +362,34 @@ module htm_drain_pkt (
     if (!rst_n) begin
       for (i = 0; i < NUM_RECENT; i = i + 1) begin
         rct_voq_q[i] <= {VOQ_W{1'b0}};
-        rct_age_q[i] <= FETCH_CYCLES;
+        rct_age_q[i] <= AGE_SEEN;
       end
-      rct_known_q <= {NUM_RECENT{1'b0}};
     end else begin
       for (i = 0; i < NUM_RECENT; i = i + 1) begin
         if ((i == 0) && pkt_xfer) begin
-          rct_age_q[i] <= 4'd1;
-        end else if ((rct_age_q[i] != 4'd0) && (rct_age_q[i] != FETCH_CYCLES)) begin
+          rct_age_q[i] <= 2'd1;
+        end else if ((rct_age_q[i] != 2'd0) && (rct_age_q[i] != AGE_SEEN)) begin
           rct_age_q[i] <= rct_age_q[i] + 1'b1;
         end
       end
       if (look_disp) begin
         for (i = 1; i < NUM_RECENT; i = i + 1) begin
-          rct_voq_q[i]   <= rct_voq_q[i-1];
-          rct_known_q[i] <= rct_known_q[i-1];
+          rct_voq_q[i] <= rct_voq_q[i-1];
           if ((i == 1) && pkt_xfer) begin
-            rct_age_q[i] <= 4'd1;
-          end else if ((rct_age_q[i-1] != 4'd0) && (rct_age_q[i-1] != FETCH_CYCLES)) begin
+            rct_age_q[i] <= 2'd1;
+          end else if ((rct_age_q[i-1] != 2'd0) && (rct_age_q[i-1] != AGE_SEEN)) begin
             rct_age_q[i] <= rct_age_q[i-1] + 1'b1;
           end else begin
             rct_age_q[i] <= rct_age_q[i-1];
           end
         end
-        rct_voq_q[0]   <= pkt_probe_voq;
-        rct_age_q[0]   <= 4'd0;
-        rct_known_q[0] <= !look_shifted && look_next_valid;
+        rct_voq_q[0] <= pkt_probe_voq;
+        rct_age_q[0] <= 2'd0;
       end
-      // restores leave every head fetched
+      // restores are in the view by the end of the settle state
       if (pkt_state_q == ST_SETTLE) begin
         for (i = 0; i < NUM_RECENT; i = i + 1) begin
-          rct_age_q[i] <= FETCH_CYCLES;
+          rct_age_q[i] <= AGE_SEEN;
         end
       end
     end

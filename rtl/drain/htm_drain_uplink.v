@@ -26,6 +26,7 @@ module htm_drain_uplink (
     upl_view_row,
     upl_view_head_valid,
     upl_view_head_len,
+    upl_view_head_ready,
     upl_view_next_valid,
     upl_view_next_len,
     upl_disp_valid,
@@ -70,9 +71,6 @@ module htm_drain_uplink (
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
   localparam TRUNC_MARGIN_NS = 16;  // a late frame is cut this long before the deadline
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
-  localparam AGE_W = 4;
-  // A head is trusted without its fetch seen once its class's last dequeue is this old.
-  localparam [AGE_W-1:0] FETCH_CYCLES = 4'd12;
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
 
   localparam ST_W = 3;
@@ -109,6 +107,7 @@ module htm_drain_uplink (
   output wire [ROW_W-1:0] upl_view_row;
   input wire [NUM_CLASSES-1:0] upl_view_head_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] upl_view_head_len;
+  input wire [NUM_CLASSES-1:0] upl_view_head_ready;
   input wire [NUM_CLASSES-1:0] upl_view_next_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] upl_view_next_len;
   output reg upl_disp_valid;
@@ -139,7 +138,6 @@ module htm_drain_uplink (
   reg [REL_W-1:0] ctx_deadline_q;
   reg [REL_W-1:0] ctx_start_q;
   reg [REL_W-1:0] ctx_dl_start_q;  // deadline less the start lag
-  reg [REL_W-WIRE_W-1:0] ctx_dl_start_high_q;  // its bits above the wire time, less one
   reg [REL_W-1:0] ctx_dl_disp_q;  // deadline less the start lag and the dispatch bound
   reg [1:0] ctx_view_age_q;
   reg ctx_close_want_q;
@@ -168,11 +166,12 @@ module htm_drain_uplink (
   reg [REL_W-1:0] dl_start_less_wire_q;
   reg [REL_W-1:0] upl_tb_q2;
   reg rebase_pending_q;
+  reg upl_start_q1;  // the list counts a start one cycle late
   reg [5:0] stall_acc_q;
 
   // SELECTION
   reg [NUM_CLASSES-1:0] sel_elig_q;
-  reg [NUM_CLASSES-1:0] sel_wait_q;  // would be eligible but for its head fetch, holds lower levels back
+  reg [NUM_CLASSES-1:0] sel_wait_q;  // eligible but for a head not yet ready, holds lower levels back
   reg [NUM_CLASSES-1:0] sel_def_ok_q;
   reg [NUM_CLASSES-1:0] sel_turn_ok_q;  // the head fits the deficit plus a new quantum
   reg [DEF_W-1:0] sel_turn_left_q[0:NUM_CLASSES-1];  // deficit plus quantum less the head
@@ -180,10 +179,6 @@ module htm_drain_uplink (
   reg [DEF_W-1:0] sel_def_left_q[0:NUM_CLASSES-1];  // deficit less the head
   reg [NUM_CLASSES*NUM_CLASSES-1:0] sel_above_q;  // bit c*8+d: class d has a higher PRIO than class c
   reg [NUM_CLASSES-1:0] sel_empty_q;
-  reg [NUM_CLASSES-1:0] sel_behind_known_q;  // the frame behind the candidate was fetched
-  reg [NUM_CLASSES-1:0] fetch_wait_q;  // the head may still be in its descriptor fetch
-  reg [AGE_W-1:0] fetch_age_q[0:NUM_CLASSES-1];
-  reg disp_behind_known_q;
   reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
   reg [CLASS_W-1:0] sel_rr_q;
@@ -209,7 +204,10 @@ module htm_drain_uplink (
   wire [SEQ_W-1:0] lst_oldest_seq;
   wire [WIRE_W-1:0] lst_oldest_wire;
   wire [REL_W-1:0] lst_oldest_latest;
+  // the pending wire time never reaches above PEND_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [REL_W-1:0] lst_pend_wire;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_CLASSES-1:0] lst_class_mask;
   // The uplink needs no per-entry view of its list.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -224,10 +222,33 @@ module htm_drain_uplink (
   wire ctx_view_ok = (ctx_view_age_q == 2'd2);
   wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
   wire [REL_W-1:0] upl_tb_minus_trunc = upl_tb - ctx_dl_trunc_q;
-  wire [REL_W-1:0] start_margin = upl_tb - lst_oldest_latest;
-  wire oldest_fits = start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}});
   wire inprog_late = inprog_q && inprog_room_q[REL_W-1];
   wire [2:0] upl_tb_step = upl_tb[2:0] - upl_tb_q[2:0];
+
+  // ARITHMETIC
+  wire [REL_W-1:0] oldest_margin;  // latest start of the oldest frame less the registered timebase
+  wire [REL_W-1:0] room_now_next;
+  wire [REL_W-1:0] dl_start_less_wire_next;
+  wire [REL_W-1:0] rebase_room_next;
+  wire [REL_W-1:0] busy_rebase_next;
+  wire [REL_W-1:0] busy_stall_next;
+  wire [REL_W-1:0] room_init_next;
+  wire [REL_W-1:0] room_now_after;
+  wire [REL_W-1:0] room_busy_after;
+  wire [REL_W-1:0] disp_latest;
+
+  htm_drain_add u_oldest_margin (
+      .add_a(lst_oldest_latest),
+      .add_b(~upl_tb_q),
+      .add_cin(1'b1),
+      .add_sum(oldest_margin),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The timebase moved on by upl_tb_step since the register, so the live compare needs only three bits of it.
+  wire oldest_fits = !oldest_margin[REL_W-1] && ((|oldest_margin[REL_W-2:3]) || (oldest_margin[2:0] >= upl_tb_step));
 
   integer c;
 
@@ -373,29 +394,120 @@ module htm_drain_uplink (
   // ROOM
   always @(posedge clk) begin
     ctx_dl_start_q <= ctx_deadline_q - START_LAG_NS;
-    ctx_dl_start_high_q <= ctx_dl_start_q[REL_W-1:WIRE_W] - 1'b1;
     ctx_dl_trunc_q <= ctx_deadline_q - TRUNC_MARGIN_NS;
     ctx_dl_disp_q <= ctx_deadline_q - (START_LAG_NS + DISPATCH_NS);
-    room_now_q <= ctx_dl_disp_q - upl_tb_q;
+    room_now_q <= room_now_next;
     upl_tb_q2 <= upl_tb_q;
     // The oldest frame is known cycles before its start, so its wire time is taken off ahead.
     dl_less_wire_q <= ctx_deadline_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
-    dl_start_less_wire_q <= ctx_dl_start_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
+    dl_start_less_wire_q <= dl_start_less_wire_next;
   end
 
-  // The wire time only reaches the low bits, and a borrow selects the decremented high bits.
-  wire [WIRE_W:0] now_low_after = {1'b0, room_now_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
-  wire [WIRE_W:0] busy_low_after = {1'b0, room_busy_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
-  wire [REL_W-WIRE_W-1:0] now_high = room_now_q[REL_W-1:WIRE_W];
-  wire [REL_W-WIRE_W-1:0] busy_high = room_busy_q[REL_W-1:WIRE_W];
-  wire [REL_W-WIRE_W-1:0] now_high_less = now_high - 1'b1;
-  wire [REL_W-WIRE_W-1:0] busy_high_less = busy_high - 1'b1;
-  wire signed [REL_W-1:0] room_now_after = {
-    now_low_after[WIRE_W] ? now_high_less : now_high, now_low_after[WIRE_W-1:0]
+  htm_drain_add u_room_now (
+      .add_a(ctx_dl_disp_q),
+      .add_b(~upl_tb_q),
+      .add_cin(1'b1),
+      .add_sum(room_now_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  htm_drain_add u_dl_start_less_wire (
+      .add_a(ctx_dl_start_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire}),
+      .add_cin(1'b1),
+      .add_sum(dl_start_less_wire_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  htm_drain_add u_rebase_room (
+      .add_a(dl_start_less_wire_q),
+      .add_b(~upl_tb_q2),
+      .add_cin(1'b1),
+      .add_sum(rebase_room_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The pending wire time fits in its PEND_W bits, so the subtract runs over those, and a borrow takes the
+  // high bits less one. They are registered a cycle after the rebase room, and the rebase waits two cycles.
+  localparam PEND_W = WIRE_W + SEQ_W;
+  reg [REL_W-PEND_W-1:0] rebase_high_less_q;
+  wire [PEND_W:0] rebase_low;
+
+  always @(posedge clk) begin
+    rebase_high_less_q <= rebase_room_q[REL_W-1:PEND_W] - 1'b1;
+  end
+
+  htm_drain_add #(
+      .WIDTH(PEND_W + 1)
+  ) u_busy_rebase (
+      .add_a({1'b0, rebase_room_q[PEND_W-1:0]}),
+      .add_b(~{1'b0, lst_pend_wire[PEND_W-1:0]}),
+      .add_cin(1'b1),
+      .add_sum(rebase_low),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign busy_rebase_next = {
+    rebase_low[PEND_W] ? rebase_high_less_q : rebase_room_q[REL_W-1:PEND_W], rebase_low[PEND_W-1:0]
   };
-  wire signed [REL_W-1:0] room_busy_after = {
-    busy_low_after[WIRE_W] ? busy_high_less : busy_high, busy_low_after[WIRE_W-1:0]
-  };
+
+  htm_drain_add u_busy_stall (
+      .add_a(room_busy_q),
+      .add_b(~{{(REL_W - 6) {1'b0}}, stall_acc_q}),
+      .add_cin(1'b1),
+      .add_sum(busy_stall_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  htm_drain_add u_room_init (
+      .add_a(ctx_dl_start_q),
+      .add_b(~ctx_start_q),
+      .add_cin(1'b1),
+      .add_sum(room_init_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  htm_drain_add u_room_now_after (
+      .add_a(room_now_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_cin(1'b1),
+      .add_sum(room_now_after),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  htm_drain_add u_room_busy_after (
+      .add_a(room_busy_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_cin(1'b1),
+      .add_sum(room_busy_after),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  htm_drain_add u_disp_latest (
+      .add_a(ctx_dl_start_q),
+      .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
+      .add_cin(1'b1),
+      .add_sum(disp_latest),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // A dispatch moves the projection in the cycle after its transfer, when no other dispatch can be picked, so
   // the compare and the subtractors each get a cycle. Selection in that cycle reads the chosen room at once.
@@ -409,6 +521,7 @@ module htm_drain_uplink (
       room_fresh_q <= 1'b0;
       rebase_room_q <= {REL_W{1'b0}};
       rebase_pending_q <= 1'b0;
+      upl_start_q1 <= 1'b0;
       stall_acc_q <= 6'd0;
       inprog_q <= 1'b0;
       inprog_room_q <= {REL_W{1'b0}};
@@ -427,9 +540,10 @@ module htm_drain_uplink (
         end
       end
       if (upl_start) begin
-        rebase_room_q <= dl_start_less_wire_q - upl_tb_q2;
+        rebase_room_q <= rebase_room_next;
         rebase_pending_q <= 1'b1;
       end
+      upl_start_q1 <= upl_start;
       room_fresh_q <= !ctx_view_ok;
       if (!ctx_view_ok) begin
         stall_acc_q <= 6'd0;
@@ -441,13 +555,14 @@ module htm_drain_uplink (
       end else if (xfer_q1) begin
         room_busy_q <= room_busy_xfer;
         stall_acc_q <= stall_add;
-      end else if (rebase_pending_q && !upl_start) begin
-        room_busy_q <= rebase_room_q - lst_pend_wire;
+      end else if (rebase_pending_q && !upl_start && !upl_start_q1) begin
+        room_busy_q <= busy_rebase_next;
         rebase_pending_q <= 1'b0;
         stall_acc_q <= 6'd0;
       end else begin
-        room_busy_q <= room_busy_q - {{(REL_W - 6) {1'b0}}, stall_add};
-        stall_acc_q <= 6'd0;
+        // A stall reaches the projection a cycle later than its report, which only the fit at dispatch sees.
+        room_busy_q <= busy_stall_next;
+        stall_acc_q <= upl_stall ? {3'd0, upl_tb_step} : 6'd0;
       end
     end
   end
@@ -466,7 +581,7 @@ module htm_drain_uplink (
 
   // projection starts at the slot start, or now for a late load
   always @(posedge clk) begin
-    room_init_q <= ctx_dl_start_q - ctx_start_q;
+    room_init_q <= room_init_next;
   end
 
   // CANDIDATES
@@ -476,15 +591,48 @@ module htm_drain_uplink (
   wire [NUM_CLASSES-1:0] cand_known;
   wire [NUM_CLASSES*WIRE_W-1:0] cand_wire;
   wire [NUM_CLASSES-1:0] cand_shifted;
+  wire [NUM_CLASSES-1:0] cand_ready;
+  wire [NUM_CLASSES-1:0] cand_fits;
+  wire [NUM_CLASSES*DEF_W-1:0] cand_turn_left;
+  wire [NUM_CLASSES*DEF_W-1:0] cand_def_left;
+  wire [NUM_CLASSES-1:0] cand_turn_ok;
+  wire [NUM_CLASSES-1:0] cand_def_ok;
+
+  // DEFICIT TERMS
+  // The length from the view arrives late, so it only meets the low bits of the deficit and of the deficit
+  // plus a quantum, and the high bits less one come from flops. Those follow the deficit a cycle late, which
+  // matters only for a pick in the second cycle after a write. Such a pick starts a new turn of a class whose
+  // head did not fit the last one, and it finds the head still not fitting.
+  localparam HIGH_W = DEF_W - LEN_W;
+  reg [DEF_W:0] turn_sum_q[0:NUM_CLASSES-1];  // deficit plus quantum
+  reg [HIGH_W-1:0] turn_high_less_q[0:NUM_CLASSES-1];
+  reg [HIGH_W-1:0] def_high_less_q[0:NUM_CLASSES-1];
+
+  always @(posedge clk) begin : deficit_terms
+    reg [DEF_W:0] sum;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      sum = {1'b0, sel_empty_q[c] ? {DEF_W{1'b0}} : sel_deficit_q[c]} +
+          {{(DEF_W + 1 - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
+      turn_sum_q[c] <= sum;
+      turn_high_less_q[c] <= sum[DEF_W-1:LEN_W] - 1'b1;
+      def_high_less_q[c] <= sel_deficit_q[c][DEF_W-1:LEN_W] - 1'b1;
+    end
+  end
 
   genvar g;
+  genvar k;
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_class
       wire shifted = xfer_onehot_q1[g];
       assign cand_shifted[g] = shifted;
       assign cand_valid[g] = shifted ? upl_view_next_valid[g] : upl_view_head_valid[g];
+      // a known frame behind the head is held in the table, so it is ready once it becomes the head
+      assign cand_ready[g] = shifted || upl_view_head_ready[g];
       assign cand_len[g*LEN_W+:LEN_W] = shifted ? upl_view_next_len[g*LEN_W+:LEN_W] :
           upl_view_head_len[g*LEN_W+:LEN_W];
+
+      wire [2*WIRE_W-1:0] way_wire;
+      wire way_sel;
 
       htm_drain_wire u_wire (
           .clk            (clk),
@@ -492,56 +640,61 @@ module htm_drain_uplink (
           .wire_table     (upl_wire_table),
           .wire_overhead  (upl_wire_overhead),
           .wire_flush     (upl_wire_flush),
-          .wire_head_valid(upl_view_head_valid[g] && ctx_view_ok),
+          .wire_head_valid(upl_view_head_valid[g] && upl_view_head_ready[g] && ctx_view_ok),
           .wire_head_len  (upl_view_head_len[g*LEN_W+:LEN_W]),
           .wire_next_valid(upl_view_next_valid[g] && ctx_view_ok),
           .wire_next_len  (upl_view_next_len[g*LEN_W+:LEN_W]),
           .wire_shifted   (shifted),
           .wire_known     (cand_known[g]),
-          .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W])
+          .wire_ns        (cand_wire[g*WIRE_W+:WIRE_W]),
+          .wire_way_ns    (way_wire),
+          .wire_way_sel   (way_sel)
       );
-    end
-  endgenerate
 
-  // HEAD FETCH
-  // A class dequeued while the frame behind its head was not yet fetched has a new head whose descriptor may
-  // still be on its way. It waits until the view shows that frame fetched, or the frame behind it, or until
-  // the fetch must have ended.
-  wire [NUM_CLASSES-1:0] fetch_pending;
+      // Both cached wire times are checked against both rooms, which come from flops, and the length from the
+      // view only picks one of the results. A room holds a wire time when it is not negative and either has a
+      // bit above the wire time's width or reaches it in the low bits.
+      wire now_neg = room_now_q[REL_W-1];
+      wire busy_neg = room_busy_eff[REL_W-1];
+      wire now_high = !now_neg && (|room_now_q[REL_W-2:WIRE_W]);
+      wire busy_high = !busy_neg && (|room_busy_eff[REL_W-2:WIRE_W]);
+      wire [3:0] low_fits;  // bit 2 x way + room, room 0 for now and 1 for busy
 
-  generate
-    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_fetch
-      assign fetch_pending[g] = fetch_wait_q[g] && !upl_view_next_valid[g];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fetch_wait_q[g] <= 1'b0;
-          fetch_age_q[g]  <= {AGE_W{1'b0}};
-        end else if (disp_xfer && (disp_class_q == g[CLASS_W-1:0])) begin
-          fetch_wait_q[g] <= !disp_behind_known_q;
-          fetch_age_q[g]  <= {AGE_W{1'b0}};
-        end else if (fetch_wait_q[g]) begin
-          fetch_age_q[g] <= fetch_age_q[g] + 1'b1;
-          if ((ctx_view_ok && upl_view_next_valid[g]) || (fetch_age_q[g] == FETCH_CYCLES)) begin
-            fetch_wait_q[g] <= 1'b0;
-          end
-        end
+      for (k = 0; k < 4; k = k + 1) begin : g_fit
+        htm_drain_add #(
+            .WIDTH(WIRE_W)
+        ) u_low_fit (
+            .add_a   ((k % 2 == 1) ? room_busy_eff[WIRE_W-1:0] : room_now_q[WIRE_W-1:0]),
+            .add_b   (~way_wire[(k/2)*WIRE_W+:WIRE_W]),
+            .add_cin (1'b1),
+            /* verilator lint_off PINCONNECTEMPTY */
+            .add_sum ()
+            /* verilator lint_on PINCONNECTEMPTY */,
+            .add_cout(low_fits[k])
+        );
       end
+
+      wire way0_fits = (now_high || (!now_neg && low_fits[0])) && (busy_high || (!busy_neg && low_fits[1]));
+      wire way1_fits = (now_high || (!now_neg && low_fits[2])) && (busy_high || (!busy_neg && low_fits[3]));
+      assign cand_fits[g] = way_sel ? way1_fits : way0_fits;
+
+      wire [LEN_W:0] turn_low = {1'b0, turn_sum_q[g][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
+      wire [HIGH_W-1:0] turn_high = turn_sum_q[g][DEF_W-1:LEN_W];
+      wire [LEN_W:0] def_low = {1'b0, sel_deficit_q[g][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
+      wire [HIGH_W-1:0] def_high = sel_deficit_q[g][DEF_W-1:LEN_W];
+      assign cand_turn_left[g*DEF_W+:DEF_W] = {
+        turn_low[LEN_W] ? turn_high_less_q[g] : turn_high, turn_low[LEN_W-1:0]
+      };
+      assign cand_turn_ok[g] = turn_sum_q[g][DEF_W] || (turn_high != {HIGH_W{1'b0}}) || !turn_low[LEN_W];
+      assign cand_def_left[g*DEF_W+:DEF_W] = {
+        def_low[LEN_W] ? def_high_less_q[g] : def_high, def_low[LEN_W-1:0]
+      };
+      assign cand_def_ok[g] = (def_high != {HIGH_W{1'b0}}) || !def_low[LEN_W];
     end
   endgenerate
 
   // ELIGIBILITY
-  reg [NUM_CLASSES*(DEF_W+1)-1:0] turn_sum;
-
-  always @(*) begin
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      turn_sum[c*(DEF_W+1)+:DEF_W+1] = {1'b0, sel_deficit_q[c]} +
-          {{(DEF_W + 1 - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin : sel_elig
-    reg signed [REL_W-1:0] wire_rel;
     reg elig_base;
     if (!rst_n) begin
       sel_elig_q <= {NUM_CLASSES{1'b0}};
@@ -549,19 +702,18 @@ module htm_drain_uplink (
       sel_def_ok_q <= {NUM_CLASSES{1'b0}};
       sel_turn_ok_q <= {NUM_CLASSES{1'b0}};
       sel_empty_q <= {NUM_CLASSES{1'b0}};
-      sel_behind_known_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        wire_rel = {{(REL_W - WIRE_W) {1'b0}}, cand_wire[c*WIRE_W+:WIRE_W]};
-        elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && (wire_rel <= room_now_q) &&
-            (wire_rel <= room_busy_eff);
-        sel_elig_q[c] <= elig_base && !fetch_pending[c];
-        sel_wait_q[c] <= elig_base && fetch_pending[c];
-        sel_def_ok_q[c] <= sel_deficit_q[c] >= {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
-        sel_turn_ok_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W+1] >= {{(DEF_W + 1 - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+        elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && cand_fits[c];
+        sel_elig_q[c] <= elig_base && cand_ready[c];
+        // The length of a head that is not ready is not known yet, so the wait cannot depend on the fit. Right
+        // after a dispatch an unknown next frame may still exist, so the class waits a cycle for the real head.
+        sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && upl_view_head_valid[c] &&
+            (cand_shifted[c] ? !upl_view_next_valid[c] : !upl_view_head_ready[c]);
+        sel_def_ok_q[c] <= cand_def_ok[c];
+        sel_turn_ok_q[c] <= cand_turn_ok[c];
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
-        sel_behind_known_q[c] <= !cand_shifted[c] && upl_view_next_valid[c];
       end
     end
   end
@@ -569,10 +721,9 @@ module htm_drain_uplink (
   always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
-      sel_turn_left_q[c] <= sel_deficit_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} -
-          {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
-      sel_turn_sum_q[c] <= turn_sum[c*(DEF_W+1)+:DEF_W];
-      sel_def_left_q[c] <= sel_deficit_q[c] - {{(DEF_W - LEN_W) {1'b0}}, cand_len[c*LEN_W+:LEN_W]};
+      sel_turn_left_q[c] <= cand_turn_left[c*DEF_W+:DEF_W];
+      sel_turn_sum_q[c] <= turn_sum_q[c][DEF_W-1:0];
+      sel_def_left_q[c] <= cand_def_left[c*DEF_W+:DEF_W];
     end
   end
 
@@ -632,7 +783,6 @@ module htm_drain_uplink (
       upl_disp_valid <= 1'b0;
       disp_class_q <= {CLASS_W{1'b0}};
       disp_wire_q <= {WIRE_W{1'b0}};
-      disp_behind_known_q <= 1'b0;
       sel_rr_q <= {CLASS_W{1'b0}};
       sel_cool_q <= 1'b0;
       sel_turn_q <= 1'b0;
@@ -662,7 +812,6 @@ module htm_drain_uplink (
             upl_disp_valid <= 1'b1;
             disp_class_q <= pick_class;
             disp_wire_q <= sel_wire_q[pick_class];
-            disp_behind_known_q <= sel_behind_known_q[pick_class];
             sel_deficit_q[pick_class] <= sel_turn_left_q[pick_class];
           end else begin
             sel_deficit_q[pick_class] <= sel_turn_sum_q[pick_class];
@@ -671,7 +820,6 @@ module htm_drain_uplink (
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
           disp_wire_q <= sel_wire_q[pick_class];
-          disp_behind_known_q <= sel_behind_known_q[pick_class];
           sel_deficit_q[pick_class] <= sel_def_left_q[pick_class];
         end else begin
           sel_rr_q   <= pick_class + 1'b1;
@@ -693,14 +841,6 @@ module htm_drain_uplink (
       upl_start_ok_seq <= lst_oldest_seq;
     end
   end
-
-  // LATEST START
-  // The wire time only reaches the low bits, and a borrow selects the decremented high bits.
-  wire [WIRE_W:0] latest_low = {1'b0, ctx_dl_start_q[WIRE_W-1:0]} - {1'b0, disp_wire_q};
-  wire [REL_W-1:0] disp_latest = {
-    latest_low[WIRE_W] ? ctx_dl_start_high_q : ctx_dl_start_q[REL_W-1:WIRE_W],
-    latest_low[WIRE_W-1:0]
-  };
 
   // DISPATCH LIST
   htm_drain_list #(
