@@ -169,6 +169,7 @@ module htm_top (
   wire                       qm_drn_rst_ready;
   wire [              O-1:0] drn_close_req;
   wire [              O-1:0] drn_close_trunc;
+  wire [              P-1:0] drn_rd_down;
   wire [              O-1:0] qm_close_ack;
 
   // QUEUE MANAGER TO READ PATH
@@ -458,6 +459,7 @@ module htm_top (
       .rd_drn_stall       (rd_drn_stall),
       .drn_close_req      (drn_close_req),
       .drn_close_trunc    (drn_close_trunc),
+      .drn_rd_down        (drn_rd_down),
       .qm_close_ack       (qm_close_ack),
       .rd_close_ack       (rd_close_ack),
       .rd_ev_tx_frame     (rd_ev_tx_frame),
@@ -555,6 +557,7 @@ module htm_top (
       .qm_drn_rst_ready       (qm_drn_rst_ready),
       .drn_close_req          (drn_close_req),
       .drn_close_trunc        (drn_close_trunc),
+      .drn_rd_down            (drn_rd_down),
       .drn_rd_start_ok        (drn_rd_start_ok),
       .drn_rd_start_ok_seq    (drn_rd_start_ok_seq),
       .rd_drn_start           (rd_drn_start),

@@ -14,6 +14,7 @@ module htm_drain_sva (
     qm_drn_rst_ready,
     drn_close_req,
     drn_close_trunc,
+    drn_rd_down,
     drn_rd_start_ok,
     rd_drn_start,
     rd_drn_retire,
@@ -48,6 +49,7 @@ module htm_drain_sva (
   input wire qm_drn_rst_ready;
   input wire [O-1:0] drn_close_req;
   input wire [O-1:0] drn_close_trunc;
+  input wire [P-1:0] drn_rd_down;
   input wire [O-1:0] drn_rd_start_ok;
   input wire [O-1:0] rd_drn_start;
   input wire [O-1:0] rd_drn_retire;
@@ -138,17 +140,13 @@ module htm_drain_sva (
       a_close_hold :
       assert property (@(posedge clk) disable iff (!rst_n) (drn_close_req[o] && !rd_close_ack[o]) |=>
           drn_close_req[o]);
-      // a truncation without a close only follows circuit_down
+      a_trunc_with_close :
+      assert property (@(posedge clk) disable iff (!rst_n) drn_close_trunc[o] |-> drn_close_req[o]);
       if (o < P) begin : g_down
-        a_trunc_with_close :
-        assert property (@(posedge clk) disable iff (!rst_n) drn_close_trunc[o] |-> drn_close_req[o] || $past(
-            circuit_down[o]
-        ));
         a_no_start_after_down :
         assert property (@(posedge clk) disable iff (!rst_n) circuit_down[o] |=> !drn_rd_start_ok[o]);
-      end else begin : g_no_down
-        a_trunc_with_close :
-        assert property (@(posedge clk) disable iff (!rst_n) drn_close_trunc[o] |-> drn_close_req[o]);
+        a_rd_down_after_down :
+        assert property (@(posedge clk) disable iff (!rst_n) drn_rd_down[o] |-> $past(circuit_down[o]));
       end
       a_no_start_closing :
       assert property (@(posedge clk) disable iff (!rst_n) drn_close_req[o] |-> !drn_rd_start_ok[o]);

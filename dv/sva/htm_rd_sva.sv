@@ -238,7 +238,17 @@ module htm_rd_out_sva (
     rd_rob_count,
     rd_rob_ready,
     rd_head_ready,
-    rd_qm_req_ready
+    rd_qm_req_ready,
+    drn_close_trunc,
+    drn_rd_down,
+    rd_fr_active,
+    rd_fr_trunc,
+    rd_fr_cut_q,
+    rd_fr_last_cm,
+    out_tvalid,
+    out_tready,
+    out_tlast,
+    out_tuser
 );
 
   parameter NUM_PORTS = 8;
@@ -256,6 +266,16 @@ module htm_rd_out_sva (
   input wire [ROB_DEPTH-1:0] rd_rob_ready;
   input wire rd_head_ready;
   input wire rd_qm_req_ready;
+  input wire drn_close_trunc;
+  input wire drn_rd_down;
+  input wire rd_fr_active;
+  input wire rd_fr_trunc;
+  input wire rd_fr_cut_q;
+  input wire rd_fr_last_cm;
+  input wire out_tvalid;
+  input wire out_tready;
+  input wire out_tlast;
+  input wire [TUSER_OUT_W-1:0] out_tuser;
 
   a_head_step :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rob_head_step == ROB_W'(rd_rob_head + 1));
@@ -270,6 +290,13 @@ module htm_rd_out_sva (
   a_ready_is_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_qm_req_ready == (rd_rob_count < (ROB_W + 1)'(ROB_DEPTH)));
+
+  // CUT
+  // Once a cut frame may load a beat, that beat is the truncating one.
+  a_cut_next_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || ((drn_close_trunc || drn_rd_down) && !rd_fr_last_cm)) &&
+      (!out_tvalid || out_tready) |=> out_tvalid && out_tlast && out_tuser[TUSER_OUT_W-1]);
 
 endmodule
 

@@ -42,6 +42,7 @@ module htm_drain (
     qm_drn_rst_ready,
     drn_close_req,
     drn_close_trunc,
+    drn_rd_down,
     drn_rd_start_ok,
     drn_rd_start_ok_seq,
     rd_drn_start,
@@ -118,6 +119,7 @@ module htm_drain (
   input wire qm_drn_rst_ready;
   output wire [O-1:0] drn_close_req;
   output wire [O-1:0] drn_close_trunc;
+  output wire [P-1:0] drn_rd_down;
   output wire [O-1:0] drn_rd_start_ok;
   output wire [O*SEQ_W-1:0] drn_rd_start_ok_seq;
   input wire [O-1:0] rd_drn_start;
@@ -289,6 +291,7 @@ module htm_drain (
           .upl_close_ack        (rd_close_ack[g]),
           .upl_close_req        (drn_close_req[g]),
           .upl_close_trunc      (drn_close_trunc[g]),
+          .upl_rd_down          (drn_rd_down[g]),
           .upl_start_ok         (drn_rd_start_ok[g]),
           .upl_start_ok_seq     (drn_rd_start_ok_seq[g*SEQ_W+:SEQ_W]),
           .upl_rew_valid        (rew_valid[g]),

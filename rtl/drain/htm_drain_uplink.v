@@ -39,6 +39,7 @@ module htm_drain_uplink (
     upl_close_ack,
     upl_close_req,
     upl_close_trunc,
+    upl_rd_down,
     upl_start_ok,
     upl_start_ok_seq,
     upl_rew_valid,
@@ -68,7 +69,6 @@ module htm_drain_uplink (
   localparam LCNT_W = SEQ_W + 1;
   localparam START_LAG_NS = 8;  // two cycles from the fit check to the first beat, up to 4 ns each
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
-  localparam TRUNC_MARGIN_NS = 16;  // a late frame is cut this long before the deadline
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
   localparam AGE_W = 4;
   // A head is trusted without its fetch seen once its class's last dequeue is this old.
@@ -122,6 +122,7 @@ module htm_drain_uplink (
   input wire upl_close_ack;
   output wire upl_close_req;
   output wire upl_close_trunc;
+  output wire upl_rd_down;
   output reg upl_start_ok;
   output reg [SEQ_W-1:0] upl_start_ok_seq;
   output wire upl_rew_valid;
@@ -153,18 +154,11 @@ module htm_drain_uplink (
   reg slot_used_q;
   reg slot_pre_taken_q;
   reg dl_hit_q;
-  reg dl_near_q;
-  reg [REL_W-1:0] ctx_dl_trunc_q;
-
-  // FRAME IN PROGRESS
-  reg inprog_q;
-  reg signed [REL_W-1:0] inprog_room_q;  // deadline less its projected end
 
   // ROOM BEFORE THE DEADLINE
   reg signed [REL_W-1:0] room_now_q;  // for a frame dispatched now
   reg signed [REL_W-1:0] room_busy_q;  // for a frame behind those already dispatched
   reg signed [REL_W-1:0] rebase_room_q;
-  reg [REL_W-1:0] dl_less_wire_q;  // deadline less the oldest frame's wire time
   reg [REL_W-1:0] dl_start_less_wire_q;
   reg [REL_W-1:0] upl_tb_q2;
   reg rebase_pending_q;
@@ -223,10 +217,8 @@ module htm_drain_uplink (
   wire upl_open = slot_ready_q && !slot_dead_q && sched_drn_running && upl_cur_valid;
   wire ctx_view_ok = (ctx_view_age_q == 2'd2);
   wire [REL_W-1:0] upl_tb_minus_dl = upl_tb - ctx_deadline_q;
-  wire [REL_W-1:0] upl_tb_minus_trunc = upl_tb - ctx_dl_trunc_q;
   wire [REL_W-1:0] start_margin = upl_tb - lst_oldest_latest;
   wire oldest_fits = start_margin[REL_W-1] || (start_margin == {REL_W{1'b0}});
-  wire inprog_late = inprog_q && inprog_room_q[REL_W-1];
   wire [2:0] upl_tb_step = upl_tb[2:0] - upl_tb_q[2:0];
 
   integer c;
@@ -235,7 +227,7 @@ module htm_drain_uplink (
   // The current slot is served first, so a lead longer than the slot cannot skip it.
   wire ctx_load_cur = sched_drn_running && !slot_used_q && upl_cur_valid && !sched_drn_boundary;
   wire ctx_load_next = sched_drn_next_locked && !slot_pre_taken_q && !ctx_load_cur && !sched_drn_boundary;
-  wire ctx_close = (upl_state_q == ST_ACTIVE) && (dl_hit_q || (dl_near_q && inprog_late) || (slot_ready_q && slot_dead_q) ||
+  wire ctx_close = (upl_state_q == ST_ACTIVE) && (dl_hit_q || (slot_ready_q && slot_dead_q) ||
       sched_drn_boundary || !sched_drn_running || !ctx_valid_q || !upl_cur_valid);
 
   // A frame dispatched early that no longer fits blocks every frame behind it. After three cycles, so that a
@@ -289,7 +281,6 @@ module htm_drain_uplink (
       stuck_count_q <= 2'd0;
       ctx_pre_count_q <= 2'd0;
       dl_hit_q <= 1'b0;
-      dl_near_q <= 1'b0;
     end else begin
       if (lst_oldest_valid && !oldest_fits && !upl_start && (upl_state_q == ST_ACTIVE)) begin
         if (stuck_count_q != 2'd3) begin
@@ -298,8 +289,7 @@ module htm_drain_uplink (
       end else begin
         stuck_count_q <= 2'd0;
       end
-      dl_hit_q  <= !upl_tb_minus_dl[REL_W-1];
-      dl_near_q <= !upl_tb_minus_trunc[REL_W-1];
+      dl_hit_q <= !upl_tb_minus_dl[REL_W-1];
       if (!ctx_view_ok) begin
         ctx_view_age_q <= ctx_view_age_q + 1'b1;
       end
@@ -315,7 +305,6 @@ module htm_drain_uplink (
             ctx_close_want_q <= 1'b0;
             ctx_pre_count_q <= 2'd0;
             dl_hit_q <= 1'b0;
-            dl_near_q <= 1'b0;
           end
         end
         ST_PRE: begin
@@ -374,12 +363,10 @@ module htm_drain_uplink (
   always @(posedge clk) begin
     ctx_dl_start_q <= ctx_deadline_q - START_LAG_NS;
     ctx_dl_start_high_q <= ctx_dl_start_q[REL_W-1:WIRE_W] - 1'b1;
-    ctx_dl_trunc_q <= ctx_deadline_q - TRUNC_MARGIN_NS;
     ctx_dl_disp_q <= ctx_deadline_q - (START_LAG_NS + DISPATCH_NS);
     room_now_q <= ctx_dl_disp_q - upl_tb_q;
     upl_tb_q2 <= upl_tb_q;
     // The oldest frame is known cycles before its start, so its wire time is taken off ahead.
-    dl_less_wire_q <= ctx_deadline_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
     dl_start_less_wire_q <= ctx_dl_start_q - {{(REL_W - WIRE_W) {1'b0}}, lst_oldest_wire};
   end
 
@@ -410,22 +397,7 @@ module htm_drain_uplink (
       rebase_room_q <= {REL_W{1'b0}};
       rebase_pending_q <= 1'b0;
       stall_acc_q <= 6'd0;
-      inprog_q <= 1'b0;
-      inprog_room_q <= {REL_W{1'b0}};
     end else begin
-      // projected end of the frame in progress, pushed out by every stall
-      if (upl_start) begin
-        inprog_q <= 1'b1;
-        inprog_room_q <= dl_less_wire_q - upl_tb_q2;
-      end else begin
-        if (upl_retire) begin
-          inprog_q <= 1'b0;
-        end
-        // the stalled cycle ended now, so it lasted the live step of the timebase
-        if (upl_stall) begin
-          inprog_room_q <= inprog_room_q - {{(REL_W - 3) {1'b0}}, upl_tb_step};
-        end
-      end
       if (upl_start) begin
         rebase_room_q <= dl_start_less_wire_q - upl_tb_q2;
         rebase_pending_q <= 1'b1;
@@ -740,11 +712,18 @@ module htm_drain_uplink (
   assign upl_view_row = ctx_row_q;
   assign upl_disp_voq = {ctx_row_q, disp_class_q};
   assign upl_disp_seq = lst_tail_seq;
-  assign upl_close_req = (upl_state_q == ST_CLOSE);
-  // The frame in progress is cut in the cycle after a down that ends the open window, ahead of the close that
-  // follows. A down with the boundary pulse belongs to the new slot.
+  // The close at the deadline is raised in the cycle that first sees it, as the state moves to close, so the
+  // read path cuts the frame in progress one cycle after the deadline cycle.
+  wire close_at_deadline = (upl_state_q == ST_ACTIVE) && dl_hit_q && !upl_disp_valid &&
+      (lst_count != {LCNT_W{1'b0}});
+  assign upl_close_req = (upl_state_q == ST_CLOSE) || close_at_deadline;
   assign upl_close_trunc = ((upl_state_q == ST_CLOSE) && (!ctx_reselect_q || dl_hit_q || slot_dead_q)) ||
-      (upl_down && upl_open && !sched_drn_boundary);
+      close_at_deadline;
+  // The read path cuts the frame in progress in the cycle after circuit_down, ahead of the close that
+  // follows. Only a context that can hold a started frame passes it on, and a down with the boundary pulse
+  // belongs to the new slot.
+  assign upl_rd_down = upl_down && upl_open && !sched_drn_boundary &&
+      ((upl_state_q == ST_ACTIVE) || (upl_state_q == ST_CLOSE));
   assign upl_rew_valid = (upl_state_q == ST_REWIND) && (lst_unstarted != {LCNT_W{1'b0}});
   assign upl_ctx_active = ((upl_state_q == ST_PRE) || (upl_state_q == ST_ACTIVE)) && ctx_valid_q;
   assign upl_ctx_row = ctx_row_q;

@@ -43,6 +43,7 @@ module htm_rd (
     rd_drn_stall,
     drn_close_req,
     drn_close_trunc,
+    drn_rd_down,
     qm_close_ack,
     rd_close_ack,
     rd_ev_tx_frame,
@@ -119,6 +120,7 @@ module htm_rd (
   output wire [O-1:0] rd_drn_stall;
   input wire [O-1:0] drn_close_req;
   input wire [O-1:0] drn_close_trunc;
+  input wire [P-1:0] drn_rd_down;
   input wire [O-1:0] qm_close_ack;
   output wire [O-1:0] rd_close_ack;
 
@@ -150,6 +152,9 @@ module htm_rd (
   assign pkt_axis_tlast  = rd_out_tlast[PKT_OUTPUT];
   assign pkt_axis_tuser  = rd_out_tuser[PKT_OUTPUT*TUSER_OUT_W+:TUSER_OUT_W];
   assign pkt_axis_tvalid = rd_out_tvalid[PKT_OUTPUT];
+
+  // The packet path has no circuit.
+  wire [O-1:0] rd_out_down = {1'b0, drn_rd_down};
 
   // CANDIDATES AND OFFERS
   wire [O-1:0] rd_cand_valid;
@@ -220,6 +225,7 @@ module htm_rd (
           .rd_drn_stall       (rd_drn_stall[go]),
           .drn_close_req      (drn_close_req[go]),
           .drn_close_trunc    (drn_close_trunc[go]),
+          .drn_rd_down        (rd_out_down[go]),
           .qm_close_ack       (qm_close_ack[go]),
           .rd_close_ack       (rd_close_ack[go]),
           .rd_ev_tx_frame     (rd_ev_tx_frame[go]),

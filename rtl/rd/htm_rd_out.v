@@ -37,6 +37,7 @@ module htm_rd_out (
     rd_drn_stall,
     drn_close_req,
     drn_close_trunc,
+    drn_rd_down,
     qm_close_ack,
     rd_close_ack,
     rd_ev_tx_frame,
@@ -86,8 +87,8 @@ module htm_rd_out (
   // EGRESS STREAM
   output reg [BEAT_W-1:0] out_tdata;
   output reg [KEEP_W-1:0] out_tkeep;
-  output wire out_tlast;
-  output wire [TUSER_OUT_W-1:0] out_tuser;
+  output reg out_tlast;
+  output reg [TUSER_OUT_W-1:0] out_tuser;
   output reg out_tvalid;
   input wire out_tready;
 
@@ -108,6 +109,7 @@ module htm_rd_out (
   output reg rd_drn_stall;
   input wire drn_close_req;
   input wire drn_close_trunc;
+  input wire drn_rd_down;
   input wire qm_close_ack;
   output reg rd_close_ack;
 
@@ -129,9 +131,9 @@ module htm_rd_out (
   reg rd_fr_eop_freed;
   reg rd_fr_in_progress;  // first beat transferred, frame not ended
 
-  // Every cell of a truncated frame that has not been sent is freed without a beat. The request
-  // comes with a close or alone for one cycle after circuit_down, so it is kept.
-  wire rd_fr_cut_new = rd_fr_active && !rd_fr_trunc && !rd_fr_last_cm && drn_close_trunc;
+  // Every cell of a truncated frame that has not been sent is freed without a beat. The down lasts
+  // one cycle, so the cut is kept.
+  wire rd_fr_cut_new = rd_fr_active && !rd_fr_trunc && !rd_fr_last_cm && (drn_close_trunc || drn_rd_down);
   wire rd_fr_cut = rd_fr_active && (rd_fr_trunc || rd_fr_cut_q || rd_fr_cut_new);
 
   // REORDER BUFFER STATE
@@ -217,15 +219,12 @@ module htm_rd_out (
   reg [CELL_W-1:0] rd_m_cell;
   reg rd_m_first;
   reg rd_m_trunc;
-  reg rd_m_fresh;  // offered for the first time in this cycle
-  reg out_tlast_q;
-  reg [TUSER_OUT_W-1:0] out_tuser_q;
   reg [SEQ_W-1:0] rd_m_seq;
   reg [BYTES_W-1:0] rd_m_bytes;
 
   wire rd_xfer = out_tvalid && out_tready;
   wire rd_out_adv = !out_tvalid || out_tready;
-  wire rd_fr_end_now = rd_xfer && out_tlast_q && !rd_m_trunc;
+  wire rd_fr_end_now = rd_xfer && out_tlast && !rd_m_trunc;
   wire rd_fr_open = !rd_fr_active || rd_fr_end_now;
 
   // FREE QUEUE
@@ -237,20 +236,11 @@ module htm_rd_out (
   /* verilator lint_on UNUSEDSIGNAL */
   wire rd_free_room = (rd_free_count <= FREE_ROOM_MAX);
 
-  // MARKED END
-  // After circuit_down, a beat of the frame offered for the first time as the truncation arrives becomes
-  // its end, so no further beat is sent. A beat already held by the sink keeps what it offered. A close
-  // still truncates with a beat of its own, so the timing of a deadline cut is unchanged.
-  wire rd_mark = rd_fr_cut_new && !drn_close_req && !rd_fr_cut_q && out_tvalid && rd_m_fresh && !rd_m_first &&
-      !rd_m_trunc;
-
-  assign out_tlast = out_tlast_q || rd_mark;
-  assign out_tuser = {out_tuser_q[TUSER_OUT_W-1] || rd_mark, out_tuser_q[USER_FIELDS_W-1:0]};
-
   // BEAT SELECTION
-  wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && !rd_mark && rd_out_adv;
+  // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
+  wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
   wire rd_ld_first = rd_out_adv && rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first &&
-      rd_fr_open && drn_rd_start_ok && (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req;
+      rd_fr_open && drn_rd_start_ok && (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
   wire rd_ld_cont = rd_out_adv && rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first &&
       rd_fr_active && !rd_fr_cut;
   wire rd_ld_beat = rd_ld_first || rd_ld_cont;
@@ -265,7 +255,7 @@ module htm_rd_out (
 
   always @(*) begin
     if (rd_free_sent) begin
-      rd_free_data = {rd_m_cell, out_tuser_q[CLASS_W+DEST_W+:PORT_W], out_tuser_q[CLASS_W-1:0]};
+      rd_free_data = {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]};
     end else if (rd_free_c) begin
       rd_free_data = {rd_c_cell, rd_c_port, rd_c_voq[CLASS_W-1:0]};
     end else begin
@@ -423,52 +413,39 @@ module htm_rd_out (
   // OUTPUT REGISTER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_tvalid  <= 1'b0;
-      out_tlast_q <= 1'b0;
-      out_tuser_q <= {TUSER_OUT_W{1'b0}};
-      out_tkeep   <= {KEEP_W{1'b0}};
-      rd_m_free   <= 1'b0;
-      rd_m_cell   <= {CELL_W{1'b0}};
-      rd_m_first  <= 1'b0;
-      rd_m_trunc  <= 1'b0;
-      rd_m_fresh  <= 1'b0;
-      rd_m_seq    <= {SEQ_W{1'b0}};
-      rd_m_bytes  <= {BYTES_W{1'b0}};
+      out_tvalid <= 1'b0;
+      out_tlast  <= 1'b0;
+      out_tuser  <= {TUSER_OUT_W{1'b0}};
+      out_tkeep  <= {KEEP_W{1'b0}};
+      rd_m_free  <= 1'b0;
+      rd_m_cell  <= {CELL_W{1'b0}};
+      rd_m_first <= 1'b0;
+      rd_m_trunc <= 1'b0;
+      rd_m_seq   <= {SEQ_W{1'b0}};
+      rd_m_bytes <= {BYTES_W{1'b0}};
     end else if (rd_ld_trunc) begin
       out_tvalid <= 1'b1;
-      out_tlast_q <= 1'b1;
-      out_tuser_q <= {1'b1, rd_fr_user};
-      rd_m_fresh <= 1'b1;
-      out_tkeep <= {KEEP_W{1'b0}};
-      rd_m_free <= 1'b0;
+      out_tlast  <= 1'b1;
+      out_tuser  <= {1'b1, rd_fr_user};
+      out_tkeep  <= {KEEP_W{1'b0}};
+      rd_m_free  <= 1'b0;
       rd_m_first <= 1'b0;
       rd_m_trunc <= 1'b1;
-      rd_m_seq <= rd_fr_seq;
+      rd_m_seq   <= rd_fr_seq;
       rd_m_bytes <= {BYTES_W{1'b0}};
     end else if (rd_ld_beat) begin
       out_tvalid <= 1'b1;
-      out_tlast_q <= rd_c_meta[META_EOP] && rd_c_last_beat;
-      out_tuser_q <= {1'b0, rd_c_user};
-      rd_m_fresh <= 1'b1;
-      out_tkeep <= rd_beat_keep;
-      rd_m_free <= rd_c_last_beat;
-      rd_m_cell <= rd_c_cell;
+      out_tlast  <= rd_c_meta[META_EOP] && rd_c_last_beat;
+      out_tuser  <= {1'b0, rd_c_user};
+      out_tkeep  <= rd_beat_keep;
+      rd_m_free  <= rd_c_last_beat;
+      rd_m_cell  <= rd_c_cell;
       rd_m_first <= rd_c_first;
       rd_m_trunc <= 1'b0;
-      rd_m_seq <= rd_c_seq;
+      rd_m_seq   <= rd_c_seq;
       rd_m_bytes <= rd_beat_bytes;
     end else if (rd_xfer) begin
       out_tvalid <= 1'b0;
-      rd_m_fresh <= 1'b0;
-    end else begin
-      rd_m_fresh <= 1'b0;
-      // a marked beat held by the sink stays marked
-      if (rd_mark) begin
-        out_tlast_q <= 1'b1;
-        out_tuser_q[TUSER_OUT_W-1] <= 1'b1;
-        rd_m_trunc <= 1'b1;
-        rd_m_bytes <= {BYTES_W{1'b0}};
-      end
     end
   end
 
@@ -516,10 +493,10 @@ module htm_rd_out (
         if (rd_fr_cut_new) begin
           rd_fr_cut_q <= 1'b1;
         end
-        if (rd_ld_trunc || rd_mark) begin
+        if (rd_ld_trunc) begin
           rd_fr_trunc <= 1'b1;
         end
-        if (rd_xfer && (rd_m_trunc || rd_mark)) begin
+        if (rd_xfer && rd_m_trunc) begin
           rd_fr_trunc_sent <= 1'b1;
         end
         if (rd_free_eop) begin
@@ -578,8 +555,8 @@ module htm_rd_out (
       rd_close_ack <= drn_close_req && qm_close_ack && !qm_rd_req_valid && !rd_fr_active &&
           (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !rd_c_valid && !out_tvalid && rd_free_empty;
       rd_ev_tx_frame <= rd_xfer && out_tlast;
-      rd_ev_tx_bytes <= (rd_xfer && !rd_mark) ? rd_m_bytes : {BYTES_W{1'b0}};
-      rd_ev_trunc <= rd_xfer && (rd_m_trunc || rd_mark);
+      rd_ev_tx_bytes <= rd_xfer ? rd_m_bytes : {BYTES_W{1'b0}};
+      rd_ev_trunc <= rd_xfer && rd_m_trunc;
     end
   end
 

@@ -85,6 +85,7 @@ module tb;
   logic qm_drn_rst_ready = 1'b0;
   wire [O-1:0] drn_close_req;
   wire [O-1:0] drn_close_trunc;
+  wire [P-1:0] drn_rd_down;
   wire [O-1:0] drn_rd_start_ok;
   wire [O*SEQ_W-1:0] drn_rd_start_ok_seq;
   logic [O-1:0] rd_drn_start = '0;
@@ -185,6 +186,7 @@ module tb;
       .qm_drn_rst_ready       (qm_drn_rst_ready),
       .drn_close_req          (drn_close_req),
       .drn_close_trunc        (drn_close_trunc),
+      .drn_rd_down            (drn_rd_down),
       .drn_rd_start_ok        (drn_rd_start_ok),
       .drn_rd_start_ok_seq    (drn_rd_start_ok_seq),
       .rd_drn_start           (rd_drn_start),
@@ -264,6 +266,8 @@ module tb;
   int rd_inprog[O];
   longint rd_end_tb[O];
   bit rd_truncated[O];
+  bit down_prev[P];  // circuit_down in the previous cycle
+  int rd_cut_due[O];  // last cycle in which the truncation may reach the read side, or -1
   int rd_free_wait[O];
   bit rd_closing[O];
   int rd_ack_wait[O];
@@ -796,8 +800,27 @@ module tb;
       end else if (rd_closing[o]) begin
         rd_closing[o] = 1'b0;
       end
-      // a truncation also comes alone in the cycle after circuit_down
-      if (rd_inprog[o] >= 0 && drn_close_trunc[o] && !rd_truncated[o]) begin
+      // The cut is due TRUNC_LAG cycles after D, the deadline cycle or the cycle after circuit_down.
+      // The read side truncates with the beat after the one it is offering, so a frame that ends by
+      // then ends untruncated.
+      if (o < P && rd_inprog[o] >= 0 && !rd_truncated[o]) begin
+        if (tbx >= f_deadline[rd_inprog[o]] && (rd_cut_due[o] < 0 || rd_cut_due[o] > cycle + TRUNC_LAG))
+          rd_cut_due[o] = cycle + TRUNC_LAG;
+        if (win_downed[o] && win_close_cycle[o] == cycle &&
+            (rd_cut_due[o] < 0 || rd_cut_due[o] > cycle + 1 + TRUNC_LAG))
+          rd_cut_due[o] = cycle + 1 + TRUNC_LAG;
+        if (rd_cut_due[o] >= 0 && cycle > rd_cut_due[o] && !drn_close_trunc[o] && !drn_rd_down[o]) begin
+          fail($sformatf(
+               "uplink %0d frame %0d not truncated by cycle %0d", o, rd_inprog[o], rd_cut_due[o]));
+          rd_cut_due[o] = -1;
+        end
+      end
+      if (o < P && drn_rd_down[o] && !down_prev[o])
+        fail($sformatf("uplink %0d down to the read side without circuit_down in the cycle before", o));
+      if (o < P) down_prev[o] = circuit_down[o];
+
+      // truncation with a close, or from circuit_down
+      if (rd_inprog[o] >= 0 && (drn_close_trunc[o] || (o < P && drn_rd_down[o])) && !rd_truncated[o]) begin
         rd_truncated[o] = 1'b1;
         rd_free_wait[o] = 2;
         trunc_count++;
@@ -817,7 +840,7 @@ module tb;
           rd_end_tb[o] += tb_at(cycle + 1) - tbx;
         end else if (tbx >= rd_end_tb[o]) begin
           ends = 1'b1;
-          if (o < P && tbx > f_deadline[id])
+          if (o < P && tbx > f_deadline[id] && !(rd_cut_due[o] >= 0 && cycle <= rd_cut_due[o]))
             fail($sformatf(
                  "uplink %0d frame %0d ended at %0d after deadline %0d without truncation",
                  o,
@@ -918,6 +941,7 @@ module tb;
           bytes_by_class[o][v%NUM_CLASSES] += f_len[id];
           rd_inprog[o] = id;
           rd_truncated[o] = 1'b0;
+          rd_cut_due[o] = -1;
           rd_end_tb[o] = tbx_beat + wire_ns(f_len[id]) - 4;
           start_n[o] = 1'b1;
           start_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
@@ -1130,6 +1154,8 @@ module tb;
       rd_inprog[o] = -1;
       rd_closing[o] = 1'b0;
       rd_truncated[o] = 1'b0;
+      rd_cut_due[o] = -1;
+      if (o < P) down_prev[o] = 1'b0;
       disp_wait[o] = 0;
       disp_need[o] = 0;
       fetch_hold[o] = 0;

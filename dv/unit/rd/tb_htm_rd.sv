@@ -14,6 +14,8 @@ module tb;
   localparam BYTES_W = 6;
   localparam IDLE_LIMIT = 100000;
   localparam CLOSE_LIMIT = 20000;
+  localparam WAIT_LIMIT = 50000;  // cycles for any wait on the models
+  localparam RUN_LIMIT = 2000000;  // cycles of the whole run
   localparam HOG_CYCLES = 400;
 
   // frame states
@@ -68,6 +70,7 @@ module tb;
   wire [O-1:0] rd_drn_stall;
   logic [O-1:0] drn_close_req;
   logic [O-1:0] drn_close_trunc;
+  logic [P-1:0] drn_rd_down;
   logic [O-1:0] qm_close_ack;
   wire [O-1:0] rd_close_ack;
   wire [O-1:0] rd_ev_tx_frame;
@@ -164,6 +167,7 @@ module tb;
       .rd_drn_stall       (rd_drn_stall),
       .drn_close_req      (drn_close_req),
       .drn_close_trunc    (drn_close_trunc),
+      .drn_rd_down        (drn_rd_down),
       .qm_close_ack       (qm_close_ack),
       .rd_close_ack       (rd_close_ack),
       .rd_ev_tx_frame     (rd_ev_tx_frame),
@@ -197,6 +201,8 @@ module tb;
   int f_off[$];  // bytes transferred
   bit f_presented[$];
   bit f_trunc_ok[$];
+  int f_cut_at[$];  // cycle in which the read path saw the cut, or -1
+  bit f_last_offered[$];
   bit f_bad[$];
   int f_freed[$];
   int f_cells[$];
@@ -234,6 +240,7 @@ module tb;
   bit prev_ok[O];
   int prev_ok_seq[O];
   bit prev_close[O];
+  bit prev_down[O];
   bit prev_valid[O];
   bit prev_ready[O];
   logic [BEAT_W+KEEP_W+TUSER_OUT_W:0] prev_beat[O];
@@ -259,7 +266,10 @@ module tb;
   int free_pct = 100;
   int start_pct = 100;
   int close_rate = 0;  // closes per 100000 cycles per output
-  int cut_rate = 0;  // truncations without a close, per 100000 cycles per uplink
+  int cut_rate = 0;  // downs per 100000 cycles per uplink
+  int cut_late = 0;  // beats first offered after a cut that were not the truncating beat
+  int cut_slow = 0;  // cycles after a cut in which the truncating beat was due and missing
+  int cuts_seen = 0;
   int req_pct = 100;
   int hog_bank = -1;
   int hog_until = 0;
@@ -343,6 +353,8 @@ module tb;
     f_off.push_back(0);
     f_presented.push_back(0);
     f_trunc_ok.push_back(0);
+    f_cut_at.push_back(-1);
+    f_last_offered.push_back(0);
     f_bad.push_back(0);
     f_freed.push_back(0);
     for (int k = 0; k < f_ncells[f]; k++) begin
@@ -430,12 +442,16 @@ module tb;
     logic [BEAT_W+KEEP_W+TUSER_OUT_W:0] beat;
     bit last;
     bit xfer;
+    bit slot_free;
     data = eg_tdata[o*BEAT_W+:BEAT_W];
     keep = eg_tkeep[o*KEEP_W+:KEEP_W];
     user = eg_tuser[o*TUSER_OUT_W+:TUSER_OUT_W];
     last = eg_tlast[o];
     beat = {last, user, keep, data};
     xfer = eg_tvalid[o] && eg_tready[o];
+
+    // the output register may take a new beat in this cycle
+    slot_free = !prev_valid[o] || prev_ready[o];
 
     // held beat must not change
     if (prev_valid[o] && !prev_ready[o]) begin
@@ -452,19 +468,59 @@ module tb;
       f = exp_q[o][0];
       if (f_off[f] == 0 && !f_presented[f] && !user[TUSER_OUT_W-1]) begin
         f_presented[f] = 1;
-        if (!prev_ok[o] || prev_ok_seq[o] != f_seq[f] || prev_close[o]) begin
+        if (!prev_ok[o] || prev_ok_seq[o] != f_seq[f] || prev_close[o] || prev_down[o]) begin
           fail($sformatf(
-               "output %0d: %s presented its first beat without start_ok (ok %0d seq %0d close %0d)",
+               "output %0d: %s presented its first beat without start_ok (ok %0d seq %0d close %0d down %0d)",
                o,
                frame_text(
                    f
                ),
                prev_ok[o],
                prev_ok_seq[o],
-               prev_close[o]
+               prev_close[o],
+               prev_down[o]
                ));
           f_bad[f] = 1;
         end
+      end
+    end
+
+    // CUT OF THE FRAME IN PROGRESS
+    // After the cut, the first beat that the register takes is the truncating beat.
+    if (exp_q[o].size() != 0) begin
+      int f;
+      f = exp_q[o][0];
+      if (f_cut_at[f] >= 0 && slot_free) begin
+        if (!eg_tvalid[o]) begin
+          cut_slow++;
+          fail($sformatf(
+               "output %0d: %s cut in cycle %0d, no truncating beat offered in cycle %0d",
+               o,
+               frame_text(
+                   f
+               ),
+               f_cut_at[f],
+               cyc
+               ));
+        end else if (!user[TUSER_OUT_W-1]) begin
+          cut_late++;
+          fail($sformatf(
+               "output %0d: %s cut in cycle %0d, plain beat first offered in cycle %0d",
+               o,
+               frame_text(
+                   f
+               ),
+               f_cut_at[f],
+               cyc
+               ));
+        end
+      end
+      if (eg_tvalid[o] && last && !user[TUSER_OUT_W-1]) f_last_offered[f] = 1;
+      if ((((o < P) && drn_rd_down[o]) || (drn_close_req[o] && drn_close_trunc[o])) &&
+          f_cut_at[f] < 0 && (f_presented[f] || f_off[f] != 0) && !f_last_offered[f]) begin
+        f_cut_at[f] = cyc;
+        f_trunc_ok[f] = 1;
+        cuts_seen++;
       end
     end
 
@@ -506,7 +562,6 @@ module tb;
 
       // truncating beat, which may be the beat offered as the truncation arrives
       if (user[TUSER_OUT_W-1]) begin
-        if (drn_close_trunc[o] && (f_presented[f] || f_off[f] != 0)) f_trunc_ok[f] = 1;
         if (!f_trunc_ok[f]) begin
           fail($sformatf(
                "output %0d: %s ended with the error marker at byte %0d, no truncation asked",
@@ -870,6 +925,8 @@ module tb;
         f_state[f] = F_DISPATCHED;
         f_off[f] = 0;
         f_trunc_ok[f] = 0;
+        f_cut_at[f] = -1;
+        f_last_offered[f] = 0;
         exp_q[o].push_back(f);
         walk_q[o].push_back(f);
         unstarted_q[o].push_back(f);
@@ -881,6 +938,7 @@ module tb;
     prev_ok[o] = drn_rd_start_ok[o];
     prev_ok_seq[o] = int'(drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W]);
     prev_close[o] = drn_close_req[o];
+    prev_down[o] = (o < P) && drn_rd_down[o];
     if (!closing[o] && unstarted_q[o].size() != 0 && chance(start_pct)) begin
       drn_rd_start_ok[o] <= 1'b1;
       drn_rd_start_ok_seq[o*SEQ_W+:SEQ_W] <= SEQ_W'(f_seq[unstarted_q[o][0]]);
@@ -905,13 +963,8 @@ module tb;
       drn_close_trunc[o] <= chance(60);
       drn_rd_start_ok[o] <= 1'b0;
     end
-    // a truncation alone for one cycle, as after circuit_down
-    if (!closing[o]) drn_close_trunc[o] <= (o < P) && (cut_rate != 0) && (rnd(100000) < cut_rate);
-    if (drn_close_trunc[o] && exp_q[o].size() != 0) begin
-      int f;
-      f = exp_q[o][0];
-      if (f_presented[f] || f_off[f] != 0) f_trunc_ok[f] = 1;
-    end
+    // circuit_down of an uplink, one cycle long
+    if (o < P) drn_rd_down[o] <= (cut_rate != 0) && (rnd(100000) < cut_rate);
   endtask
 
   // WALKER MODEL
@@ -1044,6 +1097,7 @@ module tb;
     drn_rd_start_ok_seq = '0;
     drn_close_req = '0;
     drn_close_trunc = '0;
+    drn_rd_down = '0;
     qm_close_ack = '0;
     ing_buf_wr_valid = '0;
     ing_buf_wr_cell = '0;
@@ -1110,6 +1164,7 @@ module tb;
     // one output streams maximum frames while the others carry random traffic
     begin
       int rate_x100;
+      int waited;
       gen_out   = -1;
       skip_out  = 0;
       gen_rate  = 40;
@@ -1117,11 +1172,21 @@ module tb;
       fixed_len = MAX_FRAME;
       for (int k = 0; k < DISP_MAX; k++) make_frame(k % P, 0);
       fixed_len = 0;
-      while (ready_q[0].size() + exp_q[0].size() < DISP_MAX) @(posedge clk);
+      waited = 0;
+      while (ready_q[0].size() + exp_q[0].size() < DISP_MAX && waited < WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited == WAIT_LIMIT) fail($sformatf("stream: frames not written in %0d cycles", WAIT_LIMIT));
       run_cycles(100);
       meas_out  = 0;
       start_pct = 100;
-      while (exp_q[0].size() != 0 || ready_q[0].size() != 0) @(posedge clk);
+      waited = 0;
+      while ((exp_q[0].size() != 0 || ready_q[0].size() != 0) && waited < WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited == WAIT_LIMIT) fail($sformatf("stream: frames not sent in %0d cycles", WAIT_LIMIT));
       meas_out = -1;
       gen_rate = 0;
       skip_out = -1;
@@ -1152,6 +1217,10 @@ module tb;
     wait_idle("close");
     $display("close: %0d closes, %0d truncated frames, %0d frames rewound", closes_done,
              truncations, rewinds);
+    $display("close: %0d cuts of a frame in progress, %0d late plain beats, %0d late truncations",
+             cuts_seen, cut_late, cut_slow);
+    if (cuts_seen == 0) fail("close: no frame in progress was cut");
+    else if (cut_late == 0 && cut_slow == 0) passed++;
 
     // FINAL ACCOUNTING
     run_cycles(10);
@@ -1188,9 +1257,22 @@ module tb;
     if (urgent_reads == 0) fail("no urgent read was issued");
     $display("%0d frames, %0d closes, %0d truncated, %0d rewound, %0d urgent reads", frames_made,
              closes_done, truncations, rewinds, urgent_reads);
+    finish_run();
+  end
+
+  task automatic finish_run();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("unit test of the read path failed");
     $finish;
+  endtask
+
+  // WATCHDOG
+  // A phase that never ends still closes the run with its counts.
+  always @(posedge clk) begin
+    if (cyc == RUN_LIMIT) begin
+      fail($sformatf("run not finished in %0d cycles", RUN_LIMIT));
+      finish_run();
+    end
   end
 
 endmodule
