@@ -248,7 +248,12 @@ module htm_rd_out_sva (
     out_tvalid,
     out_tready,
     out_tlast,
-    out_tuser
+    out_tuser,
+    rd_release,
+    rd_rel_drop,
+    rd_ld_beat,
+    rd_c_last_beat,
+    rd_free_head
 );
 
   parameter NUM_PORTS = 8;
@@ -276,13 +281,29 @@ module htm_rd_out_sva (
   input wire out_tready;
   input wire out_tlast;
   input wire [TUSER_OUT_W-1:0] out_tuser;
+  input wire rd_release;
+  input wire rd_rel_drop;
+  input wire rd_ld_beat;
+  input wire rd_c_last_beat;
+  input wire rd_free_head;
 
   a_head_step :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rob_head_step == ROB_W'(rd_rob_head + 1));
 
   a_head_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rob_count != '0 |-> rd_head_ready == rd_rob_ready[rd_rob_head]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_head_ready == rd_rob_ready[rd_rob_head]);
+
+  // A slot outside the occupied ring has a clear ready flag, which lets the release skip the count.
+  logic [ROB_DEPTH-1:0] sva_occupied;
+
+  always_comb begin
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      sva_occupied[i] = ((ROB_W + 1)'(ROB_W'(i - rd_rob_head)) < rd_rob_count);
+    end
+  end
+
+  a_free_slot_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_rob_ready & ~sva_occupied) == '0);
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rob_count <= (ROB_W + 1)'(ROB_DEPTH));
@@ -290,6 +311,11 @@ module htm_rd_out_sva (
   a_ready_is_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_qm_req_ready == (rd_rob_count < (ROB_W + 1)'(ROB_DEPTH)));
+
+  // The release is written out per value of the sink's ready for timing, and must match its plain form.
+  a_release_forms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_release == (rd_rel_drop || (rd_ld_beat && rd_c_last_beat) || rd_free_head));
 
   // CUT
   // Once a cut frame may load a beat, that beat is the truncating one.

@@ -187,20 +187,18 @@ module htm_rd_out (
     end
   end
 
-  // RELEASE FROM THE HEAD
-  reg [CELL_W-1:0] rd_head_cell;  // copy of the head slot
-  reg [META_W-1:0] rd_head_meta;
-  wire [SEQ_W-1:0] rd_head_seq = rd_head_meta[META_SEQ_LSB+:SEQ_W];
-  wire rd_head_avail = (rd_rob_count != {(ROB_W + 1) {1'b0}}) && rd_head_ready;
-  wire rd_head_drop = drn_close_req && !(rd_fr_active && (rd_head_seq == rd_fr_seq));
-  wire rd_head_cut = rd_fr_cut && (rd_head_seq == rd_fr_seq);
-
-  // CELL STAGE
-  reg rd_c_valid;
+  // HEAD SLOT
+  // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded, and its
+  // word waits in the output register of the data RAM.
+  reg rd_data_ok;  // the RAM output holds the word of the head slot
   reg rd_c_beat;  // next beat of the cell, 0 or 1
-  reg [CELL_W-1:0] rd_c_cell;
-  reg [META_W-1:0] rd_c_meta;
+  wire [CELL_W-1:0] rd_c_cell = rd_rob_cell[rd_rob_head];
+  wire [META_W-1:0] rd_c_meta = rd_rob_meta[rd_rob_head];
   wire [CELL_DATA_W-1:0] rd_c_data;
+
+  // A slot's ready flag is cleared when it leaves the head, so an empty buffer has a clear head flag.
+  wire rd_head_avail = rd_head_ready;
+  wire rd_c_valid = rd_data_ok;
 
   wire [SEQ_W-1:0] rd_c_seq = rd_c_meta[META_SEQ_LSB+:SEQ_W];
   wire [CBYTES_W-1:0] rd_c_bytes = rd_c_meta[META_BYTES_LSB+:CBYTES_W];
@@ -211,8 +209,8 @@ module htm_rd_out (
   wire [PORT_W-1:0] rd_c_port = rd_c_meta[META_PORT_LSB+:PORT_W];
   wire [DEST_W-1:0] rd_c_dest = {{(DEST_W - ROW_W) {1'b0}}, rd_c_voq[VOQ_W-1:CLASS_W]};
   wire [USER_FIELDS_W-1:0] rd_c_user = {rd_c_port, rd_c_dest, rd_c_voq[CLASS_W-1:0]};
-  wire rd_c_drop = rd_c_valid && drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
-  wire rd_c_cut = rd_c_valid && rd_fr_cut && (rd_c_seq == rd_fr_seq);
+  wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
+  wire rd_c_cut = rd_fr_cut && (rd_c_seq == rd_fr_seq);
 
   // OUTPUT REGISTER SIDEBAND
   reg rd_m_free;  // this beat completes its cell
@@ -248,29 +246,27 @@ module htm_rd_out (
   // FREE SOURCES
   // A sent cell has priority because its transfer cannot wait; discards of a truncated frame take a later cycle.
   wire rd_free_sent = rd_xfer && rd_m_free;
-  wire rd_free_c = rd_c_cut && !rd_free_sent && rd_free_room;
-  wire rd_free_head = rd_head_avail && rd_head_cut && !rd_free_sent && !rd_free_c && rd_free_room;
-  wire rd_free_push = rd_free_sent || rd_free_c || rd_free_head;
-  reg [FREE_W-1:0] rd_free_data;
+  wire rd_free_head = rd_head_avail && rd_c_cut && !rd_free_sent && rd_free_room;
+  wire rd_free_push = rd_free_sent || rd_free_head;
+  wire [FREE_W-1:0] rd_free_data = rd_free_sent ?
+      {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]} :
+      {rd_c_cell, rd_c_port, rd_c_voq[CLASS_W-1:0]};
 
-  always @(*) begin
-    if (rd_free_sent) begin
-      rd_free_data = {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]};
-    end else if (rd_free_c) begin
-      rd_free_data = {rd_c_cell, rd_c_port, rd_c_voq[CLASS_W-1:0]};
-    end else begin
-      rd_free_data = {
-        rd_head_cell, rd_head_meta[META_PORT_LSB+:PORT_W], rd_head_meta[META_VOQ_LSB+:CLASS_W]
-      };
-    end
-  end
-
-  wire rd_c_consume = (rd_ld_beat && rd_c_last_beat) || rd_c_drop || rd_free_c;
-  wire rd_c_take = !rd_c_valid || rd_c_consume;
-
-  wire rd_rel_drop = rd_head_avail && rd_head_drop;
-  wire rd_rel_load = rd_head_avail && !rd_head_drop && !rd_head_cut && rd_c_take;
-  wire rd_release = rd_rel_drop || rd_rel_load || rd_free_head;
+  // RELEASE
+  // A slot of a dropped frame leaves silently once its read is done. The sink's ready is the latest
+  // input of the unit, so the release and the RAM read are formed for both of its values and picked by it
+  // last. The forms are those of the beat selection and free sources above.
+  wire rd_rel_drop = rd_head_avail && rd_c_drop;
+  wire rd_head_stay = !rd_data_ok && rd_head_ready;
+  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
+      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
+  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
+  wire rd_free_head_ok = rd_head_avail && rd_c_cut && rd_free_room;
+  wire rd_rel_if_ready = rd_rel_drop || (rd_free_head_ok && !(out_tvalid && rd_m_free)) || (rd_c_last_beat &&
+      (rd_ld_cont_ok || (rd_ld_start_ok && (!rd_fr_active || (out_tvalid && out_tlast && !rd_m_trunc)))));
+  wire rd_rel_if_held = rd_rel_drop || rd_free_head_ok || (rd_c_last_beat && !out_tvalid &&
+      (rd_ld_cont_ok || (rd_ld_start_ok && !rd_fr_active)));
+  wire rd_release = out_tready ? rd_rel_if_ready : rd_rel_if_held;
 
   // REORDER BUFFER UPDATE
   // The release is the latest signal of the unit, so both counts are stepped ahead and picked by it.
@@ -286,35 +282,53 @@ module htm_rd_out (
   // The count never exceeds ROB_DEPTH, a power of two, so its top bit is the full flag.
   assign rd_qm_req_ready = !rd_rob_count[ROB_W];
 
-  reg [ROB_DEPTH-1:0] rd_rob_ready_next;
+  // Flags with this cycle's returns and skips. The release clears the head flag, and never meets a set of
+  // the same slot, since a slot is released only after its word is back.
+  reg [ROB_DEPTH-1:0] rd_rob_ready_set;
+  reg [ROB_DEPTH-1:0] rd_rob_ready_clear;
 
   always @(*) begin
-    rd_rob_ready_next = rd_rob_ready;
+    rd_rob_ready_set   = rd_rob_ready;
+    rd_rob_ready_clear = {ROB_DEPTH{1'b0}};
     for (i = 0; i < ROB_DEPTH; i = i + 1) begin
-      if (rd_alloc && (rd_rob_tail == i[ROB_W-1:0])) begin
-        rd_rob_ready_next[i] = 1'b0;
-      end
       if (buf_rd_ret_valid && (buf_rd_ret_tag == i[ROB_W-1:0])) begin
-        rd_rob_ready_next[i] = 1'b1;
+        rd_rob_ready_set[i] = 1'b1;
       end
       if (rd_push_skip && (rd_rob_push == i[ROB_W-1:0])) begin
-        rd_rob_ready_next[i] = 1'b1;
+        rd_rob_ready_set[i] = 1'b1;
       end
+      rd_rob_ready_clear[i] = rd_release && (rd_rob_head == i[ROB_W-1:0]);
     end
   end
 
   // HEAD POINTERS
   // The head and its ready bit are kept ahead in flops, so the release starts from a short path.
+  // The data RAM holds the head word in its output register. Once that word is there, the RAM address
+  // moves on to the next slot and only the read enable waits for the release, so the late release
+  // drives one pin. A slot written in this cycle reads back the old word, so the word of a slot whose
+  // flag is set now is read in the next cycle.
+  wire rd_ram_read = out_tready ? (rd_rel_if_ready || rd_head_stay) : (rd_rel_if_held || rd_head_stay);
+  wire [ROB_W-1:0] rd_ram_addr = rd_data_ok ? rd_rob_head_step : rd_rob_head;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_rob_head_step <= {{(ROB_W - 1) {1'b0}}, 1'b1};
       rd_head_ready    <= 1'b0;
+      rd_data_ok       <= 1'b0;
+      rd_c_beat        <= 1'b0;
     end else begin
       if (rd_release) begin
         rd_rob_head_step <= rd_rob_head_step + 1'b1;
       end
-      rd_head_ready <= rd_release ? rd_rob_ready_next[rd_rob_head_step] :
-          rd_rob_ready_next[rd_rob_head];
+      rd_head_ready <= rd_release ? rd_rob_ready_set[rd_rob_head_step] :
+          rd_rob_ready_set[rd_rob_head];
+      // a slot left without its word loaded reads its successor one cycle later
+      rd_data_ok <= rd_release ? (rd_data_ok && rd_rob_ready[rd_rob_head_step]) : (rd_data_ok || rd_head_ready);
+      if (rd_release) begin
+        rd_c_beat <= 1'b0;
+      end else if (rd_ld_beat) begin
+        rd_c_beat <= 1'b1;
+      end
     end
   end
 
@@ -338,7 +352,7 @@ module htm_rd_out (
       end
       rd_rob_count <= rd_rob_count_next;
       rd_rob_unpushed <= rd_rob_unpushed_next;
-      rd_rob_ready <= rd_rob_ready_next;
+      rd_rob_ready <= rd_rob_ready_set & ~rd_rob_ready_clear;
     end
   end
 
@@ -346,21 +360,6 @@ module htm_rd_out (
     if (rd_alloc) begin
       rd_rob_cell[rd_rob_tail] <= qm_rd_req_cell;
       rd_rob_meta[rd_rob_tail] <= qm_rd_req_meta;
-    end
-  end
-
-  // HEAD COPY
-  // A request that lands in the slot becoming the head is taken straight from the port.
-  wire rd_head_fill = rd_alloc && (rd_release ? (rd_rob_tail == rd_rob_head_step) :
-      (rd_rob_tail == rd_rob_head));
-
-  always @(posedge clk) begin
-    if (rd_head_fill) begin
-      rd_head_cell <= qm_rd_req_cell;
-      rd_head_meta <= qm_rd_req_meta;
-    end else if (rd_release) begin
-      rd_head_cell <= rd_rob_cell[rd_rob_head_step];
-      rd_head_meta <= rd_rob_meta[rd_rob_head_step];
     end
   end
 
@@ -373,29 +372,10 @@ module htm_rd_out (
       .wr_en  (buf_rd_ret_valid),
       .wr_addr(buf_rd_ret_tag),
       .wr_data(buf_rd_ret_data),
-      .rd_en  (rd_rel_load),
-      .rd_addr(rd_rob_head),
+      .rd_en  (rd_ram_read),
+      .rd_addr(rd_ram_addr),
       .rd_data(rd_c_data)
   );
-
-  // CELL STAGE UPDATE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_c_valid <= 1'b0;
-      rd_c_beat  <= 1'b0;
-      rd_c_cell  <= {CELL_W{1'b0}};
-      rd_c_meta  <= {META_W{1'b0}};
-    end else if (rd_rel_load) begin
-      rd_c_valid <= 1'b1;
-      rd_c_beat  <= 1'b0;
-      rd_c_cell  <= rd_head_cell;
-      rd_c_meta  <= rd_head_meta;
-    end else if (rd_c_consume) begin
-      rd_c_valid <= 1'b0;
-    end else if (rd_ld_beat) begin
-      rd_c_beat <= 1'b1;
-    end
-  end
 
   // BEAT FORMING
   wire [BYTES_W-1:0] rd_beat_bytes = rd_c_beat ? (rd_c_bytes[BYTES_W-1:0] - HALF_BYTES[BYTES_W-1:0]) :
@@ -460,7 +440,7 @@ module htm_rd_out (
 
   // FRAME STATE UPDATE
   wire rd_fr_trunc_done = rd_fr_active && rd_fr_trunc_sent && rd_fr_eop_freed;
-  wire rd_free_eop = (rd_free_c && rd_c_meta[META_EOP]) || (rd_free_head && rd_head_meta[META_EOP]);
+  wire rd_free_eop = rd_free_head && rd_c_meta[META_EOP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,7 +533,7 @@ module htm_rd_out (
       rd_drn_retire_seq <= rd_fr_end_now ? rd_m_seq : rd_fr_seq;
       rd_drn_stall <= rd_fr_in_progress && !rd_xfer;
       rd_close_ack <= drn_close_req && qm_close_ack && !qm_rd_req_valid && !rd_fr_active &&
-          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !rd_c_valid && !out_tvalid && rd_free_empty;
+          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !out_tvalid && rd_free_empty;
       rd_ev_tx_frame <= rd_xfer && out_tlast;
       rd_ev_tx_bytes <= rd_xfer ? rd_m_bytes : {BYTES_W{1'b0}};
       rd_ev_trunc <= rd_xfer && rd_m_trunc;
