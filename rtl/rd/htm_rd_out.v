@@ -237,16 +237,18 @@ module htm_rd_out (
   // BEAT SELECTION
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
   wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
-  wire rd_ld_first = rd_out_adv && rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first &&
-      rd_fr_open && drn_rd_start_ok && (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
-  wire rd_ld_cont = rd_out_adv && rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first &&
-      rd_fr_active && !rd_fr_cut;
+  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
+      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
+  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
+  wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;
+  wire rd_ld_cont = rd_out_adv && rd_ld_cont_ok;
   wire rd_ld_beat = rd_ld_first || rd_ld_cont;
 
   // FREE SOURCES
   // A sent cell has priority because its transfer cannot wait; discards of a truncated frame take a later cycle.
   wire rd_free_sent = rd_xfer && rd_m_free;
-  wire rd_free_head = rd_head_avail && rd_c_cut && !rd_free_sent && rd_free_room;
+  wire rd_free_head_ok = rd_head_avail && rd_c_cut && rd_free_room;
+  wire rd_free_head = rd_free_head_ok && !rd_free_sent;
   wire rd_free_push = rd_free_sent || rd_free_head;
   wire [FREE_W-1:0] rd_free_data = rd_free_sent ?
       {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]} :
@@ -255,13 +257,9 @@ module htm_rd_out (
   // RELEASE
   // A slot of a dropped frame leaves silently once its read is done. The sink's ready is the latest
   // input of the unit, so the release and the RAM read are formed for both of its values and picked by it
-  // last. The forms are those of the beat selection and free sources above.
+  // last. Each form is the beat selection and free sources above with that value of the ready.
   wire rd_rel_drop = rd_head_avail && rd_c_drop;
   wire rd_head_stay = !rd_data_ok && rd_head_ready;
-  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
-      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
-  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
-  wire rd_free_head_ok = rd_head_avail && rd_c_cut && rd_free_room;
   wire rd_rel_if_ready = rd_rel_drop || (rd_free_head_ok && !(out_tvalid && rd_m_free)) || (rd_c_last_beat &&
       (rd_ld_cont_ok || (rd_ld_start_ok && (!rd_fr_active || (out_tvalid && out_tlast && !rd_m_trunc)))));
   wire rd_rel_if_held = rd_rel_drop || rd_free_head_ok || (rd_c_last_beat && !out_tvalid &&
