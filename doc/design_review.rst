@@ -179,9 +179,10 @@ entered into the specification before the units were written.
        truncated with the error marker.
      - ``htm_drain`` unit testbench (``late_sink``, ``stall_and_down``) and
        the ``sched_sinks`` top-level test with sinks that stall near the
-       deadline. ``sched_sinks`` fails on a frame truncated early, and a first
-       beat held by a stalled sink has no time bound: both are in the known
-       issues.
+       deadline. A frame is no longer cut before the deadline, and the read
+       path truncates within ``TRUNC_LAG`` cycles of the deadline or of
+       ``circuit_down``. A first beat loaded in the cycle of ``circuit_down``
+       is still offered after it, which is in the known issues.
    * - 4
      - The plan does not say which slot of a new schedule runs after a
        commit. If the block continued at slot 10 while the optical controller

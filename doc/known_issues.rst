@@ -49,10 +49,6 @@ Other failing runs.
 * ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
   line rate. The test takes line rate as its target, which the specification
   does not state.
-* ``top.sched_sinks.sim`` A frame on a stalling sink is truncated before its
-  deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
-  Verilator run of the same seed passes. It passed in the simulator before
-  the drain's second round of timing and packet-path changes.
 * ``top.rate_packet_bound.vl`` Two frames of different ports into one VOQ
   leave in the opposite order of their last beats, which came one cycle
   apart (port 1 at cycle 1,762, port 0 at 1,763). The order of each flow
@@ -72,11 +68,6 @@ Other failing runs.
 Mutants that survive
 --------------------
 
-* mutant ``m07`` The changed reset value of the reorder-buffer ready flags in
-  ``htm_rd_out`` is overwritten before it is read. A slot's flag is read only
-  while the slot is the head with a nonzero count, and the allocation that
-  makes it so clears the flag in the same cycle. No proof by eqy or mcy has
-  been run.
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
@@ -91,7 +82,10 @@ Missed targets
   head slot's meta), ``htm_drain`` -256 ps (the 34-bit room subtracts of the
   uplink, which synthesis builds as ripple adders), ``htm_sched`` -130 ps
   (next slot entry) and the ``PRDATA`` output -6 ps. ``htm_adm``, ``htm_buf``,
-  ``htm_csr`` and ``htm_ing`` meet it.
+  ``htm_csr`` and ``htm_ing`` meet it. Since then ``htm_rd`` frames the head
+  slot in place, and ``make synth-unit UNIT=htm_rd`` misses by 72 ps, at the
+  combinational bank read from ``ing_bank_wr_mask`` to ``rd_buf_rd_valid``.
+  The run of the whole design has not been repeated.
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.
@@ -99,9 +93,9 @@ Missed targets
   proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
   above the half hour CI aims at. The longest steps are the Verilator builds
   of the top-level model (12 minutes) and of the 16-port queue-manager
-  testbench (11 minutes), the 16-port queue-manager run in Verilator
-  (12 minutes), and mutant m14, whose test waits for the wall-clock limit
-  after its checks have failed.
+  testbench (11 minutes) and the 16-port queue-manager run in Verilator
+  (12 minutes). The test of mutant m14 no longer waits for the wall-clock
+  limit.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
@@ -140,10 +134,18 @@ Weaknesses
   again. This is the cause of the short-frame rate above.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
-* A first beat may wait in the egress register with no time bound if the sink
-  is not ready, and the close after a stall in the last 16 ns before the
-  deadline comes three cycles later, so such a frame can end up to about 8 ns
-  past the deadline.
+* A first beat loaded in the cycle of ``circuit_down`` is offered in the
+  cycle after it, which the interface specification forbids. Stopping it
+  needs a combinational path from ``circuit_down`` to the egress load of
+  ``htm_rd``. The frame is truncated by its next beat, and no first beat is
+  offered later.
+* The close at the deadline waits for a dispatch in flight to be accepted.
+  The fit check raises no dispatch in the last 56 ns, so the truncation
+  bound holds while ``htm_qm`` accepts a dispatch within 25 cycles, which the
+  microarchitecture does not promise.
+* The drain testbench seldom has a frame in progress at the deadline. With
+  the deadline compare of the drain moved 6 ns late, ``drain.seed1.sim``
+  reported no late truncation.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state the admission lag, when a discarded

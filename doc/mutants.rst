@@ -146,14 +146,14 @@ m04   drain  drain.seed1.sim              killed      packet-path DRR ratio
 m05   drain  drain.seed1.sim              killed      VOQ dispatched while another output
                                                       holds it
 m06   adm    top.adm_xon_release.sim      killed      XOFF falls outside the model's window
-m07   rd     rd.seed1.sim                 survived    on the known-issues list
+m07   rd     rd.seed1.sim                 killed      assertion in the read path checker
 m08   drain  drain.seed1.sim              killed      start permission past the deadline
 m09   drain  drain.seed1.sim              killed      start permission on a closed uplink
 m10   csr    top.uniform.sim              not run     equivalent
 m11   csr    top.commit.sim               killed      ``COMMIT`` pending after a remap commit
 m12   ing    top.mix65.sim                killed      ``FREE_CELLS`` 7,638 after the drain
 m13   csr    top.regs.sim                 killed      slot entry read back
-m14   rd     rd.seed1.sim                 see below
+m14   rd     rd.seed1.sim                 killed      directed phase does not drain
 m15   csr    top.regs.sim                 killed      no ``PSLVERR`` on an unmapped address
 m16   adm    top.adm_xon_release.sim      killed      assertion in the admission checker
 m17   ing    top.mix64.sim                killed      scoreboard, uplink 6
@@ -172,9 +172,12 @@ m29   csr    top.regs.sim                 survived    equivalent
 m30   drain  drain.seed1.sim              survived    waived
 ====  =====  ===========================  ==========  ======================================
 
-Row m14 had not finished when this table was written. In the first run its
-test failed its drain checks and then waited until the wall-clock limit,
-which counts as a kill.
+Rows m07 and m14 were run again with ``scripts/mutants.py run m07 m14``
+after the read path changed. The ready flags of the reorder buffer are now
+cleared when a slot leaves the head, and the release trusts the head flag
+without the count, so a reset value of one releases slots of an empty buffer
+and m07 fails at once. The m14 run ends at the cycle limit of the directed
+phase after 12 s.
 
 Survivors
 ---------
@@ -184,11 +187,6 @@ Each survivor is listed with its fate or with the check that would catch it.
 ==== ==================================================================
 id   fate
 ==== ==================================================================
-m07  The reset value of ``rd_rob_ready`` is never read. A slot's flag is
-     read only while the slot is the head with a nonzero count, and the
-     allocation that makes it so clears the flag in the same cycle. It is equivalent at the ports of ``htm_rd_out``, but a
-     proof needs that invariant. A bounded check of the two copies ran
-     out of memory.
 m23  ``chain_more_q`` keeps its value after an abandoned context. It is
      read only while the context is active, and a new context loads it,
      so it is equivalent at the ports. Induction over the two copies had
@@ -213,7 +211,6 @@ must, when one operand is swapped.
 Testbench notes
 ---------------
 
-With m14 the read path testbench reports its failed drain checks and then
-waits for ever in the next phase. The wall-clock limit ends the run, and the
-failed checks before it count as the kill. A cycle limit on that phase would
-end the run sooner.
+Every wait of the read path testbench ends at a cycle limit, and the whole
+run at 2,000,000 cycles, so a mutant that stops the traffic ends the run
+with its counts instead of waiting for the wall-clock limit.

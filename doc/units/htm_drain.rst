@@ -54,17 +54,22 @@ draining (the kept frame still in progress).
   schedule stops. Every uplink close asserts ``drn_close_trunc``.
   ``htm_rd`` cuts the frame in progress only when there is one. A dispatch in
   flight is accepted before the close is raised.
-* The close after a down comes a few cycles late. A registered down that
-  ends an open window therefore raises ``drn_close_trunc`` alone in the cycle
-  after ``circuit_down``, and ``drn_rd_start_ok`` is dropped in that cycle
-  from the unregistered down.
+* The close at the deadline is raised in the first cycle that sees the
+  deadline reached, one cycle after the deadline cycle D, together with the
+  move to the closing state. The read path then offers the truncating beat in
+  D+2, or in the cycle after the sink takes the beat it holds.
+* The close after a down comes a few cycles late, so the registered down of
+  an open window is passed to ``htm_rd`` as ``drn_rd_down`` in the cycle after
+  ``circuit_down``, from an active or closing context. ``drn_rd_start_ok`` is
+  dropped in that cycle from the unregistered down.
 * A frame dispatched early can stop fitting, for example when the ready
   comes late. It would block every frame behind it, so after three cycles in
   that state the uplink closes without truncation, restores its unstarted
   frames and selects again in the same slot.
-* A frame in progress whose projected end, start time plus wire time plus
-  every reported stall, lies past the deadline is cut 16 ns before it. A frame
-  that started in time and did not stall is never cut.
+* A frame is never cut before the deadline or the down. A frame that
+  started in time and whose sink did not stall ends before the deadline, and
+  one held by its sink may end untruncated within ``TRUNC_LAG`` cycles after
+  it, as the interface specification allows.
 
 Selection
 ---------
@@ -208,7 +213,10 @@ model's first beats leave one cycle after the permission is seen. The
 fit check at dispatch depends on the drain's internal time, so it is checked
 as a bound (no frame is dispatched that could not fit even if started at
 once) and through the utilization and rewind results. The testbench also
-checks that no frame ends after its deadline untruncated, per-VOQ
+checks that a frame in progress is truncated within ``TRUNC_LAG`` cycles of
+the deadline or of the cycle after the down, that no frame ends untruncated
+later than that, that ``drn_rd_down`` follows ``circuit_down`` by one cycle,
+per-VOQ
 order at every start and every restore, no dispatch of a head whose
 descriptor is still being fetched, one output per VOQ, ``DISP_MAX``, the
 sequence numbers and one rewind event per restore. Except with the late sink,
@@ -269,6 +277,9 @@ the simulator       default (8 ports, 64 rows)      1, 2       13 passed, 0 fail
 the simulator       4 ports, 16 rows                1          13 passed, 0 failed
 ==================  ==============================  =========  ======================
 
+After the change of the close at the deadline and the ``drn_rd_down`` output,
+only seed 1 at the default size was run again (13 passed, 0 failed).
+
 In seed 1 at the default size the lowest utilization of a backlogged slot is
 96.8% with at most 443 ns unused at the tail (one maximum frame is 739 ns),
 the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for
@@ -322,21 +333,18 @@ and ``sched_drn_next_start`` miss by up to about 300 ps.
 Boundary notes
 --------------
 
-* ``drn_close_trunc`` is also raised without ``drn_close_req`` for one cycle
-  after ``circuit_down``. This widens its meaning in the microarchitecture
-  note, where it is only given with the close.
+* ``drn_rd_down`` is high in the cycle after ``circuit_down``, which is the
+  cycle in which the drain's own registered down is seen.
 * A first beat loaded in the cycle of ``circuit_down`` is offered in the next
-  cycle. If the sink holds it past that cycle it transfers later than the
-  specification allows, because the stream cannot withdraw a beat once
-  offered. The frame is then truncated by its next beat.
-* ``htm_rd`` does not know the deadline. A stall reported in the last 16 ns
-  before the deadline makes the frame late at once, and the close with
-  truncation follows three cycles after the stall report, so a frame whose
-  last beat falls within those cycles still ends untruncated up to about
-  8 ns past the deadline. A first beat held in the egress register by a sink
-  that is not ready is also not bounded, so its ``t_first`` can lie past the
-  latest start that the permission checked. A per-output latest start and
-  "end by" time given to ``htm_rd`` would make both exact.
+  cycle, which is D of the interface specification. The rule that no first
+  beat is offered from D on cannot be met there, because the start
+  permission and the egress register are flops and only a combinational path
+  from ``circuit_down`` to the load in ``htm_rd`` could stop that beat. No
+  first beat is offered from D+1 on, and the frame is truncated by its next
+  beat.
+* The close at the deadline waits for a dispatch in flight to be accepted.
+  The fit check raises no dispatch in the last 56 ns before the deadline, so
+  the bound holds while ``htm_qm`` accepts a dispatch within 25 cycles.
 * With ``PRIO`` at its reset values every class has a level of its own, so
   the order of service on an uplink is fixed. A slot can then end with up to
   one maximum frame unused because the next head in line does not fit. In

@@ -15,8 +15,8 @@ module         contents
 htm_rd         output lane arbitration, bank read ports, wiring of the parts
 htm_rd_bank    one per bank: push arbitration, urgent and normal request queues,
                head age and hold
-htm_rd_out     one per output: reorder buffer, bank candidate, cell stage, output
-               register, free queue, frame state, close, drain and event pulses
+htm_rd_out     one per output: reorder buffer, bank candidate, output register,
+               free queue, frame state, close, truncation, drain and event pulses
 =============  ===================================================================
 
 Requests and the reorder buffer
@@ -27,14 +27,22 @@ A request takes the slot at the tail when it transfers, so slots are in
 request order. The cell pointer and meta of a slot are kept in flops, and the
 512-bit words in an ``htm_ram_1r1w`` of 16 words. ``rd_qm_req_ready`` is the
 inverted top bit of the slot count, a flop, because the count never exceeds
-``ROB_DEPTH``. A slot is released from the head only after its word has
-returned, so a slot is never reused while a read for it is in flight.
+``ROB_DEPTH``.
 
-The release decision is the longest path of the unit, so it starts from flops.
-The head slot's pointer and meta are copied into a register of their own, and
-its ready bit and the next head pointer are kept ahead in flops as well. When
-a request lands in the slot that becomes the head, the copy is taken from the
-request port.
+Each slot has a ready flag. It is set when the slot's word returns, or when
+the slot is skipped without a read, and cleared when the slot leaves the head.
+A slot is released from the head only after its flag is set, so a slot is
+never reused while a read for it is in flight, and every slot outside the
+occupied ring has a clear flag. The flag of the head and the next head pointer
+are kept ahead in flops, so the release needs neither the count nor a search.
+
+The head slot is the cell being framed. It stays in the buffer until its last
+beat is loaded into the output register, and its meta is read from the slot
+flops by the head pointer. Its word waits in the output register of the data
+RAM. While that word is not loaded, the RAM reads the head slot, and once it
+is, the RAM address moves on to the next slot and the read waits for the
+release. A word returned in one cycle is read in the next, because a read of a
+slot written in the same cycle returns the old word.
 
 A second pointer walks the slots in order and loads each into the output's
 bank candidate register with its bank, index and tag. From there the
@@ -70,15 +78,13 @@ of ports equals the number of bank pairs.
 
 From a request transfer to the first beat on the bus takes nine cycles when
 nothing waits: two to the bank queue, one to issue, ``BUF_RD_LAT`` to the
-return, one to mark the slot, one into the cell stage and one into the output
+return, one to set the flag, one to read the RAM and one into the output
 register.
 
 Egress framing
 --------------
 
-The head slot is read from the data RAM when its word is back and the cell
-stage will be free. The RAM output register is the cell stage. A cell of more
-than 32 bytes leaves as two beats, otherwise as one. ``tkeep`` covers the
+A cell of more than 32 bytes leaves as two beats, otherwise as one. ``tkeep`` covers the
 cell's bytes of each beat from byte 0, ``tlast`` is set on the last beat of
 the frame's last cell, and ``tuser`` is ``{0, port, row, class}`` from the
 meta, with the row zero-extended to ``DEST_W``.
@@ -101,8 +107,7 @@ Frees
 -----
 
 A cell is freed when the beat that completes it transfers, or, for a
-truncated frame, when it is dropped from the cell stage or the head of the
-reorder buffer. Frees wait in a queue of eight entries for
+truncated frame, when it reaches the head of the reorder buffer. Frees wait in a queue of eight entries for
 ``ing_rd_free_ready``. A beat that completes a cell cannot be held back once
 it is in the output register, so its free takes priority, and every other
 load or discard waits while the queue holds more than five entries. The queue
@@ -118,43 +123,41 @@ any, is kept. Every other frame of the output is dropped without a free:
 * a slot of another ``seq`` that has not reached its bank queue is marked
   done without a read,
 * a slot whose read was already queued or issued is released silently when
-  its word returns,
-* a cell of another frame in the cell stage is discarded.
+  its word returns.
 
 ``rd_close_ack`` is a flop. It rises when ``qm_close_ack`` is high, no request
-is offered, no frame is committed, and the reorder buffer, cell stage, output
-register and free queue are empty. It falls in the cycle after
+is offered, no frame is committed, and the reorder buffer, output register and
+free queue are empty. It falls in the cycle after
 ``drn_close_req`` falls.
 
 Truncation
 ----------
 
-``drn_close_trunc`` comes with a close, or alone for one cycle after a
-``circuit_down`` that ends the uplink's window. Either way it cuts the
-committed frame if its last beat is not yet loaded, and the cut is kept until
-the frame ends:
+The committed frame is cut by ``drn_close_trunc``, which only comes with a
+close (deadline), or by ``drn_rd_down``, which is high for one cycle after a
+``circuit_down`` that ends the uplink's window. A cut applies when the frame's
+last beat is not yet loaded, and it is kept until the frame ends:
 
-* without a close, a beat of the frame that is offered for the first time in
-  that cycle, and is not its first beat, is marked at once with ``tlast`` and
-  the error marker, and stays marked if the sink holds it,
-* otherwise the next beat loaded is a truncating beat with ``tlast``, the
-  error marker, and ``tkeep`` and data zero,
+* from the cycle that sees the cut, no plain beat of the frame is loaded,
+* the next beat loaded is the truncating beat, with ``tlast``, the error
+  marker, and ``tkeep`` and data zero. It is loaded in that cycle if the output
+  register is empty or its beat transfers, otherwise in the cycle the held
+  beat transfers,
 * the frame's remaining slots are marked done without a read, and every
-  remaining cell is freed as it reaches the cell stage or the head.
+  remaining cell is freed as it reaches the head.
 
-A beat that the sink held from an earlier cycle is not changed, because the
-stream must keep a held beat as offered. A close keeps the truncating beat of
-its own, so the timing of a cut at the deadline is as before. The truncated
-frame ends when its marked beat has transferred and its last cell has been
-freed. The bytes of a marked beat are not counted in ``rd_ev_tx_bytes``.
-Without ``drn_close_trunc``, or when the last beat was already loaded, the
-frame ends normally.
+A beat already in the output register stays offered unchanged until the sink
+takes it, as the stream requires. The truncated frame ends when its
+truncating beat has transferred and its last cell has been freed. The bytes of
+a truncating beat are not counted in ``rd_ev_tx_bytes``. No first beat is
+loaded in a cycle with ``drn_rd_down``, and the drain keeps the start
+permission low from then until the close.
 
-With ``circuit_down`` in cycle D the flag is high in D+1, so the first beat of
-a frame in progress that is offered after D is its end. A first beat offered
-in D+1 is permitted, and ``drn_rd_start_ok`` is already low in D+1, so no
-later first beat is loaded. A first beat loaded in D and held by the sink past
-D+1 is the one exception, see the boundary notes of the drain unit.
+With D the deadline cycle, the drain raises the close in D+1, so the
+truncating beat is offered in D+2, or in the cycle after the sink takes the
+beat it holds. After ``circuit_down`` in cycle C, D is C+1 and ``drn_rd_down``
+is high in D, so the truncating beat is offered in D+1 or after the held beat.
+Both are within ``TRUNC_LAG`` of the interface specification.
 
 Drain pulses and events
 -----------------------
@@ -197,19 +200,36 @@ a_ack_after_walker        the acknowledge follows the walker's
 a_ack_idle                and comes with no frame committed or beat waiting
 ========================  ======================================================
 
+The checker ``htm_rd_out_sva`` is bound to each output part.
+
+========================  ======================================================
+property                  rule
+========================  ======================================================
+a_head_step               the kept-ahead pointer is the head plus one
+a_head_ready              the kept-ahead flag is the flag of the head slot
+a_free_slot_clear         every slot outside the occupied ring has a clear flag
+a_count_bound             the slot count never exceeds ``ROB_DEPTH``
+a_ready_is_room           ``rd_qm_req_ready`` is high exactly when a slot is free
+a_release_forms           the release picked by the sink's ready equals its
+                          plain form
+a_cut_next_beat           once a cut frame can load a beat, it loads the
+                          truncating beat
+========================  ======================================================
+
 The unit testbench ``dv/unit/rd/tb_htm_rd.sv`` runs ``htm_rd`` with
 ``htm_buf``. Its models write random frames into the banks through the write
 port under the pair rotation and the hold, dispatch them to random outputs
 with their own ``seq``, walk their cells with random gaps, give start
 permissions (sometimes for a wrong ``seq``), close outputs with and without
-truncation, cut uplink frames with ``drn_close_trunc`` alone for one cycle,
-re-dispatch the rewound frames, and drive random ``tready`` and
-``ing_rd_free_ready``. The expected bytes of each frame are the words the
+truncation, raise ``drn_rd_down`` on uplinks at random, re-dispatch the
+rewound frames, and drive random ``tready`` and ``ing_rd_free_ready``. The expected bytes of each frame are the words the
 writer model wrote. Each frame is checked for its bytes, ``tkeep``, ``tlast``,
 ``tuser`` and order, each free for its cell, port and class, once, and only
 after the cell's last beat or for a truncated frame. A close must leave the
-rewound frames unfreed and every cell of the ended frames freed. The run
-has these phases:
+rewound frames unfreed and every cell of the ended frames freed. After a cut
+of a frame whose last beat was not yet offered, the first beat that the
+output register takes must be the truncating beat, and no first beat may be
+offered after a cycle with ``drn_rd_down``. The run has these phases:
 
 * single frames on one output,
 * random traffic on every output with random backpressure,
@@ -220,33 +240,54 @@ has these phases:
 * random traffic with random closes.
 
 At the end every frame must have ended, every cell must be back in the pool
-and the event counts must match. The test prints ``N passed, N failed``.
+and the event counts must match. Every wait for the models ends at a cycle
+limit, and the whole run at 2,000,000 cycles, so a run that hangs still
+reports its counts. The test prints ``N passed, N failed``.
 
 ==========================  ====  ==========  ==============  ======  ======
 ports, dests, cells, banks  seed  simulators  frames, closes  stream  result
 ==========================  ====  ==========  ==============  ======  ======
-8, 64, 32768, 16            1     both        1944, 104       1.00    pass
-8, 64, 32768, 16            2     both        1817, 90        1.00    pass
-16, 64, 4096, 32            3     both        1962, 117       1.00    pass
-4, 16, 4096, 16             4     both        1790, 75        1.00    pass
-8, 64, 32768, 16            3-6   first       about 1,900     1.00    pass
-12, 128, 32768, 32          3-6   first       about 1,900     1.00    pass
-16, 64, 32768, 32           3-6   first       about 1,900     1.00    pass
+8, 64, 32768, 16            1     both        1988, 91        1.00    pass
+8, 64, 32768, 16            2     both        1854, 81        1.00    pass
+16, 64, 4096, 32            3     both        1949, 92        1.00    pass
+4, 16, 4096, 16             4     both        1776, 94        1.00    pass
 ==========================  ====  ==========  ==============  ======  ======
 
-The first four rows are the unit's entries in the test list. Frames and closes
-are from the first simulator. Stream is the beats a cycle
-on the streaming output, from its first beat to its last. Lint was run at the
-default build, at 4 ports, 16 dests and 4,096 cells, and at 16 ports and 128
-dests. A reset in mid-traffic is not part of the unit test. The priority of
+The rows are the unit's entries in the test list (``make test-one
+RUN=rd.seed1.sim`` and so on, ``.vl`` for Verilator). Frames and closes are
+from the first simulator. Stream is the beats a cycle on the streaming output,
+from its first beat to its last. In every run no plain beat was first offered
+after a cut and no truncating beat came late. Verilator lint was run at the
+default build and at 4 ports, and slang at the default build, 4, 12 and 16
+ports. The runs at seeds 3 to 6 of the larger builds were not repeated after
+the head slot became the cell being framed. A reset in mid-traffic is not part of the unit test. The priority of
 urgent reads is checked by the bound checker, but no test measures what it
 gains.
 
-Synthesized alone at the slow corner against 2,083 ps, the unit meets the
-clock with 46 ps to spare. Before the head copy it missed by 263 ps, from the
-head pointer through the 16-way read of the head slot and the release into
-the cell stage. The port budgets of the unit constraints were not applied in
-that run, so paths through the ports were not timed.
+Timing
+------
+
+``make synth-unit UNIT=htm_rd`` (with ``SYN_THREADS=2``) synthesizes the unit
+alone at the slow corner against 2,083 ps, with 40% of the cycle taken at
+every port. Slacks are before placement and buffering.
+
+=======================================  =========  ========  ============================================
+design                                   worst      total     worst endpoint
+=======================================  =========  ========  ============================================
+cell stage and head copy                 -254 ps    -110 ns   cell stage meta, from ``m_axis_tready``
+head slot framed in place, release       -72 ps     -1.1 ns   ``rd_buf_rd_valid``, from ``ing_bank_wr_mask``
+picked by the sink's ready
+=======================================  =========  ========  ============================================
+
+The sink's ready arrives at 833 ps and decides whether the head slot leaves
+the buffer. Before, that decision loaded the cell stage and the head copy,
+about 100 flops an output. Now it drives the head pointers, the flags, the
+count and the read enable of the data RAM, which is picked last by the ready.
+The worst path is now the combinational bank read from the write mask of the
+same cycle, which the unit budgets leave 20% of the cycle. An earlier run,
+before the beat selection and the release shared their conditions, missed by
+168 ps at the read enable of the data RAM, which drives its twelve macros, so
+that path is close to the limit as well.
 
 Boundary notes
 --------------
@@ -259,3 +300,10 @@ Boundary notes
   check, so a ``START_LAG_NS`` of 4 ns can be 1 ns short.
 * ``rd_drn_start``, ``rd_drn_retire`` and ``rd_drn_stall`` come one cycle
   after the cycle they describe.
+* ``drn_rd_down`` comes from the drain in the cycle after ``circuit_down``,
+  when the drain's registered down is seen. The unit cuts on it in any cycle,
+  so a later down would only move the truncating beat by the same delay.
+* A first beat loaded in the cycle of ``circuit_down`` cannot be held back,
+  because neither the unit nor the drain sees the down before that load. It
+  is offered in the cycle after the down and its frame is cut by the next
+  beat.
