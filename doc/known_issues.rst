@@ -127,11 +127,6 @@ Other failing runs.
 Mutants that survive
 --------------------
 
-* mutant ``m07`` The changed reset value of the reorder-buffer ready flags in
-  ``htm_rd_out`` is overwritten before it is read. A slot's flag is read only
-  while the slot is the head with a nonzero count, and the allocation that
-  makes it so clears the flag in the same cycle. No proof by eqy or mcy has
-  been run.
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
@@ -154,9 +149,9 @@ Missed targets
   proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
   above the half hour CI aims at. The longest steps are the Verilator builds
   of the top-level model (12 minutes) and of the 16-port queue-manager
-  testbench (11 minutes), the 16-port queue-manager run in Verilator
-  (12 minutes), and mutant m14, whose test waits for the wall-clock limit
-  after its checks have failed.
+  testbench (11 minutes) and the 16-port queue-manager run in Verilator
+  (12 minutes). The test of mutant m14 no longer waits for the wall-clock
+  limit.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
@@ -187,10 +182,18 @@ Weaknesses
   again. This is the cause of the short-frame rate above.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
-* A first beat may wait in the egress register with no time bound if the sink
-  is not ready, and the close after a stall in the last 16 ns before the
-  deadline comes three cycles later, so such a frame can end up to about 8 ns
-  past the deadline.
+* A first beat loaded in the cycle of ``circuit_down`` is offered in the
+  cycle after it, which the interface specification forbids. Stopping it
+  needs a combinational path from ``circuit_down`` to the egress load of
+  ``htm_rd``. The frame is truncated by its next beat, and no first beat is
+  offered later.
+* The close at the deadline waits for a dispatch in flight to be accepted.
+  The fit check raises no dispatch in the last 56 ns, so the truncation
+  bound holds while ``htm_qm`` accepts a dispatch within 25 cycles, which the
+  microarchitecture does not promise.
+* The drain testbench seldom has a frame in progress at the deadline. With
+  the deadline compare of the drain moved 6 ns late, ``drain.seed1.sim``
+  reported no late truncation.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state how many frames an output selects ahead.
