@@ -210,12 +210,19 @@ module htm_top (
   wire [        P*ROW_W-1:0] sched_drn_next_row;
   wire [         TIME_W-1:0] sched_drn_next_start;
   wire [         TIME_W-1:0] sched_drn_next_deadline;
+  wire [      NUM_DESTS-1:0] sched_drn_hb_rows;
   wire                       sched_thr_load;
 
   // CONFIGURATION AND READBACK
   wire [                    2:0] csr_commit_pending;
   wire [                    2:0] sched_commit_done;
-  wire [NUM_SLOTS*SLOT_ENTRY_W-1:0] csr_sched_shadow;
+  wire                           csr_sch_rd;
+  wire [         SLOT_W+5:0] csr_sch_addr;
+  wire                           csr_sch_wr;
+  wire [                   31:0] csr_sch_wdata;
+  wire [                    3:0] csr_sch_strb;
+  wire [                   31:0] sched_csr_rdata;
+  wire                           sched_csr_busy;
   wire [                    6:0] csr_num_slots_shadow;
   wire [             TIME_W-1:0] csr_epoch_shadow;
   wire [               NS_W-1:0] csr_guard_shadow;
@@ -229,7 +236,6 @@ module htm_top (
   wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   wire [     NUM_CLASSES*NS_W-1:0] csr_starve_ns;
   wire [ NUM_CLASSES*QUANTA_W-1:0] csr_pause_quanta;
-  wire [NUM_SLOTS*SLOT_ENTRY_W-1:0] sched_act_sched;
   wire [                    6:0] sched_act_num_slots;
   wire [             TIME_W-1:0] sched_act_epoch;
   wire [               NS_W-1:0] sched_act_guard;
@@ -477,13 +483,19 @@ module htm_top (
       .timebase_ns            (timebase_ns),
       .csr_commit_pending     (csr_commit_pending),
       .sched_commit_done      (sched_commit_done),
-      .csr_sched_shadow       (csr_sched_shadow),
+      .csr_sch_rd             (csr_sch_rd),
+      .csr_sch_addr           (csr_sch_addr),
+      .csr_sch_wr             (csr_sch_wr),
+      .csr_sch_wdata          (csr_sch_wdata),
+      .csr_sch_strb           (csr_sch_strb),
+      .sched_csr_rdata        (sched_csr_rdata),
+      .sched_csr_busy         (sched_csr_busy),
       .csr_num_slots_shadow   (csr_num_slots_shadow),
       .csr_epoch_shadow       (csr_epoch_shadow),
       .csr_guard_shadow       (csr_guard_shadow),
       .csr_remap_shadow       (csr_remap_shadow),
       .csr_preselect_ns       (csr_preselect_ns),
-      .sched_act_sched        (sched_act_sched),
+      .csr_handback_ns        (csr_handback_ns),
       .sched_act_num_slots    (sched_act_num_slots),
       .sched_act_epoch        (sched_act_epoch),
       .sched_act_guard        (sched_act_guard),
@@ -502,6 +514,7 @@ module htm_top (
       .sched_drn_next_row     (sched_drn_next_row),
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
+      .sched_drn_hb_rows      (sched_drn_hb_rows),
       .sched_ev_commit        (sched_ev_commit),
       .sched_ev_dup_row       (sched_ev_dup_row)
   );
@@ -529,10 +542,10 @@ module htm_top (
       .sched_drn_next_row     (sched_drn_next_row),
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
+      .sched_drn_hb_rows      (sched_drn_hb_rows),
       .csr_tpb                (csr_tpb),
       .csr_overhead           (csr_overhead),
       .csr_preselect_ns       (csr_preselect_ns),
-      .csr_handback_ns        (csr_handback_ns),
       .csr_prio               (csr_prio),
       .csr_quantum            (csr_quantum),
       .csr_starve_ns          (csr_starve_ns),
@@ -589,7 +602,13 @@ module htm_top (
       .irq                 (irq),
       .csr_commit_pending  (csr_commit_pending),
       .sched_commit_done   (sched_commit_done),
-      .csr_sched_shadow    (csr_sched_shadow),
+      .csr_sch_rd          (csr_sch_rd),
+      .csr_sch_addr        (csr_sch_addr),
+      .csr_sch_wr          (csr_sch_wr),
+      .csr_sch_wdata       (csr_sch_wdata),
+      .csr_sch_strb        (csr_sch_strb),
+      .sched_csr_rdata     (sched_csr_rdata),
+      .sched_csr_busy      (sched_csr_busy),
       .csr_num_slots_shadow(csr_num_slots_shadow),
       .csr_epoch_shadow    (csr_epoch_shadow),
       .csr_guard_shadow    (csr_guard_shadow),
@@ -603,7 +622,6 @@ module htm_top (
       .csr_quantum         (csr_quantum),
       .csr_starve_ns       (csr_starve_ns),
       .csr_pause_quanta    (csr_pause_quanta),
-      .sched_act_sched     (sched_act_sched),
       .sched_act_num_slots (sched_act_num_slots),
       .sched_act_epoch     (sched_act_epoch),
       .sched_act_guard     (sched_act_guard),

@@ -13,7 +13,8 @@ module htm_csr_sva (
     irq,
     csr_commit_pending,
     sched_commit_done,
-    csr_sched_shadow,
+    csr_sch_wr,
+    sched_csr_busy,
     csr_num_slots_shadow,
     csr_epoch_shadow,
     csr_guard_shadow,
@@ -37,7 +38,6 @@ module htm_csr_sva (
 
   `include "htm_defs.vh"
 
-  localparam int TableW = NUM_SLOTS * SLOT_ENTRY_W;
   localparam int RemapW = NUM_DESTS * ROW_W;
   localparam int TblSched = 0;
   localparam int TblRemap = 1;
@@ -57,7 +57,8 @@ module htm_csr_sva (
   input wire irq;
   input wire [2:0] csr_commit_pending;
   input wire [2:0] sched_commit_done;
-  input wire [TableW-1:0] csr_sched_shadow;
+  input wire csr_sch_wr;
+  input wire sched_csr_busy;
   input wire [6:0] csr_num_slots_shadow;
   input wire [TIME_W-1:0] csr_epoch_shadow;
   input wire [NS_W-1:0] csr_guard_shadow;
@@ -108,8 +109,19 @@ module htm_csr_sva (
   // Zero wait states leave a cycle between two access phases, which the reservation sum needs.
   a_access_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) apb_access |=> !apb_access);
-  a_ready_is_reset :
-  assert property (@(posedge clk) PREADY == rst_n);
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !PREADY);
+
+  // Only a schedule shadow access or a COMMIT write waits, and only for the schedule copy.
+  a_wait_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n && !PREADY) |-> PSEL && PENABLE &&
+      ((PADDR[15:13] == 3'b010) || (PWRITE && (PADDR[15:2] == 14'h4))));
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) (PSEL && PENABLE && !PREADY) |->
+      ##[1:SCHED_COPY_CYCLES] PREADY);
+  a_wait_for_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) (PSEL && PENABLE && !PREADY) |->
+      (sched_csr_busy || $past(sched_csr_busy)));
   // A reset net that starts low has no falling edge, so the flops take the reset at the first
   // clock edge. The reset values are checked from the second edge of a reset on.
   logic reset_held_q;
@@ -179,9 +191,7 @@ module htm_csr_sva (
   a_sched_still :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       csr_commit_pending[TblSched]
-  ) |-> $stable(
-      csr_sched_shadow
-  ) && $stable(
+  ) |-> !csr_sch_wr && $stable(
       csr_num_slots_shadow
   ) && $stable(
       csr_epoch_shadow

@@ -16,7 +16,10 @@ module htm_sched_sva (
     sched_drn_next_locked,
     sched_drn_next_valid,
     sched_drn_next_row,
-    sched_drn_next_deadline
+    sched_drn_next_deadline,
+    sched_drn_hb_rows,
+    sched_csr_busy,
+    csr_sch_rd
 );
 
   parameter NUM_PORTS = 8;
@@ -46,6 +49,30 @@ module htm_sched_sva (
   input wire [NUM_PORTS-1:0] sched_drn_next_valid;
   input wire [NUM_PORTS*ROW_W-1:0] sched_drn_next_row;
   input wire [TIME_W-1:0] sched_drn_next_deadline;
+  input wire [NUM_DESTS-1:0] sched_drn_hb_rows;
+  input wire sched_csr_busy;
+  input wire csr_sch_rd;
+
+  // SCHEDULE COPY
+  // The copy starts in the cycle after the boundary cycle. A held access reads again in the
+  // first cycle without it and completes in the next, by SCHED_COPY_CYCLES after the boundary.
+  a_copy_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(sched_csr_busy) |->
+      ##[1:SCHED_COPY_CYCLES-3] !sched_csr_busy);
+  a_register_port_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) (csr_sch_rd && sched_csr_busy) |=> !csr_sch_rd);
+
+  // HANDBACK ROWS
+  // The rows of the current slot stay in the handback rows until it ends.
+  genvar h;
+  generate
+    for (h = 0; h < NUM_PORTS; h = h + 1) begin : g_hb
+      a_hb_current :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (sched_drn_running && sched_drn_cur_valid[h] && !sched_drn_boundary) |->
+        sched_drn_hb_rows[sched_drn_cur_row[h*ROW_W+:ROW_W]]);
+    end
+  endgenerate
 
   // COMMITS
   a_done_pending :

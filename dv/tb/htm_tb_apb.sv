@@ -14,7 +14,8 @@ module htm_tb_apb (
 );
   import htm_tb_pkg::*;
 
-  localparam int MaxWait = 64;
+  localparam int MaxWait = 96;
+  localparam int CopyCycles = 80;  // SCHED_COPY_CYCLES, the longest wait of a schedule shadow access
 
   bit busy;
   int wait_limit_hits;
@@ -80,7 +81,10 @@ module htm_tb_apb (
         @(posedge clk);
       end
       check(waits <= MaxWait, $sformatf("APB access to %h: PREADY never rose", req_addr));
-      check(waits == 0, $sformatf("APB access to %h took %0d wait states", req_addr, waits));
+      // Schedule shadow accesses and COMMIT writes may wait for the schedule copy.
+      if ((req_addr[15:13] == 3'b010) || (req_write && (req_addr == 16'h0010)))
+        check(waits < CopyCycles, $sformatf("APB access to %h took %0d wait states", req_addr, waits));
+      else check(waits == 0, $sformatf("APB access to %h took %0d wait states", req_addr, waits));
       rsp_rdata = PRDATA;
       rsp_err   = PSLVERR;
       @(posedge clk);

@@ -15,7 +15,13 @@ module htm_csr (
     irq,
     csr_commit_pending,
     sched_commit_done,
-    csr_sched_shadow,
+    csr_sch_rd,
+    csr_sch_addr,
+    csr_sch_wr,
+    csr_sch_wdata,
+    csr_sch_strb,
+    sched_csr_rdata,
+    sched_csr_busy,
     csr_num_slots_shadow,
     csr_epoch_shadow,
     csr_guard_shadow,
@@ -29,7 +35,6 @@ module htm_csr (
     csr_quantum,
     csr_starve_ns,
     csr_pause_quanta,
-    sched_act_sched,
     sched_act_num_slots,
     sched_act_epoch,
     sched_act_guard,
@@ -64,8 +69,8 @@ module htm_csr (
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
   localparam WORD_W = 32;
-  localparam ADDR_W = 14;  // word address, PADDR[15:2]
-  localparam TABLE_W = NUM_SLOTS * SLOT_ENTRY_W;
+  localparam ADDR_W = 6;  // low word address bits, PADDR[7:2], for the access-phase writes
+  localparam SCH_ADDR_W = 1 + SLOT_W + 5;  // {active copy, slot, word}
   localparam REMAP_W = NUM_DESTS * ROW_W;
   localparam NSLOT_W = 7;
   localparam TPB_W = 24;
@@ -197,7 +202,13 @@ module htm_csr (
   // COMMITS AND SHADOWS
   output wire [2:0] csr_commit_pending;
   input wire [2:0] sched_commit_done;
-  output wire [TABLE_W-1:0] csr_sched_shadow;
+  output wire csr_sch_rd;
+  output wire [SCH_ADDR_W-1:0] csr_sch_addr;
+  output wire csr_sch_wr;
+  output wire [WORD_W-1:0] csr_sch_wdata;
+  output wire [3:0] csr_sch_strb;
+  input wire [WORD_W-1:0] sched_csr_rdata;
+  input wire sched_csr_busy;  // schedule copy, shadow accesses and COMMIT writes wait
   output reg [NSLOT_W-1:0] csr_num_slots_shadow;
   output reg [TIME_W-1:0] csr_epoch_shadow;
   output reg [NS_W-1:0] csr_guard_shadow;
@@ -215,7 +226,6 @@ module htm_csr (
   output reg [NUM_CLASSES*QUANTA_W-1:0] csr_pause_quanta;
 
   // READBACK
-  input wire [TABLE_W-1:0] sched_act_sched;
   input wire [NSLOT_W-1:0] sched_act_num_slots;
   input wire [TIME_W-1:0] sched_act_epoch;
   input wire [NS_W-1:0] sched_act_guard;
@@ -241,9 +251,10 @@ module htm_csr (
   integer k;
 
   // ADDRESS DECODE
-  // The address is decoded in the setup phase and registered. The access phase then reads
-  // from flops only, which keeps zero wait states without a path from PADDR to PRDATA.
+  // The address is decoded and the read word selected in the setup phase. The access phase
+  // then drives PRDATA from a register.
   wire [5:0] setup_glb = PADDR[7:2];
+  wire [CLASS_W-1:0] setup_class = PADDR[7:5];
   wire [2:0] setup_cls_reg = PADDR[4:2];
   wire [4:0] setup_slot_word = PADDR[6:2];
   wire [6:0] setup_dest = PADDR[8:2];
@@ -316,7 +327,7 @@ module htm_csr (
 
   always @(posedge clk) begin
     dec_access_q <= PSEL && !PENABLE;
-    dec_addr_q   <= PADDR[15:2];
+    dec_addr_q   <= PADDR[7:2];
     dec_write_q  <= PWRITE;
     dec_wdata_q  <= PWDATA;
     dec_strb_q   <= PSTRB;
@@ -330,14 +341,22 @@ module htm_csr (
   // ACCESS PHASE
   reg [2:0] pending_q;
   reg thr_refuse_q;
+  reg hold_q;  // access phase held with PREADY low
+  reg sch_fresh_q;  // the schedule word read last cycle is outside the copy
+  reg [WORD_W-1:0] prdata_q;
+  reg [WORD_W-1:0] rd_word_q;  // setup-phase word, for the byte-lane merge of a write
 
-  // The access phase is the cycle after the setup phase, as PREADY is high outside reset. State
-  // changes take it from the registered setup so that no APB input reaches a counter or register.
-  wire apb_access = dec_access_q;
+  // State changes take the access from the registered setup so that no APB input reaches a
+  // counter or register. Only schedule shadow accesses and COMMIT writes ever wait, and only
+  // during the schedule copy.
+  wire acc_phase = dec_access_q || hold_q;
   wire [5:0] acc_glb = dec_addr_q[5:0];
   wire [CLASS_W-1:0] acc_class = dec_addr_q[5:3];
   wire [2:0] acc_cls_reg = dec_addr_q[2:0];
   wire acc_commit = dec_grp_q[GRP_GLB] && (acc_glb == GLB_COMMIT);
+  wire acc_sch = dec_grp_q[GRP_SCH] && dec_mapped_q;
+  wire acc_wait = (acc_sch && !sch_fresh_q) || (acc_commit && dec_write_q && sched_csr_busy);
+  wire apb_access = acc_phase && !acc_wait;
   wire acc_pending_conflict = |(dec_tbl_q & pending_q);
   wire acc_thr_refused = acc_commit && dec_strb_q[0] && dec_wdata_q[TBL_THR] && thr_refuse_q;
   wire               acc_error = !dec_mapped_q || (dec_write_q && (dec_ro_q || acc_pending_conflict || acc_thr_refused));
@@ -353,7 +372,26 @@ module htm_csr (
   wire [WORD_W-1:0] wr_bits = dec_wdata_q & lane_mask;
 
   // PREADY follows the synchronized reset, the only flop that is high in the first cycle after it.
-  assign PREADY = rst_n;
+  assign PREADY = rst_n && !(acc_phase && acc_wait);
+
+  // SCHEDULE PORT
+  // The word is read in the setup phase and returns in the access phase. A shadow access that
+  // met the copy reads again once the copy has ended and completes in the cycle after.
+  wire setup_sch = PSEL && !PENABLE && (in_sch || in_sca) && slot_word_mapped;
+  wire sch_reread = acc_phase && acc_sch && !sch_fresh_q && !sched_csr_busy;
+
+  assign csr_sch_rd = setup_sch || sch_reread;
+  assign csr_sch_addr = {in_sca, PADDR[12:2]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      sch_fresh_q <= 1'b0;
+    end else begin
+      hold_q <= acc_phase && acc_wait;
+      sch_fresh_q <= csr_sch_rd && !sched_csr_busy;
+    end
+  end
 
   // GLOBAL READ VIEW
   reg [WORD_W-1:0] err_status_q;
@@ -362,7 +400,7 @@ module htm_csr (
 
   always @(*) begin
     rd_glb = {WORD_W{1'b0}};
-    case (acc_glb)
+    case (setup_glb)
       GLB_ID: rd_glb = ID_VALUE;
       GLB_CONFIG: rd_glb = CONFIG_VALUE;
       GLB_STATUS: rd_glb = {{(WORD_W - 14) {1'b0}}, sched_slot, 7'd0, sched_running};
@@ -417,23 +455,24 @@ module htm_csr (
 
   always @(*) begin
     rd_cls = {WORD_W{1'b0}};
-    case (acc_cls_reg)
-      CLS_PRIO: rd_cls[PRIO_W-1:0] = csr_prio[acc_class*PRIO_W+:PRIO_W];
-      CLS_WDRR_QUANTUM: rd_cls[QUANTUM_W-1:0] = csr_quantum[acc_class*QUANTUM_W+:QUANTUM_W];
-      CLS_STARVE_NS: rd_cls[NS_W-1:0] = csr_starve_ns[acc_class*NS_W+:NS_W];
-      CLS_PAUSE_QUANTA: rd_cls[QUANTA_W-1:0] = csr_pause_quanta[acc_class*QUANTA_W+:QUANTA_W];
+    case (setup_cls_reg)
+      CLS_PRIO: rd_cls[PRIO_W-1:0] = csr_prio[setup_class*PRIO_W+:PRIO_W];
+      CLS_WDRR_QUANTUM: rd_cls[QUANTUM_W-1:0] = csr_quantum[setup_class*QUANTUM_W+:QUANTUM_W];
+      CLS_STARVE_NS: rd_cls[NS_W-1:0] = csr_starve_ns[setup_class*NS_W+:NS_W];
+      CLS_PAUSE_QUANTA: rd_cls[QUANTA_W-1:0] = csr_pause_quanta[setup_class*QUANTA_W+:QUANTA_W];
       default: rd_cls = {WORD_W{1'b0}};
     endcase
   end
 
-  wire [WORD_W-1:0] rd_thr = thr_word(csr_thr_shadow, acc_class, acc_cls_reg);
-  wire [WORD_W-1:0] rd_tha = thr_word(adm_thr_active, acc_class, acc_cls_reg);
+  wire [WORD_W-1:0] rd_thr = thr_word(csr_thr_shadow, setup_class, setup_cls_reg);
+  wire [WORD_W-1:0] rd_tha = thr_word(adm_thr_active, setup_class, setup_cls_reg);
 
   // WRITE MERGE
-  // A write replaces the enabled byte lanes of the word as it reads back.
-  wire [WORD_W-1:0] glb_merged = (rd_glb & ~lane_mask) | wr_bits;
-  wire [WORD_W-1:0] cls_merged = (rd_cls & ~lane_mask) | wr_bits;
-  wire [WORD_W-1:0] thr_merged = (rd_thr & ~lane_mask) | wr_bits;
+  // A write replaces the enabled byte lanes of the word as it read back in the setup phase.
+  // Only APB writes change these registers, so that word is still current.
+  wire [WORD_W-1:0] glb_merged = (rd_word_q & ~lane_mask) | wr_bits;
+  wire [WORD_W-1:0] cls_merged = glb_merged;
+  wire [WORD_W-1:0] thr_merged = glb_merged;
 
   // GLOBAL REGISTERS
   // The clear is registered before it fans out to every counter, so the counters clear in the
@@ -638,9 +677,7 @@ module htm_csr (
     end
   end
 
-  // TABLES
-  wire [WORD_W-1:0] rd_sch;
-  wire [WORD_W-1:0] rd_sca;
+  // REMAP TABLE
   wire [WORD_W-1:0] rd_rmp;
   wire [WORD_W-1:0] rd_rma;
 
@@ -652,17 +689,13 @@ module htm_csr (
   ) u_tbl (
       .clk             (clk),
       .rst_n           (rst_n),
-      .tbl_wr_sched    (acc_wr && dec_grp_q[GRP_SCH]),
       .tbl_wr_remap    (acc_wr && dec_grp_q[GRP_RMP]),
-      .tbl_addr        (dec_addr_q[10:0]),
+      .tbl_wr_dest     (dec_addr_q[ROW_W-1:0]),
       .tbl_wdata       (dec_wdata_q),
       .tbl_strb        (dec_strb_q),
-      .csr_sched_shadow(csr_sched_shadow),
+      .tbl_rd_dest     (setup_dest[ROW_W-1:0]),
       .csr_remap_shadow(csr_remap_shadow),
-      .sched_act_sched (sched_act_sched),
       .sched_act_remap (sched_act_remap),
-      .tbl_rd_sched    (rd_sch),
-      .tbl_rd_sched_act(rd_sca),
       .tbl_rd_remap    (rd_rmp),
       .tbl_rd_remap_act(rd_rma)
   );
@@ -679,8 +712,8 @@ module htm_csr (
       .clk             (clk),
       .rst_n           (rst_n),
       .cnt_clear       (counter_clear_q),
-      .cnt_rd_addr     (dec_addr_q),
-      .cnt_rd_access   (apb_access && !dec_write_q && dec_mapped_q && dec_grp_q[GRP_CNT]),
+      .cnt_rd_addr     (PADDR[15:2]),
+      .cnt_rd_access   (PSEL && !PENABLE && !PWRITE && setup_mapped && setup_grp[GRP_CNT]),
       .cnt_rd_data     (rd_cnt),
       .ing_ev_rx_frame (ing_ev_rx_frame),
       .ing_ev_rx_bytes (ing_ev_rx_bytes),
@@ -700,18 +733,34 @@ module htm_csr (
 
   always @(*) begin
     rd_data = {WORD_W{1'b0}};
-    if (dec_grp_q[GRP_GLB]) rd_data = rd_data | rd_glb;
-    if (dec_grp_q[GRP_CLS]) rd_data = rd_data | rd_cls;
-    if (dec_grp_q[GRP_THR]) rd_data = rd_data | rd_thr;
-    if (dec_grp_q[GRP_THA]) rd_data = rd_data | rd_tha;
-    if (dec_grp_q[GRP_RMP]) rd_data = rd_data | rd_rmp;
-    if (dec_grp_q[GRP_RMA]) rd_data = rd_data | rd_rma;
-    if (dec_grp_q[GRP_CNT]) rd_data = rd_data | rd_cnt;
-    if (dec_grp_q[GRP_SCH]) rd_data = rd_data | rd_sch;
-    if (dec_grp_q[GRP_SCA]) rd_data = rd_data | rd_sca;
+    if (setup_grp[GRP_GLB]) rd_data = rd_data | rd_glb;
+    if (setup_grp[GRP_CLS]) rd_data = rd_data | rd_cls;
+    if (setup_grp[GRP_THR]) rd_data = rd_data | rd_thr;
+    if (setup_grp[GRP_THA]) rd_data = rd_data | rd_tha;
+    if (setup_grp[GRP_RMP]) rd_data = rd_data | rd_rmp;
+    if (setup_grp[GRP_RMA]) rd_data = rd_data | rd_rma;
+    if (setup_grp[GRP_CNT]) rd_data = rd_data | rd_cnt;
   end
 
-  assign PRDATA  = (dec_access_q && !dec_write_q && dec_mapped_q) ? rd_data : {WORD_W{1'b0}};
-  assign PSLVERR = dec_access_q && acc_error;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q <= {WORD_W{1'b0}};
+    end else begin
+      prdata_q <= (PSEL && !PENABLE && !PWRITE && setup_mapped) ? rd_data : {WORD_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_word_q <= rd_data;
+  end
+
+  // Schedule words come from the RAM output of the sched unit.
+  wire acc_sch_read = !dec_write_q && dec_mapped_q && (dec_grp_q[GRP_SCH] || dec_grp_q[GRP_SCA]);
+
+  assign PRDATA = acc_sch_read ? sched_csr_rdata : prdata_q;
+  assign PSLVERR = apb_access && acc_error;
+  assign csr_sch_wr = acc_wr && dec_grp_q[GRP_SCH];
+  assign csr_sch_wdata = dec_wdata_q;
+  assign csr_sch_strb = dec_strb_q;
 
 endmodule

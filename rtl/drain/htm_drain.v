@@ -16,10 +16,10 @@ module htm_drain (
     sched_drn_next_row,
     sched_drn_next_start,
     sched_drn_next_deadline,
+    sched_drn_hb_rows,
     csr_tpb,
     csr_overhead,
     csr_preselect_ns,
-    csr_handback_ns,
     csr_prio,
     csr_quantum,
     csr_starve_ns,
@@ -68,7 +68,6 @@ module htm_drain (
   localparam O = NUM_OUTPUTS;
   localparam REL_W = 34;
   // The handback starts this much earlier to cover the path from the timebase to the start permission.
-  localparam HB_LEAD_NS = 32;
   localparam NUM_ENTRIES = 1 << SEQ_W;
   localparam TPB_W = 24;
   localparam OVH_W = 8;
@@ -92,10 +91,10 @@ module htm_drain (
   input wire [P*ROW_W-1:0] sched_drn_next_row;
   input wire [TIME_W-1:0] sched_drn_next_start;
   input wire [TIME_W-1:0] sched_drn_next_deadline;
+  input wire [NUM_DESTS-1:0] sched_drn_hb_rows;
   input wire [23:0] csr_tpb;
   input wire [7:0] csr_overhead;
   input wire [15:0] csr_preselect_ns;
-  input wire [15:0] csr_handback_ns;
   input wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   input wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   input wire [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
@@ -133,9 +132,6 @@ module htm_drain (
   reg [TIME_W-1:0] drn_tb_q;
   reg [P-1:0] drn_ready_q;
   reg [P-1:0] drn_down_q;
-  reg signed [REL_W-1:0] hb_target_q;
-  reg [16:0] hb_lead_q;
-  reg hb_active_q;
 
   // PATH AND FENCES
   reg [NUM_VOQS-1:0] pkt_elig_q;
@@ -168,8 +164,6 @@ module htm_drain (
 
   integer w;
 
-  wire [REL_W-1:0] hb_before = drn_tb_q[REL_W-1:0] - hb_target_q;
-
   // Sequence numbers are tracked by order and reported for the checker. Times are used modulo 2^34 ns.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [O*SEQ_W-1:0] drn_start_seq_unused = rd_drn_start_seq;
@@ -188,16 +182,10 @@ module htm_drain (
       drn_tb_q <= {TIME_W{1'b0}};
       drn_ready_q <= {P{1'b0}};
       drn_down_q <= {P{1'b0}};
-      hb_target_q <= {REL_W{1'b0}};
-      hb_lead_q <= 17'd0;
-      hb_active_q <= 1'b0;
     end else begin
       drn_tb_q <= timebase_ns;
       drn_ready_q <= circuit_ready;
       drn_down_q <= circuit_down;
-      hb_lead_q <= {1'b0, csr_handback_ns} + HB_LEAD_NS[16:0];
-      hb_target_q <= sched_drn_next_start[REL_W-1:0] - {{(REL_W - 17) {1'b0}}, hb_lead_q};
-      hb_active_q <= !hb_before[REL_W-1] && (|sched_drn_next_valid);
     end
   end
 
@@ -360,9 +348,7 @@ module htm_drain (
       .drn_tb_q            (drn_tb_q[STAMP_SHIFT+:STAMP_W]),
       .sched_drn_cur_valid (sched_drn_cur_valid),
       .sched_drn_cur_row   (sched_drn_cur_row),
-      .sched_drn_next_valid(sched_drn_next_valid),
-      .sched_drn_next_row  (sched_drn_next_row),
-      .hb_active_q         (hb_active_q),
+      .sched_drn_hb_rows   (sched_drn_hb_rows),
       .csr_starve_ns       (csr_starve_ns),
       .qm_nonempty         (qm_nonempty),
       .drn_qm_scan_voq     (drn_qm_scan_voq),

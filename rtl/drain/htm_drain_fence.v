@@ -5,9 +5,7 @@ module htm_drain_fence (
     drn_tb_q,
     sched_drn_cur_valid,
     sched_drn_cur_row,
-    sched_drn_next_valid,
-    sched_drn_next_row,
-    hb_active_q,
+    sched_drn_hb_rows,
     csr_starve_ns,
     qm_nonempty,
     drn_qm_scan_voq,
@@ -47,9 +45,7 @@ module htm_drain_fence (
   input wire [STAMP_W-1:0] drn_tb_q;  // timebase in stamp units
   input wire [P-1:0] sched_drn_cur_valid;
   input wire [P*ROW_W-1:0] sched_drn_cur_row;
-  input wire [P-1:0] sched_drn_next_valid;
-  input wire [P*ROW_W-1:0] sched_drn_next_row;
-  input wire hb_active_q;
+  input wire [NUM_DESTS-1:0] sched_drn_hb_rows;  // rows of slots inside the handback lead
   input wire [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
   input wire [NUM_VOQS-1:0] qm_nonempty;
   output reg [VOQ_W-1:0] drn_qm_scan_voq;
@@ -101,16 +97,13 @@ module htm_drain_fence (
 
   // ROWS AND FENCES
   always @(*) begin
-    row_blocked_next = {NUM_DESTS{1'b0}};
+    row_blocked_next = sched_drn_hb_rows;
     for (u = 0; u < P; u = u + 1) begin
       if (upl_ctx_active[u]) begin
         row_blocked_next[upl_ctx_row[u*ROW_W+:ROW_W]] = 1'b1;
       end
       if (sched_drn_cur_valid[u]) begin
         row_blocked_next[sched_drn_cur_row[u*ROW_W+:ROW_W]] = 1'b1;
-      end
-      if (hb_active_q && sched_drn_next_valid[u]) begin
-        row_blocked_next[sched_drn_next_row[u*ROW_W+:ROW_W]] = 1'b1;
       end
     end
 

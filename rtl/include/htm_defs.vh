@@ -74,6 +74,7 @@ localparam TPB_FRAC    = 16;                    // time per byte is in units of 
 localparam STAMP_SHIFT = 6;                     // VOQ service stamps count 64 ns
 localparam STAMP_W     = 24;
 localparam HB_MARGIN_NS = 32;                    // handback lead beyond HANDBACK_NS, timebase to start permission
+localparam SCHED_COPY_CYCLES = 80;                // boundary cycle to the end of the schedule copy
 
 // CONFIGURATION FIELDS
 localparam THR_W     = 16;                      // thresholds and headroom in cells

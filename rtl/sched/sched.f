@@ -1,2 +1,4 @@
 rtl/sched/htm_sched_timer.v
+rtl/sched/htm_sched_alarm.v
+rtl/sched/htm_sched_tbl.v
 rtl/sched/htm_sched.v
