@@ -298,7 +298,7 @@ module htm_sched (
   wire sch_enter_wait = sch_idle && sch_pending[COMMIT_SCHED] && (csr_num_slots_shadow != {NSLOT_W{1'b0}});
 
   // LOCK DECISIONS
-  wire lk_apply = lk_fire_q && sch_running_q;
+  wire lk_apply = lk_fire_q && sch_active;
   wire lk_flush = lk_apply && (lk_bits_q[COMMIT_SCHED] || lk_bits_q[COMMIT_REMAP]);
   wire wait_refill = sch_wait_q && (sch_now_bits[COMMIT_REMAP] || sch_restart);
   wire fe_kill = lk_flush || wait_refill || pop_stop || sch_enter_wait;
@@ -352,7 +352,7 @@ module htm_sched (
       .timebase_ns (timebase_ns),
       .alm_base    (aq_start_q[lk_idx]),
       .alm_lead    (lock_lead_q),
-      .alm_base_ok (sch_running_q && lk_present && !lk_fire_q),
+      .alm_base_ok (sch_active && lk_present && !lk_fire_q),
       .alm_base_new(lk_apply || fe_kill || (sch_pop && (lk_offset == {AQ_PTR_W{1'b0}}))),
       .alm_fire    (lk_fire)
   );
@@ -667,9 +667,9 @@ module htm_sched (
           aq_tail_q <= lk_ptr_q;
         end
 
-        // Entries queued while waiting for slot 0 are decided.
-        if (sch_wait_q) begin
-          lk_ptr_q <= aq_tail_q + {{(AQ_PTR_W - 1) {1'b0}}, fe_push};
+        // Slot 0 of a starting schedule is decided when it is queued.
+        if (sch_wait_q && (lk_offset == {AQ_PTR_W{1'b0}}) && fe_push) begin
+          lk_ptr_q <= lk_ptr_q + 1'b1;
         end else if (lk_apply) begin
           lk_ptr_q <= lk_ptr_q + 1'b1;
         end else if (sch_pop && (lk_offset == {AQ_PTR_W{1'b0}})) begin
@@ -697,7 +697,7 @@ module htm_sched (
       presel_done_q <= 1'b0;
     end else begin
       lk_fire_q <= lk_fire;
-      lk_bits_q <= sch_pending;
+      lk_bits_q <= sch_running_q ? sch_pending : {NUM_COMMITS{1'b0}};
       hb_fire_q <= hb_fire;
       if (sch_pop || fe_kill || !sch_running_q) begin
         presel_done_q <= 1'b0;
