@@ -358,6 +358,31 @@ port (``csr_sch_*`` and ``sched_csr_*``, one 32-bit word an access), which may
 hold an access, and so ``PREADY``, while ``htm_sched`` copies the new active
 table into the shadow after a commit. No schedule table crosses the boundary.
 
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+csr_sch_rd                  1            read one word of the schedule now, data in the next cycle
+csr_sch_addr                SLOT_W + 6   ``{active copy, slot, word}``, word 0 the duration and
+                                         word 1 + u the entry of uplink u
+csr_sch_wr                  1            merge ``wdata`` into the word read in the previous cycle
+csr_sch_wdata               32           register word, as at offset +4u of the slot
+csr_sch_strb                4            byte lanes of the write
+sched_csr_rdata             32           the word read, valid in the cycle after ``csr_sch_rd``
+sched_csr_busy              1            copy of the new active table into the shadow in progress
+==========================  ===========  =========================================================
+
+``htm_csr`` raises ``csr_sch_rd`` in the setup phase of every schedule access,
+with the address taken from ``PADDR``, and drives ``PRDATA`` from
+``sched_csr_rdata`` in the access phase. A read of the shadow copy always
+wins the RAM read port. ``csr_sch_wr`` comes in the access phase of a
+shadow write and may only follow a read of the same word that was issued
+while ``sched_csr_busy`` was low. ``htm_csr`` holds a shadow access, and a
+``COMMIT`` write, while ``sched_csr_busy`` is high, then reads the word
+again and completes in the cycle after. ``sched_csr_busy`` rises in the
+cycle after a boundary cycle that applies a schedule commit and falls no
+later than ``SCHED_COPY_CYCLES`` - 2 cycles after that boundary cycle, so a
+held access completes within ``SCHED_COPY_CYCLES``.
+
 ==========================  ====================  ===============================================
 signal                      width                 meaning
 ==========================  ====================  ===============================================

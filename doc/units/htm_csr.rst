@@ -2,10 +2,11 @@ htm_csr: APB registers
 ======================
 
 ``htm_csr`` is the APB4 slave of the block. It holds the plain registers, the
-schedule, remap and threshold shadows, the commit requests, the error status
-and every counter. The register map is that of the interface specification,
-section "Register map". The active tables live in ``htm_sched`` and
-``htm_adm`` and are only read back here.
+remap and threshold shadows, the commit requests, the error status and every
+counter. The register map is that of the interface specification, section
+"Register map". The active tables live in ``htm_sched`` and ``htm_adm`` and
+are only read back here. Both copies of the schedule sit in the table RAM of
+``htm_sched``, which ``htm_csr`` reaches through the schedule port.
 
 Structure
 ---------
@@ -15,28 +16,43 @@ module          contents
 ==============  ===========================================================
 htm_csr         address decode, global and per-class registers, threshold
                 shadow, commits, error status, read data
-htm_csr_tbl     schedule and remap shadows, readback of both copies
+htm_csr_tbl     remap shadow, readback of both remap copies
 htm_csr_cnt     counters, their read mux and the holding register
 ==============  ===========================================================
 
 APB timing
 ----------
 
-Every transfer completes with zero wait states. The address is decoded in the
-setup phase and the result is registered, together with ``PADDR[15:2]``,
-``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup
-phase. The next cycle is taken as the access phase, because ``PREADY`` is
-high outside reset. ``PRDATA`` is then a mux of flops selected by those
-registers, and writes take effect at the end of the access cycle. No APB
-input reaches ``PRDATA``, ``PSLVERR`` or any register other than the decode
-flops. This relies on the master following a setup phase with its access
+The address is decoded and the read word is selected in the setup phase, from
+``PADDR`` itself, and loaded into ``prdata_q`` at its end. The decode result is
+registered as well, together with ``PADDR[7:2]``, ``PWRITE``, ``PWDATA``,
+``PSTRB`` and a flag that the cycle was a setup phase. In the access phase
+``PRDATA`` is that register, and writes take effect at the end of the cycle
+from the registered decode, so no APB input reaches a register other than
+these. A write merges its byte lanes into the word read in the setup phase.
+Only APB writes change the writable registers, so that word is still
+current. This relies on the master following a setup phase with its access
 phase and holding the address and data, which the bound checker asserts.
 
-``PREADY`` is the synchronized reset itself. It is low for the whole reset
-period and high in the first cycle after it, which no flop reset by that
-reset could achieve. No other logic uses the reset as data. ``PPROT`` is
-ignored. ``PSLVERR`` and ``PRDATA`` are driven only in the cycle after a
-setup phase and are zero otherwise.
+Schedule words are read through the schedule port of ``htm_sched``. The
+request goes out in the setup phase, and in the access phase ``PRDATA`` is
+``sched_csr_rdata``, the word view of the RAM output. A shadow write sends
+its data and byte lanes with ``csr_sch_wr`` in the access phase, and
+``htm_sched`` merges them into the word it read in the setup phase.
+
+Every transfer completes with zero wait states, except a schedule shadow
+access or a ``COMMIT`` write during the schedule copy (``sched_csr_busy``).
+Such an access is held with ``PREADY`` low. A shadow access whose setup-phase
+read met the copy reads the word again in the first cycle without it and
+completes in the cycle after. A ``COMMIT`` write completes in the first cycle
+without the copy. ``PREADY`` is otherwise the synchronized reset. It is low
+for the whole reset period and high in the first cycle after it, which no flop
+reset by that reset could achieve. ``PPROT`` is ignored. ``PSLVERR`` and
+``PRDATA`` are zero outside the completing cycle of an access.
+
+Counters are sampled at the end of the setup phase, so a read returns the
+value before the increment of that cycle. The holding register of the byte
+counters is loaded from the same setup-phase sample.
 
 The decode flops have no reset and load in every cycle. A transfer whose
 setup phase fell in the last cycle of the reset period completes normally
@@ -133,32 +149,6 @@ htm_csr           +90 ps       ``res_sum_q``, the reservation sum
 u_cnt             +280 ps      ``rx_bytes_lo_q``, a byte counter add
 u_tbl             +745 ps      ``csr_sched_shadow``, a shadow write
 ================  ===========  ============================================
-
-Shadow storage
---------------
-
-The schedule shadow is 64 x ``SLOT_ENTRY_W`` bits (5,632 at eight ports,
-10,240 at sixteen), kept in flops because ``csr_sched_shadow`` hands the
-whole table to ``htm_sched`` as one bus, and the active copy comes back as
-``sched_act_sched``. Both are above the 4,096 bits at which an array should
-be a RAM, and neither can be one while those two buses are the boundary.
-
-The layout we propose keeps both copies here, in two RAMs of 64 words with
-a select of the active copy:
-
-* ``htm_sched`` reads an entry through a slot-indexed request to the active
-  or the shadow copy, in place of the two buses.
-* An APB read or write of either copy reads its RAM from the setup-phase
-  address, so the access phase still has zero wait states. A write merges
-  its byte lanes into that word and writes it at the end of the access
-  phase.
-* The schedule commit flips the select in the boundary cycle. The old active
-  copy is then refilled from the new one in about 66 cycles, and
-  ``COMMIT.SCHEDULE`` reads 1 until it is done, so shadow writes in that
-  time are refused as writes to a pending shadow.
-
-Only the last point is visible at the ports, as a later clear of the pending
-bit.
 
 Verification
 ------------

@@ -1,12 +1,13 @@
 htm_sched: schedule, slots and commits
 ======================================
 
-``htm_sched`` holds the active schedule, remap table, epoch and guard, runs
-the slot timer against ``timebase_ns`` and applies the commits. It tells
-``htm_drain`` which row every uplink serves in the current slot and, ahead of
-each boundary, in the next one. The rules are those of the interface
-specification, sections "Schedule and slots" and "Commits". The per-VOQ path
-and fence state live in ``htm_drain``.
+``htm_sched`` holds both copies of the schedule, the active remap table,
+epoch and guard, runs the slot timer against ``timebase_ns`` and applies the
+commits. It tells ``htm_drain`` which row every uplink serves in the current
+slot and in the next one, and which rows are inside the handback lead. The
+rules are those of the interface specification, sections "Schedule and
+slots" and "Commits". The per-VOQ path and fence state live in
+``htm_drain``.
 
 Structure
 ---------
@@ -14,114 +15,166 @@ Structure
 ===================  ===========================================================
 module               contents
 ===================  ===========================================================
-htm_sched            active tables (flops), slot state, commit control, the
-                     next-slot pipeline
+htm_sched            slot state, commit control, read-ahead queue and its fetch
+                     pipeline, handback rows
+htm_sched_tbl        table RAM with both schedule copies, register port, copy
+                     after a flip
+htm_sched_alarm      fires when the timebase reaches a queued time less a lead
 htm_sched_timer      fires in the first cycle in which the timebase reaches a
-                     64-bit target, used for the boundary and for the lock
+                     64-bit target
 ===================  ===========================================================
 
-The active schedule is 64 x ``SLOT_ENTRY_W`` flops and is loaded from
-``csr_sched_shadow`` in one cycle, as are the remap table, epoch, guard and
-slot count. It stays in flops while ``sched_act_sched`` returns it whole for
-readback. The RAM layout we propose for both schedule copies is in the note
-"htm_csr: APB registers", section "Shadow storage".
+Table RAM
+---------
 
-Slot timer
-----------
+Both copies sit in one ``htm_ram_1r1w`` of 64 words. A word holds an even and
+an odd slot of one copy, so it is ``2 x SLOT_ENTRY_W`` bits wide (176 at eight
+ports), and the address is ``{half, slot / 2}``. The active-copy bit selects
+the live half. A schedule commit flips it in its boundary cycle.
 
-A full 64-bit compare of the live timebase does not fit in a cycle at
-480 MHz, so the timer splits it. The sampled timebase is compared, in 32-bit
-halves over two registered stages, with a registered copy of the target and
-with the target less 64 ns. Once the second compare holds the target is less than 128 ns away, and
-the boundary cycle is found exactly from the low 8 bits of the live timebase.
-The slow compare alone fires when the target had already passed, which only
-happens at a schedule start. The timer needs six cycles after its target
-changes before it may fire. A slot is at least 1,024 ns, so this never delays
-a boundary.
+The RAM has no reset. A flag per slot and half records that the slot was
+written, and a slot never written reads as zero, which is the reset value of
+the shadow. The flags of the inactive half are all set at a flip, because the
+copy rewrites every word of it.
 
-The end of the next slot is computed during the current one in a five-stage
-pipeline:
+The read port serves three requesters in a fixed order:
 
-#. table entry,
+#. register accesses (``csr_sch_rd``), which have no wait state to spare,
+#. slot reads of the fetch pipeline,
+#. the copy.
+
+A register write reads its word in the setup phase, merges its byte lanes into
+the field in the access phase and writes the whole word back at the end of
+it. The word view is that of the register map (duration in word 0, ``{valid,
+destination}`` at bits 31 and ``DEST_W``-1:0 of word 1 + u).
+
+After a flip the new active half is copied into the inactive one, a word a
+cycle, and ``sched_csr_busy`` is high until the last word is written. The copy
+takes 34 cycles when nothing else reads. Register reads leave every other
+cycle free, and at most a few slot reads fall into a copy, so it ends within
+about 72 cycles. The bound checker asserts that ``sched_csr_busy`` falls within
+``SCHED_COPY_CYCLES`` - 3 cycles of rising. A slot read of the inactive half
+waits for the end of the copy.
+
+The shadow entry of slot 0 is also kept in flops, updated by every write of
+RAM word 0 of the shadow half, for the handback rows below.
+
+Read-ahead queue
+----------------
+
+The slots after the current one are read ahead into a queue of four entries.
+A fetch reads one entry from the RAM and computes, in six stages:
+
+#. RAM read,
+#. entry register,
 #. remap, and bits 15:0 of the end,
 #. duplicate rows, bits 31:16 of the end and bits 15:0 of the deadline,
-#. bits 63:32 of the end and bits 31:16 of the deadline,
-#. bits 63:32 of the deadline.
+#. bits 63:32 of the end, bits 31:16 of the deadline and the row mask,
+#. push, with bits 63:32 of the deadline.
 
-Synthesis builds additions as ripple-carry chains, and a 32-bit chain alone
-takes about 1.9 ns at the slow corner, so no stage adds more than 17 bits
-except the increments and decrements of the high words. At the boundary the
-current-slot outputs are loaded from the pipeline, so ``sched_drn_boundary`` and the ``cur`` signals
-change in the cycle after the boundary cycle, as the boundary table of the
-microarchitecture asks.
+The start of an entry is the end of the one before it. Synthesis builds adds
+as ripple chains, so no stage adds more than 17 bits except the increments
+and decrements of the high words. A fetch is started whenever the queue has
+room, one at a time, so the queue is full a few tens of cycles after each
+boundary.
+
+Each queued entry passes two points in time:
+
+* Commit decision, at its start less the commit lead, the larger of
+  ``PRESELECT_NS`` (at least 32) and ``HANDBACK_NS`` + ``HB_MARGIN_NS``. The
+  pending commits seen in that cycle are attached to the entry. A schedule or
+  remap commit discards the entry and every entry behind it, and the fetch
+  starts again at the same start time, from slot 0 of the shadow half or from
+  the same slot under the remap shadow.
+* Handback, at its start less ``HANDBACK_NS`` + ``HB_MARGIN_NS``. From then
+  its rows are in ``sched_drn_hb_rows``.
+
+Both points are found by ``htm_sched_alarm``, which subtracts the lead from
+the start in four registered stages and hands the result to
+``htm_sched_timer``. Because the entries are in time order, one alarm per
+point serves the whole queue. A pointer marks the first entry that has not
+passed it, and the alarm is armed again for the next entry after each fire.
+A third alarm on the head entry, with the lead ``PRESELECT_NS``, raises
+``sched_drn_next_locked``.
+
+The boundary timer compares with the end of the current slot. In the boundary
+cycle the head entry is popped into the ``cur`` registers and its commits are
+applied, so ``sched_drn_boundary`` and the ``cur`` signals change in the cycle
+after, as the microarchitecture asks. The ``next`` signals are registered from
+the head entry.
 
 Commits
 -------
 
-* No schedule running. Remap and threshold commits are applied at once.
-  A schedule commit with ``NUM_SLOTS`` of zero is loaded at once and
-  starts nothing. Any other schedule commit waits for ``EPOCH``. Slot 0 starts
-  at ``EPOCH``, and the tables, including the active epoch, load in that
-  boundary cycle.
-* Schedule running. The lock is taken in the first cycle later than the
-  boundary less the lead, with the lead ``PRESELECT_NS``. The lead is
-  registered twice (clamped, then less one) and the lock target is the slot
-  end less it, found in three 16- and 32-bit stages, all before the lock
-  timer may fire. Pending bits seen
-  then are applied at that boundary. A write in the lock cycle or later waits
-  for the following boundary, so a commit applies at the first boundary at
-  least ``PRESELECT_NS`` after its write. The next-slot pipeline is restarted
-  from the new tables at the lock, and ``sched_drn_next_locked`` rises once it
-  has settled.
-* A schedule commit starts its slot 0 at the boundary and the active epoch
-  reads back that boundary time. ``NUM_SLOTS`` of zero stops the schedule
-  there and every ``cur_valid`` falls.
+* No schedule running. Remap and threshold commits are applied at once. A
+  schedule commit with ``NUM_SLOTS`` of zero is applied at once and starts
+  nothing. Any other schedule commit waits for ``EPOCH``, with slot 0 fetched
+  from the shadow half and decided as it is queued. At the start the halves
+  flip and the active epoch reads back the start.
+* Schedule running. The decisions above apply a commit at the first boundary
+  at least the commit lead after the ``COMMIT`` write. A write in the cycle of
+  the decision or later waits for the next entry.
+* ``NUM_SLOTS`` of zero stops the schedule at the boundary of the decided
+  entry and every ``cur_valid`` falls.
 * ``sched_commit_done`` pulses the applied bits, ``sched_thr_load`` the
   threshold bit, and ``sched_ev_commit`` once per boundary that loaded
-  anything.
+  anything. A decided bit is masked from the pending bits until two cycles
+  after its done pulse, because the register block clears it a cycle late.
 
-The pending bits stay visible for up to two cycles after a done pulse, so
-the unit masks bits it has just applied for two cycles.
+Duplicate rows are resolved in the fetch pipeline. The lowest uplink keeps
+the row, and ``sched_ev_dup_row`` pulses at the boundary for every other
+uplink. An entry whose destination is at or above ``NUM_DESTS`` is not valid.
 
-Duplicate rows are resolved in the pipeline. The lowest uplink keeps the
-row, and ``sched_ev_dup_row`` pulses once per slot for every other uplink. An
-entry whose destination is at or above ``NUM_DESTS`` is treated as not valid.
+Handback rows
+-------------
+
+``sched_drn_hb_rows`` is registered from three sources:
+
+* the rows of the current slot,
+* the row masks of the queued entries that have passed their handback point,
+* while a commit decision has discarded queued entries and the new first
+  entry has not yet passed its handback point, the candidate rows.
+
+The candidate rows cover the cycles in which a commit decided right at the
+handback point refetches its first slot. They are the rows of shadow slot 0
+under both remap tables and the rows of the decided entry under the remap
+shadow, all kept up to date in flops, so they are ready in the decision
+cycle. They may name more rows than the new slot serves, which only holds
+back the packet path for those rows for a few cycles.
 
 Departures from the specification
 ---------------------------------
 
-* ``PRESELECT_NS`` below 32 is taken as 32. The next-slot pipeline and the
-  drain's preselection need that lead. With the reset value of 256 nothing
-  changes.
+* ``PRESELECT_NS`` below 32 is taken as 32, as before.
+* The commit lead is at least 64 ns, so that the first slot of a new table is
+  queued before its boundary. It differs from the specification only when
+  ``PRESELECT_NS`` is below 64 and ``HANDBACK_NS`` below 32.
 * When ``EPOCH`` has already passed at a schedule commit, slot 0 starts about
-  96 ns after the commit is seen instead of in the next cycle, and the active
-  epoch reads back that start time.
+  64 ns after the commit is seen.
+* The queue holds four slots ahead. With 1,024 ns slots this covers a
+  handback lead up to 3 us. A longer ``HANDBACK_NS`` with slots that short
+  sets the rows of the fifth slot late.
 
 Timing
 ------
 
 Synthesized alone at the default build and the slow corner, with the unit
-port budgets of the project (inputs arrive and outputs are taken at 40% of
-the period), the unit meets 480 MHz:
+port budgets of the project, by ``make synth-unit UNIT=htm_sched``:
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_sched         +160 ps      ``nx_entry_s1``, the 64-to-1 entry select
-u_bnd_timer       +616 ps      ``tmr_arm_hi_s2``
-u_lock_timer      +538 ps      ``tmr_arm_hi_s2``
+htm_sched         see below
 ================  ===========  ============================================
-
-The worst path is the entry select from ``csr_sched_shadow``, an input of the
-unit, so it depends on where the register block places its shadow.
 
 Verification
 ------------
 
-The unit is checked together with ``htm_drain`` in the drain testbench,
-whose reference schedule checks the boundary pulse to the cycle, the row and
-deadline of every uplink at every boundary, duplicate-row events, the commit
-done cycle and the active epoch. The bound checker ``htm_sched_sva`` holds
-the handshake and invariant properties (done only for pending bits, one-cycle
-boundary pulse, stable current slot between boundaries, locked next slot
-equal to the slot that follows, no two valid uplinks on one row).
+The bound checker ``htm_sched_sva`` holds the handshake and invariant
+properties (done only for pending bits, one-cycle boundary pulse, stable
+current slot between boundaries, locked next slot equal to the slot that
+follows, no two valid uplinks on one row, the rows of the current slot in the
+handback rows, the copy length, and register requests at most every other
+cycle during the copy). The drain testbench writes the shadow half of the
+RAM directly and checks the schedule as before. The register port is covered
+by the top-level tests.

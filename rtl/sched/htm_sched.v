@@ -302,6 +302,7 @@ module htm_sched (
   wire lk_flush = lk_apply && (lk_bits_q[COMMIT_SCHED] || lk_bits_q[COMMIT_REMAP]);
   wire wait_refill = sch_wait_q && (sch_now_bits[COMMIT_REMAP] || sch_restart);
   wire fe_kill = lk_flush || wait_refill || pop_stop || sch_enter_wait;
+  wire head_kill = fe_kill && !(lk_flush && (lk_offset != {AQ_PTR_W{1'b0}}));
 
   // TABLE RAM
   wire tbl_active;
@@ -375,24 +376,26 @@ module htm_sched (
       .alm_base    (aq_start_q[head_idx]),
       .alm_lead    (presel_lead_q),
       .alm_base_ok (sch_running_q && head_present && !presel_done_q),
-      .alm_base_new(sch_pop || fe_kill),
+      .alm_base_new(sch_pop || head_kill),
       .alm_fire    (presel_fire)
   );
 
   // LEADS
-  // The commit lead is the larger of the preselection lead and the handback lead.
+  // The commit lead is the larger of the preselection lead and the handback lead. The decision
+  // alarm uses it less one, so that it fires one ns after a write that is exactly one lead
+  // before the boundary, and that write still counts.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       presel_lead_q <= MIN_LEAD_NS[ALARM_W-1:0];
       hb_lead_q <= HB_MARGIN_NS[ALARM_W-1:0];
-      lock_lead_q <= MIN_LOCK_NS[ALARM_W-1:0];
+      lock_lead_q <= MIN_LOCK_NS[ALARM_W-1:0] - 1'b1;
     end else begin
       presel_lead_q <= (csr_preselect_ns < MIN_LEAD_NS) ? MIN_LEAD_NS[ALARM_W-1:0] : {1'b0, csr_preselect_ns};
       hb_lead_q <= {1'b0, csr_handback_ns} + HB_MARGIN_NS[ALARM_W-1:0];
       if ((presel_lead_q < MIN_LOCK_NS) && (hb_lead_q < MIN_LOCK_NS)) begin
-        lock_lead_q <= MIN_LOCK_NS[ALARM_W-1:0];
+        lock_lead_q <= MIN_LOCK_NS[ALARM_W-1:0] - 1'b1;
       end else begin
-        lock_lead_q <= (presel_lead_q > hb_lead_q) ? presel_lead_q : hb_lead_q;
+        lock_lead_q <= ((presel_lead_q > hb_lead_q) ? presel_lead_q : hb_lead_q) - 1'b1;
       end
     end
   end
@@ -651,7 +654,7 @@ module htm_sched (
       hb_ptr_q <= {AQ_PTR_W{1'b0}};
       head_seen_q <= 1'b0;
     end else begin
-      head_seen_q <= head_present && !sch_pop && !fe_kill;
+      head_seen_q <= head_present && !sch_pop && !head_kill;
       if (sch_enter_wait || wait_refill || pop_stop) begin
         aq_head_q <= aq_tail_q;
         lk_ptr_q  <= aq_tail_q;
@@ -699,7 +702,7 @@ module htm_sched (
       lk_fire_q <= lk_fire;
       lk_bits_q <= sch_running_q ? sch_pending : {NUM_COMMITS{1'b0}};
       hb_fire_q <= hb_fire;
-      if (sch_pop || fe_kill || !sch_running_q) begin
+      if (sch_pop || head_kill || !sch_running_q) begin
         presel_done_q <= 1'b0;
       end else if (presel_fire) begin
         presel_done_q <= 1'b1;
@@ -806,7 +809,7 @@ module htm_sched (
     if (!rst_n) begin
       sched_drn_next_locked <= 1'b0;
     end else begin
-      sched_drn_next_locked <= head_decided && head_seen_q && !sch_pop && !fe_kill &&
+      sched_drn_next_locked <= head_decided && head_seen_q && !sch_pop && !head_kill &&
           (sch_wait_q || presel_done_q);
     end
   end
@@ -864,6 +867,10 @@ module htm_sched (
     end
   end
 
+  // The decision comes a nanosecond after the handback point when the two leads are equal.
+  wire cand_early = sch_running_q && (hb_offset > lk_offset) &&
+      (sch_pending[COMMIT_SCHED] || sch_pending[COMMIT_REMAP]);
+
   reg [NUM_DESTS-1:0] hb_queued;
 
   always @(*) begin
@@ -881,7 +888,7 @@ module htm_sched (
     end else begin
       sched_drn_hb_rows <= (sch_running_q ? sch_cur_rows_q : {NUM_DESTS{1'b0}}) |
           (sch_active ? hb_queued : {NUM_DESTS{1'b0}}) |
-          (cand_active_q ? cand_rows_q : {NUM_DESTS{1'b0}});
+          ((cand_active_q || cand_early) ? cand_rows_q : {NUM_DESTS{1'b0}});
     end
   end
 

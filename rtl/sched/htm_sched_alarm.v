@@ -14,8 +14,8 @@ module htm_sched_alarm (
   localparam HALF_W = 32;
   localparam QUARTER_W = 16;
   localparam LEAD_W = 17;
-  localparam SETTLE_W = 2;
-  localparam [SETTLE_W-1:0] SETTLED = 3;
+  localparam SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] SETTLED = 4;
 
   input wire clk;
   input wire rst_n;
@@ -27,6 +27,7 @@ module htm_sched_alarm (
   output wire alm_fire;  // comb
 
   reg [LEAD_W-1:0] alm_lead_q;
+  reg [TIME_W-1:0] alm_base_q;
   reg [QUARTER_W:0] sub_a_s1;  // bits 15:0 and borrow
   reg [LEAD_W-QUARTER_W-1:0] sub_lead_hi_s1;
   reg [QUARTER_W:0] sub_b_s2;  // bits 31:16 and borrow
@@ -35,19 +36,21 @@ module htm_sched_alarm (
   reg [SETTLE_W-1:0] alm_settle_q;
 
   // TARGET
-  // Base less lead in three stages, 16 bits a stage and the high half as a decrement.
+  // Base less lead in four stages: the base register, then 16 bits a stage and the high half
+  // as a decrement.
   always @(posedge clk) begin
     alm_lead_q <= alm_lead;
-    sub_a_s1 <= {1'b0, alm_base[QUARTER_W-1:0]} - {1'b0, alm_lead_q[QUARTER_W-1:0]};
+    alm_base_q <= alm_base;
+    sub_a_s1 <= {1'b0, alm_base_q[QUARTER_W-1:0]} - {1'b0, alm_lead_q[QUARTER_W-1:0]};
     sub_lead_hi_s1 <= alm_lead_q[LEAD_W-1:QUARTER_W];
     sub_a_s2 <= sub_a_s1[QUARTER_W-1:0];
-    sub_b_s2 <= {1'b0, alm_base[HALF_W-1:QUARTER_W]} -
+    sub_b_s2 <= {1'b0, alm_base_q[HALF_W-1:QUARTER_W]} -
         {{(QUARTER_W - (LEAD_W - QUARTER_W)) {1'b0}}, sub_lead_hi_s1} -
         {{QUARTER_W{1'b0}}, sub_a_s1[QUARTER_W]};
-    alm_target_q <= {alm_base[TIME_W-1:HALF_W] - sub_b_s2[QUARTER_W], sub_b_s2[QUARTER_W-1:0], sub_a_s2};
+    alm_target_q <= {alm_base_q[TIME_W-1:HALF_W] - sub_b_s2[QUARTER_W], sub_b_s2[QUARTER_W-1:0], sub_a_s2};
   end
 
-  // The target is trusted three cycles after the base or the lead last changed.
+  // The target is trusted four cycles after the base or the lead last changed.
   wire alm_change = alm_base_new || (alm_lead != alm_lead_q) || !alm_base_ok;
 
   always @(posedge clk or negedge rst_n) begin

@@ -74,7 +74,6 @@ module htm_sched_tbl (
   reg rd_half_q;
   reg [PAIR_SEL_W-1:0] rd_pair_q;
   reg [WORD_SEL_W-1:0] rd_word_q;
-  reg [1:0] rd_written_q;
 
   integer u;
 
@@ -97,7 +96,6 @@ module htm_sched_tbl (
     rd_half_q <= rd_half;
     rd_pair_q <= rd_slot[SLOT_W-1:1];
     rd_word_q <= csr_sch_addr[WORD_SEL_W-1:0];
-    rd_written_q <= {slot_written_q[{rd_half, rd_slot[SLOT_W-1:1], 1'b1}], slot_written_q[{rd_half, rd_slot[SLOT_W-1:1], 1'b0}]};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -130,8 +128,13 @@ module htm_sched_tbl (
   );
 
   // READ DATA
-  wire [ENTRY_W-1:0] rd_even = rd_written_q[0] ? ram_rd_data[0+:ENTRY_W] : {ENTRY_W{1'b0}};
-  wire [ENTRY_W-1:0] rd_odd = rd_written_q[1] ? ram_rd_data[ENTRY_W+:ENTRY_W] : {ENTRY_W{1'b0}};
+  // The written flags are looked up in the data cycle. A write between the read and this
+  // lookup can only be one that makes the read stale anyway.
+  wire [1:0] rd_written = {
+    slot_written_q[{rd_half_q, rd_pair_q, 1'b1}], slot_written_q[{rd_half_q, rd_pair_q, 1'b0}]
+  };
+  wire [ENTRY_W-1:0] rd_even = rd_written[0] ? ram_rd_data[0+:ENTRY_W] : {ENTRY_W{1'b0}};
+  wire [ENTRY_W-1:0] rd_odd = rd_written[1] ? ram_rd_data[ENTRY_W+:ENTRY_W] : {ENTRY_W{1'b0}};
   wire [ENTRY_W-1:0] rd_entry = rd_odd_q ? rd_odd : rd_even;
 
   assign tbl_fetch_entry = rd_entry;

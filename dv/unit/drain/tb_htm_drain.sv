@@ -11,7 +11,6 @@ module tb;
 
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
-  localparam TABLE_W = NUM_SLOTS * SLOT_ENTRY_W;
   localparam MAXF = 24000;
   localparam START_LAG_NS = 8;  // documented start_ok lead
   localparam MAX_MSGS = 12;
@@ -32,7 +31,8 @@ module tb;
   logic [P-1:0] circuit_down = '0;
   logic [2:0] csr_commit_pending = '0;
   wire [2:0] sched_commit_done;
-  logic [TABLE_W-1:0] csr_sched_shadow;  // written by write_shadow at every reset
+  wire [31:0] sched_csr_rdata;
+  wire sched_csr_busy;
   logic [6:0] csr_num_slots_shadow = '0;
   logic [63:0] csr_epoch_shadow = '0;
   logic [NS_W-1:0] csr_guard_shadow = 32'd100;
@@ -44,7 +44,7 @@ module tb;
   logic [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   logic [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   logic [NUM_CLASSES*NS_W-1:0] csr_starve_ns = '0;
-  wire [TABLE_W-1:0] sched_act_sched;
+  wire [NUM_DESTS-1:0] sched_drn_hb_rows;
   wire [6:0] sched_act_num_slots;
   wire [63:0] sched_act_epoch;
   wire [NS_W-1:0] sched_act_guard;
@@ -108,13 +108,19 @@ module tb;
       .timebase_ns            (timebase_ns),
       .csr_commit_pending     (csr_commit_pending),
       .sched_commit_done      (sched_commit_done),
-      .csr_sched_shadow       (csr_sched_shadow),
+      .csr_sch_rd             (1'b0),
+      .csr_sch_addr           ('0),
+      .csr_sch_wr             (1'b0),
+      .csr_sch_wdata          (32'd0),
+      .csr_sch_strb           (4'd0),
+      .sched_csr_rdata        (sched_csr_rdata),
+      .sched_csr_busy         (sched_csr_busy),
       .csr_num_slots_shadow   (csr_num_slots_shadow),
       .csr_epoch_shadow       (csr_epoch_shadow),
       .csr_guard_shadow       (csr_guard_shadow),
       .csr_remap_shadow       (csr_remap_shadow),
       .csr_preselect_ns       (csr_preselect_ns),
-      .sched_act_sched        (sched_act_sched),
+      .csr_handback_ns        (csr_handback_ns),
       .sched_act_num_slots    (sched_act_num_slots),
       .sched_act_epoch        (sched_act_epoch),
       .sched_act_guard        (sched_act_guard),
@@ -133,6 +139,7 @@ module tb;
       .sched_drn_next_row     (sched_drn_next_row),
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
+      .sched_drn_hb_rows      (sched_drn_hb_rows),
       .sched_ev_commit        (sched_ev_commit),
       .sched_ev_dup_row       (sched_ev_dup_row)
   );
@@ -159,10 +166,10 @@ module tb;
       .sched_drn_next_row     (sched_drn_next_row),
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
+      .sched_drn_hb_rows      (sched_drn_hb_rows),
       .csr_tpb                (csr_tpb),
       .csr_overhead           (csr_overhead),
       .csr_preselect_ns       (csr_preselect_ns),
-      .csr_handback_ns        (csr_handback_ns),
       .csr_prio               (csr_prio),
       .csr_quantum            (csr_quantum),
       .csr_starve_ns          (csr_starve_ns),
@@ -384,14 +391,21 @@ module tb;
   endfunction
 
   // SHADOW WRITES
+  // The schedule shadow is written into the inactive half of the table RAM directly, in zero
+  // time, after any copy that is still running. The register port is covered at the top level.
   task automatic write_shadow();
+    logic [SLOT_ENTRY_W-1:0] entry;
+    bit half;
+    while (sched_csr_busy) @(posedge clk);
+    half = !u_sched.u_tbl.active_q;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      csr_sched_shadow[s*SLOT_ENTRY_W+:NS_W] = sh_dur[s];
+      entry[NS_W-1:0] = sh_dur[s];
       for (int u = 0; u < P; u++) begin
-        csr_sched_shadow[s*SLOT_ENTRY_W+NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W] = {
-          sh_valid[s][u], DEST_W'(sh_dest[s][u])
-        };
+        entry[NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W] = {sh_valid[s][u], DEST_W'(sh_dest[s][u])};
       end
+      u_sched.u_tbl.u_ram.mem[{half, 5'(s / 2)}][(s % 2)*SLOT_ENTRY_W+:SLOT_ENTRY_W] = entry;
+      u_sched.u_tbl.slot_written_q[{half, 6'(s)}] = 1'b1;
+      if (s == 0) u_sched.u_tbl.tbl_shadow_slot0 = entry;
     end
     csr_num_slots_shadow = 7'(sh_num);
     csr_guard_shadow = sh_guard;
