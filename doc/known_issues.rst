@@ -127,11 +127,19 @@ Features not built or not tested
 Weaknesses
 ----------
 
-* The schedule shadow in ``htm_csr`` and the active schedule in ``htm_sched``
-  are flop arrays of 5,632 bits each at 8 ports, above the 4,096 bits at which
-  an array should be a RAM. They cannot be RAMs while the shadow and active
-  tables cross the unit boundary as whole buses. The register block note
-  proposes a layout with both copies in RAMs inside ``htm_csr``.
+* The schedule reads four slots ahead of the current one. With slots of the
+  minimum 1,024 ns this covers a handback lead (``HANDBACK_NS`` + 32 ns) of up
+  to 3 us. A longer lead with slots that short sets the handback rows of the
+  fifth slot ahead late, so the packet path may still start frames of that
+  row inside the lead.
+* A commit decided exactly at the handback point of its boundary takes the
+  handback rows of the new first slot from flop copies of shadow slot 0 and
+  of the remap shadow until the refetched slot is queued. These rows are a
+  superset, so for about 15 cycles the packet path may hold back rows that the
+  new slot does not serve.
+* The commit lead is never below 64 ns. With ``PRESELECT_NS`` below 64 and
+  ``HANDBACK_NS`` below 32, a commit written less than 64 ns before a boundary
+  waits for the next one.
 * The VOQ table is 512 flop entries with many read ports, 43% of the gates of
   the design. Moving its views to RAM copies would remove only the view
   multiplexers, because up to 19 entries change a cycle.

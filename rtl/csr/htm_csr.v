@@ -386,11 +386,14 @@ module htm_csr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
-      sch_fresh_q <= 1'b0;
     end else begin
       hold_q <= acc_phase && acc_wait;
-      sch_fresh_q <= csr_sch_rd && !sched_csr_busy;
     end
+  end
+
+  // A decode flop, loaded in every cycle like the others.
+  always @(posedge clk) begin
+    sch_fresh_q <= csr_sch_rd && !sched_csr_busy;
   end
 
   // GLOBAL READ VIEW
@@ -742,15 +745,9 @@ module htm_csr (
     if (setup_grp[GRP_CNT]) rd_data = rd_data | rd_cnt;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata_q <= {WORD_W{1'b0}};
-    end else begin
-      prdata_q <= (PSEL && !PENABLE && !PWRITE && setup_mapped) ? rd_data : {WORD_W{1'b0}};
-    end
-  end
-
+  // Loaded in every cycle, reset included, like the decode flops.
   always @(posedge clk) begin
+    prdata_q  <= (PSEL && !PENABLE && !PWRITE && setup_mapped) ? rd_data : {WORD_W{1'b0}};
     rd_word_q <= rd_data;
   end
 

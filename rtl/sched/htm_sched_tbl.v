@@ -91,7 +91,10 @@ module htm_sched_tbl (
 
   assign tbl_fetch_grant = fetch_go;
 
+  // The register read flag loads in every cycle, reset included, as the decode flops of the
+  // register block do, so a read set up in the last cycle of reset returns its word.
   always @(posedge clk) begin
+    rd_apb_q <= csr_sch_rd;
     rd_odd_q <= rd_slot[0];
     rd_half_q <= rd_half;
     rd_pair_q <= rd_slot[SLOT_W-1:1];
@@ -100,10 +103,8 @@ module htm_sched_tbl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_apb_q  <= 1'b0;
       rd_copy_q <= 1'b0;
     end else begin
-      rd_apb_q  <= csr_sch_rd;
       rd_copy_q <= copy_go;
     end
   end
