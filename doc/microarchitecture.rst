@@ -373,8 +373,8 @@ sched_csr_busy              1            copy of the new active table into the s
 
 ``htm_csr`` raises ``csr_sch_rd`` in the setup phase of every schedule access,
 with the address taken from ``PADDR``, and drives ``PRDATA`` from
-``sched_csr_rdata`` in the access phase. A read of the shadow copy always
-wins the RAM read port. ``csr_sch_wr`` comes in the access phase of a
+``sched_csr_rdata`` in the access phase. A register request always wins the
+RAM read port. ``csr_sch_wr`` comes in the access phase of a
 shadow write and may only follow a read of the same word that was issued
 while ``sched_csr_busy`` was low. ``htm_csr`` holds a shadow access, and a
 ``COMMIT`` write, while ``sched_csr_busy`` is high, then reads the word

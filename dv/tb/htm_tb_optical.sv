@@ -307,7 +307,10 @@ module htm_tb_optical #(
         slot_count = 0;
         begin_slot(start_ns);
       end else if (running && next_ns >= slot_end) begin
-        if ((schedule_pending || remap_pending) && slot_end - commit_write_ns >= preselect_ns) begin
+        // commit lead: the larger of PRESELECT_NS and the handback lead, HANDBACK_NS + 32 ns
+        if ((schedule_pending || remap_pending) &&
+            slot_end - commit_write_ns >= ((preselect_ns > model.handback_ns + 32) ?
+                                            preselect_ns : model.handback_ns + 32)) begin
           if (remap_pending) apply_remap();
           if (schedule_pending) begin
             apply_schedule();

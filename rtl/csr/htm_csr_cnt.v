@@ -317,57 +317,11 @@ module htm_csr_cnt (
   wire rd_in_ports = (cnt_rd_addr[ADDR_W-1:9] == 5'b00010);
   wire rd_in_outs = (cnt_rd_addr[ADDR_W-1:8] == 6'b000110);
 
-  wire rd_in_glb = (cnt_rd_addr[ADDR_W-1:2] == 12'h700);
-
-  // The address arrives late in the setup phase, so the words are selected by AND-OR with
-  // one-hot selects rather than by index, which keeps the select fan-out shallow.
-  reg [WORD_W-1:0] rd_port_word;
-  reg [WORD_W-1:0] rd_out_word;
-  reg [WORD_W-1:0] rd_glb_word;
-  reg [WORD_W-1:0] rd_port_hi;
-  reg [WORD_W-1:0] rd_out_hi;
-  reg rd_port_carry;
-  reg rd_out_carry;
-  reg [WORD_W-1:0] reg_word;
-  integer p;
-  integer r;
-
-  always @(*) begin
-    rd_port_word = {WORD_W{1'b0}};
-    rd_port_hi = {WORD_W{1'b0}};
-    rd_port_carry = 1'b0;
-    for (r = 0; r < PORT_REGS; r = r + 1) begin
-      reg_word = {WORD_W{1'b0}};
-      for (p = 0; p < P; p = p + 1) begin
-        reg_word = reg_word | ({WORD_W{{27'd0, rd_port} == p}} & port_view[(p*PORT_REGS+r)*WORD_W+:WORD_W]);
-      end
-      rd_port_word = rd_port_word | ({WORD_W{rd_in_ports && ({28'd0, rd_port_reg} == r)}} & reg_word);
-    end
-    for (p = 0; p < P; p = p + 1) begin
-      rd_port_hi = rd_port_hi | ({WORD_W{{27'd0, rd_port} == p}} & port_bytes_hi[p*WORD_W+:WORD_W]);
-      rd_port_carry = rd_port_carry | (({27'd0, rd_port} == p) && port_carry[p]);
-    end
-
-    rd_out_word = {WORD_W{1'b0}};
-    rd_out_hi = {WORD_W{1'b0}};
-    rd_out_carry = 1'b0;
-    for (r = 0; r < OUT_REGS; r = r + 1) begin
-      reg_word = {WORD_W{1'b0}};
-      for (p = 0; p < O; p = p + 1) begin
-        reg_word = reg_word | ({WORD_W{{27'd0, rd_out} == p}} & out_view[(p*OUT_REGS+r)*WORD_W+:WORD_W]);
-      end
-      rd_out_word = rd_out_word | ({WORD_W{rd_in_outs && ({29'd0, rd_out_reg} == r)}} & reg_word);
-    end
-    for (p = 0; p < O; p = p + 1) begin
-      rd_out_hi = rd_out_hi | ({WORD_W{{27'd0, rd_out} == p}} & out_bytes_hi[p*WORD_W+:WORD_W]);
-      rd_out_carry = rd_out_carry | (({27'd0, rd_out} == p) && out_carry[p]);
-    end
-
-    rd_glb_word = {WORD_W{1'b0}};
-    for (r = 0; r < GLB_REGS; r = r + 1) begin
-      rd_glb_word = rd_glb_word | ({WORD_W{rd_in_glb && ({30'd0, rd_glb_reg} == r)}} & glb_view[r*WORD_W+:WORD_W]);
-    end
-  end
+  wire [WORD_W-1:0] rd_port_word = port_view[{rd_port, rd_port_reg}*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] rd_out_word = out_view[{rd_out, rd_out_reg}*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] rd_glb_word = glb_view[rd_glb_reg*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] rd_port_hi = port_bytes_hi[rd_port*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] rd_out_hi = out_bytes_hi[rd_out*WORD_W+:WORD_W];
 
   // HOLDING REGISTER
   // One register serves every byte counter. A low-word read loads it and the high-word read of
@@ -384,7 +338,7 @@ module htm_csr_cnt (
 
   always @(posedge clk) begin
     hold_hi_s1 <= rd_in_ports ? rd_port_hi : rd_out_hi;
-    hold_carry_s1 <= {{(WORD_W - 1) {1'b0}}, rd_in_ports ? rd_port_carry : rd_out_carry};
+    hold_carry_s1 <= {{(WORD_W - 1) {1'b0}}, rd_in_ports ? port_carry[rd_port] : out_carry[rd_out]};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -399,9 +353,16 @@ module htm_csr_cnt (
     end
   end
 
-  // A high word reads zero in the views, so the holding register is simply ORed in.
   always @(*) begin
-    cnt_rd_data = ({WORD_W{rd_is_hi}} & hold_q) | rd_port_word | rd_out_word | rd_glb_word;
+    if (rd_is_hi) begin
+      cnt_rd_data = hold_q;
+    end else if (rd_in_ports) begin
+      cnt_rd_data = rd_port_word;
+    end else if (rd_in_outs) begin
+      cnt_rd_data = rd_out_word;
+    end else begin
+      cnt_rd_data = rd_glb_word;
+    end
   end
 
 endmodule

@@ -815,7 +815,7 @@ module htm_sched (
   end
 
   always @(posedge clk) begin
-    sched_drn_next_valid <= head_present ? aq_valid_q[head_idx] : {P{1'b0}};
+    sched_drn_next_valid <= (head_present && !sch_pop && !head_kill) ? aq_valid_q[head_idx] : {P{1'b0}};
     sched_drn_next_row <= aq_row_q[head_idx];
     sched_drn_next_start <= aq_start_q[head_idx];
     sched_drn_next_deadline <= aq_deadline_q[head_idx];
