@@ -121,7 +121,9 @@ module htm_csr_sva (
       ##[1:SCHED_COPY_CYCLES] PREADY);
   a_wait_for_copy :
   assert property (@(posedge clk) disable iff (!rst_n) (PSEL && PENABLE && !PREADY) |->
-      (sched_csr_busy || $past(sched_csr_busy)));
+      (sched_csr_busy || $past(
+      sched_csr_busy
+  )));
   // A reset net that starts low has no falling edge, so the flops take the reset at the first
   // clock edge. The reset values are checked from the second edge of a reset on.
   logic reset_held_q;

@@ -57,8 +57,9 @@ module htm_sched_sva (
   // The copy starts in the cycle after the boundary cycle. A held access reads again in the
   // first cycle without it and completes in the next, by SCHED_COPY_CYCLES after the boundary.
   a_copy_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(sched_csr_busy) |->
-      ##[1:SCHED_COPY_CYCLES-3] !sched_csr_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sched_csr_busy
+  ) |-> ##[1:SCHED_COPY_CYCLES-3] !sched_csr_busy);
   a_register_port_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) (csr_sch_rd && sched_csr_busy) |=> !csr_sch_rd);
 

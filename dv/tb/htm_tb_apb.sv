@@ -83,7 +83,8 @@ module htm_tb_apb (
       check(waits <= MaxWait, $sformatf("APB access to %h: PREADY never rose", req_addr));
       // Schedule shadow accesses and COMMIT writes may wait for the schedule copy.
       if ((req_addr[15:13] == 3'b010) || (req_write && (req_addr == 16'h0010)))
-        check(waits < CopyCycles, $sformatf("APB access to %h took %0d wait states", req_addr, waits));
+        check(waits < CopyCycles, $sformatf("APB access to %h took %0d wait states", req_addr, waits
+              ));
       else check(waits == 0, $sformatf("APB access to %h took %0d wait states", req_addr, waits));
       rsp_rdata = PRDATA;
       rsp_err   = PSLVERR;

@@ -380,7 +380,7 @@ module htm_csr (
   wire setup_sch = PSEL && !PENABLE && (in_sch || in_sca) && slot_word_mapped;
   wire sch_reread = acc_phase && acc_sch && !sch_fresh_q && !sched_csr_busy;
 
-  assign csr_sch_rd = setup_sch || sch_reread;
+  assign csr_sch_rd   = setup_sch || sch_reread;
   assign csr_sch_addr = {in_sca, PADDR[12:2]};
 
   always @(posedge clk or negedge rst_n) begin

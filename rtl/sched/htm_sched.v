@@ -585,8 +585,8 @@ module htm_sched (
         fe_commit_q <= 3'b001;
         fe_stop_q <= 1'b0;
       end else if (wait_refill) begin
-        fe_base_q <= sch_restart ? sch_lead_q : sch_start_q;
-        fe_slot_q <= {SLOT_W{1'b0}};
+        fe_base_q   <= sch_restart ? sch_lead_q : sch_start_q;
+        fe_slot_q   <= {SLOT_W{1'b0}};
         fe_commit_q <= 3'b001;
       end else if (lk_flush) begin
         fe_stopped_q <= 1'b0;

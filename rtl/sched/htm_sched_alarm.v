@@ -47,7 +47,9 @@ module htm_sched_alarm (
     sub_b_s2 <= {1'b0, alm_base_q[HALF_W-1:QUARTER_W]} -
         {{(QUARTER_W - (LEAD_W - QUARTER_W)) {1'b0}}, sub_lead_hi_s1} -
         {{QUARTER_W{1'b0}}, sub_a_s1[QUARTER_W]};
-    alm_target_q <= {alm_base_q[TIME_W-1:HALF_W] - sub_b_s2[QUARTER_W], sub_b_s2[QUARTER_W-1:0], sub_a_s2};
+    alm_target_q <= {
+      alm_base_q[TIME_W-1:HALF_W] - sub_b_s2[QUARTER_W], sub_b_s2[QUARTER_W-1:0], sub_a_s2
+    };
   end
 
   // The target is trusted four cycles after the base or the lead last changed.

@@ -94,8 +94,8 @@ module htm_sched_tbl (
   // The register read flag loads in every cycle, reset included, as the decode flops of the
   // register block do, so a read set up in the last cycle of reset returns its word.
   always @(posedge clk) begin
-    rd_apb_q <= csr_sch_rd;
-    rd_odd_q <= rd_slot[0];
+    rd_apb_q  <= csr_sch_rd;
+    rd_odd_q  <= rd_slot[0];
     rd_half_q <= rd_half;
     rd_pair_q <= rd_slot[SLOT_W-1:1];
     rd_word_q <= csr_sch_addr[WORD_SEL_W-1:0];
@@ -183,7 +183,7 @@ module htm_sched_tbl (
   wire apb_wr = csr_sch_wr && rd_apb_q && !copy_busy_q;
   wire [RAM_WORD_W-1:0] apb_pair = rd_odd_q ? {wr_entry, rd_even} : {rd_odd, wr_entry};
 
-  assign ram_wr_en = apb_wr || rd_copy_q;
+  assign ram_wr_en   = apb_wr || rd_copy_q;
   assign ram_wr_addr = apb_wr ? {rd_half_q, rd_pair_q} : {!active_q, rd_pair_q};
   assign ram_wr_data = apb_wr ? apb_pair : {rd_odd, rd_even};
 

@@ -403,7 +403,7 @@ module tb;
       for (int u = 0; u < P; u++) begin
         entry[NS_W+u*SCHED_ENTRY_W+:SCHED_ENTRY_W] = {sh_valid[s][u], DEST_W'(sh_dest[s][u])};
       end
-      u_sched.u_tbl.u_ram.mem[{half, 5'(s / 2)}][(s % 2)*SLOT_ENTRY_W+:SLOT_ENTRY_W] = entry;
+      u_sched.u_tbl.u_ram.mem[{half, 5'(s/2)}][(s%2)*SLOT_ENTRY_W+:SLOT_ENTRY_W] = entry;
       u_sched.u_tbl.slot_written_q[{half, 6'(s)}] = 1'b1;
       if (s == 0) u_sched.u_tbl.tbl_shadow_slot0 = entry;
     end
