@@ -716,7 +716,7 @@ module htm_csr (
       .rst_n           (rst_n),
       .cnt_clear       (counter_clear_q),
       .cnt_rd_addr     (PADDR[15:2]),
-      .cnt_rd_access   (PSEL && !PENABLE && !PWRITE && setup_mapped && setup_grp[GRP_CNT]),
+      .cnt_rd_access   (PSEL && !PENABLE && !PWRITE && (cnt_port_mapped || cnt_out_mapped)),
       .cnt_rd_data     (rd_cnt),
       .ing_ev_rx_frame (ing_ev_rx_frame),
       .ing_ev_rx_bytes (ing_ev_rx_bytes),
