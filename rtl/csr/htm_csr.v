@@ -69,7 +69,7 @@ module htm_csr (
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
   localparam WORD_W = 32;
-  localparam ADDR_W = 6;  // low word address bits, PADDR[7:2], for the access-phase writes
+  localparam ADDR_W = (ROW_W > 6) ? ROW_W : 6;  // low word address bits for the access-phase writes
   localparam SCH_ADDR_W = 1 + SLOT_W + 5;  // {active copy, slot, word}
   localparam REMAP_W = NUM_DESTS * ROW_W;
   localparam NSLOT_W = 7;
@@ -327,7 +327,7 @@ module htm_csr (
 
   always @(posedge clk) begin
     dec_access_q <= PSEL && !PENABLE;
-    dec_addr_q   <= PADDR[7:2];
+    dec_addr_q   <= PADDR[ADDR_W+1:2];
     dec_write_q  <= PWRITE;
     dec_wdata_q  <= PWDATA;
     dec_strb_q   <= PSTRB;
