@@ -469,7 +469,8 @@ Counters are read-only and 32 bits wide, and wrap. Byte counters are 64 bits
 wide. A read of the low word of a byte counter copies its high word into a
 holding register, and a read of the high word returns the holding register, so
 reading low then high is atomic. A counter increment in the cycle of a clear
-is lost. A read returns the value before any increment of the same cycle.
+is lost. A read returns the counter as it stood at the end of the setup
+phase, before any increment of that cycle.
 ``CTRL.COUNTER_CLEAR`` clears every counter.
 
 Ingress port p has its counters at 0x1000 + 0x40 x p:

@@ -150,6 +150,10 @@
 #define HTM_SLOT_ENTRY_DEST_MASK(dest_bits) ((1u << (dest_bits)) - 1u)
 #define HTM_SLOT_RESET               0u
 
+/* COMMIT TIMING */
+#define HTM_HB_MARGIN_NS      32u  /* the commit lead is the larger of PRESELECT_NS and HANDBACK_NS + this */
+#define HTM_SCHED_COPY_CYCLES 80u  /* longest wait of a shadow access or COMMIT write after a schedule commit */
+
 /* INGRESS PORT COUNTERS, port p below NUM_PORTS */
 #define HTM_PORT_COUNTERS(p)    (0x1000u + 0x40u * (uint32_t)(p))
 #define HTM_RX_FRAMES(p)        (HTM_PORT_COUNTERS(p) + 0x00u)
