@@ -435,7 +435,9 @@ module tb;
     end else begin
       e = ref_end;
       s = ref_slot;
-      while (e - timebase_ns < longint'(csr_preselect_ns)) begin
+      // commit lead: the larger of PRESELECT_NS and HANDBACK_NS + 32 ns
+      while (e - timebase_ns < ((csr_preselect_ns > csr_handback_ns + 32) ?
+                                longint'(csr_preselect_ns) : longint'(csr_handback_ns) + 32)) begin
         s = next_index(s);
         e = e + eff_dur(tab_dur[s]);
       end
