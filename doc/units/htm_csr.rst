@@ -153,10 +153,13 @@ u_tbl             +745 ps      ``csr_sched_shadow``, a shadow write
 Verification
 ------------
 
-The bound checker ``htm_csr_sva`` covers ``PREADY``, ``PSLVERR`` only in an
-access phase, quiet ``PRDATA`` on writes and unmapped reads, address and data
-held from setup to access, commit pending bits, shadows still while pending,
-the running headroom sum and ``irq``.
+The bound checker ``htm_csr_sva`` covers ``PREADY`` (low in reset, and
+otherwise only for a schedule shadow access or a ``COMMIT`` write during the
+copy, for at most ``SCHED_COPY_CYCLES``), ``PSLVERR`` only in an access phase,
+quiet ``PRDATA`` on writes and unmapped reads, address and data held from
+setup to access, commit pending bits, shadows still while pending (no
+schedule port write while the schedule commit is pending), the running
+headroom sum and ``irq``.
 
 A scratch testbench, kept outside the project, has its own model of the register map, written from
 the register tables. It reads every mapped register after reset, reads every
@@ -178,13 +181,25 @@ build                                       tool       result
 5 ports, 16 dests, 8,192 cells, seed 23     simulator  pass, 156,686 checks
 ==========================================  =========  ===========================
 
-These runs are of the current RTL with the bound checker, and the model's
-counter clear is one cycle later and its reset ``HEADROOM`` is that of the
-register map.
+These runs are of the register block before the schedule port and the
+registered read data, and they were not repeated. The top-level tests below
+cover the current RTL.
 
 Planted faults (no pending refusal, hold register from the wrong counter,
 done winning over a new request, no counter clear, remap lane merge, refusal
 with zero ``MIN_SHARED``, running sum blind to ``LOSSLESS`` writes, pending
 carry left out of the holding register, events counted without their register
-stage) were each caught. The register-map test of the top-level testbench, which is written
-separately from the specification, passed its 8,443 checks on seed 1.
+stage) were each caught.
+
+The top-level tests in the simulator, run one by one with ``make test-one``,
+on the current RTL:
+
+=====================  ======  ========
+run                    result  checks
+=====================  ======  ========
+top.regs.sim           pass    8,443
+top.reset.sim          pass    157,142
+top.csr_counter_clear  pass    64,931
+top.csr_reset_traffic  pass    170,242
+top.commit.sim         pass    255
+=====================  ======  ========

@@ -228,8 +228,13 @@ module htm_top_sva (
       PSTRB
   ));
 
+  // Only a schedule shadow access or a COMMIT write may wait, for the copy after a schedule commit.
   a_apb_no_wait :
-  assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE |-> PREADY);
+  assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE &&
+      !((PADDR[15:13] == 3'b010) || (PWRITE && (PADDR == 16'h0010))) |-> PREADY);
+  a_apb_wait_bounded :
+  assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE && !PREADY |->
+      ##[1:SCHED_COPY_CYCLES] PREADY);
 
   a_apb_unmapped_read_zero :
   assert property (@(posedge clk) disable iff (!active)
