@@ -159,13 +159,25 @@ Timing
 ------
 
 Synthesized alone at the default build and the slow corner, with the unit
-port budgets of the project, by ``make synth-unit UNIT=htm_sched``:
+port budgets of the project, by ``make synth-unit UNIT=htm_sched`` (with
+``SYN_THREADS=1``), the unit meets 480 MHz with a worst slack of +46 ps. The
+table RAM is three macros.
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_sched         see below
+htm_sched         +46 ps       ``act_epoch_q``, from the live timebase
+                               through the boundary fire
+u_tbl             +55 ps       ``copy_ptr_q``, behind the register request
+u_presel_alarm    +165 ps      its timer's fire
+u_hb_alarm        +293 ps      its timer's fire
+u_bnd_timer       +312 ps      ``tmr_arm_lo_s1``
+u_lock_alarm      +327 ps      its timer's fire
 ================  ===========  ============================================
+
+The layout estimate of the same run meets the clock by 1 ps, on the path
+from the RAM read address to ``sched_csr_rdata``. That output feeds
+``PRDATA`` through one select in ``htm_csr``.
 
 Verification
 ------------
@@ -175,6 +187,21 @@ properties (done only for pending bits, one-cycle boundary pulse, stable
 current slot between boundaries, locked next slot equal to the slot that
 follows, no two valid uplinks on one row, the rows of the current slot in the
 handback rows, the copy length, and register requests at most every other
-cycle during the copy). The drain testbench writes the shadow half of the
-RAM directly and checks the schedule as before. The register port is covered
-by the top-level tests.
+cycle during the copy). The drain testbench writes the shadow half of the RAM
+directly and checks the schedule against its reference as before. The
+register port and the copy are covered by the top-level tests.
+
+The runs below were made one by one with ``make test-one`` in the simulator,
+on the current RTL:
+
+=========================  ======  ==========
+run                        result  checks
+=========================  ======  ==========
+drain.seed1.sim            pass    13 scenarios
+top.commit.sim             pass    255
+top.sched_handback.sim     pass    34,798
+top.sched_drain_start.sim  pass    289,041
+top.sched_short_slot.sim   pass    26,331
+top.sched_remap.sim        pass    366,804
+top.sched_commits.sim      see below
+=========================  ======  ==========

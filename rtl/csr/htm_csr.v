@@ -732,29 +732,38 @@ module htm_csr (
   );
 
   // READ DATA
-  reg [WORD_W-1:0] rd_data;
+  // The read word is kept in three registers, plain registers, remap and counters, so that
+  // the late setup-phase address passes no final group select. Their OR is the read data.
+  // Every unmapped word of the plain groups reads zero, and the remap and counter words are
+  // gated by their own range decode.
+  reg [WORD_W-1:0] rd_plain;
+  reg [WORD_W-1:0] prdata_rmp_q;
+  reg [WORD_W-1:0] prdata_cnt_q;
 
   always @(*) begin
-    rd_data = {WORD_W{1'b0}};
-    if (setup_grp[GRP_GLB]) rd_data = rd_data | rd_glb;
-    if (setup_grp[GRP_CLS]) rd_data = rd_data | rd_cls;
-    if (setup_grp[GRP_THR]) rd_data = rd_data | rd_thr;
-    if (setup_grp[GRP_THA]) rd_data = rd_data | rd_tha;
-    if (setup_grp[GRP_RMP]) rd_data = rd_data | rd_rmp;
-    if (setup_grp[GRP_RMA]) rd_data = rd_data | rd_rma;
-    if (setup_grp[GRP_CNT]) rd_data = rd_data | rd_cnt;
+    rd_plain = {WORD_W{1'b0}};
+    if (setup_grp[GRP_GLB]) rd_plain = rd_plain | rd_glb;
+    if (setup_grp[GRP_CLS]) rd_plain = rd_plain | rd_cls;
+    if (setup_grp[GRP_THR]) rd_plain = rd_plain | rd_thr;
+    if (setup_grp[GRP_THA]) rd_plain = rd_plain | rd_tha;
   end
+
+  wire setup_read = PSEL && !PENABLE && !PWRITE;
+  wire rd_rmp_ok = (in_rmp || in_rma) && dest_mapped;
+  wire rd_cnt_ok = cnt_port_mapped || cnt_out_mapped || cnt_glb_mapped;
 
   // Loaded in every cycle, reset included, like the decode flops.
   always @(posedge clk) begin
-    prdata_q  <= (PSEL && !PENABLE && !PWRITE && setup_mapped) ? rd_data : {WORD_W{1'b0}};
-    rd_word_q <= rd_data;
+    prdata_q <= setup_read ? rd_plain : {WORD_W{1'b0}};
+    prdata_rmp_q <= (setup_read && rd_rmp_ok) ? (in_rmp ? rd_rmp : rd_rma) : {WORD_W{1'b0}};
+    prdata_cnt_q <= (setup_read && rd_cnt_ok) ? rd_cnt : {WORD_W{1'b0}};
+    rd_word_q <= rd_plain;
   end
 
   // Schedule words come from the RAM output of the sched unit.
   wire acc_sch_read = !dec_write_q && dec_mapped_q && (dec_grp_q[GRP_SCH] || dec_grp_q[GRP_SCA]);
 
-  assign PRDATA = acc_sch_read ? sched_csr_rdata : prdata_q;
+  assign PRDATA = acc_sch_read ? sched_csr_rdata : (prdata_q | prdata_rmp_q | prdata_cnt_q);
   assign PSLVERR = apb_access && acc_error;
   assign csr_sch_wr = acc_wr && dec_grp_q[GRP_SCH];
   assign csr_sch_wdata = dec_wdata_q;
