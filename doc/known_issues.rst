@@ -13,26 +13,37 @@ Failing tests
 -------------
 
 Uplink rate with short frames. An uplink takes a new frame of one VOQ about
-every five cycles, while a 64-byte frame lasts 3.2 cycles at line rate. The
-drain waits for the queue manager's view to show the next descriptor fetched
-before it takes a VOQ again within 12 cycles of a dispatch, and the fetch of a
-descriptor from the frame-link RAM takes most of that time.
+every four cycles, while a 64-byte frame lasts 3.2 cycles at line rate. The
+drain takes a VOQ again as soon as the view shows its head ready and can
+dispatch one frame of one VOQ every three cycles (unit testbench,
+``uplink_rate``). In these runs the next dispatch of an output is accepted
+only after the descriptor fetch of the previous one has returned.
 
-* ``top.rate_line64.*`` Each uplink sends 64-byte frames at 64.5% of line rate
+* ``top.rate_line64.*`` Each uplink sends 64-byte frames at 80.6% of line rate
   and falls behind a port at line rate.
-* ``top.rate_line65.*`` 65-byte frames go at 65.3% of line rate, and the
+* ``top.rate_line65.*`` 65-byte frames go at 81.5% of line rate, and the
   growing backlog is then discarded by the lossy threshold.
 * ``top.rate_slot64.*`` Slots with a backlog of 64-byte frames carry as little
-  as 65.5% of line rate, below the 95% target.
+  as 82.3% of line rate, below the 95% target.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with one maximum frame time (739 ns) unused. In
 3 us slots that alone is more than 5% of a busy window. ``sched_util`` holds
-the target with 20 us slots (lowest window 98.9%).
+the target with 20 us slots (lowest window 98.9%). We looked for time lost
+elsewhere than the tail. The start permission of the next frame is now
+raised two cycles after a start, so frames longer than three cycles leave
+back to back, and the drain dispatches a VOQ again as soon as its head is
+ready. In the unit testbench this raised the lowest backlogged slot from
+96.8% to 98.2%. The window of ``top.uniform.sim`` below is unchanged at
+94.5% (150 ns of 2,748 ns unused). Its first beat follows the ready by
+4 cycles, its backlog of 3,255 ns exceeds the window, and frames of the row
+were left behind, so the loss lies at the tail, where no head left in the row
+fitted the time before the deadline.
 
-* ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots.
+* ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots
+  (6 frames, tail waste within the one maximum frame allowed).
 * ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
-  random sink backpressure.
+  random sink backpressure (89.4% and 85.9%).
 
 Discards of good frames. The no-buffer discard takes good frames while the
 buffer is nearly empty.
@@ -46,9 +57,12 @@ buffer is nearly empty.
 
 Other failing runs.
 
-* ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88% of
-  line rate. The test takes line rate as its target, which the specification
-  does not state.
+* ``top.rate_packet64.*`` The packet path carries 64-byte frames at 88.3% of
+  line rate, below the line rate that the interface specification asks for.
+  The drain dispatches and starts a frame every three cycles when each
+  dispatch is accepted at once (unit testbench, ``packet_rate``). In this run
+  the next dispatch of the output is accepted only after the descriptor fetch
+  of the previous one has returned.
 * ``top.sched_sinks.sim`` A frame on a stalling sink is truncated before its
   deadline and without ``circuit_down`` (uplink 5, cycle 24,492). The
   Verilator run of the same seed passes. It passed in the simulator before
@@ -91,10 +105,22 @@ Missed targets
   head slot's meta), ``htm_drain`` -256 ps (the 34-bit room subtracts of the
   uplink, which synthesis builds as ripple adders), ``htm_sched`` -130 ps
   (next slot entry) and the ``PRDATA`` output -6 ps. ``htm_adm``, ``htm_buf``,
-  ``htm_csr`` and ``htm_ing`` meet it.
-* Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
-  single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
-  on the uplinks.
+  ``htm_csr`` and ``htm_ing`` meet it. Since then ``make synth-unit
+  UNIT=htm_drain`` with input delays on every data input went from -345.5 ps
+  to -170.9 ps. Its worst endpoints are the packet path's deficit after a
+  length from the view, the handback target, the pending wire time and the
+  rooms after a dispatch (unit note of ``htm_drain``, "Timing").
+* Rate from one VOQ. The drain dispatches a frame of one VOQ every three
+  cycles on an uplink and on the packet path only while the view shows the
+  frame behind a new head in the cycle after the dispatch. That needs the
+  frame-link read of the frame two behind a dispatch to complete within two
+  cycles. With reads of two to four cycles the unit testbench measures one
+  frame every 3.63 cycles on an uplink and every 3.26 cycles on the packet
+  path, below the line rate of one every 3.23 cycles.
+* Wire time of new lengths. Each class caches the wire time of two lengths,
+  and a new length takes six cycles to compute. A single VOQ whose short
+  frames change length from frame to frame is therefore slower than line
+  rate. Streams of one frame size hit the cache.
 * CI time. In a clean ``.ci/run`` on this machine, lint, the tests and the
   proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
   above the half hour CI aims at. The longest steps are the Verilator builds
@@ -135,9 +161,6 @@ Weaknesses
 * The VOQ table is 512 flop entries with many read ports, 43% of the gates of
   the design. Moving its views to RAM copies would remove only the view
   multiplexers, because up to 19 entries change a cycle.
-* The queue manager's view does not say whether a head's descriptor is still
-  being fetched, so the drain waits up to 12 cycles before it takes a VOQ
-  again. This is the cause of the short-frame rate above.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
 * A first beat may wait in the egress register with no time bound if the sink

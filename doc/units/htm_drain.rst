@@ -21,6 +21,7 @@ htm_drain             timebase and circuit event registers, handback timer,
 htm_drain_uplink      window state, selection, fit check, start permission,
                       close and rewind of one uplink
 htm_drain_wire        wire time of one class's head frame, multiply and cache
+htm_drain_add         prefix adder of the time, room and deficit arithmetic
 htm_drain_list        dispatch list of one output, indexed by sequence number
 htm_drain_pkt         packet-path selection and its close for handback
 htm_drain_fence       path bits, fences, starvation scan, handback rows
@@ -71,12 +72,15 @@ Selection
 
 The view of the uplink's row trails the VOQ table by two cycles. For the
 class dispatched in the previous cycle the view's ``next`` fields stand for
-the head. They stay low for a few cycles after a dequeue while the table
-fetches the descriptor behind the new head, so such a class is passed over for
-one cycle and taken up again from the head fields. A class counts as empty,
-and loses its deficit, only when the view's head is low. Per class the part
-registers an eligibility bit: a head exists, the class is not fenced, its wire
-time is known and the fit check passes. The pick takes the highest ``PRIO``
+the head, because a known frame behind the head is held in the table and is
+ready once it becomes the head. Otherwise a class is taken only when the view
+shows ``head_ready``. The length of a head that is not ready is not known, so
+such a class, and a class just dispatched whose ``next`` is still low, waits.
+It keeps its turn and holds back the lower levels until the view shows its
+head. A class counts as empty, and loses its deficit, only when the view's
+head is low. Per class the part registers an eligibility bit: a head exists
+and is ready, the class is not fenced, its wire time is known and the fit
+check passes. The pick takes the highest ``PRIO``
 among eligible classes and then runs deficit round robin inside that level. A
 class gets ``WDRR_QUANTUM`` bytes when its turn starts and keeps the turn
 while its head fits its deficit. A class that does not fit is simply not
@@ -86,19 +90,17 @@ fits dispatches in the same pick. A class alone at its level whose head no
 longer fits its deficit starts its next turn at once.
 
 After a dispatch the part waits one cycle for the eligibility to catch up,
-so an uplink dispatches at most one frame every three cycles. That is line
-rate down to 64-byte frames while the frames behind the heads are known.
-
-A class dequeued while the frame behind its head was not yet fetched may
-have a head whose descriptor is still on its way. Such a class waits until
-the view shows that frame or the one behind it fetched, or for 12 cycles.
-While it waits it holds back the lower levels, and it keeps its turn.
+so an uplink dispatches at most one frame every three cycles. One VOQ keeps
+that pace when the view shows the frame behind a new head (``next_valid``) in
+the cycle after the dispatch. That needs the frame-link read started by the
+dispatch before to complete within two cycles. A read of three or four cycles
+makes the class wait for ``head_ready`` and costs one or two cycles per frame.
 
 The wire time ``ceil((len + WIRE_OVERHEAD) x TIME_PER_BYTE / 65536)`` is
-computed per class in five stages: sum, look-up of each 4-bit digit of the
-sum in a table of the 16 multiples of ``TIME_PER_BYTE``, two digit pairs,
-the bits below 2^16, and the high part with its carry and round up. The
-table is kept once in ``htm_drain`` and rebuilt one multiple a cycle after
+computed per class in six stages: the length from the view, sum, look-up of
+each 4-bit digit of the sum in a table of the 16 multiples of
+``TIME_PER_BYTE``, two digit pairs, the bits below 2^16, and the high part
+with its carry and round up. The table is kept once in ``htm_drain`` and rebuilt one multiple a cycle after
 a change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD``. Every cache is empty
 until the table is complete, 17 cycles after the change. Each class keeps
 the results for two lengths, the head and the frame behind it, so the wire
@@ -136,7 +138,22 @@ so the beat leaves two cycles after the fit check. The timebase may move up
 to 4 ns a cycle, so two cycles are covered. The permission is high for the
 oldest unstarted frame exactly when the uplink is open, no close is pending
 and ``timebase + 8 + wire_ns(len) <= deadline`` held in the previous cycle.
-Times in the part are kept modulo 2^34 ns, twice the longest slot.
+That check compares the latest start less the registered timebase, formed
+from flops, with the step of the live timebase in its low three bits, so it
+stays exact to the nanosecond. The oldest list entry follows the start
+pointer in the cycle after a start. The permission for the next frame is then
+raised two cycles after a start, and frames can start every third cycle.
+
+Times in the part are kept modulo 2^34 ns, twice the longest slot. The room,
+time and deficit subtracts on critical paths go through ``htm_drain_add``,
+which writes the carries out as a Kogge-Stone tree and whose carry out
+serves as the compare. The fit check compares both cached wire times of a class with both rooms
+every cycle, and the length from the view only picks the result.
+
+Two updates of the projection come a cycle late. A stall reaches it one cycle
+after its report, and the dispatch list counts the wire time of its
+unstarted frames from registered push, start and pop signals, so the rebase
+after a start waits for that count. Both only affect the fit at dispatch.
 
 Packet path
 -----------
@@ -150,22 +167,24 @@ dispatched every three cycles. The round-robin pointer moves past every row
 probed. A head that does not fit ends the turn of the class, unless the class
 is the only one with frames, which then starts its next turn at once.
 
-The last four dispatches are remembered with their age. A VOQ dispatched in
+The last two dispatches are remembered with their age. A VOQ dispatched in
 the last two cycles is not yet in the view, so its next fields stand for its
-head. A VOQ dispatched less than 12 cycles ago is taken again only if the
-frame behind its earlier head was seen fetched, or the view now shows the
-frame behind its head fetched. A probe waits while the previous dispatch is
-not accepted or the list is full.
+head. Otherwise the head is taken when the view shows it ready. A probe that
+finds the head of its VOQ not yet ready, or the frame behind a just
+dispatched head not yet known, stays on that row and looks again in the next
+cycle. A probe also waits while the previous dispatch is not accepted or the
+list is full.
 
 The start permission is high for the next unstarted frame unless a close is
 pending, and follows the start pointer in the cycle after a start, so frames
 can start every other cycle. The packet path never truncates.
 
-With 64-byte frames over eight rows the packet path dispatches and starts a
-frame every 3.0 cycles, above the line rate of one every 3.23 cycles. A single
-VOQ is limited by the descriptor fetch of the queue manager, since the frame
-behind a new head is known two to four cycles after the dequeue and seen two
-cycles later. It reaches one frame every 5.2 cycles.
+The interface specification asks for the line rate of 100 Gb/s for every
+frame size, from one VOQ as from many. For 64-byte frames that is one frame
+every 3.23 cycles. The packet path dispatches and starts one every 3.0 cycles
+over eight rows, and from one VOQ as long as the frame-link read of the frame
+two behind a dispatch completes in two cycles. Reads of three or four cycles
+make a lone VOQ wait, as on the uplinks (figures under Results).
 
 Fences and path changes
 -----------------------
@@ -192,10 +211,12 @@ Verification
 
 The testbench ``dv/unit/drain/tb_htm_drain.sv`` runs ``htm_sched`` and
 ``htm_drain`` with behavioural models of the register shadows, the queue
-manager (VOQ queues, views two cycles behind, the frame behind a new head
-known two to four cycles after a dequeue, one dequeue in ten waiting up to six
-more cycles for its bank and holding the output's dispatch ready meanwhile,
-dispatch otherwise accepted within two cycles, restores, stamps) and the read side (start after a random latency,
+manager (VOQ queues, views two cycles behind, two frame chains in which a
+dispatch makes the known next frame the head and starts the read of the frame
+two behind it, known two to four cycles later, a head that is not ready shown
+with a random length, one dequeue in ten waiting up to six more cycles for its
+bank and holding the output's dispatch ready meanwhile, dispatch otherwise
+accepted within two cycles, restores, stamps) and the read side (start after a random latency,
 line-rate frame times, random stalls, truncation and close acknowledge). Its
 reference model is written from the specification: slot boundaries, rows,
 windows, wire times and commit timing. It checks every first beat (open
@@ -211,7 +232,8 @@ once) and through the utilization and rewind results. The testbench also
 checks that no frame ends after its deadline untruncated, per-VOQ
 order at every start and every restore, no dispatch of a head whose
 descriptor is still being fetched, one output per VOQ, ``DISP_MAX``, the
-sequence numbers and one rewind event per restore. Except with the late sink,
+sequence numbers and one rewind event per restore. Every phase of a scenario
+has a cycle budget, and a phase that overruns it stops the run with an error. Except with the late sink,
 every slot in which a frame of the row still fitted 600 ns before the
 deadline when the uplink opened must send at least one frame. In basic and
 stall_and_down, with a read latency of 6 to 15 cycles from dispatch to first
@@ -244,9 +266,14 @@ packet_path      starvation of two classes in four rows, packet-path byte ratio
                  2.0 within 10%, then handback of two rows to uplinks
 packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  accepted at once: over 3,000 cycles a dispatch at least every
-                 3 cycles and first beats at line rate (one per 6.72 ns). One
-                 VOQ alone and the queue manager with bank waits are measured
-                 and printed, not checked
+                 3 cycles and first beats at line rate (one per 6.72 ns). The
+                 same rate from one VOQ with frame-link reads of two cycles.
+                 One VOQ with reads of two to four cycles and eight rows with
+                 bank waits are measured and printed, not checked
+uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
+                 beats at line rate over 6,000 cycles with reads of two
+                 cycles. Reads of two to four cycles and bank waits are
+                 measured and printed, not checked
 handback         a row starved onto the packet path in a 10 us slot and served
                  by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
                  rounds. No packet-path first beat of the row at or after
@@ -262,66 +289,103 @@ prints the stimulus, expected and seen values of every failure. It runs with
 Results
 -------
 
+The runs below are ``make test-one RUN=drain.seed1.sim`` and the same
+testbench in the simulator with another seed or size.
+
 ==================  ==============================  =========  ======================
 simulator           parameters                      seeds      result
 ==================  ==============================  =========  ======================
-the simulator       default (8 ports, 64 rows)      1, 2       13 passed, 0 failed
-the simulator       4 ports, 16 rows                1          13 passed, 0 failed
+the simulator       default (8 ports, 64 rows)      1, 2       14 passed, 0 failed
+the simulator       4 ports, 16 rows                1          14 passed, 0 failed
 ==================  ==============================  =========  ======================
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
-96.8% with at most 443 ns unused at the tail (one maximum frame is 739 ns),
-the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for
-quanta in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
-The packet path dispatches and starts a 64-byte frame every 3.00 cycles over
-eight rows, every 3.07 cycles with bank waits, and every 5.21 cycles from a
-single VOQ.
+98.2% with at most 281 ns unused at the tail (one maximum frame is 739 ns),
+the longest drain start is 19 cycles, the WDRR byte ratio is 3.02 for quanta
+in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
 
-Mutations were used to check that the testbench can fail: a start lead of
-0 ns and of 4 ns, uplink fences removed, duplicate rows not resolved and the
-reselect close removed are each reported by at least one scenario. A handback
-window computed with the wrong sign stops the packet path from serving the
-row at all, and handback reports it. Without the 32 ns lead a packet-path
-frame of the row starts 2 ns after the handback began, which handback also
-reports. Clearing the deficit whenever the ``next`` fields are low is not
-reported, it only moves the WDRR byte ratio to 3.14, inside the 5% tolerance.
-Setting a list entry invalid at its push, so that the fences no longer see
-the frames an output holds, is not reported in seed 1 after these changes.
+Cycles between 64-byte first beats in seed 1 (line rate is 3.23):
+
+===========================================  ===========  =================  ====================
+queue-manager model                          uplink,      packet path,       packet path,
+                                             one VOQ      one VOQ            eight rows
+===========================================  ===========  =================  ====================
+accepted at once, reads of two cycles        3.00         3.00               not run
+accepted at once, reads of two to four       3.63         3.26               3.00
+bank waits, reads of two to four             4.62         not run            3.06
+===========================================  ===========  =================  ====================
+
+Mutations were used before the head-ready changes to check that the
+testbench can fail: a start lead of 0 ns and of 4 ns, uplink fences removed,
+duplicate rows not resolved and the reselect close removed are each reported
+by at least one scenario. A handback window computed with the wrong sign
+stops the packet path from serving the row at all, and handback reports it.
+Without the 32 ns lead a packet-path frame of the row starts 2 ns after the
+handback began, which handback also reports. Clearing the deficit whenever
+the ``next`` fields are low is not reported, it only moves the WDRR byte
+ratio to 3.14, inside the 5% tolerance. Setting a list entry invalid at its
+push, so that the fences no longer see the frames an output holds, is not
+reported in seed 1. These mutations have not been repeated since.
 
 Not covered here: a change of ``TIME_PER_BYTE`` while frames are queued,
 schedule starts with ``EPOCH`` already passed, ``PRESELECT_NS`` below 32 ns,
-and, after these changes, the 16-port build and a Verilator run.
+the 16-port build and a Verilator run.
 
 Timing
 ------
 
 Synthesis of the unit alone at the slow corner, before placement, with the
-unit constraints:
+unit constraints of ``syn/unit.sdc``, which now give every data input 40% of
+the period (``make synth-unit UNIT=htm_drain SYN_THREADS=2``):
 
-=====================================  ==========  =====================================
-run                                    worst       worst endpoint
-=====================================  ==========  =====================================
-before these changes                   -36 ps      ``sel_deficit_q`` of an uplink
-after                                  -170 ps     room after a dispatch in an uplink
-=====================================  ==========  =====================================
+=====================================  ==========  ==========  =====================================
+run                                    worst       total       worst endpoint
+=====================================  ==========  ==========  =====================================
+before these changes                   -345.5 ps   -146.2 ns   ``lst_pend_count`` of an uplink list
+after                                  -170.9 ps   -8.9 ns     ``pkt_deficit_q`` of the packet path
+=====================================  ==========  ==========  =====================================
 
-The unit still misses 480 MHz. The wire time stages now meet it with at
-least 60 ps to spare, and so do the packet path and the fences. The paths
-that miss are 34-bit subtracts of times and rooms in the uplink
-(``xfer_room_now_q``, ``room_busy_q``, ``room_init_q``, ``lst_pend_count``),
-which synthesis builds as ripple adders of about 60 ps a bit, with misses of
-50 to 170 ps that move from run to run. Carry-select halves or rooms
-saturated to fewer bits would be the next step.
+The unit still misses 480 MHz. The same synthesis with every failing
+endpoint listed gives these groups after the changes:
 
-The unit constraints do not set the input delays, because synthesis does not
-know ``remove_from_collection``, so paths from input ports are not timed
-there. With the input delays set (a copy of the constraints that builds the
-list of data inputs with a loop), the paths from the view, ``rd_drn_start``
-and ``sched_drn_next_start`` miss by up to about 300 ps.
+============================  ==========  ==================================================
+endpoints                     worst       path
+============================  ==========  ==================================================
+``pkt_deficit_q``             -171 ps     view length to the deficit, 14-bit subtract
+``hb_target_q``               -102 ps     next slot start to the handback target
+``lst_pend_count``            -86 ps      pending wire time, 28-bit add from flops
+``xfer_room_now_q``, busy     -84 ps      room less the dispatched wire time
+``lst_oldest_wire``           -75 ps      ``rd_drn_start`` selecting the next oldest entry
+``lst_oldest_latest``         -40 ps      the same for the latest start
+``room_busy_q``               -37 ps      rebase of the projection
+``sel_turn_ok_q``             -5 ps       view length against deficit plus quantum
+============================  ==========  ==================================================
+
+The selection, fit check, wire time and starvation scan now meet the clock.
+Synthesis builds every add and compare here as a chain of full adders of
+about 55 ps a bit, also where the source writes out a prefix tree, so what
+helped was to keep late inputs away from wide carries: both cached wire
+times are compared with the rooms ahead of the view, the start permission
+uses a registered margin and three bits of the live timebase, deficits are
+split at the length's width with the high bits less one from flops, and
+push, start and pop reach the pending count through registers. Results move
+by up to about 170 ps between builds of nearly the same source (an earlier
+build had ``pkt_deficit_q`` at -1 ps). The next steps would be to register
+the view's lengths in the packet path's look, to keep the pending count in
+carry-save form, and to read both candidates of the oldest entry from flops.
 
 Boundary notes
 --------------
 
+* The drain reads a head's length only when ``head_ready`` is high, and it
+  takes ``next_valid`` to mean that the frame behind the head is held in the
+  table, so that it is ready as soon as a dispatch makes it the head.
+* One VOQ reaches line rate only if the view shows ``next_valid`` of the new
+  head in the cycle after a dispatch, that is, if the frame-link read started
+  by the dispatch before completes within two cycles. The microarchitecture
+  note allows that read until the sixth cycle after its dispatch, and with
+  reads of three or four cycles a lone VOQ gets one frame every 3.5 to
+  4 cycles. The drain's own path from the view to a dispatch is two cycles.
 * ``drn_close_trunc`` is also raised without ``drn_close_req`` for one cycle
   after ``circuit_down``. This widens its meaning in the microarchitecture
   note, where it is only given with the close.
