@@ -315,6 +315,24 @@ accepted at once, reads of two to four       3.63         3.26               3.0
 bank waits, reads of two to four             4.62         not run            3.06
 ===========================================  ===========  =================  ====================
 
+Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
+tree whose queue manager accepts the next dispatch of an output only after
+its previous descriptor fetch has returned:
+
+=====================  ======  ==================================================
+run                    result  measured
+=====================  ======  ==================================================
+rate_line64            FAIL    80.6% of line rate on every uplink
+rate_line65            FAIL    81.5% of line rate
+rate_slot64            FAIL    lowest backlogged window 82.3%
+rate_packet64          FAIL    packet path at 88.3% of line rate
+rate_packet_bound      PASS
+uniform                FAIL    one window at 94.5%, tail waste at most 549 ns
+backpressure           FAIL    two windows at 89.4% and 85.9%
+sched_util             PASS    lowest window 98.9%, tail waste at most 231 ns
+sched_drain_start      PASS    drain start at most 21 cycles
+=====================  ======  ==================================================
+
 Mutations were used before the head-ready changes to check that the
 testbench can fail: a start lead of 0 ns and of 4 ns, uplink fences removed,
 duplicate rows not resolved and the reselect close removed are each reported
