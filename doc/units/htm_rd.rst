@@ -229,7 +229,7 @@ after the cell's last beat or for a truncated frame. A close must leave the
 rewound frames unfreed and every cell of the ended frames freed. After a cut
 of a frame whose last beat was not yet offered, the first beat that the
 output register takes must be the truncating beat, and no first beat may be
-offered after a cycle with ``drn_rd_down``. The run has these phases:
+offered in the cycle after one with ``drn_rd_down``. The run has these phases:
 
 * single frames on one output,
 * random traffic on every output with random backpressure,
