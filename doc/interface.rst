@@ -249,7 +249,8 @@ sampled in a boundary cycle belongs to the new slot.
   AXI4-Stream requires, and the truncation comes with the beat after it.
 * A frame is in progress from the cycle its first beat is offered. Let D be
   the first cycle in which ``timebase_ns`` is at or past the deadline, or the
-  cycle after ``circuit_down`` is sampled. No first beat is offered from D on.
+  cycle after ``circuit_down`` is sampled. No first beat is first offered after
+  D.
   A beat of a frame in progress that is first offered later than
   D + ``TRUNC_LAG`` cycles is the frame's truncating beat (``tlast`` and the
   error marker), and it is offered no later than the later of

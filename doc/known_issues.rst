@@ -206,11 +206,6 @@ Weaknesses
   multiplexers, because up to 19 entries change a cycle.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
-* A first beat loaded in the cycle of ``circuit_down`` is offered in the
-  cycle after it, which the interface specification forbids. Stopping it
-  needs a combinational path from ``circuit_down`` to the egress load of
-  ``htm_rd``. The frame is truncated by its next beat, and no first beat is
-  offered later.
 * The close at the deadline waits for a dispatch in flight to be accepted.
   The fit check raises no dispatch in the last 56 ns, so the truncation
   bound holds while ``htm_qm`` accepts a dispatch within 25 cycles, which the

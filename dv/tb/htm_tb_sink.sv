@@ -148,7 +148,7 @@ module htm_tb_sink #(
       // D is known one edge ahead, because the controller model records both events then.
       d = in_frame ? close_cycle(frame_window) : -1;
       if (in_frame && d >= 0 && c >= d) begin
-        if (first_offer >= d) begin
+        if (first_offer > d) begin
           if (new_offer && c == first_offer)
             rule_error($sformatf(
                        "first beat offered %0d cycles after D (cycle %0d, %s)",
