@@ -91,7 +91,14 @@ Missed targets
   head slot's meta), ``htm_drain`` -256 ps (the 34-bit room subtracts of the
   uplink, which synthesis builds as ripple adders), ``htm_sched`` -130 ps
   (next slot entry) and the ``PRDATA`` output -6 ps. ``htm_adm``, ``htm_buf``,
-  ``htm_csr`` and ``htm_ing`` meet it.
+  ``htm_csr`` and ``htm_ing`` meet it. The full run has not been repeated
+  since the schedule moved into a RAM and ``PRDATA`` into registers.
+* Register read timing. ``make synth-unit UNIT=htm_csr`` misses 480 MHz by
+  CSR_WNS ps before repair, on the counter select from ``PADDR`` into
+  ``prdata_cnt_q``, while its layout estimate meets the clock. The unit budget
+  gives ``PADDR`` 40% of the cycle. At the top level the port budget is 30%,
+  which leaves that path about 200 ps more. ``make synth-unit
+  UNIT=htm_sched`` meets it (+46 ps).
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.

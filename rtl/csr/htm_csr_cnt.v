@@ -353,11 +353,16 @@ module htm_csr_cnt (
     end
   end
 
-  // An AND-OR rather than a priority chain, because the address arrives late in the setup
-  // phase. The view of a high word is zero, so the holding register simply joins the OR.
   always @(*) begin
-    cnt_rd_data = ({WORD_W{rd_is_hi}} & hold_q) | ({WORD_W{rd_in_ports}} & rd_port_word) |
-        ({WORD_W{rd_in_outs}} & rd_out_word) | ({WORD_W{!rd_in_ports && !rd_in_outs}} & rd_glb_word);
+    if (rd_is_hi) begin
+      cnt_rd_data = hold_q;
+    end else if (rd_in_ports) begin
+      cnt_rd_data = rd_port_word;
+    end else if (rd_in_outs) begin
+      cnt_rd_data = rd_out_word;
+    end else begin
+      cnt_rd_data = rd_glb_word;
+    end
   end
 
 endmodule
