@@ -94,8 +94,9 @@ Missed targets
   ``htm_csr`` and ``htm_ing`` meet it. The full run has not been repeated
   since the schedule moved into a RAM and ``PRDATA`` into registers.
 * Register read timing. ``make synth-unit UNIT=htm_csr`` misses 480 MHz by
-  CSR_WNS ps before repair, on the counter select from ``PADDR`` into
-  ``prdata_cnt_q``, while its layout estimate meets the clock. The unit budget
+  31 ps before repair, on the counter select from ``PADDR`` into
+  ``prdata_cnt_q`` (and by 17 ps into the holding-register load), while its
+  layout estimate meets the clock. The unit budget
   gives ``PADDR`` 40% of the cycle. At the top level the port budget is 30%,
   which leaves that path about 200 ps more. ``make synth-unit
   UNIT=htm_sched`` meets it (+46 ps).

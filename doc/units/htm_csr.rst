@@ -142,15 +142,24 @@ Timing
 ------
 
 Synthesized alone at the default build and the slow corner, with the unit
-port budgets of the project, the unit meets 480 MHz:
+port budgets of the project, by ``make synth-unit UNIT=htm_csr`` (with
+``SYN_THREADS=1``):
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_csr           +90 ps       ``res_sum_q``, the reservation sum
-u_cnt             +280 ps      ``rx_bytes_lo_q``, a byte counter add
-u_tbl             +745 ps      ``csr_sched_shadow``, a shadow write
+htm_csr           -31 ps       ``prdata_cnt_q``, the counter select from
+                               ``PADDR``
+u_cnt             -17 ps       ``hold_load_s1``, the low-word decode
+u_tbl             +491 ps      ``csr_remap_shadow``, a shadow write
 ================  ===========  ============================================
+
+These are slacks before repair, with wires estimated by fan-out. The layout
+estimate of the same run meets the clock by 0 ps. The unit budget gives
+``PADDR`` 40% of the cycle, where the top level gives it 30%. The other way
+to build the read path, with the decode registered and ``PRDATA`` selected
+from flops in the access phase, met the unit budget by 51 ps but missed the
+top-level output budget by 6 ps in the full run.
 
 Verification
 ------------
