@@ -203,5 +203,11 @@ top.sched_handback.sim     pass    34,798
 top.sched_drain_start.sim  pass    289,041
 top.sched_short_slot.sim   pass    26,331
 top.sched_remap.sim        pass    366,804
-top.sched_commits.sim      see below
+top.sched_commits.sim      pass    4,546,428
 =========================  ======  ==========
+
+``sched_commits`` applied 1,000 schedule commits under traffic (1,002
+commits in all, as the model expects), with every copy inside its bound. The
+drain testbench and the reference models of the top-level testbench follow
+the commit lead of the specification, the larger of ``PRESELECT_NS`` and
+``HANDBACK_NS`` + 32 ns.
