@@ -15,7 +15,7 @@ Structure
 ====================  ============================================================
 module                contents
 ====================  ============================================================
-htm_drain             timebase and circuit event registers, handback timer,
+htm_drain             timebase and circuit event registers,
                       wire time table, restore arbiter, one uplink part per
                       uplink
 htm_drain_uplink      window state, selection, fit check, start permission,
@@ -178,10 +178,12 @@ Fences and path changes
   whose age in 64-ns units exceeds ``STARVE_NS`` / 64 moves to the packet
   path, unless its row is served or about to be served by an uplink or an
   uplink still holds frames of it.
-* From ``HANDBACK_NS`` plus 32 ns before a boundary, the rows of the next
-  slot are blocked for the packet path. The 32 ns cover the seven cycles from
-  the timebase to a withdrawn start permission, so no frame of the row starts
-  after ``HANDBACK_NS`` before the boundary. If the packet path holds
+* The rows in ``sched_drn_hb_rows`` are blocked for the packet path.
+  ``htm_sched`` sets a row's bit ``HANDBACK_NS`` plus 32 ns before the
+  boundary of a slot that serves it, however many short slots come first. The
+  32 ns cover the seven cycles from the timebase to a withdrawn start
+  permission, so no frame of the row starts after ``HANDBACK_NS`` before the
+  boundary. If the packet path holds
   unstarted frames of a blocked row it closes without truncation and restores
   them. A row's path bits return to
   the circuit path once an uplink works on that row and the packet path holds

@@ -30,7 +30,10 @@ Table RAM
 Both copies sit in one ``htm_ram_1r1w`` of 64 words. A word holds an even and
 an odd slot of one copy, so it is ``2 x SLOT_ENTRY_W`` bits wide (176 at eight
 ports), and the address is ``{half, slot / 2}``. The active-copy bit selects
-the live half. A schedule commit flips it in its boundary cycle.
+the live half. A schedule commit flips it in its boundary cycle. Two slots
+share a word so that the copy below needs 32 reads, which fits its bound even
+while register reads of the active copy take every other cycle of the read
+port.
 
 The RAM has no reset. A flag per slot and half records that the slot was
 written, and a slot never written reads as zero, which is the reset value of
