@@ -26,15 +26,16 @@ APB timing
 The address is decoded and the read word is selected in the setup phase, from
 ``PADDR`` itself, and loaded at its end into one of three registers, for the
 plain registers, the remap table and the counters. Each unmapped word reads
-zero in its group, so no final select follows the late address. The decode result is
-registered as well, together with ``PADDR[7:2]``, ``PWRITE``, ``PWDATA``,
-``PSTRB`` and a flag that the cycle was a setup phase. In the access phase
-``PRDATA`` is the OR of the three registers, and writes take effect at the end of the cycle
-from the registered decode, so no APB input reaches a register other than
-these. A write merges its byte lanes into the word read in the setup phase.
-Only APB writes change the writable registers, so that word is still
-current. This relies on the master following a setup phase with its access
-phase and holding the address and data, which the bound checker asserts.
+zero in its group, so no final select follows the late address. The decode
+result is registered as well, together with the low word address bits,
+``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
+In the access phase ``PRDATA`` is the OR of the three registers, and writes
+take effect at the end of the cycle from the registered decode, so no APB
+input reaches a register other than these. A write merges its byte lanes
+into the word read in the setup phase. Only APB writes change the writable
+registers, so that word is still current. This relies on the master
+following a setup phase with its access phase and holding the address and
+data, which the bound checker asserts.
 
 Schedule words are read through the schedule port of ``htm_sched``. The
 request goes out in the setup phase, and in the access phase ``PRDATA`` is
