@@ -327,9 +327,10 @@ sched_drn_next_deadline     64
 sched_drn_hb_rows           NUM_DESTS        rows that an uplink serves in a slot that begins within the handback lead, until that slot ends
 ==========================  ===========  =========================================================
 
-The commit decision for a boundary is taken ``PRESELECT_NS`` before it, when
-``sched_drn_next_locked`` rises. From then on the ``next`` signals describe the
-slot that will follow, from the new table if a commit applies.
+The commit decision for a boundary is taken the commit lead before it, the
+larger of ``PRESELECT_NS`` and the handback lead. ``sched_drn_next_locked``
+rises ``PRESELECT_NS`` before the boundary. From then on the ``next`` signals
+describe the slot that will follow, from the new table if a commit applies.
 ``sched_drn_boundary`` pulses, and the ``cur`` signals change to the new slot,
 in the cycle after the boundary cycle. ``htm_drain`` registers
 ``circuit_ready`` and ``circuit_down`` once before use, so an event sampled in
