@@ -206,12 +206,12 @@ stage) were each caught.
 The top-level tests in the simulator, run one by one with ``make test-one``,
 on the current RTL:
 
-=====================  ======  ========
-run                    result  checks
-=====================  ======  ========
-top.regs.sim           pass    8,443
-top.reset.sim          pass    157,142
-top.csr_counter_clear  pass    64,931
-top.csr_reset_traffic  pass    170,242
-top.commit.sim         pass    255
-=====================  ======  ========
+=============================  ======  ========
+run                            result  checks
+=============================  ======  ========
+top.regs.sim                   pass    8,443
+top.reset.sim                  pass    157,142
+top.csr_counter_clear.sim      pass    64,931
+top.csr_reset_traffic.sim      pass    170,242
+top.commit.sim                 pass    255
+=============================  ======  ========

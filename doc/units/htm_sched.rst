@@ -197,9 +197,9 @@ register port and the copy are covered by the top-level tests.
 The runs below were made one by one with ``make test-one`` in the simulator,
 on the current RTL:
 
-=========================  ======  ==========
+=========================  ======  ============
 run                        result  checks
-=========================  ======  ==========
+=========================  ======  ============
 drain.seed1.sim            pass    13 scenarios
 top.commit.sim             pass    255
 top.sched_handback.sim     pass    34,798
@@ -207,19 +207,20 @@ top.sched_drain_start.sim  pass    289,041
 top.sched_short_slot.sim   pass    26,331
 top.sched_remap.sim        pass    366,804
 top.sched_commits.sim      pass    4,546,428
-=========================  ======  ==========
-
-Three runs of other builds also pass: ``top.sweep_uniform.sim`` (4 ports,
-41,709 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 1,307) and
-``top.p12_c4k_errors.sim`` (12 ports, 8,705).
-
-None of these runs accesses the shadow during a copy. A scratch change to the
-commit test, not kept, read and wrote the shadow in the cycles after a flip.
-The accesses waited for the copy (35 wait cycles in all) and read back the
-new table and the written entry.
+=========================  ======  ============
 
 ``sched_commits`` applied 1,000 schedule commits under traffic (1,002
 commits in all, as the model expects), with every copy inside its bound. The
 drain testbench and the reference models of the top-level testbench follow
 the commit lead of the specification, the larger of ``PRESELECT_NS`` and
 ``HANDBACK_NS`` + 32 ns.
+
+Three runs of other builds also pass: ``top.sweep_uniform.sim`` (4 ports,
+41,709 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 1,307) and
+``top.p12_c4k_errors.sim`` (12 ports, 8,705).
+
+The commit and register tests never access the shadow during a copy. A
+scratch change to the commit test, not kept, read and wrote the shadow in the
+cycles after a flip.
+The accesses waited for the copy (35 wait cycles in all) and read back the
+new table and the written entry.
