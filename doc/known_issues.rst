@@ -164,6 +164,18 @@ Missed targets
   and a new length takes six cycles to compute. A single VOQ whose short
   frames change length from frame to frame is therefore slower than line
   rate. Streams of one frame size hit the cache.
+  ``htm_csr`` and ``htm_ing`` meet it. The full run has not been repeated
+  since the schedule moved into a RAM and ``PRDATA`` into registers.
+* Register read timing. ``make synth-unit UNIT=htm_csr`` misses 480 MHz by
+  31 ps before repair, on the counter select from ``PADDR`` into
+  ``prdata_cnt_q`` (and by 17 ps into the holding-register load), while its
+  layout estimate meets the clock. The unit budget
+  gives ``PADDR`` 40% of the cycle. At the top level the port budget is 30%,
+  which leaves that path about 200 ps more. ``make synth-unit
+  UNIT=htm_sched`` meets it (+46 ps).
+* Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
+  single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
+  on the uplinks.
 * CI time. In a clean ``.ci/run`` on this machine, lint, the tests and the
   proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
   above the half hour CI aims at. The longest steps are the Verilator builds

@@ -139,19 +139,19 @@ onto every free list. Any source may be held back without losing a cell. A
 cell's charge is refunded by ``htm_adm`` in the cycle its index is pushed onto
 a free list, never earlier, so cells awaiting return stay charged.
 
-==========================  ================  ====================================================
-signal                      width             meaning
-==========================  ================  ====================================================
-rd_free_valid               O                 a cell of output o has left, free it
+==========================  ====================  ====================================================
+signal                      width                 meaning
+==========================  ====================  ====================================================
+rd_free_valid               O                     a cell of output o has left, free it
 rd_free_cell                O x CELL_W
-rd_free_port                O x PORT_W        ingress port and class of the cell's frame
+rd_free_port                O x PORT_W            ingress port and class of the cell's frame
 rd_free_class               O x 3
-ing_rd_free_ready           O                 the free is taken; may be low in any cycle
-ing_adm_ref_valid           REF_LANES         a cell of (port, class) was pushed onto a free list
+ing_rd_free_ready           O                     the free is taken; may be low in any cycle
+ing_adm_ref_valid           REF_LANES             a cell of (port, class) was pushed onto a free list
 ing_adm_ref_port            REF_LANES x PORT_W
 ing_adm_ref_class           REF_LANES x 3
-ing_free_count              CNT_W             indices on the free lists and never used
-==========================  ================  ====================================================
+ing_free_count              CNT_W                 indices on the free lists and never used
+==========================  ====================  ====================================================
 
 ``REF_LANES`` is a localparam of ``htm_defs.vh``, the most pushes of all free
 lists together in one cycle. The unit notes of ``htm_ing`` and ``htm_adm``
@@ -327,9 +327,10 @@ sched_drn_next_deadline     64
 sched_drn_hb_rows           NUM_DESTS        rows that an uplink serves in a slot that begins within the handback lead, until that slot ends
 ==========================  ===========  =========================================================
 
-The commit decision for a boundary is taken ``PRESELECT_NS`` before it, when
-``sched_drn_next_locked`` rises. From then on the ``next`` signals describe the
-slot that will follow, from the new table if a commit applies.
+The commit decision for a boundary is taken the commit lead before it, the
+larger of ``PRESELECT_NS`` and the handback lead. ``sched_drn_next_locked``
+rises ``PRESELECT_NS`` before the boundary. From then on the ``next`` signals
+describe the slot that will follow, from the new table if a commit applies.
 ``sched_drn_boundary`` pulses, and the ``cur`` signals change to the new slot,
 in the cycle after the boundary cycle. ``htm_drain`` registers
 ``circuit_ready`` and ``circuit_down`` once before use, so an event sampled in

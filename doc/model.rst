@@ -105,17 +105,17 @@ load average of about 65 for the fence model and about 30 for the pipeline
 model. The second pipeline row is the same model with ``NUM_DESC`` set to 4
 in a copy, run by ``make model-htm_qm_pipe`` with ``MODEL_TIMEOUT=600``.
 
-=============  ==========================  =======  ========  ======
-model          size                        states   run time  result
-=============  ==========================  =======  ========  ======
-htm_fence      1 VOQ, 3 frames, 3 outputs  501,919  27 s      pass
-htm_qm_pipe    1 VOQ, 3 descriptors,       5,298    4 s       pass
+=============  ==========================  ============  ========  ======
+model          size                        states        run time  result
+=============  ==========================  ============  ========  ======
+htm_fence      1 VOQ, 3 frames, 3 outputs  501,919       27 s      pass
+htm_qm_pipe    1 VOQ, 3 descriptors,       5,298         4 s       pass
                2 lanes, 8-entry write      (30,372
                queue                       rules)
-htm_qm_pipe    the same, 4 descriptors     282,448  485 s     pass
+htm_qm_pipe    the same, 4 descriptors     282,448       485 s     pass
                                            (1,525,510
                                            rules)
-=============  ==========================  =======  ========  ======
+=============  ==========================  ============  ========  ======
 
 At four descriptors the pipeline model runs past the five-minute limit of
 ``make model``, so it is kept at three. Three descriptors reach one link

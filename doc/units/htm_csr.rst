@@ -24,15 +24,18 @@ APB timing
 ----------
 
 The address is decoded and the read word is selected in the setup phase, from
-``PADDR`` itself, and loaded into ``prdata_q`` at its end. The decode result is
-registered as well, together with ``PADDR[7:2]``, ``PWRITE``, ``PWDATA``,
-``PSTRB`` and a flag that the cycle was a setup phase. In the access phase
-``PRDATA`` is that register, and writes take effect at the end of the cycle
-from the registered decode, so no APB input reaches a register other than
-these. A write merges its byte lanes into the word read in the setup phase.
-Only APB writes change the writable registers, so that word is still
-current. This relies on the master following a setup phase with its access
-phase and holding the address and data, which the bound checker asserts.
+``PADDR`` itself, and loaded at its end into one of three registers, for the
+plain registers, the remap table and the counters. Each unmapped word reads
+zero in its group, so no final select follows the late address. The decode
+result is registered as well, together with the low word address bits,
+``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
+In the access phase ``PRDATA`` is the OR of the three registers, and writes
+take effect at the end of the cycle from the registered decode, so no APB
+input reaches a register other than these. A write merges its byte lanes
+into the word read in the setup phase. Only APB writes change the writable
+registers, so that word is still current. This relies on the master
+following a setup phase with its access phase and holding the address and
+data, which the bound checker asserts.
 
 Schedule words are read through the schedule port of ``htm_sched``. The
 request goes out in the setup phase, and in the access phase ``PRDATA`` is
@@ -140,15 +143,24 @@ Timing
 ------
 
 Synthesized alone at the default build and the slow corner, with the unit
-port budgets of the project, the unit meets 480 MHz:
+port budgets of the project, by ``make synth-unit UNIT=htm_csr`` (with
+``SYN_THREADS=1``):
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_csr           +90 ps       ``res_sum_q``, the reservation sum
-u_cnt             +280 ps      ``rx_bytes_lo_q``, a byte counter add
-u_tbl             +745 ps      ``csr_sched_shadow``, a shadow write
+htm_csr           -31 ps       ``prdata_cnt_q``, the counter select from
+                               ``PADDR``
+u_cnt             -17 ps       ``hold_load_s1``, the low-word decode
+u_tbl             +491 ps      ``csr_remap_shadow``, a shadow write
 ================  ===========  ============================================
+
+These are slacks before repair, with wires estimated by fan-out. The layout
+estimate of the same run meets the clock by 0 ps. The unit budget gives
+``PADDR`` 40% of the cycle, where the top level gives it 30%. The other way
+to build the read path, with the decode registered and ``PRDATA`` selected
+from flops in the access phase, met the unit budget by 51 ps but missed the
+top-level output budget by 6 ps in the full run.
 
 Verification
 ------------
@@ -194,12 +206,12 @@ stage) were each caught.
 The top-level tests in the simulator, run one by one with ``make test-one``,
 on the current RTL:
 
-=====================  ======  ========
-run                    result  checks
-=====================  ======  ========
-top.regs.sim           pass    8,443
-top.reset.sim          pass    157,142
-top.csr_counter_clear  pass    64,931
-top.csr_reset_traffic  pass    170,242
-top.commit.sim         pass    255
-=====================  ======  ========
+=============================  ======  ========
+run                            result  checks
+=============================  ======  ========
+top.regs.sim                   pass    8,443
+top.reset.sim                  pass    157,142
+top.csr_counter_clear.sim      pass    64,931
+top.csr_reset_traffic.sim      pass    170,242
+top.commit.sim                 pass    255
+=============================  ======  ========
