@@ -125,20 +125,20 @@ every descriptor. Four reach links in both chains at once.
 Neither model found a counterexample to the documented protocol. To show that
 the checks can fail we planted one fault at a time in a copy of a model:
 
-==================================================  ==========================================
-fault                                               reported as
-==================================================  ==========================================
-fetch does not forward from the write queue         fetch of a link entry never written
-fetch issued for every new head, tail included      table does not match the reference
-splice writes the tail's entry, not the pretail's   links of frames two apart
-restore writes the head into its link entry         links of frames two apart
-no fence between outputs                            ownership
-restored frames put back oldest first               order
-rewind begins at the close, not at its acknowledge  unexpected close acknowledge
-truncation without a retire                         acknowledge while a started frame has not
-                                                    retired
-start permission never released after a start      deadlock
-==================================================  ==========================================
+=====================================================  ==========================================
+fault                                                  reported as
+=====================================================  ==========================================
+fetch does not forward from the write queue            fetch of a link entry never written
+fetch issued for every new head, tail included         table does not match the reference
+splice writes the tail's entry, not the pretail's      links of frames two apart
+restore writes the head into its link entry            links of frames two apart
+no fence between outputs                               ownership
+restored frames put back oldest first                  order
+rewind begins at the close, not at its acknowledge     unexpected close acknowledge
+truncation without a retire                            acknowledge while a started frame has not
+                                                       retired
+start permission never released after a start         deadlock
+=====================================================  ==========================================
 
 What the models decide
 ----------------------
