@@ -137,7 +137,7 @@ restored frames put back oldest first                  order
 rewind begins at the close, not at its acknowledge     unexpected close acknowledge
 truncation without a retire                            acknowledge while a started frame has not
                                                        retired
-start permission never released after a start         deadlock
+start permission never released after a start          deadlock
 =====================================================  ==========================================
 
 What the models decide
