@@ -37,7 +37,11 @@ set_reset_inputs rst_n
 read_sdc $sdc_file
 
 # BUILD
-synthesize -effort $::env(SYN_EFFORT)
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -effort $::env(SYN_EFFORT) -stages $::env(SYN_STAGES)
+} else {
+  synthesize -effort $::env(SYN_EFFORT)
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS

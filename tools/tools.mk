@@ -30,7 +30,25 @@ SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= high
 # $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC])
 synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
+  SYN_STAGES='$(SYN_STAGES)' \
   $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
 tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
+
+# LAYOUT
+# $(call pnr_run,CONFIG,WORK_DIR): the stock OpenROAD flow with the router in place of openroad, from a
+# netlist of synthesis. The flow's own synthesis stage only copies that netlist.
+pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+# EQUIVALENCE
+# $(call eq_run,FILE_LIST,TOP,NETLIST,STAGES,DIR): a reference of the RTL and the proof of NETLIST against
+# it, guided by the stages of its synthesis. The checker wants its inputs one folder below the one it
+# runs in, and only exit 0 is a pass.
+eq_run = rm -rf $(5) && mkdir -p $(5)/in && \
+  $(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYN_LIBS) $(SYN_MACRO_LIBS)) -o $(5)/in/ref.v \
+    --findings $(5)/in/findings.txt -f $(1) && \
+  cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+  sh tools/eq_job.sh $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS) > $(5)/job.yaml && \
+  cd $(5) && $(EQCHECK) --config job.yaml

@@ -1,0 +1,22 @@
+#!/bin/sh
+# Job file of the equivalence checker: the top, then the libraries. Inputs lie in in/ below the
+# folder where the checker runs.
+top=$1
+shift
+libs=$(for lib in "$@"; do printf "'%s', " "$lib"; done | sed 's/, $//')
+cat <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eq.log'
+budget_wall_s: 1800
+JOB
