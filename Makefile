@@ -196,6 +196,30 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 	  || { tail -n 40 $(BUILD)/synth-$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
 	@python3 scripts/check_synth.py $(BUILD)/synth-$(UNIT)/synth.log --period $(SYN_PERIOD_PS)
 
+# LAYOUT
+# Each unit alone at the default size, from its own synthesis with syn/unit.sdc, through the stock
+# OpenROAD flow with syn/layout/config.mk. The whole block is far above the size that the flow
+# takes in one run. Outside CI.
+PNR_UNITS ?= htm_adm htm_sched htm_csr htm_buf htm_ing htm_rd htm_drain htm_qm
+PNR_CORES ?= $(NPROC)
+.PHONY: pnr pnr-unit
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; exit $$status
+
+pnr-unit:
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_STAGES=$(abspath $(BUILD)/synth-$(UNIT)/stages)
+	@rm -rf $(BUILD)/pnr-$(UNIT) && mkdir -p $(BUILD)/pnr-$(UNIT)
+	HTM_NETLIST=$(abspath $(BUILD)/synth-$(UNIT)/$(UNIT).v) HTM_UNIT=$(UNIT) \
+	  HTM_LAYOUT_DIR=$(abspath syn/layout) \
+	  HTM_MACROS="$$(grep -o 'fake[a-z0-9_]*' $(BUILD)/synth-$(UNIT)/$(UNIT).v | sort -u | tr '\n' ' ')" \
+	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)"; exit 1; }
+	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT)
+	@$(call eq_run,$(BUILD)/syn/htm_syn.f,$(UNIT),$(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth-$(UNIT)/stages,$(BUILD)/eq-$(UNIT)) \
+	  > $(BUILD)/eq-$(UNIT).log 2>&1 && echo "PASS equivalence $(UNIT)" \
+	  || { tail -n 5 $(BUILD)/eq-$(UNIT).log; echo "FAIL equivalence $(UNIT)"; exit 1; }
+
 clean:
 	rm -rf $(BUILD)
 

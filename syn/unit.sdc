@@ -20,8 +20,11 @@ set_output_delay -max [expr {0.4 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min 20 -clock clk [all_outputs]
 
 # RESETS
+# Before placement the reset tree is one unbuffered net, so only data pins are timed.
 set_false_path -from [get_ports rst_n]
-set_false_path -to [all_registers -async_pins]
+if {![info exists ::env(HTM_TIME_RESETS)] || $::env(HTM_TIME_RESETS) != 1} {
+  set_false_path -to [all_registers -async_pins]
+}
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

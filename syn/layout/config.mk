@@ -1,0 +1,32 @@
+# OpenROAD flow settings for the layout of one unit. The caller sets HTM_UNIT, HTM_NETLIST (its
+# synthesized netlist), HTM_MACROS (the RAM macros it instantiates) and HTM_LAYOUT_DIR (this folder).
+
+export DESIGN_NAME = $(HTM_UNIT)
+export DESIGN_NICKNAME = $(HTM_UNIT)
+export PLATFORM = asap7
+
+export SYNTH_NETLIST_FILES = $(HTM_NETLIST)
+export SDC_FILE = $(HTM_LAYOUT_DIR)/unit.sdc
+
+# RAM MACROS
+export ADDITIONAL_LEFS = $(foreach macro,$(HTM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.50
+export TNS_END_PERCENT = 100
+
+# The reset tree is buffered from placement on, so the SDC times the asynchronous pins.
+export HTM_TIME_RESETS = 1
+
+# Hold is repaired to a margin, so that the detailed route keeps it positive at the fast corner.
+export HOLD_SLACK_MARGIN = 25
