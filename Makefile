@@ -22,6 +22,8 @@ ELAB_TIMEOUT ?= 900
 COVERAGE_TIMEOUT ?= 900
 export TEST_TIMEOUT BUILD_TIMEOUT
 LIMIT = timeout --kill-after=30
+# $(call timed,STEP,JOB): prefix that records the wall and CPU time of one job of a CI step
+timed = $(TESTFLOW) timed --step $(1) --name $(2) --
 
 .PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth synth-unit clean
 all: ci
@@ -40,11 +42,13 @@ check-tools:
 
 # CI
 # Lint jobs, proofs, model builds and test runs share one pool of jobs, the model builds first
-# because the top-level ones are the longest. Every step runs, the time of each is printed,
-# and the target fails if any of them did.
+# because the top-level ones are the longest. Every step runs, and the target fails if any of
+# them did. Every job records its wall and CPU time under $(BUILD)/steps, and the table of
+# the steps is printed at the end.
 CI_STEPS := lint-report test-report coverage elab formal-report mutants
 
 ci: check-tools
+	@rm -rf $(BUILD)/steps
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory lint-prepare test-prepare formal-prepare; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk \
@@ -52,10 +56,9 @@ ci: check-tools
 	echo "ci: lint, proof and test jobs took $$(($$(date +%s) - start)) s"
 	@status=0; \
 	for step in $(CI_STEPS); do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$step || status=1; \
-	  echo "ci: $$step took $$(($$(date +%s) - start)) s"; \
+	  $(call timed,$$step,$$step) $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
+	$(TESTFLOW) steps; \
 	exit $$status
 
 # LINT
@@ -93,33 +96,33 @@ lint-report:
 	if [ $$failed = 1 ]; then echo "lint failed"; exit 1; fi
 
 $(BUILD)/lint/vl-%.ok:
-	$(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
+	$(call timed,lint,vl-$*) $(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
 	  $(addprefix -G,$(LINT_PARAMS_$*)) > $(BUILD)/lint/vl-$*.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-%.ok:
-	$(LIMIT) $(LINT_TIMEOUT) slang -Werror -f rtl/htm.f --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	$(call timed,lint,slang-$*) $(LIMIT) $(LINT_TIMEOUT) slang -Werror -f rtl/htm.f --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
 	  > $(BUILD)/lint/slang-$*.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-sva-%.ok:
-	$(LIMIT) $(LINT_TIMEOUT) slang -Werror -f rtl/htm.f $(SVA_FILES) --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	$(call timed,lint,slang-sva-$*) $(LIMIT) $(LINT_TIMEOUT) slang -Werror -f rtl/htm.f $(SVA_FILES) --top htm_top $(addprefix -G ,$(LINT_PARAMS_$*)) \
 	  > $(BUILD)/lint/slang-sva-$*.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-tb.ok:
-	$(LIMIT) $(LINT_TIMEOUT) slang -Werror --timescale 1ns/1ps -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
+	$(call timed,lint,slang-tb) $(LIMIT) $(LINT_TIMEOUT) slang -Werror --timescale 1ns/1ps -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f --top tb_htm_top \
 	  > $(BUILD)/lint/slang-tb.log 2>&1
 	@touch $@
 
 $(BUILD)/lint/slang-unit-%.ok:
-	$(LIMIT) $(LINT_TIMEOUT) slang -Werror --timescale 1ns/1ps +incdir+rtl/include $$($(TESTFLOW) unit-bench $*) \
+	$(call timed,lint,slang-unit-$*) $(LIMIT) $(LINT_TIMEOUT) slang -Werror --timescale 1ns/1ps +incdir+rtl/include $$($(TESTFLOW) unit-bench $*) \
 	  > $(BUILD)/lint/slang-unit-$*.log 2>&1
 	@touch $@
 
 # The synthesis view: macro-mapped RAM wrappers and the macro models
 $(BUILD)/lint/vl-synth-view.ok: $(BUILD)/syn/htm_syn.f
-	$(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
+	$(call timed,lint,vl-synth-view) $(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
 	  > $(BUILD)/lint/vl-synth-view.log 2>&1
 	@touch $@
 
@@ -157,10 +160,11 @@ test-one:
 # line, branch and user coverage on, so the test models are the coverage models too.
 # Verilator writes the C++ only, and the compile is a sub-make that takes its jobs from the
 # pool, so the builds and runs of CI never run more than NPROC jobs together.
-# Models are compiled without optimization. The test sequences of the top-level testbench
-# become one C++ function of several hundred thousand lines, which takes four minutes at -O0
-# and more than half an hour at -O1.
-VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The run code is compiled at -O1, which runs about 2.7 times faster than -O0 for about half
+# again the build time, and the construction code at -O0. Every task of the top-level
+# testbench must stay out of line (no_inline_task), or the test sequences become one C++
+# function that takes over half an hour at -O1.
+VL_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_CXX_OPT_TOP := $(VL_CXX_OPT)
 VL_COVERAGE := --coverage-line --coverage-user
 # Verilator looks for an include only on the path, never beside the file that includes it, so
@@ -233,6 +237,6 @@ formal-report:
 	exit $$status
 
 $(BUILD)/formal/%.ok: formal/%.sby
-	$(LIMIT) $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
+	$(call timed,formal,$*) $(LIMIT) $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
 	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log
 	@touch $@

@@ -36,6 +36,7 @@ function automatic void adm_shadow_from_model();
 endfunction
 
 task automatic adm_write_class(input int c);
+  /*verilator no_inline_task*/
   logic [15:0] base;
   base = 16'(RegThrBase + ClassStride * c);
   u_apb.write_ok(base + 16'(OffLossless), 32'(adm_lossless[c]));
@@ -45,6 +46,7 @@ task automatic adm_write_class(input int c);
 endtask
 
 task automatic adm_write_shadows();
+  /*verilator no_inline_task*/
   for (int c = 0; c < NumClasses; c++) adm_write_class(c);
   u_apb.write_ok(RegSharedFloor, 32'(adm_floor));
   u_apb.write_ok(RegMinShared, 32'(adm_min_shared));
@@ -74,6 +76,7 @@ endfunction
 
 // Active copies against the model
 task automatic adm_expect_active(input string what);
+  /*verilator no_inline_task*/
   logic [15:0] base;
   for (int c = 0; c < NumClasses; c++) begin
     base = 16'(RegThrActBase + ClassStride * c);
@@ -89,6 +92,7 @@ endtask
 
 // Commit with no schedule running: applies at once unless refused
 task automatic adm_commit_now(input bit expect_refused, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   u_apb.write_ok(RegErrStatus, 32'hF);
   expect_write(RegCommit, CommitThresholds, expect_refused, what);
@@ -113,6 +117,7 @@ endfunction
 
 // Discard counters of every port within the bounds of the admission replay
 task automatic adm_check_replay(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] v;
   int offsets[AdmReasons];
   string names[AdmReasons];
@@ -154,6 +159,7 @@ endtask
 // Wait until a condition on pfc_xoff holds, or give up after limit_ns
 task automatic adm_wait_xoff(input logic [NUM_PORTS*8-1:0] mask, input bit all, input int limit_ns,
                              output bit seen);
+  /*verilator no_inline_task*/
   longint end_ns;
   end_ns = longint'(timebase_ns) + limit_ns;
   seen   = 0;
@@ -185,6 +191,7 @@ endfunction
 
 // Cells that arrived under one XOFF bound the headroom in use from above
 task automatic adm_peak_headroom(input int headroom);
+  /*verilator no_inline_task*/
   $display("peak headroom use: %0d cells arrived under one XOFF (target %0d)",
            u_pfc.peak_episode_cells, headroom);
   check(u_pfc.peak_episode_cells <= headroom, $sformatf(
@@ -205,6 +212,7 @@ endfunction
 // Checks at the end of an admission test. The uplink measurements belong to the line-rate
 // tests and are left out.
 task automatic adm_final_checks();
+  /*verilator no_inline_task*/
   logic [31:0] v;
   read_reg(RegFreeCells, v);
   check(v == NUM_CELLS, $sformatf("FREE_CELLS %0d at the end, expected %0d", v, NUM_CELLS));
@@ -219,6 +227,7 @@ endtask
 // Lossy classes take every shared cell (ALPHA 15), which asserts XOFF of every lossless class
 // through the floor. The ports then switch to lossless frames, which must fit the headroom.
 task automatic test_adm_lossy_full();
+  /*verilator no_inline_task*/
   longint fill_start;
   longint hold_start;
   longint fill_end;
@@ -302,6 +311,7 @@ endtask
 // Lossless flows to rows no circuit serves until XOFF has held a while, then a schedule drains
 // them. XOFF must fall inside the window in which the model's count drops below XON_THR.
 task automatic test_adm_xon_release();
+  /*verilator no_inline_task*/
   int flow_port[4];
   int flow_class[4];
   longint after_cycle;
@@ -364,6 +374,7 @@ endtask
 // THRESHOLD COMMITS UNDER LOSSLESS LOAD
 // New thresholds at slot boundaries while every port sends lossless frames at line rate.
 task automatic test_adm_thr_commit();
+  /*verilator no_inline_task*/
   htm_tb_rng r;
   logic [31:0] v;
   int commits;
@@ -429,6 +440,7 @@ endtask
 // Every port at line rate with lossless frames of 64 to 9,216 bytes, a schedule whose rounds
 // end in a 10 us reconfiguration gap, and a MAC that starts frames for 1 us after XOFF.
 task automatic test_adm_zero_loss();
+  /*verilator no_inline_task*/
   int entries[NUM_PORTS];
   int slots;
   int dest;
@@ -485,6 +497,7 @@ endtask
 // Lossy frames one at a time, so that every decision sees settled counts, with a different
 // ALPHA per class and a small shared pool. The replay predicts the fate of each frame.
 task automatic test_adm_alpha();
+  /*verilator no_inline_task*/
   htm_tb_rng r;
   int alphas[NumClasses];
   int lossy[$];
@@ -552,6 +565,7 @@ endfunction
 // Threshold commits around the MIN_SHARED limit: at the limit accepted, past it refused with
 // PSLVERR and THR_REFUSED, the active table unchanged.
 task automatic test_adm_refuse();
+  /*verilator no_inline_task*/
   int room;
   logic [31:0] commits;
   adm_shadow_from_model();
@@ -593,6 +607,7 @@ task automatic test_adm_refuse();
 endtask
 
 task automatic tests_adm(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "adm_lossy_full": test_adm_lossy_full();

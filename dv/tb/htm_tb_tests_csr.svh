@@ -52,6 +52,7 @@ endfunction
 // Counters after a first run against the model, then a clear in mid-traffic at a cycle the
 // testbench picks, and every counter from that cycle on against the model.
 task automatic test_csr_counter_clear();
+  /*verilator no_inline_task*/
   logic [31:0] v;
   longint clear_cycle;
   longint limit_ns;
@@ -126,6 +127,7 @@ endtask
 // counter read completes and the ports take beats. Thresholds, tables and counters are back
 // at their reset values, and traffic then runs to a drain as after power-up.
 task automatic test_csr_reset_traffic();
+  /*verilator no_inline_task*/
   logic [31:0] v;
   bit err;
   bit tready_ok;
@@ -196,6 +198,7 @@ task automatic test_csr_reset_traffic();
 endtask
 
 task automatic tests_csr(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "csr_counter_clear": test_csr_counter_clear();

@@ -23,6 +23,7 @@ longint rate_poll_reads;
 
 // Ingress ready, sampled at every edge once the block is out of reset
 task automatic rate_watch_ready();
+  /*verilator no_inline_task*/
   rate_tready_low = 0;
   rate_stalled_beats = 0;
   forever begin
@@ -36,6 +37,7 @@ endtask
 
 // FREE_CELLS over APB until rate_polling falls
 task automatic rate_poll_free();
+  /*verilator no_inline_task*/
   logic [31:0] free_cells;
   rate_min_free   = NUM_CELLS;
   rate_poll_reads = 0;
@@ -81,6 +83,7 @@ endfunction
 
 // INGRESS
 task automatic rate_report_ingress(input bit check_line);
+  /*verilator no_inline_task*/
   int ids[$];
   real frames_per_ns;
   real bytes_per_ns;
@@ -104,6 +107,7 @@ endtask
 
 // EGRESS
 task automatic rate_report_egress();
+  /*verilator no_inline_task*/
   int ids[$];
   real frames_per_ns;
   real bytes_per_ns;
@@ -121,6 +125,7 @@ endtask
 
 // Enqueue and dequeue rates at the ports, and the lag of each uplink behind its ingress
 task automatic rate_report_keep_up(input int max_len);
+  /*verilator no_inline_task*/
   longint in_first;
   longint in_last;
   longint out_first;
@@ -190,6 +195,7 @@ endtask
 
 // Loss and flow order from the stimulus alone
 task automatic rate_report_flows();
+  /*verilator no_inline_task*/
   int by_flow[longint][$];
   int ids[$];
   longint flow;
@@ -224,6 +230,7 @@ endtask
 // SCHEDULES
 // One slot longer than the run in which uplink u serves destination u
 task automatic rate_open_circuits();
+  /*verilator no_inline_task*/
   int entries[NUM_PORTS];
   foreach (entries[u]) entries[u] = u;
   u_optical.program_slot(0, RateSlotNs, entries);
@@ -233,6 +240,7 @@ endtask
 
 // Every port at line rate toward the row of the next uplink
 task automatic rate_start_ports(input int len_min, input int len_max);
+  /*verilator no_inline_task*/
   traffic.len_min = len_min;
   traffic.len_max = len_max;
   foreach (traffic.enable[p]) begin
@@ -244,6 +252,7 @@ endtask
 
 // FULL-RATE BUFFER PATH
 task automatic test_rate_line(input int len_min, input int len_max, input int bad_pct);
+  /*verilator no_inline_task*/
   exact_drops = 1;
   traffic.bad_pct = bad_pct;
   traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
@@ -268,6 +277,7 @@ endtask
 // A backlog of 64-byte frames larger than a slot, so every window is measured against the 95%
 // utilization target of the specification.
 task automatic test_rate_slot64();
+  /*verilator no_inline_task*/
   int entries[NUM_PORTS];
   exact_drops = 1;
   ends_with_drain = 0;
@@ -292,6 +302,7 @@ endtask
 // Windows whose backlog at opening exceeds the time to the deadline, and the share of that time
 // their complete frames take
 task automatic rate_report_busy_windows();
+  /*verilator no_inline_task*/
   window_t w;
   frame_t f;
   longint backlog_ns;
@@ -329,6 +340,7 @@ endtask
 localparam int RateBankFrame = 1230;
 
 task automatic test_rate_bank();
+  /*verilator no_inline_task*/
   exact_drops = 1;
   ends_with_drain = 0;
   fork
@@ -361,6 +373,7 @@ endtask
 // Rows 1 to RatePacketRows, which no slot serves, from ports 0 and 1 at line rate each, so the
 // packet path holds a backlog for the whole run.
 task automatic rate_packet_setup(input int len_min, input int len_max);
+  /*verilator no_inline_task*/
   int entries[NUM_PORTS];
   for (int c = 0; c < NumClasses; c++) begin
     u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, RateStarveNs);
@@ -391,6 +404,7 @@ endtask
 // per packet-path row of its class. A frame may start no later than one such wait after the later
 // of its arrival plus STARVE_NS and the end of the frame before it in its VOQ.
 task automatic rate_report_packet_bound(input int max_len);
+  /*verilator no_inline_task*/
   int by_voq[longint][$];
   int ids[$];
   longint turn_bytes;
@@ -448,6 +462,7 @@ task automatic rate_report_packet_bound(input int max_len);
 endtask
 
 task automatic rate_report_packet_rate(input bit check_line);
+  /*verilator no_inline_task*/
   int ids[$];
   real frames_per_ns;
   real bytes_per_ns;
@@ -466,6 +481,7 @@ task automatic rate_report_packet_rate(input bit check_line);
 endtask
 
 task automatic test_rate_packet(input int len_min, input int len_max, input bit check_line);
+  /*verilator no_inline_task*/
   fork
     rate_watch_ready();
   join_none
@@ -482,6 +498,7 @@ endtask
 // RECLAIM
 // Every frame discarded at its end or earlier: error bit, runt or oversize.
 task automatic test_rate_reclaim();
+  /*verilator no_inline_task*/
   logic [31:0] free_cells;
   longint first_cycle;
   longint last_cycle;
@@ -562,6 +579,7 @@ endtask
 
 // Discard counters of every port, in the order of the register map
 task automatic rate_report_discards();
+  /*verilator no_inline_task*/
   logic [31:0] v;
   string line;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -577,6 +595,7 @@ endtask
 
 // The errors test of the first list with the discard counters printed, for the sweep sizes
 task automatic test_rate_errors();
+  /*verilator no_inline_task*/
   configure_errors();
   traffic_test();
   ends_with_drain = 0;
@@ -586,6 +605,7 @@ task automatic test_rate_errors();
 endtask
 
 task automatic tests_rate(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "rate_line64": test_rate_line(MinFrame, MinFrame, 0);

@@ -8,6 +8,7 @@ int sched_expected_starved = -1;  // exact STARVED where the test can tell, else
 // TABLE HELPERS
 // One slot giving uplink u the schedule destination dests[u], none where it is negative
 task automatic sched_slot(input int s, input int duration_ns, input int dests[NUM_PORTS]);
+  /*verilator no_inline_task*/
   u_optical.program_slot(s, duration_ns, dests);
 endtask
 
@@ -16,16 +17,19 @@ function automatic void sched_no_entries(output int dests[NUM_PORTS]);
 endfunction
 
 task automatic sched_start(input int slots, input longint lead_ns, input longint guard_ns);
+  /*verilator no_inline_task*/
   u_optical.program_schedule(slots, longint'(timebase_ns) + lead_ns, guard_ns);
   u_optical.commit(CommitSchedule);
 endtask
 
 task automatic sched_wait_applied();
+  /*verilator no_inline_task*/
   while (u_optical.schedule_pending || u_optical.remap_pending || u_optical.start_pending)
     @(posedge clk);
 endtask
 
 task automatic sched_traffic(input int first_port, input int last_port, input int load_pct);
+  /*verilator no_inline_task*/
   for (int p = first_port; p <= last_port; p++) begin
     traffic.load_pct[p] = load_pct;
     traffic.enable[p]   = 1;
@@ -33,6 +37,7 @@ task automatic sched_traffic(input int first_port, input int last_port, input in
 endtask
 
 task automatic sched_stop_traffic();
+  /*verilator no_inline_task*/
   foreach (traffic.enable[p]) traffic.enable[p] = 0;
   wait_ns(1000);
 endtask
@@ -95,6 +100,7 @@ endfunction
 // A VOQ moves at most once between two slots that serve its row, and only while it holds a
 // frame. Every run of packet-path frames not split by such a slot needed a move of its own.
 task automatic sched_starved_bounds(output int low, output int high);
+  /*verilator no_inline_task*/
   int by_voq[longint][$];
   int ids[$];
   longint first_ns;
@@ -164,6 +170,7 @@ endfunction
 
 // CHECKS AFTER THE DRAIN
 task automatic sched_final_checks();
+  /*verilator no_inline_task*/
   logic [31:0] v;
   int bound;
   int low;
@@ -225,6 +232,7 @@ endfunction
 // line rate. Four ports fill the four rows at line rate first, then at half, which is what the
 // two uplinks carry on average.
 task automatic test_sched_util();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   int slot_len;
   slot_len = 20000;
@@ -261,6 +269,7 @@ endtask
 // row is served once in eight commits. The scoreboard places every frame in a window of the
 // table the controller model expects, so a commit applied at the wrong boundary shows.
 task automatic test_sched_commits();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   int commits;
   int slots;
@@ -318,6 +327,7 @@ endtask
 // table again with its rows turned by one uplink, so ready at a commit boundary must open the
 // row of the new table.
 task automatic test_sched_drain_start();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   int group;
   int slots;
@@ -407,6 +417,7 @@ endtask
 // circuit_ready, less than the wire time of 7,400 bytes. First only such frames wait, then
 // short frames of a lower class join them, then long slots drain everything.
 task automatic test_sched_short_slot();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   int sent_a;
   int sent_b_short;
@@ -475,6 +486,7 @@ endtask
 // three beats into a frame. Uplink 3 serves it in the next slot (schedule destination 9, which
 // the remap table sends to row 5), then a long slot without it lets two classes starve.
 task automatic test_sched_down_midframe();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   int row;
   int on_first;
@@ -542,6 +554,7 @@ endtask
 // starves after 2 us and leaves on a slow packet path. Slot 1 (16 us) serves it on uplink 2,
 // with a handback lead of 300 ns, shorter than a frame on that packet path.
 task automatic test_sched_handback();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   int row;
   int cls;
@@ -616,6 +629,7 @@ endtask
 // tables are permutations. Every fourth sends two destinations to one row, so a slot may find
 // a duplicate row. The last commit restores the identity before the drain.
 task automatic test_sched_remap();
+  /*verilator no_inline_task*/
   htm_tb_rng rng;
   int map[MaxSchedDests];
   int a;
@@ -672,6 +686,7 @@ endtask
 // its deadline. Uplinks 0 and 1 take a beat every cycle, 2 and 3 pace to line rate, 4 and 5
 // are ready at random, 6 stalls at random and 7 nearly stops around each deadline.
 task automatic test_sched_sinks();
+  /*verilator no_inline_task*/
   int rows[NUM_PORTS];
   longint margin;
   longint worst_margin;
@@ -729,6 +744,7 @@ endtask
 // are lost within 400 ns of ready, in the middle of a frame, or ready and down come together.
 // Downs before ready and second readies after a loss must be ignored.
 task automatic test_sched_jitter();
+  /*verilator no_inline_task*/
   int rows  [NUM_PORTS];
   int slots;
   int group;
@@ -768,6 +784,7 @@ task automatic test_sched_jitter();
 endtask
 
 task automatic tests_sched(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   // Only the test with slots of 20 us holds the uplinks to the utilization target. The others
   // print it, but their slots are too short for it.

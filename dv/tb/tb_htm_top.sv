@@ -284,17 +284,20 @@ module tb_htm_top;
 
   // HELPERS
   task automatic wait_ns(input longint ns);
+    /*verilator no_inline_task*/
     longint end_ns;
     end_ns = longint'(timebase_ns) + ns;
     while (longint'(timebase_ns) < end_ns) @(posedge clk);
   endtask
 
   task automatic read_reg(input logic [15:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     u_apb.read_ok(addr, data);
   endtask
 
   task automatic expect_reg(input logic [15:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask, input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     bit err;
     u_apb.read(addr, data, err);
@@ -306,6 +309,7 @@ module tb_htm_top;
 
   task automatic expect_write(input logic [15:0] addr, input logic [31:0] data,
                               input bit expect_err, input string what);
+    /*verilator no_inline_task*/
     bit err;
     u_apb.write(addr, data, err);
     check(err == expect_err, $sformatf(
@@ -314,6 +318,7 @@ module tb_htm_top;
 
   // Reset with rst_n low for a number of cycles, released between edges.
   task automatic apply_reset(input int low_cycles);
+    /*verilator no_inline_task*/
     @(negedge clk);
     #(0.3);
     rst_n = 1'b0;
@@ -327,12 +332,14 @@ module tb_htm_top;
 
   // Wait for the end of the reset period.
   task automatic wait_reset_exit();
+    /*verilator no_inline_task*/
     while (!run_q2) @(posedge clk);
   endtask
 
   // SCHEDULE SERVING EVERY DESTINATION
   // Slot s gives uplink u the destination u x S + ((s + u) mod S), S the number of slots.
   task automatic start_default_schedule(input int duration_ns, input longint epoch_lead_ns);
+    /*verilator no_inline_task*/
     int entries[NUM_PORTS];
     int slots;
     int dest;
@@ -350,12 +357,14 @@ module tb_htm_top;
   endtask
 
   task automatic stop_schedule();
+    /*verilator no_inline_task*/
     u_optical.program_schedule(0, 0, 100);
     u_optical.commit(CommitSchedule);
   endtask
 
   // Traffic from the given ports, then stop and let the frames in progress finish.
   task automatic run_traffic(input int duration_ns);
+    /*verilator no_inline_task*/
     wait_ns(duration_ns);
     foreach (traffic.enable[p]) traffic.enable[p] = 0;
     wait_ns(1000);
@@ -363,6 +372,7 @@ module tb_htm_top;
 
   // Drain end_ns every cell is back and no frame is in progress.
   task automatic drain(input int limit_ns);
+    /*verilator no_inline_task*/
     logic [31:0] free_cells;
     longint end_ns;
     int quiet;
@@ -380,6 +390,7 @@ module tb_htm_top;
 
   // COUNTERS AGAINST THE MODEL
   task automatic read_counter64(input logic [15:0] addr, output longint value);
+    /*verilator no_inline_task*/
     logic [31:0] low;
     logic [31:0] high;
     read_reg(addr, low);
@@ -388,6 +399,7 @@ module tb_htm_top;
   endtask
 
   task automatic check_counters();
+    /*verilator no_inline_task*/
     logic [31:0] v;
     longint bytes;
     int arrived;
@@ -514,6 +526,7 @@ module tb_htm_top;
   bit check_utilization = 1;  // off where slots are too short for the target by design
 
   task automatic measure_windows();
+    /*verilator no_inline_task*/
     int late_windows;
     int low_util;
     longint max_frame_ns;
@@ -614,6 +627,7 @@ module tb_htm_top;
   endtask
 
   task automatic final_checks();
+    /*verilator no_inline_task*/
     logic [31:0] v;
     read_reg(RegFreeCells, v);
     check(v == NUM_CELLS, $sformatf("FREE_CELLS %0d at the end, expected %0d", v, NUM_CELLS));
@@ -630,6 +644,7 @@ module tb_htm_top;
 
   // Failures end with a nonzero exit even where the simulator goes on after $error.
   task automatic finish();
+    /*verilator no_inline_task*/
     if (checks_passed == 0) check(0, "the test ran no check");
     summary();
     if (checks_failed > 0) $fatal(1, "%0d checks failed", checks_failed);
@@ -638,6 +653,7 @@ module tb_htm_top;
 
   // TRAFFIC TESTS
   task automatic traffic_test();
+    /*verilator no_inline_task*/
     traffic.dest_lo = 0;
     traffic.dest_hi = NUM_DESTS - 1;
     start_default_schedule(slot_ns, 1000);
@@ -650,6 +666,7 @@ module tb_htm_top;
   endtask
 
   task automatic test_smoke();
+    /*verilator no_inline_task*/
     exact_drops = 1;
     traffic.len_min = MinFrame;
     traffic.len_max = 1500;
@@ -663,6 +680,7 @@ module tb_htm_top;
   endtask
 
   task automatic configure_errors();
+    /*verilator no_inline_task*/
     exact_drops = 1;
     traffic.bad_pct = 30;
     traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
@@ -671,6 +689,7 @@ module tb_htm_top;
   endtask
 
   task automatic configure_backpressure();
+    /*verilator no_inline_task*/
     foreach (traffic.sink_mode[o]) traffic.sink_mode[o] = (o % 2) ? 2 : 1;
     traffic.sink_ready_pct = 60;
     u_optical.down_pct = 20;
@@ -682,6 +701,7 @@ module tb_htm_top;
 
   // PFC: a lossless class to a row no circuit serves end_ns XOFF has held a while
   task automatic test_pfc();
+    /*verilator no_inline_task*/
     logic [31:0] v;
     longint end_ns;
     int quanta;
@@ -712,6 +732,7 @@ module tb_htm_top;
 
   // One VOQ filled before any schedule runs, then drained
   task automatic test_backlog();
+    /*verilator no_inline_task*/
     traffic.len_min = MinFrame;
     traffic.len_max = MaxFrame;
     traffic.dest_lo = 5;
@@ -728,6 +749,7 @@ module tb_htm_top;
 
   // Packet path: destinations no slot serves, with STARVE_NS set for every class.
   task automatic test_starve();
+    /*verilator no_inline_task*/
     int entries[NUM_PORTS];
     for (int c = 0; c < NumClasses; c++) begin
       u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, 2000);
@@ -753,6 +775,7 @@ module tb_htm_top;
 
   // REGISTER TESTS
   task automatic check_register_map();
+    /*verilator no_inline_task*/
     int unsigned addrs[$];
     reg_info_t r;
     logic [31:0] data;
@@ -819,6 +842,7 @@ module tb_htm_top;
   endtask
 
   task automatic test_regs();
+    /*verilator no_inline_task*/
     logic [31:0] v;
     bit err;
 
@@ -863,6 +887,7 @@ module tb_htm_top;
   // COMMITS
   // The next slot boundary of the controller's copy, then offset_ns into that slot
   task automatic wait_for_slot_time(input longint offset_ns);
+    /*verilator no_inline_task*/
     longint target;
     if (!u_optical.running) begin
       while (!u_optical.running) @(posedge clk);
@@ -874,6 +899,7 @@ module tb_htm_top;
   endtask
 
   task automatic test_commit();
+    /*verilator no_inline_task*/
     logic [31:0] v;
     bit err;
     int entries[NUM_PORTS];
@@ -980,6 +1006,7 @@ module tb_htm_top;
 
   // RESET IN TRAFFIC
   task automatic test_reset();
+    /*verilator no_inline_task*/
     logic [31:0] v;
     bit err;
     traffic.len_min = MinFrame;
@@ -1026,6 +1053,7 @@ module tb_htm_top;
   `include "htm_tb_tests_rate.svh"
 
   task automatic run_group(input int group, input string name, output bit found);
+    /*verilator no_inline_task*/
     case (group)
       0: tests_adm(name, found);
       1: tests_sched(name, found);
