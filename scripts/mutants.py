@@ -4,8 +4,9 @@
 draw: picks lines with shuf, half of them control logic, and a fault for each from OPERATORS,
 and writes the table (id, file, line, class, operator, old text, new text, test, fate).
 run:  applies each fault to its own copy of rtl/ under build/mutants and runs its test in the
-simulator. A failing check, a failed assertion or the testbench's cycle watchdog kills the
-mutant. A mutant that does not build or runs into the wall-clock limit is counted apart.
+simulator. Only a failing check, a failed assertion or a cycle watchdog in a run that ended by
+itself kills the mutant. A mutant that does not build or runs into the wall-clock limit is
+counted apart, and is not killed.
 """
 import argparse
 import concurrent.futures
@@ -247,14 +248,13 @@ def mutant(row, timeout):
     verdict, detail, log = run_test(root, row["test"], timeout)
     if verdict == "PASS":
         return "survived", detail + moved
-
-    # A check that failed before the wall-clock limit still kills, the limit alone never does
-    ended = ", then hit the wall-clock limit" if detail == "timed out" else ""
-    failures = [line for line in log.split("\n") if RUNTIME_FAIL.search(line)]
-    if failures:
-        return "killed", failures[0].replace("ERROR: ", "")[:80] + ended + moved
     if detail == "timed out":
         return "timeout", "wall-clock limit" + moved
+    if detail.startswith("watchdog"):
+        return "killed", detail[:80] + moved
+    failures = [line for line in log.split("\n") if RUNTIME_FAIL.search(line)]
+    if failures:
+        return "killed", failures[0].replace("ERROR: ", "")[:80] + moved
     return "no build", f"test did not run ({detail})" + moved
 
 

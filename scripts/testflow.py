@@ -5,17 +5,27 @@ import fnmatch
 import glob
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
 import time
 
 BUILD = os.path.join(os.environ.get("BUILD", "build"), "test")
+STEPS = os.path.join(os.environ.get("BUILD", "build"), "steps")
 TOP_FILES = "-f rtl/htm.f {sva} -f dv/tb/tb.f"
+WATCHDOG = "+define+HTM_TB_TOP={top} dv/common/htm_tb_watchdog.sv"
 PASS_LINE = re.compile(r"\b([0-9]+) passed, 0 failed\b")
 FAIL_COUNT = re.compile(r"\b[0-9]+ passed, [1-9][0-9]* failed\b")
 ERROR_LINE = re.compile(r"^(ERROR:|%Error|.*Assertion failed)", re.M)
 SIMULATORS = ("sim", "vl")
+WATCHDOG_LINE = re.compile(r"^WATCHDOG: (.*)$", re.M)
+CYCLES_LINE = re.compile(r"^watchdog: ([0-9]+) cycles", re.M)
+
+# Cycle limits of runs whose test line gives none
+MAX_CYCLES_TOP = 400000
+MAX_CYCLES_UNIT = 1000000
+ONE_SIMULATOR = {"+sim_only": ("sim",), "+vl_only": ("vl",)}
 
 
 def parse_line(line, index):
@@ -33,14 +43,29 @@ def parse_line(line, index):
 
 
 def read_tests(path, default):
+    """Test lines as (name, params, plusargs, comment). A line that runs in one simulator only
+    must give its reason in the comment after it."""
     if not os.path.isfile(path):
         return [default]
     tests = []
     for index, raw in enumerate(open(path)):
-        line = raw.split("#")[0].strip()
-        if line:
-            tests.append(parse_line(line, index))
+        line, _, comment = raw.partition("#")
+        if not line.strip():
+            continue
+        name, params, plusargs = parse_line(line.strip(), index)
+        if any(marker in plusargs for marker in ONE_SIMULATOR) and not comment.strip():
+            sys.exit(f"testflow: {path}:{index + 1}: {name} runs in one simulator, give the reason "
+                     "in a comment after the line")
+        tests.append((name, params, plusargs, comment.strip()))
     return tests
+
+
+def max_cycles_of(scope, plusargs):
+    for arg in plusargs:
+        match = re.fullmatch(r"\+max_cycles=([0-9]+)", arg)
+        if match:
+            return int(match.group(1))
+    return MAX_CYCLES_TOP if scope == "top" else MAX_CYCLES_UNIT
 
 
 def seed_of(plusargs):
@@ -70,22 +95,23 @@ def unit_bench(unit):
 
 
 def collect():
-    """Every run as (run name, scope, files, top, params, plusargs)."""
+    """Every run as (run name, scope, files, top, params, plusargs, comment)."""
     runs = []
     for files_f in sorted(glob.glob("dv/unit/*/files.f")):
         unit = os.path.basename(os.path.dirname(files_f))
         files, top = unit_bench(unit)
         tests = read_tests(os.path.join(os.path.dirname(files_f), "tests.txt"),
-                           ("seed1", [], ["+seed=1"]))
-        for name, params, plusargs in tests:
-            runs.append((f"{unit}.{name}", unit, files, top, params, plusargs))
+                           ("seed1", [], ["+seed=1"], ""))
+        for name, params, plusargs, comment in tests:
+            runs.append((f"{unit}.{name}", unit, files, top, params, plusargs, comment))
     if os.path.isfile("dv/tb/tb.f"):
         sva = " ".join(sorted(glob.glob("dv/sva/*.sv")))
         top_tests = []
         for path in sorted(glob.glob("dv/tb/tests*.txt")):
             top_tests += read_tests(path, None)
-        for name, params, plusargs in top_tests:
-            runs.append((f"top.{name}", "top", TOP_FILES.format(sva=sva), "tb_htm_top", params, plusargs))
+        for name, params, plusargs, comment in top_tests:
+            runs.append((f"top.{name}", "top", TOP_FILES.format(sva=sva), "tb_htm_top", params,
+                         plusargs, comment))
     return runs
 
 
@@ -95,9 +121,12 @@ def build_key(scope, params):
 
 def simulators_of(scope, params, plusargs):
     """Top-level sweep builds run in the simulator only: each would add a long Verilator build
-    for two or three short runs, and coverage is taken at the default build. A test line with
-    +sim_only runs in the simulator only."""
-    if (scope == "top" and params) or "+sim_only" in plusargs:
+    for a few short runs, and coverage is taken at the default build. A test line with +sim_only
+    or +vl_only runs in that simulator only."""
+    for marker, simulators in ONE_SIMULATOR.items():
+        if marker in plusargs:
+            return simulators
+    if scope == "top" and params:
         return ("sim",)
     return SIMULATORS
 
@@ -117,14 +146,22 @@ def write_makefile(out):
     all_status = []
     all_runs = []
     models = {}
-    for name, scope, files, top, params, plusargs in runs:
+    one_simulator = []
+    for name, scope, files, top, params, plusargs, comment in runs:
         gargs = " ".join(f"-G{p}" for p in params)
         key = build_key(scope, params)
         seed = seed_of(plusargs)
+        files = f"{files} {WATCHDOG.format(top=top)}"
+        limit = max_cycles_of(scope, plusargs)
+        plusargs = [arg for arg in plusargs if not arg.startswith("+max_cycles=")]
+        plusargs.append(f"+max_cycles={limit}")
         plus = " ".join(plusargs)
         model = f"{BUILD}/vl/{key}/V{top}"
         simulators = simulators_of(scope, params, plusargs)
         all_runs += [f"{name}.{simulator}" for simulator in simulators]
+        if len(simulators) == 1:
+            reason = comment or "sweep build, simulator only"
+            one_simulator.append(f"{name}.{simulators[0]}\t{reason}")
         if "vl" in simulators and key not in models:
             models[key] = (model, scope == "top", not params)
             optimize = "$(VL_CXX_OPT_TOP)" if scope == "top" else ""
@@ -160,11 +197,16 @@ def write_makefile(out):
         handle.write("\n".join(head + lines) + "\n")
     with open(f"{BUILD}/runs.txt", "w") as handle:
         handle.write("\n".join(all_runs) + "\n")
+    with open(f"{BUILD}/one_simulator.txt", "w") as handle:
+        handle.write("\n".join(one_simulator) + "\n")
 
 
 def judge(returncode, log):
     if returncode == 124:
         return "FAIL", "timed out"
+    watchdog = WATCHDOG_LINE.search(log)
+    if watchdog:
+        return "FAIL", f"watchdog: {watchdog.group(1)}"
     if returncode != 0:
         return "FAIL", f"exit {returncode}"
     if ERROR_LINE.search(log):
@@ -174,7 +216,10 @@ def judge(returncode, log):
     passed = PASS_LINE.findall(log)
     if not passed or int(passed[-1]) == 0:
         return "FAIL", "no pass line"
-    return "PASS", f"{passed[-1]} passed"
+    cycles = CYCLES_LINE.findall(log)
+    if not cycles:
+        return "FAIL", "the cycle watchdog did not report"
+    return "PASS", f"{passed[-1]} passed, {cycles[-1]} cycles"
 
 
 def execute(command, log, timeout):
@@ -199,6 +244,61 @@ def execute(command, log, timeout):
         return 124
 
 
+# CPU TIME
+def children_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def record(step, name, start, cpu):
+    """Wall-clock span and CPU seconds of one job of a CI step, for the step table."""
+    folder = os.path.join(STEPS, step)
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, name.replace("/", "_")), "w") as handle:
+        handle.write(f"{start:.1f}\t{time.time():.1f}\t{cpu:.1f}\n")
+
+
+def job_times(step):
+    """Start, end and CPU seconds of every recorded job of a step, by job name."""
+    folder = os.path.join(STEPS, step)
+    times = {}
+    if os.path.isdir(folder):
+        for name in os.listdir(folder):
+            span = open(os.path.join(folder, name)).read().split()
+            if len(span) == 3:
+                times[name] = [float(value) for value in span]
+    return times
+
+
+def timed(args):
+    """Run a command as one job of a step and record its time; exits with its status."""
+    start = time.time()
+    returncode = subprocess.call(args.command)
+    record(args.step, args.name, start, children_cpu())
+    return returncode
+
+
+def steps(_args):
+    """Table of the CI steps: jobs, wall-clock span and CPU seconds of each."""
+    rows = []
+    found = os.listdir(STEPS) if os.path.isdir(STEPS) else []
+    for step in STEP_ORDER + sorted(set(found) - set(STEP_ORDER)):
+        spans = list(job_times(step).values())
+        if not spans:
+            continue
+        wall = max(span[1] for span in spans) - min(span[0] for span in spans)
+        rows.append((step, len(spans), wall, sum(span[2] for span in spans)))
+    lines = [f"{'step':16}  {'jobs':>5}  {'wall s':>8}  {'CPU s':>8}", "-" * 44]
+    lines += [f"{step:16}  {jobs:5}  {wall:8.0f}  {cpu:8.0f}" for step, jobs, wall, cpu in rows]
+    lines += ["-" * 44, f"{'total':16}  {sum(r[1] for r in rows):5}  {'':8}  {sum(r[3] for r in rows):8.0f}"]
+    text = "\n".join(lines)
+    print(text)
+    os.makedirs(STEPS, exist_ok=True)
+    with open(os.path.join(STEPS, "table.txt"), "w") as handle:
+        handle.write(text + "\n")
+    return 0
+
+
 def run(args):
     os.makedirs(f"{BUILD}/run", exist_ok=True)
     log_path = f"{BUILD}/{args.name}.log"
@@ -209,6 +309,7 @@ def run(args):
         log.flush()
         returncode = execute(command, log, args.timeout)
     elapsed = time.time() - start
+    record("runs-" + args.name.rsplit(".", 1)[-1], args.name, start, children_cpu())
     text = open(log_path, errors="replace").read()
     verdict, detail = judge(returncode, text)
     with open(f"{BUILD}/run/{args.name}.status", "w") as handle:
@@ -225,6 +326,7 @@ def build(args):
         log.flush()
         returncode = execute(command, log, args.timeout)
     elapsed = time.time() - start
+    record("models", os.path.basename(args.dir), start, children_cpu())
     result = "built" if returncode == 0 else ("timed out" if returncode == 124 else f"exit {returncode}")
     with open(f"{args.dir}/build.time", "w") as handle:
         handle.write(f"{result}\t{elapsed:.1f}\n")
@@ -233,6 +335,8 @@ def build(args):
 
 
 KNOWN_ISSUES = "doc/known_issues.rst"
+STEP_ORDER = ["lint", "formal", "models", "runs-sim", "runs-vl", "lint-report", "test-report",
+              "coverage", "elab", "formal-report", "mutants"]
 KNOWN_RUN = re.compile(r"^\*\s+``([\w.*?-]+\.(?:sim|vl|\*))``\s*(.*)")
 
 
@@ -250,12 +354,15 @@ def known_failing():
 def summary(_args):
     runs = open(f"{BUILD}/runs.txt").read().split() if os.path.isfile(f"{BUILD}/runs.txt") else []
     known = known_failing()
+    cpu = {**job_times("runs-sim"), **job_times("runs-vl")}
     rows = []
     failed = 0
     for name in runs:
         status = f"{BUILD}/run/{name}.status"
         if os.path.isfile(status):
             verdict, elapsed, detail = open(status).read().rstrip("\n").split("\t")
+            if name in cpu:
+                elapsed = f"{elapsed} {cpu[name][2]:.1f}"
         else:
             verdict, elapsed, detail = "FAIL", "-", "not run (build failed)"
         reason = next((r for p, r in known.items()
@@ -269,19 +376,23 @@ def summary(_args):
             failed += 1
         rows.append((name, verdict, elapsed, detail))
     width = max([len(r[0]) for r in rows] + [4])
-    lines = [f"{'run':{width}}  {'result':17}  {'time s':>7}  detail", "-" * (width + 40)]
-    lines += [f"{n:{width}}  {v:17}  {e:>7}  {d}" for n, v, e, d in rows]
+    lines = [f"{'run':{width}}  {'result':17}  {'wall, CPU s':>13}  detail", "-" * (width + 46)]
+    lines += [f"{n:{width}}  {v:17}  {e:>13}  {d}" for n, v, e, d in rows]
     counts = {v: sum(1 for r in rows if r[1] == v) for v in
               ("PASS", "FAIL", "KNOWN FAIL", "KNOWN FAIL PASSED")}
     lines.append(f"{len(rows)} runs: {counts['PASS']} passed, {counts['FAIL']} failed, "
                  f"{counts['KNOWN FAIL']} known failing, "
                  f"{counts['KNOWN FAIL PASSED']} known failing that passed")
     builds = []
+    models = job_times("models")
     for path in sorted(glob.glob(f"{BUILD}/vl/*/build.time")):
+        key = os.path.basename(os.path.dirname(path))
         result, seconds = open(path).read().rstrip("\n").split("\t")
-        builds.append(f"{os.path.basename(os.path.dirname(path)):{width}}  {result:17}  {seconds:>7}")
+        if key in models:
+            seconds = f"{seconds} {models[key][2]:.1f}"
+        builds.append(f"{key:{width}}  {result:17}  {seconds:>13}")
     if builds:
-        lines += ["", f"{'Verilator model':{width}}  {'build':17}  {'time s':>7}"] + builds
+        lines += ["", f"{'Verilator model':{width}}  {'build':17}  {'wall, CPU s':>13}"] + builds
     text = "\n".join(lines)
     print(text)
     with open(f"{BUILD}/summary.txt", "w") as handle:
@@ -306,6 +417,11 @@ def main():
     model.add_argument("--timeout", type=int, default=1800)
     model.add_argument("command", nargs=argparse.REMAINDER)
     sub.add_parser("summary")
+    sub.add_parser("steps")
+    job = sub.add_parser("timed")
+    job.add_argument("--step", required=True)
+    job.add_argument("--name", required=True)
+    job.add_argument("command", nargs=argparse.REMAINDER)
     bench = sub.add_parser("unit-bench")
     bench.add_argument("unit")
     args = parser.parse_args()
@@ -313,6 +429,12 @@ def main():
         files, top = unit_bench(args.unit)
         print(f"{files} --top {top}")
         return
+    if args.action == "steps":
+        sys.exit(steps(args))
+    if args.action == "timed":
+        sys.exit(timed(argparse.Namespace(step=args.step, name=args.name,
+                                          command=args.command[1:] if args.command[:1] == ["--"]
+                                          else args.command)))
     os.makedirs(BUILD, exist_ok=True)
     if args.action == "rules":
         write_makefile(args.output)
