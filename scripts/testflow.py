@@ -146,6 +146,7 @@ def write_makefile(out):
     all_status = []
     all_runs = []
     models = {}
+    rules = set()
     one_simulator = []
     for name, scope, files, top, params, plusargs, comment in runs:
         gargs = " ".join(f"-G{p}" for p in params)
@@ -162,18 +163,24 @@ def write_makefile(out):
         if len(simulators) == 1:
             reason = comment or "sweep build, simulator only"
             one_simulator.append(f"{name}.{simulators[0]}\t{reason}")
-        if "vl" in simulators and key not in models:
-            models[key] = (model, scope == "top", not params)
+        # Rules are written for a marked line in the other simulator too, for make test-one and
+        # the mutant flow, but CI builds and runs only what the line asks for
+        runnable = ("sim",) if scope == "top" and params else SIMULATORS
+        if "vl" in runnable and key not in rules:
+            rules.add(key)
+            if "vl" in simulators:
+                models[key] = (model, scope == "top", not params)
             optimize = "$(VL_CXX_OPT_TOP)" if scope == "top" else ""
             lines += [f"{model}: $(TEST_SOURCES)",
                       f"\t@mkdir -p {BUILD}/vl/{key}",
                       f"\t+@$(TESTFLOW) build --dir {BUILD}/vl/{key} --timeout $(BUILD_TIMEOUT) -- "
                       f"'$(call vl_build,{files},{top},{gargs},{BUILD}/vl/{key},{optimize})'",
                       ""]
-        for simulator in simulators:
+        for simulator in runnable:
             run = f"{name}.{simulator}"
             status = f"{BUILD}/run/{run}.status"
-            all_status.append((scope != "top", simulator != "vl", status))
+            if simulator in simulators:
+                all_status.append((scope != "top", simulator != "vl", status))
             if simulator == "sim":
                 command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus},{BUILD}/cache/{key})"
                 deps = ""
