@@ -160,12 +160,14 @@ test-one:
 # line, branch and user coverage on, so the test models are the coverage models too.
 # Verilator writes the C++ only, and the compile is a sub-make that takes its jobs from the
 # pool, so the builds and runs of CI never run more than NPROC jobs together.
-# The run code is compiled at -O1, which runs about 2.7 times faster than -O0 for about half
-# again the build time, and the construction code at -O0. Every task of the top-level
-# testbench must stay out of line (no_inline_task), or the test sequences become one C++
-# function that takes over half an hour at -O1.
-VL_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VL_CXX_OPT_TOP := $(VL_CXX_OPT)
+# Models whose runs are long (VL_OPTIMIZED, by unit or top) have their run code compiled at
+# -O1, which runs about 2.7 times faster than -O0 for about twice the compile time. The others
+# are compiled at -O0. Every task of the top-level testbench must stay out of line
+# (no_inline_task), or the test sequences become one C++ function that takes over half an
+# hour at -O1.
+VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VL_CXX_OPT_RUN := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_OPTIMIZED := top qm
 VL_COVERAGE := --coverage-line --coverage-user
 # Verilator looks for an include only on the path, never beside the file that includes it, so
 # the folder of the macro wrappers is on the path for the benches that test them.

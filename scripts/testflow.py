@@ -170,7 +170,7 @@ def write_makefile(out):
             rules.add(key)
             if "vl" in simulators:
                 models[key] = (model, scope == "top", not params)
-            optimize = "$(VL_CXX_OPT_TOP)" if scope == "top" else ""
+            optimize = f"$(if $(filter {scope},$(VL_OPTIMIZED)),$(VL_CXX_OPT_RUN))"
             lines += [f"{model}: $(TEST_SOURCES)",
                       f"\t@mkdir -p {BUILD}/vl/{key}",
                       f"\t+@$(TESTFLOW) build --dir {BUILD}/vl/{key} --timeout $(BUILD_TIMEOUT) -- "
