@@ -12,7 +12,11 @@ TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
 # $(call sim_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE): compile and run one test, four-state.
 # Runs of one build share the compiled design through the cache folder. With STOP_ON_ERROR=1
 # a run ends at its first error, which is all the mutant flow needs to know.
-sim_run = $(POPPY) sim --cache $(6) --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
+# The test flow keeps one run per core, so each run compiles and simulates on one thread. More
+# threads cost about a quarter more CPU time and gain no wall time in a full pool.
+POPPY_THREADS ?= 1
+sim_run = $(POPPY) sim --threads $(POPPY_THREADS) --build-threads $(POPPY_THREADS) --cache $(6) \
+  --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
   --seed $(3) $(if $(filter 1,$(STOP_ON_ERROR)),--stop-after-errors 1) $(4) $(5)
 
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
