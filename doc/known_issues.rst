@@ -95,13 +95,13 @@ Missed targets
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.
-* CI time. In a clean ``.ci/run`` on this machine, lint, the tests and the
-  proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
-  above the half hour CI aims at. The longest steps are the Verilator builds
-  of the top-level model (12 minutes) and of the 16-port queue-manager
-  testbench (11 minutes), the 16-port queue-manager run in Verilator
-  (12 minutes), and mutant m14, whose test waits for the wall-clock limit
-  after its checks have failed.
+* CI time. A clean ``.ci/run`` of the earlier flow used about 11,000 CPU-s
+  before the mutants, and its 16-port queue-manager run in Verilator reached
+  the 900 s limit. The present flow is expected to need about 4,600 CPU-s
+  with the mutants (Hartland-TM top-level verification, CI time), but no
+  full run has confirmed that yet, and coverage has not been measured since
+  most default-build traffic tests moved to Verilator only and ``qm.p16`` to
+  the simulator only.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.

@@ -394,14 +394,149 @@ Open points in the specification
 Test flow
 ---------
 
-``make test`` runs every line of the test lists in the simulator. In
-Verilator it runs the unit testbenches and the top-level tests of the default
-build, and each of those runs writes the coverage data that ``make coverage``
-reads. The top-level sweep builds (4, 12 and 16 ports) run in the simulator
-only, because each would add a long Verilator build for two or three runs.
-``sched_commits`` also runs in the simulator only (``+sim_only`` in its test
-line), because its 1.2 ms of simulated time take about an hour in the
-Verilator model.
+``make test`` runs every line of the test lists in the simulator and in
+Verilator, and each Verilator run writes the coverage data that
+``make coverage`` reads. A line that runs in one simulator only carries
+``+sim_only`` or ``+vl_only`` and gives its reason in a comment at the end of
+the line. The flow refuses a marked line without a reason, and writes the
+one-simulator runs with their reasons to ``build/test/one_simulator.txt``.
+The top-level sweep builds (4, 12 and 16 ports) run in the simulator only
+without a mark, because each would add a long Verilator build for a few runs.
+
+These top-level tests of the default build run in both simulators:
+
+* ``smoke``, ``random_init``, ``regs``, ``commit``, ``reset`` and
+  ``csr_reset_traffic``, which check reset, the register map and the start
+  from unknown values, where the four-state simulator and the random start of
+  Verilator see different things,
+* ``mix64``, ``mix65``, ``adm_xon_release``, ``csr_counter_clear`` and
+  ``sched_handback``, which the mutant table runs in the simulator,
+* ``sched_sinks``, which fails in the simulator and passes in Verilator.
+
+The 26 other traffic tests of the default build run in Verilator only:
+``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
+``adm_lossy_full``, ``adm_thr_commit``, ``adm_zero_loss``, ``adm_alpha``,
+``adm_refuse``, the nine ``rate_*`` tests, ``sched_util``,
+``sched_drain_start``, ``sched_short_slot``, ``sched_down_midframe``,
+``sched_remap`` and ``sched_jitter``. Their Verilator runs are needed for
+coverage, and a second run of the same stimulus in the simulator costs about
+as much again (16.7 against 13.7 CPU-s for ``mix64``), while the start from
+unknown values is checked by the tests kept in both. The known failures of
+these tests stay listed and now fail in Verilator.
+
+========================  ==========  ================================================
+runs                      simulator   reason
+========================  ==========  ================================================
+26 traffic tests          Verilator   default build, to save CPU time
+``sched_commits``         simulator   1.2 ms of simulated time, longer than the
+                                      wall-clock limit in Verilator
+the sweep builds          simulator   no Verilator build at these sizes
+``qm.p16``                simulator   Verilator writes separate code for each of the
+                                      1,024 VOQ entries, 169 MB of C++
+``qm.reclaim_rate``,      Verilator   the stimulus of ``seed1`` and ``seed2`` again,
+                                      with the reclaim rate judged, and
+                                      ``qm.reclaim_rate.vl`` is the known failure
+``qm.reclaim_rate_s2``    Verilator   as above
+========================  ==========  ================================================
+
+The 16-port queue-manager model took 908 s to build in a loaded CI run. The
+default and 4-port builds of the same testbench still run in Verilator, so
+coverage loses only the branches that are taken at 16 ports alone. We have
+not measured coverage after the moves, because that needs a full
+``make test``.
+
+Cycle limits
+~~~~~~~~~~~~
+
+Every run has a limit in clock cycles. The flow passes ``+max_cycles`` to
+every run, 400,000 for a top-level test and 1,000,000 for a unit testbench
+unless the test line gives its own, and binds the watchdog of
+``dv/common/htm_tb_watchdog.sv`` into the top of every testbench. The watchdog
+stops the run 1,000 cycles after the limit, so the top-level testbench's own
+watchdog, which reads the same plusarg, reports first. At the end of a run it
+prints the cycles used, which the summary shows, and a run without that line
+fails. The longest unit run, ``drain.seed1``, takes 574,574 cycles. The
+wall-clock limit (``TEST_TIMEOUT``) remains for a simulator that hangs.
+
+The mutant flow counts a mutant as killed only when its run ended by itself
+with a failed check, a failed assertion or a watchdog. A run that reaches the
+wall-clock limit counts as a timeout, and a mutant that does not build as not
+built, and neither is a kill. Mutant ``m14``, whose read-path test used to wait
+for the wall-clock limit, now ends at the watchdog after 10 CPU-s
+(``python3 scripts/mutants.py run m14``).
+
+Verilator models
+~~~~~~~~~~~~~~~~
+
+Every task of the top-level testbench carries ``/*verilator no_inline_task*/``,
+and a new task must carry it too. Without it, Verilator inlines the test
+sequences into one C++ function of about 340,000 lines, which takes four
+minutes to compile at -O0 and over half an hour at -O1. Out of line, the
+largest file has 40,000 lines and Verilator itself runs in 67 s instead of
+219 s. Verilator reports IMPURE for tasks that read module variables, which
+``lint/verilator.vlt`` waives for the testbench files. The out-of-line model
+gives the same check counts as before in ``smoke``, ``mix64``, ``mix65``,
+``errors``, ``random_init`` and ``regs``.
+
+The top-level and queue-manager models (``VL_OPTIMIZED`` in the Makefile)
+are compiled with the run code at -O1 and the construction code at -O0. The
+other unit models stay at -O0, because their runs take seconds. The CPU figures below are user plus system time on the shared
+eight-core machine at two jobs. The first two rows ran the ``vl_build`` and
+``vl_run`` command lines of the Makefile by hand, the others are from
+``make test-one`` (``RUN=top.smoke.vl``, ``top.mix64.vl`` and
+``qm.seed1.vl``):
+
+=====================================  ==============  ==============
+model                                  build CPU-s     run CPU-s
+=====================================  ==============  ==============
+top level, out of line, -O0            67 + 446        95.0 (uniform)
+top level, out of line, -O1            67 + 694        32.7 (uniform)
+top level, -O1, ``make test-one``      620 (714 s)     13.7 (mix64)
+queue manager, default build, -O0      199             113 (seed1)
+queue manager, default build, -O1      384             42 (seed1)
+=====================================  ==============  ==============
+
+The two top-level runs of ``uniform`` ran side by side, so the -O1 model runs
+2.9 times faster, and the queue-manager model 2.7 times. The top-level build
+takes about seven minutes of wall time on two free cores.
+
+CI time
+~~~~~~~
+
+CI must finish inside 7,200 CPU-s, which is an hour on two cores. ``make ci``
+records the wall and CPU time of every lint job, proof, model build, test run
+and later step under ``build/steps``, and prints the table of the steps at
+the end. ``.ci/run`` prints the CPU time of the whole run.
+
+The last full run of the earlier flow used about 11,000 CPU-s before the
+mutants: 8,000 in test runs, 2,900 in model builds and the rest in lint and
+proofs. Its mutants ran on past 40 minutes. The figures below for the new
+flow are measured where the last column names a target, and estimated for
+the rest from runs of the same kind. They have not been confirmed by a full
+run.
+
+==================  ============  ========  ==============================================
+step                before        now       measured
+==================  ============  ========  ==============================================
+lint                about 100     354       ``make lint NPROC=2``, 21 jobs
+formal              with lint     101       ``make formal NPROC=2``, 3 proofs
+model builds        2,900         1,500     top level 620 and queue manager 384 by
+                                            ``make test-one``, nine unit models estimated
+simulator runs      8,000 with    1,000     ``make test-one`` of ``top.mix64``,
+                    Verilator               ``top.sweep_uniform``, ``rd.seed1`` on one
+                                            thread, others on the default threads
+Verilator runs                    800       ``make test-one`` of ``top.smoke``,
+                                            ``top.mix64``, ``qm.seed1``
+coverage, elab      not recorded  100       estimated
+mutants             not recorded  700       ``m14`` alone, 10 CPU-s, the rest estimated
+total               over 11,000   4,600
+==================  ============  ========  ==============================================
+
+The largest single runs are ``top.sched_commits`` in the simulator (about
+11 minutes of wall time on the loaded machine) and the top-level model build.
+On two cores the pool should finish lint, proofs and tests in about
+30 minutes and the whole run in about 40. The margin to the aim of 5,500 CPU-s
+is left for new tests.
 
 Results
 -------
