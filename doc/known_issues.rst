@@ -97,7 +97,7 @@ Missed targets
   on the uplinks.
 * CI time. A clean ``.ci/run`` of the earlier flow used about 11,000 CPU-s
   before the mutants, and its 16-port queue-manager run in Verilator reached
-  the 900 s limit. The present flow is expected to need about 4,600 CPU-s
+  the 900 s limit. The present flow is expected to need about 4,700 CPU-s
   with the mutants (Hartland-TM top-level verification, CI time), but no
   full run has confirmed that yet, and coverage has not been measured since
   most default-build traffic tests moved to Verilator only and ``qm.p16`` to

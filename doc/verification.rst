@@ -520,23 +520,25 @@ step                before        now       measured
 ==================  ============  ========  ==============================================
 lint                about 100     354       ``make lint NPROC=2``, 21 jobs
 formal              with lint     101       ``make formal NPROC=2``, 3 proofs
-model builds        2,900         1,500     top level 620 and queue manager 384 by
-                                            ``make test-one``, nine unit models estimated
-simulator runs      8,000 with    1,000     ``make test-one`` of ``top.mix64``,
-                    Verilator               ``top.sweep_uniform``, ``rd.seed1`` on one
-                                            thread, others on the default threads
-Verilator runs                    800       ``make test-one`` of ``top.smoke``,
-                                            ``top.mix64``, ``qm.seed1``
+model builds        2,900         1,650     ``make test-one``: top level 620, queue manager
+                                            384, drain 172, read path 67, the other ten
+                                            estimated
+simulator runs      8,000 with    950       ``make test-one`` on one thread: ``top.mix64``
+                    Verilator               17, ``top.sched_commits`` 218, ``rd.seed1`` 2,
+                                            ``top.sweep_uniform`` 9
+Verilator runs                    850       ``make test-one``: ``top.smoke`` 4, ``top.mix64``
+                                            14, ``qm.seed1`` 42, ``drain.seed1`` 161,
+                                            ``rd.seed1`` 9
 coverage, elab      not recorded  100       estimated
 mutants             not recorded  700       ``m14`` alone, 10 CPU-s, the rest estimated
-total               over 11,000   4,600
+total               over 11,000   4,700
 ==================  ============  ========  ==============================================
 
-The largest single runs are ``top.sched_commits`` in the simulator (about
-11 minutes of wall time on the loaded machine) and the top-level model build.
-On two cores the pool should finish lint, proofs and tests in about
-30 minutes and the whole run in about 40. The margin to the aim of 5,500 CPU-s
-is left for new tests.
+The longest single jobs are the top-level model build (about seven minutes
+on two free cores) and ``top.sched_commits`` in the simulator (310 s of wall
+time on the loaded machine, against its limit of 900 s). On two cores the
+pool should finish lint, proofs and tests in about 30 minutes and the whole
+run in about 40. The margin to the aim of 5,500 CPU-s is left for new tests.
 
 Results
 -------
