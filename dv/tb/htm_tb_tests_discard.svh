@@ -22,6 +22,7 @@ int disc_sample_free[$];
 bit disc_polling;
 
 task automatic disc_poll_free();
+  /*verilator no_inline_task*/
   logic [31:0] free_cells;
   longint at;
   disc_sample_cycle.delete();
@@ -80,6 +81,7 @@ endfunction
 
 // PORTS AT BUS RATE
 task automatic disc_start_ports(input bit apart);
+  /*verilator no_inline_task*/
   foreach (traffic.enable[p]) begin
     traffic.load_pct[p] = DiscBusLoad;
     traffic.enable[p]   = 1;
@@ -88,6 +90,7 @@ task automatic disc_start_ports(input bit apart);
 endtask
 
 task automatic disc_stop_ports();
+  /*verilator no_inline_task*/
   foreach (traffic.enable[p]) traffic.enable[p] = 0;
   @(posedge clk);
   while (s_axis_tvalid != '0) @(posedge clk);
@@ -95,6 +98,7 @@ endtask
 
 // Good traffic on the open circuits after a burst, then the drain and every end check
 task automatic disc_good_traffic();
+  /*verilator no_inline_task*/
   traffic.bad_pct = 0;
   traffic.bad_kind = -1;
   foreach (traffic.port_bad_pct[p]) traffic.port_bad_pct[p] = -1;
@@ -116,6 +120,7 @@ endtask
 
 // ALPHA 15 for the lossy classes, so that they take the whole shared pool
 task automatic disc_lossy_alpha();
+  /*verilator no_inline_task*/
   adm_shadow_from_model();
   for (int c = 0; c < NumClasses; c++) if (!adm_lossless[c]) adm_alpha[c] = 15;
   adm_write_shadows();
@@ -134,6 +139,7 @@ function automatic int disc_lossless_mask();
 endfunction
 
 task automatic disc_sum_drops(input int offset, output int total);
+  /*verilator no_inline_task*/
   logic [31:0] v;
   total = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -147,6 +153,7 @@ endtask
 // that no circuit serves once the shared pool is empty. The return rate is the cells the
 // stimulus wrote over the second half of the burst, less the growth of the FREE_CELLS deficit.
 task automatic test_disc_reclaim();
+  /*verilator no_inline_task*/
   int kind;
   int len;
   int apart;
@@ -275,6 +282,7 @@ endtask
 // at line rate to every row, on the default rows with a 10 us slot without circuits in each
 // round, so lossless backlogs are held across the gap under PFC.
 task automatic test_disc_error_port();
+  /*verilator no_inline_task*/
   int entries[NUM_PORTS];
   int slots;
   int dest;
@@ -338,6 +346,7 @@ endtask
 // the MAC delay after the floor asserts XOFF and so arrive with the pool empty. The other half
 // go on at bus rate, so lossy frames keep being cut mid-frame and returned meanwhile.
 task automatic test_disc_lossy_lossless();
+  /*verilator no_inline_task*/
   longint start_cycle;
   longint switch_cycle;
   longint empty_cycle;
@@ -429,6 +438,7 @@ task automatic test_disc_lossy_lossless();
 endtask
 
 task automatic tests_discard(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "disc_reclaim": test_disc_reclaim();
