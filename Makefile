@@ -222,7 +222,7 @@ pnr-unit:
 	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)"; exit 1; }
 	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT)
-	@$(call eq_run,$(BUILD)/syn/htm_syn.f,$(UNIT),$(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth-$(UNIT)/stages,$(BUILD)/eq-$(UNIT)) \
+	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,$(UNIT),$(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth-$(UNIT)/stages,$(BUILD)/eq-$(UNIT)); } \
 	  > $(BUILD)/eq-$(UNIT).log 2>&1 && echo "PASS equivalence $(UNIT)" \
 	  || { tail -n 5 $(BUILD)/eq-$(UNIT).log; echo "FAIL equivalence $(UNIT)"; exit 1; }
 
