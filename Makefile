@@ -208,7 +208,7 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 # takes in one run. Outside CI.
 PNR_UNITS ?= htm_adm htm_sched htm_csr htm_buf htm_ing htm_rd htm_drain htm_qm
 PNR_CORES ?= $(NPROC)
-.PHONY: pnr pnr-unit
+.PHONY: pnr pnr-unit eq-unit
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; exit $$status
@@ -222,6 +222,10 @@ pnr-unit:
 	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)"; exit 1; }
 	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT)
+	@$(MAKE) --no-print-directory eq-unit UNIT=$(UNIT)
+
+# The routed netlist of one unit against its RTL
+eq-unit:
 	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,$(UNIT),$(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth-$(UNIT)/stages,$(BUILD)/eq-$(UNIT)); } \
 	  > $(BUILD)/eq-$(UNIT).log 2>&1 && echo "PASS equivalence $(UNIT)" \
 	  || { tail -n 5 $(BUILD)/eq-$(UNIT).log; echo "FAIL equivalence $(UNIT)"; exit 1; }
