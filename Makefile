@@ -208,6 +208,8 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 # takes in one run. Outside CI.
 PNR_UNITS ?= htm_adm htm_sched htm_csr htm_buf htm_ing htm_rd htm_drain htm_qm
 PNR_CORES ?= $(NPROC)
+PNR_UTIL_htm_rd := 20
+PNR_UTIL_htm_buf := 20
 .PHONY: pnr pnr-unit eq-unit
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
@@ -217,6 +219,7 @@ pnr-unit:
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_STAGES=$(abspath $(BUILD)/synth-$(UNIT)/stages)
 	@rm -rf $(BUILD)/pnr-$(UNIT) && mkdir -p $(BUILD)/pnr-$(UNIT)
 	HTM_NETLIST=$(abspath $(BUILD)/synth-$(UNIT)/$(UNIT).v) HTM_UNIT=$(UNIT) \
+	  HTM_CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)) \
 	  HTM_LAYOUT_DIR=$(abspath syn/layout) \
 	  HTM_MACROS="$$(grep -o 'fake[a-z0-9_]*' $(BUILD)/synth-$(UNIT)/$(UNIT).v | sort -u | tr '\n' ' ')" \
 	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \

@@ -21,7 +21,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 35
+# Units whose macros crowd their pins into a corner (htm_rd, htm_buf) route only with more room.
+export CORE_UTILIZATION = $(or $(HTM_CORE_UTILIZATION),35)
 export PLACE_DENSITY = 0.50
 export TNS_END_PERCENT = 100
 
