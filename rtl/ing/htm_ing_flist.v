@@ -28,7 +28,7 @@ module htm_ing_flist (
   localparam CACHE_PTR_W = 3;
   localparam CACHE_CNT_W = 4;
   localparam [CACHE_CNT_W-1:0] CACHE_FILL_MAX = CACHE_DEPTH - 2;  // two kept for a RAM word in flight
-  localparam [CACHE_CNT_W-1:0] REFILL_LEVEL = 2;
+  localparam [CACHE_CNT_W-1:0] REFILL_LEVEL = 3;  // by the count before the last pop
 
   input wire clk;
   input wire rst_n;
@@ -62,9 +62,11 @@ module htm_ing_flist (
   wire [INDEX_W-1:0] in1 = flist_push_index[INDEX_W+:INDEX_W];
   wire [1:0] in_count = {1'b0, flist_push_valid[0]} + {1'b0, flist_push_valid[1]};
   // The pop arrives late in the cycle, so the cache count takes it a cycle
-  // later and every use starts from the corrected count.
+  // later. The room checks use the count without that pop, which can only
+  // understate the room, and only the empty flag corrects for it.
   wire [CACHE_CNT_W-1:0] cache_count = cache_count_q - {{(CACHE_CNT_W - 1) {1'b0}}, cache_pop_q};
-  wire cache_empty = (cache_count == {CACHE_CNT_W{1'b0}});
+  wire cache_empty = (cache_count_q == {CACHE_CNT_W{1'b0}}) ||
+      ((cache_count_q == {{(CACHE_CNT_W - 1) {1'b0}}, 1'b1}) && cache_pop_q);
 
   // POP
   // Returned indices go out first. The never-used counter steps a cycle after
@@ -75,18 +77,25 @@ module htm_ing_flist (
   wire fresh_pop = flist_pop && cache_empty;
 
   assign flist_avail = !cache_empty || fresh_left;
-  assign flist_head  = cache_empty ? fresh_now[INDEX_W-1:0] : cache_q[cache_rd_q];
+  // The read pointer takes the pop a cycle late as well.
+  wire [CACHE_PTR_W-1:0] cache_rd = cache_rd_q + {{(CACHE_PTR_W - 1) {1'b0}}, cache_pop_q};
+
+  assign flist_head = cache_empty ? fresh_now[INDEX_W-1:0] : cache_q[cache_rd];
 
   // PUSH ROUTING
   // Pushes go straight into the cache while it has room, the waiting odd index
   // with them. Otherwise they are paired with each other or with the odd index
   // and written to the RAM as one word. A landing RAM word takes the cache
   // write for its cycle.
-  wire [CACHE_CNT_W-1:0] fill_in = cache_count + {2'b00, in_count};
-  wire [CACHE_CNT_W-1:0] fill_in_odd = fill_in + {{(CACHE_CNT_W - 1) {1'b0}}, odd_valid_q};
-  wire odd_along = odd_valid_q && (in_count != 2'd2) && !ram_landing_q &&
-      (fill_in_odd <= CACHE_FILL_MAX);
-  wire direct = !ram_landing_q && (fill_in <= CACHE_FILL_MAX);
+  // The room checks of the count are registered flags, worked out from the
+  // count as it is loaded, so the pushes meet only a select.
+  reg [2:0] room_q;  // room_q[k]: k more entries stay within CACHE_FILL_MAX
+  reg refill_ok_q;
+  wire room_in = flist_push_valid[1] ? (flist_push_valid[0] ? room_q[2] : room_q[1]) :
+                                       (flist_push_valid[0] ? room_q[1] : room_q[0]);
+  wire room_in_odd = (in_count == 2'd0) ? room_q[1] : room_q[2];
+  wire odd_along = odd_valid_q && (in_count != 2'd2) && !ram_landing_q && room_in_odd;
+  wire direct = !ram_landing_q && room_in;
   wire pair_in = !direct && (in_count == 2'd2);
   wire pair_odd = !direct && (in_count == 2'd1) && odd_valid_q;
   wire odd_keep = !direct && (in_count == 2'd1) && !odd_valid_q;
@@ -129,12 +138,10 @@ module htm_ing_flist (
       {{INDEX_W{1'b0}}, ram_rd_q};
 
   assign flist_ram_count = ram_words;
-  wire [  2*INDEX_W-1:0] ram_wdata = pair_in ? {in1, in0} : {in_one, odd_index_q};
-  wire [CACHE_CNT_W-1:0] cache_claim = cache_count + {2'b00, ram_landing_q, 1'b0};
+  wire [2*INDEX_W-1:0] ram_wdata = pair_in ? {in1, in0} : {in_one, odd_index_q};
 
   assign flist_ram_wr = pair_in || pair_odd;
-  assign flist_ram_rd = !flist_ram_wr && (ram_words != {LIST_W{1'b0}}) &&
-      (cache_claim <= REFILL_LEVEL);
+  assign flist_ram_rd = !flist_ram_wr && (ram_words != {LIST_W{1'b0}}) && refill_ok_q;
 
   htm_ram_sp #(
       .DEPTH(WORD_DEPTH),
@@ -170,6 +177,7 @@ module htm_ing_flist (
   // COUNTERS AND POINTERS
   // The free count takes the pop a cycle later too.
   reg pop_q;
+  wire [CACHE_CNT_W-1:0] cache_count_next = cache_count + {2'b00, cache_wr_count};
 
 
   always @(posedge clk or negedge rst_n) begin
@@ -182,6 +190,8 @@ module htm_ing_flist (
       odd_valid_q   <= 1'b0;
       cache_rd_q    <= {CACHE_PTR_W{1'b0}};
       cache_count_q <= {CACHE_CNT_W{1'b0}};
+      refill_ok_q   <= 1'b1;
+      room_q        <= 3'b111;
       cache_pop_q   <= 1'b0;
       cache_wr_q    <= {CACHE_PTR_W{1'b0}};
       pop_q         <= 1'b0;
@@ -200,10 +210,14 @@ module htm_ing_flist (
       if (flist_ram_rd) begin
         ram_rd_ptr_q <= ram_rd_ptr_q + 1'b1;
       end
-      if (cache_pop) begin
-        cache_rd_q <= cache_rd_q + 1'b1;
-      end
-      cache_count_q <= cache_count + {2'b00, cache_wr_count};
+      cache_rd_q <= cache_rd;
+      cache_count_q <= cache_count_next;
+      refill_ok_q <= (cache_count_next + {2'b00, flist_ram_rd, 1'b0}) <= REFILL_LEVEL;
+      room_q <= {
+        cache_count_next <= CACHE_FILL_MAX - 3'd2,
+        cache_count_next <= CACHE_FILL_MAX - 3'd1,
+        cache_count_next <= CACHE_FILL_MAX
+      };
       cache_pop_q <= cache_pop;
       cache_wr_q <= cache_wr_q + {1'b0, cache_wr_count};
       pop_q <= flist_pop;

@@ -78,6 +78,7 @@ module htm_ing_port (
   localparam CF_CLASS_LSB = CF_BYTES_LSB + CBYTES_W;
   localparam CF_ROW_LSB = CF_CLASS_LSB + CLASS_W;
   localparam CF_META_W = CF_ROW_LSB + ROW_W;
+  localparam CF_CTRL_W = CF_REASON_LSB;  // {late, store, eop, sop}
 
   // END ENTRY {seq, row, class, desc}
   localparam END_DESC_LSB = 0;
@@ -185,7 +186,7 @@ module htm_ing_port (
   wire cf_pop;
   reg [CF_META_W-1:0] cf_meta_q[0:CF_DEPTH-1];
   reg cf_head_valid_q;
-  reg [CF_META_W-1:0] cf_head_q;
+  reg [CF_CTRL_W-1:0] cf_head_q;  // control bits of the head, the rest is read from its slot
   reg [CF_CNT_W-1:0] cf_level_q;  // entries, head included
   reg [CF_PTR_W-1:0] cf_wr_ptr_q;
   reg [CF_PTR_W-1:0] cf_rd_ptr_q;  // slot of the head entry
@@ -236,7 +237,7 @@ module htm_ing_port (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_head_valid_q <= 1'b0;
-      cf_head_q       <= {CF_META_W{1'b0}};
+      cf_head_q       <= {CF_CTRL_W{1'b0}};
       cf_level_q      <= {CF_CNT_W{1'b0}};
       cf_wr_ptr_q     <= {CF_PTR_W{1'b0}};
       cf_rd_ptr_q     <= {CF_PTR_W{1'b0}};
@@ -244,7 +245,7 @@ module htm_ing_port (
     end else begin
       if (!cf_head_valid_q || cf_pop) begin
         cf_head_valid_q <= cf_behind || cf_push;
-        cf_head_q       <= cf_head_next;
+        cf_head_q       <= cf_head_next[CF_CTRL_W-1:0];
       end
       if (cf_push) begin
         cf_wr_ptr_q <= cf_wr_ptr_q + 1'b1;
@@ -278,10 +279,17 @@ module htm_ing_port (
   wire h_eop = cf_head_q[CF_EOP_BIT];
   wire h_store = cf_head_q[CF_STORE_BIT];
   wire h_late = cf_head_q[CF_LATE_BIT];
-  wire [REASON_W-1:0] h_reason = cf_head_q[CF_REASON_LSB+:REASON_W];
-  wire [CBYTES_W-1:0] h_bytes = cf_head_q[CF_BYTES_LSB+:CBYTES_W];
-  wire [CLASS_W-1:0] h_class = cf_head_q[CF_CLASS_LSB+:CLASS_W];
-  wire [ROW_W-1:0] h_row = cf_head_q[CF_ROW_LSB+:ROW_W];
+  // The data fields of the head are read from its slot, which stays live until
+  // the pop, to keep them off the head load enable.
+  // the control bits come from the head register
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CF_META_W-1:0] h_entry = cf_meta_q[cf_rd_ptr_q];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CF_META_W-1:CF_CTRL_W] h_slot = h_entry[CF_META_W-1:CF_CTRL_W];
+  wire [REASON_W-1:0] h_reason = h_slot[CF_REASON_LSB+:REASON_W];
+  wire [CBYTES_W-1:0] h_bytes = h_slot[CF_BYTES_LSB+:CBYTES_W];
+  wire [CLASS_W-1:0] h_class = h_slot[CF_CLASS_LSB+:CLASS_W];
+  wire [ROW_W-1:0] h_row = h_slot[CF_ROW_LSB+:ROW_W];
 
   // FRAME STATE
   reg fr_drop_q;
@@ -294,6 +302,10 @@ module htm_ing_port (
   reg [CELL_W-1:0] fr_second_q;
   reg [CELL_W-1:0] fr_prev1_q;  // last cell stored
   reg [CELL_W-1:0] fr_prev2_q;  // the one before
+  wire [CELL_W-1:0] fr_first;
+  wire [CELL_W-1:0] fr_second;
+  wire [CELL_W-1:0] fr_prev1;
+  wire [CELL_W-1:0] fr_prev2;
 
   wire fr_dropping = fr_drop_q && !h_sop;
   // The store decision arrives late, so its bytes are added in the next cycle.
@@ -389,10 +401,6 @@ module htm_ing_port (
       fr_many_q   <= 1'b0;
       fr_bytes_q  <= {LEN_W{1'b0}};
       fr_add_q <= {CBYTES_W{1'b0}};
-      fr_first_q  <= {CELL_W{1'b0}};
-      fr_second_q <= {CELL_W{1'b0}};
-      fr_prev1_q  <= {CELL_W{1'b0}};
-      fr_prev2_q  <= {CELL_W{1'b0}};
     end else if (cf_pop) begin
       fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
       fr_one_q   <= al_store ? fr_none : fr_one;
@@ -402,16 +410,35 @@ module htm_ing_port (
       if (al_new_drop) begin
         fr_reason_q <= al_reason;
       end
-      if (al_store) begin
-        fr_prev1_q <= own_cell;
-        fr_prev2_q <= fr_prev1_q;
-        if (fr_none) begin
-          fr_first_q <= own_cell;
-        end
-        if (fr_one) begin
-          fr_second_q <= own_cell;
-        end
-      end
+    end
+  end
+
+  // FRAME CELLS
+  // The cell stored at a decision reaches these registers a cycle later,
+  // through the write register, so the store decision drives no enable here.
+  reg st_none_q;  // the last store was the first cell of its frame
+  reg st_one_q;  // the last store was the second
+
+  assign fr_prev1  = port_wr_valid ? port_wr_cell : fr_prev1_q;
+  assign fr_prev2  = port_wr_valid ? fr_prev1_q : fr_prev2_q;
+  assign fr_first  = (port_wr_valid && st_none_q) ? port_wr_cell : fr_first_q;
+  assign fr_second = (port_wr_valid && st_one_q) ? port_wr_cell : fr_second_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_none_q   <= 1'b0;
+      st_one_q    <= 1'b0;
+      fr_first_q  <= {CELL_W{1'b0}};
+      fr_second_q <= {CELL_W{1'b0}};
+      fr_prev1_q  <= {CELL_W{1'b0}};
+      fr_prev2_q  <= {CELL_W{1'b0}};
+    end else begin
+      st_none_q   <= fr_none;
+      st_one_q    <= fr_one;
+      fr_first_q  <= fr_first;
+      fr_second_q <= fr_second;
+      fr_prev1_q  <= fr_prev1;
+      fr_prev2_q  <= fr_prev2;
     end
   end
 
@@ -426,11 +453,9 @@ module htm_ing_port (
     end else begin
       port_wr_valid  <= al_store;
       port_chg_valid <= al_store;
-      if (al_store) begin
-        port_wr_cell   <= own_cell;
-        port_chg_class <= h_class;
-        port_chg_sop   <= h_sop;
-      end
+      port_wr_cell   <= own_cell;
+      port_chg_class <= h_class;
+      port_chg_sop   <= h_sop;
     end
   end
 
@@ -449,7 +474,7 @@ module htm_ing_port (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (lq_push),
-      .push_data({fr_prev2_q, own_cell}),
+      .push_data({fr_prev2, own_cell}),
       .pop      (lq_pop),
       .pop_data (lq_head),
       .empty    (lq_empty),
@@ -488,8 +513,8 @@ module htm_ing_port (
   wire [END_W-1:0] eq_head;
 
   wire [LEN_W-1:0] end_len = fr_bytes + {{(LEN_W - CBYTES_W) {1'b0}}, h_bytes};
-  wire [CELL_W-1:0] end_first = fr_none ? own_cell : fr_first_q;
-  wire [CELL_W-1:0] end_second = fr_one ? own_cell : fr_none ? own_cell : fr_second_q;
+  wire [CELL_W-1:0] end_first = fr_none ? own_cell : fr_first;
+  wire [CELL_W-1:0] end_second = fr_one ? own_cell : fr_none ? own_cell : fr_second;
   wire [DESC_W-1:0] end_desc = {PORT_NUM, end_len, end_second, end_first};
   wire [END_W-1:0] eq_push_data = {lq_pushed_next, h_row, h_class, end_desc};
 
