@@ -64,13 +64,17 @@ Cell FIFO
 
 The cell FIFO holds up to 15 of its ``CF_DEPTH`` (16) slots. The 512-bit
 data sits in an ``htm_ram_1r1w`` and the metadata (about 25 bits) in flops.
-Every beat writes its cell candidate into the slot at the write pointer, and
-only a real push moves the pointer. That slot is never a live entry, so the
-write enables do not wait for the checks of the seg stage. The RAM is read at
-the head slot every cycle, so the word of a cell popped in cycle a is on the
-RAM output, which drives ``ing_buf_wr_data``, in cycle a+1. The head entry's
-metadata has a register of its own, loaded from the slot behind it or from
-the push, to keep the slot mux off the decision.
+Every beat writes its cell candidate into the data slot at the write
+pointer, the metadata slot is written in every cycle, and only a real push
+moves the pointer. That slot is never a live entry, so the write enables do
+not wait for the checks of the seg stage. The RAM is read at the head slot
+every cycle, so the word of a cell popped in cycle a is on the RAM output,
+which drives ``ing_buf_wr_data``, in cycle a+1. The control bits of the head
+entry (first, last, store, late) have a register of its own, loaded from the
+slot behind it or from the push, together with one-hot selects of the admit
+bit it will sample. The other fields are read from the head's slot, which
+stays live until the pop. The level register takes a pop one cycle late, and
+its users subtract that pop from flops.
 
 Allocation decision
 -------------------
@@ -269,21 +273,28 @@ Parameters and limits
 Timing
 ------
 
-The long paths start at the head register or at the admit and hold inputs
-and run through the decision into the bank pop, the free list of the chosen
-bank, and the write enables of the link and end queues. The bank head index
-is muxed by the owned pair, which is known from a flop. Sums over ports and
-banks (free count, pair occupancy, averages) are registered before use.
+The long paths start at the admit and hold inputs, which the unit synthesis
+gives 40% of the cycle as a budget, and run through the decision into the
+bank pop and the free list of the chosen bank. They are kept short in these
+ways:
 
-In the synthesis of the whole block at the slow corner the unit meets
-2,083 ps with 66 ps to spare, its worst path ending in the count of a bank's
-free list. Synthesized alone, without port budgets, it misses by 151 ps (the
-free lists by 25 ps). That path runs from the head of the cell FIFO through
-the decision and ``lq_push`` into the storage of the link queue, because
-``htm_fifo`` writes its storage only on a push. The fix planned is to write
-the link and end queues the way the cell FIFO is written, into the free slot
-on every cycle with only the pointer waiting for the push.
+* The admit bits are selected by one-hot flops loaded with the head entry,
+  and the hold bits by a one-hot copy of the owned pair.
+* ``cf_pop`` is written with the admit and bank terms last.
+* Counts that a late pop or store would step (cell FIFO level, frame bytes,
+  head cache count, free count, RAM word count) take it from a flop in the
+  next cycle, or have both steps ready before it. Synthesis otherwise turns a
+  late select into the carry input of a ripple adder.
+* The link and end queues and the cell FIFO metadata write their free slot in
+  every cycle, so no decision or beat flag drives a storage enable.
+* The return arbitration reads only flops: each source head carries its bank
+  one-hot, the rotating position does not depend on the grants, and the
+  find-first is a prefix tree.
 
+Sums over ports and banks (free count, pair occupancy, averages) are
+registered before use.
+
+SYNTH_RESULT
 Verification
 ------------
 

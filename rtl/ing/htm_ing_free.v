@@ -76,15 +76,21 @@ module htm_ing_free (
   output wire [NUM_BANKS*LIST_W-1:0] free_ram_count;
   output reg [CNT_W-1:0] ing_free_count;
 
-  // READ PATH HEAD AND SPARE
-  // Each output has a head register, which the arbitration reads, and a spare
-  // behind it. Ready is a flop, high while the spare is free after this cycle.
+  // READ PATH QUEUES
+  // Each output has a two-entry queue whose entries carry their bank one-hot.
+  // A pop only moves the read pointer and the count, so the late grants drive
+  // few flops. Ready is a flop, high while an entry is free after this cycle.
   reg [O-1:0] rd_ready_q;
-  reg [O-1:0] rd_head_valid_q;
-  reg [O*SRC_W-1:0] rd_head_q;
-  reg [O-1:0] rd_spare_valid_q;
-  reg [O*SRC_W-1:0] rd_spare_q;
-  reg [O*NUM_BANKS-1:0] rd_head_bank_q;  // bank of the head, one-hot
+  reg [O*SRC_W-1:0] rd_entry0_q;
+  reg [O*SRC_W-1:0] rd_entry1_q;
+  reg [O*NUM_BANKS-1:0] rd_bank0_q;
+  reg [O*NUM_BANKS-1:0] rd_bank1_q;
+  reg [O-1:0] rd_wr_ptr_q;
+  reg [O-1:0] rd_rd_ptr_q;
+  reg [2*O-1:0] rd_count_q;
+  wire [O-1:0] rd_valid;
+  wire [O*SRC_W-1:0] rd_head;
+  wire [O*NUM_BANKS-1:0] rd_head_bank;
   wire [NUM_SRCS-1:0] src_pop;
 
   assign ing_rd_free_ready = rd_ready_q;
@@ -98,33 +104,39 @@ module htm_ing_free (
         rd_free_port[s*PORT_W+:PORT_W],
         rd_free_cell[s*CELL_W+:CELL_W]
       };
-      wire head_open = !rd_head_valid_q[s] || src_pop[s];
-      wire head_valid_next = head_open ? (rd_spare_valid_q[s] || rd_push) : 1'b1;
-      wire spare_valid_next = head_open ? (rd_spare_valid_q[s] && rd_push) :
-                                          (rd_spare_valid_q[s] || rd_push);
+      wire [NUM_BANKS-1:0] rd_in_bank = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} <<
+          rd_free_cell[s*CELL_W+INDEX_W+:BANK_W];
+      wire [1:0] count = rd_count_q[2*s+:2];
+      wire [1:0] count_next = count + {1'b0, rd_push} - {1'b0, src_pop[s]};
+
+      assign rd_valid[s] = (count != 2'd0);
+      assign rd_head[s*SRC_W+:SRC_W] = rd_rd_ptr_q[s] ? rd_entry1_q[s*SRC_W+:SRC_W] :
+                                                        rd_entry0_q[s*SRC_W+:SRC_W];
+      assign rd_head_bank[s*NUM_BANKS+:NUM_BANKS] = rd_rd_ptr_q[s] ?
+          rd_bank1_q[s*NUM_BANKS+:NUM_BANKS] : rd_bank0_q[s*NUM_BANKS+:NUM_BANKS];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rd_ready_q[s]       <= 1'b1;
-          rd_head_valid_q[s]  <= 1'b0;
-          rd_spare_valid_q[s] <= 1'b0;
+          rd_ready_q[s]      <= 1'b1;
+          rd_wr_ptr_q[s]     <= 1'b0;
+          rd_rd_ptr_q[s]     <= 1'b0;
+          rd_count_q[2*s+:2] <= 2'd0;
         end else begin
-          rd_head_valid_q[s]  <= head_valid_next;
-          rd_spare_valid_q[s] <= spare_valid_next;
-          rd_ready_q[s]       <= !spare_valid_next;
+          rd_ready_q[s]      <= (count_next != 2'd2);
+          rd_wr_ptr_q[s]     <= rd_wr_ptr_q[s] ^ rd_push;
+          rd_rd_ptr_q[s]     <= rd_rd_ptr_q[s] ^ src_pop[s];
+          rd_count_q[2*s+:2] <= count_next;
         end
       end
 
-      wire [SRC_W-1:0] head_next = rd_spare_valid_q[s] ? rd_spare_q[s*SRC_W+:SRC_W] : rd_in;
-
       always @(posedge clk) begin
-        if (head_open) begin
-          rd_head_q[s*SRC_W+:SRC_W] <= head_next;
-          rd_head_bank_q[s*NUM_BANKS+:NUM_BANKS] <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} <<
-              head_next[INDEX_W+:BANK_W];
+        if (rd_push && !rd_wr_ptr_q[s]) begin
+          rd_entry0_q[s*SRC_W+:SRC_W] <= rd_in;
+          rd_bank0_q[s*NUM_BANKS+:NUM_BANKS] <= rd_in_bank;
         end
-        if (rd_push && !(head_open && !rd_spare_valid_q[s])) begin
-          rd_spare_q[s*SRC_W+:SRC_W] <= rd_in;
+        if (rd_push && rd_wr_ptr_q[s]) begin
+          rd_entry1_q[s*SRC_W+:SRC_W] <= rd_in;
+          rd_bank1_q[s*NUM_BANKS+:NUM_BANKS] <= rd_in_bank;
         end
       end
     end
@@ -138,9 +150,9 @@ module htm_ing_free (
   generate
     for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_src
       if (s < O) begin : g_out
-        assign src_valid[s] = rd_head_valid_q[s];
-        assign src_head[s*SRC_W+:SRC_W] = rd_head_q[s*SRC_W+:SRC_W];
-        assign src_bank[s*NUM_BANKS+:NUM_BANKS] = rd_head_bank_q[s*NUM_BANKS+:NUM_BANKS];
+        assign src_valid[s] = rd_valid[s];
+        assign src_head[s*SRC_W+:SRC_W] = rd_head[s*SRC_W+:SRC_W];
+        assign src_bank[s*NUM_BANKS+:NUM_BANKS] = rd_head_bank[s*NUM_BANKS+:NUM_BANKS];
       end else begin : g_log
         localparam integer LOG_PORT_NUM = s - O;
         localparam [PORT_W-1:0] LOG_PORT = LOG_PORT_NUM[PORT_W-1:0];

@@ -32,7 +32,8 @@ module htm_ing_log (
   localparam PTR_W = LOG_W + 1;  // one wrap bit
   localparam RANGE_W = 2 * PTR_W + CLASS_W;  // {class, end, start}
   localparam RQ_CNT_W = $clog2(RQ_DEPTH + 1);
-  localparam OUT_DEPTH = 3;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_PTR_W = 2;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam [PTR_W-1:0] USED_MAX = LOG_DEPTH - 2;  // two stores are decided before the room flag sees them
   localparam [RQ_CNT_W:0] RQ_MAX = RQ_DEPTH - 2;
@@ -157,52 +158,46 @@ module htm_ing_log (
     end
   end
 
-  // OUTPUT QUEUE AND HEAD
-  // The head is a register of its own, so the return arbitration starts from flops.
-  wire out_empty;
-  wire [RET_W-1:0] out_first;
-  wire out_pop;
-  reg head_valid_q;
-  reg [RET_W-1:0] head_q;
+  // OUTPUT QUEUE
+  // The entries carry their bank one-hot and the head is picked by the read
+  // pointer, so a pop by the return arbitration moves only the pointer and
+  // the count.
+  reg [RET_W-1:0] out_q[0:OUT_DEPTH-1];
+  reg [NUM_BANKS-1:0] out_bank_q[0:OUT_DEPTH-1];
+  reg [OUT_PTR_W-1:0] out_wr_q;
+  reg [OUT_PTR_W-1:0] out_rd_q;
+  reg [OUT_CNT_W-1:0] out_count_q;
+  wire [RET_W-1:0] out_head = out_q[out_rd_q];
 
-  htm_fifo #(
-      .WIDTH(RET_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (rd_landing_q),
-      .push_data({rd_landing_class_q, ram_rdata}),
-      .pop      (out_pop),
-      .pop_data (out_first),
-      .empty    (out_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // reads are issued against the count
-      .full     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .count    (out_count)
-  );
-
-  assign out_pop = !out_empty && (!head_valid_q || log_ret_pop);
+  assign out_count = out_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q <= 1'b0;
-    end else if (!head_valid_q || log_ret_pop) begin
-      head_valid_q <= !out_empty;
+      out_wr_q    <= {OUT_PTR_W{1'b0}};
+      out_rd_q    <= {OUT_PTR_W{1'b0}};
+      out_count_q <= {OUT_CNT_W{1'b0}};
+    end else begin
+      out_wr_q <= out_wr_q + {{(OUT_PTR_W - 1) {1'b0}}, rd_landing_q};
+      out_rd_q <= out_rd_q + {{(OUT_PTR_W - 1) {1'b0}}, log_ret_pop};
+      out_count_q <= out_count_q + {{(OUT_CNT_W - 1) {1'b0}}, rd_landing_q} -
+          {{(OUT_CNT_W - 1) {1'b0}}, log_ret_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (out_pop) begin
-      head_q <= out_first;
-      log_ret_bank <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << out_first[INDEX_W+:BANK_W];
+    if (rd_landing_q) begin
+      out_q[out_wr_q] <= {rd_landing_class_q, ram_rdata};
+      out_bank_q[out_wr_q] <= {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << ram_rdata[INDEX_W+:BANK_W];
     end
   end
 
-  assign log_ret_valid = head_valid_q;
-  assign log_ret_cell  = head_q[0+:CELL_W];
-  assign log_ret_class = head_q[CELL_W+:CLASS_W];
+  always @(*) begin
+    log_ret_bank = out_bank_q[out_rd_q];
+  end
+
+  assign log_ret_valid = (out_count_q != {OUT_CNT_W{1'b0}});
+  assign log_ret_cell  = out_head[0+:CELL_W];
+  assign log_ret_class = out_head[CELL_W+:CLASS_W];
 
   // ROOM
   // The oldest live entry is the reader position, else the start of the next

@@ -187,7 +187,7 @@ module htm_ing_port (
   reg [CF_META_W-1:0] cf_meta_q[0:CF_DEPTH-1];
   reg cf_head_valid_q;
   reg [CF_CTRL_W-1:0] cf_head_q;  // control bits of the head, the rest is read from its slot
-  reg [CF_CNT_W-1:0] cf_level_q;  // entries, head included
+  reg [CF_CNT_W-1:0] cf_level_q;  // entries, head included, before the last pop
   reg [CF_PTR_W-1:0] cf_wr_ptr_q;
   reg [CF_PTR_W-1:0] cf_rd_ptr_q;  // slot of the head entry
   reg [CF_PTR_W-1:0] cf_next_ptr_q;  // slot behind it
@@ -204,11 +204,11 @@ module htm_ing_port (
   };
 
   wire cf_push = seg_cell_valid;
-  wire cf_behind = (cf_level_q > 1);
-
-  // The pop is decided late in the cycle, so both level steps are ready before it.
-  wire [CF_CNT_W-1:0] cf_level_push = cf_level_q + {{(CF_CNT_W - 1) {1'b0}}, cf_push};
-  wire [CF_CNT_W-1:0] cf_level_push_pop = cf_level_push - 1'b1;
+  // The pop is decided late in the cycle, so the level register takes it a
+  // cycle later and every use starts from the corrected level.
+  reg cf_pop_q;
+  wire [CF_CNT_W-1:0] cf_level = cf_level_q - {{(CF_CNT_W - 1) {1'b0}}, cf_pop_q};
+  wire cf_behind = (cf_level > 1);
 
   // The metadata slot is written in every cycle, beat or not, to keep the
   // beat flag off the enables of the whole array.
@@ -239,6 +239,7 @@ module htm_ing_port (
       cf_head_valid_q <= 1'b0;
       cf_head_q       <= {CF_CTRL_W{1'b0}};
       cf_level_q      <= {CF_CNT_W{1'b0}};
+      cf_pop_q        <= 1'b0;
       cf_wr_ptr_q     <= {CF_PTR_W{1'b0}};
       cf_rd_ptr_q     <= {CF_PTR_W{1'b0}};
       cf_next_ptr_q   <= {{(CF_PTR_W - 1) {1'b0}}, 1'b1};
@@ -254,7 +255,8 @@ module htm_ing_port (
         cf_rd_ptr_q   <= cf_next_ptr_q;
         cf_next_ptr_q <= cf_next_ptr_q + 1'b1;
       end
-      cf_level_q <= cf_pop ? cf_level_push_pop : cf_level_push;
+      cf_level_q <= cf_level + {{(CF_CNT_W - 1) {1'b0}}, cf_push};
+      cf_pop_q   <= cf_pop;
     end
   end
 
@@ -271,7 +273,7 @@ module htm_ing_port (
       .rd_data(port_wr_data)
   );
 
-  assign port_cf_full = (cf_level_q == CF_FULL);
+  assign port_cf_full = (cf_level == CF_FULL);
 
   // HEAD ENTRY
   wire h_valid = cf_head_valid_q;
@@ -364,10 +366,10 @@ module htm_ing_port (
   wire eq_full;
   wire lq_room = !fr_need_link || !lq_full;
   wire eq_room = !h_sop || !eq_full;
-  wire skip = own_low && (cf_level_q < SKIP_LEVEL);
+  wire skip = own_low && (cf_level < SKIP_LEVEL);
   wire log_room;
   wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && log_room && !skip;
-  wire nobuf = (cf_level_q >= NOBUF_LEVEL);
+  wire nobuf = (cf_level >= NOBUF_LEVEL);
 
   // DECISION
   wire try = h_valid && !fr_dropping && h_store && admit && !h_late;
