@@ -95,6 +95,8 @@ Missed targets
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
+  The free-list proof is bounded at depth 12 and uses cell logs of 4 entries
+  and range queues of 3, smaller than the shipped 512 and 8.
 
 Features not built or not tested
 --------------------------------

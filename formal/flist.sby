@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 12
-timeout 1200
+timeout 840
 
 [engines]
 abc bmc3

@@ -72,6 +72,13 @@ unit. Each counter keeps a flag, registered with the headroom count, that its
 bits above the refund width are zero, so the split compares only the low bits
 of the headroom count with the refund.
 
+The charges arrive late in the cycle, and synthesis turns a late select into
+the carry input of a ripple adder. So each counter registers its charge beside
+the counts and adds it back from flops in the next cycle (``shared_now``,
+``head_now``), which keeps every compare on the same cycle as before. The
+shared total takes the refunds off first and adds the charges as a short low
+sum that selects between the upper bits and the upper bits plus one.
+
 Rules as built
 --------------
 

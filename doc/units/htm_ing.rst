@@ -294,7 +294,12 @@ ways:
 Sums over ports and banks (free count, pair occupancy, averages) are
 registered before use.
 
-SYNTH_RESULT
+``make synth-unit UNIT=htm_ing`` with ``SYN_THREADS=2`` meets 2,083 ps at
+the slow corner with 52.2 ps to spare, its worst path ending in the count of
+an output free queue. The worst path inside the ports has 68.6 ps to spare.
+The unit has 84,850 cells, 20,097 of them flops, and 192 RAM macros. Before
+the cell logs it missed by 151 ps alone. The synthesis of the whole block
+(``make synth``) was not rerun.
 Verification
 ------------
 
@@ -362,7 +367,9 @@ Together these keep every cell in exactly one place: the logs, the return
 queues or the free lists. The proof uses logs of 4 entries and range queues of
 3, smaller than the shipped 512 and 8, so that a cell can go round once,
 from pop through a discard and its return to the next pop, within the bound.
-The bound is RESULT_DEPTH.
+``make formal`` proves the checks to a depth of 12 cycles (``abc bmc3``),
+which took 4 to 7 minutes on this machine. The proof is bounded, so it says
+nothing about longer runs.
 
 The same checks run as concurrent assertions in ``htm_formal_flist_sva``,
 bound to the harness in the simulator testbench ``dv/unit/formal_flist``
@@ -375,7 +382,30 @@ list that dropped a pair of pushes when its cache was full
 Top-level runs
 ~~~~~~~~~~~~~~
 
-RESULT_TABLE
+All runs below are in the simulator at the default build unless named
+otherwise, with every bound checker on, and were run with ``make test-one``
+on the final revision of the unit.
+
+=============================  ======  ===================================================
+run                            result  figures
+=============================  ======  ===================================================
+``top.smoke.sim``              pass
+``top.errors.sim``             pass    enqueue lag 3 to 5 cycles, log peak 144 entries
+``top.rate_line_errors.sim``   pass    no ``DROP_NOBUF`` on any port, enqueue rate 0.0226
+                                       frames a cycle, equal to the frames offered
+``top.rate_reclaim.sim``       pass    3.19 discarded cells offered a cycle, no
+                                       ``DROP_NOBUF``, largest ``FREE_CELLS`` deficit 925
+                                       cells, the last 377 back in 147 cycles (2.57 a
+                                       cycle)
+``top.rate_line_mix.sim``      pass    no discard on any port
+``top.mix65.sim``              pass    enqueue lag 3 to 4 cycles
+``top.rate_bank.sim``          pass    enqueue lag 4 to 5 cycles
+``formal_flist.seed1.sim``,    pass    harness with the concurrent checker, 22,000 to
+``formal_flist.seed2.sim``             25,000 stores, returns and frees a run
+=============================  ======  ===================================================
+
+Before the cell logs, ``top.rate_line_errors`` counted 134 good frames in
+``DROP_NOBUF`` and ``top.rate_reclaim`` returned cells at 0.988 a cycle.
 
 Lint with Verilator ``-Wall`` is clean at the default build, and slang with
 the bound checkers is clean at the default build and at 4, 12 and 16 ports.

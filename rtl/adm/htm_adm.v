@@ -467,6 +467,19 @@ module htm_adm (
     take_total_sum = total_tree[RCNT_W-1:0];
   end
 
+  // The charges come from the ingress late in the cycle, so the refunds are
+  // taken off the total first and the charges are added as a short low sum
+  // that selects between the upper bits and the upper bits plus one.
+  localparam LOW_W = PCNT_W;
+  wire [TOTAL_W-1:0] total_less_take = total_shared_q -
+      {{(TOTAL_W - RCNT_W) {1'b0}}, take_total_t2};
+  wire [TOTAL_W-LOW_W-1:0] total_high = total_less_take[TOTAL_W-1:LOW_W];
+  wire [TOTAL_W-LOW_W-1:0] total_high_up = total_high + 1'b1;
+  wire [LOW_W:0] total_low = {1'b0, total_less_take[LOW_W-1:0]} + {1'b0, chg_shared_count};
+  wire [TOTAL_W-1:0] total_next = {
+    total_low[LOW_W] ? total_high_up : total_high, total_low[LOW_W-1:0]
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (k = 0; k < P; k = k + 1) begin
@@ -478,9 +491,8 @@ module htm_adm (
       for (k = 0; k < P; k = k + 1) begin
         take_port_t1[k] <= take_port_sum[k];
       end
-      take_total_t2 <= take_total_sum;
-      total_shared_q <= total_shared_q + {{(TOTAL_W - PCNT_W) {1'b0}}, chg_shared_count} -
-          {{(TOTAL_W - RCNT_W) {1'b0}}, take_total_t2};
+      take_total_t2  <= take_total_sum;
+      total_shared_q <= total_next;
     end
   end
 

@@ -58,9 +58,16 @@ module htm_adm_cnt (
   output wire cnt_xoff_rise;
   output reg [QUANTA_W-1:0] cnt_quanta;
 
-  reg  [CNT_W-1:0] shared_q;
-  reg  [CNT_W-1:0] head_q;
-  reg              head_high_zero_q;  // head_q is below 2^RCNT_W
+  reg  [CNT_W-1:0] shared_q;  // without the charge of the last cycle
+  reg  [CNT_W-1:0] head_q;  // without the charge of the last cycle
+  reg              chg_shared_q;
+  reg              chg_head_q;
+  reg              head_high_zero_q;  // head_now is below 2^RCNT_W
+
+  // The charge comes from the ingress late in the cycle, so the count
+  // registers take it a cycle later and every use adds it back from flops.
+  wire [CNT_W-1:0] shared_now = shared_q + {{(CNT_W - 1) {1'b0}}, chg_shared_q};
+  wire [CNT_W-1:0] head_now = head_q + {{(CNT_W - 1) {1'b0}}, chg_head_q};
   reg  [CNT_W-1:0] total_s2;
   reg              shared_ge_xoff_s2;
   reg              head_lt_max_s2;
@@ -76,20 +83,27 @@ module htm_adm_cnt (
   // REFUND SPLIT
   // Refunds empty the headroom count first and the rest comes off the shared count.
   wire [CNT_W-1:0] ref_count_wide = {{(CNT_W - RCNT_W) {1'b0}}, cnt_ref_count};
-  wire             head_covers = !head_high_zero_q || (head_q[RCNT_W-1:0] >= cnt_ref_count);
-  wire [CNT_W-1:0] head_after = head_covers ? head_q - ref_count_wide : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] head_next = head_after + {{(CNT_W - 1) {1'b0}}, chg_head};
-  assign cnt_take_shared = head_covers ? {RCNT_W{1'b0}} : cnt_ref_count - head_q[RCNT_W-1:0];
+  wire             head_covers = !head_high_zero_q || (head_now[RCNT_W-1:0] >= cnt_ref_count);
+  wire [CNT_W-1:0] head_after = head_covers ? head_now - ref_count_wide : {CNT_W{1'b0}};
+  // Both results of the headroom test are ready before the charge selects one.
+  wire             head_after_hz = (head_after[CNT_W-1:RCNT_W] == {(CNT_W - RCNT_W) {1'b0}});
+  wire             head_after_up_hz = head_after_hz && !(&head_after[RCNT_W-1:0]);
+  assign cnt_take_shared = head_covers ? {RCNT_W{1'b0}} : cnt_ref_count - head_now[RCNT_W-1:0];
 
   // COUNTS
+  wire [CNT_W-1:0] shared_less = shared_now - {{(CNT_W - RCNT_W) {1'b0}}, cnt_take_shared};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shared_q <= {CNT_W{1'b0}};
-      head_q   <= {CNT_W{1'b0}};
+      shared_q     <= {CNT_W{1'b0}};
+      head_q       <= {CNT_W{1'b0}};
+      chg_shared_q <= 1'b0;
+      chg_head_q   <= 1'b0;
     end else begin
-      head_q <= head_next;
-      shared_q <= shared_q + {{(CNT_W - 1) {1'b0}}, cnt_chg_shared} -
-          {{(CNT_W - RCNT_W) {1'b0}}, cnt_take_shared};
+      head_q       <= head_after;
+      shared_q     <= shared_less;
+      chg_shared_q <= cnt_chg_shared;
+      chg_head_q   <= chg_head;
     end
   end
 
@@ -98,13 +112,13 @@ module htm_adm_cnt (
     if (!rst_n) begin
       head_high_zero_q <= 1'b1;
     end else begin
-      head_high_zero_q <= (head_next[CNT_W-1:RCNT_W] == {(CNT_W - RCNT_W) {1'b0}});
+      head_high_zero_q <= chg_head ? head_after_up_hz : head_after_hz;
     end
   end
 
   // THRESHOLD COMPARES
-  wire [CMP_W-1:0] shared_cmp = {{(CMP_W - CNT_W) {1'b0}}, shared_q};
-  wire [CMP_W-1:0] head_cmp = {{(CMP_W - CNT_W) {1'b0}}, head_q};
+  wire [CMP_W-1:0] shared_cmp = {{(CMP_W - CNT_W) {1'b0}}, shared_now};
+  wire [CMP_W-1:0] head_cmp = {{(CMP_W - CNT_W) {1'b0}}, head_now};
   wire [  CMP_W:0] total_cmp = {1'b0, shared_cmp} + {1'b0, head_cmp};
   wire [CMP_W-1:0] xoff_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_xoff_thr};
   wire [CMP_W-1:0] xon_cmp = {{(CMP_W - THR_W) {1'b0}}, cnt_xon_thr};
@@ -118,10 +132,10 @@ module htm_adm_cnt (
       head_zero_s2      <= 1'b1;
       total_lt_xon_s2   <= 1'b1;
     end else begin
-      total_s2          <= shared_q + head_q;
+      total_s2          <= shared_now + head_now;
       shared_ge_xoff_s2 <= (shared_cmp >= xoff_cmp);
       head_lt_max_s2    <= (head_cmp < headroom_cmp);
-      head_zero_s2      <= (head_q == {CNT_W{1'b0}});
+      head_zero_s2      <= (head_now == {CNT_W{1'b0}});
       total_lt_xon_s2   <= (total_cmp < {1'b0, xon_cmp});
     end
   end
