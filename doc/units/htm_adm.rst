@@ -125,6 +125,24 @@ Known limits
 Verification
 ------------
 
+Timing and the refund lanes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=htm_adm`` with ``SYN_THREADS=2`` meets 2,083 ps at the
+slow corner with 35.9 ps to spare, its worst path running from
+``ing_adm_chg_class`` into the shared total. The unit has 34,068 cells,
+6,487 of them flops. Before the charge registers and the carry-select it
+missed by 194 ps, on the same path.
+
+With the refund lanes and the timing changes in place these top-level runs
+pass in the simulator (``make test-one``): ``top.adm_refuse``,
+``top.adm_zero_loss``, ``top.adm_thr_commit``, ``top.adm_alpha``,
+``top.adm_lossy_full``, ``top.adm_xon_release``, ``top.adm_sweep4_refuse``,
+``top.adm_sweep4_xon``, ``top.adm_sweep4_zero_loss``,
+``top.adm_sweep16_refuse`` and ``top.adm_sweep16_zero_loss``, all on the
+final revision. The scratch testbench described below was not rerun for the
+refund lanes.
+
 The bound checker ``htm_adm_sva`` covers reset values, the load of the active
 table and the switch that follows it, the lossless flags, the shared total,
 quanta against XOFF and the XOFF event. The scratch testbench drives the unit alone against a

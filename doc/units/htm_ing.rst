@@ -22,8 +22,8 @@ htm_ing_port     one per port: cell FIFO, pair counter, admission, bank choice,
                  frame state, link queue, end queue, events
 htm_ing_seg      beat register, byte count, drop checks on the beat, cell assembly
 htm_ing_log      one per port: cell log RAM, ranges of discarded frames, reader,
-                 output queue and head register
-htm_ing_free     output free registers, per-bank two-grant arbitration, return
+                 output queue
+htm_ing_free     output free queues, per-bank two-grant arbitration, return
                  queues, refund lanes, free count, pair occupancy status
 htm_ing_flist    one per bank: never-used counter, returned indices two to a
                  RAM word, odd index register, head cache
@@ -184,8 +184,8 @@ reader.
 * The end of a discarded frame pushes the range ``{class, end, start}`` into
   the range queue (``RQ_DEPTH``, 8 entries) and moves the frame pointer too.
 * The reader takes one range at a time and reads one entry a cycle while its
-  output queue (3 entries and a head register) has room. The head register
-  is the log's free source.
+  output queue (4 entries) has room. The head of that queue is the log's
+  free source.
 
 The oldest live entry is the reader position, else the start of the next
 range, else the frame pointer. The room flag that the decision sees is a
@@ -198,13 +198,14 @@ Return path
 -----------
 
 The free sources are the ``NUM_OUTPUTS`` read-path outputs and the
-``NUM_PORTS`` logs, 17 in the default build. Each output has a head register
-and a spare behind it. Its ready is a flop that is high while the spare is
-empty, so ``ing_rd_free_ready`` falls only while a free waits for its bank. A
-log just stops reading while its head waits.
+``NUM_PORTS`` logs, 17 in the default build. Each output has a two-entry
+queue. Its ready is a flop that is high while an entry is free, so
+``ing_rd_free_ready`` falls only while frees wait for their bank. A log just
+stops reading while its head waits. Every queue entry carries its bank as a
+one-hot and the head is picked by the read pointer, so a grant moves only a
+pointer and a count.
 
-Each bank grants up to two sources a cycle, reading only the source head
-flops: the first requester at or after a rotating position, and the last one
+Each bank grants up to two sources a cycle, starting from flops only: the first requester at or after a rotating position, and the last one
 in the same cyclic order. The position steps every cycle over all sources and
 does not depend on the grants, to keep the grants off the arbiter state. The
 grants load the bank's return queue, two registered lanes, which the free
@@ -222,7 +223,7 @@ The arbitration guarantees the following return rates:
   ports with discarded frames can make them, each gets a quarter of a cell a
   cycle.
 
-We size the log from the first frame and the guaranteed rate. One maximum
+We size the log from a maximum frame and the guaranteed rate. One maximum
 frame in progress takes 144 entries, and 2 are kept for the room flag, so 366
 entries are left for the cells of discarded frames. A port discards at most
 2/3 of a cell a cycle (65-byte frames at bus rate), so at the guaranteed rate
@@ -263,7 +264,7 @@ Parameters and limits
   own one pair.
 * Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15, link
   queue 8, end queue 4, ``LOG_DEPTH`` 512, ``RQ_DEPTH`` 8, log output queue
-  3 and head, head cache 8, output free head and spare. They are localparams
+  4, head cache 8, output free queue 2. They are localparams
   of ``htm_ing``, ``htm_ing_port``, ``htm_ing_log``, ``htm_ing_flist`` and
   ``htm_ing_free``. The only shared constant is ``REF_LANES``.
 * A port that ``htm_qm`` holds off for long fills its queues and then drops

@@ -174,7 +174,8 @@ module htm_ing_free (
   // list in the next cycle, and the list always takes them. The position moves
   // every cycle, not past the grants, so no grant feeds back into it.
   localparam RR_W = $clog2(NUM_SRCS);
-  localparam [RR_W-1:0] RR_LAST = NUM_SRCS - 1;
+  localparam integer RR_LAST_NUM = NUM_SRCS - 1;
+  localparam [RR_W-1:0] RR_LAST = RR_LAST_NUM[RR_W-1:0];
 
   reg [RR_W-1:0] rr_pos_q;
   reg [NUM_SRCS-1:0] rr_mask_q;  // sources at or after the position
