@@ -405,6 +405,13 @@ run                            result  figures
 ``formal_flist.seed2.sim``             25,000 stores, returns and frees a run
 =============================  ======  ===================================================
 
+These runs pass as well: ``top.csr_reset_traffic.sim`` and ``top.reset.sim``
+(resets in traffic), ``top.random_init.sim``, ``top.mix64.sim``,
+``top.rate_packet_bound.sim``, ``top.backlog.sim``, ``top.pfc.sim``, and at
+4 and 12 ports ``top.p4_c32k_errors.sim`` and ``top.p12_c4k_errors.sim``. The
+enqueue lag assertion did not fire in any of them. The Verilator runs
+(``.vl``) were not repeated.
+
 Before the cell logs, ``top.rate_line_errors`` counted 134 good frames in
 ``DROP_NOBUF`` and ``top.rate_reclaim`` returned cells at 0.988 a cycle.
 
