@@ -22,8 +22,8 @@ htm_ing_port     one per port: cell FIFO, pair counter, admission, bank choice,
                  frame state, link queue, end queue, events
 htm_ing_seg      beat register, byte count, drop checks on the beat, cell assembly
 htm_ing_log      one per port: cell log RAM, ranges of discarded frames, reader,
-                 output queue and head register
-htm_ing_free     output free registers, per-bank two-grant arbitration, return
+                 output queue
+htm_ing_free     output free queues, per-bank two-grant arbitration, return
                  queues, refund lanes, free count, pair occupancy status
 htm_ing_flist    one per bank: never-used counter, returned indices two to a
                  RAM word, odd index register, head cache
@@ -64,13 +64,17 @@ Cell FIFO
 
 The cell FIFO holds up to 15 of its ``CF_DEPTH`` (16) slots. The 512-bit
 data sits in an ``htm_ram_1r1w`` and the metadata (about 25 bits) in flops.
-Every beat writes its cell candidate into the slot at the write pointer, and
-only a real push moves the pointer. That slot is never a live entry, so the
-write enables do not wait for the checks of the seg stage. The RAM is read at
-the head slot every cycle, so the word of a cell popped in cycle a is on the
-RAM output, which drives ``ing_buf_wr_data``, in cycle a+1. The head entry's
-metadata has a register of its own, loaded from the slot behind it or from
-the push, to keep the slot mux off the decision.
+Every beat writes its cell candidate into the data slot at the write
+pointer, the metadata slot is written in every cycle, and only a real push
+moves the pointer. That slot is never a live entry, so the write enables do
+not wait for the checks of the seg stage. The RAM is read at the head slot
+every cycle, so the word of a cell popped in cycle a is on the RAM output,
+which drives ``ing_buf_wr_data``, in cycle a+1. The control bits of the head
+entry (first, last, store, late) have a register of its own, loaded from the
+slot behind it or from the push, together with one-hot selects of the admit
+bit it will sample. The other fields are read from the head's slot, which
+stays live until the pop. The level register takes a pop one cycle late, and
+its users subtract that pop from flops.
 
 Allocation decision
 -------------------
@@ -180,8 +184,8 @@ reader.
 * The end of a discarded frame pushes the range ``{class, end, start}`` into
   the range queue (``RQ_DEPTH``, 8 entries) and moves the frame pointer too.
 * The reader takes one range at a time and reads one entry a cycle while its
-  output queue (3 entries and a head register) has room. The head register
-  is the log's free source.
+  output queue (4 entries) has room. The head of that queue is the log's
+  free source.
 
 The oldest live entry is the reader position, else the start of the next
 range, else the frame pointer. The room flag that the decision sees is a
@@ -194,13 +198,14 @@ Return path
 -----------
 
 The free sources are the ``NUM_OUTPUTS`` read-path outputs and the
-``NUM_PORTS`` logs, 17 in the default build. Each output has a head register
-and a spare behind it. Its ready is a flop that is high while the spare is
-empty, so ``ing_rd_free_ready`` falls only while a free waits for its bank. A
-log just stops reading while its head waits.
+``NUM_PORTS`` logs, 17 in the default build. Each output has a two-entry
+queue. Its ready is a flop that is high while an entry is free, so
+``ing_rd_free_ready`` falls only while frees wait for their bank. A log just
+stops reading while its head waits. Every queue entry carries its bank as a
+one-hot and the head is picked by the read pointer, so a grant moves only a
+pointer and a count.
 
-Each bank grants up to two sources a cycle, reading only the source head
-flops: the first requester at or after a rotating position, and the last one
+Each bank grants up to two sources a cycle, starting from flops only: the first requester at or after a rotating position, and the last one
 in the same cyclic order. The position steps every cycle over all sources and
 does not depend on the grants, to keep the grants off the arbiter state. The
 grants load the bank's return queue, two registered lanes, which the free
@@ -218,7 +223,7 @@ The arbitration guarantees the following return rates:
   ports with discarded frames can make them, each gets a quarter of a cell a
   cycle.
 
-We size the log from the first frame and the guaranteed rate. One maximum
+We size the log from a maximum frame and the guaranteed rate. One maximum
 frame in progress takes 144 entries, and 2 are kept for the room flag, so 366
 entries are left for the cells of discarded frames. A port discards at most
 2/3 of a cell a cycle (65-byte frames at bus rate), so at the guaranteed rate
@@ -259,7 +264,7 @@ Parameters and limits
   own one pair.
 * Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15, link
   queue 8, end queue 4, ``LOG_DEPTH`` 512, ``RQ_DEPTH`` 8, log output queue
-  3 and head, head cache 8, output free head and spare. They are localparams
+  4, head cache 8, output free queue 2. They are localparams
   of ``htm_ing``, ``htm_ing_port``, ``htm_ing_log``, ``htm_ing_flist`` and
   ``htm_ing_free``. The only shared constant is ``REF_LANES``.
 * A port that ``htm_qm`` holds off for long fills its queues and then drops
@@ -269,21 +274,33 @@ Parameters and limits
 Timing
 ------
 
-The long paths start at the head register or at the admit and hold inputs
-and run through the decision into the bank pop, the free list of the chosen
-bank, and the write enables of the link and end queues. The bank head index
-is muxed by the owned pair, which is known from a flop. Sums over ports and
-banks (free count, pair occupancy, averages) are registered before use.
+The long paths start at the admit and hold inputs, which the unit synthesis
+gives 40% of the cycle as a budget, and run through the decision into the
+bank pop and the free list of the chosen bank. They are kept short in these
+ways:
 
-In the synthesis of the whole block at the slow corner the unit meets
-2,083 ps with 66 ps to spare, its worst path ending in the count of a bank's
-free list. Synthesized alone, without port budgets, it misses by 151 ps (the
-free lists by 25 ps). That path runs from the head of the cell FIFO through
-the decision and ``lq_push`` into the storage of the link queue, because
-``htm_fifo`` writes its storage only on a push. The fix planned is to write
-the link and end queues the way the cell FIFO is written, into the free slot
-on every cycle with only the pointer waiting for the push.
+* The admit bits are selected by one-hot flops loaded with the head entry,
+  and the hold bits by a one-hot copy of the owned pair.
+* ``cf_pop`` is written with the admit and bank terms last.
+* Counts that a late pop or store would step (cell FIFO level, frame bytes,
+  head cache count, free count, RAM word count) take it from a flop in the
+  next cycle, or have both steps ready before it. Synthesis otherwise turns a
+  late select into the carry input of a ripple adder.
+* The link and end queues and the cell FIFO metadata write their free slot in
+  every cycle, so no decision or beat flag drives a storage enable.
+* The return arbitration reads only flops: each source head carries its bank
+  one-hot, the rotating position does not depend on the grants, and the
+  find-first is a prefix tree.
 
+Sums over ports and banks (free count, pair occupancy, averages) are
+registered before use.
+
+``make synth-unit UNIT=htm_ing`` with ``SYN_THREADS=2`` meets 2,083 ps at
+the slow corner with 52.2 ps to spare, its worst path ending in the count of
+an output free queue. The worst path inside the ports has 68.6 ps to spare.
+The unit has 84,850 cells, 20,097 of them flops, and 192 RAM macros. Before
+the cell logs it missed by 151 ps alone. The synthesis of the whole block
+(``make synth``) was not rerun.
 Verification
 ------------
 
@@ -351,7 +368,9 @@ Together these keep every cell in exactly one place: the logs, the return
 queues or the free lists. The proof uses logs of 4 entries and range queues of
 3, smaller than the shipped 512 and 8, so that a cell can go round once,
 from pop through a discard and its return to the next pop, within the bound.
-The bound is RESULT_DEPTH.
+``make formal`` proves the checks to a depth of 12 cycles (``abc bmc3``),
+which took 4 to 7 minutes on this machine. The proof is bounded, so it says
+nothing about longer runs.
 
 The same checks run as concurrent assertions in ``htm_formal_flist_sva``,
 bound to the harness in the simulator testbench ``dv/unit/formal_flist``
@@ -364,7 +383,37 @@ list that dropped a pair of pushes when its cache was full
 Top-level runs
 ~~~~~~~~~~~~~~
 
-RESULT_TABLE
+All runs below are in the simulator at the default build unless named
+otherwise, with every bound checker on, and were run with ``make test-one``
+on the final revision of the unit.
+
+=============================  ======  ===================================================
+run                            result  figures
+=============================  ======  ===================================================
+``top.smoke.sim``              pass
+``top.errors.sim``             pass    enqueue lag 3 to 5 cycles, log peak 144 entries
+``top.rate_line_errors.sim``   pass    no ``DROP_NOBUF`` on any port, enqueue rate 0.0226
+                                       frames a cycle, equal to the frames offered
+``top.rate_reclaim.sim``       pass    3.19 discarded cells offered a cycle, no
+                                       ``DROP_NOBUF``, largest ``FREE_CELLS`` deficit 925
+                                       cells, the last 377 back in 147 cycles (2.57 a
+                                       cycle)
+``top.rate_line_mix.sim``      pass    no discard on any port
+``top.mix65.sim``              pass    enqueue lag 3 to 4 cycles
+``top.rate_bank.sim``          pass    enqueue lag 4 to 5 cycles
+``formal_flist.seed1.sim``,    pass    harness with the concurrent checker, 22,000 to
+``formal_flist.seed2.sim``             25,000 stores, returns and frees a run
+=============================  ======  ===================================================
+
+These runs pass as well: ``top.csr_reset_traffic.sim`` and ``top.reset.sim``
+(resets in traffic), ``top.random_init.sim``, ``top.mix64.sim``,
+``top.rate_packet_bound.sim``, ``top.backlog.sim``, ``top.pfc.sim``, and at
+4 and 12 ports ``top.p4_c32k_errors.sim`` and ``top.p12_c4k_errors.sim``. The
+enqueue lag assertion did not fire in any of them. The Verilator runs
+(``.vl``) were not repeated.
+
+Before the cell logs, ``top.rate_line_errors`` counted 134 good frames in
+``DROP_NOBUF`` and ``top.rate_reclaim`` returned cells at 0.988 a cycle.
 
 Lint with Verilator ``-Wall`` is clean at the default build, and slang with
 the bound checkers is clean at the default build and at 4, 12 and 16 ports.
