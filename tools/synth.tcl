@@ -30,6 +30,14 @@ set read_args [list -top $top]
 foreach dir $includes {
   lappend read_args -include $dir
 }
+# Parameter overrides of the top, such as NUM_PORTS=4
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach param [split $::env(SYN_PARAMS)] {
+    if {$param ne ""} {
+      lappend read_args -parameter $param
+    }
+  }
+}
 read_rtl {*}$read_args {*}$sources
 set_thread_count $::env(SYN_THREADS)
 set_design_rules -same_polarity

@@ -28,8 +28,9 @@ elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable
 # SYNTHESIS
 SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= high
+SYN_PARAMS ?=
 # $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC])
-synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
+synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' SYN_PARAMS='$(SYN_PARAMS)' \
   $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
