@@ -255,11 +255,6 @@ module htm_top_sva (
 
   // COVER
   for (genvar u = 0; u < NUM_PORTS; u++) begin : gen_cover
-    c_truncated :
-    cover property (@(posedge clk) disable iff (!active)
-        m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] &&
-        m_axis_tuser[TUSER_OUT_W*u+ErrorMarker]);
-
     c_uplink_stall :
     cover property (@(posedge clk) disable iff (!active) m_axis_tvalid[u] && !m_axis_tready[u]);
 
@@ -270,6 +265,35 @@ module htm_top_sva (
     cover property (@(posedge clk) disable iff (!active)
         m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] |=> m_axis_tvalid[u]);
   end
+
+  // TRUNCATED FRAME PER UPLINK
+  // One cover per index, written out up to the largest build, because Verilator merges the
+  // hits of a cover inside a generate loop into one point.
+`define HTM_COVER_TRUNCATED(u) \
+  if (NUM_PORTS > u) begin : gen_truncated_``u \
+    c_truncated_``u : \
+    cover property (@(posedge clk) disable iff (!active) \
+        m_axis_tvalid[u] && m_axis_tready[u] && m_axis_tlast[u] && \
+        m_axis_tuser[TUSER_OUT_W*u+ErrorMarker]); \
+  end
+
+  `HTM_COVER_TRUNCATED(0)
+  `HTM_COVER_TRUNCATED(1)
+  `HTM_COVER_TRUNCATED(2)
+  `HTM_COVER_TRUNCATED(3)
+  `HTM_COVER_TRUNCATED(4)
+  `HTM_COVER_TRUNCATED(5)
+  `HTM_COVER_TRUNCATED(6)
+  `HTM_COVER_TRUNCATED(7)
+  `HTM_COVER_TRUNCATED(8)
+  `HTM_COVER_TRUNCATED(9)
+  `HTM_COVER_TRUNCATED(10)
+  `HTM_COVER_TRUNCATED(11)
+  `HTM_COVER_TRUNCATED(12)
+  `HTM_COVER_TRUNCATED(13)
+  `HTM_COVER_TRUNCATED(14)
+  `HTM_COVER_TRUNCATED(15)
+`undef HTM_COVER_TRUNCATED
 
   c_packet_path_frame :
   cover property (@(posedge clk) disable iff (!active)
