@@ -15,10 +15,12 @@ RTL_ROOT = "rtl/"
 EXCLUSIONS = "dv/coverage_exclusions.txt"
 
 # Cover points of the test plan (Cover points section), all in the bound checker of htm_top.
-# "each" must be hit at every generate index found, "any" at one index at least.
+# "each" must be hit at every generate index found, "any" at one index at least, "uplink" is
+# one point per uplink (NAME_0, NAME_1, ...), each of which must be hit at the default build.
 PLAN_CHECKER = "dv/sva/htm_top_sva.sv"
+TOP_RTL = "rtl/htm_top.v"
 PLAN_COVERS = [
-    ("c_truncated", "each", "a truncated frame on each uplink"),
+    ("c_truncated", "uplink", "a truncated frame on each uplink"),
     ("c_uplink_stall", "any", "an uplink stall"),
     ("c_ready_and_down", "any", "ready and down in the same cycle"),
     ("c_back_to_back", "any", "back-to-back frames on an uplink"),
@@ -260,10 +262,43 @@ def cover_points(points):
     return covers
 
 
+def default_ports():
+    match = re.search(r"^\s*parameter\s+NUM_PORTS\s*=\s*([0-9]+)\s*;", open(TOP_RTL).read(), re.M)
+    if not match:
+        raise ValueError(f"no default NUM_PORTS in {TOP_RTL}")
+    return int(match.group(1))
+
+
+def check_uplink_cover(covers, name, meaning, text):
+    """One point per uplink of the default build, each hit; a missing point fails."""
+    uplinks = default_ports()
+    hits = {}
+    for uplink in range(uplinks):
+        points = covers.get((PLAN_CHECKER, f"{name}_{uplink}"))
+        hits[uplink] = sum(points.values()) if points else None
+    missing = [u for u, count in hits.items() if count is None]
+    if not re.search(rf"\b{name}_``", text) or missing:
+        where = " ".join(str(u) for u in missing) or "all"
+        return f"MISSING {name:22} {meaning} (uplink {where} not found in {PLAN_CHECKER} " \
+               "or the database)", True
+    missed = [u for u, count in hits.items() if not count]
+    detail = " ".join(f"[{u}]={count}" for u, count in hits.items())
+    detail = f"{sum(hits.values())} hits at {detail}"
+    if missed:
+        detail += ", none on uplink " + " ".join(str(u) for u in missed)
+    return f"{'FAIL' if missed else 'PASS':7} {name:22} {meaning}: {detail}", bool(missed)
+
+
 def check_plan_covers(covers):
     out, failed = [], False
-    declared = set(re.findall(r"^\s*(c_\w+)\s*:", open(PLAN_CHECKER).read(), re.M))
+    text = open(PLAN_CHECKER).read()
+    declared = set(re.findall(r"^\s*(c_\w+)\s*:", text, re.M))
     for name, rule, meaning in PLAN_COVERS:
+        if rule == "uplink":
+            line, missed = check_uplink_cover(covers, name, meaning, text)
+            out.append(line)
+            failed |= missed
+            continue
         hits = covers.get((PLAN_CHECKER, name))
         if name not in declared or not hits:
             out.append(f"MISSING {name:22} {meaning} (not found in {PLAN_CHECKER} or the database)")
