@@ -120,6 +120,10 @@ module tb_htm_top;
   wire PREADY;
   wire PSLVERR;
 
+`ifdef HTM_GLS
+  // A netlist has no parameters, and is synthesized at the size of the run
+  htm_top u_dut (.*);
+`else
   htm_top #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -163,6 +167,34 @@ module tb_htm_top;
       .PSLVERR        (PSLVERR),
       .irq            (irq)
   );
+`endif
+
+  // CONTROL OUTPUTS AFTER RESET
+  // Checked on the falling edges from the release of rst_n until the block has run for a cycle,
+  // so that a design started from X must bring each of them to 0 or 1 by then.
+  wire [11*NUM_PORTS+4:0] control_outputs = {
+    s_axis_tready,
+    m_axis_tvalid,
+    m_axis_tlast,
+    pfc_xoff,
+    pkt_axis_tvalid,
+    pkt_axis_tlast,
+    PREADY,
+    PSLVERR,
+    irq
+  };
+  int reset_exit_edges = 4;  // falling edges checked since the last release
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      reset_exit_edges <= 0;
+    end else if (reset_exit_edges < 4) begin
+      check(!$isunknown(control_outputs), $sformatf(
+            "control outputs unknown %0d edges after reset: %b", reset_exit_edges, control_outputs
+            ));
+      reset_exit_edges <= reset_exit_edges + 1;
+    end
+  end
 
   // MODELS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_mac
