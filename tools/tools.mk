@@ -15,6 +15,12 @@ TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
 sim_run = $(POPPY) sim --cache $(6) --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
   --seed $(3) $(if $(filter 1,$(STOP_ON_ERROR)),--stop-after-errors 1) $(4) $(5)
 
+# $(call gls_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE): one test on a netlist, four-state from
+# unknown register values, with the specify blocks of the cell models off (no timing checks)
+GLS_THREADS ?= 2
+gls_run = $(POPPY) sim --cache $(6) --threads $(GLS_THREADS) --timescale 1ns/1ps -nospecify \
+  +define+HTM_GLS +incdir+rtl/include $(1) --top $(2) --seed $(3) $(4) $(5)
+
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
 sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
 
