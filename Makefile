@@ -199,6 +199,27 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 clean:
 	rm -rf $(BUILD)
 
+# GATE-LEVEL SIMULATION
+# One top-level test on the netlist that `make synth` wrote with the same BUILD and SYN_PARAMS,
+# with the cell models of the platform and the macro models. The bound checkers are left out
+# because they name internal signals. Not part of CI.
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+GLS_TIMEOUT ?= 14400
+GLS_NETLIST := $(BUILD)/synth/$(SYN_TOP).v
+GLS_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_FILES := $(GLS_NETLIST) $(GLS_CELL_MODELS) -f dv/models/models.f -f dv/tb/tb.f
+
+.PHONY: gls
+gls:
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/test/run $(BUILD)/cache
+	@$(TESTFLOW) run --name gls.$(GLS_TEST) --timeout $(GLS_TIMEOUT) -- \
+	  $(call gls_run,$(GLS_FILES),tb_htm_top,$(GLS_SEED),$(addprefix -G,$(SYN_PARAMS)), \
+	  +test=$(GLS_TEST) +seed=$(GLS_SEED),$(BUILD)/cache/gls)
+	@grep -q '^PASS' $(BUILD)/test/run/gls.$(GLS_TEST).status
+
 # COVERAGE
 # Line and branch coverage of rtl/ over every test in Verilator, and the test plan's cover points
 .PHONY: coverage
