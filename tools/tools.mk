@@ -15,11 +15,12 @@ TEAM_TOOLS := $(POPPY) $(GATESYN) $(LAYPNR) $(EQCHECK)
 sim_run = $(POPPY) sim --cache $(6) --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
   --seed $(3) $(if $(filter 1,$(STOP_ON_ERROR)),--stop-after-errors 1) $(4) $(5)
 
-# $(call gls_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE): one test on a netlist, four-state from
-# unknown register values, with the specify blocks of the cell models off (no timing checks)
+# $(call gls_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE,END_FILE): one test on a netlist, four-state
+# from unknown register values, with the specify blocks of the cell models off (no timing checks).
+# END_FILE gets the simulated time at the end in ps, as a line "finish <time>".
 GLS_THREADS ?= 2
 gls_run = $(POPPY) sim --cache $(6) --threads $(GLS_THREADS) --timescale 1ns/1ps -nospecify \
-  +define+HTM_GLS +incdir+rtl/include $(1) --top $(2) --seed $(3) $(4) $(5)
+  +define+HTM_GLS +incdir+rtl/include --status $(7) --status-ended $(1) --top $(2) --seed $(3) $(4) $(5)
 
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
 sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
