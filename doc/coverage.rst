@@ -79,13 +79,16 @@ Cover points
 
 The test plan's cover points are the ``cover property`` statements of the
 bound checker on ``htm_top``. Each one must be present in the coverage files
-and hit at least once. The truncated frame must be hit on each uplink.
+and hit at least once.
 
-Verilator merges the points of a cover property inside a generate loop into
-one point for all indices. The hits of ``c_truncated`` on the separate uplinks
-therefore cannot be told apart, and the script reports that check as failed
-until the cover is written so that each uplink has its own point. Cover
-points of the unit checkers are printed for information only.
+The truncated frame must be hit on each uplink. Verilator merges the points of
+a cover property inside a generate loop into one point for all indices, so the
+checker writes this cover out once per uplink index, as ``c_truncated_0`` to
+``c_truncated_15``, each in a generate ``if`` on ``NUM_PORTS``. The script
+expects one point for every uplink of the default build (``NUM_PORTS`` as
+declared in ``htm_top``, eight) and fails the check when one of them is
+missing or was never hit. The other covers in the loop need a hit at one index
+only. Cover points of the unit checkers are printed for information only.
 
 Results
 -------

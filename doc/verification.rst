@@ -403,6 +403,61 @@ only, because each would add a long Verilator build for two or three runs.
 line), because its 1.2 ms of simulated time take about an hour in the
 Verilator model.
 
+Gate-level run
+--------------
+
+``make gls`` runs one top-level test on the netlist that ``make synth`` wrote
+into the same build folder. The testbench is compiled with ``HTM_GLS``
+defined, which instantiates ``htm_top`` without parameter overrides, so the
+testbench must be given the size of the netlist. ``SYN_PARAMS`` does this for
+both targets, as in the command below. The run uses:
+
+* the RVT cell models of the ASAP7 platform, and its ``empty.v`` for the
+  physical-only cells,
+* the RAM macro models of ``dv/models``,
+* four-state values from unknown register and memory contents,
+* no specify blocks, so there are no timing checks and no cell delays,
+* no bound checkers, because they name internal signals of the RTL.
+
+The reference model and the scoreboard judge the run as in every other test.
+The test is ``smoke`` (``GLS_TEST``), which is 15.2 us of simulated time at the
+4-port build and 19.0 us at the default build.
+
+Every top-level test also checks the control outputs after reset, at the RTL
+as well as on a netlist. On each falling edge from the release of ``rst_n``
+until the block has run for one cycle (four edges), every ``tvalid``,
+``tready`` and ``tlast``, ``pfc_xoff``, ``PREADY``, ``PSLVERR`` and ``irq``
+must be 0 or 1. An X or Z fails the run. The simulator runs the RTL in four
+states as well, so ``top.smoke.sim`` checks the same rule at the RTL (1,708
+checks, no failure). In Verilator the check cannot fail, because the values are two-state.
+
+The 4-port build was run with::
+
+    make synth gls BUILD=build/p4 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
+
+=============================  ==========================================
+item                           result
+=============================  ==========================================
+build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
+netlist                        825,212 cells, 189,560 flops, 172 macros
+test                           ``smoke``, seed 1
+simulated                      15,239 ns, 7,315 cycles
+wall time                      71 s and 273 s in two runs, compile included
+speed                          27 to 103 cycles a second
+checks                         1,286 passed, 0 failed
+control outputs after reset    known at every edge checked
+=============================  ==========================================
+
+The RTL of the same build runs the same test to the same end time with the same
+1,286 checks. To show that the run can fail, one inverter that drives
+``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was replaced
+by a buffer in a copy of the netlist. The scoreboard then failed the run
+because frames on uplink 1 matched no ingress frame.
+
+The default build (about 1.6 million cells) was synthesized with
+``SYN_THREADS=4`` on the loaded machine, and synthesis had not finished after
+45 minutes. The default build has therefore not been run at gate level.
+
 Results
 -------
 
