@@ -97,6 +97,27 @@ Coverage adds about a third to the CPU time of a model build and about half to
 the run time of a test in Verilator, measured on the top-level model with the
 smoke test. That is far less than the separate coverage builds it replaces.
 
+The truncated-frame points were read from three Verilator runs of the
+default build, taken with ``make test-one`` and followed by ``make coverage``
+(which fails for the runs of the list that were not taken):
+
+======  ================  ===============  =======================  =====
+uplink  ``sched_jitter``  ``sched_sinks``  ``sched_down_midframe``  total
+======  ================  ===============  =======================  =====
+0       1                 0                1                        2
+1       2                 0                0                        2
+2       3                 0                0                        3
+3       5                 0                0                        5
+4       4                 1                0                        5
+5       0                 0                0                        0
+6       4                 2                0                        6
+7       5                 3                0                        8
+======  ================  ===============  =======================  =====
+
+No run truncates a frame on uplink 5, so the check fails and stays on the
+known-issues list. ``backpressure`` also cuts frames at deadlines, but it
+fails its own checks and is not counted.
+
 No full figure has been recorded here yet. A run of ``top.smoke`` alone
 covers 86.1% of the lines and 82.2% of the branches of the top-level RTL.
 The figures will be entered from ``build/coverage/summary.txt`` of the first

@@ -61,10 +61,14 @@ Other failing runs.
   same cycle. The likely cause, not confirmed, is that enqueues are taken in
   port-pair time slots, which can swap completions one cycle apart. The
   simulator run passes.
-* ``coverage`` The cover point of a truncated frame on each uplink cannot be
-  judged, because Verilator merges the hits of the generate instances into one
-  point (31 truncated frames in all). Lines (98.5%) and branches (98.7%) of
-  rtl/ meet the 90% target.
+* ``coverage`` No test truncates a frame on uplink 5. Each uplink has its own
+  cover point, and ``sched_jitter``, ``sched_sinks`` and
+  ``sched_down_midframe`` in Verilator hit every uplink but 5 (31 truncated
+  frames in all). Lines (98.5%) and branches (98.7%) of rtl/ meet the 90%
+  target.
+* ``sched_jitter`` with seed 30 instead of 29, run in Verilator as a probe,
+  fails the drain start check (two windows start later than 24 cycles after
+  ``circuit_ready``). The seed is not in the test list.
 * ``qm.reclaim_rate.vl`` One reclaim burst with traffic frees 13,765 cells in
   13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
   plan, in a cycle when every reclaim walker waited for a frame-link read.
