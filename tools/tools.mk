@@ -17,10 +17,11 @@ sim_run = $(POPPY) sim --cache $(6) --timescale 1ns/1ps +incdir+rtl/include $(1)
 
 # $(call gls_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE,END_FILE): one test on a netlist, four-state
 # from unknown register values, with the specify blocks of the cell models off (no timing checks).
-# END_FILE gets the simulated time at the end in ps, as a line "finish <time>".
+# END_FILE gets the simulated time at the end, which $(call gls_end_ns,END_FILE) prints in ns.
 GLS_THREADS ?= 2
 gls_run = $(POPPY) sim --cache $(6) --threads $(GLS_THREADS) --timescale 1ns/1ps -nospecify \
   +define+HTM_GLS +incdir+rtl/include --status $(7) --status-ended $(1) --top $(2) --seed $(3) $(4) $(5)
+gls_end_ns = awk '$$1 == "finish" {printf "%.0f", $$2 / 1000}' $(1)
 
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
 sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
