@@ -211,8 +211,8 @@ GLS_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v))
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GLS_FILES := $(GLS_NETLIST) $(GLS_CELL_MODELS) -f dv/models/models.f -f dv/tb/tb.f
 GLS_END := $(BUILD)/test/gls.$(GLS_TEST).end
-# Clock period of the testbench in ps
-GLS_CLOCK_PS := 2083.4
+# Clock period of the testbench
+GLS_CLOCK_NS := 2.0834
 
 .PHONY: gls
 gls:
@@ -221,8 +221,9 @@ gls:
 	@$(TESTFLOW) run --name gls.$(GLS_TEST) --timeout $(GLS_TIMEOUT) -- \
 	  $(call gls_run,$(GLS_FILES),tb_htm_top,$(GLS_SEED),$(addprefix -G,$(SYN_PARAMS)), \
 	  +test=$(GLS_TEST) +seed=$(GLS_SEED),$(BUILD)/cache/gls,$(GLS_END))
-	@awk '$$1 == "finish" {printf "gls.$(GLS_TEST): %.0f ns simulated, %.0f cycles\n", \
-	  $$2 / 1000, $$2 / $(GLS_CLOCK_PS)}' $(GLS_END) 2>/dev/null || true
+	@end_ns=$$($(call gls_end_ns,$(GLS_END)) 2>/dev/null); [ -z "$$end_ns" ] \
+	  || awk -v ns=$$end_ns 'BEGIN {printf "gls.$(GLS_TEST): %d ns simulated, %.0f cycles\n", \
+	  ns, ns / $(GLS_CLOCK_NS)}'
 	@grep -q '^PASS' $(BUILD)/test/run/gls.$(GLS_TEST).status
 
 # COVERAGE
