@@ -441,7 +441,7 @@ item                           result
 build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
 netlist                        825,212 cells, 189,560 flops, 172 macros
 test                           ``smoke``, seed 1
-simulated                      15,239 ns, 7,315 cycles
+simulated                      15,239 ns, 7,314 cycles
 wall time                      71 s and 273 s in two runs, compile included
 speed                          27 to 103 cycles a second
 checks                         1,286 passed, 0 failed
