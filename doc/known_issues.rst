@@ -66,9 +66,10 @@ Other failing runs.
   ``sched_down_midframe`` in Verilator hit every uplink but 5 (31 truncated
   frames in all). Lines (98.5%) and branches (98.7%) of rtl/ meet the 90%
   target.
-* ``sched_jitter`` with seed 30 instead of 29, run in Verilator as a probe,
-  fails the drain start check (two windows start later than 24 cycles after
-  ``circuit_ready``). The seed is not in the test list.
+* ``sched_jitter`` with seeds 30 and 31 instead of 29, run in Verilator as a
+  probe, fails the drain start check (two windows and one window start later
+  than 24 cycles after ``circuit_ready``). These seeds are not in the test
+  list, and the cause has not been looked into.
 * ``qm.reclaim_rate.vl`` One reclaim burst with traffic frees 13,765 cells in
   13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
   plan, in a cycle when every reclaim walker waited for a frame-link read.
