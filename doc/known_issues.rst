@@ -114,6 +114,9 @@ Missed targets
 Features not built or not tested
 --------------------------------
 
+* The gate-level run has been taken at the 4-port build only. Synthesis of
+  the default build ran out of memory on the shared machine, so the netlist
+  of the shipped size has not been simulated.
 * The byte counters wrap after about 43 ms of line rate on one port and no
   register presets them, so the wrap is not tested.
 * The reference model bounds ``REWOUND`` from above only. ``STARVED`` is

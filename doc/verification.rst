@@ -454,9 +454,9 @@ The RTL of the same build runs the same test to the same end time with the same
 by a buffer in a copy of the netlist. The scoreboard then failed the run
 because frames on uplink 1 matched no ingress frame.
 
-The default build (about 1.6 million cells) was synthesized with
-``SYN_THREADS=4`` on the loaded machine, and synthesis had not finished after
-45 minutes. The default build has therefore not been run at gate level.
+The default build (about 1.6 million cells) has not been run at gate level.
+Its synthesis with ``SYN_THREADS=4`` was killed by the kernel for lack of
+memory after 43 minutes, at 10.5 GB, while other jobs shared the machine.
 
 Results
 -------
