@@ -420,8 +420,8 @@ both targets, as in the command below. The run uses:
 * no bound checkers, because they name internal signals of the RTL.
 
 The reference model and the scoreboard judge the run as in every other test.
-The test is ``smoke`` (``GLS_TEST``), which is 15.2 us of simulated time at the
-4-port build and 19.0 us at the default build.
+The test is ``smoke`` (``GLS_TEST``), which lasts 15.2 us (7,314 cycles) at the
+4-port build and 19.0 us (9,121 cycles) at the default build.
 
 Every top-level test also checks the control outputs after reset, at the RTL
 as well as on a netlist. On each falling edge from the release of ``rst_n``
@@ -429,17 +429,19 @@ until the block has run for one cycle (four edges), every ``tvalid``,
 ``tready`` and ``tlast``, ``pfc_xoff``, ``PREADY``, ``PSLVERR`` and ``irq``
 must be 0 or 1. An X or Z fails the run. The simulator runs the RTL in four
 states as well, so ``top.smoke.sim`` checks the same rule at the RTL (1,708
-checks, no failure). In Verilator the check cannot fail, because the values are two-state.
+checks, no failure). In Verilator the check cannot fail, because the values
+are two-state.
 
 The 4-port build was run with::
 
-    make synth gls BUILD=build/p4 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
+    make synth gls BUILD=build/p4 SYN_THREADS=3 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
 
 =============================  ==========================================
 item                           result
 =============================  ==========================================
 build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
 netlist                        825,212 cells, 189,560 flops, 172 macros
+synthesis                      34 minutes on the loaded machine
 test                           ``smoke``, seed 1
 simulated                      15,239 ns, 7,314 cycles
 wall time                      71 s and 273 s in two runs, compile included
