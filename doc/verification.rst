@@ -455,7 +455,11 @@ The RTL of the same build runs the same test to the same end time with the same
 also run on this netlist with ``GLS_TEST=errors GLS_SEED=12``. It passed with
 12,671 checks over 27,243 ns (13,076 cycles) in 91 s, four checks more than
 the RTL run of ``sweep_errors`` in the table below, which was taken before the
-check of the control outputs was added. To show that the run can fail, one inverter that drives
+check of the control outputs was added. ``reset`` with seed 8, which resets the
+block in the middle of frames and sends traffic again, passed on this netlist
+with 49,385 checks over 32,232 ns (15,471 cycles) in 156 s. The control
+outputs were therefore known after a reset from X and after a reset from a
+running state. To show that the run can fail, one inverter that drives
 ``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was replaced
 by a buffer in a copy of the netlist. The scoreboard then failed the run
 because frames on uplink 1 matched no ingress frame.
