@@ -114,8 +114,8 @@ uplink  ``sched_jitter``  ``sched_sinks``  ``sched_down_midframe``  total
 7       5                 3                0                        8
 ======  ================  ===============  =======================  =====
 
-No run truncates a frame on uplink 5, so the check fails and stays on the
-known-issues list. ``backpressure`` also cuts frames at deadlines, but it
+None of them truncates a frame on uplink 5, so the check fails and stays on
+the known-issues list. ``backpressure`` also cuts frames at deadlines, but it
 fails its own checks and is not counted.
 
 No full figure has been recorded here yet. A run of ``top.smoke`` alone

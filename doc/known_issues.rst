@@ -61,11 +61,12 @@ Other failing runs.
   same cycle. The likely cause, not confirmed, is that enqueues are taken in
   port-pair time slots, which can swap completions one cycle apart. The
   simulator run passes.
-* ``coverage`` No test truncates a frame on uplink 5. Each uplink has its own
+* ``coverage`` No run truncates a frame on uplink 5. Each uplink has its own
   cover point, and ``sched_jitter``, ``sched_sinks`` and
-  ``sched_down_midframe`` in Verilator hit every uplink but 5 (31 truncated
-  frames in all). Lines (98.5%) and branches (98.7%) of rtl/ meet the 90%
-  target.
+  ``sched_down_midframe`` in Verilator hit every uplink but 5 with 31
+  truncated frames. The last full run counted 31 in all, so the other tests
+  most likely truncate none. Lines (98.5%) and branches (98.7%) of rtl/ meet
+  the 90% target.
 * ``sched_jitter`` with seeds 30 and 31 instead of 29, run in Verilator as a
   probe, fails the drain start check (two windows and one window start later
   than 24 cycles after ``circuit_ready``). These seeds are not in the test
