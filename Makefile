@@ -236,6 +236,33 @@ eq-unit:
 clean:
 	rm -rf $(BUILD)
 
+# GATE-LEVEL SIMULATION
+# One top-level test on the netlist that `make synth` wrote with the same BUILD and SYN_PARAMS,
+# with the cell models of the platform and the macro models. The bound checkers are left out
+# because they name internal signals. Not part of CI.
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+GLS_TIMEOUT ?= 14400
+GLS_NETLIST := $(BUILD)/synth/$(SYN_TOP).v
+GLS_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_FILES := $(GLS_NETLIST) $(GLS_CELL_MODELS) -f dv/models/models.f -f dv/tb/tb.f
+GLS_END := $(BUILD)/test/gls.$(GLS_TEST).end
+# Clock period of the testbench
+GLS_CLOCK_NS := 2.0834
+
+.PHONY: gls
+gls:
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/test/run $(BUILD)/cache && rm -f $(GLS_END)
+	@$(TESTFLOW) run --name gls.$(GLS_TEST) --timeout $(GLS_TIMEOUT) -- \
+	  $(call gls_run,$(GLS_FILES),tb_htm_top,$(GLS_SEED),$(addprefix -G,$(SYN_PARAMS)), \
+	  +test=$(GLS_TEST) +seed=$(GLS_SEED),$(BUILD)/cache/gls,$(GLS_END))
+	@end_ns=$$($(call gls_end_ns,$(GLS_END)) 2>/dev/null); [ -z "$$end_ns" ] \
+	  || awk -v ns=$$end_ns 'BEGIN {printf "gls.$(GLS_TEST): %d ns simulated, %.0f cycles\n", \
+	  ns, ns / $(GLS_CLOCK_NS)}'
+	@grep -q '^PASS' $(BUILD)/test/run/gls.$(GLS_TEST).status
+
 # COVERAGE
 # Line and branch coverage of rtl/ over every test in Verilator, and the test plan's cover points
 .PHONY: coverage

@@ -83,13 +83,16 @@ Cover points
 
 The test plan's cover points are the ``cover property`` statements of the
 bound checker on ``htm_top``. Each one must be present in the coverage files
-and hit at least once. The truncated frame must be hit on each uplink.
+and hit at least once.
 
-Verilator merges the points of a cover property inside a generate loop into
-one point for all indices. The hits of ``c_truncated`` on the separate uplinks
-therefore cannot be told apart, and the script reports that check as failed
-until the cover is written so that each uplink has its own point. Cover
-points of the unit checkers are printed for information only.
+The truncated frame must be hit on each uplink. Verilator merges the points of
+a cover property inside a generate loop into one point for all indices, so the
+checker writes this cover out once per uplink index, as ``c_truncated_0`` to
+``c_truncated_15``, each in a generate ``if`` on ``NUM_PORTS``. The script
+expects one point for every uplink of the default build (``NUM_PORTS`` as
+declared in ``htm_top``, eight) and fails the check when one of them is
+missing or was never hit. The other covers in the loop need a hit at one index
+only. Cover points of the unit checkers are printed for information only.
 
 Results
 -------
@@ -97,6 +100,27 @@ Results
 Coverage adds about a third to the CPU time of a model build and about half to
 the run time of a test in Verilator, measured on the top-level model with the
 smoke test. That is far less than the separate coverage builds it replaces.
+
+The truncated-frame points were read from three Verilator runs of the
+default build, taken with ``make test-one`` and followed by ``make coverage``
+(which fails for the runs of the list that were not taken):
+
+======  ================  ===============  =======================  =====
+uplink  ``sched_jitter``  ``sched_sinks``  ``sched_down_midframe``  total
+======  ================  ===============  =======================  =====
+0       1                 0                1                        2
+1       2                 0                0                        2
+2       3                 0                0                        3
+3       5                 0                0                        5
+4       4                 1                0                        5
+5       0                 0                0                        0
+6       4                 2                0                        6
+7       5                 3                0                        8
+======  ================  ===============  =======================  =====
+
+None of them truncates a frame on uplink 5, so the check fails and stays on
+the known-issues list. ``backpressure`` also cuts frames at deadlines, but it
+fails its own checks and is not counted.
 
 No full figure has been recorded here yet. A run of ``top.smoke`` alone
 covers 86.1% of the lines and 82.2% of the branches of the top-level RTL.

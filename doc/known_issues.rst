@@ -130,6 +130,27 @@ Other failing runs.
   judged, because Verilator merges the hits of the generate instances into one
   point (31 truncated frames in all). Lines (98.5%) and branches (98.7%) of
   rtl/ meet the 90% target.
+* ``top.rate_packet_bound.vl`` Two frames of different ports into one VOQ
+  leave in the opposite order of their last beats, which came one cycle
+  apart (port 1 at cycle 1,762, port 0 at 1,763). The order of each flow
+  (ingress port, destination, class) holds, but the interface specification
+  orders the frames of one VOQ by completion unless they complete in the
+  same cycle. The likely cause, not confirmed, is that enqueues are taken in
+  port-pair time slots, which can swap completions one cycle apart. The
+  simulator run passes.
+* ``coverage`` No run truncates a frame on uplink 5. Each uplink has its own
+  cover point, and ``sched_jitter``, ``sched_sinks`` and
+  ``sched_down_midframe`` in Verilator hit every uplink but 5 with 31
+  truncated frames. The last full run counted 31 in all, so the other tests
+  most likely truncate none. Lines (98.5%) and branches (98.7%) of rtl/ meet
+  the 90% target.
+* ``sched_jitter`` with seeds 30 and 31 instead of 29, run in Verilator as a
+  probe, fails the drain start check (two windows and one window start later
+  than 24 cycles after ``circuit_ready``). These seeds are not in the test
+  list, and the cause has not been looked into.
+* ``qm.reclaim_rate.vl`` One reclaim burst with traffic frees 13,765 cells in
+  13,766 cycles (0.9999 cells a cycle), below the one cell a cycle of the
+  plan, in a cycle when every reclaim walker waited for a frame-link read.
 
 Mutants that survive
 --------------------
@@ -192,6 +213,9 @@ Missed targets
 Features not built or not tested
 --------------------------------
 
+* The gate-level run has been taken at the 4-port build only. Synthesis of
+  the default build ran out of memory on the shared machine, so the netlist
+  of the shipped size has not been simulated.
 * The byte counters wrap after about 43 ms of line rate on one port and no
   register presets them, so the wrap is not tested.
 * The reference model bounds ``REWOUND`` from above only. ``STARVED`` is

@@ -617,6 +617,71 @@ The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
 directed case but only 1,500 cycles of the random mix (``+cycles=1500``)
 instead of 6,000.
 
+Gate-level run
+--------------
+
+``make gls`` runs one top-level test on the netlist that ``make synth`` wrote
+into the same build folder. The testbench is compiled with ``HTM_GLS``
+defined, which instantiates ``htm_top`` without parameter overrides, so the
+testbench must be given the size of the netlist. ``SYN_PARAMS`` does this for
+both targets, as in the command below. The run uses:
+
+* the RVT cell models of the ASAP7 platform, and its ``empty.v`` for the
+  physical-only cells,
+* the RAM macro models of ``dv/models``,
+* four-state values from unknown register and memory contents,
+* no specify blocks, so there are no timing checks and no cell delays,
+* no bound checkers, because they name internal signals of the RTL.
+
+The reference model and the scoreboard judge the run as in every other test.
+The test is ``smoke`` (``GLS_TEST``), which lasts 15.2 us (7,314 cycles) at the
+4-port build and 19.0 us (9,121 cycles) at the default build.
+
+Every top-level test also checks the control outputs after reset, at the RTL
+as well as on a netlist. On each falling edge from the release of ``rst_n``
+until the block has run for one cycle (four edges), every ``tvalid``,
+``tready`` and ``tlast``, ``pfc_xoff``, ``PREADY``, ``PSLVERR`` and ``irq``
+must be 0 or 1. An X or Z fails the run. The simulator runs the RTL in four
+states as well, so ``top.smoke.sim`` checks the same rule at the RTL (1,708
+checks, no failure). In Verilator the check cannot fail, because the values
+are two-state.
+
+The 4-port build was run with::
+
+    make synth gls BUILD=build/p4 SYN_THREADS=3 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
+
+=============================  ==========================================
+item                           result
+=============================  ==========================================
+build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
+netlist                        825,212 cells, 189,560 flops, 172 macros
+synthesis                      34 minutes on the loaded machine
+test                           ``smoke``, seed 1
+simulated                      15,239 ns, 7,314 cycles
+wall time                      71 s and 273 s in two runs, compile included
+speed                          27 to 103 cycles a second
+checks                         1,286 passed, 0 failed
+control outputs after reset    known at every edge checked
+=============================  ==========================================
+
+The RTL of the same build runs the same test to the same end time with the same
+1,286 checks. ``errors`` with seed 12 (the stimulus of ``sweep_errors``) was
+also run on this netlist with ``GLS_TEST=errors GLS_SEED=12``. It passed with
+12,671 checks over 27,243 ns (13,076 cycles) in 91 s, four checks more than
+the RTL run of ``sweep_errors`` in the table below, which was taken before the
+check of the control outputs was added. ``reset`` with seed 8, which resets the
+block in the middle of frames and sends traffic again, passed on this netlist
+with 49,385 checks over 32,232 ns (15,471 cycles) in 156 s. The control
+outputs were therefore known after a reset from X and after a reset from a
+running state. To show that the run can fail, one inverter that drives
+``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was replaced
+by a buffer in a copy of the netlist. The scoreboard then failed the run
+because frames on uplink 1 matched no ingress frame.
+
+The default build (about 1.6 million cells) has not been run at gate level.
+Its synthesis with ``SYN_THREADS=4`` was killed by the kernel for lack of
+memory after 43 minutes, at 10.5 GB, while other jobs shared the machine.
+
 Results
 -------
 

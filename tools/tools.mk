@@ -19,6 +19,14 @@ sim_run = $(POPPY) sim --threads $(POPPY_THREADS) --build-threads $(POPPY_THREAD
   --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) \
   --seed $(3) $(if $(filter 1,$(STOP_ON_ERROR)),--stop-after-errors 1) $(4) $(5)
 
+# $(call gls_run,FILES,TOP,SEED,PARAMS,PLUSARGS,CACHE,END_FILE): one test on a netlist, four-state
+# from unknown register values, with the specify blocks of the cell models off (no timing checks).
+# END_FILE gets the simulated time at the end, which $(call gls_end_ns,END_FILE) prints in ns.
+GLS_THREADS ?= 2
+gls_run = $(POPPY) sim --cache $(6) --threads $(GLS_THREADS) --timescale 1ns/1ps -nospecify \
+  +define+HTM_GLS +incdir+rtl/include --status $(7) --status-ended $(1) --top $(2) --seed $(3) $(4) $(5)
+gls_end_ns = awk '$$1 == "finish" {printf "%.0f", $$2 / 1000}' $(1)
+
 # $(call sim_lint,FILES,TOP,PARAMS): elaborate only
 sim_lint = $(POPPY) sim --lint-only --timescale 1ns/1ps +incdir+rtl/include $(1) --top $(2) $(3)
 
@@ -32,9 +40,10 @@ elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable
 # SYNTHESIS
 SYN_THREADS ?= $(shell nproc)
 SYN_EFFORT ?= high
+SYN_PARAMS ?=
 # $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC])
 synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
-  SYN_STAGES='$(SYN_STAGES)' \
+  SYN_PARAMS='$(SYN_PARAMS)' SYN_STAGES='$(SYN_STAGES)' \
   $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
