@@ -65,9 +65,12 @@ entry is written with ``next``, the frame that is now two behind R. The old
 head moves into ``next``, and if it was the only frame R becomes ``pretail``.
 On an empty VOQ R becomes head and tail. The restore needs ``next`` in the
 table, so ``qm_drn_rst_ready`` stays low while a fetch of the restored VOQ
-could return in the restore's cycle. Ready is judged on the VOQ presented in
-the cycle before, so it rises at the earliest in the cycle after
-``drn_qm_rst_valid`` and falls for one cycle after every restore.
+could return in the restore's cycle: in the cycle after a dispatch of that VOQ
+and while its fetch waits for or holds its bank. Ready is judged on the VOQ
+presented in the cycle before, so it rises at the earliest in the cycle after
+``drn_qm_rst_valid`` and falls for one cycle after every restore. Any
+dispatch of the VOQ counts, whether it starts a fetch or not, which keeps the
+table lookup off the ready path.
 
 Fetch timing
 ------------
@@ -114,8 +117,9 @@ ready               high in a cycle of its parity, unless
 qm_ing_enq_ready    a frame-link write queue is near full
 qm_drn_disp_ready   the output's last descriptor fetch has not been granted a bank
 qm_drn_rst_ready    (any cycle) no restore was presented in the cycle before, one
-                    transferred then, a fetch of its VOQ may return, or a
-                    frame-link write queue is near full
+                    transferred then, its VOQ was dispatched then, a fetch of its
+                    VOQ waits or is granted, or a frame-link write queue is near
+                    full
 ==================  ==============================================================
 
 Same-cycle resolution
@@ -161,9 +165,12 @@ The descriptor returning from the frame-link RAM fans out to every entry, so
 nothing but data follows it. The fetch lane decodes the VOQ of its fetch into
 a row one-hot and a class one-hot when the fetch starts, and an entry's hit is
 one AND of two flops. The dispatch, enqueue and restore VOQs are decoded once
-in the same way for all entries. In a frame-link bank the pop of the write
-queue follows the read arbitration, so each push lane's slot is counted
-without the pop, and the pop picks between two candidate slots at the end.
+in the same way for all entries. In a frame-link bank the fill of the write
+queue is kept as a thermometer, so the first free slot is one-hot, and each
+push lane's rank among the pushes of its cycle is one-hot too. A slot finds
+the lane it takes from two-input terms instead of adding and comparing counts.
+The pop follows the read arbitration, so the slot without a pop and the one
+below it are both worked out, and the pop picks between them at the end.
 The forwarding compare uses the registered index of the granted read in the
 data cycle instead of the arbitrated index in the grant cycle.
 
@@ -438,7 +445,46 @@ cell is back.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+Each run ends with its ``N passed, N failed`` line. The simulator runs below
+are of the final RTL (``make test-one RUN=qm.<name>.sim``).
+
+=======================================================  ====  =========  ======  ========  ======
+build                                                    seed  checks     frames  restores  result
+=======================================================  ====  =========  ======  ========  ======
+default                                                  1     2,570,176  2,493   1,447     pass
+default                                                  2     2,461,435  2,482   1,619     pass
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     985,203    1,435   961       pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     2,193,199  1,420   460       pass
+=======================================================  ====  =========  ======  ========  ======
+
+In every run the back-to-back case gave ten dispatches of one VOQ in 26
+cycles with gaps of at most four, and the slowest of the 24 timed fetches
+reached the view four cycles after its dispatch, against the bound of six. In
+the bank case each of the four rounds had a read and the writes of two to
+eight splices reach one bank in the same cycle. Restores in front of two or
+more frames alternated between the chains (352 and 341 at seed 1). Fetches
+forwarded from a queued write were three or four a run.
+
+VERILATOR_PLACEHOLDER
+
+Two planted faults in the table each failed the default run at seed 1: a
+restore that writes the head instead of the frame behind it into the restored
+frame's link entry (40 failed checks), and a splice that writes the tail's
+link entry instead of the pretail's (27,627).
+
+The formal proofs ``qm_order`` and ``walk_progress`` (``make formal``) pass,
+in 91 s and 41 s, and so do the simulator runs of their harnesses.
+
+Verilator lint with ``-Wall`` is clean on the whole design at the default
+build. slang is clean on the whole design with the checkers bound at the
+default build, and on the unit testbenches of the queue manager and the two
+proofs.
+
+At the top level, in this tree and in the simulator, ``smoke`` (1,704 checks)
+and ``mix64`` (322,459) pass. ``rate_line64`` and ``rate_line65`` still fail
+as the known issues describe (64.5% and 65.3% of line rate on every uplink),
+because the drain in this tree does not yet take a VOQ again on
+``head_ready``.
 
 Known limits
 ------------

@@ -30,6 +30,7 @@ module tb;
     bit started;
     int cells_seen;
     int links_left;
+    bit restored;
 
     function logic [DESC_W-1:0] desc();
       logic [DESC_W-1:0] d;
@@ -266,7 +267,8 @@ module tb;
   int cov_rst_nonempty = 0;
   int cov_disp_and_rst = 0;
   int cov_meet = 0;  // a refill read and a splice write reach one bank in one cycle
-  int cov_rst_chain[2];  // restores that leave the old head in the even or odd chain
+  int cov_rst_link = 0;  // restores in front of two or more frames, which write a link
+  int cov_splice_restored = 0;  // splices that write the link entry of a restored frame
 
   // A fetch served from a queued frame-link write, and reads meeting writes at a bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fwd_cov
@@ -499,9 +501,8 @@ module tb;
         cov_rst_nonempty++;
       end
       if (disp_hit.exists(f.voq)) cov_disp_and_rst++;
-      // The frames of a VOQ alternate between two link chains, so a restore moves every frame
-      // behind it to the other chain.
-      if (model_q[f.voq].size() >= 2) cov_rst_chain[restore_total%2]++;
+      if (model_q[f.voq].size() >= 2) cov_rst_link++;
+      f.restored = 1;
       view_ready[f.voq] = 0;
       view_next_ready[f.voq] = 0;
       last_change[f.voq] = cyc;
@@ -525,6 +526,8 @@ module tb;
         f = enq_cur[p];
         `QM_CHECK(ing_qm_enq_voq[p*VOQ_W+:VOQ_W] == f.voq, "enqueue carries the wrong VOQ")
         if (model_q[f.voq].size() == 0) model_stamp[f.voq] = now_stamp();
+        if (model_q[f.voq].size() >= 2 && model_q[f.voq][model_q[f.voq].size()-2].restored)
+          cov_splice_restored++;
         model_q[f.voq].push_back(f);
         enq_total++;
       end
@@ -955,7 +958,7 @@ module tb;
   // Splices from two cycles before to three cycles after a dequeue. A splice just before the
   // dequeue leaves its link write queued when the new head's fetch reads the same entry.
   task automatic case_splice_in_flight();
-    for (int depth = 1; depth <= 3; depth++) begin
+    for (int depth = 1; depth <= (short_run ? 2 : 3); depth++) begin
       for (int d = -2; d < 4; d++) begin
         int v;
         int o;
@@ -999,7 +1002,7 @@ module tb;
   endtask
 
   task automatic case_restore();
-    for (int depth = 1; depth <= 5; depth++) begin
+    for (int depth = 1; depth <= (short_run ? 3 : 5); depth++) begin
       for (int taken = 1; taken <= depth; taken++) begin
         for (int late = 0; late < 2; late++) begin
           int v;
@@ -1076,7 +1079,7 @@ module tb;
   // in bank b, and a second output dispatches a head that also lies in bank b. The reads must go
   // first and the writes must still land in order, which the model checks when the VOQs drain.
   task automatic case_meet();
-    for (int rep = 0; rep < 4; rep++) begin
+    for (int rep = 0; rep < (short_run ? 2 : 4); rep++) begin
       int bank;
       int v;
       int v2;
@@ -1204,6 +1207,7 @@ module tb;
   endtask
 
   int random_cycles = RANDOM_CYCLES;
+  bit short_run;  // +short: fewer splice, restore and bank rounds, for the largest build
 
   task automatic case_random();
     rand_enq = 1;
@@ -1256,6 +1260,7 @@ module tb;
   // SEQUENCE
   initial begin
     void'($value$plusargs("cycles=%d", random_cycles));
+    short_run = $test$plusargs("short");
     for (int c = 0; c < NUM_CELLS; c++) free_cells.push_back(c);
     for (int o = 0; o < O; o++) begin
       disp_seq[o] = 0;
@@ -1277,8 +1282,6 @@ module tb;
       link_fired[p] = 0;
     end
     rst_fired = 0;
-    cov_rst_chain[0] = 0;
-    cov_rst_chain[1] = 0;
     for (int v = 0; v < NUM_VOQS; v++) begin
       rst_pending[v] = 0;
       model_stamp[v] = 0;
@@ -1321,8 +1324,8 @@ module tb;
     `QM_CHECK(cov_forward > 0, "no fetch was forwarded from a queued link write")
     `QM_CHECK(cov_rst_empty > 0, "no restore into an empty VOQ")
     `QM_CHECK(cov_rst_nonempty > 0, "no restore into a non-empty VOQ")
-    `QM_CHECK(cov_rst_chain[0] > 0 && cov_rst_chain[1] > 0,
-              "restores in front of two or more frames did not alternate")
+    `QM_CHECK(cov_rst_link > 0, "no restore in front of two or more frames")
+    `QM_CHECK(cov_splice_restored > 0, "no splice wrote the link entry of a restored frame")
     `QM_CHECK(cov_meet > 0, "no refill read met a splice write at a bank")
     `QM_CHECK(cells_checked > 0, "no cell read request checked")
     wait_cycles(4);
@@ -1332,8 +1335,9 @@ module tb;
         "frames %0d enqueued, %0d restored; splice in flight %0d, on next %0d, two ports %0d, forwarded %0d",
         enq_total, restore_total, cov_splice_in_flight, cov_splice_on_next, cov_two_ports,
         cov_forward);
-    $display("reads meeting writes %0d, restores by chain %0d/%0d", cov_meet, cov_rst_chain[0],
-             cov_rst_chain[1]);
+    $display(
+        "reads meeting writes %0d, restores writing a link %0d, splices behind restored frames %0d",
+        cov_meet, cov_rst_link, cov_splice_restored);
     $display("cells checked %0d, requests dropped in close %0d", cells_checked, dropped_total);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     $finish;
