@@ -451,19 +451,22 @@ are of the final RTL (``make test-one RUN=qm.<name>.sim``).
 =======================================================  ====  =========  ======  ========  ======
 build                                                    seed  checks     frames  restores  result
 =======================================================  ====  =========  ======  ========  ======
-default                                                  1     2,570,176  2,493   1,447     pass
-default                                                  2     2,461,435  2,482   1,619     pass
-NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     985,203    1,435   961       pass
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     2,193,199  1,420   460       pass
+default                                                  1     2,570,177  2,493   1,447     pass
+default                                                  2     2,461,436  2,482   1,619     pass
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     985,204    1,435   961       pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,112,532  714     142       pass
 =======================================================  ====  =========  ======  ========  ======
 
 In every run the back-to-back case gave ten dispatches of one VOQ in 26
 cycles with gaps of at most four, and the slowest of the 24 timed fetches
 reached the view four cycles after its dispatch, against the bound of six. In
-the bank case each of the four rounds had a read and the writes of two to
-eight splices reach one bank in the same cycle. Restores in front of two or
-more frames alternated between the chains (352 and 341 at seed 1). Fetches
-forwarded from a queued write were three or four a run.
+the bank case each round had a read and the writes of two to eight splices
+reach one bank in the same cycle. At seed 1, 693 restores went in front of two
+or more frames and wrote a link, and 102 splices wrote the link entry of a
+restored frame. Fetches forwarded from a queued write were two to four a run.
+The 16-port run has ``+short`` and ``+cycles=600``: two and three frames
+instead of three and five in the splice and restore cases, two bank rounds
+instead of four, and 600 cycles of the random mix.
 
 VERILATOR_PLACEHOLDER
 
