@@ -89,6 +89,11 @@ Missed targets
   uplink, which synthesis builds as ripple adders), ``htm_sched`` -130 ps
   (next slot entry) and the ``PRDATA`` output -6 ps. ``htm_adm``, ``htm_buf``,
   ``htm_csr`` and ``htm_ing`` meet it.
+* Queue-manager timing. ``make synth-unit UNIT=htm_qm SYN_THREADS=2`` was
+  killed for lack of memory after 42 minutes on the shared machine, so the
+  table's entries and splice lanes have not been timed since the two frame
+  chains went in. ``htm_qm_flink`` alone, with the frame-link banks and their
+  write queues, meets the clock with 80.5 ps to spare.
 * Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
   single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
   on the uplinks.
@@ -132,9 +137,9 @@ Weaknesses
 * The VOQ table is 512 flop entries with many read ports, 43% of the gates of
   the design. Moving its views to RAM copies would remove only the view
   multiplexers, because up to 19 entries change a cycle.
-* The queue manager's view does not say whether a head's descriptor is still
-  being fetched, so the drain waits up to 12 cycles before it takes a VOQ
-  again. This is the cause of the short-frame rate above.
+* The drain does not yet take a VOQ again on the view's ``head_ready``, so it
+  waits up to 12 cycles before it takes a VOQ again. This is the cause of the
+  short-frame rate above.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
 * A first beat may wait in the egress register with no time bound if the sink

@@ -174,7 +174,29 @@ below it are both worked out, and the pop picks between them at the end.
 The forwarding compare uses the registered index of the granted read in the
 data cycle instead of the arbitrated index in the grant cycle.
 
-SYNTHESIS_PLACEHOLDER
+Before the two chains, ``make synth-unit UNIT=htm_qm`` missed the clock by
+295 ps at a frame-link write-queue slot. We then synthesized at the slow corner
+against the 2,083 ps clock with the unit budgets (40% of the cycle to every
+port), ideal clocks and fan-out wire loads, before any repair.
+
+=========================================  ==============  =============================
+run (``make synth-unit``)                  worst slack     worst endpoint
+=========================================  ==============  =============================
+``UNIT=htm_qm SYN_THREADS=2``              not measured    killed for lack of memory
+                                                           after 42 minutes, in mapping
+``UNIT=htm_qm_flink``, new write queue     -58 ps          ``rst_block`` port, from
+                                                           ``fetch_start`` (port to port)
+``UNIT=htm_qm_flink``, final               +80.5 ps        ``rst_block`` port, from
+                                                           ``rst_voq`` (port to port)
+=========================================  ==============  =============================
+
+The final ``htm_qm_flink`` has 102,266 cells, 14,749 flops and 32 RAM macros,
+and no negative slack. Its worst paths run port to port, so every register in
+it, the write-queue slots included, has at least 80.5 ps to spare. The first
+``htm_qm_flink`` run found the restore-ready path through the fetch start,
+which now takes any dispatch of the VOQ instead (Fetch timing above). The
+entries and the splice lanes of ``htm_qm_table`` have not been synthesized
+since the two chains went in.
 
 Views, nonempty and scan
 ------------------------
