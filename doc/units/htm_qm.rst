@@ -194,7 +194,7 @@ The final ``htm_qm_flink`` has 102,266 cells, 14,749 flops and 32 RAM macros,
 and no negative slack. Its worst paths run port to port, so every register in
 it, the write-queue slots included, has at least 80.5 ps to spare. The first
 ``htm_qm_flink`` run found the restore-ready path through the fetch start,
-which now takes any dispatch of the VOQ instead (Fetch timing above). The
+which now takes any dispatch of the VOQ instead (VOQ table above). The
 entries and the splice lanes of ``htm_qm_table`` have not been synthesized
 since the two chains went in.
 
