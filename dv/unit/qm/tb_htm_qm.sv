@@ -7,6 +7,7 @@ module tb;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
   parameter RANDOM_CYCLES = 6000;  // +cycles=N overrides
+  bit short_run;  // +short: fewer splice, restore and bank rounds, for the largest build
 
   `include "htm_defs.vh"
 
@@ -1207,7 +1208,6 @@ module tb;
   endtask
 
   int random_cycles = RANDOM_CYCLES;
-  bit short_run;  // +short: fewer splice, restore and bank rounds, for the largest build
 
   task automatic case_random();
     rand_enq = 1;
