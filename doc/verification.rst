@@ -403,8 +403,7 @@ only, because each would add a long Verilator build for two or three runs.
 line), because its 1.2 ms of simulated time take about an hour in the
 Verilator model.
 The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
-directed case, with fewer rounds of the splice, restore and bank cases
-(``+short``), and 600 cycles of the random mix (``+cycles=600``) instead of
+directed case, with fewer rounds of the restore and bank cases (``+short``), and 600 cycles of the random mix (``+cycles=600``) instead of
 6,000, so that its Verilator build and run stay short.
 
 Results

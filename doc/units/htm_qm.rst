@@ -486,9 +486,9 @@ the bank case each round had a read and the writes of two to eight splices
 reach one bank in the same cycle. At seed 1, 693 restores went in front of two
 or more frames and wrote a link, and 102 splices wrote the link entry of a
 restored frame. Fetches forwarded from a queued write were two to four a run.
-The 16-port run has ``+short`` and ``+cycles=600``: two and three frames
-instead of three and five in the splice and restore cases, two bank rounds
-instead of four, and 600 cycles of the random mix.
+The 16-port run has ``+short`` and ``+cycles=600``: up to three frames
+instead of five in the restore case, two bank rounds instead of four, and 600
+cycles of the random mix.
 
 VERILATOR_PLACEHOLDER
 

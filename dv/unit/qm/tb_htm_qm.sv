@@ -7,7 +7,7 @@ module tb;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
   parameter RANDOM_CYCLES = 6000;  // +cycles=N overrides
-  bit short_run;  // +short: fewer splice, restore and bank rounds, for the largest build
+  bit short_run;  // +short: fewer restore and bank rounds, for the largest build
 
   `include "htm_defs.vh"
 
@@ -959,7 +959,7 @@ module tb;
   // Splices from two cycles before to three cycles after a dequeue. A splice just before the
   // dequeue leaves its link write queued when the new head's fetch reads the same entry.
   task automatic case_splice_in_flight();
-    for (int depth = 1; depth <= (short_run ? 2 : 3); depth++) begin
+    for (int depth = 1; depth <= 3; depth++) begin
       for (int d = -2; d < 4; d++) begin
         int v;
         int o;
