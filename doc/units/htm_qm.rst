@@ -476,7 +476,7 @@ build                                                    seed  checks     frames
 default                                                  1     2,570,177  2,493   1,447     pass
 default                                                  2     2,461,436  2,482   1,619     pass
 NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     985,204    1,435   961       pass
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,112,532  714     142       pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,235,097  740     161       pass
 =======================================================  ====  =========  ======  ========  ======
 
 In every run the back-to-back case gave ten dispatches of one VOQ in 26
