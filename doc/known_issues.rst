@@ -101,9 +101,11 @@ Missed targets
   proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
   above the half hour CI aims at. The longest steps are the Verilator builds
   of the top-level model (12 minutes) and of the 16-port queue-manager
-  testbench (11 minutes), the 16-port queue-manager run in Verilator
-  (12 minutes), and mutant m14, whose test waits for the wall-clock limit
-  after its checks have failed.
+  testbench (11 minutes), and mutant m14, whose test waits for the
+  wall-clock limit after its checks have failed. The 16-port queue-manager
+  run is now shortened to about two minutes, but its build and run together
+  still took 13 CPU minutes on the loaded machine, above the ten minutes of
+  one core it should stay well inside.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.

@@ -490,7 +490,14 @@ The 16-port run has ``+short`` and ``+cycles=600``: up to three frames
 instead of five in the restore case, two bank rounds instead of four, and 600
 cycles of the random mix.
 
-VERILATOR_PLACEHOLDER
+In Verilator, from random register values (``+verilator+rand+reset+2``), the
+same tests passed: seed 1 of the default build with 2,473,053 checks, the
+4-port build with 1,051,250 and the 16-port build with 1,330,457
+(``make test-one RUN=qm.<name>.vl VL_JOBS=1``). On the shared machine, under
+load averages of 13 to 60, the default build and run took 354 CPU seconds and
+the 16-port build and run 780 CPU seconds, of which the run was about 112 s.
+The 16-port figure is above the ten minutes of one core that the plan allows
+for it (see the known issues).
 
 Two planted faults in the table each failed the default run at seed 1: a
 restore that writes the head instead of the frame behind it into the restored
