@@ -376,10 +376,11 @@ random with and without a frame in progress, and re-dispatches the rewound
 frames. Cells are freed one by one as the egress would, and a freed cell's
 link entry is often rewritten at once. Every request is checked against the
 model, and no cell may leak. The table below is from the four-state simulator
-and predates the removal of the reclaim walkers. Verilator ran one seed of each of the first three
-configurations, with the checker bound, and passed. Five planted faults (a
-wrong last cell, reads ahead of writes, a lone cell released before its link
-read, no kept frame in a close, no drop in a close) each failed the testbench.
+and predates the removal of the reclaim walkers. Verilator ran one seed of
+each of the first three configurations, with the checker bound, and passed.
+Five planted faults (a wrong last cell, reads ahead of writes, a lone cell
+released before its link read, no kept frame in a close, no drop in a close)
+each failed the testbench.
 
 =================================  =====  ===============  ======
 ports, dests, cells, banks         seeds  frames per seed  result
