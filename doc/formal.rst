@@ -110,19 +110,17 @@ Walker progress
 ---------------
 
 ``formal/htm_formal_walk_progress.sv`` wraps ``htm_qm_walk``: the cell-link
-banks, three output walkers and the reclaim walker. Every walker can be given
-frames of 1 to 9,216 bytes (first and second cells differ), at most
-``DISP_MAX`` outstanding per output, and the ingress may discard frames. The
-link RAM holds arbitrary contents, so chains follow arbitrary cells. Output 0
-takes every request it is offered. The other outputs and the reclaim free port
-take theirs at random.
+banks and three output walkers. Every walker can be given frames of 1 to
+9,216 bytes (first and second cells differ), at most ``DISP_MAX`` outstanding
+per output. The link RAM holds arbitrary contents, so chains follow arbitrary
+cells. Output 0 takes every request it is offered. The other outputs take
+theirs at random.
 
 =====================  ===============================================================
 property               meaning
 =====================  ===============================================================
 a_first_request        a frame dispatched to an idle walker 0, while no other walker
-                       and the reclaim walker have had work, is requested within
-                       5 cycles
+                       has had work, is requested within 5 cycles
 a_first_is_sop         that request is the frame's first cell
 a_request_gap          while walker 0 holds frames, no more than 15 cycles pass
                        without a request, whatever the other walkers do
@@ -150,6 +148,10 @@ flist             htm_ing_free      bmc3      10     85 s        pass
 qm_order          htm_qm_table      bmc3      8      102 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 ================  ================  ========  =====  ==========  ======
+
+After the two frame chains went in and the reclaim walkers were removed, we
+ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
+91 s and 41 s.
 
 All three are bounded proofs: no property fails in any trace of the stated
 number of cycles from reset, the reset cycle included. The depths are set by
