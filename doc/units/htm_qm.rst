@@ -500,10 +500,11 @@ the 16-port build and run 780 CPU seconds, of which the run was about 112 s.
 The 16-port figure is above the ten minutes of one core that the plan allows
 for it (see the known issues).
 
-Two planted faults in the table each failed the default run at seed 1: a
-restore that writes the head instead of the frame behind it into the restored
-frame's link entry (40 failed checks), and a splice that writes the tail's
-link entry instead of the pretail's (27,627).
+Three planted faults each failed the default run at seed 1: a restore that
+writes the head instead of the frame behind it into the restored frame's link
+entry (40 failed checks), a splice that writes the tail's link entry instead
+of the pretail's (27,627), and a frame-link bank that never forwards from its
+write queue (18).
 
 The formal proofs ``qm_order`` and ``walk_progress`` (``make formal``) pass,
 in 91 s and 41 s, and so do the simulator runs of their harnesses.
