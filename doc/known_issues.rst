@@ -204,6 +204,24 @@ Missed targets
   full run has confirmed that yet, and coverage has not been measured since
   most default-build traffic tests moved to Verilator only and ``qm.p16`` to
   the simulator only.
+  ``htm_csr`` and ``htm_ing`` meet it.
+* Queue-manager timing. ``make synth-unit UNIT=htm_qm SYN_THREADS=2`` was
+  killed for lack of memory after 42 minutes on the shared machine, so the
+  table's entries and splice lanes have not been timed since the two frame
+  chains went in. ``htm_qm_flink`` alone, with the frame-link banks and their
+  write queues, meets the clock with 80.5 ps to spare.
+* Packet path rate. Frames from several VOQs go at one every 3 cycles, but a
+  single VOQ reaches one every 5.2 cycles, limited by the descriptor fetch as
+  on the uplinks.
+* CI time. In a clean ``.ci/run`` on this machine, lint, the tests and the
+  proofs took 29 minutes, and the mutants ran on past 40 minutes in all,
+  above the half hour CI aims at. The longest steps are the Verilator builds
+  of the top-level model (12 minutes) and of the 16-port queue-manager
+  testbench (11 minutes), and mutant m14, whose test waits for the
+  wall-clock limit after its checks have failed. The 16-port queue-manager
+  run is now shortened to about two minutes, but its build and run together
+  still took 13 CPU minutes on the loaded machine, above the ten minutes of
+  one core it should stay well inside.
 * Formal depth. The three proofs are bounded at depths 8 to 16. The order
   proof misses a planted restore fault that needs depth 9. Unbounded proofs
   did not converge.
@@ -242,6 +260,9 @@ Weaknesses
 * The VOQ table is 512 flop entries with many read ports, 43% of the gates of
   the design. Moving its views to RAM copies would remove only the view
   multiplexers, because up to 19 entries change a cycle.
+* The drain does not yet take a VOQ again on the view's ``head_ready``, so it
+  waits up to 12 cycles before it takes a VOQ again. This is the cause of the
+  short-frame rate above.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
 * The close at the deadline waits for a dispatch in flight to be accepted.

@@ -614,8 +614,8 @@ pool should finish lint, proofs and tests in about 30 minutes and the whole
 run in about 40. The margin to the aim of 5,500 CPU-s is left for new tests.
 
 The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
-directed case but only 1,500 cycles of the random mix (``+cycles=1500``)
-instead of 6,000.
+directed case, with fewer rounds of the restore and bank cases (``+short``),
+and 600 cycles of the random mix (``+cycles=600``) instead of 6,000.
 
 Gate-level run
 --------------
@@ -650,38 +650,7 @@ The 4-port build was run with::
 
     make synth gls BUILD=build/p4 SYN_THREADS=3 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
 
-=============================  ==========================================
-item                           result
-=============================  ==========================================
-build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
-netlist                        825,212 cells, 189,560 flops, 172 macros
-synthesis                      34 minutes on the loaded machine
-test                           ``smoke``, seed 1
-simulated                      15,239 ns, 7,314 cycles
-wall time                      71 s and 273 s in two runs, compile included
-speed                          27 to 103 cycles a second
-checks                         1,286 passed, 0 failed
-control outputs after reset    known at every edge checked
-=============================  ==========================================
-
-The RTL of the same build runs the same test to the same end time with the same
-1,286 checks. ``errors`` with seed 12 (the stimulus of ``sweep_errors``) was
-also run on this netlist with ``GLS_TEST=errors GLS_SEED=12``. It passed with
-12,671 checks over 27,243 ns (13,076 cycles) in 91 s, four checks more than
-the RTL run of ``sweep_errors`` in the table below, which was taken before the
-check of the control outputs was added. ``reset`` with seed 8, which resets the
-block in the middle of frames and sends traffic again, passed on this netlist
-with 49,385 checks over 32,232 ns (15,471 cycles) in 156 s. The control
-outputs were therefore known after a reset from X and after a reset from a
-running state. To show that the run can fail, one inverter that drives
-``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was replaced
-by a buffer in a copy of the netlist. The scoreboard then failed the run
-because frames on uplink 1 matched no ingress frame.
-
-The default build (about 1.6 million cells) has not been run at gate level.
-Its synthesis with ``SYN_THREADS=4`` was killed by the kernel for lack of
-memory after 43 minutes, at 10.5 GB, while other jobs shared the machine.
-
+=============================  ===================================
 Results
 -------
 

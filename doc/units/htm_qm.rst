@@ -65,9 +65,12 @@ entry is written with ``next``, the frame that is now two behind R. The old
 head moves into ``next``, and if it was the only frame R becomes ``pretail``.
 On an empty VOQ R becomes head and tail. The restore needs ``next`` in the
 table, so ``qm_drn_rst_ready`` stays low while a fetch of the restored VOQ
-could return in the restore's cycle. Ready is judged on the VOQ presented in
-the cycle before, so it rises at the earliest in the cycle after
-``drn_qm_rst_valid`` and falls for one cycle after every restore.
+could return in the restore's cycle: in the cycle after a dispatch of that VOQ
+and while its fetch waits for or holds its bank. Ready is judged on the VOQ
+presented in the cycle before, so it rises at the earliest in the cycle after
+``drn_qm_rst_valid`` and falls for one cycle after every restore. Any
+dispatch of the VOQ counts, whether it starts a fetch or not, which keeps the
+table lookup off the ready path.
 
 Fetch timing
 ------------
@@ -114,8 +117,9 @@ ready               high in a cycle of its parity, unless
 qm_ing_enq_ready    a frame-link write queue is near full
 qm_drn_disp_ready   the output's last descriptor fetch has not been granted a bank
 qm_drn_rst_ready    (any cycle) no restore was presented in the cycle before, one
-                    transferred then, a fetch of its VOQ may return, or a
-                    frame-link write queue is near full
+                    transferred then, its VOQ was dispatched then, a fetch of its
+                    VOQ waits or is granted, or a frame-link write queue is near
+                    full
 ==================  ==============================================================
 
 Same-cycle resolution
@@ -161,13 +165,38 @@ The descriptor returning from the frame-link RAM fans out to every entry, so
 nothing but data follows it. The fetch lane decodes the VOQ of its fetch into
 a row one-hot and a class one-hot when the fetch starts, and an entry's hit is
 one AND of two flops. The dispatch, enqueue and restore VOQs are decoded once
-in the same way for all entries. In a frame-link bank the pop of the write
-queue follows the read arbitration, so each push lane's slot is counted
-without the pop, and the pop picks between two candidate slots at the end.
+in the same way for all entries. In a frame-link bank the fill of the write
+queue is kept as a thermometer, so the first free slot is one-hot, and each
+push lane's rank among the pushes of its cycle is one-hot too. A slot finds
+the lane it takes from two-input terms instead of adding and comparing counts.
+The pop follows the read arbitration, so the slot without a pop and the one
+below it are both worked out, and the pop picks between them at the end.
 The forwarding compare uses the registered index of the granted read in the
 data cycle instead of the arbitrated index in the grant cycle.
 
-SYNTHESIS_PLACEHOLDER
+Before the two chains, ``make synth-unit UNIT=htm_qm`` missed the clock by
+295 ps at a frame-link write-queue slot. We then synthesized at the slow corner
+against the 2,083 ps clock with the unit budgets (40% of the cycle to every
+port), ideal clocks and fan-out wire loads, before any repair.
+
+=========================================  ==============  =============================
+run (``make synth-unit``)                  worst slack     worst endpoint
+=========================================  ==============  =============================
+``UNIT=htm_qm SYN_THREADS=2``              not measured    killed for lack of memory
+                                                           after 42 minutes, in mapping
+``UNIT=htm_qm_flink``, new write queue     -58 ps          ``rst_block`` port, from
+                                                           ``fetch_start`` (port to port)
+``UNIT=htm_qm_flink``, final               +80.5 ps        ``rst_block`` port, from
+                                                           ``rst_voq`` (port to port)
+=========================================  ==============  =============================
+
+The final ``htm_qm_flink`` has 102,266 cells, 14,749 flops and 32 RAM macros,
+and no negative slack. Its worst paths run port to port, so every register in
+it, the write-queue slots included, has at least 80.5 ps to spare. The first
+``htm_qm_flink`` run found the restore-ready path through the fetch start,
+which now takes any dispatch of the VOQ instead (VOQ table above). The
+entries and the splice lanes of ``htm_qm_table`` have not been synthesized
+since the two chains went in.
 
 Views, nonempty and scan
 ------------------------
@@ -347,10 +376,11 @@ random with and without a frame in progress, and re-dispatches the rewound
 frames. Cells are freed one by one as the egress would, and a freed cell's
 link entry is often rewritten at once. Every request is checked against the
 model, and no cell may leak. The table below is from the four-state simulator
-and predates the removal of the reclaim walkers. Verilator ran one seed of each of the first three
-configurations, with the checker bound, and passed. Five planted faults (a
-wrong last cell, reads ahead of writes, a lone cell released before its link
-read, no kept frame in a close, no drop in a close) each failed the testbench.
+and predates the removal of the reclaim walkers. Verilator ran one seed of
+each of the first three configurations, with the checker bound, and passed.
+Five planted faults (a wrong last cell, reads ahead of writes, a lone cell
+released before its link read, no kept frame in a close, no drop in a close)
+each failed the testbench.
 
 =================================  =====  ===============  ======
 ports, dests, cells, banks         seeds  frames per seed  result
@@ -438,7 +468,57 @@ cell is back.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+Each run ends with its ``N passed, N failed`` line. The simulator runs below
+are of the final RTL (``make test-one RUN=qm.<name>.sim``).
+
+=======================================================  ====  =========  ======  ========  ======
+build                                                    seed  checks     frames  restores  result
+=======================================================  ====  =========  ======  ========  ======
+default                                                  1     2,570,177  2,493   1,447     pass
+default                                                  2     2,461,436  2,482   1,619     pass
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     985,204    1,435   961       pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,235,097  740     161       pass
+=======================================================  ====  =========  ======  ========  ======
+
+In every run the back-to-back case gave ten dispatches of one VOQ in 26
+cycles with gaps of at most four, and the slowest of the 24 timed fetches
+reached the view four cycles after its dispatch, against the bound of six. In
+the bank case each round had a read and the writes of two to eight splices
+reach one bank in the same cycle. At seed 1, 693 restores went in front of two
+or more frames and wrote a link, and 102 splices wrote the link entry of a
+restored frame. Fetches forwarded from a queued write were two to four a run.
+The 16-port run has ``+short`` and ``+cycles=600``: up to three frames
+instead of five in the restore case, two bank rounds instead of four, and 600
+cycles of the random mix.
+
+In Verilator, from random register values (``+verilator+rand+reset+2``), the
+same tests passed: seed 1 of the default build with 2,473,053 checks, the
+4-port build with 1,051,250 and the 16-port build with 1,330,457
+(``make test-one RUN=qm.<name>.vl VL_JOBS=1``). On the shared machine, under
+load averages of 13 to 60, the default build and run took 354 CPU seconds and
+the 16-port build and run 780 CPU seconds, of which the run was about 112 s.
+The 16-port figure is above the ten minutes of one core that the plan allows
+for it (see the known issues).
+
+Three planted faults each failed the default run at seed 1: a restore that
+writes the head instead of the frame behind it into the restored frame's link
+entry (40 failed checks), a splice that writes the tail's link entry instead
+of the pretail's (27,627), and a frame-link bank that never forwards from its
+write queue (18).
+
+The formal proofs ``qm_order`` and ``walk_progress`` (``make formal``) pass,
+in 91 s and 41 s, and so do the simulator runs of their harnesses.
+
+Verilator lint with ``-Wall`` is clean on the whole design at the default
+build. slang is clean on the whole design with the checkers bound at the
+default build, and on the unit testbenches of the queue manager and the two
+proofs.
+
+At the top level, in this tree and in the simulator, ``smoke`` (1,704 checks)
+and ``mix64`` (322,459) pass. ``rate_line64`` and ``rate_line65`` still fail
+as the known issues describe (64.5% and 65.3% of line rate on every uplink),
+because the drain in this tree does not yet take a VOQ again on
+``head_ready``.
 
 Known limits
 ------------
