@@ -137,7 +137,8 @@ def draw(args):
                          default_test(path.split("/")[1]), ""])
 
     # Table
-    first = len(existing) + 1
+    # Ids are never reused, so a row that left the table keeps its number.
+    first = max([int(row["id"][1:]) for row in existing], default=0) + 1
     mode = "a" if existing else "w"
     with open(args.table, mode) as handle:
         if not existing:
@@ -145,6 +146,12 @@ def draw(args):
             handle.write("\t".join(COLUMNS) + "\n")
         for index, row in enumerate(rows, first):
             handle.write("\t".join([f"m{index:02d}"] + row) + "\n")
+    if existing:
+        with open(args.table) as handle:
+            lines = handle.readlines()
+        lines.insert(1, f"# Rows from m{first:02d} on drawn from commit {commit} with the word {args.word}.\n")
+        with open(args.table, "w") as handle:
+            handle.writelines(lines)
     print(f"wrote {len(rows)} faults to {args.table} from commit {commit}")
 
 
