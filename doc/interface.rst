@@ -413,6 +413,8 @@ commit. Reads of unmapped addresses return zero with ``PSLVERR``.
 
 Access types: RW read-write, RO read-only, SH shadow (read-write, loaded into
 the active copy at a commit), W1C write one to clear, W1S write one to set.
+Bits outside the fields of a register read as zero, and writes to them are
+ignored.
 
 Global registers
 ~~~~~~~~~~~~~~~~

@@ -841,11 +841,11 @@ module tb_htm_top;
         check(err && data == 0, $sformatf(
               "unmapped %h reads %h with PSLVERR %0d", addrs[i], data, err));
       else
-        check(!err && (data & r.mask) == (r.reset & r.mask), $sformatf(
+        check(!err && data == (r.reset & r.mask), $sformatf(
               "%s (%h) resets to %h with PSLVERR %0d, expected %h",
               r.name,
               addrs[i],
-              data & r.mask,
+              data,
               err,
               r.reset & r.mask
               ));
@@ -865,7 +865,7 @@ module tb_htm_top;
         ACC_RW, ACC_SH: begin
           if (a == RegErrEnable) continue;
           expect_write(16'(a), pattern, 0, r.name);
-          expect_reg(16'(a), pattern, r.mask, {r.name, " read back"});
+          expect_reg(16'(a), pattern & r.mask, 32'hFFFF_FFFF, {r.name, " read back"});
           expect_write(16'(a), r.reset, 0, r.name);
         end
         default:  ;
