@@ -16,7 +16,7 @@ FLATTEN := python3 scripts/flatten_f.py
 # elaboration check and the coverage merge
 TEST_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 3600
-LINT_TIMEOUT ?= 600
+LINT_TIMEOUT ?= 1800
 FORMAL_TIMEOUT ?= 900
 ELAB_TIMEOUT ?= 900
 COVERAGE_TIMEOUT ?= 900

@@ -28,7 +28,15 @@ fate       empty, or ``equivalent:`` with the proof, or ``waived:`` with the
 The first 30 rows were drawn from commit ``b6beac1`` and committed before any
 run. A row leaves the table only when its fault does not build or its line is
 gone. Later draws only add rows (``scripts/mutants.py draw --add N --word W``,
-with a word not used before).
+with a word not used before), and ids are never reused.
+
+The rework of the queue manager, the ingress free path, the admission
+counters, the schedule and the register block removed the lines of m03, m10,
+m13, m16, m17, m19 and m28, so those rows left the table. Eight rows, m31 to
+m38, were then drawn from commit ``2cb22de`` with the word ``hartland-two``
+and committed, each with the test we named for it, before they were run. The
+table holds 31 rows. Every unit but ``htm_buf`` has rows, because the draw
+picked none of its few candidate lines.
 
 Drawing
 -------
