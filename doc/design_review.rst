@@ -89,8 +89,8 @@ First review
      - Separate shared and headroom counts per (port, lossless class).
        Headroom is charged only for cells admitted past the threshold (or
        under XOFF), and a free refunds headroom first.
-     - Threshold commits under lossless load with the MAC at its longest
-       pause delay: not written yet.
+     - ``adm_thr_commit``: threshold commits under lossless load with the
+       MAC at its 1 us pause delay, with ``DROP_HEADROOM`` zero after each.
    * - 6
      - In small builds 8 ports x 2 classes x 480 cells exceeds a 4,096-cell
        buffer. The shared pool wraps negative and lossy admission becomes
@@ -122,8 +122,10 @@ First review
      - Handback starts ``HANDBACK_NS`` before the boundary. The packet path
        starts nothing new from those rows and rewinds its unstarted frames,
        and the drain skips a class that is still fenced.
-     - Not written yet. A planted fault in the handback window survives the
-       current tests.
+     - ``sched_handback``: a starved VOQ on the packet path with a maximum
+       frame in flight when its circuit opens, with drain start and order
+       checked. ``sched_handback_lead`` repeats it with commits near the
+       handback lead and after a short slot.
    * - 9
      - Independent bank grants deliver two 512-bit words to one output in one
        cycle when an older read was held at a bank, but the crossbar has one
@@ -255,7 +257,8 @@ The rows below keep the numbers of that review.
      - ``rate_line64`` and ``rate_line65`` (one VOQ per uplink at line rate,
        no growing backlog), ``rate_slot64`` (busy slots of one VOQ at 95%)
        and ``rate_packet64_voq`` (one VOQ on the packet path at line rate).
-       All four fail on the current design, see the known issues.
+       The packet-path run passes. The three uplink runs fail at about 81%
+       of line rate, see the known issues.
    * - 11
      - Cell-log returns. Two ports whose frames started one cycle apart put
        cell i of both frames in the same bank pair, so both logs push to one
