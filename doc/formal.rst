@@ -38,34 +38,38 @@ owners) are free in the first cycle and then assumed stable.
 Free lists
 ----------
 
-``formal/htm_formal_flist.sv`` wraps ``htm_ing_free``, which holds the free
-ports, the per-bank arbitration and the four ``htm_ing_flist`` banks. The
-harness pops a bank only while it shows a cell, as the ingress ports do. Its
-four free sources (three read-path outputs and the reclaim walker) raise a free
-and hold it until it transfers. A free of bank b starts only while more cells of
-b are held than wait at the ports, so a list never holds more than
-``BANK_DEPTH`` entries. One cell, chosen freely, is tracked exactly. It is
-freed only while it is held and not already waiting at a port. The other cells
-are tracked by count only, so the environment may return them in any order and
-even twice, which only widens what is proven for the tracked cell.
+``formal/htm_formal_flist.sv`` wraps ``htm_ing_free``, which holds the
+free ports, the per-bank return queues and the four ``htm_ing_flist`` banks,
+together with one ``htm_ing_log`` per port. The harness stores cells for each
+port from the banks that show one, ends frames as good or discarded, and
+frees the cells of good frames on the output free ports, holding each free
+until it transfers. Every cell of the build is tracked exactly: each has one
+state (on a free list, stored by the frame in progress, in the log of a
+discarded frame, enqueued, offered on an output free port, or taken by the
+return path), and every move checks the state it leaves. The logs are 4
+entries deep and hold at most 3 discarded frames, against 512 and 8 in the
+shipped build.
 
 =====================  ===============================================================
 property               meaning
 =====================  ===============================================================
-a_track_owned          the tracked cell is popped only while nobody holds it
-a_avail_backed         a bank shows a cell only while its pops and pushes leave one
-a_push_given           a bank takes only frees that were given for it
-a_flight_max           at most 8 frees wait between the ports and the banks
-a_free_count           ``ing_free_count`` equals the pushes and pops seen at the banks,
+no bad pop             a bank hands out only cells that are on its free list
+no bad push            a free list takes only cells that the return path holds
+no bad return          a log returns only cells of its port's discarded frames
+no bad refund          a refund lane is valid exactly when an index of its source
+                       and class is pushed
+log depth              no log holds more entries than it has
+free count             ``ing_free_count`` equals the pushes and pops seen at the banks,
                        two cycles late, starting from ``NUM_CELLS``
-a_push_progress        while frees wait, a bank takes one at least every third cycle
-a_avail_progress       no bank with cells hides them for more than 3 cycles in a row
+push progress          while a cell waits in the return path, some index reaches a free
+                       list within 3 cycles
+avail progress         a bank that holds free cells offers one within 4 cycles
 =====================  ===============================================================
 
-Since the tracked cell is arbitrary, the first property holds for every cell:
-no cell is allocated twice. The counting and progress properties together
-show that a cell given back is not lost, because a list that dropped an entry
-would count cells it can no longer show.
+Since every cell has exactly one state and each move is checked, no cell is
+owned twice and none is lost across the logs, the return queues and the free
+lists. The refund property ties each charge given back to the cycle its index
+is pushed.
 
 Per-VOQ order
 -------------
@@ -144,7 +148,8 @@ loading at the time, and include the netlist preparation (about half of each).
 ================  ================  ========  =====  ==========  ======
 proof             unit              engine    depth  run time    result
 ================  ================  ========  =====  ==========  ======
-flist             htm_ing_free      bmc3      10     85 s        pass
+flist             htm_ing_free,     bmc3      12     4 to 7 min  pass
+                  htm_ing_log
 qm_order          htm_qm_table      bmc3      8      102 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 ================  ================  ========  =====  ==========  ======
@@ -172,8 +177,15 @@ head cache of a bank never pops                fails, seed 1            fails at
 =============================================  =======================  ===================
 
 The restore fault needs one cycle more than the committed depth of the order
-proof, so at that depth only the simulation of the twins catches it. A run at
-depth 9 had not finished after six minutes.
+proof, so at that depth only the simulation of the twins catches it. With the
+two frame chains, depth 9 was still open after 25 minutes with ``bmc3`` and
+after 20 minutes with ``smtbmc`` and Yices, so the proof stays at depth 8.
+
+There is no proof of drain progress at the level of ``htm_drain``. The
+progress proof above covers the cell walker, which turns a dispatch into
+requests. The drain's own progress (a VOQ with a fitting frame is dispatched
+from within a bound) is checked only by the drain-start and starvation
+measurements of the simulation.
 
 Simulation of the twins
 -----------------------
