@@ -484,32 +484,32 @@ These top-level tests of the default build run in both simulators:
   Verilator see different things,
 * ``mix64``, ``mix65``, ``adm_xon_release``, ``csr_counter_clear`` and
   ``sched_handback``, which the mutant table runs in the simulator,
-* ``sched_sinks``, which fails in the simulator and passes in Verilator.
+* ``sched_sinks``, ``sched_stall_sweep`` and ``sched_copy``, for the
+  truncation rule under sink stalls and the wait during the schedule copy,
+* ``disc_err65_apart``, ``disc_err9216_apart`` and ``disc_lossy_lossless``,
+  for the return of discarded cells through the cell logs.
 
-The 26 other traffic tests of the default build run in Verilator only:
+The 38 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
-``adm_lossy_full``, ``adm_thr_commit``, ``adm_zero_loss``, ``adm_alpha``,
-``adm_refuse``, the nine ``rate_*`` tests, ``sched_util``,
-``sched_drain_start``, ``sched_short_slot``, ``sched_down_midframe``,
-``sched_remap`` and ``sched_jitter``. Their Verilator runs are needed for
+the five ``adm_*`` tests not named above, the six ``disc_*`` tests not named
+above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
+``sched_short_slot``, ``sched_down_midframe``, ``sched_remap``,
+``sched_jitter``, ``sched_handback_lead``, ``sched_down_first``,
+``sched_no_ready`` and ``sched_all_open``. Their Verilator runs are needed for
 coverage, and a second run of the same stimulus in the simulator costs about
 as much again (16.7 against 13.7 CPU-s for ``mix64``), while the start from
-unknown values is checked by the tests kept in both. The known failures of
-these tests stay listed and now fail in Verilator.
+unknown values is checked by the tests kept in both. Any of them runs in the
+simulator with ``make test-one RUN=top.<name>.sim``.
 
 ========================  ==========  ================================================
 runs                      simulator   reason
 ========================  ==========  ================================================
-26 traffic tests          Verilator   default build, to save CPU time
+38 top-level tests        Verilator   default build, to save CPU time
 ``sched_commits``         simulator   1.2 ms of simulated time, longer than the
                                       wall-clock limit in Verilator
 the sweep builds          simulator   no Verilator build at these sizes
 ``qm.p16``                simulator   Verilator writes separate code for each of the
                                       1,024 VOQ entries, 169 MB of C++
-``qm.reclaim_rate``,      Verilator   the stimulus of ``seed1`` and ``seed2`` again,
-                                      with the reclaim rate judged, and
-                                      ``qm.reclaim_rate.vl`` is the known failure
-``qm.reclaim_rate_s2``    Verilator   as above
 ========================  ==========  ================================================
 
 The 16-port queue-manager model took 908 s to build in a loaded CI run. The
