@@ -132,7 +132,7 @@ adm    yes    ``adm_xon_release``, which judges its rows, passes
 csr    yes    ``regs``, ``commit``, ``csr_counter_clear`` and
               ``sched_handback``, which judge its rows, pass
 buf    no     no row was drawn in it
-sched  no     no row was drawn in it
+sched  yes    ``commit``, which judges its row, passes
 =====  =====  ===============================================================
 
 Results
