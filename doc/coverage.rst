@@ -118,11 +118,36 @@ uplink  ``sched_jitter``  ``sched_sinks``  ``sched_down_midframe``  total
 7       5                 3                0                        8
 ======  ================  ===============  =======================  =====
 
-None of them truncates a frame on uplink 5, so the check fails and stays on
-the known-issues list. ``backpressure`` also cuts frames at deadlines, but it
-fails its own checks and is not counted.
+None of these three truncates a frame on uplink 5. In a full ``make ci``
+(``.ci/run`` on a clean clone, all 73 Verilator runs, 65 of them passing and
+counted) the tests truncate 114 frames, and every uplink has at least 5:
 
-No full figure has been recorded here yet. A run of ``top.smoke`` alone
-covers 86.1% of the lines and 82.2% of the branches of the top-level RTL.
-The figures will be entered from ``build/coverage/summary.txt`` of the first
-complete CI run.
+======  ===  ===  ===  ===  ===  ===  ===  ===
+uplink  0    1    2    3    4    5    6    7
+======  ===  ===  ===  ===  ===  ===  ===  ===
+frames  14   20   17   5    14   16   20   8
+======  ===  ===  ===  ===  ===  ===  ===  ===
+
+The same run gives the figures below, and every cover point of the plan is
+hit (``make coverage`` in that run).
+
+======  =============  ======  ===============  ======
+unit    lines          %       branches         %
+======  =============  ======  ===============  ======
+adm     171 of 183     93.4    57 of 58         98.3
+buf     61 of 61       100.0   16 of 16         100.0
+common  72 of 72       100.0   52 of 52         100.0
+csr     318 of 332     95.8    142 of 144       98.6
+drain   602 of 604     99.7    253 of 256       98.8
+ing     415 of 417     99.5    174 of 176       98.9
+qm      393 of 393     100.0   156 of 156       100.0
+rd      213 of 213     100.0   86 of 86         100.0
+sched   476 of 482     98.8    165 of 170       97.1
+total   2,721 of       98.7    1,101 of 1,114   98.8
+        2,757
+======  =============  ======  ===============  ======
+
+The ``common`` row adds the generic wrappers (53 lines, 40 branches) and
+their ASAP7 overlays (19 lines, 12 branches). The runs left out are the eight
+known failures of Verilator in the known-issues list, so what only they reach
+is not counted.

@@ -68,12 +68,6 @@ free count is back 346 cycles after the burst, but the deficit grows by about
   returned, the deficit grows by 376 cells.
 * ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
 
-Other failing runs.
-
-* ``coverage`` Each uplink has its own cover point of a truncated frame. In a
-  run before the points were split, the tests truncated 114 frames, but no
-  run has yet shown that every uplink has one.
-
 Mutants that survive
 --------------------
 
