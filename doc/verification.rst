@@ -583,35 +583,29 @@ the end. ``.ci/run`` prints the CPU time of the whole run.
 
 The last full run of the earlier flow used about 11,000 CPU-s before the
 mutants: 8,000 in test runs, 2,900 in model builds and the rest in lint and
-proofs. Its mutants ran on past 40 minutes. The figures below for the new
-flow are measured where the last column names a target, and estimated for
-the rest from runs of the same kind. They have not been confirmed by a full
-run.
+proofs. Its mutants ran on past 40 minutes. The table gives the step table
+that ``make ci`` printed in a full ``.ci/run`` of the present flow on a clean
+clone, on the 8-core build machine, which a synthesis run, a layout run and
+a proof shared for part of the time.
 
-==================  ============  ========  ==============================================
-step                before        now       measured
-==================  ============  ========  ==============================================
-lint                about 100     354       ``make lint NPROC=2``, 21 jobs
-formal              with lint     101       ``make formal NPROC=2``, 3 proofs
-model builds        2,900         1,650     ``make test-one``: top level 620, queue manager
-                                            384, drain 172, read path 67, the other ten
-                                            estimated
-simulator runs      8,000 with    950       ``make test-one`` on one thread: ``top.mix64``
-                    Verilator               17, ``top.sched_commits`` 218, ``rd.seed1`` 2,
-                                            ``top.sweep_uniform`` 9
-Verilator runs                    850       ``make test-one``: ``top.smoke`` 4, ``top.mix64``
-                                            14, ``qm.seed1`` 42, ``drain.seed1`` 161,
-                                            ``rd.seed1`` 9
-coverage, elab      not recorded  100       estimated
-mutants             not recorded  700       ``m14`` alone, 10 CPU-s, the rest estimated
-total               over 11,000   4,700
-==================  ============  ========  ==============================================
+==================  ============  ======  ========  ==========================================
+step                before, CPU   jobs    wall s    CPU s
+==================  ============  ======  ========  ==========================================
+lint                about 100     21      741       634
+formal              with lint     3       464       315
+model builds        2,900         13      525       2,166
+simulator runs      8,000 with    58      395       1,599
+                    Verilator
+Verilator runs                    73      251       1,143
+coverage, elab      not recorded  2       8         8
+mutants             not recorded  1       142       885, 31 rows
+total               over 11,000                     6,749 in the steps, 6,780 in all
+==================  ============  ======  ========  ==========================================
 
-The longest single jobs are the top-level model build (about seven minutes
-on two free cores) and ``top.sched_commits`` in the simulator (310 s of wall
-time on the loaded machine, against its limit of 900 s). On two cores the
-pool should finish lint, proofs and tests in about 30 minutes and the whole
-run in about 40. The margin to the aim of 5,500 CPU-s is left for new tests.
+The run took 1,039 s of wall time. At 6,780 CPU-s the whole run fits the
+7,200 CPU-s of an hour on two cores, with 6% to spare. The largest single
+jobs are the top-level model build and ``top.sched_commits`` in the
+simulator.
 
 The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
 directed case, with fewer rounds of the restore and bank cases (``+short``),
@@ -650,7 +644,38 @@ The 4-port build was run with::
 
     make synth gls BUILD=build/p4 SYN_THREADS=3 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
 
-=============================  ===================================
+=============================  ==========================================
+item                           result
+=============================  ==========================================
+build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
+netlist                        825,212 cells, 189,560 flops, 172 macros
+synthesis                      34 minutes on the loaded machine
+test                           ``smoke``, seed 1
+simulated                      15,239 ns, 7,314 cycles
+wall time                      71 s and 273 s in two runs, compile included
+speed                          27 to 103 cycles a second
+checks                         1,286 passed, 0 failed
+control outputs after reset    known at every edge checked
+=============================  ==========================================
+
+The RTL of the same build runs the same test to the same end time with the same
+1,286 checks. ``errors`` with seed 12 (the stimulus of ``sweep_errors``) was
+also run on this netlist with ``GLS_TEST=errors GLS_SEED=12``. It passed with
+12,671 checks over 27,243 ns (13,076 cycles) in 91 s, four checks more than
+the RTL run of ``sweep_errors`` in the table below, which was taken before the
+check of the control outputs was added. ``reset`` with seed 8, which resets the
+block in the middle of frames and sends traffic again, passed on this netlist
+with 49,385 checks over 32,232 ns (15,471 cycles) in 156 s. The control
+outputs were therefore known after a reset from X and after a reset from a
+running state. To show that the run can fail, one inverter that drives
+``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was replaced
+by a buffer in a copy of the netlist. The scoreboard then failed the run
+because frames on uplink 1 matched no ingress frame.
+
+The default build (about 1.6 million cells) has not been run at gate level.
+Its synthesis with ``SYN_THREADS=4`` was killed by the kernel for lack of
+memory after 43 minutes, at 10.5 GB, while other jobs shared the machine.
+
 Results
 -------
 
