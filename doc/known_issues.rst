@@ -116,8 +116,10 @@ Missed targets
   the RTL. ``htm_rd`` routes with no DRC at 20% utilization but misses setup
   by 224 ps and hold by 272 ps (first attempt at 35% failed global routing).
   ``htm_buf`` failed global routing at 35% utilization, with the read
-  crossbar far over the tracks, and its second attempt at 20% had not
-  finished. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
+  crossbar far over the tracks. Its second attempt at 20% was stopped during
+  clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns on the
+  read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a register
+  stage near the banks before it can be laid out alone. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
   been laid out, and ``htm_qm`` (about 700,000 cells) is beyond what the flow
   takes in one run here.
 * Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)
