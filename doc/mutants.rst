@@ -139,53 +139,49 @@ Results
 -------
 
 ``make mutants`` ran in a full ``.ci/run`` on a clean clone, with the test
-results of that run as baselines. Rows m06, m16, m21, m24 and m27 are judged
-by the admission and counter tests, and m20 by ``sched_handback``, which
-were written after the first run. The line of m03 is gone, because the VOQ
-entry was rewritten for timing.
+results of that run as baselines, except ``top.adm_thr_commit.sim``, whose
+test line runs in Verilator only and which the flow ran once without a fault.
+Row m32 was first given ``top.regs.sim``, which does not write a threshold
+shadow while its commit is pending, and survived, so it is judged by
+``adm_thr_commit``, which does. Row m35 survived ``top.regs.sim`` until the
+register test checked that the bits outside a register's fields read as
+zero, which the interface specification now states.
 
-====  =====  ===========================  ==========  ======================================
+====  =====  ===========================  ==========  ==========================================
 id    unit   test                         outcome     first failure or fate
-====  =====  ===========================  ==========  ======================================
-m01   qm     qm.seed1.sim                 killed      request cell of output 0 frame 0
+====  =====  ===========================  ==========  ==========================================
+m01   qm     qm.seed1.sim                 killed      close of an output never acknowledged
 m02   drain  drain.seed1.sim              killed      assertion in the drain checker
-m03   qm     qm.seed1.sim                 line gone
 m04   drain  drain.seed1.sim              killed      packet-path DRR ratio
-m05   drain  drain.seed1.sim              killed      VOQ dispatched while another output
-                                                      holds it
+m05   drain  drain.seed1.sim              killed      VOQ dispatched while another output holds it
 m06   adm    top.adm_xon_release.sim      killed      XOFF falls outside the model's window
 m07   rd     rd.seed1.sim                 killed      assertion in the read path checker
 m08   drain  drain.seed1.sim              killed      start permission past the deadline
 m09   drain  drain.seed1.sim              killed      start permission on a closed uplink
-m10   csr    top.uniform.sim              not run     equivalent
 m11   csr    top.commit.sim               killed      ``COMMIT`` pending after a remap commit
-m12   ing    top.mix65.sim                killed      ``FREE_CELLS`` 7,638 after the drain
-m13   csr    top.regs.sim                 killed      slot entry read back
+m12   ing    top.mix65.sim                killed      ``FREE_CELLS`` short after the drain
 m14   rd     rd.seed1.sim                 killed      directed phase does not drain
 m15   csr    top.regs.sim                 killed      no ``PSLVERR`` on an unmapped address
-m16   adm    top.adm_xon_release.sim      killed      assertion in the admission checker
-m17   ing    top.mix64.sim                killed      scoreboard, uplink 6
 m18   csr    top.regs.sim                 killed      reset value of ``ERR_STATUS``
-m19   drain  drain.seed1.sim              killed      packet-path start inside the handback
 m20   csr    top.sched_handback.sim       killed      packet-path ``REWOUND`` above its bound
 m21   csr    top.csr_counter_clear.sim    killed      ``RX_BYTES_HI`` after the clear
 m22   qm     qm.seed1.sim                 killed      assertion in the queue-manager checker
-m23   qm     qm.seed1.sim                 survived    on the known-issues list
+m23   qm     qm.seed1.sim                 survived    known issue
 m24   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
 m25   drain  drain.seed1.sim              survived    equivalent
 m26   drain  drain.seed1.sim              survived    waived
 m27   csr    top.csr_counter_clear.sim    killed      ``RX_BYTES`` of port 0
-m28   ing    top.uniform.sim              not run     equivalent
 m29   csr    top.regs.sim                 survived    equivalent
 m30   drain  drain.seed1.sim              survived    waived
-====  =====  ===========================  ==========  ======================================
-
-Rows m07 and m14 were run again with ``scripts/mutants.py run m07 m14``
-after the read path changed. The ready flags of the reorder buffer are now
-cleared when a slot leaves the head, and the release trusts the head flag
-without the count, so a reset value of one releases slots of an empty buffer
-and m07 fails at once. The m14 run ends at the cycle limit of the directed
-phase after 12 s.
+m31   drain  drain.seed1.sim              killed      rewind event without its restore
+m32   csr    top.adm_thr_commit.sim       killed      shadow write accepted while its commit is pending
+m33   rd     rd.seed1.sim                 killed      directed phase does not drain
+m34   drain  drain.seed1.sim              survived    known issue
+m35   csr    top.regs.sim                 killed      ``HANDBACK_NS`` reads ones above its field
+m36   qm     qm.seed1.sim                 killed      view length of a class
+m37   sched  top.commit.sim               survived    known issue
+m38   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
+====  =====  ===========================  ==========  ==========================================
 
 Survivors
 ---------
@@ -205,10 +201,21 @@ m25  Proved equivalent. The default of ``pick`` is only used when
      as a black box.
 m26  Waived, because the first VOQ of the starvation scan is not
      specified.
-m29  Proved equivalent, like m10 and m28: the widened zero extension is
+m29  Proved equivalent, like m10 and m28 (rows that have since left the
+     table): the widened zero extension is
      cut back to the width of the target.
 m30  Waived, because ``upl_start_ok_seq`` is only read with
      ``upl_start_ok``.
+m34  After a close that only returns the unstarted frames of a stuck
+     uplink, the fault skips the reload of the view age, the start time
+     and the reselect flag when no unstarted frame is left at the
+     acknowledge. That needs the stuck frame to start between the close
+     and its acknowledge, which no test arranges. A directed case in the
+     drain testbench would catch it.
+m37  A fetch stage of the slot read-ahead is valid out of reset and
+     pushes an entry of unknown slot data before any schedule runs. The
+     queue is reloaded when a schedule starts, so no test sees it. No
+     proof by eqy or mcy has been run.
 ==== ==================================================================
 
 The equivalence proofs of m10, m28 and m29 take the changed assignment with
