@@ -3,7 +3,6 @@ rtl/common/htm_rst_sync.v
 rtl/common/htm_ram_sp.v
 rtl/common/htm_ram_1r1w.v
 rtl/common/htm_fifo.v
-rtl/common/htm_fifo_ahead.v
 rtl/common/htm_rr_arb.v
 -f rtl/ing/ing.f
 -f rtl/adm/adm.f

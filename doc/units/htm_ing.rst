@@ -144,7 +144,7 @@ and while it waits no further link is offered. Links and enqueues of a port
 therefore leave in the order they were made, one a cycle, and the enqueues in
 the order of the frames' last beats.
 
-The link and end queues are ``htm_fifo_ahead`` instances. They write the
+The link and end queues are ``htm_fifo`` instances with ``WRITE_AHEAD`` set. They write the
 free slot at the write pointer in every cycle and move the pointer on a push,
 so the decision drives no storage enable.
 

@@ -1,16 +1,17 @@
 // Synchronous flop FIFO with first-word fall-through output.
 module htm_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter WRITE_AHEAD = 0  // write the free slot in every cycle that is not full
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     push,
-    input  wire [        WIDTH-1:0] push_data,
-    input  wire                     pop,
-    output wire [        WIDTH-1:0] pop_data,
-    output wire                     empty,
-    output wire                     full,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       push,
+    input  wire [          WIDTH-1:0] push_data,
+    input  wire                       pop,
+    output wire [          WIDTH-1:0] pop_data,
+    output wire                       empty,
+    output wire                       full,
     output wire [$clog2(DEPTH+1)-1:0] count
 );
 
@@ -25,7 +26,7 @@ module htm_fifo #(
   reg [CNT_W-1:0] fifo_count;
 
   wire fifo_push = push && !full;
-  wire fifo_pop  = pop && !empty;
+  wire fifo_pop = pop && !empty;
 
   // POINTERS
   always @(posedge clk or negedge rst_n) begin
@@ -45,8 +46,12 @@ module htm_fifo #(
   end
 
   // STORAGE
+  // With WRITE_AHEAD the slot at the write pointer holds no entry unless the FIFO is full, so it is
+  // written in every cycle that is not full, which keeps the push off the write enables.
+  wire fifo_write = (WRITE_AHEAD != 0) ? !full : fifo_push;
+
   always @(posedge clk) begin
-    if (fifo_push) begin
+    if (fifo_write) begin
       fifo_mem[fifo_wr_ptr] <= push_data;
     end
   end

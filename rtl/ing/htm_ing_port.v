@@ -469,9 +469,10 @@ module htm_ing_port (
   reg  [  SEQN_W-1:0] lq_pushed_q;
   reg  [  SEQN_W-1:0] lq_sent_q;
 
-  htm_fifo_ahead #(
+  htm_fifo #(
       .WIDTH(2 * CELL_W),
-      .DEPTH(LQ_DEPTH)
+      .DEPTH(LQ_DEPTH),
+      .WRITE_AHEAD(1)
   ) u_lq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -520,9 +521,10 @@ module htm_ing_port (
   wire [DESC_W-1:0] end_desc = {PORT_NUM, end_len, end_second, end_first};
   wire [END_W-1:0] eq_push_data = {lq_pushed_next, h_row, h_class, end_desc};
 
-  htm_fifo_ahead #(
+  htm_fifo #(
       .WIDTH(END_W),
-      .DEPTH(EQ_DEPTH)
+      .DEPTH(EQ_DEPTH),
+      .WRITE_AHEAD(1)
   ) u_eq (
       .clk      (clk),
       .rst_n    (rst_n),
