@@ -88,16 +88,18 @@ Missed targets
 --------------
 
 * Clock. ``make synth`` of the default build at the slow corner, before
-  placement, missed 480 MHz by 295 ps before this round of work. The units
-  alone (``make synth-unit``, unit budgets of 40% of the cycle at every port)
-  now give: ``htm_ing`` +52 ps, ``htm_adm`` +36 ps, ``htm_sched`` +46 ps,
-  ``htm_rd`` -72 ps (bank read enable from the ingress write mask),
-  ``htm_csr`` -31 ps (counter select from ``PADDR``, which has 30% of the
-  cycle at the top level), ``htm_drain`` -171 ps (packet-path deficit, handback
-  rows, pending wire time, rooms after a dispatch). ``htm_qm`` ran out of
-  memory in synthesis on the shared machine. Its frame-link part alone
-  (``htm_qm_flink``) meets the clock by 80 ps, but the VOQ table has not been
-  timed since the two frame chains went in.
+  placement, misses 480 MHz by 166 ps (295 ps and 422 ps in the two rounds of
+  pipelining before this one). The worst endpoint of each unit: ``htm_qm``
+  -166 ps (a frame-link store cell, ``st_cell_q``), ``htm_sched`` -100 ps (the
+  read pair of the table RAM, ``rd_pair_q``), ``htm_ing`` -78 ps (the ready of
+  an output free, ``rd_ready_q``), ``htm_rd`` -35 ps (the row register of a
+  reorder-buffer RAM), ``htm_drain`` -12 ps (the packet-path deficit).
+  ``htm_csr`` (+20 ps), ``PRDATA`` (+190 ps), ``htm_adm`` and ``htm_buf``
+  meet it. The units alone, with 40% of the cycle at every port
+  (``make synth-unit``), give ``htm_ing`` +52 ps, ``htm_adm`` +36 ps,
+  ``htm_sched`` +46 ps, ``htm_rd`` -72 ps, ``htm_csr`` -31 ps and
+  ``htm_drain`` -171 ps. ``htm_qm`` alone ran out of memory in synthesis on
+  the shared machine.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
