@@ -585,25 +585,24 @@ The last full run of the earlier flow used about 11,000 CPU-s before the
 mutants: 8,000 in test runs, 2,900 in model builds and the rest in lint and
 proofs. Its mutants ran on past 40 minutes. The table gives the step table
 that ``make ci`` printed in a full ``.ci/run`` of the present flow on a clean
-clone, on the 8-core build machine, which a synthesis run, a layout run and
-a proof shared for part of the time.
+clone, on the 8-core build machine with nothing else running.
 
 ==================  ============  ======  ========  ==========================================
 step                before, CPU   jobs    wall s    CPU s
 ==================  ============  ======  ========  ==========================================
-lint                about 100     21      741       634
-formal              with lint     3       464       315
-model builds        2,900         13      525       2,166
-simulator runs      8,000 with    58      395       1,599
+lint                about 100     21      621       611
+formal              with lint     3       311       309
+model builds        2,900         13      611       2,072
+simulator runs      8,000 with    58      435       1,606
                     Verilator
-Verilator runs                    73      251       1,143
+Verilator runs                    73      258       1,151
 coverage, elab      not recorded  2       8         8
-mutants             not recorded  1       142       885, 31 rows
-total               over 11,000                     6,749 in the steps, 6,780 in all
+mutants             not recorded  1       144       930, 31 rows
+total               over 11,000                     6,687 in the steps, 6,717 in all
 ==================  ============  ======  ========  ==========================================
 
-The run took 1,039 s of wall time. At 6,780 CPU-s the whole run fits the
-7,200 CPU-s of an hour on two cores, with 6% to spare. The largest single
+The run took 909 s of wall time. At 6,717 CPU-s the whole run fits the
+7,200 CPU-s of an hour on two cores, with 7% to spare. The largest single
 jobs are the top-level model build and ``top.sched_commits`` in the
 simulator.
 
