@@ -61,19 +61,20 @@ def read_tests(path, default):
 
 
 def max_cycles_of(scope, plusargs):
+    return int(plusarg(plusargs, "max_cycles", MAX_CYCLES_TOP if scope == "top" else MAX_CYCLES_UNIT))
+
+
+def plusarg(plusargs, name, default):
+    """Value of a numeric plusarg +name=N of a test line, or the default."""
     for arg in plusargs:
-        match = re.fullmatch(r"\+max_cycles=([0-9]+)", arg)
+        match = re.fullmatch(rf"\+{name}=([0-9]+)", arg)
         if match:
-            return int(match.group(1))
-    return MAX_CYCLES_TOP if scope == "top" else MAX_CYCLES_UNIT
+            return match.group(1)
+    return default
 
 
 def seed_of(plusargs):
-    for arg in plusargs:
-        match = re.fullmatch(r"\+seed=([0-9]+)", arg)
-        if match:
-            return match.group(1)
-    return "1"
+    return plusarg(plusargs, "seed", "1")
 
 
 def unit_bench(unit):
@@ -432,6 +433,8 @@ def main():
     bench = sub.add_parser("unit-bench")
     bench.add_argument("unit")
     args = parser.parse_args()
+    if getattr(args, "command", None) and args.command[0] == "--":
+        args.command = args.command[1:]
     if args.action == "unit-bench":
         files, top = unit_bench(args.unit)
         print(f"{files} --top {top}")
@@ -439,15 +442,11 @@ def main():
     if args.action == "steps":
         sys.exit(steps(args))
     if args.action == "timed":
-        sys.exit(timed(argparse.Namespace(step=args.step, name=args.name,
-                                          command=args.command[1:] if args.command[:1] == ["--"]
-                                          else args.command)))
+        sys.exit(timed(args))
     os.makedirs(BUILD, exist_ok=True)
     if args.action == "rules":
         write_makefile(args.output)
     elif args.action in ("run", "build"):
-        if args.command and args.command[0] == "--":
-            args.command = args.command[1:]
         if args.action == "run":
             run(args)
         else:
