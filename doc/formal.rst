@@ -1,10 +1,11 @@
 Hartland-TM formal proofs
 =========================
 
-We prove, on small builds, three properties that random simulation is most
+We prove, on small builds, four properties that random simulation is most
 likely to miss: that the free lists never hand out a cell twice or lose one,
-that a VOQ dispatches its frames whole and in order through restores, and that
-a cell walker keeps issuing requests. Each proof has a harness in ``formal/``
+that a VOQ dispatches its frames whole and in order through restores, that
+a cell walker keeps issuing requests, and that an uplink of the drain
+dispatches, truncates and closes within stated bounds. Each proof has a harness in ``formal/``
 that wraps one unit, drives it with a legal environment, keeps a small model
 of what the unit must do and states the properties as immediate assertions.
 SymbiYosys reads the harness with ``read_slang`` and checks it with the ABC
@@ -136,10 +137,121 @@ after reset the odd chain wins the pair, so cell 0 waits one more cycle. The
 ingress can place both cells in one bank at the 4-bank build, because a port
 owns the same pair every other cycle.
 
+Drain progress
+--------------
+
+``formal/htm_formal_drain_progress.sv`` wraps ``htm_drain_uplink`` with its
+dispatch list, wire time units and adders, for one uplink in one slot. The
+harness stands in for the rest of the block:
+
+* Slot timer. The timebase starts at 0 and steps a bounded number of ns a
+  cycle. The deadline is a constant and the slot ends ``GUARD_NS`` (100 ns)
+  after it. The boundary, and the next slot with no entry for the uplink,
+  reach the uplink one cycle after the boundary cycle, as ``htm_sched`` gives
+  them. No next slot is preselected.
+* ``circuit_ready`` and ``circuit_down`` are free pulses, registered once as in
+  ``htm_drain``.
+* Queue manager. Classes 0 and 1 of the row take up to three frames each by
+  enqueue. The table keeps per class the count, the head and the frame behind
+  it, and a frame's length is chosen when the frame becomes known. A dispatch
+  makes the frame behind the head the new head, ready if it was known. A
+  restore puts the frame in front of the head, ready. The view of cycle t
+  shows the table at the end of cycle t-2 for the row named in t-2, and a head
+  that is not ready shows any length. Restores pass through one register, as
+  in the restore port of ``htm_drain``.
+* Read side. A first beat is loaded under ``drn_rd_start_ok`` with the
+  sequence number it expects and no close, and offered until the sink takes
+  it. Frames last 1 to 31 beats. A close with ``drn_close_trunc``, or
+  ``drn_rd_down``, makes the beat after the one offered the truncating beat.
+  ``rd_close_ack`` waits for the kept frame to end, and after a down no frame
+  starts until the close is acknowledged.
+* ``PRIO`` and ``WDRR_QUANTUM`` are at their reset values, ``TIME_PER_BYTE``
+  is 5243 and ``WIRE_OVERHEAD`` 20 with the table complete, and no class is
+  fenced.
+
+The environment keeps these bounds, which the properties rely on. The fetch
+bound follows from the frame-link read reaching the view by the sixth cycle
+after a dispatch (microarchitecture note, section "htm_drain and htm_qm"),
+less the two cycles of the view. The accept bound is the one of the queue
+manager model in the drain's unit testbench. The others are our choice.
+
+=================================  ========  ==========================================
+bound                              cycles    meaning
+=================================  ========  ==========================================
+``FETCH_BOUND``                    4         a head or next frame becomes known after
+                                             at most this many cycles of waiting
+``ACCEPT_BOUND``                   8         a dispatch is accepted within this many
+                                             cycles
+``RESTORE_BOUND``                  4         a restore is accepted within this many
+                                             cycles
+``SINK_STALL``                     3         the sink holds an offered beat at most
+                                             this many cycles in a row
+``ACK_BOUND``                      4         ``rd_close_ack`` follows the end of the
+                                             kept frame within this many cycles
+=================================  ========  ==========================================
+
+D is the cycle of the interface specification: the first cycle in which the
+timebase is at or past the deadline, or the cycle after a ``circuit_down``
+that closed the open uplink. The window is open from the cycle after the
+ready that opened it until D.
+
+=====================  =================================================================
+property               meaning
+=====================  =================================================================
+a_disp_head            a dispatch names a class of the slot's row whose head is ready
+                       in the table
+a_disp_fit             a dispatch is raised only if the fit check passes with the
+                       timebase of four cycles earlier:
+                       ``tb + DISPATCH_NS + wire_ns(L) <= deadline - START_LAG_NS``
+a_disp_progress_0, _1  while class 0 (1) has a ready head that fits with the current
+                       timebase (``tb + DISPATCH_NS + START_LAG_NS + wire_ns(L) <=
+                       deadline``), the slot has had no dispatch and D has not come,
+                       the first dispatch is raised within 14 cycles
+a_start_open           ``drn_rd_start_ok`` is high only while the window is open
+a_trunc_lag            a frame still in progress in D + ``TRUNC_LAG`` + 1 has been
+                       told to truncate, so its next beat is the truncating one
+a_idle                 from D + 89 on the uplink holds no frame, raises no close and
+                       has no restore pending
+a_disp_max             the uplink holds at most ``DISP_MAX`` frames
+=====================  =================================================================
+
+``wire_ns`` is written in the harness from the formula of the specification.
+The four cycles in a_disp_fit are the drain's own lag from sampling the
+timebase to the dispatch request, which the unit note counts in
+``DISPATCH_NS``. The progress bound of 14 cycles is taken from the unit note:
+the view trails the table by one cycle from the table's own update, the wire
+time takes six stages and a cache write, the eligibility a register and the
+dispatch a flop, which is 10 cycles. A class of higher ``PRIO`` whose head is
+still being fetched holds the lower levels back, which adds ``FETCH_BOUND``.
+The idle bound of 88 cycles, counted from D + 1, is ``TRUNC_LAG``, ``ACCEPT_BOUND`` for a
+dispatch in flight at a down, two beats at ``SINK_STALL`` (the first beat
+still offered and the truncating beat), ``ACK_BOUND``, ``DISP_MAX`` restores
+of ``RESTORE_BOUND`` and one cycle each, and four cycles of registers.
+
+The progress property covers only the first dispatch of a slot. The read-side
+model does not make a frame last its wire time, so the drain's projection of
+the end of the frames already sent, which rightly holds later dispatches back,
+has no counterpart in the harness.
+
+The proof narrows the environment to keep the solver within budget: the
+deadline is below 256 ns, lengths are 64, 65, 1,500 or 9,216 bytes, and the
+timebase steps 2 or 3 ns a cycle, as the testbench timebase does. These are
+parameters of the harness (``DL_W``, ``SMALL_LENGTHS``, ``STEP_MIN``,
+``STEP_MAX``). The unit test keeps their defaults: any deadline below 2^32 ns,
+any length from 1 to 9,216 bytes and steps of 0 to 4 ns.
+
+The depth in CI is 21 cycles. The earliest ready head is in the table in
+cycle 3, so the progress check can first fail in cycle 18, and the fit, head
+and permission checks from the first dispatch in cycle 13. A frame can first
+be in progress in cycle 17, so the truncation check needs a depth of about 24
+and is covered in CI only by the unit test. ``make formal-deep`` runs the same
+proof to depth 26, outside CI. The idle bound lies beyond both depths and is
+checked only by the unit test.
+
 Results
 -------
 
-``make formal`` runs the three proofs in parallel and fails if any of them
+``make formal`` runs the proofs in parallel and fails if any of them
 fails, times out or ends undecided. Each run is logged in
 ``build/formal/<proof>.log``. The times below are wall-clock times of one
 ``make formal`` on the shared 8-core build machine, which other jobs were
@@ -152,7 +264,11 @@ flist             htm_ing_free,     bmc3      12     4 to 7 min  pass
                   htm_ing_log
 qm_order          htm_qm_table      bmc3      8      102 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
+drain_progress    htm_drain_uplink  bmc3      21     155 s       pass
 ================  ================  ========  =====  ==========  ======
+
+The drain proof was run alone, with ``make build/formal/drain_progress.ok``.
+It used 77.8 CPU-s (user and system) and 214 MB, netlist preparation included.
 
 After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
@@ -165,7 +281,7 @@ them. We tried full proofs of the free lists with ``abc pdr``, all properties
 together for five minutes and each property alone for two, and none converged,
 so they are not part of the target.
 
-To check that the harnesses can fail, we planted two faults in copies of the
+To check that the harnesses can fail, we planted faults in copies of the
 RTL (not committed).
 
 =============================================  =======================  ===================
@@ -174,18 +290,21 @@ fault                                          simulator, both checks   bmc3
 restore writes the restored frame into the     fails, seed 1            fails at step 8,
 slot behind the head instead of the old head                            needs depth 9
 head cache of a bank never pops                fails, seed 1            fails at step 7
+the wait bit of an uplink class ignores        fails, seed 1            fails at step 19
+``head_ready``, so a ready head that does not  (a_disp_progress_0)      (progress check)
+fit holds the lower levels back
+the start permission ignores ``circuit_down``  the simulator fails,     not run
+                                               seed 1 (a_start_open),
+                                               Verilator not run
+``drn_close_trunc`` is never raised            the simulator fails,     not run
+                                               seed 1 (a_trunc_lag),
+                                               Verilator not run
 =============================================  =======================  ===================
 
 The restore fault needs one cycle more than the committed depth of the order
 proof, so at that depth only the simulation of the twins catches it. With the
 two frame chains, depth 9 was still open after 25 minutes with ``bmc3`` and
 after 20 minutes with ``smtbmc`` and Yices, so the proof stays at depth 8.
-
-There is no proof of drain progress at the level of ``htm_drain``. The
-progress proof above covers the cell walker, which turns a dispatch into
-requests. The drain's own progress (a VOQ with a fitting frame is dispatched
-from within a bound) is checked only by the drain-start and starvation
-measurements of the simulation.
 
 Simulation of the twins
 -----------------------
@@ -205,7 +324,13 @@ formal_walk_progress           formal build                         1, 2   15,60
                                                                            requests
 formal_walk_progress           4 ports, 2 dests, 32 cells, 8 banks  3      about 7,000
                                                                            requests
+formal_drain_progress          formal build, 40 slots of 1,500      1, 2   475 to 691
+                               cycles                                      dispatches, 8 to 16
+                                                                           truncations
 =============================  ===================================  =====  ===================
+
+The drain test uses 49 CPU-s for its two runs in each simulator, 42 of them
+for the Verilator model build.
 
 The simulations reset the harness in the middle of traffic, which the proofs
 do not. Each test ends with a count of the pops and frees, dispatches and
@@ -229,4 +354,7 @@ Not covered
 * The progress proof holds the link writes and closes off. A link write goes
   ahead of every read at its bank, so a stream of writes to one bank can delay
   a walker without bound at this level.
-* ``htm_drain`` has no proof.
+* The drain proof covers one uplink part in one slot. The packet path, the
+  fences, the restore arbiter shared by the outputs, preselection for the next
+  slot, schedule commits and ``htm_drain`` itself are outside it (see Drain
+  progress).
