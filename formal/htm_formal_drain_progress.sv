@@ -97,7 +97,6 @@ module htm_formal_drain_progress (
   endfunction
 
   // ceil((len + overhead) x time per byte / 2^16), written from the specification
-  // The multiply by the constant is written as a sum of shifts, which the proof handles far better.
   function [REL_W-1:0] wire_ns;
     input [LEN_W-1:0] len;
     reg [REL_W-1:0] bytes;

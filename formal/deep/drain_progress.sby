@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 24
+depth 26
 timeout 3600
 
 [engines]
