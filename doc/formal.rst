@@ -223,10 +223,11 @@ the view trails the table by one cycle from the table's own update, the wire
 time takes six stages and a cache write, the eligibility a register and the
 dispatch a flop, which is 10 cycles. A class of higher ``PRIO`` whose head is
 still being fetched holds the lower levels back, which adds ``FETCH_BOUND``.
-The idle bound of 88 cycles, counted from D + 1, is ``TRUNC_LAG``, ``ACCEPT_BOUND`` for a
-dispatch in flight at a down, two beats at ``SINK_STALL`` (the first beat
-still offered and the truncating beat), ``ACK_BOUND``, ``DISP_MAX`` restores
-of ``RESTORE_BOUND`` and one cycle each, and four cycles of registers.
+The idle bound of 88 cycles, counted from D + 1, is ``TRUNC_LAG``,
+``ACCEPT_BOUND`` for a dispatch in flight at a down, two beats at
+``SINK_STALL`` (the first beat still offered and the truncating beat),
+``ACK_BOUND``, ``DISP_MAX`` restores of ``RESTORE_BOUND`` and one cycle each,
+and four cycles of registers.
 
 The progress property covers only the first dispatch of a slot. The read-side
 model does not make a frame last its wire time, so the drain's projection of
@@ -237,16 +238,20 @@ The proof narrows the environment to keep the solver within budget: the
 deadline is below 256 ns, lengths are 64, 65, 1,500 or 9,216 bytes, and the
 timebase steps 2 or 3 ns a cycle, as the testbench timebase does. These are
 parameters of the harness (``DL_W``, ``SMALL_LENGTHS``, ``STEP_MIN``,
-``STEP_MAX``). The unit test keeps their defaults: any deadline below 2^32 ns,
-any length from 1 to 9,216 bytes and steps of 0 to 4 ns.
+``STEP_MAX``). The unit test ``formal_drain_progress`` keeps their defaults,
+so it drives lengths of 1 to 9,216 bytes and steps of 0 to 4 ns, with
+deadlines of 60 to 2,299 ns.
 
 The depth in CI is 21 cycles. The earliest ready head is in the table in
 cycle 3, so the progress check can first fail in cycle 18, and the fit, head
 and permission checks from the first dispatch in cycle 13. A frame can first
-be in progress in cycle 17, so the truncation check needs a depth of about 24
-and is covered in CI only by the unit test. ``make formal-deep`` runs the same
-proof to depth 26, outside CI. The idle bound lies beyond both depths and is
-checked only by the unit test.
+be in progress in cycle 17. After a down the truncation check can first fail
+in cycle 23, beyond the CI depth. ``make formal-deep`` runs the same proof to
+depth 26, outside CI, and reaches it (see the faults below). After the deadline the check
+falls no earlier than cycle 32, because a frame is dispatched only with at
+least 63 ns of room before the deadline, so that case is checked only by the
+unit test. The idle bound lies beyond both depths and is also checked only by
+the unit test.
 
 Results
 -------
@@ -269,6 +274,8 @@ drain_progress    htm_drain_uplink  bmc3      21     155 s       pass
 
 The drain proof was run alone, with ``make build/formal/drain_progress.ok``.
 It used 77.8 CPU-s (user and system) and 214 MB, netlist preparation included.
+``make formal-deep`` passed the same proof at depth 26 in 383 CPU-s (559 s
+wall) and 214 MB.
 
 After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
@@ -296,13 +303,19 @@ fit holds the lower levels back
 the start permission ignores ``circuit_down``  the simulator fails,     not run
                                                seed 1 (a_start_open),
                                                Verilator not run
-``drn_close_trunc`` is never raised            the simulator fails,     not run
+``drn_close_trunc`` is never raised            the simulator fails,     passes at depth 26
                                                seed 1 (a_trunc_lag),
                                                Verilator not run
+``drn_close_trunc`` is never raised and        not run                  fails at step 23
+``drn_rd_down`` is held low                                             (a_trunc_lag), depth 26
 =============================================  =======================  ===================
 
 The restore fault needs one cycle more than the committed depth of the order
-proof, so at that depth only the simulation of the twins catches it. With the
+proof, so at that depth only the simulation of the twins catches it. The
+drain faults were run with the CI depth for the wait bit and with the depth of
+``make formal-deep`` for the truncation. Without ``drn_close_trunc`` alone, a
+down still truncates through ``drn_rd_down``, and the deadline case lies
+beyond depth 26. With the
 two frame chains, depth 9 was still open after 25 minutes with ``bmc3`` and
 after 20 minutes with ``smtbmc`` and Yices, so the proof stays at depth 8.
 

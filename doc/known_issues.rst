@@ -112,6 +112,15 @@ Missed targets
   25 minutes, and with ``smtbmc yices`` after 20 minutes. The free-list proof
   is bounded at depth 12 with cell logs of 4 entries and range queues of 3,
   smaller than the shipped 512 and 8. Unbounded proofs did not converge.
+* Drain progress proof. At its CI depth of 21 no frame is yet in progress at
+  D, so the truncation bound is proved only by ``make formal-deep`` (depth
+  26), and only after a down. After the deadline it needs a depth of about 33,
+  and a planted fault that drops the truncation at the deadline passes at
+  depth 26. That case and the bound for an uplink to empty after its close
+  (88 cycles) are checked only in simulation. The progress bound covers
+  the first dispatch of a slot, because the read-side model does not make a
+  frame last its wire time. The proof uses deadlines below 256 ns, four frame
+  lengths and timebase steps of 2 or 3 ns.
 * Layout. ``make pnr`` lays out each unit alone at the default size.
   ``htm_adm`` and ``htm_sched`` pass (every net routed, no route DRC, setup
   and hold met at both corners) and their routed netlists are proved equal to
