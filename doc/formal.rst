@@ -232,7 +232,9 @@ and four cycles of registers.
 The progress property covers only the first dispatch of a slot. The read-side
 model does not make a frame last its wire time, so the drain's projection of
 the end of the frames already sent, which rightly holds later dispatches back,
-has no counterpart in the harness.
+has no counterpart in the harness. For the same reason a_disp_fit checks only
+the half of the fit check that uses the timebase, not the one that uses
+``busy_until``.
 
 The proof narrows the environment to keep the solver within budget: the
 deadline is below 256 ns, lengths are 64, 65, 1,500 or 9,216 bytes, and the
