@@ -275,7 +275,8 @@ drain_progress    htm_drain_uplink  bmc3      21     155 s       pass
 ================  ================  ========  =====  ==========  ======
 
 The drain proof was run alone, with ``make build/formal/drain_progress.ok``.
-It used 77.8 CPU-s (user and system) and 214 MB, netlist preparation included.
+It used 69 and 78 CPU-s (user and system) in two runs and 214 MB, netlist
+preparation included.
 ``make formal-deep`` passed the same proof at depth 26 in 383 CPU-s (559 s
 wall) and 214 MB.
 

@@ -128,7 +128,10 @@ module htm_formal_drain_progress (
   wire [REL_W-1:0] slot_end = deadline + GUARD_NS;
   localparam [2:0] STEP_LOW = STEP_MIN;
   localparam [2:0] STEP_HIGH = STEP_MAX;
+  // STEP_MIN may be zero
+  /* verilator lint_off UNSIGNED */
   wire [2:0] tb_step = (env_tb_step < STEP_LOW) ? STEP_LOW : (env_tb_step > STEP_HIGH) ? STEP_HIGH : env_tb_step;
+  /* verilator lint_on UNSIGNED */
   wire boundary = !slot_over_q && (tb_q >= slot_end);
   wire slot_valid = !slot_over_q && !boundary;
   wire dl_reached = (tb_q >= deadline);
