@@ -303,9 +303,8 @@ head cache of a bank never pops                fails, seed 1            fails at
 the wait bit of an uplink class ignores        fails, seed 1            fails at step 19
 ``head_ready``, so a ready head that does not  (a_disp_progress_0)      (progress check)
 fit holds the lower levels back
-the start permission ignores ``circuit_down``  the simulator fails,     not run
-                                               seed 1 (a_start_open),
-                                               Verilator not run
+the start permission ignores ``circuit_down``  fails, seed 1            fails at step 17
+                                               (a_start_open)           (a_start_open)
 ``drn_close_trunc`` is never raised            the simulator fails,     passes at depth 26
                                                seed 1 (a_trunc_lag),
                                                Verilator not run
@@ -315,8 +314,8 @@ the start permission ignores ``circuit_down``  the simulator fails,     not run
 
 The restore fault needs one cycle more than the committed depth of the order
 proof, so at that depth only the simulation of the twins catches it. The
-drain faults were run with the CI depth for the wait bit and with the depth of
-``make formal-deep`` for the truncation. Without ``drn_close_trunc`` alone, a
+drain faults were run with the CI depth for the wait bit and the start
+permission, and with the depth of ``make formal-deep`` for the truncation. Without ``drn_close_trunc`` alone, a
 down still truncates through ``drn_rd_down``, and the deadline case lies
 beyond depth 26. With the
 two frame chains, depth 9 was still open after 25 minutes with ``bmc3`` and
