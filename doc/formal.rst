@@ -313,13 +313,14 @@ the start permission ignores ``circuit_down``  fails, seed 1            fails at
 =============================================  =======================  ===================
 
 The restore fault needs one cycle more than the committed depth of the order
-proof, so at that depth only the simulation of the twins catches it. The
-drain faults were run with the CI depth for the wait bit and the start
-permission, and with the depth of ``make formal-deep`` for the truncation. Without ``drn_close_trunc`` alone, a
-down still truncates through ``drn_rd_down``, and the deadline case lies
-beyond depth 26. With the
+proof, so at that depth only the simulation of the twins catches it. With the
 two frame chains, depth 9 was still open after 25 minutes with ``bmc3`` and
 after 20 minutes with ``smtbmc`` and Yices, so the proof stays at depth 8.
+
+The drain faults were run with the CI depth for the wait bit and the start
+permission, and with the depth of ``make formal-deep`` for the truncation.
+Without ``drn_close_trunc`` alone, a down still truncates through
+``drn_rd_down``, and the deadline case lies beyond depth 26.
 
 Simulation of the twins
 -----------------------
