@@ -169,49 +169,82 @@ module htm_ing_free (
 
   // BANK ARBITRATION AND RETURN QUEUES
   // Each bank grants up to two sources a cycle into its return queue of two
-  // lanes: the first requester at or after a rotating position, and the last
-  // one in the same cyclic order. The queue pushes both lanes onto the free
-  // list in the next cycle, and the list always takes them. The position moves
-  // every cycle, not past the grants, so no grant feeds back into it.
-  localparam RR_W = $clog2(NUM_SRCS);
-  localparam integer RR_LAST_NUM = NUM_SRCS - 1;
-  localparam [RR_W-1:0] RR_LAST = RR_LAST_NUM[RR_W-1:0];
+  // lanes. The sources are taken in one order, the logs from a rotating log
+  // position and then the outputs from a rotating output position. Lane 0
+  // takes the first requester in that order and lane 1 the last, so a waiting
+  // log always gets lane 0 and a waiting output lane 1, and an output's grant
+  // does not wait for the logs' arbitration. The queue pushes both lanes onto
+  // the free list in the next cycle, and the list always takes them. The
+  // positions move every cycle, not past the grants, so no grant feeds back.
+  localparam OUT_POS_W = $clog2(O);
+  localparam LOG_POS_W = (P > 1) ? $clog2(P) : 1;
+  localparam integer OUT_LAST_NUM = O - 1;
+  localparam integer LOG_LAST_NUM = P - 1;
+  localparam [OUT_POS_W-1:0] OUT_LAST = OUT_LAST_NUM[OUT_POS_W-1:0];
+  localparam [LOG_POS_W-1:0] LOG_LAST = LOG_LAST_NUM[LOG_POS_W-1:0];
 
-  reg [RR_W-1:0] rr_pos_q;
-  reg [NUM_SRCS-1:0] rr_mask_q;  // sources at or after the position
+  reg [OUT_POS_W-1:0] out_pos_q;
+  reg [O-1:0] out_mask_q;  // outputs at or after the position
+  reg [LOG_POS_W-1:0] log_pos_q;
+  reg [P-1:0] log_mask_q;  // logs at or after the position
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_pos_q  <= {RR_W{1'b0}};
-      rr_mask_q <= {NUM_SRCS{1'b1}};
+      out_pos_q  <= {OUT_POS_W{1'b0}};
+      out_mask_q <= {O{1'b1}};
+      log_pos_q  <= {LOG_POS_W{1'b0}};
+      log_mask_q <= {P{1'b1}};
     end else begin
-      rr_pos_q  <= (rr_pos_q == RR_LAST) ? {RR_W{1'b0}} : rr_pos_q + 1'b1;
-      rr_mask_q <= (rr_pos_q == RR_LAST) ? {NUM_SRCS{1'b1}} : {rr_mask_q[NUM_SRCS-2:0], 1'b0};
+      out_pos_q  <= (out_pos_q == OUT_LAST) ? {OUT_POS_W{1'b0}} : out_pos_q + 1'b1;
+      out_mask_q <= (out_pos_q == OUT_LAST) ? {O{1'b1}} : {out_mask_q[O-2:0], 1'b0};
+      log_pos_q  <= (log_pos_q == LOG_LAST) ? {LOG_POS_W{1'b0}} : log_pos_q + 1'b1;
+      log_mask_q <= (log_pos_q == LOG_LAST) ? {P{1'b1}} : log_mask_q << 1;
     end
   end
 
-  // Lowest set bit. The ORs of the bits below each position are built as a
-  // prefix tree, log2(NUM_SRCS) levels, to keep synthesis from a ripple chain.
-  function [NUM_SRCS-1:0] lowest;
-    input [NUM_SRCS-1:0] bits;
-    reg [NUM_SRCS-1:0] below;
+  // First and last requester in cyclic order from a position, given the
+  // requests and the mask of those at or after it. Both kinds of source fit
+  // in ARB_W bits. The ORs of the bits below each position are built as a
+  // prefix tree, log2(ARB_W) levels, to keep synthesis from a ripple chain.
+  localparam ARB_W = O;
+
+  function [ARB_W-1:0] lowest;
+    input [ARB_W-1:0] bits;
+    reg [ARB_W-1:0] below;
     integer d;
     begin
       below = bits;
-      for (d = 1; d < NUM_SRCS; d = d * 2) begin
+      for (d = 1; d < ARB_W; d = d * 2) begin
         below = below | (below << d);
       end
       lowest = bits & ~(below << 1);
     end
   endfunction
 
-  function [NUM_SRCS-1:0] reverse;
-    input [NUM_SRCS-1:0] bits;
+  function [ARB_W-1:0] reverse;
+    input [ARB_W-1:0] bits;
     integer k;
     begin
-      for (k = 0; k < NUM_SRCS; k = k + 1) begin
-        reverse[k] = bits[NUM_SRCS-1-k];
+      for (k = 0; k < ARB_W; k = k + 1) begin
+        reverse[k] = bits[ARB_W-1-k];
       end
+    end
+  endfunction
+
+  function [ARB_W-1:0] first_cyclic;
+    input [ARB_W-1:0] req;
+    input [ARB_W-1:0] mask;
+    begin
+      first_cyclic = (|(req & mask)) ? lowest(req & mask) : lowest(req);
+    end
+  endfunction
+
+  function [ARB_W-1:0] last_cyclic;
+    input [ARB_W-1:0] req;
+    input [ARB_W-1:0] mask;
+    begin
+      last_cyclic = (|(req & ~mask)) ? reverse(lowest(reverse(req & ~mask))) :
+          reverse(lowest(reverse(req)));
     end
   endfunction
 
@@ -234,19 +267,28 @@ module htm_ing_free (
         end
       end
 
-      // FIRST IN CYCLIC ORDER
-      wire [NUM_SRCS-1:0] req_hi = arb_req & rr_mask_q;
-      wire [NUM_SRCS-1:0] first_hi = lowest(req_hi);
-      wire [NUM_SRCS-1:0] first_lo = lowest(arb_req);
-      wire [NUM_SRCS-1:0] grant0 = (|req_hi) ? first_hi : first_lo;
+      wire [ARB_W-1:0] out_req = arb_req[O-1:0];
+      wire [ARB_W-1:0] log_req = {{(ARB_W - P) {1'b0}}, arb_req[NUM_SRCS-1:O]};
+      wire [ARB_W-1:0] log_mask = {{(ARB_W - P) {1'b0}}, log_mask_q};
+      wire any_out = |out_req;
+      wire any_log = |log_req;
 
-      // LAST IN CYCLIC ORDER
-      wire [NUM_SRCS-1:0] req_lo_rev = reverse(arb_req & ~rr_mask_q);
-      wire [NUM_SRCS-1:0] req_rev = reverse(arb_req);
-      wire [NUM_SRCS-1:0] last_lo = reverse(lowest(req_lo_rev));
-      wire [NUM_SRCS-1:0] last_hi = reverse(lowest(req_rev));
-      wire [NUM_SRCS-1:0] last_any = (|req_lo_rev) ? last_lo : last_hi;
-      wire [NUM_SRCS-1:0] grant1 = last_any & ~grant0;
+      // FIRST AND LAST OF EACH KIND
+      wire [ARB_W-1:0] first_out = first_cyclic(out_req, out_mask_q);
+      wire [ARB_W-1:0] last_out = last_cyclic(out_req, out_mask_q);
+      // The bits above P are never set.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ARB_W-1:0] first_log = first_cyclic(log_req, log_mask);
+      wire [ARB_W-1:0] last_log = last_cyclic(log_req, log_mask);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // LANES
+      wire [O-1:0] grant0_out = any_log ? {O{1'b0}} : first_out;
+      wire [O-1:0] grant1_out = last_out & ~grant0_out;
+      wire [P-1:0] grant0_log = first_log[P-1:0];
+      wire [P-1:0] grant1_log = any_out ? {P{1'b0}} : last_log[P-1:0] & ~first_log[P-1:0];
+      wire [NUM_SRCS-1:0] grant0 = {grant0_log, grant0_out};
+      wire [NUM_SRCS-1:0] grant1 = {grant1_log, grant1_out};
 
       assign bank_grant[b*NUM_SRCS+:NUM_SRCS] = grant0 | grant1;
 
