@@ -79,6 +79,38 @@ function automatic void disc_cells_written(input longint from_cycle, input longi
   end
 endfunction
 
+// Fewest cells the block may still hold at a cycle. A frame's cells can go back only after its
+// last beat, the first 9 cycles after it and then one a cycle, so a frame in progress holds every
+// cell it has stored, and an ended one all but one for each cycle of its return so far. Only the
+// cells complete before the last beat are counted, which every discarded frame stores whatever
+// its reason.
+localparam int DiscReturnStart = 9;
+localparam int DiscLatePoints = 32;
+
+function automatic longint disc_held_floor(input longint at);
+  longint held;
+  longint first_at;
+  longint last_at;
+  longint back;
+  int cells;
+  held = 0;
+  foreach (model.frames[i]) begin
+    if (!rate_in_run(i) || model.frames[i].fate == FATE_DROP_DEST) continue;
+    first_at = model.frames[i].arrive_first_cycle;
+    last_at  = model.frames[i].arrive_last_cycle;
+    if (first_at < 0 || first_at >= at) continue;
+    cells = cells_of((model.frames[i].len > MaxFrame) ? MaxFrame : model.frames[i].len) - 1;
+    if (last_at >= 0 && last_at < at) begin
+      back = at - last_at - DiscReturnStart;
+      if (back < 0) back = 0;
+      if (back < cells) held += cells - back;
+    end else begin
+      for (int n = 0; n < cells; n++) if (first_at + 2 * n + 1 < at) held++;
+    end
+  end
+  return held;
+endfunction
+
 // PORTS AT BUS RATE
 task automatic disc_start_ports(input bit apart);
   /*verilator no_inline_task*/
@@ -168,6 +200,12 @@ task automatic test_disc_reclaim();
   int first;
   int last;
   int deficit_growth;
+  longint held_first;
+  longint held_last;
+  longint late_first;
+  longint late_last;
+  longint late_peak_early;
+  longint late_peak_late;
   int deficit_end;
   int lowest;
   int highest;
@@ -236,6 +274,21 @@ task automatic test_disc_reclaim();
                        written_high);
     deficit_growth = disc_sample_free[first] - disc_sample_free[last];
     returned = real'(written_low - deficit_growth) / real'(window);
+    held_first = disc_held_floor(disc_sample_cycle[first]);
+    held_last = disc_held_floor(disc_sample_cycle[last]);
+    late_first = NUM_CELLS - disc_sample_free[first] - held_first;
+    late_last = NUM_CELLS - disc_sample_free[last] - held_last;
+    // peaks of each half of the window, from evenly spaced samples
+    late_peak_early = 0;
+    late_peak_late = 0;
+    for (int k = 0; k < DiscLatePoints; k++) begin
+      int at_sample;
+      longint late;
+      at_sample = first + (last - first) * k / (DiscLatePoints - 1);
+      late = NUM_CELLS - disc_sample_free[at_sample] - disc_held_floor(disc_sample_cycle[at_sample]);
+      if (k < DiscLatePoints / 2 && late > late_peak_early) late_peak_early = late;
+      if (k >= DiscLatePoints / 2 && late > late_peak_late) late_peak_late = late;
+    end
     // a read samples FREE_CELLS within a few cycles of its stamp, and the buffer lags the
     // stimulus by a pipeline, so each end of the window is uncertain by a few cycles of traffic
     tolerance = 16 * NUM_PORTS;
@@ -244,9 +297,16 @@ task automatic test_disc_reclaim();
     $display(
         "cells returned: %.3f a cycle (target %.3f, NUM_PORTS x 2/3; deficit grew by %0d cells)",
         returned, target, deficit_growth);
-    check(deficit_growth <= tolerance + (written_high - written_low), $sformatf(
-          "returns fall behind the discards: the deficit grew by %0d cells in %0d cycles",
-          deficit_growth, window));
+    $display("cells held past their earliest return: %0d at the start of the window, %0d at the end (frames in progress and returns under way %0d and %0d)",
+             late_first, late_last, held_first, held_last);
+    $display("largest in the first half of the window %0d, in the second half %0d (%0d points)",
+             late_peak_early, late_peak_late, DiscLatePoints);
+    check(late_last - late_first <= tolerance + (written_high - written_low), $sformatf(
+          "returns fall behind the discards: the cells held past their earliest return grew by %0d in %0d cycles",
+          late_last - late_first, window));
+    check(late_peak_late - late_peak_early <= tolerance + (written_high - written_low), $sformatf(
+          "returns fall behind the discards: the largest number of cells held past their earliest return grew from %0d to %0d",
+          late_peak_early, late_peak_late));
   end
 
   // every cell back
