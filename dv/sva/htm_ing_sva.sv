@@ -304,6 +304,48 @@ module htm_ing_sva (
     ));
   end
 
+  // RETURN ARBITRATION
+  // A log that no other log meets at its bank is taken at once, whatever the outputs do.
+  // Otherwise a waiting log is taken within NUM_PORTS cycles, and a full output free queue has
+  // room again within NUM_OUTPUTS - 1 cycles.
+  logic [P-1:0] log_alone;
+  logic [7:0] log_wait_q[P];
+  logic [7:0] out_full_q[NUM_OUTPUTS];
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      log_alone[p] = log_ret_valid[p];
+      for (int q = 0; q < P; q++)
+      if (q != p && log_ret_valid[q] &&
+          log_ret_cell[q*CELL_W+INDEX_W+:BANK_W] == log_ret_cell[p*CELL_W+INDEX_W+:BANK_W])
+        log_alone[p] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      for (int p = 0; p < P; p++) log_wait_q[p] <= '0;
+      for (int o = 0; o < NUM_OUTPUTS; o++) out_full_q[o] <= '0;
+    end else begin
+      for (int p = 0; p < P; p++)
+      log_wait_q[p] <= (log_ret_valid[p] && !log_ret_pop[p]) ? log_wait_q[p] + 1'b1 : '0;
+      for (int o = 0; o < NUM_OUTPUTS; o++)
+      out_full_q[o] <= ing_rd_free_ready[o] ? '0 : out_full_q[o] + 1'b1;
+    end
+
+  for (genvar p = 0; p < P; p++) begin : gen_log_arb
+    a_log_alone_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) log_alone[p] |-> log_ret_pop[p]);
+
+    a_log_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) log_wait_q[p] < P);
+  end
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_out_arb
+    a_out_full_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) out_full_q[o] < NUM_OUTPUTS);
+  end
+
   // REFUNDS
   // One refund a cycle for every index pushed onto a free list, in the same cycle.
   a_refund_with_push :

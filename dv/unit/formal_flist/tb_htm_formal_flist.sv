@@ -53,6 +53,11 @@ module tb_htm_formal_flist;
   int good_pct;
   int free_pct;
 
+  int contend;
+  int now;
+  int met_outputs = 0;
+  int log0_waits = 0;
+
   task automatic drive();
     for (int p = 0; p < NUM_PORTS; p++) begin
       env_store[p] = ($urandom % 100) < store_pct;
@@ -60,10 +65,28 @@ module tb_htm_formal_flist;
       env_end[p] = ($urandom % 100) < end_pct;
       env_good[p] = ($urandom % 100) < good_pct;
       env_class[p*CLASS_W+:CLASS_W] = CLASS_W'($urandom);
+      // port 0 discards every frame and stores half its cells in bank 0, the others store
+      // good frames in bank 0 only
+      if (contend != 0) begin
+        env_store[p] = (p == 0) ? ($urandom % 2 == 0) : 1'b1;
+        env_good[p]  = (p != 0);
+        if (p != 0 || $urandom % 2 == 0) env_bank[p*BANK_W+:BANK_W] = '0;
+      end
     end
     for (int o = 0; o < O; o++) begin
       env_free_start[o] = ($urandom % 100) < free_pct;
       env_free_cell[o*CELL_W+:CELL_W] = CELL_W'($urandom);
+      // Frees are held for 200 cycles and then let go for 200, so that the outputs meet at
+      // bank 0 with a backlog. Each names an enqueued cell of bank 0, from a random place on.
+      if (contend != 0) begin
+        int start;
+        env_free_start[o] = (now / 200) % 2 == 1;
+        start = $urandom % BANK_DEPTH;
+        for (int k = 0; k < BANK_DEPTH; k++) begin
+          env_free_cell[o*CELL_W+:CELL_W] = CELL_W'((start + k) % BANK_DEPTH);
+          if (u_harness.state_q[(start+k)%BANK_DEPTH] == 3'd3) break;
+        end
+      end
     end
   endtask
 
@@ -71,6 +94,7 @@ module tb_htm_formal_flist;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     void'($value$plusargs("cycles=%d", cycles));
+    if (!$value$plusargs("contend=%d", contend)) contend = 0;
     env_store = '0;
     env_bank = '0;
     env_end = '0;
@@ -88,6 +112,7 @@ module tb_htm_formal_flist;
         free_pct  = 10 + $urandom % 90;
       end
       @(negedge clk);
+      now = t;
       drive();
       // a reset now and then, in the middle of traffic
       if ((t % 7919) == 7918) begin
@@ -98,6 +123,15 @@ module tb_htm_formal_flist;
     end
     @(negedge clk);
     $display("stores %0d, log returns %0d, output frees %0d", stores, log_returns, out_frees);
+    if (contend != 0) begin
+      $display("log 0 met two or more outputs at its bank in %0d cycles, and waited %0d cycles",
+               met_outputs, log0_waits);
+      if (met_outputs < cycles / 20) begin
+        $error("too little contention at the bank of log 0");
+        $display("0 passed, 1 failed");
+        $finish;
+      end
+    end
     if (stores > cycles / 10 && log_returns > cycles / 20 && out_frees > cycles / 20) begin
       $display("%0d passed, 0 failed", stores + log_returns + out_frees);
     end else begin
@@ -105,6 +139,27 @@ module tb_htm_formal_flist;
       $display("0 passed, 1 failed");
     end
     $finish;
+  end
+
+  // CONTENTION AT THE BANK OF LOG 0
+  // Cycles where log 0 waits at a bank at which two or more output frees wait too. The bound
+  // checker requires the log to be taken at once there, as no other log returns cells.
+  logic [BANK_W-1:0] log0_bank;
+  int outputs_at_bank;
+
+  always_comb begin
+    log0_bank = u_harness.log_ret_cell[INDEX_W+:BANK_W];
+    outputs_at_bank = 0;
+    for (int o = 0; o < O; o++)
+    if (u_harness.u_free.src_valid[o] && u_harness.u_free.src_bank[o*NUM_BANKS+log0_bank])
+      outputs_at_bank++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_harness.log_ret_valid[0]) begin
+      if (outputs_at_bank >= 2) met_outputs <= met_outputs + 1;
+      if (!u_harness.log_ret_pop[0]) log0_waits <= log0_waits + 1;
+    end
   end
 
   always @(posedge clk) begin
