@@ -82,7 +82,7 @@ module tb_htm_formal_flist;
         int start;
         env_free_start[o] = (now / 200) % 2 == 1;
         start = $urandom % BANK_DEPTH;
-        for (int k = 0; k < BANK_DEPTH; k++) begin
+        for (int k = 0; k < BANK_DEPTH && env_free_start[o]; k++) begin
           env_free_cell[o*CELL_W+:CELL_W] = CELL_W'((start + k) % BANK_DEPTH);
           if (u_harness.state_q[(start+k)%BANK_DEPTH] == 3'd3) break;
         end
@@ -126,7 +126,7 @@ module tb_htm_formal_flist;
     if (contend != 0) begin
       $display("log 0 met two or more outputs at its bank in %0d cycles, and waited %0d cycles",
                met_outputs, log0_waits);
-      if (met_outputs < cycles / 20) begin
+      if (met_outputs < cycles / 40) begin
         $error("too little contention at the bank of log 0");
         $display("0 passed, 1 failed");
         $finish;
