@@ -57,17 +57,6 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Returns of long discarded frames. Every port discarding 9,216-byte frames at
-bus rate writes 4.0 cells a cycle, and the cell logs return 3.97 a cycle. The
-ports write the same bank pairs in turn, so their returns meet on one free
-list, which takes two a cycle. No frame is counted in ``DROP_NOBUF``, and the
-free count is back 346 cycles after the burst, but the deficit grows by about
-375 cells in 12,000 cycles.
-
-* ``top.disc_err9216_same.vl`` Ports starting together: 3.969 cells a cycle
-  returned, the deficit grows by 376 cells.
-* ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
-
 Mutants that survive
 --------------------
 
@@ -92,11 +81,12 @@ Missed targets
   pipelining before this one). The worst endpoint of each unit: ``htm_qm``
   -166 ps (a frame-link store cell, ``st_cell_q``), ``htm_sched`` -100 ps (the
   read pair of the table RAM, ``rd_pair_q``), ``htm_ing`` -78 ps (the ready of
-  an output free, ``rd_ready_q``), ``htm_rd`` -35 ps (the row register of a
+  an output free, ``rd_ready_q``, since moved off the log arbitration),
+  ``htm_rd`` -35 ps (the row register of a
   reorder-buffer RAM), ``htm_drain`` -12 ps (the packet-path deficit).
   ``htm_csr`` (+20 ps), ``PRDATA`` (+190 ps), ``htm_adm`` and ``htm_buf``
   meet it. The units alone, with 40% of the cycle at every port
-  (``make synth-unit``), give ``htm_ing`` +52 ps, ``htm_adm`` +36 ps,
+  (``make synth-unit``), give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
   ``htm_sched`` +46 ps, ``htm_rd`` -72 ps, ``htm_csr`` -31 ps and
   ``htm_drain`` -171 ps. ``htm_qm`` alone ran out of memory in synthesis on
   the shared machine.
@@ -181,11 +171,15 @@ Weaknesses
   young to the scan.
 * The specification does not state how many frames an output selects ahead.
   The tests bound it rather than check it exactly.
-* The arbitration of the free return path guarantees a waiting cell log only
-  one cell every 17 cycles when every free source waits on one bank. A port
-  that discards at bus rate under such contention for more than about 600
-  cycles fills its cell log and then waits, so its frames can reach
-  ``DROP_NOBUF``. No test forces that contention.
+* The return arbitration keeps output frees from slowing a cell log, but the
+  logs can slow each other. A waiting log is guaranteed only one cell every 8
+  cycles when all eight logs wait on its bank. A port discarding at bus rate
+  whose every cell met all the other logs at its bank would fill its cell log
+  after about 675 cycles and then wait, so its frames could reach
+  ``DROP_NOBUF``. Each bank is written at most once a cycle, which bounds the
+  logs together but not one log. No test arranges such a meeting, and the
+  top-level ports cannot force one, because the ingress picks every cell's
+  bank (``formal_flist.contend`` forces output frees onto the bank of one log).
 * The ingress keeps the enqueue of a good frame within 10 cycles of its last
   beat, which the ordering window between ports relies on, only while its
   cells find banks at once and the queue manager keeps the link and enqueue

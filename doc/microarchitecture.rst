@@ -135,7 +135,11 @@ Cells reach the free lists from two kinds of source: the outputs, for cells
 that left on the wire or were cut, and the cell log of each port, for the
 cells of a discarded frame. Both sit in ``htm_ing``'s free-list path, which
 holds them in per-bank return queues and pushes at least two indices a cycle
-onto every free list. Any source may be held back without losing a cell. A
+onto every free list. Where logs and outputs wait at one bank, one of its two
+pushes goes to a log and the other to an output, so output frees never hold
+back a log, and ``ing_rd_free_ready`` is never low for more than
+``NUM_OUTPUTS - 1`` cycles in a row. Any source may be held back without
+losing a cell. A
 cell's charge is refunded by ``htm_adm`` in the cycle its index is pushed onto
 a free list, never earlier, so cells awaiting return stay charged.
 

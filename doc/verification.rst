@@ -1029,12 +1029,21 @@ must be exact while the free-count bound holds.
 
 The return rate is measured over the second half of the burst. The stimulus
 gives the cells written in that time (a cell is complete at every second beat
-and at the last beat, and an oversize frame stores 144 or 145 cells). The
-cells returned are those less the growth of the ``FREE_CELLS`` deficit, and
-the test fails if the deficit grows by more than 16 cells a port, which covers
-the uncertainty of a read's cycle and of the write pipeline at either end of
-the window. The figure is printed against NUM_PORTS x 2/3 cells a cycle, the
-worst discard rate. Where frames are cut short by ``DROP_NOBUF`` the cells
+and at the last beat, and an oversize frame stores 144 or 145 cells), and the
+cells returned are those less the growth of the ``FREE_CELLS`` deficit. The
+figure is printed against NUM_PORTS x 2/3 cells a cycle, the worst discard
+rate. The raw deficit also holds the cells of frames in progress, which can
+go back only after their last beat, so with long frames it rises and falls by
+up to a frame a port, and its growth over the window depends on where the
+window ends. The check therefore takes the cells held past their earliest
+return: the deficit less the fewest cells that the interface lets the block
+still hold, computed from the stimulus. Those are every cell complete before
+the last beat of a frame in progress, and for an ended frame all but one for
+each cycle from 9 cycles after its last beat. The test fails if this
+excess grows by more than 16 cells a port between the two ends of the window,
+or between its largest value in the first and in the second half of the
+window, at 32 evenly spaced reads. The 16 cells cover the uncertainty of a
+read's cycle and of the write pipeline. Where frames are cut short by ``DROP_NOBUF`` the cells
 written are fewer than the stimulus offers, so the printed return rate is then
 an upper bound. For ``disc_lossy_mid`` no return rate is computed, because the
 admission decides how many cells each frame stores. There the test counts

@@ -205,34 +205,46 @@ stops reading while its head waits. Every queue entry carries its bank as a
 one-hot and the head is picked by the read pointer, so a grant moves only a
 pointer and a count.
 
-Each bank grants up to two sources a cycle, starting from flops only: the first requester at or after a rotating position, and the last one
-in the same cyclic order. The position steps every cycle over all sources and
-does not depend on the grants, to keep the grants off the arbiter state. The
-grants load the bank's return queue, two registered lanes, which the free
-list takes in the next cycle. In that cycle refund lane s carries the port and
-class of the cell of source s, so ``REF_LANES`` is ``NUM_OUTPUTS +
-NUM_PORTS`` and a refund never comes before its push.
+Each bank grants up to two sources a cycle, from flops only. The sources are
+put in one order: the logs, starting from a rotating log position, then the
+outputs, starting from a rotating output position. Lane 0 takes the first
+requester in that order and lane 1 the last. So a waiting log always has lane
+0 and a waiting output always has lane 1, and when only one kind waits it has
+both. Both positions step every cycle, over ``NUM_PORTS`` and
+``NUM_OUTPUTS`` values, and do not depend on the grants, to keep the grants
+off the arbiter state. An output's grant then depends only on the outputs'
+requests and on whether any log requests, which keeps the log arbitration off
+the ready of the output queues. The grants load the bank's return queue, two
+registered lanes, which the free list takes in the next cycle. In that cycle
+refund lane s carries the port and class of the cell of source s, so
+``REF_LANES`` is ``NUM_OUTPUTS + NUM_PORTS`` and a refund never comes before
+its push.
 
 The arbitration guarantees the following return rates:
 
 * A bank with two or more waiting sources takes two cells a cycle.
-* A waiting source is granted within ``NUM_OUTPUTS + NUM_PORTS`` cycles (17),
-  however many others wait for the same bank. So every log returns at least
-  1/17 of a cell a cycle, and one a cycle while its banks are free.
-* When the eight logs of the default build meet on one bank, as staggered
-  ports with discarded frames can make them, each gets a quarter of a cell a
-  cycle.
+* A log that no other log meets at its bank is taken in the cycle it waits,
+  however many outputs wait there.
+* A waiting log is granted within ``NUM_PORTS`` cycles (8), however many
+  others wait for the same bank. So every log returns at least 1/8 of a cell a
+  cycle, and one a cycle while no other log returns to its banks.
+* A full output free queue has room again within ``NUM_OUTPUTS - 1`` cycles
+  (8), so ``ing_rd_free_ready`` is never low for longer.
+
+The bound checker asserts the last three (``a_log_alone_taken``,
+``a_log_wait``, ``a_out_full_wait``).
 
 We size the log from a maximum frame and the guaranteed rate. One maximum
 frame in progress takes 144 entries, and 2 are kept for the room flag, so 366
 entries are left for the cells of discarded frames. A port discards at most
-2/3 of a cell a cycle (65-byte frames at bus rate), so at the guaranteed rate
-the backlog grows by at most 0.61 cells a cycle and the spare entries last
-600 cycles of contention at the worst. At a quarter of a cell a cycle they
-last 880 cycles, and the block as a whole takes up to 32 returns a cycle
-against the 11 a cycle (peaks near 17) of every port discarding at bus rate
-with the outputs draining. Only a port whose log fills waits, and only its
-frames can then reach ``DROP_NOBUF``.
+2/3 of a cell a cycle (65-byte frames at bus rate). The outputs never slow a
+log, so only the other logs can hold it below one cell a cycle. A bank is
+written at most once a cycle, so the logs together never need more than the
+one cell a cycle that lane 0 gives them at each bank over time. That bounds
+the logs as a group and not one log: a port whose every cell met all the
+other logs at its bank would return only 1/8 of a cell a cycle, and its spare
+entries would last 675 cycles. Only a port whose log fills waits, and only
+its frames can then reach ``DROP_NOBUF``.
 
 Free lists
 ----------
@@ -289,18 +301,22 @@ ways:
 * The link and end queues and the cell FIFO metadata write their free slot in
   every cycle, so no decision or beat flag drives a storage enable.
 * The return arbitration reads only flops: each source head carries its bank
-  one-hot, the rotating position does not depend on the grants, and the
-  find-first is a prefix tree.
+  one-hot, the rotating positions do not depend on the grants, and the
+  find-first is a prefix tree. An output's grant and the ready of its queue
+  see the logs only through one OR of their requests at the bank.
 
 Sums over ports and banks (free count, pair occupancy, averages) are
 registered before use.
 
-``make synth-unit UNIT=htm_ing`` with ``SYN_THREADS=2`` meets 2,083 ps at
-the slow corner with 52.2 ps to spare, its worst path ending in the count of
-an output free queue. The worst path inside the ports has 68.6 ps to spare.
-The unit has 84,850 cells, 20,097 of them flops, and 192 RAM macros. Before
-the cell logs it missed by 151 ps alone. The synthesis of the whole block
-(``make synth``) was not rerun.
+``make synth-unit UNIT=htm_ing`` with ``SYN_THREADS=1`` meets 2,083 ps at
+the slow corner with 95.2 ps to spare, its worst path ending in the end queue
+of a port. The worst path of the free path has 136.9 ps to spare and ends at
+the RAM write pointer of a free list. The unit has 84,096 cells, 20,099 of
+them flops, and 192 RAM macros. With one rotating position over all sources
+the worst path of the unit ended in the count of an output free queue, with
+52.2 ps to spare (``SYN_THREADS=2``). Before the cell logs it missed by
+151 ps alone. The synthesis of the whole block (``make synth``) was not
+rerun.
 Verification
 ------------
 
@@ -327,6 +343,10 @@ a_log_ret_hold             head holds until it is taken
 a_log_refund               a cell taken from a log is refunded in the next cycle
                            on the lane of its port, with its class
 a_refund_with_push         as many refunds as free-list pushes in every cycle
+a_log_alone_taken          a log that no other log meets at its bank is taken at once
+a_log_wait                 a waiting log is taken within ``NUM_PORTS`` cycles
+a_out_full_wait            ``ing_rd_free_ready`` is low for at most ``NUM_OUTPUTS - 1``
+                           cycles in a row
 a_free_hold                the output free ports hold their payload
 a_list_no_overflow,        the RAM of a free list never holds more than
 a_list_no_underflow        ``BANK_DEPTH / 2`` words and is never read empty
@@ -375,10 +395,20 @@ nothing about longer runs.
 The same checks run as concurrent assertions in ``htm_formal_flist_sva``,
 bound to the harness in the simulator testbench ``dv/unit/formal_flist``
 (runs ``formal_flist.seed1``, ``seed2`` and ``p4``, the last at 4 ports, 16
-banks and 4,096 cells). Two planted faults were each caught there: a log that
-also returned the cells of good frames (``a_return_discarded``), and a free
-list that dropped a pair of pushes when its cache was full
-(``a_avail_progress``).
+banks and 4,096 cells), together with the three arbitration properties of the
+table above. Two planted faults were each caught there: a log that also
+returned the cells of good frames (``a_return_discarded``), and a free list
+that dropped a pair of pushes when its cache was full (``a_avail_progress``).
+
+``formal_flist.contend`` forces the contention that the top-level ports cannot
+arrange, because the ingress picks the bank of every cell. At 4 ports, port 0
+discards every frame and stores half its cells in bank 0, the other ports
+store good frames in bank 0 only, and the outputs hold their frees for 200
+cycles and then free only enqueued cells of bank 0 for 200. The run fails
+unless log 0 meets two or more output frees at its bank in at least 1/40 of
+the cycles. It met them in 415 of 8,000 cycles and never waited. With the
+previous arbitration, one rotating position over all 13 sources, the same run
+fails: log 0 waited 358 cycles, and ``a_log_alone_taken`` fires.
 
 Top-level runs
 ~~~~~~~~~~~~~~
@@ -387,30 +417,37 @@ All runs below are in the simulator at the default build unless named
 otherwise, with every bound checker on, and were run with ``make test-one``
 on the final revision of the unit.
 
-=============================  ======  ===================================================
-run                            result  figures
-=============================  ======  ===================================================
-``top.smoke.sim``              pass
-``top.errors.sim``             pass    enqueue lag 3 to 5 cycles, log peak 144 entries
-``top.rate_line_errors.sim``   pass    no ``DROP_NOBUF`` on any port, enqueue rate 0.0226
-                                       frames a cycle, equal to the frames offered
-``top.rate_reclaim.sim``       pass    3.19 discarded cells offered a cycle, no
-                                       ``DROP_NOBUF``, largest ``FREE_CELLS`` deficit 925
-                                       cells, the last 377 back in 147 cycles (2.57 a
-                                       cycle)
-``top.rate_line_mix.sim``      pass    no discard on any port
-``top.mix65.sim``              pass    enqueue lag 3 to 4 cycles
-``top.rate_bank.sim``          pass    enqueue lag 4 to 5 cycles
-``formal_flist.seed1.sim``,    pass    harness with the concurrent checker, 22,000 to
-``formal_flist.seed2.sim``             25,000 stores, returns and frees a run
-=============================  ======  ===================================================
+==============================  ======  ===================================================
+run                             result  figures
+==============================  ======  ===================================================
+``top.smoke.sim``               pass
+``top.errors.sim``              pass    enqueue lag 3 to 5 cycles, log peak 144 entries
+``top.rate_line_errors.sim``    pass    no ``DROP_NOBUF`` on any port, enqueue rate 0.0226
+                                        frames a cycle, equal to the frames offered
+``top.rate_reclaim.sim``        pass    no ``DROP_NOBUF``, largest ``FREE_CELLS`` deficit 924
+                                        cells, the last 380 back in 150 cycles (2.53 a
+                                        cycle)
+``top.disc_err9216_apart.sim``  pass    no ``DROP_NOBUF``, no cell held past its earliest
+                                        return at 32 points of the second half of the
+                                        burst, log peak 144 entries
+``top.disc_err65_apart.sim``    pass    no ``DROP_NOBUF``, as above
+``top.rate_line_mix.sim``       pass    no discard on any port
+``top.mix65.sim``               pass    enqueue lag 3 to 4 cycles
+``top.rate_bank.sim``           pass    enqueue lag 4 to 5 cycles
+``formal_flist.seed1.sim``,     pass    harness with the concurrent checker, 22,000 to
+``formal_flist.seed2.sim``              25,000 stores, returns and frees a run
+``formal_flist.contend.sim``    pass    log 0 met two or more output frees at its bank in
+                                        415 of 8,000 cycles and never waited
+==============================  ======  ===================================================
 
 These runs pass as well: ``top.csr_reset_traffic.sim`` and ``top.reset.sim``
 (resets in traffic), ``top.random_init.sim``, ``top.mix64.sim``,
-``top.rate_packet_bound.sim``, ``top.backlog.sim``, ``top.pfc.sim``, and at
-4 and 12 ports ``top.p4_c32k_errors.sim`` and ``top.p12_c4k_errors.sim``. The
-enqueue lag assertion did not fire in any of them. The Verilator runs
-(``.vl``) were not repeated.
+``top.rate_packet_bound.sim``, ``top.backlog.sim``, ``top.pfc.sim``,
+``top.disc_lossy_lossless.sim``, and at 4 and 12 ports
+``top.p4_c32k_errors.sim`` and ``top.p12_c4k_errors.sim``. The enqueue lag
+and arbitration assertions did not fire in any of them. Of the Verilator runs
+(``.vl``) only ``top.disc_err9216_same.vl`` and ``formal_flist.contend.vl``
+were repeated, and both pass.
 
 Before the cell logs, ``top.rate_line_errors`` counted 134 good frames in
 ``DROP_NOBUF`` and ``top.rate_reclaim`` returned cells at 0.988 a cycle.
@@ -427,4 +464,4 @@ held 60% full dropped 5,902 of 12,000 frames with ``DROP_NOBUF``, and none
 with it.
 
 Not done: no coverage measurement of the new modules, no unbounded proof, and
-no test that forces every free source onto one bank for long.
+no test that makes the logs of all ports meet at one bank for long.
