@@ -180,6 +180,11 @@ Weaknesses
   logs together but not one log. No test arranges such a meeting, and the
   top-level ports cannot force one, because the ingress picks every cell's
   bank (``formal_flist.contend`` forces output frees onto the bank of one log).
+* The discard tests count every cell of a frame as written, but the ingress
+  does not store the cell that holds the last beat of an errored frame or a
+  runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
+  three cycles a port, half the rate their description and printed figure
+  give, and no test discards at more than half a cell a cycle a port.
 * The ingress keeps the enqueue of a good frame within 10 cycles of its last
   beat, which the ordering window between ports relies on, only while its
   cells find banks at once and the queue manager keeps the link and enqueue

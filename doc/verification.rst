@@ -1056,47 +1056,36 @@ frames were cut mid-frame while they arrived. Both leave out the drain-start
 and utilization measurements, which belong to the line-rate and schedule
 tests.
 
-Simulator results, each run with ``make test-one RUN=top.<test>.sim``:
+Simulator results on the commit that gave the logs and the outputs their own
+lanes of the return arbitration. The runs marked ``+vl_only`` in the test
+list were taken with the same command line in the simulator.
 
 ====================  =======  ======  =======  ================================================
 test                  passed   failed  cycles   figures
 ====================  =======  ======  =======  ================================================
-disc_err65_same       39,465   16      28,540   5.334 cells a cycle returned against 5.333
-                                                written, deficit at most 43 cells, but 4,988
-                                                of 8,000 errored frames a port counted in
+disc_err65_same       34,283   0       28,450   no cell held past its earliest return, no
                                                 ``DROP_NOBUF``
-disc_err65_apart      39,477   16      28,550   as ``disc_err65_same``, 4,990 a port in
+disc_err65_apart      34,293   0       28,470   as ``disc_err65_same``
+disc_err9216_same     34,368   0       28,784   4.000 cells a cycle written, raw deficit grew
+                                                by 376 cells over the window, no cell held
+                                                past its earliest return, cell log peak 144
+                                                entries, no ``DROP_NOBUF``
+disc_err9216_apart    34,556   0       28,801   as ``disc_err9216_same``, raw growth 374 cells
+disc_runt_same        34,319   0       28,447   ``FREE_CELLS`` never left NUM_CELLS
+disc_oversize_apart   34,657   0       28,821   no cell held past its earliest return, no
                                                 ``DROP_NOBUF``
-disc_err9216_same     42,667   17      31,148   4.000 cells a cycle written, 3.916 returned,
-                                                deficit grew by 1,020 cells, 62 of 84 frames a
-                                                port in ``DROP_NOBUF`` with ``FREE_CELLS`` at
-                                                least 29,530
-disc_err9216_apart    44,072   17      32,067   3.878 returned, deficit grew by 1,484 cells,
-                                                58 to 66 frames a port in ``DROP_NOBUF``
-disc_runt_same        39,396   0       28,447   ``FREE_CELLS`` never left NUM_CELLS
-disc_oversize_apart   42,523   17      30,855   3.874 returned against 3.972 written, deficit
-                                                grew by 870 cells, 64 to 65 frames a port in
-                                                ``DROP_NOBUF``
-disc_lossy_mid        254,574  1       78,400   396 frames cut mid-frame, but 98 lossy frames
-                                                of ports 2 to 7 in ``DROP_NOBUF`` with
-                                                ``FREE_CELLS`` at least 7,698
-disc_error_port       210,072  0       37,770   no lossless frame lost, 106 errored frames all
-                                                in ``DROP_ERROR``, lowest ``FREE_CELLS`` 17,469
-disc_lossy_lossless   189,112  0       59,017   13 lossless frames started with the pool empty,
-                                                59 lossy frames cut meanwhile, lowest
-                                                ``FREE_CELLS`` 6,659, no lossless frame lost
+disc_lossy_mid        230,549  0       77,827   256 frames cut mid-frame, no ``DROP_NOBUF``,
+                                                lowest ``FREE_CELLS`` 7,693
+disc_error_port       206,286  0       37,770   no lossless frame lost, 106 errored frames all
+                                                in ``DROP_ERROR``, lowest ``FREE_CELLS`` 17,470
+disc_lossy_lossless   185,836  0       59,027   13 lossless frames started with the pool empty,
+                                                48 lossy frames cut meanwhile, lowest
+                                                ``FREE_CELLS`` 6,660, no lossless frame lost
 ====================  =======  ======  =======  ================================================
 
 Every cell came back in every run, and ``FREE_CELLS`` never read above
-NUM_CELLS. The 65-byte runs show that the logs keep up with the worst discard
-rate. The long errored and oversize frames show the opposite, a deficit that
-grows by about 0.1 cell a cycle while every port discards. In all of these the
-reason counted is wrong for most frames, which go to ``DROP_NOBUF`` with
-nearly the whole buffer free.
-
-Every run above was also taken in Verilator on the same commit. The three
-passing runs gave the same check counts. Each failing run stopped at the
-first failure that the simulator reports, with the same figure, except that
-``disc_lossy_mid`` counted 117 good frames in ``DROP_NOBUF`` there. The
-Verilator model starts from random register values, which can shift the
-admission decisions near an empty pool.
+NUM_CELLS. The raw deficit of the long frames rises and falls by about 550
+cells with every frame, and the window of ``disc_err9216_same`` ends higher
+on that swing than it starts, which the raw measure took for returns falling
+behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
+and 34,368 checks. The other Verilator runs were not repeated.
