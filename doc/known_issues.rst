@@ -175,7 +175,7 @@ Weaknesses
   logs can slow each other. A waiting log is guaranteed only one cell every 8
   cycles when all eight logs wait on its bank. A port discarding at bus rate
   whose every cell met all the other logs at its bank would fill its cell log
-  after about 675 cycles and then wait, so its frames could reach
+  after about 976 cycles and then wait, so its frames could reach
   ``DROP_NOBUF``. Each bank is written at most once a cycle, which bounds the
   logs together but not one log. No test arranges such a meeting, and the
   top-level ports cannot force one, because the ingress picks every cell's

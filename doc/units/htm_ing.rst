@@ -236,15 +236,16 @@ The bound checker asserts the last three (``a_log_alone_taken``,
 
 We size the log from a maximum frame and the guaranteed rate. One maximum
 frame in progress takes 144 entries, and 2 are kept for the room flag, so 366
-entries are left for the cells of discarded frames. A port discards at most
-2/3 of a cell a cycle (65-byte frames at bus rate). The outputs never slow a
-log, so only the other logs can hold it below one cell a cycle. A bank is
-written at most once a cycle, so the logs together never need more than the
-one cell a cycle that lane 0 gives them at each bank over time. That bounds
-the logs as a group and not one log: a port whose every cell met all the
-other logs at its bank would return only 1/8 of a cell a cycle, and its spare
-entries would last 675 cycles. Only a port whose log fills waits, and only
-its frames can then reach ``DROP_NOBUF``.
+entries are left for the cells of discarded frames. A port stores at most
+half a cell a cycle of frames that it discards, because every cell but the
+last of a frame takes two beats and a discarded frame never stores the cell of
+its last beat. The outputs never slow a log, so only the other logs can hold
+it below one cell a cycle. A bank is written at most once a cycle, so the logs
+together never need more than the one cell a cycle that lane 0 gives them at
+each bank over time. That bounds the logs as a group and not one log: a port
+whose every cell met all the other logs at its bank would return only 1/8 of a
+cell a cycle, and its spare entries would last 976 cycles. Only a port whose
+log fills waits, and only its frames can then reach ``DROP_NOBUF``.
 
 Free lists
 ----------
