@@ -156,7 +156,9 @@ walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 
 After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
-91 s and 41 s.
+91 s and 41 s. After the return arbitration gave the logs and the outputs a
+lane each, ``flist`` passed again in 8 min 7 s (445 CPU-s), run alone with
+``make build/formal/flist.ok``.
 
 All three are bounded proofs: no property fails in any trace of the stated
 number of cycles from reset, the reset cycle included. The depths are set by
@@ -199,6 +201,8 @@ formal_flist                   formal build                         1, 2   46,00
                                                                            pops and frees
 formal_flist                   4 ports, 16 dests, 4,096 cells,      3      89,000 and 100,000
                                16 banks
+formal_flist (contend)         as above, 8,000 cycles, output       4      16,000 and 18,000
+                               frees forced onto the bank of log 0
 formal_qm_order                formal build, 60 runs of 400 cycles  1, 2   about 5,000
                                                                            dispatches each
 formal_walk_progress           formal build                         1, 2   15,600 to 17,700
