@@ -253,8 +253,8 @@ module htm_drain_uplink (
 
   // A frame dispatched early that no longer fits blocks every frame behind it. After three cycles, so that a
   // stale oldest entry is not mistaken for it, the unstarted frames are returned and selection starts again.
-  wire ctx_stuck = (upl_state_q == ST_ACTIVE) && upl_open && (stuck_count_q == 2'd3) && !ctx_close &&
-      !ctx_close_want_q;
+  // This also runs before the ready, so that a late ready finds frames that still fit waiting in the read path.
+  wire ctx_stuck = (upl_state_q == ST_ACTIVE) && (stuck_count_q == 2'd3) && !ctx_close && !ctx_close_want_q;
 
   // SLOT FLAGS
   // A ready sampled with the boundary pulse belongs to the new slot.
@@ -348,6 +348,7 @@ module htm_drain_uplink (
             upl_state_q <= ST_CLOSE;
             ctx_reselect_q <= 1'b1;
             stuck_count_q <= 2'd0;
+            ctx_pre_count_q <= 2'd0;
           end
         end
         ST_CLOSE: begin
@@ -738,8 +739,10 @@ module htm_drain_uplink (
     end
   end
 
-  wire pick_allowed = (upl_state_q == ST_ACTIVE) && !ctx_close_want_q && !ctx_close && !ctx_stuck && ctx_valid_q &&
-      sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
+  // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
+  // before a restore or of the previous row. The view age holds the pick back for that cycle.
+  wire pick_allowed = (upl_state_q == ST_ACTIVE) && ctx_view_ok && !ctx_close_want_q && !ctx_close && !ctx_stuck &&
+      ctx_valid_q && sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
       (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
   // the class holding the turn keeps it while it waits for its head
   wire pick_hold = sel_turn_q && sel_wait_q[sel_rr_q] &&
