@@ -15,6 +15,8 @@ module tb;
   localparam START_LAG_NS = 8;  // documented start_ok lead
   localparam MAX_MSGS = 12;
   localparam PROGRESS_NS = 600;  // dispatch, fences and read latency, generous
+  localparam DISPATCH_NS = 48;  // documented dispatch to first beat bound
+  localparam BEAT_BYTES = 32;
 
   // frame states
   localparam int F_QUEUED = 1;
@@ -226,6 +228,7 @@ module tb;
   bit check_safety;
   bit qm_fast;  // dispatches accepted at once and no bank waits
   int fetch_max;  // longest frame-link read without a bank wait, from two cycles
+  int hold_voq;  // the sink holds the first beat of this VOQ's next frame until a close, -1 for none
 
   // FRAMES
   int f_len[MAXF];
@@ -288,6 +291,19 @@ module tb;
   longint fetch_hold[O];  // dispatch ready waits for the output's previous fetch to get its bank
   int oldest_age[O];
   int oldest_id[O];
+  bit rd_held[O];  // the first beat of the frame in progress is offered, and the sink holds it
+  int rd_held_close[O];  // cycles of close request seen while it is held
+
+  // HELD FIRST BEAT CASE
+  localparam HELD_SMALL_LEN = 64;
+  localparam HELD_SMALL_FRAMES = 24;
+  int held_stage;  // 0 idle, 1 first beat held, 2 taken during the close, 3 close acknowledged, 4 next start
+  int held_row;
+  longint held_take_tb;
+  longint held_ack_tb;
+  longint held_first_tb;
+  longint held_deadline;
+  int held_after;  // frames of the row started after the acknowledge, up to the deadline
 
   // REFERENCE SCHEDULE
   longint cycle;
@@ -809,9 +825,31 @@ module tb;
 
     // READ SIDE
     for (int o = 0; o < O; o++) begin
+      // acknowledge of the close during which the held first beat was taken
+      if (o == 0 && held_stage == 2 && rd_close_ack[o] && drn_close_req[o]) begin
+        held_stage = 3;
+        held_ack_tb = tbx;
+        held_deadline = ref_deadline;
+        for (int k = 0; k < out_list[o].size(); k++) begin
+          if (f_state[out_list[o][k]] == F_DROPPED)
+            fail($sformatf(
+                 "the close returned frame %0d, so it is not the case under test", out_list[o][k]));
+        end
+        if (tbx + DISPATCH_NS + START_LAG_NS + wire_ns(HELD_SMALL_LEN) > ref_deadline)
+          fail($sformatf(
+               "acknowledge at %0d ns leaves no room before the deadline %0d, so the case is not arranged",
+               tbx,
+               ref_deadline
+               ));
+      end
+
       // close request
       if (drn_close_req[o]) begin
         if (!rd_closing[o]) begin
+          // a close raised once the deadline has passed cuts the frame in progress
+          if (o < P && tb_at(cycle - 1) >= ref_deadline && !drn_close_trunc[o])
+            fail($sformatf(
+                 "uplink %0d closes after the deadline %0d without truncation", o, ref_deadline));
           rd_closing[o]  = 1'b1;
           rd_ack_wait[o] = $urandom_range(1, ack_delay_max);
           for (int k = 0; k < out_list[o].size(); k++) begin
@@ -822,6 +860,29 @@ module tb;
       end else if (rd_closing[o]) begin
         rd_closing[o] = 1'b0;
       end
+
+      // The sink takes a held first beat two cycles into the close that follows, and then a beat every
+      // cycle, faster than line rate, so the frame ends well before its wire time.
+      if (rd_held[o]) begin
+        int id;
+        id = rd_inprog[o];
+        if (drn_close_req[o]) rd_held_close[o]++;
+        if (rd_held_close[o] == 1 && drn_close_req[o] && held_stage == 1) begin
+          held_stage = 2;
+          if (drn_close_trunc[o] || tbx >= ref_deadline)
+            fail($sformatf(
+                 "frame %0d with its first beat held is cut, not kept for a new selection", id));
+          for (int k = 0; k < HELD_SMALL_FRAMES; k++) add_frame(held_row, 0, HELD_SMALL_LEN);
+        end
+        if (rd_held_close[o] == 2) begin
+          rd_held[o] = 1'b0;
+          held_take_tb = tbx;
+          rd_end_tb[o] = tb_at(cycle + 1 + (f_len[id] + BEAT_BYTES - 1) / BEAT_BYTES);
+          start_n[o] = 1'b1;
+          start_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
+        end
+      end
+
       // The cut is due TRUNC_LAG cycles after D, the deadline cycle or the cycle after circuit_down.
       // The read side truncates with the beat after the one it is offering, so a frame that ends by
       // then ends untruncated.
@@ -849,7 +910,7 @@ module tb;
       end
 
       // frame in progress
-      if (rd_inprog[o] >= 0) begin
+      if (rd_inprog[o] >= 0 && !rd_held[o]) begin
         int id;
         bit ends;
         id   = rd_inprog[o];
@@ -951,6 +1012,18 @@ module tb;
           if (id <= last_started[v])
             fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id, last_started[v]));
           last_started[v] = id;
+          if (o == 0 && held_stage >= 3 && tbx_beat < held_deadline) held_after++;
+          if (o == 0 && held_stage == 3) begin
+            held_stage = 4;
+            held_first_tb = tbx_beat;
+            if (tbx_beat > held_ack_tb + DISPATCH_NS + START_LAG_NS)
+              fail($sformatf(
+                   "first beat at %0d ns, more than %0d ns after the acknowledge at %0d ns",
+                   tbx_beat,
+                   DISPATCH_NS + START_LAG_NS,
+                   held_ack_tb
+                   ));
+          end
           if (o < P) begin
             commit_slot_sent = 1'b1;
             slot_sent[o] = 1'b1;
@@ -965,8 +1038,15 @@ module tb;
           rd_truncated[o] = 1'b0;
           rd_cut_due[o] = -1;
           rd_end_tb[o] = tbx_beat + wire_ns(f_len[id]) - 4;
-          start_n[o] = 1'b1;
-          start_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
+          if (v == hold_voq) begin
+            hold_voq = -1;
+            rd_held[o] = 1'b1;
+            rd_held_close[o] = 0;
+            held_stage = 1;
+          end else begin
+            start_n[o] = 1'b1;
+            start_seq_n[o*SEQ_W+:SEQ_W] = SEQ_W'(f_seq[id]);
+          end
         end
       end
     end
@@ -1188,6 +1268,8 @@ module tb;
       fetch_hold[o] = 0;
       oldest_id[o] = -1;
       oldest_age[o] = 0;
+      rd_held[o] = 1'b0;
+      rd_held_close[o] = 0;
       restored_prev[o] = 1'b0;
       restores_by_out[o] = 0;
       rewinds_seen[o] = 0;
@@ -1266,6 +1348,14 @@ module tb;
     lazy_sink = 1'b0;
     qm_fast = 1'b0;
     fetch_max = 4;
+    hold_voq = -1;
+    held_stage = 0;
+    held_row = -1;
+    held_take_tb = -1;
+    held_ack_tb = -1;
+    held_first_tb = -1;
+    held_deadline = -1;
+    held_after = 0;
     hb_check = 1'b0;
     hb_row = 0;
     hb_serving = 1'b0;
@@ -1757,6 +1847,42 @@ module tb;
     finish_scenario();
   endtask
 
+  // The sink holds the first beat of a big frame past its fit, so the uplink closes to select again, and
+  // takes it during that close. The frame ends early, nothing is left to return, and the small frames
+  // queued meanwhile must follow the acknowledge.
+  task automatic scen_held_first_beat();
+    scen_name = "held_first_beat";
+    reset_all();
+    ready_delay_max = 2;
+    held_row = 9;
+    hold_voq = held_row * NUM_CLASSES + 7;
+    add_frame(held_row, 7, MAX_FRAME);
+    make_schedule(1, 3000, 100, held_row, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    phase("held first beat", 6000);
+    for (int k = 0; k < 5000 && held_stage < 4; k++) run_cycles(1);
+    run_cycles(300);
+    case (held_stage)
+      0: fail($sformatf("no frame of row %0d was offered", held_row));
+      1: fail("the uplink never closed while the first beat was held");
+      2: fail("the close during which the held beat left was never acknowledged");
+      3:
+      fail($sformatf(
+           "nothing started after the acknowledge at %0d ns, %0d-byte frames of row %0d fitted",
+           held_ack_tb,
+           HELD_SMALL_LEN,
+           held_row
+           ));
+      default: ;
+    endcase
+    $display(
+        "  held_first_beat: beat taken at %0d ns, close acknowledged at %0d ns, next first beat at %0d ns, %0d frames then",
+        held_take_tb, held_ack_tb, held_first_tb, held_after);
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -1779,6 +1905,7 @@ module tb;
     if (only == "" || only == "packet_rate") scen_pkt_rate();
     if (only == "" || only == "uplink_rate") scen_upl_rate();
     if (only == "" || only == "handback") scen_handback();
+    if (only == "" || only == "held_first_beat") scen_held_first_beat();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
