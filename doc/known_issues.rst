@@ -68,17 +68,28 @@ free count is back 346 cycles after the burst, but the deficit grows by about
   returned, the deficit grows by 376 cells.
 * ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
 
+Frames returned at a late ready. When the ready comes so late that the
+second frame dispatched before it no longer fits behind the first, the uplink
+returns that frame and every frame dispatched behind it and selects again.
+The returned frames that still fit leave in the same window. The reference
+model bounds ``REWOUND`` by the frames of the row that did not leave in that
+window, so it counts those frames out. A projection kept at no less than the
+timebase plus the unstarted wire time would stop the drain from dispatching
+behind such a frame, at the cost of another subtract on the fit path.
+
+* ``top.sched_jitter_s30.vl`` Uplink 1 reports ``REWOUND`` 7 against a bound
+  of 5. In its slot from 11,245 ns the ready comes at 15,570 ns, the second
+  frame dispatched before it (412 ns on the wire) no longer fits after the
+  first (214 ns), and two frames of class 1 dispatched behind it are returned
+  and leave at 15,833 and 15,916 ns in the same window. Seen in the
+  simulator, where the run passes its drain start check.
+
 Mutants that survive
 --------------------
 
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
-* mutant ``m34`` After a close that only returns the unstarted frames of a
-  stuck uplink, the mutant no longer resets the view age, the start time and
-  the reselect flag when no unstarted frame is left at the acknowledge. That
-  needs the stuck frame to start between the close and its acknowledge, which
-  no test arranges.
 * mutant ``m37`` A fetch stage of the slot read-ahead that is valid out of
   reset pushes an entry of unknown slot data before any schedule runs. The
   queue is reloaded when a schedule starts, so no test sees it. No proof by
@@ -173,10 +184,11 @@ Weaknesses
   the deadline compare of the drain moved 6 ns late, ``drain.seed1.sim``
   reported no late truncation. The top-level ``sched_stall_sweep`` covers the
   rule with 136 frames in progress at the deadline.
-* ``sched_jitter`` with seeds 30 and 31 instead of 29, run in Verilator as a
-  probe, fails the drain start check (two windows and one window start later
-  than 24 cycles after ``circuit_ready``). These seeds are not in the test
-  list, and the cause has not been looked into.
+* A ready that comes while an uplink returns frames dispatched before it
+  that no longer fit starts its first frame late, because the close, the
+  restores and the new frames take about 40 cycles. The uplink now does this
+  as soon as such a frame stops fitting, so only a ready in those cycles is
+  late. ``sched_jitter`` with seeds 29 to 31 has no such window.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state how many frames an output selects ahead.

@@ -66,7 +66,17 @@ draining (the kept frame still in progress).
 * A frame dispatched early can stop fitting, for example when the ready
   comes late. It would block every frame behind it, so after three cycles in
   that state the uplink closes without truncation, restores its unstarted
-  frames and selects again in the same slot.
+  frames and selects again in the same slot. This also happens before the
+  ready, and the two frames allowed before the ready may then be dispatched
+  again, so a late ready finds frames that still fit waiting in ``htm_rd``.
+  A ready that comes while such a close and its restores are in progress
+  waits for them. Before this change a ready that found both early frames
+  no longer fitting had its first beat 41 cycles later
+  (``make test-one RUN=top.sched_jitter_s30.sim``).
+* If the frame in progress ends before that close is acknowledged and
+  nothing is left to restore, selection resumes at the acknowledge with the
+  projection restarted from the timebase, because the kept frame has ended
+  by then.
 * A frame is never cut before the deadline or the down. A frame that
   started in time and whose sink did not stall ends before the deadline, and
   one held by its sink may end untruncated within ``TRUNC_LAG`` cycles after
@@ -93,6 +103,10 @@ eligible, so the next one that fits is served. The part keeps, per class, the
 deficit plus a quantum less the head, so a turn that starts with a head that
 fits dispatches in the same pick. A class alone at its level whose head no
 longer fits its deficit starts its next turn at once.
+
+The eligibility is registered, so in the first cycle of a new context or
+after the restores of a close it still describes the old view. No pick is
+made until the view is two cycles old.
 
 After a dispatch the part waits one cycle for the eligibility to catch up,
 so an uplink dispatches at most one frame every three cycles. One VOQ keeps
@@ -242,7 +256,8 @@ later than that, that ``drn_rd_down`` follows ``circuit_down`` by one cycle,
 per-VOQ
 order at every start and every restore, no dispatch of a head whose
 descriptor is still being fetched, one output per VOQ, ``DISP_MAX``, the
-sequence numbers and one rewind event per restore. Every phase of a scenario
+sequence numbers, one rewind event per restore, and that a close raised
+after the deadline asks for truncation. Every phase of a scenario
 has a cycle budget, and a phase that overruns it stops the run with an error. Except with the late sink,
 every slot in which a frame of the row still fitted 600 ns before the
 deadline when the uplink opened must send at least one frame. In basic and
@@ -290,6 +305,12 @@ handback         a row starved onto the packet path in a 10 us slot and served
                  ``HANDBACK_NS`` before the boundary or in the serving slot,
                  a packet-path start of the row within 300 ns before the
                  handback, and a frame of the row on its uplink in the slot
+held_first_beat  one 9,216-byte frame in a 3 us slot, whose first beat the sink
+                 holds past its fit. The uplink must close without truncation,
+                 the sink takes the beat two cycles into that close and then a
+                 beat a cycle, and 24 frames of 64 bytes are queued. With
+                 nothing to restore at the acknowledge, a 64-byte frame must
+                 leave within ``DISPATCH_NS`` plus 8 ns of it
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and
@@ -310,7 +331,13 @@ the simulator       4 ports, 16 rows                1          14 passed, 0 fail
 ==================  ==============================  =========  ======================
 
 After the change of the close at the deadline and the ``drn_rd_down`` output,
-only seed 1 at the default size was run again (13 passed, 0 failed).
+only seed 1 at the default size was run again (13 passed, 0 failed). After
+the close before the ready, the pick held back for a new view and the
+held-first-beat case, only seed 1 at the default size was run again
+(15 passed, 0 failed). In held_first_beat the beat was taken at 3,664 ns, the
+close acknowledged at 4,272 ns, the next first beat left at 4,316 ns and 7
+frames started before the deadline. Mutant ``m34``, which keeps the old
+projection at such an acknowledge, sends none and fails the case.
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
 98.2% with at most 281 ns unused at the tail (one maximum frame is 739 ns),
