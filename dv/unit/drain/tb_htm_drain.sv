@@ -229,6 +229,7 @@ module tb;
   bit qm_fast;  // dispatches accepted at once and no bank waits
   int fetch_max;  // longest frame-link read without a bank wait, from two cycles
   int hold_voq;  // the sink holds the first beat of this VOQ's next frame until a close, -1 for none
+  int qm_accept;  // 1: dispatch ready only in the output's phase, 2: the same with bank waits
 
   // FRAMES
   int f_len[MAXF];
@@ -1069,7 +1070,8 @@ module tb;
           // dispatched one starts now. It is in the view by the sixth cycle unless its bank is held.
           begin
             int bank_wait;
-            bank_wait = (!qm_fast && $urandom_range(0, 9) == 0) ? $urandom_range(1, 6) : 0;
+            bank_wait = ((!qm_fast || qm_accept == 2) && $urandom_range(0, 9) == 0) ?
+                $urandom_range(1, 6) : 0;
             head_known[v] = (next_known[v] > cycle) ? next_known[v] : cycle;
             next_known[v] = cycle + bank_wait + $urandom_range(2, fetch_max);
             fetch_hold[o] = cycle + bank_wait;
@@ -1119,7 +1121,8 @@ module tb;
       end else if (drn_qm_disp_valid[o]) begin
         disp_wait[o]++;
       end
-      qm_drn_disp_ready[o] <= (disp_wait[o] >= disp_need[o]) && (cycle + 1 >= fetch_hold[o]);
+      qm_drn_disp_ready[o] <= (disp_wait[o] >= disp_need[o]) && (cycle + 1 >= fetch_hold[o]) &&
+          (qm_accept == 0 || (cycle + 1 + o) % 2 == 0);
     end
 
     // QUEUE MANAGER: RESTORE
@@ -1349,6 +1352,7 @@ module tb;
     qm_fast = 1'b0;
     fetch_max = 4;
     hold_voq = -1;
+    qm_accept = 0;
     held_stage = 0;
     held_row = -1;
     held_take_tb = -1;
@@ -1711,7 +1715,8 @@ module tb;
   endtask
 
   // back-to-back 64-byte frames on the packet path, across rows of one class and from one VOQ
-  task automatic rate_phase(string what, int rows, int frames, bit fast, int fetch, bit checked);
+  task automatic rate_phase(string what, int rows, int frames, bit fast, int fetch, bit checked,
+                            int accept = 0, int classes = 1, int quantum = 9216);
     int base;
     int first;
     longint d0;
@@ -1722,10 +1727,16 @@ module tb;
     reset_all();
     qm_fast = fast;
     fetch_max = fetch;
+    qm_accept = accept;
     first = NUM_DESTS / 2 - 4;
-    csr_starve_ns[3*NS_W+:NS_W] = 500;
+    for (int c = 3; c < 3 + classes; c++) begin
+      csr_starve_ns[c*NS_W+:NS_W] = 500;
+      csr_quantum[c*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum);
+    end
     for (int k = 0; k < frames; k++) begin
-      for (int r = first; r < first + rows; r++) add_frame(r, 3, 64);
+      for (int r = first; r < first + rows; r++) begin
+        for (int c = 3; c < 3 + classes; c++) add_frame(r, c, 64);
+      end
     end
     phase("starvation", 4100);
     for (int k = 0; k < 4000 && starved_seen < rows; k++) run_cycles(1);
@@ -1771,12 +1782,21 @@ module tb;
       errors = scen_errors;
       rate_phase("eight rows, queue manager with bank waits", 8, 300, 1'b0, 4, 1'b0);
       scen_errors += errors;
+      errors = scen_errors;
+      rate_phase("eight rows, dispatch taken in the output's phase", 8, 300, 1'b1, 4, 1'b0, 1);
+      scen_errors += errors;
+      errors = scen_errors;
+      rate_phase("eight rows, in the output's phase with bank waits", 8, 300, 1'b1, 4, 1'b0, 2);
+      scen_errors += errors;
+      errors = scen_errors;
+      rate_phase("eight rows of two classes, quantum 512", 8, 300, 1'b1, 4, 1'b0, 0, 2, 512);
+      scen_errors += errors;
     end
     finish_scenario();
   endtask
 
   // one VOQ of 64-byte frames on one uplink in a long slot, first beats at line rate
-  task automatic upl_rate_phase(string what, bit fast, int fetch, bit checked);
+  task automatic upl_rate_phase(string what, bit fast, int fetch, bit checked, int accept = 0);
     longint s0;
     longint d0;
     longint window;
@@ -1784,6 +1804,7 @@ module tb;
     reset_all();
     qm_fast = fast;
     fetch_max = fetch;
+    qm_accept = accept;
     ready_delay_max = 0;
     for (int k = 0; k < 4000; k++) add_frame(5, 2, 64);
     make_schedule(1, 40000, 100, 5, 0);
@@ -1816,6 +1837,12 @@ module tb;
     scen_errors += errors;
     errors = scen_errors;
     upl_rate_phase("one VOQ, queue manager with bank waits", 1'b0, 4, 1'b0);
+    scen_errors += errors;
+    errors = scen_errors;
+    upl_rate_phase("one VOQ, dispatch taken in the output's phase", 1'b1, 2, 1'b0, 1);
+    scen_errors += errors;
+    errors = scen_errors;
+    upl_rate_phase("one VOQ, in the output's phase with bank waits", 1'b1, 4, 1'b0, 2);
     scen_errors += errors;
     finish_scenario();
   endtask
