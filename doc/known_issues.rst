@@ -20,7 +20,11 @@ has to hold the queue manager's acceptance of the dispatch, the frame-link
 read behind the output's previous fetch, the two cycles of view lag and the
 drain's two cycles from view to dispatch, about eight cycles in all. The drain
 alone dispatches one frame every three cycles when each fetch is seen two
-cycles after its dispatch (unit testbench, ``uplink_rate``).
+cycles after its dispatch (unit testbench, ``uplink_rate``). When the unit
+testbench takes an output's dispatch only in every other cycle, as ``htm_qm``
+does, the same uplink sends one frame every 4.00 cycles (80.8%) even with
+reads of two cycles, so the dispatch phase alone accounts for the figures
+below.
 
 * ``top.rate_line64.vl`` Each uplink sends 64-byte frames of one VOQ at 80.6%
   of line rate and falls 7.3 us behind its port.
@@ -35,7 +39,13 @@ cycles after its dispatch (unit testbench, ``uplink_rate``).
 
 Packet path with many VOQs. The packet path sends 64-byte frames of one VOQ
 at one every three cycles, above line rate, but 64-byte frames of eight rows
-from two ports at 88.3%.
+from two ports at 88.3%. The test sets a quantum of 512 bytes, so a class
+turn ends every eight frames, and each turn ends with a probe of a head that
+does not fit and a new turn, about five cycles without a dispatch. The unit
+testbench shows one frame every 4.00 cycles over eight rows of two classes
+with that quantum, against 3.00 with one class. Ending the turn at the
+dispatch that leaves less than a minimum frame of deficit, with the next
+class's quantum and probe in the same cycle, would remove that loss.
 
 * ``top.rate_packet64.vl`` The packet path carries 64-byte frames of eight
   rows at 88.3% of line rate, below the line rate that the interface
@@ -115,7 +125,9 @@ Missed targets
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
   chains give 80.6%). A third chain, or a view without lag for the output's
-  own VOQ, would be needed.
+  own VOQ, would be needed, and also a dispatch taken in any cycle or an
+  uplink that can dispatch two cycles after the previous dispatch, because
+  the dispatch phase alone holds one output to a frame every four cycles.
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
 * Formal depth. The order proof runs at depth 8 and misses a planted restore

@@ -205,6 +205,13 @@ over eight rows, and from one VOQ as long as the frame-link read of the frame
 two behind a dispatch completes in two cycles. Reads of three or four cycles
 make a lone VOQ wait, as on the uplinks (figures under Results).
 
+A class turn that ends on a head that does not fit costs the probe that found
+it and the start of the next turn, about five cycles without a dispatch. With
+a quantum of 512 bytes and 64-byte frames a turn ends every eight frames, and
+the packet path sends one frame every four cycles. Line rate there would need
+the turn to end at the dispatch that leaves less than a minimum frame of
+deficit, and the next class's quantum and probe in that same cycle.
+
 Fences and path changes
 -----------------------
 
@@ -293,12 +300,16 @@ packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  accepted at once: over 3,000 cycles a dispatch at least every
                  3 cycles and first beats at line rate (one per 6.72 ns). The
                  same rate from one VOQ with frame-link reads of two cycles.
-                 One VOQ with reads of two to four cycles and eight rows with
-                 bank waits are measured and printed, not checked
+                 One VOQ with reads of two to four cycles, eight rows with
+                 bank waits, eight rows whose dispatch is taken only in the
+                 output's phase (every other cycle, as ``htm_qm`` does), with
+                 and without bank waits, and eight rows of two classes with a
+                 quantum of 512 bytes are measured and printed, not checked
 uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
                  beats at line rate over 6,000 cycles with reads of two
-                 cycles. Reads of two to four cycles and bank waits are
-                 measured and printed, not checked
+                 cycles. Reads of two to four cycles, bank waits, and the
+                 dispatch taken only in the output's phase, with and without
+                 bank waits, are measured and printed, not checked
 handback         a row starved onto the packet path in a 10 us slot and served
                  by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
                  rounds. No packet-path first beat of the row at or after
@@ -335,12 +346,12 @@ only seed 1 at the default size was run again (13 passed, 0 failed). After
 the close before the ready, the pick held back for a new view and the
 held-first-beat case, only seed 1 at the default size was run again
 (15 passed, 0 failed). In held_first_beat the beat was taken at 3,664 ns, the
-close acknowledged at 4,272 ns, the next first beat left at 4,316 ns and 7
+close acknowledged at 4,270 ns, the next first beat left at 4,308 ns and 7
 frames started before the deadline. Mutant ``m34``, which keeps the old
 projection at such an acknowledge, sends none and fails the case.
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
-98.2% with at most 281 ns unused at the tail (one maximum frame is 739 ns),
+98.2% with at most 275 ns unused at the tail (one maximum frame is 739 ns),
 the longest drain start is 19 cycles, the WDRR byte ratio is 3.02 for quanta
 in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
 
@@ -351,8 +362,12 @@ queue-manager model                          uplink,      packet path,       pac
                                              one VOQ      one VOQ            eight rows
 ===========================================  ===========  =================  ====================
 accepted at once, reads of two cycles        3.00         3.00               not run
-accepted at once, reads of two to four       3.63         3.26               3.00
-bank waits, reads of two to four             4.62         not run            3.06
+accepted at once, reads of two to four       3.63         3.25               3.00
+bank waits, reads of two to four             4.56         not run            3.06
+output's phase, reads of two cycles          4.00         not run            not run
+output's phase, reads of two to four         not run      not run            3.00
+output's phase, bank waits                   4.30         not run            3.07
+two classes, quantum 512, at once            not run      not run            4.00
 ===========================================  ===========  =================  ====================
 
 Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
@@ -446,6 +461,13 @@ Boundary notes
   note allows that read until the sixth cycle after its dispatch, and with
   reads of three or four cycles a lone VOQ gets one frame every 3.5 to
   4 cycles. The drain's own path from the view to a dispatch is two cycles.
+* ``htm_qm`` takes a dispatch of an output only in every other cycle, which
+  its acceptance within two cycles allows. An uplink needs three cycles from
+  one dispatch to the next, so every dispatch then waits a cycle, and one VOQ
+  gets a 64-byte frame every four cycles (80.8% of line rate, figures under
+  Results), close to the 80.6% of ``top.rate_line64``. Line rate from one VOQ
+  would need a second dispatch two cycles after the first, or a queue manager
+  that takes a dispatch in any cycle.
 * ``drn_close_trunc`` is also raised without ``drn_close_req`` for one cycle
   after ``circuit_down``. This widens its meaning in the microarchitecture
   note, where it is only given with the close.
