@@ -71,6 +71,7 @@ module htm_drain_uplink (
   localparam START_LAG_NS = 8;  // two cycles from the fit check to the first beat, up to 4 ns each
   localparam DISPATCH_NS = 48;  // dispatch to first beat bound, see the unit note
   localparam PRE_MAX = 2;  // frames dispatched before the circuit is ready
+  localparam [REL_W-1:0] DISPATCH_LEAD = {{(REL_W - 32) {1'b0}}, DISPATCH_NS[31:0]};
   localparam [LCNT_W-1:0] DISP_LIMIT = DISP_MAX[LCNT_W-1:0];
 
   localparam ST_W = 3;
@@ -161,6 +162,10 @@ module htm_drain_uplink (
   reg [REL_W-1:0] upl_tb_q2;
   reg rebase_pending_q;
   reg upl_start_q1;  // the list counts a start one cycle late
+  reg upl_open_q1;
+  reg open_rebase_q1;
+  reg open_wait_q;  // the projection is being rebased for a late ready, selection waits for it
+  reg open_wait_q1;
   reg [5:0] stall_acc_q;
 
   // SELECTION
@@ -225,6 +230,7 @@ module htm_drain_uplink (
   wire [REL_W-1:0] busy_rebase_next;
   wire [REL_W-1:0] busy_stall_next;
   wire [REL_W-1:0] room_init_next;
+  wire [REL_W-1:0] open_room_next;
   wire [REL_W-1:0] room_now_after;
   wire [REL_W-1:0] room_busy_after;
   wire [REL_W-1:0] disp_latest;
@@ -467,6 +473,17 @@ module htm_drain_uplink (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // deadline less the start lag less the timebase, the rebase room for frames that have not started
+  htm_drain_add u_open_room (
+      .add_a(room_now_q),
+      .add_b(DISPATCH_LEAD),
+      .add_cin(1'b0),
+      .add_sum(open_room_next),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   htm_drain_add u_room_now_after (
       .add_a(room_now_q),
       .add_b(~{{(REL_W - WIRE_W) {1'b0}}, disp_wire_q}),
@@ -503,6 +520,11 @@ module htm_drain_uplink (
   wire signed [REL_W-1:0] room_busy_eff = room_fresh_q ? room_init_q : (xfer_q1 ? room_busy_xfer : room_busy_q);
   wire [5:0] stall_add = stall_acc_q + (upl_stall ? {3'd0, upl_tb_step} : 6'd0);
 
+  // Frames dispatched before the ready were projected from the start of the slot. When the ready comes later,
+  // the projection is moved to the timebase plus their wire time, so nothing is dispatched behind a frame that
+  // can no longer fit, only to be returned with it.
+  wire open_rebase = (upl_state_q == ST_ACTIVE) && upl_open && !upl_open_q1 && lst_oldest_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_busy_q <= {REL_W{1'b0}};
@@ -510,13 +532,24 @@ module htm_drain_uplink (
       rebase_room_q <= {REL_W{1'b0}};
       rebase_pending_q <= 1'b0;
       upl_start_q1 <= 1'b0;
+      upl_open_q1 <= 1'b0;
+      open_rebase_q1 <= 1'b0;
+      open_wait_q <= 1'b0;
+      open_wait_q1 <= 1'b0;
       stall_acc_q <= 6'd0;
     end else begin
       if (upl_start) begin
         rebase_room_q <= rebase_room_next;
         rebase_pending_q <= 1'b1;
+      end else if (open_rebase) begin
+        rebase_room_q <= open_room_next;
+        rebase_pending_q <= 1'b1;
+        open_wait_q <= 1'b1;
       end
       upl_start_q1 <= upl_start;
+      upl_open_q1 <= upl_open;
+      open_rebase_q1 <= open_rebase;
+      open_wait_q1 <= open_wait_q;
       room_fresh_q <= !ctx_view_ok;
       if (!ctx_view_ok) begin
         stall_acc_q <= 6'd0;
@@ -528,9 +561,10 @@ module htm_drain_uplink (
       end else if (xfer_q1) begin
         room_busy_q <= room_busy_xfer;
         stall_acc_q <= stall_add;
-      end else if (rebase_pending_q && !upl_start && !upl_start_q1) begin
+      end else if (rebase_pending_q && !upl_start && !upl_start_q1 && !open_rebase && !open_rebase_q1) begin
         room_busy_q <= busy_rebase_next;
         rebase_pending_q <= 1'b0;
+        open_wait_q <= 1'b0;
         stall_acc_q <= 6'd0;
       end else begin
         // A stall reaches the projection a cycle later than its report, which only the fit at dispatch sees.
@@ -742,8 +776,8 @@ module htm_drain_uplink (
   // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
   // before a restore or of the previous row. The view age holds the pick back for that cycle.
   wire pick_allowed = (upl_state_q == ST_ACTIVE) && ctx_view_ok && !ctx_close_want_q && !ctx_close && !ctx_stuck &&
-      ctx_valid_q && sched_drn_running && !dl_hit_q && (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) &&
-      (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
+      !open_rebase && !open_wait_q && !open_wait_q1 && ctx_valid_q && sched_drn_running && !dl_hit_q &&
+      (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) && (lst_count < DISP_LIMIT) && !upl_disp_valid && !sel_cool_q;
   // the class holding the turn keeps it while it waits for its head
   wire pick_hold = sel_turn_q && sel_wait_q[sel_rr_q] &&
       (((sel_elig_q | sel_wait_q) & sel_above_q[sel_rr_q*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
