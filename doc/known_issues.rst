@@ -78,22 +78,6 @@ free count is back 346 cycles after the burst, but the deficit grows by about
   returned, the deficit grows by 376 cells.
 * ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
 
-Frames returned at a late ready. When the ready comes so late that the
-second frame dispatched before it no longer fits behind the first, the uplink
-returns that frame and every frame dispatched behind it and selects again.
-The returned frames that still fit leave in the same window. The reference
-model bounds ``REWOUND`` by the frames of the row that did not leave in that
-window, so it counts those frames out. A projection kept at no less than the
-timebase plus the unstarted wire time would stop the drain from dispatching
-behind such a frame, at the cost of another subtract on the fit path.
-
-* ``top.sched_jitter_s30.vl`` Uplink 1 reports ``REWOUND`` 7 against a bound
-  of 5. In its slot from 11,245 ns the ready comes at 15,570 ns, the second
-  frame dispatched before it (412 ns on the wire) no longer fits after the
-  first (214 ns), and two frames of class 1 dispatched behind it are returned
-  and leave at 15,833 and 15,916 ns in the same window. Seen in the
-  simulator, where the run passes its drain start check.
-
 Mutants that survive
 --------------------
 
@@ -201,6 +185,14 @@ Weaknesses
   restores and the new frames take about 40 cycles. The uplink now does this
   as soon as such a frame stops fitting, so only a ready in those cycles is
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
+* Frames returned by a close for a new selection can leave in the same
+  window. The reference model bounds ``REWOUND`` by the frames of the row that
+  did not leave in the window, so such a frame counts against a bound that
+  does not include it. The projection is now rebased when a late ready finds
+  frames dispatched before it, which ended the one case seen
+  (``sched_jitter`` seed 30, ``REWOUND`` 7 against 5 on uplink 1), but a sink
+  that stalls a frame until the one behind it no longer fits can still cause
+  it.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state how many frames an output selects ahead.

@@ -135,7 +135,12 @@ A frame is dispatched only if
 ``busy_until`` is the projected end of the frames already dispatched. It is
 moved to the reported first beat plus the wire times of the frames still
 unstarted at each ``rd_drn_start``, and pushed out by the length of every
-cycle reported in ``rd_drn_stall``. The check is kept as two rooms, deadline
+cycle reported in ``rd_drn_stall``. Frames dispatched before the ready are
+projected from the start of the slot, so when the uplink opens with such
+frames unstarted, ``busy_until`` is moved to the timebase plus their wire
+times, and selection waits the four cycles until that is in place. Without
+this, frames were dispatched behind one that no longer fitted after a late
+ready and were returned with it. The check is kept as two rooms, deadline
 less ``now + DISPATCH_NS`` and deadline less ``busy_until``, and a class is
 eligible when its wire time fits both. Both rooms less the dispatched wire
 time are registered in the transfer cycle and the smaller one is taken in
@@ -343,16 +348,16 @@ the simulator       4 ports, 16 rows                1          14 passed, 0 fail
 
 After the change of the close at the deadline and the ``drn_rd_down`` output,
 only seed 1 at the default size was run again (13 passed, 0 failed). After
-the close before the ready, the pick held back for a new view and the
-held-first-beat case, only seed 1 at the default size was run again
-(15 passed, 0 failed). In held_first_beat the beat was taken at 3,664 ns, the
-close acknowledged at 4,270 ns, the next first beat left at 4,308 ns and 7
-frames started before the deadline. Mutant ``m34``, which keeps the old
+the close before the ready, the pick held back for a new view, the rebase at
+a late ready and the held-first-beat case, seeds 1, 2 and 3 at the default
+size were run (15 passed, 0 failed each). In held_first_beat with seed 1 the
+beat was taken at 3,664 ns, the close acknowledged at 4,272 ns, the next
+first beat left at 4,314 ns and 6 frames started before the deadline. Mutant ``m34``, which keeps the old
 projection at such an acknowledge, sends none and fails the case.
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
-98.2% with at most 275 ns unused at the tail (one maximum frame is 739 ns),
-the longest drain start is 19 cycles, the WDRR byte ratio is 3.02 for quanta
+98.2% with at most 300 ns unused at the tail (one maximum frame is 739 ns),
+the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for quanta
 in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
 
 Cycles between 64-byte first beats in seed 1 (line rate is 3.23):
@@ -363,10 +368,10 @@ queue-manager model                          uplink,      packet path,       pac
 ===========================================  ===========  =================  ====================
 accepted at once, reads of two cycles        3.00         3.00               not run
 accepted at once, reads of two to four       3.63         3.25               3.00
-bank waits, reads of two to four             4.56         not run            3.06
+bank waits, reads of two to four             4.56         not run            3.05
 output's phase, reads of two cycles          4.00         not run            not run
 output's phase, reads of two to four         not run      not run            3.00
-output's phase, bank waits                   4.30         not run            3.07
+output's phase, bank waits                   4.30         not run            3.06
 two classes, quantum 512, at once            not run      not run            4.00
 ===========================================  ===========  =================  ====================
 
@@ -446,12 +451,19 @@ by up to about 170 ps between builds of nearly the same source (an earlier
 build had ``pkt_deficit_q`` at -1 ps). The next steps would be to register
 the view's lengths in the packet path's look, to keep the pending count in
 carry-save form, and to read both candidates of the oldest entry from flops.
+Synthesis has not been run since the close before the ready, the pick after
+a new view and the rebase at a late ready were added. They add terms from
+flops to the pick enable and one 34-bit add from flops into the rebase room.
 
 Boundary notes
 --------------
 
 * ``drn_rd_down`` is high in the cycle after ``circuit_down``, which is the
   cycle in which the drain's own registered down is seen.
+* An uplink can raise ``drn_close_req`` without ``drn_close_trunc`` before its
+  ``circuit_ready``, when a frame dispatched for the slot no longer fits. No
+  frame is in progress then, and ``htm_rd`` and ``htm_qm`` treat it as any
+  other close.
 * The drain reads a head's length only when ``head_ready`` is high, and it
   takes ``next_valid`` to mean that the frame behind the head is held in the
   table, so that it is ready as soon as a dispatch makes it the head.
