@@ -42,7 +42,7 @@ at one every three cycles, above line rate, but 64-byte frames of eight rows
 from two ports at 88.3%. The test sets a quantum of 512 bytes, so a class
 turn ends every eight frames, and each turn ends with a probe of a head that
 does not fit and a new turn, about five cycles without a dispatch. The unit
-testbench shows one frame every 4.00 cycles over eight rows of two classes
+testbench shows one frame every 3.99 cycles over eight rows of two classes
 with that quantum, against 3.00 with one class. Ending the turn at the
 dispatch that leaves less than a minimum frame of deficit, with the next
 class's quantum and probe in the same cycle, would remove that loss.

@@ -306,15 +306,15 @@ packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  3 cycles and first beats at line rate (one per 6.72 ns). The
                  same rate from one VOQ with frame-link reads of two cycles.
                  One VOQ with reads of two to four cycles, eight rows with
-                 bank waits, eight rows whose dispatch is taken only in the
-                 output's phase (every other cycle, as ``htm_qm`` does), with
-                 and without bank waits, and eight rows of two classes with a
+                 bank waits, eight rows with bank waits whose dispatch is
+                 taken only in the output's phase (every other cycle, as
+                 ``htm_qm`` does), and eight rows of two classes with a
                  quantum of 512 bytes are measured and printed, not checked
 uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
                  beats at line rate over 6,000 cycles with reads of two
                  cycles. Reads of two to four cycles, bank waits, and the
-                 dispatch taken only in the output's phase, with and without
-                 bank waits, are measured and printed, not checked
+                 dispatch taken only in the output's phase are measured and
+                 printed, not checked
 handback         a row starved onto the packet path in a 10 us slot and served
                  by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
                  rounds. No packet-path first beat of the row at or after
@@ -351,8 +351,8 @@ only seed 1 at the default size was run again (13 passed, 0 failed). After
 the close before the ready, the pick held back for a new view, the rebase at
 a late ready and the held-first-beat case, seeds 1, 2 and 3 at the default
 size were run (15 passed, 0 failed each). In held_first_beat with seed 1 the
-beat was taken at 3,664 ns, the close acknowledged at 4,272 ns, the next
-first beat left at 4,314 ns and 6 frames started before the deadline. Mutant ``m34``, which keeps the old
+beat was taken at 3,664 ns, the close acknowledged at 4,277 ns, the next
+first beat left at 4,304 ns and 5 frames started before the deadline. Mutant ``m34``, which keeps the old
 projection at such an acknowledge, sends none and fails the case.
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
@@ -368,11 +368,10 @@ queue-manager model                          uplink,      packet path,       pac
 ===========================================  ===========  =================  ====================
 accepted at once, reads of two cycles        3.00         3.00               not run
 accepted at once, reads of two to four       3.63         3.25               3.00
-bank waits, reads of two to four             4.56         not run            3.05
+bank waits, reads of two to four             4.62         not run            3.05
 output's phase, reads of two cycles          4.00         not run            not run
-output's phase, reads of two to four         not run      not run            3.00
-output's phase, bank waits                   4.30         not run            3.06
-two classes, quantum 512, at once            not run      not run            4.00
+output's phase, bank waits                   not run      not run            3.04
+two classes, quantum 512, at once            not run      not run            3.99
 ===========================================  ===========  =================  ====================
 
 Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
