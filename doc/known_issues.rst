@@ -20,7 +20,11 @@ has to hold the queue manager's acceptance of the dispatch, the frame-link
 read behind the output's previous fetch, the two cycles of view lag and the
 drain's two cycles from view to dispatch, about eight cycles in all. The drain
 alone dispatches one frame every three cycles when each fetch is seen two
-cycles after its dispatch (unit testbench, ``uplink_rate``).
+cycles after its dispatch (unit testbench, ``uplink_rate``). When the unit
+testbench takes an output's dispatch only in every other cycle, as ``htm_qm``
+does, the same uplink sends one frame every 4.00 cycles (80.8%) even with
+reads of two cycles, so the dispatch phase alone accounts for the figures
+below.
 
 * ``top.rate_line64.vl`` Each uplink sends 64-byte frames of one VOQ at 80.6%
   of line rate and falls 7.3 us behind its port.
@@ -35,7 +39,13 @@ cycles after its dispatch (unit testbench, ``uplink_rate``).
 
 Packet path with many VOQs. The packet path sends 64-byte frames of one VOQ
 at one every three cycles, above line rate, but 64-byte frames of eight rows
-from two ports at 88.3%.
+from two ports at 88.3%. The test sets a quantum of 512 bytes, so a class
+turn ends every eight frames, and each turn ends with a probe of a head that
+does not fit and a new turn, about five cycles without a dispatch. The unit
+testbench shows one frame every 3.99 cycles over eight rows of two classes
+with that quantum, against 3.00 with one class. Ending the turn at the
+dispatch that leaves less than a minimum frame of deficit, with the next
+class's quantum and probe in the same cycle, would remove that loss.
 
 * ``top.rate_packet64.vl`` The packet path carries 64-byte frames of eight
   rows at 88.3% of line rate, below the line rate that the interface
@@ -63,11 +73,6 @@ Mutants that survive
 * mutant ``m23`` The changed reset value of a walker's chain flag is never
   read before it is written. Induction had not closed at length 9 after 15
   minutes.
-* mutant ``m34`` After a close that only returns the unstarted frames of a
-  stuck uplink, the mutant no longer resets the view age, the start time and
-  the reselect flag when no unstarted frame is left at the acknowledge. That
-  needs the stuck frame to start between the close and its acknowledge, which
-  no test arranges.
 * mutant ``m37`` A fetch stage of the slot read-ahead that is valid out of
   reset pushes an entry of unknown slot data before any schedule runs. The
   queue is reloaded when a schedule starts, so no test sees it. No proof by
@@ -94,7 +99,9 @@ Missed targets
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
   chains give 80.6%). A third chain, or a view without lag for the output's
-  own VOQ, would be needed.
+  own VOQ, would be needed, and also a dispatch taken in any cycle or an
+  uplink that can dispatch two cycles after the previous dispatch, because
+  the dispatch phase alone holds one output to a frame every four cycles.
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
 * Formal depth. The order proof runs at depth 8 and misses a planted restore
@@ -172,10 +179,19 @@ Weaknesses
   the deadline compare of the drain moved 6 ns late, ``drain.seed1.sim``
   reported no late truncation. The top-level ``sched_stall_sweep`` covers the
   rule with 136 frames in progress at the deadline.
-* ``sched_jitter`` with seeds 30 and 31 instead of 29, run in Verilator as a
-  probe, fails the drain start check (two windows and one window start later
-  than 24 cycles after ``circuit_ready``). These seeds are not in the test
-  list, and the cause has not been looked into.
+* A ready that comes while an uplink returns frames dispatched before it
+  that no longer fit starts its first frame late, because the close, the
+  restores and the new frames take about 40 cycles. The uplink now does this
+  as soon as such a frame stops fitting, so only a ready in those cycles is
+  late. ``sched_jitter`` with seeds 29 to 31 has no such window.
+* Frames returned by a close for a new selection can leave in the same
+  window. The reference model bounds ``REWOUND`` by the frames of the row that
+  did not leave in the window, so such a frame counts against a bound that
+  does not include it. The projection is now rebased when a late ready finds
+  frames dispatched before it, which ended the one case seen
+  (``sched_jitter`` seed 30, ``REWOUND`` 7 against 5 on uplink 1), but a sink
+  that stalls a frame until the one behind it no longer fits can still cause
+  it.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state how many frames an output selects ahead.

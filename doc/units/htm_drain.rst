@@ -66,7 +66,17 @@ draining (the kept frame still in progress).
 * A frame dispatched early can stop fitting, for example when the ready
   comes late. It would block every frame behind it, so after three cycles in
   that state the uplink closes without truncation, restores its unstarted
-  frames and selects again in the same slot.
+  frames and selects again in the same slot. This also happens before the
+  ready, and the two frames allowed before the ready may then be dispatched
+  again, so a late ready finds frames that still fit waiting in ``htm_rd``.
+  A ready that comes while such a close and its restores are in progress
+  waits for them. Before this change a ready that found both early frames
+  no longer fitting had its first beat 41 cycles later
+  (``make test-one RUN=top.sched_jitter_s30.sim``).
+* If the frame in progress ends before that close is acknowledged and
+  nothing is left to restore, selection resumes at the acknowledge with the
+  projection restarted from the timebase, because the kept frame has ended
+  by then.
 * A frame is never cut before the deadline or the down. A frame that
   started in time and whose sink did not stall ends before the deadline, and
   one held by its sink may end untruncated within ``TRUNC_LAG`` cycles after
@@ -93,6 +103,10 @@ eligible, so the next one that fits is served. The part keeps, per class, the
 deficit plus a quantum less the head, so a turn that starts with a head that
 fits dispatches in the same pick. A class alone at its level whose head no
 longer fits its deficit starts its next turn at once.
+
+The eligibility is registered, so in the first cycle of a new context or
+after the restores of a close it still describes the old view. No pick is
+made until the view is two cycles old.
 
 After a dispatch the part waits one cycle for the eligibility to catch up,
 so an uplink dispatches at most one frame every three cycles. One VOQ keeps
@@ -121,7 +135,12 @@ A frame is dispatched only if
 ``busy_until`` is the projected end of the frames already dispatched. It is
 moved to the reported first beat plus the wire times of the frames still
 unstarted at each ``rd_drn_start``, and pushed out by the length of every
-cycle reported in ``rd_drn_stall``. The check is kept as two rooms, deadline
+cycle reported in ``rd_drn_stall``. Frames dispatched before the ready are
+projected from the start of the slot, so when the uplink opens with such
+frames unstarted, ``busy_until`` is moved to the timebase plus their wire
+times, and selection waits the four cycles until that is in place. Without
+this, frames were dispatched behind one that no longer fitted after a late
+ready and were returned with it. The check is kept as two rooms, deadline
 less ``now + DISPATCH_NS`` and deadline less ``busy_until``, and a class is
 eligible when its wire time fits both. Both rooms less the dispatched wire
 time are registered in the transfer cycle and the smaller one is taken in
@@ -191,6 +210,13 @@ over eight rows, and from one VOQ as long as the frame-link read of the frame
 two behind a dispatch completes in two cycles. Reads of three or four cycles
 make a lone VOQ wait, as on the uplinks (figures under Results).
 
+A class turn that ends on a head that does not fit costs the probe that found
+it and the start of the next turn, about five cycles without a dispatch. With
+a quantum of 512 bytes and 64-byte frames a turn ends every eight frames, and
+the packet path sends one frame every four cycles. Line rate there would need
+the turn to end at the dispatch that leaves less than a minimum frame of
+deficit, and the next class's quantum and probe in that same cycle.
+
 Fences and path changes
 -----------------------
 
@@ -242,7 +268,8 @@ later than that, that ``drn_rd_down`` follows ``circuit_down`` by one cycle,
 per-VOQ
 order at every start and every restore, no dispatch of a head whose
 descriptor is still being fetched, one output per VOQ, ``DISP_MAX``, the
-sequence numbers and one rewind event per restore. Every phase of a scenario
+sequence numbers, one rewind event per restore, and that a close raised
+after the deadline asks for truncation. Every phase of a scenario
 has a cycle budget, and a phase that overruns it stops the run with an error. Except with the late sink,
 every slot in which a frame of the row still fitted 600 ns before the
 deadline when the uplink opened must send at least one frame. In basic and
@@ -278,18 +305,28 @@ packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  accepted at once: over 3,000 cycles a dispatch at least every
                  3 cycles and first beats at line rate (one per 6.72 ns). The
                  same rate from one VOQ with frame-link reads of two cycles.
-                 One VOQ with reads of two to four cycles and eight rows with
-                 bank waits are measured and printed, not checked
+                 One VOQ with reads of two to four cycles, eight rows with
+                 bank waits, eight rows with bank waits whose dispatch is
+                 taken only in the output's phase (every other cycle, as
+                 ``htm_qm`` does), and eight rows of two classes with a
+                 quantum of 512 bytes are measured and printed, not checked
 uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
                  beats at line rate over 6,000 cycles with reads of two
-                 cycles. Reads of two to four cycles and bank waits are
-                 measured and printed, not checked
+                 cycles. Reads of two to four cycles, bank waits, and the
+                 dispatch taken only in the output's phase are measured and
+                 printed, not checked
 handback         a row starved onto the packet path in a 10 us slot and served
                  by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
                  rounds. No packet-path first beat of the row at or after
                  ``HANDBACK_NS`` before the boundary or in the serving slot,
                  a packet-path start of the row within 300 ns before the
                  handback, and a frame of the row on its uplink in the slot
+held_first_beat  one 9,216-byte frame in a 3 us slot, whose first beat the sink
+                 holds past its fit. The uplink must close without truncation,
+                 the sink takes the beat two cycles into that close and then a
+                 beat a cycle, and 24 frames of 64 bytes are queued. With
+                 nothing to restore at the acknowledge, a 64-byte frame must
+                 leave within ``DISPATCH_NS`` plus 8 ns of it
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and
@@ -310,11 +347,17 @@ the simulator       4 ports, 16 rows                1          14 passed, 0 fail
 ==================  ==============================  =========  ======================
 
 After the change of the close at the deadline and the ``drn_rd_down`` output,
-only seed 1 at the default size was run again (13 passed, 0 failed).
+only seed 1 at the default size was run again (13 passed, 0 failed). After
+the close before the ready, the pick held back for a new view, the rebase at
+a late ready and the held-first-beat case, seeds 1, 2 and 3 at the default
+size were run (15 passed, 0 failed each). In held_first_beat with seed 1 the
+beat was taken at 3,664 ns, the close acknowledged at 4,277 ns, the next
+first beat left at 4,304 ns and 5 frames started before the deadline. Mutant ``m34``, which keeps the old
+projection at such an acknowledge, sends none and fails the case.
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
-98.2% with at most 281 ns unused at the tail (one maximum frame is 739 ns),
-the longest drain start is 19 cycles, the WDRR byte ratio is 3.02 for quanta
+98.2% with at most 300 ns unused at the tail (one maximum frame is 739 ns),
+the longest drain start is 19 cycles, the WDRR byte ratio is 3.01 for quanta
 in ratio 3 and the packet-path ratio is 2.04 for quanta in ratio 2.
 
 Cycles between 64-byte first beats in seed 1 (line rate is 3.23):
@@ -324,8 +367,11 @@ queue-manager model                          uplink,      packet path,       pac
                                              one VOQ      one VOQ            eight rows
 ===========================================  ===========  =================  ====================
 accepted at once, reads of two cycles        3.00         3.00               not run
-accepted at once, reads of two to four       3.63         3.26               3.00
-bank waits, reads of two to four             4.62         not run            3.06
+accepted at once, reads of two to four       3.63         3.25               3.00
+bank waits, reads of two to four             4.62         not run            3.05
+output's phase, reads of two cycles          4.00         not run            not run
+output's phase, bank waits                   not run      not run            3.04
+two classes, quantum 512, at once            not run      not run            3.99
 ===========================================  ===========  =================  ====================
 
 Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
@@ -404,12 +450,19 @@ by up to about 170 ps between builds of nearly the same source (an earlier
 build had ``pkt_deficit_q`` at -1 ps). The next steps would be to register
 the view's lengths in the packet path's look, to keep the pending count in
 carry-save form, and to read both candidates of the oldest entry from flops.
+Synthesis has not been run since the close before the ready, the pick after
+a new view and the rebase at a late ready were added. They add terms from
+flops to the pick enable and one 34-bit add from flops into the rebase room.
 
 Boundary notes
 --------------
 
 * ``drn_rd_down`` is high in the cycle after ``circuit_down``, which is the
   cycle in which the drain's own registered down is seen.
+* An uplink can raise ``drn_close_req`` without ``drn_close_trunc`` before its
+  ``circuit_ready``, when a frame dispatched for the slot no longer fits. No
+  frame is in progress then, and ``htm_rd`` and ``htm_qm`` treat it as any
+  other close.
 * The drain reads a head's length only when ``head_ready`` is high, and it
   takes ``next_valid`` to mean that the frame behind the head is held in the
   table, so that it is ready as soon as a dispatch makes it the head.
@@ -419,6 +472,13 @@ Boundary notes
   note allows that read until the sixth cycle after its dispatch, and with
   reads of three or four cycles a lone VOQ gets one frame every 3.5 to
   4 cycles. The drain's own path from the view to a dispatch is two cycles.
+* ``htm_qm`` takes a dispatch of an output only in every other cycle, which
+  its acceptance within two cycles allows. An uplink needs three cycles from
+  one dispatch to the next, so every dispatch then waits a cycle, and one VOQ
+  gets a 64-byte frame every four cycles (80.8% of line rate, figures under
+  Results), close to the 80.6% of ``top.rate_line64``. Line rate from one VOQ
+  would need a second dispatch two cycles after the first, or a queue manager
+  that takes a dispatch in any cycle.
 * ``drn_close_trunc`` is also raised without ``drn_close_req`` for one cycle
   after ``circuit_down``. This widens its meaning in the microarchitecture
   note, where it is only given with the close.
