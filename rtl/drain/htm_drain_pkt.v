@@ -136,12 +136,35 @@ module htm_drain_pkt (
   integer i;
 
   // ROUND ROBIN OVER ROWS
-  // First eligible row at or after the class's pointer, else the lowest.
+  // First eligible row at or after the class's pointer, else the lowest. Each search is a tree of
+  // pairs, because a written loop that keeps the last match becomes a chain through every row.
+  localparam ROW_SLOTS = 1 << ROW_W;
+
+  function [ROW_W:0] first_row;  // {found, row}, lowest row first
+    input [ROW_SLOTS-1:0] rows;
+    reg [ROW_SLOTS-1:0] node_found;
+    reg [ROW_SLOTS*ROW_W-1:0] node_row;
+    integer level;
+    integer node;
+    begin
+      node_found = rows;
+      node_row   = {(ROW_SLOTS * ROW_W) {1'b0}};
+      for (level = 0; level < ROW_W; level = level + 1) begin
+        for (node = 0; node < (ROW_SLOTS >> (level + 1)); node = node + 1) begin
+          node_row[node*ROW_W+:ROW_W] = node_found[2*node] ? node_row[2*node*ROW_W+:ROW_W] :
+              (node_row[(2*node+1)*ROW_W+:ROW_W] | ({{(ROW_W - 1) {1'b0}}, 1'b1} << level));
+          node_found[node] = node_found[2*node] || node_found[2*node+1];
+        end
+      end
+      first_row = {node_found[0], node_row[0+:ROW_W] & {ROW_W{node_found[0]}}};
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin : row_pick
-    reg found;
-    reg wrap_found;
-    reg [ROW_W-1:0] pick;
-    reg [ROW_W-1:0] wrap_pick;
+    reg [ROW_SLOTS-1:0] elig_rows;
+    reg [ROW_SLOTS-1:0] ahead_rows;
+    reg [ROW_W:0] ahead_first;
+    reg [ROW_W:0] wrap_first;
     if (!rst_n) begin
       pkt_any_q <= {NUM_CLASSES{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -149,22 +172,16 @@ module htm_drain_pkt (
       end
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        found = 1'b0;
-        wrap_found = 1'b0;
-        pick = {ROW_W{1'b0}};
-        wrap_pick = {ROW_W{1'b0}};
-        for (r = NUM_DESTS - 1; r >= 0; r = r - 1) begin
-          if (pkt_elig[r*NUM_CLASSES+c]) begin
-            wrap_pick  = r[ROW_W-1:0];
-            wrap_found = 1'b1;
-            if (r[ROW_W-1:0] >= pkt_rr_row_q[c]) begin
-              pick  = r[ROW_W-1:0];
-              found = 1'b1;
-            end
-          end
+        elig_rows  = {ROW_SLOTS{1'b0}};
+        ahead_rows = {ROW_SLOTS{1'b0}};
+        for (r = 0; r < NUM_DESTS; r = r + 1) begin
+          elig_rows[r]  = pkt_elig[r*NUM_CLASSES+c];
+          ahead_rows[r] = pkt_elig[r*NUM_CLASSES+c] && (r[ROW_W-1:0] >= pkt_rr_row_q[c]);
         end
-        pkt_any_q[c] <= wrap_found;
-        pkt_row_pick_q[c] <= found ? pick : wrap_pick;
+        ahead_first = first_row(ahead_rows);
+        wrap_first  = first_row(elig_rows);
+        pkt_any_q[c] <= wrap_first[ROW_W];
+        pkt_row_pick_q[c] <= ahead_first[ROW_W] ? ahead_first[ROW_W-1:0] : wrap_first[ROW_W-1:0];
       end
     end
   end
@@ -221,43 +238,39 @@ module htm_drain_pkt (
     renew_high_less_q <= look_renew_sum[DEF_W-1:LEN_W] - 1'b1;
   end
 
-  wire [LEN_W:0] fit_low = {1'b0, look_deficit[LEN_W-1:0]} - {1'b0, look_len};
   wire [HIGH_W-1:0] fit_high = look_deficit[DEF_W-1:LEN_W];
-  wire [LEN_W:0] renew_low = {1'b0, pkt_renew_q[LEN_W-1:0]} - {1'b0, look_len};
   wire [HIGH_W-1:0] renew_high = pkt_renew_q[DEF_W-1:LEN_W];
-  wire [DEF_W-1:0] look_def_after_fit = {
-    fit_low[LEN_W] ? def_high_less_q : fit_high, fit_low[LEN_W-1:0]
-  };
-  wire [DEF_W-1:0] look_def_after_renew = {
-    renew_low[LEN_W] ? renew_high_less_q : renew_high, renew_low[LEN_W-1:0]
-  };
-  wire fit_low_reach;
+  wire [LEN_W-1:0] fit_low;
+  wire [LEN_W-1:0] renew_low;
+  wire fit_low_reach;  // no borrow out of the low bits
   wire renew_low_reach;
 
-  // The fits steer the whole look, so they come from prefix compares of the low bits rather than the borrows.
+  // The low subtracts are prefix adders, because the fits and the borrows into the high bits steer the whole
+  // look and a written subtract becomes a ripple chain.
   htm_drain_add #(
       .WIDTH(LEN_W)
-  ) u_fit_reach (
+  ) u_fit_low (
       .add_a(look_deficit[LEN_W-1:0]),
       .add_b(~look_len),
       .add_cin(1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .add_sum(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .add_sum(fit_low),
       .add_cout(fit_low_reach)
   );
 
   htm_drain_add #(
       .WIDTH(LEN_W)
-  ) u_renew_reach (
+  ) u_renew_low (
       .add_a(pkt_renew_q[LEN_W-1:0]),
       .add_b(~look_len),
       .add_cin(1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .add_sum(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .add_sum(renew_low),
       .add_cout(renew_low_reach)
   );
+
+  wire [DEF_W-1:0] look_def_after_fit = {fit_low_reach ? fit_high : def_high_less_q, fit_low};
+  wire [DEF_W-1:0] look_def_after_renew = {
+    renew_low_reach ? renew_high : renew_high_less_q, renew_low
+  };
 
   assign look_fits = (fit_high != {HIGH_W{1'b0}}) || fit_low_reach;
   assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || renew_low_reach;
