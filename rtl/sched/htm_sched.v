@@ -412,16 +412,16 @@ module htm_sched (
   wire fe_idle = !fe_req_q && !fe_v_s1 && !fe_v_s2 && !fe_v_s3 && !fe_v_s4 && !fe_v_s5;
   wire fe_start = sch_active && !fe_stopped_q && fe_idle && (aq_count < AQ_FULL) && !fe_kill;
 
+  // Loaded in every cycle rather than on the grant, which follows the late register request.
+  // Stage 2 takes stage 1 in every cycle, so only the value after the grant is ever used.
   always @(posedge clk) begin
-    if (fe_grant) begin
-      fe_base_s1 <= fe_base_q;
-      fe_slot_s1 <= fe_slot_q;
-      fe_num_s1 <= fe_new_sched_q ? csr_num_slots_shadow : act_num_slots_q;
-      fe_guard_s1 <= fe_new_sched_q ? csr_guard_shadow : act_guard_q;
-      fe_remap_new_s1 <= fe_remap_new_q;
-      fe_commit_s1 <= fe_commit_q;
-      fe_stop_s1 <= fe_stop_q;
-    end
+    fe_base_s1 <= fe_base_q;
+    fe_slot_s1 <= fe_slot_q;
+    fe_num_s1 <= fe_new_sched_q ? csr_num_slots_shadow : act_num_slots_q;
+    fe_guard_s1 <= fe_new_sched_q ? csr_guard_shadow : act_guard_q;
+    fe_remap_new_s1 <= fe_remap_new_q;
+    fe_commit_s1 <= fe_commit_q;
+    fe_stop_s1 <= fe_stop_q;
   end
 
   // STAGE 2: ENTRY

@@ -68,11 +68,14 @@ module htm_sched_tbl (
   reg [2*NUM_SLOTS-1:0] slot_written_q;  // {half, slot}, a slot never written reads zero
 
   // READ STAGE
+  // The register address and the address of a slot read or copy are kept apart and picked in the
+  // data cycle, so the late register request drives no address flop.
   reg rd_apb_q;
   reg rd_copy_q;
-  reg rd_odd_q;
-  reg rd_half_q;
-  reg [PAIR_SEL_W-1:0] rd_pair_q;
+  reg rd_apb_half_q;
+  reg [SLOT_W-1:0] rd_apb_slot_q;
+  reg rd_own_half_q;
+  reg [SLOT_W-1:0] rd_own_slot_q;
   reg [WORD_SEL_W-1:0] rd_word_q;
 
   integer u;
@@ -84,21 +87,24 @@ module htm_sched_tbl (
   wire [SLOT_W-1:0] apb_slot = csr_sch_addr[WORD_SEL_W+:SLOT_W];
   wire fetch_go = tbl_fetch_rd && !csr_sch_rd;
   wire copy_go = copy_busy_q && (copy_ptr_q != LAST_PAIR) && !csr_sch_rd && !tbl_fetch_rd;
-  wire rd_half = csr_sch_rd ? apb_half : fetch_go ? tbl_fetch_half : active_q;
-  wire [SLOT_W-1:0] rd_slot = csr_sch_rd ? apb_slot : fetch_go ? tbl_fetch_slot : {copy_ptr_q[PAIR_SEL_W-1:0], 1'b0};
+  wire own_half = tbl_fetch_rd ? tbl_fetch_half : active_q;
+  wire [SLOT_W-1:0] own_slot = tbl_fetch_rd ? tbl_fetch_slot : {copy_ptr_q[PAIR_SEL_W-1:0], 1'b0};
+  wire rd_half = csr_sch_rd ? apb_half : own_half;
+  wire [PAIR_SEL_W-1:0] rd_pair = csr_sch_rd ? apb_slot[SLOT_W-1:1] : own_slot[SLOT_W-1:1];
   wire rd_en = csr_sch_rd || fetch_go || copy_go;
-  wire [RAM_ADDR_W-1:0] rd_addr = {rd_half, rd_slot[SLOT_W-1:1]};
+  wire [RAM_ADDR_W-1:0] rd_addr = {rd_half, rd_pair};
 
   assign tbl_fetch_grant = fetch_go;
 
   // The register read flag loads in every cycle, reset included, as the decode flops of the
   // register block do, so a read set up in the last cycle of reset returns its word.
   always @(posedge clk) begin
-    rd_apb_q  <= csr_sch_rd;
-    rd_odd_q  <= rd_slot[0];
-    rd_half_q <= rd_half;
-    rd_pair_q <= rd_slot[SLOT_W-1:1];
-    rd_word_q <= csr_sch_addr[WORD_SEL_W-1:0];
+    rd_apb_q      <= csr_sch_rd;
+    rd_apb_half_q <= apb_half;
+    rd_apb_slot_q <= apb_slot;
+    rd_own_half_q <= own_half;
+    rd_own_slot_q <= own_slot;
+    rd_word_q     <= csr_sch_addr[WORD_SEL_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -129,14 +135,22 @@ module htm_sched_tbl (
   );
 
   // READ DATA
+  wire rd_half_sel = rd_apb_q ? rd_apb_half_q : rd_own_half_q;
+  wire [SLOT_W-1:0] rd_slot_sel = rd_apb_q ? rd_apb_slot_q : rd_own_slot_q;
+  wire [PAIR_SEL_W-1:0] rd_apb_pair = rd_apb_slot_q[SLOT_W-1:1];
+  wire [PAIR_SEL_W-1:0] rd_own_pair = rd_own_slot_q[SLOT_W-1:1];
+  wire [PAIR_SEL_W-1:0] rd_pair_sel = rd_slot_sel[SLOT_W-1:1];
+  wire rd_odd_sel = rd_slot_sel[0];
+
   // The written flags are looked up in the data cycle. A write between the read and this
   // lookup can only be one that makes the read stale anyway.
   wire [1:0] rd_written = {
-    slot_written_q[{rd_half_q, rd_pair_q, 1'b1}], slot_written_q[{rd_half_q, rd_pair_q, 1'b0}]
+    slot_written_q[{rd_half_sel, rd_pair_sel, 1'b1}],
+    slot_written_q[{rd_half_sel, rd_pair_sel, 1'b0}]
   };
   wire [ENTRY_W-1:0] rd_even = rd_written[0] ? ram_rd_data[0+:ENTRY_W] : {ENTRY_W{1'b0}};
   wire [ENTRY_W-1:0] rd_odd = rd_written[1] ? ram_rd_data[ENTRY_W+:ENTRY_W] : {ENTRY_W{1'b0}};
-  wire [ENTRY_W-1:0] rd_entry = rd_odd_q ? rd_odd : rd_even;
+  wire [ENTRY_W-1:0] rd_entry = rd_odd_sel ? rd_odd : rd_even;
 
   assign tbl_fetch_entry = rd_entry;
 
@@ -181,10 +195,10 @@ module htm_sched_tbl (
 
   // A register write lands only outside the copy, so the two writers never meet.
   wire apb_wr = csr_sch_wr && rd_apb_q && !copy_busy_q;
-  wire [RAM_WORD_W-1:0] apb_pair = rd_odd_q ? {wr_entry, rd_even} : {rd_odd, wr_entry};
+  wire [RAM_WORD_W-1:0] apb_pair = rd_apb_slot_q[0] ? {wr_entry, rd_even} : {rd_odd, wr_entry};
 
   assign ram_wr_en   = apb_wr || rd_copy_q;
-  assign ram_wr_addr = apb_wr ? {rd_half_q, rd_pair_q} : {!active_q, rd_pair_q};
+  assign ram_wr_addr = apb_wr ? {rd_apb_half_q, rd_apb_pair} : {!active_q, rd_own_pair};
   assign ram_wr_data = apb_wr ? apb_pair : {rd_odd, rd_even};
 
   // COPY AFTER A FLIP
@@ -204,8 +218,8 @@ module htm_sched_tbl (
         copy_busy_q <= 1'b0;
       end
       if (apb_wr) begin
-        slot_written_q[{rd_half_q, rd_pair_q, 1'b0}] <= 1'b1;
-        slot_written_q[{rd_half_q, rd_pair_q, 1'b1}] <= 1'b1;
+        slot_written_q[{rd_apb_half_q, rd_apb_pair, 1'b0}] <= 1'b1;
+        slot_written_q[{rd_apb_half_q, rd_apb_pair, 1'b1}] <= 1'b1;
       end
       if (tbl_flip) begin
         active_q <= !active_q;
