@@ -48,14 +48,25 @@ module htm_ram_1r1w_tiles #(
   endgenerate
 
   // READ ROW
-  // The row of the last read is held, like the macro outputs, until the next read.
-  reg [ROW_W-1:0] tile_rd_row_q;
+  // The row of the last read is held, like the macro outputs, until the next read. A RAM of one
+  // row has no row to hold, and the flop would only add a load to the read enable.
+  wire [ROW_W-1:0] tile_rd_row_sel;
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      tile_rd_row_q <= tile_rd_row;
+  generate
+    if (ROWS > 1) begin : g_row_hold
+      reg [ROW_W-1:0] tile_rd_row_q;
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          tile_rd_row_q <= tile_rd_row;
+        end
+      end
+
+      assign tile_rd_row_sel = tile_rd_row_q;
+    end else begin : g_row_fixed
+      assign tile_rd_row_sel = {ROW_W{1'b0}};
     end
-  end
+  endgenerate
 
   // MACRO ARRAY
   wire [PAD_W-1:0] tile_wr_data;
@@ -99,7 +110,7 @@ module htm_ram_1r1w_tiles #(
   // OUTPUT
   // Pad columns above WIDTH are never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAD_W-1:0] tile_rd_data_sel = tile_rd_data[tile_rd_row_q];
+  wire [PAD_W-1:0] tile_rd_data_sel = tile_rd_data[tile_rd_row_sel];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_data = tile_rd_data_sel[WIDTH-1:0];
