@@ -277,6 +277,7 @@ design                                   worst      total     worst endpoint
 cell stage and head copy                 -254 ps    -110 ns   cell stage meta, from ``m_axis_tready``
 head slot framed in place, release       -72 ps     -1.1 ns   ``rd_buf_rd_valid``, from ``ing_bank_wr_mask``
 picked by the sink's ready
+no row register in the data RAM          -93 ps     -1.1 ns   ``rd_buf_rd_valid``, from ``ing_bank_wr_mask``
 =======================================  =========  ========  ============================================
 
 The sink's ready arrives at 833 ps and decides whether the head slot leaves
@@ -288,6 +289,17 @@ same cycle, which the unit budgets leave 20% of the cycle. An earlier run,
 before the beat selection and the release shared their conditions, missed by
 168 ps at the read enable of the data RAM, which drives its twelve macros, so
 that path is close to the limit as well.
+
+A new run of the second design, with every endpoint listed, gave the row
+register of the data RAM as the worst register endpoint (-70 ps from ``pkt_axis_tready``, and -35 ps in the synthesis of the
+whole block). The RAM wrapper held the row of the last read for its output
+select, although the sixteen words of the data RAM fit one row of macros, so
+that flop only loaded the read enable. The wrapper now keeps no row register
+for a RAM of one row. In the third run the read enable reaches its macros
+with more than +78 ps, and every register endpoint has at least +2 ps (a
+normal bank queue slot, from an output's urgent flag). The combinational bank
+read keeps the unit below the clock, by an amount that moves between runs
+(-72 and -93 ps for the same logic of that path).
 
 Boundary notes
 --------------
