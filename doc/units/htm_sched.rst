@@ -62,6 +62,13 @@ waits for the end of the copy.
 The shadow entry of slot 0 is also kept in flops, updated by every write of
 RAM word 0 of the shadow half, for the handback rows below.
 
+``csr_sch_rd`` comes late in the cycle, through the register block's decode
+of ``PADDR``. The read stage therefore keeps the register address and the
+address of a slot read or copy in separate flops and picks between them in
+the data cycle, and the first stage of the fetch pipeline loads in every
+cycle instead of on the grant. The request then drives only the RAM's
+address and enable, the grant, the copy pointer and the read flags.
+
 Read-ahead queue
 ----------------
 
@@ -163,23 +170,33 @@ Timing
 
 Synthesized alone at the default build and the slow corner, with the unit
 port budgets of the project, by ``make synth-unit UNIT=htm_sched`` (with
-``SYN_THREADS=1``), the unit meets 480 MHz with a worst slack of +46 ps. The
+``SYN_THREADS=2``), the unit meets 480 MHz with a worst slack of +64 ps. The
 table RAM is three macros.
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_sched         +46 ps       ``act_epoch_q``, from the live timebase
+htm_sched         +64 ps       ``fe_slot_q``, from the live timebase
                                through the boundary fire
-u_tbl             +55 ps       ``copy_ptr_q``, behind the register request
-u_presel_alarm    +165 ps      its timer's fire
-u_hb_alarm        +293 ps      its timer's fire
-u_bnd_timer       +312 ps      ``tmr_arm_lo_s1``
-u_lock_alarm      +327 ps      its timer's fire
+u_tbl             +66 ps       ``tbl_shadow_slot0``, the same
+u_presel_alarm    +101 ps      its timer's fire
+u_lock_alarm      +181 ps      its timer's fire
+u_hb_alarm        +222 ps      its timer's fire
+u_bnd_timer       +332 ps      ``tmr_arm_lo_s1``
 ================  ===========  ============================================
 
-The layout estimate of the same run meets the clock by 1 ps, on the path
-from the RAM read address to ``sched_csr_rdata``. That output feeds
+The paths from ``csr_sch_rd`` were the worst of the unit in the synthesis of
+the whole block (``rd_pair_q``, the read address flop, at -100 ps), where the
+request is decoded from ``PADDR`` and its fan-out is loaded with the wires of
+the whole die. In the unit run their worst slack went from +236 ps (stage 1
+of the fetch pipeline, through the grant's fan-out of about 140 enables) to
++764 ps (``copy_ptr_q``). The boundary fire from the live timebase is now the
+worst path, and it moves by up to 85 ps between runs of nearly the same
+source (-20 ps in one run of this change before a lint fix).
+
+Before this change the layout estimate of the unit run met the clock by
+1 ps, on the path from the RAM read address to ``sched_csr_rdata``. It has
+not been measured again. That output feeds
 ``PRDATA`` through one select in ``htm_csr``.
 
 Verification
