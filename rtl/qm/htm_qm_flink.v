@@ -3,8 +3,11 @@ module htm_qm_flink (
     clk,
     rst_n,
     wr_valid,
-    wr_cell,
     wr_desc,
+    rst_cell,
+    enq_pretail,
+    enq_tail,
+    enq_pick,
     fetch_start,
     fetch_cell,
     fetch_voq,
@@ -26,6 +29,8 @@ module htm_qm_flink (
 
   localparam ENQ_LANES = (NUM_PORTS + 1) / 2;
   localparam WR_LANES = ENQ_LANES + 1;
+  localparam WR_RST = 0;  // write lane of the restore, enqueue lanes follow
+  localparam PICK_W = 3 + ENQ_LANES;  // link cell source: pretail, tail, restore, enqueue lanes
   localparam O = NUM_OUTPUTS;
   localparam B_N = NUM_BANKS;
 
@@ -34,8 +39,11 @@ module htm_qm_flink (
 
   // WRITES FROM THE TABLE, REGISTERED HERE
   input wire [WR_LANES-1:0] wr_valid;
-  input wire [WR_LANES*CELL_W-1:0] wr_cell;
   input wire [WR_LANES*DESC_W-1:0] wr_desc;
+  input wire [CELL_W-1:0] rst_cell;  // link entry of the restore write
+  input wire [ENQ_LANES*CELL_W-1:0] enq_pretail;  // the VOQ's pretail and tail in the table
+  input wire [ENQ_LANES*CELL_W-1:0] enq_tail;
+  input wire [ENQ_LANES*PICK_W-1:0] enq_pick;  // one-hot source of an enqueue lane's link entry
 
   // FETCHES, ONE LANE PER OUTPUT
   input wire [O-1:0] fetch_start;
@@ -52,8 +60,11 @@ module htm_qm_flink (
 
   // WRITE STAGE
   reg [WR_LANES-1:0] st_valid_q;
-  reg [WR_LANES*CELL_W-1:0] st_cell_q;
   reg [WR_LANES*DESC_W-1:0] st_desc_q;
+  reg [CELL_W-1:0] st_rst_cell_q;
+  reg [ENQ_LANES*CELL_W-1:0] st_pretail_q;
+  reg [ENQ_LANES*CELL_W-1:0] st_tail_q;
+  reg [ENQ_LANES*PICK_W-1:0] st_pick_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,8 +75,33 @@ module htm_qm_flink (
   end
 
   always @(posedge clk) begin
-    st_cell_q <= wr_cell;
     st_desc_q <= wr_desc;
+    st_rst_cell_q <= rst_cell;
+    st_pretail_q <= enq_pretail;
+    st_tail_q <= enq_tail;
+    st_pick_q <= enq_pick;
+  end
+
+  // LINK CELLS
+  // The table's VOQ lookup ends at the flops above, and the splice point of each enqueue lane is
+  // picked here: its VOQ's pretail or tail, the restored frame, or an earlier lane's frame.
+  reg [WR_LANES*CELL_W-1:0] st_cell;
+  reg [CELL_W-1:0] pick_cell;
+  integer l;
+  integer j;
+
+  always @* begin
+    st_cell[WR_RST*CELL_W+:CELL_W] = st_rst_cell_q;
+    for (l = 0; l < ENQ_LANES; l = l + 1) begin
+      pick_cell = ({CELL_W{st_pick_q[l*PICK_W]}} & st_pretail_q[l*CELL_W+:CELL_W]) |
+          ({CELL_W{st_pick_q[l*PICK_W+1]}} & st_tail_q[l*CELL_W+:CELL_W]) |
+          ({CELL_W{st_pick_q[l*PICK_W+2]}} & st_rst_cell_q);
+      for (j = 0; j < l; j = j + 1) begin
+        pick_cell = pick_cell | ({CELL_W{st_pick_q[l*PICK_W+3+j]}} &
+            st_desc_q[(WR_RST+1+j)*DESC_W+DESC_FIRST_LSB+:CELL_W]);
+      end
+      st_cell[(WR_RST+1+l)*CELL_W+:CELL_W] = pick_cell;
+    end
   end
 
   // FETCH LANES
@@ -75,6 +111,7 @@ module htm_qm_flink (
   reg  [      O*VOQ_W-1:0] fl_voq_q;
   reg  [  O*NUM_DESTS-1:0] fl_row_hot_q;
   reg  [O*NUM_CLASSES-1:0] fl_class_hot_q;
+  reg  [        O*B_N-1:0] fl_bank_hot_q;  // bank of the fetch, one-hot
   wire [            O-1:0] fl_grant;
   wire [            O-1:0] fl_rst_hit;
   wire [            O-1:0] ret_valid;
@@ -116,6 +153,15 @@ module htm_qm_flink (
           end
         end
       end
+      // The bank is decoded here too, so that each bank's read requests, and the pop of its write
+      // queue that waits for them, start from flops.
+      for (k = 0; k < B_N; k = k + 1) begin : g_bank_hot
+        always @(posedge clk) begin
+          if (fetch_start[g]) begin
+            fl_bank_hot_q[g*B_N+k] <= (fetch_cell[g*CELL_W+INDEX_W+:BANK_W] == k);
+          end
+        end
+      end
       for (k = 0; k < NUM_CLASSES; k = k + 1) begin : g_class
         always @(posedge clk) begin
           if (fetch_start[g]) begin
@@ -148,12 +194,12 @@ module htm_qm_flink (
       genvar k;
 
       for (k = 0; k < WR_LANES; k = k + 1) begin : g_push
-        assign bank_push[k] = st_valid_q[k] && (st_cell_q[k*CELL_W+INDEX_W+:BANK_W] == g);
-        assign bank_push_index[k*INDEX_W+:INDEX_W] = st_cell_q[k*CELL_W+:INDEX_W];
+        assign bank_push[k] = st_valid_q[k] && (st_cell[k*CELL_W+INDEX_W+:BANK_W] == g);
+        assign bank_push_index[k*INDEX_W+:INDEX_W] = st_cell[k*CELL_W+:INDEX_W];
       end
 
       for (k = 0; k < O; k = k + 1) begin : g_req
-        assign bank_req[k] = fl_req_q[k] && (fl_cell_q[k*CELL_W+INDEX_W+:BANK_W] == g);
+        assign bank_req[k] = fl_req_q[k] && fl_bank_hot_q[k*B_N+g];
       end
 
       htm_qm_flink_bank #(

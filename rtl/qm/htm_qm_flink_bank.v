@@ -202,6 +202,8 @@ module htm_qm_flink_bank (
     end
   end
 
-  assign bank_stall = wq_fill_d[WQ_STALL_AT];
+  // The stall counts the writes before a pop of the same cycle, because the pop waits for the
+  // read arbitration and drives every slot. Ready may then stay low one cycle longer than needed.
+  assign bank_stall = wq_fill_push[WQ_STALL_AT];
 
 endmodule

@@ -44,6 +44,11 @@ module htm_qm_table (
   localparam DISP_LANES = (O + 1) / 2;
   localparam WR_LANES = ENQ_LANES + 1;
   localparam WR_RST = 0;  // write lane of the restore, enqueue lanes follow
+  localparam PICK_W = 3 + ENQ_LANES;  // link cell source: pretail, tail, restore, enqueue lanes
+  localparam [PICK_W-1:0] PICK_PRETAIL = 1;
+  localparam [PICK_W-1:0] PICK_TAIL = 2;
+  localparam [PICK_W-1:0] PICK_RST = 4;
+  localparam [PICK_W-1:0] PICK_LANE0 = 8;
 
   input wire clk;
   input wire rst_n;
@@ -113,8 +118,10 @@ module htm_qm_table (
 
   // FRAME-LINK WRITES
   wire [WR_LANES-1:0] wr_valid;
-  wire [WR_LANES*CELL_W-1:0] wr_cell;
   wire [WR_LANES*DESC_W-1:0] wr_desc;
+  wire [ENQ_LANES*CELL_W-1:0] enq_pretail;
+  wire [ENQ_LANES*CELL_W-1:0] enq_tail;
+  wire [ENQ_LANES*PICK_W-1:0] enq_pick;
 
   wire [STAMP_W-1:0] now_stamp = timebase_ns[STAMP_SHIFT+:STAMP_W];
 
@@ -230,7 +237,6 @@ module htm_qm_table (
   wire rst_nv = ent_hv[drn_qm_rst_voq] && ent_nv[drn_qm_rst_voq];
 
   assign wr_valid[WR_RST] = rst_fire && rst_nv;
-  assign wr_cell[WR_RST*CELL_W+:CELL_W] = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
   assign wr_desc[WR_RST*DESC_W+:DESC_W] = ent_next[drn_qm_rst_voq*DESC_W+:DESC_W];
 
   // ENQUEUE LANES
@@ -256,16 +262,17 @@ module htm_qm_table (
     // SPLICE POINTS
     // Lane g splices behind the VOQ as the dequeue, the restore and the lanes before it left it.
     // A frame joining a VOQ of one or no frame goes into the table, and every later one writes
-    // the link entry of the frame two ahead of it.
+    // the link entry of the frame two ahead of it. The tail and pretail are followed as one-hot
+    // picks of their sources, and the frame links pick the cell after their input flops, so the
+    // VOQ lookup is not followed by a wide select in this cycle.
     for (g = 0; g < ENQ_LANES; g = g + 1) begin : g_splice
       wire [VOQ_W-1:0] lane_voq = enq_voq[g*VOQ_W+:VOQ_W];
       wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
-      wire [CELL_W-1:0] rst_first = drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W];
       reg lane_disp_same;
       reg lane_hv_before;
       reg lane_nv_before;
-      reg [CELL_W-1:0] lane_tail_before;
-      reg [CELL_W-1:0] lane_pretail_before;
+      reg [PICK_W-1:0] lane_tail_before;
+      reg [PICK_W-1:0] lane_pretail_before;
       integer j;
 
       always @* begin
@@ -277,8 +284,8 @@ module htm_qm_table (
         end
         lane_hv_before = ent_hv[lane_voq];
         lane_nv_before = ent_hv[lane_voq] && ent_nv[lane_voq];
-        lane_tail_before = ent_tail[lane_voq*CELL_W+:CELL_W];
-        lane_pretail_before = ent_pretail[lane_voq*CELL_W+:CELL_W];
+        lane_tail_before = PICK_TAIL;
+        lane_pretail_before = PICK_PRETAIL;
 
         // dequeue
         if (lane_disp_same) begin
@@ -289,9 +296,9 @@ module htm_qm_table (
         // restore
         if (lane_rst_same) begin
           if (!lane_hv_before) begin
-            lane_tail_before = rst_first;
+            lane_tail_before = PICK_RST;
           end else if (!lane_nv_before) begin
-            lane_pretail_before = rst_first;
+            lane_pretail_before = PICK_RST;
           end
           lane_nv_before = lane_hv_before;
           lane_hv_before = 1'b1;
@@ -305,14 +312,16 @@ module htm_qm_table (
             end
             lane_nv_before   = lane_hv_before;
             lane_hv_before   = 1'b1;
-            lane_tail_before = enq_desc[j*DESC_W+DESC_FIRST_LSB+:CELL_W];
+            lane_tail_before = PICK_LANE0 << j;
           end
         end
       end
 
       assign wr_valid[WR_RST+1+g] = enq_fire[g] && lane_nv_before;
-      assign wr_cell[(WR_RST+1+g)*CELL_W+:CELL_W] = lane_pretail_before;
       assign wr_desc[(WR_RST+1+g)*DESC_W+:DESC_W] = enq_desc[g*DESC_W+:DESC_W];
+      assign enq_pretail[g*CELL_W+:CELL_W] = ent_pretail[lane_voq*CELL_W+:CELL_W];
+      assign enq_tail[g*CELL_W+:CELL_W] = ent_tail[lane_voq*CELL_W+:CELL_W];
+      assign enq_pick[g*PICK_W+:PICK_W] = lane_pretail_before;
     end
   endgenerate
 
@@ -409,8 +418,11 @@ module htm_qm_table (
       .clk            (clk),
       .rst_n          (rst_n),
       .wr_valid       (wr_valid),
-      .wr_cell        (wr_cell),
       .wr_desc        (wr_desc),
+      .rst_cell       (drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W]),
+      .enq_pretail    (enq_pretail),
+      .enq_tail       (enq_tail),
+      .enq_pick       (enq_pick),
       .fetch_start    (fetch_start),
       .fetch_cell     (fetch_cell),
       .fetch_voq      (drn_qm_disp_voq),
