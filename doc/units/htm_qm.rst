@@ -155,8 +155,16 @@ the port in cycles without a read, so a read and the writes that reach its
 bank in the same cycle are served read first. A read whose address matches a
 queued write takes the youngest match instead of the RAM word. Writes are
 registered once before they enter the queue. Enqueue and restore ready fall
-when a queue holds more than four entries, which leaves room for the two
-cycles of writes that a registered ready lets through.
+when a queue holds more than four entries, counted before a write leaves it
+in the same cycle, which leaves room for the two cycles of writes that a
+registered ready lets through.
+
+The link entry that an enqueue writes is picked after that register. The
+table passes, for each enqueue lane, the tail and pretail of its VOQ as they
+stand in the table and a one-hot pick among them, the restored frame and the
+frames of the lanes before it, and the frame links form the entry from the
+registered values. The splice chain then works on picks of a few bits instead
+of cell pointers.
 
 Table timing
 ------------
@@ -164,7 +172,9 @@ Table timing
 The descriptor returning from the frame-link RAM fans out to every entry, so
 nothing but data follows it. The fetch lane decodes the VOQ of its fetch into
 a row one-hot and a class one-hot when the fetch starts, and an entry's hit is
-one AND of two flops. The dispatch, enqueue and restore VOQs are decoded once
+one AND of two flops. It decodes the bank of the fetch in the same way, so the
+read requests of a bank, and the pop of its write queue behind them, start
+from flops. The dispatch, enqueue and restore VOQs are decoded once
 in the same way for all entries. In a frame-link bank the fill of the write
 queue is kept as a thermometer, so the first free slot is one-hot, and each
 push lane's rank among the pushes of its cycle is one-hot too. A slot finds
@@ -194,9 +204,34 @@ The final ``htm_qm_flink`` has 102,266 cells, 14,749 flops and 32 RAM macros,
 and no negative slack. Its worst paths run port to port, so every register in
 it, the write-queue slots included, has at least 80.5 ps to spare. The first
 ``htm_qm_flink`` run found the restore-ready path through the fetch start,
-which now takes any dispatch of the VOQ instead (VOQ table above). The
-entries and the splice lanes of ``htm_qm_table`` have not been synthesized
-since the two chains went in.
+which now takes any dispatch of the VOQ instead (VOQ table above).
+
+The synthesis of the whole block then missed the clock by 166 ps at the
+register of a frame-link write (``st_cell_q``), behind the VOQ lookup of an
+enqueue lane and the splice chain. We measured that path with
+``htm_qm_table`` alone at 16 rows (``SYN_PARAMS=NUM_DESTS=16``, 2.5 GB), where
+the unit budgets make the table's own endpoints port-bound and only the
+frame-link figures mean anything.
+
+==========================================  ==============  ==================================
+run (``make synth-unit``)                   worst slack     worst endpoint
+==========================================  ==============  ==================================
+``UNIT=htm_qm_table``, 16 rows, before      -354 ps         ``st_cell_q``, from the
+                                                            enqueue VOQ
+``UNIT=htm_qm_table``, 16 rows, pick after  -84 ps          a write-queue slot, from a fetch
+the write register                                          request through the queue's pop
+``UNIT=htm_qm_flink``, before, again        +80.5 ps        ``rst_block`` port (registers
+                                                            +309 ps)
+``UNIT=htm_qm_flink``, after                +60.8 ps        ``wq_stall_next`` port (registers
+                                                            +82.7 ps)
+==========================================  ==============  ==================================
+
+The pick moved the splice chain's wide select behind the register, and the
+write register is no longer among the failing endpoints. The bank decode of
+a fetch and the stall count before the pop then took the pop of the write
+queue off the request decode and off the stall output. Register paths inside
+``htm_qm_flink`` vary by about 200 ps between runs with the buffering of the
+pop, which drives every slot of the queue.
 
 Views, nonempty and scan
 ------------------------
