@@ -198,7 +198,8 @@ m23  ``chain_more_q`` keeps its value after an abandoned context. It is
 m25  Proved equivalent. The default of ``pick`` is only used when
      ``found`` is set, and the loop sets both together. eqy shows it on
      the whole of ``htm_drain_pkt``, with ``htm_drain_list`` (unchanged)
-     as a black box.
+     as a black box. The line went with the tree search of the row round
+     robin, so the mutant flow now reports the row as line gone.
 m26  Waived, because the first VOQ of the starvation scan is not
      specified.
 m29  Proved equivalent, like m10 and m28 (rows that have since left the
