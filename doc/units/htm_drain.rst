@@ -374,10 +374,14 @@ run                                    worst       total       worst endpoint
 =====================================  ==========  ==========  =====================================
 before these changes                   -345.5 ps   -146.2 ns   ``lst_pend_count`` of an uplink list
 after                                  -170.9 ps   -8.9 ns     ``pkt_deficit_q`` of the packet path
+the same source again                  -180.1 ps   -18.6 ns    ``pkt_deficit_q`` of the packet path
+packet path, low subtracts as prefix   -49.3 ps    -0.1 ns     ``pkt_row_pick_q`` of the packet path
+adders
+packet path, row search as a tree      -74.3 ps    -3.1 ns     ``pkt_deficit_q`` of the packet path
 =====================================  ==========  ==========  =====================================
 
-The unit still misses 480 MHz. The same synthesis with every failing
-endpoint listed gives these groups after the changes:
+The unit still misses 480 MHz. The synthesis of the second row, with every
+failing endpoint listed, gave these groups:
 
 ============================  ==========  ==================================================
 endpoints                     worst       path
@@ -391,6 +395,20 @@ endpoints                     worst       path
 ``room_busy_q``               -37 ps      rebase of the projection
 ``sel_turn_ok_q``             -5 ps       view length against deficit plus quantum
 ============================  ==========  ==================================================
+
+The last three rows were made with the unit's other parts unchanged. In the
+packet path the low subtracts of the deficit and of the renewed deficit were
+written subtracts, which became ripple chains of 15 full adders behind the
+view's length. They are now the prefix adders that gave only the fits
+before, and their carries give the borrows into the high bits. Of the
+packet path, the deficit write led by 3 ps in the first of those runs, when
+the row round robin was the worst (-49 ps), a search that kept the last
+match and so became a chain through all 64 rows. That search is now a tree
+of pairs. In the last run the deficit is the worst endpoint again, at
+-74 ps, with three full adders left on its path and most of the time in the
+fan-out of the dispatch decision to the eight deficits. The uplinks' worst
+endpoint in these runs moved between -158 ps and -18 ps with their source
+unchanged.
 
 The selection, fit check, wire time and starvation scan now meet the clock.
 Synthesis builds every add and compare here as a chain of full adders of

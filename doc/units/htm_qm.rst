@@ -220,6 +220,8 @@ run (``make synth-unit``)                   worst slack     worst endpoint
                                                             enqueue VOQ
 ``UNIT=htm_qm_table``, 16 rows, pick after  -84 ps          a write-queue slot, from a fetch
 the write register                                          request through the queue's pop
+``UNIT=htm_qm_table``, 16 rows, with the    -134 ps         ``st_valid_q``, from the enqueue
+bank decode and the stall before the pop                    VOQ through the splice chain
 ``UNIT=htm_qm_flink``, before, again        +80.5 ps        ``rst_block`` port (registers
                                                             +309 ps)
 ``UNIT=htm_qm_flink``, after                +60.8 ps        ``wq_stall_next`` port (registers
@@ -227,11 +229,17 @@ the write register                                          request through the 
 ==========================================  ==============  ==================================
 
 The pick moved the splice chain's wide select behind the register, and the
-write register is no longer among the failing endpoints. The bank decode of
-a fetch and the stall count before the pop then took the pop of the write
-queue off the request decode and off the stall output. Register paths inside
+cell pointers of the write register are no longer among the failing
+endpoints. The bank decode of a fetch and the stall count before the pop
+then took the pop of the write queue off the request decode and off the stall
+output. The worst frame-link endpoint is now the write's valid flag, which
+still waits for the head and next flags of the VOQ and the whole splice
+chain. In these runs the enqueue VOQ comes at 40% of the cycle, while in the
+whole block it comes from a flop of the ingress. Register paths inside
 ``htm_qm_flink`` vary by about 200 ps between runs with the buffering of the
-pop, which drives every slot of the queue.
+pop, which drives every slot of the queue. The next step would be to pass the
+head and next flags and the chain's matches in the same way and form the
+valid flag after the register too.
 
 Views, nonempty and scan
 ------------------------
