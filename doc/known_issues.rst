@@ -88,18 +88,24 @@ Missed targets
 --------------
 
 * Clock. ``make synth`` of the default build at the slow corner, before
-  placement, misses 480 MHz by 166 ps (295 ps and 422 ps in the two rounds of
-  pipelining before this one). The worst endpoint of each unit: ``htm_qm``
-  -166 ps (a frame-link store cell, ``st_cell_q``), ``htm_sched`` -100 ps (the
-  read pair of the table RAM, ``rd_pair_q``), ``htm_ing`` -78 ps (the ready of
-  an output free, ``rd_ready_q``), ``htm_rd`` -35 ps (the row register of a
-  reorder-buffer RAM), ``htm_drain`` -12 ps (the packet-path deficit).
-  ``htm_csr`` (+20 ps), ``PRDATA`` (+190 ps), ``htm_adm`` and ``htm_buf``
-  meet it. The units alone, with 40% of the cycle at every port
+  placement, missed 480 MHz by 166 ps in its last run (295 ps and 422 ps in
+  the two rounds of pipelining before it). The worst endpoint of each unit:
+  ``htm_qm`` -166 ps (a frame-link store cell, ``st_cell_q``), ``htm_sched``
+  -100 ps (the read pair of the table RAM, ``rd_pair_q``), ``htm_ing`` -78 ps
+  (the ready of an output free, ``rd_ready_q``), ``htm_rd`` -35 ps (the row
+  register of a reorder-buffer RAM), ``htm_drain`` -12 ps (the packet-path
+  deficit). ``htm_csr`` (+20 ps), ``PRDATA`` (+190 ps), ``htm_adm`` and
+  ``htm_buf`` meet it. The paths of ``htm_qm``, ``htm_sched``, ``htm_rd`` and
+  ``htm_drain`` have been reworked since, and the whole block has not been
+  synthesized again. The units alone, with 40% of the cycle at every port
   (``make synth-unit``), give ``htm_ing`` +52 ps, ``htm_adm`` +36 ps,
-  ``htm_sched`` +46 ps, ``htm_rd`` -72 ps, ``htm_csr`` -31 ps and
-  ``htm_drain`` -171 ps. ``htm_qm`` alone ran out of memory in synthesis on
-  the shared machine.
+  ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
+  to port, with every register endpoint at +2 ps or more), ``htm_csr``
+  -31 ps and ``htm_drain`` -74 ps (the packet-path deficit). These figures
+  move by up to about 85 ps between runs of nearly the same source.
+  ``htm_qm`` alone ran out of memory in synthesis on the shared machine.
+  ``htm_qm_table`` at 16 rows gives -134 ps at the valid flag of a frame-link
+  write, from an enqueue VOQ taken at 40% of the cycle.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
