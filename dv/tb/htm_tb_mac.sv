@@ -65,6 +65,9 @@ module htm_tb_mac #(
     dest = rng.range(traffic.dest_lo, traffic.dest_hi);
     len  = rng.range(traffic.len_min, traffic.len_max);
     err  = 0;
+    // drawn only when set, so the stimulus of every other test is unchanged
+    if (traffic.len_edge_pct > 0 && rng.percent(traffic.len_edge_pct))
+      len = (rng.range(0, 2) == 2) ? MaxFrame : MinFrame + rng.range(0, 1);
     if (traffic.port_dest[PORT] >= 0) dest = traffic.port_dest[PORT];
     bad_pct = (traffic.port_bad_pct[PORT] >= 0) ? traffic.port_bad_pct[PORT] : traffic.bad_pct;
     if (bad_pct > 0 && rng.percent(bad_pct)) begin

@@ -168,6 +168,7 @@ package htm_tb_pkg;
     int load_pct[];  // of line rate
     int len_min;
     int len_max;
+    int len_edge_pct;  // frames of 64, 65 or MaxFrame bytes whatever the range
     int dest_lo;
     int dest_hi;
     int port_dest[];  // one destination per port, negative for the range above
@@ -201,6 +202,7 @@ package htm_tb_pkg;
       foreach (sink_mode[o]) sink_mode[o] = 0;
       len_min = MinFrame;
       len_max = MaxFrame;
+      len_edge_pct = 0;
       dest_lo = 0;
       dest_hi = 0;
       foreach (class_enable[c]) class_enable[c] = 1;

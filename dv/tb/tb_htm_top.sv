@@ -1084,6 +1084,7 @@ module tb_htm_top;
   `include "htm_tb_tests_csr.svh"
   `include "htm_tb_tests_rate.svh"
   `include "htm_tb_tests_discard.svh"
+  `include "htm_tb_tests_stress.svh"
 
   task automatic run_group(input int group, input string name, output bit found);
     /*verilator no_inline_task*/
@@ -1092,6 +1093,7 @@ module tb_htm_top;
       1: tests_sched(name, found);
       2: tests_csr(name, found);
       3: tests_discard(name, found);
+      5: tests_stress(name, found);
       default: tests_rate(name, found);
     endcase
   endtask
@@ -1168,7 +1170,7 @@ module tb_htm_top;
       "starve": test_starve();
       default: begin
         found = 1'b0;
-        for (int group = 0; group < 5 && !found; group++) run_group(group, test_name, found);
+        for (int group = 0; group < 6 && !found; group++) run_group(group, test_name, found);
         if (!found) begin
           check(0, $sformatf("unknown test %s", test_name));
           ends_with_drain = 0;
