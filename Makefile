@@ -300,3 +300,28 @@ $(BUILD)/formal/%.ok: formal/%.sby
 	$(call timed,formal,$*) $(LIMIT) $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
 	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log
 	@touch $@
+
+# STRESS
+# Long seeds of the random stress test in the simulator, outside CI. Each line of STRESS_LIST is a
+# run name and its plusargs at the default build, and runs as stress.<name>.sim.
+STRESS_LIST ?= dv/tb/stress_seeds.txt
+STRESS_JOBS ?= 2
+STRESS_TIMEOUT ?= 3600
+STRESS_FILES = -f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f +define+HTM_TB_TOP=tb_htm_top dv/common/htm_tb_watchdog.sv
+STRESS_RUNS = $(shell sed -e 's/\#.*//' $(STRESS_LIST) | awk 'NF {print $$1}')
+STRESS_STATUS = $(foreach r,$(STRESS_RUNS),$(BUILD)/test/run/stress.$(r).sim.status)
+stress_args = $(shell sed -e 's/\#.*//' $(STRESS_LIST) | awk '$$1 == "$(1)" {$$1 = ""; print}')
+
+.PHONY: stress
+stress:
+	@mkdir -p $(BUILD)/test/run && rm -f $(STRESS_STATUS)
+	@$(MAKE) --no-print-directory -k -j$(STRESS_JOBS) $(STRESS_STATUS) || true
+	@failed=0; for run in $(STRESS_RUNS); do \
+	  grep -q '^PASS' $(BUILD)/test/run/stress.$$run.sim.status 2>/dev/null || failed=$$((failed + 1)); \
+	done; \
+	echo "stress: $(words $(STRESS_RUNS)) runs, $$failed failed"; \
+	test $$failed = 0
+
+$(BUILD)/test/run/stress.%.sim.status:
+	@$(TESTFLOW) run --name stress.$*.sim --timeout $(STRESS_TIMEOUT) -- \
+	  $(call sim_run,$(STRESS_FILES),tb_htm_top,$(patsubst +seed=%,%,$(filter +seed=%,$(call stress_args,$*))),,$(call stress_args,$*),$(BUILD)/test/cache/top)

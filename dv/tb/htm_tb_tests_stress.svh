@@ -24,6 +24,8 @@ int stress_stops;
 int stress_resets;
 longint stress_drain_ns;
 longint stress_drain_bound_ns;
+int stress_watch = -1;
+logic [31:0] stress_watched;
 
 // REGISTERS DURING TRAFFIC
 // Counters never decrease, FREE_CELLS never exceeds NUM_CELLS, ERR_STATUS.HEADROOM never rises
@@ -32,6 +34,16 @@ longint stress_drain_bound_ns;
 task automatic stress_read(input logic [15:0] addr, output logic [31:0] data);
   /*verilator no_inline_task*/
   bit err;
+  logic [31:0] seen;
+  // +stress_watch=ADDR reads one register in place of every read, so the timing stays
+  if (stress_watch >= 0) begin
+    u_apb.read(16'(stress_watch), seen, err);
+    if (seen != stress_watched)
+      $display("watch: %h reads %0d at %0d ns (cycle %0d)", stress_watch, seen, timebase_ns, cycle);
+    stress_watched = seen;
+    data = (addr == RegFreeCells) ? NUM_CELLS : 0;
+    return;
+  end
   u_apb.read(addr, data, err);
   stress_reads++;
   check(!err, $sformatf("read of %h during traffic gave PSLVERR", addr));
@@ -242,16 +254,22 @@ task automatic stress_program_table();
   /*verilator no_inline_task*/
   int entries[NUM_PORTS];
   int slots;
+  int duration;
+  string text;
   slots = stress_rng.range(1, StressSlotsMax);
+  text  = "";
   for (int s = 0; s < slots; s++) begin
     foreach (entries[u]) entries[u] = stress_rng.percent(15) ? -1 : stress_rng.range(0, NUM_DESTS - 1);
     // a duration below the minimum is taken as 1,024 ns
-    sched_slot(s, stress_rng.percent(10) ? 500 : stress_rng.range(StressSlotMinNs, StressSlotMaxNs),
-               entries);
+    duration = stress_rng.percent(10) ? 500 : stress_rng.range(StressSlotMinNs, StressSlotMaxNs);
+    sched_slot(s, duration, entries);
+    text = $sformatf("%s %0d", text, duration);
   end
   u_optical.program_schedule(slots, longint'(timebase_ns) +
                              stress_rng.range(StressStartLeadNs, 2 * StressStartLeadNs),
                              stress_rng.range(80, 300));
+  $display("table at %0d ns: slots of%s ns, guard %0d ns", timebase_ns, text,
+           u_optical.shadow_guard);
 endtask
 
 task automatic stress_program_remap();
@@ -402,6 +420,42 @@ task automatic stress_drain();
 endtask
 
 // CHECKS AFTER THE DRAIN
+// Those of the schedule tests, except that REWOUND of the packet path is printed and not bounded.
+// A VOQ that starves while a slot serves its row moves to the packet path, which returns its
+// selected frames because the row is in handback, so the packet path returns frames outside the
+// handback starts that the bound counts.
+task automatic stress_schedule_checks();
+  /*verilator no_inline_task*/
+  logic [31:0] v;
+  int low;
+  int high;
+  int violations;
+  final_checks();
+  read_reg(RegCommits, v);
+  $display("commits applied: %0d (model %0d)", v, model.commits);
+  check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
+  for (int o = 0; o <= NUM_PORTS; o++) begin
+    read_reg(16'(RegOutCounters + 16'h20 * o + OffRewound), v);
+    $display("%s REWOUND %0d, bound %0d", sb.out_name(o), v, sched_rewound_bound(o));
+    if (o < NUM_PORTS)
+      check(v <= sched_rewound_bound(o), $sformatf(
+            "%s REWOUND %0d, at most %0d frames could have been returned", sb.out_name(o), v,
+            sched_rewound_bound(o)));
+  end
+  sched_starved_bounds(low, high);
+  read_reg(RegStarved, v);
+  $display("VOQ moves to the packet path: %0d (expected %0d to %0d)", v, low, high);
+  check(v >= low && v <= high, $sformatf("STARVED %0d outside %0d to %0d", v, low, high));
+  $display("frames in progress at D: %0d, %0d truncated, truncating beat at most %0d cycles after D",
+           htm_tb_sink_pkg::rule_frames, htm_tb_sink_pkg::rule_truncated,
+           htm_tb_sink_pkg::rule_late_max);
+  sched_print_apb_waits();
+  violations = sched_handback_violations();
+  $display("packet-path frames started inside a handback lead: %0d (target 0)", violations);
+  check(violations == 0, $sformatf(
+        "%0d packet-path frames start inside the handback lead", violations));
+endtask
+
 task automatic stress_final_checks();
   /*verilator no_inline_task*/
   logic [31:0] v;
@@ -409,7 +463,7 @@ task automatic stress_final_checks();
   int lengths[3];
   int lossless;
   int packet;
-  sched_final_checks();
+  stress_schedule_checks();
   rate_report_nobuf();
   check(rate_tready_low == 0, $sformatf("s_axis_tready low in %0d cycles", rate_tready_low));
 
@@ -434,6 +488,68 @@ task automatic stress_final_checks();
     end
   end
   expect_reg(RegErrStatus, 0, 32'h4, "ERR_STATUS.HEADROOM at the end");
+
+  if (stress_watch >= 0) begin
+    foreach (u_optical.commit_write_cycles[i])
+      $display("watch: COMMIT written in cycle %0d (%0d ns)", u_optical.commit_write_cycles[i],
+               cycle_to_ns(u_optical.commit_write_cycles[i]));
+    foreach (u_optical.commit_boundaries[i])
+      $display("watch: commit applied at %0d ns", u_optical.commit_boundaries[i]);
+    foreach (model.served[i]) begin
+      int n;
+      int row_ids[$];
+      frame_t f;
+      n = 0;
+      if (model.frames_of_row.exists(model.served[i].row)) row_ids = model.frames_of_row[model.served[i].row];
+      foreach (row_ids[k]) begin
+        f = model.frames[row_ids[k]];
+        if (!model.counted(f.id) || model.starve_ns[f.cls] == 0) continue;
+        if (f.arrive_last_ns >= model.served[i].boundary_ns) continue;
+        if (f.departures > 0 && f.leave_first_ns < model.served[i].boundary_ns - model.handback_ns)
+          continue;
+        n++;
+      end
+      if (n > 0)
+        $display("watch: row %0d served from %0d ns, %0d frames may return", model.served[i].row,
+                 model.served[i].boundary_ns, n);
+    end
+    begin
+      longint boundaries[longint];
+      int others[int];
+      frame_t f;
+      bit served_here;
+      foreach (model.served[i]) boundaries[model.served[i].boundary_ns] = 1;
+      foreach (boundaries[b]) begin
+        others.delete();
+        foreach (model.frames[i]) begin
+          f = model.frames[i];
+          if (!model.counted(f.id) || model.starve_ns[f.cls] == 0 || f.fate != FATE_ELIGIBLE) continue;
+          if (f.arrive_last_ns >= b || f.departures == 0) continue;
+          if (f.leave_first_ns < b - model.handback_ns) continue;
+          if (f.leave_first_ns > b + 20000) continue;
+          served_here = 0;
+          foreach (model.served[k]) if (model.served[k].boundary_ns == b && model.served[k].row == f.dest) served_here = 1;
+          if (served_here) continue;
+          if (!others.exists(f.dest)) others[f.dest] = 0;
+          others[f.dest]++;
+        end
+        foreach (others[r]) $display("watch: boundary %0d ns, row %0d not served, %0d waiting frames", b, r, others[r]);
+      end
+    end
+    foreach (model.frames[i])
+      if (model.frames[i].departures > 0 && model.frames[i].window >= 0 &&
+          model.frames[i].leave_first_ns + model.frame_wire_ns(model.frames[i].len) >
+          model.windows[model.frames[i].window].deadline_ns) begin
+        window_t w;
+        w = model.windows[model.frames[i].window];
+        $display(
+            "watch: frame %0d len %0d taken in cycle %0d (%0d ns), last %0d, window %0d uplink %0d slot %0d of %0d..%0d ns deadline %0d, opened cycle %0d, down %0d, deadline cycle %0d",
+            i, model.frames[i].len, model.frames[i].leave_first_cycle,
+            model.frames[i].leave_first_ns, model.frames[i].leave_last_cycle,
+            model.frames[i].window, w.uplink, w.slot, w.slot_start_ns, w.slot_end_ns,
+            w.deadline_ns, w.open_cycle, w.down_cycle, w.deadline_cycle);
+      end
+  end
 
   lengths = '{0, 0, 0};
   lossless = 0;
@@ -465,6 +581,7 @@ task automatic test_stress(input bit with_reset);
   /*verilator no_inline_task*/
   logic [31:0] v;
   stress_rng = new(seed * 64 + 62);
+  if (!$value$plusargs("stress_watch=%h", stress_watch)) stress_watch = -1;
   check_drain_start = 0;
   check_utilization = 0;
   traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
