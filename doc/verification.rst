@@ -510,6 +510,8 @@ runs                      simulator   reason
 the sweep builds          simulator   no Verilator build at these sizes
 ``qm.p16``                simulator   Verilator writes separate code for each of the
                                       1,024 VOQ entries, 169 MB of C++
+the stress tests          simulator   their seeds are judged in the simulator, and a
+                                      second run would add CPU time to CI
 ========================  ==========  ================================================
 
 The 16-port queue-manager model took 908 s to build in a loaded CI run. The
@@ -1091,3 +1093,86 @@ first failure that the simulator reports, with the same figure, except that
 ``disc_lossy_mid`` counted 117 good frames in ``DROP_NOBUF`` there. The
 Verilator model starts from random register values, which can shift the
 admission decisions near an empty pool.
+
+Stress tests
+------------
+
+The stress tests run the checks of every traffic test over a long random mix
+of what the other tests do one at a time. They are listed in
+``dv/tb/tests_stress.txt``. A run is a string of phases of 600 to 3,000 ns.
+Each phase draws its own settings from the seed:
+
+* frame lengths of 64, 65 or 9,216 bytes only, 64 to 256 bytes or 64 to 9,216
+  bytes, with up to 60% of the frames turned into 64, 65 or 9,216-byte frames,
+* every row, or one to four rows that all ports share, so that several ports
+  and destinations meet in one VOQ,
+* one class, or a random set of classes, lossless ones included, with the MAC
+  contract (frames start for 1 us after XOFF),
+* 0 to 30% errored, runt or oversize frames,
+* the load of each port, 10 to 100% of line rate or off,
+* the pattern of each sink (always ready, line rate, random ready, random
+  stalls, or nearly stopped around each deadline on the uplinks),
+* circuit faults: ``circuit_ready`` up to 3 us after the boundary, early
+  loss, loss a set number of beats into a frame, downs before ready, second
+  readies and ready with down,
+* at most one table event: a schedule commit of one to six slots of 1,024 to
+  6,000 ns (some written as 500) with random rows, invalid entries and
+  duplicate rows, a remap commit with swapped rows and sometimes two
+  destinations on one row, both at once, or a stop, after which a later phase
+  starts a new table.
+
+``STARVE_NS`` (half the classes, 1.5 to 8 us), ``PRIO``, ``WDRR_QUANTUM`` and
+``HANDBACK_NS`` (300 to 1,024 ns) are drawn once after each reset. A new
+commit is written only when none is pending, and with no schedule running a
+remap commit and a schedule commit are written apart, because the remap then
+applies at once and the schedule at its epoch. A schedule started from rest
+gets an epoch 1.5 to 3 us ahead, longer than the handback lead.
+
+Through the traffic a second process reads ``FREE_CELLS``, the port and
+output counters (byte counters low then high), the global counters,
+``STATUS``, ``COMMIT`` and ``ERR_STATUS`` at random times. Every read must
+complete without wait states and without ``PSLVERR``, counters must never
+decrease, ``FREE_CELLS`` must never exceed NUM_CELLS, ``ERR_STATUS.HEADROOM``
+must stay clear, and bits outside the fields must read zero.
+``s_axis_tready`` must be high in every cycle outside the reset period.
+
+``stress_reset`` resets the block after a third to two thirds of its traffic,
+with the ports still sending, checks ``FREE_CELLS``, ``STATUS`` and
+``NUM_SLOTS_ACT``, draws the class registers again and runs a full second
+part of ``+traffic_ns``.
+
+After the traffic the testbench loads the default schedule with slots of
+3 us and the identity remap in one commit, with circuits up 40 to 200 ns
+after each boundary and every sink always ready, and drains. Then it makes
+the checks of the schedule tests, the free-count bound of the line-rate tests
+and these:
+
+* ``DROP_ERROR``, ``DROP_RUNT`` and ``DROP_OVERSIZE`` of each port at most the
+  frames of that kind it sent (a frame may be counted under an earlier
+  reason),
+* ``ERR_STATUS.HEADROOM`` clear at the end, and no lossless frame lost.
+
+The drain must end within a bound, or the run counts as hung. In a window of
+its row an uplink can use the slot less the guard, the latest ready (200 ns),
+the drain start (24 cycles) and one maximum frame of tail, 1,911 ns with the
+guard of 100 ns. We let it carry half of line rate over that time, well below
+the 95% target, so that a rate shortfall alone is not taken for a hang. A row
+then needs its backlog (the wire time of its eligible frames that have not
+left) over 955 ns a window, plus one round of the schedule to reach its first
+window. The slowest row sets the bound, and 5 us are added for the return of
+the last cells and the polls of ``FREE_CELLS``.
+
+The drain start, the utilization and the tail waste are printed but not
+checked, because random sinks, late circuits and short slots leave them
+without meaning. ``REWOUND`` of the packet path is printed but not bounded.
+The bound of the schedule tests counts only frames given back at a handback
+start. In seed 104 of ``stress_reset`` the packet path gave frames back in the
+middle of slots that served their rows, in the same cycles as moves that
+``STARVED`` counts, so a VOQ that starves while its row is in handback seems to
+be selected and given back at once. The specification does not rule this out
+and does not say how many frames an output selects ahead.
+
+``+stress_watch=ADDR`` makes every read of the second process read ADDR
+instead, with the same timing, prints each change of its value, and prints
+every commit and every uplink frame that started without fitting its window.
+The stimulus is the same as without it, so a failing seed can be traced.

@@ -263,7 +263,9 @@ task automatic stress_program_table();
     // a duration below the minimum is taken as 1,024 ns
     duration = stress_rng.percent(10) ? 500 : stress_rng.range(StressSlotMinNs, StressSlotMaxNs);
     sched_slot(s, duration, entries);
-    text = $sformatf("%s %0d", text, duration);
+    text = $sformatf("%s %0d (", text, duration);
+    foreach (entries[u]) text = $sformatf("%s%s%0d", text, (u > 0) ? " " : "", entries[u]);
+    text = {text, ")"};
   end
   u_optical.program_schedule(slots, longint'(timebase_ns) +
                              stress_rng.range(StressStartLeadNs, 2 * StressStartLeadNs),
@@ -495,47 +497,11 @@ task automatic stress_final_checks();
                cycle_to_ns(u_optical.commit_write_cycles[i]));
     foreach (u_optical.commit_boundaries[i])
       $display("watch: commit applied at %0d ns", u_optical.commit_boundaries[i]);
-    foreach (model.served[i]) begin
-      int n;
-      int row_ids[$];
-      frame_t f;
-      n = 0;
-      if (model.frames_of_row.exists(model.served[i].row)) row_ids = model.frames_of_row[model.served[i].row];
-      foreach (row_ids[k]) begin
-        f = model.frames[row_ids[k]];
-        if (!model.counted(f.id) || model.starve_ns[f.cls] == 0) continue;
-        if (f.arrive_last_ns >= model.served[i].boundary_ns) continue;
-        if (f.departures > 0 && f.leave_first_ns < model.served[i].boundary_ns - model.handback_ns)
-          continue;
-        n++;
-      end
-      if (n > 0)
-        $display("watch: row %0d served from %0d ns, %0d frames may return", model.served[i].row,
-                 model.served[i].boundary_ns, n);
-    end
-    begin
-      longint boundaries[longint];
-      int others[int];
-      frame_t f;
-      bit served_here;
-      foreach (model.served[i]) boundaries[model.served[i].boundary_ns] = 1;
-      foreach (boundaries[b]) begin
-        others.delete();
-        foreach (model.frames[i]) begin
-          f = model.frames[i];
-          if (!model.counted(f.id) || model.starve_ns[f.cls] == 0 || f.fate != FATE_ELIGIBLE) continue;
-          if (f.arrive_last_ns >= b || f.departures == 0) continue;
-          if (f.leave_first_ns < b - model.handback_ns) continue;
-          if (f.leave_first_ns > b + 20000) continue;
-          served_here = 0;
-          foreach (model.served[k]) if (model.served[k].boundary_ns == b && model.served[k].row == f.dest) served_here = 1;
-          if (served_here) continue;
-          if (!others.exists(f.dest)) others[f.dest] = 0;
-          others[f.dest]++;
-        end
-        foreach (others[r]) $display("watch: boundary %0d ns, row %0d not served, %0d waiting frames", b, r, others[r]);
-      end
-    end
+    foreach (u_optical.slot_entries[i])
+      $display("watch: uplink %0d serves row %0d from %0d to %0d ns, window %0d",
+               u_optical.slot_entries[i].uplink, u_optical.slot_entries[i].row,
+               u_optical.slot_entries[i].start_ns, u_optical.slot_entries[i].end_ns,
+               u_optical.slot_entries[i].window);
     foreach (model.frames[i])
       if (model.frames[i].departures > 0 && model.frames[i].window >= 0 &&
           model.frames[i].leave_first_ns + model.frame_wire_ns(model.frames[i].len) >
@@ -614,12 +580,61 @@ task automatic test_stress(input bit with_reset);
   stress_final_checks();
 endtask
 
+// FIT CHECK IN THE FIRST SLOT OF A NEW TABLE
+// One row waits with frames of 5,449 bytes (438 ns). Tables of a short slot 0 and a longer
+// slot 1 are committed again and again while the schedule runs, and every circuit comes up
+// late in the slot, so that no frame fits in slot 0. +fit_written gives the duration written
+// for slot 0 (500, taken as 1,024 ns, by default).
+task automatic test_stress_fit();
+  /*verilator no_inline_task*/
+  int entries[NUM_PORTS];
+  int written;
+  int row;
+  if (!$value$plusargs("fit_written=%d", written)) written = 500;
+  row = 5;
+  check_drain_start = 0;
+  check_utilization = 0;
+  ends_with_drain = 0;
+  u_optical.gap_min_ns = 530;
+  u_optical.gap_max_ns = 530;
+  traffic.len_min = 5449;
+  traffic.len_max = 5449;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == 2);
+  foreach (entries[u]) entries[u] = -1;
+  entries[0] = row;
+  sched_slot(0, 6000, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + StressStartLeadNs, 280);
+  u_optical.commit(CommitSchedule);
+  sched_traffic(0, 1, 60);
+  for (int k = 0; k < 12; k++) begin
+    sched_wait_applied();
+    wait_ns(300);
+    sched_slot(0, written, entries);
+    sched_slot(1, 2139, entries);
+    u_optical.program_schedule(2, 0, 280);
+    u_optical.commit(CommitSchedule);
+  end
+  sched_wait_applied();
+  sched_stop_traffic();
+  stress_steady();
+  sched_slot(0, 6000, entries);
+  u_optical.program_schedule(1, 0, 100);
+  u_optical.commit(CommitSchedule);
+  sched_wait_applied();
+  drain(200000);
+  stress_schedule_checks();
+  $display("frames on uplink 0: %0d, truncated %0d", sb.tx_frames[0], sb.truncated[0]);
+endtask
+
 task automatic tests_stress(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "stress": test_stress(0);
     "stress_reset": test_stress(1);
+    "stress_fit": test_stress_fit();
     default: found = 1'b0;
   endcase
 endtask
