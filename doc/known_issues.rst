@@ -68,6 +68,23 @@ free count is back 346 cycles after the burst, but the deficit grows by about
   returned, the deficit grows by 376 cells.
 * ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
 
+Frame started in a short first slot without fitting. In a random stress run
+an uplink started a frame whose wire time did not fit before the deadline,
+and the deadline truncated it, so the frame was lost where it should have
+waited for a later window. The table had been committed during traffic, with
+slots 0 and 1 written as 500 ns (taken as 1,024 ns) and a guard of 280 ns.
+The circuit came up 530 ns into slot 0, 214 ns before the deadline, and the
+uplink offered the first beat of a 5,449-byte frame (438 ns) 42 cycles later,
+126 ns before the deadline. A directed replica of the two tables and of the
+circuit delay, without the rest of the mix, sent nothing in that slot, so the
+cause is not known.
+
+* ``stress.stress_reset_s108.sim`` A ``make stress`` run (``+test=stress_reset
+  +seed=108 +traffic_ns=30000``). Uplink 6 starts frame 875 (port 6, row 34,
+  class 2, 5,449 bytes) at 33,150 ns in slot 0 of the new table (32,532 to
+  33,556 ns, deadline 33,276 ns), opened at 33,062 ns, and truncates it at the
+  deadline.
+
 Mutants that survive
 --------------------
 
@@ -191,6 +208,14 @@ Weaknesses
   cells find banks at once and the queue manager keeps the link and enqueue
   ready high. The bound checker asserts the bound in every top-level run, but
   nothing in the design enforces it.
+* ``REWOUND`` counts frames that an output gives back outside a close or a
+  handback start. In ``stress_reset`` seed 122 uplink 3 counted two returns in
+  the middle of a window, in the cycles in which it started a frame, with one
+  other frame of its row waiting. In seed 104 the packet path counted returns
+  in the middle of slots that served their rows, together with moves that
+  ``STARVED`` counts. Every such frame left later, whole and in order. The
+  stress tests print ``REWOUND`` against the bound of the schedule tests and
+  do not check it.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.

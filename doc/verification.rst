@@ -1164,15 +1164,23 @@ the last cells and the polls of ``FREE_CELLS``.
 
 The drain start, the utilization and the tail waste are printed but not
 checked, because random sinks, late circuits and short slots leave them
-without meaning. ``REWOUND`` of the packet path is printed but not bounded.
-The bound of the schedule tests counts only frames given back at a handback
-start. In seed 104 of ``stress_reset`` the packet path gave frames back in the
-middle of slots that served their rows, in the same cycles as moves that
-``STARVED`` counts, so a VOQ that starves while its row is in handback seems to
-be selected and given back at once. The specification does not rule this out
-and does not say how many frames an output selects ahead.
+without meaning. ``REWOUND`` is printed against the bound of the schedule
+tests and not checked. That bound counts frames given back at a close of an
+uplink or at a handback start. In the stress runs the outputs also gave frames back in the
+middle of a window or of a slot (see the known issues), which the
+specification does not rule out, because it does not say how many frames an
+output selects ahead.
 
-``+stress_watch=ADDR`` makes every read of the second process read ADDR
-instead, with the same timing, prints each change of its value, and prints
-every commit and every uplink frame that started without fitting its window.
-The stimulus is the same as without it, so a failing seed can be traced.
+With no schedule running, a remap commit and a schedule commit written in one
+``COMMIT`` write load their tables at different times, the remap at once and
+the schedule at its epoch. The design counts two events in ``COMMITS`` and the
+controller model one. The specification counts one per boundary at which a
+table was loaded and does not say how the load at once counts, so the stress
+tests write the two apart.
+
+Every run prints each table it commits. ``+stress_watch=ADDR`` makes every
+read of the second process read ADDR instead, with the same timing, and
+prints each change of its value. At the end it prints every commit, every slot
+entry with its window and the frames of its row, and every uplink frame that
+started without fitting its window. The stimulus is the same as without it,
+so a failing seed can be traced.

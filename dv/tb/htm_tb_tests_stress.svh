@@ -255,11 +255,14 @@ task automatic stress_program_table();
   int entries[NUM_PORTS];
   int slots;
   int duration;
+  int lead;
+  int guard;
   string text;
   slots = stress_rng.range(1, StressSlotsMax);
   text  = "";
   for (int s = 0; s < slots; s++) begin
-    foreach (entries[u]) entries[u] = stress_rng.percent(15) ? -1 : stress_rng.range(0, NUM_DESTS - 1);
+    foreach (entries[u])
+      entries[u] = stress_rng.percent(15) ? -1 : stress_rng.range(0, NUM_DESTS - 1);
     // a duration below the minimum is taken as 1,024 ns
     duration = stress_rng.percent(10) ? 500 : stress_rng.range(StressSlotMinNs, StressSlotMaxNs);
     sched_slot(s, duration, entries);
@@ -267,9 +270,9 @@ task automatic stress_program_table();
     foreach (entries[u]) text = $sformatf("%s%s%0d", text, (u > 0) ? " " : "", entries[u]);
     text = {text, ")"};
   end
-  u_optical.program_schedule(slots, longint'(timebase_ns) +
-                             stress_rng.range(StressStartLeadNs, 2 * StressStartLeadNs),
-                             stress_rng.range(80, 300));
+  lead = stress_rng.range(StressStartLeadNs, 2 * StressStartLeadNs);
+  guard = stress_rng.range(80, 300);
+  u_optical.program_schedule(slots, longint'(timebase_ns) + lead, guard);
   $display("table at %0d ns: slots of%s ns, guard %0d ns", timebase_ns, text,
            u_optical.shadow_guard);
 endtask
@@ -288,8 +291,12 @@ task automatic stress_program_remap();
     map[a] = map[b];
     map[b] = t;
   end
-  // two schedule destinations on one row
-  if (stress_rng.percent(30)) map[stress_rng.range(0, NUM_DESTS-1)] = map[stress_rng.range(0, NUM_DESTS-1)];
+  // two schedule destinations on one row, drawn one at a time so every simulator draws alike
+  if (stress_rng.percent(30)) begin
+    a = stress_rng.range(0, NUM_DESTS - 1);
+    b = stress_rng.range(0, NUM_DESTS - 1);
+    map[a] = map[b];
+  end
   for (int d = 0; d < NUM_DESTS; d++)
     if (u_optical.shadow_remap[d] != map[d]) u_optical.program_remap(d, map[d]);
 endtask
@@ -447,9 +454,9 @@ task automatic stress_schedule_checks();
   read_reg(RegStarved, v);
   $display("VOQ moves to the packet path: %0d (expected %0d to %0d)", v, low, high);
   check(v >= low && v <= high, $sformatf("STARVED %0d outside %0d to %0d", v, low, high));
-  $display("frames in progress at D: %0d, %0d truncated, truncating beat at most %0d cycles after D",
+  $display("frames in progress at D: %0d, %0d truncated, truncating beat at most %0d cycles %s",
            htm_tb_sink_pkg::rule_frames, htm_tb_sink_pkg::rule_truncated,
-           htm_tb_sink_pkg::rule_late_max);
+           htm_tb_sink_pkg::rule_late_max, "after D");
   sched_print_apb_waits();
   violations = sched_handback_violations();
   $display("packet-path frames started inside a handback lead: %0d (target 0)", violations);
@@ -462,57 +469,57 @@ endtask
 // fitting their window
 task automatic stress_trace();
   /*verilator no_inline_task*/
+  int row;
+  int index;
+  longint start_ns;
+  longint end_ns;
+  int row_ids[$];
+  frame_t f;
+  window_t w;
   if (stress_watch < 0) return;
   foreach (u_optical.commit_write_cycles[i])
     $display("watch: COMMIT written in cycle %0d (%0d ns)", u_optical.commit_write_cycles[i],
              cycle_to_ns(u_optical.commit_write_cycles[i]));
   foreach (u_optical.commit_boundaries[i])
     $display("watch: commit applied at %0d ns", u_optical.commit_boundaries[i]);
+
+  // slot entries and the frames of their rows that were waiting
   foreach (u_optical.slot_entries[i]) begin
+    row = u_optical.slot_entries[i].row;
+    start_ns = u_optical.slot_entries[i].start_ns;
+    end_ns = u_optical.slot_entries[i].end_ns;
+    index = u_optical.slot_entries[i].window;
     $display("watch: uplink %0d serves row %0d from %0d to %0d ns, window %0d",
-             u_optical.slot_entries[i].uplink, u_optical.slot_entries[i].row,
-             u_optical.slot_entries[i].start_ns, u_optical.slot_entries[i].end_ns,
-             u_optical.slot_entries[i].window);
-    if (u_optical.slot_entries[i].window >= 0)
-      $display("watch: window %0d opened in cycle %0d, down in cycle %0d, deadline %0d ns",
-               u_optical.slot_entries[i].window,
-               model.windows[u_optical.slot_entries[i].window].open_cycle,
-               model.windows[u_optical.slot_entries[i].window].down_cycle,
-               model.windows[u_optical.slot_entries[i].window].deadline_ns);
-    if (model.frames_of_row.exists(u_optical.slot_entries[i].row))
-      foreach (model.frames_of_row[u_optical.slot_entries[i].row][k]) begin
-        frame_t f;
-        f = model.frames[model.frames_of_row[u_optical.slot_entries[i].row][k]];
-        if (!model.counted(f.id) || f.arrive_last_ns >= u_optical.slot_entries[i].end_ns) continue;
-        if (f.departures > 0 && f.leave_first_ns < u_optical.slot_entries[i].start_ns) continue;
-        $display("watch:   frame %0d class %0d arrived %0d ns, left on %0d at %0d ns, window %0d",
-                 f.id, f.cls, f.arrive_last_ns, f.out, f.leave_first_ns, f.window);
-      end
-  end
-  foreach (model.frames[i])
-    if (model.frames[i].departures > 0 && model.frames[i].window >= 0 &&
-        model.frames[i].leave_first_ns + model.frame_wire_ns(model.frames[i].len) >
-        model.windows[model.frames[i].window].deadline_ns) begin
-      window_t w;
-      w = model.windows[model.frames[i].window];
-      $display(
-          "watch: frame %0d len %0d taken in cycle %0d (%0d ns), last %0d, window %0d uplink %0d slot %0d of %0d..%0d ns deadline %0d, opened cycle %0d, down %0d, deadline cycle %0d",
-          i, model.frames[i].len, model.frames[i].leave_first_cycle,
-          model.frames[i].leave_first_ns, model.frames[i].leave_last_cycle,
-          model.frames[i].window, w.uplink, w.slot, w.slot_start_ns, w.slot_end_ns,
-          w.deadline_ns, w.open_cycle, w.down_cycle, w.deadline_cycle);
-      $display("watch: frame %0d arrived in cycles %0d..%0d, port %0d class %0d", i,
-               model.frames[i].arrive_first_cycle, model.frames[i].arrive_last_cycle,
-               model.frames[i].port, model.frames[i].cls);
-      foreach (model.frames[k])
-        if (model.frames[k].departures > 0 && model.frames[k].dest == model.frames[i].dest &&
-            model.frames[k].cls == model.frames[i].cls &&
-            model.frames[k].leave_last_cycle >= model.frames[i].leave_first_cycle - 200 &&
-            model.frames[k].leave_first_cycle < model.frames[i].leave_first_cycle)
-          $display("watch: frame %0d of the same VOQ on %s in cycles %0d..%0d, truncated %0d",
-                   k, sb.out_name(model.frames[k].out), model.frames[k].leave_first_cycle,
-                   model.frames[k].leave_last_cycle, model.frames[k].truncated);
+             u_optical.slot_entries[i].uplink, row, start_ns, end_ns, index);
+    if (index >= 0)
+      $display("watch: window %0d opened in cycle %0d, down in cycle %0d, deadline %0d ns", index,
+               model.windows[index].open_cycle, model.windows[index].down_cycle,
+               model.windows[index].deadline_ns);
+    if (model.frames_of_row.exists(row)) row_ids = model.frames_of_row[row];
+    else row_ids.delete();
+    foreach (row_ids[k]) begin
+      f = model.frames[row_ids[k]];
+      if (!model.counted(f.id) || f.arrive_last_ns >= end_ns) continue;
+      if (f.departures > 0 && f.leave_first_ns < start_ns) continue;
+      $display("watch:   frame %0d class %0d arrived %0d ns, left on %0d at %0d ns, window %0d",
+               f.id, f.cls, f.arrive_last_ns, f.out, f.leave_first_ns, f.window);
     end
+  end
+
+  // uplink frames that started without fitting
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (f.departures == 0 || f.window < 0) continue;
+    w = model.windows[f.window];
+    if (f.leave_first_ns + model.frame_wire_ns(f.len) <= w.deadline_ns) continue;
+    $display(
+        "watch: frame %0d len %0d taken in cycle %0d (%0d ns), last %0d, window %0d uplink %0d slot %0d of %0d..%0d ns deadline %0d, opened cycle %0d, down %0d, deadline cycle %0d",
+        i, f.len, f.leave_first_cycle, f.leave_first_ns, f.leave_last_cycle, f.window, w.uplink,
+        w.slot, w.slot_start_ns, w.slot_end_ns, w.deadline_ns, w.open_cycle, w.down_cycle,
+        w.deadline_cycle);
+    $display("watch: frame %0d arrived in cycles %0d..%0d, port %0d class %0d", i,
+             f.arrive_first_cycle, f.arrive_last_cycle, f.port, f.cls);
+  end
 endtask
 
 task automatic stress_final_checks();
