@@ -561,7 +561,7 @@ task automatic stress_final_checks();
   lossless = 0;
   packet = 0;
   foreach (model.frames[i]) begin
-    if (model.frames[i].departures == 0) continue;
+    if (model.frames[i].departures == 0 || !model.counted(i)) continue;
     if (model.frames[i].len == MinFrame) lengths[0]++;
     if (model.frames[i].len == MinFrame + 1) lengths[1]++;
     if (model.frames[i].len == MaxFrame) lengths[2]++;
