@@ -68,21 +68,34 @@ free count is back 346 cycles after the burst, but the deficit grows by about
   returned, the deficit grows by 376 cells.
 * ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
 
-Frame started in a short first slot without fitting. In a random stress run
-an uplink started a frame whose wire time did not fit before the deadline,
-and the deadline truncated it, so the frame was lost where it should have
-waited for a later window. The table had been committed during traffic, with
-slots 0 and 1 written as 500 ns (taken as 1,024 ns) and a guard of 280 ns.
-The circuit came up 530 ns into slot 0, 214 ns before the deadline, and the
-uplink offered the first beat of a 5,449-byte frame (438 ns) 42 cycles later,
-126 ns before the deadline. A directed replica of the two tables and of the
-circuit delay, without the rest of the mix, sent nothing in that slot, so the
-cause is not known.
+Frame started in a short slot without fitting. In random stress runs an
+uplink started a frame whose wire time did not fit before the deadline, and
+the deadline truncated it, so the frame was lost where it should have waited
+for a later window. Every time the slot was short (1,024 ns, or 1,162 ns in
+one run) and in a table committed during traffic, its circuit came up late,
+when the frame could no longer fit, and the uplink offered the frame's first
+beat about 40 cycles after ``circuit_ready``, 100 to 300 ns before the
+deadline. Every other window of these runs kept the rule. A directed replica
+of the tables and the circuit delay of seed 108, without the rest of the mix,
+sent nothing in that slot, so the cause is not known. With slots written as
+500 ns in half the draws (``+stress_short_pct=50``) one of eight seeds failed
+the same way.
 
 * ``stress.stress_reset_s108.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=108 +traffic_ns=30000``). Uplink 6 starts frame 875 (port 6, row 34,
-  class 2, 5,449 bytes) at 33,150 ns in slot 0 of the new table (32,532 to
-  33,556 ns, deadline 33,276 ns), opened at 33,062 ns, and truncates it at the
+  +seed=108 +traffic_ns=30000``). Slots of 500, 500 and 2,139 ns with a guard
+  of 280 ns, committed at 27,162 ns and applied at 32,532 ns, so slot 0 ends at
+  33,556 ns with its deadline at 33,276 ns. Uplink 6 opens at 33,062 ns and
+  offers frame 875 (port 6, row 34, class 2, 5,449 bytes, 438 ns) at
+  33,150 ns, and truncates it at the deadline.
+* ``stress.stress_reset_s138.sim`` A ``make stress`` run (``+test=stress_reset
+  +seed=138 +traffic_ns=60000``). Uplink 1 offers frame 1334 (port 3, row 52,
+  class 7, 7,587 bytes, 609 ns) at 40,841 ns in slot 1 (1,162 ns) of the table
+  written at 35,614 ns, with the deadline at 41,112 ns.
+* ``stress.stress_reset_s154.sim`` A ``make stress`` run (``+test=stress_reset
+  +seed=154 +traffic_ns=30000``). Slots of 500, 500 and 1,509 ns with a guard
+  of 169 ns, committed at 28,366 ns and applied at 31,472 ns, deadline of slot
+  0 at 32,327 ns. Uplink 2 opens at 32,142 ns and offers frame 586 (port 3,
+  row 16, class 4, 9,216 bytes, 739 ns) at 32,227 ns, and truncates it at the
   deadline.
 
 Mutants that survive

@@ -1184,3 +1184,44 @@ prints each change of its value. At the end it prints every commit, every slot
 entry with its window and the frames of its row, and every uplink frame that
 started without fitting its window. The stimulus is the same as without it,
 so a failing seed can be traced.
+
+Stress runs
+~~~~~~~~~~~
+
+``dv/tb/tests_stress.txt`` holds one short seed for CI, ``stress_reset_s2``
+with 6 us of traffic in each part. ``dv/tb/stress_seeds.txt`` holds the long
+seeds, which ``make stress`` runs in the simulator outside CI, two at a time
+(``STRESS_JOBS``). A run there is named ``stress.<name>.sim`` and leaves its
+log and status in ``build/test`` as ``make test-one`` does, and the target
+fails if any run fails.
+
+Results in the simulator on the present design:
+
+==========================  =========  =======  ======  ======  ===============================
+runs                        seeds      traffic  passed  failed  failures
+==========================  =========  =======  ======  ======  ===============================
+``stress_reset_s2`` (CI)    2          6 us     1       0       25,511 checks, 19,492 cycles,
+                                                                37 CPU-s
+``make stress``             101-135    30 us    34      1       seed 108, a frame started in a
+                                                                short slot without fitting
+``make stress``             136-141    60 us    5       1       seed 138, the same
+listed, run one at a time   142-151    45 us    10      0
+listed, run one at a time   152-171    30 us    19      1       seed 154, the same
+``+stress_short_pct=50``    201-208    30 us    6       2       seeds 202 and 207, the same
+==========================  =========  =======  ======  ======  ===============================
+
+The CI line took 37 CPU-s (user plus system) with ``make test-one`` while the
+shared machine ran at a load of 15, and 30 CPU-s with 8 us a part at another
+time. About 15 CPU-s of it is the simulator's elaboration. Seeds 142 to 171
+were run one at a time with the command line of ``make stress`` before they
+were added to its list. The runs with ``+stress_short_pct=50``, which writes
+half the slots as 500 ns, are not in the list.
+
+Over the 71 listed runs the stress tests made 10.9 million checks over 1,701
+phases, with 498 schedule commits, 242 remap commits, 30 stops, 35 resets in
+traffic and 108,219 register reads during traffic. 73,564 frames left the
+block, 597 of them truncated. No run lost or duplicated a frame, reordered a
+flow, corrupted a byte or missed a counter, and every drain ended, at most
+38% into its bound (106.8 us the longest). The three failing runs fail one
+check each, the fit rule of the scoreboard, and are listed in the known
+issues. Nothing in the stress runs pointed at a hang.

@@ -24,6 +24,7 @@ int stress_stops;
 int stress_resets;
 longint stress_drain_ns;
 longint stress_drain_bound_ns;
+int stress_short_pct;  // slots written as 500 ns, +stress_short_pct
 int stress_watch = -1;
 logic [31:0] stress_watched;
 
@@ -264,7 +265,8 @@ task automatic stress_program_table();
     foreach (entries[u])
       entries[u] = stress_rng.percent(15) ? -1 : stress_rng.range(0, NUM_DESTS - 1);
     // a duration below the minimum is taken as 1,024 ns
-    duration = stress_rng.percent(10) ? 500 : stress_rng.range(StressSlotMinNs, StressSlotMaxNs);
+    duration = stress_rng.percent(stress_short_pct) ? 500 :
+        stress_rng.range(StressSlotMinNs, StressSlotMaxNs);
     sched_slot(s, duration, entries);
     text = $sformatf("%s %0d (", text, duration);
     foreach (entries[u]) text = $sformatf("%s%s%0d", text, (u > 0) ? " " : "", entries[u]);
@@ -588,6 +590,7 @@ task automatic test_stress(input bit with_reset);
   logic [31:0] v;
   stress_rng = new(seed * 64 + 62);
   if (!$value$plusargs("stress_watch=%h", stress_watch)) stress_watch = -1;
+  if (!$value$plusargs("stress_short_pct=%d", stress_short_pct)) stress_short_pct = 10;
   check_drain_start = 0;
   check_utilization = 0;
   traffic.allow_dest_error = (NUM_DESTS < (1 << DEST_W));
