@@ -70,17 +70,25 @@ free count is back 346 cycles after the burst, but the deficit grows by about
 
 Frame started in a short slot without fitting. In random stress runs an
 uplink started a frame whose wire time did not fit before the deadline, and
-the deadline truncated it, so the frame was lost where it should have waited
-for a later window. Every time the slot was short (1,024 ns, or 1,162 ns in
-one run) and in a table committed during traffic, its circuit came up late,
-when the frame could no longer fit, and the uplink offered the frame's first
-beat about 40 cycles after ``circuit_ready``, 100 to 300 ns before the
-deadline. Every other window of these runs kept the rule. A directed replica
-of the tables and the circuit delay of seed 108, without the rest of the mix,
-sent nothing in that slot, so the cause is not known. With slots written as
-500 ns in half the draws (``+stress_short_pct=50``) one of eight seeds failed
-the same way.
+the deadline or a later ``circuit_down`` truncated it, so the frame was lost
+where it should have waited for a later window. Every time the slot was short
+(1,024 ns, or 1,162 ns in one run), the frame had waited in its VOQ for
+microseconds, and the uplink offered its first beat 41 or 42 cycles after
+``circuit_ready``, where other windows start within 4 to 20 cycles. The time
+left at that beat was 91 to 639 ns short of the frame's wire time. Every other
+window of these runs kept the rule. A directed replica of the tables and the
+circuit delay of seed 108, without the rest of the mix, sent nothing in that
+slot, so the cause is not known. With half the slots written as 500 ns
+(``+stress_short_pct=50``) two of eight seeds failed the same way, and seed 207
+fails 7.4 us into its traffic.
 
+* ``stress.stress_short_s207.sim`` A ``make stress`` run (``+test=stress
+  +seed=207 +traffic_ns=8000 +stress_short_pct=50``), the shortest case. The
+  first table (slots of 500, 2,770, 500, 500, 500 and 500 ns, guard 119 ns)
+  gives uplink 0 row 27 in slot 2, 7,153 to 8,177 ns with the deadline at
+  8,058 ns. The circuit comes up at 7,325 ns, and uplink 0 offers frame 49
+  (port 4, class 0, 9,216 bytes, 739 ns) at 7,410 ns, 648 ns before the
+  deadline. A ``circuit_down`` 5 cycles later truncates it.
 * ``stress.stress_reset_s108.sim`` A ``make stress`` run (``+test=stress_reset
   +seed=108 +traffic_ns=30000``). Slots of 500, 500 and 2,139 ns with a guard
   of 280 ns, committed at 27,162 ns and applied at 32,532 ns, so slot 0 ends at

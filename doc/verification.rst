@@ -1215,9 +1215,10 @@ shared machine ran at a load of 15, and 30 CPU-s with 8 us a part at another
 time. About 15 CPU-s of it is the simulator's elaboration. Seeds 142 to 171
 were run one at a time with the command line of ``make stress`` before they
 were added to its list. The runs with ``+stress_short_pct=50``, which writes
-half the slots as 500 ns, are not in the list.
+half the slots as 500 ns, are not in the list, except seed 207 with 8 us of
+traffic (``stress_short_s207``), the shortest failing case.
 
-Over the 71 listed runs the stress tests made 10.9 million checks over 1,701
+Over the 71 runs of seeds 101 to 171 the stress tests made 10.9 million checks over 1,701
 phases, with 498 schedule commits, 242 remap commits, 30 stops, 35 resets in
 traffic and 108,219 register reads during traffic. 73,564 frames left the
 block, 597 of them truncated. No run lost or duplicated a frame, reordered a
