@@ -73,14 +73,18 @@ uplink started a frame whose wire time did not fit before the deadline, and
 the deadline or a later ``circuit_down`` truncated it, so the frame was lost
 where it should have waited for a later window. Every time the slot was short
 (1,024 ns, or 1,162 ns in one run), the frame had waited in its VOQ for
-microseconds, and the uplink offered its first beat 41 or 42 cycles after
-``circuit_ready``, where other windows start within 4 to 20 cycles. The time
+microseconds, and in the three runs traced the uplink offered its first beat
+41 or 42 cycles after ``circuit_ready``, where other windows start within 4 to
+20 cycles. The time
 left at that beat was 91 to 639 ns short of the frame's wire time. Every other
-window of these runs kept the rule. A directed replica of the tables and the
-circuit delay of seed 108, without the rest of the mix, sent nothing in that
-slot, so the cause is not known. With half the slots written as 500 ns
-(``+stress_short_pct=50``) two of eight seeds failed the same way, and seed 207
-fails 7.4 us into its traffic.
+window of these runs kept the rule. In each case the frame would have fitted
+before the deadline of the next slot, and its first beat came after the point
+``HANDBACK_NS`` + 32 ns before the next boundary. Two directed replicas, one of
+the tables and circuit delay of seed 108 and one with that point inside a
+window of a 1,024 ns slot, sent nothing in the slot, so the cause is not
+known. With half the slots written as 500 ns (``+stress_short_pct=50``) two
+of eight seeds failed the same way, and seed 207 fails 7.4 us into its
+traffic.
 
 * ``stress.stress_short_s207.sim`` A ``make stress`` run (``+test=stress
   +seed=207 +traffic_ns=8000 +stress_short_pct=50``), the shortest case. The
