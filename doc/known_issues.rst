@@ -92,7 +92,9 @@ traffic.
   gives uplink 0 row 27 in slot 2, 7,153 to 8,177 ns with the deadline at
   8,058 ns. The circuit comes up at 7,325 ns, and uplink 0 offers frame 49
   (port 4, class 0, 9,216 bytes, 739 ns) at 7,410 ns, 648 ns before the
-  deadline. A ``circuit_down`` 5 cycles later truncates it.
+  deadline. A ``circuit_down`` 5 cycles later truncates it. The ``COMMIT``
+  write of the next table completed 11 cycles before that beat, 2 ns before
+  the lead point of the boundary at which it applies (``HANDBACK_NS`` 756).
 * ``stress.stress_reset_s108.sim`` A ``make stress`` run (``+test=stress_reset
   +seed=108 +traffic_ns=30000``). Slots of 500, 500 and 2,139 ns with a guard
   of 280 ns, committed at 27,162 ns and applied at 32,532 ns, so slot 0 ends at

@@ -1178,7 +1178,7 @@ controller model one. The specification counts one per boundary at which a
 table was loaded and does not say how the load at once counts, so the stress
 tests write the two apart.
 
-Every run prints each table it commits. ``+stress_watch=ADDR`` makes every
+Every run prints the settings of each phase and each table it commits. ``+stress_watch=ADDR`` makes every
 read of the second process read ADDR instead, with the same timing, and
 prints each change of its value. At the end it prints every commit, every slot
 entry with its window and the frames of its row, and every uplink frame that

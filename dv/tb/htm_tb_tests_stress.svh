@@ -237,6 +237,21 @@ task automatic stress_pick_circuits();
   u_optical.same_cycle_pct = stress_rng.range(0, 5);
 endtask
 
+function automatic void stress_print_phase();
+  string sinks;
+  string classes;
+  sinks = "";
+  classes = "";
+  foreach (traffic.sink_mode[o]) sinks = $sformatf("%s%0d", sinks, traffic.sink_mode[o]);
+  foreach (traffic.class_enable[c]) classes = $sformatf("%s%0d", classes, traffic.class_enable[c]);
+  $display(
+      "phase at %0d ns: lengths %0d..%0d (%0d%% at the edges), rows %0d..%0d, classes %s, bad %0d%%, sinks %s, ready %0d..%0d ns, down %0d%%, mid-frame %0d%% after %0d beats",
+      timebase_ns, traffic.len_min, traffic.len_max, traffic.len_edge_pct, traffic.dest_lo,
+      traffic.dest_hi, classes, traffic.bad_pct, sinks, u_optical.gap_min_ns,
+      u_optical.gap_max_ns, u_optical.down_pct, u_optical.mid_frame_pct,
+      u_optical.mid_frame_beats);
+endfunction
+
 // Circuits that behave, for the drain
 function automatic void stress_steady();
   u_optical.gap_min_ns = 40;
@@ -359,6 +374,7 @@ task automatic stress_traffic(input int duration_ns);
     stress_pick_traffic();
     stress_pick_sinks();
     stress_pick_circuits();
+    stress_print_phase();
     stress_table_event();
     phase_ns = stress_rng.range(StressPhaseMinNs, StressPhaseMaxNs);
     if (longint'(timebase_ns) + phase_ns > end_ns) phase_ns = end_ns - longint'(timebase_ns);
