@@ -1154,11 +1154,11 @@ and these:
 
 The drain must end within a bound, or the run counts as hung. In a window of
 its row an uplink can use the slot less the guard, the latest ready (200 ns),
-the drain start (24 cycles) and one maximum frame of tail, 1,911 ns with the
+the drain start (25 cycles) and one maximum frame of tail, 1,909 ns with the
 guard of 100 ns. We let it carry half of line rate over that time, well below
 the 95% target, so that a rate shortfall alone is not taken for a hang. A row
 then needs its backlog (the wire time of its eligible frames that have not
-left) over 955 ns a window, plus one round of the schedule to reach its first
+left) over 954 ns a window, plus one round of the schedule to reach its first
 window. The slowest row sets the bound, and 5 us are added for the return of
 the last cells and the polls of ``FREE_CELLS``.
 
@@ -1166,10 +1166,10 @@ The drain start, the utilization and the tail waste are printed but not
 checked, because random sinks, late circuits and short slots leave them
 without meaning. ``REWOUND`` is printed against the bound of the schedule
 tests and not checked. That bound counts frames given back at a close of an
-uplink or at a handback start. In the stress runs the outputs also gave frames back in the
-middle of a window or of a slot (see the known issues), which the
-specification does not rule out, because it does not say how many frames an
-output selects ahead.
+uplink or at a handback start. In the stress runs the outputs also gave
+frames back in the middle of a window or of a slot (see the known issues),
+which the specification does not rule out, because it does not say how many
+frames an output selects ahead.
 
 With no schedule running, a remap commit and a schedule commit written in one
 ``COMMIT`` write load their tables at different times, the remap at once and
@@ -1178,12 +1178,13 @@ controller model one. The specification counts one per boundary at which a
 table was loaded and does not say how the load at once counts, so the stress
 tests write the two apart.
 
-Every run prints the settings of each phase and each table it commits. ``+stress_watch=ADDR`` makes every
-read of the second process read ADDR instead, with the same timing, and
-prints each change of its value. At the end it prints every commit, every slot
-entry with its window and the frames of its row, and every uplink frame that
-started without fitting its window. The stimulus is the same as without it,
-so a failing seed can be traced.
+Every run prints the settings of each phase and each table it commits.
+``+stress_watch=ADDR`` makes every read of the second process read ADDR
+instead, with the same timing, and prints each change of its value. At the
+end it prints every commit, every slot entry with its window and the frames
+of its row, and every uplink frame that started without fitting its window.
+The stimulus is the same as without it, so a failing seed can be traced.
+``+stress_short_pct=N`` writes N% of the slots as 500 ns instead of 10%.
 
 Stress runs
 ~~~~~~~~~~~
