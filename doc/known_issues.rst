@@ -68,23 +68,23 @@ free count is back 346 cycles after the burst, but the deficit grows by about
   returned, the deficit grows by 376 cells.
 * ``top.disc_err9216_apart.*`` Ports one cycle apart: the same figures.
 
-Frame started in a short slot without fitting. In random stress runs an
+Frame started without fitting before the deadline. In random stress runs an
 uplink started a frame whose wire time did not fit before the deadline, and
 the deadline or a later ``circuit_down`` truncated it, so the frame was lost
-where it should have waited for a later window. Every time the slot was short
-(1,024 ns, or 1,162 ns in one run), the frame had waited in its VOQ for
-microseconds, and in the three runs traced the uplink offered its first beat
-41 or 42 cycles after ``circuit_ready``, where other windows start within 4 to
-20 cycles. The time
-left at that beat was 91 to 639 ns short of the frame's wire time. Every other
-window of these runs kept the rule. In each case the frame would have fitted
-before the deadline of the next slot, and its first beat came after the point
-``HANDBACK_NS`` + 32 ns before the next boundary. Two directed replicas, one of
-the tables and circuit delay of seed 108 and one with that point inside a
-window of a 1,024 ns slot, sent nothing in the slot, so the cause is not
-known. With half the slots written as 500 ns (``+stress_short_pct=50``) two
-of eight seeds failed the same way, and seed 207 fails 7.4 us into its
-traffic.
+where it should have waited for a later window. In every case the first beat
+was offered 269 to 767 ns before the next slot boundary, 88 to 650 ns short of
+the frame's wire time, and the frame would have fitted before the deadline of
+the next slot, as if the fit check had taken that deadline. Most of the slots
+were short (1,024 ns, or 1,162 ns once), two were 2,468 and 4,810 ns. In the three runs
+traced the window had just opened and the first beat followed
+``circuit_ready`` by 41 or 42 cycles, where other windows start within 4 to 20
+cycles. Every other window of these runs kept the rule. Two directed replicas,
+one of the tables and circuit delay of seed 108 and one with the handback
+lead point inside a window of a 1,024 ns slot, sent nothing in the slot, so
+the cause is not known. With half the slots written as 500 ns
+(``+stress_short_pct=50``) two of eight seeds failed the same way, and seed
+207 fails 7.4 us into its traffic. Of the 91 listed seeds of the plain mix,
+five fail.
 
 * ``stress.stress_short_s207.sim`` A ``make stress`` run (``+test=stress
   +seed=207 +traffic_ns=8000 +stress_short_pct=50``), the shortest case. The
@@ -105,6 +105,15 @@ traffic.
   +seed=138 +traffic_ns=60000``). Uplink 1 offers frame 1334 (port 3, row 52,
   class 7, 7,587 bytes, 609 ns) at 40,841 ns in slot 1 (1,162 ns) of the table
   written at 35,614 ns, with the deadline at 41,112 ns.
+* ``stress.stress_s173.sim`` A ``make stress`` run (``+test=stress +seed=173
+  +traffic_ns=30000``). A table of one slot of 2,468 ns (guard 231 ns) repeats.
+  Uplink 4 offers frame 225 (port 6, row 43, class 7, 6,804 bytes, 546 ns) at
+  19,572 ns and uplink 5 frame 215 (port 2, row 55, class 7, 9,216 bytes) at
+  19,825 ns, with the deadline at 20,030 ns.
+* ``stress.stress_s185.sim`` A ``make stress`` run (``+test=stress +seed=185
+  +traffic_ns=30000``). Uplink 6 offers frame 468 (port 1, row 19, class 3,
+  9,216 bytes) at 30,122 ns in slot 2 (4,810 ns) of the table written at
+  23,706 ns, with the deadline at 30,211 ns.
 * ``stress.stress_reset_s154.sim`` A ``make stress`` run (``+test=stress_reset
   +seed=154 +traffic_ns=30000``). Slots of 500, 500 and 1,509 ns with a guard
   of 169 ns, committed at 28,366 ns and applied at 31,472 ns, deadline of slot

@@ -1208,22 +1208,23 @@ runs                        seeds      traffic  passed  failed  failures
 ``make stress``             136-141    60 us    5       1       seed 138, the same
 listed, run one at a time   142-151    45 us    10      0
 listed, run one at a time   152-171    30 us    19      1       seed 154, the same
+listed, run two at a time   172-191    30 us    18      2       seeds 173 and 185, the same
 ``+stress_short_pct=50``    201-208    30 us    6       2       seeds 202 and 207, the same
 ==========================  =========  =======  ======  ======  ===============================
 
 The CI line took 37 CPU-s (user plus system) with ``make test-one`` while the
 shared machine ran at a load of 15, and 30 CPU-s with 8 us a part at another
-time. About 15 CPU-s of it is the simulator's elaboration. Seeds 142 to 171
-were run one at a time with the command line of ``make stress`` before they
-were added to its list. The runs with ``+stress_short_pct=50``, which writes
+time. About 15 CPU-s of it is the simulator's elaboration. Seeds 142 to 191
+were run with the command line of ``make stress`` before they were added to
+its list. The runs with ``+stress_short_pct=50``, which writes
 half the slots as 500 ns, are not in the list, except seed 207 with 8 us of
 traffic (``stress_short_s207``), the shortest failing case.
 
-Over the 71 runs of seeds 101 to 171 the stress tests made 10.9 million checks over 1,701
-phases, with 498 schedule commits, 242 remap commits, 30 stops, 35 resets in
-traffic and 108,219 register reads during traffic. 73,564 frames left the
-block, 597 of them truncated. No run lost or duplicated a frame, reordered a
-flow, corrupted a byte or missed a counter, and every drain ended, at most
-38% into its bound (106.8 us the longest). The three failing runs fail one
-check each, the fit rule of the scoreboard, and are listed in the known
-issues. Nothing in the stress runs pointed at a hang.
+Over the 91 runs of seeds 101 to 191 the stress tests made 13.6 million
+checks over 2,119 phases, with 631 schedule commits, 304 remap commits, 41
+stops, 45 resets in traffic and 134,689 register reads during traffic. 91,410
+frames left the block, 744 of them truncated. No run lost or duplicated a
+frame, reordered a flow, corrupted a byte or missed a counter, and every drain
+ended, at most 38% into its bound (106.8 us the longest). The five failing
+runs fail only the fit rule of the scoreboard, once or twice each, and are
+listed in the known issues. Nothing in the stress runs pointed at a hang.
