@@ -75,8 +75,8 @@ where it should have waited for a later window. In each of the seven failing
 windows of the listed runs the first beat was offered 269 to 767 ns before the
 next slot boundary, 88 to 650 ns short of the frame's wire time, and the frame
 would have fitted before the deadline of the next slot, as if the fit check
-had taken that deadline. Five of the slots were short (1,024 ns, or 1,162 ns
-once), the others 2,468 and 4,810 ns. In the three runs traced the window had
+had taken that deadline. Four of the windows were in short slots (1,024 ns,
+or 1,162 ns once), two in a slot of 2,468 ns and one in a slot of 4,810 ns. In the three runs traced the window had
 just opened and the first beat followed ``circuit_ready`` by 41 or 42 cycles,
 where other windows start within 4 to 20 cycles. Every other window of these runs kept the rule. Two directed replicas,
 one of the tables and circuit delay of seed 108 and one with the handback
