@@ -511,6 +511,8 @@ runs                      simulator   reason
 the sweep builds          simulator   no Verilator build at these sizes
 ``qm.p16``                simulator   Verilator writes separate code for each of the
                                       1,024 VOQ entries, 169 MB of C++
+the stress tests          simulator   their seeds are judged in the simulator, and a
+                                      second run would add CPU time to CI
 ========================  ==========  ================================================
 
 The 16-port queue-manager model took 908 s to build in a loaded CI run. The
@@ -1090,3 +1092,138 @@ cells with every frame, and the window of ``disc_err9216_same`` ends higher
 on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
+
+Stress tests
+------------
+
+The stress tests run the checks of every traffic test over a long random mix
+of what the other tests do one at a time. They are listed in
+``dv/tb/tests_stress.txt``. A run is a string of phases of 600 to 3,000 ns.
+Each phase draws its own settings from the seed:
+
+* frame lengths of 64, 65 or 9,216 bytes only, 64 to 256 bytes or 64 to 9,216
+  bytes, with up to 60% of the frames turned into 64, 65 or 9,216-byte frames,
+* every row, or one to four rows that all ports share, so that several ports
+  and destinations meet in one VOQ,
+* one class, or a random set of classes, lossless ones included, with the MAC
+  contract (frames start for 1 us after XOFF),
+* 0 to 30% errored, runt or oversize frames,
+* the load of each port, 10 to 100% of line rate or off,
+* the pattern of each sink (always ready, line rate, random ready, random
+  stalls, or nearly stopped around each deadline on the uplinks),
+* circuit faults: ``circuit_ready`` up to 3 us after the boundary, early
+  loss, loss a set number of beats into a frame, downs before ready, second
+  readies and ready with down,
+* at most one table event: a schedule commit of one to six slots of 1,024 to
+  6,000 ns (some written as 500) with random rows, invalid entries and
+  duplicate rows, a remap commit with swapped rows and sometimes two
+  destinations on one row, both at once, or a stop, after which a later phase
+  starts a new table.
+
+``STARVE_NS`` (half the classes, 1.5 to 8 us), ``PRIO``, ``WDRR_QUANTUM`` and
+``HANDBACK_NS`` (300 to 1,024 ns) are drawn once after each reset. A new
+commit is written only when none is pending, and with no schedule running a
+remap commit and a schedule commit are written apart, because the remap then
+applies at once and the schedule at its epoch. A schedule started from rest
+gets an epoch 1.5 to 3 us ahead, longer than the handback lead.
+
+Through the traffic a second process reads ``FREE_CELLS``, the port and
+output counters (byte counters low then high), the global counters,
+``STATUS``, ``COMMIT`` and ``ERR_STATUS`` at random times. Every read must
+complete without wait states and without ``PSLVERR``, counters must never
+decrease, ``FREE_CELLS`` must never exceed NUM_CELLS, ``ERR_STATUS.HEADROOM``
+must stay clear, and bits outside the fields must read zero.
+``s_axis_tready`` must be high in every cycle outside the reset period.
+
+``stress_reset`` resets the block after a third to two thirds of its traffic,
+with the ports still sending, checks ``FREE_CELLS``, ``STATUS`` and
+``NUM_SLOTS_ACT``, draws the class registers again and runs a full second
+part of ``+traffic_ns``.
+
+After the traffic the testbench loads the default schedule with slots of
+3 us and the identity remap in one commit, with circuits up 40 to 200 ns
+after each boundary and every sink always ready, and drains. Then it makes
+the checks of the schedule tests, the free-count bound of the line-rate tests
+and these:
+
+* ``DROP_ERROR``, ``DROP_RUNT`` and ``DROP_OVERSIZE`` of each port at most the
+  frames of that kind it sent (a frame may be counted under an earlier
+  reason),
+* ``ERR_STATUS.HEADROOM`` clear at the end, and no lossless frame lost.
+
+The drain must end within a bound, or the run counts as hung. In a window of
+its row an uplink can use the slot less the guard, the latest ready (200 ns),
+the drain start (25 cycles) and one maximum frame of tail, 1,909 ns with the
+guard of 100 ns. We let it carry half of line rate over that time, well below
+the 95% target, so that a rate shortfall alone is not taken for a hang. A row
+then needs its backlog (the wire time of its eligible frames that have not
+left) over 954 ns a window, plus one round of the schedule to reach its first
+window. The slowest row sets the bound, and 5 us are added for the return of
+the last cells and the polls of ``FREE_CELLS``.
+
+The drain start, the utilization and the tail waste are printed but not
+checked, because random sinks, late circuits and short slots leave them
+without meaning. ``REWOUND`` is printed against the bound of the schedule
+tests and not checked. That bound counts frames given back at a close of an
+uplink or at a handback start. In the stress runs the outputs also gave
+frames back in the middle of a window or of a slot (see the known issues),
+which the specification does not rule out, because it does not say how many
+frames an output selects ahead.
+
+With no schedule running, a remap commit and a schedule commit written in one
+``COMMIT`` write load their tables at different times, the remap at once and
+the schedule at its epoch. The design counts two events in ``COMMITS`` and the
+controller model one. The specification counts one per boundary at which a
+table was loaded and does not say how the load at once counts, so the stress
+tests write the two apart.
+
+Every run prints the settings of each phase and each table it commits.
+``+stress_watch=ADDR`` makes every read of the second process read ADDR
+instead, with the same timing, and prints each change of its value. At the
+end it prints every commit, every slot entry with its window and the frames
+of its row, and every uplink frame that started without fitting its window.
+The stimulus is the same as without it, so a failing seed can be traced.
+``+stress_short_pct=N`` writes N% of the slots as 500 ns instead of 10%.
+
+Stress runs
+~~~~~~~~~~~
+
+``dv/tb/tests_stress.txt`` holds one short seed for CI, ``stress_reset_s2``
+with 6 us of traffic in each part. ``dv/tb/stress_seeds.txt`` holds the long
+seeds, which ``make stress`` runs in the simulator outside CI, two at a time
+(``STRESS_JOBS``). A run there is named ``stress.<name>.sim`` and leaves its
+log and status in ``build/test`` as ``make test-one`` does, and the target
+fails if any run fails.
+
+Results in the simulator on the present design:
+
+==========================  =========  =======  ======  ======  ===============================
+runs                        seeds      traffic  passed  failed  failures
+==========================  =========  =======  ======  ======  ===============================
+``stress_reset_s2`` (CI)    2          6 us     1       0       25,511 checks, 19,492 cycles,
+                                                                37 CPU-s
+``make stress``             101-135    30 us    34      1       seed 108, a frame started in a
+                                                                short slot without fitting
+``make stress``             136-141    60 us    5       1       seed 138, the same
+listed, run one at a time   142-151    45 us    10      0
+listed, run one at a time   152-171    30 us    19      1       seed 154, the same
+listed, run two at a time   172-191    30 us    18      2       seeds 173 and 185, the same
+``+stress_short_pct=50``    201-208    30 us    6       2       seeds 202 and 207, the same
+==========================  =========  =======  ======  ======  ===============================
+
+The CI line took 37 CPU-s (user plus system) with ``make test-one`` while the
+shared machine ran at a load of 15, and 30 CPU-s with 8 us a part at another
+time. About 15 CPU-s of it is the simulator's elaboration. Seeds 142 to 191
+were run with the command line of ``make stress`` before they were added to
+its list. The runs with ``+stress_short_pct=50``, which writes
+half the slots as 500 ns, are not in the list, except seed 207 with 8 us of
+traffic (``stress_short_s207``), the shortest failing case.
+
+Over the 91 runs of seeds 101 to 191 the stress tests made 13.6 million
+checks over 2,119 phases, with 631 schedule commits, 304 remap commits, 41
+stops, 45 resets in traffic and 134,689 register reads during traffic. 91,410
+frames left the block, 744 of them truncated. No run lost or duplicated a
+frame, reordered a flow, corrupted a byte or missed a counter, and every drain
+ended, at most 38% into its bound (106.8 us the longest). The five failing
+runs fail only the fit rule of the scoreboard, once or twice each, and are
+listed in the known issues. Nothing in the stress runs pointed at a hang.
