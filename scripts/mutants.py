@@ -98,8 +98,10 @@ def draw(args):
     existing = read_table(args.table) if os.path.exists(args.table) else []
     if existing and not args.add:
         sys.exit(f"mutants: {args.table} exists; later draws only add rows (draw --add N --word W)")
-    if existing and args.word == SEED_WORD:
-        sys.exit("mutants: a later draw needs its own --word")
+    used = {SEED_WORD} | set(re.findall(r"with the word (\S+?)\.\n", open(args.table).read())
+                             if existing else [])
+    if existing and args.word in used:
+        sys.exit(f"mutants: the word {args.word} was used by an earlier draw")
     commit = subprocess.run(["git", "rev-parse", "--short", args.commit], capture_output=True,
                             text=True, check=True).stdout.strip()
     taken = {(row["file"], row["old text"]) for row in existing}
@@ -107,8 +109,11 @@ def draw(args):
                            capture_output=True, text=True, check=True).stdout.split()
     candidates = {"control": [], "data": []}
     texts = {}
+    units = args.units.split(",") if args.units else UNIT_DIRS
+    if not set(units) <= set(UNIT_DIRS):
+        sys.exit(f"mutants: --units takes some of {','.join(UNIT_DIRS)}")
     for path in sorted(files):
-        if path.split("/")[1] not in UNIT_DIRS or not path.endswith(".v"):
+        if path.split("/")[1] not in units or not path.endswith(".v"):
             continue
         texts[path] = git_text(commit, path).split("\n")
         for number, text in enumerate(texts[path], 1):
@@ -149,7 +154,8 @@ def draw(args):
     if existing:
         with open(args.table) as handle:
             lines = handle.readlines()
-        lines.insert(1, f"# Rows from m{first:02d} on drawn from commit {commit} with the word {args.word}.\n")
+        scope = f" in {args.units}" if args.units else ""
+        lines.insert(1, f"# Rows from m{first:02d} on drawn{scope} from commit {commit} with the word {args.word}.\n")
         with open(args.table, "w") as handle:
             handle.writelines(lines)
     print(f"wrote {len(rows)} faults to {args.table} from commit {commit}")
@@ -365,6 +371,7 @@ def main():
     drawing.add_argument("--commit", default="HEAD")
     drawing.add_argument("--word", default=SEED_WORD, help="seed of the random source")
     drawing.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    drawing.add_argument("--units", default="", help="draw from these units only, such as buf,rd")
     running = sub.add_parser("run")
     running.add_argument("--table", default=TABLE)
     running.add_argument("--jobs", type=int, default=os.cpu_count())
