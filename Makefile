@@ -271,9 +271,26 @@ coverage:
 
 # MUTANTS
 # Deliberate one-line faults of the mutant table, each run in its own copy of rtl/
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 mutants:
-	@python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
+	@status=0; \
+	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) || status=1; \
+	$(MAKE) --no-print-directory mutant-proofs || status=1; \
+	exit $$status
+
+# Equivalence proofs of surviving rows, one file per row in formal/mutants/. Each task must end
+# as it expects: the proof passes, and its weakened or faulted copies fail.
+MUTANT_PROOFS := $(basename $(notdir $(wildcard formal/mutants/*.sby)))
+
+mutant-proofs:
+	@mkdir -p $(BUILD)/mutants/proofs; status=0; \
+	for proof in $(MUTANT_PROOFS); do \
+	  if $(LIMIT) $(FORMAL_TIMEOUT) sby -f -j 2 --prefix $(BUILD)/mutants/proofs/$$proof \
+	    formal/mutants/$$proof.sby > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
+	  then echo "PASS mutant proof $$proof"; \
+	  else echo "FAIL mutant proof $$proof ($(BUILD)/mutants/proofs/$$proof.log)"; status=1; fi; \
+	done; \
+	exit $$status
 
 # FORMAL
 # Bounded proofs at the small build, one per file in formal/. An undecided run fails.

@@ -363,6 +363,32 @@ def known_survivors():
     return known
 
 
+# PLANT
+def plant(args):
+    """One row's fault in a copy of its file, with the module renamed, for a proof of equivalence
+    against the original. --line, --old and --new plant a fault of one's own instead, to show that
+    the proof can fail."""
+    rows = [r for r in read_table(args.table) if r["id"] == args.id]
+    if not rows:
+        sys.exit(f"mutants: no row {args.id} in {args.table}")
+    row = dict(rows[0])
+    for key, value in (("line", args.line), ("old text", args.old), ("new text", args.new)):
+        if value:
+            row[key] = value
+    lines = open(row["file"]).read().split("\n")
+    index = locate(lines, int(row["line"]), row["old text"])
+    if index is None:
+        sys.exit(f"mutants: {row['file']}:{row['line']} no longer reads as drawn")
+    lines[index] = lines[index].replace(row["old text"], row["new text"])
+    text = "\n".join(lines)
+    text, renamed = re.subn(r"^module\s+(\w+)", lambda m: f"module {m.group(1)}{args.suffix}", text,
+                            count=1, flags=re.M)
+    if not renamed:
+        sys.exit(f"mutants: no module in {row['file']}")
+    open(args.output, "w").write(text)
+    print(f"{args.id}: {row['file']}:{index + 1} planted in {args.output}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="action", required=True)
@@ -377,12 +403,22 @@ def main():
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     running.add_argument("ids", nargs="*")
+    planting = sub.add_parser("plant")
+    planting.add_argument("--table", default=TABLE)
+    planting.add_argument("--suffix", default="_mutant", help="added to the module name")
+    planting.add_argument("--line", default="", help="another line of the same file")
+    planting.add_argument("--old", default="", help="its text, without the indentation")
+    planting.add_argument("--new", default="", help="the text with the fault")
+    planting.add_argument("-o", "--output", required=True)
+    planting.add_argument("id")
     reporting = sub.add_parser("report")
     reporting.add_argument("--table", default=TABLE)
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     if args.action == "draw":
         draw(args)
+    elif args.action == "plant":
+        plant(args)
     elif args.action == "run":
         sys.exit(run(args))
     else:
