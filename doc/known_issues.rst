@@ -71,9 +71,6 @@ free count is back 346 cycles after the burst, but the deficit grows by about
 Mutants that survive
 --------------------
 
-* mutant ``m23`` The changed reset value of a walker's chain flag is never
-  read before it is written. Induction had not closed at length 9 after 15
-  minutes.
 * mutant ``m34`` After a close that only returns the unstarted frames of a
   stuck uplink, the mutant no longer resets the view age, the start time and
   the reselect flag when no unstarted frame is left at the acknowledge. That

@@ -34,9 +34,11 @@ The rework of the queue manager, the ingress free path, the admission
 counters, the schedule and the register block removed the lines of m03, m10,
 m13, m16, m17, m19 and m28, so those rows left the table. Eight rows, m31 to
 m38, were then drawn from commit ``2cb22de`` with the word ``hartland-two``
-and committed, each with the test we named for it, before they were run. The
-table holds 31 rows. Every unit but ``htm_buf`` has rows, because the draw
-picked none of its few candidate lines.
+and committed, each with the test we named for it, before they were run.
+Neither draw picked a line of ``htm_buf``, so two more rows, m39 and m40, were
+drawn from its file alone at commit ``6bc581f`` with the word
+``hartland-buf`` and committed with their test before the run. The table
+holds 33 rows, and every unit has rows.
 
 Drawing
 -------
@@ -54,7 +56,9 @@ comparison, ``&&`` or ``||``, or a name with ``_state``, ``_valid`` or
 ``_ready``. Everything else is data. At ``b6beac1`` there were 623 control
 and 707 data candidates. ``shuf -n 15`` picks the lines of each class, and
 ``shuf -n 1`` picks one operator among those that apply to the line. The
-first match in the line is replaced.
+first match in the line is replaced. ``--units buf,rd`` restricts a later
+draw to the files of those units, and the draw refuses a word that an earlier
+draw used.
 
 Every ``shuf`` call reads its randomness from a fixed file
 (``--random-source``): the SHA-256 digests of ``hartland0``,
@@ -131,7 +135,7 @@ ing    yes    ``mix64`` and ``mix65``, which judge its rows, pass
 adm    yes    ``adm_xon_release``, which judges its rows, passes
 csr    yes    ``regs``, ``commit``, ``csr_counter_clear`` and
               ``sched_handback``, which judge its rows, pass
-buf    no     no row was drawn in it
+buf    yes    ``rd.seed1``, which judges its rows, passes
 sched  yes    ``commit``, which judges its row, passes
 =====  =====  ===============================================================
 
@@ -146,6 +150,10 @@ shadow while its commit is pending, and survived, so it is judged by
 ``adm_thr_commit``, which does. Row m35 survived ``top.regs.sim`` until the
 register test checked that the bits outside a register's fields read as
 zero, which the interface specification now states.
+Rows m39 and m40 were run on their own (``scripts/mutants.py run m39 m40``)
+after a run of ``rd.seed1.sim`` without a fault, which passed. Both were
+killed by assertions of the bound checker of the buffer, and the two runs
+took 9 CPU seconds with the baseline.
 
 ====  =====  ===========================  ==========  ==========================================
 id    unit   test                         outcome     first failure or fate
@@ -166,7 +174,7 @@ m18   csr    top.regs.sim                 killed      reset value of ``ERR_STATU
 m20   csr    top.sched_handback.sim       killed      packet-path ``REWOUND`` above its bound
 m21   csr    top.csr_counter_clear.sim    killed      ``RX_BYTES_HI`` after the clear
 m22   qm     qm.seed1.sim                 killed      assertion in the queue-manager checker
-m23   qm     qm.seed1.sim                 survived    known issue
+m23   qm     qm.seed1.sim                 survived    equivalent
 m24   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
 m25   drain  drain.seed1.sim              survived    equivalent
 m26   drain  drain.seed1.sim              survived    waived
@@ -181,6 +189,8 @@ m35   csr    top.regs.sim                 killed      ``HANDBACK_NS`` reads ones
 m36   qm     qm.seed1.sim                 killed      view length of a class
 m37   sched  top.commit.sim               survived    known issue
 m38   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
+m39   buf    rd.seed1.sim                 killed      bank writes not those of the ports
+m40   buf    rd.seed1.sim                 killed      return tag not the one of the read
 ====  =====  ===========================  ==========  ==========================================
 
 Survivors
@@ -191,10 +201,9 @@ Each survivor is listed with its fate or with the check that would catch it.
 ==== ==================================================================
 id   fate
 ==== ==================================================================
-m23  ``chain_more_q`` keeps its value after an abandoned context. It is
-     read only while the context is active, and a new context loads it,
-     so it is equivalent at the ports. Induction over the two copies had
-     not closed at length 9 after 15 minutes.
+m23  Proved equivalent. The fault sets ``chain_more_q`` when a context is
+     abandoned instead of clearing it. The flag is read only while a
+     context is active, and every load writes it.
 m25  Proved equivalent. The default of ``pick`` is only used when
      ``found`` is set, and the loop sets both together. eqy shows it on
      the whole of ``htm_drain_pkt``, with ``htm_drain_list`` (unchanged)
@@ -222,6 +231,38 @@ The equivalence proofs of m10, m28 and m29 take the changed assignment with
 its operand and target widths at the shipped parameters, and eqy proves the
 line as drawn against the line with the fault. The same setup fails, as it
 must, when one operand is swapped.
+
+Proofs of survivors
+-------------------
+
+A survivor that we believe equivalent is proved with a sequential miter in
+``formal/mutants/``, one ``.sby`` file per row. The miter holds the unit as
+shipped and a copy with the row's fault, which ``scripts/mutants.py plant``
+writes from the table with the module renamed. Both copies get the same
+inputs and start from one arbitrary state with reset asserted in cycle 0,
+and every output must be equal in every later cycle. Plain induction does not
+close on such a miter, because the two copies may differ in the mutated flop
+for a long time. The miter therefore also asserts that every other flop and
+FIFO word is equal in both copies, and that the mutated flop differs only
+while nothing reads it. With that invariant the proof closes at depth 2.
+
+Each file has three tasks, and ``make mutant-proofs`` (part of
+``make mutants``) passes only when each ends as it expects:
+
+=====  ============================================================  ========
+task   model                                                         expected
+=====  ============================================================  ========
+proof  the row's fault, with the invariant                           pass
+weak   the row's fault, with the condition on the mutated flop       unknown
+       dropped, so that induction finds a state it cannot exclude
+fault  a fault of our own on a neighbouring line that is not         fail
+       equivalent, which bounded checking must show as a trace
+=====  ============================================================  ========
+
+For m23 the fault task keeps the link read request of chain ``c`` when a
+context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
+``lnk_rd_valid`` differing at step 4. The three tasks of m23 take 43 CPU
+seconds (``make mutant-proofs``) in 49 MB.
 
 Testbench notes
 ---------------
