@@ -275,12 +275,14 @@ coverage:
 mutants:
 	@status=0; \
 	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) || status=1; \
-	$(MAKE) --no-print-directory mutant-proofs || status=1; \
+	$(MAKE) --no-print-directory mutant-proofs MUTANT_PROOFS="$(MUTANT_PROOFS_CI)" || status=1; \
 	exit $$status
 
 # Equivalence proofs of surviving rows, one file per row in formal/mutants/. Each task must end
-# as it expects: the proof passes, and its weakened or faulted copies fail.
-MUTANT_PROOFS := $(basename $(notdir $(wildcard formal/mutants/*.sby)))
+# as it expects: the proof passes, and its weakened or faulted copies fail. make mutants runs
+# those that take under a minute of CPU time.
+MUTANT_PROOFS ?= $(basename $(notdir $(wildcard formal/mutants/*.sby)))
+MUTANT_PROOFS_CI := m23
 
 mutant-proofs:
 	@mkdir -p $(BUILD)/mutants/proofs; status=0; \
