@@ -76,10 +76,6 @@ Mutants that survive
   the reselect flag when no unstarted frame is left at the acknowledge. That
   needs the stuck frame to start between the close and its acknowledge, which
   no test arranges.
-* mutant ``m37`` A fetch stage of the slot read-ahead that is valid out of
-  reset pushes an entry of unknown slot data before any schedule runs. The
-  queue is reloaded when a schedule starts, so no test sees it. No proof by
-  eqy or mcy has been run.
 
 Missed targets
 --------------

@@ -187,7 +187,7 @@ m33   rd     rd.seed1.sim                 killed      directed phase does not dr
 m34   drain  drain.seed1.sim              survived    known issue
 m35   csr    top.regs.sim                 killed      ``HANDBACK_NS`` reads ones above its field
 m36   qm     qm.seed1.sim                 killed      view length of a class
-m37   sched  top.commit.sim               survived    known issue
+m37   sched  top.commit.sim               survived    equivalent
 m38   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
 m39   buf    rd.seed1.sim                 killed      bank writes not those of the ports
 m40   buf    rd.seed1.sim                 killed      return tag not the one of the read
@@ -221,10 +221,13 @@ m34  After a close that only returns the unstarted frames of a stuck
      acknowledge. That needs the stuck frame to start between the close
      and its acknowledge, which no test arranges. A directed case in the
      drain testbench would catch it.
-m37  A fetch stage of the slot read-ahead is valid out of reset and
-     pushes an entry of unknown slot data before any schedule runs. The
-     queue is reloaded when a schedule starts, so no test sees it. No
-     proof by eqy or mcy has been run.
+m37  Proved equivalent. A fetch stage of the slot read-ahead is valid
+     out of reset, so one entry is pushed before any schedule runs. Its
+     valid, row mask and destination fields are empty, because the table
+     reads zero until written, and its times and slot are never read. A
+     schedule start moves every queue pointer to the tail, and every later
+     access is relative to the pointers, so the queue stays the original
+     one turned by an entry.
 ==== ==================================================================
 
 The equivalence proofs of m10, m28 and m29 take the changed assignment with
@@ -246,8 +249,10 @@ for a long time. The miter therefore also asserts that every other flop and
 FIFO word is equal in both copies, and that the mutated flop differs only
 while nothing reads it. With that invariant the proof closes at depth 2.
 
-Each file has three tasks, and ``make mutant-proofs`` (part of
-``make mutants``) passes only when each ends as it expects:
+Each file has three tasks, and ``make mutant-proofs`` passes only when each
+ends as it expects. ``make mutants`` runs the proofs that take under a minute
+of CPU time, listed in ``MUTANT_PROOFS_CI`` of the Makefile, and
+``make mutant-proofs MUTANT_PROOFS=m37`` runs one proof alone.
 
 =====  ============================================================  ========
 task   model                                                         expected
@@ -262,7 +267,21 @@ fault  a fault of our own on a neighbouring line that is not         fail
 For m23 the fault task keeps the link read request of chain ``c`` when a
 context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
 ``lnk_rd_valid`` differing at step 4. The three tasks of m23 take 43 CPU
-seconds (``make mutant-proofs``) in 49 MB.
+seconds (``make mutant-proofs``) in 49 MB, so ``make mutants`` runs them.
+
+The miter of m37 compares the next-slot outputs of ``htm_sched`` only while
+``sched_drn_next_locked`` is set, because the drain reads them only then
+(Microarchitecture, htm_sched, htm_drain and htm_adm). Its invariant holds
+the queue of the mutant as the original turned by ``shift`` entries. In the
+valid, duplicate, row mask and destination fields every entry agrees, and in
+the times, slot, row and commit fields the entries from head to tail. The
+stages of each alarm and timer agree once they have settled for as many
+cycles as they are deep. Until the first schedule starts to wait, the mutant
+may hold its extra fetch or the entry it pushed, and both have empty fields.
+The inputs are free apart from a reset in cycle 0 only. The proof task took
+1,072 CPU seconds and 1.2 GB (22 minutes on two cores), so it runs only from
+``make mutant-proofs``. Its fault task sets the same fetch stage when a kill
+clears the pipeline (line 537) and is judged by the outputs alone.
 
 Testbench notes
 ---------------
