@@ -270,11 +270,12 @@ context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
 seconds (``make mutant-proofs``) in 49 MB, so ``make mutants`` runs them.
 
 The miter of m37 compares the next-slot outputs of ``htm_sched`` only while
-``sched_drn_next_locked`` is set, because the drain reads them only then
-(Microarchitecture, htm_sched, htm_drain and htm_adm). Its invariant holds
-the queue of the mutant as the original turned by ``shift`` entries. In the
-valid, duplicate, row mask and destination fields every entry agrees, and in
-the times, slot, row and commit fields the entries from head to tail. The
+``sched_drn_next_locked`` is set, because the microarchitecture lets the
+drain read them only then (section "htm_sched, htm_drain and htm_adm"). Its
+invariant holds the queue of the mutant as the original turned by ``shift``
+entries. In the valid, duplicate, row mask and destination fields every entry
+agrees, and in the times, slot, row and commit fields the entries from head
+to tail. The
 stages of each alarm and timer agree once they have settled for as many
 cycles as they are deep. Until the first schedule starts to wait, the mutant
 may hold its extra fetch or the entry it pushed, and both have empty fields.
