@@ -249,8 +249,8 @@ for a long time. The miter therefore also asserts that every other flop and
 FIFO word is equal in both copies, and that the mutated flop differs only
 while nothing reads it. With that invariant the proof closes at depth 2.
 
-Each file has three tasks, and ``make mutant-proofs`` passes only when each
-ends as it expects. ``make mutants`` runs the proofs that take under a minute
+Each file has the tasks below, and ``make mutant-proofs`` passes only when
+each ends as it expects. ``make mutants`` runs the proofs that take under a minute
 of CPU time, listed in ``MUTANT_PROOFS_CI`` of the Makefile, and
 ``make mutant-proofs MUTANT_PROOFS=m37`` runs one proof alone.
 
@@ -262,6 +262,7 @@ weak   the row's fault, with the condition on the mutated flop       unknown
        dropped, so that induction finds a state it cannot exclude
 fault  a fault of our own on a neighbouring line that is not         fail
        equivalent, which bounded checking must show as a trace
+       (m23 only)
 =====  ============================================================  ========
 
 For m23 the fault task keeps the link read request of chain ``c`` when a
@@ -281,8 +282,11 @@ cycles as they are deep. Until the first schedule starts to wait, the mutant
 may hold its extra fetch or the entry it pushed, and both have empty fields.
 The inputs are free apart from a reset in cycle 0 only. The proof task took
 1,072 CPU seconds and 1.2 GB (22 minutes on two cores), so it runs only from
-``make mutant-proofs``. Its fault task sets the same fetch stage when a kill
-clears the pipeline (line 537) and is judged by the outputs alone.
+``make mutant-proofs``, which gives each file an hour
+(``MUTANT_PROOF_TIMEOUT``). The file has no fault task. We tried one that
+sets the same fetch stage when a kill clears the pipeline (line 537),
+judged by the outputs alone, but bounded checking had reached only step 5
+after 14 minutes, short of the 8 or so steps the fault needs to show.
 
 Testbench notes
 ---------------

@@ -654,8 +654,7 @@ module htm_mutant_m37 (
   end
 
   // EQUAL OUTPUTS
-  // The next slot is compared while it is locked, because the drain reads it only then. The
-  // faulted copy is judged by its outputs alone.
+  // The next slot is compared while it is locked, because the drain reads it only then.
   always @(*) begin
     if (!first) begin
       assert (gold_sched_commit_done == mut_sched_commit_done);
@@ -682,12 +681,10 @@ module htm_mutant_m37 (
       assert (gold_sched_drn_hb_rows == mut_sched_drn_hb_rows);
       assert (gold_sched_ev_commit == mut_sched_ev_commit);
       assert (gold_sched_ev_dup_row == mut_sched_ev_dup_row);
-`ifndef OUTPUTS_ONLY
       assert (same_always);
       assert (same_tables);
       assert (same_alarms);
       assert (pristine ? same_pristine : same_queue);
-`endif
     end
   end
 

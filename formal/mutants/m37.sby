@@ -1,7 +1,6 @@
 [tasks]
 proof
 weak
-fault
 
 [options]
 proof: mode prove
@@ -9,9 +8,6 @@ proof: depth 2
 weak: mode prove
 weak: depth 2
 weak: expect unknown
-fault: mode bmc
-fault: depth 12
-fault: expect fail
 
 [engines]
 smtbmc bitwuzla
@@ -19,10 +15,8 @@ smtbmc bitwuzla
 [script]
 proof: ! python3 scripts/mutants.py plant m37 -o mutant.v
 weak: ! python3 scripts/mutants.py plant m37 -o mutant.v
-fault: ! python3 scripts/mutants.py plant m37 --line 537 -o mutant.v
 proof: read_slang -DFORMAL +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched.v mutant.v htm_mutant_m37.sv --top htm_mutant_m37
 weak: read_slang -DFORMAL -DWEAK +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched.v mutant.v htm_mutant_m37.sv --top htm_mutant_m37
-fault: read_slang -DFORMAL -DOUTPUTS_ONLY +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched.v mutant.v htm_mutant_m37.sv --top htm_mutant_m37
 prep -top htm_mutant_m37
 async2sync
 opt -fast
