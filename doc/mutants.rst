@@ -244,22 +244,23 @@ shipped and a copy with the row's fault, which ``scripts/mutants.py plant``
 writes from the table with the module renamed. Both copies get the same
 inputs and start from one arbitrary state with reset asserted in cycle 0,
 and every output must be equal in every later cycle. Plain induction does not
-close on such a miter, because the two copies may differ in the mutated flop
-for a long time. The miter therefore also asserts that every other flop and
-FIFO word is equal in both copies, and that the mutated flop differs only
-while nothing reads it. With that invariant the proof closes at depth 2.
+close on such a miter, because the two copies may differ for a long time. The
+miter therefore also asserts an invariant that relates the state of the two
+copies, for m23 that every flop and FIFO word but the mutated flag is equal
+and that the flag differs only while nothing reads it. With the invariant the
+proof closes at depth 2.
 
 Each file has the tasks below, and ``make mutant-proofs`` passes only when
-each ends as it expects. ``make mutants`` runs the proofs that take under a minute
-of CPU time, listed in ``MUTANT_PROOFS_CI`` of the Makefile, and
+each ends as it expects. ``make mutants`` runs the proofs that take under a
+minute of CPU time, listed in ``MUTANT_PROOFS_CI`` of the Makefile, and
 ``make mutant-proofs MUTANT_PROOFS=m37`` runs one proof alone.
 
 =====  ============================================================  ========
 task   model                                                         expected
 =====  ============================================================  ========
 proof  the row's fault, with the invariant                           pass
-weak   the row's fault, with the condition on the mutated flop       unknown
-       dropped, so that induction finds a state it cannot exclude
+weak   the row's fault, with a part of the invariant dropped, so     unknown
+       that induction finds a state it cannot exclude
 fault  a fault of our own on a neighbouring line that is not         fail
        equivalent, which bounded checking must show as a trace
        (m23 only)
@@ -267,8 +268,9 @@ fault  a fault of our own on a neighbouring line that is not         fail
 
 For m23 the fault task keeps the link read request of chain ``c`` when a
 context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
-``lnk_rd_valid`` differing at step 4. The three tasks of m23 take 43 CPU
-seconds (``make mutant-proofs``) in 49 MB, so ``make mutants`` runs them.
+``lnk_rd_valid`` differing at step 4. Its weak task drops the condition on
+the flag. The three tasks of m23 take 43 CPU seconds
+(``make mutant-proofs``) in 49 MB, so ``make mutants`` runs them.
 
 The miter of m37 compares the next-slot outputs of ``htm_sched`` only while
 ``sched_drn_next_locked`` is set, because the microarchitecture lets the
@@ -276,14 +278,14 @@ drain read them only then (section "htm_sched, htm_drain and htm_adm"). Its
 invariant holds the queue of the mutant as the original turned by ``shift``
 entries. In the valid, duplicate, row mask and destination fields every entry
 agrees, and in the times, slot, row and commit fields the entries from head
-to tail. The
-stages of each alarm and timer agree once they have settled for as many
-cycles as they are deep. Until the first schedule starts to wait, the mutant
+to tail. The stages of each alarm and timer agree once they have settled for
+as many cycles as they are deep. Until the first schedule starts to wait, the mutant
 may hold its extra fetch or the entry it pushed, and both have empty fields.
 The inputs are free apart from a reset in cycle 0 only. The proof task took
 1,072 CPU seconds and 1.2 GB (22 minutes on two cores), so it runs only from
 ``make mutant-proofs``, which gives each file an hour
-(``MUTANT_PROOF_TIMEOUT``). The file has no fault task. We tried one that
+(``MUTANT_PROOF_TIMEOUT``). Its weak task compares the queues without the
+turn. The file has no fault task. We tried one that
 sets the same fetch stage when a kill clears the pipeline (line 537),
 judged by the outputs alone, but bounded checking had reached only step 5
 after 14 minutes, short of the 8 or so steps the fault needs to show.
