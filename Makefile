@@ -288,7 +288,7 @@ MUTANT_PROOF_TIMEOUT ?= 3600
 mutant-proofs:
 	@mkdir -p $(BUILD)/mutants/proofs; status=0; \
 	for proof in $(MUTANT_PROOFS); do \
-	  if $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 2 --prefix $(BUILD)/mutants/proofs/$$proof \
+	  if $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$$proof \
 	    formal/mutants/$$proof.sby > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
 	  then echo "PASS mutant proof $$proof"; \
 	  else echo "FAIL mutant proof $$proof ($(BUILD)/mutants/proofs/$$proof.log)"; status=1; fi; \

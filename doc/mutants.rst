@@ -284,8 +284,10 @@ may hold its extra fetch or the entry it pushed, and both have empty fields.
 The inputs are free apart from a reset in cycle 0 only. The proof task took
 1,072 CPU seconds and 1.2 GB (22 minutes on two cores), so it runs only from
 ``make mutant-proofs``, which gives each file an hour
-(``MUTANT_PROOF_TIMEOUT``). Its weak task compares the queues without the
-turn. The file has no fault task. We tried one that
+(``MUTANT_PROOF_TIMEOUT``) and runs one solver at a time to stay within 2 GB.
+Its weak task compares the queues without the turn, and induction fails on
+the queue invariant, as it must (687 CPU seconds, 1.7 GB). The file has no
+fault task. We tried one that
 sets the same fetch stage when a kill clears the pipeline (line 537),
 judged by the outputs alone, but bounded checking had reached only step 5
 after 14 minutes, short of the 8 or so steps the fault needs to show.
