@@ -269,8 +269,8 @@ fault  a fault of our own on a neighbouring line that is not         fail
 For m23 the fault task keeps the link read request of chain ``c`` when a
 context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
 ``lnk_rd_valid`` differing at step 4. Its weak task drops the condition on
-the flag. The three tasks of m23 take 43 CPU seconds
-(``make mutant-proofs``) in 49 MB, so ``make mutants`` runs them.
+the flag. The three tasks of m23 took 43 and 55 CPU seconds in two runs of
+``make mutant-proofs``, in 49 MB, so ``make mutants`` runs them.
 
 The miter of m37 compares the next-slot outputs of ``htm_sched`` only while
 ``sched_drn_next_locked`` is set, because the microarchitecture lets the
