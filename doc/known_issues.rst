@@ -120,17 +120,6 @@ five fail.
   row 16, class 4, 9,216 bytes, 739 ns) at 32,227 ns, and truncates it at the
   deadline.
 
-Mutants that survive
---------------------
-
-* mutant ``m23`` The changed reset value of a walker's chain flag is never
-  read before it is written. Induction had not closed at length 9 after 15
-  minutes.
-* mutant ``m37`` A fetch stage of the slot read-ahead that is valid out of
-  reset pushes an entry of unknown slot data before any schedule runs. The
-  queue is reloaded when a schedule starts, so no test sees it. No proof by
-  eqy or mcy has been run.
-
 Missed targets
 --------------
 

@@ -98,8 +98,10 @@ def draw(args):
     existing = read_table(args.table) if os.path.exists(args.table) else []
     if existing and not args.add:
         sys.exit(f"mutants: {args.table} exists; later draws only add rows (draw --add N --word W)")
-    if existing and args.word == SEED_WORD:
-        sys.exit("mutants: a later draw needs its own --word")
+    used = {SEED_WORD} | set(re.findall(r"with the word (\S+?)\.\n", open(args.table).read())
+                             if existing else [])
+    if existing and args.word in used:
+        sys.exit(f"mutants: the word {args.word} was used by an earlier draw")
     commit = subprocess.run(["git", "rev-parse", "--short", args.commit], capture_output=True,
                             text=True, check=True).stdout.strip()
     taken = {(row["file"], row["old text"]) for row in existing}
@@ -107,8 +109,11 @@ def draw(args):
                            capture_output=True, text=True, check=True).stdout.split()
     candidates = {"control": [], "data": []}
     texts = {}
+    units = args.units.split(",") if args.units else UNIT_DIRS
+    if not set(units) <= set(UNIT_DIRS):
+        sys.exit(f"mutants: --units takes some of {','.join(UNIT_DIRS)}")
     for path in sorted(files):
-        if path.split("/")[1] not in UNIT_DIRS or not path.endswith(".v"):
+        if path.split("/")[1] not in units or not path.endswith(".v"):
             continue
         texts[path] = git_text(commit, path).split("\n")
         for number, text in enumerate(texts[path], 1):
@@ -149,7 +154,8 @@ def draw(args):
     if existing:
         with open(args.table) as handle:
             lines = handle.readlines()
-        lines.insert(1, f"# Rows from m{first:02d} on drawn from commit {commit} with the word {args.word}.\n")
+        scope = f" in {args.units}" if args.units else ""
+        lines.insert(1, f"# Rows from m{first:02d} on drawn{scope} from commit {commit} with the word {args.word}.\n")
         with open(args.table, "w") as handle:
             handle.writelines(lines)
     print(f"wrote {len(rows)} faults to {args.table} from commit {commit}")
@@ -357,6 +363,32 @@ def known_survivors():
     return known
 
 
+# PLANT
+def plant(args):
+    """One row's fault in a copy of its file, with the module renamed, for a proof of equivalence
+    against the original. --line, --old and --new plant a fault of one's own instead, to show that
+    the proof can fail."""
+    rows = [r for r in read_table(args.table) if r["id"] == args.id]
+    if not rows:
+        sys.exit(f"mutants: no row {args.id} in {args.table}")
+    row = dict(rows[0])
+    for key, value in (("line", args.line), ("old text", args.old), ("new text", args.new)):
+        if value:
+            row[key] = value
+    lines = open(row["file"]).read().split("\n")
+    index = locate(lines, int(row["line"]), row["old text"])
+    if index is None:
+        sys.exit(f"mutants: {row['file']}:{row['line']} no longer reads as drawn")
+    lines[index] = lines[index].replace(row["old text"], row["new text"])
+    text = "\n".join(lines)
+    text, renamed = re.subn(r"^module\s+(\w+)", lambda m: f"module {m.group(1)}{args.suffix}", text,
+                            count=1, flags=re.M)
+    if not renamed:
+        sys.exit(f"mutants: no module in {row['file']}")
+    open(args.output, "w").write(text)
+    print(f"{args.id}: {row['file']}:{index + 1} planted in {args.output}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="action", required=True)
@@ -365,17 +397,28 @@ def main():
     drawing.add_argument("--commit", default="HEAD")
     drawing.add_argument("--word", default=SEED_WORD, help="seed of the random source")
     drawing.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    drawing.add_argument("--units", default="", help="draw from these units only, such as buf,rd")
     running = sub.add_parser("run")
     running.add_argument("--table", default=TABLE)
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     running.add_argument("ids", nargs="*")
+    planting = sub.add_parser("plant")
+    planting.add_argument("--table", default=TABLE)
+    planting.add_argument("--suffix", default="_mutant", help="added to the module name")
+    planting.add_argument("--line", default="", help="another line of the same file")
+    planting.add_argument("--old", default="", help="its text, without the indentation")
+    planting.add_argument("--new", default="", help="the text with the fault")
+    planting.add_argument("-o", "--output", required=True)
+    planting.add_argument("id")
     reporting = sub.add_parser("report")
     reporting.add_argument("--table", default=TABLE)
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     if args.action == "draw":
         draw(args)
+    elif args.action == "plant":
+        plant(args)
     elif args.action == "run":
         sys.exit(run(args))
     else:
