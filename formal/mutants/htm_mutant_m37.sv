@@ -307,8 +307,11 @@ module htm_mutant_m37 (
     same_tables = (gold.u_tbl.active_q == mut.u_tbl.active_q) &&
         (gold.u_tbl.copy_busy_q == mut.u_tbl.copy_busy_q) && (gold.u_tbl.copy_ptr_q == mut.u_tbl.copy_ptr_q) &&
         (gold.u_tbl.slot_written_q == mut.u_tbl.slot_written_q) && (gold.u_tbl.rd_apb_q == mut.u_tbl.rd_apb_q) &&
-        (gold.u_tbl.rd_copy_q == mut.u_tbl.rd_copy_q) && (gold.u_tbl.rd_odd_q == mut.u_tbl.rd_odd_q) &&
-        (gold.u_tbl.rd_half_q == mut.u_tbl.rd_half_q) && (gold.u_tbl.rd_pair_q == mut.u_tbl.rd_pair_q) &&
+        (gold.u_tbl.rd_copy_q == mut.u_tbl.rd_copy_q) &&
+        (gold.u_tbl.rd_apb_half_q == mut.u_tbl.rd_apb_half_q) &&
+        (gold.u_tbl.rd_apb_slot_q == mut.u_tbl.rd_apb_slot_q) &&
+        (gold.u_tbl.rd_own_half_q == mut.u_tbl.rd_own_half_q) &&
+        (gold.u_tbl.rd_own_slot_q == mut.u_tbl.rd_own_slot_q) &&
         (gold.u_tbl.rd_word_q == mut.u_tbl.rd_word_q) &&
         (gold.u_tbl.tbl_shadow_slot0 == mut.u_tbl.tbl_shadow_slot0) &&
         (gold.u_tbl.u_ram.rd_data_q == mut.u_tbl.u_ram.rd_data_q);
