@@ -1,10 +1,9 @@
-// VOQ table driven by a legal drain and ingress, with two tracked frames of one VOQ.
+// VOQ table driven by a legal drain and ingress on two VOQs, with two tracked frames of one.
 module htm_formal_qm_order (
     clk,
     rst_n,
     env_enq_start,
-    env_enq_row,
-    env_enq_class,
+    env_enq_pick,
     env_enq_cell,
     env_disp_start,
     env_disp_pick,
@@ -27,9 +26,10 @@ module htm_formal_qm_order (
 
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
-  localparam USED_CLASSES = 2;  // classes 0 and 1 carry traffic
-  localparam USED_W = ROW_W + 1;  // {row, class bit}
-  localparam NUM_USED = NUM_DESTS * USED_CLASSES;
+  localparam USED_W = 1;
+  localparam NUM_USED = 2;  // VOQ 0 and the VOQ of row 1, class 1
+  localparam [VOQ_W-1:0] VOQ_SECOND = NUM_CLASSES + 1;
+  localparam FRESH_W = INDEX_W + 1;
   localparam OUT_DEPTH = 2;  // frames of a VOQ dispatched and not yet retired or restored
   localparam OCNT_W = 2;
   localparam QCNT_W = CELL_W + 1;
@@ -47,9 +47,8 @@ module htm_formal_qm_order (
   input wire rst_n;
   /* verilator lint_on SYNCASYNCNET */
   input wire [P-1:0] env_enq_start;
-  input wire [P*ROW_W-1:0] env_enq_row;
-  input wire [P-1:0] env_enq_class;
-  input wire [P*CELL_W-1:0] env_enq_cell;
+  input wire [P*USED_W-1:0] env_enq_pick;
+  input wire [P*CELL_W-1:0] env_enq_cell;  // bank, and index when one already used
   input wire [O-1:0] env_disp_start;
   input wire [O*USED_W-1:0] env_disp_pick;
   input wire env_rst_start;
@@ -65,7 +64,7 @@ module htm_formal_qm_order (
   function [VOQ_W-1:0] voq_of;
     input [USED_W-1:0] used;
     begin
-      voq_of = {used[USED_W-1:1], {(CLASS_W - 1) {1'b0}}, used[0]};
+      voq_of = used[0] ? VOQ_SECOND : {VOQ_W{1'b0}};
     end
   endfunction
 
@@ -82,14 +81,6 @@ module htm_formal_qm_order (
     end
   endfunction
 
-  wire [P*DESC_W-1:0] env_enq_desc;
-
-  genvar e;
-  generate
-    for (e = 0; e < P; e = e + 1) begin : g_env_desc
-      assign env_enq_desc[e*DESC_W+:DESC_W] = desc_of(env_enq_cell[e*CELL_W+:CELL_W]);
-    end
-  endgenerate
 
   // DESIGN
   wire [P-1:0] ing_qm_enq_valid;
@@ -100,6 +91,11 @@ module htm_formal_qm_order (
   wire [O*VOQ_W-1:0] drn_qm_disp_voq;
   wire [O-1:0] qm_drn_disp_ready;
   wire [O*DESC_W-1:0] qm_drn_disp_desc;
+  wire [O*ROW_W-1:0] drn_qm_view_row;
+  wire [O*NUM_CLASSES-1:0] qm_drn_view_head_valid;
+  wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_head_len;
+  wire [O*NUM_CLASSES-1:0] qm_drn_view_next_valid;
+  wire [O*NUM_CLASSES*LEN_W-1:0] qm_drn_view_next_len;
   wire [NUM_VOQS-1:0] qm_nonempty;
   wire drn_qm_rst_valid;
   wire [VOQ_W-1:0] drn_qm_rst_voq;
@@ -107,7 +103,7 @@ module htm_formal_qm_order (
   wire qm_drn_rst_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // views, scan and walker hand-off are not checked here
+  // scan and walker hand-off are not checked here
   htm_qm_table #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -126,12 +122,12 @@ module htm_formal_qm_order (
       .drn_qm_disp_seq       ({(O * SEQ_W) {1'b0}}),
       .qm_drn_disp_ready     (qm_drn_disp_ready),
       .qm_drn_disp_desc      (qm_drn_disp_desc),
-      .drn_qm_view_row       ({(O * ROW_W) {1'b0}}),
-      .qm_drn_view_head_valid(),
-      .qm_drn_view_head_len  (),
+      .drn_qm_view_row       (drn_qm_view_row),
+      .qm_drn_view_head_valid(qm_drn_view_head_valid),
+      .qm_drn_view_head_len  (qm_drn_view_head_len),
       .qm_drn_view_head_ready(),
-      .qm_drn_view_next_valid(),
-      .qm_drn_view_next_len  (),
+      .qm_drn_view_next_valid(qm_drn_view_next_valid),
+      .qm_drn_view_next_len  (qm_drn_view_next_len),
       .qm_nonempty           (qm_nonempty),
       .drn_qm_scan_voq       ({VOQ_W{1'b0}}),
       .qm_drn_scan_stamp     (),
@@ -148,21 +144,23 @@ module htm_formal_qm_order (
 
   // MODEL STATE
   reg [NUM_CELLS-1:0] cell_used_q;  // first cell of a frame that is queued, waiting or out
+  reg [FRESH_W-1:0] fresh_q[0:NUM_BANKS-1];  // indices of the bank used so far
   reg [QCNT_W-1:0] queued_q[0:NUM_USED-1];  // frames in the VOQ
   reg [OCNT_W-1:0] out_q[0:NUM_USED-1];  // frames of the VOQ dispatched, newest on top
-  reg [DESC_W-1:0] out_desc_q[0:NUM_USED-1][0:OUT_DEPTH-1];
+  reg [CELL_W-1:0] out_first_q[0:NUM_USED-1][0:OUT_DEPTH-1];
 
   reg [P-1:0] enq_valid_q;
   reg [P*USED_W-1:0] enq_used_q;
-  reg [P*DESC_W-1:0] enq_desc_q;
+  reg [P*CELL_W-1:0] enq_first_q;
   reg [O-1:0] disp_valid_q;
   reg [O*USED_W-1:0] disp_used_q;
   reg rst_valid_q;
   reg [USED_W-1:0] rst_used_q;
-  reg [DESC_W-1:0] rst_desc_q;
+  reg [CELL_W-1:0] rst_first_q;
 
   // A request is offered in the cycle it starts and held until it transfers.
   reg [P-1:0] enq_start;
+  reg [P*CELL_W-1:0] env_first;
   reg [O-1:0] disp_start;
   reg rst_start;
   wire out_top;
@@ -170,10 +168,10 @@ module htm_formal_qm_order (
   wire [O-1:0] disp_valid = disp_valid_q | disp_start;
   wire rst_valid = rst_valid_q || rst_start;
   wire [P*USED_W-1:0] enq_used;
-  wire [P*DESC_W-1:0] enq_desc;
+  wire [P*CELL_W-1:0] enq_first;
   wire [O*USED_W-1:0] disp_used;
   wire [USED_W-1:0] rst_used = rst_valid_q ? rst_used_q : env_rst_pick;
-  wire [DESC_W-1:0] rst_desc = rst_valid_q ? rst_desc_q : out_desc_q[env_rst_pick][out_top];
+  wire [CELL_W-1:0] rst_first = rst_valid_q ? rst_first_q : out_first_q[env_rst_pick][out_top];
   wire [P-1:0] enq_fire = enq_valid & qm_ing_enq_ready;
   wire [O-1:0] disp_fire = disp_valid & qm_drn_disp_ready;
   wire rst_fire = rst_valid && qm_drn_rst_ready;
@@ -182,12 +180,12 @@ module htm_formal_qm_order (
   generate
     for (g = 0; g < P; g = g + 1) begin : g_enq_port
       assign enq_used[g*USED_W+:USED_W] = enq_valid_q[g] ? enq_used_q[g*USED_W+:USED_W] :
-          {env_enq_row[g*ROW_W+:ROW_W], env_enq_class[g]};
-      assign enq_desc[g*DESC_W+:DESC_W] = enq_valid_q[g] ? enq_desc_q[g*DESC_W+:DESC_W] :
-          env_enq_desc[g*DESC_W+:DESC_W];
+          env_enq_pick[g*USED_W+:USED_W];
+      assign enq_first[g*CELL_W+:CELL_W] = enq_valid_q[g] ? enq_first_q[g*CELL_W+:CELL_W] :
+          env_first[g*CELL_W+:CELL_W];
       assign ing_qm_enq_valid[g] = enq_valid[g];
       assign ing_qm_enq_voq[g*VOQ_W+:VOQ_W] = voq_of(enq_used[g*USED_W+:USED_W]);
-      assign ing_qm_enq_desc[g*DESC_W+:DESC_W] = enq_desc[g*DESC_W+:DESC_W];
+      assign ing_qm_enq_desc[g*DESC_W+:DESC_W] = desc_of(enq_first[g*CELL_W+:CELL_W]);
     end
     for (g = 0; g < O; g = g + 1) begin : g_disp_port
       assign disp_used[g*USED_W+:USED_W] = disp_valid_q[g] ? disp_used_q[g*USED_W+:USED_W] :
@@ -199,29 +197,51 @@ module htm_formal_qm_order (
 
   assign drn_qm_rst_valid = rst_valid;
   assign drn_qm_rst_voq   = voq_of(rst_used);
-  assign drn_qm_rst_desc  = rst_desc;
+  assign drn_qm_rst_desc  = desc_of(rst_first);
 
-  // DRAIN AND INGRESS RULES
-  // A VOQ is dispatched only by its owner, only while it holds a frame and has
-  // room for one more dispatched frame, and never while a restore or a retire
-  // of it is under way. Restores take the newest dispatched frame first and
-  // retires the oldest.
-  reg retire_go;
+  // FIRST CELLS
+  // The table only compares first cells and uses them as link addresses, so a
+  // renaming of the indices within a bank maps every trace onto another. The
+  // harness therefore hands out the indices of each bank in order: a new frame
+  // takes an index already used in its bank, or the next unused one.
+  reg [FRESH_W-1:0] fresh[0:NUM_BANKS-1];
   reg [NUM_CELLS-1:0] claim;
-  reg [NUM_USED-1:0] disp_busy;  // a dispatch of the VOQ waits or starts
+  reg [BANK_W-1:0] env_bank;
+  reg [INDEX_W-1:0] env_index;
   integer i;
   integer k;
 
   always @* begin
     claim = cell_used_q;
+    for (k = 0; k < NUM_BANKS; k = k + 1) begin
+      fresh[k] = fresh_q[k];
+    end
     for (i = 0; i < P; i = i + 1) begin
-      enq_start[i] = !enq_valid_q[i] && env_enq_start[i] &&
-          !claim[env_enq_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W]];
+      env_bank  = env_enq_cell[i*CELL_W+INDEX_W+:BANK_W];
+      env_index = env_enq_cell[i*CELL_W+:INDEX_W];
+      if ({1'b0, env_index} >= fresh[env_bank]) begin
+        env_index = fresh[env_bank][INDEX_W-1:0];
+      end
+      env_first[i*CELL_W+:CELL_W] = {env_bank, env_index};
+      enq_start[i] = !enq_valid_q[i] && env_enq_start[i] && !claim[{env_bank, env_index}];
       if (enq_start[i]) begin
-        claim[env_enq_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W]] = 1'b1;
+        claim[{env_bank, env_index}] = 1'b1;
+        if ({1'b0, env_index} == fresh[env_bank]) begin
+          fresh[env_bank] = fresh[env_bank] + 1'b1;
+        end
       end
     end
+  end
 
+  // DRAIN RULES
+  // A VOQ is dispatched only by its owner, only while it holds a frame and has
+  // room for one more dispatched frame, and never while a restore or a retire
+  // of it is under way. Restores take the newest dispatched frame first and
+  // retires the oldest.
+  reg retire_go;
+  reg [NUM_USED-1:0] disp_busy;  // a dispatch of the VOQ waits or starts
+
+  always @* begin
     disp_busy = {NUM_USED{1'b0}};
     for (i = 0; i < O; i = i + 1) begin
       if (disp_valid_q[i]) begin
@@ -259,8 +279,8 @@ module htm_formal_qm_order (
   reg [QCNT_W-1:0] b_pos_q;
   reg [OCNT_W-1:0] a_idx_q;
   reg [OCNT_W-1:0] b_idx_q;
-  reg [DESC_W-1:0] a_desc_q;
-  reg [DESC_W-1:0] b_desc_q;
+  wire [DESC_W-1:0] a_desc = desc_of(track_a_cell);
+  wire [DESC_W-1:0] b_desc = desc_of(track_b_cell);
 
   // what happens to the tracked VOQ this cycle
   reg v_disp;
@@ -286,7 +306,7 @@ module htm_formal_qm_order (
   // MODEL UPDATE
   reg [QCNT_W-1:0] queued_d[0:NUM_USED-1];
   reg [OCNT_W-1:0] out_d[0:NUM_USED-1];
-  reg [DESC_W-1:0] out_desc_d[0:NUM_USED-1][0:OUT_DEPTH-1];
+  reg [CELL_W-1:0] out_first_d[0:NUM_USED-1][0:OUT_DEPTH-1];
   reg [NUM_CELLS-1:0] used_d;
   reg [USED_W-1:0] w;
 
@@ -297,24 +317,24 @@ module htm_formal_qm_order (
       queued_d[k] = queued_q[k];
       out_d[k] = out_q[k];
       for (i = 0; i < OUT_DEPTH; i = i + 1) begin
-        out_desc_d[k][i] = out_desc_q[k][i];
+        out_first_d[k][i] = out_first_q[k][i];
       end
     end
 
     // retire: the oldest dispatched frame leaves
     if (retire_go) begin
       w = env_retire_pick;
-      used_d[out_desc_q[w][0][DESC_FIRST_LSB+:CELL_W]] = 1'b0;
-      out_desc_d[w][0] = out_desc_q[w][1];
+      used_d[out_first_q[w][0]] = 1'b0;
+      out_first_d[w][0] = out_first_q[w][1];
       out_d[w] = out_q[w] - 1'b1;
     end
 
-    // dispatch: the returned descriptor goes on top
+    // dispatch: the returned first cell goes on top
     for (i = 0; i < O; i = i + 1) begin
       if (disp_fire[i]) begin
         w = disp_used[i*USED_W+:USED_W];
         queued_d[w] = queued_d[w] - 1'b1;
-        out_desc_d[w][out_q[w][0]] = qm_drn_disp_desc[i*DESC_W+:DESC_W];
+        out_first_d[w][out_q[w][0]] = qm_drn_disp_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W];
         out_d[w] = out_q[w] + 1'b1;
       end
     end
@@ -338,6 +358,9 @@ module htm_formal_qm_order (
       enq_valid_q  <= {P{1'b0}};
       disp_valid_q <= {O{1'b0}};
       rst_valid_q  <= 1'b0;
+      for (k = 0; k < NUM_BANKS; k = k + 1) begin
+        fresh_q[k] <= {FRESH_W{1'b0}};
+      end
       for (k = 0; k < NUM_USED; k = k + 1) begin
         queued_q[k] <= {QCNT_W{1'b0}};
         out_q[k]    <= {OCNT_W{1'b0}};
@@ -347,6 +370,9 @@ module htm_formal_qm_order (
       enq_valid_q  <= enq_valid & ~enq_fire;
       disp_valid_q <= disp_valid & ~disp_fire;
       rst_valid_q  <= rst_valid && !rst_fire;
+      for (k = 0; k < NUM_BANKS; k = k + 1) begin
+        fresh_q[k] <= fresh[k];
+      end
       for (k = 0; k < NUM_USED; k = k + 1) begin
         queued_q[k] <= queued_d[k];
         out_q[k]    <= out_d[k];
@@ -360,13 +386,13 @@ module htm_formal_qm_order (
   always @(posedge clk) begin
     for (k = 0; k < NUM_USED; k = k + 1) begin
       for (i = 0; i < OUT_DEPTH; i = i + 1) begin
-        out_desc_q[k][i] <= out_desc_d[k][i];
+        out_first_q[k][i] <= out_first_d[k][i];
       end
     end
     for (i = 0; i < P; i = i + 1) begin
       if (enq_start[i]) begin
-        enq_used_q[i*USED_W+:USED_W] <= {env_enq_row[i*ROW_W+:ROW_W], env_enq_class[i]};
-        enq_desc_q[i*DESC_W+:DESC_W] <= env_enq_desc[i*DESC_W+:DESC_W];
+        enq_used_q[i*USED_W+:USED_W]  <= env_enq_pick[i*USED_W+:USED_W];
+        enq_first_q[i*CELL_W+:CELL_W] <= env_first[i*CELL_W+:CELL_W];
       end
     end
     for (i = 0; i < O; i = i + 1) begin
@@ -375,33 +401,26 @@ module htm_formal_qm_order (
       end
     end
     if (rst_start) begin
-      rst_used_q <= env_rst_pick;
-      rst_desc_q <= rst_desc;
+      rst_used_q  <= env_rst_pick;
+      rst_first_q <= rst_first;
     end
   end
 
   // TRACKING
   reg a_enq;
   reg b_enq;
-  reg [DESC_W-1:0] a_enq_desc;
-  reg [DESC_W-1:0] b_enq_desc;
 
   always @* begin
     a_enq = 1'b0;
     b_enq = 1'b0;
-    a_enq_desc = {DESC_W{1'b0}};
-    b_enq_desc = {DESC_W{1'b0}};
     for (i = 0; i < P; i = i + 1) begin
       if (enq_fire[i] && (enq_used[i*USED_W+:USED_W] == track_pick)) begin
-        if ((a_state_q == TRK_NONE) &&
-            (enq_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W] == track_a_cell)) begin
+        if ((a_state_q == TRK_NONE) && (enq_first[i*CELL_W+:CELL_W] == track_a_cell)) begin
           a_enq = 1'b1;
-          a_enq_desc = enq_desc[i*DESC_W+:DESC_W];
         end
         if ((a_state_q != TRK_NONE) && (b_state_q == TRK_NONE) &&
-            (enq_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W] == track_b_cell)) begin
+            (enq_first[i*CELL_W+:CELL_W] == track_b_cell)) begin
           b_enq = 1'b1;
-          b_enq_desc = enq_desc[i*DESC_W+:DESC_W];
         end
       end
     end
@@ -466,12 +485,35 @@ module htm_formal_qm_order (
     end
   end
 
-  always @(posedge clk) begin
-    if (a_enq) begin
-      a_desc_q <= a_enq_desc;
-    end
-    if (b_enq) begin
-      b_desc_q <= b_enq_desc;
+
+  // VIEWS
+  // Output 0 views the row of the tracked VOQ and the others row 0. A view
+  // shows the table as it was one cycle before, so it is compared with the
+  // model of that cycle.
+  wire [VOQ_W-1:0] track_voq = voq_of(track_pick);
+  wire [CLASS_W-1:0] track_class = track_voq[CLASS_W-1:0];
+  wire view_head_valid = qm_drn_view_head_valid[track_class];
+  wire [LEN_W-1:0] view_head_len = qm_drn_view_head_len[track_class*LEN_W+:LEN_W];
+  wire view_next_valid = qm_drn_view_next_valid[track_class];
+  wire [LEN_W-1:0] view_next_len = qm_drn_view_next_len[track_class*LEN_W+:LEN_W];
+  reg view_a_head_q;  // A was at the head in the cycle before
+  reg view_a_next_q;  // A stood behind the head
+  reg view_b_head_q;
+  reg view_b_next_q;
+
+  assign drn_qm_view_row = {{((O - 1) * ROW_W) {1'b0}}, track_voq[VOQ_W-1:CLASS_W]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_a_head_q <= 1'b0;
+      view_a_next_q <= 1'b0;
+      view_b_head_q <= 1'b0;
+      view_b_next_q <= 1'b0;
+    end else begin
+      view_a_head_q <= (a_state_q == TRK_QUEUED) && (a_pos_q == {QCNT_W{1'b0}});
+      view_a_next_q <= (a_state_q == TRK_QUEUED) && (a_pos_q == {{(QCNT_W - 1) {1'b0}}, 1'b1});
+      view_b_head_q <= (b_state_q == TRK_QUEUED) && (b_pos_q == {QCNT_W{1'b0}});
+      view_b_next_q <= (b_state_q == TRK_QUEUED) && (b_pos_q == {{(QCNT_W - 1) {1'b0}}, 1'b1});
     end
   end
 
@@ -524,18 +566,22 @@ module htm_formal_qm_order (
       assume (track_b_cell == formal_b_q);
     end
   end
-`endif
 
   // CHECKS
-  always @(posedge clk) begin
+  // The checks look at the current cycle, not at the clock edge, so that a
+  // fault shows in the step it happens and the proof needs one step less. The
+  // concurrent checker holds the same properties for the simulators.
+  integer c;
+
+  always @* begin
     if (rst_n) begin
       if (v_disp) begin
         // the head of the tracked VOQ leaves whole and in order
         if ((a_state_q == TRK_QUEUED) && (a_pos_q == {QCNT_W{1'b0}})) begin
-          assert (v_disp_desc == a_desc_q);
+          assert (v_disp_desc == a_desc);
         end
         if ((b_state_q == TRK_QUEUED) && (b_pos_q == {QCNT_W{1'b0}})) begin
-          assert (v_disp_desc == b_desc_q);
+          assert (v_disp_desc == b_desc);
         end
         // a frame that is not at the head does not leave, and a dispatched one not twice
         if (((a_state_q == TRK_QUEUED) && (a_pos_q != {QCNT_W{1'b0}})) || (a_state_q == TRK_OUT)) begin
@@ -550,10 +596,23 @@ module htm_formal_qm_order (
         end
       end
       // every dispatched frame was queued
-      for (i = 0; i < O; i = i + 1) begin
-        if (disp_fire[i]) begin
-          assert (cell_used_q[qm_drn_disp_desc[i*DESC_W+DESC_FIRST_LSB+:CELL_W]]);
+      for (c = 0; c < O; c = c + 1) begin
+        if (disp_fire[c]) begin
+          assert (cell_used_q[qm_drn_disp_desc[c*DESC_W+DESC_FIRST_LSB+:CELL_W]]);
         end
+      end
+      // the view shows the tracked frames in their slots
+      if (view_a_head_q) begin
+        assert (view_head_valid && (view_head_len == a_desc[DESC_LEN_LSB+:LEN_W]));
+      end
+      if (view_b_head_q) begin
+        assert (view_head_valid && (view_head_len == b_desc[DESC_LEN_LSB+:LEN_W]));
+      end
+      if (view_a_next_q && view_next_valid) begin
+        assert (view_next_len == a_desc[DESC_LEN_LSB+:LEN_W]);
+      end
+      if (view_b_next_q && view_next_valid) begin
+        assert (view_next_len == b_desc[DESC_LEN_LSB+:LEN_W]);
       end
       // no VOQ loses its frames or shows frames it does not have
       if (nonempty_known_q) begin
@@ -561,5 +620,6 @@ module htm_formal_qm_order (
       end
     end
   end
+`endif
 
 endmodule

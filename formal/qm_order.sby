@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 8
+depth 9
 timeout 600
 
 [engines]

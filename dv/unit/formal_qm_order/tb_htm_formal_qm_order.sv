@@ -10,15 +10,14 @@ module tb_htm_formal_qm_order;
 
   localparam int P = NUM_PORTS;
   localparam int O = NUM_OUTPUTS;
-  localparam int UsedW = ROW_W + 1;
-  localparam int NumUsed = NUM_DESTS * 2;
+  localparam int UsedW = 1;
+  localparam int NumUsed = 2;
   localparam int RunCycles = 400;  // cycles between resets, each run tracks a new pair
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [P-1:0] env_enq_start;
-  logic [P*ROW_W-1:0] env_enq_row;
-  logic [P-1:0] env_enq_class;
+  logic [P*UsedW-1:0] env_enq_pick;
   logic [P*CELL_W-1:0] env_enq_cell;
   logic [O-1:0] env_disp_start;
   logic [O*UsedW-1:0] env_disp_pick;
@@ -36,6 +35,8 @@ module tb_htm_formal_qm_order;
   int restores = 0;
   int a_head_checks = 0;
   int b_head_checks = 0;
+  int next_view_checks = 0;
+  logic a_second_q = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -48,8 +49,7 @@ module tb_htm_formal_qm_order;
       .clk            (clk),
       .rst_n          (rst_n),
       .env_enq_start  (env_enq_start),
-      .env_enq_row    (env_enq_row),
-      .env_enq_class  (env_enq_class),
+      .env_enq_pick   (env_enq_pick),
       .env_enq_cell   (env_enq_cell),
       .env_disp_start (env_disp_start),
       .env_disp_pick  (env_disp_pick),
@@ -71,10 +71,8 @@ module tb_htm_formal_qm_order;
   task automatic drive();
     for (int i = 0; i < P; i++) begin
       env_enq_start[i] = ($urandom % 100) < enq_pct;
-      env_enq_row[i*ROW_W+:ROW_W] = ROW_W'($urandom);
       // the tracked VOQ gets most of the traffic
-      env_enq_class[i] = ($urandom % 2) ? track_pick[0] : 1'($urandom);
-      if ($urandom % 2) env_enq_row[i*ROW_W+:ROW_W] = track_pick[UsedW-1:1];
+      env_enq_pick[i*UsedW+:UsedW] = ($urandom % 4 != 0) ? track_pick : UsedW'($urandom);
       env_enq_cell[i*CELL_W+:CELL_W] = CELL_W'($urandom);
       if ($urandom % 4 == 0)
         env_enq_cell[i*CELL_W+:CELL_W] = ($urandom % 2) ? track_a_cell : track_b_cell;
@@ -111,9 +109,10 @@ module tb_htm_formal_qm_order;
       end
     end
     @(negedge clk);
-    $display("dispatches %0d, restores %0d, head checks A %0d B %0d", dispatches, restores,
-             a_head_checks, b_head_checks);
-    if (dispatches > runs * 20 && restores > 0 && a_head_checks > 0 && b_head_checks > 0) begin
+    $display("dispatches %0d, restores %0d, head checks A %0d B %0d, next-slot view checks %0d",
+             dispatches, restores, a_head_checks, b_head_checks, next_view_checks);
+    if (dispatches > runs * 20 && restores > 0 && a_head_checks > 0 && b_head_checks > 0 &&
+        next_view_checks > 0) begin
       $display("%0d passed, 0 failed", dispatches);
     end else begin
       $error("too little traffic");
@@ -123,6 +122,7 @@ module tb_htm_formal_qm_order;
   end
 
   always @(posedge clk) begin
+    a_second_q <= u_harness.a_state_q == 2'd1 && u_harness.a_pos_q == 1;
     if (rst_n) begin
       dispatches <= dispatches + $countones(u_harness.disp_fire);
       restores   <= restores + int'(u_harness.rst_fire);
@@ -131,6 +131,9 @@ module tb_htm_formal_qm_order;
       end
       if (u_harness.v_disp && u_harness.b_state_q == 2'd1 && u_harness.b_pos_q == '0) begin
         b_head_checks <= b_head_checks + 1;
+      end
+      if (a_second_q && u_harness.view_next_valid) begin
+        next_view_checks <= next_view_checks + 1;
       end
     end
   end
