@@ -300,3 +300,17 @@ $(BUILD)/formal/%.ok: formal/%.sby
 	$(call timed,formal,$*) $(LIMIT) $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
 	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log
 	@touch $@
+
+# Deeper runs of the proofs in formal/deep, one at a time. Outside CI.
+FORMAL_DEEP_TIMEOUT ?= 7200
+.PHONY: formal-deep
+formal-deep:
+	@mkdir -p $(BUILD)/formal-deep
+	@status=0; \
+	for sby in $(wildcard formal/deep/*.sby); do \
+	  proof=$$(basename $$sby .sby); \
+	  $(LIMIT) $(FORMAL_DEEP_TIMEOUT) sby -f -d $(BUILD)/formal-deep/$$proof $$sby > $(BUILD)/formal-deep/$$proof.log 2>&1; \
+	  if grep -q "DONE (PASS" $(BUILD)/formal-deep/$$proof.log; then echo "PASS formal-deep $$proof"; \
+	  else echo "FAIL formal-deep $$proof ($(BUILD)/formal-deep/$$proof.log)"; status=1; fi; \
+	done; \
+	exit $$status
