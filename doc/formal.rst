@@ -76,12 +76,13 @@ Per-VOQ order
 
 ``formal/htm_formal_qm_order.sv`` wraps ``htm_qm_table``, which holds the VOQ
 entries, the frame-link banks and the fetch lanes. The harness models the
-ingress and the drain:
+ingress and the drain on two VOQs, VOQ 0 and the VOQ of row 1 and class 1, so
+both the row and the class decode are in play:
 
 * A frame's first cell is not the first cell of any frame queued, waiting to
   be enqueued or dispatched. The other descriptor fields follow from the first
   cell, so a field taken from the wrong frame shows as a mismatch.
-* Each used VOQ is served by one output, chosen freely at reset. An output
+* Each VOQ is served by one output, chosen freely at reset. An output
   dispatches a VOQ only while the VOQ holds a frame, and keeps at most two
   frames of a VOQ dispatched.
 * A restore takes the newest dispatched frame of its VOQ and a retire the
@@ -90,6 +91,14 @@ ingress and the drain:
 * Enqueues, dispatches and restores are offered in the cycle the harness
   starts them and held until they transfer. They may come in any cycle the
   rules allow, including the cycle after the frame's dispatch.
+* Output 0 views the row of the tracked VOQ, the other outputs view row 0.
+
+The table only compares first cells and uses them as link addresses, so a
+renaming of the cell indices within a bank turns every trace into another
+legal trace. The harness uses this to cut the search: a new frame takes an
+index already used in its bank (when that cell is free again) or the lowest
+unused one. The bank is free. This removes no trace up to the renaming, and
+reuse of a cell after its frame was retired stays in.
 
 Two frames of one VOQ are tracked: A, the first frame enqueued with a chosen
 first cell, and B, a later frame with another chosen first cell. For each the
@@ -108,7 +117,16 @@ a_order                B does not leave while A waits in the VOQ
 a_disp_queued          every dispatched first cell belongs to a frame in the table
 a_nonempty             ``qm_nonempty`` equals the model's VOQ counts, one cycle late,
                        for all 16 VOQs
+a_view_head_a, _b      with A (B) at the head, the view of output 0 shows a head of A's
+                       (B's) length one cycle later
+a_view_next_a, _b      with A (B) second in the VOQ, a next slot that the view shows
+                       valid one cycle later has A's (B's) length
 =====================  ===============================================================
+
+The length field holds the first cell, so the views tell the frames apart.
+In the proof the checks look at the current cycle, which finds a fault in the
+cycle it shows and not one cycle later. The concurrent checker states them at
+the clock edge as usual.
 
 Walker progress
 ---------------
@@ -150,13 +168,18 @@ proof             unit              engine    depth  run time    result
 ================  ================  ========  =====  ==========  ======
 flist             htm_ing_free,     bmc3      12     4 to 7 min  pass
                   htm_ing_log
-qm_order          htm_qm_table      bmc3      8      102 s       pass
+qm_order          htm_qm_table      bmc3      9      124 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 ================  ================  ========  =====  ==========  ======
 
 After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
-91 s and 41 s.
+91 s and 41 s. The ``qm_order`` row is the later run on two VOQs, alone, with
+a load of about 20 on the machine. It used 62 CPU-s and 540 MB, and the ABC
+steps took 35 s of it.
+
+``make formal-deep`` runs the proofs in ``formal/deep`` one at a time, outside
+CI. For the order proof it is the same harness at depth 10.
 
 All three are bounded proofs: no property fails in any trace of the stated
 number of cycles from reset, the reset cycle included. The depths are set by
@@ -171,15 +194,22 @@ RTL (not committed).
 =============================================  =======================  ===================
 fault                                          simulator, both checks   bmc3
 =============================================  =======================  ===================
-restore writes the restored frame into the     fails, seed 1            fails at step 8,
-slot behind the head instead of the old head                            needs depth 9
+restore writes the restored frame into the     fails, seed 1            fails at step 7,
+slot behind the head instead of the old head                            needs depth 8
 head cache of a bank never pops                fails, seed 1            fails at step 7
 =============================================  =======================  ===================
 
-The restore fault needs one cycle more than the committed depth of the order
-proof, so at that depth only the simulation of the twins catches it. With the
-two frame chains, depth 9 was still open after 25 minutes with ``bmc3`` and
-after 20 minutes with ``smtbmc`` and Yices, so the proof stays at depth 8.
+The restore fault is one line of ``htm_qm_entry``: a restore onto a VOQ that
+holds a head loads ``next`` with the restored descriptor instead of the old
+head, so the old head is lost and the restored frame leaves twice. We planted
+it in a copy of ``rtl/`` under ``build/`` and ran ``formal/qm_order.sby`` with
+its files taken from the copy. The shortest trace enqueues two frames,
+dispatches and restores the first and dispatches it again. With the two frame
+chains the wrong ``next`` reaches a dispatch two cycles later than it did
+before, so the dispatch checks alone first fail at step 9 and need depth 10.
+The view checks fail at step 7, in ``a_view_next_a``, and so ``make formal``
+at depth 9 catches the fault. Without the view checks, the same copy failed
+``a_head_whole_a`` at step 9.
 
 There is no proof of drain progress at the level of ``htm_drain``. The
 progress proof above covers the cell walker, which turns a dispatch into
@@ -199,8 +229,10 @@ formal_flist                   formal build                         1, 2   46,00
                                                                            pops and frees
 formal_flist                   4 ports, 16 dests, 4,096 cells,      3      89,000 and 100,000
                                16 banks
-formal_qm_order                formal build, 60 runs of 400 cycles  1, 2   about 5,000
-                                                                           dispatches each
+formal_qm_order                formal build, 60 runs of 400 cycles  1, 2   3,900 to 4,200
+                                                                           dispatches and 430
+                                                                           to 560 next-slot
+                                                                           view checks
 formal_walk_progress           formal build                         1, 2   15,600 to 17,700
                                                                            requests
 formal_walk_progress           4 ports, 2 dests, 32 cells, 8 banks  3      about 7,000
@@ -210,7 +242,9 @@ formal_walk_progress           4 ports, 2 dests, 32 cells, 8 banks  3      about
 The simulations reset the harness in the middle of traffic, which the proofs
 do not. Each test ends with a count of the pops and frees, dispatches and
 restores, or requests it saw, and fails if the traffic was too thin to
-exercise the checks. The walker test loads the link banks with random pointers
+exercise the checks. With the restore fault planted, the order test fails in
+both simulators with seed 1, every property of its checker firing in the
+team simulator. The walker test loads the link banks with random pointers
 through the hierarchy, because the harness holds the link writes off and a
 four-state simulator would otherwise walk unknown pointers.
 
@@ -224,8 +258,11 @@ Not covered
   ingress ports. The bank choice and the write-pair rotation of ``htm_ing_port``
   are outside it.
 * The order proof keeps each VOQ with one owner for the whole run, so a
-  change of owner at a slot boundary is not covered. Views, the scan stamp and
-  the walker hand-off are not checked.
+  change of owner at a slot boundary is not covered. It drives two of the 16
+  VOQs, so an interaction that needs a third VOQ is not tried.
+  Of the views only that of output 0 on the tracked row is checked, and only
+  for the tracked frames. The scan stamp and the walker hand-off are not
+  checked.
 * The progress proof holds the link writes and closes off. A link write goes
   ahead of every read at its bank, so a stream of writes to one bank can delay
   a walker without bound at this level.

@@ -107,11 +107,13 @@ Missed targets
   own VOQ, would be needed.
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
-* Formal depth. The order proof runs at depth 8 and misses a planted restore
-  fault that needs depth 9. Depth 9 with ``abc bmc3`` was still open after
-  25 minutes, and with ``smtbmc yices`` after 20 minutes. The free-list proof
-  is bounded at depth 12 with cell logs of 4 entries and range queues of 3,
-  smaller than the shipped 512 and 8. Unbounded proofs did not converge.
+* Formal depth. The proofs are bounded. The order proof runs on two VOQs at
+  depth 9 in ``make formal`` and at depth 10 in ``make formal-deep``. It
+  catches the planted restore fault from depth 8 through its view checks,
+  while its dispatch checks alone need depth 10. The free-list proof is
+  bounded at depth 12 with cell logs of 4 entries and range queues of 3,
+  smaller than the shipped 512 and 8. Unbounded proofs of the free lists did
+  not converge, and none of the order proof was tried.
 * Layout. ``make pnr`` lays out each unit alone at the default size.
   ``htm_adm`` and ``htm_sched`` pass (every net routed, no route DRC, setup
   and hold met at both corners) and their routed netlists are proved equal to
