@@ -209,7 +209,7 @@ chains the wrong ``next`` reaches a dispatch two cycles later than it did
 before, so the dispatch checks alone first fail at step 9 and need depth 10.
 The view checks fail at step 7, in ``a_view_next_a``, and so ``make formal``
 at depth 9 catches the fault. Without the view checks, the same copy failed
-``a_head_whole_a`` at step 9.
+``a_head_whole_a`` and ``a_disp_queued`` at step 9.
 
 There is no proof of drain progress at the level of ``htm_drain``. The
 progress proof above covers the cell walker, which turns a dispatch into
