@@ -81,7 +81,6 @@ module htm_formal_qm_order (
     end
   endfunction
 
-
   // DESIGN
   wire [P-1:0] ing_qm_enq_valid;
   wire [P*VOQ_W-1:0] ing_qm_enq_voq;
