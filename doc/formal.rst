@@ -186,7 +186,10 @@ number of cycles from reset, the reset cycle included. The depths are set by
 the five-minute budget. The proof time grows about fourfold per cycle beyond
 them. We tried full proofs of the free lists with ``abc pdr``, all properties
 together for five minutes and each property alone for two, and none converged,
-so they are not part of the target.
+so they are not part of the target. A full proof of the order harness with
+``abc pdr`` reached frame 7 in its ten minutes (490 CPU-s) without a result.
+At depth 8, ``smtbmc`` with Bitwuzla or Yices took two to four times as long
+as ``bmc3`` on the order harness.
 
 To check that the harnesses can fail, we planted two faults in copies of the
 RTL (not committed).

@@ -112,8 +112,8 @@ Missed targets
   catches the planted restore fault from depth 8 through its view checks,
   while its dispatch checks alone need depth 10. The free-list proof is
   bounded at depth 12 with cell logs of 4 entries and range queues of 3,
-  smaller than the shipped 512 and 8. Unbounded proofs of the free lists did
-  not converge, and none of the order proof was tried.
+  smaller than the shipped 512 and 8. Unbounded proofs did not converge
+  (``abc pdr``, five minutes on the free lists, ten on the order proof).
 * Layout. ``make pnr`` lays out each unit alone at the default size.
   ``htm_adm`` and ``htm_sched`` pass (every net routed, no route DRC, setup
   and hold met at both corners) and their routed netlists are proved equal to
