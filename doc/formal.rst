@@ -188,8 +188,8 @@ them. We tried full proofs of the free lists with ``abc pdr``, all properties
 together for five minutes and each property alone for two, and none converged,
 so they are not part of the target. A full proof of the order harness with
 ``abc pdr`` reached frame 7 in its ten minutes (490 CPU-s) without a result.
-At depth 8, ``smtbmc`` with Bitwuzla or Yices took two to four times as long
-as ``bmc3`` on the order harness.
+At depth 8 on an earlier form of the two-VOQ order harness, ``smtbmc`` with
+Bitwuzla and with Yices used 1.7 and 1.9 times the CPU time of ``bmc3``.
 
 To check that the harnesses can fail, we planted two faults in copies of the
 RTL (not committed).
