@@ -179,7 +179,9 @@ a load of about 20 on the machine. It used 62 CPU-s and 540 MB, and the ABC
 steps took 35 s of it.
 
 ``make formal-deep`` runs the proofs in ``formal/deep`` one at a time, outside
-CI. For the order proof it is the same harness at depth 10.
+CI. For the order proof it is the same harness at depth 10 with ``smtbmc``
+and Bitwuzla, which passed in 236 s (230 CPU-s, 540 MB). ``bmc3`` needed
+15 minutes (540 CPU-s) for the same depth, 13 of them for the last step.
 
 All three are bounded proofs: no property fails in any trace of the stated
 number of cycles from reset, the reset cycle included. The depths are set by

@@ -7,7 +7,7 @@ depth 10
 timeout 7200
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL +incdir+include htm_ram_sp.v htm_fifo.v htm_rr_arb.v htm_qm_entry.v htm_qm_flink_bank.v htm_qm_flink.v htm_qm_table.v htm_formal_qm_order.sv --top htm_formal_qm_order
