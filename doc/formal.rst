@@ -175,8 +175,8 @@ walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
 91 s and 41 s. The ``qm_order`` row is the later run on two VOQs, alone, with
-a load of about 20 on the machine. It used 62 CPU-s and 540 MB, and the ABC
-steps took 35 s of it.
+a load of about 20 on the machine. It used 62 CPU-s and 540 MB, half of the
+time in the netlist preparation.
 
 ``make formal-deep`` runs the proofs in ``formal/deep`` one at a time, outside
 CI. For the order proof it is the same harness at depth 10 with ``smtbmc``
