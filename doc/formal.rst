@@ -179,9 +179,10 @@ a load of about 20 on the machine. It used 62 CPU-s and 540 MB, half of the
 time in the netlist preparation.
 
 ``make formal-deep`` runs the proofs in ``formal/deep`` one at a time, outside
-CI. For the order proof it is the same harness at depth 10 with ``smtbmc``
-and Bitwuzla, which passed in 236 s (230 CPU-s, 540 MB). ``bmc3`` needed
-15 minutes (540 CPU-s) for the same depth, 13 of them for the last step.
+CI. For the order proof it is the same harness at depth 11 with ``smtbmc``
+and Bitwuzla, which passed in 9 minutes (490 CPU-s, 540 MB), 4.4 of them for
+the last step. At depth 10 it took 4 minutes (230 CPU-s), where ``bmc3``
+needed 15 minutes (540 CPU-s), 13 of them for the last step.
 
 All three are bounded proofs: no property fails in any trace of the stated
 number of cycles from reset, the reset cycle included. The depths are set by

@@ -108,7 +108,7 @@ Missed targets
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
 * Formal depth. The proofs are bounded. The order proof runs on two VOQs at
-  depth 9 in ``make formal`` and at depth 10 in ``make formal-deep``. It
+  depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
   while its dispatch checks alone need depth 10. The free-list proof is
   bounded at depth 12 with cell logs of 4 entries and range queues of 3,

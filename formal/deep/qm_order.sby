@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 10
+depth 11
 timeout 7200
 
 [engines]
