@@ -182,7 +182,8 @@ time in the netlist preparation.
 CI. For the order proof it is the same harness at depth 11 with ``smtbmc``
 and Bitwuzla, which passed in 9 minutes (490 CPU-s, 540 MB), 4.4 of them for
 the last step. At depth 10 it took 4 minutes (230 CPU-s), where ``bmc3``
-needed 15 minutes (540 CPU-s), 13 of them for the last step.
+needed 15 minutes (540 CPU-s), 13 of them for the last step. At depth 12
+the last step was still open after 20 minutes, and we stopped it.
 
 All three are bounded proofs: no property fails in any trace of the stated
 number of cycles from reset, the reset cycle included. The depths are set by
