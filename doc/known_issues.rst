@@ -151,11 +151,13 @@ Missed targets
   the dispatch phase alone holds one output to a frame every four cycles.
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
-* Formal depth. The order proof runs at depth 8 and misses a planted restore
-  fault that needs depth 9. Depth 9 with ``abc bmc3`` was still open after
-  25 minutes, and with ``smtbmc yices`` after 20 minutes. The free-list proof
-  is bounded at depth 12 with cell logs of 4 entries and range queues of 3,
-  smaller than the shipped 512 and 8. Unbounded proofs did not converge.
+* Formal depth. The proofs are bounded. The order proof runs on two VOQs at
+  depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
+  catches the planted restore fault from depth 8 through its view checks,
+  while its dispatch checks alone need depth 10. The free-list proof is
+  bounded at depth 12 with cell logs of 4 entries and range queues of 3,
+  smaller than the shipped 512 and 8. Unbounded proofs did not converge
+  (``abc pdr``, five minutes on the free lists, ten on the order proof).
 * Drain progress proof. At its CI depth of 21 no frame is yet in progress at
   D, so the truncation bound is proved only by ``make formal-deep`` (depth
   26), and only after a down. After the deadline it needs a depth of about 33,
