@@ -203,29 +203,56 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 	@python3 scripts/check_synth.py $(BUILD)/synth-$(UNIT)/synth.log --period $(SYN_PERIOD_PS)
 
 # LAYOUT
-# Each unit alone at the default size, from its own synthesis with syn/unit.sdc, through the stock
-# OpenROAD flow with syn/layout/config.mk. The whole block is far above the size that the flow
-# takes in one run. Outside CI.
+# The whole block at the reduced build PNR_PARAMS, from its own synthesis, through the stock OpenROAD
+# flow with syn/layout/config.mk and syn/layout/htm_top.sdc, then the routed netlist against the RTL
+# at the same parameters. The default build is far above the size that the flow takes in one run
+# here. `make pnr-unit UNIT=<module>` lays out one unit alone at the default size with
+# syn/layout/unit.sdc instead. Outside CI.
+PNR_PARAMS ?= NUM_PORTS=2 NUM_DESTS=2 NUM_CELLS=32 NUM_BANKS=4
 PNR_UNITS ?= htm_adm htm_sched htm_csr htm_buf htm_ing htm_rd htm_drain htm_qm
 PNR_CORES ?= $(NPROC)
+PNR_UTIL_htm_top ?= 30
 PNR_UTIL_htm_rd := 20
 PNR_UTIL_htm_buf := 20
-.PHONY: pnr pnr-unit eq-unit
+.PHONY: pnr pnr-synth pnr-layout pnr-units pnr-unit eq-top eq-unit
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; exit $$status
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-layout UNIT=htm_top
+	@$(MAKE) --no-print-directory eq-top
 
-pnr-unit:
-	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_STAGES=$(abspath $(BUILD)/synth-$(UNIT)/stages)
+pnr-synth: SYN_PARAMS = $(PNR_PARAMS)
+pnr-synth: SYN_STAGES = $(abspath $(BUILD)/synth-htm_top/stages)
+pnr-synth: $(BUILD)/syn/htm_syn.f
+	@mkdir -p $(BUILD)/synth-htm_top
+	$(call synth_run,$<,$(BUILD)/synth-htm_top) > $(BUILD)/synth-htm_top/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth-htm_top/synth.log; echo "FAIL synth htm_top"; exit 1; }
+	@python3 scripts/check_synth.py $(BUILD)/synth-htm_top/synth.log --period $(SYN_PERIOD_PS)
+
+# The flow on the netlist in $(BUILD)/synth-$(UNIT), then the check of its reports
+pnr-layout:
 	@rm -rf $(BUILD)/pnr-$(UNIT) && mkdir -p $(BUILD)/pnr-$(UNIT)
 	HTM_NETLIST=$(abspath $(BUILD)/synth-$(UNIT)/$(UNIT).v) HTM_UNIT=$(UNIT) \
-	  HTM_CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)) \
+	  HTM_CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)) HTM_PLACE_DENSITY=$(PNR_DENSITY) \
 	  HTM_LAYOUT_DIR=$(abspath syn/layout) \
 	  HTM_MACROS="$$(grep -o 'fake[a-z0-9_]*' $(BUILD)/synth-$(UNIT)/$(UNIT).v | sort -u | tr '\n' ' ')" \
 	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)"; exit 1; }
 	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT)
+
+pnr-units:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; exit $$status
+
+pnr-unit:
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_STAGES=$(abspath $(BUILD)/synth-$(UNIT)/stages)
+	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory eq-unit UNIT=$(UNIT)
+
+# The routed netlist of htm_top against its RTL at PNR_PARAMS
+eq-top:
+	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,htm_top,$(BUILD)/pnr-htm_top/results/asap7/htm_top/base/6_final.v,$(BUILD)/synth-htm_top/stages,$(BUILD)/eq-htm_top,$(PNR_PARAMS)); } \
+	  > $(BUILD)/eq-htm_top.log 2>&1 && echo "PASS equivalence htm_top" \
+	  || { tail -n 5 $(BUILD)/eq-htm_top.log; echo "FAIL equivalence htm_top"; exit 1; }
 
 # The routed netlist of one unit against its RTL
 eq-unit:
@@ -243,25 +270,38 @@ clean:
 GLS_TEST ?= smoke
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 14400
-GLS_NETLIST := $(BUILD)/synth/$(SYN_TOP).v
+GLS_NETLIST ?= $(BUILD)/synth/$(SYN_TOP).v
 GLS_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GLS_FILES := $(GLS_NETLIST) $(GLS_CELL_MODELS) -f dv/models/models.f -f dv/tb/tb.f
+# The cycle watchdog of the test flow, which judges no run without its report
+GLS_WATCHDOG := +define+HTM_TB_TOP=tb_htm_top dv/common/htm_tb_watchdog.sv
+GLS_MAX_CYCLES ?= 400000
 GLS_END := $(BUILD)/test/gls.$(GLS_TEST).end
 # Clock period of the testbench
 GLS_CLOCK_NS := 2.0834
 
-.PHONY: gls
+.PHONY: gls gls-rtl
 gls:
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(BUILD)/test/run $(BUILD)/cache && rm -f $(GLS_END)
 	@$(TESTFLOW) run --name gls.$(GLS_TEST) --timeout $(GLS_TIMEOUT) -- \
-	  $(call gls_run,$(GLS_FILES),tb_htm_top,$(GLS_SEED),$(addprefix -G,$(SYN_PARAMS)), \
-	  +test=$(GLS_TEST) +seed=$(GLS_SEED),$(BUILD)/cache/gls,$(GLS_END))
+	  $(call gls_run,$(GLS_FILES) $(GLS_WATCHDOG),tb_htm_top,$(GLS_SEED),$(addprefix -G,$(SYN_PARAMS)), \
+	  +test=$(GLS_TEST) +seed=$(GLS_SEED) +max_cycles=$(GLS_MAX_CYCLES),$(BUILD)/cache/gls,$(GLS_END))
 	@end_ns=$$($(call gls_end_ns,$(GLS_END)) 2>/dev/null); [ -z "$$end_ns" ] \
 	  || awk -v ns=$$end_ns 'BEGIN {printf "gls.$(GLS_TEST): %d ns simulated, %.0f cycles\n", \
 	  ns, ns / $(GLS_CLOCK_NS)}'
 	@grep -q '^PASS' $(BUILD)/test/run/gls.$(GLS_TEST).status
+
+# The same test on the RTL at SYN_PARAMS, with the bound checkers, for a build that no test line
+# names. Run it before the netlist of such a build is simulated or laid out.
+gls-rtl:
+	@mkdir -p $(BUILD)/test/run $(BUILD)/cache
+	@$(TESTFLOW) run --name rtl.$(GLS_TEST) --timeout $(GLS_TIMEOUT) -- \
+	  $(call sim_run,-f rtl/htm.f $(SVA_FILES) -f dv/tb/tb.f $(GLS_WATCHDOG), \
+	  tb_htm_top,$(GLS_SEED),$(addprefix -G,$(SYN_PARAMS)),+test=$(GLS_TEST) +seed=$(GLS_SEED) +max_cycles=$(GLS_MAX_CYCLES), \
+	  $(BUILD)/cache/rtl$(shell echo ' $(SYN_PARAMS)' | tr -d '=' | tr -s ' ' '_'))
+	@grep -q '^PASS' $(BUILD)/test/run/rtl.$(GLS_TEST).status
 
 # COVERAGE
 # Line and branch coverage of rtl/ over every test in Verilator, and the test plan's cover points

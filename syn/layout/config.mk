@@ -1,12 +1,12 @@
-# OpenROAD flow settings for the layout of one unit. The caller sets HTM_UNIT, HTM_NETLIST (its
-# synthesized netlist), HTM_MACROS (the RAM macros it instantiates) and HTM_LAYOUT_DIR (this folder).
+# OpenROAD flow settings for the layout of htm_top or of one unit. The caller sets HTM_UNIT, HTM_NETLIST
+# (its synthesized netlist), HTM_MACROS (the RAM macros it instantiates) and HTM_LAYOUT_DIR (this folder).
 
 export DESIGN_NAME = $(HTM_UNIT)
 export DESIGN_NICKNAME = $(HTM_UNIT)
 export PLATFORM = asap7
 
 export SYNTH_NETLIST_FILES = $(HTM_NETLIST)
-export SDC_FILE = $(HTM_LAYOUT_DIR)/unit.sdc
+export SDC_FILE = $(HTM_LAYOUT_DIR)/$(if $(filter htm_top,$(HTM_UNIT)),htm_top.sdc,unit.sdc)
 
 # RAM MACROS
 export ADDITIONAL_LEFS = $(foreach macro,$(HTM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -23,7 +23,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # Units whose macros crowd their pins into a corner (htm_rd, htm_buf) route only with more room.
 export CORE_UTILIZATION = $(or $(HTM_CORE_UTILIZATION),35)
-export PLACE_DENSITY = 0.50
+export PLACE_DENSITY = $(or $(HTM_PLACE_DENSITY),0.50)
 export TNS_END_PERCENT = 100
 
 # The reset tree is buffered from placement on, so the SDC times the asynchronous pins.
