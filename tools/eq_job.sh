@@ -18,5 +18,5 @@ clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eq.log'
-budget_wall_s: 1800
+budget_wall_s: ${EQ_BUDGET_S:-1800}
 JOB
