@@ -248,7 +248,9 @@ pnr-unit:
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory eq-unit UNIT=$(UNIT)
 
-# The routed netlist of htm_top against its RTL at PNR_PARAMS
+# The routed netlist of htm_top against its RTL at PNR_PARAMS. The proof of the synthesized netlist
+# alone took about 20 minutes, so this one gets more.
+eq-top: EQ_BUDGET_S = 5400
 eq-top:
 	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,htm_top,$(BUILD)/pnr-htm_top/results/asap7/htm_top/base/6_final.v,$(BUILD)/synth-htm_top/stages,$(BUILD)/eq-htm_top,$(PNR_PARAMS)); } \
 	  > $(BUILD)/eq-htm_top.log 2>&1 && echo "PASS equivalence htm_top" \

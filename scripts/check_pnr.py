@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Read the reports of one layout run and fail on a violation or on a missing report."""
+"""Read the reports of one layout run and fail on a violation or on a missing report or section."""
 import argparse
 import glob
 import json
@@ -13,6 +13,64 @@ def load(path, problems):
         problems.append(f"missing report {path}")
         return {}
     return json.load(open(path))
+
+
+def sections(path, problems):
+    """Sections of a report written by syn/layout/signoff.tcl, each a dict of its key and value lines."""
+    if not os.path.isfile(path):
+        problems.append(f"missing report {path}")
+        return {}
+    found = {}
+    current = None
+    for line in open(path, errors="replace"):
+        words = line.split()
+        if line.startswith("#### "):
+            current = found.setdefault(line[5:].strip(), {})
+        elif current is not None and len(words) == 2:
+            current[words[0]] = words[1]
+    if "END" not in found:
+        problems.append(f"{path} ends early")
+    return found
+
+
+def number(section, key, source, problems):
+    try:
+        return float(section[key])
+    except (KeyError, ValueError):
+        problems.append(f"missing or unreadable {key} in {source}")
+        return None
+
+
+def port_delays(def_path, sdc_path, problems):
+    """Ports (clk excluded) that lack a minimum or a maximum input or output delay."""
+    if not os.path.isfile(def_path) or not os.path.isfile(sdc_path):
+        problems.append(f"missing {def_path} or {sdc_path}")
+        return None, []
+    text = open(def_path, errors="replace").read()
+    pins = re.search(r"^PINS \d+ ;(.*?)^END PINS", text, re.M | re.S)
+    if not pins:
+        problems.append(f"no PINS section in {def_path}")
+        return None, []
+    ports = {}
+    for entry in pins.group(1).split(";"):
+        name = re.search(r"^\s*-\s+(\S+)", entry)
+        direction = re.search(r"\+ DIRECTION (\w+)", entry)
+        if not name or not direction or re.search(r"\+ USE (POWER|GROUND)", entry):
+            continue
+        ports[name.group(1).replace("\\", "")] = direction.group(1)
+    delays = {}
+    line_form = re.compile(r"^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^}]*)\}\]", re.M)
+    for kind, bound, names in line_form.findall(open(sdc_path, errors="replace").read()):
+        for name in names.split():
+            delays.setdefault(name.replace("\\", ""), set()).add(f"{kind}_{bound}")
+    lacking = []
+    for name, direction in ports.items():
+        if name == "clk":
+            continue
+        kind = "input" if direction == "INPUT" else "output"
+        if not {f"{kind}_min", f"{kind}_max"} <= delays.get(name, set()):
+            lacking.append(name)
+    return len(ports) - ("clk" in ports), lacking
 
 
 def metric(data, key, source, problems):
@@ -40,27 +98,28 @@ def main():
     drc = metric(route, "detailedroute__route__drc_errors", "5_2_route.json", problems)
     antenna = metric(route, "detailedroute__antenna__violating__nets", "5_2_route.json", problems)
     nets = metric(route, "detailedroute__route__net", "5_2_route.json", problems)
-    route_log = f"{logs}/5_2_route.log"
-    unrouted = None
-    if os.path.isfile(route_log):
-        unrouted = len(re.findall(r"unrouted", open(route_log, errors="replace").read(), re.I))
-    else:
-        problems.append(f"missing log {route_log}")
 
     # TIMING
     setup_ws = metric(final, "finish__timing__setup__ws", "6_report.json", problems)
     hold_ws = metric(final, "finish__timing__hold__ws", "6_report.json", problems)
-    setup_tns = metric(final, "finish__timing__setup__tns", "6_report.json", problems)
-    hold_tns = metric(final, "finish__timing__hold__tns", "6_report.json", problems)
-    finish_rpt = f"{reports}/6_finish.rpt"
-    corners_seen = set()
-    if os.path.isfile(finish_rpt):
-        corners_seen = set(re.findall(r"^Corner: (\w+)", open(finish_rpt, errors="replace").read(), re.M))
-    else:
-        problems.append(f"missing report {finish_rpt}")
+    signoff_rpt = f"{reports}/6_signoff.rpt"
+    signoff = sections(signoff_rpt, problems)
+    corners = {}
     for corner in args.corners.split():
-        if corner not in corners_seen:
-            problems.append(f"corner {corner} not in {finish_rpt}")
+        section = signoff.get(f"CORNER {corner}")
+        if section is None:
+            problems.append(f"corner {corner} not in {signoff_rpt}")
+            continue
+        corners[corner] = {key: number(section, key, f"corner {corner}", problems)
+                           for key in ("setup_ws", "setup_tns", "hold_ws", "hold_tns")}
+    routing = signoff.get("ROUTING")
+    if routing is None:
+        problems.append(f"no routing section in {signoff_rpt}")
+        routing = {}
+    unrouted = number(routing, "unrouted_nets", "routing section", problems)
+
+    # PORT DELAYS
+    ports, lacking = port_delays(f"{results}/6_final.def", f"{results}/6_final.sdc", problems)
 
     # OUTPUTS
     for name in ("6_final.odb", "6_final.v", "6_final.gds"):
@@ -75,21 +134,30 @@ def main():
     print(f"  routed nets          {nets}")
     print(f"  route DRC errors     {drc}")
     print(f"  antenna nets         {antenna}")
-    print(f"  unrouted mentions    {unrouted}")
-    print(f"  setup WNS / TNS ps   {setup_ws} / {setup_tns}")
-    print(f"  hold WNS / TNS ps    {hold_ws} / {hold_tns}")
-    print(f"  corners reported     {' '.join(sorted(corners_seen)) or '-'}")
+    print(f"  unrouted nets        {unrouted}")
+    print(f"  ports, delays        {ports} ports, {len(lacking)} lacking a min or max delay")
+    print(f"  setup / hold WS ps   {setup_ws} / {hold_ws} (worst of all corners)")
+    for corner, figures in corners.items():
+        print(f"  corner {corner:<4}  setup WS {figures['setup_ws']} TNS {figures['setup_tns']}, "
+              f"hold WS {figures['hold_ws']} TNS {figures['hold_tns']} ps")
 
     if drc not in (None, 0):
         problems.append(f"{drc} route DRC errors")
     if antenna not in (None, 0):
         problems.append(f"{antenna} nets with antenna violations")
     if unrouted:
-        problems.append("the route log reports unrouted nets")
+        problems.append(f"{unrouted:.0f} unrouted nets")
+    if lacking:
+        problems.append(f"no min and max delay on {len(lacking)} ports, such as {lacking[0]}")
     if setup_ws is not None and setup_ws < 0:
         problems.append(f"negative setup slack {setup_ws} ps")
     if hold_ws is not None and hold_ws < 0:
         problems.append(f"negative hold slack {hold_ws} ps")
+    for corner, figures in corners.items():
+        for check in ("setup", "hold"):
+            slack = figures[f"{check}_ws"]
+            if slack is not None and slack < 0:
+                problems.append(f"negative {check} slack {slack} ps at corner {corner}")
     for problem in problems:
         print(f"  FAIL {problem}")
     print(f"{'FAIL' if problems else 'PASS'} pnr {args.design}")

@@ -31,3 +31,10 @@ export HTM_TIME_RESETS = 1
 
 # Hold is repaired to a margin, so that the detailed route keeps it positive at the fast corner.
 export HOLD_SLACK_MARGIN = 25
+
+# The whole block loses about 45 ps of setup slack from global to detailed routing, so its repairs
+# aim above zero, and hold repair stops short of that margin too.
+export SETUP_SLACK_MARGIN = $(if $(filter htm_top,$(HTM_UNIT)),50,0)
+
+# Slack of each corner and the unrouted nets, for scripts/check_pnr.py
+export POST_FINAL_REPORT_TCL = $(HTM_LAYOUT_DIR)/signoff.tcl

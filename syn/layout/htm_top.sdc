@@ -10,8 +10,10 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # The neighbours of the block register every port on the same chip clock, so the ports are timed
 # against a virtual clock whose source latency stands for their insertion delay. An ideal virtual
 # clock would take the whole insertion delay of the block's own tree out of the output budgets.
+# The minimum is the earliest leaf of a tree like the block's own at the fast corner. A smaller one
+# fills every input with hold buffers, which then cost the deep input paths their setup slack.
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source -min 90 [get_clocks clk_io]
+set_clock_latency -source -min 150 [get_clocks clk_io]
 set_clock_latency -source -max 200 [get_clocks clk_io]
 set_clock_uncertainty -setup 60 [get_clocks clk_io]
 set_clock_uncertainty -hold 20 [get_clocks clk_io]
