@@ -134,12 +134,13 @@ def main():
     print(f"  routed nets          {nets}")
     print(f"  route DRC errors     {drc}")
     print(f"  antenna nets         {antenna}")
-    print(f"  unrouted nets        {unrouted}")
+    print(f"  unrouted nets        {'-' if unrouted is None else f'{unrouted:.0f}'}")
     print(f"  ports, delays        {ports} ports, {len(lacking)} lacking a min or max delay")
     print(f"  setup / hold WS ps   {setup_ws} / {hold_ws} (worst of all corners)")
     for corner, figures in corners.items():
-        print(f"  corner {corner:<4}  setup WS {figures['setup_ws']} TNS {figures['setup_tns']}, "
-              f"hold WS {figures['hold_ws']} TNS {figures['hold_tns']} ps")
+        shown = {key: "-" if value is None else f"{value:.1f}" for key, value in figures.items()}
+        print(f"  corner {corner:<4}       setup WS {shown['setup_ws']} TNS {shown['setup_tns']}, "
+              f"hold WS {shown['hold_ws']} TNS {shown['hold_tns']} ps")
 
     if drc not in (None, 0):
         problems.append(f"{drc} route DRC errors")
