@@ -249,7 +249,7 @@ pnr-unit:
 	@$(MAKE) --no-print-directory eq-unit UNIT=$(UNIT)
 
 # The routed netlist of htm_top against its RTL at PNR_PARAMS. The proof of the synthesized netlist
-# alone took about 20 minutes, so this one gets more.
+# gave no answer within the default 30 minutes, so this one gets 90.
 eq-top: EQ_BUDGET_S = 5400
 eq-top:
 	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,htm_top,$(BUILD)/pnr-htm_top/results/asap7/htm_top/base/6_final.v,$(BUILD)/synth-htm_top/stages,$(BUILD)/eq-htm_top,$(PNR_PARAMS)); } \
