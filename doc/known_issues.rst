@@ -112,23 +112,40 @@ Missed targets
   25 minutes, and with ``smtbmc yices`` after 20 minutes. The free-list proof
   is bounded at depth 12 with cell logs of 4 entries and range queues of 3,
   smaller than the shipped 512 and 8. Unbounded proofs did not converge.
-* Layout. ``make pnr`` lays out each unit alone at the default size.
-  ``htm_adm`` and ``htm_sched`` pass (every net routed, no route DRC, setup
-  and hold met at both corners) and their routed netlists are proved equal to
-  the RTL. ``htm_rd`` routes with no DRC at 20% utilization but misses setup
-  by 224 ps and hold by 272 ps (first attempt at 35% failed global routing).
-  ``htm_buf`` failed global routing at 35% utilization, with the read
-  crossbar far over the tracks. Its second attempt at 20% was stopped during
-  clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns on the
-  read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a register
-  stage near the banks before it can be laid out alone. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
-  been laid out, and ``htm_qm`` (about 700,000 cells) is beyond what the flow
-  takes in one run here.
+* Layout. ``make pnr`` lays out the whole block at the reduced build
+  NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
+  legal parameter ranges of the interface. Its netlist has 242,592 cells,
+  above the 50,000 to 150,000 we aimed for, because the 256-bit data path
+  keeps its width at every build. The second of two
+  runs passes the layout check (every one of 317,279 nets routed, no route
+  DRC or antenna violation, setup +161.0 ps and hold +43.2 ps at WC, setup
+  +745.1 ps and hold +18.3 ps at BC, a minimum and a maximum delay on all
+  1,942 ports). The first run missed setup at WC by 18.2 ps on an input path
+  that the hold repair had filled with buffers (``timebase_ns`` to
+  ``dl_hit_q`` of an uplink in the drain). No proof of the routed netlist
+  against the RTL at this build has given an answer (``make pnr``, step
+  ``eq-top``). That of the first run ended after 70 minutes with exit 2, and
+  the checker asked for the reset to be named in the job, which was not
+  tried. The synthesized netlist gave no answer in 30 minutes either.
+* Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
+  the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
+  route DRC, setup and hold met at both corners) and their routed netlists are
+  proved equal to the RTL. ``htm_rd`` routes with no DRC at 20% utilization but
+  misses setup by 224 ps and hold by 272 ps (first attempt at 35% failed global
+  routing). ``htm_buf`` failed global routing at 35% utilization, with the
+  read crossbar far over the tracks. Its second attempt at 20% was stopped
+  during clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns
+  on the read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a
+  register stage near the banks before it can be laid out alone. ``htm_csr``,
+  ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not been laid out alone, and
+  ``htm_qm`` (about 700,000 cells) is beyond what the flow takes in one run
+  here.
 * Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)
   passes ``smoke``, ``errors`` and ``reset`` in the simulator from unknown
-  values with every control output known after reset. The default build has
-  not been simulated at gate level, because its synthesis ran out of memory on
-  the shared machine.
+  values with every control output known after reset. The synthesized and
+  routed netlists of the layout build pass ``smoke`` the same way (145 checks
+  each, as at the RTL). The default build has not been simulated at gate
+  level, because its synthesis ran out of memory on the shared machine.
 
 Features not built or not tested
 --------------------------------
