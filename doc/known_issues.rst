@@ -124,9 +124,9 @@ Missed targets
   that the hold repair had filled with buffers (``timebase_ns`` to
   ``dl_hit_q`` of an uplink in the drain). No proof of the routed netlist
   against the RTL at this build has given an answer (``make pnr``, step
-  ``eq-top``). That of the first run ended after 70 minutes with exit 2, and
-  the checker asked for the reset to be named in the job, which was not
-  tried. The synthesized netlist gave no answer in 30 minutes either.
+  ``eq-top``). Those of the first and second runs ended after 70 and 44
+  minutes with exit 2, and the checker asked for the reset to be named in the
+  job, which was not tried. The synthesized netlist gave no answer in 30 minutes either.
 * Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
   the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
   route DRC, setup and hold met at both corners) and their routed netlists are

@@ -144,10 +144,10 @@ netlist                     budget      result
 ==========================  ==========  =====================================
 synthesized                 30 min      no answer (exit 2), 6.5 GB
 routed, first run           70 min      no answer (exit 2), 6.3 GB
-routed, second run          44 min      still open after 30 min when written
+routed, second run          44 min      no answer (exit 2), 6.1 GB
 ==========================  ==========  =====================================
 
-At the end of the first routed proof the checker found no relation between
+At the end of both routed proofs the checker found no relation between
 the registers of the two designs and asked for the reset to be named
 (``rst_n`` at 0), because without it the netlist may start in a state that
 the RTL lacks. The job of ``tools/`` names no reset, which was enough for
