@@ -134,6 +134,7 @@ module htm_drain_pkt (
   integer c;
   integer r;
   integer i;
+  integer k;
 
   // ROUND ROBIN OVER ROWS
   // First eligible row at or after the class's pointer, else the lowest. Each search is a tree of
@@ -277,9 +278,69 @@ module htm_drain_pkt (
 
   wire look_short = look_go && !look_drop && !look_fits && !look_renew;
 
-  // the next probe of the class is named in the look cycle, so a probe is decided every three cycles
-  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && !pkt_hb_close && (pkt_state_q == ST_SELECT);
-  wire probe_issue = probe_ready && (look ? (look_go && !look_short) : !prb_valid_q);
+  // END OF TURN
+  // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
+  // frame can fit after it and a probe to find that out would cost a whole look. The compare is split
+  // like the deficit, with the deficit less a minimum frame registered ahead of the look.
+  localparam [DEF_W:0] MIN_BYTES = MIN_FRAME;
+  wire [DEF_W:0] look_min_less = {1'b0, look_deficit} - MIN_BYTES;
+  reg [DEF_W-1:0] min_less_q;
+  reg min_short_q;  // the deficit is below a minimum frame
+
+  always @(posedge clk) begin
+    min_less_q  <= look_min_less[DEF_W-1:0];
+    min_short_q <= look_min_less[DEF_W];
+  end
+
+  wire min_low_reach;
+
+  htm_drain_add #(
+      .WIDTH(LEN_W)
+  ) u_min_low (
+      .add_a(min_less_q[LEN_W-1:0]),
+      .add_b(~look_len),
+      .add_cin(1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_sum(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .add_cout(min_low_reach)
+  );
+
+  wire look_keep = !min_short_q && ((min_less_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || min_low_reach);
+  wire look_pass = look_disp && !look_keep && !look_lone;
+  wire look_end = look_short || look_pass;
+
+  // NEXT TURN
+  // The next class with an eligible row after the current one, or from the current one when it has no
+  // turn. The sum is from flops and ready for a turn that ends in the look.
+  wire [CLASS_W-1:0] grant_start = pkt_class_q + {{(CLASS_W - 1) {1'b0}}, pkt_turn_q};
+  wire [2*NUM_CLASSES-1:0] grant_twice = {pkt_any_q, pkt_any_q} >> grant_start;
+  reg [CLASS_W-1:0] grant_step;
+
+  always @(*) begin
+    grant_step = {CLASS_W{1'b0}};
+    for (k = NUM_CLASSES - 1; k >= 0; k = k - 1) begin
+      if (grant_twice[k]) begin
+        grant_step = k[CLASS_W-1:0];
+      end
+    end
+  end
+
+  wire grant_found = (pkt_any_q != {NUM_CLASSES{1'b0}});
+  wire [CLASS_W-1:0] grant_class = grant_start + grant_step;
+  wire [DEF_W-1:0] grant_sum = pkt_deficit_q[grant_class] +
+      {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[grant_class*QUANTUM_W+:QUANTUM_W]};
+  wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
+
+  // PROBE
+  // The next probe is named in the look cycle, of the same class or of the next one when the turn ends,
+  // so a probe is decided every three cycles.
+  wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT);
+  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
+  wire probe_issue = look ? (look_go && (look_end ? (grant_found && probe_open) : probe_ready)) :
+      (!prb_valid_q && probe_ready);
+  wire [CLASS_W-1:0] probe_class = look_end ? grant_class : pkt_class_q;
+  wire [ROW_W-1:0] probe_row = look_end ? grant_row : pkt_row_pick_q[pkt_class_q];
 
   // DEFICIT ROUND ROBIN OVER CLASSES
   always @(posedge clk or negedge rst_n) begin
@@ -306,6 +367,13 @@ module htm_drain_pkt (
         prb_age_q <= prb_age_q + 1'b1;
       end
 
+      // a class without an eligible row loses its deficit, the current one only once its probe is back
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (!pkt_any_q[c] && ((c[CLASS_W-1:0] != pkt_class_q) || !prb_valid_q)) begin
+          pkt_deficit_q[c] <= {DEF_W{1'b0}};
+        end
+      end
+
       // look
       if (look_go) begin
         prb_valid_q <= 1'b0;
@@ -316,15 +384,19 @@ module htm_drain_pkt (
         pkt_disp_valid <= 1'b1;
         pkt_disp_voq <= pkt_probe_voq;
       end
-      if (look_short) begin
-        pkt_turn_q  <= 1'b0;
-        pkt_class_q <= pkt_class_q + 1'b1;
+      if (look_end) begin
+        if (grant_found) begin
+          pkt_class_q <= grant_class;
+          pkt_deficit_q[grant_class] <= grant_sum;
+        end else begin
+          pkt_turn_q <= 1'b0;
+        end
       end
 
       // the pointer moves past every row probed, whatever the look finds
       if (probe_issue) begin
-        pkt_view_row <= pkt_row_pick_q[pkt_class_q];
-        pkt_rr_row_q[pkt_class_q] <= pkt_row_pick_q[pkt_class_q] + 1'b1;
+        pkt_view_row <= probe_row;
+        pkt_rr_row_q[probe_class] <= probe_row + 1'b1;
         prb_valid_q <= 1'b1;
         prb_age_q <= 2'd0;
       end
@@ -337,14 +409,12 @@ module htm_drain_pkt (
               if (!pkt_disp_valid) begin
                 pkt_state_q <= ST_CLOSE;
               end
-            end else if (!pkt_any_q[pkt_class_q]) begin
-              pkt_deficit_q[pkt_class_q] <= {DEF_W{1'b0}};
-              pkt_turn_q <= 1'b0;
-              pkt_class_q <= pkt_class_q + 1'b1;
-            end else if (!pkt_turn_q) begin
-              pkt_deficit_q[pkt_class_q] <= pkt_deficit_q[pkt_class_q] +
-                  {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
-              pkt_turn_q <= 1'b1;
+            end else if (!pkt_turn_q || !pkt_any_q[pkt_class_q]) begin
+              pkt_turn_q <= grant_found;
+              if (grant_found) begin
+                pkt_class_q <= grant_class;
+                pkt_deficit_q[grant_class] <= grant_sum;
+              end
             end
           end
         end

@@ -1621,7 +1621,8 @@ module tb;
   endtask
 
   // back-to-back 64-byte frames on the packet path, across rows of one class and from one VOQ
-  task automatic rate_phase(string what, int rows, int frames, bit fast, int fetch, bit checked);
+  task automatic rate_phase(string what, int rows, int classes, int frames, bit fast, int fetch,
+                            bit checked);
     int base;
     int first;
     longint d0;
@@ -1633,14 +1634,21 @@ module tb;
     qm_fast = fast;
     fetch_max = fetch;
     first = NUM_DESTS / 2 - 4;
-    csr_starve_ns[3*NS_W+:NS_W] = 500;
+    // a second class (5) with a quantum of eight 64-byte frames ends a turn every eight frames
+    for (int c = 3; c < 3 + 2 * classes; c += 2) begin
+      csr_starve_ns[c*NS_W+:NS_W] = 500;
+      if (classes > 1) csr_quantum[c*QUANTUM_W+:QUANTUM_W] = 16'd512;
+    end
     for (int k = 0; k < frames; k++) begin
-      for (int r = first; r < first + rows; r++) add_frame(r, 3, 64);
+      for (int r = first; r < first + rows; r++) begin
+        for (int c = 3; c < 3 + 2 * classes; c += 2) add_frame(r, c, 64);
+      end
     end
     phase("starvation", 4100);
-    for (int k = 0; k < 4000 && starved_seen < rows; k++) run_cycles(1);
-    if (starved_seen < rows)
-      fail($sformatf("%s: %0d of %0d VOQs moved to the packet path", what, starved_seen, rows));
+    for (int k = 0; k < 4000 && starved_seen < rows * classes; k++) run_cycles(1);
+    if (starved_seen < rows * classes)
+      fail($sformatf(
+           "%s: %0d of %0d VOQs moved to the packet path", what, starved_seen, rows * classes));
     phase("rate window", 3300);
     run_cycles(200);
     d0 = disp_count[PKT_OUTPUT];
@@ -1661,25 +1669,31 @@ module tb;
       fail($sformatf(
            "%s: packet-path first beats %f cycles apart, below line rate", what, start_interval));
     base = 0;
-    for (int r = first; r < first + rows; r++) base += voq_q[r*NUM_CLASSES+3].size();
-    if (base == 0) fail($sformatf("%s: the VOQs ran empty inside the window", what));
+    for (int c = 3; c < 3 + 2 * classes; c += 2) begin
+      base = 0;
+      for (int r = first; r < first + rows; r++) base += voq_q[r*NUM_CLASSES+c].size();
+      if (base == 0) fail($sformatf("%s: the VOQs of class %0d ran empty inside the window", what, c));
+    end
   endtask
 
   task automatic scen_pkt_rate();
     scen_name   = "packet_rate";
     scen_errors = 0;
     msg_count   = 0;
-    rate_phase("eight rows", 8, 300, 1'b1, 4, 1'b1);
+    rate_phase("eight rows", 8, 1, 300, 1'b1, 4, 1'b1);
     begin
       int errors;
       errors = scen_errors;
-      rate_phase("one VOQ", 1, 1400, 1'b1, 2, 1'b1);
+      rate_phase("one VOQ", 1, 1, 1400, 1'b1, 2, 1'b1);
       scen_errors += errors;
       errors = scen_errors;
-      rate_phase("one VOQ, frame-link reads in 2 to 4 cycles", 1, 1400, 1'b1, 4, 1'b0);
+      rate_phase("eight rows of two classes, quantum 512", 8, 2, 150, 1'b1, 4, 1'b1);
       scen_errors += errors;
       errors = scen_errors;
-      rate_phase("eight rows, queue manager with bank waits", 8, 300, 1'b0, 4, 1'b0);
+      rate_phase("one VOQ, frame-link reads in 2 to 4 cycles", 1, 1, 1400, 1'b1, 4, 1'b0);
+      scen_errors += errors;
+      errors = scen_errors;
+      rate_phase("eight rows, queue manager with bank waits", 8, 1, 300, 1'b0, 4, 1'b0);
       scen_errors += errors;
     end
     finish_scenario();
