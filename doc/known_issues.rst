@@ -33,14 +33,6 @@ cycles after its dispatch (unit testbench, ``uplink_rate``).
   of line rate.
 * ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
 
-Packet path with many VOQs. The packet path sends 64-byte frames of one VOQ
-at one every three cycles, above line rate, but 64-byte frames of eight rows
-from two ports at 88.3%.
-
-* ``top.rate_packet64.vl`` The packet path carries 64-byte frames of eight
-  rows at 88.3% of line rate, below the line rate that the interface
-  specification states.
-
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``

@@ -169,8 +169,18 @@ round-robin order. A probe names the row, and two cycles later the view shows
 its heads. The probe then dispatches the head when it fits the deficit, and in
 the same cycle the next probe of the class names its row, so a frame can be
 dispatched every three cycles. The round-robin pointer moves past every row
-probed. A head that does not fit ends the turn of the class, unless the class
-is the only one with frames, which then starts its next turn at once.
+probed. A class with no eligible row loses its deficit, the current class only
+once its probe has come back.
+
+A turn ends at a head that does not fit, or at the dispatch that leaves less
+than ``MIN_FRAME`` (64 bytes) of deficit, because no frame that ingress keeps
+can fit after it. In the cycle the turn ends, the next class with an eligible
+row gets its quantum and its first probe names a row, so the probes of two
+turns follow each other as closely as those of one. The deficit less 64 is
+registered ahead of the look and compared with the length in the same split
+way as the deficit itself. A class that is the only one with frames does not
+end its turn at that dispatch. Its next head that does not fit the deficit is
+taken with the deficit plus a quantum, which starts its next turn at once.
 
 The last two dispatches are remembered with their age. A VOQ dispatched in
 the last two cycles is not yet in the view, so its next fields stand for its
@@ -187,8 +197,9 @@ can start every other cycle. The packet path never truncates.
 The interface specification asks for the line rate of 100 Gb/s for every
 frame size, from one VOQ as from many. For 64-byte frames that is one frame
 every 3.23 cycles. The packet path dispatches and starts one every 3.0 cycles
-over eight rows, and from one VOQ as long as the frame-link read of the frame
-two behind a dispatch completes in two cycles. Reads of three or four cycles
+over eight rows, also when two classes with a 512-byte quantum take turns
+every eight frames, and from one VOQ as long as the frame-link read of the
+frame two behind a dispatch completes in two cycles. Reads of three or four cycles
 make a lone VOQ wait, as on the uplinks (figures under Results).
 
 Fences and path changes
@@ -277,7 +288,9 @@ packet_path      starvation of two classes in four rows, packet-path byte ratio
 packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  accepted at once: over 3,000 cycles a dispatch at least every
                  3 cycles and first beats at line rate (one per 6.72 ns). The
-                 same rate from one VOQ with frame-link reads of two cycles.
+                 same rates over eight rows of two classes with a quantum of
+                 512 bytes, and from one VOQ with frame-link reads of two
+                 cycles.
                  One VOQ with reads of two to four cycles and eight rows with
                  bank waits are measured and printed, not checked
 uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
@@ -328,6 +341,14 @@ accepted at once, reads of two to four       3.63         3.26               3.0
 bank waits, reads of two to four             4.62         not run            3.06
 ===========================================  ===========  =================  ====================
 
+Over eight rows of two classes with a 512-byte quantum, accepted at once with
+reads of two to four cycles, the packet path dispatches and starts one
+64-byte frame every 3.00 cycles. Before a turn ended at the dispatch that
+leaves less than a minimum frame, the same case gave 4.00 cycles between first
+beats (3.99 between dispatches), because every turn end cost a probe that
+found the deficit short and then a cycle for each class passed over before
+the next probe.
+
 Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
 tree whose queue manager accepts the next dispatch of an output only after
 its previous descriptor fetch has returned:
@@ -338,13 +359,18 @@ run                    result  measured
 rate_line64            FAIL    80.6% of line rate on every uplink
 rate_line65            FAIL    81.5% of line rate
 rate_slot64            FAIL    lowest backlogged window 82.3%
-rate_packet64          FAIL    packet path at 88.3% of line rate
+rate_packet64          PASS    packet path at 106.65% of line rate (88.3% before
+                               the turn end at the last dispatch)
 rate_packet_bound      PASS
 uniform                FAIL    one window at 94.5%, tail waste at most 549 ns
 backpressure           FAIL    two windows at 89.4% and 85.9%
 sched_util             PASS    lowest window 98.9%, tail waste at most 231 ns
 sched_drain_start      PASS    drain start at most 21 cycles
 =====================  ======  ==================================================
+
+After the change to the turn end, ``rate_packet64``, ``rate_packet_bound``
+and ``uniform`` were run again with the results above, and the other rows
+were not.
 
 Mutations were used before the head-ready changes to check that the
 testbench can fail: a start lead of 0 ns and of 4 ns, uplink fences removed,
