@@ -96,6 +96,7 @@ module htm_drain_pkt (
   reg [1:0] pkt_wait_q;
   reg [CLASS_W-1:0] pkt_class_q;
   reg pkt_turn_q;  // the class has had its quantum for this turn
+  reg pkt_grant_q;  // the quantum of a new turn is added in this cycle
   reg [DEF_W-1:0] pkt_deficit_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] pkt_renew_q;  // deficit of the current class plus its quantum
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
@@ -226,8 +227,8 @@ module htm_drain_pkt (
 
   // DEFICIT TERMS
   // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
-  // bits less one come from flops a cycle behind. A look comes at least three cycles after the deficit or the
-  // class last changed.
+  // bits less one come from flops a cycle behind. A look comes at least three cycles after the class and two
+  // after the deficit last changed.
   localparam HIGH_W = DEF_W - LEN_W;
   wire [DEF_W-1:0] look_deficit = pkt_deficit_q[pkt_class_q];
   wire [DEF_W-1:0] look_renew_sum = look_deficit + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
@@ -307,15 +308,15 @@ module htm_drain_pkt (
   );
 
   wire look_keep = !min_short_q && ((min_less_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || min_low_reach);
-  wire look_pass = look_disp && !look_keep && !look_lone;
-  wire look_end = look_short || look_pass;
 
   // NEXT TURN
   // The next class with an eligible row after the current one, or from the current one when it has no
-  // turn. The sum is from flops and ready for a turn that ends in the look.
+  // turn. The pick is registered and checked against the live row bits. The class and the turn are at
+  // least three cycles old when a turn ends in the look.
   wire [CLASS_W-1:0] grant_start = pkt_class_q + {{(CLASS_W - 1) {1'b0}}, pkt_turn_q};
   wire [2*NUM_CLASSES-1:0] grant_twice = {pkt_any_q, pkt_any_q} >> grant_start;
   reg [CLASS_W-1:0] grant_step;
+  reg [CLASS_W-1:0] grant_class_q;
 
   always @(*) begin
     grant_step = {CLASS_W{1'b0}};
@@ -326,11 +327,21 @@ module htm_drain_pkt (
     end
   end
 
-  wire grant_found = (pkt_any_q != {NUM_CLASSES{1'b0}});
-  wire [CLASS_W-1:0] grant_class = grant_start + grant_step;
-  wire [DEF_W-1:0] grant_sum = pkt_deficit_q[grant_class] +
-      {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[grant_class*QUANTUM_W+:QUANTUM_W]};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_class_q <= {CLASS_W{1'b0}};
+    end else begin
+      grant_class_q <= grant_start + grant_step;
+    end
+  end
+
+  wire grant_found = pkt_any_q[grant_class_q];
+  wire [CLASS_W-1:0] grant_class = grant_class_q;
   wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
+
+  // A class picked again keeps its turn, and its next head is taken with a renewed deficit.
+  wire look_pass = look_disp && look_fits && !look_keep && (grant_class != pkt_class_q);
+  wire look_end = look_short || look_pass;
 
   // PROBE
   // The next probe is named in the look cycle, of the same class or of the next one when the turn ends,
@@ -349,6 +360,7 @@ module htm_drain_pkt (
       pkt_wait_q <= 2'd0;
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
+      pkt_grant_q <= 1'b0;
       pkt_renew_q <= {DEF_W{1'b0}};
       pkt_view_row <= {ROW_W{1'b0}};
       prb_valid_q <= 1'b0;
@@ -374,6 +386,12 @@ module htm_drain_pkt (
         end
       end
 
+      // quantum of the turn started in the cycle before
+      pkt_grant_q <= 1'b0;
+      if (pkt_grant_q) begin
+        pkt_deficit_q[pkt_class_q] <= look_renew_sum;
+      end
+
       // look
       if (look_go) begin
         prb_valid_q <= 1'b0;
@@ -387,7 +405,7 @@ module htm_drain_pkt (
       if (look_end) begin
         if (grant_found) begin
           pkt_class_q <= grant_class;
-          pkt_deficit_q[grant_class] <= grant_sum;
+          pkt_grant_q <= 1'b1;
         end else begin
           pkt_turn_q <= 1'b0;
         end
@@ -410,10 +428,10 @@ module htm_drain_pkt (
                 pkt_state_q <= ST_CLOSE;
               end
             end else if (!pkt_turn_q || !pkt_any_q[pkt_class_q]) begin
-              pkt_turn_q <= grant_found;
+              pkt_turn_q  <= grant_found;
+              pkt_grant_q <= grant_found;
               if (grant_found) begin
                 pkt_class_q <= grant_class;
-                pkt_deficit_q[grant_class] <= grant_sum;
               end
             end
           end

@@ -1627,6 +1627,8 @@ module tb;
     int first;
     longint d0;
     longint s0;
+    longint b3;
+    longint b5;
     longint window;
     real interval;
     real start_interval;
@@ -1653,6 +1655,8 @@ module tb;
     run_cycles(200);
     d0 = disp_count[PKT_OUTPUT];
     s0 = start_count[PKT_OUTPUT];
+    b3 = bytes_by_class[PKT_OUTPUT][3];
+    b5 = bytes_by_class[PKT_OUTPUT][5];
     window = 3000;
     run_cycles(int'(window));
     interval = real'(window) / real'((disp_count[PKT_OUTPUT] > d0) ? disp_count[PKT_OUTPUT] - d0 : 1);
@@ -1669,6 +1673,13 @@ module tb;
       fail($sformatf(
            "%s: packet-path first beats %f cycles apart, below line rate", what, start_interval));
     base = 0;
+    // Equal quanta give the two classes equal bytes. Each end of the window can fall inside a turn, so
+    // the counts may differ by up to two quanta.
+    b3 = bytes_by_class[PKT_OUTPUT][3] - b3;
+    b5 = bytes_by_class[PKT_OUTPUT][5] - b5;
+    if (classes > 1) $display("  packet_rate %s: class bytes %0d and %0d", what, b3, b5);
+    if (classes > 1 && (b3 > b5 + 1024 || b5 > b3 + 1024))
+      fail($sformatf("%s: class bytes %0d and %0d with equal quanta", what, b3, b5));
     for (int c = 3; c < 3 + 2 * classes; c += 2) begin
       base = 0;
       for (int r = first; r < first + rows; r++) base += voq_q[r*NUM_CLASSES+c].size();
