@@ -97,6 +97,9 @@ module htm_drain_pkt (
   reg [CLASS_W-1:0] pkt_class_q;
   reg pkt_turn_q;  // the class has had its quantum for this turn
   reg pkt_grant_q;  // the quantum of a new turn is added in this cycle
+  reg upd_valid_q;  // the deficit after a dispatch is written in this cycle
+  reg [CLASS_W-1:0] upd_class_q;
+  reg [DEF_W-1:0] upd_deficit_q;
   reg [DEF_W-1:0] pkt_deficit_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] pkt_renew_q;  // deficit of the current class plus its quantum
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
@@ -228,7 +231,7 @@ module htm_drain_pkt (
   // DEFICIT TERMS
   // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
   // bits less one come from flops a cycle behind. A look comes at least three cycles after the class and two
-  // after the deficit last changed.
+  // after the deficit last changed, which is written in the cycle after a dispatch or a turn start.
   localparam HIGH_W = DEF_W - LEN_W;
   wire [DEF_W-1:0] look_deficit = pkt_deficit_q[pkt_class_q];
   wire [DEF_W-1:0] look_renew_sum = look_deficit + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
@@ -350,7 +353,6 @@ module htm_drain_pkt (
   wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
   wire probe_issue = look ? (look_go && (look_end ? (grant_found && probe_open) : probe_ready)) :
       (!prb_valid_q && probe_ready);
-  wire [CLASS_W-1:0] probe_class = look_end ? grant_class : pkt_class_q;
   wire [ROW_W-1:0] probe_row = look_end ? grant_row : pkt_row_pick_q[pkt_class_q];
 
   // DEFICIT ROUND ROBIN OVER CLASSES
@@ -361,6 +363,9 @@ module htm_drain_pkt (
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
       pkt_grant_q <= 1'b0;
+      upd_valid_q <= 1'b0;
+      upd_class_q <= {CLASS_W{1'b0}};
+      upd_deficit_q <= {DEF_W{1'b0}};
       pkt_renew_q <= {DEF_W{1'b0}};
       pkt_view_row <= {ROW_W{1'b0}};
       prb_valid_q <= 1'b0;
@@ -392,15 +397,23 @@ module htm_drain_pkt (
         pkt_deficit_q[pkt_class_q] <= look_renew_sum;
       end
 
+      // The deficit after a dispatch is written a cycle late, so the look reaches a few flops and not
+      // every deficit. The class looks again three cycles after its dispatch.
+      upd_valid_q   <= look_disp;
+      upd_class_q   <= pkt_class_q;
+      upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
+      if (upd_valid_q) begin
+        pkt_deficit_q[upd_class_q] <= upd_deficit_q;
+      end
+
       // look
       if (look_go) begin
         prb_valid_q <= 1'b0;
       end
       pkt_renew_q <= look_renew_sum;
       if (look_disp) begin
-        pkt_deficit_q[pkt_class_q] <= look_fits ? look_def_after_fit : look_def_after_renew;
         pkt_disp_valid <= 1'b1;
-        pkt_disp_voq <= pkt_probe_voq;
+        pkt_disp_voq   <= pkt_probe_voq;
       end
       if (look_end) begin
         if (grant_found) begin
@@ -411,12 +424,16 @@ module htm_drain_pkt (
         end
       end
 
-      // the pointer moves past every row probed, whatever the look finds
       if (probe_issue) begin
         pkt_view_row <= probe_row;
-        pkt_rr_row_q[probe_class] <= probe_row + 1'b1;
-        prb_valid_q <= 1'b1;
-        prb_age_q <= 2'd0;
+        prb_valid_q  <= 1'b1;
+        prb_age_q    <= 2'd0;
+      end
+
+      // The pointer moves past every row probed, whatever the look finds. It moves in the cycle after the
+      // probe, from flops, and the row pick of the class still sees it before the next probe.
+      if (prb_valid_q && (prb_age_q == 2'd0)) begin
+        pkt_rr_row_q[pkt_class_q] <= pkt_view_row + 1'b1;
       end
 
       case (pkt_state_q)
