@@ -280,8 +280,6 @@ module htm_drain_pkt (
   assign look_fits = (fit_high != {HIGH_W{1'b0}}) || fit_low_reach;
   assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || renew_low_reach;
 
-  wire look_short = look_go && !look_drop && !look_fits && !look_renew;
-
   // END OF TURN
   // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
   // frame can fit after it and a probe to find that out would cost a whole look. The compare is split
@@ -342,18 +340,25 @@ module htm_drain_pkt (
   wire [CLASS_W-1:0] grant_class = grant_class_q;
   wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
 
-  // A class picked again keeps its turn, and its next head is taken with a renewed deficit.
-  wire look_pass = look_disp && look_fits && !look_keep && (grant_class != pkt_class_q);
-  wire look_end = look_short || look_pass;
+  // The lengths reach the turn end only through the three compares, which select between terms formed
+  // ahead of them. A class picked again keeps its turn, and its next head is taken with a renewed deficit.
+  wire look_take = look_go && !look_drop;
+  wire end_if_fits = !look_keep && (grant_class != pkt_class_q);
+  wire end_if_short = !(look_lone && look_renew_fits);
+  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
 
   // PROBE
   // The next probe is named in the look cycle, of the same class or of the next one when the turn ends,
   // so a probe is decided every three cycles.
   wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT);
   wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
-  wire probe_issue = look ? (look_go && (look_end ? (grant_found && probe_open) : probe_ready)) :
+  wire probe_grant = grant_found && probe_open;
+  wire probe_issue = look ? (look_go && (look_end ? probe_grant : probe_ready)) :
       (!prb_valid_q && probe_ready);
-  wire [ROW_W-1:0] probe_row = look_end ? grant_row : pkt_row_pick_q[pkt_class_q];
+  wire [ROW_W-1:0] row_stay = probe_ready ? pkt_row_pick_q[pkt_class_q] : pkt_view_row;
+  wire [ROW_W-1:0] row_end = probe_grant ? grant_row : pkt_view_row;
+  wire [ROW_W-1:0] probe_row = look ? (look_go ? (look_end ? row_end : row_stay) : pkt_view_row) :
+      (prb_valid_q ? pkt_view_row : row_stay);
 
   // DEFICIT ROUND ROBIN OVER CLASSES
   always @(posedge clk or negedge rst_n) begin
@@ -424,10 +429,10 @@ module htm_drain_pkt (
         end
       end
 
+      pkt_view_row <= probe_row;
       if (probe_issue) begin
-        pkt_view_row <= probe_row;
-        prb_valid_q  <= 1'b1;
-        prb_age_q    <= 2'd0;
+        prb_valid_q <= 1'b1;
+        prb_age_q   <= 2'd0;
       end
 
       // The pointer moves past every row probed, whatever the look finds. It moves in the cycle after the
