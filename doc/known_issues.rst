@@ -98,6 +98,11 @@ Missed targets
   ``htm_qm`` alone ran out of memory in synthesis on the shared machine.
   ``htm_qm_table`` at 16 rows gives -134 ps at the valid flag of a frame-link
   write, from an enqueue VOQ taken at 40% of the cycle.
+* Packet-path clock. Since a class turn ends at the dispatch that leaves less
+  than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
+  the packet path's probe row (``pkt_view_row``), against -74 ps before. The
+  path runs from the view's length through the three compares of the look
+  and the turn-end decision (htm_drain: uplink and packet-path drain, Timing).
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two

@@ -169,18 +169,24 @@ round-robin order. A probe names the row, and two cycles later the view shows
 its heads. The probe then dispatches the head when it fits the deficit, and in
 the same cycle the next probe of the class names its row, so a frame can be
 dispatched every three cycles. The round-robin pointer moves past every row
-probed. A class with no eligible row loses its deficit, the current class only
-once its probe has come back.
+probed. The deficit after a dispatch is registered and written in the next
+cycle, and the pointer moves in the cycle after its probe, so the decision of
+the look reaches only the dispatch, the probe and the class. Both are in
+place before the class is probed again. A class with no eligible row loses
+its deficit, the current class only once its probe has come back.
 
 A turn ends at a head that does not fit, or at the dispatch that leaves less
 than ``MIN_FRAME`` (64 bytes) of deficit, because no frame that ingress keeps
-can fit after it. In the cycle the turn ends, the next class with an eligible
-row gets its quantum and its first probe names a row, so the probes of two
-turns follow each other as closely as those of one. The deficit less 64 is
+can fit after it. In the cycle the turn ends, the first probe of the next
+class with an eligible row names its row, so the probes of two turns follow
+each other as closely as those of one. That class is picked a cycle ahead
+from the registered row bits, and its quantum is added in the cycle after the
+turn end, still two cycles before its first look. The deficit less 64 is
 registered ahead of the look and compared with the length in the same split
-way as the deficit itself. A class that is the only one with frames does not
-end its turn at that dispatch. Its next head that does not fit the deficit is
-taken with the deficit plus a quantum, which starts its next turn at once.
+way as the deficit itself. A class that is picked again, which is the case
+when it is the only one with frames, does not end its turn at that dispatch.
+Its next head that does not fit the deficit is taken with the deficit plus a
+quantum, which starts its next turn at once.
 
 The last two dispatches are remembered with their age. A VOQ dispatched in
 the last two cycles is not yet in the view, so its next fields stand for its
@@ -289,7 +295,8 @@ packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  accepted at once: over 3,000 cycles a dispatch at least every
                  3 cycles and first beats at line rate (one per 6.72 ns). The
                  same rates over eight rows of two classes with a quantum of
-                 512 bytes, and from one VOQ with frame-link reads of two
+                 512 bytes, whose bytes in the window differ by at most two
+                 quanta, and from one VOQ with frame-link reads of two
                  cycles.
                  One VOQ with reads of two to four cycles and eight rows with
                  bank waits are measured and printed, not checked
@@ -404,6 +411,8 @@ the same source again                  -180.1 ps   -18.6 ns    ``pkt_deficit_q``
 packet path, low subtracts as prefix   -49.3 ps    -0.1 ns     ``pkt_row_pick_q`` of the packet path
 adders
 packet path, row search as a tree      -74.3 ps    -3.1 ns     ``pkt_deficit_q`` of the packet path
+packet path, turn end at the last      -184.9 ps   -2.8 ns     ``pkt_view_row`` of the packet path
+dispatch
 =====================================  ==========  ==========  =====================================
 
 The unit still misses 480 MHz. The synthesis of the second row, with every
@@ -435,6 +444,22 @@ of pairs. In the last run the deficit is the worst endpoint again, at
 fan-out of the dispatch decision to the eight deficits. The uplinks' worst
 endpoint in these runs moved between -158 ps and -18 ps with their source
 unchanged.
+
+The turn end at the last dispatch adds a third compare of the view's length
+and a choice between two classes to the look, which now steers the next probe
+row, the class and the turn. In its first run the quantum of the next class
+was added in the look, and ``pkt_deficit_q`` was at -110.5 ps behind the
+registered class pick and an 18-bit add. Three changes followed, each
+synthesized once: the quantum is added in the cycle after the turn end
+(-232.1 ps, the dispatch decision to the deficits), the deficit after a
+dispatch and the row pointer after a probe are written a cycle late from
+registers (-256.2 ps, the turn end to ``pkt_view_row``), and the probe row
+and the turn end are selected by the three compares last (-184.9 ps, the
+row above). In every run the path starts at the view's length, at 40% of the
+cycle, and about 0.8 ns of gates lie between the compares and the probe row.
+The spread between runs is of the size of these changes. Registering the
+view's lengths would take the look off these paths at the cost of a cycle per
+probe, unless the probe of the next row is named before the look.
 
 The selection, fit check, wire time and starvation scan now meet the clock.
 Synthesis builds every add and compare here as a chain of full adders of
