@@ -185,8 +185,8 @@ turn end, still two cycles before its first look. The deficit less 64 is
 registered ahead of the look and compared with the length in the same split
 way as the deficit itself. A class that is picked again, which is the case
 when it is the only one with frames, does not end its turn at that dispatch.
-Its next head that does not fit the deficit is taken with the deficit plus a
-quantum, which starts its next turn at once.
+While it is alone, its next head that does not fit the deficit is taken with
+the deficit plus a quantum, which starts its next turn at once.
 
 The last two dispatches are remembered with their age. A VOQ dispatched in
 the last two cycles is not yet in the view, so its next fields stand for its
