@@ -341,7 +341,8 @@ module htm_drain_pkt (
   wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
 
   // The lengths reach the turn end only through the three compares, which select between terms formed
-  // ahead of them. A class picked again keeps its turn, and its next head is taken with a renewed deficit.
+  // ahead of them. A class picked again keeps its turn, and while it is alone its next head is taken with a
+  // renewed deficit.
   wire look_take = look_go && !look_drop;
   wire end_if_fits = !look_keep && (grant_class != pkt_class_q);
   wire end_if_short = !(look_lone && look_renew_fits);
