@@ -37,20 +37,6 @@ below.
   of line rate.
 * ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
 
-Packet path with many VOQs. The packet path sends 64-byte frames of one VOQ
-at one every three cycles, above line rate, but 64-byte frames of eight rows
-from two ports at 88.3%. The test sets a quantum of 512 bytes, so a class
-turn ends every eight frames, and each turn ends with a probe of a head that
-does not fit and a new turn, about five cycles without a dispatch. The unit
-testbench shows one frame every 3.99 cycles over eight rows of two classes
-with that quantum, against 3.00 with one class. Ending the turn at the
-dispatch that leaves less than a minimum frame of deficit, with the next
-class's quantum and probe in the same cycle, would remove that loss.
-
-* ``top.rate_packet64.vl`` The packet path carries 64-byte frames of eight
-  rows at 88.3% of line rate, below the line rate that the interface
-  specification states.
-
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
@@ -142,6 +128,11 @@ Missed targets
   ``htm_qm`` alone ran out of memory in synthesis on the shared machine.
   ``htm_qm_table`` at 16 rows gives -134 ps at the valid flag of a frame-link
   write, from an enqueue VOQ taken at 40% of the cycle.
+* Packet-path clock. Since a class turn ends at the dispatch that leaves less
+  than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
+  the packet path's probe row (``pkt_view_row``), against -74 ps before. The
+  path runs from the view's length through the three compares of the look
+  and the turn-end decision (htm_drain: uplink and packet-path drain, Timing).
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two

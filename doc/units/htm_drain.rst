@@ -188,8 +188,24 @@ round-robin order. A probe names the row, and two cycles later the view shows
 its heads. The probe then dispatches the head when it fits the deficit, and in
 the same cycle the next probe of the class names its row, so a frame can be
 dispatched every three cycles. The round-robin pointer moves past every row
-probed. A head that does not fit ends the turn of the class, unless the class
-is the only one with frames, which then starts its next turn at once.
+probed. The deficit after a dispatch is registered and written in the next
+cycle, and the pointer moves in the cycle after its probe, so the decision of
+the look reaches only the dispatch, the probe and the class. Both are in
+place before the class is probed again. A class with no eligible row loses
+its deficit, the current class only once its probe has come back.
+
+A turn ends at a head that does not fit, or at the dispatch that leaves less
+than ``MIN_FRAME`` (64 bytes) of deficit, because no frame that ingress keeps
+can fit after it. In the cycle the turn ends, the first probe of the next
+class with an eligible row names its row, so the probes of two turns follow
+each other as closely as those of one. That class is picked a cycle ahead
+from the registered row bits, and its quantum is added in the cycle after the
+turn end, still two cycles before its first look. The deficit less 64 is
+registered ahead of the look and compared with the length in the same split
+way as the deficit itself. A class that is picked again, which is the case
+when it is the only one with frames, does not end its turn at that dispatch.
+While it is alone, its next head that does not fit the deficit is taken with
+the deficit plus a quantum, which starts its next turn at once.
 
 The last two dispatches are remembered with their age. A VOQ dispatched in
 the last two cycles is not yet in the view, so its next fields stand for its
@@ -206,8 +222,9 @@ can start every other cycle. The packet path never truncates.
 The interface specification asks for the line rate of 100 Gb/s for every
 frame size, from one VOQ as from many. For 64-byte frames that is one frame
 every 3.23 cycles. The packet path dispatches and starts one every 3.0 cycles
-over eight rows, and from one VOQ as long as the frame-link read of the frame
-two behind a dispatch completes in two cycles. Reads of three or four cycles
+over eight rows, also when two classes with a 512-byte quantum take turns
+every eight frames, and from one VOQ as long as the frame-link read of the
+frame two behind a dispatch completes in two cycles. Reads of three or four cycles
 make a lone VOQ wait, as on the uplinks (figures under Results).
 
 A class turn that ends on a head that does not fit costs the probe that found
@@ -304,12 +321,14 @@ packet_path      starvation of two classes in four rows, packet-path byte ratio
 packet_rate      64-byte frames in eight starved rows of one class, dispatch
                  accepted at once: over 3,000 cycles a dispatch at least every
                  3 cycles and first beats at line rate (one per 6.72 ns). The
-                 same rate from one VOQ with frame-link reads of two cycles.
+                 same rates over eight rows of two classes with a quantum of
+                 512 bytes, whose bytes in the window differ by at most two
+                 quanta, and from one VOQ with frame-link reads of two
+                 cycles.
                  One VOQ with reads of two to four cycles, eight rows with
-                 bank waits, eight rows with bank waits whose dispatch is
+                 bank waits, and eight rows with bank waits whose dispatch is
                  taken only in the output's phase (every other cycle, as
-                 ``htm_qm`` does), and eight rows of two classes with a
-                 quantum of 512 bytes are measured and printed, not checked
+                 ``htm_qm`` does) are measured and printed, not checked
 uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
                  beats at line rate over 6,000 cycles with reads of two
                  cycles. Reads of two to four cycles, bank waits, and the
@@ -374,6 +393,14 @@ output's phase, bank waits                   not run      not run            3.0
 two classes, quantum 512, at once            not run      not run            3.99
 ===========================================  ===========  =================  ====================
 
+Over eight rows of two classes with a 512-byte quantum, accepted at once with
+reads of two to four cycles, the packet path dispatches and starts one
+64-byte frame every 3.00 cycles. Before a turn ended at the dispatch that
+leaves less than a minimum frame, the same case gave 4.00 cycles between first
+beats (3.99 between dispatches), because every turn end cost a probe that
+found the deficit short and then a cycle for each class passed over before
+the next probe.
+
 Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
 tree whose queue manager accepts the next dispatch of an output only after
 its previous descriptor fetch has returned:
@@ -384,13 +411,18 @@ run                    result  measured
 rate_line64            FAIL    80.6% of line rate on every uplink
 rate_line65            FAIL    81.5% of line rate
 rate_slot64            FAIL    lowest backlogged window 82.3%
-rate_packet64          FAIL    packet path at 88.3% of line rate
+rate_packet64          PASS    packet path at 106.65% of line rate (88.3% before
+                               the turn end at the last dispatch)
 rate_packet_bound      PASS
 uniform                FAIL    one window at 94.5%, tail waste at most 549 ns
 backpressure           FAIL    two windows at 89.4% and 85.9%
 sched_util             PASS    lowest window 98.9%, tail waste at most 231 ns
 sched_drain_start      PASS    drain start at most 21 cycles
 =====================  ======  ==================================================
+
+After the change to the turn end, ``rate_packet64``, ``rate_packet_bound``
+and ``uniform`` were run again with the results above, and the other rows
+were not.
 
 Mutations were used before the head-ready changes to check that the
 testbench can fail: a start lead of 0 ns and of 4 ns, uplink fences removed,
@@ -424,6 +456,8 @@ the same source again                  -180.1 ps   -18.6 ns    ``pkt_deficit_q``
 packet path, low subtracts as prefix   -49.3 ps    -0.1 ns     ``pkt_row_pick_q`` of the packet path
 adders
 packet path, row search as a tree      -74.3 ps    -3.1 ns     ``pkt_deficit_q`` of the packet path
+packet path, turn end at the last      -184.9 ps   -2.8 ns     ``pkt_view_row`` of the packet path
+dispatch
 =====================================  ==========  ==========  =====================================
 
 The unit still misses 480 MHz. The synthesis of the second row, with every
@@ -455,6 +489,22 @@ of pairs. In the last run the deficit is the worst endpoint again, at
 fan-out of the dispatch decision to the eight deficits. The uplinks' worst
 endpoint in these runs moved between -158 ps and -18 ps with their source
 unchanged.
+
+The turn end at the last dispatch adds a third compare of the view's length
+and a choice between two classes to the look, which now steers the next probe
+row, the class and the turn. In its first run the quantum of the next class
+was added in the look, and ``pkt_deficit_q`` was at -110.5 ps behind the
+registered class pick and an 18-bit add. Three changes followed, each
+synthesized once: the quantum is added in the cycle after the turn end
+(-232.1 ps, the dispatch decision to the deficits), the deficit after a
+dispatch and the row pointer after a probe are written a cycle late from
+registers (-256.2 ps, the turn end to ``pkt_view_row``), and the probe row
+and the turn end are selected by the three compares last (-184.9 ps, the
+row above). In every run the path starts at the view's length, at 40% of the
+cycle, and about 0.8 ns of gates lie between the compares and the probe row.
+The spread between runs is of the size of these changes. Registering the
+view's lengths would take the look off these paths at the cost of a cycle per
+probe, unless the probe of the next row is named before the look.
 
 The selection, fit check, wire time and starvation scan now meet the clock.
 Synthesis builds every add and compare here as a chain of full adders of

@@ -96,6 +96,10 @@ module htm_drain_pkt (
   reg [1:0] pkt_wait_q;
   reg [CLASS_W-1:0] pkt_class_q;
   reg pkt_turn_q;  // the class has had its quantum for this turn
+  reg pkt_grant_q;  // the quantum of a new turn is added in this cycle
+  reg upd_valid_q;  // the deficit after a dispatch is written in this cycle
+  reg [CLASS_W-1:0] upd_class_q;
+  reg [DEF_W-1:0] upd_deficit_q;
   reg [DEF_W-1:0] pkt_deficit_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] pkt_renew_q;  // deficit of the current class plus its quantum
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
@@ -134,6 +138,7 @@ module htm_drain_pkt (
   integer c;
   integer r;
   integer i;
+  integer k;
 
   // ROUND ROBIN OVER ROWS
   // First eligible row at or after the class's pointer, else the lowest. Each search is a tree of
@@ -225,8 +230,8 @@ module htm_drain_pkt (
 
   // DEFICIT TERMS
   // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
-  // bits less one come from flops a cycle behind. A look comes at least three cycles after the deficit or the
-  // class last changed.
+  // bits less one come from flops a cycle behind. A look comes at least three cycles after the class and two
+  // after the deficit last changed, which is written in the cycle after a dispatch or a turn start.
   localparam HIGH_W = DEF_W - LEN_W;
   wire [DEF_W-1:0] look_deficit = pkt_deficit_q[pkt_class_q];
   wire [DEF_W-1:0] look_renew_sum = look_deficit + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
@@ -275,11 +280,86 @@ module htm_drain_pkt (
   assign look_fits = (fit_high != {HIGH_W{1'b0}}) || fit_low_reach;
   assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || renew_low_reach;
 
-  wire look_short = look_go && !look_drop && !look_fits && !look_renew;
+  // END OF TURN
+  // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
+  // frame can fit after it and a probe to find that out would cost a whole look. The compare is split
+  // like the deficit, with the deficit less a minimum frame registered ahead of the look.
+  localparam [DEF_W:0] MIN_BYTES = MIN_FRAME;
+  wire [DEF_W:0] look_min_less = {1'b0, look_deficit} - MIN_BYTES;
+  reg [DEF_W-1:0] min_less_q;
+  reg min_short_q;  // the deficit is below a minimum frame
 
-  // the next probe of the class is named in the look cycle, so a probe is decided every three cycles
-  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && !pkt_hb_close && (pkt_state_q == ST_SELECT);
-  wire probe_issue = probe_ready && (look ? (look_go && !look_short) : !prb_valid_q);
+  always @(posedge clk) begin
+    min_less_q  <= look_min_less[DEF_W-1:0];
+    min_short_q <= look_min_less[DEF_W];
+  end
+
+  wire min_low_reach;
+
+  htm_drain_add #(
+      .WIDTH(LEN_W)
+  ) u_min_low (
+      .add_a(min_less_q[LEN_W-1:0]),
+      .add_b(~look_len),
+      .add_cin(1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_sum(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .add_cout(min_low_reach)
+  );
+
+  wire look_keep = !min_short_q && ((min_less_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || min_low_reach);
+
+  // NEXT TURN
+  // The next class with an eligible row after the current one, or from the current one when it has no
+  // turn. The pick is registered and checked against the live row bits. The class and the turn are at
+  // least three cycles old when a turn ends in the look.
+  wire [CLASS_W-1:0] grant_start = pkt_class_q + {{(CLASS_W - 1) {1'b0}}, pkt_turn_q};
+  wire [2*NUM_CLASSES-1:0] grant_twice = {pkt_any_q, pkt_any_q} >> grant_start;
+  reg [CLASS_W-1:0] grant_step;
+  reg [CLASS_W-1:0] grant_class_q;
+
+  always @(*) begin
+    grant_step = {CLASS_W{1'b0}};
+    for (k = NUM_CLASSES - 1; k >= 0; k = k - 1) begin
+      if (grant_twice[k]) begin
+        grant_step = k[CLASS_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_class_q <= {CLASS_W{1'b0}};
+    end else begin
+      grant_class_q <= grant_start + grant_step;
+    end
+  end
+
+  wire grant_found = pkt_any_q[grant_class_q];
+  wire [CLASS_W-1:0] grant_class = grant_class_q;
+  wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
+
+  // The lengths reach the turn end only through the three compares, which select between terms formed
+  // ahead of them. A class picked again keeps its turn, and while it is alone its next head is taken with a
+  // renewed deficit.
+  wire look_take = look_go && !look_drop;
+  wire end_if_fits = !look_keep && (grant_class != pkt_class_q);
+  wire end_if_short = !(look_lone && look_renew_fits);
+  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
+
+  // PROBE
+  // The next probe is named in the look cycle, of the same class or of the next one when the turn ends,
+  // so a probe is decided every three cycles.
+  wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT);
+  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
+  wire probe_grant = grant_found && probe_open;
+  wire probe_issue = look ? (look_go && (look_end ? probe_grant : probe_ready)) :
+      (!prb_valid_q && probe_ready);
+  wire [ROW_W-1:0] row_stay = probe_ready ? pkt_row_pick_q[pkt_class_q] : pkt_view_row;
+  wire [ROW_W-1:0] row_end = probe_grant ? grant_row : pkt_view_row;
+  wire [ROW_W-1:0] probe_row = look ? (look_go ? (look_end ? row_end : row_stay) : pkt_view_row) :
+      (prb_valid_q ? pkt_view_row : row_stay);
 
   // DEFICIT ROUND ROBIN OVER CLASSES
   always @(posedge clk or negedge rst_n) begin
@@ -288,6 +368,10 @@ module htm_drain_pkt (
       pkt_wait_q <= 2'd0;
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
+      pkt_grant_q <= 1'b0;
+      upd_valid_q <= 1'b0;
+      upd_class_q <= {CLASS_W{1'b0}};
+      upd_deficit_q <= {DEF_W{1'b0}};
       pkt_renew_q <= {DEF_W{1'b0}};
       pkt_view_row <= {ROW_W{1'b0}};
       prb_valid_q <= 1'b0;
@@ -306,27 +390,56 @@ module htm_drain_pkt (
         prb_age_q <= prb_age_q + 1'b1;
       end
 
+      // a class without an eligible row loses its deficit, the current one only once its probe is back
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (!pkt_any_q[c] && ((c[CLASS_W-1:0] != pkt_class_q) || !prb_valid_q)) begin
+          pkt_deficit_q[c] <= {DEF_W{1'b0}};
+        end
+      end
+
+      // quantum of the turn started in the cycle before
+      pkt_grant_q <= 1'b0;
+      if (pkt_grant_q) begin
+        pkt_deficit_q[pkt_class_q] <= look_renew_sum;
+      end
+
+      // The deficit after a dispatch is written a cycle late, so the look reaches a few flops and not
+      // every deficit. The class looks again three cycles after its dispatch.
+      upd_valid_q   <= look_disp;
+      upd_class_q   <= pkt_class_q;
+      upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
+      if (upd_valid_q) begin
+        pkt_deficit_q[upd_class_q] <= upd_deficit_q;
+      end
+
       // look
       if (look_go) begin
         prb_valid_q <= 1'b0;
       end
       pkt_renew_q <= look_renew_sum;
       if (look_disp) begin
-        pkt_deficit_q[pkt_class_q] <= look_fits ? look_def_after_fit : look_def_after_renew;
         pkt_disp_valid <= 1'b1;
-        pkt_disp_voq <= pkt_probe_voq;
+        pkt_disp_voq   <= pkt_probe_voq;
       end
-      if (look_short) begin
-        pkt_turn_q  <= 1'b0;
-        pkt_class_q <= pkt_class_q + 1'b1;
+      if (look_end) begin
+        if (grant_found) begin
+          pkt_class_q <= grant_class;
+          pkt_grant_q <= 1'b1;
+        end else begin
+          pkt_turn_q <= 1'b0;
+        end
       end
 
-      // the pointer moves past every row probed, whatever the look finds
+      pkt_view_row <= probe_row;
       if (probe_issue) begin
-        pkt_view_row <= pkt_row_pick_q[pkt_class_q];
-        pkt_rr_row_q[pkt_class_q] <= pkt_row_pick_q[pkt_class_q] + 1'b1;
         prb_valid_q <= 1'b1;
-        prb_age_q <= 2'd0;
+        prb_age_q   <= 2'd0;
+      end
+
+      // The pointer moves past every row probed, whatever the look finds. It moves in the cycle after the
+      // probe, from flops, and the row pick of the class still sees it before the next probe.
+      if (prb_valid_q && (prb_age_q == 2'd0)) begin
+        pkt_rr_row_q[pkt_class_q] <= pkt_view_row + 1'b1;
       end
 
       case (pkt_state_q)
@@ -337,14 +450,12 @@ module htm_drain_pkt (
               if (!pkt_disp_valid) begin
                 pkt_state_q <= ST_CLOSE;
               end
-            end else if (!pkt_any_q[pkt_class_q]) begin
-              pkt_deficit_q[pkt_class_q] <= {DEF_W{1'b0}};
-              pkt_turn_q <= 1'b0;
-              pkt_class_q <= pkt_class_q + 1'b1;
-            end else if (!pkt_turn_q) begin
-              pkt_deficit_q[pkt_class_q] <= pkt_deficit_q[pkt_class_q] +
-                  {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
-              pkt_turn_q <= 1'b1;
+            end else if (!pkt_turn_q || !pkt_any_q[pkt_class_q]) begin
+              pkt_turn_q  <= grant_found;
+              pkt_grant_q <= grant_found;
+              if (grant_found) begin
+                pkt_class_q <= grant_class;
+              end
             end
           end
         end
