@@ -53,59 +53,6 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Frame started without fitting before the deadline. In random stress runs an
-uplink started a frame whose wire time did not fit before the deadline, and
-the deadline or a later ``circuit_down`` truncated it, so the frame was lost
-where it should have waited for a later window. In each of the seven failing
-windows of the listed runs the first beat was offered 269 to 767 ns before the
-next slot boundary, 88 to 650 ns short of the frame's wire time, and the frame
-would have fitted before the deadline of the next slot, as if the fit check
-had taken that deadline. Four of the windows were in short slots (1,024 ns,
-or 1,162 ns once), two in a slot of 2,468 ns and one in a slot of 4,810 ns. In the three runs traced the window had
-just opened and the first beat followed ``circuit_ready`` by 41 or 42 cycles,
-where other windows start within 4 to 20 cycles. Every other window of these runs kept the rule. Two directed replicas,
-one of the tables and circuit delay of seed 108 and one with the handback
-lead point inside a window of a 1,024 ns slot, sent nothing in the slot, so
-the cause is not known. With half the slots written as 500 ns
-(``+stress_short_pct=50``) two of eight seeds failed the same way, and seed
-207 fails 7.4 us into its traffic. Of the 91 listed seeds of the plain mix,
-five fail.
-
-* ``stress.stress_short_s207.sim`` A ``make stress`` run (``+test=stress
-  +seed=207 +traffic_ns=8000 +stress_short_pct=50``), the shortest case. The
-  first table (slots of 500, 2,770, 500, 500, 500 and 500 ns, guard 119 ns)
-  gives uplink 0 row 27 in slot 2, 7,153 to 8,177 ns with the deadline at
-  8,058 ns. The circuit comes up at 7,325 ns, and uplink 0 offers frame 49
-  (port 4, class 0, 9,216 bytes, 739 ns) at 7,410 ns, 648 ns before the
-  deadline. A ``circuit_down`` 5 cycles later truncates it. The ``COMMIT``
-  write of the next table completed 11 cycles before that beat, 2 ns before
-  the lead point of the boundary at which it applies (``HANDBACK_NS`` 756).
-* ``stress.stress_reset_s108.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=108 +traffic_ns=30000``). Slots of 500, 500 and 2,139 ns with a guard
-  of 280 ns, committed at 27,162 ns and applied at 32,532 ns, so slot 0 ends at
-  33,556 ns with its deadline at 33,276 ns. Uplink 6 opens at 33,062 ns and
-  offers frame 875 (port 6, row 34, class 2, 5,449 bytes, 438 ns) at
-  33,150 ns, and truncates it at the deadline.
-* ``stress.stress_reset_s138.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=138 +traffic_ns=60000``). Uplink 1 offers frame 1334 (port 3, row 52,
-  class 7, 7,587 bytes, 609 ns) at 40,841 ns in slot 1 (1,162 ns) of the table
-  written at 35,614 ns, with the deadline at 41,112 ns.
-* ``stress.stress_s173.sim`` A ``make stress`` run (``+test=stress +seed=173
-  +traffic_ns=30000``). A table of one slot of 2,468 ns (guard 231 ns) repeats.
-  Uplink 4 offers frame 225 (port 6, row 43, class 7, 6,804 bytes, 546 ns) at
-  19,572 ns and uplink 5 frame 215 (port 2, row 55, class 7, 9,216 bytes) at
-  19,825 ns, with the deadline at 20,030 ns.
-* ``stress.stress_s185.sim`` A ``make stress`` run (``+test=stress +seed=185
-  +traffic_ns=30000``). Uplink 6 offers frame 468 (port 1, row 19, class 3,
-  9,216 bytes) at 30,122 ns in slot 2 (4,810 ns) of the table written at
-  23,706 ns, with the deadline at 30,211 ns.
-* ``stress.stress_reset_s154.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=154 +traffic_ns=30000``). Slots of 500, 500 and 1,509 ns with a guard
-  of 169 ns, committed at 28,366 ns and applied at 31,472 ns, deadline of slot
-  0 at 32,327 ns. Uplink 2 opens at 32,142 ns and offers frame 586 (port 3,
-  row 16, class 4, 9,216 bytes, 739 ns) at 32,227 ns, and truncates it at the
-  deadline.
-
 Missed targets
 --------------
 

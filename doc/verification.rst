@@ -1225,5 +1225,14 @@ stops, 45 resets in traffic and 134,689 register reads during traffic. 91,410
 frames left the block, 744 of them truncated. No run lost or duplicated a
 frame, reordered a flow, corrupted a byte or missed a counter, and every drain
 ended, at most 38% into its bound (106.8 us the longest). The five failing
-runs fail only the fit rule of the scoreboard, once or twice each, and are
-listed in the known issues. Nothing in the stress runs pointed at a hang.
+runs failed only the fit rule of the scoreboard, once or twice each. Nothing
+in the stress runs pointed at a hang.
+
+The fit failures came from the uplink's handling of a late
+``circuit_ready``: frames dispatched before the ready that no longer fitted
+were returned only after it, and the pick that followed used the view from
+before the restores. With the drain change that returns such frames before
+the ready and waits for a settled view, ``make stress`` passed all 92 runs of
+its list (seeds 101 to 191 and ``stress_short_s207``), run three at a time,
+on the design before the packet-path turn change. The table above is from the
+design before the drain change.
