@@ -58,23 +58,23 @@ Missed targets
 
 * Clock. ``make synth`` of the default build at the slow corner, before
   placement, missed 480 MHz by 166 ps in its last run (295 ps and 422 ps in
-  the two rounds of pipelining before it). The worst endpoint of each unit:
-  ``htm_qm`` -166 ps (a frame-link store cell, ``st_cell_q``), ``htm_sched``
-  -100 ps (the read pair of the table RAM, ``rd_pair_q``), ``htm_ing`` -78 ps
-  (the ready of an output free, ``rd_ready_q``, since moved off the log arbitration), ``htm_rd`` -35 ps (the row
-  register of a reorder-buffer RAM), ``htm_drain`` -12 ps (the packet-path
-  deficit). ``htm_csr`` (+20 ps), ``PRDATA`` (+190 ps), ``htm_adm`` and
-  ``htm_buf`` meet it. The paths of ``htm_qm``, ``htm_sched``, ``htm_rd`` and
-  ``htm_drain`` have been reworked since, and the whole block has not been
+  the two rounds of pipelining before it). The worst endpoint of each unit
+  in that run: ``htm_qm`` -166 ps (a frame-link store cell, ``st_cell_q``),
+  ``htm_sched`` -100 ps (the read pair of the table RAM, ``rd_pair_q``),
+  ``htm_ing`` -78 ps (the ready of an output free, ``rd_ready_q``),
+  ``htm_rd`` -35 ps (the row register of a reorder-buffer RAM) and
+  ``htm_drain`` -12 ps (the packet-path deficit). ``htm_csr`` (+20 ps),
+  ``PRDATA`` (+190 ps), ``htm_adm`` and ``htm_buf`` met it. Every one of
+  these paths has been reworked since, and the whole block has not been
   synthesized again. The units alone, with 40% of the cycle at every port
-  (``make synth-unit``), give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
+  (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
   ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
   to port, with every register endpoint at +2 ps or more), ``htm_csr``
-  -31 ps and ``htm_drain`` -74 ps (the packet-path deficit). These figures
-  move by up to about 85 ps between runs of nearly the same source.
-  ``htm_qm`` alone ran out of memory in synthesis on the shared machine.
-  ``htm_qm_table`` at 16 rows gives -134 ps at the valid flag of a frame-link
-  write, from an enqueue VOQ taken at 40% of the cycle.
+  -31 ps and ``htm_drain`` -184.9 ps. These figures move by up to about
+  85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
+  memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
+  gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
+  taken at 40% of the cycle.
 * Packet-path clock. Since a class turn ends at the dispatch that leaves less
   than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
   the packet path's probe row (``pkt_view_row``), against -74 ps before. The
