@@ -248,48 +248,37 @@ module htm_mutant_m37 (
         (gold.sch_done_d1_q == mut.sch_done_d1_q) && (gold.sch_done_d2_q == mut.sch_done_d2_q) &&
         (gold.fe_half_q == mut.fe_half_q) && (gold.fe_new_sched_q == mut.fe_new_sched_q) &&
         (gold.fe_remap_new_q == mut.fe_remap_new_q) && (gold.fe_req_q == mut.fe_req_q) &&
-        (gold.fe_v_s1 == mut.fe_v_s1) &&
-        (gold.fe_base_s1 == mut.fe_base_s1) && (gold.fe_slot_s1 == mut.fe_slot_s1) &&
-        (gold.fe_num_s1 == mut.fe_num_s1) && (gold.fe_guard_s1 == mut.fe_guard_s1) &&
-        (gold.fe_remap_new_s1 == mut.fe_remap_new_s1) && (gold.fe_commit_s1 == mut.fe_commit_s1) &&
-        (gold.fe_stop_s1 == mut.fe_stop_s1) && (gold.fe_entry_s2 == mut.fe_entry_s2) &&
-        (gold.fe_base_s2 == mut.fe_base_s2) && (gold.fe_slot_s2 == mut.fe_slot_s2) &&
-        (gold.fe_num_s2 == mut.fe_num_s2) && (gold.fe_guard_s2 == mut.fe_guard_s2) &&
-        (gold.fe_remap_new_s2 == mut.fe_remap_new_s2) && (gold.fe_commit_s2 == mut.fe_commit_s2) &&
-        (gold.fe_stop_s2 == mut.fe_stop_s2) && (gold.fe_valid_s3 == mut.fe_valid_s3) &&
-        (gold.fe_row_s3 == mut.fe_row_s3) && (gold.fe_end_a_s3 == mut.fe_end_a_s3) &&
-        (gold.fe_base_s3 == mut.fe_base_s3) && (gold.fe_duration_hi_s3 == mut.fe_duration_hi_s3) &&
-        (gold.fe_guard_s3 == mut.fe_guard_s3) && (gold.fe_next_slot_s3 == mut.fe_next_slot_s3) &&
+        (gold.fe_v_s1 == mut.fe_v_s1) && (gold.fe_num_s1 == mut.fe_num_s1) &&
+        (gold.fe_guard_s1 == mut.fe_guard_s1) && (gold.fe_remap_new_s1 == mut.fe_remap_new_s1) &&
+        (gold.fe_commit_s1 == mut.fe_commit_s1) && (gold.fe_stop_s1 == mut.fe_stop_s1) &&
+        (gold.fe_entry_s2 == mut.fe_entry_s2) && (gold.fe_num_s2 == mut.fe_num_s2) &&
+        (gold.fe_guard_s2 == mut.fe_guard_s2) && (gold.fe_remap_new_s2 == mut.fe_remap_new_s2) &&
+        (gold.fe_commit_s2 == mut.fe_commit_s2) && (gold.fe_stop_s2 == mut.fe_stop_s2) &&
+        (gold.fe_valid_s3 == mut.fe_valid_s3) && (gold.fe_row_s3 == mut.fe_row_s3) &&
+        (gold.fe_duration_hi_s3 == mut.fe_duration_hi_s3) && (gold.fe_guard_s3 == mut.fe_guard_s3) &&
         (gold.fe_valid_s4 == mut.fe_valid_s4) && (gold.fe_dup_s4 == mut.fe_dup_s4) &&
-        (gold.fe_row_s4 == mut.fe_row_s4) && (gold.fe_end_a_s4 == mut.fe_end_a_s4) &&
-        (gold.fe_end_b_s4 == mut.fe_end_b_s4) && (gold.fe_base_hi_s4 == mut.fe_base_hi_s4) &&
-        (gold.fe_dl_a_s4 == mut.fe_dl_a_s4) && (gold.fe_guard_hi_s4 == mut.fe_guard_hi_s4) &&
+        (gold.fe_row_s4 == mut.fe_row_s4) && (gold.fe_guard_hi_s4 == mut.fe_guard_hi_s4) &&
         (gold.fe_rows_s5 == mut.fe_rows_s5) && (gold.fe_valid_s5 == mut.fe_valid_s5) &&
         (gold.fe_dup_s5 == mut.fe_dup_s5) && (gold.fe_row_s5 == mut.fe_row_s5) &&
-        (gold.fe_end_s5 == mut.fe_end_s5) && (gold.fe_dl_a_s5 == mut.fe_dl_a_s5) &&
-        (gold.fe_dl_b_s5 == mut.fe_dl_b_s5) && (gold.fe_start_s3 == mut.fe_start_s3) &&
-        (gold.fe_start_s4 == mut.fe_start_s4) && (gold.fe_start_s5 == mut.fe_start_s5) &&
         (gold.fe_dest_s3 == mut.fe_dest_s3) && (gold.fe_dest_s4 == mut.fe_dest_s4) &&
-        (gold.fe_dest_s5 == mut.fe_dest_s5) && (gold.fe_slot_s3 == mut.fe_slot_s3) &&
-        (gold.fe_slot_s4 == mut.fe_slot_s4) && (gold.fe_slot_s5 == mut.fe_slot_s5) &&
-        (gold.fe_next_slot_s4 == mut.fe_next_slot_s4) && (gold.fe_next_slot_s5 == mut.fe_next_slot_s5) &&
-        (gold.fe_commit_s3 == mut.fe_commit_s3) && (gold.fe_commit_s4 == mut.fe_commit_s4) &&
-        (gold.fe_commit_s5 == mut.fe_commit_s5) && (gold.fe_stop_s3 == mut.fe_stop_s3) &&
-        (gold.fe_stop_s4 == mut.fe_stop_s4) && (gold.fe_stop_s5 == mut.fe_stop_s5) &&
-        (gold.sch_tb_q == mut.sch_tb_q) && (gold.sch_lead_lo_s1 == mut.sch_lead_lo_s1) &&
-        (gold.sch_lead_hi_s1 == mut.sch_lead_hi_s1) && (gold.sch_lead_q == mut.sch_lead_q) &&
-        (gold.presel_lead_q == mut.presel_lead_q) && (gold.hb_lead_q == mut.hb_lead_q) &&
-        (gold.lock_lead_q == mut.lock_lead_q) && (gold.lk_fire_q == mut.lk_fire_q) &&
-        (gold.lk_bits_q == mut.lk_bits_q) && (gold.hb_fire_q == mut.hb_fire_q) &&
-        (gold.presel_done_q == mut.presel_done_q) && (gold.cand_active_q == mut.cand_active_q) &&
-        (gold.cand_row_sh_s1 == mut.cand_row_sh_s1) && (gold.cand_row_act_s1 == mut.cand_row_act_s1) &&
-        (gold.cand_valid_e0_s1 == mut.cand_valid_e0_s1) && (gold.cand_valid_lk_s1 == mut.cand_valid_lk_s1) &&
-        (gold.cand_rows_q == mut.cand_rows_q) &&
+        (gold.fe_dest_s5 == mut.fe_dest_s5) && (gold.fe_commit_s3 == mut.fe_commit_s3) &&
+        (gold.fe_commit_s4 == mut.fe_commit_s4) && (gold.fe_commit_s5 == mut.fe_commit_s5) &&
+        (gold.fe_stop_s3 == mut.fe_stop_s3) && (gold.fe_stop_s4 == mut.fe_stop_s4) &&
+        (gold.fe_stop_s5 == mut.fe_stop_s5) && (gold.sch_tb_q == mut.sch_tb_q) &&
+        (gold.sch_lead_lo_s1 == mut.sch_lead_lo_s1) && (gold.sch_lead_hi_s1 == mut.sch_lead_hi_s1) &&
+        (gold.sch_lead_q == mut.sch_lead_q) && (gold.presel_lead_q == mut.presel_lead_q) &&
+        (gold.hb_lead_q == mut.hb_lead_q) && (gold.lock_lead_q == mut.lock_lead_q) &&
+        (gold.lk_fire_q == mut.lk_fire_q) && (gold.lk_bits_q == mut.lk_bits_q) &&
+        (gold.hb_fire_q == mut.hb_fire_q) && (gold.presel_done_q == mut.presel_done_q) &&
+        (gold.cand_active_q == mut.cand_active_q) && (gold.cand_row_sh_s1 == mut.cand_row_sh_s1) &&
+        (gold.cand_row_act_s1 == mut.cand_row_act_s1) && (gold.cand_valid_e0_s1 == mut.cand_valid_e0_s1) &&
+        (gold.cand_valid_lk_s1 == mut.cand_valid_lk_s1) && (gold.cand_rows_q == mut.cand_rows_q) &&
         (gold.sched_commit_done == mut.sched_commit_done) && (gold.sched_thr_load == mut.sched_thr_load) &&
         (gold.sched_ev_commit == mut.sched_ev_commit) && (gold.sched_ev_dup_row == mut.sched_ev_dup_row) &&
         (gold.sched_drn_boundary == mut.sched_drn_boundary) &&
         (gold.sched_drn_cur_valid == mut.sched_drn_cur_valid) &&
-        (gold.sched_drn_cur_row == mut.sched_drn_cur_row) && (gold.sched_drn_cur_end == mut.sched_drn_cur_end) &&
+        (gold.sched_drn_cur_row == mut.sched_drn_cur_row) &&
+        (gold.sched_drn_cur_end == mut.sched_drn_cur_end) &&
         (gold.sched_drn_cur_deadline == mut.sched_drn_cur_deadline) &&
         (gold.sched_drn_next_locked == mut.sched_drn_next_locked) &&
         (gold.sched_drn_hb_rows == mut.sched_drn_hb_rows);
@@ -302,6 +291,32 @@ module htm_mutant_m37 (
           (gold.sched_drn_next_row == mut.sched_drn_next_row) &&
           (gold.sched_drn_next_start == mut.sched_drn_next_start) &&
           (gold.sched_drn_next_deadline == mut.sched_drn_next_deadline);
+    end
+
+    // fetch times and slots
+    // Stage 1 loads from the fetch registers in every cycle, and these differ after the extra push
+    // of the mutant, so the times and slots of a stage are compared only while it holds a fetch.
+    if (gold.fe_v_s1) begin
+      same_always = same_always && (gold.fe_base_s1 == mut.fe_base_s1) && (gold.fe_slot_s1 == mut.fe_slot_s1);
+    end
+    if (gold.fe_v_s2) begin
+      same_always = same_always && (gold.fe_base_s2 == mut.fe_base_s2) && (gold.fe_slot_s2 == mut.fe_slot_s2);
+    end
+    if (gold.fe_v_s3) begin
+      same_always = same_always && (gold.fe_end_a_s3 == mut.fe_end_a_s3) && (gold.fe_base_s3 == mut.fe_base_s3) &&
+          (gold.fe_start_s3 == mut.fe_start_s3) && (gold.fe_slot_s3 == mut.fe_slot_s3) &&
+          (gold.fe_next_slot_s3 == mut.fe_next_slot_s3);
+    end
+    if (gold.fe_v_s4) begin
+      same_always = same_always && (gold.fe_end_a_s4 == mut.fe_end_a_s4) && (gold.fe_end_b_s4 == mut.fe_end_b_s4) &&
+          (gold.fe_base_hi_s4 == mut.fe_base_hi_s4) && (gold.fe_dl_a_s4 == mut.fe_dl_a_s4) &&
+          (gold.fe_start_s4 == mut.fe_start_s4) && (gold.fe_slot_s4 == mut.fe_slot_s4) &&
+          (gold.fe_next_slot_s4 == mut.fe_next_slot_s4);
+    end
+    if (gold.fe_v_s5) begin
+      same_always = same_always && (gold.fe_end_s5 == mut.fe_end_s5) && (gold.fe_dl_a_s5 == mut.fe_dl_a_s5) &&
+          (gold.fe_dl_b_s5 == mut.fe_dl_b_s5) && (gold.fe_start_s5 == mut.fe_start_s5) &&
+          (gold.fe_slot_s5 == mut.fe_slot_s5) && (gold.fe_next_slot_s5 == mut.fe_next_slot_s5);
     end
 
     same_tables = (gold.u_tbl.active_q == mut.u_tbl.active_q) &&
@@ -611,6 +626,8 @@ module htm_mutant_m37 (
 
     // the pristine phase, in which only the mutant may fetch and push, and only empty entries
     same_pristine = idle && !gold_fetching && (gold.aq_tail_q == gold.aq_head_q) &&
+        (gold.fe_commit_q == {NUM_COMMITS{1'b0}}) && (mut.fe_commit_q == {NUM_COMMITS{1'b0}}) &&
+        !gold.fe_stop_q && !mut.fe_stop_q &&
         (gold.lk_ptr_q == gold.aq_head_q) && (gold.hb_ptr_q == gold.aq_head_q) &&
         (mut.aq_head_q == gold.aq_head_q) && (mut.lk_ptr_q == gold.aq_head_q) &&
         (mut.hb_ptr_q == gold.aq_head_q) && ((shift == 3'd0) || (shift == 3'd1)) &&
