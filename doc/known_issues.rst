@@ -120,6 +120,22 @@ five fail.
   row 16, class 4, 9,216 bytes, 739 ns) at 32,227 ns, and truncates it at the
   deadline.
 
+Mutants that survive
+--------------------
+
+* mutant ``m37`` The fault sets a fetch stage of the slot read-ahead out of
+  reset, so the mutant pushes one empty entry before any schedule runs.
+  Induction on the miter of ``htm_sched`` proved the row equivalent on the
+  schedule table as it was before its read stage kept the register address
+  apart from the fetch and copy address. Since that change stage 1 of the
+  fetch loads from the fetch registers in every cycle, and these hold the
+  times of the extra push in the mutant only. The earlier invariant therefore
+  fails induction where it compares the fetch stages (``same_always``). The
+  invariant now compares the times and slot
+  of a stage only while the stage holds a fetch of the original. With it the
+  base case passes at depth 2, but induction was still undecided after 29
+  minutes (25 minutes of solver CPU time, 1.1 GB), so the row is not proved.
+
 Missed targets
 --------------
 

@@ -187,7 +187,7 @@ m33   rd     rd.seed1.sim                 killed      directed phase does not dr
 m34   drain  drain.seed1.sim              survived    known issue
 m35   csr    top.regs.sim                 killed      ``HANDBACK_NS`` reads ones above its field
 m36   qm     qm.seed1.sim                 killed      view length of a class
-m37   sched  top.commit.sim               survived    equivalent
+m37   sched  top.commit.sim               survived    known issue
 m38   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
 m39   buf    rd.seed1.sim                 killed      bank writes not those of the ports
 m40   buf    rd.seed1.sim                 killed      return tag not the one of the read
@@ -222,13 +222,14 @@ m34  After a close that only returns the unstarted frames of a stuck
      acknowledge. That needs the stuck frame to start between the close
      and its acknowledge, which no test arranges. A directed case in the
      drain testbench would catch it.
-m37  Proved equivalent. A fetch stage of the slot read-ahead is valid
-     out of reset, so one entry is pushed before any schedule runs. Its
-     valid, row mask and destination fields are empty, because the table
-     reads zero until written, and its times and slot are never read. A
-     schedule start moves every queue pointer to the tail, and every later
-     access is relative to the pointers, so the queue stays the original
-     one turned by an entry.
+m37  Believed equivalent, not proved on the present schedule table
+     (see the known issues). A fetch stage of the slot read-ahead is
+     valid out of reset, so one entry is pushed before any schedule runs.
+     Its valid, row mask and destination fields are empty, because the
+     table reads zero until written, and its times and slot are never
+     read. A schedule start moves every queue pointer to the tail, and
+     every later access is relative to the pointers, so the queue stays
+     the original one turned by an entry.
 ==== ==================================================================
 
 The equivalence proofs of m10, m28 and m29 take the changed assignment with
@@ -282,12 +283,22 @@ agrees, and in the times, slot, row and commit fields the entries from head
 to tail. The stages of each alarm and timer agree once they have settled for
 as many cycles as they are deep. Until the first schedule starts to wait, the mutant
 may hold its extra fetch or the entry it pushed, and both have empty fields.
-The inputs are free apart from a reset in cycle 0 only. The proof task took
-1,072 CPU seconds and 1.2 GB (22 minutes on two cores), so it runs only from
-``make mutant-proofs``, which gives each file an hour
+Stage 1 of the fetch loads from the fetch registers in every cycle, and
+after the extra push those registers differ between the copies, so the times
+and slot of a fetch stage are compared only while the stage holds a fetch of
+the original. The inputs are free apart from a reset in cycle 0 only.
+
+The proof task passed on the schedule table as it was before its read stage
+kept the register address apart from the fetch and copy address (1,072 CPU
+seconds and 1.2 GB, 22 minutes on two cores). On the present table the base
+case passes, but induction was still undecided after 29 minutes (25 minutes
+of solver CPU time, 1.1 GB), so the row is listed in the known issues and its
+fate is empty. The proof runs only
+from ``make mutant-proofs``, which gives each file an hour
 (``MUTANT_PROOF_TIMEOUT``) and runs one solver at a time to stay within 2 GB.
 Its weak task compares the queues without the turn, and induction fails on
-the queue invariant, as it must (687 CPU seconds, 1.7 GB). The file has no
+the queue invariant, as it must (687 CPU seconds, 1.7 GB, on the earlier
+table). The file has no
 fault task. We tried one that
 sets the same fetch stage when a kill clears the pipeline (line 537),
 judged by the outputs alone, but bounded checking had reached only step 5
