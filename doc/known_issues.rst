@@ -53,6 +53,22 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
+Mutants that survive
+--------------------
+
+* mutant ``m37`` The fault sets a fetch stage of the slot read-ahead out of
+  reset, so the mutant pushes one empty entry before any schedule runs.
+  Induction on the miter of ``htm_sched`` proved the row equivalent on the
+  schedule table as it was before its read stage kept the register address
+  apart from the fetch and copy address. Since that change stage 1 of the
+  fetch loads from the fetch registers in every cycle, and these hold the
+  times of the extra push in the mutant only. The earlier invariant therefore
+  fails induction where it compares the fetch stages (``same_always``). The
+  invariant now compares the times and slot
+  of a stage only while the stage holds a fetch of the original. With it the
+  base case passes at depth 2, but induction was still undecided after 29
+  minutes (25 minutes of solver CPU time, 1.1 GB), so the row is not proved.
+
 Missed targets
 --------------
 
