@@ -19,4 +19,14 @@ hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eq.log'
 budget_wall_s: ${EQ_BUDGET_S:-1800}
+threads: ${EQ_THREADS:-3}
+budget_rss_gb: ${EQ_MEM_GB:-8}
 JOB
+
+# Reset state
+# EQ_RESET lists inputs held through the reset, such as rst_n=0. The per-unit jobs name none.
+if [ -n "$EQ_RESET" ]; then
+  reset=$(for pin in $EQ_RESET; do printf "%s: %s, " "${pin%%=*}" "${pin#*=}"; done | sed 's/, $//')
+  echo "reset: {$reset}"
+  echo "reset_cycles: ${EQ_RESET_CYCLES:-4}"
+fi

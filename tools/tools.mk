@@ -58,6 +58,11 @@ pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
 # EQUIVALENCE
 # Wall-clock budget of one proof in seconds
 EQ_BUDGET_S ?= 1800
+EQ_THREADS ?= 3
+EQ_MEM_GB ?= 8
+# Inputs held through the reset, such as rst_n=0, and the ticks they are held for
+EQ_RESET ?=
+EQ_RESET_CYCLES ?= 4
 # $(call eq_run,FILE_LIST,TOP,NETLIST,STAGES,DIR[,PARAMS]): a reference of the RTL, with PARAMS such as
 # NUM_PORTS=2 on its top, and the proof of NETLIST against it, guided by the stages of its synthesis.
 # The checker wants its inputs one folder below the one it runs in, and only exit 0 is a pass.
@@ -65,5 +70,6 @@ eq_run = rm -rf $(5) && mkdir -p $(5)/in && \
   $(GATESYN) ref --top $(2) $(addprefix -G ,$(6)) $(addprefix --lib ,$(SYN_LIBS) $(SYN_MACRO_LIBS)) -o $(5)/in/ref.v \
     --findings $(5)/in/findings.txt -f $(1) && \
   cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
-  EQ_BUDGET_S=$(EQ_BUDGET_S) sh tools/eq_job.sh $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS) > $(5)/job.yaml && \
+  EQ_BUDGET_S=$(EQ_BUDGET_S) EQ_THREADS=$(EQ_THREADS) EQ_MEM_GB=$(EQ_MEM_GB) \
+    EQ_RESET='$(EQ_RESET)' EQ_RESET_CYCLES=$(EQ_RESET_CYCLES) sh tools/eq_job.sh $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS) > $(5)/job.yaml && \
   cd $(5) && $(EQCHECK) --config job.yaml
