@@ -248,11 +248,14 @@ pnr-unit:
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory eq-unit UNIT=$(UNIT)
 
-# The routed netlist of htm_top against its RTL at PNR_PARAMS. The proof of the synthesized netlist
-# gave no answer within the default 30 minutes, so this one gets 90.
-eq-top: EQ_BUDGET_S = 5400
-eq-top:
-	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,htm_top,$(BUILD)/pnr-htm_top/results/asap7/htm_top/base/6_final.v,$(BUILD)/synth-htm_top/stages,$(BUILD)/eq-htm_top,$(PNR_PARAMS)); } \
+# The routed netlist of htm_top against its RTL at PNR_PARAMS, from the reset state. Without a reset
+# the search found no relation between the registers of the whole block. EQ_TOP_FILES can name the
+# file list of the RTL that the netlist was laid out from, where rtl/ has moved on since.
+EQ_TOP_FILES ?= $(BUILD)/syn/htm_syn.f
+eq-top: EQ_BUDGET_S = 2400
+eq-top: EQ_RESET = rst_n=0
+eq-top: $(EQ_TOP_FILES)
+	@{ $(call eq_run,$(EQ_TOP_FILES),htm_top,$(BUILD)/pnr-htm_top/results/asap7/htm_top/base/6_final.v,$(BUILD)/synth-htm_top/stages,$(BUILD)/eq-htm_top,$(PNR_PARAMS)); } \
 	  > $(BUILD)/eq-htm_top.log 2>&1 && echo "PASS equivalence htm_top" \
 	  || { tail -n 5 $(BUILD)/eq-htm_top.log; echo "FAIL equivalence htm_top"; exit 1; }
 
