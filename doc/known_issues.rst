@@ -171,17 +171,20 @@ Missed targets
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
   legal parameter ranges of the interface. Its netlist has 242,592 cells,
   above the 50,000 to 150,000 we aimed for, because the 256-bit data path
-  keeps its width at every build. The second of two
-  runs passes the layout check (every one of 317,279 nets routed, no route
-  DRC or antenna violation, setup +161.0 ps and hold +43.2 ps at WC, setup
-  +745.1 ps and hold +18.3 ps at BC, a minimum and a maximum delay on all
-  1,942 ports). The first run missed setup at WC by 18.2 ps on an input path
-  that the hold repair had filled with buffers (``timebase_ns`` to
-  ``dl_hit_q`` of an uplink in the drain). No proof of the routed netlist
-  against the RTL at this build has given an answer (``make pnr``, step
-  ``eq-top``). Those of the first and second runs ended after 70 and 44
-  minutes with exit 2, and the checker asked for the reset to be named in the
-  job, which was not tried. The synthesized netlist gave no answer in 30 minutes either.
+  keeps its width at every build. The second of two runs passes the layout
+  check (every one of 317,279 nets routed, no route DRC or antenna violation,
+  setup +161.0 ps and hold +43.2 ps at WC, setup +745.1 ps and hold +18.3 ps
+  at BC, a minimum and a maximum delay on all 1,942 ports). The first run
+  missed setup at WC by 18.2 ps on an input path that the hold repair had
+  filled with buffers (``timebase_ns`` to ``dl_hit_q`` of an uplink in the
+  drain). No proof of the routed netlist against the RTL at this build has
+  given an answer (``make eq-top``, also the last step of ``make pnr``).
+  Without a reset the proofs of the two routed netlists ended after 70 and 44
+  minutes with exit 2, and the synthesized netlist gave none in 30 minutes.
+  The checker then found no relation between the registers and asked for the
+  reset to be named. With ``rst_n`` held at 0 for 4 cycles the proof of the
+  second run, against the RTL it was laid out from, ended after 33 minutes
+  with exit 2 at 5.5 GB.
 * Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
   the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
   route DRC, setup and hold met at both corners) and their routed netlists are

@@ -135,9 +135,18 @@ Equivalence
 
 ``eq-top`` builds a reference of the RTL with the parameters of the build
 and proves the routed netlist against it with the stages of its synthesis as
-hints, as ``eq-unit`` does for a unit. No proof at this build has given an
-answer yet, so the routed netlist of the whole block is not proved equal to
-its RTL.
+hints, as ``eq-unit`` does for a unit. Its job names the reset, so ``rst_n``
+is held at 0 for 4 cycles and both designs are compared from the reset
+state. The per-unit jobs name no reset, and ``htm_adm`` and ``htm_sched``
+pass without one.
+
+With the reset named, the proof of the routed netlist of the second run
+gave no answer either (exit 2 after 33 minutes, 5.5 GB), so the
+routed netlist of the whole block is not proved equal to its RTL. The
+checker started from the reset and again found no relation between the
+registers of the two designs. Its hint named the second flop of the reset
+synchronizer (``u_rst_sync.sync_q[1]``) as having no partner in the
+reference. ``eq-top`` gives the proof 40 minutes, and this run had 33.
 
 ==========================  ==========  =====================================
 netlist                     budget      result
@@ -145,14 +154,19 @@ netlist                     budget      result
 synthesized                 30 min      no answer (exit 2), 6.5 GB
 routed, first run           70 min      no answer (exit 2), 6.3 GB
 routed, second run          44 min      no answer (exit 2), 6.1 GB
+routed, second run, reset   33 min      no answer (exit 2), 5.5 GB
 ==========================  ==========  =====================================
 
-At the end of both routed proofs the checker found no relation between
-the registers of the two designs and asked for the reset to be named
-(``rst_n`` at 0), because without it the netlist may start in a state that
-the RTL lacks. The job of ``tools/`` names no reset, which was enough for
-``htm_adm`` and ``htm_sched`` alone. A proof with the reset named was not
-run.
+The first three proofs named no reset. At the end of both routed ones the
+checker found no relation between the registers of the two designs and asked
+for the reset to be named (``rst_n`` at 0), because without it the netlist
+may start in a state that the RTL lacks.
+
+The routed netlist was laid out from the RTL before the latest timing changes
+to the frame links, the schedule table, the packet path and the free return
+arbitration. The proof with the reset therefore reads a file list of that RTL
+(``EQ_TOP_FILES``). ``make eq-top`` takes ``6_final.v`` and the stages of
+synthesis from the build folder and does not lay the block out again.
 
 Gate-level run
 --------------
