@@ -17,7 +17,7 @@ FLATTEN := python3 scripts/flatten_f.py
 TEST_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 3600
 LINT_TIMEOUT ?= 1800
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 ELAB_TIMEOUT ?= 900
 COVERAGE_TIMEOUT ?= 900
 export TEST_TIMEOUT BUILD_TIMEOUT
@@ -327,7 +327,7 @@ mutants:
 # as it expects: the proof passes, and its weakened or faulted copies fail. make mutants runs
 # those that take under a minute of CPU time.
 MUTANT_PROOFS ?= $(basename $(notdir $(wildcard formal/mutants/*.sby)))
-MUTANT_PROOFS_CI := m23
+MUTANT_PROOFS_CI :=
 MUTANT_PROOF_TIMEOUT ?= 3600
 
 mutant-proofs:

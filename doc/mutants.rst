@@ -253,9 +253,10 @@ and that the flag differs only while nothing reads it. With the invariant the
 proof closes at depth 2.
 
 Each file has the tasks below, and ``make mutant-proofs`` passes only when
-each ends as it expects. ``make mutants`` runs the proofs that take under a
-minute of CPU time, listed in ``MUTANT_PROOFS_CI`` of the Makefile, and
-``make mutant-proofs MUTANT_PROOFS=m37`` runs one proof alone.
+each ends as it expects. ``make mutants`` runs the proofs listed in
+``MUTANT_PROOFS_CI`` of the Makefile, which is empty, so that CI stays within
+its CPU time, and ``make mutant-proofs MUTANT_PROOFS=m37`` runs one proof
+alone.
 
 =====  ============================================================  ========
 task   model                                                         expected
@@ -272,7 +273,8 @@ For m23 the fault task keeps the link read request of chain ``c`` when a
 context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
 ``lnk_rd_valid`` differing at step 4. Its weak task drops the condition on
 the flag. The three tasks of m23 took 43 and 55 CPU seconds in two runs of
-``make mutant-proofs``, in 49 MB, so ``make mutants`` runs them.
+``make mutant-proofs``, in 49 MB. They ran in ``make mutants`` until CI came
+close to its CPU time, and now run in ``make mutant-proofs`` only.
 
 The miter of m37 compares the next-slot outputs of ``htm_sched`` only while
 ``sched_drn_next_locked`` is set, because the microarchitecture lets the

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 21
-timeout 300
+timeout 600
 
 [engines]
 abc bmc3

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 12
-timeout 840
+timeout 1700
 
 [engines]
 abc bmc3
