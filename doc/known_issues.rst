@@ -121,6 +121,14 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
+* CI time. A full ``.ci/run`` on a clean clone, alone on the 8-core machine,
+  passed in 1,874 s and 10,665 CPU-s, above the 7,200 CPU-s (an hour on two
+  cores) we aim at. The same jobs took about 45% more CPU time than in the
+  run before (``vl-default`` lint 131 against 91 CPU-s, the top-level model
+  build 1,529 against 936), and the proofs grew from 309 to 887 CPU-s, most
+  of it the free-list proof after the change of the return arbitration
+  (646 CPU-s). At this rate a two-core machine needs about 90 minutes, inside
+  the two hours of CI but above the half hour it aims at.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
   legal parameter ranges of the interface. Its netlist has 242,592 cells,

@@ -176,7 +176,8 @@ m21   csr    top.csr_counter_clear.sim    killed      ``RX_BYTES_HI`` after the 
 m22   qm     qm.seed1.sim                 killed      assertion in the queue-manager checker
 m23   qm     qm.seed1.sim                 survived    equivalent
 m24   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
-m25   drain  drain.seed1.sim              survived    equivalent
+m25   drain  drain.seed1.sim              line gone   equivalent on the old line, which the
+                                                          row search rewrite removed
 m26   drain  drain.seed1.sim              survived    waived
 m27   csr    top.csr_counter_clear.sim    killed      ``RX_BYTES`` of port 0
 m29   csr    top.regs.sim                 survived    equivalent
@@ -184,7 +185,8 @@ m30   drain  drain.seed1.sim              survived    waived
 m31   drain  drain.seed1.sim              killed      rewind event without its restore
 m32   csr    top.adm_thr_commit.sim       killed      shadow write accepted while its commit is pending
 m33   rd     rd.seed1.sim                 killed      directed phase does not drain
-m34   drain  drain.seed1.sim              survived    known issue
+m34   drain  drain.seed1.sim              killed      first beat late after a close held by the
+                                                          sink (``held_first_beat``)
 m35   csr    top.regs.sim                 killed      ``HANDBACK_NS`` reads ones above its field
 m36   qm     qm.seed1.sim                 killed      view length of a class
 m37   sched  top.commit.sim               survived    known issue
@@ -216,12 +218,10 @@ m29  Proved equivalent, like m10 and m28 (rows that have since left the
      cut back to the width of the target.
 m30  Waived, because ``upl_start_ok_seq`` is only read with
      ``upl_start_ok``.
-m34  After a close that only returns the unstarted frames of a stuck
-     uplink, the fault skips the reload of the view age, the start time
-     and the reselect flag when no unstarted frame is left at the
-     acknowledge. That needs the stuck frame to start between the close
-     and its acknowledge, which no test arranges. A directed case in the
-     drain testbench would catch it.
+m34  Killed by the directed case ``held_first_beat`` of the drain
+     testbench, in which the sink takes a held first beat two cycles
+     into a close that returns nothing. The fault keeps the projection of
+     the held frame, so the uplink sends nothing more in the slot.
 m37  Believed equivalent, not proved on the present schedule table
      (see the known issues). A fetch stage of the slot read-ahead is
      valid out of reset, so one entry is pushed before any schedule runs.

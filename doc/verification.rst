@@ -593,21 +593,21 @@ clone, on the 8-core build machine with nothing else running.
 ==================  ============  ======  ========  ==========================================
 step                before, CPU   jobs    wall s    CPU s
 ==================  ============  ======  ========  ==========================================
-lint                about 100     21      621       611
-formal              with lint     3       311       309
-model builds        2,900         13      611       2,072
-simulator runs      8,000 with    58      435       1,606
-                    Verilator
-Verilator runs                    73      258       1,151
-coverage, elab      not recorded  2       8         8
-mutants             not recorded  1       144       930, 31 rows
-total               over 11,000                     6,687 in the steps, 6,717 in all
+lint                611           22      1,380     849
+formal              309           4       966       887, 646 of it the free-list proof
+model builds        2,072         8       1,390     3,157
+simulator runs      1,606         62      864       2,800
+Verilator runs      1,151         67      530       1,667
+coverage, elab      8             2       6         12
+mutants             930           1       251       1,243, 33 rows
+total               6,717                           10,615 in the steps, 10,665 in all
 ==================  ============  ======  ========  ==========================================
 
-The run took 909 s of wall time. At 6,717 CPU-s the whole run fits the
-7,200 CPU-s of an hour on two cores, with 7% to spare. The largest single
-jobs are the top-level model build and ``top.sched_commits`` in the
-simulator.
+The run took 1,874 s of wall time and passed, with 129 test runs (122 pass,
+7 known failing). It is over the 7,200 CPU-s of an hour on two cores, which
+the known issues list with the reasons. The formal harness tests now run in
+the simulator only, and the mutant proofs outside ``make mutants``, which
+took their model builds and runs out of this table.
 
 The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
 directed case, with fewer rounds of the restore and bank cases (``+short``),
