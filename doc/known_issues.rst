@@ -53,6 +53,18 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
+Starvation count after the packet-path turn change. On the final design
+``make stress`` passed 91 of its 92 runs. The one failure is a counter: every
+frame left whole and in order, but ``STARVED`` read one below the lowest
+count the reference model allows. The same seed passed before a class turn of
+the packet path was made to end at its last dispatch, which also drops the
+deficit of a class without an eligible row at once. The cause has not been
+looked into.
+
+* ``stress.stress_reset_s142.sim`` A ``make stress`` run (``+test=stress_reset
+  +seed=142 +traffic_ns=45000``). 217,573 checks pass, and ``STARVED`` reads
+  95 against the model's range of 96 to 139.
+
 Mutants that survive
 --------------------
 

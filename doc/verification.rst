@@ -1234,5 +1234,7 @@ were returned only after it, and the pick that followed used the view from
 before the restores. With the drain change that returns such frames before
 the ready and waits for a settled view, ``make stress`` passed all 92 runs of
 its list (seeds 101 to 191 and ``stress_short_s207``), run three at a time,
-on the design before the packet-path turn change. The table above is from the
-design before the drain change.
+on the design before the packet-path turn change. On the final design it
+passed 91 of 92, run eight at a time. ``stress_reset_s142`` fails one check,
+``STARVED`` one below the model's range, and is listed in the known issues.
+The table above is from the design before the drain change.
