@@ -34,6 +34,7 @@ module htm_tb_mac #(
   bit err;
   longint xoff_since[NumClasses];
   longint frames_started;
+  int gap_left;
 
   initial rng = null;
 
@@ -107,6 +108,7 @@ module htm_tb_mac #(
       tvalid <= 1'b0;
       tlast  <= 1'b0;
       credit = 0;
+      gap_left = 0;
       for (int c = 0; c < NumClasses; c++) xoff_since[c] = -1;
     end else begin
       if (rng == null) rng = new(traffic.seed * 64 + PORT + 1);
@@ -126,11 +128,17 @@ module htm_tb_mac #(
           in_frame = 0;
         end else begin
           offset = offset + BeatBytes;
+          // A last cell of one beat waits a cycle more, so every cell ends on the same cadence.
+          if (traffic.cell_gap > 0 && offset % CellBytes == 0)
+            gap_left = traffic.cell_gap + ((len - offset <= BeatBytes) ? 1 : 0);
         end
       end
 
       if (!run) begin
         tvalid <= 1'b0;
+      end else if (in_frame && gap_left > 0) begin
+        tvalid <= 1'b0;
+        gap_left--;
       end else if (in_frame) begin
         drive_beat();
       end else if (model.directed_pending(PORT)) begin

@@ -179,6 +179,7 @@ package htm_tb_pkg;
     int bad_kind;  // 0 error bit, 1 runt, 2 oversize, 3 destination, negative for any
     bit allow_dest_error;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
+    int cell_gap;  // idle cycles between the cells of a frame, 0 for back-to-back beats
     int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
     int sink_ready_pct;
     int sink_stall_pct;  // chance a cycle starts a stall
@@ -210,6 +211,7 @@ package htm_tb_pkg;
       bad_kind = -1;
       allow_dest_error = 0;
       xoff_delay_ns = 500;
+      cell_gap = 0;
       sink_ready_pct = 70;
       sink_stall_pct = 2;
       sink_stall_max = 40;

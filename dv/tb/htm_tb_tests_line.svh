@@ -1,0 +1,298 @@
+// LINE RATE ON EVERY OUTPUT AT ONCE, AND DRAINS FROM ONE BANK PAIR
+
+// SETTINGS
+localparam int LineUplinkClass = 0;
+localparam int LinePacketClass = 1;
+localparam int LineBusLoad = 1000;  // pacing credit never runs out, so frames go back to back
+localparam int LineStarveNs = 1000;
+localparam int LinePacketFillNs = 3000;  // bus rate from every port into the packet-path VOQ
+localparam int LineUplinkFillNs = 1000;  // bus rate into each uplink VOQ
+localparam int LineSettleNs = 1000;  // after the ports fall back to line rate
+localparam real LineTolerancePct = 0.5;
+localparam int LineBacklogSlack = 8;  // frames an uplink backlog may gain over the window
+
+localparam int PairSlotNs = 1500;
+localparam int PairGuardNs = 100;
+localparam int PairLongFrame = 1500;
+localparam int PairShortPerLong = 3;
+localparam int PairPhase = 0;
+localparam int PairLongClass = 1;  // served first, PRIO 1
+localparam int PairShortClass = 0;  // fills the tail of every slot
+localparam real PairFillShare = 0.85;  // of the two banks of the pair
+
+// HELPERS
+function automatic int line_packet_row();
+  return NUM_DESTS - 1;
+endfunction
+
+// Frames of one output whose first beat lies in [from_cycle, to_cycle], by start
+function automatic void line_frames_of(input int o, input longint from_cycle,
+                                       input longint to_cycle, output int ids[$]);
+  ids.delete();
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == o &&
+        model.frames[i].leave_first_cycle >= from_cycle &&
+        model.frames[i].leave_first_cycle <= to_cycle)
+      ids.push_back(i);
+  ids.sort() with (model.frames[item].leave_first_cycle);
+endfunction
+
+// Frames of a row that had arrived by a cycle and had not started
+function automatic int line_backlog(input int row, input longint at_cycle);
+  int n;
+  n = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE && model.frames[i].dest == row &&
+        model.frames[i].arrive_last_cycle <= at_cycle &&
+        (model.frames[i].departures == 0 || model.frames[i].leave_first_cycle > at_cycle))
+      n++;
+  return n;
+endfunction
+
+task automatic line_ports(input int load_pct, input int uplink_rows);
+  /*verilator no_inline_task*/
+  foreach (traffic.class_enable[c])
+    traffic.class_enable[c] = (c == (uplink_rows ? LineUplinkClass : LinePacketClass));
+  foreach (traffic.enable[p]) begin
+    traffic.port_dest[p] = uplink_rows ? (p + 1) % NUM_PORTS : line_packet_row();
+    traffic.load_pct[p]  = load_pct;
+    traffic.enable[p]    = 1;
+  end
+endtask
+
+// 1. EVERY UPLINK AND THE PACKET PATH FROM ONE VOQ EACH
+// The packet-path VOQ is filled first, because eight ports cannot feed nine outputs at line rate.
+// The uplink VOQs then get a backlog at bus rate, and the ports fall back to line rate, so every
+// output has frames waiting over the whole window and every fetch competes with eight others.
+task automatic test_line_all64();
+  /*verilator no_inline_task*/
+  longint start_cycle;
+  longint window_start;
+  longint window_end;
+  int ids[$];
+  real frames_per_ns;
+  real bytes_per_ns;
+  real floor_pct;
+  int backlog_start;
+  int backlog_end;
+  int packet_left;
+
+  check(line_packet_row() >= NUM_PORTS, "no row left for the packet path at this size");
+  exact_drops = 1;
+  expect_packet_path = 1;
+  ends_with_drain = 0;
+  start_cycle = longint'(cycle);
+  fork
+    rate_watch_ready();
+  join_none
+  for (int c = 0; c < NumClasses; c++) begin
+    model.starve_ns[c] = (c == LinePacketClass) ? LineStarveNs : 0;
+    u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, 32'(model.starve_ns[c]));
+    u_apb.write_ok(RegClassBase + ClassStride * c + OffQuantum, RateQuantum);
+  end
+  rate_open_circuits();
+  wait_ns(1500);
+  traffic.len_min = MinFrame;
+  traffic.len_max = MinFrame;
+
+  // fills, then line rate
+  line_ports(LineBusLoad, 0);
+  wait_ns(LinePacketFillNs);
+  line_ports(LineBusLoad, 1);
+  wait_ns(LineUplinkFillNs);
+  line_ports(100, 1);
+  wait_ns(LineSettleNs);
+  window_start = longint'(cycle);
+  wait_ns(traffic_ns);
+  window_end = longint'(cycle);
+  foreach (traffic.enable[p]) traffic.enable[p] = 0;
+  wait_ns(1000);
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_ingress(1);
+  rate_report_flows();
+
+  // rate of every output over the window
+  floor_pct = 100.0 - LineTolerancePct;
+  for (int o = 0; o < NUM_OUTPUTS; o++) begin
+    line_frames_of(o, window_start, window_end, ids);
+    rate_of(ids, 1, frames_per_ns, bytes_per_ns);
+    $display("%s: %0d frames in the window, %.5f frames/ns, %.2f%% of line rate (target %.1f%%)",
+             sb.out_name(o), ids.size(), frames_per_ns, rate_pct(bytes_per_ns), floor_pct);
+    check(ids.size() > 100, $sformatf("%s: only %0d frames in the window", sb.out_name(o),
+          ids.size()));
+    check(rate_pct(bytes_per_ns) >= floor_pct, $sformatf(
+          "%s at %.2f%% of line rate with eight other outputs fetching", sb.out_name(o),
+          rate_pct(bytes_per_ns)));
+  end
+
+  // no uplink backlog grows, and the packet path still had frames at the end
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    backlog_start = line_backlog(u, window_start);
+    backlog_end = line_backlog(u, window_end);
+    $display("uplink %0d backlog: %0d frames at the window start, %0d at its end", u,
+             backlog_start, backlog_end);
+    check(backlog_start > 0, $sformatf("uplink %0d had no backlog at the window start", u));
+    check(backlog_end <= backlog_start + LineBacklogSlack, $sformatf(
+          "uplink %0d backlog grew from %0d to %0d frames", u, backlog_start, backlog_end));
+  end
+  packet_left = line_backlog(line_packet_row(), window_end);
+  $display("packet path backlog at the window end: %0d frames", packet_left);
+  check(packet_left > 0, "the packet-path VOQ ran empty inside the window");
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
+// 2. EIGHT PORTS PHASED INTO ONE PAIR, THEN TAILS PACKED
+// Port p starts a frame only in a cycle t with (t + p) mod NUM_PAIRS fixed, and the MAC leaves
+// NUM_PAIRS - 2 idle cycles between the cells of a frame, so every cell of every port is stored
+// in one pair. Each row holds 1,500-byte frames of a higher class and three times as many
+// 64-byte frames of a lower one. When the long head no longer fits, the short frames fill the
+// tail up to the deadline, while all eight uplinks read from the same two banks.
+task automatic pair_fill(input int frames_per_port);
+  /*verilator no_inline_task*/
+  int sent[NUM_PORTS];
+  int done;
+  foreach (sent[p]) sent[p] = 0;
+  done = 0;
+  htm_tb_bank_pkg::clear();
+  htm_tb_bank_pkg::counting = 1;
+  traffic.cell_gap = NUM_PAIRS - 2;
+  while (done < NUM_PORTS) begin
+    @(negedge clk);
+    done = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (sent[p] >= frames_per_port) begin
+        done++;
+        continue;
+      end
+      if (model.directed_pending(p) || gen_busy(p)) continue;
+      if ((int'(cycle % NUM_PAIRS) + p) % NUM_PAIRS != PairPhase) continue;
+      if (sent[p] % (PairShortPerLong + 1) == 0)
+        model.send_directed(p, p, PairLongClass, PairLongFrame);
+      else model.send_directed(p, p, PairShortClass, MinFrame);
+      sent[p]++;
+    end
+  end
+  while (s_axis_tvalid != '0) @(posedge clk);
+  wait_ns(500);
+  htm_tb_bank_pkg::counting = 0;
+  traffic.cell_gap = 0;
+endtask
+
+// The block may store a cell in a later pair than its port owned when it arrived, so the fill
+// is judged by the banks it reached: at most half of them, the pair of the phase first.
+task automatic pair_check_banks(input int units);
+  /*verilator no_inline_task*/
+  longint total;
+  longint expected;
+  longint busiest;
+  int used;
+  string line;
+  total = 0;
+  busiest = 0;
+  used = 0;
+  line = "";
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    total += htm_tb_bank_pkg::writes[b];
+    if (htm_tb_bank_pkg::writes[b] > 0) used++;
+    line = $sformatf("%s %0d", line, htm_tb_bank_pkg::writes[b]);
+  end
+  for (int b = 0; b + 1 < NUM_BANKS; b += 2)
+    if (htm_tb_bank_pkg::writes[b] + htm_tb_bank_pkg::writes[b+1] > busiest)
+      busiest = htm_tb_bank_pkg::writes[b] + htm_tb_bank_pkg::writes[b+1];
+  expected = longint'(NUM_PORTS) * units * (cells_of(PairLongFrame) + PairShortPerLong);
+  $display("pair fill: cell writes by bank%s", line);
+  $display("pair fill: %0d writes (expected %0d) in %0d banks, %0d in the busiest even and odd bank",
+           total, expected, used, busiest);
+  check(total == expected, $sformatf("%0d cell writes in the fill, expected %0d", total, expected));
+  check(used <= NUM_BANKS / 2, $sformatf("the fill spread over %0d banks", used));
+endtask
+
+task automatic test_pair_tail();
+  /*verilator no_inline_task*/
+  int entries[NUM_PORTS];
+  int units;
+  int late;
+  int packed_tails;
+  int truncated;
+  longint tail_gap;
+  longint min_gap;
+  logic [31:0] v;
+  int rewound;
+  window_t w;
+  frame_t f;
+
+  // Two banks read at most two cells a cycle, less than eight uplinks draw at line rate, so the
+  // utilization target cannot hold here.
+  check_utilization = 0;
+  exact_drops = 1;
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+
+  // as much as the two banks hold with a margin, in units of one long and three short frames
+  units = int'(PairFillShare * (NUM_CELLS / NUM_PAIRS) /
+               (NUM_PORTS * (cells_of(PairLongFrame) + PairShortPerLong)));
+  pair_fill(units * (PairShortPerLong + 1));
+  pair_check_banks(units);
+  read_reg(RegFreeCells, v);
+  $display("pair fill: %0d frames a port, FREE_CELLS %0d", units * (PairShortPerLong + 1), v);
+
+  // one slot a round, uplink u on row u
+  foreach (entries[u]) entries[u] = u;
+  u_optical.program_slot(0, PairSlotNs, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + 1000, PairGuardNs);
+  u_optical.commit(CommitSchedule);
+  drain(drain_limit_ns);
+  final_checks();
+  rate_report_flows();
+
+  // last beats, truncation and tails
+  late = 0;
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (!rate_in_run(i) || f.departures == 0 || f.out >= NUM_PORTS || f.window < 0) continue;
+    if (!f.truncated && f.leave_last_ns > model.windows[f.window].deadline_ns) begin
+      late++;
+      if (late <= 3)
+        $display("frame %0d (len %0d) on uplink %0d ends at %0d ns, deadline %0d ns", i, f.len,
+                 f.out, f.leave_last_ns, model.windows[f.window].deadline_ns);
+    end
+  end
+  truncated = 0;
+  for (int u = 0; u < NUM_PORTS; u++) truncated += sb.truncated[u];
+  packed_tails = 0;
+  min_gap = PairSlotNs;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.frames == 0) continue;
+    tail_gap = w.deadline_ns - w.last_end_ns;
+    if (tail_gap < model.frame_wire_ns(PairLongFrame)) packed_tails++;
+    if (tail_gap < min_gap) min_gap = tail_gap;
+  end
+  rewound = 0;
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    read_reg(RegOutCounters + 16'h20 * u + OffRewound, v);
+    rewound += v;
+  end
+  $display("last beats after the deadline: %0d (target 0)", late);
+  $display("uplink frames truncated without circuit_down: %0d (target 0)", truncated);
+  $display("windows with the tail packed closer than a long frame: %0d, smallest tail %0d ns",
+           packed_tails, min_gap);
+  $display("frames rewound on the uplinks: %0d", rewound);
+  check(late == 0, $sformatf("%0d last beats after the deadline", late));
+  check(truncated == 0, $sformatf("%0d uplink frames truncated with no circuit_down", truncated));
+  check(packed_tails >= NUM_PORTS, $sformatf(
+        "only %0d windows had a packed tail", packed_tails));
+endtask
+
+task automatic tests_line(input string name, output bit found);
+  /*verilator no_inline_task*/
+  found = 1'b1;
+  case (name)
+    "line_all64": test_line_all64();
+    "pair_tail": test_pair_tail();
+    default: found = 1'b0;
+  endcase
+endtask
