@@ -5,6 +5,16 @@ localparam int MaxSchedDests = 128;
 
 int sched_expected_starved = -1;  // exact STARVED where the test can tell, else bounds only
 
+// BUS-RATE WRITES ACROSS EVERY BOUNDARY
+localparam int SchedBurstLeadNs = 300;
+localparam int SchedBurstTailNs = 200;
+localparam int SchedBusLoad = 1000;  // pacing credit never runs out, so frames go back to back
+localparam int SchedBurstCheckBefore = 8;  // cycles before the boundary cycle that must be busy
+bit sched_bus_bursts;  // variants whose ports write at bus rate around every boundary
+bit sched_bursting;
+int sched_burst_boundaries;  // boundaries with every port busy from before the boundary cycle
+int sched_burst_gaps;  // boundaries where a port paused inside that stretch
+
 // TABLE HELPERS
 // One slot giving uplink u the schedule destination dests[u], none where it is negative
 task automatic sched_slot(input int s, input int duration_ns, input int dests[NUM_PORTS]);
@@ -356,6 +366,7 @@ task automatic test_sched_drain_start();
   slots = group;
   start_default_schedule(slot_ns, 2000);
   sched_traffic(0, NUM_PORTS - 1, 40);
+  sched_start_bursts();
   commits = 0;
   for (int round = 0; round < 8; round++) begin
     wait_for_slot_time(300);
@@ -373,6 +384,7 @@ task automatic test_sched_drain_start();
     sched_wait_applied();
   end
   wait_ns(slot_ns);
+  sched_end_bursts(16);
   sched_stop_traffic();
   drain(drain_limit_ns);
   sched_final_checks();
@@ -791,6 +803,68 @@ task automatic test_sched_jitter();
   sched_final_checks();
   $display("uplink frames truncated: %0d", sb.truncated.sum() - sb.truncated[NUM_PORTS]);
   check(sb.truncated.sum() > 0, "no circuit loss cut a frame");
+endtask
+
+// Every port at bus rate from SchedBurstLeadNs before each slot boundary to SchedBurstTailNs
+// after it, and the base load of the test in between. A boundary counts when every port had a
+// beat valid in every cycle from SchedBurstCheckBefore cycles before the boundary cycle to
+// DrainStartLimit cycles after it.
+task automatic sched_boundary_bursts();
+  /*verilator no_inline_task*/
+  int base_load[NUM_PORTS];
+  longint boundary;
+  longint boundary_cycle;
+  bit busy;
+  sched_burst_boundaries = 0;
+  sched_burst_gaps = 0;
+  while (sched_bursting) begin
+    if (!u_optical.running && !u_optical.start_pending) begin
+      @(posedge clk);
+      continue;
+    end
+    boundary = u_optical.running ? u_optical.slot_end : u_optical.start_ns;
+    if (longint'(timebase_ns) > boundary - SchedBurstLeadNs) begin
+      while (longint'(timebase_ns) < boundary + SchedBurstTailNs) @(posedge clk);
+      continue;
+    end
+    while (sched_bursting && longint'(timebase_ns) < boundary - SchedBurstLeadNs) @(posedge clk);
+    if (!sched_bursting) break;
+    foreach (base_load[p]) begin
+      base_load[p] = traffic.load_pct[p];
+      if (traffic.enable[p]) traffic.load_pct[p] = SchedBusLoad;
+    end
+    boundary_cycle = (boundary * 12 + 24) / 25;
+    busy = 1;
+    while (longint'(timebase_ns) < boundary + SchedBurstTailNs) begin
+      @(posedge clk);
+      if (longint'(cycle) >= boundary_cycle - SchedBurstCheckBefore &&
+          longint'(cycle) <= boundary_cycle + DrainStartLimit && s_axis_tvalid != '1)
+        busy = 0;
+    end
+    foreach (base_load[p]) traffic.load_pct[p] = base_load[p];
+    if (busy) sched_burst_boundaries++;
+    else sched_burst_gaps++;
+  end
+endtask
+
+task automatic sched_start_bursts();
+  /*verilator no_inline_task*/
+  if (!sched_bus_bursts) return;
+  sched_bursting = 1;
+  fork
+    sched_boundary_bursts();
+  join_none
+endtask
+
+// The ports fall back to their base load before the drain, so the bursts end with the traffic.
+task automatic sched_end_bursts(input int min_boundaries);
+  /*verilator no_inline_task*/
+  if (!sched_bus_bursts) return;
+  sched_bursting = 0;
+  $display("boundaries with every port at bus rate across them: %0d, with a port pausing: %0d",
+           sched_burst_boundaries, sched_burst_gaps);
+  check(sched_burst_boundaries >= min_boundaries, $sformatf(
+        "only %0d boundaries had every port writing at bus rate", sched_burst_boundaries));
 endtask
 
 // WINDOW FIGURES OF THE NEW TESTS
@@ -1335,7 +1409,9 @@ task automatic test_sched_all_open();
   sched_slot(1, 2000, rows);
   sched_start(2, 3000, 100);
   sched_traffic(0, NUM_PORTS - 1, 60);
+  sched_start_bursts();
   wait_ns(24000);
+  sched_end_bursts(8);
   sched_stop_traffic();
   drain(drain_limit_ns);
   sched_final_checks();
@@ -1373,7 +1449,8 @@ task automatic tests_sched(input string name, output bit found);
   if (name inside {"sched_commits", "sched_drain_start", "sched_short_slot", "sched_down_midframe",
                    "sched_handback", "sched_remap", "sched_sinks", "sched_jitter",
                    "sched_stall_sweep", "sched_copy", "sched_handback_lead", "sched_down_first",
-                   "sched_no_ready", "sched_all_open"})
+                   "sched_no_ready", "sched_all_open", "sched_drain_start_bus",
+                   "sched_all_open_bus"})
     check_utilization = 0;
   start_cycle = longint'(cycle);
   case (name)
@@ -1392,6 +1469,14 @@ task automatic tests_sched(input string name, output bit found);
     "sched_down_first": test_sched_down_first();
     "sched_no_ready": test_sched_no_ready();
     "sched_all_open": test_sched_all_open();
+    "sched_drain_start_bus": begin
+      sched_bus_bursts = 1;
+      test_sched_drain_start();
+    end
+    "sched_all_open_bus": begin
+      sched_bus_bursts = 1;
+      test_sched_all_open();
+    end
     default: found = 1'b0;
   endcase
   if (found) begin
