@@ -69,6 +69,7 @@ module htm_tb_optical #(
   bit schedule_pending;
   bit remap_pending;
   longint commit_write_ns;
+  longint last_load_cycle;
   int slot;
   longint slot_count;
   longint slot_start;
@@ -142,6 +143,7 @@ module htm_tb_optical #(
     commit_boundaries.delete();
     commit_boundary_cycles.delete();
     commit_write_cycles.delete();
+    last_load_cycle = -1;
   endfunction
 
   initial clear_tables();
@@ -184,27 +186,44 @@ module htm_tb_optical #(
     return (handback_lead > preselect_ns) ? handback_lead : longint'(preselect_ns);
   endfunction
 
-  // Times are taken from the cycle in which the write completed, after any wait states.
+  // COMMITS counts the cycles in which any active table is loaded, so loads of one cycle count once
+  function automatic void count_load(input longint load_cycle);
+    if (load_cycle == last_load_cycle) return;
+    model.commits++;
+    last_load_cycle = load_cycle;
+  endfunction
+
+  // Times are taken from the cycle in which the write completed, after any wait states. With no
+  // schedule running, remap and threshold commits and a schedule of zero slots load in the next
+  // cycle, and a schedule of one or more slots loads at the start of its slot 0.
   task automatic commit(input int mask);
     bit err;
     longint now_ns;
+    longint load_cycle;
     tb_htm_top.u_apb.write(16'(RegCommit), 32'(mask), err);
     check(!err, $sformatf("COMMIT write %0h refused", mask));
     now_ns = cycle_to_ns(tb_htm_top.u_apb.done_cycle);
+    load_cycle = tb_htm_top.u_apb.done_cycle + 1;
     commit_write_cycles.push_back(tb_htm_top.u_apb.done_cycle);
-    if (!running && !start_pending && mask != 0) model.commits++;
+    if (!running && (mask & ~CommitSchedule) != 0) count_load(load_cycle);
     if (mask & CommitRemap) begin
-      if (!running && !start_pending) apply_remap();
+      if (!running) apply_remap();
       else remap_pending = 1;
     end
     if (mask & CommitSchedule) begin
-      if (!running && !start_pending) begin
+      // a stop before slot 0 cancels the start
+      if (start_pending && shadow_slots == 0) begin
+        apply_schedule();
+        start_pending = 0;
+        count_load(load_cycle);
+      end else if (!running && !start_pending) begin
         apply_schedule();
         tb_htm_top.u_apb.note_copy(tb_htm_top.u_apb.done_cycle);
-        if (active_slots > 0 && shadow_epoch >= now_ns + StartLead) begin
+        if (active_slots == 0) count_load(load_cycle);
+        else if (shadow_epoch >= now_ns + StartLead) begin
           start_pending = 1;
           start_ns = shadow_epoch;
-        end else if (active_slots > 0) begin
+        end else begin
           late_start(now_ns);
         end
       end else begin
@@ -230,6 +249,7 @@ module htm_tb_optical #(
     slot = 0;
     slot_count = 0;
     tb_htm_top.u_apb.note_copy((actual * 12 + 24) / 25);
+    count_load((actual * 12 + 24) / 25);
     begin_slot(actual);
   endtask
 
@@ -333,6 +353,7 @@ module htm_tb_optical #(
         slot = 0;
         slot_count = 0;
         tb_htm_top.u_apb.note_copy(next_cycle);
+        count_load(next_cycle);
         begin_slot(start_ns);
       end else if (running && next_ns >= slot_end) begin
         if ((schedule_pending || remap_pending) && slot_end - commit_write_ns >= commit_lead_ns())
@@ -343,7 +364,7 @@ module htm_tb_optical #(
             slot = -1;
             tb_htm_top.u_apb.note_copy(next_cycle);
           end
-          model.commits++;
+          count_load(next_cycle);
           commit_boundaries.push_back(slot_end);
           commit_boundary_cycles.push_back(next_cycle);
         end

@@ -318,18 +318,6 @@ task automatic stress_program_remap();
     if (u_optical.shadow_remap[d] != map[d]) u_optical.program_remap(d, map[d]);
 endtask
 
-// With no schedule running, a remap commit applies at once and a schedule commit at the epoch,
-// two loads that COMMITS may count apart, so they are written apart.
-task automatic stress_commit(input int mask);
-  /*verilator no_inline_task*/
-  if (!u_optical.is_running() && mask == (CommitSchedule | CommitRemap)) begin
-    u_optical.commit(CommitRemap);
-    u_optical.commit(CommitSchedule);
-  end else begin
-    u_optical.commit(mask);
-  end
-endtask
-
 // One commit at a time, so that the controller model times every table from its own write
 task automatic stress_table_event();
   /*verilator no_inline_task*/
@@ -338,7 +326,7 @@ task automatic stress_table_event();
   if (!u_optical.running) begin
     stress_program_table();
     if (stress_rng.percent(30)) stress_program_remap();
-    stress_commit(CommitSchedule | CommitRemap);
+    u_optical.commit(CommitSchedule | CommitRemap);
     stress_schedule_commits++;
     return;
   end
@@ -354,7 +342,7 @@ task automatic stress_table_event();
   end else if (roll < 55) begin
     stress_program_table();
     stress_program_remap();
-    stress_commit(CommitSchedule | CommitRemap);
+    u_optical.commit(CommitSchedule | CommitRemap);
     stress_schedule_commits++;
     stress_remap_commits++;
   end else if (roll < 59) begin
@@ -435,7 +423,7 @@ task automatic stress_drain();
   u_optical.program_schedule(slots, longint'(timebase_ns) + StressStartLeadNs, 100);
   for (int d = 0; d < NUM_DESTS; d++)
     if (u_optical.shadow_remap[d] != d) u_optical.program_remap(d, d);
-  stress_commit(CommitSchedule | CommitRemap);
+  u_optical.commit(CommitSchedule | CommitRemap);
   sched_wait_applied();
 
   stress_drain_bound_ns = stress_drain_bound();
