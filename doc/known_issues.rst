@@ -36,6 +36,20 @@ below.
   class at full load: every frame is accepted, but each uplink runs at 81.4%
   of line rate.
 * ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
+* ``top.line_all64.vl`` With every uplink and the packet path each draining
+  one VOQ of 64-byte frames at once, every uplink runs at 80.6% of line rate
+  and its backlog grows from 247 to 699 frames over 15 us. The packet path
+  keeps up (106.7%).
+
+Drain start with reads and writes meeting at the banks. Two new runs miss the
+24-cycle drain start in one window each. Both pass every other check.
+
+* ``top.sched_drain_start_bus.vl`` With every port at bus rate across each
+  boundary, one window starts 25 cycles after ``circuit_ready`` (uplink 1,
+  row 26). Without the bus-rate bursts the same test starts within 21 cycles.
+* ``top.pair_tail.vl`` With the cells of rows 0 to 7 in four neighbouring
+  bank pairs, one window starts 32 cycles after ``circuit_ready`` (uplink 5).
+  No last beat passes its deadline and no frame is truncated.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.

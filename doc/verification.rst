@@ -267,6 +267,13 @@ sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
                      circuit up in the boundary cycle. All uplinks of a slot open in
                      one cycle, drain start on each uplink over at least eight
                      windows with a frame waiting
+sched_drain_start    ``sched_drain_start`` and ``sched_all_open`` with every port at
+_bus,                bus rate (back-to-back beats) from 300 ns before to 200 ns
+sched_all_open_bus   after each slot boundary, so first-cell reads meet a write on
+                     every port. The same checks, and every port has a beat valid
+                     in every cycle from 8 cycles before the boundary cycle to 24
+                     after it at 16 boundaries (8 in ``sched_all_open_bus``) or
+                     more
 ===================  ================================================================
 
 Every schedule test prints the cycles it took from the start of the test
@@ -449,8 +456,9 @@ Open points in the specification
 * "Carries at least 95% of line rate" does not say over which interval. We
   take the time from ``circuit_ready`` to the deadline, which makes the target
   hard to meet in 3 us slots when the tail may waste up to one maximum frame.
-* Whether ``COMMITS`` counts an immediate commit with no schedule running as
-  one event is inferred, not stated.
+* ``COMMITS`` is taken to count each cycle in which any active table is
+  loaded. A remap or threshold commit with no schedule running loads in the
+  cycle after the write, and a schedule commit at the start of its slot 0.
 * The register bits outside a field are not defined, so only field bits are
   compared.
 * "t_first + wire_ns(L) <= deadline" does not say whether t_first is the time
@@ -986,6 +994,78 @@ the simulator reports, with the same figure. ``rate_packet_bound`` had failed
 in Verilator before on a swap of two frames of different ports whose last
 beats came one cycle apart, which the ``ORDER_WINDOW`` rule now allows.
 
+Every output at once
+--------------------
+
+These are listed in ``dv/tb/tests_line.txt``. They load every output together,
+so that the fetches and reads of nine outputs meet at the frame-link and
+buffer banks.
+
+``line_all64`` feeds each uplink and the packet path from one VOQ of 64-byte
+frames. One slot of 1 ms gives uplink u row u, and row NUM_DESTS - 1 is left
+to the packet path (class 1, ``STARVE_NS`` 1,000 ns). Eight ports cannot feed
+nine outputs at line rate, so the packet-path VOQ is filled first, with every
+port at bus rate for 3 us. Every port then sends to row p + 1 (class 0) at
+bus rate for 1 us, which leaves each uplink a backlog, and at line rate for
+the rest of the run. The window measured starts 1 us after the ports fall
+back to line rate and lasts ``+traffic_ns``. Over it:
+
+* every output carries at least 99.5% of line rate, measured as in the
+  line-rate tests (wire bytes of every frame but the last over the time from
+  the first start to the last). The 0.5% covers the rounding of a start to a
+  cycle and is not a waiver of the target,
+* the backlog of every uplink at the end of the window is at most 8 frames
+  above that at its start, and the packet-path VOQ still holds frames at the
+  end,
+* the checks of the line-rate tests hold: ``tready`` high, no loss, discard
+  or truncation, flow order.
+
+``pair_tail`` is the case of the design review in which eight ports fill one
+bank pair and eight uplinks then drain it with the tails of their slots
+packed. Port p starts a frame only in a cycle t with (t + p) mod NUM_PAIRS
+fixed, and the MAC model leaves NUM_PAIRS - 2 idle cycles between the cells of
+a frame (``traffic.cell_gap``, one more before a last cell of one beat), so
+that every cell ends in a cycle in which its port owns the same pair. Each of
+rows 0 to 7 receives 1,500-byte frames of class 1 and three times as many
+64-byte frames of class 0, 85% of what two banks hold in all. Slots of 1,500
+ns with a guard of 100 ns then give uplink u row u, into sinks that are always
+ready and with no ``circuit_down``. Class 1 goes first, and when its head no
+longer fits the 64-byte frames fill the tail. A bound checker on ``htm_ing``
+counts the writes of each bank from ``ing_bank_wr_mask`` during the fill. The
+test checks:
+
+* the fill wrote exactly its cells, into at most half of the banks,
+* no last beat after the deadline of its window, and no uplink frame
+  truncated,
+* at least NUM_PORTS windows whose last frame ends less than one 1,500-byte
+  wire time before the deadline,
+* drain start in every window with a frame waiting.
+
+The utilization target is not checked here, because two banks read at most
+two cells a cycle, less than eight uplinks take at line rate. The design does
+not keep every cell in the owned pair at this load. It stores cells of the
+fill in four neighbouring pairs (banks 0 to 5 and 14 to 15 in the default
+build), which the interface allows because a cell may wait for its link
+writes.
+
+Simulator results on the release design, each run with ``make test-one
+RUN=top.<test>.sim``:
+
+=====================  =======  ======  ==============================================
+test                   passed   failed  figures
+=====================  =======  ======  ==============================================
+line_all64             486,132  16      every uplink at 80.6% of line rate, backlog
+                                        247 to 699 frames a row, packet path at
+                                        106.7% and still backlogged, 20,040 cycles
+pair_tail              26,970   1       drain start 32 cycles in one window, no late
+                                        last beat, no truncation, 13 packed tails,
+                                        65 frames rewound, 7,096 cycles
+sched_drain_start_bus  562,713  1       drain start 25 cycles in one window, 24
+                                        boundaries with every port at bus rate
+sched_all_open_bus     285,715  0       drain start at most 21 cycles, 11 boundaries
+                                        with every port at bus rate
+=====================  =======  ======  ==============================================
+
 Discard and reclaim tests
 -------------------------
 
@@ -1171,11 +1251,11 @@ which the specification does not rule out, because it does not say how many
 frames an output selects ahead.
 
 With no schedule running, a remap commit and a schedule commit written in one
-``COMMIT`` write load their tables at different times, the remap at once and
-the schedule at its epoch. The design counts two events in ``COMMITS`` and the
-controller model one. The specification counts one per boundary at which a
-table was loaded and does not say how the load at once counts, so the stress
-tests write the two apart.
+``COMMIT`` write load their tables at different times, the remap in the cycle
+after the write and the schedule at the start of its slot 0. ``COMMITS``
+counts each cycle in which any table is loaded, so such a write counts two,
+and the controller model does the same. The stress tests write both bits
+together whenever they commit a table with no schedule running.
 
 Every run prints the settings of each phase and each table it commits.
 ``+stress_watch=ADDR`` makes every read of the second process read ADDR

@@ -608,7 +608,12 @@ module tb_htm_top;
         if (w.first_beat_cycle < 0) late_windows++;
         else if (w.first_beat_cycle - w.open_cycle > meas_start_max)
           meas_start_max = int'(w.first_beat_cycle - w.open_cycle);
-        if (w.first_beat_cycle - w.open_cycle > DrainStartLimit) late_windows++;
+        if (w.first_beat_cycle - w.open_cycle > DrainStartLimit) begin
+          late_windows++;
+          if (late_windows <= 3)
+            $display("late window: uplink %0d row %0d opened in cycle %0d, first beat %0d cycles later",
+                     w.uplink, w.row, w.open_cycle, w.first_beat_cycle - w.open_cycle);
+        end
       end
 
       // utilization and tail waste where the backlog exceeds the capacity, sinks that keep up
