@@ -52,49 +52,7 @@ task automatic sched_stop_traffic();
   wait_ns(1000);
 endtask
 
-// PREDICTIONS OF REWOUND AND STARVED
-// A frame returned unstarted leaves later, so an uplink can have returned at most the frames
-// of its row that had arrived before the slot ended and had not left before it began.
-function automatic int sched_rewound_bound(input int o);
-  int row_ids[$];
-  int bound;
-  int row;
-  frame_t f;
-  bound = 0;
-  if (o < NUM_PORTS) begin
-    foreach (u_optical.slot_entries[i]) begin
-      if (u_optical.slot_entries[i].uplink != o) continue;
-      row = u_optical.slot_entries[i].row;
-      if (!model.frames_of_row.exists(row)) continue;
-      row_ids = model.frames_of_row[row];
-      foreach (row_ids[k]) begin
-        f = model.frames[row_ids[k]];
-        if (!model.counted(f.id) || f.arrive_last_ns >= u_optical.slot_entries[i].end_ns) continue;
-        if (f.departures > 0 && f.leave_first_ns < u_optical.slot_entries[i].start_ns) continue;
-        if (f.departures > 0 && f.window >= 0 && f.window == u_optical.slot_entries[i].window)
-          continue;
-        bound++;
-      end
-    end
-  end else begin
-    // the packet path returns frames only at a handback
-    foreach (model.served[i]) begin
-      row = model.served[i].row;
-      if (!model.frames_of_row.exists(row)) continue;
-      row_ids = model.frames_of_row[row];
-      foreach (row_ids[k]) begin
-        f = model.frames[row_ids[k]];
-        if (!model.counted(f.id) || model.starve_ns[f.cls] == 0) continue;
-        if (f.arrive_last_ns >= model.served[i].boundary_ns) continue;
-        if (f.departures > 0 && f.leave_first_ns < model.served[i].boundary_ns - model.handback_ns)
-          continue;
-        bound++;
-      end
-    end
-  end
-  return bound;
-endfunction
-
+// PREDICTIONS OF STARVED
 // Served boundaries of a row in (after_ns, until_ns]
 function automatic int sched_boundaries_between(input int row, input longint after_ns,
                                                 input longint until_ns);
@@ -107,8 +65,32 @@ function automatic int sched_boundaries_between(input int row, input longint aft
   return n;
 endfunction
 
+// Whether an uplink opened on the row between two packet-path frames of a VOQ with none of the
+// VOQ's packet-path frames in progress through the whole window, so the VOQ had to return to
+// its circuit in between. A window that never opened, or one spanned by a packet-path frame,
+// leaves the VOQ on the packet path.
+function automatic bit sched_window_splits(input int row, input int path_ids[$],
+                                           input longint after_ns, input longint until_ns);
+  window_t w;
+  longint close_ns;
+  bit spanned;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.row != row || w.open_ns <= after_ns || w.slot_end_ns > until_ns) continue;
+    close_ns = (w.down_cycle >= 0 && cycle_to_ns(w.down_cycle) < w.deadline_ns) ?
+        cycle_to_ns(w.down_cycle) : w.deadline_ns;
+    spanned = 0;
+    foreach (path_ids[k])
+      if (model.frames[path_ids[k]].leave_first_ns <= w.open_ns &&
+          model.frames[path_ids[k]].leave_last_ns >= close_ns)
+        spanned = 1;
+    if (!spanned) return 1;
+  end
+  return 0;
+endfunction
+
 // A VOQ moves at most once between two slots that serve its row, and only while it holds a
-// frame. Every run of packet-path frames not split by such a slot needed a move of its own.
+// frame. Every run of packet-path frames not split as above needed a move of its own.
 task automatic sched_starved_bounds(output int low, output int high);
   /*verilator no_inline_task*/
   int by_voq[longint][$];
@@ -142,9 +124,9 @@ task automatic sched_starved_bounds(output int low, output int high);
     foreach (ids[k]) begin
       g = model.frames[ids[k]];
       if (k == 0) low++;
-      else if (sched_boundaries_between(
-              int'(v >> 3), model.frames[ids[k-1]].leave_first_ns, g.leave_first_ns
-          ) > 0)
+      else if (sched_window_splits(
+              int'(v >> 3), ids, model.frames[ids[k-1]].leave_first_ns, g.leave_first_ns
+          ))
         low++;
     end
   end
@@ -178,11 +160,42 @@ function automatic int sched_handback_violations();
   return n;
 endfunction
 
+// REWOUND AGAINST THE DRAIN BOUNDARY
+// An output gives back its frames only at a close: every frame it dispatched and had not started
+// when the close was acknowledged, restored before its next dispatch. Once the block is idle
+// every other dispatched frame has started, and every give-back was a restore at a VOQ head.
+task automatic sched_check_rewound(output int total);
+  /*verilator no_inline_task*/
+  logic [31:0] v;
+  longint restores;
+  total = 0;
+  check(htm_tb_rewind_pkg::seen, "no drain monitor bound, REWOUND cannot be checked");
+  for (int o = 0; o < NUM_OUTPUTS; o++) begin
+    read_reg(16'(RegOutCounters + 16'h20 * o + OffRewound), v);
+    total += v;
+    if (v != 0 || htm_tb_rewind_pkg::given_back(o) != 0)
+      $display("%s REWOUND %0d, %0d unstarted at %0d closes, dispatched %0d, started %0d",
+               sb.out_name(o), v, htm_tb_rewind_pkg::at_closes[o], htm_tb_rewind_pkg::closes[o],
+               htm_tb_rewind_pkg::dispatched[o], htm_tb_rewind_pkg::started[o]);
+    check(longint'(v) == htm_tb_rewind_pkg::at_closes[o], $sformatf(
+          "%s REWOUND %0d, %0d frames dispatched and not started at its closes", sb.out_name(o),
+          v, htm_tb_rewind_pkg::at_closes[o]));
+    check(longint'(v) == htm_tb_rewind_pkg::given_back(o), $sformatf(
+          "%s REWOUND %0d, %0d frames dispatched that never started", sb.out_name(o), v,
+          htm_tb_rewind_pkg::given_back(o)));
+    check(htm_tb_rewind_pkg::stray[o] == 0, $sformatf(
+          "%s gave back %0d frames outside a close", sb.out_name(o), htm_tb_rewind_pkg::stray[o]));
+  end
+  restores = htm_tb_rewind_pkg::restored;
+  $display("frames rewound: %0d, restores at the VOQ heads: %0d", total, restores);
+  check(longint'(total) == restores, $sformatf(
+        "REWOUND sums to %0d, %0d frames restored", total, restores));
+endtask
+
 // CHECKS AFTER THE DRAIN
 task automatic sched_final_checks();
   /*verilator no_inline_task*/
   logic [31:0] v;
-  int bound;
   int low;
   int high;
   int rewound_total;
@@ -194,16 +207,7 @@ task automatic sched_final_checks();
   $display("commits applied: %0d (model %0d)", v, model.commits);
   check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
 
-  rewound_total = 0;
-  for (int o = 0; o < NUM_OUTPUTS; o++) begin
-    read_reg(RegOutCounters + 16'h20 * o + OffRewound, v);
-    bound = sched_rewound_bound(o);
-    rewound_total += v;
-    if (v != 0) $display("%s REWOUND %0d, at most %0d", sb.out_name(o), v, bound);
-    check(v <= bound, $sformatf(
-          "%s REWOUND %0d, at most %0d frames could have been returned", sb.out_name(o), v, bound));
-  end
-  $display("frames rewound: %0d", rewound_total);
+  sched_check_rewound(rewound_total);
 
   sched_starved_bounds(low, high);
   read_reg(RegStarved, v);

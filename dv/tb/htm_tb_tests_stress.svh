@@ -435,27 +435,18 @@ task automatic stress_drain();
 endtask
 
 // CHECKS AFTER THE DRAIN
-// Those of the schedule tests, except that REWOUND is printed against its bound and not checked.
-// The outputs also give back frames in the middle of a window or a handback, which the bound
-// does not count (see the verification plan).
 task automatic stress_schedule_checks();
   /*verilator no_inline_task*/
   logic [31:0] v;
   int low;
   int high;
   int violations;
-  int over;
+  int rewound;
   final_checks();
   read_reg(RegCommits, v);
   $display("commits applied: %0d (model %0d)", v, model.commits);
   check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
-  over = 0;
-  for (int o = 0; o <= NUM_PORTS; o++) begin
-    read_reg(16'(RegOutCounters + 16'h20 * o + OffRewound), v);
-    $display("%s REWOUND %0d, bound %0d", sb.out_name(o), v, sched_rewound_bound(o));
-    if (v > sched_rewound_bound(o)) over++;
-  end
-  $display("outputs with REWOUND over the bound: %0d", over);
+  sched_check_rewound(rewound);
   sched_starved_bounds(low, high);
   read_reg(RegStarved, v);
   $display("VOQ moves to the packet path: %0d (expected %0d to %0d)", v, low, high);

@@ -8,4 +8,5 @@ dv/tb/htm_tb_apb.sv
 dv/tb/htm_tb_optical.sv
 dv/tb/htm_tb_pfc_monitor.sv
 dv/tb/htm_tb_bank_monitor.sv
+dv/tb/htm_tb_rewind_monitor.sv
 dv/tb/tb_htm_top.sv
