@@ -198,8 +198,8 @@ Features not built or not tested
 
 * The byte counters wrap after about 43 ms of line rate on one port and no
   register presets them, so the wrap is not tested.
-* The reference model bounds ``REWOUND`` from above only. ``STARVED`` is
-  exact only in ``sched_handback``.
+* ``STARVED`` is checked against bounds and is exact only in
+  ``sched_handback``.
 * The admission lag and the refund of a discarded frame's cells are stated in
   the interface specification, but the reference model checks them as bounds,
   not exactly.
@@ -241,18 +241,8 @@ Weaknesses
   restores and the new frames take about 40 cycles. The uplink now does this
   as soon as such a frame stops fitting, so only a ready in those cycles is
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
-* Frames returned by a close for a new selection can leave in the same
-  window. The reference model bounds ``REWOUND`` by the frames of the row that
-  did not leave in the window, so such a frame counts against a bound that
-  does not include it. The projection is now rebased when a late ready finds
-  frames dispatched before it, which ended the one case seen
-  (``sched_jitter`` seed 30, ``REWOUND`` 7 against 5 on uplink 1), but a sink
-  that stalls a frame until the one behind it no longer fits can still cause
-  it.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
-* The specification does not state how many frames an output selects ahead.
-  The tests bound it rather than check it exactly.
 * The return arbitration keeps output frees from slowing a cell log, but the
   logs can slow each other. A waiting log is guaranteed only one cell every 8
   cycles when all eight logs wait on its bank. A port discarding at bus rate
@@ -272,14 +262,6 @@ Weaknesses
   cells find banks at once and the queue manager keeps the link and enqueue
   ready high. The bound checker asserts the bound in every top-level run, but
   nothing in the design enforces it.
-* ``REWOUND`` counts frames that an output gives back outside a close or a
-  handback start. In ``stress_reset`` seed 122 uplink 3 counted two returns in
-  the middle of a window, in the cycles in which it started a frame, with one
-  other frame of its row waiting. In seed 104 the packet path counted returns
-  in the middle of slots that served their rows, together with moves that
-  ``STARVED`` counts. Every such frame left later, whole and in order. The
-  stress tests print ``REWOUND`` against the bound of the schedule tests and
-  do not check it.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.

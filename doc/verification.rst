@@ -190,7 +190,7 @@ Schedule and circuit tests
 
 These are listed in ``dv/tb/tests_sched.txt``. Each one drains itself and
 then, besides the checks above, compares ``COMMITS`` with the controller
-model and bounds ``REWOUND`` and ``STARVED`` (see below). It also checks that
+model, checks ``REWOUND`` and bounds ``STARVED`` (see below). It also checks that
 no packet-path frame of a row starts within ``HANDBACK_NS`` before a slot
 that serves the row, which the scoreboard cannot see at the first beat.
 
@@ -280,16 +280,34 @@ Every schedule test prints the cycles it took from the start of the test
 sequence. Each new test line sets ``+max_cycles`` above that figure plus the
 drain limit, so a test that hangs ends at the watchdog.
 
-``REWOUND`` cannot be predicted exactly, because the specification does not
-say how many frames an output selects ahead. We bound it from above. A frame
-returned unstarted leaves later, so an uplink can have returned at most the
-frames of its slot's row that arrived before the slot ended and had not left
-before it began, other than those it sent. The packet path returns frames
-only at a handback. ``STARVED`` is bounded on both sides. A VOQ moves at most
-once between two slots that serve its row, and only while it holds a frame,
-and every run of packet-path frames of a VOQ that no such slot splits needed
-a move. ``sched_handback`` also checks the exact count, which follows from its
-stimulus.
+An output gives frames back to their VOQs only at a close: an uplink that
+closes for the slot or whose oldest selected frame can no longer start in
+time, and the packet path when a handback begins. It then gives back every
+frame it dispatched and had not started, and restores them before its next
+dispatch. A bound checker on ``htm_drain`` follows this at the unit boundary:
+
+* a dispatch of output o is ``drn_qm_disp_valid`` with ``qm_drn_disp_ready``,
+  and a start is ``rd_drn_start``,
+* at the first cycle of each close acknowledgement (``drn_close_req`` with
+  ``rd_close_ack``) the frames dispatched and not started are due to be given
+  back, a start in that cycle counting as started,
+* each ``drn_ev_rewind`` pulse must fall between a close acknowledgement of
+  its output and the next dispatch of that output,
+* every give-back is a restore at a VOQ head (``drn_qm_rst_valid`` with
+  ``qm_drn_rst_ready``).
+
+After the drain ``REWOUND`` of every output must equal the frames due at its
+closes and also its dispatches less its starts, and the sum over the outputs
+must equal the restores. The counts restart with ``rst_n``, as the counters
+do, so a test that sets ``CTRL.COUNTER_CLEAR`` cannot use this check.
+
+``STARVED`` is bounded on both sides. A VOQ moves at most once between two
+slots that serve its row, and only while it holds a frame, which gives the
+upper bound. For the lower bound, two packet-path frames of a VOQ needed two
+moves when an uplink opened on the row between them and no packet-path frame
+of the VOQ was in progress through that whole window. A slot whose uplink
+never opened leaves the VOQ on the packet path. ``sched_handback`` also checks
+the exact count, which follows from its stimulus.
 
 The tests other than ``sched_util`` print the utilization and tail waste but
 do not check them, because their slots are too short for the target.
@@ -470,7 +488,6 @@ Open points in the specification
 * Whether the starvation time of a VOQ that has just returned to its circuit
   counts from its last uplink frame, possibly long before, or from the return
   is not stated. ``sched_handback`` expects one move per slot without the row.
-* How many frames an output selects ahead, and so ``REWOUND``, is not stated.
 
 Test flow
 ---------
@@ -833,8 +850,7 @@ simulator. ``sched_commits`` was not run in Verilator.
 Not covered yet
 ---------------
 
-``REWOUND`` is bounded but not predicted exactly, and ``STARVED`` is exact
-only in ``sched_handback``. Service order by
+``STARVED`` is exact only in ``sched_handback``. Service order by
 ``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound and 64-bit
 byte-counter wrap are not checked yet.
 
@@ -1243,12 +1259,7 @@ the last cells and the polls of ``FREE_CELLS``.
 
 The drain start, the utilization and the tail waste are printed but not
 checked, because random sinks, late circuits and short slots leave them
-without meaning. ``REWOUND`` is printed against the bound of the schedule
-tests and not checked. That bound counts frames given back at a close of an
-uplink or at a handback start. In the stress runs the outputs also gave
-frames back in the middle of a window or of a slot (see the known issues),
-which the specification does not rule out, because it does not say how many
-frames an output selects ahead.
+without meaning. ``REWOUND`` is checked as in the schedule tests.
 
 With no schedule running, a remap commit and a schedule commit written in one
 ``COMMIT`` write load their tables at different times, the remap in the cycle
