@@ -67,18 +67,6 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Starvation count after the packet-path turn change. On the final design
-``make stress`` passed 91 of its 92 runs. The one failure is a counter: every
-frame left whole and in order, but ``STARVED`` read one below the lowest
-count the reference model allows. The same seed passed before a class turn of
-the packet path was made to end at its last dispatch, which also drops the
-deficit of a class without an eligible row at once. The cause has not been
-looked into.
-
-* ``stress.stress_reset_s142.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=142 +traffic_ns=45000``). 217,573 checks pass, and ``STARVED`` reads
-  95 against the model's range of 96 to 139.
-
 Mutants that survive
 --------------------
 
@@ -241,6 +229,13 @@ Weaknesses
   restores and the new frames take about 40 cycles. The uplink now does this
   as soon as such a frame stops fitting, so only a ready in those cycles is
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
+* A packet-path VOQ stays on the packet path through a slot whose uplink
+  opened on its row while another class of the row has a frame waiting on the
+  packet path, where the specification returns it to its circuit.
+  ``stress_reset`` seed 142 showed it as ``STARVED`` one below the model's
+  range. Since the stress tests write combined commits in one write, that seed
+  no longer meets the case (``STARVED`` 94 in 94 to 135), and no test run
+  shows it now.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The return arbitration keeps output frees from slowing a cell log, but the

@@ -1326,6 +1326,12 @@ before the restores. With the drain change that returns such frames before
 the ready and waits for a settled view, ``make stress`` passed all 92 runs of
 its list (seeds 101 to 191 and ``stress_short_s207``), run three at a time,
 on the design before the packet-path turn change. On the final design it
-passed 91 of 92, run eight at a time. ``stress_reset_s142`` fails one check,
-``STARVED`` one below the model's range, and is listed in the known issues.
-The table above is from the design before the drain change.
+passed 91 of 92, run eight at a time. ``stress_reset_s142`` failed one check,
+``STARVED`` one below the model's range. Its cause is a VOQ kept on the
+packet path through a slot that opened its row (see the known issues). With
+``REWOUND`` checked exactly, the ``STARVED`` low bound of the specification
+and combined commits, seeds 104, 122 and 142 of ``stress_reset`` pass on the
+release design (``make build/test/run/stress.stress_reset_s<seed>.sim.status``),
+with ``STARVED`` 86, 98 and 94 and 50, 61 and 40 frames rewound. The other
+seeds have not been run again. The table above is from the design before the
+drain change.
