@@ -514,14 +514,15 @@ These top-level tests of the default build run in both simulators:
 * ``disc_err65_apart``, ``disc_err9216_apart`` and ``disc_lossy_lossless``,
   for the return of discarded cells through the cell logs.
 
-The 40 other top-level tests of the default build run in Verilator only:
+The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
 the five ``adm_*`` tests not named above, the six ``disc_*`` tests not named
 above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
 ``sched_short_slot``, ``sched_down_midframe``, ``sched_remap``,
 ``sched_jitter``, ``sched_jitter_s30``, ``sched_jitter_s31``,
-``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready`` and
-``sched_all_open``. Their Verilator runs are needed for
+``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready``,
+``sched_all_open``, ``sched_drain_start_bus``, ``sched_all_open_bus``,
+``line_all64`` and ``pair_tail``. Their Verilator runs are needed for
 coverage, and a second run of the same stimulus in the simulator costs about
 as much again (16.7 against 13.7 CPU-s for ``mix64``), while the start from
 unknown values is checked by the tests kept in both. Any of them runs in the
@@ -530,7 +531,7 @@ simulator with ``make test-one RUN=top.<name>.sim``.
 ========================  ==========  ================================================
 runs                      simulator   reason
 ========================  ==========  ================================================
-40 top-level tests        Verilator   default build, to save CPU time
+44 top-level tests        Verilator   default build, to save CPU time
 ``sched_commits``         simulator   1.2 ms of simulated time, longer than the
                                       wall-clock limit in Verilator
 the sweep builds          simulator   no Verilator build at these sizes
