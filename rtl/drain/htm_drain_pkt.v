@@ -97,6 +97,7 @@ module htm_drain_pkt (
   reg [CLASS_W-1:0] pkt_class_q;
   reg pkt_turn_q;  // the class has had its quantum for this turn
   reg pkt_grant_q;  // the quantum of a new turn is added in this cycle
+  reg late_end_q;  // the look before ended the turn where the flops could not foresee it
   reg upd_valid_q;  // the deficit after a dispatch is written in this cycle
   reg [CLASS_W-1:0] upd_class_q;
   reg [DEF_W-1:0] upd_deficit_q;
@@ -310,6 +311,15 @@ module htm_drain_pkt (
 
   wire look_keep = !min_short_q && ((min_less_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || min_low_reach);
 
+  // Below two minimum frames every head ends the turn, whether it fits or not, so the turn end is known
+  // from flops before the view. That covers every turn of 64-byte frames.
+  localparam [DEF_W-1:0] TWO_MIN_BYTES = 2 * MIN_FRAME;
+  reg twice_short_q;
+
+  always @(posedge clk) begin
+    twice_short_q <= (look_deficit < TWO_MIN_BYTES);
+  end
+
   // NEXT TURN
   // The next class with an eligible row after the current one, or from the current one when it has no
   // turn. The pick is registered and checked against the live row bits. The class and the turn are at
@@ -340,25 +350,31 @@ module htm_drain_pkt (
   wire [CLASS_W-1:0] grant_class = grant_class_q;
   wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
 
-  // The lengths reach the turn end only through the three compares, which select between terms formed
-  // ahead of them. A class picked again keeps its turn, and while it is alone its next head is taken with a
-  // renewed deficit.
+  // A class picked again keeps its turn, and while it is alone its next head is taken with a renewed
+  // deficit.
   wire look_take = look_go && !look_drop;
-  wire end_if_fits = !look_keep && (grant_class != pkt_class_q);
+  wire grant_other = (grant_class != pkt_class_q);
+  wire end_if_fits = !look_keep && grant_other;
   wire end_if_short = !(look_lone && look_renew_fits);
   wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
 
+  // The next probe and class follow the turn end known from flops. Any other turn end is taken from a
+  // register in the next cycle, which drops the probe just named and names one of the next class. The
+  // lengths from the view then reach only the dispatch and the deficit.
+  wire end_ahead = look_take && twice_short_q && !look_lone && grant_other;
+  wire end_now = end_ahead || late_end_q;
+
   // PROBE
-  // The next probe is named in the look cycle, of the same class or of the next one when the turn ends,
-  // so a probe is decided every three cycles.
+  // The next probe is named in the look cycle, so a probe is decided every three cycles.
   wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT);
   wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
   wire probe_grant = grant_found && probe_open;
-  wire probe_issue = look ? (look_go && (look_end ? probe_grant : probe_ready)) :
+  wire probe_issue = late_end_q ? probe_grant : look ? (look_go && (end_ahead ? probe_grant : probe_ready)) :
       (!prb_valid_q && probe_ready);
   wire [ROW_W-1:0] row_stay = probe_ready ? pkt_row_pick_q[pkt_class_q] : pkt_view_row;
   wire [ROW_W-1:0] row_end = probe_grant ? grant_row : pkt_view_row;
-  wire [ROW_W-1:0] probe_row = look ? (look_go ? (look_end ? row_end : row_stay) : pkt_view_row) :
+  wire [ROW_W-1:0] probe_row = late_end_q ? row_end :
+      look ? (look_go ? (end_ahead ? row_end : row_stay) : pkt_view_row) :
       (prb_valid_q ? pkt_view_row : row_stay);
 
   // DEFICIT ROUND ROBIN OVER CLASSES
@@ -369,6 +385,7 @@ module htm_drain_pkt (
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
       pkt_grant_q <= 1'b0;
+      late_end_q <= 1'b0;
       upd_valid_q <= 1'b0;
       upd_class_q <= {CLASS_W{1'b0}};
       upd_deficit_q <= {DEF_W{1'b0}};
@@ -421,7 +438,8 @@ module htm_drain_pkt (
         pkt_disp_valid <= 1'b1;
         pkt_disp_voq   <= pkt_probe_voq;
       end
-      if (look_end) begin
+      late_end_q <= look_end && !end_ahead;
+      if (end_now) begin
         if (grant_found) begin
           pkt_class_q <= grant_class;
           pkt_grant_q <= 1'b1;
@@ -431,14 +449,18 @@ module htm_drain_pkt (
       end
 
       pkt_view_row <= probe_row;
+      if (late_end_q) begin
+        prb_valid_q <= probe_issue;
+      end
       if (probe_issue) begin
         prb_valid_q <= 1'b1;
         prb_age_q   <= 2'd0;
       end
 
       // The pointer moves past every row probed, whatever the look finds. It moves in the cycle after the
-      // probe, from flops, and the row pick of the class still sees it before the next probe.
-      if (prb_valid_q && (prb_age_q == 2'd0)) begin
+      // probe, from flops, and the row pick of the class still sees it before the next probe. A probe
+      // dropped at a late turn end has not been looked at and leaves the pointer.
+      if (prb_valid_q && (prb_age_q == 2'd0) && !late_end_q) begin
         pkt_rr_row_q[pkt_class_q] <= pkt_view_row + 1'b1;
       end
 
@@ -450,7 +472,7 @@ module htm_drain_pkt (
               if (!pkt_disp_valid) begin
                 pkt_state_q <= ST_CLOSE;
               end
-            end else if (!pkt_turn_q || !pkt_any_q[pkt_class_q]) begin
+            end else if (!late_end_q && (!pkt_turn_q || !pkt_any_q[pkt_class_q])) begin
               pkt_turn_q  <= grant_found;
               pkt_grant_q <= grant_found;
               if (grant_found) begin
