@@ -81,8 +81,9 @@ module htm_drain_fence (
   reg scan_cand_s3;
 
   // PACKET PATH HOLDS
-  reg [P-1:0] pkt_holds;
-  reg [P-1:0] path_clear;
+  reg [P-1:0] pkt_holds;  // a probe or a dispatch of the row is in flight
+  reg [P*NUM_CLASSES-1:0] pkt_holds_voq;  // the list holds a frame of the VOQ
+  reg [P*NUM_CLASSES-1:0] path_clear;
   reg [NUM_DESTS-1:0] row_blocked_next;
   reg [P*NUM_CLASSES-1:0] upl_blocked_next;
   reg pkt_hb_close_next;
@@ -125,16 +126,19 @@ module htm_drain_fence (
       end
     end
 
-    // the packet path gives a row back once it holds none of its frames
+    // The packet path gives a VOQ back once its list holds none of the VOQ's frames. A frame of another
+    // class of the row can wait for its return until long after the window, so the list is checked per VOQ.
     for (u = 0; u < P; u = u + 1) begin
       pkt_holds[u] = (pkt_probe_active && (pkt_probe_row == upl_ctx_row[u*ROW_W+:ROW_W])) ||
           (pkt_disp_pending && (pkt_disp_row == upl_ctx_row[u*ROW_W+:ROW_W]));
+      pkt_holds_voq[u*NUM_CLASSES+:NUM_CLASSES] = {NUM_CLASSES{1'b0}};
       for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
         if (pkt_entry_valid[e] && (pkt_entry_voq[e*VOQ_W+CLASS_W+:ROW_W] == upl_ctx_row[u*ROW_W+:ROW_W])) begin
-          pkt_holds[u] = 1'b1;
+          pkt_holds_voq[u*NUM_CLASSES+pkt_entry_voq[e*VOQ_W+:CLASS_W]] = 1'b1;
         end
       end
-      path_clear[u] = upl_ctx_active[u] && !pkt_holds[u];
+      path_clear[u*NUM_CLASSES+:NUM_CLASSES] = {NUM_CLASSES{upl_ctx_active[u] && !pkt_holds[u]}} &
+          ~pkt_holds_voq[u*NUM_CLASSES+:NUM_CLASSES];
     end
 
     pkt_hb_close_next = 1'b0;
@@ -224,8 +228,10 @@ module htm_drain_fence (
         fen_path_pkt[scan_voq_s3] <= 1'b1;
       end
       for (u = 0; u < P; u = u + 1) begin
-        if (path_clear[u]) begin
-          fen_path_pkt[upl_ctx_row[u*ROW_W+:ROW_W]*NUM_CLASSES+:NUM_CLASSES] <= {NUM_CLASSES{1'b0}};
+        for (v = 0; v < NUM_CLASSES; v = v + 1) begin
+          if (path_clear[u*NUM_CLASSES+v]) begin
+            fen_path_pkt[upl_ctx_row[u*ROW_W+:ROW_W]*NUM_CLASSES+v] <= 1'b0;
+          end
         end
       end
     end
