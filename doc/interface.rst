@@ -259,9 +259,9 @@ sampled in a boundary cycle belongs to the new slot.
   which a frame ends after the deadline: the sink held a beat that the block
   had already offered. A beat offered at D + ``TRUNC_LAG`` that carries
   ``tlast`` ends its frame without the error marker.
-* Frames of the row that were selected but had not started are returned to
-  their VOQs in their original order and leave later. ``REWOUND`` counts
-  each.
+* At the close, the frames of the row that were selected but had not started
+  are given back to their VOQs in their original order and leave later
+  (Counters, Frames given back).
 
 It follows that on every uplink whose sink takes every beat it is offered
 before the deadline, the last beat of every frame that is not truncated is
@@ -550,6 +550,38 @@ offset  name              counts
 
 Global counters at 0x1C00: ``COMMITS`` (+0x00), ``DUP_ROW`` (+0x04) and
 ``STARVED`` (+0x08, VOQ moves to the packet path).
+
+Frames given back
+~~~~~~~~~~~~~~~~~
+
+An output selects frames from its VOQs ahead of their first beats. A selected
+frame whose first beat has not been offered can be given back to its VOQ,
+where it keeps its place in the original order, and it leaves later.
+``REWOUND`` of the output counts every frame it gives back, once each time.
+An output gives frames back only at the events below, and at each one it gives
+back every frame that it has selected and not started, of every VOQ. A frame
+whose first beat has been offered is never given back.
+
+* An uplink closes for the slot: at ``circuit_down`` after its ready, at the
+  deadline, at the end of the slot, or when the schedule stops. This includes
+  an uplink that never opened in the slot, which gives back the frames it
+  selected before ``circuit_ready``.
+* The oldest frame that an uplink has selected and whose first beat has not
+  been transferred can no longer start in time
+  (``timebase_ns + 8 + wire_ns(L) > deadline``) for three consecutive cycles
+  while the uplink is open or waits for its ready. This happens when the
+  ready comes late, and when the sink holds that first beat past the fit. The
+  uplink then selects again in the same slot.
+* The packet path holds a selected frame that has not started of a row whose
+  handback has begun. The handback of a row begins at the handback lead
+  (``HANDBACK_NS`` + 32 ns) before the boundary of a slot in which an uplink
+  serves the row, or earlier when that uplink starts to preselect for the
+  slot. A commit decided inside the handback lead starts it for every row
+  that the first slot of the commit may serve. The packet path also gives back
+  the frames of other rows that it has selected and not started.
+
+Nothing else gives a frame back, and a reset discards the selected frames
+without counting them.
 
 Requests that meet
 ------------------
