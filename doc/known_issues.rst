@@ -53,18 +53,6 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Starvation count after the packet-path turn change. On the final design
-``make stress`` passed 91 of its 92 runs. The one failure is a counter: every
-frame left whole and in order, but ``STARVED`` read one below the lowest
-count the reference model allows. The same seed passed before a class turn of
-the packet path was made to end at its last dispatch, which also drops the
-deficit of a class without an eligible row at once. The cause has not been
-looked into.
-
-* ``stress.stress_reset_s142.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=142 +traffic_ns=45000``). 217,573 checks pass, and ``STARVED`` reads
-  95 against the model's range of 96 to 139.
-
 Mutants that survive
 --------------------
 
@@ -98,16 +86,18 @@ Missed targets
   (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
   ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
   to port, with every register endpoint at +2 ps or more), ``htm_csr``
-  -31 ps and ``htm_drain`` -184.9 ps. These figures move by up to about
+  -31 ps and ``htm_drain`` -2.3 ps. These figures move by up to about
   85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
   gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
   taken at 40% of the cycle.
-* Packet-path clock. Since a class turn ends at the dispatch that leaves less
-  than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
-  the packet path's probe row (``pkt_view_row``), against -74 ps before. The
-  path runs from the view's length through the three compares of the look
-  and the turn-end decision (htm_drain: uplink and packet-path drain, Timing).
+* Drain clock. ``make synth-unit UNIT=htm_drain SYN_THREADS=3`` gives
+  -2.3 ps at the rebase room of an uplink (``room_busy_q``), with 9.3 ps of
+  total negative slack. The packet path meets the clock with +85.7 ps, since
+  its next probe follows a turn end known from flops (htm_drain: uplink and
+  packet-path drain, Timing). The run before that change gave -169.3 ps at the
+  packet path's probe row and -113.3 ps at the pending count of an uplink
+  list, so the uplinks' figure moves by about 100 ps between runs.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
@@ -184,7 +174,9 @@ Features not built or not tested
 
 * The byte counters wrap after about 43 ms of line rate on one port and no
   register presets them, so the wrap is not tested.
-* The reference model bounds ``REWOUND`` from above only. ``STARVED`` is
+* The interface specification now states when an output gives frames back
+  (Counters, Frames given back), but the reference model still bounds
+  ``REWOUND`` from above only, and the stress tests print it. ``STARVED`` is
   exact only in ``sched_handback``.
 * The admission lag and the refund of a discarded frame's cells are stated in
   the interface specification, but the reference model checks them as bounds,
@@ -258,14 +250,16 @@ Weaknesses
   cells find banks at once and the queue manager keeps the link and enqueue
   ready high. The bound checker asserts the bound in every top-level run, but
   nothing in the design enforces it.
-* ``REWOUND`` counts frames that an output gives back outside a close or a
-  handback start. In ``stress_reset`` seed 122 uplink 3 counted two returns in
-  the middle of a window, in the cycles in which it started a frame, with one
-  other frame of its row waiting. In seed 104 the packet path counted returns
-  in the middle of slots that served their rows, together with moves that
-  ``STARVED`` counts. Every such frame left later, whole and in order. The
-  stress tests print ``REWOUND`` against the bound of the schedule tests and
-  do not check it.
+* A VOQ whose own frame the packet path has selected and not started returns
+  to the circuit path only after the packet path's close has given that frame
+  back, and the close waits for the packet path's frame in progress, of any
+  row, to end. A sink that holds that frame through a whole window keeps the
+  VOQ on the packet path for the slot, although an uplink opened on its row.
+* A VOQ returns to the circuit path when an uplink starts to preselect for a
+  slot that serves its row, before it is known whether the uplink opens. If
+  it does not open, the starvation scan moves the VOQ back after the slot and
+  ``STARVED`` counts that move, where the interface specification keeps the
+  VOQ on the packet path. Its frames are served as the specification says.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.

@@ -196,16 +196,29 @@ its deficit, the current class only once its probe has come back.
 
 A turn ends at a head that does not fit, or at the dispatch that leaves less
 than ``MIN_FRAME`` (64 bytes) of deficit, because no frame that ingress keeps
-can fit after it. In the cycle the turn ends, the first probe of the next
-class with an eligible row names its row, so the probes of two turns follow
-each other as closely as those of one. That class is picked a cycle ahead
-from the registered row bits, and its quantum is added in the cycle after the
-turn end, still two cycles before its first look. The deficit less 64 is
-registered ahead of the look and compared with the length in the same split
-way as the deficit itself. A class that is picked again, which is the case
-when it is the only one with frames, does not end its turn at that dispatch.
-While it is alone, its next head that does not fit the deficit is taken with
-the deficit plus a quantum, which starts its next turn at once.
+can fit after it. A class that is picked again, which is the case when it is
+the only one with frames, does not end its turn at that dispatch. While it is
+alone, its next head that does not fit the deficit is taken with the deficit
+plus a quantum, which starts its next turn at once.
+
+The next probe is named in the look cycle, before the compares with the
+view's length have settled, so it follows a turn end that is known from
+flops. With less than two minimum frames (128 bytes) of deficit every head
+ends the turn, whether it fits or not, and a flag registered from the deficit
+ahead of the look says so. In that case the first probe of the next class
+with an eligible row names its row in the look cycle, and the probes of two
+turns follow each other as closely as those of one. This covers every turn
+of 64-byte frames. Any other turn end is registered from the compares and
+acted on in the next cycle: the probe just named for the old class is
+dropped, its row pointer stays where it was, and the probe of the next class
+is named one cycle late. The view's length then reaches only the dispatch,
+the deficit update and that register.
+
+The next class is picked a cycle ahead from the registered row bits, and its
+quantum is added in the cycle after the turn end, still two cycles before its
+first look, also after a late turn end. The deficit less 64 is registered
+ahead of the look and compared with the length in the same split way as the
+deficit itself.
 
 The last two dispatches are remembered with their age. A VOQ dispatched in
 the last two cycles is not yet in the view, so its next fields stand for its
@@ -227,12 +240,12 @@ every eight frames, and from one VOQ as long as the frame-link read of the
 frame two behind a dispatch completes in two cycles. Reads of three or four cycles
 make a lone VOQ wait, as on the uplinks (figures under Results).
 
-A class turn that ends on a head that does not fit costs the probe that found
-it and the start of the next turn, about five cycles without a dispatch. With
-a quantum of 512 bytes and 64-byte frames a turn ends every eight frames, and
-the packet path sends one frame every four cycles. Line rate there would need
-the turn to end at the dispatch that leaves less than a minimum frame of
-deficit, and the next class's quantum and probe in that same cycle.
+A turn end that the flops cannot foresee costs one cycle. It needs a frame
+longer than 64 bytes, which takes more than 3.23 cycles on the wire, or a
+head that does not fit with 128 bytes or more of deficit. If every turn ended
+that way, line rate would still hold for turns of four frames of 65 or 66
+bytes, three frames of 67 to 71 bytes, two frames of 72 to 84 bytes and one
+frame from 85 bytes up.
 
 Fences and path changes
 -----------------------
@@ -252,9 +265,16 @@ Fences and path changes
   permission, so no frame of the row starts after ``HANDBACK_NS`` before the
   boundary. If the packet path holds
   unstarted frames of a blocked row it closes without truncation and restores
-  them. A row's path bits return to
-  the circuit path once an uplink works on that row and the packet path holds
-  none of its frames.
+  them, with every other unstarted frame it holds. A VOQ's path bit returns
+  to the circuit path while an uplink works on its row (preselected or
+  active), no probe or dispatch of the packet path on the row is in flight,
+  and the packet path's list holds no frame of that VOQ. Frames of other
+  classes of the row do not keep it, because such a frame can wait for the
+  packet path's close, and with it its own return, until after the window.
+  Before this was checked per VOQ, a VOQ of ``stress_reset`` seed 142 stayed
+  on the packet path through a window that opened on its row while a frame of
+  another class of the row waited for its return, and ``STARVED`` read one
+  below the reference model's range.
 
 Verification
 ------------
@@ -422,7 +442,11 @@ sched_drain_start      PASS    drain start at most 21 cycles
 
 After the change to the turn end, ``rate_packet64``, ``rate_packet_bound``
 and ``uniform`` were run again with the results above, and the other rows
-were not.
+were not. After the turn end was taken from flops, ``rate_packet64`` gave
+106.65% again, ``rate_packet64_voq`` 107.51% from one VOQ, and
+``rate_packet_bound``, ``sched_handback``, ``starve`` and ``smoke`` passed.
+In ``drain.seed1.sim`` the packet-path figures of the table above did not
+change, and the packet path took 113 late turn ends.
 
 Mutations were used before the head-ready changes to check that the
 testbench can fail: a start lead of 0 ns and of 4 ns, uplink fences removed,
@@ -458,6 +482,9 @@ adders
 packet path, row search as a tree      -74.3 ps    -3.1 ns     ``pkt_deficit_q`` of the packet path
 packet path, turn end at the last      -184.9 ps   -2.8 ns     ``pkt_view_row`` of the packet path
 dispatch
+the same source again, 3 threads       -169.3 ps   -10.8 ns    ``pkt_view_row`` of the packet path
+packet path, turn end known from       -2.3 ps     -0.01 ns    ``room_busy_q`` of an uplink
+flops, 3 threads
 =====================================  ==========  ==========  =====================================
 
 The unit still misses 480 MHz. The synthesis of the second row, with every
@@ -505,6 +532,17 @@ cycle, and about 0.8 ns of gates lie between the compares and the probe row.
 The spread between runs is of the size of these changes. Registering the
 view's lengths would take the look off these paths at the cost of a cycle per
 probe, unless the probe of the next row is named before the look.
+
+The last row is the present source. The probe row and the class no longer
+depend on the view's length, which now reaches only the dispatch, the deficit
+update and the late turn-end flag. The packet path's worst endpoint there is
++85.7 ps, ``renew_high_less_q``, behind the class register, the deficit
+multiplexer and the 18-bit add of the quantum, all from flops. The rest of
+the unit misses by 2.3 ps at the rebase room of an uplink, with 9.3 ps of
+total negative slack, and the run before it, on the source before this
+change, had an uplink list's ``lst_pend_count`` at -113.3 ps. Both runs took
+about 2.3 GB of memory and under 2.5 minutes with 3 threads
+(``/usr/bin/time -v make synth-unit UNIT=htm_drain SYN_THREADS=3``).
 
 The selection, fit check, wire time and starvation scan now meet the clock.
 Synthesis builds every add and compare here as a chain of full adders of
