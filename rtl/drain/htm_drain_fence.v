@@ -134,7 +134,7 @@ module htm_drain_fence (
       pkt_holds_voq[u*NUM_CLASSES+:NUM_CLASSES] = {NUM_CLASSES{1'b0}};
       for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
         if (pkt_entry_valid[e] && (pkt_entry_voq[e*VOQ_W+CLASS_W+:ROW_W] == upl_ctx_row[u*ROW_W+:ROW_W])) begin
-          pkt_holds_voq[u*NUM_CLASSES+pkt_entry_voq[e*VOQ_W+:CLASS_W]] = 1'b1;
+          pkt_holds_voq[u*NUM_CLASSES+{{(32 - CLASS_W) {1'b0}}, pkt_entry_voq[e*VOQ_W+:CLASS_W]}] = 1'b1;
         end
       end
       path_clear[u*NUM_CLASSES+:NUM_CLASSES] = {NUM_CLASSES{upl_ctx_active[u] && !pkt_holds[u]}} &
