@@ -100,16 +100,18 @@ Missed targets
   (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
   ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
   to port, with every register endpoint at +2 ps or more), ``htm_csr``
-  -31 ps and ``htm_drain`` -184.9 ps. These figures move by up to about
+  -31 ps and ``htm_drain`` -2.3 ps. These figures move by up to about
   85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
   gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
   taken at 40% of the cycle.
-* Packet-path clock. Since a class turn ends at the dispatch that leaves less
-  than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
-  the packet path's probe row (``pkt_view_row``), against -74 ps before. The
-  path runs from the view's length through the three compares of the look
-  and the turn-end decision (htm_drain: uplink and packet-path drain, Timing).
+* Drain clock. ``make synth-unit UNIT=htm_drain SYN_THREADS=3`` gives
+  -2.3 ps at the rebase room of an uplink (``room_busy_q``), with 9.3 ps of
+  total negative slack. The packet path meets the clock with +85.7 ps, since
+  its next probe follows a turn end known from flops (htm_drain: uplink and
+  packet-path drain, Timing). The run before that change gave -169.3 ps at the
+  packet path's probe row and -113.3 ps at the pending count of an uplink
+  list, so the uplinks' figure moves by about 100 ps between runs.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
@@ -229,13 +231,6 @@ Weaknesses
   restores and the new frames take about 40 cycles. The uplink now does this
   as soon as such a frame stops fitting, so only a ready in those cycles is
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
-* A packet-path VOQ stays on the packet path through a slot whose uplink
-  opened on its row while another class of the row has a frame waiting on the
-  packet path, where the specification returns it to its circuit.
-  ``stress_reset`` seed 142 showed it as ``STARVED`` one below the model's
-  range. Since the stress tests write combined commits in one write, that seed
-  no longer meets the case (``STARVED`` 94 in 94 to 135), and no test run
-  shows it now.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The return arbitration keeps output frees from slowing a cell log, but the
@@ -257,6 +252,16 @@ Weaknesses
   cells find banks at once and the queue manager keeps the link and enqueue
   ready high. The bound checker asserts the bound in every top-level run, but
   nothing in the design enforces it.
+* A VOQ whose own frame the packet path has selected and not started returns
+  to the circuit path only after the packet path's close has given that frame
+  back, and the close waits for the packet path's frame in progress, of any
+  row, to end. A sink that holds that frame through a whole window keeps the
+  VOQ on the packet path for the slot, although an uplink opened on its row.
+* A VOQ returns to the circuit path when an uplink starts to preselect for a
+  slot that serves its row, before it is known whether the uplink opens. If
+  it does not open, the starvation scan moves the VOQ back after the slot and
+  ``STARVED`` counts that move, where the interface specification keeps the
+  VOQ on the packet path. Its frames are served as the specification says.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.
