@@ -18,7 +18,7 @@ localparam int PairShortPerLong = 3;
 localparam int PairPhase = 0;
 localparam int PairLongClass = 1;  // served first, PRIO 1
 localparam int PairShortClass = 0;  // fills the tail of every slot
-localparam real PairFillShare = 0.85;  // of the two banks of the pair
+localparam real PairFillShare = 0.85;  // of what the two banks of one pair hold
 
 // HELPERS
 function automatic int line_packet_row();
@@ -144,10 +144,10 @@ endtask
 
 // 2. EIGHT PORTS PHASED INTO ONE PAIR, THEN TAILS PACKED
 // Port p starts a frame only in a cycle t with (t + p) mod NUM_PAIRS fixed, and the MAC leaves
-// NUM_PAIRS - 2 idle cycles between the cells of a frame, so every cell of every port is stored
-// in one pair. Each row holds 1,500-byte frames of a higher class and three times as many
-// 64-byte frames of a lower one. When the long head no longer fits, the short frames fill the
-// tail up to the deadline, while all eight uplinks read from the same two banks.
+// NUM_PAIRS - 2 idle cycles between the cells of a frame, so every cell of every port ends in a
+// cycle in which its port owns the same pair. Each row holds 1,500-byte frames of a higher class
+// and three times as many 64-byte frames of a lower one. When the long head no longer fits, the
+// short frames fill the tail up to the deadline, while all eight uplinks read the same few banks.
 task automatic pair_fill(input int frames_per_port);
   /*verilator no_inline_task*/
   int sent[NUM_PORTS];
@@ -179,8 +179,8 @@ task automatic pair_fill(input int frames_per_port);
   traffic.cell_gap = 0;
 endtask
 
-// The block may store a cell in a later pair than its port owned when it arrived, so the fill
-// is judged by the banks it reached: at most half of them, the pair of the phase first.
+// The block may store a cell in a later pair than the one its port owned when the cell ended, so
+// the fill is judged by the banks it reached, at most half of them.
 task automatic pair_check_banks(input int units);
   /*verilator no_inline_task*/
   longint total;
