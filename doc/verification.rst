@@ -1,9 +1,10 @@
 Hartland-TM top-level verification
 ==================================
 
-The top-level testbench drives ``htm_top`` at its ports only. Its reference
-model and its tests were written from the interface specification alone,
-without reading the RTL. Where the design and the specification disagree, the
+The top-level testbench drives ``htm_top`` at its ports. Two bound checkers
+also observe unit-boundary signals named in the microarchitecture. Its
+reference model and its tests were written from the interface specification
+alone, without reading the RTL. Where the design and the specification disagree, the
 specification decides, and the test keeps failing until the design is fixed.
 
 Testbench
@@ -14,20 +15,23 @@ Verilator. Every model keeps its own random generator seeded from ``+seed``,
 so a seed gives the same stimulus in both. The clock runs at 480 MHz and
 ``timebase_ns`` is floor(cycle x 25 / 12).
 
-==========================  ==========================================================
-file                        role
-==========================  ==========================================================
-``htm_tb_pkg.sv``           frame record, payload pattern, wire time, check counters
-``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map
-``htm_tb_scoreboard.sv``    checks every output beat and the order after the run
-``htm_tb_mac.sv``           MAC model, one per ingress port
-``htm_tb_sink.sv``          uplink and packet-path sinks
-``htm_tb_optical.sv``       optical controller: slot table, circuit events
-``htm_tb_apb.sv``           APB4 master
-``htm_tb_pfc_monitor.sv``   XOFF events, pause quanta and XOFF latency
-``tb_htm_top.sv``           clock, reset, test sequences, counter checks, measurements
-``dv/sva/htm_top_sva.sv``   bound checker on the ports of ``htm_top``
-==========================  ==========================================================
+==============================  ==========================================================
+file                            role
+==============================  ==========================================================
+``htm_tb_pkg.sv``               frame record, payload pattern, wire time, check counters
+``htm_tb_ref_model.sv``         reference model: frame fates, windows, register map
+``htm_tb_scoreboard.sv``        checks every output beat and the order after the run
+``htm_tb_mac.sv``               MAC model, one per ingress port
+``htm_tb_sink.sv``              uplink and packet-path sinks
+``htm_tb_optical.sv``           optical controller: slot table, circuit events
+``htm_tb_apb.sv``               APB4 master
+``htm_tb_pfc_monitor.sv``       XOFF events, pause quanta and XOFF latency
+``htm_tb_bank_monitor.sv``      cell writes per bank, bound to ``htm_ing``
+``htm_tb_rewind_monitor.sv``    dispatches, starts, closes and give-backs of every
+                                output, bound to ``htm_drain``
+``tb_htm_top.sv``               clock, reset, test sequences, counter checks, measurements
+``dv/sva/htm_top_sva.sv``       bound checker on the ports of ``htm_top``
+==============================  ==========================================================
 
 The MAC model sends frames of 64 to 9,216 bytes at a set fraction of line rate
 (12.5 bytes/ns with 20 bytes of overhead per frame). The first 16 bytes of a
@@ -267,9 +271,10 @@ sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
                      circuit up in the boundary cycle. All uplinks of a slot open in
                      one cycle, drain start on each uplink over at least eight
                      windows with a frame waiting
-sched_drain_start    ``sched_drain_start`` and ``sched_all_open`` with every port at
-_bus,                bus rate (back-to-back beats) from 300 ns before to 200 ns
-sched_all_open_bus   after each slot boundary, so first-cell reads meet a write on
+sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
+                     ``sched_drain_start`` and ``sched_all_open`` with every port at
+                     bus rate (back-to-back beats) from 300 ns before to 200 ns
+                     after each slot boundary, so first-cell reads meet a write on
                      every port. The same checks, and every port has a beat valid
                      in every cycle from 8 cycles before the boundary cycle to 24
                      after it at 16 boundaries (8 in ``sched_all_open_bus``) or
