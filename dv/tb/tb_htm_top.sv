@@ -1035,6 +1035,21 @@ module tb_htm_top;
     stop_schedule();
     wait_for_slot_time(200);
     expect_reg(RegStatus, 0, 32'h1, "STATUS.RUNNING after the second stop");
+
+    // remap and schedule in one write with none running: two loads, two counts
+    u_optical.program_remap(3, 5);
+    u_optical.program_schedule(2, longint'(timebase_ns) + 2000, 100);
+    u_optical.commit(CommitSchedule | CommitRemap);
+    repeat (4) @(posedge clk);
+    expect_reg(RegRemapAct + 12, 5, 32'hFFFF, "REMAP_ACT[3] loaded at once with the schedule pending");
+    read_reg(RegCommits, v);
+    check(v == model.commits, $sformatf("COMMITS %0d before slot 0, expected %0d", v, model.commits));
+    wait_for_slot_time(100);
+    read_reg(RegCommits, v);
+    check(v == model.commits, $sformatf("COMMITS %0d after slot 0 began, expected %0d", v,
+          model.commits));
+    stop_schedule();
+    wait_for_slot_time(200);
     read_reg(RegCommits, v);
     check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
     read_reg(RegDupRow, v);
