@@ -178,7 +178,9 @@ regs               reset value and access type of every register, unmapped
 commit             immediate remap and threshold commits, a refused threshold
                    commit, a duplicate row, a schedule commit while running,
                    refused shadow writes, ``PRESELECT_NS``, stopping the schedule,
-                   a schedule started with a past epoch
+                   a schedule started with a past epoch, and a remap and schedule
+                   commit in one write with none running, ``COMMITS`` read before
+                   and after its slot 0
 reset              reset during traffic, an APB read and ``s_axis_tready`` in the
                    first cycle after the reset period, then traffic again
 pfc                a lossless class to a row without a circuit until XOFF has held
