@@ -5,7 +5,6 @@ package htm_tb_rewind_pkg;
   longint dispatched[MaxOutputs];
   longint started[MaxOutputs];
   longint at_closes[MaxOutputs];  // frames dispatched and not started at each close ack
-  longint counted[MaxOutputs];  // give-back events of the drain
   longint closes[MaxOutputs];
   longint stray[MaxOutputs];  // give-backs outside a close ack and the next dispatch
   longint restored;
@@ -45,7 +44,6 @@ module htm_tb_rewind_monitor #(
         dispatched[o] = 0;
         started[o] = 0;
         at_closes[o] = 0;
-        counted[o] = 0;
         closes[o] = 0;
         stray[o] = 0;
         acked[o] = 0;
@@ -55,10 +53,7 @@ module htm_tb_rewind_monitor #(
     end else begin
       for (int o = 0; o <= NUM_PORTS; o++) begin
         if (start[o]) started[o]++;
-        if (ev_rewind[o]) begin
-          counted[o]++;
-          if (!after_close[o]) stray[o]++;
-        end
+        if (ev_rewind[o] && !after_close[o]) stray[o]++;
         if (close_req[o] && close_ack[o] && !acked[o]) begin
           acked[o] = 1;
           closes[o]++;
