@@ -1069,8 +1069,9 @@ The utilization target is not checked here, because two banks read at most
 two cells a cycle, less than eight uplinks take at line rate. The design does
 not keep every cell in the owned pair at this load. It stores cells of the
 fill in four neighbouring pairs (banks 0 to 5 and 14 to 15 in the default
-build), which the interface allows because a cell may wait for its link
-writes.
+build), so some cells wait one to three cycles. The interface lets a cell wait
+for the reasons it lists, and the test cannot see which one applies, so this
+is reported and not checked.
 
 Simulator results on the release design, each run with ``make test-one
 RUN=top.<test>.sim``:
