@@ -228,6 +228,7 @@ module htm_top (
   wire [                    7:0] csr_overhead;
   wire [                   15:0] csr_preselect_ns;
   wire [                   15:0] csr_handback_ns;
+  wire [              THR_W-1:0] csr_lossy_floor;
   wire [   NUM_CLASSES*PRIO_W-1:0] csr_prio;
   wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   wire [     NUM_CLASSES*NS_W-1:0] csr_starve_ns;
@@ -279,6 +280,7 @@ module htm_top (
       .ing_buf_wr_data   (ing_buf_wr_data),
       .ing_bank_wr_mask  (ing_bank_wr_mask),
       .rd_ing_bank_hold  (rd_ing_bank_hold),
+      .csr_lossy_floor   (csr_lossy_floor),
       .ing_qm_link_valid (ing_qm_link_valid),
       .ing_qm_link_cell  (ing_qm_link_cell),
       .ing_qm_link_next  (ing_qm_link_next),
@@ -602,6 +604,7 @@ module htm_top (
       .csr_overhead        (csr_overhead),
       .csr_preselect_ns    (csr_preselect_ns),
       .csr_handback_ns     (csr_handback_ns),
+      .csr_lossy_floor     (csr_lossy_floor),
       .csr_prio            (csr_prio),
       .csr_quantum         (csr_quantum),
       .csr_starve_ns       (csr_starve_ns),

@@ -39,8 +39,6 @@ module htm_ing_sva (
     log_ret_valid,
     log_ret_cell,
     log_ret_class,
-    log_ret_pop,
-    port_log_used,
     s_axis_tlast,
     port_frame_end,
     port_frame_enq
@@ -50,18 +48,12 @@ module htm_ing_sva (
   parameter NUM_DESTS = 64;
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
-  parameter LOG_DEPTH = 512;
-  // A good frame is enqueued 3 cycles after its last beat at the earliest, so with
-  // at most 10 two frames whose last beats are ORDER_WINDOW (8) or more cycles
-  // apart are enqueued in order.
-  parameter ENQ_LAG_MAX = 10;
+  parameter LOG_DELAY = 384;
 
   `include "htm_defs.vh"
 
   localparam int P = NUM_PORTS;
   localparam int ListW = INDEX_W + 1;
-  localparam int LogDepth = LOG_DEPTH;
-  localparam int LogPtrW = $clog2(LogDepth) + 1;
   localparam int LagRing = 32;
   localparam int LagRingW = 5;
 
@@ -105,8 +97,6 @@ module htm_ing_sva (
   input wire [P-1:0] log_ret_valid;
   input wire [P*CELL_W-1:0] log_ret_cell;
   input wire [P*CLASS_W-1:0] log_ret_class;
-  input wire [P-1:0] log_ret_pop;
-  input wire [P*LogPtrW-1:0] port_log_used;
   input wire [P-1:0] s_axis_tlast;
   input wire [P-1:0] port_frame_end;
   input wire [P-1:0] port_frame_enq;
@@ -154,14 +144,40 @@ module htm_ing_sva (
   a_wr_mask :
   assert property (@(posedge clk) disable iff (!rst_n) ing_bank_wr_mask == wr_mask_expect);
 
+  // PAIRS
+  // A port writes its owned pair or a pair that another port owns and leaves
+  // unused in that cycle. Pairs that no port owns are never written.
+  logic [NUM_PAIRS-1:0] pair_written;
+  logic pair_twice;
+  logic [P-1:0] pair_spare;
+  logic [P-1:0] pair_unowned;
+
+  always_comb begin
+    pair_written = '0;
+    pair_twice = 1'b0;
+    pair_spare = '0;
+    pair_unowned = '0;
+    for (int p = 0; p < P; p++) begin
+      logic [PAIR_W-1:0] pair;
+      logic [PAIR_W-1:0] owner;
+      pair = ing_buf_wr_cell[p*CELL_W+INDEX_W+1+:PAIR_W];
+      owner = PAIR_W'(pair - cycle_q);
+      if (ing_buf_wr_valid[p]) begin
+        if (pair_written[pair]) pair_twice = 1'b1;
+        pair_written[pair] = 1'b1;
+        pair_spare[p] = (pair != PAIR_W'(PAIR_W'(p) + cycle_q));
+        pair_unowned[p] = (int'(owner) >= P);
+      end
+    end
+  end
+
+  a_pair_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_twice);
+  a_pair_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_unowned == '0);
+
   // PER PORT
   for (genvar p = 0; p < P; p++) begin : gen_port
-    localparam logic [PAIR_W-1:0] PortPair = PAIR_W'(p);
-
-    a_owned_pair :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ing_buf_wr_valid[p] |->
-        ing_buf_wr_cell[p*CELL_W+INDEX_W+1+:PAIR_W] == PAIR_W'(PortPair + cycle_q));
 
     a_charge_with_write :
     assert property (@(posedge clk) disable iff (!rst_n) ing_adm_chg_valid[p] == ing_buf_wr_valid[p]);
@@ -195,29 +211,38 @@ module htm_ing_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         !(ing_qm_link_valid[p] && ing_qm_enq_valid[p]));
 
-    a_log_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port_log_used[p*LogPtrW+:LogPtrW] <= LogDepth);
+    // DELAY LINE
+    // A cell the log returns was written by this port exactly LOG_DELAY
+    // cycles before its refund, with the class it was charged to.
+    logic [LOG_DELAY-1:0] wr_line_valid;
+    logic [CELL_W-1:0] wr_line_cell[LOG_DELAY];
+    logic [CLASS_W-1:0] wr_line_class[LOG_DELAY];
 
-    a_log_pop_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) log_ret_pop[p] |-> log_ret_valid[p]);
+    always @(posedge clk or negedge rst_n)
+      if (!rst_n) wr_line_valid <= '0;
+      else begin
+        wr_line_valid <= {wr_line_valid[LOG_DELAY-2:0], ing_buf_wr_valid[p]};
+        wr_line_cell[0] <= ing_buf_wr_cell[p*CELL_W+:CELL_W];
+        wr_line_class[0] <= ing_adm_chg_class[p*CLASS_W+:CLASS_W];
+        for (int d = 1; d < LOG_DELAY; d++) begin
+          wr_line_cell[d]  <= wr_line_cell[d-1];
+          wr_line_class[d] <= wr_line_class[d-1];
+        end
+      end
 
-    a_log_ret_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        log_ret_valid[p] && !log_ret_pop[p] |=> log_ret_valid[p] &&
-        $stable(
-        log_ret_cell[p*CELL_W+:CELL_W]
-    ) && $stable(
-        log_ret_class[p*CLASS_W+:CLASS_W]
-    ));
+    logic [CELL_W-1:0] ret_cell_q;
+    always @(posedge clk) ret_cell_q <= log_ret_cell[p*CELL_W+:CELL_W];
 
-    a_log_refund :
+    a_log_delay :
     assert property (@(posedge clk) disable iff (!rst_n)
-        log_ret_pop[p] |=> ing_adm_ref_valid[NUM_OUTPUTS+p] &&
+        ing_adm_ref_valid[NUM_OUTPUTS+p] |->
+        wr_line_valid[LOG_DELAY-1] && ret_cell_q == wr_line_cell[LOG_DELAY-1] &&
         ing_adm_ref_port[(NUM_OUTPUTS+p)*PORT_W+:PORT_W] == PORT_W'(p) &&
-        ing_adm_ref_class[(NUM_OUTPUTS+p)*CLASS_W+:CLASS_W] == $past(
-        log_ret_class[p*CLASS_W+:CLASS_W]
-    ));
+        ing_adm_ref_class[(NUM_OUTPUTS+p)*CLASS_W+:CLASS_W] == wr_line_class[LOG_DELAY-1]);
+
+    a_log_push :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        log_ret_valid[p] |=> free_bank_push[2*ret_cell_q[INDEX_W+:BANK_W]]);
 
     a_one_reason :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -231,9 +256,9 @@ module htm_ing_sva (
     a_cell_fifo_room :
     assert property (@(posedge clk) disable iff (!rst_n) !port_cf_full[p]);
 
-    // ENQUEUE LAG
-    // Frames end in the order of their last beats, enqueued or not, so the
-    // k-th frame end is the frame of the k-th last beat.
+    // FIGURES FOR THE UNIT NOTE
+    // Lag from the last beat to the enqueue, not bounded by the design, and
+    // the writes to a pair lent by its owner.
     logic [31:0] last_beat_q[LagRing];
     logic [31:0] enq_beat_q[LagRing];
     logic [LagRingW-1:0] beats_q;
@@ -263,30 +288,27 @@ module htm_ing_sva (
 
     assign enq_lag = now_q - enq_beat_q[enq_out_q];
 
-    a_enq_lag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ing_qm_enq_valid[p] && qm_ing_enq_ready[p] |-> enq_lag <= ENQ_LAG_MAX);
-
-    // FIGURES FOR THE UNIT NOTE
     int lag_min = 0;
     int lag_max = 0;
-    int log_peak = 0;
+    longint spare_writes = 0;
+    longint log_returns = 0;
     always @(posedge clk)
       if (rst_n) begin
         if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) begin
           if (lag_min == 0 || int'(enq_lag) < lag_min) lag_min = int'(enq_lag);
           if (int'(enq_lag) > lag_max) lag_max = int'(enq_lag);
         end
-        if (int'(port_log_used[p*LogPtrW+:LogPtrW]) > log_peak)
-          log_peak = int'(port_log_used[p*LogPtrW+:LogPtrW]);
+        if (pair_spare[p]) spare_writes++;
+        if (log_ret_valid[p]) log_returns++;
       end
     final
       $display(
-          "ingress port %0d: enqueue lag %0d to %0d cycles, cell log peak %0d entries",
+          "ingress port %0d: enqueue lag %0d to %0d cycles, %0d spare-pair writes, %0d log returns",
           p,
           lag_min,
           lag_max,
-          log_peak
+          spare_writes,
+          log_returns
       );
   end
 
@@ -304,42 +326,17 @@ module htm_ing_sva (
     ));
   end
 
-  // RETURN ARBITRATION
-  // A log that no other log meets at its bank is taken at once, whatever the outputs do.
-  // Otherwise a waiting log is taken within NUM_PORTS cycles, and a full output free queue has
-  // room again within NUM_OUTPUTS - 1 cycles.
-  logic [P-1:0] log_alone;
-  logic [7:0] log_wait_q[P];
+  // OUTPUT FREES
+  // A full output free queue has room again within NUM_OUTPUTS - 1 cycles.
   logic [7:0] out_full_q[NUM_OUTPUTS];
-
-  always_comb begin
-    for (int p = 0; p < P; p++) begin
-      log_alone[p] = log_ret_valid[p];
-      for (int q = 0; q < P; q++)
-      if (q != p && log_ret_valid[q] &&
-          log_ret_cell[q*CELL_W+INDEX_W+:BANK_W] == log_ret_cell[p*CELL_W+INDEX_W+:BANK_W])
-        log_alone[p] = 1'b0;
-    end
-  end
 
   always @(posedge clk or negedge rst_n)
     if (!rst_n) begin
-      for (int p = 0; p < P; p++) log_wait_q[p] <= '0;
       for (int o = 0; o < NUM_OUTPUTS; o++) out_full_q[o] <= '0;
     end else begin
-      for (int p = 0; p < P; p++)
-      log_wait_q[p] <= (log_ret_valid[p] && !log_ret_pop[p]) ? log_wait_q[p] + 1'b1 : '0;
       for (int o = 0; o < NUM_OUTPUTS; o++)
       out_full_q[o] <= ing_rd_free_ready[o] ? '0 : out_full_q[o] + 1'b1;
     end
-
-  for (genvar p = 0; p < P; p++) begin : gen_log_arb
-    a_log_alone_taken :
-    assert property (@(posedge clk) disable iff (!rst_n) log_alone[p] |-> log_ret_pop[p]);
-
-    a_log_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) log_wait_q[p] < P);
-  end
 
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_out_arb
     a_out_full_wait :
@@ -386,7 +383,7 @@ module htm_ing_sva (
     if (rd_free_valid[o] && ing_rd_free_ready[o] && shadow_free_q[rd_free_cell[o*CELL_W+:CELL_W]])
       double_free = 1'b1;
     for (int p = 0; p < P; p++)
-    if (log_ret_pop[p] && shadow_free_q[log_ret_cell[p*CELL_W+:CELL_W]]) double_free = 1'b1;
+    if (log_ret_valid[p] && shadow_free_q[log_ret_cell[p*CELL_W+:CELL_W]]) double_free = 1'b1;
     for (int p = 0; p < P; p++)
     if (ing_buf_wr_valid[p] && !shadow_free_q[ing_buf_wr_cell[p*CELL_W+:CELL_W]]) alloc_used = 1'b1;
   end
@@ -400,7 +397,7 @@ module htm_ing_sva (
       if (rd_free_valid[o] && ing_rd_free_ready[o])
         shadow_free_q[rd_free_cell[o*CELL_W+:CELL_W]] <= 1'b1;
       for (int p = 0; p < P; p++)
-      if (log_ret_pop[p]) shadow_free_q[log_ret_cell[p*CELL_W+:CELL_W]] <= 1'b1;
+      if (log_ret_valid[p]) shadow_free_q[log_ret_cell[p*CELL_W+:CELL_W]] <= 1'b1;
     end
 
   a_no_double_free :
@@ -416,5 +413,5 @@ bind htm_ing htm_ing_sva #(
     .NUM_DESTS(NUM_DESTS),
     .NUM_CELLS(NUM_CELLS),
     .NUM_BANKS(NUM_BANKS),
-    .LOG_DEPTH(LOG_DEPTH)
+    .LOG_DELAY(LOG_DELAY)
 ) u_ing_sva (.*);

@@ -31,6 +31,7 @@ module htm_csr (
     csr_overhead,
     csr_preselect_ns,
     csr_handback_ns,
+    csr_lossy_floor,
     csr_prio,
     csr_quantum,
     csr_starve_ns,
@@ -114,6 +115,7 @@ module htm_csr (
   localparam GLB_HANDBACK_NS = 15;
   localparam GLB_SHARED_FLOOR = 16;
   localparam GLB_MIN_SHARED = 17;
+  localparam GLB_LOSSY_FLOOR = 18;
   localparam GLB_EPOCH_LO_ACT = 24;
   localparam GLB_EPOCH_HI_ACT = 25;
   localparam GLB_GUARD_NS_ACT = 26;
@@ -220,6 +222,7 @@ module htm_csr (
   output reg [OVH_W-1:0] csr_overhead;
   output reg [LEAD_W-1:0] csr_preselect_ns;
   output reg [LEAD_W-1:0] csr_handback_ns;
+  output reg [THR_W-1:0] csr_lossy_floor;
   output reg [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   output reg [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   output reg [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
@@ -276,7 +279,7 @@ module htm_csr (
   wire in_sch = (PADDR[15:13] == 3'b010);
   wire in_sca = (PADDR[15:13] == 3'b011);
 
-  wire glb_mapped = (setup_glb <= GLB_MIN_SHARED) ||
+  wire glb_mapped = (setup_glb <= GLB_LOSSY_FLOOR) ||
       ((setup_glb >= GLB_EPOCH_LO_ACT) && (setup_glb <= GLB_MIN_SHARED_ACT));
   wire glb_ro = (setup_glb == GLB_ID) || (setup_glb == GLB_CONFIG) || (setup_glb == GLB_STATUS) ||
       (setup_glb == GLB_FREE_CELLS) || (setup_glb >= GLB_EPOCH_LO_ACT);
@@ -419,6 +422,7 @@ module htm_csr (
       GLB_WIRE_OVERHEAD: rd_glb = {{(WORD_W - OVH_W) {1'b0}}, csr_overhead};
       GLB_PRESELECT_NS: rd_glb = {{(WORD_W - LEAD_W) {1'b0}}, csr_preselect_ns};
       GLB_HANDBACK_NS: rd_glb = {{(WORD_W - LEAD_W) {1'b0}}, csr_handback_ns};
+      GLB_LOSSY_FLOOR: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_lossy_floor};
       GLB_SHARED_FLOOR: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_thr_shadow[THR_FLOOR_LSB+:THR_W]};
       GLB_MIN_SHARED: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_thr_shadow[THR_MIN_LSB+:THR_W]};
       GLB_EPOCH_LO_ACT: rd_glb = sched_act_epoch[WORD_W-1:0];
@@ -500,6 +504,7 @@ module htm_csr (
       csr_overhead         <= RST_OVERHEAD;
       csr_preselect_ns     <= RST_PRESELECT;
       csr_handback_ns      <= RST_HANDBACK;
+      csr_lossy_floor      <= RST_LOSSY_FLOOR[THR_W-1:0];
       err_enable_q         <= {WORD_W{1'b0}};
     end else if (wr_glb) begin
       case (acc_glb)
@@ -511,6 +516,7 @@ module htm_csr (
         GLB_WIRE_OVERHEAD: csr_overhead <= glb_merged[OVH_W-1:0];
         GLB_PRESELECT_NS: csr_preselect_ns <= glb_merged[LEAD_W-1:0];
         GLB_HANDBACK_NS: csr_handback_ns <= glb_merged[LEAD_W-1:0];
+        GLB_LOSSY_FLOOR: csr_lossy_floor <= glb_merged[THR_W-1:0];
         GLB_ERR_ENABLE: err_enable_q <= {{(WORD_W - ERR_W) {1'b0}}, glb_merged[ERR_W-1:0]};
         default: ;
       endcase

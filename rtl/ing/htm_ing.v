@@ -19,6 +19,7 @@ module htm_ing (
     ing_buf_wr_data,
     ing_bank_wr_mask,
     rd_ing_bank_hold,
+    csr_lossy_floor,
     ing_qm_link_valid,
     ing_qm_link_cell,
     ing_qm_link_next,
@@ -50,8 +51,7 @@ module htm_ing (
 
   localparam P = NUM_PORTS;
   localparam LIST_W = INDEX_W + 1;
-  localparam LOG_DEPTH = 512;  // cell log entries a port
-  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
+  localparam LOG_DELAY = 384;  // cell write to the return of a discarded cell
 
   input wire clk;
   input wire rst_n;
@@ -78,6 +78,7 @@ module htm_ing (
   output wire [P*CELL_DATA_W-1:0] ing_buf_wr_data;
   output reg [NUM_BANKS-1:0] ing_bank_wr_mask;
   input wire [NUM_BANKS-1:0] rd_ing_bank_hold;
+  input wire [THR_W-1:0] csr_lossy_floor;
 
   // QUEUE MANAGER
   output wire [P-1:0] ing_qm_link_valid;
@@ -115,11 +116,11 @@ module htm_ing (
   wire [  NUM_BANKS*INDEX_W-1:0] free_bank_head;
   wire [          NUM_PAIRS-1:0] free_pair_low;
   wire [          NUM_PAIRS-1:0] free_pair_pref_hi;
+  wire [          NUM_BANKS-1:0] free_bank_above;
   wire [                  P-1:0] log_ret_valid;
   wire [           P*CELL_W-1:0] log_ret_cell;
   wire [          P*CLASS_W-1:0] log_ret_class;
   wire [        P*NUM_BANKS-1:0] log_ret_bank;
-  wire [                  P-1:0] log_ret_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
   wire [        2*NUM_BANKS-1:0] free_bank_push;
@@ -146,7 +147,7 @@ module htm_ing (
       .log_ret_cell        (log_ret_cell),
       .log_ret_class       (log_ret_class),
       .log_ret_bank        (log_ret_bank),
-      .log_ret_pop         (log_ret_pop),
+      .free_lossy_floor    (csr_lossy_floor),
       .ing_adm_ref_valid   (ing_adm_ref_valid),
       .ing_adm_ref_port    (ing_adm_ref_port),
       .ing_adm_ref_class   (ing_adm_ref_class),
@@ -155,6 +156,7 @@ module htm_ing (
       .free_bank_head      (free_bank_head),
       .free_pair_low       (free_pair_low),
       .free_pair_pref_hi   (free_pair_pref_hi),
+      .free_bank_above     (free_bank_above),
       .free_bank_push      (free_bank_push),
       .free_bank_push_index(free_bank_push_index),
       .free_ram_wr         (free_ram_wr),
@@ -163,12 +165,38 @@ module htm_ing (
       .ing_free_count      (ing_free_count)
   );
 
+  // SPARE PAIRS
+  wire [        P-1:0] port_pred_busy;
+  wire [        P-1:0] port_pred_idle;
+  wire [        P-1:0] port_pred_lossy;
+  wire [        P-1:0] spare_lent;
+  wire [P*NUM_PAIRS-1:0] spare_borrow_oh;
+  wire [   P*PAIR_W-1:0] spare_borrow_pair;
+
+  htm_ing_spare #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_spare (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .spare_pred_busy  (port_pred_busy),
+      .spare_pred_idle  (port_pred_idle),
+      .spare_pred_lossy (port_pred_lossy),
+      .spare_bank_avail (free_bank_avail),
+      .spare_bank_hold  (rd_ing_bank_hold),
+      .spare_bank_above (free_bank_above),
+      .spare_lent       (spare_lent),
+      .spare_borrow_oh  (spare_borrow_oh),
+      .spare_borrow_pair(spare_borrow_pair)
+  );
+
   // PORTS
   wire [P*NUM_BANKS-1:0] port_bank_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // status observed by the bound checker
   wire [          P-1:0] port_cf_full;
-  wire [P*LOG_PTR_W-1:0] port_log_used;
   wire [          P-1:0] port_frame_end;
   wire [          P-1:0] port_frame_enq;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -182,7 +210,7 @@ module htm_ing (
           .NUM_CELLS(NUM_CELLS),
           .NUM_BANKS(NUM_BANKS),
           .PORT_ID  (p),
-          .LOG_DEPTH(LOG_DEPTH)
+          .LOG_DELAY(LOG_DELAY)
       ) u_port (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -197,8 +225,15 @@ module htm_ing (
           .port_bank_avail  (free_bank_avail),
           .port_bank_hold   (rd_ing_bank_hold),
           .port_bank_head   (free_bank_head),
+          .port_bank_above  (free_bank_above),
           .port_pair_low    (free_pair_low),
           .port_pair_pref_hi(free_pair_pref_hi),
+          .port_lent        (spare_lent[p]),
+          .port_borrow_oh   (spare_borrow_oh[p*NUM_PAIRS+:NUM_PAIRS]),
+          .port_borrow_pair (spare_borrow_pair[p*PAIR_W+:PAIR_W]),
+          .port_pred_busy   (port_pred_busy[p]),
+          .port_pred_idle   (port_pred_idle[p]),
+          .port_pred_lossy  (port_pred_lossy[p]),
           .port_bank_pop    (port_bank_pop[p*NUM_BANKS+:NUM_BANKS]),
           .port_wr_valid    (ing_buf_wr_valid[p]),
           .port_wr_cell     (ing_buf_wr_cell[p*CELL_W+:CELL_W]),
@@ -218,12 +253,10 @@ module htm_ing (
           .port_ret_cell    (log_ret_cell[p*CELL_W+:CELL_W]),
           .port_ret_class   (log_ret_class[p*CLASS_W+:CLASS_W]),
           .port_ret_bank    (log_ret_bank[p*NUM_BANKS+:NUM_BANKS]),
-          .port_ret_pop     (log_ret_pop[p]),
           .port_ev_rx_frame (ing_ev_rx_frame[p]),
           .port_ev_rx_bytes (ing_ev_rx_bytes[p*LEN_W+:LEN_W]),
           .port_ev_drop     (ing_ev_drop[p*NUM_DROPS+:NUM_DROPS]),
           .port_cf_full     (port_cf_full[p]),
-          .port_log_used    (port_log_used[p*LOG_PTR_W+:LOG_PTR_W]),
           .port_frame_end   (port_frame_end[p]),
           .port_frame_enq   (port_frame_enq[p])
       );
@@ -231,7 +264,8 @@ module htm_ing (
   endgenerate
 
   // BANK POPS
-  // Ports own disjoint pairs in every cycle, so at most one pop reaches a bank.
+  // A port writes its owned pair or a pair lent to it alone, so at most one
+  // pop reaches a bank.
   reg [NUM_BANKS-1:0] alloc_bank_pop;
   integer i;
 

@@ -1,4 +1,4 @@
-// Free sources, per-bank return queues and arbitration, free lists, refunds, free count and bank occupancy.
+// Free sources, per-bank push lanes, free lists, refunds, free count, bank occupancy and the lossy floor.
 module htm_ing_free (
     clk,
     rst_n,
@@ -11,7 +11,7 @@ module htm_ing_free (
     log_ret_cell,
     log_ret_class,
     log_ret_bank,
-    log_ret_pop,
+    free_lossy_floor,
     ing_adm_ref_valid,
     ing_adm_ref_port,
     ing_adm_ref_class,
@@ -20,6 +20,7 @@ module htm_ing_free (
     free_bank_head,
     free_pair_low,
     free_pair_pref_hi,
+    free_bank_above,
     free_bank_push,
     free_bank_push_index,
     free_ram_wr,
@@ -37,13 +38,16 @@ module htm_ing_free (
 
   localparam O = NUM_OUTPUTS;
   localparam P = NUM_PORTS;
-  localparam NUM_SRCS = O + P;  // read path outputs, then the port logs
   localparam SRC_W = CELL_W + PORT_W + CLASS_W;  // {class, port, cell}
   localparam LIST_W = INDEX_W + 1;
   localparam PFREE_W = INDEX_W + 2;  // free cells of a pair
   localparam BALANCE_SHIFT = 3;  // a pair more than 1/8 below average is passed over
   localparam [CNT_W-1:0] CELLS_ALL = NUM_CELLS[CNT_W-1:0];
   localparam PUSH_SUM_W = BANK_W + 2;  // up to two pushes a bank
+  localparam FLOOR_W = THR_W + 1;
+  // The bank count takes pops a cycle late and the flag adds a register, so
+  // up to three pops may be unseen when a lossy cell takes a bank.
+  localparam [FLOOR_W-1:0] FLOOR_MARGIN = 2;
 
   input wire clk;
   input wire rst_n;
@@ -57,8 +61,8 @@ module htm_ing_free (
   input wire [P-1:0] log_ret_valid;
   input wire [P*CELL_W-1:0] log_ret_cell;
   input wire [P*CLASS_W-1:0] log_ret_class;
-  input wire [P*NUM_BANKS-1:0] log_ret_bank;  // bank of the head, one-hot
-  output wire [P-1:0] log_ret_pop;
+  input wire [P*NUM_BANKS-1:0] log_ret_bank;  // one-hot
+  input wire [THR_W-1:0] free_lossy_floor;
 
   output reg [REF_LANES-1:0] ing_adm_ref_valid;
   output reg [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
@@ -69,6 +73,7 @@ module htm_ing_free (
   output wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
   output reg [NUM_PAIRS-1:0] free_pair_low;
   output reg [NUM_PAIRS-1:0] free_pair_pref_hi;
+  output reg [NUM_BANKS-1:0] free_bank_above;  // more free cells than the lossy floor
   output wire [2*NUM_BANKS-1:0] free_bank_push;  // lane 0 and 1 of each bank
   output wire [2*NUM_BANKS*INDEX_W-1:0] free_bank_push_index;
   output wire [NUM_BANKS-1:0] free_ram_wr;
@@ -91,7 +96,7 @@ module htm_ing_free (
   wire [O-1:0] rd_valid;
   wire [O*SRC_W-1:0] rd_head;
   wire [O*NUM_BANKS-1:0] rd_head_bank;
-  wire [NUM_SRCS-1:0] src_pop;
+  wire [O-1:0] src_pop;
 
   assign ing_rd_free_ready = rd_ready_q;
 
@@ -142,162 +147,86 @@ module htm_ing_free (
     end
   endgenerate
 
-  // SOURCE HEADS
-  wire [NUM_SRCS-1:0] src_valid;
-  wire [NUM_SRCS*SRC_W-1:0] src_head;
-  wire [NUM_SRCS*NUM_BANKS-1:0] src_bank;
-
-  generate
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_src
-      if (s < O) begin : g_out
-        assign src_valid[s] = rd_valid[s];
-        assign src_head[s*SRC_W+:SRC_W] = rd_head[s*SRC_W+:SRC_W];
-        assign src_bank[s*NUM_BANKS+:NUM_BANKS] = rd_head_bank[s*NUM_BANKS+:NUM_BANKS];
-      end else begin : g_log
-        localparam integer LOG_PORT_NUM = s - O;
-        localparam [PORT_W-1:0] LOG_PORT = LOG_PORT_NUM[PORT_W-1:0];
-        assign src_valid[s] = log_ret_valid[s-O];
-        assign src_bank[s*NUM_BANKS+:NUM_BANKS] = log_ret_bank[(s-O)*NUM_BANKS+:NUM_BANKS];
-        assign src_head[s*SRC_W+:SRC_W] = {
-          log_ret_class[(s-O)*CLASS_W+:CLASS_W], LOG_PORT, log_ret_cell[(s-O)*CELL_W+:CELL_W]
-        };
-      end
-    end
-  endgenerate
-
-  assign log_ret_pop = src_pop[NUM_SRCS-1:O];
-
-  // BANK ARBITRATION AND RETURN QUEUES
-  // Each bank grants up to two sources a cycle into its return queue of two
-  // lanes. The sources are taken in one order, the logs from a rotating log
-  // position and then the outputs from a rotating output position. Lane 0
-  // takes the first requester in that order and lane 1 the last, so a waiting
-  // log always gets lane 0 and a waiting output lane 1, and an output's grant
-  // does not wait for the logs' arbitration. The queue pushes both lanes onto
-  // the free list in the next cycle, and the list always takes them. The
-  // positions move every cycle, not past the grants, so no grant feeds back.
+  // OUTPUT ARBITRATION
+  // Each bank takes one output free a cycle on lane 1, the first requester
+  // from a position that steps every cycle, so no grant feeds back.
   localparam OUT_POS_W = $clog2(O);
-  localparam LOG_POS_W = (P > 1) ? $clog2(P) : 1;
   localparam integer OUT_LAST_NUM = O - 1;
-  localparam integer LOG_LAST_NUM = P - 1;
   localparam [OUT_POS_W-1:0] OUT_LAST = OUT_LAST_NUM[OUT_POS_W-1:0];
-  localparam [LOG_POS_W-1:0] LOG_LAST = LOG_LAST_NUM[LOG_POS_W-1:0];
 
   reg [OUT_POS_W-1:0] out_pos_q;
   reg [O-1:0] out_mask_q;  // outputs at or after the position
-  reg [LOG_POS_W-1:0] log_pos_q;
-  reg [P-1:0] log_mask_q;  // logs at or after the position
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_pos_q  <= {OUT_POS_W{1'b0}};
       out_mask_q <= {O{1'b1}};
-      log_pos_q  <= {LOG_POS_W{1'b0}};
-      log_mask_q <= {P{1'b1}};
     end else begin
       out_pos_q  <= (out_pos_q == OUT_LAST) ? {OUT_POS_W{1'b0}} : out_pos_q + 1'b1;
       out_mask_q <= (out_pos_q == OUT_LAST) ? {O{1'b1}} : {out_mask_q[O-2:0], 1'b0};
-      log_pos_q  <= (log_pos_q == LOG_LAST) ? {LOG_POS_W{1'b0}} : log_pos_q + 1'b1;
-      log_mask_q <= (log_pos_q == LOG_LAST) ? {P{1'b1}} : log_mask_q << 1;
     end
   end
 
-  // First and last requester in cyclic order from a position, given the
-  // requests and the mask of those at or after it. Both kinds of source fit
-  // in ARB_W bits. The ORs of the bits below each position are built as a
-  // prefix tree, log2(ARB_W) levels, to keep synthesis from a ripple chain.
-  localparam ARB_W = O;
-
-  function [ARB_W-1:0] lowest;
-    input [ARB_W-1:0] bits;
-    reg [ARB_W-1:0] below;
+  // The ORs of the bits below each position are a prefix tree.
+  function [O-1:0] lowest;
+    input [O-1:0] bits;
+    reg [O-1:0] below;
     integer d;
     begin
       below = bits;
-      for (d = 1; d < ARB_W; d = d * 2) begin
+      for (d = 1; d < O; d = d * 2) begin
         below = below | (below << d);
       end
       lowest = bits & ~(below << 1);
     end
   endfunction
 
-  function [ARB_W-1:0] reverse;
-    input [ARB_W-1:0] bits;
-    integer k;
-    begin
-      for (k = 0; k < ARB_W; k = k + 1) begin
-        reverse[k] = bits[ARB_W-1-k];
-      end
-    end
-  endfunction
-
-  function [ARB_W-1:0] first_cyclic;
-    input [ARB_W-1:0] req;
-    input [ARB_W-1:0] mask;
+  function [O-1:0] first_cyclic;
+    input [O-1:0] req;
+    input [O-1:0] mask;
     begin
       first_cyclic = (|(req & mask)) ? lowest(req & mask) : lowest(req);
     end
   endfunction
 
-  function [ARB_W-1:0] last_cyclic;
-    input [ARB_W-1:0] req;
-    input [ARB_W-1:0] mask;
-    begin
-      last_cyclic = (|(req & ~mask)) ? reverse(lowest(reverse(req & ~mask))) :
-          reverse(lowest(reverse(req)));
-    end
-  endfunction
-
-  wire [NUM_BANKS*NUM_SRCS-1:0] bank_grant;
+  wire [NUM_BANKS*O-1:0] bank_grant;
   wire [NUM_BANKS*LIST_W-1:0] bank_count;
   reg [2*NUM_BANKS-1:0] retq_valid_q;
   reg [2*NUM_BANKS*INDEX_W-1:0] retq_index_q;
 
+  // PUSH LANES
+  // Lane 0 takes the log that returns to the bank, at most one because a bank
+  // is written at most once a cycle. Lane 1 takes the granted output.
   genvar b;
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      reg [NUM_SRCS-1:0] arb_req;
+      reg [O-1:0] out_req;
+      reg log_valid;
       reg [INDEX_W-1:0] lane0_index;
       reg [INDEX_W-1:0] lane1_index;
       integer i;
 
       always @(*) begin
-        for (i = 0; i < NUM_SRCS; i = i + 1) begin
-          arb_req[i] = src_valid[i] && src_bank[i*NUM_BANKS+b];
+        for (i = 0; i < O; i = i + 1) begin
+          out_req[i] = rd_valid[i] && rd_head_bank[i*NUM_BANKS+b];
         end
       end
 
-      wire [ARB_W-1:0] out_req = arb_req[O-1:0];
-      wire [ARB_W-1:0] log_req = {{(ARB_W - P) {1'b0}}, arb_req[NUM_SRCS-1:O]};
-      wire [ARB_W-1:0] log_mask = {{(ARB_W - P) {1'b0}}, log_mask_q};
-      wire any_out = |out_req;
-      wire any_log = |log_req;
+      wire [O-1:0] grant1 = first_cyclic(out_req, out_mask_q);
 
-      // FIRST AND LAST OF EACH KIND
-      wire [ARB_W-1:0] first_out = first_cyclic(out_req, out_mask_q);
-      wire [ARB_W-1:0] last_out = last_cyclic(out_req, out_mask_q);
-      // The bits above P are never set.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [ARB_W-1:0] first_log = first_cyclic(log_req, log_mask);
-      wire [ARB_W-1:0] last_log = last_cyclic(log_req, log_mask);
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      // LANES
-      wire [O-1:0] grant0_out = any_log ? {O{1'b0}} : first_out;
-      wire [O-1:0] grant1_out = last_out & ~grant0_out;
-      wire [P-1:0] grant0_log = first_log[P-1:0];
-      wire [P-1:0] grant1_log = any_out ? {P{1'b0}} : last_log[P-1:0] & ~first_log[P-1:0];
-      wire [NUM_SRCS-1:0] grant0 = {grant0_log, grant0_out};
-      wire [NUM_SRCS-1:0] grant1 = {grant1_log, grant1_out};
-
-      assign bank_grant[b*NUM_SRCS+:NUM_SRCS] = grant0 | grant1;
+      assign bank_grant[b*O+:O] = grant1;
 
       always @(*) begin
+        log_valid   = 1'b0;
         lane0_index = {INDEX_W{1'b0}};
         lane1_index = {INDEX_W{1'b0}};
-        for (i = 0; i < NUM_SRCS; i = i + 1) begin
-          lane0_index = lane0_index | ({INDEX_W{grant0[i]}} & src_head[i*SRC_W+:INDEX_W]);
-          lane1_index = lane1_index | ({INDEX_W{grant1[i]}} & src_head[i*SRC_W+:INDEX_W]);
+        for (i = 0; i < P; i = i + 1) begin
+          log_valid = log_valid | log_ret_bank[i*NUM_BANKS+b];
+          lane0_index = lane0_index |
+              ({INDEX_W{log_ret_bank[i*NUM_BANKS+b]}} & log_ret_cell[i*CELL_W+:INDEX_W]);
+        end
+        for (i = 0; i < O; i = i + 1) begin
+          lane1_index = lane1_index | ({INDEX_W{grant1[i]}} & rd_head[i*SRC_W+:INDEX_W]);
         end
       end
 
@@ -305,7 +234,7 @@ module htm_ing_free (
         if (!rst_n) begin
           retq_valid_q[2*b+:2] <= 2'b00;
         end else begin
-          retq_valid_q[2*b+:2] <= {|grant1, |grant0};
+          retq_valid_q[2*b+:2] <= {|grant1, log_valid};
         end
       end
 
@@ -337,37 +266,42 @@ module htm_ing_free (
   assign free_bank_push = retq_valid_q;
   assign free_bank_push_index = retq_index_q;
 
-  // SOURCE POP
+  // OUTPUT POP
   generate
-    for (s = 0; s < NUM_SRCS; s = s + 1) begin : g_pop
-      reg src_granted;
+    for (s = 0; s < O; s = s + 1) begin : g_pop
+      reg granted;
       integer j;
       always @(*) begin
-        src_granted = 1'b0;
+        granted = 1'b0;
         for (j = 0; j < NUM_BANKS; j = j + 1) begin
-          src_granted = src_granted | bank_grant[j*NUM_SRCS+s];
+          granted = granted | bank_grant[j*O+s];
         end
       end
-      assign src_pop[s] = src_granted;
+      assign src_pop[s] = granted;
     end
   endgenerate
 
   // REFUNDS
-  // Lane s carries the cell of source s, in the cycle its index reaches the free list.
+  // Lane s carries the cell of output s, and lane O + p that of the log of
+  // port p, in the cycle its index reaches the free list.
   integer r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_adm_ref_valid <= {REF_LANES{1'b0}};
     end else begin
-      ing_adm_ref_valid <= src_pop;
+      ing_adm_ref_valid <= {log_ret_valid, src_pop};
     end
   end
 
   always @(posedge clk) begin
-    for (r = 0; r < REF_LANES; r = r + 1) begin
-      ing_adm_ref_port[r*PORT_W+:PORT_W]    <= src_head[r*SRC_W+CELL_W+:PORT_W];
-      ing_adm_ref_class[r*CLASS_W+:CLASS_W] <= src_head[r*SRC_W+CELL_W+PORT_W+:CLASS_W];
+    for (r = 0; r < O; r = r + 1) begin
+      ing_adm_ref_port[r*PORT_W+:PORT_W]    <= rd_head[r*SRC_W+CELL_W+:PORT_W];
+      ing_adm_ref_class[r*CLASS_W+:CLASS_W] <= rd_head[r*SRC_W+CELL_W+PORT_W+:CLASS_W];
+    end
+    for (r = 0; r < P; r = r + 1) begin
+      ing_adm_ref_port[(O+r)*PORT_W+:PORT_W]    <= r[PORT_W-1:0];
+      ing_adm_ref_class[(O+r)*CLASS_W+:CLASS_W] <= log_ret_class[r*CLASS_W+:CLASS_W];
     end
   end
 
@@ -428,6 +362,22 @@ module htm_ing_free (
         free_pair_low[q] <= (pair_free_q[q] < pair_limit_q);
         free_pair_pref_hi[q] <= (bank_count[(2*q+1)*LIST_W+:LIST_W] >
                                  bank_count[(2*q)*LIST_W+:LIST_W]);
+      end
+    end
+  end
+
+  // LOSSY FLOOR
+  reg [FLOOR_W-1:0] floor_q;
+  integer f;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_q         <= {FLOOR_W{1'b1}};
+      free_bank_above <= {NUM_BANKS{1'b0}};
+    end else begin
+      floor_q <= {1'b0, free_lossy_floor} + FLOOR_MARGIN;
+      for (f = 0; f < NUM_BANKS; f = f + 1) begin
+        free_bank_above[f] <= ({{(FLOOR_W - LIST_W) {1'b0}}, bank_count[f*LIST_W+:LIST_W]} > floor_q);
       end
     end
   end

@@ -13,8 +13,15 @@ module htm_ing_port (
     port_bank_avail,
     port_bank_hold,
     port_bank_head,
+    port_bank_above,
     port_pair_low,
     port_pair_pref_hi,
+    port_lent,
+    port_borrow_oh,
+    port_borrow_pair,
+    port_pred_busy,
+    port_pred_idle,
+    port_pred_lossy,
     port_bank_pop,
     port_wr_valid,
     port_wr_cell,
@@ -34,12 +41,10 @@ module htm_ing_port (
     port_ret_cell,
     port_ret_class,
     port_ret_bank,
-    port_ret_pop,
     port_ev_rx_frame,
     port_ev_rx_bytes,
     port_ev_drop,
     port_cf_full,
-    port_log_used,
     port_frame_end,
     port_frame_enq
 );
@@ -49,7 +54,7 @@ module htm_ing_port (
   parameter NUM_CELLS = 32768;
   parameter NUM_BANKS = 16;
   parameter PORT_ID = 0;
-  parameter LOG_DEPTH = 512;
+  parameter LOG_DELAY = 384;
 
   `include "htm_defs.vh"
 
@@ -64,7 +69,11 @@ module htm_ing_port (
   localparam LQ_DEPTH = 8;
   localparam EQ_DEPTH = 4;
   localparam SEQN_W = $clog2(LQ_DEPTH) + 2;  // link sequence, wraps
-  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
+  localparam LINE_DEPTH = LOG_DELAY - 1;  // the exit is registered once more
+  localparam AGE_W = $clog2(LOG_DELAY);
+  // A frame still open this long after its first write is dropped, so that
+  // its outcome is known before that cell leaves the log.
+  localparam [AGE_W-1:0] AGE_LAST = LOG_DELAY - 9;
   localparam [PAIR_W-1:0] PORT_PAIR_NEXT = PORT_ID[PAIR_W-1:0] + 1'b1;  // pair of cycle 1
   localparam [PORT_W-1:0] PORT_NUM = PORT_ID;
 
@@ -103,8 +112,15 @@ module htm_ing_port (
   input wire [NUM_BANKS-1:0] port_bank_avail;
   input wire [NUM_BANKS-1:0] port_bank_hold;
   input wire [NUM_BANKS*INDEX_W-1:0] port_bank_head;
+  input wire [NUM_BANKS-1:0] port_bank_above;  // above the lossy floor
   input wire [NUM_PAIRS-1:0] port_pair_low;
   input wire [NUM_PAIRS-1:0] port_pair_pref_hi;
+  input wire port_lent;  // the owned pair is lent to another port this cycle
+  input wire [NUM_PAIRS-1:0] port_borrow_oh;  // pair lent to this port, or none
+  input wire [PAIR_W-1:0] port_borrow_pair;
+  output wire port_pred_busy;
+  output wire port_pred_idle;
+  output wire port_pred_lossy;
   output wire [NUM_BANKS-1:0] port_bank_pop;
 
   output reg port_wr_valid;
@@ -126,14 +142,12 @@ module htm_ing_port (
   output wire [CELL_W-1:0] port_ret_cell;
   output wire [CLASS_W-1:0] port_ret_class;
   output wire [NUM_BANKS-1:0] port_ret_bank;
-  input wire port_ret_pop;
 
   output reg port_ev_rx_frame;
   output reg [LEN_W-1:0] port_ev_rx_bytes;
   output reg [NUM_DROPS-1:0] port_ev_drop;
 
   output wire port_cf_full;
-  output wire [LOG_PTR_W-1:0] port_log_used;
   output wire port_frame_end;  // a frame ended at the decision, stored or dropped
   output wire port_frame_enq;  // and it is enqueued
 
@@ -309,7 +323,10 @@ module htm_ing_port (
   wire [CELL_W-1:0] fr_prev1;
   wire [CELL_W-1:0] fr_prev2;
 
-  wire fr_dropping = fr_drop_q && !h_sop;
+  reg fr_open_q;  // cells stored, last entry not handled, not dropped
+  reg fr_expire_q;  // the open frame reached its age limit, drop it now
+  reg [AGE_W-1:0] fr_age_q;  // cycles since its first write
+  wire fr_dropping = (fr_drop_q && !h_sop) || fr_expire_q;
   // The store decision arrives late, so its bytes are added in the next cycle.
   wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} :
       fr_bytes_q + {{(LEN_W - CBYTES_W) {1'b0}}, fr_add_q};
@@ -334,24 +351,51 @@ module htm_ing_port (
     end
   end
 
+  // HEAD CLASS
+  wire [NUM_CLASSES-1:0] h_class_oh = cf_sel_sop_q | cf_sel_cell_q;
+  wire h_lossy = |(h_class_oh & ~port_lossless);
+
+  // USABLE BANKS
+  // A lossy cell only takes a bank above the floor.
   reg [NUM_PAIRS-1:0] ok_lo_all;
   reg [NUM_PAIRS-1:0] ok_hi_all;
+  reg [NUM_PAIRS-1:0] above_lo_all;
+  reg [NUM_PAIRS-1:0] above_hi_all;
   integer q;
 
   always @(*) begin
     for (q = 0; q < NUM_PAIRS; q = q + 1) begin
-      ok_lo_all[q] = port_bank_avail[2*q] && !port_bank_hold[2*q];
-      ok_hi_all[q] = port_bank_avail[2*q+1] && !port_bank_hold[2*q+1];
+      above_lo_all[q] = port_bank_above[2*q];
+      above_hi_all[q] = port_bank_above[2*q+1];
+      ok_lo_all[q] = port_bank_avail[2*q] && !port_bank_hold[2*q] && (!h_lossy || above_lo_all[q]);
+      ok_hi_all[q] = port_bank_avail[2*q+1] && !port_bank_hold[2*q+1] &&
+          (!h_lossy || above_hi_all[q]);
     end
   end
 
-  wire own_ok_lo = |(ok_lo_all & own_pair_oh_q);
-  wire own_ok_hi = |(ok_hi_all & own_pair_oh_q);
+  // OWNED AND BORROWED PAIR
+  // The owned pair is given up while it is lent. A borrowed pair is one whose
+  // owner was seen idle or unable to use it two cycles earlier.
+  wire own_ok_lo = |(ok_lo_all & own_pair_oh_q) && !port_lent;
+  wire own_ok_hi = |(ok_hi_all & own_pair_oh_q) && !port_lent;
   wire own_low = port_pair_low[own_pair_q];
   wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair_q]);
-  wire [BANK_W-1:0] own_bank = {own_pair_q, own_pick_hi};
+  wire skip = own_low && (cf_level < SKIP_LEVEL);
+  wire own_use = (own_ok_lo || own_ok_hi) && !skip;
+  wire bor_ok_lo = |(ok_lo_all & port_borrow_oh);
+  wire bor_ok_hi = |(ok_hi_all & port_borrow_oh);
+  wire bor_pick_hi = bor_ok_hi && (!bor_ok_lo || port_pair_pref_hi[port_borrow_pair]);
+  wire bor_use = bor_ok_lo || bor_ok_hi;
+  wire [BANK_W-1:0] own_bank = own_use ? {own_pair_q, own_pick_hi} :
+                                         {port_borrow_pair, bor_pick_hi};
   wire [INDEX_W-1:0] own_index = port_bank_head[own_bank*INDEX_W+:INDEX_W];
   wire [CELL_W-1:0] own_cell = {own_bank, own_index};
+
+  // LOSSY FLOOR
+  // A lossy cell that has pairs open to it and finds no bank above the floor
+  // in them ends its frame.
+  wire [NUM_PAIRS-1:0] open_oh = (port_lent ? {NUM_PAIRS{1'b0}} : own_pair_oh_q) | port_borrow_oh;
+  wire floor_block = h_lossy && (|open_oh) && !(|((above_lo_all | above_hi_all) & open_oh));
 
   // ADMISSION
   wire admit = |(port_admit_sop & cf_sel_sop_q) || |(port_admit_cell & cf_sel_cell_q);
@@ -366,9 +410,7 @@ module htm_ing_port (
   wire eq_full;
   wire lq_room = !fr_need_link || !lq_full;
   wire eq_room = !h_sop || !eq_full;
-  wire skip = own_low && (cf_level < SKIP_LEVEL);
-  wire log_room;
-  wire can_store = (own_ok_lo || own_ok_hi) && lq_room && eq_room && log_room && !skip;
+  wire can_store = (own_use || bor_use) && lq_room && eq_room;
   wire nobuf = (cf_level >= NOBUF_LEVEL);
 
   // DECISION
@@ -377,20 +419,22 @@ module htm_ing_port (
   wire al_marker = h_valid && !fr_dropping && !h_store;
   wire al_refuse = h_valid && !fr_dropping && h_store && !admit;
   wire al_late = h_valid && !fr_dropping && h_store && admit && h_late;
-  wire al_store = try && can_store;
-  wire al_nobuf = try && !can_store && nobuf;
-  wire al_new_drop = al_marker || al_refuse || al_late || al_nobuf;
-  wire [REASON_W-1:0] al_reason = al_refuse ? refuse_reason :
+  wire al_floor = try && floor_block;
+  wire al_store = try && !floor_block && can_store;
+  wire al_nobuf = try && !floor_block && !can_store && nobuf;
+  wire al_new_drop = al_marker || al_refuse || al_late || al_nobuf || al_floor;
+  wire [REASON_W-1:0] al_reason = (al_refuse || al_floor) ? refuse_reason :
                                   al_nobuf  ? DROP_NOBUF[REASON_W-1:0] :
                                               h_reason;
   wire al_finish_drop = (al_new_drop || al_skip) && h_eop;
-  wire [REASON_W-1:0] al_finish_reason = al_skip ? fr_reason_q : al_reason;
+  wire [REASON_W-1:0] al_finish_reason = !al_skip ? al_reason :
+                                         fr_expire_q ? DROP_NOBUF[REASON_W-1:0] : fr_reason_q;
 
   // Same as al_skip || al_new_drop || al_store, with the late admit and bank
   // terms last.
   wire pop_base = h_valid && (fr_dropping || !h_store || h_late);
   wire pop_try = h_valid && !fr_dropping && h_store && !h_late;
-  assign cf_pop = pop_base || (pop_try && (!admit || can_store || nobuf));
+  assign cf_pop = pop_base || (pop_try && (!admit || floor_block || can_store || nobuf));
   assign port_bank_pop = al_store ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << own_bank) :
                                     {NUM_BANKS{1'b0}};
 
@@ -403,15 +447,36 @@ module htm_ing_port (
       fr_many_q   <= 1'b0;
       fr_bytes_q  <= {LEN_W{1'b0}};
       fr_add_q <= {CBYTES_W{1'b0}};
-    end else if (cf_pop) begin
-      fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
-      fr_one_q   <= al_store ? fr_none : fr_one;
-      fr_many_q  <= fr_need_link || (al_store && fr_one);
-      fr_bytes_q <= fr_bytes;
-      fr_add_q   <= al_store ? h_bytes : {CBYTES_W{1'b0}};
-      if (al_new_drop) begin
-        fr_reason_q <= al_reason;
+    end else begin
+      if (cf_pop) begin
+        fr_drop_q  <= !h_eop && (fr_dropping || al_new_drop);
+        fr_one_q   <= al_store ? fr_none : fr_one;
+        fr_many_q  <= fr_need_link || (al_store && fr_one);
+        fr_bytes_q <= fr_bytes;
+        fr_add_q   <= al_store ? h_bytes : {CBYTES_W{1'b0}};
+        if (al_new_drop) begin
+          fr_reason_q <= al_reason;
+        end
       end
+      if (fr_expire_q) begin
+        fr_drop_q   <= !(cf_pop && h_eop);
+        fr_reason_q <= DROP_NOBUF[REASON_W-1:0];
+      end
+    end
+  end
+
+  // FRAME AGE
+  wire fr_close = fr_expire_q || al_new_drop || (cf_pop && h_eop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_open_q   <= 1'b0;
+      fr_expire_q <= 1'b0;
+      fr_age_q    <= {AGE_W{1'b0}};
+    end else begin
+      fr_open_q   <= (fr_open_q && !fr_close) || (al_store && !h_eop);
+      fr_expire_q <= fr_open_q && !fr_close && (fr_age_q == AGE_LAST);
+      fr_age_q    <= (al_store && fr_none) ? {AGE_W{1'b0}} : fr_age_q + 1'b1;
     end
   end
 
@@ -506,7 +571,6 @@ module htm_ing_port (
   // An entry waits until the link count reaches the one it was pushed with,
   // so a frame's enqueue follows its last link write.
   wire enq_push = al_store && h_eop;
-  wire dis_push = al_finish_drop && !fr_none;
   wire eq_push = enq_push;
 
   assign port_frame_end = enq_push || al_finish_drop;
@@ -554,47 +618,49 @@ module htm_ing_port (
   assign eq_pop          = port_enq_valid && port_enq_ready;
 
   // CELL LOG
-  // The end of a frame that stored cells reaches the log with its last write.
+  // A frame that stored cells is decided once: enqueued, dropped at one of
+  // its entries, or dropped for its age.
   reg log_end_valid_q;
-  reg log_end_good_q;
-  reg [CLASS_W-1:0] log_end_class_q;
+  reg log_end_discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_end_valid_q <= 1'b0;
-      log_end_good_q  <= 1'b0;
-      log_end_class_q <= {CLASS_W{1'b0}};
+      log_end_valid_q   <= 1'b0;
+      log_end_discard_q <= 1'b0;
     end else begin
-      log_end_valid_q <= enq_push || dis_push;
-      log_end_good_q  <= enq_push;
-      if (enq_push || dis_push) begin
-        log_end_class_q <= h_class;
-      end
+      log_end_valid_q   <= enq_push || (al_new_drop && !fr_none) || fr_expire_q;
+      log_end_discard_q <= !enq_push;
     end
   end
 
   htm_ing_log #(
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_DESTS(NUM_DESTS),
-      .NUM_CELLS(NUM_CELLS),
-      .NUM_BANKS(NUM_BANKS),
-      .LOG_DEPTH(LOG_DEPTH)
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_DESTS (NUM_DESTS),
+      .NUM_CELLS (NUM_CELLS),
+      .NUM_BANKS (NUM_BANKS),
+      .LINE_DEPTH(LINE_DEPTH)
   ) u_log (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .log_wr_valid (port_wr_valid),
-      .log_wr_cell  (port_wr_cell),
-      .log_end_valid(log_end_valid_q),
-      .log_end_good (log_end_good_q),
-      .log_end_class(log_end_class_q),
-      .log_room     (log_room),
-      .log_ret_valid(port_ret_valid),
-      .log_ret_cell (port_ret_cell),
-      .log_ret_class(port_ret_class),
-      .log_ret_bank (port_ret_bank),
-      .log_ret_pop  (port_ret_pop),
-      .log_used     (port_log_used)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .log_wr_valid   (port_wr_valid),
+      .log_wr_cell    (port_wr_cell),
+      .log_wr_class   (port_chg_class),
+      .log_wr_first   (st_none_q),
+      .log_end_valid  (log_end_valid_q),
+      .log_end_discard(log_end_discard_q),
+      .log_ret_valid  (port_ret_valid),
+      .log_ret_cell   (port_ret_cell),
+      .log_ret_class  (port_ret_class),
+      .log_ret_bank   (port_ret_bank)
   );
+
+  // SPARE PAIR PREDICTION
+  // Read two cycles ahead of the decision they serve. Idle is exact: no entry
+  // can reach the head in time. The class is that of the oldest entry.
+  wire [CLASS_W-1:0] pred_class = cf_head_valid_q ? h_class : seg_cell_class;
+  assign port_pred_busy  = (cf_level != {CF_CNT_W{1'b0}}) || cf_push;
+  assign port_pred_idle  = (cf_level == {CF_CNT_W{1'b0}}) && !cf_push && !port_beat_valid;
+  assign port_pred_lossy = !port_lossless[pred_class];
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
