@@ -149,25 +149,44 @@ is not discarded is *enqueued*: ``RX_FRAMES`` and ``RX_BYTES`` of its port
 count it.
 
 A cell is stored when it reaches the head of its port's cell queue, which
-holds 15 cells and frame-end markers, unless it has to wait. It waits only
-while one of these holds:
+holds 15 cells and frame-end markers, unless it has to wait. In every cycle a
+port may write the two banks of the pair it owns in that cycle, and also the
+two banks of one pair that another port owns and leaves unused in that cycle
+and that is lent to it. The ownership rotates (see "Hartland-TM
+microarchitecture", section "htm_ing and htm_buf"), and a pair is lent only
+to a port that cannot use its own. A cell waits only while one of these holds:
 
-* neither bank that its port may write in that cycle has a free cell that is
-  not held back for an urgent read,
-* its port's cell log has fewer than 2 free entries of its 512, or 7 of the
-  port's discarded frames wait for their return to start. The log holds the
-  port's cells in the order they were stored, from the oldest one that is not
-  yet enqueued or returned to the newest,
+* no bank open to its port in that cycle has a free cell that is not held
+  back for an urgent read (for a lossy cell, a free cell above the lossy floor,
+  see Admission and flow control),
 * the queue manager has held off the port's cell links or enqueues until 8
   links or 4 frame ends wait.
 
-A frame is discarded with DROP_NOBUF exactly when one of its cells waits while
-its port's cell queue is full. Discarded frames do not cause it in the default
-build, even when every port discards at line rate while every output drains
-at line rate, because their cells go back faster than a port stores them. A
-lossless frame within its headroom is never discarded with DROP_NOBUF, because
-the headroom it has not used is kept out of the shared pool and so stays on
-the free lists.
+A good frame is discarded with DROP_NOBUF in exactly two cases:
+
+* one of its cells waits while its port's cell queue is full,
+* its last cell has not been stored 376 cycles after its first cell was
+  written to the buffer. This bounds the time a frame can hold its cells
+  undecided, and comes into play only when ``tvalid`` falls for long inside a
+  frame or a cell waits for long. A frame of 9,216 bytes sent at one beat a
+  cycle stores its last cell about 286 cycles after its first.
+
+Lossy cells never take the last ``LOSSY_FLOOR`` cells of a bank, and at reset
+``LOSSY_FLOOR`` spreads the headroom reserve of every port over the banks. A
+port that cannot use its own pair borrows an unused one, and the cell log that
+returns discarded cells never makes a cell wait. So a lossless frame within
+its headroom is not discarded with DROP_NOBUF because of lossy traffic or of
+discards. It can still be if lossless cells themselves leave free cells in
+only a few pairs while every port is busy, so that no pair is lent, or if the
+queue manager holds the port off.
+
+The cells a discarded frame had stored are returned to the free pool by its
+port exactly 384 cycles after each was written (see Admission and flow
+control). Because the last cell of an errored frame or a runt is not stored, a
+port stores at most one cell every two beats of frames that it then discards.
+This rate, half a cell a cycle, is reached by long frames (a 9,216-byte frame
+with the error bit stores 143 cells in 288 beats). A 65-byte frame with the
+error bit stores one cell in three beats.
 
 Egress ports
 ------------
@@ -193,9 +212,9 @@ arrived before frame B and both leave (on any outputs), the last beat of A is
 transferred before the first beat of B. A frame that is truncated is not sent
 again, and a later frame of its flow may follow it.
 
-Frames of one VOQ from different ingress ports leave in the order of their
-last beats, except that two such frames whose last beats arrive fewer than
-``ORDER_WINDOW`` = 8 cycles apart may leave in either order.
+Frames of one VOQ from different ingress ports may leave in any order. The
+block keeps no order between ingress ports, because the time from a frame's
+last beat to its enqueue depends on how long its cells wait for a bank.
 
 A frame is never duplicated. Every enqueued frame leaves exactly once, in full
 or truncated, unless a reset intervenes.
@@ -375,11 +394,19 @@ A cell is charged in the cycle it is written to the buffer. It is refunded in
 the cycle its index is back on a free list, never earlier, so cells on their
 way back stay charged and the free shared pool never counts a cell that cannot
 be handed out. A cell that left on an output is back a few cycles after the
-read path frees it. The cells of a discarded frame are returned by its port,
-in the order they were stored, the first no earlier than 9 cycles after the
-beat that ends the frame and then one a cycle while their banks are free. When
-several returns meet on one bank, the block puts at least two of them a cycle
-on its free list, and a waiting cell is taken within 2 x NUM_PORTS + 1 cycles.
+read path frees it. A stored cell of a discarded frame is back, and refunded,
+exactly 384 cycles after the cycle in which it was written, whatever the other
+ports and outputs do, so a port returns cells exactly as fast as it wrote them.
+
+A lossy cell is stored in a bank only while that bank holds more than
+``LOSSY_FLOOR`` free cells, so it never takes the bank's last ``LOSSY_FLOOR``
+cells. The block judges this from a free count up to 3 cycles old with a
+margin for the cells taken since, so a lossy cell may find a bank below the
+floor that holds up to 3 cells more than ``LOSSY_FLOOR``. A lossy frame whose
+next cell finds no bank above the floor in the pairs open to its port in the
+cycle it is handled (its owned pair, unless lent, and a pair lent to it) is
+discarded like a frame that finds the free shared pool empty, with
+DROP_LOSSY_SOP at its first cell and DROP_LOSSY_MID at a later one.
 
 The admission status lags the charges by 3 cycles and the refunds by 7
 cycles: a charge or refund in cycle t is seen by every admission decision from
@@ -444,6 +471,8 @@ offset  name              access  reset         fields
 0x003C  HANDBACK_NS       RW      1024          [15:0] packet-path handback lead, ns
 0x0040  SHARED_FLOOR      SH      C/128         [15:0] cells (threshold table)
 0x0044  MIN_SHARED        SH      C/32          [15:0] cells (threshold table)
+0x0048  LOSSY_FLOOR       RW      see below     [15:0] free cells of a bank that lossy cells
+                                                never take
 0x0060  EPOCH_LO_ACT      RO      0             active copies of the shadows above
 0x0064  EPOCH_HI_ACT      RO      0
 0x0068  GUARD_NS_ACT      RO      100
@@ -455,6 +484,11 @@ offset  name              access  reset         fields
 The epoch and guard are part of the schedule commit. ``SHARED_FLOOR`` and
 ``MIN_SHARED`` are part of the threshold commit. ``MIN_SHARED`` is checked
 against the shadow values at the ``COMMIT`` write. C is NUM_CELLS.
+``LOSSY_FLOOR`` is a plain register that applies from the third cycle after
+its write. Its reset value is 2 x NUM_PORTS x ``HEADROOM`` / NUM_BANKS, with
+the reset ``HEADROOM`` of the per-class registers, rounded down: 480 in the
+default build, 128 at 4,096 cells and 4 ports, 64 at 4,096 cells and 16
+ports.
 
 Per-class registers
 ~~~~~~~~~~~~~~~~~~~
