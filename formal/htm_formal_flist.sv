@@ -1,12 +1,18 @@
-// Cell logs, return queues and free lists of htm_ing with a legal allocator, frame ends and output frees.
+// Cell logs, spare pairs, push lanes and free lists of htm_ing with a legal allocator, frame ends and output frees.
 module htm_formal_flist (
     clk,
     rst_n,
     env_store,
-    env_bank,
+    env_own,
+    env_hi,
     env_end,
     env_good,
     env_class,
+    env_busy,
+    env_idle,
+    env_lossy,
+    env_hold,
+    env_above,
     env_free_start,
     env_free_cell
 );
@@ -15,8 +21,7 @@ module htm_formal_flist (
   parameter NUM_DESTS = 2;
   parameter NUM_CELLS = 32;
   parameter NUM_BANKS = 4;
-  parameter LOG_DEPTH = 4;
-  parameter RQ_DEPTH = 3;
+  parameter LINE_DEPTH = 4;
   // read by the formal checks and the bound checker
   /* verilator lint_off UNUSEDPARAM */
   parameter PUSH_BOUND = 3;  // cycles a returning cell may wait with no push at all
@@ -27,7 +32,6 @@ module htm_formal_flist (
 
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
-  localparam LOG_PTR_W = $clog2(LOG_DEPTH) + 1;
   localparam ST_W = 3;
   localparam [ST_W-1:0] ST_FREE = 3'd0;  // on a free list
   localparam [ST_W-1:0] ST_CUR = 3'd1;  // stored by the frame in progress of its port
@@ -36,6 +40,12 @@ module htm_formal_flist (
   localparam [ST_W-1:0] ST_RDQ = 3'd4;  // offered on an output free port
   localparam [ST_W-1:0] ST_RET = 3'd5;  // taken by the return path, not yet on a free list
   localparam [CNT_W-1:0] CELLS_ALL = NUM_CELLS[CNT_W-1:0];
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] LINE_AGE = LINE_DEPTH;  // write to exit
+  // A frame still open this many cycles after its first store is discarded,
+  // so its outcome reaches the log before its first cell leaves.
+  localparam [AGE_W-1:0] FRAME_AGE_LAST = LINE_DEPTH - 3;
 
   input wire clk;
   // The checks are gated by the reset level in a clocked block.
@@ -43,10 +53,16 @@ module htm_formal_flist (
   input wire rst_n;
   /* verilator lint_on SYNCASYNCNET */
   input wire [P-1:0] env_store;
-  input wire [P*BANK_W-1:0] env_bank;
+  input wire [P-1:0] env_own;  // take the owned pair when it is not lent
+  input wire [P-1:0] env_hi;  // bank of the pair
   input wire [P-1:0] env_end;
   input wire [P-1:0] env_good;
   input wire [P*CLASS_W-1:0] env_class;
+  input wire [P-1:0] env_busy;
+  input wire [P-1:0] env_idle;
+  input wire [P-1:0] env_lossy;
+  input wire [NUM_BANKS-1:0] env_hold;
+  input wire [NUM_BANKS-1:0] env_above;
   input wire [O-1:0] env_free_start;
   input wire [O*CELL_W-1:0] env_free_cell;
 
@@ -60,11 +76,8 @@ module htm_formal_flist (
   wire [P*CELL_W-1:0] log_ret_cell;
   wire [P*CLASS_W-1:0] log_ret_class;
   wire [P*NUM_BANKS-1:0] log_ret_bank;
-  wire [P-1:0] log_ret_pop;
-  wire [P-1:0] log_room;
   // read by the checks only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [P*LOG_PTR_W-1:0] log_used;
   wire [CNT_W-1:0] ing_free_count;
   wire [REF_LANES-1:0] ing_adm_ref_valid;
   wire [REF_LANES*PORT_W-1:0] ing_adm_ref_port;
@@ -75,9 +88,12 @@ module htm_formal_flist (
   wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
   wire [2*NUM_BANKS-1:0] free_bank_push;
   wire [2*NUM_BANKS*INDEX_W-1:0] free_bank_push_index;
+  wire [P-1:0] spare_lent;
+  wire [P*NUM_PAIRS-1:0] spare_borrow_oh;
+  wire [P*PAIR_W-1:0] spare_borrow_pair;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // balance status and RAM activity are not checked here
+  // balance status, floor flags and RAM activity are not checked here
   htm_ing_free #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -95,7 +111,7 @@ module htm_formal_flist (
       .log_ret_cell        (log_ret_cell),
       .log_ret_class       (log_ret_class),
       .log_ret_bank        (log_ret_bank),
-      .log_ret_pop         (log_ret_pop),
+      .free_lossy_floor    ({THR_W{1'b0}}),
       .ing_adm_ref_valid   (ing_adm_ref_valid),
       .ing_adm_ref_port    (ing_adm_ref_port),
       .ing_adm_ref_class   (ing_adm_ref_class),
@@ -104,6 +120,7 @@ module htm_formal_flist (
       .free_bank_head      (free_bank_head),
       .free_pair_low       (),
       .free_pair_pref_hi   (),
+      .free_bank_above     (),
       .free_bank_push      (free_bank_push),
       .free_bank_push_index(free_bank_push_index),
       .free_ram_wr         (),
@@ -113,34 +130,86 @@ module htm_formal_flist (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The predictions, holds and floor flags are free, so every match the
+  // spare-pair logic can make is tried.
+  htm_ing_spare #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_spare (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .spare_pred_busy  (env_busy),
+      .spare_pred_idle  (env_idle),
+      .spare_pred_lossy (env_lossy),
+      .spare_bank_avail (free_bank_avail),
+      .spare_bank_hold  (env_hold),
+      .spare_bank_above (env_above),
+      .spare_lent       (spare_lent),
+      .spare_borrow_oh  (spare_borrow_oh),
+      .spare_borrow_pair(spare_borrow_pair)
+  );
+
   // PORTS
-  // As in the ingress, the log sees a store and a frame end one cycle after the decision.
+  // Port p owns pair p + 1 + t in decision cycle t, as in the ingress, and
+  // takes either its owned pair, when it is not lent, or the pair lent to it.
+  // As in the ingress, the log sees a store one cycle after the decision and
+  // the outcome of a frame one cycle after the decision that ends it.
+  reg [PAIR_W-1:0] cycle_pair_q;  // pair of port 0
   reg [P-1:0] wr_valid_q;
   reg [P*CELL_W-1:0] wr_cell_q;
+  reg [P*CLASS_W-1:0] wr_class_q;
+  reg [P-1:0] wr_first_q;
   reg [P-1:0] end_valid_q;
-  reg [P-1:0] end_good_q;
-  reg [P*CLASS_W-1:0] end_class_q;
+  reg [P-1:0] end_discard_q;
   reg [P*CLASS_W-1:0] frame_class_q;  // class of the frame in progress
   reg [P-1:0] frame_open_q;  // the frame in progress has stored cells
+  reg [P*AGE_W-1:0] frame_age_q;
   reg [P-1:0] store;
   reg [P-1:0] end_good;
   reg [P-1:0] end_dis;
+  reg [P-1:0] force_end;
   reg [P*CELL_W-1:0] store_cell;
   reg [NUM_BANKS-1:0] pop_any;
+  reg bad_collide;  // two ports popped one bank
   reg [BANK_W-1:0] bank_pick;
+  reg [PAIR_W-1:0] own_pair;
+  reg can_pick;
   integer p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_pair_q <= {{(PAIR_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      cycle_pair_q <= cycle_pair_q + 1'b1;
+    end
+  end
 
   always @* begin
     pop_any = {NUM_BANKS{1'b0}};
+    bad_collide = 1'b0;
     for (p = 0; p < P; p = p + 1) begin
-      bank_pick = env_bank[p*BANK_W+:BANK_W];
-      store[p]  = env_store[p] && log_room[p] && free_bank_avail[bank_pick] && !pop_any[bank_pick];
+      own_pair = cycle_pair_q + p[PAIR_W-1:0];
+      force_end[p] = frame_open_q[p] && (frame_age_q[p*AGE_W+:AGE_W] == FRAME_AGE_LAST);
+      if (env_own[p] && !spare_lent[p]) begin
+        bank_pick = {own_pair, env_hi[p]};
+        can_pick  = 1'b1;
+      end else begin
+        bank_pick = {spare_borrow_pair[p*PAIR_W+:PAIR_W], env_hi[p]};
+        can_pick  = |spare_borrow_oh[p*NUM_PAIRS+:NUM_PAIRS];
+      end
+      store[p] = env_store[p] && can_pick && free_bank_avail[bank_pick] && !force_end[p];
       if (store[p]) begin
+        if (pop_any[bank_pick]) begin
+          bad_collide = 1'b1;
+        end
         pop_any[bank_pick] = 1'b1;
       end
       store_cell[p*CELL_W+:CELL_W] = {bank_pick, free_bank_head[bank_pick*INDEX_W+:INDEX_W]};
-      end_good[p] = env_end[p] && env_good[p] && (frame_open_q[p] || store[p]);
-      end_dis[p] = env_end[p] && !env_good[p] && frame_open_q[p] && !store[p];
+      end_good[p] = env_end[p] && env_good[p] && !force_end[p] && (frame_open_q[p] || store[p]);
+      end_dis[p] = force_end[p] ||
+          (env_end[p] && !env_good[p] && frame_open_q[p] && !store[p]);
     end
   end
 
@@ -154,48 +223,50 @@ module htm_formal_flist (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wr_valid_q[g]   <= 1'b0;
-          end_valid_q[g]  <= 1'b0;
-          end_good_q[g]   <= 1'b0;
-          frame_open_q[g] <= 1'b0;
+          wr_valid_q[g]    <= 1'b0;
+          wr_first_q[g]    <= 1'b0;
+          end_valid_q[g]   <= 1'b0;
+          end_discard_q[g] <= 1'b0;
+          frame_open_q[g]  <= 1'b0;
+          frame_age_q[g*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
         end else begin
-          wr_valid_q[g]   <= store[g];
-          end_valid_q[g]  <= end_good[g] || end_dis[g];
-          end_good_q[g]   <= end_good[g];
-          frame_open_q[g] <= (frame_open_q[g] || store[g]) && !end_good[g] && !end_dis[g];
+          wr_valid_q[g]    <= store[g];
+          wr_first_q[g]    <= !frame_open_q[g];
+          end_valid_q[g]   <= end_good[g] || end_dis[g];
+          end_discard_q[g] <= end_dis[g];
+          frame_open_q[g]  <= (frame_open_q[g] || store[g]) && !end_good[g] && !end_dis[g];
+          frame_age_q[g*AGE_W+:AGE_W] <= (store[g] && !frame_open_q[g]) ? {AGE_W{1'b0}} :
+              frame_age_q[g*AGE_W+:AGE_W] + 1'b1;
         end
       end
 
       always @(posedge clk) begin
         wr_cell_q[g*CELL_W+:CELL_W] <= store_cell[g*CELL_W+:CELL_W];
-        end_class_q[g*CLASS_W+:CLASS_W] <= frame_class;
+        wr_class_q[g*CLASS_W+:CLASS_W] <= frame_class;
         if (store[g] && !frame_open_q[g]) begin
           frame_class_q[g*CLASS_W+:CLASS_W] <= env_class[g*CLASS_W+:CLASS_W];
         end
       end
 
       htm_ing_log #(
-          .NUM_PORTS(NUM_PORTS),
-          .NUM_DESTS(NUM_DESTS),
-          .NUM_CELLS(NUM_CELLS),
-          .NUM_BANKS(NUM_BANKS),
-          .LOG_DEPTH(LOG_DEPTH),
-          .RQ_DEPTH (RQ_DEPTH)
+          .NUM_PORTS (NUM_PORTS),
+          .NUM_DESTS (NUM_DESTS),
+          .NUM_CELLS (NUM_CELLS),
+          .NUM_BANKS (NUM_BANKS),
+          .LINE_DEPTH(LINE_DEPTH)
       ) u_log (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .log_wr_valid (wr_valid_q[g]),
-          .log_wr_cell  (wr_cell_q[g*CELL_W+:CELL_W]),
-          .log_end_valid(end_valid_q[g]),
-          .log_end_good (end_good_q[g]),
-          .log_end_class(end_class_q[g*CLASS_W+:CLASS_W]),
-          .log_room     (log_room[g]),
-          .log_ret_valid(log_ret_valid[g]),
-          .log_ret_cell (log_ret_cell[g*CELL_W+:CELL_W]),
-          .log_ret_class(log_ret_class[g*CLASS_W+:CLASS_W]),
-          .log_ret_bank (log_ret_bank[g*NUM_BANKS+:NUM_BANKS]),
-          .log_ret_pop  (log_ret_pop[g]),
-          .log_used     (log_used[g*LOG_PTR_W+:LOG_PTR_W])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .log_wr_valid   (wr_valid_q[g]),
+          .log_wr_cell    (wr_cell_q[g*CELL_W+:CELL_W]),
+          .log_wr_class   (wr_class_q[g*CLASS_W+:CLASS_W]),
+          .log_wr_first   (wr_first_q[g]),
+          .log_end_valid  (end_valid_q[g]),
+          .log_end_discard(end_discard_q[g]),
+          .log_ret_valid  (log_ret_valid[g]),
+          .log_ret_cell   (log_ret_cell[g*CELL_W+:CELL_W]),
+          .log_ret_class  (log_ret_class[g*CLASS_W+:CLASS_W]),
+          .log_ret_bank   (log_ret_bank[g*NUM_BANKS+:NUM_BANKS])
       );
     end
   endgenerate
@@ -205,6 +276,7 @@ module htm_formal_flist (
   reg [ST_W-1:0] state_q[0:NUM_CELLS-1];
   reg [PORT_W-1:0] owner_q[0:NUM_CELLS-1];
   reg [CLASS_W-1:0] class_q[0:NUM_CELLS-1];
+  reg [AGE_W-1:0] age_q[0:NUM_CELLS-1];  // cycles since its write, saturating
   reg [ST_W-1:0] state_d[0:NUM_CELLS-1];
   reg [PORT_W-1:0] owner_d[0:NUM_CELLS-1];
   reg [O-1:0] src_valid_q;
@@ -219,6 +291,8 @@ module htm_formal_flist (
   reg bad_push;  // an index pushed that was not being returned
   reg bad_return;  // a log returned a cell that is not of its discarded frames
   reg bad_refund;  // refund lanes and pushes differ
+  reg bad_delay;  // a log returned a cell at another time than LINE_DEPTH after its write
+  reg bad_leak;  // a discarded cell stayed in its log past its time
   /* verilator lint_on UNUSEDSIGNAL */
   integer c;
   integer o;
@@ -238,6 +312,8 @@ module htm_formal_flist (
     bad_pop = 1'b0;
     bad_push = 1'b0;
     bad_return = 1'b0;
+    bad_delay = 1'b0;
+    bad_leak = 1'b0;
     free_cells_d = free_cells_q;
     for (c = 0; c < NUM_CELLS; c = c + 1) begin
       state_d[c] = state_q[c];
@@ -263,11 +339,19 @@ module htm_formal_flist (
     // log returns
     for (p = 0; p < P; p = p + 1) begin
       cell_id = log_ret_cell[p*CELL_W+:CELL_W];
-      if (log_ret_pop[p]) begin
+      if (log_ret_valid[p]) begin
         if ((state_q[cell_id] != ST_DIS) || (owner_q[cell_id] != p[PORT_W-1:0])) begin
           bad_return = 1'b1;
         end
+        if (age_q[cell_id] != LINE_AGE) begin
+          bad_delay = 1'b1;
+        end
         state_d[cell_id] = ST_RET;
+      end
+    end
+    for (c = 0; c < NUM_CELLS; c = c + 1) begin
+      if ((state_q[c] == ST_DIS) && (age_q[c] > LINE_AGE)) begin
+        bad_leak = 1'b1;
       end
     end
 
@@ -332,17 +416,32 @@ module htm_formal_flist (
     end
     for (c = 0; c < NUM_CELLS; c = c + 1) begin
       owner_q[c] <= owner_d[c];
+      if (age_q[c] != AGE_MAX) begin
+        age_q[c] <= age_q[c] + 1'b1;
+      end
     end
     for (p = 0; p < P; p = p + 1) begin
       if (store[p]) begin
         class_q[store_cell[p*CELL_W+:CELL_W]] <= frame_open_q[p] ?
             frame_class_q[p*CLASS_W+:CLASS_W] : env_class[p*CLASS_W+:CLASS_W];
+        age_q[store_cell[p*CELL_W+:CELL_W]] <= {AGE_W{1'b0}};
       end
     end
   end
 
   // REFUNDS
-  // A refund lane is valid exactly when an index of its source is pushed.
+  // A refund lane is valid exactly when an index of its source is pushed, and
+  // a log's lane in the cycle after the cell leaves the log.
+  reg [P-1:0] log_ret_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_ret_q <= {P{1'b0}};
+    end else begin
+      log_ret_q <= log_ret_valid;
+    end
+  end
+
   reg [CELL_W:0] refunds;
   reg [CELL_W:0] pushes;
 
@@ -358,6 +457,9 @@ module htm_formal_flist (
     bad_refund = (refunds != pushes);
     for (p = 0; p < P; p = p + 1) begin
       if (ing_adm_ref_valid[O+p] && (ing_adm_ref_port[(O+p)*PORT_W+:PORT_W] != p[PORT_W-1:0])) begin
+        bad_refund = 1'b1;
+      end
+      if (ing_adm_ref_valid[O+p] != log_ret_q[p]) begin
         bad_refund = 1'b1;
       end
     end
@@ -454,9 +556,9 @@ module htm_formal_flist (
       assert (!bad_push);
       assert (!bad_return);
       assert (!bad_refund);
-      for (p = 0; p < P; p = p + 1) begin
-        assert (log_used[p*LOG_PTR_W+:LOG_PTR_W] <= LOG_DEPTH);
-      end
+      assert (!bad_delay);
+      assert (!bad_leak);
+      assert (!bad_collide);
       if (count_known_q) begin
         assert (ing_free_count == count_expect_q);
       end

@@ -29,7 +29,7 @@ module htm_ing_spare (
   localparam [POS_W-1:0] POS_LAST = POS_LAST_NUM[POS_W-1:0];
   // The match in cycle t serves the decision of cycle t + 1, in which port 0
   // owns pair t + 2.
-  localparam [NUM_PAIRS-1:0] BASE_RESET = {{(NUM_PAIRS - 1) {1'b0}}, 1'b1} << 2;
+  localparam [NUM_PAIRS-1:0] BASE_RESET = {{(NUM_PAIRS - 1) {1'b0}}, 1'b1} << (2 % NUM_PAIRS);
 
   input wire clk;
   input wire rst_n;
