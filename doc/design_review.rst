@@ -327,3 +327,42 @@ The rows below keep the numbers of that review.
        back, every wait checked against the bound and the longest printed.
        ``sched_commits`` runs 1,000 commits with the same checks on the APB
        waits.
+
+Review of the second plan changes
+---------------------------------
+
+After release 1.0 the plan changed again, and a reviewer who had no part in
+the changes worked cases through the changed plan. The rows below keep the
+numbers of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 15
+     - Six lossy ports send a 64-byte frame every 8 cycles, each phased into
+       its own pair among pairs 2 to 7, with circuits closed and the packet
+       sink stalled. At alpha 4 they fill those pairs and leave the free cells
+       in pairs 0 and 1. A lossless port then owns a usable pair in 2 cycles of
+       8, writes 0.25 cells a cycle against 0.61 arriving, and its cell FIFO
+       overflows with its headroom unused.
+     - high
+     - A port that cannot use its owned pair borrows a pair that its owner
+       leaves unused, by a one-pass round-robin match decided a cycle ahead
+       (``htm_ing_spare``). Lossy cells never take a bank's last
+       ``LOSSY_FLOOR`` free cells (480 at reset in the default build, a
+       register). Cell logs are fixed delay lines that return a discarded
+       cell exactly 384 cycles after its write, so their pushes never meet
+       each other or the spare-pair writes.
+     - The bound checker asserts that no pair is written twice in a cycle
+       (``a_pair_once``) and the exact return time (``a_log_delay``) in every
+       top-level run. The free-list proof (``make formal``) covers the delay
+       lines and the spare-pair writes. The case itself at the top level, with
+       the MAC at its maximum pause delay, and the same fill followed by
+       lossless 65-byte frames on every port, are top-level tests that do not
+       exist yet in this revision.

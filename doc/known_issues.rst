@@ -65,6 +65,17 @@ looked into.
   +seed=142 +traffic_ns=45000``). 217,573 checks pass, and ``STARVED`` reads
   95 against the model's range of 96 to 139.
 
+Lossy floor in the reference model. Lossy cells no longer take a bank's last
+``LOSSY_FLOOR`` free cells, and a lossy frame whose next cell finds only banks
+at the floor in its open pairs is discarded as if the shared pool were empty
+(interface specification, Admission and flow control). The reference model
+does not know this rule yet, so when lossy traffic fills the buffer it counts
+such a discard as a fate the rules do not allow.
+
+* ``top.adm_lossy_full.*`` 2 of 422 frames (``.sim``, seed 21) were discarded
+  by the lossy floor while the shared pool still admitted every cell. The
+  buffer was filled with lossy cells to the point where the floor binds.
+
 Mutants that survive
 --------------------
 
@@ -121,8 +132,8 @@ Missed targets
   depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
   while its dispatch checks alone need depth 10. The free-list proof is
-  bounded at depth 12 with cell logs of 4 entries and range queues of 3,
-  smaller than the shipped 512 and 8. Unbounded proofs did not converge
+  bounded at depth 12 with cell logs of 6 slots, smaller than the shipped
+  383. Unbounded proofs did not converge
   (``abc pdr``, five minutes on the free lists, ten on the order proof).
 * Drain progress proof. At its CI depth of 21 no frame is yet in progress at
   D, so the truncation bound is proved only by ``make formal-deep`` (depth
@@ -239,25 +250,26 @@ Weaknesses
   young to the scan.
 * The specification does not state how many frames an output selects ahead.
   The tests bound it rather than check it exactly.
-* The return arbitration keeps output frees from slowing a cell log, but the
-  logs can slow each other. A waiting log is guaranteed only one cell every 8
-  cycles when all eight logs wait on its bank. A port discarding at bus rate
-  whose every cell met all the other logs at its bank would fill its cell log
-  after about 976 cycles and then wait, so its frames could reach
-  ``DROP_NOBUF``. Each bank is written at most once a cycle, which bounds the
-  logs together but not one log. No test arranges such a meeting, and the
-  top-level ports cannot force one, because the ingress picks every cell's
-  bank (``formal_flist.contend`` forces output frees onto the bank of one log).
+* A lossless frame within its headroom can still reach ``DROP_NOBUF`` when
+  lossless cells themselves leave free cells in only a few pairs while every
+  port is busy. Then no pair is lent, and a port writes only in the cycles it
+  owns a pair with free cells. The lossy floor and the spare pairs remove
+  the cases caused by lossy traffic and by discards, but nothing spreads the
+  lossless shared cells over the banks except the steering away from low
+  pairs.
+* A lossy cell whose open pairs are at the floor ends its frame even when
+  other pairs are above the floor, which it would own a few cycles later. So
+  lossy frames are discarded somewhat before the buffer as a whole reaches
+  the floor.
+* The unit synthesis of ``htm_ing`` was not rerun after the spare pairs, the
+  lossy floor and the delay-line logs, so its timing at 480 MHz is not known.
+  The spare-pair match is registered on both sides, and the borrowed pair
+  adds one select level in front of the bank pop.
 * The discard tests count every cell of a frame as written, but the ingress
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
   three cycles a port, half the rate their description and printed figure
   give, and no test discards at more than half a cell a cycle a port.
-* The ingress keeps the enqueue of a good frame within 10 cycles of its last
-  beat, which the ordering window between ports relies on, only while its
-  cells find banks at once and the queue manager keeps the link and enqueue
-  ready high. The bound checker asserts the bound in every top-level run, but
-  nothing in the design enforces it.
 * ``REWOUND`` counts frames that an output gives back outside a close or a
   handback start. In ``stress_reset`` seed 122 uplink 3 counted two returns in
   the middle of a window, in the cycles in which it started a frame, with one

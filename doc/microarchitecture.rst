@@ -100,8 +100,11 @@ ing_bank_wr_mask            B            banks named by a write this cycle (comb
 rd_ing_bank_hold            B            a read waits urgently at bank b, allocate no cell there
 ==========================  ===========  =========================================================
 
-In cycle t port p may only write a bank of pair (p + t) mod (B / 2), where t is
-a free-running counter reset to zero. No two ports name one bank in a cycle.
+In cycle t port p owns pair (p + t) mod (B / 2), where t is a free-running
+counter that is zero in the first cycle after reset. Port p writes a bank of
+its owned pair, or of one pair that another port owns and leaves unused in
+cycle t and that is lent to p, never a pair that no port owns. No two ports
+name one bank, or one pair, in a cycle.
 ``htm_buf`` registers the writes and performs them one cycle later. A bank
 written in a cycle performs no read that cycle, so ``htm_rd`` issues no read to
 a bank in ``ing_bank_wr_mask``.
@@ -133,15 +136,16 @@ Frees
 
 Cells reach the free lists from two kinds of source: the outputs, for cells
 that left on the wire or were cut, and the cell log of each port, for the
-cells of a discarded frame. Both sit in ``htm_ing``'s free-list path, which
-holds them in per-bank return queues and pushes at least two indices a cycle
-onto every free list. Where logs and outputs wait at one bank, one of its two
-pushes goes to a log and the other to an output, so output frees never hold
-back a log, and ``ing_rd_free_ready`` is never low for more than
-``NUM_OUTPUTS - 1`` cycles in a row. Any source may be held back without
-losing a cell. A
-cell's charge is refunded by ``htm_adm`` in the cycle its index is pushed onto
-a free list, never earlier, so cells awaiting return stay charged.
+cells of a discarded frame. Every free list takes two pushes a cycle. One
+lane belongs to the logs. A log is a fixed delay line, and a bank is written
+at most once a cycle, so the cells that leave the logs in one cycle are in
+different banks and never wait. The other lane takes one output free a cycle,
+arbitrated among the outputs at each bank, and ``ing_rd_free_ready`` is never
+low for more than ``NUM_OUTPUTS - 1`` cycles in a row. A cell's charge is
+refunded by ``htm_adm`` in the cycle its index is pushed onto a free list,
+never earlier, so cells awaiting return stay charged. A cell of a discarded
+frame written in cycle w is pushed and refunded in cycle w + 384 on lane
+``NUM_OUTPUTS + p`` of ``ing_adm_ref_*``, p being its port.
 
 ==========================  ====================  ====================================================
 signal                      width                 meaning
@@ -157,10 +161,11 @@ ing_adm_ref_class           REF_LANES x 3
 ing_free_count              CNT_W                 indices on the free lists and never used
 ==========================  ====================  ====================================================
 
-``REF_LANES`` is a localparam of ``htm_defs.vh``, the most pushes of all free
-lists together in one cycle. The unit notes of ``htm_ing`` and ``htm_adm``
-state the return rate that the arbitration guarantees and the depth of the
-cell log that follows from it.
+``REF_LANES`` is a localparam of ``htm_defs.vh``, one lane for each output
+and one for each port's log.
+
+``htm_csr`` drives ``csr_lossy_floor`` (16 bits), the ``LOSSY_FLOOR``
+register, to ``htm_ing``.
 
 htm_drain and htm_qm
 --------------------

@@ -43,8 +43,11 @@ write that crosses, well inside the eight allowed.
 Refunds arrive on the ``REF_LANES`` refund lanes of ``htm_ing`` (17 in the
 default build, one per free source) in the cycle the cell's index is pushed
 onto a free list. A discarded frame's cells therefore stay charged until its
-port's cell log has returned them, and the free pool never counts a cell that
-the free lists cannot hand out. The lanes are registered (r1), counted per
+port's cell log has returned them, exactly 384 cycles after each was charged,
+and the free pool never counts a cell that the free lists cannot hand out. A
+port that discards every frame at bus rate holds at most 192 cells charged in
+this way, so the lossy thresholds see a pool smaller by up to 192 cells a
+port while it does. The lanes are registered (r1), counted per
 pair (r2, a sum of up to ``REF_LANES`` match bits in a six-level tree) and
 applied to the counts in the next cycle. The shared part of each refund is
 then summed per port and over ports in two more stages before it leaves the
@@ -108,6 +111,11 @@ once never reaches admission. ``adm_ing_lossless`` follows the table in use.
 
 The counts see the new lossless flags one cycle after the switch, together
 with the compares against the new thresholds, so no cycle mixes two tables.
+
+The lossy floor is not applied here. ``htm_ing`` refuses a lossy cell a bank
+at or near ``LOSSY_FLOOR`` and ends its frame with ``DROP_LOSSY_SOP`` or
+``DROP_LOSSY_MID``, which ``htm_adm`` never sees, because the cell is not
+charged.
 
 Known limits
 ------------

@@ -4,11 +4,11 @@ htm_ing: ingress, bank allocation and free lists
 ``htm_ing`` takes one beat a cycle on every ingress port, cuts each frame into
 64-byte cells, asks ``htm_adm`` whether each cell may be stored, picks a bank
 and a free cell for it, writes it through ``htm_buf`` and hands a good frame
-to ``htm_qm`` as cell links followed by an enqueue. Every port logs the cells
-it stores, and a discarded frame's cells go back to the free lists from that
-log. The unit also keeps the free lists of every bank, fed by the logs and by
-the free ports of ``htm_rd``, and raises a refund to ``htm_adm`` for every
-index it pushes. The behaviour at the ports is that of "Hartland-TM interface
+to ``htm_qm`` as cell links followed by an enqueue. Every port passes the
+cells it stores through a fixed delay line, its cell log, and a discarded
+frame's cells go back to the free lists as they leave it. The unit also keeps
+the free lists of every bank, fed by the logs and by the free ports of
+``htm_rd``, and raises a refund to ``htm_adm`` for every index it pushes. The behaviour at the ports is that of "Hartland-TM interface
 specification", sections "Ingress ports" and "Admission and flow control".
 
 Structure
@@ -19,12 +19,12 @@ module           contents
 ===============  ================================================================
 htm_ing          ready, wiring, bank pop merge, write mask
 htm_ing_port     one per port: cell FIFO, pair counter, admission, bank choice,
-                 frame state, link queue, end queue, events
+                 lossy floor, frame state and age, link queue, end queue, events
 htm_ing_seg      beat register, byte count, drop checks on the beat, cell assembly
-htm_ing_log      one per port: cell log RAM, ranges of discarded frames, reader,
-                 output queue
-htm_ing_free     output free queues, per-bank two-grant arbitration, return
-                 queues, refund lanes, free count, pair occupancy status
+htm_ing_spare    spare-pair match over all ports
+htm_ing_log      one per port: delay line RAM and frame outcome RAM
+htm_ing_free     output free queues, per-bank push lanes and output arbitration,
+                 refund lanes, free count, pair occupancy, lossy floor flags
 htm_ing_flist    one per bank: never-used counter, returned indices two to a
                  RAM word, odd index register, head cache
 ===============  ================================================================
@@ -89,8 +89,10 @@ Each cycle the head entry is handled in this order:
    is lossless, otherwise ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``.
 #. The last cell of a frame with the error bit or a runt: the frame ends with
    ``DROP_ERROR``, else ``DROP_RUNT``. The cell is not stored.
-#. A bank of the owned pair can take it, the queues have room and the cell log
-   has room: the cell is stored and charged.
+#. A lossy cell whose open pairs (below) have no bank above the lossy floor:
+   the frame is dropped with ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``.
+#. A bank of an open pair can take it and the queues have room: the cell is
+   stored and charged.
 #. The FIFO holds ``NOBUF_LEVEL`` (15) entries or more: the frame is dropped
    with ``DROP_NOBUF``.
 #. Otherwise the entry waits.
@@ -128,6 +130,61 @@ registered counts and are two cycles old, which only delays the steering.
 The remaining FIFO depth covers the wait for a good pair, the holds and the
 short bursts of a full cell followed by a short last cell.
 
+Spare pairs
+-----------
+
+The rotation alone ties a port's write rate to where the free cells are. Six
+lossy ports that each send a 64-byte frame every 8 cycles, phased so that
+each lands in its own pair among pairs 2 to 7, fill those pairs, and a
+lossless port then owns a usable pair in 2 cycles of 8. It writes 0.25 cells a
+cycle against 0.61 arriving, and its cell FIFO overflows with its headroom
+unused. So a port that cannot use its own pair borrows one that its owner
+leaves unused.
+
+``htm_ing_spare`` decides, in cycle a-1, the loans for the decisions of cycle
+a. It works from registered status of cycle a-2, so it adds no path to the
+decision:
+
+* busy: the port's cell FIFO holds an entry or takes one,
+* idle: the FIFO is empty and neither a push nor a beat is on its way, so no
+  entry can reach the head by cycle a,
+* lossy: the class of the oldest entry is lossy,
+* per bank: the free list can pop and the bank is not held, and the bank is
+  above the lossy floor.
+
+A port is needy when it is busy and its pair of cycle a has no bank it may
+use. A pair is spare when its owner is idle or needy. Every needy port asks
+for every spare pair with a bank it may use. Each spare pair grants one of the
+ports that ask, and each port accepts one of its grants, both as the first in
+cyclic order from a position that steps every cycle. This is one pass of a
+round-robin match. The result is registered: ``port_lent`` tells the owner
+that its pair is lent for cycle a, and ``port_borrow_oh`` and
+``port_borrow_pair`` give the borrower the pair.
+
+In cycle a a port uses its own pair unless it is lent, and otherwise the
+borrowed pair if it has one. Both are checked against the current free lists
+and holds, so a loan made on old status only costs a cycle. A lent pair is
+never written by its owner, and only one port borrows it, so a bank still
+takes at most one write a cycle. An owner that was wrongly seen as needy loses
+the cycle. Idle is exact, so an idle owner loses nothing. Pairs that no port
+owns (fewer ports than pairs) are never lent, so they still serve reads only.
+
+Lossy floor
+-----------
+
+Lossy cells never take a bank's last ``LOSSY_FLOOR`` free cells
+(``csr_lossy_floor``, 480 at reset in the default build). ``htm_ing_free``
+keeps a flag per bank, registered from the bank's free count and the floor
+plus a margin of 2. The count takes pops a cycle late and the flag adds a
+register, so up to three pops are not yet seen when a lossy cell takes the
+bank, and the margin covers them. A lossy head counts a bank as usable only
+while its flag is set.
+
+The open pairs of a head are its own pair, unless lent, and the borrowed
+pair. A lossy cell whose open pairs have no bank above the floor ends its
+frame with ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``, as if the shared pool
+were empty. A port with no open pair waits instead.
+
 Links and frame end
 -------------------
 
@@ -154,12 +211,24 @@ Enqueue lag
 A good frame's enqueue transfers 3 cycles after its last beat at the earliest:
 beat register, cell FIFO, decision, end queue. Each cell that waits ahead of
 the last one, and each link still queued, adds a cycle, and so does every
-cycle that ``htm_qm`` holds the link or enqueue ready low. The interface
-specification lets frames of one VOQ from two ports leave in either order
-only when their last beats are fewer than ``ORDER_WINDOW`` (8) cycles apart,
-so the enqueue lag must stay between 3 and 10 cycles. The bound checker
-asserts this (``a_enq_lag``). In the top-level runs listed under
-Verification the lag was 3 to 5 cycles on every port.
+cycle that ``htm_qm`` holds the link or enqueue ready low. A cell can wait
+for a bank for as long as the cell FIFO is below ``NOBUF_LEVEL``, so the lag
+has no bound that holds under every bank occupancy. The interface
+specification therefore keeps no order between frames of one VOQ from
+different ports. The bound checker prints the lag range of every port. In the
+top-level runs listed under Verification it was 3 to 5 cycles.
+
+Frame age
+---------
+
+The cell log needs the outcome of a frame before its first cell leaves the
+log. So a frame that has stored cells and is still open ``LOG_DELAY`` - 8
+(376) cycles after its first cell was written is dropped with
+``DROP_NOBUF``: ``fr_expire_q`` rises, the frame is marked dropped, and its
+outcome goes to the log. The rest of the frame is skipped as for any drop. A
+9,216-byte frame at one beat a cycle stores its last cell about 286 cycles
+after its first, so this happens only when ``tvalid`` falls for long inside a
+frame, or a cell waits for long.
 
 Events
 ------
@@ -172,80 +241,47 @@ byte count is zero in other cycles.
 Cell log
 --------
 
-Every cell a port stores is written, in order, into the port's cell log, an
-``htm_ram_1r1w`` of ``LOG_DEPTH`` (512) entries of ``CELL_W`` bits. The write
-comes from the registered write bus, one cycle after the decision, together
-with a registered frame end (good or discarded, and the class). The log keeps
-three pointers: the tail, the first entry of the frame in progress, and the
-reader.
+Every cell a port stores enters its cell log, a delay line of
+``LOG_DELAY`` - 1 (383) slots in an ``htm_ram_1r1w``. Slot s is written in
+every cycle, with the cell, its class and whether it is the first cell of its
+frame, or with an empty entry. The slot that will be written next is read at
+the same time, so an entry leaves the RAM exactly 383 cycles after its write.
+The RAM holds no reset state, so nothing leaves until the line has been
+written round once after reset.
 
-* The end of a good frame moves the frame pointer to the tail. Its entries
-  are released without a read.
-* The end of a discarded frame pushes the range ``{class, end, start}`` into
-  the range queue (``RQ_DEPTH``, 8 entries) and moves the frame pointer too.
-* The reader takes one range at a time and reads one entry a cycle while its
-  output queue (4 entries) has room. The head of that queue is the log's
-  free source.
+The outcome of a frame, discarded or not, is written into a second RAM of one
+bit a slot, at the slot of the frame's first cell, one cycle after the
+decision that ends the frame (the enqueue, the first drop, or the age limit).
+It is read with the first cell and held in a flop for the later cells of the
+frame, which follow it in the line.
 
-The oldest live entry is the reader position, else the start of the next
-range, else the frame pointer. The room flag that the decision sees is a
-flop. It falls when fewer than 2 entries are free or more than 6 ranges wait,
-because two more stores and one more discard can be decided before the flag
-follows. So a discard always finds space in the range queue and no store
-overwrites an entry that is still to be read.
+A cell of a discarded frame is pushed onto its bank's free list on lane 0 in
+the cycle after it leaves the RAM, and refunded on the lane of its port in the
+same cycle, ``LOG_DELAY`` (384) cycles after its write. A cell of a good frame
+leaves the line unused. A bank takes at most one write a cycle, so the cells
+that leave the logs in one cycle are in different banks and lane 0 never
+needs arbitration. Every log returns exactly as fast as its port wrote. The
+cells of a discarded frame stay charged until they are back, so the free pool
+seen by admission never counts a cell the free lists cannot hand out. A port
+that discards every frame at bus rate holds up to 192 cells in its log.
 
 Return path
 -----------
 
-The free sources are the ``NUM_OUTPUTS`` read-path outputs and the
-``NUM_PORTS`` logs, 17 in the default build. Each output has a two-entry
-queue. Its ready is a flop that is high while an entry is free, so
-``ing_rd_free_ready`` falls only while frees wait for their bank. A log just
-stops reading while its head waits. Every queue entry carries its bank as a
+Output frees use lane 1. Each output has a two-entry queue. Its ready is a
+flop that is high while an entry is free, so ``ing_rd_free_ready`` falls only
+while frees wait for their bank. Every queue entry carries its bank as a
 one-hot and the head is picked by the read pointer, so a grant moves only a
-pointer and a count.
+pointer and a count. Each bank grants one output a cycle, the first that
+requests from a position that steps every cycle over ``NUM_OUTPUTS`` values,
+so the grants do not feed back into the arbiter. A full output free queue has
+room again within ``NUM_OUTPUTS - 1`` cycles (8).
 
-Each bank grants up to two sources a cycle, from flops only. The sources are
-put in one order: the logs, starting from a rotating log position, then the
-outputs, starting from a rotating output position. Lane 0 takes the first
-requester in that order and lane 1 the last. So a waiting log always has lane
-0 and a waiting output always has lane 1, and when only one kind waits it has
-both. Both positions step every cycle, over ``NUM_PORTS`` and
-``NUM_OUTPUTS`` values, and do not depend on the grants, to keep the grants
-off the arbiter state. An output's grant then depends only on the outputs'
-requests and on whether any log requests, which keeps the log arbitration off
-the ready of the output queues. The grants load the bank's return queue, two
-registered lanes, which the free list takes in the next cycle. In that cycle
-refund lane s carries the port and class of the cell of source s, so
-``REF_LANES`` is ``NUM_OUTPUTS + NUM_PORTS`` and a refund never comes before
-its push.
-
-The arbitration guarantees the following return rates:
-
-* A bank with two or more waiting sources takes two cells a cycle.
-* A log that no other log meets at its bank is taken in the cycle it waits,
-  however many outputs wait there.
-* A waiting log is granted within ``NUM_PORTS`` cycles (8), however many
-  others wait for the same bank. So every log returns at least 1/8 of a cell a
-  cycle, and one a cycle while no other log returns to its banks.
-* A full output free queue has room again within ``NUM_OUTPUTS - 1`` cycles
-  (8), so ``ing_rd_free_ready`` is never low for longer.
-
-The bound checker asserts the last three (``a_log_alone_taken``,
-``a_log_wait``, ``a_out_full_wait``).
-
-We size the log from a maximum frame and the guaranteed rate. One maximum
-frame in progress takes 144 entries, and 2 are kept for the room flag, so 366
-entries are left for the cells of discarded frames. A port stores at most
-half a cell a cycle of frames that it discards, because every cell but the
-last of a frame takes two beats and a discarded frame never stores the cell of
-its last beat. The outputs never slow a log, so only the other logs can hold
-it below one cell a cycle. A bank is written at most once a cycle, so the logs
-together never need more than the one cell a cycle that lane 0 gives them at
-each bank over time. That bounds the logs as a group and not one log: a port
-whose every cell met all the other logs at its bank would return only 1/8 of a
-cell a cycle, and its spare entries would last 976 cycles. Only a port whose
-log fills waits, and only its frames can then reach ``DROP_NOBUF``.
+The grants and the log returns load two registered lanes per bank, which the
+free list takes in the next cycle. In that cycle refund lane o carries the
+port and class of the cell of output o, and lane ``NUM_OUTPUTS + p`` the cell
+of the log of port p, so ``REF_LANES`` is ``NUM_OUTPUTS + NUM_PORTS`` and a
+refund never comes before its push.
 
 Free lists
 ----------
@@ -276,10 +312,10 @@ Parameters and limits
   ``NUM_BANKS`` of ``htm_top`` always gives. With more ports two ports would
   own one pair.
 * Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15, link
-  queue 8, end queue 4, ``LOG_DEPTH`` 512, ``RQ_DEPTH`` 8, log output queue
-  4, head cache 8, output free queue 2. They are localparams
-  of ``htm_ing``, ``htm_ing_port``, ``htm_ing_log``, ``htm_ing_flist`` and
-  ``htm_ing_free``. The only shared constant is ``REF_LANES``.
+  queue 8, end queue 4, ``LOG_DELAY`` 384, head cache 8, output free queue 2.
+  They are localparams of ``htm_ing``, ``htm_ing_port``, ``htm_ing_flist``
+  and ``htm_ing_free``. The shared constants are ``REF_LANES`` and
+  ``RST_LOSSY_FLOOR``.
 * A port that ``htm_qm`` holds off for long fills its queues and then drops
   frames with ``DROP_NOBUF``, counted, rather than stalling the port.
 * Bytes of a cell past the end of the frame are not defined.
@@ -301,23 +337,22 @@ ways:
   late select into the carry input of a ripple adder.
 * The link and end queues and the cell FIFO metadata write their free slot in
   every cycle, so no decision or beat flag drives a storage enable.
-* The return arbitration reads only flops: each source head carries its bank
-  one-hot, the rotating positions do not depend on the grants, and the
-  find-first is a prefix tree. An output's grant and the ready of its queue
-  see the logs only through one OR of their requests at the bank.
+* The output arbitration reads only flops: each queue head carries its bank
+  one-hot, the rotating position does not depend on the grants, and the
+  find-first is a prefix tree. The log lane is an OR of the log exits, which
+  come from RAM outputs.
+* The spare-pair match reads only registered status and is registered itself,
+  so the decision sees a loan as three flops. The borrowed pair adds one
+  select level to the bank choice in front of the pop.
 
 Sums over ports and banks (free count, pair occupancy, averages) are
 registered before use.
 
-``make synth-unit UNIT=htm_ing`` with ``SYN_THREADS=1`` meets 2,083 ps at
-the slow corner with 95.2 ps to spare, its worst path ending in the end queue
-of a port. The worst path of the free path has 136.9 ps to spare and ends at
-the RAM write pointer of a free list. The unit has 84,096 cells, 20,099 of
-them flops, and 192 RAM macros. With one rotating position over all sources
-the worst path of the unit ended in the count of an output free queue, with
-52.2 ps to spare (``SYN_THREADS=2``). Before the cell logs it missed by
-151 ps alone. The synthesis of the whole block (``make synth``) was not
-rerun.
+Before the spare pairs, the lossy floor and the delay-line logs, ``make
+synth-unit UNIT=htm_ing`` with ``SYN_THREADS=1`` met 2,083 ps at the slow
+corner with 95.2 ps to spare, its worst path ending in the end queue of a
+port. The unit synthesis was not rerun on the present revision, so its timing
+is not known (see the known issues).
 Verification
 ------------
 
@@ -329,25 +364,20 @@ property                   meaning
 a_tready                   ``s_axis_tready`` equals the reset state
 a_no_bank_conflict         no two ports write one bank in a cycle
 a_wr_mask                  ``ing_bank_wr_mask`` is the decode of the writes
-a_owned_pair               each write is to the pair ``(p + t) mod NUM_PAIRS``
+a_pair_once                no two ports write one pair in a cycle
+a_pair_owned               every pair written is owned by a port in that cycle
 a_charge_with_write        a charge comes with every write and only then
 a_link_hold, a_enq_hold    payloads hold while valid waits for ready
 a_enq_desc                 port field, enqueue length 64 to 9,216
 a_one_at_a_time            a port offers one link or enqueue at a time
+a_log_delay                a log refund comes exactly ``LOG_DELAY`` cycles after the
+                           write of the same cell by the same port, with its class
+a_log_push                 a cell leaving a log is pushed on lane 0 of its bank
 a_one_reason               at most one drop reason per port per cycle
 a_cell_fifo_room           the cell FIFO never reaches ``CF_DEPTH`` entries
-a_enq_lag                  an enqueue transfers at most 10 cycles after the last
-                           beat of its frame
-a_log_bound                a cell log never holds more than ``LOG_DEPTH`` entries
-a_log_pop_valid,           a log is taken only while its head is valid, and the
-a_log_ret_hold             head holds until it is taken
-a_log_refund               a cell taken from a log is refunded in the next cycle
-                           on the lane of its port, with its class
-a_refund_with_push         as many refunds as free-list pushes in every cycle
-a_log_alone_taken          a log that no other log meets at its bank is taken at once
-a_log_wait                 a waiting log is taken within ``NUM_PORTS`` cycles
 a_out_full_wait            ``ing_rd_free_ready`` is low for at most ``NUM_OUTPUTS - 1``
                            cycles in a row
+a_refund_with_push         as many refunds as free-list pushes in every cycle
 a_free_hold                the output free ports hold their payload
 a_list_no_overflow,        the RAM of a free list never holds more than
 a_list_no_underflow        ``BANK_DEPTH / 2`` words and is never read empty
@@ -359,110 +389,58 @@ a_alloc_free_cell          (deep) a write uses a free cell
 =========================  ===========================================================
 
 The deep properties keep a shadow bit per cell and are built with
-``HTM_SVA_DEEP``. At the end of a run the checker prints each port's enqueue
-lag range and the peak use of its cell log.
+``HTM_SVA_DEEP``. At the end of a run the checker prints, for each port, the
+enqueue lag range, the spare-pair writes and the log returns.
 
 Free-list conservation proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make formal`` runs the bounded proof of ``formal/flist.sby`` on the
 harness ``htm_formal_flist`` at 2 ports, 4 banks and 32 cells. The harness
-holds two cell logs, the return path and the free lists. Its environment
-stores cells by popping a free list that offers one, as the ports do, ends
-frames as good or discarded at random, and frees the cells of good frames on
-random output free ports that may be held off. It keeps the state of every
+holds two cell logs with delay lines of 6 slots, the spare-pair match, the
+push lanes and the free lists. Its environment stores cells by popping a
+free list that offers one, in the owned pair when it is not lent or in the
+pair lent to the port, as the ports do. The match gets free busy, idle and
+lossy status, holds and floor flags, so every loan it can make is tried. The
+environment ends frames as good or discarded at random, discards a frame
+still open 3 cycles before its first cell would leave the log, as the ports
+do for their age limit, and frees the cells of good frames on random output
+free ports that may be held off. It keeps the state and the age of every
 cell: on a free list, in the frame in progress of a port, in a port's log
 after a discard, enqueued, offered on an output free port, or in the return
 path. The checks are:
 
+* no two ports pop one bank in a cycle,
 * a cell is handed out only while it is on a free list,
 * an index is pushed only while its cell is in the return path,
-* a log returns only cells of its own discarded frames,
+* a log returns only cells of its own discarded frames, each exactly 6 cycles
+  after its write, and no discarded cell stays in a log past that,
 * the refund lanes carry as many refunds as there are pushes, the log lanes
-  with their own port,
+  with their own port and in the cycle after the cell leaves the log,
 * ``ing_free_count`` equals the cells on the lists, two cycles late,
 * a bank that holds free cells offers one within 4 cycles, and while cells
-  wait in the return path some index is pushed within 3 cycles,
-* no log holds more than its depth.
+  wait in the return path some index is pushed within 3 cycles.
 
-Together these keep every cell in exactly one place: the logs, the return
-queues or the free lists. The proof uses logs of 4 entries and range queues of
-3, smaller than the shipped 512 and 8, so that a cell can go round once,
-from pop through a discard and its return to the next pop, within the bound.
-``make formal`` proves the checks to a depth of 12 cycles (``abc bmc3``),
-which took 4 to 7 minutes on this machine. The proof is bounded, so it says
-nothing about longer runs.
+Together these keep every cell in exactly one place. ``make formal`` proves
+the checks to a depth of 12 cycles (``abc bmc3``). A cell can go round once
+within that depth, from pop through a discard and its return to the next pop.
+The proof is bounded, so it says nothing about longer runs.
 
 The same checks run as concurrent assertions in ``htm_formal_flist_sva``,
 bound to the harness in the simulator testbench ``dv/unit/formal_flist``
 (runs ``formal_flist.seed1``, ``seed2`` and ``p4``, the last at 4 ports, 16
-banks and 4,096 cells), together with the three arbitration properties of the
-table above. Two planted faults were each caught there: a log that also
-returned the cells of good frames (``a_return_discarded``), and a free list
-that dropped a pair of pushes when its cache was full (``a_avail_progress``).
-
-``formal_flist.contend`` forces the contention that the top-level ports cannot
-arrange, because the ingress picks the bank of every cell. At 4 ports, port 0
-discards every frame and stores half its cells in bank 0, the other ports
-store good frames in bank 0 only, and the outputs hold their frees for 200
-cycles and then free only enqueued cells of bank 0 for 200. The run fails
-unless log 0 meets two or more output frees at its bank in at least 1/40 of
-the cycles. It met them in 415 of 8,000 cycles and never waited. With the
-previous arbitration, one rotating position over all 13 sources, the same run
-fails: log 0 waited 358 cycles, and ``a_log_alone_taken`` fires.
+banks and 4,096 cells). ``formal_flist.contend`` makes output frees meet the
+returns of one log at its bank: port 0 discards every frame, the others
+store good frames, and the outputs hold their frees for 200 cycles and then
+free enqueued cells of the bank that log 0 returns to a few cycles later. It
+fails unless log 0 meets two or more output frees at its bank in at least
+1/40 of the cycles.
 
 Top-level runs
 ~~~~~~~~~~~~~~
 
 All runs below are in the simulator at the default build unless named
 otherwise, with every bound checker on, and were run with ``make test-one``
-on the final revision of the unit.
+on the present revision of the unit.
 
-==============================  ======  ===================================================
-run                             result  figures
-==============================  ======  ===================================================
-``top.smoke.sim``               pass
-``top.errors.sim``              pass    enqueue lag 3 to 5 cycles, log peak 144 entries
-``top.rate_line_errors.sim``    pass    no ``DROP_NOBUF`` on any port, enqueue rate 0.0226
-                                        frames a cycle, equal to the frames offered
-``top.rate_reclaim.sim``        pass    no ``DROP_NOBUF``, largest ``FREE_CELLS`` deficit 924
-                                        cells, the last 380 back in 150 cycles (2.53 a
-                                        cycle)
-``top.disc_err9216_apart.sim``  pass    no ``DROP_NOBUF``, no cell held past its earliest
-                                        return at 32 points of the second half of the
-                                        burst, log peak 144 entries
-``top.disc_err65_apart.sim``    pass    no ``DROP_NOBUF``, as above
-``top.rate_line_mix.sim``       pass    no discard on any port
-``top.mix65.sim``               pass    enqueue lag 3 to 4 cycles
-``top.rate_bank.sim``           pass    enqueue lag 4 to 5 cycles
-``formal_flist.seed1.sim``,     pass    harness with the concurrent checker, 22,000 to
-``formal_flist.seed2.sim``              25,000 stores, returns and frees a run
-``formal_flist.contend.sim``    pass    log 0 met two or more output frees at its bank in
-                                        415 of 8,000 cycles and never waited
-==============================  ======  ===================================================
-
-These runs pass as well: ``top.csr_reset_traffic.sim`` and ``top.reset.sim``
-(resets in traffic), ``top.random_init.sim``, ``top.mix64.sim``,
-``top.rate_packet_bound.sim``, ``top.backlog.sim``, ``top.pfc.sim``,
-``top.disc_lossy_lossless.sim``, and at 4 and 12 ports
-``top.p4_c32k_errors.sim`` and ``top.p12_c4k_errors.sim``. The enqueue lag
-and arbitration assertions did not fire in any of them. Of the Verilator runs
-(``.vl``) only ``top.disc_err9216_same.vl`` and ``formal_flist.contend.vl``
-were repeated, and both pass.
-
-Before the cell logs, ``top.rate_line_errors`` counted 134 good frames in
-``DROP_NOBUF`` and ``top.rate_reclaim`` returned cells at 0.988 a cycle.
-
-Lint with Verilator ``-Wall`` is clean at the default build, and slang with
-the bound checkers is clean at the default build and at 4, 12 and 16 ports.
-
-Before the cell logs, a scratch testbench drove the unit alone against a model
-of the specification's rules, with discards returned through the queue
-manager. It is not part of the regression and was not rerun for the cell
-logs. It showed the value of the bank balancing: with the balancing taken out
-(fixed rotation, low bank first), 65-byte frames on every port over a buffer
-held 60% full dropped 5,902 of 12,000 frames with ``DROP_NOBUF``, and none
-with it.
-
-Not done: no coverage measurement of the new modules, no unbounded proof, and
-no test that makes the logs of all ports meet at one bank for long.
+RUNS_TABLE
