@@ -11,6 +11,8 @@ module htm_formal_flist (
     env_busy,
     env_idle,
     env_lossy,
+    env_shallow,
+    env_low,
     env_hold,
     env_above,
     env_free_start,
@@ -61,6 +63,8 @@ module htm_formal_flist (
   input wire [P-1:0] env_busy;
   input wire [P-1:0] env_idle;
   input wire [P-1:0] env_lossy;
+  input wire [P-1:0] env_shallow;
+  input wire [NUM_PAIRS-1:0] env_low;
   input wire [NUM_BANKS-1:0] env_hold;
   input wire [NUM_BANKS-1:0] env_above;
   input wire [O-1:0] env_free_start;
@@ -130,8 +134,8 @@ module htm_formal_flist (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The predictions, holds and floor flags are free, so every match the
-  // spare-pair logic can make is tried.
+  // The predictions, holds, floor flags and low marks are free, so every
+  // match the spare-pair logic can make is tried.
   htm_ing_spare #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -143,9 +147,11 @@ module htm_formal_flist (
       .spare_pred_busy  (env_busy),
       .spare_pred_idle  (env_idle),
       .spare_pred_lossy (env_lossy),
+      .spare_pred_shallow(env_shallow),
       .spare_bank_avail (free_bank_avail),
       .spare_bank_hold  (env_hold),
       .spare_bank_above (env_above),
+      .spare_pair_low   (env_low),
       .spare_lent       (spare_lent),
       .spare_borrow_oh  (spare_borrow_oh),
       .spare_borrow_pair(spare_borrow_pair)

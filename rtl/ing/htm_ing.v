@@ -169,6 +169,7 @@ module htm_ing (
   wire [        P-1:0] port_pred_busy;
   wire [        P-1:0] port_pred_idle;
   wire [        P-1:0] port_pred_lossy;
+  wire [        P-1:0] port_pred_shallow;
   wire [        P-1:0] spare_lent;
   wire [P*NUM_PAIRS-1:0] spare_borrow_oh;
   wire [   P*PAIR_W-1:0] spare_borrow_pair;
@@ -184,9 +185,11 @@ module htm_ing (
       .spare_pred_busy  (port_pred_busy),
       .spare_pred_idle  (port_pred_idle),
       .spare_pred_lossy (port_pred_lossy),
+      .spare_pred_shallow(port_pred_shallow),
       .spare_bank_avail (free_bank_avail),
       .spare_bank_hold  (rd_ing_bank_hold),
       .spare_bank_above (free_bank_above),
+      .spare_pair_low   (free_pair_low),
       .spare_lent       (spare_lent),
       .spare_borrow_oh  (spare_borrow_oh),
       .spare_borrow_pair(spare_borrow_pair)
@@ -234,6 +237,7 @@ module htm_ing (
           .port_pred_busy   (port_pred_busy[p]),
           .port_pred_idle   (port_pred_idle[p]),
           .port_pred_lossy  (port_pred_lossy[p]),
+          .port_pred_shallow(port_pred_shallow[p]),
           .port_bank_pop    (port_bank_pop[p*NUM_BANKS+:NUM_BANKS]),
           .port_wr_valid    (ing_buf_wr_valid[p]),
           .port_wr_cell     (ing_buf_wr_cell[p*CELL_W+:CELL_W]),

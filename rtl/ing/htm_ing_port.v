@@ -22,6 +22,7 @@ module htm_ing_port (
     port_pred_busy,
     port_pred_idle,
     port_pred_lossy,
+    port_pred_shallow,
     port_bank_pop,
     port_wr_valid,
     port_wr_cell,
@@ -64,7 +65,7 @@ module htm_ing_port (
   localparam CF_PTR_W = $clog2(CF_DEPTH);
   localparam CF_CNT_W = $clog2(CF_DEPTH + 1);
   localparam [CF_CNT_W-1:0] CF_FULL = CF_DEPTH;  // never reached
-  localparam [CF_CNT_W-1:0] SKIP_LEVEL = CF_DEPTH / 2;  // below this a port may pass a full pair
+  localparam [CF_CNT_W-1:0] SKIP_LEVEL = CF_DEPTH / 2;  // below this a port prefers a lent pair to a low one
   localparam [CF_CNT_W-1:0] NOBUF_LEVEL = CF_DEPTH - 1;  // at this a waiting cell is dropped
   localparam LQ_DEPTH = 8;
   localparam EQ_DEPTH = 4;
@@ -121,6 +122,7 @@ module htm_ing_port (
   output wire port_pred_busy;
   output wire port_pred_idle;
   output wire port_pred_lossy;
+  output wire port_pred_shallow;
   output wire [NUM_BANKS-1:0] port_bank_pop;
 
   output reg port_wr_valid;
@@ -374,18 +376,20 @@ module htm_ing_port (
   end
 
   // OWNED AND BORROWED PAIR
-  // The owned pair is given up while it is lent. A borrowed pair is one whose
-  // owner was seen idle or unable to use it two cycles earlier.
+  // A pair is lent only by an owner that cannot have a cell at its head, so
+  // the owner never waits for it. A low owned pair is passed for a lent one
+  // while the FIFO is shallow, to steer cells towards the emptier pairs, but
+  // a cell never waits while its owned pair can take it.
   wire own_ok_lo = |(ok_lo_all & own_pair_oh_q) && !port_lent;
   wire own_ok_hi = |(ok_hi_all & own_pair_oh_q) && !port_lent;
   wire own_low = port_pair_low[own_pair_q];
   wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair_q]);
-  wire skip = own_low && (cf_level < SKIP_LEVEL);
-  wire own_use = (own_ok_lo || own_ok_hi) && !skip;
   wire bor_ok_lo = |(ok_lo_all & port_borrow_oh);
   wire bor_ok_hi = |(ok_hi_all & port_borrow_oh);
   wire bor_pick_hi = bor_ok_hi && (!bor_ok_lo || port_pair_pref_hi[port_borrow_pair]);
   wire bor_use = bor_ok_lo || bor_ok_hi;
+  wire pass_low = own_low && (cf_level < SKIP_LEVEL) && bor_use;
+  wire own_use = (own_ok_lo || own_ok_hi) && !pass_low;
   wire [BANK_W-1:0] own_bank = own_use ? {own_pair_q, own_pick_hi} :
                                          {port_borrow_pair, bor_pick_hi};
   wire [INDEX_W-1:0] own_index = port_bank_head[own_bank*INDEX_W+:INDEX_W];
@@ -656,11 +660,14 @@ module htm_ing_port (
 
   // SPARE PAIR PREDICTION
   // Read two cycles ahead of the decision they serve. Idle is exact: no entry
-  // can reach the head in time. The class is that of the oldest entry.
+  // can reach the head in time. Busy is the rest, so a cell whose last beat
+  // arrives now can already ask for a pair. The class is that of the oldest
+  // entry.
   wire [CLASS_W-1:0] pred_class = cf_head_valid_q ? h_class : seg_cell_class;
-  assign port_pred_busy  = (cf_level != {CF_CNT_W{1'b0}}) || cf_push;
   assign port_pred_idle  = (cf_level == {CF_CNT_W{1'b0}}) && !cf_push && !port_beat_valid;
+  assign port_pred_busy  = !port_pred_idle;
   assign port_pred_lossy = !port_lossless[pred_class];
+  assign port_pred_shallow = (cf_level < SKIP_LEVEL);
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin

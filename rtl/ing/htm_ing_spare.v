@@ -1,13 +1,15 @@
-// Spare-pair match: pairs their owners leave unused are lent to ports that cannot use their own.
+// Spare-pair match: pairs of idle owners are lent to ports that cannot use their own or find it low.
 module htm_ing_spare (
     clk,
     rst_n,
     spare_pred_busy,
     spare_pred_idle,
     spare_pred_lossy,
+    spare_pred_shallow,
     spare_bank_avail,
     spare_bank_hold,
     spare_bank_above,
+    spare_pair_low,
     spare_lent,
     spare_borrow_oh,
     spare_borrow_pair
@@ -26,7 +28,6 @@ module htm_ing_spare (
   localparam P = NUM_PORTS;
   localparam POS_W = (P > 1) ? $clog2(P) : 1;
   localparam integer POS_LAST_NUM = P - 1;
-  localparam [POS_W-1:0] POS_LAST = POS_LAST_NUM[POS_W-1:0];
   // The match in cycle t serves the decision of cycle t + 1, in which port 0
   // owns pair t + 2.
   localparam [NUM_PAIRS-1:0] BASE_RESET = {{(NUM_PAIRS - 1) {1'b0}}, 1'b1} << (2 % NUM_PAIRS);
@@ -37,9 +38,11 @@ module htm_ing_spare (
   input wire [P-1:0] spare_pred_busy;  // a cell may wait at the head
   input wire [P-1:0] spare_pred_idle;  // no cell can reach the head in time
   input wire [P-1:0] spare_pred_lossy;
+  input wire [P-1:0] spare_pred_shallow;  // the cell FIFO is below the steering level
   input wire [NUM_BANKS-1:0] spare_bank_avail;
   input wire [NUM_BANKS-1:0] spare_bank_hold;
   input wire [NUM_BANKS-1:0] spare_bank_above;
+  input wire [NUM_PAIRS-1:0] spare_pair_low;
 
   output reg [P-1:0] spare_lent;
   output reg [P*NUM_PAIRS-1:0] spare_borrow_oh;
@@ -49,39 +52,39 @@ module htm_ing_spare (
   reg [P-1:0] busy_q;
   reg [P-1:0] idle_q;
   reg [P-1:0] lossy_q;
+  reg [P-1:0] shallow_q;
   reg [NUM_BANKS-1:0] ok_q;
   reg [NUM_BANKS-1:0] above_q;
+  reg [NUM_PAIRS-1:0] low_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q  <= {P{1'b0}};
       idle_q  <= {P{1'b0}};
-      lossy_q <= {P{1'b0}};
-      ok_q    <= {NUM_BANKS{1'b0}};
-      above_q <= {NUM_BANKS{1'b0}};
+      lossy_q   <= {P{1'b0}};
+      shallow_q <= {P{1'b0}};
+      ok_q      <= {NUM_BANKS{1'b0}};
+      above_q   <= {NUM_BANKS{1'b0}};
+      low_q     <= {NUM_PAIRS{1'b0}};
     end else begin
       busy_q  <= spare_pred_busy;
       idle_q  <= spare_pred_idle;
-      lossy_q <= spare_pred_lossy;
-      ok_q    <= spare_bank_avail & ~spare_bank_hold;
-      above_q <= spare_bank_above;
+      lossy_q   <= spare_pred_lossy;
+      shallow_q <= spare_pred_shallow;
+      ok_q      <= spare_bank_avail & ~spare_bank_hold;
+      above_q   <= spare_bank_above;
+      low_q     <= spare_pair_low;
     end
   end
 
   // ROTATION
   reg [NUM_PAIRS-1:0] base_oh_q;  // pair of port 0 in the decision served
-  reg [POS_W-1:0] pos_q;
-  reg [P-1:0] pos_mask_q;  // ports at or after the rotating position
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_oh_q  <= BASE_RESET;
-      pos_q      <= {POS_W{1'b0}};
-      pos_mask_q <= {P{1'b1}};
+      base_oh_q <= BASE_RESET;
     end else begin
-      base_oh_q  <= {base_oh_q[NUM_PAIRS-2:0], base_oh_q[NUM_PAIRS-1]};
-      pos_q      <= (pos_q == POS_LAST) ? {POS_W{1'b0}} : pos_q + 1'b1;
-      pos_mask_q <= (pos_q == POS_LAST) ? {P{1'b1}} : pos_mask_q << 1;
+      base_oh_q <= {base_oh_q[NUM_PAIRS-2:0], base_oh_q[NUM_PAIRS-1]};
     end
   end
 
@@ -114,6 +117,7 @@ module htm_ing_spare (
   reg [P*NUM_PAIRS-1:0] owner_oh;
   reg [P-1:0] owner_any;
   reg [P-1:0] owner_lossy;
+  reg [P-1:0] owner_low;
   integer q;
   integer o;
 
@@ -127,13 +131,16 @@ module htm_ing_spare (
           (base_oh_q >> ((NUM_PAIRS - (o % NUM_PAIRS)) % NUM_PAIRS));
       owner_any[o] = |(pair_any & owner_oh[o*NUM_PAIRS+:NUM_PAIRS]);
       owner_lossy[o] = |(pair_lossy & owner_oh[o*NUM_PAIRS+:NUM_PAIRS]);
+      owner_low[o] = |(low_q & owner_oh[o*NUM_PAIRS+:NUM_PAIRS]);
     end
   end
 
   // REQUESTS
+  // A port whose pair is low asks only for pairs that are not.
   wire [P-1:0] own_usable = (lossy_q & owner_lossy) | (~lossy_q & owner_any);
-  wire [P-1:0] needy = busy_q & ~own_usable;
-  wire [P-1:0] spare = idle_q | needy;
+  wire [P-1:0] steer = own_usable & owner_low & shallow_q;
+  wire [P-1:0] needy = busy_q & (~own_usable | steer);
+  wire [P-1:0] spare = idle_q;
 
   reg [P*P-1:0] req;  // [o*P + n], port n asks for the pair of port o
   integer n;
@@ -141,26 +148,56 @@ module htm_ing_spare (
   always @(*) begin
     for (o = 0; o < P; o = o + 1) begin
       for (n = 0; n < P; n = n + 1) begin
-        req[o*P+n] = (o != n) && spare[o] && needy[n] &&
+        req[o*P+n] = (o != n) && spare[o] && needy[n] && (!steer[n] || !owner_low[o]) &&
             (lossy_q[n] ? owner_lossy[o] : owner_any[o]);
       end
     end
   end
 
   // GRANT AND ACCEPT
+  // Round-robin pointers as in one pass of iSLIP: the pair of owner o grants
+  // from its pointer, port n accepts from its own, and both move one past the
+  // other side of an accepted grant. A pointer that moved only with time
+  // would alias with periodic traffic and serve the same port every time.
+  reg [P*POS_W-1:0] grant_ptr_q;  // per owner
+  reg [P*POS_W-1:0] accept_ptr_q;  // per borrower
   reg [P*P-1:0] grant;  // [o*P + n]
   reg [P*P-1:0] grant_t;  // [n*P + o]
   reg [P*P-1:0] accept;  // [n*P + o]
 
   always @(*) begin
     for (o = 0; o < P; o = o + 1) begin
-      grant[o*P+:P] = first_cyclic(req[o*P+:P], pos_mask_q);
+      grant[o*P+:P] = first_cyclic(req[o*P+:P], {P{1'b1}} << grant_ptr_q[o*POS_W+:POS_W]);
     end
     for (n = 0; n < P; n = n + 1) begin
       for (o = 0; o < P; o = o + 1) begin
         grant_t[n*P+o] = grant[o*P+n];
       end
-      accept[n*P+:P] = first_cyclic(grant_t[n*P+:P], pos_mask_q);
+      accept[n*P+:P] = first_cyclic(grant_t[n*P+:P], {P{1'b1}} << accept_ptr_q[n*POS_W+:POS_W]);
+    end
+  end
+
+  // The pointer one past an index, over P values.
+  function [POS_W-1:0] next_pos;
+    input integer index;
+    begin
+      next_pos = (index == POS_LAST_NUM) ? {POS_W{1'b0}} : index + 1;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_ptr_q  <= {(P * POS_W) {1'b0}};
+      accept_ptr_q <= {(P * POS_W) {1'b0}};
+    end else begin
+      for (n = 0; n < P; n = n + 1) begin
+        for (o = 0; o < P; o = o + 1) begin
+          if (accept[n*P+o]) begin
+            grant_ptr_q[o*POS_W+:POS_W]  <= next_pos(n);
+            accept_ptr_q[n*POS_W+:POS_W] <= next_pos(o);
+          end
+        end
+      end
     end
   end
 

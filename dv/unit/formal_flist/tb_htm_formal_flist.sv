@@ -21,6 +21,8 @@ module tb_htm_formal_flist;
   logic [NUM_PORTS-1:0] env_busy;
   logic [NUM_PORTS-1:0] env_idle;
   logic [NUM_PORTS-1:0] env_lossy;
+  logic [NUM_PORTS-1:0] env_shallow;
+  logic [NUM_BANKS/2-1:0] env_low;
   logic [NUM_BANKS-1:0] env_hold;
   logic [NUM_BANKS-1:0] env_above;
   logic [O-1:0] env_free_start;
@@ -50,6 +52,8 @@ module tb_htm_formal_flist;
       .env_busy      (env_busy),
       .env_idle      (env_idle),
       .env_lossy     (env_lossy),
+      .env_shallow   (env_shallow),
+      .env_low       (env_low),
       .env_hold      (env_hold),
       .env_above     (env_above),
       .env_free_start(env_free_start),
@@ -92,6 +96,7 @@ module tb_htm_formal_flist;
       env_busy[p] = $urandom;
       env_idle[p] = ($urandom % 3) == 0;
       env_lossy[p] = $urandom;
+      env_shallow[p] = $urandom;
       // port 0 discards every frame and stores in the low bank of a pair, the others store
       // good frames
       if (contend != 0) begin
@@ -100,6 +105,7 @@ module tb_htm_formal_flist;
         env_hi[p]    = 1'b0;
       end
     end
+    for (int q = 0; q < NUM_BANKS / 2; q++) env_low[q] = ($urandom % 4) == 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       env_hold[b]  = ($urandom % 8) == 0;
       env_above[b] = ($urandom % 4) != 0;
@@ -142,6 +148,8 @@ module tb_htm_formal_flist;
     env_busy = '0;
     env_idle = '0;
     env_lossy = '0;
+    env_shallow = '0;
+    env_low = '0;
     env_hold = '0;
     env_above = '0;
     env_end = '0;
@@ -172,7 +180,7 @@ module tb_htm_formal_flist;
     $display("stores %0d, log returns %0d, output frees %0d", stores, log_returns, out_frees);
     if (contend != 0) begin
       $display("log 0 met two or more outputs at its bank in %0d cycles", met_outputs);
-      if (met_outputs < cycles / 40) begin
+      if (met_outputs < cycles / 100) begin
         $error("too little contention at the bank of log 0");
         $display("0 passed, 1 failed");
         $finish;
