@@ -40,26 +40,33 @@ Free lists
 ----------
 
 ``formal/htm_formal_flist.sv`` wraps ``htm_ing_free``, which holds the
-free ports, the per-bank return queues and the four ``htm_ing_flist`` banks,
-together with one ``htm_ing_log`` per port. The harness stores cells for each
-port from the banks that show one, ends frames as good or discarded, and
-frees the cells of good frames on the output free ports, holding each free
-until it transfers. Every cell of the build is tracked exactly: each has one
-state (on a free list, stored by the frame in progress, in the log of a
+free ports, the per-bank push lanes and the four ``htm_ing_flist`` banks,
+together with one ``htm_ing_log`` per port and the spare-pair match
+``htm_ing_spare``. The harness stores cells for each port from its owned pair,
+unless that pair is lent, or from the pair lent to it, in banks that show a
+free cell. The match sees free busy, idle and lossy status, holds and floor
+flags. The harness ends frames as good or discarded, discards a frame still
+open when its first cell is 3 cycles from leaving the log, as the ports do,
+and frees the cells of good frames on the output free ports, holding each
+free until it transfers. Every cell of the build is tracked exactly: each has
+one state (on a free list, stored by the frame in progress, in the log of a
 discarded frame, enqueued, offered on an output free port, or taken by the
-return path), and every move checks the state it leaves. The logs are 4
-entries deep and hold at most 3 discarded frames, against 512 and 8 in the
-shipped build.
+return path) and the cycles since its write, and every move checks the state
+it leaves. The delay lines are 4 slots long, against 383 in the shipped
+build.
 
 =====================  ===============================================================
 property               meaning
 =====================  ===============================================================
+no collision           no two ports pop one bank in a cycle
 no bad pop             a bank hands out only cells that are on its free list
 no bad push            a free list takes only cells that the return path holds
 no bad return          a log returns only cells of its port's discarded frames
+log delay              a log returns each such cell exactly 4 cycles after its write
+no leak                no cell of a discarded frame stays in a log past that
 no bad refund          a refund lane is valid exactly when an index of its source
-                       and class is pushed
-log depth              no log holds more entries than it has
+                       and class is pushed, a log lane in the cycle after the cell
+                       leaves the log
 free count             ``ing_free_count`` equals the pushes and pops seen at the banks,
                        two cycles late, starting from ``NUM_CELLS``
 push progress          while a cell waits in the return path, some index reaches a free
@@ -285,8 +292,9 @@ loading at the time, and include the netlist preparation (about half of each).
 ================  ================  ========  =====  ==========  ======
 proof             unit              engine    depth  run time    result
 ================  ================  ========  =====  ==========  ======
-flist             htm_ing_free,     bmc3      12     4 to 7 min  pass
-                  htm_ing_log
+flist             htm_ing_free,     bmc3      10     9 min       pass
+                  htm_ing_log,
+                  htm_ing_spare
 qm_order          htm_qm_table      bmc3      9      124 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 drain_progress    htm_drain_uplink  bmc3      21     155 s       pass
@@ -302,7 +310,13 @@ After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
 91 s and 41 s. After the return arbitration gave the logs and the outputs a
 lane each, ``flist`` passed again in 8 min 7 s (445 CPU-s), run alone with
-``make build/formal/flist.ok``.
+``make build/formal/flist.ok``. With the delay-line logs and the spare-pair
+match it passes at depth 10 in 166.5 CPU-s (8 min 44 s wall, with the lint
+of the default build running beside it). A cell handed out in the first
+cycle after reset is back on its free list in cycle 7, inside that depth. With
+delay lines of 6 slots at depth 12 the eleventh step was still open after 5
+minutes and we stopped it, so the lines were shortened to 4 slots and the
+depth to 10.
 
 The ``qm_order`` row is the later run on two VOQs, alone, with
 a load of about 20 on the machine. It used 62 CPU-s and 540 MB, half of the

@@ -153,8 +153,13 @@ holds 15 cells and frame-end markers, unless it has to wait. In every cycle a
 port may write the two banks of the pair it owns in that cycle, and also the
 two banks of one pair that another port owns and leaves unused in that cycle
 and that is lent to it. The ownership rotates (see "Hartland-TM
-microarchitecture", section "htm_ing and htm_buf"), and a pair is lent only
-to a port that cannot use its own. A cell waits only while one of these holds:
+microarchitecture", section "htm_ing and htm_buf"). A pair is lent only when
+its owner cannot have a cell to store in that cycle, so lending never holds
+back the owner, and it is lent to a port that could not use its own pair, or
+whose own pair held clearly fewer free cells than the average, two cycles
+before. A port uses its own pair whenever that pair can take its cell, except
+that it may take a lent pair instead. A cell waits only while one of these
+holds:
 
 * no bank open to its port in that cycle has a free cell that is not held
   back for an urgent read (for a lossy cell, a free cell above the lossy floor,

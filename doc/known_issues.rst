@@ -132,8 +132,8 @@ Missed targets
   depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
   while its dispatch checks alone need depth 10. The free-list proof is
-  bounded at depth 12 with cell logs of 6 slots, smaller than the shipped
-  383. Unbounded proofs did not converge
+  bounded at depth 10 with delay-line logs of 4 slots, smaller than the
+  shipped 383. Unbounded proofs did not converge
   (``abc pdr``, five minutes on the free lists, ten on the order proof).
 * Drain progress proof. At its CI depth of 21 no frame is yet in progress at
   D, so the truncation bound is proved only by ``make formal-deep`` (depth

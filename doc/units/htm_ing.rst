@@ -121,14 +121,10 @@ taken.
 A fixed rotation alone can let a periodic traffic pattern fill half the
 pairs. A 1,230-byte frame every 48 cycles writes cells at one parity of t,
 and with the ports' start phases aligned every port writes the same half of
-the pairs. Once those fill, 65-byte frames find a usable pair only every
-other cycle and fall below line rate. To prevent this a pair is marked low
-when its free cells are more than 1/8 below the average over pairs, and a
-port passes a low pair while its cell FIFO holds fewer than ``SKIP_LEVEL``
-(8) entries. The low marks and the within-pair preference are computed from
-registered counts and are two cycles old, which only delays the steering.
-The remaining FIFO depth covers the wait for a good pair, the holds and the
-short bursts of a full cell followed by a short last cell.
+the pairs. The spare pairs below and their steering towards pairs that are
+not low spread such patterns.
+The FIFO depth covers the holds and the short bursts of a full cell followed
+by a short last cell.
 
 Spare pairs
 -----------
@@ -145,29 +141,42 @@ leaves unused.
 a. It works from registered status of cycle a-2, so it adds no path to the
 decision:
 
-* busy: the port's cell FIFO holds an entry or takes one,
-* idle: the FIFO is empty and neither a push nor a beat is on its way, so no
-  entry can reach the head by cycle a,
+* idle: the port's cell FIFO is empty and neither a push nor a beat is on its
+  way, so no entry can reach the head by cycle a. Busy is the rest, so a cell
+  whose last beat arrives in cycle a-2 can already ask for a pair,
 * lossy: the class of the oldest entry is lossy,
+* shallow: the cell FIFO holds fewer than ``SKIP_LEVEL`` (8) entries,
 * per bank: the free list can pop and the bank is not held, and the bank is
-  above the lossy floor.
+  above the lossy floor; per pair: the pair is low (below).
 
 A port is needy when it is busy and its pair of cycle a has no bank it may
-use. A pair is spare when its owner is idle or needy. Every needy port asks
-for every spare pair with a bank it may use. Each spare pair grants one of the
-ports that ask, and each port accepts one of its grants, both as the first in
-cyclic order from a position that steps every cycle. This is one pass of a
-round-robin match. The result is registered: ``port_lent`` tells the owner
-that its pair is lent for cycle a, and ``port_borrow_oh`` and
-``port_borrow_pair`` give the borrower the pair.
+use, or when that pair is low and the port is shallow. A pair is spare when
+its owner is idle. Every needy port asks for every spare pair with a bank it
+may use, and a port needy only because its pair is low asks only for pairs
+that are not low. Each spare pair grants one of the ports that ask, and each
+port accepts one of its grants, each from a round-robin pointer, the pair's
+kept per owner and the port's own. Both pointers move one past the other side
+of an accepted grant, as in one pass of iSLIP. A pointer that moved with time
+only would alias with periodic traffic: with six ports that send a cell every
+8 cycles, a rotation over 8 positions served the same two ports every time.
+The result is registered: ``port_lent`` tells the owner that its pair is lent
+for cycle a, and ``port_borrow_oh`` and ``port_borrow_pair`` give the
+borrower the pair.
 
-In cycle a a port uses its own pair unless it is lent, and otherwise the
-borrowed pair if it has one. Both are checked against the current free lists
-and holds, so a loan made on old status only costs a cycle. A lent pair is
-never written by its owner, and only one port borrows it, so a bank still
-takes at most one write a cycle. An owner that was wrongly seen as needy loses
-the cycle. Idle is exact, so an idle owner loses nothing. Pairs that no port
-owns (fewer ports than pairs) are never lent, so they still serve reads only.
+In cycle a a port uses its own pair, or the borrowed pair when its own cannot
+take the cell, or when its own pair is low, it is shallow and the borrowed
+pair can take the cell. Both are checked against the current free lists and
+holds, so a loan made on old status only costs the pair for that cycle. Only
+an idle owner lends, and idle is exact, so a lent pair never holds back its
+owner's cell. Only one port borrows it, so a bank still takes at most one
+write a cycle. Pairs that no port owns (fewer ports than pairs) are never
+lent, so they still serve reads only.
+
+The low marks steer cells towards the emptier pairs. A pair is low when its
+free cells are more than 1/8 below the average over pairs. The marks and the
+within-pair preference are computed from registered counts and are two cycles
+old, which only delays the steering. A cell never waits while its own pair
+can take it.
 
 Lossy floor
 -----------
@@ -397,7 +406,7 @@ Free-list conservation proof
 
 ``make formal`` runs the bounded proof of ``formal/flist.sby`` on the
 harness ``htm_formal_flist`` at 2 ports, 4 banks and 32 cells. The harness
-holds two cell logs with delay lines of 6 slots, the spare-pair match, the
+holds two cell logs with delay lines of 4 slots, the spare-pair match, the
 push lanes and the free lists. Its environment stores cells by popping a
 free list that offers one, in the owned pair when it is not lent or in the
 pair lent to the port, as the ports do. The match gets free busy, idle and
@@ -413,7 +422,7 @@ path. The checks are:
 * no two ports pop one bank in a cycle,
 * a cell is handed out only while it is on a free list,
 * an index is pushed only while its cell is in the return path,
-* a log returns only cells of its own discarded frames, each exactly 6 cycles
+* a log returns only cells of its own discarded frames, each exactly 4 cycles
   after its write, and no discarded cell stays in a log past that,
 * the refund lanes carry as many refunds as there are pushes, the log lanes
   with their own port and in the cycle after the cell leaves the log,
@@ -422,9 +431,10 @@ path. The checks are:
   wait in the return path some index is pushed within 3 cycles.
 
 Together these keep every cell in exactly one place. ``make formal`` proves
-the checks to a depth of 12 cycles (``abc bmc3``). A cell can go round once
-within that depth, from pop through a discard and its return to the next pop.
-The proof is bounded, so it says nothing about longer runs.
+the checks to a depth of 10 cycles (``abc bmc3``), in 166.5 CPU-s. A cell
+handed out in the first cycle after reset is discarded, leaves its log and is
+back on its free list within that depth. The proof is bounded, so it says
+nothing about longer runs.
 
 The same checks run as concurrent assertions in ``htm_formal_flist_sva``,
 bound to the harness in the simulator testbench ``dv/unit/formal_flist``
