@@ -359,10 +359,15 @@ numbers of that review.
        register). Cell logs are fixed delay lines that return a discarded
        cell exactly 384 cycles after its write, so their pushes never meet
        each other or the spare-pair writes.
-     - The bound checker asserts that no pair is written twice in a cycle
-       (``a_pair_once``) and the exact return time (``a_log_delay``) in every
-       top-level run. The free-list proof (``make formal``) covers the delay
-       lines and the spare-pair writes. The case itself at the top level, with
-       the MAC at its maximum pause delay, and the same fill followed by
-       lossless 65-byte frames on every port, are top-level tests that do not
-       exist yet in this revision.
+     - ``ing_row15`` top-level test: the case itself, with the MAC at its
+       maximum pause delay, zero lossless loss, the spare-pair writes counted,
+       no lossy cell waiting while its pair is above the floor.
+       ``ing_row15_all``: the same fill followed by lossless 65-byte frames on
+       every port, zero lossless loss. ``ing_discard_err9184``,
+       ``ing_discard_over9248_apart`` and ``ing_discard_err65_apart``:
+       discards at the highest rate a port can store them, every refund
+       exactly 384 cycles after its write, ``FREE_CELLS`` back to
+       ``NUM_CELLS``. The bound checker asserts that no pair is written twice
+       in a cycle (``a_pair_once``) and the exact return time
+       (``a_log_delay``) in every top-level run, and the free-list proof
+       (``make formal``) covers the delay lines and the spare-pair writes.

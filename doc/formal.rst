@@ -292,7 +292,7 @@ loading at the time, and include the netlist preparation (about half of each).
 ================  ================  ========  =====  ==========  ======
 proof             unit              engine    depth  run time    result
 ================  ================  ========  =====  ==========  ======
-flist             htm_ing_free,     bmc3      10     9 min       pass
+flist             htm_ing_free,     bmc3      10     4 min 22 s  pass
                   htm_ing_log,
                   htm_ing_spare
 qm_order          htm_qm_table      bmc3      9      124 s       pass
@@ -311,8 +311,9 @@ ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
 91 s and 41 s. After the return arbitration gave the logs and the outputs a
 lane each, ``flist`` passed again in 8 min 7 s (445 CPU-s), run alone with
 ``make build/formal/flist.ok``. With the delay-line logs and the spare-pair
-match it passes at depth 10 in 166.5 CPU-s (8 min 44 s wall, with the lint
-of the default build running beside it). A cell handed out in the first
+match it passes at depth 10 in 187.6 CPU-s (4 min 22 s wall, with one
+top-level simulation running beside it), as measured by the step record of
+``make build/formal/flist.ok``. A cell handed out in the first
 cycle after reset is back on its free list in cycle 7, inside that depth. With
 delay lines of 6 slots at depth 12 the eleventh step was still open after 5
 minutes and we stopped it, so the lines were shortened to 4 slots and the

@@ -76,6 +76,15 @@ such a discard as a fate the rules do not allow.
   by the lossy floor while the shared pool still admitted every cell. The
   buffer was filled with lossy cells to the point where the floor binds.
 
+Register map in the testbench. ``LOSSY_FLOOR`` at 0x0048 is a new register,
+and the testbench's register model still treats 0x0048 as unmapped.
+
+* ``top.regs.*`` The read and write of 0x0048 return no ``PSLVERR``, where the
+  model expects it.
+* ``top.random_init.*`` The same, and the random value it writes to 0x0048
+  sets a lossy floor far above any bank's free cells, so lossy frames are
+  discarded at a load that needs no discard.
+
 Mutants that survive
 --------------------
 
