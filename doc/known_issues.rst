@@ -270,10 +270,9 @@ Weaknesses
   other pairs are above the floor, which it would own a few cycles later. So
   lossy frames are discarded somewhat before the buffer as a whole reaches
   the floor.
-* The unit synthesis of ``htm_ing`` was not rerun after the spare pairs, the
-  lossy floor and the delay-line logs, so its timing at 480 MHz is not known.
-  The spare-pair match is registered on both sides, and the borrowed pair
-  adds one select level in front of the bank pop.
+* The unit synthesis of ``htm_ing`` meets 480 MHz at the slow corner with
+  only 10.7 ps to spare, and the synthesis and layout of the whole block were
+  not rerun after the spare pairs, the lossy floor and the delay-line logs.
 * The discard tests count every cell of a frame as written, but the ingress
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every

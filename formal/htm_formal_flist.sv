@@ -142,19 +142,19 @@ module htm_formal_flist (
       .NUM_CELLS(NUM_CELLS),
       .NUM_BANKS(NUM_BANKS)
   ) u_spare (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .spare_pred_busy  (env_busy),
-      .spare_pred_idle  (env_idle),
-      .spare_pred_lossy (env_lossy),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .spare_pred_busy   (env_busy),
+      .spare_pred_idle   (env_idle),
+      .spare_pred_lossy  (env_lossy),
       .spare_pred_shallow(env_shallow),
-      .spare_bank_avail (free_bank_avail),
-      .spare_bank_hold  (env_hold),
-      .spare_bank_above (env_above),
-      .spare_pair_low   (env_low),
-      .spare_lent       (spare_lent),
-      .spare_borrow_oh  (spare_borrow_oh),
-      .spare_borrow_pair(spare_borrow_pair)
+      .spare_bank_avail  (free_bank_avail),
+      .spare_bank_hold   (env_hold),
+      .spare_bank_above  (env_above),
+      .spare_pair_low    (env_low),
+      .spare_lent        (spare_lent),
+      .spare_borrow_oh   (spare_borrow_oh),
+      .spare_borrow_pair (spare_borrow_pair)
   );
 
   // PORTS
@@ -214,8 +214,7 @@ module htm_formal_flist (
       end
       store_cell[p*CELL_W+:CELL_W] = {bank_pick, free_bank_head[bank_pick*INDEX_W+:INDEX_W]};
       end_good[p] = env_end[p] && env_good[p] && !force_end[p] && (frame_open_q[p] || store[p]);
-      end_dis[p] = force_end[p] ||
-          (env_end[p] && !env_good[p] && frame_open_q[p] && !store[p]);
+      end_dis[p] = force_end[p] || (env_end[p] && !env_good[p] && frame_open_q[p] && !store[p]);
     end
   end
 
@@ -236,11 +235,11 @@ module htm_formal_flist (
           frame_open_q[g]  <= 1'b0;
           frame_age_q[g*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
         end else begin
-          wr_valid_q[g]    <= store[g];
-          wr_first_q[g]    <= !frame_open_q[g];
-          end_valid_q[g]   <= end_good[g] || end_dis[g];
+          wr_valid_q[g] <= store[g];
+          wr_first_q[g] <= !frame_open_q[g];
+          end_valid_q[g] <= end_good[g] || end_dis[g];
           end_discard_q[g] <= end_dis[g];
-          frame_open_q[g]  <= (frame_open_q[g] || store[g]) && !end_good[g] && !end_dis[g];
+          frame_open_q[g] <= (frame_open_q[g] || store[g]) && !end_good[g] && !end_dis[g];
           frame_age_q[g*AGE_W+:AGE_W] <= (store[g] && !frame_open_q[g]) ? {AGE_W{1'b0}} :
               frame_age_q[g*AGE_W+:AGE_W] + 1'b1;
         end

@@ -184,7 +184,8 @@ Lossy floor
 Lossy cells never take a bank's last ``LOSSY_FLOOR`` free cells
 (``csr_lossy_floor``, 480 at reset in the default build). ``htm_ing_free``
 keeps a flag per bank, registered from the bank's free count and the floor
-plus a margin of 2. The count takes pops a cycle late and the flag adds a
+plus a margin of 2. The head's lossy flag is registered too, so it follows a
+change of the lossless flags one cycle late. The count takes pops a cycle late and the flag adds a
 register, so up to three pops are not yet seen when a lossy cell takes the
 bank, and the margin covers them. A lossy head counts a bank as usable only
 while its flag is set.
@@ -357,11 +358,18 @@ ways:
 Sums over ports and banks (free count, pair occupancy, averages) are
 registered before use.
 
-Before the spare pairs, the lossy floor and the delay-line logs, ``make
-synth-unit UNIT=htm_ing`` with ``SYN_THREADS=1`` met 2,083 ps at the slow
-corner with 95.2 ps to spare, its worst path ending in the end queue of a
-port. The unit synthesis was not rerun on the present revision, so its timing
-is not known (see the known issues).
+``make synth-unit UNIT=htm_ing`` with ``SYN_THREADS=2`` meets 2,083 ps at the
+slow corner with 10.7 ps to spare, its worst path ending in the count of a
+port's link queue. The free path has 88.1 ps to spare and the spare-pair match
+69.2 ps. The unit has 84,196 cells, 20,753 of them flops. Two paths needed
+changes on the way. The lossless flags of ``htm_adm`` come late, and through
+the lossy test of the head, the bank choice and the borrowed pair they missed
+by 177.7 ps into the end queue, so the head's lossy flag is now a register.
+The age limit first took the decision's close terms and missed by 190.8 ps,
+so it is now set from flops and cancelled by ``fr_open_q``. Before the spare
+pairs, the lossy floor and the delay-line logs the unit had 95.2 ps to spare
+(``SYN_THREADS=1``). The synthesis of the whole block (``make synth``) was not
+rerun.
 Verification
 ------------
 
@@ -497,5 +505,5 @@ at the default build and at 16 ports, and on the unit testbench
 ``formal_flist``.
 
 Not done: no coverage measurement of the new modules, no unbounded proof, no
-unit synthesis of the present revision, and no rerun of the rate tests
-(``top.rate_*``) that measured the pair balancing.
+synthesis of the whole block, and no rerun of the rate tests (``top.rate_*``)
+that measured the pair balancing.

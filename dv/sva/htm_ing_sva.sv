@@ -154,13 +154,13 @@ module htm_ing_sva (
 
   always_comb begin
     pair_written = '0;
-    pair_twice = 1'b0;
-    pair_spare = '0;
+    pair_twice   = 1'b0;
+    pair_spare   = '0;
     pair_unowned = '0;
     for (int p = 0; p < P; p++) begin
       logic [PAIR_W-1:0] pair;
       logic [PAIR_W-1:0] owner;
-      pair = ing_buf_wr_cell[p*CELL_W+INDEX_W+1+:PAIR_W];
+      pair  = ing_buf_wr_cell[p*CELL_W+INDEX_W+1+:PAIR_W];
       owner = PAIR_W'(pair - cycle_q);
       if (ing_buf_wr_valid[p]) begin
         if (pair_written[pair]) pair_twice = 1'b1;

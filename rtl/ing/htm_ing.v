@@ -166,11 +166,11 @@ module htm_ing (
   );
 
   // SPARE PAIRS
-  wire [        P-1:0] port_pred_busy;
-  wire [        P-1:0] port_pred_idle;
-  wire [        P-1:0] port_pred_lossy;
-  wire [        P-1:0] port_pred_shallow;
-  wire [        P-1:0] spare_lent;
+  wire [          P-1:0] port_pred_busy;
+  wire [          P-1:0] port_pred_idle;
+  wire [          P-1:0] port_pred_lossy;
+  wire [          P-1:0] port_pred_shallow;
+  wire [          P-1:0] spare_lent;
   wire [P*NUM_PAIRS-1:0] spare_borrow_oh;
   wire [   P*PAIR_W-1:0] spare_borrow_pair;
 
@@ -180,19 +180,19 @@ module htm_ing (
       .NUM_CELLS(NUM_CELLS),
       .NUM_BANKS(NUM_BANKS)
   ) u_spare (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .spare_pred_busy  (port_pred_busy),
-      .spare_pred_idle  (port_pred_idle),
-      .spare_pred_lossy (port_pred_lossy),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .spare_pred_busy   (port_pred_busy),
+      .spare_pred_idle   (port_pred_idle),
+      .spare_pred_lossy  (port_pred_lossy),
       .spare_pred_shallow(port_pred_shallow),
-      .spare_bank_avail (free_bank_avail),
-      .spare_bank_hold  (rd_ing_bank_hold),
-      .spare_bank_above (free_bank_above),
-      .spare_pair_low   (free_pair_low),
-      .spare_lent       (spare_lent),
-      .spare_borrow_oh  (spare_borrow_oh),
-      .spare_borrow_pair(spare_borrow_pair)
+      .spare_bank_avail  (free_bank_avail),
+      .spare_bank_hold   (rd_ing_bank_hold),
+      .spare_bank_above  (free_bank_above),
+      .spare_pair_low    (free_pair_low),
+      .spare_lent        (spare_lent),
+      .spare_borrow_oh   (spare_borrow_oh),
+      .spare_borrow_pair (spare_borrow_pair)
   );
 
   // PORTS

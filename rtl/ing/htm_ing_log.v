@@ -113,7 +113,7 @@ module htm_ing_log (
   // Later cells of a frame take the outcome read with its first cell.
   wire out_valid = primed_q && line_out[ENTRY_W-1];
   wire out_first = line_out[ENTRY_W-2];
-  reg discard_q;
+  reg  discard_q;
   wire out_discard = out_first ? discard_out : discard_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -125,7 +125,7 @@ module htm_ing_log (
   end
 
   assign log_ret_valid = out_valid && out_discard;
-  assign log_ret_cell  = line_out[0+:CELL_W];
+  assign log_ret_cell = line_out[0+:CELL_W];
   assign log_ret_class = line_out[CELL_W+:CLASS_W];
   assign log_ret_bank  = log_ret_valid ?
       ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << line_out[INDEX_W+:BANK_W]) : {NUM_BANKS{1'b0}};

@@ -326,9 +326,10 @@ module htm_ing_port (
   wire [CELL_W-1:0] fr_prev2;
 
   reg fr_open_q;  // cells stored, last entry not handled, not dropped
-  reg fr_expire_q;  // the open frame reached its age limit, drop it now
+  reg fr_expire_q;  // the frame reached its age limit, if still open
   reg [AGE_W-1:0] fr_age_q;  // cycles since its first write
-  wire fr_dropping = (fr_drop_q && !h_sop) || fr_expire_q;
+  wire fr_expire = fr_expire_q && fr_open_q;
+  wire fr_dropping = (fr_drop_q && !h_sop) || fr_expire;
   // The store decision arrives late, so its bytes are added in the next cycle.
   wire [LEN_W-1:0] fr_bytes = h_sop ? {LEN_W{1'b0}} :
       fr_bytes_q + {{(LEN_W - CBYTES_W) {1'b0}}, fr_add_q};
@@ -354,8 +355,20 @@ module htm_ing_port (
   end
 
   // HEAD CLASS
+  // The lossless flags arrive late, so the head's lossy flag is registered
+  // and follows a change of the flags one cycle later.
   wire [NUM_CLASSES-1:0] h_class_oh = cf_sel_sop_q | cf_sel_cell_q;
-  wire h_lossy = |(h_class_oh & ~port_lossless);
+  reg h_lossy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_lossy_q <= 1'b0;
+    end else if (!cf_head_valid_q || cf_pop) begin
+      h_lossy_q <= |(cf_class_oh_next & ~port_lossless);
+    end else begin
+      h_lossy_q <= |(h_class_oh & ~port_lossless);
+    end
+  end
 
   // USABLE BANKS
   // A lossy cell only takes a bank above the floor.
@@ -369,9 +382,10 @@ module htm_ing_port (
     for (q = 0; q < NUM_PAIRS; q = q + 1) begin
       above_lo_all[q] = port_bank_above[2*q];
       above_hi_all[q] = port_bank_above[2*q+1];
-      ok_lo_all[q] = port_bank_avail[2*q] && !port_bank_hold[2*q] && (!h_lossy || above_lo_all[q]);
+      ok_lo_all[q] = port_bank_avail[2*q] && !port_bank_hold[2*q] &&
+          (!h_lossy_q || above_lo_all[q]);
       ok_hi_all[q] = port_bank_avail[2*q+1] && !port_bank_hold[2*q+1] &&
-          (!h_lossy || above_hi_all[q]);
+          (!h_lossy_q || above_hi_all[q]);
     end
   end
 
@@ -399,7 +413,7 @@ module htm_ing_port (
   // A lossy cell that has pairs open to it and finds no bank above the floor
   // in them ends its frame.
   wire [NUM_PAIRS-1:0] open_oh = (port_lent ? {NUM_PAIRS{1'b0}} : own_pair_oh_q) | port_borrow_oh;
-  wire floor_block = h_lossy && (|open_oh) && !(|((above_lo_all | above_hi_all) & open_oh));
+  wire floor_block = h_lossy_q && (|open_oh) && !(|((above_lo_all | above_hi_all) & open_oh));
 
   // ADMISSION
   wire admit = |(port_admit_sop & cf_sel_sop_q) || |(port_admit_cell & cf_sel_cell_q);
@@ -432,7 +446,7 @@ module htm_ing_port (
                                               h_reason;
   wire al_finish_drop = (al_new_drop || al_skip) && h_eop;
   wire [REASON_W-1:0] al_finish_reason = !al_skip ? al_reason :
-                                         fr_expire_q ? DROP_NOBUF[REASON_W-1:0] : fr_reason_q;
+                                         fr_expire ? DROP_NOBUF[REASON_W-1:0] : fr_reason_q;
 
   // Same as al_skip || al_new_drop || al_store, with the late admit and bank
   // terms last.
@@ -462,7 +476,7 @@ module htm_ing_port (
           fr_reason_q <= al_reason;
         end
       end
-      if (fr_expire_q) begin
+      if (fr_expire) begin
         fr_drop_q   <= !(cf_pop && h_eop);
         fr_reason_q <= DROP_NOBUF[REASON_W-1:0];
       end
@@ -470,7 +484,11 @@ module htm_ing_port (
   end
 
   // FRAME AGE
-  wire fr_close = fr_expire_q || al_new_drop || (cf_pop && h_eop);
+  // The age restarts at the write of a first cell, and the limit is taken
+  // from flops only. A frame that closes in the cycle the limit is reached
+  // leaves fr_open_q low, which cancels the flag.
+  wire fr_close = fr_expire || al_new_drop || (cf_pop && h_eop);
+  wire fr_first_write = port_wr_valid && st_none_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,8 +497,8 @@ module htm_ing_port (
       fr_age_q    <= {AGE_W{1'b0}};
     end else begin
       fr_open_q   <= (fr_open_q && !fr_close) || (al_store && !h_eop);
-      fr_expire_q <= fr_open_q && !fr_close && (fr_age_q == AGE_LAST);
-      fr_age_q    <= (al_store && fr_none) ? {AGE_W{1'b0}} : fr_age_q + 1'b1;
+      fr_expire_q <= fr_open_q && !fr_first_write && (fr_age_q == AGE_LAST);
+      fr_age_q    <= fr_first_write ? {{(AGE_W - 1) {1'b0}}, 1'b1} : fr_age_q + 1'b1;
     end
   end
 
@@ -632,7 +650,7 @@ module htm_ing_port (
       log_end_valid_q   <= 1'b0;
       log_end_discard_q <= 1'b0;
     end else begin
-      log_end_valid_q   <= enq_push || (al_new_drop && !fr_none) || fr_expire_q;
+      log_end_valid_q   <= enq_push || (al_new_drop && !fr_none) || fr_expire;
       log_end_discard_q <= !enq_push;
     end
   end
@@ -664,8 +682,8 @@ module htm_ing_port (
   // arrives now can already ask for a pair. The class is that of the oldest
   // entry.
   wire [CLASS_W-1:0] pred_class = cf_head_valid_q ? h_class : seg_cell_class;
-  assign port_pred_idle  = (cf_level == {CF_CNT_W{1'b0}}) && !cf_push && !port_beat_valid;
-  assign port_pred_busy  = !port_pred_idle;
+  assign port_pred_idle = (cf_level == {CF_CNT_W{1'b0}}) && !cf_push && !port_beat_valid;
+  assign port_pred_busy = !port_pred_idle;
   assign port_pred_lossy = !port_lossless[pred_class];
   assign port_pred_shallow = (cf_level < SKIP_LEVEL);
 

@@ -28,6 +28,7 @@ module htm_ing_spare (
   localparam P = NUM_PORTS;
   localparam POS_W = (P > 1) ? $clog2(P) : 1;
   localparam integer POS_LAST_NUM = P - 1;
+  localparam [POS_W-1:0] POS_LAST = POS_LAST_NUM[POS_W-1:0];
   // The match in cycle t serves the decision of cycle t + 1, in which port 0
   // owns pair t + 2.
   localparam [NUM_PAIRS-1:0] BASE_RESET = {{(NUM_PAIRS - 1) {1'b0}}, 1'b1} << (2 % NUM_PAIRS);
@@ -59,16 +60,16 @@ module htm_ing_spare (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q  <= {P{1'b0}};
-      idle_q  <= {P{1'b0}};
+      busy_q    <= {P{1'b0}};
+      idle_q    <= {P{1'b0}};
       lossy_q   <= {P{1'b0}};
       shallow_q <= {P{1'b0}};
       ok_q      <= {NUM_BANKS{1'b0}};
       above_q   <= {NUM_BANKS{1'b0}};
       low_q     <= {NUM_PAIRS{1'b0}};
     end else begin
-      busy_q  <= spare_pred_busy;
-      idle_q  <= spare_pred_idle;
+      busy_q    <= spare_pred_busy;
+      idle_q    <= spare_pred_idle;
       lossy_q   <= spare_pred_lossy;
       shallow_q <= spare_pred_shallow;
       ok_q      <= spare_bank_avail & ~spare_bank_hold;
@@ -179,9 +180,9 @@ module htm_ing_spare (
 
   // The pointer one past an index, over P values.
   function [POS_W-1:0] next_pos;
-    input integer index;
+    input [POS_W-1:0] index;
     begin
-      next_pos = (index == POS_LAST_NUM) ? {POS_W{1'b0}} : index + 1;
+      next_pos = (index == POS_LAST) ? {POS_W{1'b0}} : index + 1'b1;
     end
   endfunction
 
@@ -193,8 +194,8 @@ module htm_ing_spare (
       for (n = 0; n < P; n = n + 1) begin
         for (o = 0; o < P; o = o + 1) begin
           if (accept[n*P+o]) begin
-            grant_ptr_q[o*POS_W+:POS_W]  <= next_pos(n);
-            accept_ptr_q[n*POS_W+:POS_W] <= next_pos(o);
+            grant_ptr_q[o*POS_W+:POS_W]  <= next_pos(n[POS_W-1:0]);
+            accept_ptr_q[n*POS_W+:POS_W] <= next_pos(o[POS_W-1:0]);
           end
         end
       end
