@@ -483,25 +483,6 @@ module htm_ing_port (
     end
   end
 
-  // FRAME AGE
-  // The age restarts at the write of a first cell, and the limit is taken
-  // from flops only. A frame that closes in the cycle the limit is reached
-  // leaves fr_open_q low, which cancels the flag.
-  wire fr_close = fr_expire || al_new_drop || (cf_pop && h_eop);
-  wire fr_first_write = port_wr_valid && st_none_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fr_open_q   <= 1'b0;
-      fr_expire_q <= 1'b0;
-      fr_age_q    <= {AGE_W{1'b0}};
-    end else begin
-      fr_open_q   <= (fr_open_q && !fr_close) || (al_store && !h_eop);
-      fr_expire_q <= fr_open_q && !fr_first_write && (fr_age_q == AGE_LAST);
-      fr_age_q    <= fr_first_write ? {{(AGE_W - 1) {1'b0}}, 1'b1} : fr_age_q + 1'b1;
-    end
-  end
-
   // FRAME CELLS
   // The cell stored at a decision reaches these registers a cycle later,
   // through the write register, so the store decision drives no enable here.
@@ -528,6 +509,25 @@ module htm_ing_port (
       fr_second_q <= fr_second;
       fr_prev1_q  <= fr_prev1;
       fr_prev2_q  <= fr_prev2;
+    end
+  end
+
+  // FRAME AGE
+  // The age restarts at the write of a first cell, and the limit is taken
+  // from flops only. A frame that closes in the cycle the limit is reached
+  // leaves fr_open_q low, which cancels the flag.
+  wire fr_close = fr_expire || al_new_drop || (cf_pop && h_eop);
+  wire fr_first_write = port_wr_valid && st_none_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_open_q   <= 1'b0;
+      fr_expire_q <= 1'b0;
+      fr_age_q    <= {AGE_W{1'b0}};
+    end else begin
+      fr_open_q   <= (fr_open_q && !fr_close) || (al_store && !h_eop);
+      fr_expire_q <= fr_open_q && !fr_first_write && (fr_age_q == AGE_LAST);
+      fr_age_q    <= fr_first_write ? {{(AGE_W - 1) {1'b0}}, 1'b1} : fr_age_q + 1'b1;
     end
   end
 
