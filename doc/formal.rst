@@ -311,9 +311,9 @@ ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
 91 s and 41 s. After the return arbitration gave the logs and the outputs a
 lane each, ``flist`` passed again in 8 min 7 s (445 CPU-s), run alone with
 ``make build/formal/flist.ok``. With the delay-line logs and the spare-pair
-match it passes at depth 10 in 187.6 CPU-s (4 min 22 s wall, with one
-top-level simulation running beside it), as measured by the step record of
-``make build/formal/flist.ok``. A cell handed out in the first
+match it passes at depth 10 in 187.6 and 243.3 CPU-s in two runs (4 min 22 s
+and 5 min 6 s wall, each with one other job of ours running beside it), as
+measured by the step record of ``make build/formal/flist.ok``. A cell handed out in the first
 cycle after reset is back on its free list in cycle 7, inside that depth. With
 delay lines of 6 slots at depth 12 the eleventh step was still open after 5
 minutes and we stopped it, so the lines were shortened to 4 slots and the

@@ -439,7 +439,7 @@ path. The checks are:
   wait in the return path some index is pushed within 3 cycles.
 
 Together these keep every cell in exactly one place. ``make formal`` proves
-the checks to a depth of 10 cycles (``abc bmc3``), in 187.6 CPU-s. A cell
+the checks to a depth of 10 cycles (``abc bmc3``), in 187.6 to 243.3 CPU-s. A cell
 handed out in the first cycle after reset is discarded, leaves its log and is
 back on its free list within that depth. The proof is bounded, so it says
 nothing about longer runs.
