@@ -159,7 +159,8 @@ Missed targets
   run before (``vl-default`` lint 131 against 91 CPU-s, the top-level model
   build 1,529 against 936), and the proofs grew from 309 to 887 CPU-s, most
   of it the free-list proof after the change of the return arbitration
-  (646 CPU-s). At this rate a two-core machine needs about 90 minutes, inside
+  (646 CPU-s). With the delay-line logs that proof takes 187.6 to 243.3
+  CPU-s, and the full run was not repeated. At this rate a two-core machine needs about 90 minutes, inside
   the two hours of CI but above the half hour it aims at.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
