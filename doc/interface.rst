@@ -406,8 +406,8 @@ ports and outputs do, so a port returns cells exactly as fast as it wrote them.
 A lossy cell is stored in a bank only while that bank holds more than
 ``LOSSY_FLOOR`` free cells, so it never takes the bank's last ``LOSSY_FLOOR``
 cells. The block judges this from a free count up to 3 cycles old with a
-margin for the cells taken since, so a lossy cell may find a bank below the
-floor that holds up to 3 cells more than ``LOSSY_FLOOR``. A lossy frame whose
+margin for the cells taken since, so it may treat a bank that holds up to
+``LOSSY_FLOOR`` + 3 free cells as being at the floor. A lossy frame whose
 next cell finds no bank above the floor in the pairs open to its port in the
 cycle it is handled (its owned pair, unless lent, and a pair lent to it) is
 discarded like a frame that finds the free shared pool empty, with
