@@ -485,12 +485,17 @@ run                                 result  figures
 ``.sim``                                    cycle both ways
 ``top.ing_discard_err65_apart.sim`` pass    12,815 refunds exactly on time, 2.6624 cells a
                                             cycle both ways
+``top.rate_line_errors.sim``        pass    no ``DROP_NOBUF`` on any port
+``top.rate_reclaim.sim``            pass    largest ``FREE_CELLS`` deficit 1,293 cells, the
+                                            last 899 back in 384 cycles
 ``formal_flist.contend.sim``        pass    log 0 met two or more output frees at its bank
                                             in 121 of 8,000 cycles
 ==================================  ======  ===============================================
 
 These runs pass as well: ``top.mix64``, ``top.reset``, ``top.sweep_errors``,
 ``top.csr_reset_traffic``, ``top.p4_c32k_errors``, ``top.p12_c4k_errors``,
+``top.rate_bank``, ``top.rate_bank65``, ``top.rate_line_mix``, ``top.pfc``,
+``top.backlog``,
 every ``top.adm_*`` run but ``top.adm_lossy_full``, every ``top.disc_*`` run,
 and ``formal_flist.seed1``, ``seed2`` and ``p4``, all in the simulator. The
 five ``top.ing_*`` runs are the ingress tests of the top-level testbench,
@@ -504,6 +509,5 @@ clean at the default build and at 4, 12 and 16 ports, with the bound checkers
 at the default build and at 16 ports, and on the unit testbench
 ``formal_flist``.
 
-Not done: no coverage measurement of the new modules, no unbounded proof, no
-synthesis of the whole block, and no rerun of the rate tests (``top.rate_*``)
-that measured the pair balancing.
+Not done: no coverage measurement of the new modules, no unbounded proof and
+no synthesis of the whole block.
