@@ -67,6 +67,26 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
+Lossy floor in the reference model. Lossy cells no longer take a bank's last
+``LOSSY_FLOOR`` free cells, and a lossy frame whose next cell finds only banks
+at the floor in its open pairs is discarded as if the shared pool were empty
+(interface specification, Admission and flow control). The reference model
+does not know this rule yet, so when lossy traffic fills the buffer it counts
+such a discard as a fate the rules do not allow.
+
+* ``top.adm_lossy_full.*`` 2 of 422 frames (``.sim``, seed 21) were discarded
+  by the lossy floor while the shared pool still admitted every cell. The
+  buffer was filled with lossy cells to the point where the floor binds.
+
+Register map in the testbench. ``LOSSY_FLOOR`` at 0x0048 is a new register,
+and the testbench's register model still treats 0x0048 as unmapped.
+
+* ``top.regs.*`` The read and write of 0x0048 return no ``PSLVERR``, where the
+  model expects it.
+* ``top.random_init.*`` The same, and the random value it writes to 0x0048
+  sets a lossy floor far above any bank's free cells, so lossy frames are
+  discarded at a load that needs no discard.
+
 Mutants that survive
 --------------------
 
@@ -125,8 +145,8 @@ Missed targets
   depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
   while its dispatch checks alone need depth 10. The free-list proof is
-  bounded at depth 12 with cell logs of 4 entries and range queues of 3,
-  smaller than the shipped 512 and 8. Unbounded proofs did not converge
+  bounded at depth 10 with delay-line logs of 4 slots, smaller than the
+  shipped 383. Unbounded proofs did not converge
   (``abc pdr``, five minutes on the free lists, ten on the order proof).
 * Drain progress proof. At its CI depth of 21 no frame is yet in progress at
   D, so the truncation bound is proved only by ``make formal-deep`` (depth
@@ -143,7 +163,8 @@ Missed targets
   run before (``vl-default`` lint 131 against 91 CPU-s, the top-level model
   build 1,529 against 936), and the proofs grew from 309 to 887 CPU-s, most
   of it the free-list proof after the change of the return arbitration
-  (646 CPU-s). At this rate a two-core machine needs about 90 minutes, inside
+  (646 CPU-s). With the delay-line logs that proof takes 187.6 to 243.3
+  CPU-s, and the full run was not repeated. At this rate a two-core machine needs about 90 minutes, inside
   the two hours of CI but above the half hour it aims at.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
@@ -233,25 +254,25 @@ Weaknesses
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
-* The return arbitration keeps output frees from slowing a cell log, but the
-  logs can slow each other. A waiting log is guaranteed only one cell every 8
-  cycles when all eight logs wait on its bank. A port discarding at bus rate
-  whose every cell met all the other logs at its bank would fill its cell log
-  after about 976 cycles and then wait, so its frames could reach
-  ``DROP_NOBUF``. Each bank is written at most once a cycle, which bounds the
-  logs together but not one log. No test arranges such a meeting, and the
-  top-level ports cannot force one, because the ingress picks every cell's
-  bank (``formal_flist.contend`` forces output frees onto the bank of one log).
+* A lossless frame within its headroom can still reach ``DROP_NOBUF`` when
+  lossless cells themselves leave free cells in only a few pairs while every
+  port is busy. Then no pair is lent, and a port writes only in the cycles it
+  owns a pair with free cells. The lossy floor and the spare pairs remove
+  the cases caused by lossy traffic and by discards, but nothing spreads the
+  lossless shared cells over the banks except the steering away from low
+  pairs.
+* A lossy cell whose open pairs are at the floor ends its frame even when
+  other pairs are above the floor, which it would own a few cycles later. So
+  lossy frames are discarded somewhat before the buffer as a whole reaches
+  the floor.
+* The unit synthesis of ``htm_ing`` meets 480 MHz at the slow corner with
+  only 10.7 ps to spare, and the synthesis and layout of the whole block were
+  not rerun after the spare pairs, the lossy floor and the delay-line logs.
 * The discard tests count every cell of a frame as written, but the ingress
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
   three cycles a port, half the rate their description and printed figure
   give, and no test discards at more than half a cell a cycle a port.
-* The ingress keeps the enqueue of a good frame within 10 cycles of its last
-  beat, which the ordering window between ports relies on, only while its
-  cells find banks at once and the queue manager keeps the link and enqueue
-  ready high. The bound checker asserts the bound in every top-level run, but
-  nothing in the design enforces it.
 * A VOQ whose own frame the packet path has selected and not started returns
   to the circuit path only after the packet path's close has given that frame
   back, and the close waits for the packet path's frame in progress, of any
