@@ -41,15 +41,15 @@ below.
   and its backlog grows from 247 to 699 frames over 15 us. The packet path
   keeps up (106.7%).
 
-Drain start with reads and writes meeting at the banks. Two new runs miss the
-24-cycle drain start in one window each. Both pass every other check.
+Every port at bus rate across the slot boundaries. Since the spare pairs and
+delay-line logs of the ingress, ``sched_drain_start_bus`` loses a frame. Its
+drain start is within the target (23 cycles at most). Before that change it
+lost nothing and missed the drain start by one cycle (25 cycles, uplink 1,
+row 26).
 
-* ``top.sched_drain_start_bus.vl`` With every port at bus rate across each
-  boundary, one window starts 25 cycles after ``circuit_ready`` (uplink 1,
-  row 26). Without the bus-rate bursts the same test starts within 21 cycles.
-* ``top.pair_tail.vl`` With the cells of rows 0 to 7 in four neighbouring
-  bank pairs, one window starts 32 cycles after ``circuit_ready`` (uplink 5).
-  No last beat passes its deadline and no frame is truncated.
+* ``top.sched_drain_start_bus.vl`` One frame of port 0 that ``RX_FRAMES``
+  counts as enqueued never leaves, and ``FREE_CELLS`` stays 95 cells short of
+  NUM_CELLS after 60 us of drain.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.

@@ -1058,7 +1058,7 @@ longer fits the 64-byte frames fill the tail. A bound checker on ``htm_ing``
 counts the writes of each bank from ``ing_bank_wr_mask`` during the fill. The
 test checks:
 
-* the fill wrote exactly its cells, into at most half of the banks,
+* the fill wrote exactly its cells, once each,
 * no last beat after the deadline of its window, and no uplink frame
   truncated,
 * at least NUM_PORTS windows whose last frame ends less than one 1,500-byte
@@ -1067,11 +1067,12 @@ test checks:
 
 The utilization target is not checked here, because two banks read at most
 two cells a cycle, less than eight uplinks take at line rate. The design does
-not keep every cell in the owned pair at this load. It stores cells of the
-fill in four neighbouring pairs (banks 0 to 5 and 14 to 15 in the default
-build), so some cells wait one to three cycles. The interface lets a cell wait
-for the reasons it lists, and the test cannot see which one applies, so this
-is reported and not checked.
+not keep every cell in the pair its port owned when the cell ended. On the
+release design the fill reached four neighbouring pairs (banks 0 to 5 and 14
+to 15), and with the spare pairs of the ingress it reaches twelve banks, 81%
+of the cells in the busiest eight. The interface lets a cell wait and lets a
+port write a pair that its owner leaves unused, so the banks are printed and
+not checked.
 
 Simulator results on the release design, each run with ``make test-one
 RUN=top.<test>.sim``:
@@ -1090,6 +1091,13 @@ sched_drain_start_bus  562,713  1       drain start 25 cycles in one window, 24
 sched_all_open_bus     285,715  0       drain start at most 21 cycles, 11 boundaries
                                         with every port at bus rate
 =====================  =======  ======  ==============================================
+
+With the packet-path and ingress changes of this release merged, the same
+runs give: ``pair_tail`` passes (26,966 checks, drain start at most 4 cycles,
+8 packed tails, 6 frames rewound, the fill over twelve banks),
+``sched_all_open_bus`` passes with the same figures, ``line_all64`` is
+unchanged, and ``sched_drain_start_bus`` keeps its drain start within 23
+cycles but loses one frame of port 0 (see the known issues).
 
 Discard and reclaim tests
 -------------------------

@@ -179,8 +179,9 @@ task automatic pair_fill(input int frames_per_port);
   traffic.cell_gap = 0;
 endtask
 
-// The block may store a cell in a later pair than the one its port owned when the cell ended, so
-// the fill is judged by the banks it reached, at most half of them.
+// Where the block stores a cell is its own choice within the rules of the interface (a cell may
+// wait, a port may write a pair another port leaves unused), so the banks the fill reached are
+// printed and only the number of writes is checked.
 task automatic pair_check_banks(input int units);
   /*verilator no_inline_task*/
   longint total;
@@ -205,7 +206,6 @@ task automatic pair_check_banks(input int units);
   $display("pair fill: %0d writes (expected %0d) in %0d banks, %0d in the busiest even and odd bank",
            total, expected, used, busiest);
   check(total == expected, $sformatf("%0d cell writes in the fill, expected %0d", total, expected));
-  check(used <= NUM_BANKS / 2, $sformatf("the fill spread over %0d banks", used));
 endtask
 
 task automatic test_pair_tail();
