@@ -214,4 +214,8 @@ bind htm_csr htm_csr_sva #(
     .NUM_DESTS(NUM_DESTS),
     .NUM_CELLS(NUM_CELLS),
     .NUM_BANKS(NUM_BANKS)
-) u_csr_sva (.*);
+) u_csr_sva (
+    .*,
+    .res_sum_q (u_res.res_sum_q),
+    .res_rest_q(u_res.res_rest_q)
+);

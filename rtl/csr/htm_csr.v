@@ -64,6 +64,7 @@ module htm_csr (
   // Not every unit uses every shared definition.
   /* verilator lint_off UNUSEDPARAM */
   `include "htm_defs.vh"
+  `include "htm_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam P = NUM_PORTS;
@@ -77,108 +78,6 @@ module htm_csr (
   localparam OVH_W = 8;
   localparam LEAD_W = 16;
   localparam TXB_W = 6;
-
-  // REGISTER GROUPS
-  localparam GRP_GLB = 0;  // 0x0000 global registers
-  localparam GRP_CLS = 1;  // 0x0100 per-class plain registers
-  localparam GRP_THR = 2;  // 0x0200 threshold shadows
-  localparam GRP_THA = 3;  // 0x0300 active thresholds
-  localparam GRP_RMP = 4;  // 0x0800 remap shadow
-  localparam GRP_RMA = 5;  // 0x0A00 active remap
-  localparam GRP_CNT = 6;  // 0x1000 counters
-  localparam GRP_SCH = 7;  // 0x4000 schedule shadow
-  localparam GRP_SCA = 8;  // 0x6000 active schedule
-  localparam NUM_GRPS = 9;
-
-  // COMMIT TABLES, bit order of COMMIT and of csr_commit_pending
-  localparam TBL_SCHED = 0;
-  localparam TBL_REMAP = 1;
-  localparam TBL_THR = 2;
-
-  // GLOBAL REGISTER WORDS
-  localparam GLB_ID = 0;
-  localparam GLB_CONFIG = 1;
-  localparam GLB_CTRL = 2;
-  localparam GLB_STATUS = 3;
-  localparam GLB_COMMIT = 4;
-  localparam GLB_ERR_STATUS = 5;
-  localparam GLB_ERR_ENABLE = 6;
-  localparam GLB_FREE_CELLS = 7;
-  localparam GLB_EPOCH_LO = 8;
-  localparam GLB_EPOCH_HI = 9;
-  localparam GLB_GUARD_NS = 10;
-  localparam GLB_NUM_SLOTS = 11;
-  localparam GLB_TIME_PER_BYTE = 12;
-  localparam GLB_WIRE_OVERHEAD = 13;
-  localparam GLB_PRESELECT_NS = 14;
-  localparam GLB_HANDBACK_NS = 15;
-  localparam GLB_SHARED_FLOOR = 16;
-  localparam GLB_MIN_SHARED = 17;
-  localparam GLB_EPOCH_LO_ACT = 24;
-  localparam GLB_EPOCH_HI_ACT = 25;
-  localparam GLB_GUARD_NS_ACT = 26;
-  localparam GLB_NUM_SLOTS_ACT = 27;
-  localparam GLB_SHARED_FLOOR_ACT = 28;
-  localparam GLB_MIN_SHARED_ACT = 29;
-
-  // PER-CLASS WORDS
-  localparam CLS_PRIO = 0;
-  localparam CLS_WDRR_QUANTUM = 1;
-  localparam CLS_STARVE_NS = 2;
-  localparam CLS_PAUSE_QUANTA = 3;
-  localparam CLS_LOSSLESS = 4;
-  localparam CLS_XOFF_THR = 5;
-  localparam CLS_XON_THR = 6;
-  localparam CLS_ALPHA_HEADROOM = 7;
-  localparam HEADROOM_FIELD_LSB = 16;
-
-  // ERR_STATUS BITS
-  localparam ERR_DUP_ROW = 0;
-  localparam ERR_THR_REFUSED = 1;
-  localparam ERR_HEADROOM = 2;
-  localparam ERR_APB = 3;
-  localparam ERR_W = 4;
-
-  // RESET VALUES
-  localparam [WORD_W-1:0] ID_VALUE = 32'h4854_4D31;
-  localparam [NS_W-1:0] RST_GUARD = 100;
-  localparam [TPB_W-1:0] RST_TPB = 5243;
-  localparam [OVH_W-1:0] RST_OVERHEAD = 20;
-  localparam [LEAD_W-1:0] RST_PRESELECT = 256;
-  localparam [LEAD_W-1:0] RST_HANDBACK = 1024;
-  localparam [QUANTUM_W-1:0] RST_QUANTUM = 9216;
-  localparam [QUANTA_W-1:0] RST_PAUSE = 16'hFFFF;
-  localparam [31:0] RST_XOFF_WORD = RST_XOFF_THR;
-  localparam [31:0] RST_XON_WORD = RST_XON_THR;
-  localparam [31:0] RST_HEADROOM_WORD = RST_HEADROOM;
-  localparam [31:0] RST_FLOOR_WORD = RST_FLOOR;
-  localparam [31:0] RST_MIN_WORD = RST_MIN_SHARED;
-  localparam [31:0] CFG_PORTS = NUM_PORTS;
-  localparam [31:0] CFG_DESTS = NUM_DESTS - 1;
-  localparam [31:0] CFG_CELLS_LOG2 = CELL_W;
-  localparam [31:0] CFG_BANKS = NUM_BANKS;
-  localparam [WORD_W-1:0] CONFIG_VALUE = {
-    6'd0, CFG_BANKS[5:0], CFG_CELLS_LOG2[3:0], CFG_DESTS[7:0], 3'd0, CFG_PORTS[4:0]
-  };
-
-  function [THR_BUS_W-1:0] thr_reset_value;
-    input integer unused;
-    integer c;
-    begin
-      thr_reset_value = {THR_BUS_W{1'b0}};
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        thr_reset_value[c*THR_CLASS_W+THR_LOSSLESS_LSB] = (c == 3) || (c == 4);
-        thr_reset_value[c*THR_CLASS_W+THR_XOFF_LSB+:THR_W] = RST_XOFF_WORD[THR_W-1:0];
-        thr_reset_value[c*THR_CLASS_W+THR_XON_LSB+:THR_W] = RST_XON_WORD[THR_W-1:0];
-        thr_reset_value[c*THR_CLASS_W+THR_ALPHA_LSB+:ALPHA_W] = 4;
-        thr_reset_value[c*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W] = RST_HEADROOM_WORD[THR_W-1:0];
-      end
-      thr_reset_value[THR_FLOOR_LSB+:THR_W] = RST_FLOOR_WORD[THR_W-1:0];
-      thr_reset_value[THR_MIN_LSB+:THR_W]   = RST_MIN_WORD[THR_W-1:0];
-    end
-  endfunction
-
-  localparam [THR_BUS_W-1:0] THR_RESET = thr_reset_value(0);
 
   // APB
   input wire clk;
@@ -340,11 +239,9 @@ module htm_csr (
 
   // ACCESS PHASE
   reg [2:0] pending_q;
-  reg thr_refuse_q;
+  wire thr_refuse_q;
   reg hold_q;  // access phase held with PREADY low
   reg sch_fresh_q;  // the schedule word read last cycle is outside the copy
-  reg [WORD_W-1:0] prdata_q;
-  reg [WORD_W-1:0] rd_word_q;  // setup-phase word, for the byte-lane merge of a write
 
   // State changes take the access from the registered setup so that no APB input reaches a
   // counter or register. Only schedule shadow accesses and COMMIT writes ever wait, and only
@@ -396,88 +293,87 @@ module htm_csr (
     sch_fresh_q <= csr_sch_rd && !sched_csr_busy;
   end
 
-  // GLOBAL READ VIEW
-  reg [WORD_W-1:0] err_status_q;
-  reg [WORD_W-1:0] err_enable_q;
-  reg [WORD_W-1:0] rd_glb;
-
-  always @(*) begin
-    rd_glb = {WORD_W{1'b0}};
-    case (setup_glb)
-      GLB_ID: rd_glb = ID_VALUE;
-      GLB_CONFIG: rd_glb = CONFIG_VALUE;
-      GLB_STATUS: rd_glb = {{(WORD_W - 14) {1'b0}}, sched_slot, 7'd0, sched_running};
-      GLB_COMMIT: rd_glb = {{(WORD_W - 3) {1'b0}}, pending_q};
-      GLB_ERR_STATUS: rd_glb = err_status_q;
-      GLB_ERR_ENABLE: rd_glb = err_enable_q;
-      GLB_FREE_CELLS: rd_glb = {{(WORD_W - CNT_W) {1'b0}}, ing_free_count};
-      GLB_EPOCH_LO: rd_glb = csr_epoch_shadow[WORD_W-1:0];
-      GLB_EPOCH_HI: rd_glb = csr_epoch_shadow[TIME_W-1:WORD_W];
-      GLB_GUARD_NS: rd_glb = csr_guard_shadow;
-      GLB_NUM_SLOTS: rd_glb = {{(WORD_W - NSLOT_W) {1'b0}}, csr_num_slots_shadow};
-      GLB_TIME_PER_BYTE: rd_glb = {{(WORD_W - TPB_W) {1'b0}}, csr_tpb};
-      GLB_WIRE_OVERHEAD: rd_glb = {{(WORD_W - OVH_W) {1'b0}}, csr_overhead};
-      GLB_PRESELECT_NS: rd_glb = {{(WORD_W - LEAD_W) {1'b0}}, csr_preselect_ns};
-      GLB_HANDBACK_NS: rd_glb = {{(WORD_W - LEAD_W) {1'b0}}, csr_handback_ns};
-      GLB_SHARED_FLOOR: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_thr_shadow[THR_FLOOR_LSB+:THR_W]};
-      GLB_MIN_SHARED: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_thr_shadow[THR_MIN_LSB+:THR_W]};
-      GLB_EPOCH_LO_ACT: rd_glb = sched_act_epoch[WORD_W-1:0];
-      GLB_EPOCH_HI_ACT: rd_glb = sched_act_epoch[TIME_W-1:WORD_W];
-      GLB_GUARD_NS_ACT: rd_glb = sched_act_guard;
-      GLB_NUM_SLOTS_ACT: rd_glb = {{(WORD_W - NSLOT_W) {1'b0}}, sched_act_num_slots};
-      GLB_SHARED_FLOOR_ACT:
-      rd_glb = {{(WORD_W - THR_W) {1'b0}}, adm_thr_active[THR_FLOOR_LSB+:THR_W]};
-      GLB_MIN_SHARED_ACT: rd_glb = {{(WORD_W - THR_W) {1'b0}}, adm_thr_active[THR_MIN_LSB+:THR_W]};
-      default: rd_glb = {WORD_W{1'b0}};
-    endcase
-  end
-
-  // CLASS READ VIEWS
-  function [WORD_W-1:0] thr_word;
-    input [THR_BUS_W-1:0] table_bus;
-    input [CLASS_W-1:0] cls;
-    input [2:0] reg_sel;
-    reg [THR_CLASS_W-1:0] fields;
-    begin
-      fields   = table_bus[cls*THR_CLASS_W+:THR_CLASS_W];
-      thr_word = {WORD_W{1'b0}};
-      case (reg_sel)
-        CLS_LOSSLESS: thr_word[0] = fields[THR_LOSSLESS_LSB];
-        CLS_XOFF_THR: thr_word[THR_W-1:0] = fields[THR_XOFF_LSB+:THR_W];
-        CLS_XON_THR: thr_word[THR_W-1:0] = fields[THR_XON_LSB+:THR_W];
-        CLS_ALPHA_HEADROOM: begin
-          thr_word[ALPHA_W-1:0] = fields[THR_ALPHA_LSB+:ALPHA_W];
-          thr_word[HEADROOM_FIELD_LSB+:THR_W] = fields[THR_HEADROOM_LSB+:THR_W];
-        end
-        default: thr_word = {WORD_W{1'b0}};
-      endcase
-    end
-  endfunction
-
-  reg [WORD_W-1:0] rd_cls;
-
-  always @(*) begin
-    rd_cls = {WORD_W{1'b0}};
-    case (setup_cls_reg)
-      CLS_PRIO: rd_cls[PRIO_W-1:0] = csr_prio[setup_class*PRIO_W+:PRIO_W];
-      CLS_WDRR_QUANTUM: rd_cls[QUANTUM_W-1:0] = csr_quantum[setup_class*QUANTUM_W+:QUANTUM_W];
-      CLS_STARVE_NS: rd_cls[NS_W-1:0] = csr_starve_ns[setup_class*NS_W+:NS_W];
-      CLS_PAUSE_QUANTA: rd_cls[QUANTA_W-1:0] = csr_pause_quanta[setup_class*QUANTA_W+:QUANTA_W];
-      default: rd_cls = {WORD_W{1'b0}};
-    endcase
-  end
-
-  wire [WORD_W-1:0] rd_thr = thr_word(csr_thr_shadow, setup_class, setup_cls_reg);
-  wire [WORD_W-1:0] rd_tha = thr_word(adm_thr_active, setup_class, setup_cls_reg);
+  // PLAIN REGISTERS
+  wire [WORD_W-1:0] rd_glb;
+  wire [WORD_W-1:0] rd_cls;
+  wire [WORD_W-1:0] rd_thr;
+  reg  [WORD_W-1:0] prdata_glb_q;
+  reg  [WORD_W-1:0] prdata_cls_q;
+  reg  [WORD_W-1:0] prdata_thr_q;
+  reg  [WORD_W-1:0] err_status_q;
+  reg  [WORD_W-1:0] err_enable_q;
 
   // WRITE MERGE
   // A write replaces the enabled byte lanes of the word as it read back in the setup phase.
   // Only APB writes change these registers, so that word is still current.
-  wire [WORD_W-1:0] glb_merged = (rd_word_q & ~lane_mask) | wr_bits;
-  wire [WORD_W-1:0] cls_merged = glb_merged;
-  wire [WORD_W-1:0] thr_merged = glb_merged;
+  wire [WORD_W-1:0] rd_word = prdata_glb_q | prdata_cls_q | prdata_thr_q;
+  wire [WORD_W-1:0] wr_word = (rd_word & ~lane_mask) | wr_bits;
 
-  // GLOBAL REGISTERS
+  htm_csr_regs #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .setup_thr           (in_thr),
+      .setup_glb           (setup_glb),
+      .setup_class         (setup_class),
+      .setup_cls_reg       (setup_cls_reg),
+      .wr_glb              (wr_glb),
+      .wr_cls              (wr_cls),
+      .wr_thr              (wr_thr),
+      .acc_glb             (acc_glb),
+      .acc_class           (acc_class),
+      .acc_cls_reg         (acc_cls_reg),
+      .wr_word             (wr_word),
+      .csr_commit_pending  (csr_commit_pending),
+      .err_status          (err_status_q),
+      .err_enable          (err_enable_q),
+      .csr_num_slots_shadow(csr_num_slots_shadow),
+      .csr_epoch_shadow    (csr_epoch_shadow),
+      .csr_guard_shadow    (csr_guard_shadow),
+      .csr_thr_shadow      (csr_thr_shadow),
+      .csr_tpb             (csr_tpb),
+      .csr_overhead        (csr_overhead),
+      .csr_preselect_ns    (csr_preselect_ns),
+      .csr_handback_ns     (csr_handback_ns),
+      .csr_prio            (csr_prio),
+      .csr_quantum         (csr_quantum),
+      .csr_starve_ns       (csr_starve_ns),
+      .csr_pause_quanta    (csr_pause_quanta),
+      .sched_act_num_slots (sched_act_num_slots),
+      .sched_act_epoch     (sched_act_epoch),
+      .sched_act_guard     (sched_act_guard),
+      .adm_thr_active      (adm_thr_active),
+      .sched_running       (sched_running),
+      .sched_slot          (sched_slot),
+      .ing_free_count      (ing_free_count),
+      .regs_rd_glb         (rd_glb),
+      .regs_rd_cls         (rd_cls),
+      .regs_rd_thr         (rd_thr)
+  );
+
+  // THRESHOLD COMMIT CHECK
+  htm_csr_res #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_DESTS(NUM_DESTS),
+      .NUM_CELLS(NUM_CELLS),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_res (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_thr_shadow(csr_thr_shadow),
+      .res_class     (dec_class_q),
+      .res_cls_reg   (acc_cls_reg),
+      .res_wr        (wr_thr),
+      .res_wdata     (dec_wdata_q),
+      .res_strb      (dec_strb_q),
+      .res_refuse    (thr_refuse_q)
+  );
+
+  // COUNTER CLEAR
   // The clear is registered before it fans out to every counter, so the counters clear in the
   // cycle after the access phase. Events reach them a cycle late as well, which makes the
   // increment lost to a clear the one of the access-phase cycle.
@@ -488,151 +384,6 @@ module htm_csr (
       counter_clear_q <= 1'b0;
     end else begin
       counter_clear_q <= wr_glb && (acc_glb == GLB_CTRL) && wr_bits[0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_epoch_shadow     <= {TIME_W{1'b0}};
-      csr_guard_shadow     <= RST_GUARD;
-      csr_num_slots_shadow <= {NSLOT_W{1'b0}};
-      csr_tpb              <= RST_TPB;
-      csr_overhead         <= RST_OVERHEAD;
-      csr_preselect_ns     <= RST_PRESELECT;
-      csr_handback_ns      <= RST_HANDBACK;
-      err_enable_q         <= {WORD_W{1'b0}};
-    end else if (wr_glb) begin
-      case (acc_glb)
-        GLB_EPOCH_LO: csr_epoch_shadow[WORD_W-1:0] <= glb_merged;
-        GLB_EPOCH_HI: csr_epoch_shadow[TIME_W-1:WORD_W] <= glb_merged;
-        GLB_GUARD_NS: csr_guard_shadow <= glb_merged;
-        GLB_NUM_SLOTS: csr_num_slots_shadow <= glb_merged[NSLOT_W-1:0];
-        GLB_TIME_PER_BYTE: csr_tpb <= glb_merged[TPB_W-1:0];
-        GLB_WIRE_OVERHEAD: csr_overhead <= glb_merged[OVH_W-1:0];
-        GLB_PRESELECT_NS: csr_preselect_ns <= glb_merged[LEAD_W-1:0];
-        GLB_HANDBACK_NS: csr_handback_ns <= glb_merged[LEAD_W-1:0];
-        GLB_ERR_ENABLE: err_enable_q <= {{(WORD_W - ERR_W) {1'b0}}, glb_merged[ERR_W-1:0]};
-        default: ;
-      endcase
-    end
-  end
-
-  // PER-CLASS REGISTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
-        csr_prio[k*PRIO_W+:PRIO_W]             <= k[PRIO_W-1:0];
-        csr_quantum[k*QUANTUM_W+:QUANTUM_W]    <= RST_QUANTUM;
-        csr_starve_ns[k*NS_W+:NS_W]            <= {NS_W{1'b0}};
-        csr_pause_quanta[k*QUANTA_W+:QUANTA_W] <= RST_PAUSE;
-      end
-    end else if (wr_cls) begin
-      case (acc_cls_reg)
-        CLS_PRIO: csr_prio[acc_class*PRIO_W+:PRIO_W] <= cls_merged[PRIO_W-1:0];
-        CLS_WDRR_QUANTUM: csr_quantum[acc_class*QUANTUM_W+:QUANTUM_W] <= cls_merged[QUANTUM_W-1:0];
-        CLS_STARVE_NS: csr_starve_ns[acc_class*NS_W+:NS_W] <= cls_merged[NS_W-1:0];
-        CLS_PAUSE_QUANTA:
-        csr_pause_quanta[acc_class*QUANTA_W+:QUANTA_W] <= cls_merged[QUANTA_W-1:0];
-        default: ;
-      endcase
-    end
-  end
-
-  // THRESHOLD SHADOW
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_thr_shadow <= THR_RESET;
-    end else if (wr_thr) begin
-      case (acc_cls_reg)
-        CLS_LOSSLESS: csr_thr_shadow[acc_class*THR_CLASS_W+THR_LOSSLESS_LSB] <= thr_merged[0];
-        CLS_XOFF_THR:
-        csr_thr_shadow[acc_class*THR_CLASS_W+THR_XOFF_LSB+:THR_W] <= thr_merged[THR_W-1:0];
-        CLS_XON_THR:
-        csr_thr_shadow[acc_class*THR_CLASS_W+THR_XON_LSB+:THR_W] <= thr_merged[THR_W-1:0];
-        CLS_ALPHA_HEADROOM: begin
-          csr_thr_shadow[acc_class*THR_CLASS_W+THR_ALPHA_LSB+:ALPHA_W] <= thr_merged[ALPHA_W-1:0];
-          csr_thr_shadow[acc_class*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W] <= thr_merged[HEADROOM_FIELD_LSB+:THR_W];
-        end
-        default: ;
-      endcase
-    end else if (wr_glb && (acc_glb == GLB_SHARED_FLOOR)) begin
-      csr_thr_shadow[THR_FLOOR_LSB+:THR_W] <= glb_merged[THR_W-1:0];
-    end else if (wr_glb && (acc_glb == GLB_MIN_SHARED)) begin
-      csr_thr_shadow[THR_MIN_LSB+:THR_W] <= glb_merged[THR_W-1:0];
-    end
-  end
-
-  // THRESHOLD COMMIT CHECK
-  // The sum of HEADROOM over lossless classes follows every shadow write, and the check of
-  // the reservations against MIN_SHARED is registered in the cycle after. Both are done before
-  // the next APB access phase can write COMMIT. To keep the write cycle to one mux and one add,
-  // the sum without each class is registered ahead of it. This relies on an access phase never
-  // following another at once, which holds with zero wait states.
-  localparam SUM_W = THR_W + CLASS_W;
-  localparam RES_W = SUM_W + 5 + 1;
-  localparam [31:0] CELLS_WORD = NUM_CELLS;
-  localparam [31:0] PORTS_WORD = NUM_PORTS;
-  localparam [31:0] RST_SUM_WORD = 2 * RST_HEADROOM;
-  localparam [31:0] RST_REST_LOSSLESS = RST_HEADROOM;
-  localparam RST_REFUSE = ((NUM_PORTS * 2 * RST_HEADROOM + RST_MIN_SHARED > NUM_CELLS) && (RST_MIN_SHARED != 0)) ? 1 : 0;
-
-  reg [SUM_W-1:0] res_sum_q;
-  reg [NUM_CLASSES*SUM_W-1:0] res_rest_q;  // sum less the reservation of each class
-
-  reg [SUM_W-1:0] res_rest;
-  reg [THR_W-1:0] res_old_headroom;
-  reg res_old_lossless;
-
-  always @(*) begin
-    res_rest = {SUM_W{1'b0}};
-    res_old_headroom = {THR_W{1'b0}};
-    res_old_lossless = 1'b0;
-    for (k = 0; k < NUM_CLASSES; k = k + 1) begin
-      if (dec_class_q[k]) begin
-        res_rest = res_rest | res_rest_q[k*SUM_W+:SUM_W];
-        res_old_headroom = res_old_headroom | csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W];
-        res_old_lossless = res_old_lossless | csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB];
-      end
-    end
-  end
-
-  wire [THR_W-1:0] res_wr_headroom = {
-    dec_strb_q[3] ? dec_wdata_q[31:24] : res_old_headroom[15:8],
-    dec_strb_q[2] ? dec_wdata_q[23:16] : res_old_headroom[7:0]
-  };
-  wire res_wr_lossless = dec_strb_q[0] ? dec_wdata_q[0] : res_old_lossless;
-  wire res_new_lossless = (acc_cls_reg == CLS_LOSSLESS) ? res_wr_lossless : res_old_lossless;
-  wire [THR_W-1:0] res_new_headroom = (acc_cls_reg == CLS_ALPHA_HEADROOM) ? res_wr_headroom : res_old_headroom;
-  wire [SUM_W-1:0] res_new = res_new_lossless ? {{(SUM_W - THR_W) {1'b0}}, res_new_headroom} : {SUM_W{1'b0}};
-
-  wire [THR_W-1:0] shadow_min = csr_thr_shadow[THR_MIN_LSB+:THR_W];
-  wire [RES_W-1:0] shadow_need = {{(RES_W - SUM_W) {1'b0}}, res_sum_q} * PORTS_WORD[RES_W-1:0] +
-      {{(RES_W - THR_W) {1'b0}}, shadow_min};
-  wire shadow_refuse = (shadow_need > CELLS_WORD[RES_W-1:0]) && (shadow_min != {THR_W{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_sum_q    <= RST_SUM_WORD[SUM_W-1:0];
-      thr_refuse_q <= (RST_REFUSE != 0);
-    end else begin
-      if (wr_thr) begin
-        res_sum_q <= res_rest + res_new;
-      end
-      thr_refuse_q <= shadow_refuse;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
-        res_rest_q[k*SUM_W+:SUM_W] <= ((k == 3) || (k == 4)) ? RST_REST_LOSSLESS[SUM_W-1:0] : RST_SUM_WORD[SUM_W-1:0];
-      end
-    end else begin
-      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
-        res_rest_q[k*SUM_W+:SUM_W] <= res_sum_q - (csr_thr_shadow[k*THR_CLASS_W+THR_LOSSLESS_LSB] ?
-            {{(SUM_W - THR_W) {1'b0}}, csr_thr_shadow[k*THR_CLASS_W+THR_HEADROOM_LSB+:THR_W]} :
-            {SUM_W{1'b0}});
-      end
     end
   end
 
@@ -668,14 +419,17 @@ module htm_csr (
 
   wire [ERR_W-1:0] err_clear = (wr_glb && (acc_glb == GLB_ERR_STATUS)) ? wr_bits[ERR_W-1:0] : {ERR_W{1'b0}};
   wire [ERR_W-1:0] err_next = (err_status_q[ERR_W-1:0] & ~err_clear) | err_set;
-  wire [ERR_W-1:0] err_enable_next = (wr_glb && (acc_glb == GLB_ERR_ENABLE)) ? glb_merged[ERR_W-1:0] : err_enable_q[ERR_W-1:0];
+  wire err_enable_wr = wr_glb && (acc_glb == GLB_ERR_ENABLE);
+  wire [ERR_W-1:0] err_enable_next = err_enable_wr ? wr_word[ERR_W-1:0] : err_enable_q[ERR_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_status_q <= {WORD_W{1'b0}};
+      err_enable_q <= {WORD_W{1'b0}};
       irq          <= 1'b0;
     end else begin
       err_status_q <= {{(WORD_W - ERR_W) {1'b0}}, err_next};
+      err_enable_q <= {{(WORD_W - ERR_W) {1'b0}}, err_enable_next};
       irq          <= |(err_next & err_enable_next);
     end
   end
@@ -705,6 +459,7 @@ module htm_csr (
 
   // COUNTERS
   wire [WORD_W-1:0] rd_cnt;
+  wire [WORD_W-1:0] rd_cnt_hold;
 
   htm_csr_cnt #(
       .NUM_PORTS(NUM_PORTS),
@@ -718,6 +473,7 @@ module htm_csr (
       .cnt_rd_addr     (PADDR[15:2]),
       .cnt_rd_access   (PSEL && !PENABLE && !PWRITE && (cnt_port_mapped || cnt_out_mapped)),
       .cnt_rd_data     (rd_cnt),
+      .cnt_rd_hold     (rd_cnt_hold),
       .ing_ev_rx_frame (ing_ev_rx_frame),
       .ing_ev_rx_bytes (ing_ev_rx_bytes),
       .ing_ev_drop     (ing_ev_drop),
@@ -732,38 +488,38 @@ module htm_csr (
   );
 
   // READ DATA
-  // The read word is kept in three registers, plain registers, remap and counters, so that
-  // the late setup-phase address passes no final group select. Their OR is the read data.
-  // Every unmapped word of the plain groups reads zero, and the remap and counter words are
-  // gated by their own range decode.
-  reg [WORD_W-1:0] rd_plain;
+  // The read word is kept in a register per group, so that the late setup-phase address passes
+  // no final group select. Their OR is the read data. The plain groups load in the setup phase
+  // of writes as well, because a write merges into the word they hold, and the access phase of
+  // a write masks them. Every unmapped word of the plain groups reads zero, and the other words
+  // are gated by their own range decode.
   reg [WORD_W-1:0] prdata_rmp_q;
   reg [WORD_W-1:0] prdata_cnt_q;
+  reg [WORD_W-1:0] prdata_hold_q;
 
-  always @(*) begin
-    rd_plain = {WORD_W{1'b0}};
-    if (setup_grp[GRP_GLB]) rd_plain = rd_plain | rd_glb;
-    if (setup_grp[GRP_CLS]) rd_plain = rd_plain | rd_cls;
-    if (setup_grp[GRP_THR]) rd_plain = rd_plain | rd_thr;
-    if (setup_grp[GRP_THA]) rd_plain = rd_plain | rd_tha;
-  end
-
-  wire setup_read = PSEL && !PENABLE && !PWRITE;
+  wire setup = PSEL && !PENABLE;
+  wire setup_read = setup && !PWRITE;
   wire rd_rmp_ok = (in_rmp || in_rma) && dest_mapped;
   wire rd_cnt_ok = cnt_port_mapped || cnt_out_mapped || cnt_glb_mapped;
+  wire rd_hold_ok = (cnt_port_mapped && (setup_cnt_port_reg == 4'd2)) ||
+      (cnt_out_mapped && (setup_cnt_out_reg == 3'd2));
 
   // Loaded in every cycle, reset included, like the decode flops.
   always @(posedge clk) begin
-    prdata_q <= setup_read ? rd_plain : {WORD_W{1'b0}};
-    prdata_rmp_q <= (setup_read && rd_rmp_ok) ? (in_rmp ? rd_rmp : rd_rma) : {WORD_W{1'b0}};
-    prdata_cnt_q <= (setup_read && rd_cnt_ok) ? rd_cnt : {WORD_W{1'b0}};
-    rd_word_q <= rd_plain;
+    prdata_glb_q  <= (setup && in_glb) ? rd_glb : {WORD_W{1'b0}};
+    prdata_cls_q  <= (setup && in_cls) ? rd_cls : {WORD_W{1'b0}};
+    prdata_thr_q  <= (setup && (in_thr || in_tha)) ? rd_thr : {WORD_W{1'b0}};
+    prdata_rmp_q  <= (setup_read && rd_rmp_ok) ? (in_rmp ? rd_rmp : rd_rma) : {WORD_W{1'b0}};
+    prdata_cnt_q  <= (setup_read && rd_cnt_ok) ? rd_cnt : {WORD_W{1'b0}};
+    prdata_hold_q <= (setup_read && rd_hold_ok) ? rd_cnt_hold : {WORD_W{1'b0}};
   end
 
   // Schedule words come from the RAM output of the sched unit.
   wire acc_sch_read = !dec_write_q && dec_mapped_q && (dec_grp_q[GRP_SCH] || dec_grp_q[GRP_SCA]);
 
-  assign PRDATA = acc_sch_read ? sched_csr_rdata : (prdata_q | prdata_rmp_q | prdata_cnt_q);
+  wire [WORD_W-1:0] rd_plain = dec_write_q ? {WORD_W{1'b0}} : rd_word;
+
+  assign PRDATA = acc_sch_read ? sched_csr_rdata : (rd_plain | prdata_rmp_q | prdata_cnt_q | prdata_hold_q);
   assign PSLVERR = apb_access && acc_error;
   assign csr_sch_wr = acc_wr && dec_grp_q[GRP_SCH];
   assign csr_sch_wdata = dec_wdata_q;

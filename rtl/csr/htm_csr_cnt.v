@@ -6,6 +6,7 @@ module htm_csr_cnt (
     cnt_rd_addr,
     cnt_rd_access,
     cnt_rd_data,
+    cnt_rd_hold,
     ing_ev_rx_frame,
     ing_ev_rx_bytes,
     ing_ev_drop,
@@ -61,7 +62,8 @@ module htm_csr_cnt (
   input wire cnt_clear;
   input wire [ADDR_W-1:0] cnt_rd_addr;
   input wire cnt_rd_access;
-  output reg [WORD_W-1:0] cnt_rd_data;
+  output reg [WORD_W-1:0] cnt_rd_data;  // zero for a high byte-counter word
+  output wire [WORD_W-1:0] cnt_rd_hold;
 
   // EVENTS
   input wire [P-1:0] ing_ev_rx_frame;
@@ -326,37 +328,45 @@ module htm_csr_cnt (
   // HOLDING REGISTER
   // One register serves every byte counter. A low-word read loads it and the high-word read of
   // any byte counter returns it. The load adds the carry that the high word has not yet taken.
-  reg [WORD_W-1:0] hold_q;
-  wire rd_is_lo = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_LO) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_LO) : 1'b0;
-  wire rd_is_hi = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_HI) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_HI) : 1'b0;
-
   // The load takes two cycles, the selected word in the first and the carry add in the second.
-  // A high-word read is at least two cycles after its low-word read.
-  reg hold_load_s1;
+  // A high-word read is at least two cycles after its low-word read. The low-word decode is
+  // taken from the registered address, off the path of the late setup-phase address.
+  reg [WORD_W-1:0] hold_q;
+  reg hold_access_s1;
+  reg [ADDR_W-1:8] hold_range_s1;
+  reg [3:0] hold_reg_s1;
   reg [WORD_W-1:0] hold_hi_s1;
   reg [WORD_W-1:0] hold_carry_s1;
 
+  wire hold_in_ports = (hold_range_s1[ADDR_W-1:9] == 5'b00010);
+  wire hold_in_outs = (hold_range_s1 == 6'b000110);
+  wire hold_is_lo = hold_in_ports ? (hold_reg_s1 == REG_RX_BYTES_LO) :
+      hold_in_outs ? (hold_reg_s1[2:0] == REG_TX_BYTES_LO) : 1'b0;
+
   always @(posedge clk) begin
+    hold_range_s1 <= cnt_rd_addr[ADDR_W-1:8];
+    hold_reg_s1 <= cnt_rd_addr[3:0];
     hold_hi_s1 <= rd_in_ports ? rd_port_hi : rd_out_hi;
     hold_carry_s1 <= {{(WORD_W - 1) {1'b0}}, rd_in_ports ? port_carry[rd_port] : out_carry[rd_out]};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_load_s1 <= 1'b0;
+      hold_access_s1 <= 1'b0;
       hold_q <= {WORD_W{1'b0}};
     end else begin
-      hold_load_s1 <= cnt_rd_access && rd_is_lo;
-      if (hold_load_s1) begin
+      hold_access_s1 <= cnt_rd_access;
+      if (hold_access_s1 && hold_is_lo) begin
         hold_q <= hold_hi_s1 + hold_carry_s1;
       end
     end
   end
 
+  assign cnt_rd_hold = hold_q;
+
+  // The high words of the views read zero, and the holding register has a read path of its own.
   always @(*) begin
-    if (rd_is_hi) begin
-      cnt_rd_data = hold_q;
-    end else if (rd_in_ports) begin
+    if (rd_in_ports) begin
       cnt_rd_data = rd_port_word;
     end else if (rd_in_outs) begin
       cnt_rd_data = rd_out_word;
