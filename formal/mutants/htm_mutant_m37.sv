@@ -199,17 +199,17 @@ module htm_mutant_m37 (
 
   // SHORTHANDS
   wire idle = !gold.sch_running_q && !gold.sch_wait_q;
-  wire [2:0] shift = mut.aq_tail_q - gold.aq_tail_q;
-  wire [2:0] count = gold.aq_tail_q - gold.aq_head_q;
+  wire [2:0] shift = mut.u_ahead.aq_tail_q - gold.u_ahead.aq_tail_q;
+  wire [2:0] count = gold.u_ahead.aq_tail_q - gold.u_ahead.aq_head_q;
 `ifdef WEAK
   wire [2:0] turn = 3'd0;
 `else
   wire [2:0] turn = shift;
 `endif
-  wire [5:0] gold_tokens = {gold.fe_req_q, gold.fe_v_s1, gold.fe_v_s2, gold.fe_v_s3, gold.fe_v_s4, gold.fe_v_s5};
-  wire [4:0] mut_tokens = {mut.fe_v_s2, mut.fe_v_s3, mut.fe_v_s4, mut.fe_v_s5, shift[0]};
-  wire gold_fetching = gold.fe_req_q || gold.fe_v_s1 || gold.fe_v_s2 || gold.fe_v_s3 || gold.fe_v_s4 ||
-      gold.fe_v_s5;
+  wire [5:0] gold_tokens = {gold.u_ahead.fe_req_q, gold.u_ahead.fe_v_s1, gold.u_ahead.fe_v_s2, gold.u_ahead.fe_v_s3, gold.u_ahead.fe_v_s4, gold.u_ahead.fe_v_s5};
+  wire [4:0] mut_tokens = {mut.u_ahead.fe_v_s2, mut.u_ahead.fe_v_s3, mut.u_ahead.fe_v_s4, mut.u_ahead.fe_v_s5, shift[0]};
+  wire gold_fetching = gold.u_ahead.fe_req_q || gold.u_ahead.fe_v_s1 || gold.u_ahead.fe_v_s2 || gold.u_ahead.fe_v_s3 || gold.u_ahead.fe_v_s4 ||
+      gold.u_ahead.fe_v_s5;
 
   // PRISTINE
   // Set from reset until the first schedule starts to wait. Only then may the mutant hold its
@@ -246,33 +246,33 @@ module htm_mutant_m37 (
         (gold.sch_start_q == mut.sch_start_q) && (gold.sch_reload_q == mut.sch_reload_q) &&
         (gold.sch_cur_rows_q == mut.sch_cur_rows_q) && (gold.sch_locked_q == mut.sch_locked_q) &&
         (gold.sch_done_d1_q == mut.sch_done_d1_q) && (gold.sch_done_d2_q == mut.sch_done_d2_q) &&
-        (gold.fe_half_q == mut.fe_half_q) && (gold.fe_new_sched_q == mut.fe_new_sched_q) &&
-        (gold.fe_remap_new_q == mut.fe_remap_new_q) && (gold.fe_req_q == mut.fe_req_q) &&
-        (gold.fe_v_s1 == mut.fe_v_s1) && (gold.fe_num_s1 == mut.fe_num_s1) &&
-        (gold.fe_guard_s1 == mut.fe_guard_s1) && (gold.fe_remap_new_s1 == mut.fe_remap_new_s1) &&
-        (gold.fe_commit_s1 == mut.fe_commit_s1) && (gold.fe_stop_s1 == mut.fe_stop_s1) &&
-        (gold.fe_entry_s2 == mut.fe_entry_s2) && (gold.fe_num_s2 == mut.fe_num_s2) &&
-        (gold.fe_guard_s2 == mut.fe_guard_s2) && (gold.fe_remap_new_s2 == mut.fe_remap_new_s2) &&
-        (gold.fe_commit_s2 == mut.fe_commit_s2) && (gold.fe_stop_s2 == mut.fe_stop_s2) &&
-        (gold.fe_valid_s3 == mut.fe_valid_s3) && (gold.fe_row_s3 == mut.fe_row_s3) &&
-        (gold.fe_duration_hi_s3 == mut.fe_duration_hi_s3) && (gold.fe_guard_s3 == mut.fe_guard_s3) &&
-        (gold.fe_valid_s4 == mut.fe_valid_s4) && (gold.fe_dup_s4 == mut.fe_dup_s4) &&
-        (gold.fe_row_s4 == mut.fe_row_s4) && (gold.fe_guard_hi_s4 == mut.fe_guard_hi_s4) &&
-        (gold.fe_rows_s5 == mut.fe_rows_s5) && (gold.fe_valid_s5 == mut.fe_valid_s5) &&
-        (gold.fe_dup_s5 == mut.fe_dup_s5) && (gold.fe_row_s5 == mut.fe_row_s5) &&
-        (gold.fe_dest_s3 == mut.fe_dest_s3) && (gold.fe_dest_s4 == mut.fe_dest_s4) &&
-        (gold.fe_dest_s5 == mut.fe_dest_s5) && (gold.fe_commit_s3 == mut.fe_commit_s3) &&
-        (gold.fe_commit_s4 == mut.fe_commit_s4) && (gold.fe_commit_s5 == mut.fe_commit_s5) &&
-        (gold.fe_stop_s3 == mut.fe_stop_s3) && (gold.fe_stop_s4 == mut.fe_stop_s4) &&
-        (gold.fe_stop_s5 == mut.fe_stop_s5) && (gold.sch_tb_q == mut.sch_tb_q) &&
+        (gold.u_ahead.fe_half_q == mut.u_ahead.fe_half_q) && (gold.u_ahead.fe_new_sched_q == mut.u_ahead.fe_new_sched_q) &&
+        (gold.u_ahead.fe_remap_new_q == mut.u_ahead.fe_remap_new_q) && (gold.u_ahead.fe_req_q == mut.u_ahead.fe_req_q) &&
+        (gold.u_ahead.fe_v_s1 == mut.u_ahead.fe_v_s1) && (gold.u_ahead.fe_num_s1 == mut.u_ahead.fe_num_s1) &&
+        (gold.u_ahead.fe_guard_s1 == mut.u_ahead.fe_guard_s1) && (gold.u_ahead.fe_remap_new_s1 == mut.u_ahead.fe_remap_new_s1) &&
+        (gold.u_ahead.fe_commit_s1 == mut.u_ahead.fe_commit_s1) && (gold.u_ahead.fe_stop_s1 == mut.u_ahead.fe_stop_s1) &&
+        (gold.u_ahead.fe_entry_s2 == mut.u_ahead.fe_entry_s2) && (gold.u_ahead.fe_num_s2 == mut.u_ahead.fe_num_s2) &&
+        (gold.u_ahead.fe_guard_s2 == mut.u_ahead.fe_guard_s2) && (gold.u_ahead.fe_remap_new_s2 == mut.u_ahead.fe_remap_new_s2) &&
+        (gold.u_ahead.fe_commit_s2 == mut.u_ahead.fe_commit_s2) && (gold.u_ahead.fe_stop_s2 == mut.u_ahead.fe_stop_s2) &&
+        (gold.u_ahead.fe_valid_s3 == mut.u_ahead.fe_valid_s3) && (gold.u_ahead.fe_row_s3 == mut.u_ahead.fe_row_s3) &&
+        (gold.u_ahead.fe_duration_hi_s3 == mut.u_ahead.fe_duration_hi_s3) && (gold.u_ahead.fe_guard_s3 == mut.u_ahead.fe_guard_s3) &&
+        (gold.u_ahead.fe_valid_s4 == mut.u_ahead.fe_valid_s4) && (gold.u_ahead.fe_dup_s4 == mut.u_ahead.fe_dup_s4) &&
+        (gold.u_ahead.fe_row_s4 == mut.u_ahead.fe_row_s4) && (gold.u_ahead.fe_guard_hi_s4 == mut.u_ahead.fe_guard_hi_s4) &&
+        (gold.u_ahead.fe_rows_s5 == mut.u_ahead.fe_rows_s5) && (gold.u_ahead.fe_valid_s5 == mut.u_ahead.fe_valid_s5) &&
+        (gold.u_ahead.fe_dup_s5 == mut.u_ahead.fe_dup_s5) && (gold.u_ahead.fe_row_s5 == mut.u_ahead.fe_row_s5) &&
+        (gold.u_ahead.fe_dest_s3 == mut.u_ahead.fe_dest_s3) && (gold.u_ahead.fe_dest_s4 == mut.u_ahead.fe_dest_s4) &&
+        (gold.u_ahead.fe_dest_s5 == mut.u_ahead.fe_dest_s5) && (gold.u_ahead.fe_commit_s3 == mut.u_ahead.fe_commit_s3) &&
+        (gold.u_ahead.fe_commit_s4 == mut.u_ahead.fe_commit_s4) && (gold.u_ahead.fe_commit_s5 == mut.u_ahead.fe_commit_s5) &&
+        (gold.u_ahead.fe_stop_s3 == mut.u_ahead.fe_stop_s3) && (gold.u_ahead.fe_stop_s4 == mut.u_ahead.fe_stop_s4) &&
+        (gold.u_ahead.fe_stop_s5 == mut.u_ahead.fe_stop_s5) && (gold.sch_tb_q == mut.sch_tb_q) &&
         (gold.sch_lead_lo_s1 == mut.sch_lead_lo_s1) && (gold.sch_lead_hi_s1 == mut.sch_lead_hi_s1) &&
         (gold.sch_lead_q == mut.sch_lead_q) && (gold.presel_lead_q == mut.presel_lead_q) &&
         (gold.hb_lead_q == mut.hb_lead_q) && (gold.lock_lead_q == mut.lock_lead_q) &&
         (gold.lk_fire_q == mut.lk_fire_q) && (gold.lk_bits_q == mut.lk_bits_q) &&
         (gold.hb_fire_q == mut.hb_fire_q) && (gold.presel_done_q == mut.presel_done_q) &&
-        (gold.cand_active_q == mut.cand_active_q) && (gold.cand_row_sh_s1 == mut.cand_row_sh_s1) &&
-        (gold.cand_row_act_s1 == mut.cand_row_act_s1) && (gold.cand_valid_e0_s1 == mut.cand_valid_e0_s1) &&
-        (gold.cand_valid_lk_s1 == mut.cand_valid_lk_s1) && (gold.cand_rows_q == mut.cand_rows_q) &&
+        (gold.u_hb.cand_active_q == mut.u_hb.cand_active_q) && (gold.u_hb.cand_row_sh_s1 == mut.u_hb.cand_row_sh_s1) &&
+        (gold.u_hb.cand_row_act_s1 == mut.u_hb.cand_row_act_s1) && (gold.u_hb.cand_valid_e0_s1 == mut.u_hb.cand_valid_e0_s1) &&
+        (gold.u_hb.cand_valid_lk_s1 == mut.u_hb.cand_valid_lk_s1) && (gold.u_hb.cand_rows_q == mut.u_hb.cand_rows_q) &&
         (gold.sched_commit_done == mut.sched_commit_done) && (gold.sched_thr_load == mut.sched_thr_load) &&
         (gold.sched_ev_commit == mut.sched_ev_commit) && (gold.sched_ev_dup_row == mut.sched_ev_dup_row) &&
         (gold.sched_drn_boundary == mut.sched_drn_boundary) &&
@@ -283,8 +283,8 @@ module htm_mutant_m37 (
         (gold.sched_drn_next_locked == mut.sched_drn_next_locked) &&
         (gold.sched_drn_hb_rows == mut.sched_drn_hb_rows);
     for (k = 0; k < P; k = k + 1) begin
-      same_always = same_always && (!gold.cand_valid_lk_s1[k] ||
-          (gold.cand_row_lk_s1[k*ROW_W+:ROW_W] == mut.cand_row_lk_s1[k*ROW_W+:ROW_W]));
+      same_always = same_always && (!gold.u_hb.cand_valid_lk_s1[k] ||
+          (gold.u_hb.cand_row_lk_s1[k*ROW_W+:ROW_W] == mut.u_hb.cand_row_lk_s1[k*ROW_W+:ROW_W]));
     end
     if (gold.sched_drn_next_locked) begin
       same_always = same_always && (gold.sched_drn_next_valid == mut.sched_drn_next_valid) &&
@@ -296,27 +296,27 @@ module htm_mutant_m37 (
     // fetch times and slots
     // Stage 1 loads from the fetch registers in every cycle, and these differ after the extra push
     // of the mutant, so the times and slots of a stage are compared only while it holds a fetch.
-    if (gold.fe_v_s1) begin
-      same_always = same_always && (gold.fe_base_s1 == mut.fe_base_s1) && (gold.fe_slot_s1 == mut.fe_slot_s1);
+    if (gold.u_ahead.fe_v_s1) begin
+      same_always = same_always && (gold.u_ahead.fe_base_s1 == mut.u_ahead.fe_base_s1) && (gold.u_ahead.fe_slot_s1 == mut.u_ahead.fe_slot_s1);
     end
-    if (gold.fe_v_s2) begin
-      same_always = same_always && (gold.fe_base_s2 == mut.fe_base_s2) && (gold.fe_slot_s2 == mut.fe_slot_s2);
+    if (gold.u_ahead.fe_v_s2) begin
+      same_always = same_always && (gold.u_ahead.fe_base_s2 == mut.u_ahead.fe_base_s2) && (gold.u_ahead.fe_slot_s2 == mut.u_ahead.fe_slot_s2);
     end
-    if (gold.fe_v_s3) begin
-      same_always = same_always && (gold.fe_end_a_s3 == mut.fe_end_a_s3) && (gold.fe_base_s3 == mut.fe_base_s3) &&
-          (gold.fe_start_s3 == mut.fe_start_s3) && (gold.fe_slot_s3 == mut.fe_slot_s3) &&
-          (gold.fe_next_slot_s3 == mut.fe_next_slot_s3);
+    if (gold.u_ahead.fe_v_s3) begin
+      same_always = same_always && (gold.u_ahead.fe_end_a_s3 == mut.u_ahead.fe_end_a_s3) && (gold.u_ahead.fe_base_s3 == mut.u_ahead.fe_base_s3) &&
+          (gold.u_ahead.fe_start_s3 == mut.u_ahead.fe_start_s3) && (gold.u_ahead.fe_slot_s3 == mut.u_ahead.fe_slot_s3) &&
+          (gold.u_ahead.fe_next_slot_s3 == mut.u_ahead.fe_next_slot_s3);
     end
-    if (gold.fe_v_s4) begin
-      same_always = same_always && (gold.fe_end_a_s4 == mut.fe_end_a_s4) && (gold.fe_end_b_s4 == mut.fe_end_b_s4) &&
-          (gold.fe_base_hi_s4 == mut.fe_base_hi_s4) && (gold.fe_dl_a_s4 == mut.fe_dl_a_s4) &&
-          (gold.fe_start_s4 == mut.fe_start_s4) && (gold.fe_slot_s4 == mut.fe_slot_s4) &&
-          (gold.fe_next_slot_s4 == mut.fe_next_slot_s4);
+    if (gold.u_ahead.fe_v_s4) begin
+      same_always = same_always && (gold.u_ahead.fe_end_a_s4 == mut.u_ahead.fe_end_a_s4) && (gold.u_ahead.fe_end_b_s4 == mut.u_ahead.fe_end_b_s4) &&
+          (gold.u_ahead.fe_base_hi_s4 == mut.u_ahead.fe_base_hi_s4) && (gold.u_ahead.fe_dl_a_s4 == mut.u_ahead.fe_dl_a_s4) &&
+          (gold.u_ahead.fe_start_s4 == mut.u_ahead.fe_start_s4) && (gold.u_ahead.fe_slot_s4 == mut.u_ahead.fe_slot_s4) &&
+          (gold.u_ahead.fe_next_slot_s4 == mut.u_ahead.fe_next_slot_s4);
     end
-    if (gold.fe_v_s5) begin
-      same_always = same_always && (gold.fe_end_s5 == mut.fe_end_s5) && (gold.fe_dl_a_s5 == mut.fe_dl_a_s5) &&
-          (gold.fe_dl_b_s5 == mut.fe_dl_b_s5) && (gold.fe_start_s5 == mut.fe_start_s5) &&
-          (gold.fe_slot_s5 == mut.fe_slot_s5) && (gold.fe_next_slot_s5 == mut.fe_next_slot_s5);
+    if (gold.u_ahead.fe_v_s5) begin
+      same_always = same_always && (gold.u_ahead.fe_end_s5 == mut.u_ahead.fe_end_s5) && (gold.u_ahead.fe_dl_a_s5 == mut.u_ahead.fe_dl_a_s5) &&
+          (gold.u_ahead.fe_dl_b_s5 == mut.u_ahead.fe_dl_b_s5) && (gold.u_ahead.fe_start_s5 == mut.u_ahead.fe_start_s5) &&
+          (gold.u_ahead.fe_slot_s5 == mut.u_ahead.fe_slot_s5) && (gold.u_ahead.fe_next_slot_s5 == mut.u_ahead.fe_next_slot_s5);
     end
 
     same_tables = (gold.u_tbl.active_q == mut.u_tbl.active_q) &&
@@ -403,257 +403,257 @@ module htm_mutant_m37 (
         ((gold.u_presel_alarm.u_timer.tmr_settle_q < 3'd4) || (gold.u_presel_alarm.u_timer.tmr_armed_q == mut.u_presel_alarm.u_timer.tmr_armed_q));
 
     // the queue turned by shift entries
-    same_queue = (mut.aq_head_q == gold.aq_head_q + turn) && (mut.lk_ptr_q == gold.lk_ptr_q + turn) &&
-        (mut.hb_ptr_q == gold.hb_ptr_q + turn) && (mut.aq_tail_q == gold.aq_tail_q + turn) &&
-        (!gold.cand_active_q || (mut.cand_ptr_q == gold.cand_ptr_q + turn)) &&
+    same_queue = (mut.u_ahead.aq_head_q == gold.u_ahead.aq_head_q + turn) && (mut.u_ahead.lk_ptr_q == gold.u_ahead.lk_ptr_q + turn) &&
+        (mut.u_ahead.hb_ptr_q == gold.u_ahead.hb_ptr_q + turn) && (mut.u_ahead.aq_tail_q == gold.u_ahead.aq_tail_q + turn) &&
+        (!gold.u_hb.cand_active_q || (mut.u_hb.cand_ptr_q == gold.u_hb.cand_ptr_q + turn)) &&
         (count <= 3'd4) && (!gold_fetching || (count <= 3'd3)) &&
         ((gold_tokens & (gold_tokens - 6'd1)) == 6'd0) &&
         (!(gold.lk_fire_q && !idle && (gold.lk_bits_q[0] || gold.lk_bits_q[1])) ||
-         ((gold.lk_ptr_q - gold.aq_head_q) < count)) &&
-        (gold.fe_v_s2 == mut.fe_v_s2) && (gold.fe_v_s3 == mut.fe_v_s3) && (gold.fe_v_s4 == mut.fe_v_s4) &&
-        (gold.fe_v_s5 == mut.fe_v_s5) && (gold.fe_stopped_q == mut.fe_stopped_q) &&
-        (gold.fe_base_q == mut.fe_base_q) && (gold.fe_slot_q == mut.fe_slot_q) &&
-        (gold.fe_commit_q == mut.fe_commit_q) && (gold.fe_stop_q == mut.fe_stop_q) &&
-        (gold.head_seen_q == mut.head_seen_q);
+         ((gold.u_ahead.lk_ptr_q - gold.u_ahead.aq_head_q) < count)) &&
+        (gold.u_ahead.fe_v_s2 == mut.u_ahead.fe_v_s2) && (gold.u_ahead.fe_v_s3 == mut.u_ahead.fe_v_s3) && (gold.u_ahead.fe_v_s4 == mut.u_ahead.fe_v_s4) &&
+        (gold.u_ahead.fe_v_s5 == mut.u_ahead.fe_v_s5) && (gold.u_ahead.fe_stopped_q == mut.u_ahead.fe_stopped_q) &&
+        (gold.u_ahead.fe_base_q == mut.u_ahead.fe_base_q) && (gold.u_ahead.fe_slot_q == mut.u_ahead.fe_slot_q) &&
+        (gold.u_ahead.fe_commit_q == mut.u_ahead.fe_commit_q) && (gold.u_ahead.fe_stop_q == mut.u_ahead.fe_stop_q) &&
+        (gold.u_ahead.head_seen_q == mut.u_ahead.head_seen_q);
     if (turn[1:0] == 2'd0) begin
-      same_queue = same_queue && (gold.aq_valid_q[0] == mut.aq_valid_q[0]) && (gold.aq_dup_q[0] == mut.aq_dup_q[0]) &&
-          (gold.aq_rows_q[0] == mut.aq_rows_q[0]) && (gold.aq_dest_q[0] == mut.aq_dest_q[0]);
-      if ({1'b0, 2'd0 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[0] == mut.aq_start_q[0]) &&
-            (gold.aq_end_q[0] == mut.aq_end_q[0]) &&
-            (gold.aq_deadline_q[0] == mut.aq_deadline_q[0]) &&
-            (gold.aq_row_q[0] == mut.aq_row_q[0]) &&
-            (gold.aq_slot_q[0] == mut.aq_slot_q[0]) &&
-            (gold.aq_stop_q[0] == mut.aq_stop_q[0]) &&
-            (gold.aq_commit_q[0] == mut.aq_commit_q[0]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[0] == mut.u_ahead.aq_valid_q[0]) && (gold.u_ahead.aq_dup_q[0] == mut.u_ahead.aq_dup_q[0]) &&
+          (gold.u_ahead.aq_rows_q[0] == mut.u_ahead.aq_rows_q[0]) && (gold.u_ahead.aq_dest_q[0] == mut.u_ahead.aq_dest_q[0]);
+      if ({1'b0, 2'd0 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[0] == mut.u_ahead.aq_start_q[0]) &&
+            (gold.u_ahead.aq_end_q[0] == mut.u_ahead.aq_end_q[0]) &&
+            (gold.u_ahead.aq_deadline_q[0] == mut.u_ahead.aq_deadline_q[0]) &&
+            (gold.u_ahead.aq_row_q[0] == mut.u_ahead.aq_row_q[0]) &&
+            (gold.u_ahead.aq_slot_q[0] == mut.u_ahead.aq_slot_q[0]) &&
+            (gold.u_ahead.aq_stop_q[0] == mut.u_ahead.aq_stop_q[0]) &&
+            (gold.u_ahead.aq_commit_q[0] == mut.u_ahead.aq_commit_q[0]);
       end
     end
     if (turn[1:0] == 2'd1) begin
-      same_queue = same_queue && (gold.aq_valid_q[0] == mut.aq_valid_q[1]) && (gold.aq_dup_q[0] == mut.aq_dup_q[1]) &&
-          (gold.aq_rows_q[0] == mut.aq_rows_q[1]) && (gold.aq_dest_q[0] == mut.aq_dest_q[1]);
-      if ({1'b0, 2'd0 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[0] == mut.aq_start_q[1]) &&
-            (gold.aq_end_q[0] == mut.aq_end_q[1]) &&
-            (gold.aq_deadline_q[0] == mut.aq_deadline_q[1]) &&
-            (gold.aq_row_q[0] == mut.aq_row_q[1]) &&
-            (gold.aq_slot_q[0] == mut.aq_slot_q[1]) &&
-            (gold.aq_stop_q[0] == mut.aq_stop_q[1]) &&
-            (gold.aq_commit_q[0] == mut.aq_commit_q[1]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[0] == mut.u_ahead.aq_valid_q[1]) && (gold.u_ahead.aq_dup_q[0] == mut.u_ahead.aq_dup_q[1]) &&
+          (gold.u_ahead.aq_rows_q[0] == mut.u_ahead.aq_rows_q[1]) && (gold.u_ahead.aq_dest_q[0] == mut.u_ahead.aq_dest_q[1]);
+      if ({1'b0, 2'd0 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[0] == mut.u_ahead.aq_start_q[1]) &&
+            (gold.u_ahead.aq_end_q[0] == mut.u_ahead.aq_end_q[1]) &&
+            (gold.u_ahead.aq_deadline_q[0] == mut.u_ahead.aq_deadline_q[1]) &&
+            (gold.u_ahead.aq_row_q[0] == mut.u_ahead.aq_row_q[1]) &&
+            (gold.u_ahead.aq_slot_q[0] == mut.u_ahead.aq_slot_q[1]) &&
+            (gold.u_ahead.aq_stop_q[0] == mut.u_ahead.aq_stop_q[1]) &&
+            (gold.u_ahead.aq_commit_q[0] == mut.u_ahead.aq_commit_q[1]);
       end
     end
     if (turn[1:0] == 2'd2) begin
-      same_queue = same_queue && (gold.aq_valid_q[0] == mut.aq_valid_q[2]) && (gold.aq_dup_q[0] == mut.aq_dup_q[2]) &&
-          (gold.aq_rows_q[0] == mut.aq_rows_q[2]) && (gold.aq_dest_q[0] == mut.aq_dest_q[2]);
-      if ({1'b0, 2'd0 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[0] == mut.aq_start_q[2]) &&
-            (gold.aq_end_q[0] == mut.aq_end_q[2]) &&
-            (gold.aq_deadline_q[0] == mut.aq_deadline_q[2]) &&
-            (gold.aq_row_q[0] == mut.aq_row_q[2]) &&
-            (gold.aq_slot_q[0] == mut.aq_slot_q[2]) &&
-            (gold.aq_stop_q[0] == mut.aq_stop_q[2]) &&
-            (gold.aq_commit_q[0] == mut.aq_commit_q[2]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[0] == mut.u_ahead.aq_valid_q[2]) && (gold.u_ahead.aq_dup_q[0] == mut.u_ahead.aq_dup_q[2]) &&
+          (gold.u_ahead.aq_rows_q[0] == mut.u_ahead.aq_rows_q[2]) && (gold.u_ahead.aq_dest_q[0] == mut.u_ahead.aq_dest_q[2]);
+      if ({1'b0, 2'd0 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[0] == mut.u_ahead.aq_start_q[2]) &&
+            (gold.u_ahead.aq_end_q[0] == mut.u_ahead.aq_end_q[2]) &&
+            (gold.u_ahead.aq_deadline_q[0] == mut.u_ahead.aq_deadline_q[2]) &&
+            (gold.u_ahead.aq_row_q[0] == mut.u_ahead.aq_row_q[2]) &&
+            (gold.u_ahead.aq_slot_q[0] == mut.u_ahead.aq_slot_q[2]) &&
+            (gold.u_ahead.aq_stop_q[0] == mut.u_ahead.aq_stop_q[2]) &&
+            (gold.u_ahead.aq_commit_q[0] == mut.u_ahead.aq_commit_q[2]);
       end
     end
     if (turn[1:0] == 2'd3) begin
-      same_queue = same_queue && (gold.aq_valid_q[0] == mut.aq_valid_q[3]) && (gold.aq_dup_q[0] == mut.aq_dup_q[3]) &&
-          (gold.aq_rows_q[0] == mut.aq_rows_q[3]) && (gold.aq_dest_q[0] == mut.aq_dest_q[3]);
-      if ({1'b0, 2'd0 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[0] == mut.aq_start_q[3]) &&
-            (gold.aq_end_q[0] == mut.aq_end_q[3]) &&
-            (gold.aq_deadline_q[0] == mut.aq_deadline_q[3]) &&
-            (gold.aq_row_q[0] == mut.aq_row_q[3]) &&
-            (gold.aq_slot_q[0] == mut.aq_slot_q[3]) &&
-            (gold.aq_stop_q[0] == mut.aq_stop_q[3]) &&
-            (gold.aq_commit_q[0] == mut.aq_commit_q[3]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[0] == mut.u_ahead.aq_valid_q[3]) && (gold.u_ahead.aq_dup_q[0] == mut.u_ahead.aq_dup_q[3]) &&
+          (gold.u_ahead.aq_rows_q[0] == mut.u_ahead.aq_rows_q[3]) && (gold.u_ahead.aq_dest_q[0] == mut.u_ahead.aq_dest_q[3]);
+      if ({1'b0, 2'd0 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[0] == mut.u_ahead.aq_start_q[3]) &&
+            (gold.u_ahead.aq_end_q[0] == mut.u_ahead.aq_end_q[3]) &&
+            (gold.u_ahead.aq_deadline_q[0] == mut.u_ahead.aq_deadline_q[3]) &&
+            (gold.u_ahead.aq_row_q[0] == mut.u_ahead.aq_row_q[3]) &&
+            (gold.u_ahead.aq_slot_q[0] == mut.u_ahead.aq_slot_q[3]) &&
+            (gold.u_ahead.aq_stop_q[0] == mut.u_ahead.aq_stop_q[3]) &&
+            (gold.u_ahead.aq_commit_q[0] == mut.u_ahead.aq_commit_q[3]);
       end
     end
     if (turn[1:0] == 2'd3) begin
-      same_queue = same_queue && (gold.aq_valid_q[1] == mut.aq_valid_q[0]) && (gold.aq_dup_q[1] == mut.aq_dup_q[0]) &&
-          (gold.aq_rows_q[1] == mut.aq_rows_q[0]) && (gold.aq_dest_q[1] == mut.aq_dest_q[0]);
-      if ({1'b0, 2'd1 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[1] == mut.aq_start_q[0]) &&
-            (gold.aq_end_q[1] == mut.aq_end_q[0]) &&
-            (gold.aq_deadline_q[1] == mut.aq_deadline_q[0]) &&
-            (gold.aq_row_q[1] == mut.aq_row_q[0]) &&
-            (gold.aq_slot_q[1] == mut.aq_slot_q[0]) &&
-            (gold.aq_stop_q[1] == mut.aq_stop_q[0]) &&
-            (gold.aq_commit_q[1] == mut.aq_commit_q[0]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[1] == mut.u_ahead.aq_valid_q[0]) && (gold.u_ahead.aq_dup_q[1] == mut.u_ahead.aq_dup_q[0]) &&
+          (gold.u_ahead.aq_rows_q[1] == mut.u_ahead.aq_rows_q[0]) && (gold.u_ahead.aq_dest_q[1] == mut.u_ahead.aq_dest_q[0]);
+      if ({1'b0, 2'd1 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[1] == mut.u_ahead.aq_start_q[0]) &&
+            (gold.u_ahead.aq_end_q[1] == mut.u_ahead.aq_end_q[0]) &&
+            (gold.u_ahead.aq_deadline_q[1] == mut.u_ahead.aq_deadline_q[0]) &&
+            (gold.u_ahead.aq_row_q[1] == mut.u_ahead.aq_row_q[0]) &&
+            (gold.u_ahead.aq_slot_q[1] == mut.u_ahead.aq_slot_q[0]) &&
+            (gold.u_ahead.aq_stop_q[1] == mut.u_ahead.aq_stop_q[0]) &&
+            (gold.u_ahead.aq_commit_q[1] == mut.u_ahead.aq_commit_q[0]);
       end
     end
     if (turn[1:0] == 2'd0) begin
-      same_queue = same_queue && (gold.aq_valid_q[1] == mut.aq_valid_q[1]) && (gold.aq_dup_q[1] == mut.aq_dup_q[1]) &&
-          (gold.aq_rows_q[1] == mut.aq_rows_q[1]) && (gold.aq_dest_q[1] == mut.aq_dest_q[1]);
-      if ({1'b0, 2'd1 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[1] == mut.aq_start_q[1]) &&
-            (gold.aq_end_q[1] == mut.aq_end_q[1]) &&
-            (gold.aq_deadline_q[1] == mut.aq_deadline_q[1]) &&
-            (gold.aq_row_q[1] == mut.aq_row_q[1]) &&
-            (gold.aq_slot_q[1] == mut.aq_slot_q[1]) &&
-            (gold.aq_stop_q[1] == mut.aq_stop_q[1]) &&
-            (gold.aq_commit_q[1] == mut.aq_commit_q[1]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[1] == mut.u_ahead.aq_valid_q[1]) && (gold.u_ahead.aq_dup_q[1] == mut.u_ahead.aq_dup_q[1]) &&
+          (gold.u_ahead.aq_rows_q[1] == mut.u_ahead.aq_rows_q[1]) && (gold.u_ahead.aq_dest_q[1] == mut.u_ahead.aq_dest_q[1]);
+      if ({1'b0, 2'd1 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[1] == mut.u_ahead.aq_start_q[1]) &&
+            (gold.u_ahead.aq_end_q[1] == mut.u_ahead.aq_end_q[1]) &&
+            (gold.u_ahead.aq_deadline_q[1] == mut.u_ahead.aq_deadline_q[1]) &&
+            (gold.u_ahead.aq_row_q[1] == mut.u_ahead.aq_row_q[1]) &&
+            (gold.u_ahead.aq_slot_q[1] == mut.u_ahead.aq_slot_q[1]) &&
+            (gold.u_ahead.aq_stop_q[1] == mut.u_ahead.aq_stop_q[1]) &&
+            (gold.u_ahead.aq_commit_q[1] == mut.u_ahead.aq_commit_q[1]);
       end
     end
     if (turn[1:0] == 2'd1) begin
-      same_queue = same_queue && (gold.aq_valid_q[1] == mut.aq_valid_q[2]) && (gold.aq_dup_q[1] == mut.aq_dup_q[2]) &&
-          (gold.aq_rows_q[1] == mut.aq_rows_q[2]) && (gold.aq_dest_q[1] == mut.aq_dest_q[2]);
-      if ({1'b0, 2'd1 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[1] == mut.aq_start_q[2]) &&
-            (gold.aq_end_q[1] == mut.aq_end_q[2]) &&
-            (gold.aq_deadline_q[1] == mut.aq_deadline_q[2]) &&
-            (gold.aq_row_q[1] == mut.aq_row_q[2]) &&
-            (gold.aq_slot_q[1] == mut.aq_slot_q[2]) &&
-            (gold.aq_stop_q[1] == mut.aq_stop_q[2]) &&
-            (gold.aq_commit_q[1] == mut.aq_commit_q[2]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[1] == mut.u_ahead.aq_valid_q[2]) && (gold.u_ahead.aq_dup_q[1] == mut.u_ahead.aq_dup_q[2]) &&
+          (gold.u_ahead.aq_rows_q[1] == mut.u_ahead.aq_rows_q[2]) && (gold.u_ahead.aq_dest_q[1] == mut.u_ahead.aq_dest_q[2]);
+      if ({1'b0, 2'd1 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[1] == mut.u_ahead.aq_start_q[2]) &&
+            (gold.u_ahead.aq_end_q[1] == mut.u_ahead.aq_end_q[2]) &&
+            (gold.u_ahead.aq_deadline_q[1] == mut.u_ahead.aq_deadline_q[2]) &&
+            (gold.u_ahead.aq_row_q[1] == mut.u_ahead.aq_row_q[2]) &&
+            (gold.u_ahead.aq_slot_q[1] == mut.u_ahead.aq_slot_q[2]) &&
+            (gold.u_ahead.aq_stop_q[1] == mut.u_ahead.aq_stop_q[2]) &&
+            (gold.u_ahead.aq_commit_q[1] == mut.u_ahead.aq_commit_q[2]);
       end
     end
     if (turn[1:0] == 2'd2) begin
-      same_queue = same_queue && (gold.aq_valid_q[1] == mut.aq_valid_q[3]) && (gold.aq_dup_q[1] == mut.aq_dup_q[3]) &&
-          (gold.aq_rows_q[1] == mut.aq_rows_q[3]) && (gold.aq_dest_q[1] == mut.aq_dest_q[3]);
-      if ({1'b0, 2'd1 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[1] == mut.aq_start_q[3]) &&
-            (gold.aq_end_q[1] == mut.aq_end_q[3]) &&
-            (gold.aq_deadline_q[1] == mut.aq_deadline_q[3]) &&
-            (gold.aq_row_q[1] == mut.aq_row_q[3]) &&
-            (gold.aq_slot_q[1] == mut.aq_slot_q[3]) &&
-            (gold.aq_stop_q[1] == mut.aq_stop_q[3]) &&
-            (gold.aq_commit_q[1] == mut.aq_commit_q[3]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[1] == mut.u_ahead.aq_valid_q[3]) && (gold.u_ahead.aq_dup_q[1] == mut.u_ahead.aq_dup_q[3]) &&
+          (gold.u_ahead.aq_rows_q[1] == mut.u_ahead.aq_rows_q[3]) && (gold.u_ahead.aq_dest_q[1] == mut.u_ahead.aq_dest_q[3]);
+      if ({1'b0, 2'd1 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[1] == mut.u_ahead.aq_start_q[3]) &&
+            (gold.u_ahead.aq_end_q[1] == mut.u_ahead.aq_end_q[3]) &&
+            (gold.u_ahead.aq_deadline_q[1] == mut.u_ahead.aq_deadline_q[3]) &&
+            (gold.u_ahead.aq_row_q[1] == mut.u_ahead.aq_row_q[3]) &&
+            (gold.u_ahead.aq_slot_q[1] == mut.u_ahead.aq_slot_q[3]) &&
+            (gold.u_ahead.aq_stop_q[1] == mut.u_ahead.aq_stop_q[3]) &&
+            (gold.u_ahead.aq_commit_q[1] == mut.u_ahead.aq_commit_q[3]);
       end
     end
     if (turn[1:0] == 2'd2) begin
-      same_queue = same_queue && (gold.aq_valid_q[2] == mut.aq_valid_q[0]) && (gold.aq_dup_q[2] == mut.aq_dup_q[0]) &&
-          (gold.aq_rows_q[2] == mut.aq_rows_q[0]) && (gold.aq_dest_q[2] == mut.aq_dest_q[0]);
-      if ({1'b0, 2'd2 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[2] == mut.aq_start_q[0]) &&
-            (gold.aq_end_q[2] == mut.aq_end_q[0]) &&
-            (gold.aq_deadline_q[2] == mut.aq_deadline_q[0]) &&
-            (gold.aq_row_q[2] == mut.aq_row_q[0]) &&
-            (gold.aq_slot_q[2] == mut.aq_slot_q[0]) &&
-            (gold.aq_stop_q[2] == mut.aq_stop_q[0]) &&
-            (gold.aq_commit_q[2] == mut.aq_commit_q[0]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[2] == mut.u_ahead.aq_valid_q[0]) && (gold.u_ahead.aq_dup_q[2] == mut.u_ahead.aq_dup_q[0]) &&
+          (gold.u_ahead.aq_rows_q[2] == mut.u_ahead.aq_rows_q[0]) && (gold.u_ahead.aq_dest_q[2] == mut.u_ahead.aq_dest_q[0]);
+      if ({1'b0, 2'd2 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[2] == mut.u_ahead.aq_start_q[0]) &&
+            (gold.u_ahead.aq_end_q[2] == mut.u_ahead.aq_end_q[0]) &&
+            (gold.u_ahead.aq_deadline_q[2] == mut.u_ahead.aq_deadline_q[0]) &&
+            (gold.u_ahead.aq_row_q[2] == mut.u_ahead.aq_row_q[0]) &&
+            (gold.u_ahead.aq_slot_q[2] == mut.u_ahead.aq_slot_q[0]) &&
+            (gold.u_ahead.aq_stop_q[2] == mut.u_ahead.aq_stop_q[0]) &&
+            (gold.u_ahead.aq_commit_q[2] == mut.u_ahead.aq_commit_q[0]);
       end
     end
     if (turn[1:0] == 2'd3) begin
-      same_queue = same_queue && (gold.aq_valid_q[2] == mut.aq_valid_q[1]) && (gold.aq_dup_q[2] == mut.aq_dup_q[1]) &&
-          (gold.aq_rows_q[2] == mut.aq_rows_q[1]) && (gold.aq_dest_q[2] == mut.aq_dest_q[1]);
-      if ({1'b0, 2'd2 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[2] == mut.aq_start_q[1]) &&
-            (gold.aq_end_q[2] == mut.aq_end_q[1]) &&
-            (gold.aq_deadline_q[2] == mut.aq_deadline_q[1]) &&
-            (gold.aq_row_q[2] == mut.aq_row_q[1]) &&
-            (gold.aq_slot_q[2] == mut.aq_slot_q[1]) &&
-            (gold.aq_stop_q[2] == mut.aq_stop_q[1]) &&
-            (gold.aq_commit_q[2] == mut.aq_commit_q[1]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[2] == mut.u_ahead.aq_valid_q[1]) && (gold.u_ahead.aq_dup_q[2] == mut.u_ahead.aq_dup_q[1]) &&
+          (gold.u_ahead.aq_rows_q[2] == mut.u_ahead.aq_rows_q[1]) && (gold.u_ahead.aq_dest_q[2] == mut.u_ahead.aq_dest_q[1]);
+      if ({1'b0, 2'd2 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[2] == mut.u_ahead.aq_start_q[1]) &&
+            (gold.u_ahead.aq_end_q[2] == mut.u_ahead.aq_end_q[1]) &&
+            (gold.u_ahead.aq_deadline_q[2] == mut.u_ahead.aq_deadline_q[1]) &&
+            (gold.u_ahead.aq_row_q[2] == mut.u_ahead.aq_row_q[1]) &&
+            (gold.u_ahead.aq_slot_q[2] == mut.u_ahead.aq_slot_q[1]) &&
+            (gold.u_ahead.aq_stop_q[2] == mut.u_ahead.aq_stop_q[1]) &&
+            (gold.u_ahead.aq_commit_q[2] == mut.u_ahead.aq_commit_q[1]);
       end
     end
     if (turn[1:0] == 2'd0) begin
-      same_queue = same_queue && (gold.aq_valid_q[2] == mut.aq_valid_q[2]) && (gold.aq_dup_q[2] == mut.aq_dup_q[2]) &&
-          (gold.aq_rows_q[2] == mut.aq_rows_q[2]) && (gold.aq_dest_q[2] == mut.aq_dest_q[2]);
-      if ({1'b0, 2'd2 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[2] == mut.aq_start_q[2]) &&
-            (gold.aq_end_q[2] == mut.aq_end_q[2]) &&
-            (gold.aq_deadline_q[2] == mut.aq_deadline_q[2]) &&
-            (gold.aq_row_q[2] == mut.aq_row_q[2]) &&
-            (gold.aq_slot_q[2] == mut.aq_slot_q[2]) &&
-            (gold.aq_stop_q[2] == mut.aq_stop_q[2]) &&
-            (gold.aq_commit_q[2] == mut.aq_commit_q[2]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[2] == mut.u_ahead.aq_valid_q[2]) && (gold.u_ahead.aq_dup_q[2] == mut.u_ahead.aq_dup_q[2]) &&
+          (gold.u_ahead.aq_rows_q[2] == mut.u_ahead.aq_rows_q[2]) && (gold.u_ahead.aq_dest_q[2] == mut.u_ahead.aq_dest_q[2]);
+      if ({1'b0, 2'd2 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[2] == mut.u_ahead.aq_start_q[2]) &&
+            (gold.u_ahead.aq_end_q[2] == mut.u_ahead.aq_end_q[2]) &&
+            (gold.u_ahead.aq_deadline_q[2] == mut.u_ahead.aq_deadline_q[2]) &&
+            (gold.u_ahead.aq_row_q[2] == mut.u_ahead.aq_row_q[2]) &&
+            (gold.u_ahead.aq_slot_q[2] == mut.u_ahead.aq_slot_q[2]) &&
+            (gold.u_ahead.aq_stop_q[2] == mut.u_ahead.aq_stop_q[2]) &&
+            (gold.u_ahead.aq_commit_q[2] == mut.u_ahead.aq_commit_q[2]);
       end
     end
     if (turn[1:0] == 2'd1) begin
-      same_queue = same_queue && (gold.aq_valid_q[2] == mut.aq_valid_q[3]) && (gold.aq_dup_q[2] == mut.aq_dup_q[3]) &&
-          (gold.aq_rows_q[2] == mut.aq_rows_q[3]) && (gold.aq_dest_q[2] == mut.aq_dest_q[3]);
-      if ({1'b0, 2'd2 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[2] == mut.aq_start_q[3]) &&
-            (gold.aq_end_q[2] == mut.aq_end_q[3]) &&
-            (gold.aq_deadline_q[2] == mut.aq_deadline_q[3]) &&
-            (gold.aq_row_q[2] == mut.aq_row_q[3]) &&
-            (gold.aq_slot_q[2] == mut.aq_slot_q[3]) &&
-            (gold.aq_stop_q[2] == mut.aq_stop_q[3]) &&
-            (gold.aq_commit_q[2] == mut.aq_commit_q[3]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[2] == mut.u_ahead.aq_valid_q[3]) && (gold.u_ahead.aq_dup_q[2] == mut.u_ahead.aq_dup_q[3]) &&
+          (gold.u_ahead.aq_rows_q[2] == mut.u_ahead.aq_rows_q[3]) && (gold.u_ahead.aq_dest_q[2] == mut.u_ahead.aq_dest_q[3]);
+      if ({1'b0, 2'd2 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[2] == mut.u_ahead.aq_start_q[3]) &&
+            (gold.u_ahead.aq_end_q[2] == mut.u_ahead.aq_end_q[3]) &&
+            (gold.u_ahead.aq_deadline_q[2] == mut.u_ahead.aq_deadline_q[3]) &&
+            (gold.u_ahead.aq_row_q[2] == mut.u_ahead.aq_row_q[3]) &&
+            (gold.u_ahead.aq_slot_q[2] == mut.u_ahead.aq_slot_q[3]) &&
+            (gold.u_ahead.aq_stop_q[2] == mut.u_ahead.aq_stop_q[3]) &&
+            (gold.u_ahead.aq_commit_q[2] == mut.u_ahead.aq_commit_q[3]);
       end
     end
     if (turn[1:0] == 2'd1) begin
-      same_queue = same_queue && (gold.aq_valid_q[3] == mut.aq_valid_q[0]) && (gold.aq_dup_q[3] == mut.aq_dup_q[0]) &&
-          (gold.aq_rows_q[3] == mut.aq_rows_q[0]) && (gold.aq_dest_q[3] == mut.aq_dest_q[0]);
-      if ({1'b0, 2'd3 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[3] == mut.aq_start_q[0]) &&
-            (gold.aq_end_q[3] == mut.aq_end_q[0]) &&
-            (gold.aq_deadline_q[3] == mut.aq_deadline_q[0]) &&
-            (gold.aq_row_q[3] == mut.aq_row_q[0]) &&
-            (gold.aq_slot_q[3] == mut.aq_slot_q[0]) &&
-            (gold.aq_stop_q[3] == mut.aq_stop_q[0]) &&
-            (gold.aq_commit_q[3] == mut.aq_commit_q[0]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[3] == mut.u_ahead.aq_valid_q[0]) && (gold.u_ahead.aq_dup_q[3] == mut.u_ahead.aq_dup_q[0]) &&
+          (gold.u_ahead.aq_rows_q[3] == mut.u_ahead.aq_rows_q[0]) && (gold.u_ahead.aq_dest_q[3] == mut.u_ahead.aq_dest_q[0]);
+      if ({1'b0, 2'd3 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[3] == mut.u_ahead.aq_start_q[0]) &&
+            (gold.u_ahead.aq_end_q[3] == mut.u_ahead.aq_end_q[0]) &&
+            (gold.u_ahead.aq_deadline_q[3] == mut.u_ahead.aq_deadline_q[0]) &&
+            (gold.u_ahead.aq_row_q[3] == mut.u_ahead.aq_row_q[0]) &&
+            (gold.u_ahead.aq_slot_q[3] == mut.u_ahead.aq_slot_q[0]) &&
+            (gold.u_ahead.aq_stop_q[3] == mut.u_ahead.aq_stop_q[0]) &&
+            (gold.u_ahead.aq_commit_q[3] == mut.u_ahead.aq_commit_q[0]);
       end
     end
     if (turn[1:0] == 2'd2) begin
-      same_queue = same_queue && (gold.aq_valid_q[3] == mut.aq_valid_q[1]) && (gold.aq_dup_q[3] == mut.aq_dup_q[1]) &&
-          (gold.aq_rows_q[3] == mut.aq_rows_q[1]) && (gold.aq_dest_q[3] == mut.aq_dest_q[1]);
-      if ({1'b0, 2'd3 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[3] == mut.aq_start_q[1]) &&
-            (gold.aq_end_q[3] == mut.aq_end_q[1]) &&
-            (gold.aq_deadline_q[3] == mut.aq_deadline_q[1]) &&
-            (gold.aq_row_q[3] == mut.aq_row_q[1]) &&
-            (gold.aq_slot_q[3] == mut.aq_slot_q[1]) &&
-            (gold.aq_stop_q[3] == mut.aq_stop_q[1]) &&
-            (gold.aq_commit_q[3] == mut.aq_commit_q[1]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[3] == mut.u_ahead.aq_valid_q[1]) && (gold.u_ahead.aq_dup_q[3] == mut.u_ahead.aq_dup_q[1]) &&
+          (gold.u_ahead.aq_rows_q[3] == mut.u_ahead.aq_rows_q[1]) && (gold.u_ahead.aq_dest_q[3] == mut.u_ahead.aq_dest_q[1]);
+      if ({1'b0, 2'd3 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[3] == mut.u_ahead.aq_start_q[1]) &&
+            (gold.u_ahead.aq_end_q[3] == mut.u_ahead.aq_end_q[1]) &&
+            (gold.u_ahead.aq_deadline_q[3] == mut.u_ahead.aq_deadline_q[1]) &&
+            (gold.u_ahead.aq_row_q[3] == mut.u_ahead.aq_row_q[1]) &&
+            (gold.u_ahead.aq_slot_q[3] == mut.u_ahead.aq_slot_q[1]) &&
+            (gold.u_ahead.aq_stop_q[3] == mut.u_ahead.aq_stop_q[1]) &&
+            (gold.u_ahead.aq_commit_q[3] == mut.u_ahead.aq_commit_q[1]);
       end
     end
     if (turn[1:0] == 2'd3) begin
-      same_queue = same_queue && (gold.aq_valid_q[3] == mut.aq_valid_q[2]) && (gold.aq_dup_q[3] == mut.aq_dup_q[2]) &&
-          (gold.aq_rows_q[3] == mut.aq_rows_q[2]) && (gold.aq_dest_q[3] == mut.aq_dest_q[2]);
-      if ({1'b0, 2'd3 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[3] == mut.aq_start_q[2]) &&
-            (gold.aq_end_q[3] == mut.aq_end_q[2]) &&
-            (gold.aq_deadline_q[3] == mut.aq_deadline_q[2]) &&
-            (gold.aq_row_q[3] == mut.aq_row_q[2]) &&
-            (gold.aq_slot_q[3] == mut.aq_slot_q[2]) &&
-            (gold.aq_stop_q[3] == mut.aq_stop_q[2]) &&
-            (gold.aq_commit_q[3] == mut.aq_commit_q[2]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[3] == mut.u_ahead.aq_valid_q[2]) && (gold.u_ahead.aq_dup_q[3] == mut.u_ahead.aq_dup_q[2]) &&
+          (gold.u_ahead.aq_rows_q[3] == mut.u_ahead.aq_rows_q[2]) && (gold.u_ahead.aq_dest_q[3] == mut.u_ahead.aq_dest_q[2]);
+      if ({1'b0, 2'd3 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[3] == mut.u_ahead.aq_start_q[2]) &&
+            (gold.u_ahead.aq_end_q[3] == mut.u_ahead.aq_end_q[2]) &&
+            (gold.u_ahead.aq_deadline_q[3] == mut.u_ahead.aq_deadline_q[2]) &&
+            (gold.u_ahead.aq_row_q[3] == mut.u_ahead.aq_row_q[2]) &&
+            (gold.u_ahead.aq_slot_q[3] == mut.u_ahead.aq_slot_q[2]) &&
+            (gold.u_ahead.aq_stop_q[3] == mut.u_ahead.aq_stop_q[2]) &&
+            (gold.u_ahead.aq_commit_q[3] == mut.u_ahead.aq_commit_q[2]);
       end
     end
     if (turn[1:0] == 2'd0) begin
-      same_queue = same_queue && (gold.aq_valid_q[3] == mut.aq_valid_q[3]) && (gold.aq_dup_q[3] == mut.aq_dup_q[3]) &&
-          (gold.aq_rows_q[3] == mut.aq_rows_q[3]) && (gold.aq_dest_q[3] == mut.aq_dest_q[3]);
-      if ({1'b0, 2'd3 - gold.aq_head_q[1:0]} < count) begin
-        same_queue = same_queue && (gold.aq_start_q[3] == mut.aq_start_q[3]) &&
-            (gold.aq_end_q[3] == mut.aq_end_q[3]) &&
-            (gold.aq_deadline_q[3] == mut.aq_deadline_q[3]) &&
-            (gold.aq_row_q[3] == mut.aq_row_q[3]) &&
-            (gold.aq_slot_q[3] == mut.aq_slot_q[3]) &&
-            (gold.aq_stop_q[3] == mut.aq_stop_q[3]) &&
-            (gold.aq_commit_q[3] == mut.aq_commit_q[3]);
+      same_queue = same_queue && (gold.u_ahead.aq_valid_q[3] == mut.u_ahead.aq_valid_q[3]) && (gold.u_ahead.aq_dup_q[3] == mut.u_ahead.aq_dup_q[3]) &&
+          (gold.u_ahead.aq_rows_q[3] == mut.u_ahead.aq_rows_q[3]) && (gold.u_ahead.aq_dest_q[3] == mut.u_ahead.aq_dest_q[3]);
+      if ({1'b0, 2'd3 - gold.u_ahead.aq_head_q[1:0]} < count) begin
+        same_queue = same_queue && (gold.u_ahead.aq_start_q[3] == mut.u_ahead.aq_start_q[3]) &&
+            (gold.u_ahead.aq_end_q[3] == mut.u_ahead.aq_end_q[3]) &&
+            (gold.u_ahead.aq_deadline_q[3] == mut.u_ahead.aq_deadline_q[3]) &&
+            (gold.u_ahead.aq_row_q[3] == mut.u_ahead.aq_row_q[3]) &&
+            (gold.u_ahead.aq_slot_q[3] == mut.u_ahead.aq_slot_q[3]) &&
+            (gold.u_ahead.aq_stop_q[3] == mut.u_ahead.aq_stop_q[3]) &&
+            (gold.u_ahead.aq_commit_q[3] == mut.u_ahead.aq_commit_q[3]);
       end
     end
 
     // the pristine phase, in which only the mutant may fetch and push, and only empty entries
-    same_pristine = idle && !gold_fetching && (gold.aq_tail_q == gold.aq_head_q) &&
-        (gold.fe_commit_q == {NUM_COMMITS{1'b0}}) && (mut.fe_commit_q == {NUM_COMMITS{1'b0}}) &&
-        !gold.fe_stop_q && !mut.fe_stop_q &&
-        (gold.lk_ptr_q == gold.aq_head_q) && (gold.hb_ptr_q == gold.aq_head_q) &&
-        (mut.aq_head_q == gold.aq_head_q) && (mut.lk_ptr_q == gold.aq_head_q) &&
-        (mut.hb_ptr_q == gold.aq_head_q) && ((shift == 3'd0) || (shift == 3'd1)) &&
+    same_pristine = idle && !gold_fetching && (gold.u_ahead.aq_tail_q == gold.u_ahead.aq_head_q) &&
+        (gold.u_ahead.fe_commit_q == {NUM_COMMITS{1'b0}}) && (mut.u_ahead.fe_commit_q == {NUM_COMMITS{1'b0}}) &&
+        !gold.u_ahead.fe_stop_q && !mut.u_ahead.fe_stop_q &&
+        (gold.u_ahead.lk_ptr_q == gold.u_ahead.aq_head_q) && (gold.u_ahead.hb_ptr_q == gold.u_ahead.aq_head_q) &&
+        (mut.u_ahead.aq_head_q == gold.u_ahead.aq_head_q) && (mut.u_ahead.lk_ptr_q == gold.u_ahead.aq_head_q) &&
+        (mut.u_ahead.hb_ptr_q == gold.u_ahead.aq_head_q) && ((shift == 3'd0) || (shift == 3'd1)) &&
         ((mut_tokens & (mut_tokens - 5'd1)) == 5'd0) &&
-        (!mut.fe_v_s2 || (gold.fe_entry_s2[NS_W+:P*SCHED_ENTRY_W] == {(P * SCHED_ENTRY_W) {1'b0}})) &&
-        (!mut.fe_v_s3 || ((gold.fe_valid_s3 == {P{1'b0}}) && (gold.fe_dest_s3 == {(P * SCHED_ENTRY_W) {1'b0}}))) &&
-        (!mut.fe_v_s4 || ((gold.fe_valid_s4 == {P{1'b0}}) && (gold.fe_dup_s4 == {P{1'b0}}) &&
-                          (gold.fe_dest_s4 == {(P * SCHED_ENTRY_W) {1'b0}}))) &&
-        (!mut.fe_v_s5 || ((gold.fe_rows_s5 == {NUM_DESTS{1'b0}}) && (gold.fe_valid_s5 == {P{1'b0}}) &&
-                          (gold.fe_dup_s5 == {P{1'b0}}) && (gold.fe_dest_s5 == {(P * SCHED_ENTRY_W) {1'b0}})));
-    same_pristine = same_pristine && (gold.aq_valid_q[0] == {P{1'b0}}) && (gold.aq_dup_q[0] == {P{1'b0}}) &&
-        (gold.aq_rows_q[0] == {NUM_DESTS{1'b0}}) && (gold.aq_dest_q[0] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (mut.aq_valid_q[0] == {P{1'b0}}) && (mut.aq_dup_q[0] == {P{1'b0}}) &&
-        (mut.aq_rows_q[0] == {NUM_DESTS{1'b0}}) && (mut.aq_dest_q[0] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (gold.aq_valid_q[1] == {P{1'b0}}) && (gold.aq_dup_q[1] == {P{1'b0}}) &&
-        (gold.aq_rows_q[1] == {NUM_DESTS{1'b0}}) && (gold.aq_dest_q[1] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (mut.aq_valid_q[1] == {P{1'b0}}) && (mut.aq_dup_q[1] == {P{1'b0}}) &&
-        (mut.aq_rows_q[1] == {NUM_DESTS{1'b0}}) && (mut.aq_dest_q[1] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (gold.aq_valid_q[2] == {P{1'b0}}) && (gold.aq_dup_q[2] == {P{1'b0}}) &&
-        (gold.aq_rows_q[2] == {NUM_DESTS{1'b0}}) && (gold.aq_dest_q[2] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (mut.aq_valid_q[2] == {P{1'b0}}) && (mut.aq_dup_q[2] == {P{1'b0}}) &&
-        (mut.aq_rows_q[2] == {NUM_DESTS{1'b0}}) && (mut.aq_dest_q[2] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (gold.aq_valid_q[3] == {P{1'b0}}) && (gold.aq_dup_q[3] == {P{1'b0}}) &&
-        (gold.aq_rows_q[3] == {NUM_DESTS{1'b0}}) && (gold.aq_dest_q[3] == {(P * SCHED_ENTRY_W) {1'b0}});
-    same_pristine = same_pristine && (mut.aq_valid_q[3] == {P{1'b0}}) && (mut.aq_dup_q[3] == {P{1'b0}}) &&
-        (mut.aq_rows_q[3] == {NUM_DESTS{1'b0}}) && (mut.aq_dest_q[3] == {(P * SCHED_ENTRY_W) {1'b0}});
+        (!mut.u_ahead.fe_v_s2 || (gold.u_ahead.fe_entry_s2[NS_W+:P*SCHED_ENTRY_W] == {(P * SCHED_ENTRY_W) {1'b0}})) &&
+        (!mut.u_ahead.fe_v_s3 || ((gold.u_ahead.fe_valid_s3 == {P{1'b0}}) && (gold.u_ahead.fe_dest_s3 == {(P * SCHED_ENTRY_W) {1'b0}}))) &&
+        (!mut.u_ahead.fe_v_s4 || ((gold.u_ahead.fe_valid_s4 == {P{1'b0}}) && (gold.u_ahead.fe_dup_s4 == {P{1'b0}}) &&
+                          (gold.u_ahead.fe_dest_s4 == {(P * SCHED_ENTRY_W) {1'b0}}))) &&
+        (!mut.u_ahead.fe_v_s5 || ((gold.u_ahead.fe_rows_s5 == {NUM_DESTS{1'b0}}) && (gold.u_ahead.fe_valid_s5 == {P{1'b0}}) &&
+                          (gold.u_ahead.fe_dup_s5 == {P{1'b0}}) && (gold.u_ahead.fe_dest_s5 == {(P * SCHED_ENTRY_W) {1'b0}})));
+    same_pristine = same_pristine && (gold.u_ahead.aq_valid_q[0] == {P{1'b0}}) && (gold.u_ahead.aq_dup_q[0] == {P{1'b0}}) &&
+        (gold.u_ahead.aq_rows_q[0] == {NUM_DESTS{1'b0}}) && (gold.u_ahead.aq_dest_q[0] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (mut.u_ahead.aq_valid_q[0] == {P{1'b0}}) && (mut.u_ahead.aq_dup_q[0] == {P{1'b0}}) &&
+        (mut.u_ahead.aq_rows_q[0] == {NUM_DESTS{1'b0}}) && (mut.u_ahead.aq_dest_q[0] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (gold.u_ahead.aq_valid_q[1] == {P{1'b0}}) && (gold.u_ahead.aq_dup_q[1] == {P{1'b0}}) &&
+        (gold.u_ahead.aq_rows_q[1] == {NUM_DESTS{1'b0}}) && (gold.u_ahead.aq_dest_q[1] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (mut.u_ahead.aq_valid_q[1] == {P{1'b0}}) && (mut.u_ahead.aq_dup_q[1] == {P{1'b0}}) &&
+        (mut.u_ahead.aq_rows_q[1] == {NUM_DESTS{1'b0}}) && (mut.u_ahead.aq_dest_q[1] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (gold.u_ahead.aq_valid_q[2] == {P{1'b0}}) && (gold.u_ahead.aq_dup_q[2] == {P{1'b0}}) &&
+        (gold.u_ahead.aq_rows_q[2] == {NUM_DESTS{1'b0}}) && (gold.u_ahead.aq_dest_q[2] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (mut.u_ahead.aq_valid_q[2] == {P{1'b0}}) && (mut.u_ahead.aq_dup_q[2] == {P{1'b0}}) &&
+        (mut.u_ahead.aq_rows_q[2] == {NUM_DESTS{1'b0}}) && (mut.u_ahead.aq_dest_q[2] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (gold.u_ahead.aq_valid_q[3] == {P{1'b0}}) && (gold.u_ahead.aq_dup_q[3] == {P{1'b0}}) &&
+        (gold.u_ahead.aq_rows_q[3] == {NUM_DESTS{1'b0}}) && (gold.u_ahead.aq_dest_q[3] == {(P * SCHED_ENTRY_W) {1'b0}});
+    same_pristine = same_pristine && (mut.u_ahead.aq_valid_q[3] == {P{1'b0}}) && (mut.u_ahead.aq_dup_q[3] == {P{1'b0}}) &&
+        (mut.u_ahead.aq_rows_q[3] == {NUM_DESTS{1'b0}}) && (mut.u_ahead.aq_dest_q[3] == {(P * SCHED_ENTRY_W) {1'b0}});
   end
 
   // RESET IN CYCLE 0
