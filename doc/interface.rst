@@ -318,8 +318,10 @@ tables at once, all in one cycle, at a slot boundary:
 * If no schedule is running, a pending schedule commit starts the schedule.
   Slot 0 begins at ``EPOCH`` if that is at least 128 ns after the ``COMMIT``
   write, and otherwise no later than 128 ns after the write. The active
-  ``EPOCH`` reads back the actual start. Pending remap and threshold commits
-  are applied at once when no schedule is running.
+  ``EPOCH`` reads back the actual start. The schedule commit is applied, and
+  its ``COMMIT`` bit clears, when slot 0 begins. Pending remap and threshold
+  commits are applied at once when no schedule is running, also while a
+  committed schedule waits for slot 0.
 * If a schedule is running, pending commits are applied at the first boundary
   that is at least the larger of ``PRESELECT_NS`` and the handback lead
   (``HANDBACK_NS`` + 32 ns) after the ``COMMIT`` write completes. A schedule
@@ -340,8 +342,17 @@ access completes with zero wait states.
 A write to a shadow entry whose commit is pending is refused with
 ``PSLVERR`` and changes nothing. A threshold commit is refused with
 ``PSLVERR`` when its reservations leave less than ``MIN_SHARED`` cells in the
-shared pool, and ``ERR_STATUS.THR_REFUSED`` is set. ``COMMITS`` counts applied
-commit events, one per boundary at which any table was loaded.
+shared pool, and ``ERR_STATUS.THR_REFUSED`` is set.
+
+``COMMITS`` counts the cycles in which commits are applied, that is in which
+one or more active tables are loaded and their ``COMMIT`` bits clear. Commits
+applied in the same cycle count once. The count therefore follows what
+software sees change in the active registers. With a schedule running, every
+commit pending at its boundary is applied there and counts once together. With
+no schedule running, a ``COMMIT`` write that sets ``SCHEDULE`` and ``REMAP``,
+with ``NUM_SLOTS`` above zero, counts two: one for the remap, applied at once,
+and one for the schedule when slot 0 begins. With ``NUM_SLOTS`` of zero the
+same write counts one, because both are applied at once.
 
 Admission and flow control
 --------------------------
