@@ -96,10 +96,14 @@ Missed targets
   these paths has been reworked since, and the whole block has not been
   synthesized again. The units alone, with 40% of the cycle at every port
   (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
-  ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
-  to port, with every register endpoint at +2 ps or more), ``htm_csr``
-  -31 ps and ``htm_drain`` -184.9 ps. These figures move by up to about
-  85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
+  ``htm_rd`` -93 ps (the combinational bank read, port to port, with every
+  register endpoint at +2 ps or more) and ``htm_drain`` -184.9 ps. After the
+  split of both units into their parts, ``make synth-unit UNIT=htm_csr
+  SYN_THREADS=3`` gives +42.8 ps (the counter read word ``prdata_cnt_q``
+  from ``PADDR``, against -31 ps before the change of the read path), and
+  ``make synth-unit UNIT=htm_sched SYN_THREADS=3`` gives +73.5 ps (the write
+  flags of the table RAM from the live timebase). These figures move by up
+  to about 85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
   gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
   taken at 40% of the cycle.

@@ -14,25 +14,34 @@ Structure
 ==============  ===========================================================
 module          contents
 ==============  ===========================================================
-htm_csr         address decode, global and per-class registers, threshold
-                shadow, commits, error status, read data
+htm_csr         address decode, access phase, schedule port, commits, error
+                status and interrupt, read data registers
+htm_csr_regs    global and per-class registers, schedule and threshold
+                shadows, read views of the plain groups
+htm_csr_res     running headroom sum and the threshold commit check
 htm_csr_tbl     remap shadow, readback of both remap copies
 htm_csr_cnt     counters, their read mux and the holding register
 ==============  ===========================================================
+
+The register map is shared through ``rtl/include/htm_csr_map.vh``.
 
 APB timing
 ----------
 
 The address is decoded and the read word is selected in the setup phase, from
-``PADDR`` itself, and loaded at its end into one of three registers, for the
-plain registers, the remap table and the counters. Each unmapped word reads
-zero in its group, so no final select follows the late address. The decode
+``PADDR`` itself, and loaded at its end into one register per group: the
+global registers, the per-class registers, the threshold shadow and active
+copy, the remap table, the counters and the holding register of the byte
+counters. Each unmapped word reads zero in its group, so no final select
+follows the late address. The decode
 result is registered as well, together with the low word address bits,
 ``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
 In the access phase ``PRDATA`` is the OR of the three registers, and writes
 take effect at the end of the cycle from the registered decode, so no APB
 input reaches a register other than these. A write merges its byte lanes
-into the word read in the setup phase. Only APB writes change the writable
+into the word read in the setup phase. The three registers of the plain
+groups therefore load in the setup phase of a write too, and ``PRDATA`` masks
+them in its access phase. Only APB writes change the writable
 registers, so that word is still current. This relies on the master
 following a setup phase with its access phase and holding the address and
 data, which the bound checker asserts.
@@ -135,8 +144,10 @@ registered and goes into the high word one cycle later, so no cycle holds a
 64-bit add. One holding register serves all byte counters. A read of any
 ``RX_BYTES_LO`` or ``TX_BYTES_LO`` loads it with the high word of that counter
 plus any carry still pending, and a read of any ``*_BYTES_HI`` returns it.
-The selected word and carry are registered in the access cycle and added in
-the next, which is before any later access phase. Software must read a low
+The selected word and carry are registered at the end of the setup phase and
+added in the access cycle, which is before any later access phase. The
+low-word decode that enables the add is taken from the registered address, so
+the late ``PADDR`` reaches only the word select. Software must read a low
 word and then its high word without another low-word read in between.
 
 Timing
@@ -144,23 +155,33 @@ Timing
 
 Synthesized alone at the default build and the slow corner, with the unit
 port budgets of the project, by ``make synth-unit UNIT=htm_csr`` (with
-``SYN_THREADS=1``):
+``SYN_THREADS=3``), the unit meets 480 MHz with a worst slack of +42.8 ps:
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_csr           -31 ps       ``prdata_cnt_q``, the counter select from
+htm_csr           +42.8 ps     ``prdata_cnt_q``, the counter select from
                                ``PADDR``
-u_cnt             -17 ps       ``hold_load_s1``, the low-word decode
-u_tbl             +491 ps      ``csr_remap_shadow``, a shadow write
+u_cnt             +175.8 ps    ``rx_bytes_lo_q``, the low-word add
+u_res             +226.8 ps    ``res_sum_q``, the running sum
+u_regs            +272.8 ps    ``csr_thr_shadow``, a shadow write
+u_tbl             +549.5 ps    ``csr_remap_shadow``, a shadow write
 ================  ===========  ============================================
 
 These are slacks before repair, with wires estimated by fan-out. The layout
-estimate of the same run meets the clock by 0 ps. The unit budget gives
-``PADDR`` 40% of the cycle, where the top level gives it 30%. The other way
-to build the read path, with the decode registered and ``PRDATA`` selected
-from flops in the access phase, met the unit budget by 51 ps but missed the
-top-level output budget by 6 ps in the full run.
+estimate of the same run meets the clock by 10 ps. The unit budget gives
+``PADDR`` 40% of the cycle, where the top level gives it 30%.
+
+Before the present read path the worst endpoint was ``prdata_cnt_q`` at
+-31 ps. Its path ran from ``PADDR`` through the decode of the high byte-counter
+words to the select of the holding register, which also set the load of the
+holding register (``hold_load_s1``, -17 ps). The holding register now has a
+read register of its own, and its load takes the low-word decode from the
+registered address. The plain read word was then the worst at -43 ps, through
+the class decode and the OR of the four plain groups, which is why those groups
+have a register each. ``PRDATA`` is the OR of six registers, masked for writes,
+and a select of ``sched_csr_rdata``. The whole block has not been synthesized
+with it, where the output budget of ``PRDATA`` is tighter than in the unit run.
 
 Verification
 ------------

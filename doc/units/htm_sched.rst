@@ -15,8 +15,9 @@ Structure
 ===================  ===========================================================
 module               contents
 ===================  ===========================================================
-htm_sched            slot state, commit control, read-ahead queue and its fetch
-                     pipeline, handback rows
+htm_sched            slot state, commit control, leads, table loads, next slot
+htm_sched_ahead      read-ahead queue, its pointers and the fetch pipeline
+htm_sched_hb         handback rows and their candidates
 htm_sched_tbl        table RAM with both schedule copies, register port, copy
                      after a flip
 htm_sched_alarm      fires when the timebase reaches a queued time less a lead
@@ -170,34 +171,35 @@ Timing
 
 Synthesized alone at the default build and the slow corner, with the unit
 port budgets of the project, by ``make synth-unit UNIT=htm_sched`` (with
-``SYN_THREADS=2``), the unit meets 480 MHz with a worst slack of +64 ps. The
-table RAM is three macros.
+``SYN_THREADS=3``), the unit meets 480 MHz with a worst slack of +73.5 ps.
+The table RAM is three macros.
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_sched         +64 ps       ``fe_slot_q``, from the live timebase
+u_tbl             +73.5 ps     ``slot_written_q``, set at a flip
+htm_sched         +106 ps      ``act_epoch_q``, loaded at a flip
+u_presel_alarm    +134 ps      its timer's fire
+u_ahead           +151 ps      ``fe_slot_q``, from the live timebase
                                through the boundary fire
-u_tbl             +66 ps       ``tbl_shadow_slot0``, the same
-u_presel_alarm    +101 ps      its timer's fire
-u_lock_alarm      +181 ps      its timer's fire
-u_hb_alarm        +222 ps      its timer's fire
-u_bnd_timer       +332 ps      ``tmr_arm_lo_s1``
+u_hb_alarm        +260 ps      its timer's fire
+u_lock_alarm      +294 ps      its timer's fire
+u_bnd_timer       +343 ps      ``tmr_arm_hi_s2``
+u_hb              +425 ps      ``cand_active_q``
 ================  ===========  ============================================
 
-The paths from ``csr_sch_rd`` were the worst of the unit in the synthesis of
-the whole block (``rd_pair_q``, the read address flop, at -100 ps), where the
-request is decoded from ``PADDR`` and its fan-out is loaded with the wires of
-the whole die. In the unit run their worst slack went from +236 ps (stage 1
-of the fetch pipeline, through the grant's fan-out of about 140 enables) to
-+764 ps (``copy_ptr_q``). The boundary fire from the live timebase is now the
-worst path, and it moves by up to 85 ps between runs of nearly the same
-source (-20 ps in one run of this change before a lint fix).
+These are slacks before repair, with wires estimated by fan-out. The layout
+estimate of the same run meets the clock by 1 ps, on the path from the read
+stage of the table RAM to ``sched_csr_rdata``, which feeds ``PRDATA`` through
+one select in ``htm_csr``. The figures move by up to 85 ps between runs of
+nearly the same source.
 
-Before this change the layout estimate of the unit run met the clock by
-1 ps, on the path from the RAM read address to ``sched_csr_rdata``. It has
-not been measured again. That output feeds
-``PRDATA`` through one select in ``htm_csr``.
+Every endpoint in the table but ``u_bnd_timer`` is reached from the live
+timebase through the boundary fire. The paths from ``csr_sch_rd`` were the
+worst of the unit in the synthesis of the whole block (``rd_pair_q``, the read
+address flop, at -100 ps), where the request is decoded from ``PADDR`` and its
+fan-out is loaded with the wires of the whole die. They have not been timed in
+the whole block since the read stage was changed.
 
 Verification
 ------------
