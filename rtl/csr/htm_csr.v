@@ -151,7 +151,7 @@ module htm_csr (
 
   // ADDRESS DECODE
   // The address is decoded and the read word selected in the setup phase. The access phase
-  // then drives PRDATA from a register.
+  // then drives PRDATA from registers.
   wire [5:0] setup_glb = PADDR[7:2];
   wire [CLASS_W-1:0] setup_class = PADDR[7:5];
   wire [2:0] setup_cls_reg = PADDR[4:2];
@@ -239,7 +239,7 @@ module htm_csr (
 
   // ACCESS PHASE
   reg [2:0] pending_q;
-  wire thr_refuse_q;
+  wire thr_refuse;  // the shadow reservations leave less than MIN_SHARED
   reg hold_q;  // access phase held with PREADY low
   reg sch_fresh_q;  // the schedule word read last cycle is outside the copy
 
@@ -255,7 +255,7 @@ module htm_csr (
   wire acc_wait = (acc_sch && !sch_fresh_q) || (acc_commit && dec_write_q && sched_csr_busy);
   wire apb_access = acc_phase && !acc_wait;
   wire acc_pending_conflict = |(dec_tbl_q & pending_q);
-  wire acc_thr_refused = acc_commit && dec_strb_q[0] && dec_wdata_q[TBL_THR] && thr_refuse_q;
+  wire acc_thr_refused = acc_commit && dec_strb_q[0] && dec_wdata_q[TBL_THR] && thr_refuse;
   wire               acc_error = !dec_mapped_q || (dec_write_q && (dec_ro_q || acc_pending_conflict || acc_thr_refused));
   wire acc_wr = apb_access && dec_write_q && !acc_error;
   wire acc_err_pulse = apb_access && acc_error;
@@ -370,7 +370,7 @@ module htm_csr (
       .res_wr        (wr_thr),
       .res_wdata     (dec_wdata_q),
       .res_strb      (dec_strb_q),
-      .res_refuse    (thr_refuse_q)
+      .res_refuse    (thr_refuse)
   );
 
   // COUNTER CLEAR

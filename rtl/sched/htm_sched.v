@@ -144,7 +144,6 @@ module htm_sched (
   reg hb_fire_q;
   reg presel_done_q;
 
-
   // READ-AHEAD
   wire [AQ_PTR_W-1:0] aq_head;
   wire [AQ_PTR_W-1:0] lk_ptr;
@@ -179,7 +178,6 @@ module htm_sched (
       ~sch_done_d2_q & ~sch_locked_q;
   wire sch_idle = !sch_running_q && !sch_wait_q;
   wire sch_active = sch_running_q || sch_wait_q;
-
 
   // TIMERS
   wire bnd_fire;
@@ -381,7 +379,6 @@ module htm_sched (
     sch_lead_hi_s1 <= sch_tb_q[TIME_W-1:HALF_W];
     sch_lead_q <= {sch_lead_hi_s1 + sch_lead_lo_s1[HALF_W], sch_lead_lo_s1[HALF_W-1:0]};
   end
-
 
   // ALARM EVENTS
   // Fires are registered and acted on in the next cycle, with the pending bits of the fire cycle.
