@@ -288,7 +288,10 @@ may hold its extra fetch or the entry it pushed, and both have empty fields.
 Stage 1 of the fetch loads from the fetch registers in every cycle, and
 after the extra push those registers differ between the copies, so the times
 and slot of a fetch stage are compared only while the stage holds a fetch of
-the original. The inputs are free apart from a reset in cycle 0 only.
+the original. The inputs are free apart from a reset in cycle 0 only. The faulted line
+sits in ``htm_sched_ahead``, so the proof also writes a copy of ``htm_sched``
+that instantiates the faulted read-ahead, and the miter reaches the fetch and
+queue state through ``u_ahead`` and the handback candidates through ``u_hb``.
 
 The proof task passed on the schedule table as it was before its read stage
 kept the register address apart from the fetch and copy address (1,072 CPU
