@@ -108,21 +108,21 @@ module htm_csr (
   output wire [3:0] csr_sch_strb;
   input wire [WORD_W-1:0] sched_csr_rdata;
   input wire sched_csr_busy;  // schedule copy, shadow accesses and COMMIT writes wait
-  output reg [NSLOT_W-1:0] csr_num_slots_shadow;
-  output reg [TIME_W-1:0] csr_epoch_shadow;
-  output reg [NS_W-1:0] csr_guard_shadow;
+  output wire [NSLOT_W-1:0] csr_num_slots_shadow;
+  output wire [TIME_W-1:0] csr_epoch_shadow;
+  output wire [NS_W-1:0] csr_guard_shadow;
   output wire [REMAP_W-1:0] csr_remap_shadow;
-  output reg [THR_BUS_W-1:0] csr_thr_shadow;
+  output wire [THR_BUS_W-1:0] csr_thr_shadow;
 
   // PLAIN REGISTERS
-  output reg [TPB_W-1:0] csr_tpb;
-  output reg [OVH_W-1:0] csr_overhead;
-  output reg [LEAD_W-1:0] csr_preselect_ns;
-  output reg [LEAD_W-1:0] csr_handback_ns;
-  output reg [NUM_CLASSES*PRIO_W-1:0] csr_prio;
-  output reg [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
-  output reg [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
-  output reg [NUM_CLASSES*QUANTA_W-1:0] csr_pause_quanta;
+  output wire [TPB_W-1:0] csr_tpb;
+  output wire [OVH_W-1:0] csr_overhead;
+  output wire [LEAD_W-1:0] csr_preselect_ns;
+  output wire [LEAD_W-1:0] csr_handback_ns;
+  output wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
+  output wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
+  output wire [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
+  output wire [NUM_CLASSES*QUANTA_W-1:0] csr_pause_quanta;
 
   // READBACK
   input wire [NSLOT_W-1:0] sched_act_num_slots;
