@@ -230,9 +230,8 @@ on the current RTL:
 =============================  ======  ========
 run                            result  checks
 =============================  ======  ========
-top.regs.sim                   pass    8,443
-top.reset.sim                  pass    157,142
-top.csr_counter_clear.sim      pass    64,931
-top.csr_reset_traffic.sim      pass    170,242
-top.commit.sim                 pass    255
+top.regs.sim                   pass    5,633
+top.csr_counter_clear.sim      pass    64,467
+top.csr_reset_traffic.sim      pass    169,816
+top.commit.sim                 pass    175
 =============================  ======  ========

@@ -216,17 +216,24 @@ register port and the copy are covered by the top-level tests.
 The runs below were made one by one with ``make test-one`` in the simulator,
 on the current RTL:
 
-=========================  ======  ============
-run                        result  checks
-=========================  ======  ============
-drain.seed1.sim            pass    13 scenarios
-top.commit.sim             pass    255
-top.sched_handback.sim     pass    34,798
-top.sched_drain_start.sim  pass    289,041
-top.sched_short_slot.sim   pass    26,331
-top.sched_remap.sim        pass    366,804
-top.sched_commits.sim      pass    4,546,428
-=========================  ======  ============
+==============================  ======  ============
+run                             result  checks
+==============================  ======  ============
+top.commit.sim                  pass    175
+top.sched_handback.sim          pass    34,630
+top.sched_drain_start.sim       pass    288,123
+top.sched_short_slot.sim        pass    26,145
+top.sched_remap.sim             pass    365,603
+top.sched_copy.sim              pass    362,168
+top.sched_commits.sim           pass    4,527,147
+top.sched_util.sim              pass    300,077
+top.sched_stall_sweep.sim       pass    540,559
+top.sched_handback_lead.sim     pass    97,839
+==============================  ======  ============
+
+The other runs of the schedule list (``sched_down_midframe``, ``sched_sinks``,
+``sched_jitter`` with three seeds, ``sched_down_first``, ``sched_no_ready``
+and ``sched_all_open``) pass in the simulator as well.
 
 ``sched_commits`` applied 1,000 schedule commits under traffic (1,002
 commits in all, as the model expects), with every copy inside its bound. The
@@ -235,8 +242,9 @@ the commit lead of the specification, the larger of ``PRESELECT_NS`` and
 ``HANDBACK_NS`` + 32 ns.
 
 Three runs of other builds also pass: ``top.sweep_uniform.sim`` (4 ports,
-41,709 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 1,307) and
-``top.p12_c4k_errors.sim`` (12 ports, 8,705).
+40,505 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 878) and
+``top.p12_c4k_errors.sim`` (12 ports, 8,308). So does ``drain.seed1.sim``
+(15 scenarios), whose testbench writes the table RAM through ``u_tbl``.
 
 The commit and register tests never access the shadow during a copy. A
 scratch change to the commit test, not kept, read and wrote the shadow in the
