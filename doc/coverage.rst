@@ -18,8 +18,8 @@ own. ``make coverage`` runs nothing. It reads the runs of the last
 results to ``build/coverage/``.
 
 Runs that the test lists mark ``+sim_only`` (``top.sched_commits`` and
-``qm.p16``) and the top-level sweep builds have no Verilator run and add
-nothing to the figures (Hartland-TM top-level verification, Test flow).
+``qm.p16``) and the sweep builds, top-level and unit, have no Verilator run
+and add nothing to the figures (Hartland-TM top-level verification, Test flow).
 
 Only runs that pass count towards the figures. A failing run is listed and
 left out, because its checks did not hold. The step fails, whatever the

@@ -135,6 +135,31 @@ Missed targets
   of it the free-list proof after the change of the return arbitration
   (646 CPU-s). At this rate a two-core machine needs about 90 minutes, inside
   the two hours of CI but above the half hour it aims at.
+
+  The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
+  ``rd.p4``) now run in the simulator only, as the top-level sweeps did, so
+  CI builds five Verilator models instead of eight. Built by hand at two jobs
+  (``make -j2 -f Makefile -f build/test/runs.mk`` with the three model
+  targets, CPU time from the timed step of the test flow), the three took
+  145, 78 and 53 CPU-s, and their Verilator runs 1.6, 53.5 and 7.3 CPU-s
+  (``/usr/bin/time`` on the run targets), about 340 CPU-s in all on a
+  lightly loaded machine. Their runs in the simulator stay. The whole CI has
+  not been run since.
+
+  The top-level model build is unchanged. Measured with ``/usr/bin/time -v``
+  on ``make -j1 -f Makefile -f build/test/runs.mk
+  build/test/vl/top/Vtb_htm_top`` while another build of mine ran beside it,
+  it took 846 CPU-s (782 user, 65 system), of which Verilator itself took
+  136 CPU-s. Alone at two jobs on a quieter machine it took 802 CPU-s. Two
+  changes to it were measured the same way and not kept:
+
+  * The testbench files taken out of the line coverage, which counts only
+    ``rtl/`` and the cover points of ``dv/sva``, cut the C++ from 174 to
+    171 MB and gave 836 CPU-s, within the spread of two runs.
+  * With that, the queue-manager entry kept out of line (``no_inline`` on
+    ``htm_qm_entry``) cut the C++ to 141 MB and the build to 686 CPU-s, but
+    ``top.mix64.vl`` then ran in 17.8 CPU-s against 11.4, so the 40
+    top-level Verilator runs would cost more than the build saves.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
   legal parameter ranges of the interface. Its netlist has 242,592 cells,

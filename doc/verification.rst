@@ -516,8 +516,10 @@ the stress tests          simulator   their seeds are judged in the simulator, a
 ========================  ==========  ================================================
 
 The 16-port queue-manager model took 908 s to build in a loaded CI run. The
-default and 4-port builds of the same testbench still run in Verilator, so
-coverage loses only the branches that are taken at 16 ports alone. We have
+other sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
+``rd.p4``) also run in the simulator only, so only their default builds run
+in Verilator, and coverage loses the branches that are taken at the other
+sizes alone. We have
 not measured coverage after the moves, because that needs a full
 ``make test``.
 

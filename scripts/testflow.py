@@ -121,13 +121,13 @@ def build_key(scope, params):
 
 
 def simulators_of(scope, params, plusargs):
-    """Top-level sweep builds run in the simulator only: each would add a long Verilator build
-    for a few short runs, and coverage is taken at the default build. A test line with +sim_only
-    or +vl_only runs in that simulator only."""
+    """Sweep builds, top-level and unit, run in the simulator only: each would add a Verilator
+    build for one or a few short runs, and coverage is taken at the default build. A test line
+    with +sim_only or +vl_only runs in that simulator only."""
     for marker, simulators in ONE_SIMULATOR.items():
         if marker in plusargs:
             return simulators
-    if scope == "top" and params:
+    if params:
         return ("sim",)
     return SIMULATORS
 
