@@ -158,8 +158,10 @@ Missed targets
     171 MB and gave 836 CPU-s, within the spread of two runs.
   * With that, the queue-manager entry kept out of line (``no_inline`` on
     ``htm_qm_entry``) cut the C++ to 141 MB and the build to 686 CPU-s, but
-    ``top.mix64.vl`` then ran in 17.8 CPU-s against 11.4, so the 40
-    top-level Verilator runs would cost more than the build saves.
+    ``top.mix64.vl`` then took 14.9 and 17.8 CPU-s in two runs against 9.8
+    and 11.4 for the present model run just before each, about half as much
+    again, so the 40 top-level Verilator runs would cost more than the build
+    saves.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
   legal parameter ranges of the interface. Its netlist has 242,592 cells,
