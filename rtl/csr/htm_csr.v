@@ -31,6 +31,7 @@ module htm_csr (
     csr_overhead,
     csr_preselect_ns,
     csr_handback_ns,
+    csr_lossy_floor,
     csr_prio,
     csr_quantum,
     csr_starve_ns,
@@ -119,6 +120,7 @@ module htm_csr (
   output wire [OVH_W-1:0] csr_overhead;
   output wire [LEAD_W-1:0] csr_preselect_ns;
   output wire [LEAD_W-1:0] csr_handback_ns;
+  output wire [THR_W-1:0] csr_lossy_floor;
   output wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   output wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   output wire [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
@@ -175,7 +177,7 @@ module htm_csr (
   wire in_sch = (PADDR[15:13] == 3'b010);
   wire in_sca = (PADDR[15:13] == 3'b011);
 
-  wire glb_mapped = (setup_glb <= GLB_MIN_SHARED) ||
+  wire glb_mapped = (setup_glb <= GLB_LOSSY_FLOOR) ||
       ((setup_glb >= GLB_EPOCH_LO_ACT) && (setup_glb <= GLB_MIN_SHARED_ACT));
   wire glb_ro = (setup_glb == GLB_ID) || (setup_glb == GLB_CONFIG) || (setup_glb == GLB_STATUS) ||
       (setup_glb == GLB_FREE_CELLS) || (setup_glb >= GLB_EPOCH_LO_ACT);
@@ -339,6 +341,7 @@ module htm_csr (
       .csr_overhead        (csr_overhead),
       .csr_preselect_ns    (csr_preselect_ns),
       .csr_handback_ns     (csr_handback_ns),
+      .csr_lossy_floor     (csr_lossy_floor),
       .csr_prio            (csr_prio),
       .csr_quantum         (csr_quantum),
       .csr_starve_ns       (csr_starve_ns),

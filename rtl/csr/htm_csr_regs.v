@@ -24,6 +24,7 @@ module htm_csr_regs (
     csr_overhead,
     csr_preselect_ns,
     csr_handback_ns,
+    csr_lossy_floor,
     csr_prio,
     csr_quantum,
     csr_starve_ns,
@@ -130,6 +131,7 @@ module htm_csr_regs (
   output reg [OVH_W-1:0] csr_overhead;
   output reg [LEAD_W-1:0] csr_preselect_ns;
   output reg [LEAD_W-1:0] csr_handback_ns;
+  output reg [THR_W-1:0] csr_lossy_floor;
   output reg [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   output reg [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   output reg [NUM_CLASSES*NS_W-1:0] csr_starve_ns;
@@ -170,6 +172,7 @@ module htm_csr_regs (
       GLB_WIRE_OVERHEAD: rd_glb = {{(WORD_W - OVH_W) {1'b0}}, csr_overhead};
       GLB_PRESELECT_NS: rd_glb = {{(WORD_W - LEAD_W) {1'b0}}, csr_preselect_ns};
       GLB_HANDBACK_NS: rd_glb = {{(WORD_W - LEAD_W) {1'b0}}, csr_handback_ns};
+      GLB_LOSSY_FLOOR: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_lossy_floor};
       GLB_SHARED_FLOOR: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_thr_shadow[THR_FLOOR_LSB+:THR_W]};
       GLB_MIN_SHARED: rd_glb = {{(WORD_W - THR_W) {1'b0}}, csr_thr_shadow[THR_MIN_LSB+:THR_W]};
       GLB_EPOCH_LO_ACT: rd_glb = sched_act_epoch[WORD_W-1:0];
@@ -235,6 +238,7 @@ module htm_csr_regs (
       csr_overhead         <= RST_OVERHEAD;
       csr_preselect_ns     <= RST_PRESELECT;
       csr_handback_ns      <= RST_HANDBACK;
+      csr_lossy_floor      <= RST_LOSSY_FLOOR[THR_W-1:0];
     end else if (wr_glb) begin
       case (acc_glb)
         GLB_EPOCH_LO: csr_epoch_shadow[WORD_W-1:0] <= wr_word;
@@ -245,6 +249,7 @@ module htm_csr_regs (
         GLB_WIRE_OVERHEAD: csr_overhead <= wr_word[OVH_W-1:0];
         GLB_PRESELECT_NS: csr_preselect_ns <= wr_word[LEAD_W-1:0];
         GLB_HANDBACK_NS: csr_handback_ns <= wr_word[LEAD_W-1:0];
+        GLB_LOSSY_FLOOR: csr_lossy_floor <= wr_word[THR_W-1:0];
         default: ;
       endcase
     end

@@ -36,6 +36,7 @@ localparam GLB_PRESELECT_NS = 14;
 localparam GLB_HANDBACK_NS = 15;
 localparam GLB_SHARED_FLOOR = 16;
 localparam GLB_MIN_SHARED = 17;
+localparam GLB_LOSSY_FLOOR = 18;
 localparam GLB_EPOCH_LO_ACT = 24;
 localparam GLB_EPOCH_HI_ACT = 25;
 localparam GLB_GUARD_NS_ACT = 26;

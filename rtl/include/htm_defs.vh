@@ -117,6 +117,8 @@ localparam RST_XOFF_THR = NUM_CELLS / 32;
 localparam RST_XON_THR  = (NUM_CELLS / 32) * 3 / 4;
 localparam RST_MIN_SHARED = NUM_CELLS / 32;
 localparam RST_FLOOR      = NUM_CELLS / 128;
+// The lossy floor spreads the reset headroom of two lossless classes over the banks.
+localparam RST_LOSSY_FLOOR = 2 * NUM_PORTS * RST_HEADROOM / NUM_BANKS;
 
 // DISPATCH
 localparam DISP_MAX = 12;                       // frames per output dispatched and not yet retired

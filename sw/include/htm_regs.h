@@ -27,6 +27,7 @@
 #define HTM_HANDBACK_NS       0x003Cu
 #define HTM_SHARED_FLOOR      0x0040u
 #define HTM_MIN_SHARED        0x0044u
+#define HTM_LOSSY_FLOOR       0x0048u
 #define HTM_EPOCH_LO_ACT      0x0060u
 #define HTM_EPOCH_HI_ACT      0x0064u
 #define HTM_GUARD_NS_ACT      0x0068u
@@ -74,6 +75,7 @@
 #define HTM_HANDBACK_NS_MASK    0x0000FFFFu
 #define HTM_SHARED_FLOOR_MASK   0x0000FFFFu
 #define HTM_MIN_SHARED_MASK     0x0000FFFFu
+#define HTM_LOSSY_FLOOR_MASK    0x0000FFFFu
 
 /* RESET VALUES OF THE GLOBAL REGISTERS */
 #define HTM_CTRL_RESET            0u
@@ -92,6 +94,8 @@
 #define HTM_HANDBACK_NS_RESET     1024u
 #define HTM_SHARED_FLOOR_RESET(cells) ((uint32_t)(cells) / 128u)
 #define HTM_MIN_SHARED_RESET(cells)   ((uint32_t)(cells) / 32u)
+#define HTM_LOSSY_FLOOR_RESET(cells, ports, banks) \
+  (2u * (uint32_t)(ports) * HTM_HEADROOM_RESET(cells, ports) / (uint32_t)(banks))
 
 /* PER-CLASS REGISTERS, class c from 0 to 7 */
 #define HTM_NUM_CLASSES 8u
