@@ -461,7 +461,9 @@ module htm_csr (
   );
 
   // COUNTERS
-  wire [WORD_W-1:0] rd_cnt;
+  wire [WORD_W-1:0] rd_cnt_port;
+  wire [WORD_W-1:0] rd_cnt_out;
+  wire [WORD_W-1:0] rd_cnt_glb;
   wire [WORD_W-1:0] rd_cnt_hold;
 
   htm_csr_cnt #(
@@ -475,7 +477,9 @@ module htm_csr (
       .cnt_clear       (counter_clear_q),
       .cnt_rd_addr     (PADDR[15:2]),
       .cnt_rd_access   (PSEL && !PENABLE && !PWRITE && (cnt_port_mapped || cnt_out_mapped)),
-      .cnt_rd_data     (rd_cnt),
+      .cnt_rd_port     (rd_cnt_port),
+      .cnt_rd_out      (rd_cnt_out),
+      .cnt_rd_glb      (rd_cnt_glb),
       .cnt_rd_hold     (rd_cnt_hold),
       .ing_ev_rx_frame (ing_ev_rx_frame),
       .ing_ev_rx_bytes (ing_ev_rx_bytes),
@@ -497,13 +501,14 @@ module htm_csr (
   // a write masks them. Every unmapped word of the plain groups reads zero, and the other words
   // are gated by their own range decode.
   reg [WORD_W-1:0] prdata_rmp_q;
-  reg [WORD_W-1:0] prdata_cnt_q;
+  reg [WORD_W-1:0] prdata_port_q;
+  reg [WORD_W-1:0] prdata_out_q;
+  reg [WORD_W-1:0] prdata_cglb_q;
   reg [WORD_W-1:0] prdata_hold_q;
 
   wire setup = PSEL && !PENABLE;
   wire setup_read = setup && !PWRITE;
   wire rd_rmp_ok = (in_rmp || in_rma) && dest_mapped;
-  wire rd_cnt_ok = cnt_port_mapped || cnt_out_mapped || cnt_glb_mapped;
   wire rd_hold_ok = (cnt_port_mapped && (setup_cnt_port_reg == 4'd2)) ||
       (cnt_out_mapped && (setup_cnt_out_reg == 3'd2));
 
@@ -513,7 +518,9 @@ module htm_csr (
     prdata_cls_q  <= (setup && in_cls) ? rd_cls : {WORD_W{1'b0}};
     prdata_thr_q  <= (setup && (in_thr || in_tha)) ? rd_thr : {WORD_W{1'b0}};
     prdata_rmp_q  <= (setup_read && rd_rmp_ok) ? (in_rmp ? rd_rmp : rd_rma) : {WORD_W{1'b0}};
-    prdata_cnt_q  <= (setup_read && rd_cnt_ok) ? rd_cnt : {WORD_W{1'b0}};
+    prdata_port_q <= (setup_read && cnt_port_mapped) ? rd_cnt_port : {WORD_W{1'b0}};
+    prdata_out_q  <= (setup_read && cnt_out_mapped) ? rd_cnt_out : {WORD_W{1'b0}};
+    prdata_cglb_q <= (setup_read && cnt_glb_mapped) ? rd_cnt_glb : {WORD_W{1'b0}};
     prdata_hold_q <= (setup_read && rd_hold_ok) ? rd_cnt_hold : {WORD_W{1'b0}};
   end
 
@@ -522,7 +529,8 @@ module htm_csr (
 
   wire [WORD_W-1:0] rd_plain = dec_write_q ? {WORD_W{1'b0}} : rd_word;
 
-  assign PRDATA = acc_sch_read ? sched_csr_rdata : (rd_plain | prdata_rmp_q | prdata_cnt_q | prdata_hold_q);
+  assign PRDATA = acc_sch_read ? sched_csr_rdata : (rd_plain | prdata_rmp_q |
+      prdata_port_q | prdata_out_q | prdata_cglb_q | prdata_hold_q);
   assign PSLVERR = apb_access && acc_error;
   assign csr_sch_wr = acc_wr && dec_grp_q[GRP_SCH];
   assign csr_sch_wdata = dec_wdata_q;

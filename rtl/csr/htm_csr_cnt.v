@@ -5,7 +5,9 @@ module htm_csr_cnt (
     cnt_clear,
     cnt_rd_addr,
     cnt_rd_access,
-    cnt_rd_data,
+    cnt_rd_port,
+    cnt_rd_out,
+    cnt_rd_glb,
     cnt_rd_hold,
     ing_ev_rx_frame,
     ing_ev_rx_bytes,
@@ -62,7 +64,9 @@ module htm_csr_cnt (
   input wire cnt_clear;
   input wire [ADDR_W-1:0] cnt_rd_addr;
   input wire cnt_rd_access;
-  output reg [WORD_W-1:0] cnt_rd_data;  // zero for a high byte-counter word
+  output wire [WORD_W-1:0] cnt_rd_port;  // high byte-counter words read zero
+  output wire [WORD_W-1:0] cnt_rd_out;
+  output wire [WORD_W-1:0] cnt_rd_glb;
   output wire [WORD_W-1:0] cnt_rd_hold;
 
   // EVENTS
@@ -317,7 +321,6 @@ module htm_csr_cnt (
   wire [2:0] rd_out_reg = cnt_rd_addr[2:0];
   wire [1:0] rd_glb_reg = cnt_rd_addr[1:0];
   wire rd_in_ports = (cnt_rd_addr[ADDR_W-1:9] == 5'b00010);
-  wire rd_in_outs = (cnt_rd_addr[ADDR_W-1:8] == 6'b000110);
 
   wire [WORD_W-1:0] rd_port_word = port_view[{rd_port, rd_port_reg}*WORD_W+:WORD_W];
   wire [WORD_W-1:0] rd_out_word = out_view[{rd_out, rd_out_reg}*WORD_W+:WORD_W];
@@ -364,15 +367,10 @@ module htm_csr_cnt (
 
   assign cnt_rd_hold = hold_q;
 
-  // The high words of the views read zero, and the holding register has a read path of its own.
-  always @(*) begin
-    if (rd_in_ports) begin
-      cnt_rd_data = rd_port_word;
-    end else if (rd_in_outs) begin
-      cnt_rd_data = rd_out_word;
-    end else begin
-      cnt_rd_data = rd_glb_word;
-    end
-  end
+  // Each group has its own read register in the register block, so no select between the
+  // groups follows the late address. The holding register has a read path of its own.
+  assign cnt_rd_port = rd_port_word;
+  assign cnt_rd_out  = rd_out_word;
+  assign cnt_rd_glb  = rd_glb_word;
 
 endmodule
