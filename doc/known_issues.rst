@@ -87,8 +87,9 @@ Missed targets
   ``htm_rd`` -93 ps (the combinational bank read, port to port, with every
   register endpoint at +2 ps or more) and ``htm_drain`` -2.3 ps. After the
   split of both units into their parts, ``make synth-unit UNIT=htm_csr
-  SYN_THREADS=3`` gives +42.8 ps (the counter read word ``prdata_cnt_q``
-  from ``PADDR``, against -31 ps before the change of the read path), and
+  SYN_THREADS=3`` gives +66.5 ps (the remap read word ``prdata_rmp_q``
+  from ``PADDR``, against -31 ps at the counter read word before the change
+  of the read path), and
   ``make synth-unit UNIT=htm_sched SYN_THREADS=3`` gives +73.5 ps (the write
   flags of the table RAM from the live timebase). These figures move by up
   to about 85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of

@@ -31,12 +31,12 @@ APB timing
 The address is decoded and the read word is selected in the setup phase, from
 ``PADDR`` itself, and loaded at its end into one register per group: the
 global registers, the per-class registers, the threshold shadow and active
-copy, the remap table, the counters and the holding register of the byte
-counters. Each unmapped word reads zero in its group, so no final select
+copy, the remap table, the port, output and global counters and the holding
+register of the byte counters. Each unmapped word reads zero in its group, so no final select
 follows the late address. The decode
 result is registered as well, together with the low word address bits,
 ``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
-In the access phase ``PRDATA`` is the OR of the three registers, and writes
+In the access phase ``PRDATA`` is the OR of these registers, and writes
 take effect at the end of the cycle from the registered decode, so no APB
 input reaches a register other than these. A write merges its byte lanes
 into the word read in the setup phase. The three registers of the plain
@@ -78,7 +78,7 @@ Decode
 ========  ===============  ====================================================
 group     bytes            mapped words
 ========  ===============  ====================================================
-global    0x0000-0x00FF    0x00 to 0x44 and 0x60 to 0x74
+global    0x0000-0x00FF    0x00 to 0x48 and 0x60 to 0x74
 class     0x0100-0x01FF    +0x00 to +0x0C of each class
 shadow    0x0200-0x02FF    +0x10 to +0x1C of each class
 active    0x0300-0x03FF    +0x10 to +0x1C of each class, read-only
@@ -155,33 +155,36 @@ Timing
 
 Synthesized alone at the default build and the slow corner, with the unit
 port budgets of the project, by ``make synth-unit UNIT=htm_csr`` (with
-``SYN_THREADS=3``), the unit meets 480 MHz with a worst slack of +42.8 ps:
+``SYN_THREADS=3``), the unit meets 480 MHz with a worst slack of +66.5 ps:
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_csr           +42.8 ps     ``prdata_cnt_q``, the counter select from
+htm_csr           +66.5 ps     ``prdata_rmp_q``, the remap select from
                                ``PADDR``
-u_cnt             +175.8 ps    ``rx_bytes_lo_q``, the low-word add
-u_res             +226.8 ps    ``res_sum_q``, the running sum
-u_regs            +272.8 ps    ``csr_thr_shadow``, a shadow write
-u_tbl             +549.5 ps    ``csr_remap_shadow``, a shadow write
+u_cnt             +177.2 ps    ``rx_bytes_lo_q``, the low-word add
+u_res             +218.4 ps    ``res_sum_q``, the running sum
+u_regs            +389.6 ps    ``csr_starve_ns``, a register write
+u_tbl             +472.9 ps    ``csr_remap_shadow``, a shadow write
 ================  ===========  ============================================
 
 These are slacks before repair, with wires estimated by fan-out. The layout
-estimate of the same run meets the clock by 10 ps. The unit budget gives
+estimate of the same run meets the clock by 12 ps. The unit budget gives
 ``PADDR`` 40% of the cycle, where the top level gives it 30%.
 
-Before the present read path the worst endpoint was ``prdata_cnt_q`` at
--31 ps. Its path ran from ``PADDR`` through the decode of the high byte-counter
-words to the select of the holding register, which also set the load of the
-holding register (``hold_load_s1``, -17 ps). The holding register now has a
-read register of its own, and its load takes the low-word decode from the
-registered address. The plain read word was then the worst at -43 ps, through
-the class decode and the OR of the four plain groups, which is why those groups
-have a register each. ``PRDATA`` is the OR of six registers, masked for writes,
+Before the present read path the worst endpoint was the single counter read
+register at -31 ps. Its path ran from ``PADDR`` through the decode of the
+high byte-counter words to the select of the holding register, which also set
+the load of the holding register (``hold_load_s1``, -17 ps). The holding
+register now has a read register of its own, and its load takes the low-word
+decode from the registered address. With that alone the plain read word was
+the worst at -43 ps, through the class decode and the OR of the four plain
+groups, and in a later run the counter word again at -51 ps, through the
+select between ports, outputs and global counters. Each of those groups now
+has a register, and ``PRDATA`` is the OR of eight registers, masked for writes,
 and a select of ``sched_csr_rdata``. The whole block has not been synthesized
-with it, where the output budget of ``PRDATA`` is tighter than in the unit run.
+with it, where the output budget of ``PRDATA`` is tighter than in the unit
+run.
 
 Verification
 ------------
