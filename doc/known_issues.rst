@@ -104,10 +104,15 @@ Missed targets
   these paths has been reworked since, and the whole block has not been
   synthesized again. The units alone, with 40% of the cycle at every port
   (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
-  ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
-  to port, with every register endpoint at +2 ps or more), ``htm_csr``
-  -31 ps and ``htm_drain`` -2.3 ps. These figures move by up to about
-  85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
+  ``htm_rd`` -93 ps (the combinational bank read, port to port, with every
+  register endpoint at +2 ps or more) and ``htm_drain`` -2.3 ps. After the
+  split of both units into their parts, ``make synth-unit UNIT=htm_csr
+  SYN_THREADS=3`` gives +66.5 ps (the remap read word ``prdata_rmp_q``
+  from ``PADDR``, against -31 ps at the counter read word before the change
+  of the read path), and
+  ``make synth-unit UNIT=htm_sched SYN_THREADS=3`` gives +73.5 ps (the write
+  flags of the table RAM from the live timebase). These figures move by up
+  to about 85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
   gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
   taken at 40% of the cycle.
@@ -152,6 +157,33 @@ Missed targets
   (646 CPU-s). With the delay-line logs that proof takes 187.6 to 243.3
   CPU-s, and the full run was not repeated. At this rate a two-core machine needs about 90 minutes, inside
   the two hours of CI but above the half hour it aims at.
+
+  The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
+  ``rd.p4``) now run in the simulator only, as the top-level sweeps did, so
+  CI builds five Verilator models instead of eight. Built by hand at two jobs
+  (``make -j2 -f Makefile -f build/test/runs.mk`` with the three model
+  targets, CPU time from the timed step of the test flow), the three took
+  145, 78 and 53 CPU-s, and their Verilator runs 1.6, 53.5 and 7.3 CPU-s
+  (``/usr/bin/time`` on the run targets), about 340 CPU-s in all on a
+  lightly loaded machine. Their runs in the simulator stay. The whole CI has
+  not been run since.
+
+  The top-level model build is unchanged. Measured with ``/usr/bin/time -v``
+  on ``make -j1 -f Makefile -f build/test/runs.mk
+  build/test/vl/top/Vtb_htm_top`` while another build of mine ran beside it,
+  it took 846 CPU-s (782 user, 65 system), of which Verilator itself took
+  136 CPU-s. Alone at two jobs on a quieter machine it took 802 CPU-s. Two
+  changes to it were measured the same way and not kept:
+
+  * The testbench files taken out of the line coverage, which counts only
+    ``rtl/`` and the cover points of ``dv/sva``, cut the C++ from 174 to
+    171 MB and gave 836 CPU-s, within the spread of two runs.
+  * With that, the queue-manager entry kept out of line (``no_inline`` on
+    ``htm_qm_entry``) cut the C++ to 141 MB and the build to 686 CPU-s, but
+    ``top.mix64.vl`` then took 14.9 and 17.8 CPU-s in two runs against 9.8
+    and 11.4 for the present model run just before each, about half as much
+    again, so the 40 top-level Verilator runs would cost more than the build
+    saves.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
   legal parameter ranges of the interface. Its netlist has 242,592 cells,

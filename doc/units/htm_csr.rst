@@ -14,25 +14,34 @@ Structure
 ==============  ===========================================================
 module          contents
 ==============  ===========================================================
-htm_csr         address decode, global and per-class registers, threshold
-                shadow, commits, error status, read data
+htm_csr         address decode, access phase, schedule port, commits, error
+                status and interrupt, read data registers
+htm_csr_regs    global and per-class registers, schedule and threshold
+                shadows, read views of the plain groups
+htm_csr_res     running headroom sum and the threshold commit check
 htm_csr_tbl     remap shadow, readback of both remap copies
 htm_csr_cnt     counters, their read mux and the holding register
 ==============  ===========================================================
+
+The register map is shared through ``rtl/include/htm_csr_map.vh``.
 
 APB timing
 ----------
 
 The address is decoded and the read word is selected in the setup phase, from
-``PADDR`` itself, and loaded at its end into one of three registers, for the
-plain registers, the remap table and the counters. Each unmapped word reads
-zero in its group, so no final select follows the late address. The decode
+``PADDR`` itself, and loaded at its end into one register per group: the
+global registers, the per-class registers, the threshold shadow and active
+copy, the remap table, the port, output and global counters and the holding
+register of the byte counters. Each unmapped word reads zero in its group, so no final select
+follows the late address. The decode
 result is registered as well, together with the low word address bits,
 ``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
-In the access phase ``PRDATA`` is the OR of the three registers, and writes
+In the access phase ``PRDATA`` is the OR of these registers, and writes
 take effect at the end of the cycle from the registered decode, so no APB
 input reaches a register other than these. A write merges its byte lanes
-into the word read in the setup phase. Only APB writes change the writable
+into the word read in the setup phase. The three registers of the plain
+groups therefore load in the setup phase of a write too, and ``PRDATA`` masks
+them in its access phase. Only APB writes change the writable
 registers, so that word is still current. This relies on the master
 following a setup phase with its access phase and holding the address and
 data, which the bound checker asserts.
@@ -69,7 +78,7 @@ Decode
 ========  ===============  ====================================================
 group     bytes            mapped words
 ========  ===============  ====================================================
-global    0x0000-0x00FF    0x00 to 0x44 and 0x60 to 0x74
+global    0x0000-0x00FF    0x00 to 0x48 and 0x60 to 0x74
 class     0x0100-0x01FF    +0x00 to +0x0C of each class
 shadow    0x0200-0x02FF    +0x10 to +0x1C of each class
 active    0x0300-0x03FF    +0x10 to +0x1C of each class, read-only
@@ -135,8 +144,10 @@ registered and goes into the high word one cycle later, so no cycle holds a
 64-bit add. One holding register serves all byte counters. A read of any
 ``RX_BYTES_LO`` or ``TX_BYTES_LO`` loads it with the high word of that counter
 plus any carry still pending, and a read of any ``*_BYTES_HI`` returns it.
-The selected word and carry are registered in the access cycle and added in
-the next, which is before any later access phase. Software must read a low
+The selected word and carry are registered at the end of the setup phase and
+added in the access cycle, which is before any later access phase. The
+low-word decode that enables the add is taken from the registered address, so
+the late ``PADDR`` reaches only the word select. Software must read a low
 word and then its high word without another low-word read in between.
 
 Timing
@@ -144,23 +155,36 @@ Timing
 
 Synthesized alone at the default build and the slow corner, with the unit
 port budgets of the project, by ``make synth-unit UNIT=htm_csr`` (with
-``SYN_THREADS=1``):
+``SYN_THREADS=3``), the unit meets 480 MHz with a worst slack of +66.5 ps:
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_csr           -31 ps       ``prdata_cnt_q``, the counter select from
+htm_csr           +66.5 ps     ``prdata_rmp_q``, the remap select from
                                ``PADDR``
-u_cnt             -17 ps       ``hold_load_s1``, the low-word decode
-u_tbl             +491 ps      ``csr_remap_shadow``, a shadow write
+u_cnt             +177.2 ps    ``rx_bytes_lo_q``, the low-word add
+u_res             +218.4 ps    ``res_sum_q``, the running sum
+u_regs            +389.6 ps    ``csr_starve_ns``, a register write
+u_tbl             +472.9 ps    ``csr_remap_shadow``, a shadow write
 ================  ===========  ============================================
 
 These are slacks before repair, with wires estimated by fan-out. The layout
-estimate of the same run meets the clock by 0 ps. The unit budget gives
-``PADDR`` 40% of the cycle, where the top level gives it 30%. The other way
-to build the read path, with the decode registered and ``PRDATA`` selected
-from flops in the access phase, met the unit budget by 51 ps but missed the
-top-level output budget by 6 ps in the full run.
+estimate of the same run meets the clock by 12 ps. The unit budget gives
+``PADDR`` 40% of the cycle, where the top level gives it 30%.
+
+Before the present read path the worst endpoint was the single counter read
+register at -31 ps. Its path ran from ``PADDR`` through the decode of the
+high byte-counter words to the select of the holding register, which also set
+the load of the holding register (``hold_load_s1``, -17 ps). The holding
+register now has a read register of its own, and its load takes the low-word
+decode from the registered address. With that alone the plain read word was
+the worst at -43 ps, through the class decode and the OR of the four plain
+groups, and in a later run the counter word again at -51 ps, through the
+select between ports, outputs and global counters. Each of those groups now
+has a register, and ``PRDATA`` is the OR of eight registers, masked for writes,
+and a select of ``sched_csr_rdata``. The whole block has not been synthesized
+with it, where the output budget of ``PRDATA`` is tighter than in the unit
+run.
 
 Verification
 ------------
@@ -209,9 +233,8 @@ on the current RTL:
 =============================  ======  ========
 run                            result  checks
 =============================  ======  ========
-top.regs.sim                   pass    8,443
-top.reset.sim                  pass    157,142
-top.csr_counter_clear.sim      pass    64,931
-top.csr_reset_traffic.sim      pass    170,242
-top.commit.sim                 pass    255
+top.regs.sim                   pass    5,633
+top.csr_counter_clear.sim      pass    64,467
+top.csr_reset_traffic.sim      pass    169,816
+top.commit.sim                 pass    175
 =============================  ======  ========
