@@ -481,9 +481,6 @@ Open points in the specification
 * "Carries at least 95% of line rate" does not say over which interval. We
   take the time from ``circuit_ready`` to the deadline, which makes the target
   hard to meet in 3 us slots when the tail may waste up to one maximum frame.
-* ``COMMITS`` is taken to count each cycle in which any active table is
-  loaded. A remap or threshold commit with no schedule running loads in the
-  cycle after the write, and a schedule commit at the start of its slot 0.
 * The register bits outside a field are not defined, so only field bits are
   compared.
 * "t_first + wire_ns(L) <= deadline" does not say whether t_first is the time
