@@ -68,6 +68,9 @@ Mutants that survive
   of a stage only while the stage holds a fetch of the original. With it the
   base case passes at depth 2, but induction was still undecided after 29
   minutes (25 minutes of solver CPU time, 1.1 GB), so the row is not proved.
+  With the schedule unit split into its parts the miter follows the fetch into
+  ``htm_sched_ahead``. Its base case passes again at depth 2, and a run of
+  the proof task stopped after 15 minutes with induction still undecided.
 
 Missed targets
 --------------
