@@ -186,9 +186,11 @@ Features not built or not tested
   register presets them, so the wrap is not tested.
 * The reference model bounds ``REWOUND`` from above only. ``STARVED`` is
   exact only in ``sched_handback``.
-* The admission lag and the refund of a discarded frame's cells are stated in
-  the interface specification, but the reference model checks them as bounds,
-  not exactly.
+* The admission lag is stated in the interface specification, but the
+  reference model checks it as a bound, not exactly. The refund of a
+  discarded cell is checked exactly, at 384 cycles after its write, only in
+  the ``ing_*`` tests, which watch the writes and refunds at the boundary of
+  the ingress. The other tests check only that every cell comes back.
 
 Weaknesses
 ----------
@@ -252,7 +254,8 @@ Weaknesses
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
   three cycles a port, half the rate their description and printed figure
-  give, and no test discards at more than half a cell a cycle a port.
+  give. The ``ing_discard_*`` tests discard at the highest rate a port can,
+  0.498 cells a cycle.
 * The ingress keeps the enqueue of a good frame within 10 cycles of its last
   beat, which the ordering window between ports relies on, only while its
   cells find banks at once and the queue manager keeps the link and enqueue

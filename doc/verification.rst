@@ -120,10 +120,19 @@ The scoreboard checks each output beat as it is transferred:
 After the drain, the frames of each VOQ, taken in the order they left, must
 each end before the next starts. Every pair of them is checked against the
 order rule of the reference model. Frames of one port must leave in the order
-of their last beats. Frames of two ports may leave in either order when their
-last beats came fewer than ``ORDER_WINDOW`` (8) cycles apart, and otherwise
-must leave in the order of their last beats. This covers the per-flow order
-of the specification.
+of their last beats, which is the per-flow order of the specification. Frames
+of two ports may leave in either order, because the specification leaves the
+order between ports free.
+
+The ``ing_*`` tests also watch the ingress boundary (``ing_buf_wr_*`` and
+``ing_adm_ref_*``). Each cell written is tied to its frame by its bytes: a
+cell that carries a frame header starts that frame, and any other cell
+continues the last frame of its port and must match its bytes. After the run
+the model knows which frames were discarded (those that stored cells and
+never left). Every cell of a discarded frame must be refunded on its port's
+log lane (lane NUM_OUTPUTS + p) exactly 384 cycles after its write, with the
+class of its frame, and no other refund may appear on a log lane. The check
+is exact in both directions, one port and cycle at a time.
 
 At the end of every traffic test the testbench reads over APB and compares:
 
@@ -486,13 +495,14 @@ These top-level tests of the default build run in both simulators:
   ``sched_handback``, which the mutant table runs in the simulator,
 * ``sched_sinks``, ``sched_stall_sweep`` and ``sched_copy``, for the
   truncation rule under sink stalls and the wait during the schedule copy,
-* ``disc_err65_apart``, ``disc_err9216_apart`` and ``disc_lossy_lossless``,
-  for the return of discarded cells through the cell logs.
+* ``disc_err65_apart``, ``disc_err9216_apart``, ``disc_lossy_lossless`` and
+  ``ing_discard_err65_apart``, for the return of discarded cells through the
+  cell logs.
 
-The 40 other top-level tests of the default build run in Verilator only:
+The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
 the five ``adm_*`` tests not named above, the six ``disc_*`` tests not named
-above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
+above, the four ``ing_*`` tests not named above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
 ``sched_short_slot``, ``sched_down_midframe``, ``sched_remap``,
 ``sched_jitter``, ``sched_jitter_s30``, ``sched_jitter_s31``,
 ``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready`` and
@@ -505,7 +515,7 @@ simulator with ``make test-one RUN=top.<name>.sim``.
 ========================  ==========  ================================================
 runs                      simulator   reason
 ========================  ==========  ================================================
-40 top-level tests        Verilator   default build, to save CPU time
+44 top-level tests        Verilator   default build, to save CPU time
 ``sched_commits``         simulator   1.2 ms of simulated time, longer than the
                                       wall-clock limit in Verilator
 the sweep builds          simulator   no Verilator build at these sizes
@@ -1092,6 +1102,58 @@ cells with every frame, and the window of ``disc_err9216_same`` ends higher
 on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
+
+Ingress allocation and cell-log tests
+-------------------------------------
+
+These are listed in ``dv/tb/tests_ingress.txt``. The first two build the
+case in which a few bank pairs hold every free cell. Six lossy ports each
+start a 64-byte frame every 8 cycles, phased so that port p writes pair
+p + 2, with frames of all six lossy classes to row p. No schedule runs, so
+every circuit is closed, and the packet-path sink never takes a beat. A lone
+64-byte frame of port 0 first gives the write lag that the phasing needs, and
+its bank must lie in the pair that port 0 owns in its write cycle, taking t
+as 0 in the first cycle after the reset period. The fill ends when
+``FREE_CELLS`` has not fallen for 2 us. At ``ALPHA`` 4 each lossy port may
+store about 4,068 cells, more than the 3,136 its pair keeps above
+``LOSSY_FLOOR`` (480 a bank), so the lossy ports must also write pairs 0 and 1
+as spares.
+
+=======================  ================================================================
+test                     stimulus and checks
+=======================  ================================================================
+ing_row15                the fill, then port 6 sends lossless 65-byte frames of class 3 to
+                         row 6 at line rate for 6 us with the MAC delay at 1 us, while
+                         the lossy ports go on. Then the circuits open and everything
+                         drains
+ing_row15_all            the same fill, then every port sends lossless 65-byte frames of
+                         both lossless classes to its own row at line rate for 6 us
+ing_discard_err9184      every port at bus rate for 20 us with 9,184-byte errored frames,
+                         all starting in the same cycle
+ing_discard_over9248_    the same with 9,248-byte oversize frames, each port one cycle
+apart                    after the one before
+ing_discard_err65_apart  the same with 65-byte errored frames for 10 us
+=======================  ================================================================
+
+Both row-15 tests must lose no lossless frame and count no ``DROP_HEADROOM``.
+Every early cell of a lossy port must land in its own pair, the spare-pair
+writes of the fill (a write whose bank is not in the pair its port owns in
+that cycle) must be more than zero, and every counter is checked after the
+drain as in the admission tests. They print the spare-pair writes of the fill
+and of the whole run.
+
+The discard tests run at the highest rate a port can discard at. The cell
+that holds the last beat of an errored frame or a runt is not stored, so a
+9,184-byte (287-beat) errored frame stores 143 cells in 287 cycles and a
+9,248-byte (289-beat) oversize frame stores 144 in 289, both 0.498 cells a
+cycle. No port can discard more than half a cell a cycle, because cells come
+every second beat. The 65-byte errored frames store one cell in three cycles.
+Each test checks that every refund comes exactly 384 cycles after its write,
+that each port returns exactly as many cells as it wrote over the burst (its
+refunds counted one delay later), and that ``FREE_CELLS`` reads NUM_CELLS
+within 5 us of the last refund. Good frames then run on open circuits as in
+the discard tests, and the refund check is repeated over the whole run, so an
+enqueued frame whose cells were refunded would fail it.
 
 Stress tests
 ------------

@@ -69,6 +69,7 @@ module htm_tb_mac #(
     if (traffic.len_edge_pct > 0 && rng.percent(traffic.len_edge_pct))
       len = (rng.range(0, 2) == 2) ? MaxFrame : MinFrame + rng.range(0, 1);
     if (traffic.port_dest[PORT] >= 0) dest = traffic.port_dest[PORT];
+    if (traffic.port_len[PORT] > 0) len = traffic.port_len[PORT];
     bad_pct = (traffic.port_bad_pct[PORT] >= 0) ? traffic.port_bad_pct[PORT] : traffic.bad_pct;
     if (bad_pct > 0 && rng.percent(bad_pct)) begin
       kind = (traffic.bad_kind >= 0) ? traffic.bad_kind :
@@ -97,6 +98,15 @@ module htm_tb_mac #(
     id = model.new_frame(PORT, dest, cls, len, err);
     seq = model.frames[id].seq;
     offset = 0;
+  endfunction
+
+  // A periodic port starts its frames in fixed cycles and ignores the pacing credit. The first
+  // beat goes out in the cycle after the one this is decided in.
+  function automatic bit start_allowed();
+    longint offset;
+    if (traffic.period_cycles[PORT] <= 0) return credit >= 0;
+    offset = longint'(cycle) + 1 - traffic.period_origin;
+    return offset % traffic.period_cycles[PORT] == 0;
   endfunction
 
   // DRIVER
@@ -139,7 +149,7 @@ module htm_tb_mac #(
         frames_started++;
         model.frame_started(id, longint'(cycle) + 1);
         drive_beat();
-      end else if (traffic.enable[PORT] && credit >= 0 && pick_frame(longint'(timebase_ns))) begin
+      end else if (traffic.enable[PORT] && start_allowed() && pick_frame(longint'(timebase_ns))) begin
         in_frame = 1;
         frames_started++;
         credit = credit - CreditScale * (len + FrameOverhead);

@@ -172,6 +172,7 @@ package htm_tb_pkg;
     int dest_lo;
     int dest_hi;
     int port_dest[];  // one destination per port, negative for the range above
+    int port_len[];  // one frame length per port, negative for the range
     bit class_enable[NumClasses];
     int bad_pct;  // frames with a discard reason of the stimulus
     int port_bad_pct[];  // per port, negative for bad_pct
@@ -180,6 +181,8 @@ package htm_tb_pkg;
     bit allow_dest_error;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
     int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
+    int period_cycles[];  // per port, a frame start exactly every N cycles, 0 for paced load
+    longint period_origin;  // a cycle in which a periodic port may start a frame
     int sink_ready_pct;
     int sink_stall_pct;  // chance a cycle starts a stall
     int sink_stall_max;  // longest stall in cycles
@@ -189,16 +192,21 @@ package htm_tb_pkg;
       enable = new[ports];
       load_pct = new[ports];
       port_dest = new[ports];
+      port_len = new[ports];
       port_bad_pct = new[ports];
       port_classes = new[ports];
       sink_mode = new[ports + 1];
+      period_cycles = new[ports];
       foreach (enable[p]) begin
         enable[p]    = 0;
         load_pct[p]  = 100;
         port_dest[p] = -1;
+        port_len[p] = -1;
         port_bad_pct[p] = -1;
         port_classes[p] = -1;
+        period_cycles[p] = 0;
       end
+      period_origin = 0;
       foreach (sink_mode[o]) sink_mode[o] = 0;
       len_min = MinFrame;
       len_max = MaxFrame;

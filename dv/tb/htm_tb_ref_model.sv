@@ -53,7 +53,23 @@ package htm_tb_ref_pkg;
     int len;
   } directed_t;
 
-  localparam int OrderWindow = 8;  // ORDER_WINDOW, cycles
+
+  // A cell written to the buffer by an ingress port, and the frame it belongs to
+  typedef struct {
+    longint cycle;
+    int port;
+    int id;  // -1 when the data matches no frame of the port
+    int index;  // cell of the frame
+    int bank;
+  } cell_write_t;
+
+  // A refund at the admission: one lane of one cycle
+  typedef struct {
+    longint cycle;
+    int lane;
+    int port;
+    int cls;
+  } refund_t;
 
   // Outcomes the admission rules allow a frame, one bit each
   localparam int AdmAdmit = 1;
@@ -111,6 +127,7 @@ package htm_tb_ref_pkg;
     int pause_quanta[NumClasses];
     int shared_floor;
     int min_shared;
+    int lossy_floor;  // cells of every bank that lossy cells never take
 
     // SCHEDULE AS THE OPTICAL CONTROLLER SAW IT
     window_t windows[$];
@@ -147,6 +164,7 @@ package htm_tb_ref_pkg;
       end
       shared_floor = num_cells / 128;
       min_shared   = num_cells / 32;
+      lossy_floor  = 2 * num_ports * headroom[3] / num_banks;
       directed.delete();
       foreach (open_window[u]) open_window[u] = -1;
       windows.delete();
@@ -160,13 +178,11 @@ package htm_tb_ref_pkg;
     endfunction
 
     // ORDER WITHIN A VOQ
-    // Whether frame a may leave before frame b of the same VOQ: a flow keeps its arrival order,
-    // and frames of two ports may swap when their last beats came fewer than ORDER_WINDOW
-    // cycles apart.
+    // Whether frame a may leave before frame b of the same VOQ. A flow keeps its arrival order,
+    // and the order between frames of two ports is free.
     function bit order_allows(int unsigned a, int unsigned b);
-      if (frames[a].arrive_last_cycle <= frames[b].arrive_last_cycle) return 1;
-      if (frames[a].port == frames[b].port) return 0;
-      return frames[a].arrive_last_cycle - frames[b].arrive_last_cycle < OrderWindow;
+      if (frames[a].port != frames[b].port) return 1;
+      return frames[a].arrive_last_cycle <= frames[b].arrive_last_cycle;
     endfunction
 
     // INGRESS
@@ -290,6 +306,7 @@ package htm_tb_ref_pkg;
         16'h003C: r = '{ACC_RW, 1024, 32'hFFFF, "HANDBACK_NS"};
         16'h0040: r = '{ACC_SH, num_cells / 128, 32'hFFFF, "SHARED_FLOOR"};
         16'h0044: r = '{ACC_SH, num_cells / 32, 32'hFFFF, "MIN_SHARED"};
+        16'h0048: r = '{ACC_RW, 2 * num_ports * headroom[3] / num_banks, 32'hFFFF, "LOSSY_FLOOR"};
         16'h0060: r = '{ACC_RO, 0, 32'hFFFF_FFFF, "EPOCH_LO_ACT"};
         16'h0064: r = '{ACC_RO, 0, 32'hFFFF_FFFF, "EPOCH_HI_ACT"};
         16'h0068: r = '{ACC_RO, 100, 32'hFFFF_FFFF, "GUARD_NS_ACT"};
@@ -825,6 +842,128 @@ package htm_tb_ref_pkg;
         if (late[e].cycle >= after_cycle && count_hi < xon_thr[cls] && latest < 0)
           latest = late[e].cycle + XonLag;
       end
+    endfunction
+
+
+    // CELL LOG RETURNS
+    // Cells stored and refunds seen at the unit boundary. A stored cell of a discarded frame is
+    // refunded on its port's log lane exactly log_delay cycles after its write, and a stored cell
+    // of an enqueued frame never is. With log_lane_base negative the lanes of the logs are not
+    // known, so every refund counts as a log refund and the window checked must hold no free
+    // of an output.
+    int log_delay = -1;
+    int log_lane_base = -1;
+    cell_write_t log_writes[$];
+    refund_t log_refunds[$];
+    int log_errors;
+    int log_expected;
+    int log_matched;
+    string log_messages[$];
+
+    function void log_clear();
+      log_writes.delete();
+      log_refunds.delete();
+    endfunction
+
+    function void log_write(longint cycle, int port, int id, int index, int bank);
+      log_writes.push_back('{cycle: cycle, port: port, id: id, index: index, bank: bank});
+    endfunction
+
+    function void log_refund(longint cycle, int lane, int port, int cls);
+      log_refunds.push_back('{cycle: cycle, lane: lane, port: port, cls: cls});
+    endfunction
+
+    function bit log_lane(int lane);
+      return log_lane_base < 0 || (lane >= log_lane_base && lane < log_lane_base + num_ports);
+    endfunction
+
+    // A frame of this run that stored cells and never left was discarded
+    function bit frame_discarded(int id);
+      return frames[id].generation == generation && frames[id].fate != FATE_ABORTED &&
+          frames[id].fate != FATE_PENDING && frames[id].departures == 0;
+    endfunction
+
+    function void log_error(string what);
+      log_errors++;
+      if (log_messages.size() < 8) log_messages.push_back(what);
+    endfunction
+
+    // Every log refund due in from_cycle..to_cycle-1 against those seen there, one port and
+    // cycle at a time, since a port writes at most one cell a cycle.
+    function void log_check(longint from_cycle, longint to_cycle);
+      int expected_cls[longint];
+      int expected_write[longint];
+      int seen_cls[longint];
+      longint key;
+      longint due;
+      cell_write_t w;
+      refund_t r;
+      log_errors = 0;
+      log_expected = 0;
+      log_matched = 0;
+      log_messages.delete();
+      if (log_delay < 0) begin
+        log_error("the delay of the cell logs is not known");
+        return;
+      end
+
+      foreach (log_writes[i]) begin
+        w = log_writes[i];
+        due = w.cycle + log_delay;
+        if (due < from_cycle || due >= to_cycle) continue;
+        if (w.id < 0) begin
+          log_error($sformatf("port %0d wrote a cell in cycle %0d that matches no frame", w.port,
+                              w.cycle));
+          continue;
+        end
+        if (!frame_discarded(w.id)) continue;
+        key = due * 64 + w.port;
+        expected_cls[key] = frames[w.id].cls;
+        expected_write[key] = i;
+        log_expected++;
+      end
+
+      foreach (log_refunds[i]) begin
+        r = log_refunds[i];
+        if (r.cycle < from_cycle || r.cycle >= to_cycle || !log_lane(r.lane)) continue;
+        key = r.cycle * 64 + r.port;
+        if (seen_cls.exists(key))
+          log_error($sformatf("two log refunds of port %0d in cycle %0d", r.port, r.cycle));
+        seen_cls[key] = r.cls;
+        if (!expected_cls.exists(key)) begin
+          log_error($sformatf(
+                    "refund of port %0d class %0d on lane %0d in cycle %0d, no discarded cell written in cycle %0d",
+                    r.port, r.cls, r.lane, r.cycle, r.cycle - log_delay));
+        end else if (expected_cls[key] != r.cls) begin
+          log_error($sformatf("refund of port %0d in cycle %0d names class %0d, the cell is of class %0d",
+                              r.port, r.cycle, r.cls, expected_cls[key]));
+        end else begin
+          log_matched++;
+        end
+      end
+
+      foreach (expected_cls[k])
+      if (!seen_cls.exists(k)) begin
+        w = log_writes[expected_write[k]];
+        log_error($sformatf(
+                  "cell %0d of discarded frame %0d, written by port %0d in cycle %0d, not refunded in cycle %0d",
+                  w.index, w.id, w.port, w.cycle, w.cycle + log_delay));
+      end
+    endfunction
+
+    // Cells a port wrote in from_cycle..to_cycle-1, and log refunds of that port one delay later
+    function void log_rates(int port, longint from_cycle, longint to_cycle, output int written,
+                            output int returned);
+      written  = 0;
+      returned = 0;
+      foreach (log_writes[i])
+      if (log_writes[i].port == port && log_writes[i].cycle >= from_cycle &&
+          log_writes[i].cycle < to_cycle)
+        written++;
+      foreach (log_refunds[i])
+      if (log_refunds[i].port == port && log_lane(log_refunds[i].lane) &&
+          log_refunds[i].cycle >= from_cycle + log_delay && log_refunds[i].cycle < to_cycle + log_delay)
+        returned++;
     endfunction
 
   endclass

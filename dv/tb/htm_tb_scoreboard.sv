@@ -359,8 +359,7 @@ package htm_tb_sb_pkg;
       end
       check(overlaps == 0, $sformatf("%0d frames start before the frame ahead in their VOQ ends",
                                      overlaps));
-      check(violations == 0, $sformatf(
-            "%0d frames leave out of VOQ order (ORDER_WINDOW %0d cycles)", violations, OrderWindow));
+      check(violations == 0, $sformatf("%0d frames leave out of flow order", violations));
     endfunction
 
   endclass

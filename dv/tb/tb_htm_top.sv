@@ -1085,6 +1085,7 @@ module tb_htm_top;
   `include "htm_tb_tests_rate.svh"
   `include "htm_tb_tests_discard.svh"
   `include "htm_tb_tests_stress.svh"
+  `include "htm_tb_tests_ingress.svh"
 
   task automatic run_group(input int group, input string name, output bit found);
     /*verilator no_inline_task*/
@@ -1094,6 +1095,7 @@ module tb_htm_top;
       2: tests_csr(name, found);
       3: tests_discard(name, found);
       5: tests_stress(name, found);
+      6: tests_ingress(name, found);
       default: tests_rate(name, found);
     endcase
   endtask
@@ -1170,7 +1172,7 @@ module tb_htm_top;
       "starve": test_starve();
       default: begin
         found = 1'b0;
-        for (int group = 0; group < 6 && !found; group++) run_group(group, test_name, found);
+        for (int group = 0; group < 7 && !found; group++) run_group(group, test_name, found);
         if (!found) begin
           check(0, $sformatf("unknown test %s", test_name));
           ends_with_drain = 0;

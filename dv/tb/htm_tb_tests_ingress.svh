@@ -1,0 +1,418 @@
+// INGRESS ALLOCATION AND CELL-LOG TESTS
+
+// CONSTANTS OF THE INGRESS
+localparam int IngLogDelay = 384;  // D, write cycle to refund cycle of a discarded cell
+localparam int IngLogLaneBase = NUM_OUTPUTS;  // refund lane of the log of port 0
+
+// INGRESS SETTINGS
+localparam int IngLossyPorts = 6;
+localparam int IngFirstPair = 2;  // the lossy ports fill pairs 2 to 7
+localparam int IngLosslessPort = 6;
+localparam int IngLosslessClass = 3;
+localparam int IngFillLimitNs = 90000;
+localparam int IngFillQuietNs = 2000;  // FREE_CELLS steady this long ends the fill
+localparam int IngPhaseCheckNs = 2000;  // start of the fill in which every lossy cell hits its pair
+localparam int IngLosslessNs = 6000;
+localparam int IngRecoverNs = 5000;
+localparam int IngCalibrationDest = 0;
+localparam int IngLongError = 9184;  // 287 beats, of which 143 cells are stored
+
+// UNIT-BOUNDARY PROBES
+// Writes and refunds are taken from the boundary of the ingress. A netlist has no such nets,
+// so there the tests that need them fail.
+`ifndef HTM_GLS
+localparam bit IngProbes = 1;
+wire [NUM_PORTS-1:0] ing_wr_valid = u_dut.ing_buf_wr_valid;
+wire [NUM_PORTS*CELL_W-1:0] ing_wr_cell = u_dut.ing_buf_wr_cell;
+wire [NUM_PORTS*CELL_DATA_W-1:0] ing_wr_data = u_dut.ing_buf_wr_data;
+wire [REF_LANES-1:0] ing_ref_valid = u_dut.ing_adm_ref_valid;
+wire [REF_LANES*PORT_W-1:0] ing_ref_port = u_dut.ing_adm_ref_port;
+wire [REF_LANES*CLASS_W-1:0] ing_ref_class = u_dut.ing_adm_ref_class;
+`else
+localparam bit IngProbes = 0;
+wire [NUM_PORTS-1:0] ing_wr_valid = '0;
+wire [NUM_PORTS*CELL_W-1:0] ing_wr_cell = '0;
+wire [NUM_PORTS*CELL_DATA_W-1:0] ing_wr_data = '0;
+wire [REF_LANES-1:0] ing_ref_valid = '0;
+wire [REF_LANES*PORT_W-1:0] ing_ref_port = '0;
+wire [REF_LANES*CLASS_W-1:0] ing_ref_class = '0;
+`endif
+
+// First cycle after the reset period, in which the rotation counter t is 0
+longint ing_t_origin = -1;
+
+always @(negedge clk or negedge rst_n)
+  if (!rst_n) ing_t_origin <= -1;
+  else if (run_q2 && ing_t_origin < 0) ing_t_origin <= longint'(cycle);
+
+bit ing_recording;
+int ing_frame_of[NUM_PORTS];  // frame of the last cell a port wrote
+int ing_cell_of[NUM_PORTS];
+int ing_write_lag = -1;  // last beat of a lone 64-byte frame to its write
+
+// The frame whose header a cell carries, or -1
+function automatic int ing_header_id(int p, logic [CELL_DATA_W-1:0] data);
+  int unsigned id;
+  id = data[31:0];
+  if (data[95:88] != HeaderMagic || data[127:112] != ~id[15:0]) return -1;
+  if (id >= model.frames.size() || model.frames[id].port != p) return -1;
+  return int'(id);
+endfunction
+
+function automatic bit ing_cell_matches(int id, int index, logic [CELL_DATA_W-1:0] data);
+  frame_t f;
+  int offset;
+  f = model.frames[id];
+  for (int k = 0; k < HeaderBytes; k++) begin
+    offset = CellBytes * index + k;
+    if (offset >= f.len) break;
+    if (data[8*k+:8] != frame_byte(f.id, f.port, f.dest, f.cls, f.seq, f.len, offset)) return 0;
+  end
+  return 1;
+endfunction
+
+// Cells of one port arrive in order, so a cell without a header continues the port's frame
+always @(negedge clk) begin
+  logic [CELL_DATA_W-1:0] data;
+  int id;
+  if (IngProbes && ing_recording && rst_n) begin
+    for (int p = 0; p < NUM_PORTS; p++)
+    if (ing_wr_valid[p]) begin
+      data = ing_wr_data[CELL_DATA_W*p+:CELL_DATA_W];
+      id = ing_header_id(p, data);
+      if (id >= 0) begin
+        ing_frame_of[p] = id;
+        ing_cell_of[p]  = 0;
+      end else begin
+        ing_cell_of[p]++;
+      end
+      if (ing_frame_of[p] >= 0 && !ing_cell_matches(ing_frame_of[p], ing_cell_of[p], data))
+        ing_frame_of[p] = -1;
+      model.log_write(longint'(cycle), p, ing_frame_of[p], ing_cell_of[p],
+                      int'(ing_wr_cell[CELL_W*p+:CELL_W] >> INDEX_W));
+    end
+    for (int lane = 0; lane < REF_LANES; lane++)
+    if (ing_ref_valid[lane])
+      model.log_refund(longint'(cycle), lane, int'(ing_ref_port[PORT_W*lane+:PORT_W]),
+                       int'(ing_ref_class[CLASS_W*lane+:CLASS_W]));
+  end
+end
+
+task automatic ing_start_recording();
+  /*verilator no_inline_task*/
+  check(IngProbes, "the ingress boundary cannot be observed in this build");
+  model.log_clear();
+  model.log_delay = IngLogDelay;
+  model.log_lane_base = IngLogLaneBase;
+  foreach (ing_frame_of[p]) begin
+    ing_frame_of[p] = -1;
+    ing_cell_of[p]  = 0;
+  end
+  ing_recording = 1;
+endtask
+
+// BANK PAIRS
+function automatic int ing_owned_pair(int p, longint at);
+  return int'(((longint'(p) + at - ing_t_origin) % NUM_PAIRS + NUM_PAIRS) % NUM_PAIRS);
+endfunction
+
+function automatic int ing_spare_writes(int p, longint from_cycle, longint to_cycle);
+  int spare;
+  spare = 0;
+  foreach (model.log_writes[i])
+  if (model.log_writes[i].port == p && model.log_writes[i].cycle >= from_cycle &&
+      model.log_writes[i].cycle < to_cycle &&
+      model.log_writes[i].bank / 2 != ing_owned_pair(p, model.log_writes[i].cycle))
+    spare++;
+  return spare;
+endfunction
+
+// One 64-byte frame on port 0 into an empty buffer, which must go to the pair port 0 owns in its
+// write cycle. Its write lag phases the fill.
+task automatic ing_calibrate();
+  /*verilator no_inline_task*/
+  int id;
+  int writes_before;
+  longint end_ns;
+  cell_write_t w;
+  writes_before = model.log_writes.size();
+  id = model.frames.size();
+  model.send_directed(0, IngCalibrationDest, 0, MinFrame);
+  end_ns = longint'(timebase_ns) + 1000;
+  while (model.log_writes.size() == writes_before && longint'(timebase_ns) < end_ns) @(posedge clk);
+  check(model.log_writes.size() > writes_before, "the calibration frame was never written");
+  if (model.log_writes.size() == writes_before) return;
+  w = model.log_writes[writes_before];
+  check(w.id == id && w.index == 0, $sformatf(
+        "the calibration write carries frame %0d cell %0d, expected frame %0d", w.id, w.index, id));
+  ing_write_lag = int'(w.cycle - model.frames[id].arrive_last_cycle);
+  $display("calibration: last beat in cycle %0d, written in cycle %0d to bank %0d (lag %0d), t 0 in cycle %0d",
+           model.frames[id].arrive_last_cycle, w.cycle, w.bank, ing_write_lag, ing_t_origin);
+  check(w.bank / 2 == ing_owned_pair(0, w.cycle), $sformatf(
+        "a lone cell of port 0 in cycle %0d went to pair %0d, the port owns pair %0d", w.cycle,
+        w.bank / 2, ing_owned_pair(0, w.cycle)));
+  @(posedge clk);
+endtask
+
+// ROW 15 FILL
+// Six lossy ports, each with a 64-byte frame every NUM_PAIRS cycles of every lossy class to its
+// own row, phased so that port p writes pair p + 2. No schedule runs, so every circuit is
+// closed, and the packet-path sink never takes a beat.
+task automatic ing_fill(output longint fill_start, output longint fill_end);
+  /*verilator no_inline_task*/
+  logic [31:0] free_cells;
+  int lowest;
+  longint quiet_since;
+  longint end_ns;
+  int lossy_mask;
+  int target;
+  int hits;
+  int writes;
+  int spare;
+
+  traffic.sink_mode[NUM_PORTS] = 2;
+  traffic.sink_ready_pct = 0;
+  traffic.xoff_delay_ns = adm_mac_delay();
+  lossy_mask = disc_lossy_mask();
+  traffic.period_origin = ing_t_origin + longint'(IngFirstPair - 1 - ing_write_lag);
+  for (int p = 0; p < IngLossyPorts; p++) begin
+    traffic.port_dest[p] = p;
+    traffic.port_len[p] = MinFrame;
+    traffic.port_classes[p] = lossy_mask;
+    traffic.period_cycles[p] = NUM_PAIRS;
+    traffic.load_pct[p] = 100;
+  end
+  fill_start = longint'(cycle);
+  for (int p = 0; p < IngLossyPorts; p++) traffic.enable[p] = 1;
+
+  // until the admission refuses every frame
+  lowest = NUM_CELLS;
+  quiet_since = longint'(timebase_ns);
+  end_ns = longint'(timebase_ns) + IngFillLimitNs;
+  while (longint'(timebase_ns) < quiet_since + IngFillQuietNs && longint'(timebase_ns) < end_ns)
+  begin
+    wait_ns(200);
+    read_reg(RegFreeCells, free_cells);
+    if (int'(free_cells) < lowest) begin
+      lowest = int'(free_cells);
+      quiet_since = longint'(timebase_ns);
+    end
+  end
+  fill_end = longint'(cycle);
+  $display("fill: %0d cycles, FREE_CELLS %0d, steady for %0d ns", fill_end - fill_start, lowest,
+           longint'(timebase_ns) - quiet_since);
+
+  // every early cell in its own pair
+  for (int p = 0; p < IngLossyPorts; p++) begin
+    target = p + IngFirstPair;
+    hits = 0;
+    writes = 0;
+    foreach (model.log_writes[i])
+    if (model.log_writes[i].port == p && model.log_writes[i].cycle >= fill_start &&
+        model.log_writes[i].cycle < fill_start + IngPhaseCheckNs * 12 / 25) begin
+      writes++;
+      if (model.log_writes[i].bank / 2 == target) hits++;
+    end
+    spare = ing_spare_writes(p, fill_start, fill_end);
+    $display("port %0d: %0d of %0d early cells in pair %0d, %0d spare-pair writes in the fill", p,
+             hits, writes, target, spare);
+    check(writes > 0 && hits == writes, $sformatf(
+          "port %0d: %0d of %0d cells at the start of the fill in pair %0d", p, hits, writes, target
+          ));
+  end
+endtask
+
+// Spare-pair writes of every port, printed, and the spare writes the fill must make. Each of
+// the 36 lossy (port, class) counts may reach the free shared pool, so a port may store
+// shared x 6 / 37 cells, more than its pair holds above the floor. Ports 6 and 7 are idle, so
+// pairs 0 and 1 are open to the lossy ports as spares.
+task automatic ing_report_spare(input longint fill_start, input longint fill_end);
+  /*verilator no_inline_task*/
+  int spare_fill;
+  int spare_all;
+  int classes;
+  int admitted;
+  int room;
+  spare_fill = 0;
+  spare_all  = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    spare_fill += ing_spare_writes(p, fill_start, fill_end);
+    spare_all += ing_spare_writes(p, 0, longint'(cycle));
+  end
+  classes = $countones(disc_lossy_mask());
+  admitted = model.shared_pool() * classes / (IngLossyPorts * classes + 1);
+  $display("spare-pair writes: %0d in the fill, %0d in all", spare_fill, spare_all);
+  room = 2 * (BANK_DEPTH - model.lossy_floor);
+  $display("lossy cells a port may store: about %0d, its pair above the floor: %0d", admitted,
+           room);
+  if (admitted > room) check(spare_fill > 0, "no spare-pair write while the lossy pairs were full");
+endtask
+
+task automatic ing_check_logs(input longint from_cycle, input longint to_cycle, input string what);
+  /*verilator no_inline_task*/
+  model.log_check(from_cycle, to_cycle);
+  foreach (model.log_messages[i]) $display("cell log: %s", model.log_messages[i]);
+  $display("%s: %0d log refunds due in cycles %0d to %0d, %0d exactly on time, %0d errors", what,
+           model.log_expected, from_cycle, to_cycle, model.log_matched, model.log_errors);
+  check(model.log_errors == 0, $sformatf("%s: %0d log refund errors", what, model.log_errors));
+endtask
+
+// Circuits open, sinks take every beat, every frame leaves
+task automatic ing_drain_and_check();
+  /*verilator no_inline_task*/
+  foreach (traffic.enable[p]) traffic.enable[p] = 0;
+  foreach (traffic.period_cycles[p]) traffic.period_cycles[p] = 0;
+  disc_stop_ports();
+  traffic.sink_mode[NUM_PORTS] = 0;
+  rate_open_circuits();
+  drain(drain_limit_ns);
+  adm_final_checks();
+  $display("lossless frames lost: %0d (target 0)", adm_lossless_lost());
+  rate_report_discards();
+endtask
+
+// ROW 15 CASE
+// The fill, then lossless 65-byte frames at line rate from port 6, or from every port, with the
+// MAC at the longest pause delay of the contract. The lossy ports go on with the fill meanwhile.
+task automatic test_ing_row15(input bit every_port);
+  /*verilator no_inline_task*/
+  longint start_cycle;
+  longint fill_start;
+  longint fill_end;
+  longint open_cycle;
+  start_cycle = longint'(cycle);
+  ends_with_drain = 0;
+  check_drain_start = 0;
+  check_utilization = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  ing_start_recording();
+  ing_calibrate();
+  ing_fill(fill_start, fill_end);
+
+  for (int p = 0; p < NUM_PORTS; p++)
+  if (every_port || p == IngLosslessPort) begin
+    traffic.period_cycles[p] = 0;
+    traffic.port_dest[p] = p;
+    traffic.port_len[p] = MinFrame + 1;
+    traffic.port_classes[p] = every_port ? disc_lossless_mask() : (1 << IngLosslessClass);
+    traffic.load_pct[p] = 100;
+    traffic.enable[p] = 1;
+  end
+  wait_ns(IngLosslessNs);
+  open_cycle = longint'(cycle);
+  ing_drain_and_check();
+
+  // outputs free cells only from the opening of the circuits on
+  ing_check_logs(start_cycle, (IngLogLaneBase >= 0) ? longint'(cycle) : open_cycle,
+                 "row 15 fill");
+  ing_report_spare(fill_start, fill_end);
+  rate_report_ingress(0);
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
+// DISCARDS AT THE HIGHEST RATE
+// Every port at bus rate with errored or oversize frames. The cell that holds the last beat of
+// an errored frame is not stored, so 287-beat frames (9,184 bytes) store 143 cells in 287
+// cycles, and an oversize frame of 289 beats (9,217 to 9,248 bytes) stores 144. Both come
+// within 0.002 of the half cell a cycle that bounds any port, and 65-byte errored frames store
+// one cell in three cycles.
+task automatic test_ing_discard();
+  /*verilator no_inline_task*/
+  int kind;
+  int len;
+  int apart;
+  longint start_cycle;
+  longint burst_start;
+  longint burst_end;
+  longint last_write;
+  longint due_end;
+  longint back_cycle;
+  longint end_ns;
+  int written;
+  int returned;
+  int written_all;
+  int returned_all;
+  int stored;
+  logic [31:0] free_cells;
+
+  if (!$value$plusargs("disc_kind=%d", kind)) kind = DiscKindError;
+  if (!$value$plusargs("disc_len=%d", len)) len = IngLongError;
+  if (!$value$plusargs("disc_apart=%d", apart)) apart = 0;
+  start_cycle = longint'(cycle);
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  ing_start_recording();
+
+  traffic.len_min = len;
+  traffic.len_max = len;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  traffic.bad_pct = 100;
+  traffic.bad_kind = kind;
+  burst_start = longint'(cycle);
+  disc_start_ports(apart);
+  wait_ns(traffic_ns);
+  burst_end = longint'(cycle);
+  disc_stop_ports();
+
+  // every refund due, then the free count back
+  last_write = burst_start;
+  foreach (model.log_writes[i])
+  if (model.log_writes[i].cycle > last_write) last_write = model.log_writes[i].cycle;
+  due_end = last_write + ((IngLogDelay > 0) ? IngLogDelay : 0) + 1;
+  while (longint'(cycle) <= due_end) @(posedge clk);
+  back_cycle = -1;
+  end_ns = longint'(timebase_ns) + IngRecoverNs;
+  while (back_cycle < 0 && longint'(timebase_ns) < end_ns) begin
+    read_reg(RegFreeCells, free_cells);
+    if (free_cells == NUM_CELLS) back_cycle = longint'(cycle);
+  end
+  check(back_cycle >= 0, $sformatf("FREE_CELLS %0d of %0d, %0d ns after the last refund was due",
+                                   free_cells, NUM_CELLS, IngRecoverNs));
+  $display("last write in cycle %0d, last refund due in cycle %0d, FREE_CELLS back by cycle %0d",
+           last_write, due_end - 1, back_cycle);
+
+  // return rate against the write rate, port by port
+  written_all  = 0;
+  returned_all = 0;
+  stored = (kind == DiscKindOversize) ? cells_of(MaxFrame) : cells_of(len) - 1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    model.log_rates(p, burst_start, burst_end, written, returned);
+    written_all += written;
+    returned_all += returned;
+    $display("port %0d: %0d cells written in %0d cycles (%.4f a cycle), %0d returned one delay later",
+             p, written, burst_end - burst_start, real'(written) / real'(burst_end - burst_start),
+             returned);
+    check(written > 0 && returned == written, $sformatf(
+          "port %0d: %0d cells returned against %0d written", p, returned, written));
+  end
+  $display("return rate %.4f cells a cycle, write rate %.4f (highest a port can discard %0d/%0d x %0d ports = %.4f)",
+           real'(returned_all) / real'(burst_end - burst_start),
+           real'(written_all) / real'(burst_end - burst_start), stored,
+           (len + BeatBytes - 1) / BeatBytes, NUM_PORTS,
+           real'(NUM_PORTS * stored) / real'((len + BeatBytes - 1) / BeatBytes));
+
+  // good frames afterwards, and the refunds checked over the whole run where the lanes are known
+  ing_check_logs(burst_start, longint'(cycle), "discard burst");
+  traffic.bad_kind = -1;
+  rate_open_circuits();
+  disc_good_traffic();
+  if (IngLogLaneBase >= 0) ing_check_logs(burst_start, longint'(cycle), "whole run");
+  rate_report_discards();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
+task automatic tests_ingress(input string name, output bit found);
+  /*verilator no_inline_task*/
+  found = 1'b1;
+  case (name)
+    "ing_row15": test_ing_row15(0);
+    "ing_row15_all": test_ing_row15(1);
+    "ing_discard": test_ing_discard();
+    default: found = 1'b0;
+  endcase
+endtask
