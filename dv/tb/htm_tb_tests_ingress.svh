@@ -28,6 +28,7 @@ wire [NUM_PORTS*CELL_DATA_W-1:0] ing_wr_data = u_dut.ing_buf_wr_data;
 wire [REF_LANES-1:0] ing_ref_valid = u_dut.ing_adm_ref_valid;
 wire [REF_LANES*PORT_W-1:0] ing_ref_port = u_dut.ing_adm_ref_port;
 wire [REF_LANES*CLASS_W-1:0] ing_ref_class = u_dut.ing_adm_ref_class;
+wire [NUM_PORTS-1:0] ing_enq_done = u_dut.ing_qm_enq_valid & u_dut.qm_ing_enq_ready;
 `else
 localparam bit IngProbes = 0;
 wire [NUM_PORTS-1:0] ing_wr_valid = '0;
@@ -36,6 +37,7 @@ wire [NUM_PORTS*CELL_DATA_W-1:0] ing_wr_data = '0;
 wire [REF_LANES-1:0] ing_ref_valid = '0;
 wire [REF_LANES*PORT_W-1:0] ing_ref_port = '0;
 wire [REF_LANES*CLASS_W-1:0] ing_ref_class = '0;
+wire [NUM_PORTS-1:0] ing_enq_done = '0;
 `endif
 
 // First cycle after the reset period, in which the rotation counter t is 0
@@ -49,6 +51,7 @@ bit ing_recording;
 int ing_frame_of[NUM_PORTS];  // frame of the last cell a port wrote
 int ing_cell_of[NUM_PORTS];
 int ing_write_lag = -1;  // last beat of a lone 64-byte frame to its write
+longint ing_enqueues[NUM_PORTS][$];  // cycles of the enqueue transfers of each port
 
 // The frame whose header a cell carries, or -1
 function automatic int ing_header_id(int p, logic [CELL_DATA_W-1:0] data);
@@ -91,6 +94,7 @@ always @(negedge clk) begin
       model.log_write(longint'(cycle), p, ing_frame_of[p], ing_cell_of[p],
                       int'(ing_wr_cell[CELL_W*p+:CELL_W] >> INDEX_W));
     end
+    for (int p = 0; p < NUM_PORTS; p++) if (ing_enq_done[p]) ing_enqueues[p].push_back(longint'(cycle));
     for (int lane = 0; lane < REF_LANES; lane++)
     if (ing_ref_valid[lane])
       model.log_refund(longint'(cycle), lane, int'(ing_ref_port[PORT_W*lane+:PORT_W]),
@@ -107,6 +111,7 @@ task automatic ing_start_recording();
   foreach (ing_frame_of[p]) begin
     ing_frame_of[p] = -1;
     ing_cell_of[p]  = 0;
+    ing_enqueues[p].delete();
   end
   ing_recording = 1;
 endtask
@@ -246,6 +251,145 @@ task automatic ing_report_spare(input longint fill_start, input longint fill_end
   $display("lossy cells a port may store: about %0d, its pair above the floor: %0d", admitted,
            room);
   if (admitted > room) check(spare_fill > 0, "no spare-pair write while the lossy pairs were full");
+  ing_check_lending(fill_start, fill_end);
+  ing_check_waits(fill_start, fill_end);
+endtask
+
+// A lossy cell written later than the cycle it was ready in, while both banks of the pair its
+// port owned then were at the floor, left its port needy in that cycle. Ports 6 and 7 are idle
+// in the fill, so the pairs they own are unused, and while one of those has a bank above the
+// floor by more than the 3 cells the specification allows the match must lend a pair in that
+// cycle. Bank free counts come from the writes, since the fill frees nothing.
+task automatic ing_check_lending(input longint from_cycle, input longint to_cycle);
+  /*verilator no_inline_task*/
+  int written[NUM_BANKS];
+  int waiting_port[longint];
+  bit lent[longint];
+  int needy_cycles;
+  int lending_cycles;
+  int missed;
+  int refunds;
+  int next;
+  int own;
+  bit needy;
+  bit usable;
+  longint ready;
+  cell_write_t w;
+
+  refunds = 0;
+  foreach (model.log_refunds[i])
+  if (model.log_refunds[i].cycle >= from_cycle && model.log_refunds[i].cycle < to_cycle) refunds++;
+  check(refunds == 0, $sformatf("%0d refunds in the fill, which discards no stored cell", refunds));
+  foreach (model.log_writes[i]) begin
+    w = model.log_writes[i];
+    if (w.cycle < from_cycle || w.cycle >= to_cycle) continue;
+    if (w.bank / 2 != ing_owned_pair(w.port, w.cycle)) lent[w.cycle] = 1;
+    if (w.port >= IngLossyPorts || w.id < 0) continue;
+    ready = model.frames[w.id].arrive_last_cycle + ing_write_lag;
+    if (w.cycle > ready) waiting_port[ready * 64 + w.port] = w.port;
+  end
+
+  foreach (written[b]) written[b] = 0;
+  next = 0;
+  needy_cycles = 0;
+  lending_cycles = 0;
+  missed = 0;
+  foreach (waiting_port[key]) begin
+    ready = key / 64;
+    while (next < model.log_writes.size() && model.log_writes[next].cycle < ready) begin
+      written[model.log_writes[next].bank]++;
+      next++;
+    end
+    own = ing_owned_pair(waiting_port[key], ready);
+    needy = BANK_DEPTH - written[2*own] <= model.lossy_floor &&
+        BANK_DEPTH - written[2*own+1] <= model.lossy_floor;
+    usable = 0;
+    for (int q = IngLossyPorts; q < NUM_PORTS; q++)
+    for (int b = 0; b < 2; b++)
+    if (BANK_DEPTH - written[2*ing_owned_pair(q, ready)+b] > model.lossy_floor + 3) usable = 1;
+    if (!needy || !usable) continue;
+    needy_cycles++;
+    if (lent.exists(ready)) begin
+      lending_cycles++;
+    end else begin
+      missed++;
+      if (missed <= 5)
+        $display("cycle %0d: port %0d waits with its pair %0d at the floor and pairs %0d and %0d unused above it, no pair lent",
+                 ready, waiting_port[key], own, ing_owned_pair(IngLossyPorts, ready),
+                 ing_owned_pair(IngLossyPorts + 1, ready));
+    end
+  end
+  $display("needy lossy cells with an unused pair above the floor: %0d, lent a pair in their cycle: %0d",
+           needy_cycles, lending_cycles);
+  check(missed == 0, $sformatf("%0d needy cells found no pair lent in their cycle", missed));
+endtask
+
+// A cell may wait only while no bank open to its port has a free cell (above the floor, with
+// the margin of 3 cells, for a lossy cell) or while the queue manager holds the port off with 4
+// frame ends waiting. Each lossy frame of the fill is one cell, so it has no links, and a cell
+// written later than the cycle it was ready in waited there. The count of waiting frame ends
+// takes every frame stored before that cycle and not yet enqueued, so one frame end of margin is
+// given for the enqueue of a frame just written.
+task automatic ing_check_waits(input longint from_cycle, input longint to_cycle);
+  /*verilator no_inline_task*/
+  int written[NUM_BANKS];
+  cell_write_t delayed[$];
+  int stored[NUM_PORTS];
+  int enqueued[NUM_PORTS];
+  int next;
+  int own;
+  int waiting_ends;
+  int checked;
+  int wrong;
+  longint ready;
+  cell_write_t w;
+
+  foreach (model.log_writes[i]) begin
+    w = model.log_writes[i];
+    if (w.cycle < from_cycle || w.cycle >= to_cycle || w.port >= IngLossyPorts || w.id < 0)
+      continue;
+    ready = model.frames[w.id].arrive_last_cycle + ing_write_lag;
+    if (w.cycle > ready) begin
+      w.cycle = ready;
+      delayed.push_back(w);
+    end
+  end
+
+  delayed.sort() with (item.cycle);
+  foreach (written[b]) written[b] = 0;
+  foreach (stored[p]) begin
+    stored[p]   = 0;
+    enqueued[p] = 0;
+  end
+  next = 0;
+  checked = 0;
+  wrong = 0;
+  foreach (delayed[k]) begin
+    ready = delayed[k].cycle;
+    while (next < model.log_writes.size() && model.log_writes[next].cycle < ready) begin
+      written[model.log_writes[next].bank]++;
+      stored[model.log_writes[next].port]++;
+      next++;
+    end
+    foreach (enqueued[p])
+    while (enqueued[p] < ing_enqueues[p].size() && ing_enqueues[p][enqueued[p]] < ready)
+      enqueued[p]++;
+    own = ing_owned_pair(delayed[k].port, ready);
+    if (BANK_DEPTH - written[2*own] <= model.lossy_floor + 3 &&
+        BANK_DEPTH - written[2*own+1] <= model.lossy_floor + 3)
+      continue;
+    waiting_ends = stored[delayed[k].port] - enqueued[delayed[k].port];
+    checked++;
+    if (waiting_ends >= 3) continue;
+    wrong++;
+    if (wrong <= 5)
+      $display("cycle %0d: port %0d holds frame %0d with %0d and %0d free cells in the banks of its pair %0d and %0d frame ends waiting",
+               ready, delayed[k].port, delayed[k].id, BANK_DEPTH - written[2*own],
+               BANK_DEPTH - written[2*own+1], own, waiting_ends);
+  end
+  $display("lossy cells of the fill written later than their cycle: %0d, with their own pair above the floor: %0d, of which without a hold-off: %0d",
+           delayed.size(), checked, wrong);
+  check(wrong == 0, $sformatf("%0d lossy cells waited with their own pair above the floor", wrong));
 endtask
 
 task automatic ing_check_logs(input longint from_cycle, input longint to_cycle, input string what);
