@@ -124,15 +124,18 @@ of their last beats, which is the per-flow order of the specification. Frames
 of two ports may leave in either order, because the specification leaves the
 order between ports free.
 
-The ``ing_*`` tests also watch the ingress boundary (``ing_buf_wr_*`` and
-``ing_adm_ref_*``). Each cell written is tied to its frame by its bytes: a
-cell that carries a frame header starts that frame, and any other cell
-continues the last frame of its port and must match its bytes. After the run
-the model knows which frames were discarded (those that stored cells and
-never left). Every cell of a discarded frame must be refunded on its port's
-log lane (lane NUM_OUTPUTS + p) exactly 384 cycles after its write, with the
-class of its frame, and no other refund may appear on a log lane. The check
-is exact in both directions, one port and cycle at a time.
+The testbench also watches the ingress boundary (``ing_buf_wr_*``,
+``ing_adm_ref_*`` and the enqueue handshake). Each cell written is tied to its
+frame by its bytes: a cell that carries a frame header starts that frame, and
+any other cell continues the last frame of its port and must match its bytes.
+Once a test has drained, the model knows which frames were discarded (those
+that stored cells and never left). Every cell of a discarded frame must then
+have been refunded on its port's log lane (lane NUM_OUTPUTS + p) exactly 384
+cycles after its write, with the class of its frame, and no other refund may
+appear on a log lane. The check is exact in both directions, one port and
+cycle at a time, and runs with the counter checks of every test from the
+last reset on. A netlist has no such boundary, so a gate-level run prints
+that the check was not made.
 
 At the end of every traffic test the testbench reads over APB and compares:
 
@@ -1141,6 +1144,20 @@ writes of the fill (a write whose bank is not in the pair its port owns in
 that cycle) must be more than zero, and every counter is checked after the
 drain as in the admission tests. They print the spare-pair writes of the fill
 and of the whole run.
+
+The fill also checks the allocation rules cell by cell. Each lossy frame is
+one cell, ready 3 cycles after its last beat (the lag of the lone frame), and
+the free cells of every bank follow from the writes, since the fill frees
+nothing. The checks are:
+
+* a lossy cell written after its ready cycle must have had, in that cycle,
+  both banks of its own pair at no more than ``LOSSY_FLOOR`` + 3 free cells,
+  or at least 3 frame ends of its port stored and not yet enqueued (the
+  specification allows 4, and one is given for the enqueue of the frame just
+  written),
+* in the ready cycle of a lossy cell whose own pair was at the floor, while a
+  pair of the idle ports 6 and 7 had a bank more than 3 cells above the floor,
+  some port must write a spare pair.
 
 The discard tests run at the highest rate a port can discard at. The cell
 that holds the last beat of an errored frame or a runt is not stored, so a

@@ -54,6 +54,8 @@ package htm_tb_ref_pkg;
   } directed_t;
 
 
+  localparam int LogDelay = 384;  // write to refund of a stored cell of a discarded frame, cycles
+
   // A cell written to the buffer by an ingress port, and the frame it belongs to
   typedef struct {
     longint cycle;
@@ -129,6 +131,12 @@ package htm_tb_ref_pkg;
     int min_shared;
     int lossy_floor;  // cells of every bank that lossy cells never take
 
+    // CELL LOG RECORD
+    int log_delay = LogDelay;
+    int log_lane_base;  // refund lane of the log of port 0
+    cell_write_t log_writes[$];
+    refund_t log_refunds[$];
+
     // SCHEDULE AS THE OPTICAL CONTROLLER SAW IT
     window_t windows[$];
     int open_window[];
@@ -143,6 +151,7 @@ package htm_tb_ref_pkg;
       num_banks = banks;
       dest_w = ($clog2(dests) > 6) ? $clog2(dests) : 6;
       open_window = new[ports];
+      log_lane_base = ports + 1;
       reset();
     endfunction
 
@@ -171,6 +180,7 @@ package htm_tb_ref_pkg;
       served.delete();
       commits  = 0;
       dup_rows = 0;
+      log_clear();
     endfunction
 
     function longint flow_key(int port, int dest, int cls);
@@ -398,7 +408,7 @@ package htm_tb_ref_pkg;
     // ADMISSION
     // The status the block decides on lags its charges by a few cycles and the spec gives no
     // number, so a decision may see any state of the last AdmWindow cycles. A discarded frame
-    // may hold its cells until AdmRefundLag cycles past its last beat.
+    // may hold its cells until one log delay after AdmRefundLag cycles past its last beat.
     localparam int AdmWindow = 16;
     localparam int AdmRefundLag = 64;
 
@@ -662,8 +672,8 @@ package htm_tb_ref_pkg;
           if (refuse_ok && state[id] == 0) begin
             // the earliest the frame can give its cells back
             adm_refund_lo(id, t);
-            refunds.push_back('{cycle: f.arrive_last_cycle + AdmRefundLag + 2 * cells_of(f.len),
-                              id: id, index: 0});
+            refunds.push_back('{cycle: f.arrive_last_cycle + AdmRefundLag + log_delay, id: id,
+                              index: 0});
             refunds.sort() with (item.cycle);
           end
           if (refuse_ok && !admit_ok) state[id] = 2;
@@ -846,15 +856,10 @@ package htm_tb_ref_pkg;
 
 
     // CELL LOG RETURNS
-    // Cells stored and refunds seen at the unit boundary. A stored cell of a discarded frame is
-    // refunded on its port's log lane exactly log_delay cycles after its write, and a stored cell
-    // of an enqueued frame never is. With log_lane_base negative the lanes of the logs are not
-    // known, so every refund counts as a log refund and the window checked must hold no free
-    // of an output.
-    int log_delay = -1;
-    int log_lane_base = -1;
-    cell_write_t log_writes[$];
-    refund_t log_refunds[$];
+    // Cells stored and refunds seen at the unit boundary since the last reset. A stored cell of
+    // a discarded frame is refunded on its port's log lane exactly log_delay cycles after its
+    // write, and a stored cell of an enqueued frame never is. Lane NUM_OUTPUTS + p is the log
+    // of port p.
     int log_errors;
     int log_expected;
     int log_matched;
@@ -874,7 +879,7 @@ package htm_tb_ref_pkg;
     endfunction
 
     function bit log_lane(int lane);
-      return log_lane_base < 0 || (lane >= log_lane_base && lane < log_lane_base + num_ports);
+      return lane >= log_lane_base && lane < log_lane_base + num_ports;
     endfunction
 
     // A frame of this run that stored cells and never left was discarded
@@ -902,10 +907,6 @@ package htm_tb_ref_pkg;
       log_expected = 0;
       log_matched = 0;
       log_messages.delete();
-      if (log_delay < 0) begin
-        log_error("the delay of the cell logs is not known");
-        return;
-      end
 
       foreach (log_writes[i]) begin
         w = log_writes[i];

@@ -1,9 +1,5 @@
 // INGRESS ALLOCATION AND CELL-LOG TESTS
 
-// CONSTANTS OF THE INGRESS
-localparam int IngLogDelay = 384;  // D, write cycle to refund cycle of a discarded cell
-localparam int IngLogLaneBase = NUM_OUTPUTS;  // refund lane of the log of port 0
-
 // INGRESS SETTINGS
 localparam int IngLossyPorts = 6;
 localparam int IngFirstPair = 2;  // the lossy ports fill pairs 2 to 7
@@ -47,7 +43,7 @@ always @(negedge clk or negedge rst_n)
   if (!rst_n) ing_t_origin <= -1;
   else if (run_q2 && ing_t_origin < 0) ing_t_origin <= longint'(cycle);
 
-bit ing_recording;
+bit ing_recording = 1;
 int ing_frame_of[NUM_PORTS];  // frame of the last cell a port wrote
 int ing_cell_of[NUM_PORTS];
 int ing_write_lag = -1;  // last beat of a lone 64-byte frame to its write
@@ -94,7 +90,8 @@ always @(negedge clk) begin
       model.log_write(longint'(cycle), p, ing_frame_of[p], ing_cell_of[p],
                       int'(ing_wr_cell[CELL_W*p+:CELL_W] >> INDEX_W));
     end
-    for (int p = 0; p < NUM_PORTS; p++) if (ing_enq_done[p]) ing_enqueues[p].push_back(longint'(cycle));
+    for (int p = 0; p < NUM_PORTS; p++)
+    if (ing_enq_done[p]) ing_enqueues[p].push_back(longint'(cycle));
     for (int lane = 0; lane < REF_LANES; lane++)
     if (ing_ref_valid[lane])
       model.log_refund(longint'(cycle), lane, int'(ing_ref_port[PORT_W*lane+:PORT_W]),
@@ -102,18 +99,19 @@ always @(negedge clk) begin
   end
 end
 
-task automatic ing_start_recording();
+task automatic ing_need_probes();
   /*verilator no_inline_task*/
   check(IngProbes, "the ingress boundary cannot be observed in this build");
-  model.log_clear();
-  model.log_delay = IngLogDelay;
-  model.log_lane_base = IngLogLaneBase;
-  foreach (ing_frame_of[p]) begin
-    ing_frame_of[p] = -1;
-    ing_cell_of[p]  = 0;
-    ing_enqueues[p].delete();
+endtask
+
+// Every refund since the last reset, called once every frame has left or been discarded
+task automatic check_cell_logs();
+  /*verilator no_inline_task*/
+  if (!IngProbes) begin
+    $display("cell logs: not checked, the netlist has no ingress boundary");
+    return;
   end
-  ing_recording = 1;
+  ing_check_logs(0, longint'(cycle), "cell logs");
 endtask
 
 // BANK PAIRS
@@ -423,7 +421,6 @@ task automatic test_ing_row15(input bit every_port);
   longint start_cycle;
   longint fill_start;
   longint fill_end;
-  longint open_cycle;
   start_cycle = longint'(cycle);
   ends_with_drain = 0;
   check_drain_start = 0;
@@ -431,7 +428,7 @@ task automatic test_ing_row15(input bit every_port);
   fork
     rate_watch_ready();
   join_none
-  ing_start_recording();
+  ing_need_probes();
   ing_calibrate();
   ing_fill(fill_start, fill_end);
 
@@ -445,12 +442,7 @@ task automatic test_ing_row15(input bit every_port);
     traffic.enable[p] = 1;
   end
   wait_ns(IngLosslessNs);
-  open_cycle = longint'(cycle);
   ing_drain_and_check();
-
-  // outputs free cells only from the opening of the circuits on
-  ing_check_logs(start_cycle, (IngLogLaneBase >= 0) ? longint'(cycle) : open_cycle,
-                 "row 15 fill");
   ing_report_spare(fill_start, fill_end);
   rate_report_ingress(0);
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
@@ -489,7 +481,7 @@ task automatic test_ing_discard();
   fork
     rate_watch_ready();
   join_none
-  ing_start_recording();
+  ing_need_probes();
 
   traffic.len_min = len;
   traffic.len_max = len;
@@ -507,7 +499,7 @@ task automatic test_ing_discard();
   last_write = burst_start;
   foreach (model.log_writes[i])
   if (model.log_writes[i].cycle > last_write) last_write = model.log_writes[i].cycle;
-  due_end = last_write + ((IngLogDelay > 0) ? IngLogDelay : 0) + 1;
+  due_end = last_write + model.log_delay + 1;
   while (longint'(cycle) <= due_end) @(posedge clk);
   back_cycle = -1;
   end_ns = longint'(timebase_ns) + IngRecoverNs;
@@ -540,12 +532,11 @@ task automatic test_ing_discard();
            (len + BeatBytes - 1) / BeatBytes, NUM_PORTS,
            real'(NUM_PORTS * stored) / real'((len + BeatBytes - 1) / BeatBytes));
 
-  // good frames afterwards, and the refunds checked over the whole run where the lanes are known
+  // good frames afterwards, whose cells must never be refunded by a log
   ing_check_logs(burst_start, longint'(cycle), "discard burst");
   traffic.bad_kind = -1;
   rate_open_circuits();
   disc_good_traffic();
-  if (IngLogLaneBase >= 0) ing_check_logs(burst_start, longint'(cycle), "whole run");
   rate_report_discards();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask

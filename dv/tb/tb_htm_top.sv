@@ -546,6 +546,7 @@ module tb_htm_top;
     $display("measure: lossless frames lost %0d", lossless_lost);
     if (check_lossless)
       check(lossless_lost == 0, $sformatf("%0d lossless frames lost", lossless_lost));
+    check_cell_logs();
   endtask
 
   // UPLINK MEASUREMENTS
