@@ -137,6 +137,12 @@ package htm_tb_ref_pkg;
     cell_write_t log_writes[$];
     refund_t log_refunds[$];
 
+    // BANK OCCUPANCY, from the same boundary
+    longint bank_takes[][$];  // write cycles of each bank
+    longint bank_gives[][$];  // cycles a cell of each bank went back towards its free list
+    int write_bank[longint];  // bank of the write of a port in a cycle
+    longint rotation_origin = -1;  // cycle in which the pair rotation counter is 0
+
     // SCHEDULE AS THE OPTICAL CONTROLLER SAW IT
     window_t windows[$];
     int open_window[];
@@ -152,6 +158,8 @@ package htm_tb_ref_pkg;
       dest_w = ($clog2(dests) > 6) ? $clog2(dests) : 6;
       open_window = new[ports];
       log_lane_base = ports + 1;
+      bank_takes = new[banks];
+      bank_gives = new[banks];
       reset();
     endfunction
 
@@ -412,6 +420,16 @@ package htm_tb_ref_pkg;
     localparam int AdmWindow = 16;
     localparam int AdmRefundLag = 64;
 
+    // A lossy cell is refused at the floor when both banks of its owned pair hold at most
+    // LOSSY_FLOOR + 3 free cells in its decision cycle, which lies within AdmFloorEarly cycles
+    // before and AdmFloorLate after the beat that completes it. The free count of a bank is
+    // taken low: a write counts AdmTakeLead cycles early and a cell going back AdmGiveLag late.
+    localparam int AdmFloorEarly = 2;
+    localparam int AdmFloorLate = 8;
+    localparam int AdmTakeLead = 4;
+    localparam int AdmGiveLag = 8;
+    localparam int AdmFloorMargin = 3;
+
     directed_t directed[int][$];
     int adm_allowed[int];  // frame id to the outcome bits the rules allow
     int adm_drop_min[][AdmReasons];
@@ -626,6 +644,7 @@ package htm_tb_ref_pkg;
             refuse_ok = free_min == 0;
             reasons   = AdmMid;
           end
+          if (floor_possible(p, t)) refuse_ok = 1;
           shared_ok   = admit_ok;
           shared_sure = 1;
         end else begin
@@ -712,6 +731,39 @@ package htm_tb_ref_pkg;
           if ((bits & AdmDrops) == (AdmSop << r)) adm_drop_min[f.port][r]++;
         end
       end
+    endfunction
+
+    // Entries of a sorted queue at or before a cycle
+    function int count_until(ref longint times[$], input longint cycle);
+      int lo;
+      int hi;
+      int mid;
+      lo = 0;
+      hi = times.size();
+      while (lo < hi) begin
+        mid = (lo + hi) / 2;
+        if (times[mid] <= cycle) lo = mid + 1;
+        else hi = mid;
+      end
+      return lo;
+    endfunction
+
+    function int bank_free_low(int bank, longint cycle);
+      return num_cells / num_banks - count_until(bank_takes[bank], cycle + AdmTakeLead) +
+          count_until(bank_gives[bank], cycle - AdmGiveLag);
+    endfunction
+
+    function bit floor_possible(int port, longint cycle);
+      int pair;
+      if (rotation_origin < 0) return 0;
+      for (longint at = cycle - AdmFloorEarly; at <= cycle + AdmFloorLate; at++) begin
+        pair = int'(((longint'(port) + at - rotation_origin) % (num_banks / 2) + num_banks / 2) %
+                    (num_banks / 2));
+        if (bank_free_low(2 * pair, at) <= lossy_floor + AdmFloorMargin &&
+            bank_free_low(2 * pair + 1, at) <= lossy_floor + AdmFloorMargin)
+          return 1;
+      end
+      return 0;
     endfunction
 
     // One cell charged: to both bounds when the frame surely holds it, else to the upper only
@@ -868,14 +920,29 @@ package htm_tb_ref_pkg;
     function void log_clear();
       log_writes.delete();
       log_refunds.delete();
+      write_bank.delete();
+      foreach (bank_takes[b]) begin
+        bank_takes[b].delete();
+        bank_gives[b].delete();
+      end
     endfunction
 
     function void log_write(longint cycle, int port, int id, int index, int bank);
       log_writes.push_back('{cycle: cycle, port: port, id: id, index: index, bank: bank});
+      bank_takes[bank].push_back(cycle);
+      write_bank[cycle * 64 + port] = bank;
     endfunction
 
     function void log_refund(longint cycle, int lane, int port, int cls);
+      longint key;
       log_refunds.push_back('{cycle: cycle, lane: lane, port: port, cls: cls});
+      key = (cycle - log_delay) * 64 + port;
+      if (log_lane(lane) && write_bank.exists(key)) bank_gives[write_bank[key]].push_back(cycle);
+    endfunction
+
+    // A cell an output freed, pushed onto its free list a few cycles later
+    function void output_free(longint cycle, int bank);
+      bank_gives[bank].push_back(cycle);
     endfunction
 
     function bit log_lane(int lane);

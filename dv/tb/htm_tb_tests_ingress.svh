@@ -25,6 +25,8 @@ wire [REF_LANES-1:0] ing_ref_valid = u_dut.ing_adm_ref_valid;
 wire [REF_LANES*PORT_W-1:0] ing_ref_port = u_dut.ing_adm_ref_port;
 wire [REF_LANES*CLASS_W-1:0] ing_ref_class = u_dut.ing_adm_ref_class;
 wire [NUM_PORTS-1:0] ing_enq_done = u_dut.ing_qm_enq_valid & u_dut.qm_ing_enq_ready;
+wire [NUM_OUTPUTS-1:0] ing_out_free = u_dut.rd_free_valid & u_dut.ing_rd_free_ready;
+wire [NUM_OUTPUTS*CELL_W-1:0] ing_out_free_cell = u_dut.rd_free_cell;
 `else
 localparam bit IngProbes = 0;
 wire [NUM_PORTS-1:0] ing_wr_valid = '0;
@@ -34,6 +36,8 @@ wire [REF_LANES-1:0] ing_ref_valid = '0;
 wire [REF_LANES*PORT_W-1:0] ing_ref_port = '0;
 wire [REF_LANES*CLASS_W-1:0] ing_ref_class = '0;
 wire [NUM_PORTS-1:0] ing_enq_done = '0;
+wire [NUM_OUTPUTS-1:0] ing_out_free = '0;
+wire [NUM_OUTPUTS*CELL_W-1:0] ing_out_free_cell = '0;
 `endif
 
 // First cycle after the reset period, in which the rotation counter t is 0
@@ -92,6 +96,10 @@ always @(negedge clk) begin
     end
     for (int p = 0; p < NUM_PORTS; p++)
     if (ing_enq_done[p]) ing_enqueues[p].push_back(longint'(cycle));
+    for (int o = 0; o < NUM_OUTPUTS; o++)
+    if (ing_out_free[o])
+      model.output_free(longint'(cycle), int'(ing_out_free_cell[CELL_W*o+:CELL_W] >> INDEX_W));
+    model.rotation_origin = ing_t_origin;
     for (int lane = 0; lane < REF_LANES; lane++)
     if (ing_ref_valid[lane])
       model.log_refund(longint'(cycle), lane, int'(ing_ref_port[PORT_W*lane+:PORT_W]),
