@@ -339,7 +339,12 @@ replays admission cell by cell from the stimulus, with the thresholds as
 committed. A cell is charged at the beat that completes it. The specification
 says only that the admission status lags the charges by a few cycles, so we let
 a decision see any count of the last 16 cycles, and let a discarded frame hold
-its cells until 64 cycles plus two cycles a cell after its last beat. The
+its cells until 64 cycles after its last beat plus the 384 cycles of the cell
+log. A lossy cell may also be refused when both banks of the pair its port
+owns hold at most ``LOSSY_FLOOR`` + 3 free cells in some cycle from 2 before
+to 8 after its beat. The bank counts come from the writes and frees seen at the
+ingress boundary, with a write counted 4 cycles early and a cell going back 8
+cycles late, so the count is never above the bank's. The
 replay keeps a lower and an upper bound of every count for this reason. After
 the drain, a frame that never left counts as discarded. Its fate must be one
 that the rules allow, and each discard counter of each port must lie between
@@ -427,9 +432,10 @@ counters' carry and high-word reset values.
 
 Open points of these tests:
 
-* The lag of the admission status and the time at which a discarded frame's
-  cells are refunded are not specified. The replay's 16 and 64 cycles are our
-  own.
+* The lag of the admission status is not specified in cycles the replay can
+  use, because the replay works from beats, not from writes. Its 16 and 64
+  cycles are our own. The refund time itself is checked exactly at the
+  ingress boundary (see Reference model and scoreboard).
 * The carry of a byte counter into its high word needs 4 GiB at one port,
   about 43 ms at line rate, far past a simulation, and no register presets a
   counter. The high words are checked at zero after reset and after a clear.
