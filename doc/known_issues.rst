@@ -195,9 +195,8 @@ Features not built or not tested
   exact only in ``sched_handback``.
 * The admission lag is stated in the interface specification, but the
   reference model checks it as a bound, not exactly. The refund of a
-  discarded cell is checked exactly, at 384 cycles after its write, only in
-  the ``ing_*`` tests, which watch the writes and refunds at the boundary of
-  the ingress. The other tests check only that every cell comes back.
+  discarded cell is checked exactly (384 cycles after its write) at the
+  boundary of the ingress, which a gate-level run does not have.
 
 Weaknesses
 ----------
