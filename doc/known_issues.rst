@@ -53,21 +53,6 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Lossy cells that wait with room in their own pair. In the bank-pair fill of
-the ``ing_row15`` tests, cells of the lossy ports are written 1 to 6 cycles
-after the cycle they are ready in, into whatever pair their port owns then,
-while their own pair still holds about 1,300 free cells a bank (the floor is
-480) and no frame end of the port waits for the queue manager. The interface
-specification lets a cell wait for neither reason. About 5,600 of the 24,000
-lossy cells of the fill wait this way, so the lossy ports reach their floor
-only at the end of the fill, and the fill makes 8 spare-pair writes. No
-lossless frame is lost in either test.
-
-* ``top.ing_row15.*`` 5,635 lossy cells waited with their own pair above the
-  floor, the first in cycle 11,968 with 1,301 and 1,302 free cells in the two
-  banks of the pair.
-* ``top.ing_row15_all.*`` The same fill, with the same waits.
-
 Mutants that survive
 --------------------
 

@@ -1178,6 +1178,33 @@ within 5 us of the last refund. Good frames then run on open circuits as in
 the discard tests, and the refund check is repeated over the whole run, so an
 enqueued frame whose cells were refunded would fail it.
 
+Simulator results with ``make test-one RUN=top.<test>.sim``, on the ingress
+that lends only the pairs of idle owners and never makes a cell wait for a
+low pair:
+
+==========================  =======  ======  =======  ==========================================
+test                        passed   failed  cycles   figures
+==========================  =======  ======  =======  ==========================================
+ing_row15                   448,613  0       58,154   5,648 spare-pair writes in the fill, no late
+                                                      lossy cell, no lossless frame lost
+ing_row15_all               472,312  0       58,829   5,666 spare-pair writes in the fill, no late
+                                                      lossy cell, no lossless frame lost
+ing_discard_err9184         24,780   0       14,402   4,781 cells a port in 9,600 cycles (0.498 a
+                                                      cycle), 38,896 refunds all on time
+ing_discard_over9248_apart  24,690   0       14,285   0.493 cells a cycle a port over the burst,
+                                                      38,016 refunds all on time
+ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port, 12,815 refunds
+                                                      all on time
+==========================  =======  ======  =======  ==========================================
+
+The oversize runs measure less than 144/289 because each port starts a cycle
+after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
+NUM_CELLS 5 cycles after the last refund was due in each discard run. On the
+ingress before the lending fix, the row-15 fills made 8 spare-pair writes, and
+5,635 lossy cells were written late while their own pair had about 1,300 free
+cells a bank, which failed the wait check. The Verilator runs of the four
+tests marked ``+vl_only`` were not made.
+
 Stress tests
 ------------
 
