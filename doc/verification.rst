@@ -38,6 +38,9 @@ request the MAC adds frames with the error bit, runts of 1 to 63 bytes,
 oversize frames of 9,217 to 9,416 bytes and, where ``DEST_W`` leaves room,
 destinations at or above ``NUM_DESTS``. It stops starting frames of a class a
 set delay after that class's XOFF rises and finishes the frame in progress.
+A port can also be given one frame length of its own, and can start its
+frames in fixed cycles, one every N cycles from a given cycle, in place of the
+paced load.
 
 The optical controller programs the slot table and the remap table over APB
 and keeps its own copy of the shadow and active tables. From that copy it
