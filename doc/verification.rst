@@ -1200,6 +1200,8 @@ ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port
                                                       all on time
 ==========================  =======  ======  =======  ==========================================
 
+No lossy cell waited in either row-15 fill, so the lending check had no
+needy cell to judge there, and the spare-pair count is what shows the lending.
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
 NUM_CELLS 5 cycles after the last refund was due in each discard run. On the
