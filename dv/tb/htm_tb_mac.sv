@@ -149,7 +149,8 @@ module htm_tb_mac #(
         frames_started++;
         model.frame_started(id, longint'(cycle) + 1);
         drive_beat();
-      end else if (traffic.enable[PORT] && start_allowed() && pick_frame(longint'(timebase_ns))) begin
+      end else if (traffic.enable[PORT] && start_allowed() &&
+                   pick_frame(longint'(timebase_ns))) begin
         in_frame = 1;
         frames_started++;
         credit = credit - CreditScale * (len + FrameOverhead);
