@@ -18,7 +18,7 @@ so a seed gives the same stimulus in both. The clock runs at 480 MHz and
 file                        role
 ==========================  ==========================================================
 ``htm_tb_pkg.sv``           frame record, payload pattern, wire time, check counters
-``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map
+``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map, refunds
 ``htm_tb_scoreboard.sv``    checks every output beat and the order after the run
 ``htm_tb_mac.sv``           MAC model, one per ingress port
 ``htm_tb_sink.sv``          uplink and packet-path sinks
