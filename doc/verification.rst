@@ -1166,7 +1166,9 @@ nothing. The checks are:
   written),
 * in the ready cycle of a lossy cell whose own pair was at the floor, while a
   pair of the idle ports 6 and 7 had a bank more than 3 cells above the floor,
-  some port must write a spare pair.
+  some port must write a spare pair,
+* no lossy cell, in the fill or while the lossless frames arrive, may be
+  written to a bank that holds ``LOSSY_FLOOR`` or fewer free cells.
 
 The discard tests run at the highest rate a port can discard at. The cell
 that holds the last beat of an errored frame or a runt is not stored, so a
@@ -1202,6 +1204,7 @@ ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port
 
 No lossy cell waited in either row-15 fill, so the lending check had no
 needy cell to judge there, and the spare-pair count is what shows the lending.
+The fewest free cells a lossy write left in a bank was 482 (``ing_row15``).
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
 NUM_CELLS 5 cycles after the last refund was due in each discard run. On the

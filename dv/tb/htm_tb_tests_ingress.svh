@@ -398,6 +398,42 @@ task automatic ing_check_waits(input longint from_cycle, input longint to_cycle)
   check(wrong == 0, $sformatf("%0d lossy cells waited with their own pair above the floor", wrong));
 endtask
 
+// Lossy cells never take the last LOSSY_FLOOR free cells of a bank. Nothing is freed while the
+// circuits are closed, so the free cells of a bank before each write follow from the writes
+// before it.
+task automatic ing_check_floor(input longint from_cycle, input longint to_cycle);
+  /*verilator no_inline_task*/
+  int written[NUM_BANKS];
+  int lowest;
+  int below;
+  cell_write_t w;
+  foreach (written[b]) written[b] = 0;
+  lowest = BANK_DEPTH;
+  below = 0;
+  foreach (model.log_refunds[i])
+  if (model.log_refunds[i].cycle >= from_cycle && model.log_refunds[i].cycle < to_cycle) below++;
+  check(below == 0, $sformatf("%0d refunds while the circuits were closed, the floor is not judged",
+                              below));
+  below = 0;
+  foreach (model.log_writes[i]) begin
+    w = model.log_writes[i];
+    if (w.cycle >= to_cycle) break;
+    if (w.cycle >= from_cycle && w.port < IngLossyPorts) begin
+      if (BANK_DEPTH - written[w.bank] - 1 < lowest) lowest = BANK_DEPTH - written[w.bank] - 1;
+      if (BANK_DEPTH - written[w.bank] <= model.lossy_floor) begin
+        below++;
+        if (below <= 5)
+          $display("cycle %0d: port %0d wrote a lossy cell to bank %0d with %0d free cells", w.cycle,
+                   w.port, w.bank, BANK_DEPTH - written[w.bank]);
+      end
+    end
+    written[w.bank]++;
+  end
+  $display("fewest free cells a lossy write left in a bank: %0d (LOSSY_FLOOR %0d)", lowest,
+           model.lossy_floor);
+  check(below == 0, $sformatf("%0d lossy cells took a bank's last LOSSY_FLOOR cells", below));
+endtask
+
 task automatic ing_check_logs(input longint from_cycle, input longint to_cycle, input string what);
   /*verilator no_inline_task*/
   model.log_check(from_cycle, to_cycle);
@@ -429,6 +465,7 @@ task automatic test_ing_row15(input bit every_port);
   longint start_cycle;
   longint fill_start;
   longint fill_end;
+  longint closed_end;
   start_cycle = longint'(cycle);
   ends_with_drain = 0;
   check_drain_start = 0;
@@ -450,8 +487,10 @@ task automatic test_ing_row15(input bit every_port);
     traffic.enable[p] = 1;
   end
   wait_ns(IngLosslessNs);
+  closed_end = longint'(cycle);
   ing_drain_and_check();
   ing_report_spare(fill_start, fill_end);
+  ing_check_floor(fill_start, closed_end);
   rate_report_ingress(0);
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
