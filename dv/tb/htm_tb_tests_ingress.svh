@@ -418,7 +418,7 @@ task automatic ing_check_floor(input longint from_cycle, input longint to_cycle)
   foreach (model.log_writes[i]) begin
     w = model.log_writes[i];
     if (w.cycle >= to_cycle) break;
-    if (w.cycle >= from_cycle && w.port < IngLossyPorts) begin
+    if (w.cycle >= from_cycle && w.id >= 0 && !model.lossless[model.frames[w.id].cls]) begin
       if (BANK_DEPTH - written[w.bank] - 1 < lowest) lowest = BANK_DEPTH - written[w.bank] - 1;
       if (BANK_DEPTH - written[w.bank] <= model.lossy_floor) begin
         below++;
