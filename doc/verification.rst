@@ -1190,9 +1190,9 @@ low pair:
 ==========================  =======  ======  =======  ==========================================
 test                        passed   failed  cycles   figures
 ==========================  =======  ======  =======  ==========================================
-ing_row15                   448,613  0       58,154   5,648 spare-pair writes in the fill, no late
+ing_row15                   448,615  0       58,154   5,648 spare-pair writes in the fill, no late
                                                       lossy cell, no lossless frame lost
-ing_row15_all               472,312  0       58,829   5,666 spare-pair writes in the fill, no late
+ing_row15_all               472,314  0       58,829   5,666 spare-pair writes in the fill, no late
                                                       lossy cell, no lossless frame lost
 ing_discard_err9184         24,780   0       14,402   4,781 cells a port in 9,600 cycles (0.498 a
                                                       cycle), 38,896 refunds all on time
@@ -1204,7 +1204,7 @@ ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port
 
 No lossy cell waited in either row-15 fill, so the lending check had no
 needy cell to judge there, and the spare-pair count is what shows the lending.
-The fewest free cells a lossy write left in a bank was 482 (``ing_row15``).
+The fewest free cells a lossy write left in a bank was 482 in both.
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
 NUM_CELLS 5 cycles after the last refund was due in each discard run. On the
@@ -1212,7 +1212,8 @@ ingress before the lending fix, the row-15 fills made 8 spare-pair writes, and
 5,635 lossy cells were written late while their own pair had about 1,300 free
 cells a bank, which failed the wait check. In Verilator, on the testbench
 before the floor check was added, all five tests pass with the same figures,
-except that ``ing_row15_all`` runs 472,354 checks. The row-15 tests take 40 s
+except that ``ing_row15_all`` runs 472,354 checks (two fewer in each row-15
+test, without the floor check). The row-15 tests take 40 s
 and 37 s to run there and the discard tests 6 to 13 s. The Verilator model of
 the default build took 918 s to build with two jobs.
 
