@@ -1212,8 +1212,7 @@ ingress before the lending fix, the row-15 fills made 8 spare-pair writes, and
 5,635 lossy cells were written late while their own pair had about 1,300 free
 cells a bank, which failed the wait check. In Verilator, on the testbench
 before the floor check was added, all five tests pass with the same figures,
-except that ``ing_row15_all`` runs 472,354 checks (two fewer in each row-15
-test, without the floor check). The row-15 tests take 40 s
+except for the number of checks of the row-15 tests (448,613 and 472,354). The row-15 tests take 40 s
 and 37 s to run there and the discard tests 6 to 13 s. The Verilator model of
 the default build took 918 s to build with two jobs.
 
