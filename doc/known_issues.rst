@@ -53,26 +53,6 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Lossy floor in the reference model. Lossy cells no longer take a bank's last
-``LOSSY_FLOOR`` free cells, and a lossy frame whose next cell finds only banks
-at the floor in its open pairs is discarded as if the shared pool were empty
-(interface specification, Admission and flow control). The reference model
-does not know this rule yet, so when lossy traffic fills the buffer it counts
-such a discard as a fate the rules do not allow.
-
-* ``top.adm_lossy_full.*`` 2 of 422 frames (``.sim``, seed 21) were discarded
-  by the lossy floor while the shared pool still admitted every cell. The
-  buffer was filled with lossy cells to the point where the floor binds.
-
-Register map in the testbench. ``LOSSY_FLOOR`` at 0x0048 is a new register,
-and the testbench's register model still treats 0x0048 as unmapped.
-
-* ``top.regs.*`` The read and write of 0x0048 return no ``PSLVERR``, where the
-  model expects it.
-* ``top.random_init.*`` The same, and the random value it writes to 0x0048
-  sets a lossy floor far above any bank's free cells, so lossy frames are
-  discarded at a load that needs no discard.
-
 Mutants that survive
 --------------------
 
@@ -231,9 +211,10 @@ Features not built or not tested
   (Counters, Frames given back), but the reference model still bounds
   ``REWOUND`` from above only, and the stress tests print it. ``STARVED`` is
   exact only in ``sched_handback``.
-* The admission lag and the refund of a discarded frame's cells are stated in
-  the interface specification, but the reference model checks them as bounds,
-  not exactly.
+* The admission lag is stated in the interface specification, but the
+  reference model checks it as a bound, not exactly. The refund of a
+  discarded cell is checked exactly (384 cycles after its write) at the
+  boundary of the ingress, which a gate-level run does not have.
 
 Weaknesses
 ----------
@@ -302,7 +283,8 @@ Weaknesses
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
   three cycles a port, half the rate their description and printed figure
-  give, and no test discards at more than half a cell a cycle a port.
+  give. The ``ing_discard_*`` tests discard at the highest rate a port can,
+  0.498 cells a cycle.
 * A VOQ whose own frame the packet path has selected and not started returns
   to the circuit path only after the packet path's close has given that frame
   back, and the close waits for the packet path's frame in progress, of any

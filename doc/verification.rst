@@ -18,7 +18,7 @@ so a seed gives the same stimulus in both. The clock runs at 480 MHz and
 file                        role
 ==========================  ==========================================================
 ``htm_tb_pkg.sv``           frame record, payload pattern, wire time, check counters
-``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map
+``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map, refunds
 ``htm_tb_scoreboard.sv``    checks every output beat and the order after the run
 ``htm_tb_mac.sv``           MAC model, one per ingress port
 ``htm_tb_sink.sv``          uplink and packet-path sinks
@@ -38,6 +38,9 @@ request the MAC adds frames with the error bit, runts of 1 to 63 bytes,
 oversize frames of 9,217 to 9,416 bytes and, where ``DEST_W`` leaves room,
 destinations at or above ``NUM_DESTS``. It stops starting frames of a class a
 set delay after that class's XOFF rises and finishes the frame in progress.
+A port can also be given one frame length of its own, and can start its
+frames in fixed cycles, one every N cycles from a given cycle, in place of the
+paced load.
 
 The optical controller programs the slot table and the remap table over APB
 and keeps its own copy of the shadow and active tables. From that copy it
@@ -120,10 +123,22 @@ The scoreboard checks each output beat as it is transferred:
 After the drain, the frames of each VOQ, taken in the order they left, must
 each end before the next starts. Every pair of them is checked against the
 order rule of the reference model. Frames of one port must leave in the order
-of their last beats. Frames of two ports may leave in either order when their
-last beats came fewer than ``ORDER_WINDOW`` (8) cycles apart, and otherwise
-must leave in the order of their last beats. This covers the per-flow order
-of the specification.
+of their last beats, which is the per-flow order of the specification. Frames
+of two ports may leave in either order, because the specification leaves the
+order between ports free.
+
+The testbench also watches the ingress boundary (``ing_buf_wr_*``,
+``ing_adm_ref_*`` and the enqueue handshake). Each cell written is tied to its
+frame by its bytes: a cell that carries a frame header starts that frame, and
+any other cell continues the last frame of its port and must match its bytes.
+Once a test has drained, the model knows which frames were discarded (those
+that stored cells and never left). Every cell of a discarded frame must then
+have been refunded on its port's log lane (lane NUM_OUTPUTS + p) exactly 384
+cycles after its write, with the class of its frame, and no other refund may
+appear on a log lane. The check is exact in both directions, one port and
+cycle at a time, and runs with the counter checks of every test from the
+last reset on. A netlist has no such boundary, so a gate-level run prints
+that the check was not made.
 
 At the end of every traffic test the testbench reads over APB and compares:
 
@@ -327,7 +342,12 @@ replays admission cell by cell from the stimulus, with the thresholds as
 committed. A cell is charged at the beat that completes it. The specification
 says only that the admission status lags the charges by a few cycles, so we let
 a decision see any count of the last 16 cycles, and let a discarded frame hold
-its cells until 64 cycles plus two cycles a cell after its last beat. The
+its cells until 64 cycles after its last beat plus the 384 cycles of the cell
+log. A lossy cell may also be refused when both banks of the pair its port
+owns hold at most ``LOSSY_FLOOR`` + 3 free cells in some cycle from 2 before
+to 8 after its beat. The bank counts come from the writes and frees seen at the
+ingress boundary, with a write counted 4 cycles early and a cell going back 8
+cycles late, so the count is never above the bank's. The
 replay keeps a lower and an upper bound of every count for this reason. After
 the drain, a frame that never left counts as discarded. Its fate must be one
 that the rules allow, and each discard counter of each port must lie between
@@ -415,9 +435,10 @@ counters' carry and high-word reset values.
 
 Open points of these tests:
 
-* The lag of the admission status and the time at which a discarded frame's
-  cells are refunded are not specified. The replay's 16 and 64 cycles are our
-  own.
+* The lag of the admission status is not specified in cycles the replay can
+  use, because the replay works from beats, not from writes. Its 16 and 64
+  cycles are our own. The refund time itself is checked exactly at the
+  ingress boundary (see Reference model and scoreboard).
 * The carry of a byte counter into its high word needs 4 GiB at one port,
   about 43 ms at line rate, far past a simulation, and no register presets a
   counter. The high words are checked at zero after reset and after a clear.
@@ -486,13 +507,14 @@ These top-level tests of the default build run in both simulators:
   ``sched_handback``, which the mutant table runs in the simulator,
 * ``sched_sinks``, ``sched_stall_sweep`` and ``sched_copy``, for the
   truncation rule under sink stalls and the wait during the schedule copy,
-* ``disc_err65_apart``, ``disc_err9216_apart`` and ``disc_lossy_lossless``,
-  for the return of discarded cells through the cell logs.
+* ``disc_err65_apart``, ``disc_err9216_apart``, ``disc_lossy_lossless`` and
+  ``ing_discard_err65_apart``, for the return of discarded cells through the
+  cell logs.
 
-The 40 other top-level tests of the default build run in Verilator only:
+The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
 the five ``adm_*`` tests not named above, the six ``disc_*`` tests not named
-above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
+above, the four ``ing_*`` tests not named above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
 ``sched_short_slot``, ``sched_down_midframe``, ``sched_remap``,
 ``sched_jitter``, ``sched_jitter_s30``, ``sched_jitter_s31``,
 ``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready`` and
@@ -505,7 +527,7 @@ simulator with ``make test-one RUN=top.<name>.sim``.
 ========================  ==========  ================================================
 runs                      simulator   reason
 ========================  ==========  ================================================
-40 top-level tests        Verilator   default build, to save CPU time
+44 top-level tests        Verilator   default build, to save CPU time
 ``sched_commits``         simulator   1.2 ms of simulated time, longer than the
                                       wall-clock limit in Verilator
 the sweep builds          simulator   no Verilator build at these sizes
@@ -1094,6 +1116,107 @@ cells with every frame, and the window of ``disc_err9216_same`` ends higher
 on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
+
+Ingress allocation and cell-log tests
+-------------------------------------
+
+These are listed in ``dv/tb/tests_ingress.txt``. The first two build the
+case in which a few bank pairs hold every free cell. Six lossy ports each
+start a 64-byte frame every 8 cycles, phased so that port p writes pair
+p + 2, with frames of all six lossy classes to row p. No schedule runs, so
+every circuit is closed, and the packet-path sink never takes a beat. A lone
+64-byte frame of port 0 first gives the write lag that the phasing needs, and
+its bank must lie in the pair that port 0 owns in its write cycle, taking t
+as 0 in the first cycle after the reset period. The fill ends when
+``FREE_CELLS`` has not fallen for 2 us. At ``ALPHA`` 4 each lossy port may
+store about 4,068 cells, more than the 3,136 its pair keeps above
+``LOSSY_FLOOR`` (480 a bank), so the lossy ports must also write pairs 0 and 1
+as spares.
+
+=======================  ================================================================
+test                     stimulus and checks
+=======================  ================================================================
+ing_row15                the fill, then port 6 sends lossless 65-byte frames of class 3 to
+                         row 6 at line rate for 6 us with the MAC delay at 1 us, while
+                         the lossy ports go on. Then the circuits open and everything
+                         drains
+ing_row15_all            the same fill, then every port sends lossless 65-byte frames of
+                         both lossless classes to its own row at line rate for 6 us
+ing_discard_err9184      every port at bus rate for 20 us with 9,184-byte errored frames,
+                         all starting in the same cycle
+ing_discard_over9248_    the same with 9,248-byte oversize frames, each port one cycle
+apart                    after the one before
+ing_discard_err65_apart  the same with 65-byte errored frames for 10 us
+=======================  ================================================================
+
+Both row-15 tests must lose no lossless frame and count no ``DROP_HEADROOM``.
+Every early cell of a lossy port must land in its own pair, the spare-pair
+writes of the fill (a write whose bank is not in the pair its port owns in
+that cycle) must be more than zero, and every counter is checked after the
+drain as in the admission tests. They print the spare-pair writes of the fill
+and of the whole run.
+
+The fill also checks the allocation rules cell by cell. Each lossy frame is
+one cell, ready 3 cycles after its last beat (the lag of the lone frame), and
+the free cells of every bank follow from the writes, since the fill frees
+nothing. The checks are:
+
+* a lossy cell written after its ready cycle must have had, in that cycle,
+  both banks of its own pair at no more than ``LOSSY_FLOOR`` + 3 free cells,
+  or at least 3 frame ends of its port stored and not yet enqueued (the
+  specification allows 4, and one is given for the enqueue of the frame just
+  written),
+* in the ready cycle of a lossy cell whose own pair was at the floor, while a
+  pair of the idle ports 6 and 7 had a bank more than 3 cells above the floor,
+  some port must write a spare pair,
+* no lossy cell, in the fill or while the lossless frames arrive, may be
+  written to a bank that holds ``LOSSY_FLOOR`` or fewer free cells.
+
+The discard tests run at the highest rate a port can discard at. The cell
+that holds the last beat of an errored frame or a runt is not stored, so a
+9,184-byte (287-beat) errored frame stores 143 cells in 287 cycles and a
+9,248-byte (289-beat) oversize frame stores 144 in 289, both 0.498 cells a
+cycle. No port can discard more than half a cell a cycle, because cells come
+every second beat. The 65-byte errored frames store one cell in three cycles.
+Each test checks that every refund comes exactly 384 cycles after its write,
+that each port returns exactly as many cells as it wrote over the burst (its
+refunds counted one delay later), and that ``FREE_CELLS`` reads NUM_CELLS
+within 5 us of the last refund. Good frames then run on open circuits as in
+the discard tests, and the refund check is repeated over the whole run, so an
+enqueued frame whose cells were refunded would fail it.
+
+Simulator results with ``make test-one RUN=top.<test>.sim``, on the ingress
+that lends only the pairs of idle owners and never makes a cell wait for a
+low pair:
+
+==========================  =======  ======  =======  ==========================================
+test                        passed   failed  cycles   figures
+==========================  =======  ======  =======  ==========================================
+ing_row15                   448,615  0       58,154   5,648 spare-pair writes in the fill, no late
+                                                      lossy cell, no lossless frame lost
+ing_row15_all               472,314  0       58,829   5,666 spare-pair writes in the fill, no late
+                                                      lossy cell, no lossless frame lost
+ing_discard_err9184         24,780   0       14,402   4,781 cells a port in 9,600 cycles (0.498 a
+                                                      cycle), 38,896 refunds all on time
+ing_discard_over9248_apart  24,690   0       14,285   0.493 cells a cycle a port over the burst,
+                                                      38,016 refunds all on time
+ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port, 12,815 refunds
+                                                      all on time
+==========================  =======  ======  =======  ==========================================
+
+No lossy cell waited in either row-15 fill, so the lending check had no
+needy cell to judge there, and the spare-pair count is what shows the lending.
+The fewest free cells a lossy write left in a bank was 482 in both.
+The oversize runs measure less than 144/289 because each port starts a cycle
+after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
+NUM_CELLS 5 cycles after the last refund was due in each discard run. On the
+ingress before the lending fix, the row-15 fills made 8 spare-pair writes, and
+5,635 lossy cells were written late while their own pair had about 1,300 free
+cells a bank, which failed the wait check. In Verilator, on the testbench
+before the floor check was added, all five tests pass with the same figures,
+except for the number of checks of the row-15 tests (448,613 and 472,354). The row-15 tests take 40 s
+and 37 s to run there and the discard tests 6 to 13 s. The Verilator model of
+the default build took 918 s to build with two jobs.
 
 Stress tests
 ------------
