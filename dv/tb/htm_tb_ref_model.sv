@@ -53,7 +53,25 @@ package htm_tb_ref_pkg;
     int len;
   } directed_t;
 
-  localparam int OrderWindow = 8;  // ORDER_WINDOW, cycles
+
+  localparam int LogDelay = 384;  // write to refund of a stored cell of a discarded frame, cycles
+
+  // A cell written to the buffer by an ingress port, and the frame it belongs to
+  typedef struct {
+    longint cycle;
+    int port;
+    int id;  // -1 when the data matches no frame of the port
+    int index;  // cell of the frame
+    int bank;
+  } cell_write_t;
+
+  // A refund at the admission: one lane of one cycle
+  typedef struct {
+    longint cycle;
+    int lane;
+    int port;
+    int cls;
+  } refund_t;
 
   // Outcomes the admission rules allow a frame, one bit each
   localparam int AdmAdmit = 1;
@@ -111,6 +129,19 @@ package htm_tb_ref_pkg;
     int pause_quanta[NumClasses];
     int shared_floor;
     int min_shared;
+    int lossy_floor;  // cells of every bank that lossy cells never take
+
+    // CELL LOG RECORD
+    int log_delay = LogDelay;
+    int log_lane_base;  // refund lane of the log of port 0
+    cell_write_t log_writes[$];
+    refund_t log_refunds[$];
+
+    // BANK OCCUPANCY, from the same boundary
+    longint bank_takes[][$];  // write cycles of each bank
+    longint bank_gives[][$];  // cycles a cell of each bank went back towards its free list
+    int write_bank[longint];  // bank of the write of a port in a cycle
+    longint rotation_origin = -1;  // cycle in which the pair rotation counter is 0
 
     // SCHEDULE AS THE OPTICAL CONTROLLER SAW IT
     window_t windows[$];
@@ -126,6 +157,9 @@ package htm_tb_ref_pkg;
       num_banks = banks;
       dest_w = ($clog2(dests) > 6) ? $clog2(dests) : 6;
       open_window = new[ports];
+      log_lane_base = ports + 1;
+      bank_takes = new[banks];
+      bank_gives = new[banks];
       reset();
     endfunction
 
@@ -147,12 +181,14 @@ package htm_tb_ref_pkg;
       end
       shared_floor = num_cells / 128;
       min_shared   = num_cells / 32;
+      lossy_floor  = 2 * num_ports * headroom[3] / num_banks;
       directed.delete();
       foreach (open_window[u]) open_window[u] = -1;
       windows.delete();
       served.delete();
       commits  = 0;
       dup_rows = 0;
+      log_clear();
     endfunction
 
     function longint flow_key(int port, int dest, int cls);
@@ -160,13 +196,11 @@ package htm_tb_ref_pkg;
     endfunction
 
     // ORDER WITHIN A VOQ
-    // Whether frame a may leave before frame b of the same VOQ: a flow keeps its arrival order,
-    // and frames of two ports may swap when their last beats came fewer than ORDER_WINDOW
-    // cycles apart.
+    // Whether frame a may leave before frame b of the same VOQ. A flow keeps its arrival order,
+    // and the order between frames of two ports is free.
     function bit order_allows(int unsigned a, int unsigned b);
-      if (frames[a].arrive_last_cycle <= frames[b].arrive_last_cycle) return 1;
-      if (frames[a].port == frames[b].port) return 0;
-      return frames[a].arrive_last_cycle - frames[b].arrive_last_cycle < OrderWindow;
+      if (frames[a].port != frames[b].port) return 1;
+      return frames[a].arrive_last_cycle <= frames[b].arrive_last_cycle;
     endfunction
 
     // INGRESS
@@ -290,6 +324,7 @@ package htm_tb_ref_pkg;
         16'h003C: r = '{ACC_RW, 1024, 32'hFFFF, "HANDBACK_NS"};
         16'h0040: r = '{ACC_SH, num_cells / 128, 32'hFFFF, "SHARED_FLOOR"};
         16'h0044: r = '{ACC_SH, num_cells / 32, 32'hFFFF, "MIN_SHARED"};
+        16'h0048: r = '{ACC_RW, 2 * num_ports * headroom[3] / num_banks, 32'hFFFF, "LOSSY_FLOOR"};
         16'h0060: r = '{ACC_RO, 0, 32'hFFFF_FFFF, "EPOCH_LO_ACT"};
         16'h0064: r = '{ACC_RO, 0, 32'hFFFF_FFFF, "EPOCH_HI_ACT"};
         16'h0068: r = '{ACC_RO, 100, 32'hFFFF_FFFF, "GUARD_NS_ACT"};
@@ -381,9 +416,19 @@ package htm_tb_ref_pkg;
     // ADMISSION
     // The status the block decides on lags its charges by a few cycles and the spec gives no
     // number, so a decision may see any state of the last AdmWindow cycles. A discarded frame
-    // may hold its cells until AdmRefundLag cycles past its last beat.
+    // may hold its cells until one log delay after AdmRefundLag cycles past its last beat.
     localparam int AdmWindow = 16;
     localparam int AdmRefundLag = 64;
+
+    // A lossy cell is refused at the floor when both banks of its owned pair hold at most
+    // LOSSY_FLOOR + 3 free cells in its decision cycle, which lies within AdmFloorEarly cycles
+    // before and AdmFloorLate after the beat that completes it. The free count of a bank is
+    // taken low: a write counts AdmTakeLead cycles early and a cell going back AdmGiveLag late.
+    localparam int AdmFloorEarly = 2;
+    localparam int AdmFloorLate = 8;
+    localparam int AdmTakeLead = 4;
+    localparam int AdmGiveLag = 8;
+    localparam int AdmFloorMargin = 3;
 
     directed_t directed[int][$];
     int adm_allowed[int];  // frame id to the outcome bits the rules allow
@@ -599,6 +644,7 @@ package htm_tb_ref_pkg;
             refuse_ok = free_min == 0;
             reasons   = AdmMid;
           end
+          if (floor_possible(p, t)) refuse_ok = 1;
           shared_ok   = admit_ok;
           shared_sure = 1;
         end else begin
@@ -645,8 +691,8 @@ package htm_tb_ref_pkg;
           if (refuse_ok && state[id] == 0) begin
             // the earliest the frame can give its cells back
             adm_refund_lo(id, t);
-            refunds.push_back('{cycle: f.arrive_last_cycle + AdmRefundLag + 2 * cells_of(f.len),
-                              id: id, index: 0});
+            refunds.push_back('{cycle: f.arrive_last_cycle + AdmRefundLag + log_delay, id: id,
+                              index: 0});
             refunds.sort() with (item.cycle);
           end
           if (refuse_ok && !admit_ok) state[id] = 2;
@@ -685,6 +731,39 @@ package htm_tb_ref_pkg;
           if ((bits & AdmDrops) == (AdmSop << r)) adm_drop_min[f.port][r]++;
         end
       end
+    endfunction
+
+    // Entries of a sorted queue at or before a cycle
+    function int count_until(ref longint times[$], input longint cycle);
+      int lo;
+      int hi;
+      int mid;
+      lo = 0;
+      hi = times.size();
+      while (lo < hi) begin
+        mid = (lo + hi) / 2;
+        if (times[mid] <= cycle) lo = mid + 1;
+        else hi = mid;
+      end
+      return lo;
+    endfunction
+
+    function int bank_free_low(int bank, longint cycle);
+      return num_cells / num_banks - count_until(bank_takes[bank], cycle + AdmTakeLead) +
+          count_until(bank_gives[bank], cycle - AdmGiveLag);
+    endfunction
+
+    function bit floor_possible(int port, longint cycle);
+      int pair;
+      if (rotation_origin < 0) return 0;
+      for (longint at = cycle - AdmFloorEarly; at <= cycle + AdmFloorLate; at++) begin
+        pair = int'(((longint'(port) + at - rotation_origin) % (num_banks / 2) + num_banks / 2) %
+                    (num_banks / 2));
+        if (bank_free_low(2 * pair, at) <= lossy_floor + AdmFloorMargin &&
+            bank_free_low(2 * pair + 1, at) <= lossy_floor + AdmFloorMargin)
+          return 1;
+      end
+      return 0;
     endfunction
 
     // One cell charged: to both bounds when the frame surely holds it, else to the upper only
@@ -825,6 +904,134 @@ package htm_tb_ref_pkg;
         if (late[e].cycle >= after_cycle && count_hi < xon_thr[cls] && latest < 0)
           latest = late[e].cycle + XonLag;
       end
+    endfunction
+
+
+    // CELL LOG RETURNS
+    // Cells stored and refunds seen at the unit boundary since the last reset. A stored cell of
+    // a discarded frame is refunded on its port's log lane exactly log_delay cycles after its
+    // write, and a stored cell of an enqueued frame never is. Lane NUM_OUTPUTS + p is the log
+    // of port p.
+    int log_errors;
+    int log_expected;
+    int log_matched;
+    string log_messages[$];
+
+    function void log_clear();
+      log_writes.delete();
+      log_refunds.delete();
+      write_bank.delete();
+      foreach (bank_takes[b]) begin
+        bank_takes[b].delete();
+        bank_gives[b].delete();
+      end
+    endfunction
+
+    function void log_write(longint cycle, int port, int id, int index, int bank);
+      log_writes.push_back('{cycle: cycle, port: port, id: id, index: index, bank: bank});
+      bank_takes[bank].push_back(cycle);
+      write_bank[cycle * 64 + port] = bank;
+    endfunction
+
+    function void log_refund(longint cycle, int lane, int port, int cls);
+      longint key;
+      log_refunds.push_back('{cycle: cycle, lane: lane, port: port, cls: cls});
+      key = (cycle - log_delay) * 64 + port;
+      if (log_lane(lane) && write_bank.exists(key)) bank_gives[write_bank[key]].push_back(cycle);
+    endfunction
+
+    // A cell an output freed, pushed onto its free list a few cycles later
+    function void output_free(longint cycle, int bank);
+      bank_gives[bank].push_back(cycle);
+    endfunction
+
+    function bit log_lane(int lane);
+      return lane >= log_lane_base && lane < log_lane_base + num_ports;
+    endfunction
+
+    // A frame of this run that stored cells and never left was discarded
+    function bit frame_discarded(int id);
+      return frames[id].generation == generation && frames[id].fate != FATE_ABORTED &&
+          frames[id].fate != FATE_PENDING && frames[id].departures == 0;
+    endfunction
+
+    function void log_error(string what);
+      log_errors++;
+      if (log_messages.size() < 8) log_messages.push_back(what);
+    endfunction
+
+    // Every log refund due in from_cycle..to_cycle-1 against those seen there, one port and
+    // cycle at a time, since a port writes at most one cell a cycle.
+    function void log_check(longint from_cycle, longint to_cycle);
+      int expected_cls[longint];
+      int expected_write[longint];
+      int seen_cls[longint];
+      longint key;
+      longint due;
+      cell_write_t w;
+      refund_t r;
+      log_errors = 0;
+      log_expected = 0;
+      log_matched = 0;
+      log_messages.delete();
+
+      foreach (log_writes[i]) begin
+        w = log_writes[i];
+        due = w.cycle + log_delay;
+        if (due < from_cycle || due >= to_cycle) continue;
+        if (w.id < 0) begin
+          log_error($sformatf("port %0d wrote a cell in cycle %0d that matches no frame", w.port,
+                              w.cycle));
+          continue;
+        end
+        if (!frame_discarded(w.id)) continue;
+        key = due * 64 + w.port;
+        expected_cls[key] = frames[w.id].cls;
+        expected_write[key] = i;
+        log_expected++;
+      end
+
+      foreach (log_refunds[i]) begin
+        r = log_refunds[i];
+        if (r.cycle < from_cycle || r.cycle >= to_cycle || !log_lane(r.lane)) continue;
+        key = r.cycle * 64 + r.port;
+        if (seen_cls.exists(key))
+          log_error($sformatf("two log refunds of port %0d in cycle %0d", r.port, r.cycle));
+        seen_cls[key] = r.cls;
+        if (!expected_cls.exists(key)) begin
+          log_error($sformatf(
+                    "refund of port %0d class %0d on lane %0d in cycle %0d, no discarded cell written in cycle %0d",
+                    r.port, r.cls, r.lane, r.cycle, r.cycle - log_delay));
+        end else if (expected_cls[key] != r.cls) begin
+          log_error($sformatf("refund of port %0d in cycle %0d names class %0d, the cell is of class %0d",
+                              r.port, r.cycle, r.cls, expected_cls[key]));
+        end else begin
+          log_matched++;
+        end
+      end
+
+      foreach (expected_cls[k])
+      if (!seen_cls.exists(k)) begin
+        w = log_writes[expected_write[k]];
+        log_error($sformatf(
+                  "cell %0d of discarded frame %0d, written by port %0d in cycle %0d, not refunded in cycle %0d",
+                  w.index, w.id, w.port, w.cycle, w.cycle + log_delay));
+      end
+    endfunction
+
+    // Cells a port wrote in from_cycle..to_cycle-1, and log refunds of that port one delay later
+    function void log_rates(int port, longint from_cycle, longint to_cycle, output int written,
+                            output int returned);
+      written  = 0;
+      returned = 0;
+      foreach (log_writes[i])
+      if (log_writes[i].port == port && log_writes[i].cycle >= from_cycle &&
+          log_writes[i].cycle < to_cycle)
+        written++;
+      foreach (log_refunds[i])
+      if (log_refunds[i].port == port && log_lane(log_refunds[i].lane) &&
+          log_refunds[i].cycle >= from_cycle + log_delay && log_refunds[i].cycle < to_cycle + log_delay)
+        returned++;
     endfunction
 
   endclass
