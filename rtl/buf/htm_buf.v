@@ -1,4 +1,4 @@
-// Shared cell buffer banks with the write and read crossbars.
+// Shared cell buffer banks behind registered write and read crossbars.
 module htm_buf (
     clk,
     rst_n,
@@ -24,6 +24,9 @@ module htm_buf (
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
   localparam B = NUM_BANKS;
+  localparam Q = NUM_PAIRS;
+  localparam GROUP_BANKS = 4;
+  localparam G = B / GROUP_BANKS;
 
   input wire clk;
   input wire rst_n;
@@ -45,38 +48,99 @@ module htm_buf (
   output reg [O*CELL_DATA_W-1:0] buf_rd_ret_data;
 
   integer p;
+  integer q;
   integer b;
+  integer g;
   integer o;
   genvar gb;
 
-  // WRITE CROSSBAR
-  // Ports are steered into the banks in the cycle they appear, so the bank inputs come from flops.
-  reg [B-1:0] buf_bank_we;
-  reg [B*INDEX_W-1:0] buf_bank_wr_index;
-  reg [B*CELL_DATA_W-1:0] buf_bank_wr_data;
-  reg buf_wr_hit;
+  // WRITE PORT REGISTERS
+  reg [P-1:0] buf_wr_valid_w1;
+  reg [P*CELL_W-1:0] buf_wr_cell_w1;
+  reg [P*CELL_DATA_W-1:0] buf_wr_data_w1;
 
-  always @(*) begin
-    buf_bank_we       = {B{1'b0}};
-    buf_bank_wr_index = {(B * INDEX_W) {1'b0}};
-    for (b = 0; b < B; b = b + 1) begin
-      buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
-      for (p = 0; p < P; p = p + 1) begin
-        buf_wr_hit = ing_buf_wr_valid[p] &&
-            (ing_buf_wr_cell[p*CELL_W+INDEX_W+:BANK_W] == b[BANK_W-1:0]);
-        if (buf_wr_hit) begin
-          buf_bank_we[b] = 1'b1;
-        end
-        buf_bank_wr_index[b*INDEX_W+:INDEX_W] = buf_bank_wr_index[b*INDEX_W+:INDEX_W] |
-            ({INDEX_W{buf_wr_hit}} & ing_buf_wr_cell[p*CELL_W+:INDEX_W]);
-        buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] =
-            buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W] |
-            ({CELL_DATA_W{buf_wr_hit}} & ing_buf_wr_data[p*CELL_DATA_W+:CELL_DATA_W]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_valid_w1 <= {P{1'b0}};
+    end else begin
+      buf_wr_valid_w1 <= ing_buf_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (p = 0; p < P; p = p + 1) begin
+      if (ing_buf_wr_valid[p]) begin
+        buf_wr_cell_w1[p*CELL_W+:CELL_W] <= ing_buf_wr_cell[p*CELL_W+:CELL_W];
+        buf_wr_data_w1[p*CELL_DATA_W+:CELL_DATA_W] <= ing_buf_wr_data[p*CELL_DATA_W+:CELL_DATA_W];
       end
     end
   end
 
+  // WRITE CROSSBAR INTO THE GROUPS
+  // Each group of four banks holds one register per bank pair. A pair is written by at most one port
+  // a cycle, its owner or the port it was lent to, so one lane per pair is enough.
+  reg [Q-1:0] buf_pair_valid;
+  reg [Q-1:0] buf_pair_high;  // odd bank of the pair
+  reg [Q*INDEX_W-1:0] buf_pair_index;
+  reg [Q*CELL_DATA_W-1:0] buf_pair_data;
+  reg buf_pair_hit;
+
+  always @(*) begin
+    buf_pair_valid = {Q{1'b0}};
+    buf_pair_high  = {Q{1'b0}};
+    buf_pair_index = {(Q * INDEX_W) {1'b0}};
+    for (q = 0; q < Q; q = q + 1) begin
+      buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
+      for (p = 0; p < P; p = p + 1) begin
+        buf_pair_hit = buf_wr_valid_w1[p] &&
+            (buf_wr_cell_w1[p*CELL_W+INDEX_W+1+:PAIR_W] == q[PAIR_W-1:0]);
+        if (buf_pair_hit) begin
+          buf_pair_valid[q] = 1'b1;
+        end
+        buf_pair_high[q] = buf_pair_high[q] | (buf_pair_hit & buf_wr_cell_w1[p*CELL_W+INDEX_W]);
+        buf_pair_index[q*INDEX_W+:INDEX_W] = buf_pair_index[q*INDEX_W+:INDEX_W] |
+            ({INDEX_W{buf_pair_hit}} & buf_wr_cell_w1[p*CELL_W+:INDEX_W]);
+        buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W] = buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W] |
+            ({CELL_DATA_W{buf_pair_hit}} & buf_wr_data_w1[p*CELL_DATA_W+:CELL_DATA_W]);
+      end
+    end
+  end
+
+  // GROUP REGISTERS
+  reg [Q-1:0] buf_wr_valid_w2;
+  reg [Q-1:0] buf_wr_high_w2;
+  reg [Q*INDEX_W-1:0] buf_wr_index_w2;
+  reg [Q*CELL_DATA_W-1:0] buf_wr_data_w2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_valid_w2 <= {Q{1'b0}};
+    end else begin
+      buf_wr_valid_w2 <= buf_pair_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (q = 0; q < Q; q = q + 1) begin
+      if (buf_pair_valid[q]) begin
+        buf_wr_high_w2[q] <= buf_pair_high[q];
+        buf_wr_index_w2[q*INDEX_W+:INDEX_W] <= buf_pair_index[q*INDEX_W+:INDEX_W];
+        buf_wr_data_w2[q*CELL_DATA_W+:CELL_DATA_W] <= buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W];
+      end
+    end
+  end
+
+  // BANK WRITE SELECT
+  reg [B-1:0] buf_bank_we;
+
+  always @(*) begin
+    for (b = 0; b < B; b = b + 1) begin
+      buf_bank_we[b] = buf_wr_valid_w2[b/2] && (buf_wr_high_w2[b/2] == b[0]);
+    end
+  end
+
   // BANK INPUT REGISTERS
+  // The read path issues no read to a bank whose write is in this stage.
   reg [B-1:0] buf_bank_en_s1;
   reg [B-1:0] buf_bank_we_s1;
   reg [B*INDEX_W-1:0] buf_bank_addr_s1;
@@ -92,25 +156,31 @@ module htm_buf (
     end
   end
 
-  // A bank with a write takes the write address.
   always @(posedge clk) begin
     for (b = 0; b < B; b = b + 1) begin
       buf_bank_addr_s1[b*INDEX_W+:INDEX_W] <= buf_bank_we[b] ?
-          buf_bank_wr_index[b*INDEX_W+:INDEX_W] : rd_buf_rd_index[b*INDEX_W+:INDEX_W];
+          buf_wr_index_w2[(b/2)*INDEX_W+:INDEX_W] : rd_buf_rd_index[b*INDEX_W+:INDEX_W];
       if (buf_bank_we[b]) begin
         buf_bank_wdata_s1[b*CELL_DATA_W+:CELL_DATA_W] <=
-            buf_bank_wr_data[b*CELL_DATA_W+:CELL_DATA_W];
+            buf_wr_data_w2[(b/2)*CELL_DATA_W+:CELL_DATA_W];
       end
     end
   end
 
-  // READ STAGE 1
+  // READ LANE AND TAG PIPELINE
+  // The output lane of each read travels one-hot beside its bank.
   reg [B*O-1:0] buf_rd_lane_s1;
+  reg [B*O-1:0] buf_rd_lane_s2;
+  reg [B*O-1:0] buf_rd_lane_s3;
   reg [B*ROB_W-1:0] buf_rd_tag_s1;
+  reg [B*ROB_W-1:0] buf_rd_tag_s2;
+  reg [B*ROB_W-1:0] buf_rd_tag_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_rd_lane_s1 <= {(B * O) {1'b0}};
+      buf_rd_lane_s2 <= {(B * O) {1'b0}};
+      buf_rd_lane_s3 <= {(B * O) {1'b0}};
     end else begin
       for (b = 0; b < B; b = b + 1) begin
         for (o = 0; o < O; o = o + 1) begin
@@ -118,11 +188,15 @@ module htm_buf (
               (rd_buf_rd_out[b*OUT_W+:OUT_W] == o[OUT_W-1:0]);
         end
       end
+      buf_rd_lane_s2 <= buf_rd_lane_s1;
+      buf_rd_lane_s3 <= buf_rd_lane_s2;
     end
   end
 
   always @(posedge clk) begin
     buf_rd_tag_s1 <= rd_buf_rd_tag;
+    buf_rd_tag_s2 <= buf_rd_tag_s1;
+    buf_rd_tag_s3 <= buf_rd_tag_s2;
   end
 
   // BANKS
@@ -144,41 +218,86 @@ module htm_buf (
     end
   endgenerate
 
-  // READ STAGE 2
-  reg [B*O-1:0] buf_rd_lane_s2;
-  reg [B*ROB_W-1:0] buf_rd_tag_s2;
+  // MACRO OUTPUT REGISTERS
+  reg [B*CELL_DATA_W-1:0] buf_rd_data_s3;
+
+  always @(posedge clk) begin
+    for (b = 0; b < B; b = b + 1) begin
+      if (|buf_rd_lane_s2[b*O+:O]) begin
+        buf_rd_data_s3[b*CELL_DATA_W+:CELL_DATA_W] <= buf_bank_rdata[b*CELL_DATA_W+:CELL_DATA_W];
+      end
+    end
+  end
+
+  // READ CROSSBAR, BANKS OF A GROUP
+  reg [G*O-1:0] buf_grp_valid;
+  reg [G*O*ROB_W-1:0] buf_grp_tag;
+  reg [G*O*CELL_DATA_W-1:0] buf_grp_data;
+  reg buf_grp_hit;
+
+  always @(*) begin
+    buf_grp_valid = {(G * O) {1'b0}};
+    buf_grp_tag   = {(G * O * ROB_W) {1'b0}};
+    for (g = 0; g < G; g = g + 1) begin
+      for (o = 0; o < O; o = o + 1) begin
+        buf_grp_data[(g*O+o)*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
+        for (b = g * GROUP_BANKS; b < (g + 1) * GROUP_BANKS; b = b + 1) begin
+          buf_grp_hit = buf_rd_lane_s3[b*O+o];
+          if (buf_grp_hit) begin
+            buf_grp_valid[g*O+o] = 1'b1;
+          end
+          buf_grp_tag[(g*O+o)*ROB_W+:ROB_W] = buf_grp_tag[(g*O+o)*ROB_W+:ROB_W] |
+              ({ROB_W{buf_grp_hit}} & buf_rd_tag_s3[b*ROB_W+:ROB_W]);
+          buf_grp_data[(g*O+o)*CELL_DATA_W+:CELL_DATA_W] =
+              buf_grp_data[(g*O+o)*CELL_DATA_W+:CELL_DATA_W] |
+              ({CELL_DATA_W{buf_grp_hit}} & buf_rd_data_s3[b*CELL_DATA_W+:CELL_DATA_W]);
+        end
+      end
+    end
+  end
+
+  // GROUP OUTPUT REGISTERS
+  reg [G*O-1:0] buf_rd_valid_s4;
+  reg [G*O*ROB_W-1:0] buf_rd_tag_s4;
+  reg [G*O*CELL_DATA_W-1:0] buf_rd_data_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_rd_lane_s2 <= {(B * O) {1'b0}};
+      buf_rd_valid_s4 <= {(G * O) {1'b0}};
     end else begin
-      buf_rd_lane_s2 <= buf_rd_lane_s1;
+      buf_rd_valid_s4 <= buf_grp_valid;
     end
   end
 
   always @(posedge clk) begin
-    buf_rd_tag_s2 <= buf_rd_tag_s1;
+    for (g = 0; g < G * O; g = g + 1) begin
+      if (buf_grp_valid[g]) begin
+        buf_rd_tag_s4[g*ROB_W+:ROB_W] <= buf_grp_tag[g*ROB_W+:ROB_W];
+        buf_rd_data_s4[g*CELL_DATA_W+:CELL_DATA_W] <= buf_grp_data[g*CELL_DATA_W+:CELL_DATA_W];
+      end
+    end
   end
 
-  // READ CROSSBAR
-  reg [O-1:0] buf_ret_valid_s2;
-  reg [O*ROB_W-1:0] buf_ret_tag_s2;
-  reg [O*CELL_DATA_W-1:0] buf_ret_data_s2;
+  // READ CROSSBAR, GROUPS
+  reg [O-1:0] buf_ret_valid;
+  reg [O*ROB_W-1:0] buf_ret_tag;
+  reg [O*CELL_DATA_W-1:0] buf_ret_data;
+  reg buf_ret_hit;
 
   always @(*) begin
-    buf_ret_valid_s2 = {O{1'b0}};
-    buf_ret_tag_s2   = {(O * ROB_W) {1'b0}};
+    buf_ret_valid = {O{1'b0}};
+    buf_ret_tag   = {(O * ROB_W) {1'b0}};
     for (o = 0; o < O; o = o + 1) begin
-      buf_ret_data_s2[o*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
-      for (b = 0; b < B; b = b + 1) begin
-        if (buf_rd_lane_s2[b*O+o]) begin
-          buf_ret_valid_s2[o] = 1'b1;
+      buf_ret_data[o*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
+      for (g = 0; g < G; g = g + 1) begin
+        buf_ret_hit = buf_rd_valid_s4[g*O+o];
+        if (buf_ret_hit) begin
+          buf_ret_valid[o] = 1'b1;
         end
-        buf_ret_tag_s2[o*ROB_W+:ROB_W] = buf_ret_tag_s2[o*ROB_W+:ROB_W] |
-            ({ROB_W{buf_rd_lane_s2[b*O+o]}} & buf_rd_tag_s2[b*ROB_W+:ROB_W]);
-        buf_ret_data_s2[o*CELL_DATA_W+:CELL_DATA_W] =
-            buf_ret_data_s2[o*CELL_DATA_W+:CELL_DATA_W] |
-            ({CELL_DATA_W{buf_rd_lane_s2[b*O+o]}} & buf_bank_rdata[b*CELL_DATA_W+:CELL_DATA_W]);
+        buf_ret_tag[o*ROB_W+:ROB_W] = buf_ret_tag[o*ROB_W+:ROB_W] |
+            ({ROB_W{buf_ret_hit}} & buf_rd_tag_s4[(g*O+o)*ROB_W+:ROB_W]);
+        buf_ret_data[o*CELL_DATA_W+:CELL_DATA_W] = buf_ret_data[o*CELL_DATA_W+:CELL_DATA_W] |
+            ({CELL_DATA_W{buf_ret_hit}} & buf_rd_data_s4[(g*O+o)*CELL_DATA_W+:CELL_DATA_W]);
       end
     end
   end
@@ -188,13 +307,13 @@ module htm_buf (
     if (!rst_n) begin
       buf_rd_ret_valid <= {O{1'b0}};
     end else begin
-      buf_rd_ret_valid <= buf_ret_valid_s2;
+      buf_rd_ret_valid <= buf_ret_valid;
     end
   end
 
   always @(posedge clk) begin
-    buf_rd_ret_tag  <= buf_ret_tag_s2;
-    buf_rd_ret_data <= buf_ret_data_s2;
+    buf_rd_ret_tag  <= buf_ret_tag;
+    buf_rd_ret_data <= buf_ret_data;
   end
 
 endmodule

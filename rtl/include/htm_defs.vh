@@ -63,7 +63,9 @@ localparam META_W          = META_PORT_LSB + PORT_W;
 // READ PATH
 localparam ROB_DEPTH  = 16;
 localparam ROB_W      = 4;
-localparam BUF_RD_LAT = 3;                      // bank read issue to data at the output lane
+localparam BUF_RD_LAT = 5;                      // bank read issue to data at the output lane
+localparam BUF_WR_LAT = 3;                      // write at the buffer port to its bank access
+localparam STARTED_WAIT = NUM_OUTPUTS + BUF_WR_LAT;  // cycles a read of a started frame waits for its bank
 localparam TRUNC_LAG   = 4;                      // deadline or circuit_down cycle to the last plain beat
 
 // TIME AND SCHEDULE
