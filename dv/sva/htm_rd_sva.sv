@@ -37,7 +37,8 @@ module htm_rd_sva (
     rd_offer_valid,
     rd_offer_urgent,
     rd_offer_out,
-    rd_issue
+    rd_issue,
+    rd_cand_started
 );
 
   parameter NUM_PORTS = 8;
@@ -91,6 +92,7 @@ module htm_rd_sva (
   input wire [B-1:0] rd_offer_urgent;
   input wire [B*OUT_W-1:0] rd_offer_out;
   input wire [B-1:0] rd_issue;
+  input wire [O-1:0] rd_cand_started;
 
   // STREAMS OF ALL OUTPUTS
   wire [O*BEAT_W-1:0] sva_tdata = {pkt_axis_tdata, m_axis_tdata};
@@ -119,8 +121,21 @@ module htm_rd_sva (
   end
 
   // BANK READS
+  // A read issued now meets at its bank the write that was on the buffer port BUF_WR_LAT - 1 cycles ago.
+  logic [B-1:0] sva_wr_mask_q[BUF_WR_LAT-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < BUF_WR_LAT - 1; k++) sva_wr_mask_q[k] <= '0;
+    end else begin
+      sva_wr_mask_q[0] <= ing_bank_wr_mask;
+      for (int k = 1; k < BUF_WR_LAT - 1; k++) sva_wr_mask_q[k] <= sva_wr_mask_q[k-1];
+    end
+  end
+
   a_no_read_in_write_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_buf_rd_valid & ing_bank_wr_mask) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_buf_rd_valid & sva_wr_mask_q[BUF_WR_LAT-2]) == '0);
 
   genvar go;
   generate
@@ -133,7 +148,13 @@ module htm_rd_sva (
 
       a_urgent_first :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (|sva_lane_urgent[go*B+:B]) |-> (|(sva_lane_urgent[go*B+:B] & rd_issue)));
+          (|sva_lane_urgent[go*B+:B]) && !rd_cand_started[go] |->
+          (|(sva_lane_urgent[go*B+:B] & rd_issue)));
+
+      // A started read owns its lane, so no queued read of the output is issued beside it.
+      a_started_owns_lane :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_cand_started[go] |-> (sva_lane_hits[go*B+:B] & rd_issue) == '0);
 
       // EGRESS STREAM
       // Held beats are compared with a registered copy because $stable on these generate-local
@@ -253,7 +274,12 @@ module htm_rd_out_sva (
     rd_rel_drop,
     rd_ld_beat,
     rd_c_last_beat,
-    rd_free_head
+    rd_free_head,
+    rd_ld_first,
+    rd_queued,
+    out_cand_started,
+    out_cand_queue,
+    out_cand_accept
 );
 
   parameter NUM_PORTS = 8;
@@ -286,6 +312,11 @@ module htm_rd_out_sva (
   input wire rd_ld_beat;
   input wire rd_c_last_beat;
   input wire rd_free_head;
+  input wire rd_ld_first;
+  input wire [ROB_W:0] rd_queued;
+  input wire out_cand_started;
+  input wire out_cand_queue;
+  input wire out_cand_accept;
 
   a_head_step :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rob_head_step == ROB_W'(rd_rob_head + 1));
@@ -316,6 +347,33 @@ module htm_rd_out_sva (
   a_release_forms :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_release == (rd_rel_drop || (rd_ld_beat && rd_c_last_beat) || rd_free_head));
+
+  // DELIVERY OF A STARTED FRAME
+  // Every read of a committed frame was issued before its first beat or waits as a started read, and a
+  // started read is issued within STARTED_WAIT cycles, so its word is back BUF_RD_LAT cycles later.
+  int sva_started_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_started_wait <= 0;
+    else if (out_cand_started && !out_cand_accept) sva_started_wait <= sva_started_wait + 1;
+    else sva_started_wait <= 0;
+  end
+
+  a_commit_unqueued :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_first |-> rd_queued == '0);
+
+  a_started_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_cand_started |-> sva_started_wait <= STARTED_WAIT);
+
+  a_started_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_cand_started && out_cand_queue));
+
+  a_queued_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_queued <= (ROB_W + 1)'(ROB_DEPTH));
+
+  c_started_read_waited :
+  cover property (@(posedge clk) disable iff (!rst_n) out_cand_started && !out_cand_accept);
 
   // CUT
   // Once a cut frame may load a beat, that beat is the truncating one.

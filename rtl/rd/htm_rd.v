@@ -156,26 +156,43 @@ module htm_rd (
   // The packet path has no circuit.
   wire [O-1:0] rd_out_down = {1'b0, drn_rd_down};
 
+  // WRITES AT THE BANKS
+  // A write on the buffer port reaches its bank BUF_WR_LAT cycles later and a read issued now reaches
+  // it in the next cycle, so the write mask is delayed to the issue cycle that meets it.
+  reg  [B-1:0] rd_wr_mask_d1;
+  reg  [B-1:0] rd_wr_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wr_mask_d1 <= {B{1'b0}};
+      rd_wr_busy    <= {B{1'b0}};
+    end else begin
+      rd_wr_mask_d1 <= ing_bank_wr_mask;
+      rd_wr_busy    <= rd_wr_mask_d1;
+    end
+  end
+
   // CANDIDATES AND OFFERS
-  wire [O-1:0] rd_cand_valid;
+  wire [O-1:0] rd_cand_queue;
+  wire [O-1:0] rd_cand_started;
   wire [O*BANK_W-1:0] rd_cand_bank;
   wire [O*INDEX_W-1:0] rd_cand_index;
   wire [O*ROB_W-1:0] rd_cand_tag;
   wire [O-1:0] rd_cand_urgent;
   wire [B*O-1:0] rd_bank_cand_grant;
+  wire [B*O-1:0] rd_bank_started_grant;
   reg [O-1:0] rd_cand_accept;
+  reg [O-1:0] rd_queued_issue;
 
   wire [B-1:0] rd_offer_valid;
   wire [B-1:0] rd_offer_urgent;
   wire [B*OUT_W-1:0] rd_offer_out;
-  wire [B*INDEX_W-1:0] rd_offer_index;
-  wire [B*ROB_W-1:0] rd_offer_tag;
   reg [B-1:0] rd_issue;
 
   always @(*) begin
     rd_cand_accept = {O{1'b0}};
     for (b = 0; b < B; b = b + 1) begin
-      rd_cand_accept = rd_cand_accept | rd_bank_cand_grant[b*O+:O];
+      rd_cand_accept = rd_cand_accept | rd_bank_cand_grant[b*O+:O] | rd_bank_started_grant[b*O+:O];
     end
   end
 
@@ -196,12 +213,14 @@ module htm_rd (
           .rd_qm_req_ready    (rd_qm_req_ready[go]),
           .rd_qm_busy_valid   (rd_qm_busy_valid[go]),
           .rd_qm_busy_seq     (rd_qm_busy_seq[go*SEQ_W+:SEQ_W]),
-          .out_cand_valid     (rd_cand_valid[go]),
+          .out_cand_queue     (rd_cand_queue[go]),
+          .out_cand_started   (rd_cand_started[go]),
           .out_cand_bank      (rd_cand_bank[go*BANK_W+:BANK_W]),
           .out_cand_index     (rd_cand_index[go*INDEX_W+:INDEX_W]),
           .out_cand_tag       (rd_cand_tag[go*ROB_W+:ROB_W]),
           .out_cand_urgent    (rd_cand_urgent[go]),
           .out_cand_accept    (rd_cand_accept[go]),
+          .out_queued_issue   (rd_queued_issue[go]),
           .buf_rd_ret_valid   (buf_rd_ret_valid[go]),
           .buf_rd_ret_tag     (buf_rd_ret_tag[go*ROB_W+:ROB_W]),
           .buf_rd_ret_data    (buf_rd_ret_data[go*CELL_DATA_W+:CELL_DATA_W]),
@@ -245,28 +264,33 @@ module htm_rd (
           .NUM_BANKS(NUM_BANKS),
           .BANK_ID  (gb)
       ) u_bank (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .out_cand_valid   (rd_cand_valid),
-          .out_cand_bank    (rd_cand_bank),
-          .out_cand_index   (rd_cand_index),
-          .out_cand_tag     (rd_cand_tag),
-          .out_cand_urgent  (rd_cand_urgent),
-          .bank_cand_grant  (rd_bank_cand_grant[gb*O+:O]),
-          .bank_wr_busy     (ing_bank_wr_mask[gb]),
-          .bank_issue       (rd_issue[gb]),
-          .bank_offer_valid (rd_offer_valid[gb]),
-          .bank_offer_urgent(rd_offer_urgent[gb]),
-          .bank_offer_out   (rd_offer_out[gb*OUT_W+:OUT_W]),
-          .bank_offer_index (rd_offer_index[gb*INDEX_W+:INDEX_W]),
-          .bank_offer_tag   (rd_offer_tag[gb*ROB_W+:ROB_W]),
-          .bank_hold        (rd_ing_bank_hold[gb])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .out_cand_queue    (rd_cand_queue),
+          .out_cand_started  (rd_cand_started),
+          .out_cand_bank     (rd_cand_bank),
+          .out_cand_index    (rd_cand_index),
+          .out_cand_tag      (rd_cand_tag),
+          .out_cand_urgent   (rd_cand_urgent),
+          .bank_cand_grant   (rd_bank_cand_grant[gb*O+:O]),
+          .bank_started_grant(rd_bank_started_grant[gb*O+:O]),
+          .bank_wr_busy      (rd_wr_busy[gb]),
+          .bank_issue        (rd_issue[gb]),
+          .bank_offer_valid  (rd_offer_valid[gb]),
+          .bank_offer_urgent (rd_offer_urgent[gb]),
+          .bank_offer_out    (rd_offer_out[gb*OUT_W+:OUT_W]),
+          .bank_read_valid   (rd_buf_rd_valid[gb]),
+          .bank_read_out     (rd_buf_rd_out[gb*OUT_W+:OUT_W]),
+          .bank_read_index   (rd_buf_rd_index[gb*INDEX_W+:INDEX_W]),
+          .bank_read_tag     (rd_buf_rd_tag[gb*ROB_W+:ROB_W]),
+          .bank_hold         (rd_ing_bank_hold[gb])
       );
     end
   endgenerate
 
   // LANE ARBITRATION
-  // Each output lane takes one bank a cycle, urgent offers first, and a refused bank offers again.
+  // Each output lane takes one bank a cycle, urgent offers first, and a refused bank offers again. A
+  // lane takes no queued read while its output has a started read waiting, which owns the lane.
   wire [O*B-1:0] rd_lane_grant;
 
   generate
@@ -290,11 +314,12 @@ module htm_rd (
           .clk   (clk),
           .rst_n (rst_n),
           .req   (lane_req),
-          .accept(!lane_has_urgent),
+          .accept(!lane_has_urgent && !rd_cand_started[go]),
           .grant (lane_rr_grant)
       );
 
-      assign rd_lane_grant[go*B+:B] = lane_has_urgent ? lane_urgent_grant : lane_rr_grant;
+      assign rd_lane_grant[go*B+:B] = rd_cand_started[go] ? {B{1'b0}} :
+          (lane_has_urgent ? lane_urgent_grant : lane_rr_grant);
     end
   endgenerate
 
@@ -302,14 +327,8 @@ module htm_rd (
     rd_issue = {B{1'b0}};
     for (o = 0; o < O; o = o + 1) begin
       rd_issue = rd_issue | rd_lane_grant[o*B+:B];
+      rd_queued_issue[o] = |rd_lane_grant[o*B+:B];
     end
   end
-
-  // BANK READS
-  // These depend on the same-cycle write mask, because the buffer performs reads and writes of one cycle together.
-  assign rd_buf_rd_valid = rd_issue;
-  assign rd_buf_rd_index = rd_offer_index;
-  assign rd_buf_rd_out   = rd_offer_out;
-  assign rd_buf_rd_tag   = rd_offer_tag;
 
 endmodule

@@ -8,12 +8,14 @@ module htm_rd_out (
     rd_qm_req_ready,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
-    out_cand_valid,
+    out_cand_queue,
+    out_cand_started,
     out_cand_bank,
     out_cand_index,
     out_cand_tag,
     out_cand_urgent,
     out_cand_accept,
+    out_queued_issue,
     buf_rd_ret_valid,
     buf_rd_ret_tag,
     buf_rd_ret_data,
@@ -72,12 +74,14 @@ module htm_rd_out (
   output wire [SEQ_W-1:0] rd_qm_busy_seq;
 
   // BANK CANDIDATE
-  output reg out_cand_valid;
+  output wire out_cand_queue;
+  output wire out_cand_started;
   output reg [BANK_W-1:0] out_cand_bank;
   output reg [INDEX_W-1:0] out_cand_index;
   output reg [ROB_W-1:0] out_cand_tag;
   output reg out_cand_urgent;
   input wire out_cand_accept;
+  input wire out_queued_issue;  // a queued read of this output was issued
 
   // READ RETURN
   input wire buf_rd_ret_valid;
@@ -154,39 +158,6 @@ module htm_rd_out (
   wire rd_req_kept = !drn_close_req || (rd_fr_active && (rd_req_seq == rd_fr_seq));
   wire rd_alloc = rd_req_fire && rd_req_kept;
 
-  // BANK CANDIDATE SELECT
-  wire [CELL_W-1:0] rd_push_cell = rd_rob_cell[rd_rob_push];
-  wire [META_W-1:0] rd_push_meta = rd_rob_meta[rd_rob_push];
-  wire [SEQ_W-1:0] rd_push_seq = rd_push_meta[META_SEQ_LSB+:SEQ_W];
-  wire rd_push_avail = (rd_rob_unpushed != {(ROB_W + 1) {1'b0}});
-  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq));
-  wire rd_push_cut = rd_fr_cut && (rd_push_seq == rd_fr_seq);
-  wire rd_push_skip = rd_push_avail && (rd_push_drop || rd_push_cut);
-  wire rd_cand_free = !out_cand_valid || out_cand_accept;
-  wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
-  wire rd_push_step = rd_push_skip || rd_cand_load;
-
-  // The first cell of a frame on an idle output jumps the bank queue so the slot starts early.
-  wire rd_push_urgent = rd_push_meta[META_SOP] && !rd_fr_active && (rd_rob_push == rd_rob_head);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_cand_valid  <= 1'b0;
-      out_cand_bank   <= {BANK_W{1'b0}};
-      out_cand_index  <= {INDEX_W{1'b0}};
-      out_cand_tag    <= {ROB_W{1'b0}};
-      out_cand_urgent <= 1'b0;
-    end else if (rd_cand_load) begin
-      out_cand_valid  <= 1'b1;
-      out_cand_bank   <= rd_push_cell[INDEX_W+:BANK_W];
-      out_cand_index  <= rd_push_cell[INDEX_W-1:0];
-      out_cand_tag    <= rd_rob_push;
-      out_cand_urgent <= rd_push_urgent;
-    end else if (out_cand_accept) begin
-      out_cand_valid <= 1'b0;
-    end
-  end
-
   // HEAD SLOT
   // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded, and its
   // word waits in the output register of the data RAM.
@@ -211,6 +182,64 @@ module htm_rd_out (
   wire [USER_FIELDS_W-1:0] rd_c_user = {rd_c_port, rd_c_dest, rd_c_voq[CLASS_W-1:0]};
   wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
   wire rd_c_cut = rd_fr_cut && (rd_c_seq == rd_fr_seq);
+
+  // BANK CANDIDATE SELECT
+  reg out_cand_valid;
+  reg [SEQ_W-1:0] out_cand_seq;
+  wire [CELL_W-1:0] rd_push_cell = rd_rob_cell[rd_rob_push];
+  wire [SEQ_W-1:0] rd_push_seq = rd_rob_meta[rd_rob_push][META_SEQ_LSB+:SEQ_W];
+  wire rd_push_avail = (rd_rob_unpushed != {(ROB_W + 1) {1'b0}});
+  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq));
+  wire rd_push_cut = rd_fr_cut && (rd_push_seq == rd_fr_seq);
+  wire rd_push_skip = rd_push_avail && (rd_push_drop || rd_push_cut);
+  wire rd_cand_free = !out_cand_valid || out_cand_accept;
+  wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
+  wire rd_push_step = rd_push_skip || rd_cand_load;
+
+  // Reads of the next frame on an idle output jump the bank queues so that it starts early.
+  wire rd_push_urgent = !rd_fr_active && (rd_push_seq == rd_c_seq);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cand_valid  <= 1'b0;
+      out_cand_seq    <= {SEQ_W{1'b0}};
+      out_cand_bank   <= {BANK_W{1'b0}};
+      out_cand_index  <= {INDEX_W{1'b0}};
+      out_cand_tag    <= {ROB_W{1'b0}};
+      out_cand_urgent <= 1'b0;
+    end else if (rd_cand_load) begin
+      out_cand_valid  <= 1'b1;
+      out_cand_seq    <= rd_push_seq;
+      out_cand_bank   <= rd_push_cell[INDEX_W+:BANK_W];
+      out_cand_index  <= rd_push_cell[INDEX_W-1:0];
+      out_cand_tag    <= rd_rob_push;
+      out_cand_urgent <= rd_push_urgent;
+    end else if (out_cand_accept) begin
+      out_cand_valid <= 1'b0;
+    end
+  end
+
+  // STARTED READS AND QUEUED READS
+  // A read of the committed frame is issued from the candidate register, ahead of every queued read,
+  // so its wait is bounded. A frame is committed only when no read of the output waits in a bank
+  // queue, and no read is queued while the next frame could be committed, so every read of a
+  // committed frame was either issued before its first beat or is issued from the candidate.
+  reg [ROB_W:0] rd_queued;
+  wire rd_queued_none = (rd_queued == {(ROB_W + 1) {1'b0}});
+  wire rd_next_ready = (rd_head_ready || rd_data_ok) && (!rd_fr_active || rd_fr_last_cm);
+
+  assign out_cand_started = out_cand_valid && rd_fr_active && (out_cand_seq == rd_fr_seq);
+  assign out_cand_queue   = out_cand_valid && !out_cand_started && !rd_next_ready;
+
+  wire rd_queued_push = out_cand_accept && out_cand_queue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_queued <= {(ROB_W + 1) {1'b0}};
+    end else if (rd_queued_push != out_queued_issue) begin
+      rd_queued <= rd_queued_push ? rd_queued + 1'b1 : rd_queued - 1'b1;
+    end
+  end
 
   // OUTPUT REGISTER SIDEBAND
   reg rd_m_free;  // this beat completes its cell
@@ -237,7 +266,7 @@ module htm_rd_out (
   // BEAT SELECTION
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
   wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
-  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
+  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && rd_queued_none && drn_rd_start_ok &&
       (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
   wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
   wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;

@@ -278,6 +278,7 @@ module tb;
   int lane_errors = 0;
   int urgent_reads = 0;
   int mask_errors = 0;
+  logic [B-1:0] wr_mask_hist[BUF_WR_LAT-1];  // writes on the port in the last cycles, newest first
   int frames_made = 0;
   int frames_ended = 0;
   int closes_done = 0;
@@ -378,6 +379,7 @@ module tb;
 
   // RESET AND POOLS
   task automatic init_state();
+    for (int k = 0; k < BUF_WR_LAT - 1; k++) wr_mask_hist[k] = '0;
     for (int b = 0; b < B; b++) begin
       pool[b].delete();
       for (int i = 1; i < BANK_DEPTH; i++) pool[b].push_back(i);
@@ -406,13 +408,13 @@ module tb;
           continue;
         end
         hits[o]++;
-        if (ing_bank_wr_mask[b]) begin
+        if (wr_mask_hist[BUF_WR_LAT-2][b]) begin
           mask_errors++;
           fail($sformatf(
-               "bank %0d read for output %0d issued in a write cycle, mask 0x%0h",
+               "bank %0d read for output %0d meets a write at the bank, mask 0x%0h",
                b,
                o,
-               ing_bank_wr_mask
+               wr_mask_hist[BUF_WR_LAT-2]
                ));
         end
         cptr = (b << INDEX_W) | int'(rd_buf_rd_index[b*INDEX_W+:INDEX_W]);
@@ -429,6 +431,8 @@ module tb;
              ));
       end
     end
+    for (int k = BUF_WR_LAT - 2; k > 0; k--) wr_mask_hist[k] = wr_mask_hist[k-1];
+    wr_mask_hist[0] = ing_bank_wr_mask;
     if (hog_bank >= 0 && rd_ing_bank_hold[hog_bank]) hog_hold_seen++;
     // first cells of frames on idle outputs go to the bank ahead of older reads
     urgent_reads += $countones(u_rd.rd_offer_urgent & u_rd.rd_issue);
@@ -518,7 +522,7 @@ module tb;
       if (eg_tvalid[o] && last && !user[TUSER_OUT_W-1]) f_last_offered[f] = 1;
       if ((((o < P) && drn_rd_down[o]) || (drn_close_req[o] && drn_close_trunc[o])) &&
           f_cut_at[f] < 0 && (f_presented[f] || f_off[f] != 0) && !f_last_offered[f]) begin
-        f_cut_at[f] = cyc;
+        f_cut_at[f]   = cyc;
         f_trunc_ok[f] = 1;
         cuts_seen++;
       end
@@ -852,6 +856,7 @@ module tb;
       int pair;
       pair = (p + cyc) % NUM_PAIRS;
       if (hog_bank >= 0 && cyc < hog_until && pair == hog_bank / 2) begin
+        if (rd_ing_bank_hold[hog_bank]) continue;
         valid[p] = 1'b1;
         cells[p*CELL_W+:CELL_W] = CELL_W'(hog_bank << INDEX_W);
         data[p*CELL_DATA_W+:CELL_DATA_W] = random_word();
@@ -888,7 +893,7 @@ module tb;
           f_written[f]++;
           if (f_written[f] == f_ncells[f]) begin
             f_state[f] = F_READY;
-            f_ready_at[f] = cyc + 2;
+            f_ready_at[f] = cyc + 1 + BUF_WR_LAT;
             ready_q[f_out[f]].push_back(f);
             void'(wq[p].pop_front());
           end
@@ -1177,16 +1182,18 @@ module tb;
         @(posedge clk);
         waited++;
       end
-      if (waited == WAIT_LIMIT) fail($sformatf("stream: frames not written in %0d cycles", WAIT_LIMIT));
+      if (waited == WAIT_LIMIT)
+        fail($sformatf("stream: frames not written in %0d cycles", WAIT_LIMIT));
       run_cycles(100);
-      meas_out  = 0;
+      meas_out = 0;
       start_pct = 100;
       waited = 0;
       while ((exp_q[0].size() != 0 || ready_q[0].size() != 0) && waited < WAIT_LIMIT) begin
         @(posedge clk);
         waited++;
       end
-      if (waited == WAIT_LIMIT) fail($sformatf("stream: frames not sent in %0d cycles", WAIT_LIMIT));
+      if (waited == WAIT_LIMIT)
+        fail($sformatf("stream: frames not sent in %0d cycles", WAIT_LIMIT));
       meas_out = -1;
       gen_rate = 0;
       skip_out = -1;
