@@ -55,22 +55,34 @@ module htm_buf (
   genvar gb;
 
   // WRITE PORT REGISTERS
-  reg [P-1:0] buf_wr_valid_w1;
-  reg [P*CELL_W-1:0] buf_wr_cell_w1;
+  // The bank of each write is decoded before the port register, so the group crossbar starts from
+  // one-hot selects.
+  reg [P*B-1:0] buf_wr_hit;
+  reg [P*B-1:0] buf_wr_bank_w1;
+  reg [P*INDEX_W-1:0] buf_wr_index_w1;
   reg [P*CELL_DATA_W-1:0] buf_wr_data_w1;
+
+  always @(*) begin
+    for (p = 0; p < P; p = p + 1) begin
+      for (b = 0; b < B; b = b + 1) begin
+        buf_wr_hit[p*B+b] = ing_buf_wr_valid[p] &&
+            (ing_buf_wr_cell[p*CELL_W+INDEX_W+:BANK_W] == b[BANK_W-1:0]);
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_wr_valid_w1 <= {P{1'b0}};
+      buf_wr_bank_w1 <= {(P * B) {1'b0}};
     end else begin
-      buf_wr_valid_w1 <= ing_buf_wr_valid;
+      buf_wr_bank_w1 <= buf_wr_hit;
     end
   end
 
   always @(posedge clk) begin
     for (p = 0; p < P; p = p + 1) begin
       if (ing_buf_wr_valid[p]) begin
-        buf_wr_cell_w1[p*CELL_W+:CELL_W] <= ing_buf_wr_cell[p*CELL_W+:CELL_W];
+        buf_wr_index_w1[p*INDEX_W+:INDEX_W] <= ing_buf_wr_cell[p*CELL_W+:INDEX_W];
         buf_wr_data_w1[p*CELL_DATA_W+:CELL_DATA_W] <= ing_buf_wr_data[p*CELL_DATA_W+:CELL_DATA_W];
       end
     end
@@ -92,14 +104,13 @@ module htm_buf (
     for (q = 0; q < Q; q = q + 1) begin
       buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
       for (p = 0; p < P; p = p + 1) begin
-        buf_pair_hit = buf_wr_valid_w1[p] &&
-            (buf_wr_cell_w1[p*CELL_W+INDEX_W+1+:PAIR_W] == q[PAIR_W-1:0]);
+        buf_pair_hit = buf_wr_bank_w1[p*B+2*q] || buf_wr_bank_w1[p*B+2*q+1];
         if (buf_pair_hit) begin
           buf_pair_valid[q] = 1'b1;
         end
-        buf_pair_high[q] = buf_pair_high[q] | (buf_pair_hit & buf_wr_cell_w1[p*CELL_W+INDEX_W]);
+        buf_pair_high[q] = buf_pair_high[q] | buf_wr_bank_w1[p*B+2*q+1];
         buf_pair_index[q*INDEX_W+:INDEX_W] = buf_pair_index[q*INDEX_W+:INDEX_W] |
-            ({INDEX_W{buf_pair_hit}} & buf_wr_cell_w1[p*CELL_W+:INDEX_W]);
+            ({INDEX_W{buf_pair_hit}} & buf_wr_index_w1[p*INDEX_W+:INDEX_W]);
         buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W] = buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W] |
             ({CELL_DATA_W{buf_pair_hit}} & buf_wr_data_w1[p*CELL_DATA_W+:CELL_DATA_W]);
       end
@@ -279,24 +290,24 @@ module htm_buf (
   end
 
   // READ CROSSBAR, GROUPS
-  reg [O-1:0] buf_ret_valid;
-  reg [O*ROB_W-1:0] buf_ret_tag;
-  reg [O*CELL_DATA_W-1:0] buf_ret_data;
+  reg [O-1:0] buf_ret_valid_s2;  // second select level
+  reg [O*ROB_W-1:0] buf_ret_tag_s2;
+  reg [O*CELL_DATA_W-1:0] buf_ret_data_s2;
   reg buf_ret_hit;
 
   always @(*) begin
-    buf_ret_valid = {O{1'b0}};
-    buf_ret_tag   = {(O * ROB_W) {1'b0}};
+    buf_ret_valid_s2 = {O{1'b0}};
+    buf_ret_tag_s2   = {(O * ROB_W) {1'b0}};
     for (o = 0; o < O; o = o + 1) begin
-      buf_ret_data[o*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
+      buf_ret_data_s2[o*CELL_DATA_W+:CELL_DATA_W] = {CELL_DATA_W{1'b0}};
       for (g = 0; g < G; g = g + 1) begin
         buf_ret_hit = buf_rd_valid_s4[g*O+o];
         if (buf_ret_hit) begin
-          buf_ret_valid[o] = 1'b1;
+          buf_ret_valid_s2[o] = 1'b1;
         end
-        buf_ret_tag[o*ROB_W+:ROB_W] = buf_ret_tag[o*ROB_W+:ROB_W] |
+        buf_ret_tag_s2[o*ROB_W+:ROB_W] = buf_ret_tag_s2[o*ROB_W+:ROB_W] |
             ({ROB_W{buf_ret_hit}} & buf_rd_tag_s4[(g*O+o)*ROB_W+:ROB_W]);
-        buf_ret_data[o*CELL_DATA_W+:CELL_DATA_W] = buf_ret_data[o*CELL_DATA_W+:CELL_DATA_W] |
+        buf_ret_data_s2[o*CELL_DATA_W+:CELL_DATA_W] = buf_ret_data_s2[o*CELL_DATA_W+:CELL_DATA_W] |
             ({CELL_DATA_W{buf_ret_hit}} & buf_rd_data_s4[(g*O+o)*CELL_DATA_W+:CELL_DATA_W]);
       end
     end
@@ -307,13 +318,13 @@ module htm_buf (
     if (!rst_n) begin
       buf_rd_ret_valid <= {O{1'b0}};
     end else begin
-      buf_rd_ret_valid <= buf_ret_valid;
+      buf_rd_ret_valid <= buf_ret_valid_s2;
     end
   end
 
   always @(posedge clk) begin
-    buf_rd_ret_tag  <= buf_ret_tag;
-    buf_rd_ret_data <= buf_ret_data;
+    buf_rd_ret_tag  <= buf_ret_tag_s2;
+    buf_rd_ret_data <= buf_ret_data_s2;
   end
 
 endmodule
