@@ -35,10 +35,9 @@ module htm_rd_sva (
     rd_close_ack,
     rd_ev_tx_bytes,
     rd_offer_valid,
-    rd_offer_urgent,
     rd_offer_out,
     rd_issue,
-    rd_cand_started
+    rd_cand_direct
 );
 
   parameter NUM_PORTS = 8;
@@ -89,10 +88,9 @@ module htm_rd_sva (
   input wire [O-1:0] rd_close_ack;
   input wire [O*BYTES_W-1:0] rd_ev_tx_bytes;
   input wire [B-1:0] rd_offer_valid;
-  input wire [B-1:0] rd_offer_urgent;
   input wire [B*OUT_W-1:0] rd_offer_out;
   input wire [B-1:0] rd_issue;
-  input wire [O-1:0] rd_cand_started;
+  input wire [O-1:0] rd_cand_direct;
 
   // STREAMS OF ALL OUTPUTS
   wire [O*BEAT_W-1:0] sva_tdata = {pkt_axis_tdata, m_axis_tdata};
@@ -103,18 +101,18 @@ module htm_rd_sva (
   wire [O-1:0] sva_tready = {pkt_axis_tready, m_axis_tready};
 
   logic [O*B-1:0] sva_lane_hits;
-  logic [O*B-1:0] sva_lane_urgent;
+  logic [O*B-1:0] sva_lane_offers;
 
   always_comb begin
     sva_lane_hits   = '0;
-    sva_lane_urgent = '0;
+    sva_lane_offers = '0;
     for (int b = 0; b < B; b++) begin
       for (int o = 0; o < O; o++) begin
         if (rd_buf_rd_valid[b] && rd_buf_rd_out[b*OUT_W+:OUT_W] == OUT_W'(o)) begin
           sva_lane_hits[o*B+b] = 1'b1;
         end
-        if (rd_offer_valid[b] && rd_offer_urgent[b] && rd_offer_out[b*OUT_W+:OUT_W] == OUT_W'(o)) begin
-          sva_lane_urgent[o*B+b] = 1'b1;
+        if (rd_offer_valid[b] && rd_offer_out[b*OUT_W+:OUT_W] == OUT_W'(o)) begin
+          sva_lane_offers[o*B+b] = 1'b1;
         end
       end
     end
@@ -146,15 +144,16 @@ module htm_rd_sva (
       a_one_read_per_lane :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sva_lane_hits[go*B+:B]));
 
-      a_urgent_first :
+      // A lane with a queued offer and no direct read of its output takes one of the offers.
+      a_lane_busy :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (|sva_lane_urgent[go*B+:B]) && !rd_cand_started[go] |->
-          (|(sva_lane_urgent[go*B+:B] & rd_issue)));
+          (|sva_lane_offers[go*B+:B]) && !rd_cand_direct[go] |->
+          (|(sva_lane_offers[go*B+:B] & rd_issue)));
 
-      // A started read owns its lane, so no queued read of the output is issued beside it.
-      a_started_owns_lane :
+      // A direct read owns its lane, so no queued read of the output is issued beside it.
+      a_direct_owns_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rd_cand_started[go] |-> (sva_lane_hits[go*B+:B] & rd_issue) == '0);
+          rd_cand_direct[go] |-> (sva_lane_offers[go*B+:B] & rd_issue) == '0);
 
       // EGRESS STREAM
       // Held beats are compared with a registered copy because $stable on these generate-local
@@ -276,8 +275,8 @@ module htm_rd_out_sva (
     rd_c_last_beat,
     rd_free_head,
     rd_ld_first,
-    rd_queued,
-    out_cand_started,
+    rd_head_queued,
+    out_cand_direct,
     out_cand_queue,
     out_cand_accept
 );
@@ -313,8 +312,8 @@ module htm_rd_out_sva (
   input wire rd_c_last_beat;
   input wire rd_free_head;
   input wire rd_ld_first;
-  input wire [ROB_W:0] rd_queued;
-  input wire out_cand_started;
+  input wire rd_head_queued;
+  input wire out_cand_direct;
   input wire out_cand_queue;
   input wire out_cand_accept;
 
@@ -349,31 +348,28 @@ module htm_rd_out_sva (
       rd_release == (rd_rel_drop || (rd_ld_beat && rd_c_last_beat) || rd_free_head));
 
   // DELIVERY OF A STARTED FRAME
-  // Every read of a committed frame was issued before its first beat or waits as a started read, and a
-  // started read is issued within STARTED_WAIT cycles, so its word is back BUF_RD_LAT cycles later.
-  int sva_started_wait;
+  // Every read of a committed frame was issued before its first beat or is a direct read, and a direct
+  // read is issued within DIRECT_WAIT cycles, so its word is back BUF_RD_LAT cycles later.
+  int sva_direct_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sva_started_wait <= 0;
-    else if (out_cand_started && !out_cand_accept) sva_started_wait <= sva_started_wait + 1;
-    else sva_started_wait <= 0;
+    if (!rst_n) sva_direct_wait <= 0;
+    else if (out_cand_direct && !out_cand_accept) sva_direct_wait <= sva_direct_wait + 1;
+    else sva_direct_wait <= 0;
   end
 
   a_commit_unqueued :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_first |-> rd_queued == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_first |-> !rd_head_queued);
 
-  a_started_wait :
+  a_direct_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_cand_started |-> sva_started_wait <= STARTED_WAIT);
+      out_cand_direct |-> sva_direct_wait <= DIRECT_WAIT);
 
-  a_started_not_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) !(out_cand_started && out_cand_queue));
+  a_direct_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_cand_direct && out_cand_queue));
 
-  a_queued_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_queued <= (ROB_W + 1)'(ROB_DEPTH));
-
-  c_started_read_waited :
-  cover property (@(posedge clk) disable iff (!rst_n) out_cand_started && !out_cand_accept);
+  c_direct_read_waited :
+  cover property (@(posedge clk) disable iff (!rst_n) out_cand_direct && !out_cand_accept);
 
   // CUT
   // Once a cut frame may load a beat, that beat is the truncating one.

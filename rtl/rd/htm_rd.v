@@ -174,25 +174,29 @@ module htm_rd (
 
   // CANDIDATES AND OFFERS
   wire [O-1:0] rd_cand_queue;
-  wire [O-1:0] rd_cand_started;
+  wire [O-1:0] rd_cand_direct;
   wire [O*BANK_W-1:0] rd_cand_bank;
   wire [O*INDEX_W-1:0] rd_cand_index;
   wire [O*ROB_W-1:0] rd_cand_tag;
-  wire [O-1:0] rd_cand_urgent;
+  wire [O-1:0] rd_req_hold;
+  reg [O*BANK_W-1:0] rd_req_bank;
   wire [B*O-1:0] rd_bank_cand_grant;
-  wire [B*O-1:0] rd_bank_started_grant;
+  wire [B*O-1:0] rd_bank_direct_grant;
   reg [O-1:0] rd_cand_accept;
   reg [O-1:0] rd_queued_issue;
+  reg [O*ROB_W-1:0] rd_queued_tag;
 
   wire [B-1:0] rd_offer_valid;
-  wire [B-1:0] rd_offer_urgent;
   wire [B*OUT_W-1:0] rd_offer_out;
   reg [B-1:0] rd_issue;
 
   always @(*) begin
     rd_cand_accept = {O{1'b0}};
     for (b = 0; b < B; b = b + 1) begin
-      rd_cand_accept = rd_cand_accept | rd_bank_cand_grant[b*O+:O] | rd_bank_started_grant[b*O+:O];
+      rd_cand_accept = rd_cand_accept | rd_bank_cand_grant[b*O+:O] | rd_bank_direct_grant[b*O+:O];
+    end
+    for (o = 0; o < O; o = o + 1) begin
+      rd_req_bank[o*BANK_W+:BANK_W] = qm_rd_req_cell[o*CELL_W+INDEX_W+:BANK_W];
     end
   end
 
@@ -214,13 +218,14 @@ module htm_rd (
           .rd_qm_busy_valid   (rd_qm_busy_valid[go]),
           .rd_qm_busy_seq     (rd_qm_busy_seq[go*SEQ_W+:SEQ_W]),
           .out_cand_queue     (rd_cand_queue[go]),
-          .out_cand_started   (rd_cand_started[go]),
+          .out_cand_direct    (rd_cand_direct[go]),
           .out_cand_bank      (rd_cand_bank[go*BANK_W+:BANK_W]),
           .out_cand_index     (rd_cand_index[go*INDEX_W+:INDEX_W]),
           .out_cand_tag       (rd_cand_tag[go*ROB_W+:ROB_W]),
-          .out_cand_urgent    (rd_cand_urgent[go]),
+          .out_req_hold       (rd_req_hold[go]),
           .out_cand_accept    (rd_cand_accept[go]),
           .out_queued_issue   (rd_queued_issue[go]),
+          .out_queued_tag     (rd_queued_tag[go*ROB_W+:ROB_W]),
           .buf_rd_ret_valid   (buf_rd_ret_valid[go]),
           .buf_rd_ret_tag     (buf_rd_ret_tag[go*ROB_W+:ROB_W]),
           .buf_rd_ret_data    (buf_rd_ret_data[go*CELL_DATA_W+:CELL_DATA_W]),
@@ -264,47 +269,43 @@ module htm_rd (
           .NUM_BANKS(NUM_BANKS),
           .BANK_ID  (gb)
       ) u_bank (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .out_cand_queue    (rd_cand_queue),
-          .out_cand_started  (rd_cand_started),
-          .out_cand_bank     (rd_cand_bank),
-          .out_cand_index    (rd_cand_index),
-          .out_cand_tag      (rd_cand_tag),
-          .out_cand_urgent   (rd_cand_urgent),
-          .bank_cand_grant   (rd_bank_cand_grant[gb*O+:O]),
-          .bank_started_grant(rd_bank_started_grant[gb*O+:O]),
-          .bank_wr_busy      (rd_wr_busy[gb]),
-          .bank_issue        (rd_issue[gb]),
-          .bank_offer_valid  (rd_offer_valid[gb]),
-          .bank_offer_urgent (rd_offer_urgent[gb]),
-          .bank_offer_out    (rd_offer_out[gb*OUT_W+:OUT_W]),
-          .bank_read_valid   (rd_buf_rd_valid[gb]),
-          .bank_read_out     (rd_buf_rd_out[gb*OUT_W+:OUT_W]),
-          .bank_read_index   (rd_buf_rd_index[gb*INDEX_W+:INDEX_W]),
-          .bank_read_tag     (rd_buf_rd_tag[gb*ROB_W+:ROB_W]),
-          .bank_hold         (rd_ing_bank_hold[gb])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .out_cand_queue   (rd_cand_queue),
+          .out_cand_direct  (rd_cand_direct),
+          .out_cand_bank    (rd_cand_bank),
+          .out_cand_index   (rd_cand_index),
+          .out_cand_tag     (rd_cand_tag),
+          .out_req_hold     (rd_req_hold),
+          .out_req_bank     (rd_req_bank),
+          .bank_cand_grant  (rd_bank_cand_grant[gb*O+:O]),
+          .bank_direct_grant(rd_bank_direct_grant[gb*O+:O]),
+          .bank_wr_busy     (rd_wr_busy[gb]),
+          .bank_issue       (rd_issue[gb]),
+          .bank_offer_valid (rd_offer_valid[gb]),
+          .bank_offer_out   (rd_offer_out[gb*OUT_W+:OUT_W]),
+          .bank_read_valid  (rd_buf_rd_valid[gb]),
+          .bank_read_out    (rd_buf_rd_out[gb*OUT_W+:OUT_W]),
+          .bank_read_index  (rd_buf_rd_index[gb*INDEX_W+:INDEX_W]),
+          .bank_read_tag    (rd_buf_rd_tag[gb*ROB_W+:ROB_W]),
+          .bank_hold        (rd_ing_bank_hold[gb])
       );
     end
   endgenerate
 
   // LANE ARBITRATION
-  // Each output lane takes one bank a cycle, urgent offers first, and a refused bank offers again. A
-  // lane takes no queued read while its output has a started read waiting, which owns the lane.
+  // Each output lane takes one queued read a cycle by round robin over the banks, and a refused bank
+  // offers again. A lane takes no queued read while its output has a direct read, which owns the lane.
   wire [O*B-1:0] rd_lane_grant;
 
   generate
     for (go = 0; go < O; go = go + 1) begin : g_lane
       reg  [B-1:0] lane_req;
-      reg  [B-1:0] lane_urgent;
       wire [B-1:0] lane_rr_grant;
-      wire [B-1:0] lane_urgent_grant = lane_urgent & (~lane_urgent + 1'b1);
-      wire         lane_has_urgent = |lane_urgent;
 
       always @(*) begin
         for (b = 0; b < B; b = b + 1) begin
-          lane_req[b]    = rd_offer_valid[b] && (rd_offer_out[b*OUT_W+:OUT_W] == go[OUT_W-1:0]);
-          lane_urgent[b] = lane_req[b] && rd_offer_urgent[b];
+          lane_req[b] = rd_offer_valid[b] && (rd_offer_out[b*OUT_W+:OUT_W] == go[OUT_W-1:0]);
         end
       end
 
@@ -314,12 +315,11 @@ module htm_rd (
           .clk   (clk),
           .rst_n (rst_n),
           .req   (lane_req),
-          .accept(!lane_has_urgent && !rd_cand_started[go]),
+          .accept(!rd_cand_direct[go]),
           .grant (lane_rr_grant)
       );
 
-      assign rd_lane_grant[go*B+:B] = rd_cand_started[go] ? {B{1'b0}} :
-          (lane_has_urgent ? lane_urgent_grant : lane_rr_grant);
+      assign rd_lane_grant[go*B+:B] = rd_cand_direct[go] ? {B{1'b0}} : lane_rr_grant;
     end
   endgenerate
 
@@ -328,6 +328,11 @@ module htm_rd (
     for (o = 0; o < O; o = o + 1) begin
       rd_issue = rd_issue | rd_lane_grant[o*B+:B];
       rd_queued_issue[o] = |rd_lane_grant[o*B+:B];
+      rd_queued_tag[o*ROB_W+:ROB_W] = {ROB_W{1'b0}};
+      for (b = 0; b < B; b = b + 1) begin
+        rd_queued_tag[o*ROB_W+:ROB_W] = rd_queued_tag[o*ROB_W+:ROB_W] |
+            ({ROB_W{rd_lane_grant[o*B+b]}} & rd_buf_rd_tag[b*ROB_W+:ROB_W]);
+      end
     end
   end
 

@@ -1,19 +1,19 @@
-// Read request queues, started reads and write hold of one bank.
+// Read request queue, direct reads and write hold of one bank.
 module htm_rd_bank (
     clk,
     rst_n,
     out_cand_queue,
-    out_cand_started,
+    out_cand_direct,
     out_cand_bank,
     out_cand_index,
     out_cand_tag,
-    out_cand_urgent,
+    out_req_hold,
+    out_req_bank,
     bank_cand_grant,
-    bank_started_grant,
+    bank_direct_grant,
     bank_wr_busy,
     bank_issue,
     bank_offer_valid,
-    bank_offer_urgent,
     bank_offer_out,
     bank_read_valid,
     bank_read_out,
@@ -31,11 +31,10 @@ module htm_rd_bank (
   `include "htm_defs.vh"
 
   localparam O = NUM_OUTPUTS;
-  localparam NORMAL_DEPTH = 8;
-  localparam URGENT_DEPTH = 4;
+  localparam QUEUE_DEPTH = 8;
   localparam ENTRY_W = OUT_W + ROB_W + INDEX_W;  // {out, tag, index}
   localparam AGE_W = 4;
-  localparam [AGE_W-1:0] HOLD_AGE = 4;  // cycles a head may wait before the bank is held
+  localparam [AGE_W-1:0] HOLD_AGE = 4;  // cycles the queue head may wait before the bank is held
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [BANK_W-1:0] THIS_BANK = BANK_ID;
 
@@ -44,19 +43,19 @@ module htm_rd_bank (
 
   // CANDIDATES OF EVERY OUTPUT
   input wire [O-1:0] out_cand_queue;  // candidate goes to a bank queue
-  input wire [O-1:0] out_cand_started;  // candidate of a started frame, issued from its register
+  input wire [O-1:0] out_cand_direct;  // candidate of the head frame, issued from its register
   input wire [O*BANK_W-1:0] out_cand_bank;
   input wire [O*INDEX_W-1:0] out_cand_index;
   input wire [O*ROB_W-1:0] out_cand_tag;
-  input wire [O-1:0] out_cand_urgent;
+  input wire [O-1:0] out_req_hold;  // request of the head frame taken this cycle
+  input wire [O*BANK_W-1:0] out_req_bank;
   output wire [O-1:0] bank_cand_grant;
-  output wire [O-1:0] bank_started_grant;
+  output wire [O-1:0] bank_direct_grant;
 
   // ISSUE
   input wire bank_wr_busy;
   input wire bank_issue;
   output wire bank_offer_valid;
-  output wire bank_offer_urgent;
   output wire [OUT_W-1:0] bank_offer_out;
   output wire bank_read_valid;
   output wire [OUT_W-1:0] bank_read_out;
@@ -67,26 +66,21 @@ module htm_rd_bank (
   integer o;
 
   // QUEUE STATUS
-  wire bank_norm_empty;
-  wire bank_norm_full;
-  wire bank_urg_empty;
-  wire bank_urg_full;
-  wire [ENTRY_W-1:0] bank_norm_head;
-  wire [ENTRY_W-1:0] bank_urg_head;
+  wire bank_queue_empty;
+  wire bank_queue_full;
+  wire [ENTRY_W-1:0] bank_queue_head;
   // Queue occupancy is not needed beyond the empty and full flags.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(URGENT_DEPTH+1)-1:0] bank_urg_count;
-  wire [$clog2(NORMAL_DEPTH+1)-1:0] bank_norm_count;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] bank_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PUSH ARBITRATION
-  // An urgent candidate falls back to the normal queue when the urgent one is full.
   reg [O-1:0] bank_push_req;
 
   always @(*) begin
     for (o = 0; o < O; o = o + 1) begin
       bank_push_req[o] = out_cand_queue[o] && (out_cand_bank[o*BANK_W+:BANK_W] == THIS_BANK) &&
-          ((out_cand_urgent[o] && !bank_urg_full) || !bank_norm_full);
+          !bank_queue_full;
     end
   end
 
@@ -101,120 +95,93 @@ module htm_rd_bank (
   );
 
   reg [ENTRY_W-1:0] bank_push_entry;
-  reg bank_push_urgent;
 
   always @(*) begin
-    bank_push_entry  = {ENTRY_W{1'b0}};
-    bank_push_urgent = 1'b0;
+    bank_push_entry = {ENTRY_W{1'b0}};
     for (o = 0; o < O; o = o + 1) begin
       if (bank_cand_grant[o]) begin
         bank_push_entry = bank_push_entry | {
           o[OUT_W-1:0], out_cand_tag[o*ROB_W+:ROB_W], out_cand_index[o*INDEX_W+:INDEX_W]
         };
-        bank_push_urgent = bank_push_urgent | (out_cand_urgent[o] && !bank_urg_full);
       end
     end
   end
 
-  wire bank_push = |bank_cand_grant;
+  htm_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (|bank_cand_grant),
+      .push_data(bank_push_entry),
+      .pop      (bank_issue),
+      .pop_data (bank_queue_head),
+      .empty    (bank_queue_empty),
+      .full     (bank_queue_full),
+      .count    (bank_queue_count)
+  );
 
-  // STARTED READS
-  // A read of a started frame skips the queues and goes first, round robin over the outputs, so it
-  // waits only for the writes already allocated and for the started reads of other outputs.
-  reg [O-1:0] bank_started_req;
-  wire [O-1:0] bank_started_pick;
-  wire bank_started_any = |bank_started_req;
-  wire bank_started_issue = bank_started_any && !bank_wr_busy;
+  // DIRECT READS
+  // A read of an output's head frame skips the queue and goes first, round robin over the outputs,
+  // so it waits only for the writes already allocated and for the direct reads of other outputs.
+  reg [O-1:0] bank_direct_req;
+  wire [O-1:0] bank_direct_pick;
+  wire bank_direct_any = |bank_direct_req;
 
   always @(*) begin
     for (o = 0; o < O; o = o + 1) begin
-      bank_started_req[o] = out_cand_started[o] && (out_cand_bank[o*BANK_W+:BANK_W] == THIS_BANK);
+      bank_direct_req[o] = out_cand_direct[o] && (out_cand_bank[o*BANK_W+:BANK_W] == THIS_BANK);
     end
   end
 
   htm_rr_arb #(
       .N(O)
-  ) u_started_arb (
+  ) u_direct_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (bank_started_req),
+      .req   (bank_direct_req),
       .accept(!bank_wr_busy),
-      .grant (bank_started_pick)
+      .grant (bank_direct_pick)
   );
 
-  assign bank_started_grant = bank_started_pick & {O{!bank_wr_busy}};
+  assign bank_direct_grant = bank_direct_pick & {O{!bank_wr_busy}};
 
-  reg [ENTRY_W-1:0] bank_started_entry;
+  reg [ENTRY_W-1:0] bank_direct_entry;
 
   always @(*) begin
-    bank_started_entry = {ENTRY_W{1'b0}};
+    bank_direct_entry = {ENTRY_W{1'b0}};
     for (o = 0; o < O; o = o + 1) begin
-      if (bank_started_pick[o]) begin
-        bank_started_entry = bank_started_entry | {
+      if (bank_direct_pick[o]) begin
+        bank_direct_entry = bank_direct_entry | {
           o[OUT_W-1:0], out_cand_tag[o*ROB_W+:ROB_W], out_cand_index[o*INDEX_W+:INDEX_W]
         };
       end
     end
   end
 
-  // OFFER AND POP
-  wire bank_pending = !bank_norm_empty || !bank_urg_empty;
-  wire [ENTRY_W-1:0] bank_offer_entry = bank_urg_empty ? bank_norm_head : bank_urg_head;
-
-  assign bank_offer_valid  = bank_pending && !bank_wr_busy && !bank_started_any;
-  assign bank_offer_urgent = !bank_urg_empty;
-  assign bank_offer_out    = bank_offer_entry[ROB_W+INDEX_W+:OUT_W];
+  // OFFER OF THE QUEUE HEAD
+  assign bank_offer_valid = !bank_queue_empty && !bank_wr_busy && !bank_direct_any;
+  assign bank_offer_out   = bank_queue_head[ROB_W+INDEX_W+:OUT_W];
 
   // READ TO THE BUFFER
-  wire [ENTRY_W-1:0] bank_read_entry = bank_started_any ? bank_started_entry : bank_offer_entry;
+  wire [ENTRY_W-1:0] bank_read_entry = bank_direct_any ? bank_direct_entry : bank_queue_head;
 
-  assign bank_read_valid = bank_started_issue || bank_issue;
+  assign bank_read_valid = (bank_direct_any && !bank_wr_busy) || bank_issue;
   assign bank_read_out   = bank_read_entry[ROB_W+INDEX_W+:OUT_W];
   assign bank_read_tag   = bank_read_entry[INDEX_W+:ROB_W];
   assign bank_read_index = bank_read_entry[INDEX_W-1:0];
 
-  // QUEUES
-  htm_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(URGENT_DEPTH)
-  ) u_urgent_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (bank_push && bank_push_urgent),
-      .push_data(bank_push_entry),
-      .pop      (bank_issue && !bank_urg_empty),
-      .pop_data (bank_urg_head),
-      .empty    (bank_urg_empty),
-      .full     (bank_urg_full),
-      .count    (bank_urg_count)
-  );
-
-  htm_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(NORMAL_DEPTH)
-  ) u_normal_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (bank_push && !bank_push_urgent),
-      .push_data(bank_push_entry),
-      .pop      (bank_issue && bank_urg_empty),
-      .pop_data (bank_norm_head),
-      .empty    (bank_norm_empty),
-      .full     (bank_norm_full),
-      .count    (bank_norm_count)
-  );
-
   // HEAD AGE AND HOLD
-  // Writes reach the bank BUF_WR_LAT + 1 cycles after the allocator sees the hold, so the hold is
-  // raised as soon as an urgent or started read names the bank, before it reaches a queue head.
+  // A write reaches the bank BUF_WR_LAT + 1 cycles after the allocator sees the hold, so the hold is
+  // raised from the request of a head frame's read, before that read is a candidate.
   reg [AGE_W-1:0] bank_age;
-  reg bank_urgent_cand;
+  reg bank_req_hit;
 
   always @(*) begin
-    bank_urgent_cand = 1'b0;
+    bank_req_hit = 1'b0;
     for (o = 0; o < O; o = o + 1) begin
-      bank_urgent_cand = bank_urgent_cand | (out_cand_queue[o] && out_cand_urgent[o] &&
-          (out_cand_bank[o*BANK_W+:BANK_W] == THIS_BANK));
+      bank_req_hit = bank_req_hit | (out_req_hold[o] && (out_req_bank[o*BANK_W+:BANK_W] == THIS_BANK));
     end
   end
 
@@ -223,13 +190,12 @@ module htm_rd_bank (
       bank_age  <= {AGE_W{1'b0}};
       bank_hold <= 1'b0;
     end else begin
-      if (!bank_pending || bank_issue) begin
+      if (bank_queue_empty || bank_issue) begin
         bank_age <= {AGE_W{1'b0}};
       end else if (bank_age != AGE_MAX) begin
         bank_age <= bank_age + 1'b1;
       end
-      bank_hold <= (!bank_urg_empty && !bank_issue) || (bank_age >= HOLD_AGE) ||
-          (|(bank_started_req & ~bank_started_grant)) || bank_urgent_cand;
+      bank_hold <= (bank_age >= HOLD_AGE) || (|(bank_direct_req & ~bank_direct_grant)) || bank_req_hit;
     end
   end
 

@@ -9,13 +9,14 @@ module htm_rd_out (
     rd_qm_busy_valid,
     rd_qm_busy_seq,
     out_cand_queue,
-    out_cand_started,
+    out_cand_direct,
     out_cand_bank,
     out_cand_index,
     out_cand_tag,
-    out_cand_urgent,
+    out_req_hold,
     out_cand_accept,
     out_queued_issue,
+    out_queued_tag,
     buf_rd_ret_valid,
     buf_rd_ret_tag,
     buf_rd_ret_data,
@@ -75,13 +76,14 @@ module htm_rd_out (
 
   // BANK CANDIDATE
   output wire out_cand_queue;
-  output wire out_cand_started;
+  output wire out_cand_direct;
   output reg [BANK_W-1:0] out_cand_bank;
   output reg [INDEX_W-1:0] out_cand_index;
   output reg [ROB_W-1:0] out_cand_tag;
-  output reg out_cand_urgent;
+  output wire out_req_hold;  // the request taken now is a read of the head frame on an idle output
   input wire out_cand_accept;
   input wire out_queued_issue;  // a queued read of this output was issued
+  input wire [ROB_W-1:0] out_queued_tag;
 
   // READ RETURN
   input wire buf_rd_ret_valid;
@@ -196,48 +198,60 @@ module htm_rd_out (
   wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
   wire rd_push_step = rd_push_skip || rd_cand_load;
 
-  // Reads of the next frame on an idle output jump the bank queues so that it starts early.
-  wire rd_push_urgent = !rd_fr_active && (rd_push_seq == rd_c_seq);
+  // The bank of a read of the head frame is held from the cycle its request is taken, because writes
+  // are allocated that far ahead.
+  assign out_req_hold = rd_alloc && (!rd_fr_active || rd_fr_last_cm) &&
+      ((rd_rob_count == {(ROB_W + 1) {1'b0}}) || (rd_req_seq == rd_c_seq));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_cand_valid  <= 1'b0;
-      out_cand_seq    <= {SEQ_W{1'b0}};
-      out_cand_bank   <= {BANK_W{1'b0}};
-      out_cand_index  <= {INDEX_W{1'b0}};
-      out_cand_tag    <= {ROB_W{1'b0}};
-      out_cand_urgent <= 1'b0;
+      out_cand_valid <= 1'b0;
+      out_cand_seq   <= {SEQ_W{1'b0}};
+      out_cand_bank  <= {BANK_W{1'b0}};
+      out_cand_index <= {INDEX_W{1'b0}};
+      out_cand_tag   <= {ROB_W{1'b0}};
     end else if (rd_cand_load) begin
-      out_cand_valid  <= 1'b1;
-      out_cand_seq    <= rd_push_seq;
-      out_cand_bank   <= rd_push_cell[INDEX_W+:BANK_W];
-      out_cand_index  <= rd_push_cell[INDEX_W-1:0];
-      out_cand_tag    <= rd_rob_push;
-      out_cand_urgent <= rd_push_urgent;
+      out_cand_valid <= 1'b1;
+      out_cand_seq   <= rd_push_seq;
+      out_cand_bank  <= rd_push_cell[INDEX_W+:BANK_W];
+      out_cand_index <= rd_push_cell[INDEX_W-1:0];
+      out_cand_tag   <= rd_rob_push;
     end else if (out_cand_accept) begin
       out_cand_valid <= 1'b0;
     end
   end
 
-  // STARTED READS AND QUEUED READS
-  // A read of the committed frame is issued from the candidate register, ahead of every queued read,
-  // so its wait is bounded. A frame is committed only when no read of the output waits in a bank
-  // queue, and no read is queued while the next frame could be committed, so every read of a
-  // committed frame was either issued before its first beat or is issued from the candidate.
-  reg [ROB_W:0] rd_queued;
-  wire rd_queued_none = (rd_queued == {(ROB_W + 1) {1'b0}});
-  wire rd_next_ready = (rd_head_ready || rd_data_ok) && (!rd_fr_active || rd_fr_last_cm);
+  // DIRECT AND QUEUED READS
+  // A read of the head frame, the one committed or the next to be, is issued from the candidate
+  // register ahead of every queued read, so its wait is bounded. Reads of later frames wait in the
+  // bank queues, and a frame is committed only when none of its own reads is still queued there, so
+  // every read of a committed frame was issued before its first beat or is direct.
+  reg [ROB_DEPTH-1:0] rd_rob_queued;  // read waits in a bank queue
+  reg [ROB_DEPTH-1:0] rd_head_frame;  // slot holds a cell of the head frame
+  wire rd_head_queued = |(rd_rob_queued & rd_head_frame);
 
-  assign out_cand_started = out_cand_valid && rd_fr_active && (out_cand_seq == rd_fr_seq);
-  assign out_cand_queue   = out_cand_valid && !out_cand_started && !rd_next_ready;
+  assign out_cand_direct = out_cand_valid && (out_cand_seq == rd_c_seq);
+  assign out_cand_queue  = out_cand_valid && !out_cand_direct;
 
   wire rd_queued_push = out_cand_accept && out_cand_queue;
 
+  always @(*) begin
+    for (i = 0; i < ROB_DEPTH; i = i + 1) begin
+      rd_head_frame[i] = (rd_rob_meta[i][META_SEQ_LSB+:SEQ_W] == rd_c_seq);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_queued <= {(ROB_W + 1) {1'b0}};
-    end else if (rd_queued_push != out_queued_issue) begin
-      rd_queued <= rd_queued_push ? rd_queued + 1'b1 : rd_queued - 1'b1;
+      rd_rob_queued <= {ROB_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < ROB_DEPTH; i = i + 1) begin
+        if (rd_queued_push && (out_cand_tag == i[ROB_W-1:0])) begin
+          rd_rob_queued[i] <= 1'b1;
+        end else if (out_queued_issue && (out_queued_tag == i[ROB_W-1:0])) begin
+          rd_rob_queued[i] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -266,8 +280,8 @@ module htm_rd_out (
   // BEAT SELECTION
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
   wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
-  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && rd_queued_none && drn_rd_start_ok &&
-      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
+  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
+      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
   wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
   wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;
   wire rd_ld_cont = rd_out_adv && rd_ld_cont_ok;

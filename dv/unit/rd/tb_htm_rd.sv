@@ -271,12 +271,17 @@ module tb;
   int cut_slow = 0;  // cycles after a cut in which the truncating beat was due and missing
   int cuts_seen = 0;
   int req_pct = 100;
+  int flood_until = 0;  // every port without a frame cell writes its scratch cell until then
+  int flood_writes = 0;
+  int flood_held = 0;  // flood writes left out because the bank was held
+  bit disp_hold = 0;  // the drain model dispatches nothing
+  int disp_pct = 50;
   int hog_bank = -1;
   int hog_until = 0;
   int hog_hold_seen = 0;
   int out_of_order = 0;
   int lane_errors = 0;
-  int urgent_reads = 0;
+  int direct_reads = 0;
   int mask_errors = 0;
   logic [B-1:0] wr_mask_hist[BUF_WR_LAT-1];  // writes on the port in the last cycles, newest first
   int frames_made = 0;
@@ -434,8 +439,8 @@ module tb;
     for (int k = BUF_WR_LAT - 2; k > 0; k--) wr_mask_hist[k] = wr_mask_hist[k-1];
     wr_mask_hist[0] = ing_bank_wr_mask;
     if (hog_bank >= 0 && rd_ing_bank_hold[hog_bank]) hog_hold_seen++;
-    // first cells of frames on idle outputs go to the bank ahead of older reads
-    urgent_reads += $countones(u_rd.rd_offer_urgent & u_rd.rd_issue);
+    // reads of head frames go to the bank from the candidate register, ahead of queued reads
+    direct_reads += $countones(u_rd.rd_bank_direct_grant);
   endtask
 
   // EGRESS CHECKS
@@ -900,6 +905,26 @@ module tb;
         end
       end
     end
+    if (cyc < flood_until) begin
+      for (int p = 0; p < P; p++) begin
+        int pair;
+        if (valid[p]) continue;
+        pair = (p + cyc) % NUM_PAIRS;
+        for (int k = 0; k < 2; k++) begin
+          int b;
+          b = 2 * pair + ((p + cyc / NUM_PAIRS + k) % 2);
+          if (valid[p]) continue;
+          if (rd_ing_bank_hold[b]) begin
+            flood_held++;
+            continue;
+          end
+          valid[p] = 1'b1;
+          cells[p*CELL_W+:CELL_W] = CELL_W'(b << INDEX_W);
+          data[p*CELL_DATA_W+:CELL_DATA_W] = random_word();
+          flood_writes++;
+        end
+      end
+    end
     ing_buf_wr_valid <= valid;
     ing_buf_wr_cell  <= cells;
     ing_buf_wr_data  <= data;
@@ -920,7 +945,9 @@ module tb;
   // DRAIN MODEL
   task automatic drive_drain(int o);
     // dispatch
-    if (!closing[o] && outstanding[o] < DISP_MAX && ready_q[o].size() != 0 && chance(50)) begin
+    if (!closing[o] && !disp_hold && outstanding[o] < DISP_MAX && ready_q[o].size() != 0 && chance(
+            disp_pct
+        )) begin
       int f;
       f = ready_q[o][0];
       if (f_ready_at[f] <= cyc) begin
@@ -1051,6 +1078,104 @@ module tb;
     end
   end
 
+  // BOUNDARY PHASE
+  // Frames of 1,500 and 64 bytes are written for every output and dispatched to all outputs in one
+  // cycle, with start permissions at once, while every port writes its scratch cell whenever it has
+  // no frame cell. The first beats must come within the models' two cycles to the request, ten
+  // cycles of read latency and one full wait of a direct read.
+  localparam BOUNDARY_FIRST_MAX = 2 + 10 + DIRECT_WAIT;
+  int boundary_first[O];
+  int boundary_at = -1;
+
+  task automatic boundary_phase();
+    int waited;
+    int worst;
+    int held;
+    disp_hold = 1;
+    gen_rate  = 0;
+    for (int o = 0; o < O; o++) begin
+      fixed_len = 1500;
+      make_frame(o % P, o);
+      fixed_len = 64;
+      make_frame((o + 1) % P, o);
+      fixed_len = 1500;
+      make_frame((o + 2) % P, o);
+    end
+    fixed_len = 0;
+    waited = 0;
+    while (!boundary_written() && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    flood_writes = 0;
+    flood_held = 0;
+    flood_until = cyc + 600;
+    held = 0;
+    repeat (100) begin
+      @(posedge clk);
+      held += $countones(rd_ing_bank_hold);
+    end
+    for (int o = 0; o < O; o++) boundary_first[o] = -1;
+    disp_pct = 100;
+    ready_pct = 100;
+    start_pct = 100;
+    req_pct = 100;
+    boundary_at = cyc;
+    disp_hold = 0;
+    repeat (400) begin
+      @(posedge clk);
+      held += $countones(rd_ing_bank_hold);
+    end
+    flood_until = 0;
+    disp_pct = 50;
+    boundary_at = -1;
+    wait_idle("boundary");
+    worst = 0;
+    for (int o = 0; o < O; o++) begin
+      if (boundary_first[o] < 0) fail($sformatf("boundary: output %0d sent no frame", o));
+      else if (boundary_first[o] > worst) worst = boundary_first[o];
+    end
+    if (worst > BOUNDARY_FIRST_MAX)
+      fail($sformatf(
+           "boundary: first beat %0d cycles after dispatch, limit %0d", worst, BOUNDARY_FIRST_MAX));
+    else passed++;
+    if (P == NUM_PAIRS && flood_held == 0) fail("boundary: no port write was held back");
+    else passed++;
+    $display(
+        "boundary: first beat at most %0d cycles after dispatch, %0d port writes, %0d held back, %0d bank hold cycles",
+        worst, flood_writes, flood_held, held);
+  endtask
+
+  function automatic bit boundary_written();
+    for (int o = 0; o < O; o++) if (ready_q[o].size() < 3) return 0;
+    return 1;
+  endfunction
+
+  // First beat of each output after the boundary dispatch
+  always @(posedge clk) begin
+    if (boundary_at >= 0) begin
+      for (int o = 0; o < O; o++) begin
+        if (boundary_first[o] < 0 && eg_tvalid[o] && eg_tready[o])
+          boundary_first[o] = cyc - boundary_at;
+      end
+    end
+  end
+
+  // LONGEST WAIT OF A DIRECT READ
+  int direct_wait_max = 0;
+
+  for (genvar go = 0; go < O; go++) begin : g_direct_wait
+    int wait_now = 0;
+    always @(posedge clk) begin
+      if (u_rd.g_out[go].u_out.out_cand_direct && !u_rd.g_out[go].u_out.out_cand_accept) begin
+        wait_now <= wait_now + 1;
+        if (wait_now + 1 > direct_wait_max) direct_wait_max <= wait_now + 1;
+      end else begin
+        wait_now <= 0;
+      end
+    end
+  end
+
   // PHASES
   function automatic bit idle();
     for (int p = 0; p < P; p++) if (wq[p].size() != 0) return 0;
@@ -1166,6 +1291,9 @@ module tb;
              out_of_order, hog_hold_seen);
     hog_bank = -1;
 
+    // every output opens at once while every port writes at bus rate
+    boundary_phase();
+
     // one output streams maximum frames while the others carry random traffic
     begin
       int rate_x100;
@@ -1261,9 +1389,13 @@ module tb;
       fail($sformatf(
            "close phase exercised %0d closes and %0d truncations", closes_done, truncations));
     end
-    if (urgent_reads == 0) fail("no urgent read was issued");
-    $display("%0d frames, %0d closes, %0d truncated, %0d rewound, %0d urgent reads", frames_made,
-             closes_done, truncations, rewinds, urgent_reads);
+    if (direct_reads == 0) fail("no direct read was issued");
+    if (direct_wait_max > DIRECT_WAIT)
+      fail($sformatf("a direct read waited %0d cycles, bound %0d", direct_wait_max, DIRECT_WAIT));
+    else passed++;
+    $display("longest wait of a direct read %0d cycles, bound %0d", direct_wait_max, DIRECT_WAIT);
+    $display("%0d frames, %0d closes, %0d truncated, %0d rewound, %0d direct reads", frames_made,
+             closes_done, truncations, rewinds, direct_reads);
     finish_run();
   end
 
