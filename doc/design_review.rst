@@ -327,3 +327,53 @@ The rows below keep the numbers of that review.
        back, every wait checked against the bound and the longest printed.
        ``sched_commits`` runs 1,000 commits with the same checks on the APB
        waits.
+
+Review of the plan changes after release 1.0
+--------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - Making every bound behind the fit check's latency L hold by
+       construction inflates L, because a first-cell read can wait behind
+       about 144 requests at its bank, and the drain then refuses frames that
+       fit. A started frame whose later cells wait longer than the reorder
+       buffer covers (about 39 cycles) stalls past the deadline, so its last
+       byte leaves late or a lossless frame is cut.
+     - high
+     - L only guides the selection, and the first beat is gated by a second
+       fit check at the actual time. Reads of an output's head frame are
+       issued from its candidate register ahead of every queued read, within
+       ``DIRECT_WAIT`` (12) cycles, and a frame is committed only when none of
+       its own reads waits in a bank queue. The bound is stated in the
+       interface specification beside the second check.
+     - ``pair_tail`` top-level test: eight ports phased into one pair with
+       64-byte and 1,500-byte frames, then eight uplinks draining them in
+       slots with packed tails, no last byte past the deadline and no
+       truncation without ``circuit_down``. ``a_direct_wait`` and
+       ``a_commit_unqueued`` of ``htm_rd_out_sva`` in every run. The read
+       path unit test reports the longest direct wait.
+   * - 19
+     - With writes registered two or three times on their way to a bank, a
+       boundary first-cell read that wins a bank over writes for that cycle
+       meets a write already in the crossbar, and the next port's write can
+       meet the same bank a cycle later. A cell is lost or needs a buffer of
+       no stated size.
+     - medium
+     - A write is fixed at allocation and never refused at its bank. A read
+       that must win a bank reserves it with the hold, which the read path
+       raises four cycles ahead of the bank cycle (from the request of a
+       head-frame read, before it is a candidate), and issues against the
+       write mask of two cycles before.
+     - ``sched_drain_start_bus`` and ``sched_all_open_bus`` top-level tests
+       (every uplink opening at one boundary while every port writes at bus
+       rate), drain start at most 24 cycles. ``a_write_reaches_bank`` of
+       ``htm_buf_sva`` in every run. The boundary phase of the read path unit
+       test (every port writing its scratch cell while every output starts).

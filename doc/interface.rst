@@ -241,6 +241,12 @@ sampled in a boundary cycle belongs to the new slot.
   of its first beat and L its length.
 * ``wire_ns(L)`` is ceil((L + ``WIRE_OVERHEAD``) x ``TIME_PER_BYTE`` / 65536).
   With the reset values this is the time of L + 20 bytes at 100 Gb/s.
+* The check is made again at the first beat, against the time of that beat.
+  After it, the block delivers each cell of the frame to the egress within a
+  bound that holds by construction: every cell was read from the buffer
+  before the first beat, or is read within ``NUM_OUTPUTS`` + 3 cycles (12 at
+  the default build) of being the output's next read and is at the egress
+  5 cycles later.
 * A frame in progress at ``circuit_down`` is truncated: its next beat ends it
   with the error marker. A frame still in progress when ``timebase_ns``
   reaches the deadline is truncated the same way. ``TRUNCATED`` of the uplink

@@ -266,13 +266,19 @@ buf_rd_ret_tag              O x ROB_W
 buf_rd_ret_data             O x 512
 ==========================  ===========  =========================================================
 
-The read requests are combinational from the same cycle's
-``ing_bank_wr_mask``, because ``htm_buf`` performs the reads and the writes of
-one cycle together. This path (ingress write flops, mask decode, bank offer,
-lane arbitration, ``htm_buf`` input flops) is the longest across a boundary.
-Data returns ``BUF_RD_LAT`` cycles after the read is issued. ``htm_rd`` names
-each output in at most one read a cycle, because the read crossbar has one
-512-bit lane per output.
+A write on ``ing_buf_wr_*`` reaches its bank ``BUF_WR_LAT`` (3) cycles later
+and a read on ``rd_buf_rd_*`` reaches it in the next cycle, so ``htm_rd``
+issues no read to a bank set in ``ing_bank_wr_mask`` of two cycles before. It
+delays the mask in its own flops, and no path runs from the mask to the buffer
+in one cycle. Data returns ``BUF_RD_LAT`` (5) cycles after the read is issued.
+``htm_rd`` names each output in at most one read a cycle, because the read
+crossbar has one 512-bit lane per output.
+
+A write is fixed at allocation and never refused at its bank. The allocator
+places no write in a bank while ``rd_ing_bank_hold`` of that bank is high,
+and its write leaves on ``ing_buf_wr_*`` in the next cycle, so a hold seen in
+cycle h frees the bank from h + 4. ``htm_rd`` raises the hold that far ahead
+of the reads that must win the bank.
 
 htm_rd and htm_drain
 --------------------
@@ -306,6 +312,22 @@ flight.
 
 The frames of o that were dispatched and have no ``rd_drn_start`` by the ack
 are the rewound ones. ``htm_drain`` restores them and counts them.
+
+The start permission is the second fit check, made at the actual time of
+the first beat.
+
+The close at the deadline relies on a bounded delivery of a started frame's
+cells, which holds by construction and is asserted in every run:
+
+* A frame starts only when none of its reads waits in a bank queue, and its
+  reads are queued only before it is the head frame of its output, so every
+  read of the frame was issued before its first beat or is a direct read.
+* A direct read is issued within ``DIRECT_WAIT`` = ``NUM_OUTPUTS`` +
+  ``BUF_WR_LAT`` cycles (12 at the default build, 20 at 16 ports) of becoming
+  its output's next read, and its word is in the reorder buffer
+  ``BUF_RD_LAT`` cycles after the issue.
+* A started frame's reads never wait behind the queued reads of frames that
+  follow a head frame, which are all the reads that may wait without bound.
 
 htm_sched, htm_drain and htm_adm
 --------------------------------

@@ -10,51 +10,63 @@ written or read in a cycle is decided by ``htm_ing`` and ``htm_rd``.
 Pipeline
 --------
 
-Writes and reads of one cycle reach the banks together, one cycle after they
-appear at the unit. Every bank input (enable, write enable, address and write
-data) comes straight from a flop, because the address fans out to all the
-macros of a bank.
+The macros are spread over a large area, so no path runs unregistered from a
+port to a macro or from a macro to an output lane. A write crosses the buffer
+in three register stages and a read returns in five. Every bank input
+(enable, write enable, address and write data) comes straight from a flop,
+because the address fans out to all the macros of a bank.
 
-=====  ===================================================================
-cycle  work
-=====  ===================================================================
-t      ``ing_buf_wr_*`` and ``rd_buf_rd_*`` appear. The write crossbar
-       (AND-OR of the ports into each bank) and the choice of the write
-       or read address are done here and registered into the bank input
-       registers. The reads are registered with a one-hot output lane per
-       bank.
-t+1    bank access
-t+2    read crossbar (AND-OR of the banks into each output lane, with the
-       tag), registered at the end of the cycle
-t+3    ``buf_rd_ret_valid``, ``buf_rd_ret_tag`` and ``buf_rd_ret_data``
-=====  ===================================================================
+=====  =======================================  ==================================
+cycle  write seen on ``ing_buf_wr_*`` in w      read seen on ``rd_buf_rd_*`` in r
+=====  =======================================  ==================================
+0      bank decoded, port register              choice of the write or read
+                                                address, bank input register,
+                                                output lane decoded one-hot
+1      group crossbar (ports into the bank      bank access
+       pairs), pair register of the group
+2      choice of the write or read address,     macro output register
+       bank input register
+3      bank access                              first select level (the four
+                                                banks of a group into each lane),
+                                                group register
+4                                               second select level (the groups
+                                                into each lane), return register
+5                                               ``buf_rd_ret_*``
+=====  =======================================  ==================================
 
-The read latency is therefore ``BUF_RD_LAT``, three cycles. A bank with a
-write takes the write address. The bank selects of the write crossbar are
-decoded from ``ing_buf_wr_cell``, which leaves the ingress in a flop, so the
-crossbar is a plain AND-OR tree of 512 bits over up to 16 ports. The read
-crossbar, up to 32 banks into a lane, uses lane selects decoded before their
-register. Only the valid and enable bits are reset. Data, indices and tags are
-not.
+``BUF_WR_LAT`` (3) is the cycle count from the port to the bank access of a
+write and ``BUF_RD_LAT`` (5) the count from issue to return of a read. A write
+seen in cycle w and a read issued in w + 2 meet at the bank, so ``htm_rd``
+issues no read to a bank written ``BUF_WR_LAT`` - 1 cycles before. A bank
+with a write takes the write address.
 
-Synthesized alone at the slow corner against 2,083 ps, the unit meets the
-clock with 908 ps to spare. Before the bank input registers the full build
-missed by 141 ps at a bank address pin, after the write crossbar and the
-address choice. The port budgets of the unit constraints were not applied in
-the unit run, so the crossbar paths from the ports were not timed there.
+Each group of four banks holds one write register per bank pair, not per bank.
+A pair is written by at most one port a cycle (its owner in the rotation, or
+the port it was lent to), so one lane per pair carries every write. At 32 banks
+there are eight groups and the second select level takes one of eight. The
+read crossbar uses lane selects decoded before their register. Only the valid
+and enable bits are reset. Data, indices and tags are not.
+
+The unit holds about 47,600 flops of data at the default build: 4,096 at the
+ports, 4,096 in the pair registers, 8,192 at the bank inputs, 8,192 beside the
+macros, 18,432 in the group registers and 4,608 in the return registers.
+The group registers are the largest part, because each of the four groups
+holds one word for each of the nine lanes.
 
 Rules the neighbours keep
 -------------------------
 
-* No two ports name one bank in a cycle. The ingress rotation over bank pairs
-  guarantees it.
-* A bank written in a cycle is not read in that cycle. The bank would take
-  the write and the read would return stale data with a valid tag.
+* No two ports name one bank pair in a cycle. The ingress rotation over bank
+  pairs and the one-pass match of spare pairs guarantee it.
+* No read is issued to a bank in the cycle that a write seen on the port two
+  cycles before reaches it. The bank would take the write and the read would
+  return stale data with a valid tag.
+* A cell is not read in the cycle of its write on the port or in the cycle
+  after, because that read reaches the bank before the write.
 * No two reads of one cycle name the same output lane. The lane would return
   the OR of both words.
 
-The first two are checked on the ports and again at the banks by the bound
-checker.
+The bound checker checks these on the ports and again at the banks.
 
 Verification
 ------------
@@ -65,15 +77,24 @@ The bound checker ``htm_buf_sva`` asserts the following.
 property                    rule
 ==========================  ===================================================
 a_one_writer_per_bank       no two ports write one bank in a cycle
-a_no_read_in_write_cycle    no read names a bank written in the same cycle
+a_one_writer_per_pair       no two ports write one bank pair in a cycle
+a_no_read_in_write_cycle    no read meets at its bank a write of
+                            ``BUF_WR_LAT`` - 1 cycles before
 a_no_read_at_bank_write     no bank gets a read and a write in one access
+a_no_read_before_write      no read names a cell written on the port in the
+                            same or the previous cycle
 a_bank_write_enabled        a registered bank write is also enabled
-a_bank_write_delay          the registered bank writes are those of the cycle before
+a_write_reaches_bank        the bank writes are exactly the port writes of
+                            ``BUF_WR_LAT`` cycles before
+a_write_word                each with its index and word
 a_one_read_per_lane         an output lane is named by at most one read
 a_return_latency            a read returns on its lane ``BUF_RD_LAT`` later
 a_return_tag                with the tag it was issued with
 a_no_stray_return           and nothing returns without a read
 ==========================  ===================================================
+
+``a_write_reaches_bank`` is the check that a write fixed at allocation is
+never refused or delayed at its bank.
 
 The unit has no testbench of its own. The read path testbench writes every
 frame through ``ing_buf_wr_*`` and checks every byte that leaves, so it covers

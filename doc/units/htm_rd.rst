@@ -13,8 +13,8 @@ Structure
 module         contents
 =============  ===================================================================
 htm_rd         output lane arbitration, bank read ports, wiring of the parts
-htm_rd_bank    one per bank: push arbitration, urgent and normal request queues,
-               head age and hold
+htm_rd_bank    one per bank: push arbitration, request queue, direct reads, head
+               age and hold
 htm_rd_out     one per output: reorder buffer, bank candidate, output register,
                free queue, frame state, close, truncation, drain and event pulses
 =============  ===================================================================
@@ -45,41 +45,89 @@ release. A word returned in one cycle is read in the next, because a read of a
 slot written in the same cycle returns the old word.
 
 A second pointer walks the slots in order and loads each into the output's
-bank candidate register with its bank, index and tag. From there the
-candidate is pushed into the request queue of its bank.
+bank candidate register with its bank, index, tag and ``seq``. From there the
+candidate is either issued directly to its bank or pushed into the bank's
+request queue, as below.
 
-Bank queues and read issue
---------------------------
+Bank reads
+----------
 
-Each bank takes at most one push a cycle, by round robin over the outputs
-whose candidate names it. A bank has a normal queue of eight entries and an
-urgent queue of two. A candidate is urgent when it is the first cell of a
-frame, no frame is in progress on its output, and it is the oldest slot of the
-buffer. It goes to the urgent queue if that has room.
+The *head frame* of an output is the frame of its head slot: the committed
+frame, or the next one to be committed when no frame is committed or the
+committed one has loaded its last beat. A candidate of the head frame is a
+*direct* read. Every other candidate is *queued*.
 
-A bank that is not in ``ing_bank_wr_mask`` offers the head of its urgent
-queue, or else the head of its normal queue, to the output lane the entry
-names. Each output lane grants one offer a cycle: an urgent offer first
-(lowest bank), otherwise by round robin over the banks. A bank whose offer is
-refused keeps it and offers it again in the next cycle. The granted offers are
-``rd_buf_rd_*``.
+A direct read skips the bank queues. Each bank picks one direct read a cycle
+by round robin over the outputs whose candidate names it, and issues it in
+any cycle that no write reaches the bank. Direct reads go ahead of the queue
+at the bank, and a direct read owns its output lane, which takes no queued
+read while the output has one, so a direct read is never refused by its lane.
 
-``rd_buf_rd_valid`` depends on ``ing_bank_wr_mask`` of the same cycle, because
-``htm_buf`` performs the reads and writes that appear in one cycle together.
-This is the one combinational path of the unit across a boundary. It runs from
-the ingress write registers through the mask decode, the offer and the lane
-round robin (up to 32 banks) into the read registers of ``htm_buf``.
+A queued candidate is pushed into the queue of its bank, eight entries, by
+round robin over the outputs whose candidate names it, one push a cycle. A
+bank with no direct read and no write offers its queue head to the output
+lane the entry names. Each output lane grants one offer a cycle by round
+robin over the banks. A bank whose offer is refused keeps it and offers it
+again in the next cycle. The direct and granted reads are ``rd_buf_rd_*``.
 
-A bank whose head has waited ``HOLD_AGE`` (6) cycles, or whose urgent queue
-holds an entry that was not issued this cycle, raises ``rd_ing_bank_hold`` in
-the next cycle, and the ingress stops allocating cells there. The hold is
-needed when one bank is written in every cycle, which happens when the number
-of ports equals the number of bank pairs.
+A write seen on the buffer port in cycle w reaches its bank in w +
+``BUF_WR_LAT``, and a read issued in cycle r reaches it in r + 1. The unit
+therefore delays ``ing_bank_wr_mask`` by ``BUF_WR_LAT`` - 1 (two) cycles in
+flops, and a bank set in the delayed mask issues nothing. No path runs from
+the write mask to the buffer in one cycle.
 
-From a request transfer to the first beat on the bus takes nine cycles when
-nothing waits: two to the bank queue, one to issue, ``BUF_RD_LAT`` to the
-return, one to set the flag, one to read the RAM and one into the output
-register.
+Reservation
+-----------
+
+A write is fixed at allocation and never refused at its bank, so a read that
+must win a bank cycle reserves it at the allocator with ``rd_ing_bank_hold``.
+The allocator places no write in a held bank in the cycle it sees the hold,
+and that write would have reached the bank ``BUF_WR_LAT`` + 1 cycles later.
+A hold seen in cycle h therefore frees the bank from cycle h + 4 while it
+lasts, where it freed h + 2 with the bank written in the cycle after the
+port. We take the extra lead on this side of the boundary by raising the hold
+earlier:
+
+* in the cycle after an output takes a request of its head frame while no
+  frame is committed, for the bank of that request, before it is a candidate,
+* while a direct read naming the bank was not issued in the previous cycle,
+* while the queue head has waited ``HOLD_AGE`` (4) cycles.
+
+The hold is a flop. The allocator needs no change for the longer lead, as
+long as its write leaves on ``ing_buf_wr_*`` exactly one cycle after the
+allocation that saw the hold, and every allocation (the owned pair and a lent
+pair alike) stays off a held bank.
+
+Delivery of a started frame
+---------------------------
+
+The close at the deadline relies on the following, which holds by
+construction and is asserted in every run.
+
+* A frame is committed only while none of its own reads waits in a bank
+  queue. A flag per slot is set when the slot's read is pushed into a queue
+  and cleared when that read is issued. Reads of a frame are queued only
+  before it becomes the head frame, so every read of the committed frame was
+  issued before its first beat, or is a direct read.
+* A direct read is issued within ``DIRECT_WAIT`` = ``NUM_OUTPUTS`` +
+  ``BUF_WR_LAT`` cycles (12 at the default build, 20 at 16 ports) of being the
+  candidate. Its hold is seen one cycle after the candidate, every write that
+  reaches the bank later than three cycles after that was not allocated, and
+  the round robin serves every other output's direct read at most once ahead
+  of it.
+* Its word is written into the reorder buffer ``BUF_RD_LAT`` cycles after the
+  issue, and the candidate register takes the next slot in the cycle after.
+
+A started frame waits for a read only behind the writes already allocated and
+the direct reads of other outputs, never behind queued reads of unstarted
+frames. The reads of frames behind the head frame are the only ones that
+wait in queues, and a queue head is held from writes after ``HOLD_AGE``
+cycles.
+
+From a request transfer to the first beat on the bus takes ten cycles when
+nothing waits: two to the candidate register, ``BUF_RD_LAT`` from the issue
+there to the return, one to set the flag, one to read the RAM and one into the
+output register.
 
 Egress framing
 --------------
@@ -95,8 +143,8 @@ transfers, so an output sends one beat a cycle when the sink is ready and the
 data is there. ``tvalid`` falls between beats only when the next cell is late.
 
 The first beat of a frame is loaded only in a cycle where ``drn_rd_start_ok``
-is high, ``drn_rd_start_ok_seq`` equals the frame's ``seq`` and
-``drn_close_req`` is low. The frame is then *committed*. Its first beat
+is high, ``drn_rd_start_ok_seq`` equals the frame's ``seq``,
+``drn_close_req`` is low and no read of the frame waits in a bank queue. The frame is then *committed*. Its first beat
 transfers in the next cycle or, if the sink is not ready, later.
 ``rd_qm_busy_valid`` and ``rd_qm_busy_seq`` describe the committed frame from
 the cycle after the load until the frame ends, so a close that arrives while
@@ -183,9 +231,11 @@ The bound checker ``htm_rd_sva`` asserts the following on the unit's ports.
 ========================  ======================================================
 property                  rule
 ========================  ======================================================
-a_no_read_in_write_cycle  no read names a bank in ``ing_bank_wr_mask``
+a_no_read_in_write_cycle  no read names a bank in ``ing_bank_wr_mask`` of
+                          ``BUF_WR_LAT`` - 1 cycles before
 a_one_read_per_lane       an output lane is named by at most one read a cycle
-a_urgent_first            a lane with an urgent offer grants an urgent offer
+a_lane_busy               a lane with an offer and no direct read grants one
+a_direct_owns_lane        a lane grants no queued read beside a direct read
 a_beat_held               a beat holds until it transfers
 a_keep_contiguous         ``tkeep`` runs from byte 0 without gaps
 a_inner_beat_full         every beat but the last carries 32 bytes
@@ -214,7 +264,14 @@ a_release_forms           the release picked by the sink's ready equals its
                           plain form
 a_cut_next_beat           once a cut frame can load a beat, it loads the
                           truncating beat
+a_commit_unqueued         a frame is committed only with none of its reads in a
+                          bank queue
+a_direct_wait             a direct read is issued within ``DIRECT_WAIT`` cycles
+a_direct_not_queued       a direct read is never pushed into a queue
 ========================  ======================================================
+
+With ``a_return_latency`` of ``htm_buf_sva`` these give the delivery bound of a
+started frame above.
 
 The unit testbench ``dv/unit/rd/tb_htm_rd.sv`` runs ``htm_rd`` with
 ``htm_buf``. Its models write random frames into the banks through the write
@@ -234,35 +291,42 @@ offered in the cycle after one with ``drn_rd_down``. The run has these phases:
 * single frames on one output,
 * random traffic on every output with random backpressure,
 * frees taken in 5% of the cycles, so the free queue holds the egress back,
-* one bank written in every cycle for 400 cycles while the reads of one
-  output go on (hold and overtaking checked when ports equal bank pairs),
+* one bank written in every cycle it is not held, for 400 cycles, while the
+  reads of one output go on (hold and overtaking checked when ports equal
+  bank pairs),
+* a boundary: frames of 1,500 and 64 bytes dispatched to every output in one
+  cycle with start permissions at once, while every port without a frame cell
+  writes a scratch cell of its owned pair in every cycle that the bank is not
+  held. Every first beat must come within 24 cycles of the dispatch (two
+  cycles of the models, ten of read latency and ``DIRECT_WAIT``), and with
+  ports equal to bank pairs some port writes must have been held back,
 * twelve 9,216-byte frames streamed on one output beside random traffic,
 * random traffic with random closes.
 
 At the end every frame must have ended, every cell must be back in the pool
-and the event counts must match. Every wait for the models ends at a cycle
+and the event counts must match, and no direct read may have waited longer
+than ``DIRECT_WAIT``. A read checked at the bank must not meet the write seen
+on the port ``BUF_WR_LAT`` - 1 cycles before. Every wait for the models ends at a cycle
 limit, and the whole run at 2,000,000 cycles, so a run that hangs still
 reports its counts. The test prints ``N passed, N failed``.
 
-==========================  ====  ==========  ==============  ======  ======
-ports, dests, cells, banks  seed  simulators  frames, closes  stream  result
-==========================  ====  ==========  ==============  ======  ======
-8, 64, 32768, 16            1     both        1988, 91        1.00    pass
-8, 64, 32768, 16            2     both        1854, 81        1.00    pass
-16, 64, 4096, 32            3     both        1949, 92        1.00    pass
-4, 16, 4096, 16             4     both        1776, 94        1.00    pass
-==========================  ====  ==========  ==============  ======  ======
+==========================  ====  ==============  ======  ===========  ===========  ======
+ports, dests, cells, banks  seed  frames, closes  stream  first beat   direct wait  result
+==========================  ====  ==============  ======  ===========  ===========  ======
+8, 64, 32768, 16            1     1923, 85        1.00    15           8 of 12      pass
+8, 64, 32768, 16            2     1896, 95        1.00    15           5 of 12      pass
+16, 64, 4096, 32            3     1952, 112       1.00    15           6 of 20      pass
+4, 16, 4096, 16             4     1820, 75        1.00    14           5 of 8       pass
+==========================  ====  ==============  ======  ===========  ===========  ======
 
 The rows are the unit's entries in the test list (``make test-one
-RUN=rd.seed1.sim`` and so on, ``.vl`` for Verilator). Frames and closes are
-from the first simulator. Stream is the beats a cycle on the streaming output,
-from its first beat to its last. In every run no plain beat was first offered
-after a cut and no truncating beat came late. Verilator lint was run at the
-default build and at 4 ports, and slang at the default build, 4, 12 and 16
-ports. The runs at seeds 3 to 6 of the larger builds were not repeated after
-the head slot became the cell being framed. A reset in mid-traffic is not part of the unit test. The priority of
-urgent reads is checked by the bound checker, but no test measures what it
-gains.
+RUN=rd.seed1.sim`` and so on), run in the simulator. Stream is the beats a
+cycle on the streaming output, from its first beat to its last. First beat is
+the longest time in cycles from the boundary dispatch to a first beat, and
+direct wait the longest wait of a direct read against ``DIRECT_WAIT``. The
+Verilator runs of these rows were not repeated after the crossbar change. In
+every run no plain beat was first offered after a cut and no truncating beat
+came late. A reset in mid-traffic is not part of the unit test.
 
 Timing
 ------
