@@ -351,7 +351,7 @@ Review of the plan changes after release 1.0
      - L only guides the selection, and the first beat is gated by a second
        fit check at the actual time. Reads of an output's head frame are
        issued from its candidate register ahead of every queued read, within
-       ``DIRECT_WAIT`` (12) cycles, and a frame is committed only when none of
+       ``DIRECT_WAIT`` (21) cycles, and a frame is committed only when none of
        its own reads waits in a bank queue. The bound is stated in the
        interface specification beside the second check.
      - ``pair_tail`` top-level test: eight ports phased into one pair with
@@ -370,8 +370,9 @@ Review of the plan changes after release 1.0
      - A write is fixed at allocation and never refused at its bank. A read
        that must win a bank reserves it with the hold, which the read path
        raises four cycles ahead of the bank cycle (from the request of a
-       head-frame read, before it is a candidate), and issues against the
-       write mask of two cycles before.
+       head frame's first cell, before it is a candidate, and from every
+       write that meets a waiting direct read), and issues against the write
+       mask of two cycles before.
      - ``sched_drain_start_bus`` and ``sched_all_open_bus`` top-level tests
        (every uplink opening at one boundary while every port writes at bus
        rate), drain start at most 24 cycles. ``a_write_reaches_bank`` of

@@ -244,7 +244,7 @@ sampled in a boundary cycle belongs to the new slot.
 * The check is made again at the first beat, against the time of that beat.
   After it, the block delivers each cell of the frame to the egress within a
   bound that holds by construction: every cell was read from the buffer
-  before the first beat, or is read within ``NUM_OUTPUTS`` + 3 cycles (12 at
+  before the first beat, or is read within 2 x ``NUM_OUTPUTS`` + 3 cycles (21 at
   the default build) of being the output's next read and is at the egress
   5 cycles later.
 * A frame in progress at ``circuit_down`` is truncated: its next beat ends it

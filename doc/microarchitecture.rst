@@ -322,8 +322,8 @@ cells, which holds by construction and is asserted in every run:
 * A frame starts only when none of its reads waits in a bank queue, and its
   reads are queued only before it is the head frame of its output, so every
   read of the frame was issued before its first beat or is a direct read.
-* A direct read is issued within ``DIRECT_WAIT`` = ``NUM_OUTPUTS`` +
-  ``BUF_WR_LAT`` cycles (12 at the default build, 20 at 16 ports) of becoming
+* A direct read is issued within ``DIRECT_WAIT`` = 2 x ``NUM_OUTPUTS`` +
+  ``BUF_WR_LAT`` cycles (21 at the default build, 37 at 16 ports) of becoming
   its output's next read, and its word is in the reorder buffer
   ``BUF_RD_LAT`` cycles after the issue.
 * A started frame's reads never wait behind the queued reads of frames that

@@ -88,10 +88,17 @@ lasts, where it freed h + 2 with the bank written in the cycle after the
 port. We take the extra lead on this side of the boundary by raising the hold
 earlier:
 
-* in the cycle after an output takes a request of its head frame while no
-  frame is committed, for the bank of that request, before it is a candidate,
-* while a direct read naming the bank was not issued in the previous cycle,
+* in the cycle after an output takes the request of its head frame's first
+  cell while no frame is committed, for the bank of that request, before it
+  is a candidate,
+* in the cycle after one in which a direct read named the bank and a write
+  took it,
 * while the queue head has waited ``HOLD_AGE`` (4) cycles.
+
+A direct read that only waits for other direct reads does not hold the bank.
+An earlier version held it for every waiting direct read, and with every port
+writing at bus rate across a boundary the ingress then found both banks of
+its pair held often enough to break its enqueue-lag bound.
 
 The hold is a flop. The allocator needs no change for the longer lead, as
 long as its write leaves on ``ing_buf_wr_*`` exactly one cycle after the
@@ -109,18 +116,19 @@ construction and is asserted in every run.
   and cleared when that read is issued. Reads of a frame are queued only
   before it becomes the head frame, so every read of the committed frame was
   issued before its first beat, or is a direct read.
-* A direct read is issued within ``DIRECT_WAIT`` = ``NUM_OUTPUTS`` +
-  ``BUF_WR_LAT`` cycles (12 at the default build, 20 at 16 ports) of being the
-  candidate. Its hold is seen one cycle after the candidate, every write that
-  reaches the bank later than three cycles after that was not allocated, and
-  the round robin serves every other output's direct read at most once ahead
-  of it.
+* A direct read is issued within ``DIRECT_WAIT`` = 2 x ``NUM_OUTPUTS`` +
+  ``BUF_WR_LAT`` cycles (21 at the default build, 37 at 16 ports) of being
+  the candidate. Each cycle in which a write takes the bank while it waits
+  raises the hold, so the bank is free four cycles later, and at most four
+  written cycles of the wait have no such free cycle after them inside it.
+  The round robin serves every other output's direct read at most once in the
+  free cycles ahead of it, so it waits at most ``NUM_OUTPUTS`` free and
+  ``NUM_OUTPUTS`` + 3 written cycles.
 * Its word is written into the reorder buffer ``BUF_RD_LAT`` cycles after the
   issue, and the candidate register takes the next slot in the cycle after.
 
-A started frame waits for a read only behind the writes already allocated and
-the direct reads of other outputs, never behind queued reads of unstarted
-frames. The reads of frames behind the head frame are the only ones that
+A started frame waits for a read only behind writes and the direct reads of
+other outputs, never behind queued reads of later frames. The reads of frames behind the head frame are the only ones that
 wait in queues, and a queue head is held from writes after ``HOLD_AGE``
 cycles.
 
@@ -297,9 +305,10 @@ offered in the cycle after one with ``drn_rd_down``. The run has these phases:
 * a boundary: frames of 1,500 and 64 bytes dispatched to every output in one
   cycle with start permissions at once, while every port without a frame cell
   writes a scratch cell of its owned pair in every cycle that the bank is not
-  held. Every first beat must come within 24 cycles of the dispatch (two
-  cycles of the models, ten of read latency and ``DIRECT_WAIT``), and with
-  ports equal to bank pairs some port writes must have been held back,
+  held. Every first beat must come within 2 + 10 + ``DIRECT_WAIT`` cycles of
+  the dispatch (two cycles of the models, ten of read latency and one full
+  wait of a direct read, 33 at the default build), and with ports equal to
+  bank pairs some port writes must have been held back,
 * twelve 9,216-byte frames streamed on one output beside random traffic,
 * random traffic with random closes.
 
@@ -313,10 +322,10 @@ reports its counts. The test prints ``N passed, N failed``.
 ==========================  ====  ==============  ======  ===========  ===========  ======
 ports, dests, cells, banks  seed  frames, closes  stream  first beat   direct wait  result
 ==========================  ====  ==============  ======  ===========  ===========  ======
-8, 64, 32768, 16            1     1923, 85        1.00    15           8 of 12      pass
-8, 64, 32768, 16            2     1896, 95        1.00    15           5 of 12      pass
-16, 64, 4096, 32            3     1952, 112       1.00    15           6 of 20      pass
-4, 16, 4096, 16             4     1820, 75        1.00    14           5 of 8       pass
+8, 64, 32768, 16            1     1856, 104       1.00    16           6 of 21      pass
+8, 64, 32768, 16            2     1897, 100       1.00    14           9 of 21      pass
+16, 64, 4096, 32            3     1964, 108       1.00    18           11 of 37     pass
+4, 16, 4096, 16             4     1767, 67        1.00    14           4 of 13      pass
 ==========================  ====  ==============  ======  ===========  ===========  ======
 
 The rows are the unit's entries in the test list (``make test-one

@@ -65,7 +65,7 @@ localparam ROB_DEPTH  = 16;
 localparam ROB_W      = 4;
 localparam BUF_RD_LAT = 5;                      // bank read issue to data at the output lane
 localparam BUF_WR_LAT = 3;                      // write at the buffer port to its bank access
-localparam DIRECT_WAIT = NUM_OUTPUTS + BUF_WR_LAT;  // cycles a direct read of a head frame may wait
+localparam DIRECT_WAIT = 2 * NUM_OUTPUTS + BUF_WR_LAT;  // cycles a direct read of a head frame may wait
 localparam TRUNC_LAG   = 4;                      // deadline or circuit_down cycle to the last plain beat
 
 // TIME AND SCHEDULE

@@ -47,7 +47,7 @@ module htm_rd_bank (
   input wire [O*BANK_W-1:0] out_cand_bank;
   input wire [O*INDEX_W-1:0] out_cand_index;
   input wire [O*ROB_W-1:0] out_cand_tag;
-  input wire [O-1:0] out_req_hold;  // request of the head frame taken this cycle
+  input wire [O-1:0] out_req_hold;  // request of a head frame's first cell taken this cycle
   input wire [O*BANK_W-1:0] out_req_bank;
   output wire [O-1:0] bank_cand_grant;
   output wire [O-1:0] bank_direct_grant;
@@ -174,7 +174,9 @@ module htm_rd_bank (
 
   // HEAD AGE AND HOLD
   // A write reaches the bank BUF_WR_LAT + 1 cycles after the allocator sees the hold, so the hold is
-  // raised from the request of a head frame's read, before that read is a candidate.
+  // raised from the request of a head frame's first cell, before that read is a candidate. A waiting
+  // direct read holds the bank only in cycles that a write takes it, which keeps the ingress moving
+  // while direct reads share a bank and still leaves a free cycle four cycles after each write.
   reg [AGE_W-1:0] bank_age;
   reg bank_req_hit;
 
@@ -195,7 +197,7 @@ module htm_rd_bank (
       end else if (bank_age != AGE_MAX) begin
         bank_age <= bank_age + 1'b1;
       end
-      bank_hold <= (bank_age >= HOLD_AGE) || (|(bank_direct_req & ~bank_direct_grant)) || bank_req_hit;
+      bank_hold <= (bank_age >= HOLD_AGE) || (bank_direct_any && bank_wr_busy) || bank_req_hit;
     end
   end
 

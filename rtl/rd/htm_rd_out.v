@@ -80,7 +80,7 @@ module htm_rd_out (
   output reg [BANK_W-1:0] out_cand_bank;
   output reg [INDEX_W-1:0] out_cand_index;
   output reg [ROB_W-1:0] out_cand_tag;
-  output wire out_req_hold;  // the request taken now is a read of the head frame on an idle output
+  output wire out_req_hold;  // the request taken now is the first cell of the head frame
   input wire out_cand_accept;
   input wire out_queued_issue;  // a queued read of this output was issued
   input wire [ROB_W-1:0] out_queued_tag;
@@ -198,9 +198,9 @@ module htm_rd_out (
   wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
   wire rd_push_step = rd_push_skip || rd_cand_load;
 
-  // The bank of a read of the head frame is held from the cycle its request is taken, because writes
-  // are allocated that far ahead.
-  assign out_req_hold = rd_alloc && (!rd_fr_active || rd_fr_last_cm) &&
+  // The bank of the first cell of the head frame is held from the cycle its request is taken, because
+  // writes are allocated that far ahead of their bank.
+  assign out_req_hold = rd_alloc && (!rd_fr_active || rd_fr_last_cm) && qm_rd_req_meta[META_SOP] &&
       ((rd_rob_count == {(ROB_W + 1) {1'b0}}) || (rd_req_seq == rd_c_seq));
 
   always @(posedge clk or negedge rst_n) begin
