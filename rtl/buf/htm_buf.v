@@ -79,13 +79,13 @@ module htm_buf (
     end
   end
 
+  // The wide registers of both crossbars load in every cycle, because an enable would fan out to
+  // hundreds of flops spread over the buffer. Their contents matter only under a valid bit.
   always @(posedge clk) begin
     for (p = 0; p < P; p = p + 1) begin
-      if (ing_buf_wr_valid[p]) begin
-        buf_wr_index_w1[p*INDEX_W+:INDEX_W] <= ing_buf_wr_cell[p*CELL_W+:INDEX_W];
-        buf_wr_data_w1[p*CELL_DATA_W+:CELL_DATA_W] <= ing_buf_wr_data[p*CELL_DATA_W+:CELL_DATA_W];
-      end
+      buf_wr_index_w1[p*INDEX_W+:INDEX_W] <= ing_buf_wr_cell[p*CELL_W+:INDEX_W];
     end
+    buf_wr_data_w1 <= ing_buf_wr_data;
   end
 
   // WRITE CROSSBAR INTO THE GROUPS
@@ -132,13 +132,9 @@ module htm_buf (
   end
 
   always @(posedge clk) begin
-    for (q = 0; q < Q; q = q + 1) begin
-      if (buf_pair_valid[q]) begin
-        buf_wr_high_w2[q] <= buf_pair_high[q];
-        buf_wr_index_w2[q*INDEX_W+:INDEX_W] <= buf_pair_index[q*INDEX_W+:INDEX_W];
-        buf_wr_data_w2[q*CELL_DATA_W+:CELL_DATA_W] <= buf_pair_data[q*CELL_DATA_W+:CELL_DATA_W];
-      end
-    end
+    buf_wr_high_w2  <= buf_pair_high;
+    buf_wr_index_w2 <= buf_pair_index;
+    buf_wr_data_w2  <= buf_pair_data;
   end
 
   // BANK WRITE SELECT
@@ -171,10 +167,7 @@ module htm_buf (
     for (b = 0; b < B; b = b + 1) begin
       buf_bank_addr_s1[b*INDEX_W+:INDEX_W] <= buf_bank_we[b] ?
           buf_wr_index_w2[(b/2)*INDEX_W+:INDEX_W] : rd_buf_rd_index[b*INDEX_W+:INDEX_W];
-      if (buf_bank_we[b]) begin
-        buf_bank_wdata_s1[b*CELL_DATA_W+:CELL_DATA_W] <=
-            buf_wr_data_w2[(b/2)*CELL_DATA_W+:CELL_DATA_W];
-      end
+      buf_bank_wdata_s1[b*CELL_DATA_W+:CELL_DATA_W] <= buf_wr_data_w2[(b/2)*CELL_DATA_W+:CELL_DATA_W];
     end
   end
 
@@ -233,11 +226,7 @@ module htm_buf (
   reg [B*CELL_DATA_W-1:0] buf_rd_data_s3;
 
   always @(posedge clk) begin
-    for (b = 0; b < B; b = b + 1) begin
-      if (|buf_rd_lane_s2[b*O+:O]) begin
-        buf_rd_data_s3[b*CELL_DATA_W+:CELL_DATA_W] <= buf_bank_rdata[b*CELL_DATA_W+:CELL_DATA_W];
-      end
-    end
+    buf_rd_data_s3 <= buf_bank_rdata;
   end
 
   // READ CROSSBAR, BANKS OF A GROUP
@@ -281,12 +270,8 @@ module htm_buf (
   end
 
   always @(posedge clk) begin
-    for (g = 0; g < G * O; g = g + 1) begin
-      if (buf_grp_valid[g]) begin
-        buf_rd_tag_s4[g*ROB_W+:ROB_W] <= buf_grp_tag[g*ROB_W+:ROB_W];
-        buf_rd_data_s4[g*CELL_DATA_W+:CELL_DATA_W] <= buf_grp_data[g*CELL_DATA_W+:CELL_DATA_W];
-      end
-    end
+    buf_rd_tag_s4  <= buf_grp_tag;
+    buf_rd_data_s4 <= buf_grp_data;
   end
 
   // READ CROSSBAR, GROUPS
