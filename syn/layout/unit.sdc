@@ -10,9 +10,15 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # The neighbours of a unit are clocked by the same tree, so its ports are timed against a virtual
 # clock that carries that tree's insertion delay. Without it every input would miss hold by the
 # whole insertion delay of the unit's own tree.
+# A unit whose own tree is much deeper (the buffer spans its macros) gives the latency of that tree
+# in HTM_PORT_LATENCY as minimum and maximum, in ps.
+set port_latency {90 200}
+if {[info exists ::env(HTM_PORT_LATENCY)] && [llength $::env(HTM_PORT_LATENCY)] == 2} {
+  set port_latency $::env(HTM_PORT_LATENCY)
+}
 create_clock -name clk_ports -period $clk_period
-set_clock_latency -source -min 90 [get_clocks clk_ports]
-set_clock_latency -source -max 200 [get_clocks clk_ports]
+set_clock_latency -source -min [lindex $port_latency 0] [get_clocks clk_ports]
+set_clock_latency -source -max [lindex $port_latency 1] [get_clocks clk_ports]
 set_clock_uncertainty -setup 60 [get_clocks clk_ports]
 set_clock_uncertainty -hold 20 [get_clocks clk_ports]
 
