@@ -37,6 +37,16 @@ below.
   of line rate.
 * ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
 
+Drain start with the cells of every row in a few banks. With the registered
+crossbars the first window of ``pair_tail`` starts late. Every other check of
+the run passes, and no last beat passes its deadline.
+
+* ``top.pair_tail.*`` Uplinks 5 and 7 send their first beat 47 cycles after
+  ``circuit_ready`` (32 before the crossbars were registered). On uplink 5 the
+  first read request reached the read path 37 cycles after the ready and the
+  first beat followed it by 10 cycles, so most of the time is spent before the
+  read path. That part was not traced further.
+
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
@@ -162,16 +172,20 @@ Missed targets
 * Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
   the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
   route DRC, setup and hold met at both corners) and their routed netlists are
-  proved equal to the RTL. ``htm_rd`` routes with no DRC at 20% utilization but
-  misses setup by 224 ps and hold by 272 ps (first attempt at 35% failed global
-  routing). ``htm_buf`` failed global routing at 35% utilization, with the
-  read crossbar far over the tracks. Its second attempt at 20% was stopped
-  during clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns
-  on the read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a
-  register stage near the banks before it can be laid out alone. ``htm_csr``,
-  ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not been laid out alone, and
-  ``htm_qm`` (about 700,000 cells) is beyond what the flow takes in one run
-  here.
+  proved equal to the RTL. The results of ``htm_buf`` and ``htm_rd`` after the
+  crossbars were registered are in the sign-off notes. ``htm_buf`` with the
+  registered crossbars was laid out once, at 20% utilization. Placement left
+  -1,883 ps of setup slack (the recovery of a reset pin from ``rst_n``) and
+  -1,663 ps on the enable of a port register, which fanned out to 512 flops.
+  The clock tree reached the registers 1.55 to 1.66 ns after the clock pin,
+  against 200 ps for the virtual clock of the ports, so every input missed
+  hold by more than a nanosecond. The run was stopped in the repair after
+  clock-tree synthesis at 17.7 GB, like the run of the unregistered
+  crossbar. The port registers now load without an enable and the virtual
+  clock of ``htm_buf`` carries 1,550 to 1,700 ps, but the second attempt was
+  not run. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
+  been laid out alone, and ``htm_qm`` (about 700,000 cells) is beyond what
+  the flow takes in one run here.
 * Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)
   passes ``smoke``, ``errors`` and ``reset`` in the simulator from unknown
   values with every control output known after reset. The synthesized and
@@ -235,6 +249,17 @@ Weaknesses
   (``sched_jitter`` seed 30, ``REWOUND`` 7 against 5 on uplink 1), but a sink
   that stalls a frame until the one behind it no longer fits can still cause
   it.
+* The second fit check at the first beat assumes that the egress never waits
+  for a cell of a started frame. The read path bounds that wait by
+  construction (a direct read is issued within ``DIRECT_WAIT``, 21 cycles at
+  the default build, and is back ``BUF_RD_LAT`` later), but the check keeps no
+  margin for it, so a frame whose reads meet the full bound near the end of a
+  packed window can end past its deadline and be truncated. No run has shown
+  it.
+* The bound on a direct read relies on the allocator keeping every write off
+  a held bank in the cycle it sees the hold, on the owned pair and on a lent
+  pair alike, and on the write leaving on ``ing_buf_wr_*`` in the next cycle.
+  ``a_direct_wait`` fails in any run where that stops being so.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state how many frames an output selects ahead.

@@ -351,6 +351,9 @@ cell stage and head copy                 -254 ps    -110 ns   cell stage meta, f
 head slot framed in place, release       -72 ps     -1.1 ns   ``rd_buf_rd_valid``, from ``ing_bank_wr_mask``
 picked by the sink's ready
 no row register in the data RAM          -93 ps     -1.1 ns   ``rd_buf_rd_valid``, from ``ing_bank_wr_mask``
+delayed write mask, direct reads         -134 ps    no note   a bank queue slot, from the head pointer
+head-frame flag of the candidate in a    -131 ps    -26 ns    ``rd_data_ok``, from the head pointer
+flop
 =======================================  =========  ========  ============================================
 
 The sink's ready arrives at 833 ps and decides whether the head slot leaves
@@ -374,11 +377,20 @@ normal bank queue slot, from an output's urgent flag). The combinational bank
 read keeps the unit below the clock, by an amount that moves between runs
 (-72 and -93 ps for the same logic of that path).
 
+With the write mask delayed in flops (fourth row) the bank read no longer
+starts at another unit. The head pointer then reached a bank queue slot
+through the head frame's sequence number, the candidate compare, the direct
+and push arbitration and the push data. The flag that the candidate belongs
+to the head frame is now a flop, compared one cycle ahead. The worst path of
+the fifth row runs from the head pointer through the commit check into the
+read enable of the data RAM, where a one-times cell drives twelve macros
+(487 ps of the path). The synthesis estimate with the layout's wires, tree
+and port buffers meets the clock with 3 ps to spare. The figures of the
+layout are in the sign-off notes.
+
 Boundary notes
 --------------
 
-* ``rd_buf_rd_*`` are combinational on ``ing_bank_wr_mask``, as described
-  above, although the microarchitecture row does not mark them so.
 * A frame is committed in the cycle of its start permission and its first
   beat transfers one cycle later at the earliest. With the drain's permission
   flop that is two cycles, up to 5 ns of ``timebase_ns``, after the fit
