@@ -230,8 +230,22 @@ module htm_rd_out (
   reg [ROB_DEPTH-1:0] rd_head_frame;  // slot holds a cell of the head frame
   wire rd_head_queued = |(rd_rob_queued & rd_head_frame);
 
-  assign out_cand_direct = out_cand_valid && (out_cand_seq == rd_c_seq);
-  assign out_cand_queue  = out_cand_valid && !out_cand_direct;
+  // The candidate's frame is compared with the head frame one cycle ahead, from flops. In the cycle
+  // after the last cell of a frame leaves the head that flag is stale, so nothing is queued then.
+  // Any other stale cycle (a close that cut a frame short) only delays a commit, by the check below.
+  reg out_cand_head;  // the candidate belongs to the head frame
+  reg rd_head_moved;  // the last cell of the head frame was released in the previous cycle
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cand_head <= 1'b0;
+    end else begin
+      out_cand_head <= rd_cand_load ? (rd_push_seq == rd_c_seq) : (out_cand_seq == rd_c_seq);
+    end
+  end
+
+  assign out_cand_direct = out_cand_valid && out_cand_head;
+  assign out_cand_queue  = out_cand_valid && !out_cand_direct && !rd_head_moved;
 
   wire rd_queued_push = out_cand_accept && out_cand_queue;
 
@@ -308,6 +322,14 @@ module htm_rd_out (
   wire rd_rel_if_held = rd_rel_drop || rd_free_head_ok || (rd_c_last_beat && !out_tvalid &&
       (rd_ld_cont_ok || (rd_ld_start_ok && !rd_fr_active)));
   wire rd_release = out_tready ? rd_rel_if_ready : rd_rel_if_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_head_moved <= 1'b0;
+    end else begin
+      rd_head_moved <= rd_release && rd_c_meta[META_EOP];
+    end
+  end
 
   // REORDER BUFFER UPDATE
   // The release is the latest signal of the unit, so both counts are stepped ahead and picked by it.
