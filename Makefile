@@ -216,7 +216,7 @@ PNR_UTIL_htm_rd := 20
 PNR_UTIL_htm_buf := 20
 # Clock insertion delay of the unit's own tree, min and max in ps, for the virtual clock of its ports
 PNR_PORT_LATENCY_htm_buf := 1550 1700
-PNR_PORT_LATENCY_htm_rd := 300 450
+PNR_PORT_LATENCY_htm_rd := 500 650
 .PHONY: pnr pnr-synth pnr-layout pnr-units pnr-unit eq-top eq-unit
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth
