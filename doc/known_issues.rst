@@ -37,15 +37,22 @@ below.
   of line rate.
 * ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
 
-Drain start with the cells of every row in a few banks. With the registered
-crossbars the first window of ``pair_tail`` starts late. Every other check of
-the run passes, and no last beat passes its deadline.
+Drain start with reads and writes meeting at the banks. Two runs miss the
+24-cycle drain start in one or two windows. Both pass every other check, and
+no last beat passes its deadline.
 
-* ``top.pair_tail.*`` Uplinks 5 and 7 send their first beat 47 cycles after
-  ``circuit_ready`` (32 before the crossbars were registered). On uplink 5 the
-  first read request reached the read path 37 cycles after the ready and the
-  first beat followed it by 10 cycles, so most of the time is spent before the
-  read path. That part was not traced further.
+* ``top.pair_tail.*`` With the cells of rows 0 to 7 in four neighbouring bank
+  pairs, uplinks 5 and 7 send their first beat 32 and 39 cycles after
+  ``circuit_ready`` (32 on uplink 5 before the crossbars were registered). In
+  a run of an earlier version of the read path the first read request of
+  uplink 5 reached the read path 37 cycles after the ready and the first
+  beat followed it by 10 cycles, so most of the time is spent before the read
+  path. That part was not traced further.
+* ``top.sched_drain_start_bus.*`` With every port at bus rate across each
+  boundary, one window starts 25 cycles after ``circuit_ready``, as before the
+  crossbars were registered. In the window traced the first request came 13
+  cycles after the ready, its direct read waited two cycles for writes
+  already allocated, and the read path took 12 cycles in all.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.

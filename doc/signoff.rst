@@ -196,3 +196,71 @@ The commands were::
 
 ``make gls`` now binds the cycle watchdog of the test flow into the
 testbench, because the flow judges no run without its report.
+
+Units at the default size
+-------------------------
+
+``make pnr-unit UNIT=<module>`` synthesizes one unit alone with
+``syn/unit.sdc``, lays it out with ``syn/layout/config.mk`` and
+``syn/layout/unit.sdc``, checks the reports with ``scripts/check_pnr.py`` and
+proves the routed netlist equal to the RTL (``eq-unit``). The runs below used
+``PNR_CORES=4`` on the shared machine. A unit with a deep clock tree of its own
+gives that tree's insertion delay to the virtual clock of its ports
+(``PNR_PORT_LATENCY_<module>`` in the Makefile), because the neighbours that
+drive and take its ports sit on the same tree.
+
+htm_buf
+~~~~~~~
+
+The unit has 217,501 cells, 49,041 flops and 256 macros after synthesis. We
+laid it out once with the registered crossbars, at 20% utilization (a core of
+3.74 mm²), with the ports on the 90 to 200 ps virtual clock.
+
+==================================  =============================================
+figure                              first run
+==================================  =============================================
+setup WNS after placement, WC       -1,883 ps (recovery of a reset pin from
+                                    ``rst_n``), -1,663 ps on a register path
+                                    (enable of a port register, 512 loads)
+clock tree                          49,297 sinks, latency 1,548 to 1,665 ps
+end                                 stopped in the repair after clock-tree
+                                    synthesis at 17.7 GB (limit 14 GB)
+wall time                           about 40 minutes to the stop
+==================================  =============================================
+
+Every input missed hold by more than a nanosecond against the 200 ps virtual
+clock, and the hold repair grew past the memory limit. The port registers now
+load without an enable and ``PNR_PORT_LATENCY_htm_buf`` is 1,550 to 1,700 ps.
+The second run with these has not been made. No routed netlist exists, so
+the equivalence step was not reached.
+
+htm_rd
+~~~~~~
+
+The unit has 58,952 cells, 14,599 flops and 108 macros after synthesis, and
+is laid out at 20% utilization. Its clock tree reaches the registers 405 to
+645 ps after the clock pin at the slow corner.
+
+==================================  ======================  ======================
+figure                              first run               second run
+==================================  ======================  ======================
+port virtual clock                  300 to 450 ps           300 to 450 ps
+hold repair margin                  25 ps                   10 ps
+standard cells after layout         138,418
+routed nets, unrouted               133,885, 0
+route DRC and antenna violations    0
+setup WNS at WC                     -81.6 ps, TNS -3,992
+hold WNS at WC                      -84.3 ps, TNS -211,593
+setup WNS at BC                     +399.3 ps
+hold WNS at BC                      -97.6 ps, TNS -217,346
+``check_pnr.py``                    FAIL
+equivalence                         not reached
+wall time, peak memory              18 min, 2.4 GB
+==================================  ======================  ======================
+
+In the first run the hold repair stopped at its buffer limit (19,228
+buffers) with 14,282 endpoints still short, and took setup slack that the
+setup repair did not win back. The worst setup path runs from
+``m_axis_tready`` into the frame state of an output, the worst hold paths
+from ``buf_rd_ret_data`` into a reorder-buffer RAM and from the egress
+register to ``m_axis_tdata`` at the fast corner.
