@@ -55,7 +55,10 @@ Bank reads
 The *head frame* of an output is the frame of its head slot: the committed
 frame, or the next one to be committed when no frame is committed or the
 committed one has loaded its last beat. A candidate of the head frame is a
-*direct* read. Every other candidate is *queued*.
+*direct* read. Every other candidate is *queued*. Whether the candidate
+belongs to the head frame is kept in a flop, compared one cycle ahead, and no
+candidate is queued in the cycle after the last cell of the head frame
+leaves, when that flop can be stale.
 
 A direct read skips the bank queues. Each bank picks one direct read a cycle
 by round robin over the outputs whose candidate names it, and issues it in
