@@ -217,8 +217,6 @@ PNR_UTIL_htm_buf := 20
 # Clock insertion delay of the unit's own tree, min and max in ps, for the virtual clock of its ports
 PNR_PORT_LATENCY_htm_buf := 1550 1700
 PNR_PORT_LATENCY_htm_rd := 300 450
-# Hold repair margin in ps where 25 ps runs into the buffer limit of the repair
-PNR_HOLD_MARGIN_htm_rd := 10
 .PHONY: pnr pnr-synth pnr-layout pnr-units pnr-unit eq-top eq-unit
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth
@@ -238,7 +236,7 @@ pnr-layout:
 	@rm -rf $(BUILD)/pnr-$(UNIT) && mkdir -p $(BUILD)/pnr-$(UNIT)
 	HTM_NETLIST=$(abspath $(BUILD)/synth-$(UNIT)/$(UNIT).v) HTM_UNIT=$(UNIT) \
 	  HTM_CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)) HTM_PLACE_DENSITY=$(PNR_DENSITY) \
-	  HTM_PORT_LATENCY="$(PNR_PORT_LATENCY_$(UNIT))" HTM_HOLD_MARGIN=$(PNR_HOLD_MARGIN_$(UNIT)) \
+	  HTM_PORT_LATENCY="$(PNR_PORT_LATENCY_$(UNIT))" \
 	  HTM_LAYOUT_DIR=$(abspath syn/layout) \
 	  HTM_MACROS="$$(grep -o 'fake[a-z0-9_]*' $(BUILD)/synth-$(UNIT)/$(UNIT).v | sort -u | tr '\n' ' ')" \
 	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \

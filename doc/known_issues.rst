@@ -190,7 +190,12 @@ Missed targets
   clock-tree synthesis at 17.7 GB, like the run of the unregistered
   crossbar. The port registers now load without an enable and the virtual
   clock of ``htm_buf`` carries 1,550 to 1,700 ps, but the second attempt was
-  not run. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
+  not run to the end. ``htm_rd`` routes with no DRC at 20% utilization and
+  300 to 450 ps on its port clock, but misses setup at WC by 81.6 ps (from
+  ``m_axis_tready``) and hold by 84.3 ps at WC and 97.6 ps at BC, after its
+  hold repair reached the buffer limit. A second attempt with a 10 ps hold
+  margin failed global routing on congestion near the ports. Both units are
+  described in the sign-off notes. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
   been laid out alone, and ``htm_qm`` (about 700,000 cells) is beyond what
   the flow takes in one run here.
 * Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)

@@ -246,16 +246,19 @@ figure                              first run               second run
 ==================================  ======================  ======================
 port virtual clock                  300 to 450 ps           300 to 450 ps
 hold repair margin                  25 ps                   10 ps
-standard cells after layout         138,418
+clock tree latency at WC            405 to 645 ps           365 to 611 ps
+hold buffers (limit reached)        19,228                  18,590
+setup WNS after the tree, WC        +10.0 ps                +7.1 ps
+standard cells after layout         138,418                 not routed
 routed nets, unrouted               133,885, 0
 route DRC and antenna violations    0
 setup WNS at WC                     -81.6 ps, TNS -3,992
 hold WNS at WC                      -84.3 ps, TNS -211,593
 setup WNS at BC                     +399.3 ps
 hold WNS at BC                      -97.6 ps, TNS -217,346
-``check_pnr.py``                    FAIL
-equivalence                         not reached
-wall time, peak memory              18 min, 2.4 GB
+``check_pnr.py``                    FAIL                    FAIL (global route)
+equivalence                         not reached             not reached
+wall time, peak memory              18 min, 2.4 GB          13 min, 1.9 GB
 ==================================  ======================  ======================
 
 In the first run the hold repair stopped at its buffer limit (19,228
@@ -263,4 +266,11 @@ buffers) with 14,282 endpoints still short, and took setup slack that the
 setup repair did not win back. The worst setup path runs from
 ``m_axis_tready`` into the frame state of an output, the worst hold paths
 from ``buf_rd_ret_data`` into a reorder-buffer RAM and from the egress
-register to ``m_axis_tdata`` at the fast corner.
+register to ``m_axis_tdata`` at the fast corner. The second run, with a
+smaller hold margin, again reached the buffer limit, and its global route
+failed on congestion (4% of the die over capacity, up to 212% near the
+corner at 19 x 125 um where the ports and the hold buffers crowd). The first
+run is the best figure. The hold misses come from the skew of the unit's own
+tree (about 245 ps between registers and RAM clock pins) against one virtual
+clock for both the inputs and the outputs at both corners, so a fix is in the
+constraints of the ports or the tree, not in the RTL.

@@ -29,9 +29,8 @@ export TNS_END_PERCENT = 100
 # The reset tree is buffered from placement on, so the SDC times the asynchronous pins.
 export HTM_TIME_RESETS = 1
 
-# Hold is repaired to a margin, so that the detailed route keeps it positive at the fast corner. A unit
-# whose hold repair reaches the buffer limit gives a smaller one in HTM_HOLD_MARGIN.
-export HOLD_SLACK_MARGIN = $(or $(HTM_HOLD_MARGIN),25)
+# Hold is repaired to a margin, so that the detailed route keeps it positive at the fast corner.
+export HOLD_SLACK_MARGIN = 25
 
 # The whole block loses about 45 ps of setup slack from global to detailed routing, so its repairs
 # aim above zero, and hold repair stops short of that margin too.
