@@ -53,11 +53,11 @@ macros, 18,432 in the group registers and 4,608 in the return registers.
 The group registers are the largest part, because each of the four groups
 holds one word for each of the nine lanes.
 
-``make synth-unit UNIT=htm_buf`` at the slow corner gives 217,501 cells,
-49,041 flops and 256 macros, and meets 2,083 ps with 715 ps to spare (worst
-endpoint a bank select of a port register, from ``ing_buf_wr_cell``). The
-enables of the wide registers were removed after that run. The layout is in
-the sign-off notes.
+``make synth-unit UNIT=htm_buf`` at the slow corner gives 169,648 cells,
+44,945 flops and 256 macros, and meets 2,083 ps with 952 ps to spare (worst
+endpoint a bank select of a port register, from ``ing_buf_wr_cell``). With
+enables on the wide registers it gave 217,501 cells, 49,041 flops and 715 ps.
+The layout is in the sign-off notes.
 
 Rules the neighbours keep
 -------------------------
