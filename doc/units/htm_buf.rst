@@ -47,9 +47,11 @@ there are eight groups and the second select level takes one of eight. The
 read crossbar uses lane selects decoded before their register. Only the valid
 and enable bits are reset. Data, indices and tags are not.
 
-The unit holds about 47,600 flops of data at the default build: 4,096 at the
-ports, 4,096 in the pair registers, 8,192 at the bank inputs, 8,192 beside the
-macros, 18,432 in the group registers and 4,608 in the return registers.
+The unit holds about 43,500 flops of data at the default build: 4,096 at the
+ports, 4,096 in the pair registers, 4,096 at the bank inputs (the write data
+register of a bank loads in every cycle, so the two banks of a pair share
+one), 8,192 beside the macros, 18,432 in the group registers and 4,608 in the
+return registers.
 The group registers are the largest part, because each of the four groups
 holds one word for each of the nine lanes.
 
