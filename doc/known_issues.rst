@@ -181,16 +181,13 @@ Missed targets
   route DRC, setup and hold met at both corners) and their routed netlists are
   proved equal to the RTL. The results of ``htm_buf`` and ``htm_rd`` after the
   crossbars were registered are in the sign-off notes. ``htm_buf`` with the
-  registered crossbars was laid out once, at 20% utilization. Placement left
-  -1,883 ps of setup slack (the recovery of a reset pin from ``rst_n``) and
-  -1,663 ps on the enable of a port register, which fanned out to 512 flops.
-  The clock tree reached the registers 1.55 to 1.66 ns after the clock pin,
-  against 200 ps for the virtual clock of the ports, so every input missed
-  hold by more than a nanosecond. The run was stopped in the repair after
-  clock-tree synthesis at 17.7 GB, like the run of the unregistered
-  crossbar. The port registers now load without an enable and the virtual
-  clock of ``htm_buf`` carries 1,550 to 1,700 ps, but the second attempt was
-  not run to the end. ``htm_rd`` routes with no DRC at 20% utilization and
+  registered crossbars was laid out twice, at 20% utilization, and both runs
+  were stopped in the repair after clock-tree synthesis, at 17.7 GB and
+  14.9 GB. The best figures come before that: setup slack after placement of
+  -1,883 ps (recovery of a reset pin from ``rst_n``) in the first run, and a
+  tree of 1,743 to 1,785 ps with 42 ps of skew in the second, which gave its
+  ports that latency and loaded the wide registers without enables. No
+  routed netlist of the unit exists. ``htm_rd`` routes with no DRC at 20% utilization and
   300 to 450 ps on its port clock, but misses setup at WC by 81.6 ps (from
   ``m_axis_tready``) and hold by 84.3 ps at WC and 97.6 ps at BC, after its
   hold repair reached the buffer limit. A second attempt with a 10 ps hold

@@ -212,27 +212,35 @@ drive and take its ports sit on the same tree.
 htm_buf
 ~~~~~~~
 
-The unit has 217,501 cells, 49,041 flops and 256 macros after synthesis. We
-laid it out once with the registered crossbars, at 20% utilization (a core of
-3.74 mm²), with the ports on the 90 to 200 ps virtual clock.
+The unit has 169,648 cells, 44,945 flops and 256 macros after synthesis
+(217,501 cells and 49,041 flops in the first run, with enables on the wide
+registers). Both runs were at 20% utilization, a core of 3.74 mm².
 
-==================================  =============================================
-figure                              first run
-==================================  =============================================
-setup WNS after placement, WC       -1,883 ps (recovery of a reset pin from
-                                    ``rst_n``), -1,663 ps on a register path
-                                    (enable of a port register, 512 loads)
-clock tree                          49,297 sinks, latency 1,548 to 1,665 ps
-end                                 stopped in the repair after clock-tree
-                                    synthesis at 17.7 GB (limit 14 GB)
-wall time                           about 40 minutes to the stop
-==================================  =============================================
+==================================  =======================  =======================
+figure                              first run                second run
+==================================  =======================  =======================
+port virtual clock                  90 to 200 ps             1,550 to 1,700 ps
+wide registers                      with enables             without enables
+setup WNS after placement, WC       -1,883 ps (recovery      -2,352 ps (recovery
+                                    from ``rst_n``),         from ``rst_n``), ideal
+                                    -1,663 ps (enable of a   clock against the late
+                                    port register)           port clock
+clock tree                          49,297 sinks, 1,548 to   45,201 sinks, 1,743 to
+                                    1,665 ps                 1,785 ps
+end                                 stopped in the repair    stopped in the repair
+                                    after the tree at        after the tree at
+                                    17.7 GB                  14.9 GB
+wall time                           about 40 minutes         13 minutes
+==================================  =======================  =======================
 
-Every input missed hold by more than a nanosecond against the 200 ps virtual
-clock, and the hold repair grew past the memory limit. The port registers now
-load without an enable and ``PNR_PORT_LATENCY_htm_buf`` is 1,550 to 1,700 ps.
-The second run with these has not been made. No routed netlist exists, so
-the equivalence step was not reached.
+Runs were stopped when they passed 14 GB. In the first run every input
+missed hold by more than a nanosecond against the 200 ps virtual clock. The
+second run gave the ports the latency of the tree and a tree with 42 ps of
+skew, but the repair after the tree still grew past the limit before it
+reported. No routed netlist exists, so neither run reached the equivalence
+step. The next steps are to find what the repair spends its memory on (the
+reset tree to about 650 asynchronous pins across the core is one candidate) and
+to lay the buffer out in a core closer to its macros.
 
 htm_rd
 ~~~~~~
