@@ -97,7 +97,7 @@ ing_buf_wr_valid            P            port p writes a cell this cycle
 ing_buf_wr_cell             P x CELL_W   the cell's pointer
 ing_buf_wr_data             P x 512      the cell's 64 bytes, byte 0 in bits [7:0]
 ing_bank_wr_mask            B            banks named by a write this cycle (comb, decode of the two above)
-rd_ing_bank_hold            B            a read waits urgently at bank b, allocate no cell there
+rd_ing_bank_hold            B            a read reserves bank b, allocate no write there this cycle
 ==========================  ===========  =========================================================
 
 In cycle t port p may only write a bank of pair (p + t) mod (B / 2), where t is
