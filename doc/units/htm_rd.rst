@@ -325,10 +325,10 @@ reports its counts. The test prints ``N passed, N failed``.
 ==========================  ====  ==============  ======  ===========  ===========  ======
 ports, dests, cells, banks  seed  frames, closes  stream  first beat   direct wait  result
 ==========================  ====  ==============  ======  ===========  ===========  ======
-8, 64, 32768, 16            1     1856, 104       1.00    16           6 of 21      pass
-8, 64, 32768, 16            2     1897, 100       1.00    14           9 of 21      pass
-16, 64, 4096, 32            3     1964, 108       1.00    18           11 of 37     pass
-4, 16, 4096, 16             4     1767, 67        1.00    14           4 of 13      pass
+8, 64, 32768, 16            1     1971, 73        1.00    17           6 of 21      pass
+8, 64, 32768, 16            2     1984, 100       1.00    16           6 of 21      pass
+16, 64, 4096, 32            3     1903, 118       1.00    15           7 of 37      pass
+4, 16, 4096, 16             4     1790, 78        1.00    14           4 of 13      pass
 ==========================  ====  ==============  ======  ===========  ===========  ======
 
 The rows are the unit's entries in the test list (``make test-one
@@ -336,7 +336,8 @@ RUN=rd.seed1.sim`` and so on), run in the simulator. Stream is the beats a
 cycle on the streaming output, from its first beat to its last. First beat is
 the longest time in cycles from the boundary dispatch to a first beat, and
 direct wait the longest wait of a direct read against ``DIRECT_WAIT``. The
-Verilator runs of these rows were not repeated after the crossbar change. In
+first row also passes in Verilator (``rd.seed1.vl``); the other rows were run
+in the simulator only after the crossbar change. In
 every run no plain beat was first offered after a cut and no truncating beat
 came late. A reset in mid-traffic is not part of the unit test.
 
