@@ -336,9 +336,8 @@ RUN=rd.seed1.sim`` and so on), run in the simulator. Stream is the beats a
 cycle on the streaming output, from its first beat to its last. First beat is
 the longest time in cycles from the boundary dispatch to a first beat, and
 direct wait the longest wait of a direct read against ``DIRECT_WAIT``. The
-first row also passes in Verilator (``rd.seed1.vl``); the other rows were run
-in the simulator only after the crossbar change. In
-every run no plain beat was first offered after a cut and no truncating beat
+first row also passes in Verilator (``rd.seed1.vl``). The other rows were run
+only in the simulator after the crossbar change. In every run no plain beat was first offered after a cut and no truncating beat
 came late. A reset in mid-traffic is not part of the unit test.
 
 Timing
