@@ -37,6 +37,23 @@ below.
   of line rate.
 * ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
 
+Drain start with reads and writes meeting at the banks. Two runs miss the
+24-cycle drain start in one or two windows. Both pass every other check, and
+no last beat passes its deadline.
+
+* ``top.pair_tail.*`` With the cells of rows 0 to 7 in four neighbouring bank
+  pairs, uplinks 5 and 7 send their first beat 32 and 39 cycles after
+  ``circuit_ready`` (32 on uplink 5 before the crossbars were registered). In
+  a run of an earlier version of the read path the first read request of
+  uplink 5 reached the read path 37 cycles after the ready and the first
+  beat followed it by 10 cycles, so most of the time is spent before the read
+  path. That part was not traced further.
+* ``top.sched_drain_start_bus.*`` With every port at bus rate across each
+  boundary, one window starts 25 cycles after ``circuit_ready``, as before the
+  crossbars were registered. In the window traced the first request came 13
+  cycles after the ready, its direct read waited two cycles for writes
+  already allocated, and the read path took 12 cycles in all.
+
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
@@ -188,16 +205,22 @@ Missed targets
 * Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
   the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
   route DRC, setup and hold met at both corners) and their routed netlists are
-  proved equal to the RTL. ``htm_rd`` routes with no DRC at 20% utilization but
-  misses setup by 224 ps and hold by 272 ps (first attempt at 35% failed global
-  routing). ``htm_buf`` failed global routing at 35% utilization, with the
-  read crossbar far over the tracks. Its second attempt at 20% was stopped
-  during clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns
-  on the read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a
-  register stage near the banks before it can be laid out alone. ``htm_csr``,
-  ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not been laid out alone, and
-  ``htm_qm`` (about 700,000 cells) is beyond what the flow takes in one run
-  here.
+  proved equal to the RTL. The results of ``htm_buf`` and ``htm_rd`` after the
+  crossbars were registered are in the sign-off notes. ``htm_buf`` with the
+  registered crossbars was laid out twice, at 20% utilization, and both runs
+  were stopped in the repair after clock-tree synthesis, at 17.7 GB and
+  14.9 GB. The best figures come before that: setup slack after placement of
+  -1,883 ps (recovery of a reset pin from ``rst_n``) in the first run, and a
+  tree of 1,743 to 1,785 ps with 42 ps of skew in the second, which gave its
+  ports that latency and loaded the wide registers without enables. No
+  routed netlist of the unit exists. ``htm_rd`` routes with no DRC at 20% utilization and
+  300 to 450 ps on its port clock, but misses setup at WC by 81.6 ps (from
+  ``m_axis_tready``) and hold by 84.3 ps at WC and 97.6 ps at BC, after its
+  hold repair reached the buffer limit. A second attempt with a 10 ps hold
+  margin failed global routing on congestion near the ports. Both units are
+  described in the sign-off notes. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
+  been laid out alone, and ``htm_qm`` (about 700,000 cells) is beyond what
+  the flow takes in one run here.
 * Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)
   passes ``smoke``, ``errors`` and ``reset`` in the simulator from unknown
   values with every control output known after reset. The synthesized and
@@ -264,6 +287,17 @@ Weaknesses
   (``sched_jitter`` seed 30, ``REWOUND`` 7 against 5 on uplink 1), but a sink
   that stalls a frame until the one behind it no longer fits can still cause
   it.
+* The second fit check at the first beat assumes that the egress never waits
+  for a cell of a started frame. The read path bounds that wait by
+  construction (a direct read is issued within ``DIRECT_WAIT``, 21 cycles at
+  the default build, and is back ``BUF_RD_LAT`` later), but the check keeps no
+  margin for it, so a frame whose reads meet the full bound near the end of a
+  packed window can end past its deadline and be truncated. No run has shown
+  it.
+* The bound on a direct read relies on the allocator keeping every write off
+  a held bank in the cycle it sees the hold, on the owned pair and on a lent
+  pair alike, and on the write leaving on ``ing_buf_wr_*`` in the next cycle.
+  ``a_direct_wait`` fails in any run where that stops being so.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * The specification does not state how many frames an output selects ahead.

@@ -196,3 +196,89 @@ The commands were::
 
 ``make gls`` now binds the cycle watchdog of the test flow into the
 testbench, because the flow judges no run without its report.
+
+Units at the default size
+-------------------------
+
+``make pnr-unit UNIT=<module>`` synthesizes one unit alone with
+``syn/unit.sdc``, lays it out with ``syn/layout/config.mk`` and
+``syn/layout/unit.sdc``, checks the reports with ``scripts/check_pnr.py`` and
+proves the routed netlist equal to the RTL (``eq-unit``). The runs below used
+``PNR_CORES=4`` on the shared machine. A unit with a deep clock tree of its own
+gives that tree's insertion delay to the virtual clock of its ports
+(``PNR_PORT_LATENCY_<module>`` in the Makefile), because the neighbours that
+drive and take its ports sit on the same tree.
+
+htm_buf
+~~~~~~~
+
+The unit has 169,648 cells, 44,945 flops and 256 macros after synthesis
+(217,501 cells and 49,041 flops in the first run, with enables on the wide
+registers). Both runs were at 20% utilization, a core of 3.74 mm².
+
+==================================  =======================  =======================
+figure                              first run                second run
+==================================  =======================  =======================
+port virtual clock                  90 to 200 ps             1,550 to 1,700 ps
+wide registers                      with enables             without enables
+setup WNS after placement, WC       -1,883 ps (recovery      -2,352 ps (recovery
+                                    from ``rst_n``),         from ``rst_n``), ideal
+                                    -1,663 ps (enable of a   clock against the late
+                                    port register)           port clock
+clock tree                          49,297 sinks, 1,548 to   45,201 sinks, 1,743 to
+                                    1,665 ps                 1,785 ps
+end                                 stopped in the repair    stopped in the repair
+                                    after the tree at        after the tree at
+                                    17.7 GB                  14.9 GB
+wall time                           about 40 minutes         13 minutes
+==================================  =======================  =======================
+
+Runs were stopped when they passed 14 GB. In the first run every input
+missed hold by more than a nanosecond against the 200 ps virtual clock. The
+second run gave the ports the latency of the tree and a tree with 42 ps of
+skew, but the repair after the tree still grew past the limit before it
+reported. No routed netlist exists, so neither run reached the equivalence
+step. The next steps are to find what the repair spends its memory on (the
+reset tree to about 650 asynchronous pins across the core is one candidate) and
+to lay the buffer out in a core closer to its macros.
+
+htm_rd
+~~~~~~
+
+The unit has 58,952 cells, 14,599 flops and 108 macros after synthesis, and
+is laid out at 20% utilization. Its clock tree reaches the registers 405 to
+645 ps after the clock pin at the slow corner.
+
+==================================  ======================  ======================
+figure                              first run               second run
+==================================  ======================  ======================
+port virtual clock                  300 to 450 ps           300 to 450 ps
+hold repair margin                  25 ps                   10 ps
+clock tree latency at WC            405 to 645 ps           365 to 611 ps
+hold buffers (limit reached)        19,228                  18,590
+setup WNS after the tree, WC        +10.0 ps                +7.1 ps
+standard cells after layout         138,418                 not routed
+routed nets, unrouted               133,885, 0
+route DRC and antenna violations    0
+setup WNS at WC                     -81.6 ps, TNS -3,992
+hold WNS at WC                      -84.3 ps, TNS -211,593
+setup WNS at BC                     +399.3 ps
+hold WNS at BC                      -97.6 ps, TNS -217,346
+``check_pnr.py``                    FAIL                    FAIL (global route)
+equivalence                         not reached             not reached
+wall time, peak memory              18 min, 2.4 GB          13 min, 1.9 GB
+==================================  ======================  ======================
+
+In the first run the hold repair stopped at its buffer limit (19,228
+buffers) with 14,282 endpoints still short, and took setup slack that the
+setup repair did not win back. The worst setup path runs from
+``m_axis_tready`` into the frame state of an output, the worst hold paths
+from ``buf_rd_ret_data`` into a reorder-buffer RAM and from the egress
+register to ``m_axis_tdata`` at the fast corner. The second run, with a
+smaller hold margin, again reached the buffer limit, and its global route
+failed on congestion (4% of the die over capacity, up to 212% near the
+corner at 19 x 125 um where the ports and the hold buffers crowd). The first
+run is the best figure. The hold misses come from the skew of the unit's own
+tree (about 245 ps between registers and RAM clock pins) against one virtual
+clock for both the inputs and the outputs at both corners, so a fix is in the
+constraints of the ports or the tree, not in the RTL.

@@ -8,12 +8,15 @@ module htm_rd_out (
     rd_qm_req_ready,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
-    out_cand_valid,
+    out_cand_queue,
+    out_cand_direct,
     out_cand_bank,
     out_cand_index,
     out_cand_tag,
-    out_cand_urgent,
+    out_req_hold,
     out_cand_accept,
+    out_queued_issue,
+    out_queued_tag,
     buf_rd_ret_valid,
     buf_rd_ret_tag,
     buf_rd_ret_data,
@@ -72,12 +75,15 @@ module htm_rd_out (
   output wire [SEQ_W-1:0] rd_qm_busy_seq;
 
   // BANK CANDIDATE
-  output reg out_cand_valid;
+  output wire out_cand_queue;
+  output wire out_cand_direct;
   output reg [BANK_W-1:0] out_cand_bank;
   output reg [INDEX_W-1:0] out_cand_index;
   output reg [ROB_W-1:0] out_cand_tag;
-  output reg out_cand_urgent;
+  output wire out_req_hold;  // the request taken now is the first cell of the head frame
   input wire out_cand_accept;
+  input wire out_queued_issue;  // a queued read of this output was issued
+  input wire [ROB_W-1:0] out_queued_tag;
 
   // READ RETURN
   input wire buf_rd_ret_valid;
@@ -154,39 +160,6 @@ module htm_rd_out (
   wire rd_req_kept = !drn_close_req || (rd_fr_active && (rd_req_seq == rd_fr_seq));
   wire rd_alloc = rd_req_fire && rd_req_kept;
 
-  // BANK CANDIDATE SELECT
-  wire [CELL_W-1:0] rd_push_cell = rd_rob_cell[rd_rob_push];
-  wire [META_W-1:0] rd_push_meta = rd_rob_meta[rd_rob_push];
-  wire [SEQ_W-1:0] rd_push_seq = rd_push_meta[META_SEQ_LSB+:SEQ_W];
-  wire rd_push_avail = (rd_rob_unpushed != {(ROB_W + 1) {1'b0}});
-  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq));
-  wire rd_push_cut = rd_fr_cut && (rd_push_seq == rd_fr_seq);
-  wire rd_push_skip = rd_push_avail && (rd_push_drop || rd_push_cut);
-  wire rd_cand_free = !out_cand_valid || out_cand_accept;
-  wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
-  wire rd_push_step = rd_push_skip || rd_cand_load;
-
-  // The first cell of a frame on an idle output jumps the bank queue so the slot starts early.
-  wire rd_push_urgent = rd_push_meta[META_SOP] && !rd_fr_active && (rd_rob_push == rd_rob_head);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_cand_valid  <= 1'b0;
-      out_cand_bank   <= {BANK_W{1'b0}};
-      out_cand_index  <= {INDEX_W{1'b0}};
-      out_cand_tag    <= {ROB_W{1'b0}};
-      out_cand_urgent <= 1'b0;
-    end else if (rd_cand_load) begin
-      out_cand_valid  <= 1'b1;
-      out_cand_bank   <= rd_push_cell[INDEX_W+:BANK_W];
-      out_cand_index  <= rd_push_cell[INDEX_W-1:0];
-      out_cand_tag    <= rd_rob_push;
-      out_cand_urgent <= rd_push_urgent;
-    end else if (out_cand_accept) begin
-      out_cand_valid <= 1'b0;
-    end
-  end
-
   // HEAD SLOT
   // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded, and its
   // word waits in the output register of the data RAM.
@@ -211,6 +184,90 @@ module htm_rd_out (
   wire [USER_FIELDS_W-1:0] rd_c_user = {rd_c_port, rd_c_dest, rd_c_voq[CLASS_W-1:0]};
   wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
   wire rd_c_cut = rd_fr_cut && (rd_c_seq == rd_fr_seq);
+
+  // BANK CANDIDATE SELECT
+  reg out_cand_valid;
+  reg [SEQ_W-1:0] out_cand_seq;
+  wire [CELL_W-1:0] rd_push_cell = rd_rob_cell[rd_rob_push];
+  wire [SEQ_W-1:0] rd_push_seq = rd_rob_meta[rd_rob_push][META_SEQ_LSB+:SEQ_W];
+  wire rd_push_avail = (rd_rob_unpushed != {(ROB_W + 1) {1'b0}});
+  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq));
+  wire rd_push_cut = rd_fr_cut && (rd_push_seq == rd_fr_seq);
+  wire rd_push_skip = rd_push_avail && (rd_push_drop || rd_push_cut);
+  wire rd_cand_free = !out_cand_valid || out_cand_accept;
+  wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
+  wire rd_push_step = rd_push_skip || rd_cand_load;
+
+  // The bank of the first cell of the head frame is held from the cycle its request is taken, because
+  // writes are allocated that far ahead of their bank.
+  assign out_req_hold = rd_alloc && (!rd_fr_active || rd_fr_last_cm) && qm_rd_req_meta[META_SOP] &&
+      ((rd_rob_count == {(ROB_W + 1) {1'b0}}) || (rd_req_seq == rd_c_seq));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cand_valid <= 1'b0;
+      out_cand_seq   <= {SEQ_W{1'b0}};
+      out_cand_bank  <= {BANK_W{1'b0}};
+      out_cand_index <= {INDEX_W{1'b0}};
+      out_cand_tag   <= {ROB_W{1'b0}};
+    end else if (rd_cand_load) begin
+      out_cand_valid <= 1'b1;
+      out_cand_seq   <= rd_push_seq;
+      out_cand_bank  <= rd_push_cell[INDEX_W+:BANK_W];
+      out_cand_index <= rd_push_cell[INDEX_W-1:0];
+      out_cand_tag   <= rd_rob_push;
+    end else if (out_cand_accept) begin
+      out_cand_valid <= 1'b0;
+    end
+  end
+
+  // DIRECT AND QUEUED READS
+  // A read of the head frame, the one committed or the next to be, is issued from the candidate
+  // register ahead of every queued read, so its wait is bounded. Reads of later frames wait in the
+  // bank queues, and a frame is committed only when none of its own reads is still queued there, so
+  // every read of a committed frame was issued before its first beat or is direct.
+  reg [ROB_DEPTH-1:0] rd_rob_queued;  // read waits in a bank queue
+  reg [ROB_DEPTH-1:0] rd_head_frame;  // slot holds a cell of the head frame
+  wire rd_head_queued = |(rd_rob_queued & rd_head_frame);
+
+  // The candidate's frame is compared with the head frame one cycle ahead, from flops. In the cycle
+  // after the last cell of a frame leaves the head that flag is stale, so nothing is queued then.
+  // Any other stale cycle (a close that cut a frame short) only delays a commit, by the check below.
+  reg out_cand_head;  // the candidate belongs to the head frame
+  reg rd_head_moved;  // the last cell of the head frame was released in the previous cycle
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cand_head <= 1'b0;
+    end else begin
+      out_cand_head <= rd_cand_load ? (rd_push_seq == rd_c_seq) : (out_cand_seq == rd_c_seq);
+    end
+  end
+
+  assign out_cand_direct = out_cand_valid && out_cand_head;
+  assign out_cand_queue  = out_cand_valid && !out_cand_direct && !rd_head_moved;
+
+  wire rd_queued_push = out_cand_accept && out_cand_queue;
+
+  always @(*) begin
+    for (i = 0; i < ROB_DEPTH; i = i + 1) begin
+      rd_head_frame[i] = (rd_rob_meta[i][META_SEQ_LSB+:SEQ_W] == rd_c_seq);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rob_queued <= {ROB_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < ROB_DEPTH; i = i + 1) begin
+        if (rd_queued_push && (out_cand_tag == i[ROB_W-1:0])) begin
+          rd_rob_queued[i] <= 1'b1;
+        end else if (out_queued_issue && (out_queued_tag == i[ROB_W-1:0])) begin
+          rd_rob_queued[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // OUTPUT REGISTER SIDEBAND
   reg rd_m_free;  // this beat completes its cell
@@ -238,7 +295,7 @@ module htm_rd_out (
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
   wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
   wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
-      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down;
+      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
   wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
   wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;
   wire rd_ld_cont = rd_out_adv && rd_ld_cont_ok;
@@ -265,6 +322,14 @@ module htm_rd_out (
   wire rd_rel_if_held = rd_rel_drop || rd_free_head_ok || (rd_c_last_beat && !out_tvalid &&
       (rd_ld_cont_ok || (rd_ld_start_ok && !rd_fr_active)));
   wire rd_release = out_tready ? rd_rel_if_ready : rd_rel_if_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_head_moved <= 1'b0;
+    end else begin
+      rd_head_moved <= rd_release && rd_c_meta[META_EOP];
+    end
+  end
 
   // REORDER BUFFER UPDATE
   // The release is the latest signal of the unit, so both counts are stepped ahead and picked by it.
