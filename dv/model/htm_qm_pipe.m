@@ -1,7 +1,7 @@
 -- Queue manager table pipeline, cycle by cycle, for one VOQ.
 
 -- One VOQ entry, two enqueue lanes in every cycle, one output that dispatches
--- in even cycles and restores, and one frame-link bank shared with the fetches
+-- in any cycle and restores, and one frame-link bank shared with the fetches
 -- of other outputs. Descriptors stand for a frame's first cell and are reused
 -- as soon as they are freed. The VOQ is two interleaved frame chains: the link
 -- entry of a frame names the frame two behind it.
@@ -45,8 +45,7 @@ var
   fetch_addr : slot_t;
   fetch_data : slot_t;
 
-  -- ready flops and cycle parity
-  parity : 0..1;
+  -- ready flops
   disp_ready : boolean;
   enq_ready : boolean;
 
@@ -249,7 +248,6 @@ begin
   fetch := FETCH_IDLE;
   undefine fetch_addr;
   undefine fetch_data;
-  parity := 0;
   disp_ready := true;
   enq_ready := true;
   undefine ref_queue;
@@ -296,6 +294,13 @@ var
   gone : slot_t;
   read_now : boolean;
 begin
+  -- The drain takes the cycle after a dispatch as showing every frame that stood behind the
+  -- dispatched head, from the table or from a fetch returning in the dispatch cycle.
+  if deq then
+    assert !next_valid | next_ready | fetch = FETCH_FLIGHT
+      "dispatch while the frame behind the head is hidden from the view";
+  end;
+
   -- returning fetch first
   if fetch = FETCH_FLIGHT then
     assert next_valid & !next_ready "fetch returns to a slot that is ready";
@@ -391,8 +396,7 @@ begin
   end;
 
   -- ready flops for the next cycle
-  parity := 1 - parity;
-  disp_ready := parity = 0 & (fetch = FETCH_IDLE | fetch = FETCH_FLIGHT);
+  disp_ready := fetch = FETCH_IDLE | fetch = FETCH_FLIGHT;
   enq_ready := write_count <= WQ_HIGH;
 end;
 

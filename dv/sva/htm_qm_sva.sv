@@ -23,8 +23,8 @@ module htm_qm_sva #(
     input logic [NUM_DESTS*8*$clog2(NUM_CELLS)-1:0] ent_tail,
     input logic [NUM_DESTS*8*$clog2(NUM_CELLS)-1:0] ent_pretail,
     input logic [(NUM_PORTS+1)*$clog2(NUM_CELLS)-1:0] fetch_cell,
-    input logic [(NUM_PORTS+2)/2-1:0] disp_fire,
-    input logic [(NUM_PORTS+2)/2*($clog2(NUM_DESTS)+3)-1:0] disp_voq,
+    input logic [NUM_PORTS:0] disp_fire,
+    input logic [(NUM_PORTS+1)*($clog2(NUM_DESTS)+3)-1:0] disp_voq,
     input logic [NUM_PORTS:0] fetch_start,
     input logic [NUM_PORTS:0] fetch_busy_next,
     input logic wq_stall_next,
@@ -37,7 +37,8 @@ module htm_qm_sva #(
 
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
-  localparam DISP_LANES = (O + 1) / 2;
+  localparam DISP_LANES = O;
+  localparam WAIT_W = $clog2(O + 1) + 1;
 
   // HANDSHAKES
   genvar g;
@@ -66,11 +67,6 @@ module htm_qm_sva #(
       ))
       else $error("dispatch of output %0d dropped or changed before its transfer", g);
 
-      a_disp_phase :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          qm_drn_disp_ready[g] |-> (tbl_phase_q == (g % 2 == 1)))
-      else $error("output %0d ready outside its cycle", g);
-
       a_walk_pulse :
       assert property (@(posedge clk) disable iff (!rst_n)
           tbl_walk_valid[g] == (drn_qm_disp_valid[g] && qm_drn_disp_ready[g]))
@@ -94,11 +90,25 @@ module htm_qm_sva #(
           fetch_busy_next[g] |=> !qm_drn_disp_ready[g])
       else $error("output %0d ready with a fetch outstanding", g);
 
-      a_accept_two :
+      // Acceptance bound: a raised dispatch waits only for the output's previous fetch, which
+      // the bank's round robin grants within O cycles, so it transfers by cycle t + O.
+      logic [WAIT_W-1:0] disp_wait;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) disp_wait <= '0;
+        else if (drn_qm_disp_valid[g] && !qm_drn_disp_ready[g]) disp_wait <= disp_wait + 1'b1;
+        else disp_wait <= '0;
+      end
+
+      a_accept_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          drn_qm_disp_valid[g] && (tbl_phase_q != (g % 2 == 1)) && !fetch_busy_next[g] |=>
-          qm_drn_disp_ready[g])
-      else $error("dispatch of output %0d not accepted within two cycles", g);
+          drn_qm_disp_valid[g] |-> (disp_wait < O) || qm_drn_disp_ready[g])
+      else $error("dispatch of output %0d not accepted within %0d cycles of being raised", g, O);
+
+      a_accept_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          drn_qm_disp_valid[g] && !fetch_busy_next[g] |=> qm_drn_disp_ready[g])
+      else $error("dispatch of output %0d refused with no fetch outstanding", g);
     end
 
     for (g = 0; g < DISP_LANES; g = g + 1) begin : g_lane

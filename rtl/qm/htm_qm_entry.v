@@ -29,7 +29,7 @@ module htm_qm_entry (
   `include "htm_defs.vh"
 
   localparam ENQ_LANES = (NUM_PORTS + 1) / 2;
-  localparam DISP_LANES = (NUM_OUTPUTS + 1) / 2;
+  localparam DISP_LANES = NUM_OUTPUTS;
 
   input wire clk;
   input wire rst_n;

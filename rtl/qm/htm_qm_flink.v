@@ -2,12 +2,13 @@
 module htm_qm_flink (
     clk,
     rst_n,
-    wr_valid,
+    rst_wr_valid,
+    enq_fire,
+    enq_terms,
     wr_desc,
     rst_cell,
     enq_pretail,
     enq_tail,
-    enq_pick,
     fetch_start,
     fetch_cell,
     fetch_voq,
@@ -16,6 +17,7 @@ module htm_qm_flink (
     fetch_busy_next,
     ret_row_hot,
     ret_class_hot,
+    ret_voq,
     ret_desc,
     wq_stall_next
 );
@@ -31,6 +33,17 @@ module htm_qm_flink (
   localparam WR_LANES = ENQ_LANES + 1;
   localparam WR_RST = 0;  // write lane of the restore, enqueue lanes follow
   localparam PICK_W = 3 + ENQ_LANES;  // link cell source: pretail, tail, restore, enqueue lanes
+  localparam [PICK_W-1:0] PICK_PRETAIL = 1;
+  localparam [PICK_W-1:0] PICK_TAIL = 2;
+  localparam [PICK_W-1:0] PICK_RST = 4;
+  localparam [PICK_W-1:0] PICK_LANE0 = 8;
+  localparam TERM_W = 5 + ENQ_LANES;  // head, next, third, dequeue, restore, earlier lanes
+  localparam T_HV = 0;
+  localparam T_NV = 1;
+  localparam T_MORE = 2;
+  localparam T_DISP = 3;
+  localparam T_RST = 4;
+  localparam T_EARLIER = 5;
   localparam O = NUM_OUTPUTS;
   localparam B_N = NUM_BANKS;
 
@@ -38,12 +51,13 @@ module htm_qm_flink (
   input wire rst_n;
 
   // WRITES FROM THE TABLE, REGISTERED HERE
-  input wire [WR_LANES-1:0] wr_valid;
+  input wire rst_wr_valid;
+  input wire [ENQ_LANES-1:0] enq_fire;
+  input wire [ENQ_LANES*TERM_W-1:0] enq_terms;  // looked-up flags and same-VOQ matches per lane
   input wire [WR_LANES*DESC_W-1:0] wr_desc;
   input wire [CELL_W-1:0] rst_cell;  // link entry of the restore write
   input wire [ENQ_LANES*CELL_W-1:0] enq_pretail;  // the VOQ's pretail and tail in the table
   input wire [ENQ_LANES*CELL_W-1:0] enq_tail;
-  input wire [ENQ_LANES*PICK_W-1:0] enq_pick;  // one-hot source of an enqueue lane's link entry
 
   // FETCHES, ONE LANE PER OUTPUT
   input wire [O-1:0] fetch_start;
@@ -54,50 +68,105 @@ module htm_qm_flink (
   output wire [O-1:0] fetch_busy_next;
   output wire [O*NUM_DESTS-1:0] ret_row_hot;  // row of ret_voq, one-hot
   output wire [O*NUM_CLASSES-1:0] ret_class_hot;  // its class, one-hot and gated by ret_valid
+  output wire [O*VOQ_W-1:0] ret_voq;
   output wire [O*DESC_W-1:0] ret_desc;
 
   output wire wq_stall_next;
 
   // WRITE STAGE
-  reg [WR_LANES-1:0] st_valid_q;
+  reg st_rst_valid_q;
+  reg [ENQ_LANES-1:0] st_fire_q;
+  reg [ENQ_LANES*TERM_W-1:0] st_terms_q;
   reg [WR_LANES*DESC_W-1:0] st_desc_q;
   reg [CELL_W-1:0] st_rst_cell_q;
   reg [ENQ_LANES*CELL_W-1:0] st_pretail_q;
   reg [ENQ_LANES*CELL_W-1:0] st_tail_q;
-  reg [ENQ_LANES*PICK_W-1:0] st_pick_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_valid_q <= {WR_LANES{1'b0}};
+      st_rst_valid_q <= 1'b0;
+      st_fire_q <= {ENQ_LANES{1'b0}};
     end else begin
-      st_valid_q <= wr_valid;
+      st_rst_valid_q <= rst_wr_valid;
+      st_fire_q <= enq_fire;
     end
   end
 
   always @(posedge clk) begin
+    st_terms_q <= enq_terms;
     st_desc_q <= wr_desc;
     st_rst_cell_q <= rst_cell;
     st_pretail_q <= enq_pretail;
     st_tail_q <= enq_tail;
-    st_pick_q <= enq_pick;
   end
 
-  // LINK CELLS
-  // The table's VOQ lookup ends at the flops above, and the splice point of each enqueue lane is
-  // picked here: its VOQ's pretail or tail, the restored frame, or an earlier lane's frame.
-  reg [WR_LANES*CELL_W-1:0] st_cell;
-  reg [CELL_W-1:0] pick_cell;
+  // SPLICE CHAIN
+  // A frame joining a VOQ of one or no frame goes into the table, and every later one writes the
+  // link entry of the frame two ahead of it. The tail and pretail are followed as one-hot picks
+  // of their sources: the VOQ's pretail or tail, the restored frame, or an earlier lane's frame.
+  reg [WR_LANES-1:0] st_valid;
+  reg [ENQ_LANES*PICK_W-1:0] st_pick;
+  reg lane_hv_before;
+  reg lane_nv_before;
+  reg [PICK_W-1:0] lane_tail_before;
+  reg [PICK_W-1:0] lane_pretail_before;
   integer l;
   integer j;
 
   always @* begin
+    st_valid[WR_RST] = st_rst_valid_q;
+    for (l = 0; l < ENQ_LANES; l = l + 1) begin
+      lane_hv_before = st_terms_q[l*TERM_W+T_HV];
+      lane_nv_before = st_terms_q[l*TERM_W+T_HV] && st_terms_q[l*TERM_W+T_NV];
+      lane_tail_before = PICK_TAIL;
+      lane_pretail_before = PICK_PRETAIL;
+
+      // dequeue
+      if (st_terms_q[l*TERM_W+T_DISP]) begin
+        lane_hv_before = lane_nv_before;
+        lane_nv_before = lane_nv_before && st_terms_q[l*TERM_W+T_MORE];
+      end
+
+      // restore
+      if (st_terms_q[l*TERM_W+T_RST]) begin
+        if (!lane_hv_before) begin
+          lane_tail_before = PICK_RST;
+        end else if (!lane_nv_before) begin
+          lane_pretail_before = PICK_RST;
+        end
+        lane_nv_before = lane_hv_before;
+        lane_hv_before = 1'b1;
+      end
+
+      // earlier lanes
+      for (j = 0; j < l; j = j + 1) begin
+        if (st_terms_q[l*TERM_W+T_EARLIER+j]) begin
+          if (lane_hv_before) begin
+            lane_pretail_before = lane_tail_before;
+          end
+          lane_nv_before   = lane_hv_before;
+          lane_hv_before   = 1'b1;
+          lane_tail_before = PICK_LANE0 << j;
+        end
+      end
+
+      st_valid[WR_RST+1+l] = st_fire_q[l] && lane_nv_before;
+      st_pick[l*PICK_W+:PICK_W] = lane_pretail_before;
+    end
+  end
+
+  // LINK CELLS
+  reg [WR_LANES*CELL_W-1:0] st_cell;
+  reg [CELL_W-1:0] pick_cell;
+
+  always @* begin
     st_cell[WR_RST*CELL_W+:CELL_W] = st_rst_cell_q;
     for (l = 0; l < ENQ_LANES; l = l + 1) begin
-      pick_cell = ({CELL_W{st_pick_q[l*PICK_W]}} & st_pretail_q[l*CELL_W+:CELL_W]) |
-          ({CELL_W{st_pick_q[l*PICK_W+1]}} & st_tail_q[l*CELL_W+:CELL_W]) |
-          ({CELL_W{st_pick_q[l*PICK_W+2]}} & st_rst_cell_q);
+      pick_cell = ({CELL_W{st_pick[l*PICK_W]}} & st_pretail_q[l*CELL_W+:CELL_W]) |
+          ({CELL_W{st_pick[l*PICK_W+1]}} & st_tail_q[l*CELL_W+:CELL_W]) |
+          ({CELL_W{st_pick[l*PICK_W+2]}} & st_rst_cell_q);
       for (j = 0; j < l; j = j + 1) begin
-        pick_cell = pick_cell | ({CELL_W{st_pick_q[l*PICK_W+3+j]}} &
+        pick_cell = pick_cell | ({CELL_W{st_pick[l*PICK_W+3+j]}} &
             st_desc_q[(WR_RST+1+j)*DESC_W+DESC_FIRST_LSB+:CELL_W]);
       end
       st_cell[(WR_RST+1+l)*CELL_W+:CELL_W] = pick_cell;
@@ -194,7 +263,7 @@ module htm_qm_flink (
       genvar k;
 
       for (k = 0; k < WR_LANES; k = k + 1) begin : g_push
-        assign bank_push[k] = st_valid_q[k] && (st_cell[k*CELL_W+INDEX_W+:BANK_W] == g);
+        assign bank_push[k] = st_valid[k] && (st_cell[k*CELL_W+INDEX_W+:BANK_W] == g);
         assign bank_push_index[k*INDEX_W+:INDEX_W] = st_cell[k*CELL_W+:INDEX_W];
       end
 
@@ -242,6 +311,7 @@ module htm_qm_flink (
     end
   endgenerate
 
+  assign ret_voq = fl_voq_q;
   assign wq_stall_next = |bank_stall;
   assign rst_block = |fl_rst_hit;
 

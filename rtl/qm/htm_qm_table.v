@@ -41,14 +41,10 @@ module htm_qm_table (
   localparam P = NUM_PORTS;
   localparam O = NUM_OUTPUTS;
   localparam ENQ_LANES = (P + 1) / 2;
-  localparam DISP_LANES = (O + 1) / 2;
+  localparam DISP_LANES = O;
   localparam WR_LANES = ENQ_LANES + 1;
   localparam WR_RST = 0;  // write lane of the restore, enqueue lanes follow
-  localparam PICK_W = 3 + ENQ_LANES;  // link cell source: pretail, tail, restore, enqueue lanes
-  localparam [PICK_W-1:0] PICK_PRETAIL = 1;
-  localparam [PICK_W-1:0] PICK_TAIL = 2;
-  localparam [PICK_W-1:0] PICK_RST = 4;
-  localparam [PICK_W-1:0] PICK_LANE0 = 8;
+  localparam TERM_W = 5 + ENQ_LANES;  // splice terms of an enqueue lane, see htm_qm_flink
 
   input wire clk;
   input wire rst_n;
@@ -113,20 +109,21 @@ module htm_qm_table (
   wire [O*NUM_DESTS-1:0] ret_row_hot;
   wire [O*NUM_CLASSES-1:0] ret_class_hot;
   wire [O*DESC_W-1:0] ret_desc;
+  wire [O*VOQ_W-1:0] ret_voq;
   wire wq_stall_next;
   wire rst_block;
 
   // FRAME-LINK WRITES
-  wire [WR_LANES-1:0] wr_valid;
+  wire rst_wr_valid;
   wire [WR_LANES*DESC_W-1:0] wr_desc;
   wire [ENQ_LANES*CELL_W-1:0] enq_pretail;
   wire [ENQ_LANES*CELL_W-1:0] enq_tail;
-  wire [ENQ_LANES*PICK_W-1:0] enq_pick;
+  wire [ENQ_LANES*TERM_W-1:0] enq_terms;
 
   wire [STAMP_W-1:0] now_stamp = timebase_ns[STAMP_SHIFT+:STAMP_W];
 
   // PHASE AND READY
-  // Ports and outputs of even index run in even cycles and the others in odd cycles.
+  // Ports of even index enqueue in even cycles and the others in odd cycles.
   reg tbl_phase_q;
   reg [P-1:0] enq_ready_q;
   reg [O-1:0] disp_ready_q;
@@ -167,7 +164,7 @@ module htm_qm_table (
         if (!rst_n) begin
           disp_ready_q[g] <= 1'b0;
         end else begin
-          disp_ready_q[g] <= (tbl_phase_q != (g % 2 == 1)) && !fetch_busy_next[g];
+          disp_ready_q[g] <= !fetch_busy_next[g];
         end
       end
     end
@@ -188,45 +185,28 @@ module htm_qm_table (
   assign qm_drn_rst_ready  = rst_ready_q;
 
   // DISPATCH LANES
+  // Every output has a lane of its own, so a dispatch is taken in any cycle.
   wire [DISP_LANES-1:0] disp_fire;
   wire [DISP_LANES*VOQ_W-1:0] disp_voq;
-  wire [DISP_LANES*DESC_W-1:0] disp_head;
 
   generate
     for (g = 0; g < DISP_LANES; g = g + 1) begin : g_disp
-      localparam EVEN_OUT = 2 * g;
-      localparam ODD_OUT = (2 * g + 1 < O) ? 2 * g + 1 : 2 * g;
-      localparam HAS_ODD = (2 * g + 1 < O);
-
-      wire lane_odd = tbl_phase_q && HAS_ODD;
-      wire [VOQ_W-1:0] lane_voq = lane_odd ? drn_qm_disp_voq[ODD_OUT*VOQ_W+:VOQ_W]
-                                           : drn_qm_disp_voq[EVEN_OUT*VOQ_W+:VOQ_W];
-      wire lane_fire = tbl_phase_q ? (HAS_ODD && drn_qm_disp_valid[ODD_OUT] && disp_ready_q[ODD_OUT])
-                                   : (drn_qm_disp_valid[EVEN_OUT] && disp_ready_q[EVEN_OUT]);
+      wire [VOQ_W-1:0] lane_voq = drn_qm_disp_voq[g*VOQ_W+:VOQ_W];
+      wire lane_fire = drn_qm_disp_valid[g] && disp_ready_q[g];
 
       // table read
       wire [DESC_W-1:0] lane_head = ent_head[lane_voq*DESC_W+:DESC_W];
-      wire lane_fetch = lane_fire && ent_more[lane_voq];
 
       assign disp_fire[g] = lane_fire;
       assign disp_voq[g*VOQ_W+:VOQ_W] = lane_voq;
-      assign disp_head[g*DESC_W+:DESC_W] = lane_head;
 
-      assign fetch_start[EVEN_OUT] = lane_fetch && !tbl_phase_q;
-      assign fetch_cell[EVEN_OUT*CELL_W+:CELL_W] = lane_head[DESC_FIRST_LSB+:CELL_W];
-      if (HAS_ODD) begin : g_odd
-        assign fetch_start[ODD_OUT] = lane_fetch && tbl_phase_q;
-        assign fetch_cell[ODD_OUT*CELL_W+:CELL_W] = lane_head[DESC_FIRST_LSB+:CELL_W];
-      end
-    end
+      assign fetch_start[g] = lane_fire && ent_more[lane_voq];
+      assign fetch_cell[g*CELL_W+:CELL_W] = lane_head[DESC_FIRST_LSB+:CELL_W];
 
-    // PER-OUTPUT DISPATCH RESULTS
-    for (g = 0; g < O; g = g + 1) begin : g_out
-      localparam LANE = g / 2;
-      assign qm_drn_disp_desc[g*DESC_W+:DESC_W] = disp_head[LANE*DESC_W+:DESC_W];
-      assign tbl_walk_valid[g] = drn_qm_disp_valid[g] && disp_ready_q[g];
-      assign tbl_walk_desc[g*DESC_W+:DESC_W] = disp_head[LANE*DESC_W+:DESC_W];
-      assign tbl_walk_voq[g*VOQ_W+:VOQ_W] = drn_qm_disp_voq[g*VOQ_W+:VOQ_W];
+      assign qm_drn_disp_desc[g*DESC_W+:DESC_W] = lane_head;
+      assign tbl_walk_valid[g] = lane_fire;
+      assign tbl_walk_desc[g*DESC_W+:DESC_W] = lane_head;
+      assign tbl_walk_voq[g*VOQ_W+:VOQ_W] = lane_voq;
       assign tbl_walk_seq[g*SEQ_W+:SEQ_W] = drn_qm_disp_seq[g*SEQ_W+:SEQ_W];
     end
   endgenerate
@@ -236,7 +216,7 @@ module htm_qm_table (
   // frame behind the old head. The drain dispatches nothing from a VOQ with a restore pending.
   wire rst_nv = ent_hv[drn_qm_rst_voq] && ent_nv[drn_qm_rst_voq];
 
-  assign wr_valid[WR_RST] = rst_fire && rst_nv;
+  assign rst_wr_valid = rst_fire && rst_nv;
   assign wr_desc[WR_RST*DESC_W+:DESC_W] = ent_next[drn_qm_rst_voq*DESC_W+:DESC_W];
 
   // ENQUEUE LANES
@@ -259,20 +239,16 @@ module htm_qm_table (
                                                    : ing_qm_enq_desc[EVEN_PORT*DESC_W+:DESC_W];
     end
 
-    // SPLICE POINTS
+    // SPLICE TERMS
     // Lane g splices behind the VOQ as the dequeue, the restore and the lanes before it left it.
-    // A frame joining a VOQ of one or no frame goes into the table, and every later one writes
-    // the link entry of the frame two ahead of it. The tail and pretail are followed as one-hot
-    // picks of their sources, and the frame links pick the cell after their input flops, so the
-    // VOQ lookup is not followed by a wide select in this cycle.
+    // Only the looked-up flags of its VOQ and the matches with the other operations of the cycle
+    // are formed here. The frame links register them and work out the splice chain, the write
+    // valid and the pick of the link cell after their input flops, so no path runs from an
+    // enqueue VOQ through the table lookup and the chain into a write-queue flop.
     for (g = 0; g < ENQ_LANES; g = g + 1) begin : g_splice
       wire [VOQ_W-1:0] lane_voq = enq_voq[g*VOQ_W+:VOQ_W];
-      wire lane_rst_same = rst_fire && (drn_qm_rst_voq == lane_voq);
       reg lane_disp_same;
-      reg lane_hv_before;
-      reg lane_nv_before;
-      reg [PICK_W-1:0] lane_tail_before;
-      reg [PICK_W-1:0] lane_pretail_before;
+      reg [ENQ_LANES-1:0] lane_earlier_same;
       integer j;
 
       always @* begin
@@ -282,46 +258,23 @@ module htm_qm_table (
             lane_disp_same = 1'b1;
           end
         end
-        lane_hv_before = ent_hv[lane_voq];
-        lane_nv_before = ent_hv[lane_voq] && ent_nv[lane_voq];
-        lane_tail_before = PICK_TAIL;
-        lane_pretail_before = PICK_PRETAIL;
-
-        // dequeue
-        if (lane_disp_same) begin
-          lane_hv_before = lane_nv_before;
-          lane_nv_before = lane_nv_before && ent_more[lane_voq];
-        end
-
-        // restore
-        if (lane_rst_same) begin
-          if (!lane_hv_before) begin
-            lane_tail_before = PICK_RST;
-          end else if (!lane_nv_before) begin
-            lane_pretail_before = PICK_RST;
-          end
-          lane_nv_before = lane_hv_before;
-          lane_hv_before = 1'b1;
-        end
-
-        // earlier lanes
+        lane_earlier_same = {ENQ_LANES{1'b0}};
         for (j = 0; j < g; j = j + 1) begin
-          if (enq_fire[j] && (enq_voq[j*VOQ_W+:VOQ_W] == lane_voq)) begin
-            if (lane_hv_before) begin
-              lane_pretail_before = lane_tail_before;
-            end
-            lane_nv_before   = lane_hv_before;
-            lane_hv_before   = 1'b1;
-            lane_tail_before = PICK_LANE0 << j;
-          end
+          lane_earlier_same[j] = enq_fire[j] && (enq_voq[j*VOQ_W+:VOQ_W] == lane_voq);
         end
       end
 
-      assign wr_valid[WR_RST+1+g] = enq_fire[g] && lane_nv_before;
+      assign enq_terms[g*TERM_W+:TERM_W] = {
+        lane_earlier_same,
+        rst_fire && (drn_qm_rst_voq == lane_voq),
+        lane_disp_same,
+        ent_more[lane_voq],
+        ent_nv[lane_voq],
+        ent_hv[lane_voq]
+      };
       assign wr_desc[(WR_RST+1+g)*DESC_W+:DESC_W] = enq_desc[g*DESC_W+:DESC_W];
       assign enq_pretail[g*CELL_W+:CELL_W] = ent_pretail[lane_voq*CELL_W+:CELL_W];
       assign enq_tail[g*CELL_W+:CELL_W] = ent_tail[lane_voq*CELL_W+:CELL_W];
-      assign enq_pick[g*PICK_W+:PICK_W] = lane_pretail_before;
     end
   endgenerate
 
@@ -417,12 +370,13 @@ module htm_qm_table (
   ) u_flink (
       .clk            (clk),
       .rst_n          (rst_n),
-      .wr_valid       (wr_valid),
+      .rst_wr_valid   (rst_wr_valid),
+      .enq_fire       (enq_fire),
+      .enq_terms      (enq_terms),
       .wr_desc        (wr_desc),
       .rst_cell       (drn_qm_rst_desc[DESC_FIRST_LSB+:CELL_W]),
       .enq_pretail    (enq_pretail),
       .enq_tail       (enq_tail),
-      .enq_pick       (enq_pick),
       .fetch_start    (fetch_start),
       .fetch_cell     (fetch_cell),
       .fetch_voq      (drn_qm_disp_voq),
@@ -431,12 +385,15 @@ module htm_qm_table (
       .fetch_busy_next(fetch_busy_next),
       .ret_row_hot    (ret_row_hot),
       .ret_class_hot  (ret_class_hot),
+      .ret_voq        (ret_voq),
       .ret_desc       (ret_desc),
       .wq_stall_next  (wq_stall_next)
   );
 
   // VIEWS
-  // Row registered in t-2, table read in t-1, output from flops in t.
+  // Row registered in t-2, table read in t-1, output from flops in t. A descriptor fetch that
+  // returns in t-1 is taken into the view at once instead of from the table a cycle later,
+  // because the frame two behind a dispatch is on the round trip of one VOQ at line rate.
   reg [O*ROW_W-1:0] view_row_q;
   reg [O*NUM_CLASSES-1:0] view_hv_q;
   reg [O*NUM_CLASSES*LEN_W-1:0] view_hlen_q;
@@ -456,6 +413,22 @@ module htm_qm_table (
       localparam [CLASS_W-1:0] CLS_BITS = CLS;
       /* verilator lint_on WIDTHTRUNC */
       wire [VOQ_W-1:0] view_voq = {view_row_q[OUT*ROW_W+:ROW_W], CLS_BITS};
+      reg view_ret_hit;
+      reg [LEN_W-1:0] view_ret_len;
+      integer k;
+
+      // fetch return of this VOQ
+      always @* begin
+        view_ret_hit = 1'b0;
+        view_ret_len = {LEN_W{1'b0}};
+        for (k = 0; k < O; k = k + 1) begin
+          if (ret_class_hot[k*NUM_CLASSES+CLS] &&
+              (ret_voq[k*VOQ_W+CLASS_W+:ROW_W] == view_row_q[OUT*ROW_W+:ROW_W])) begin
+            view_ret_hit = 1'b1;
+            view_ret_len = view_ret_len | ret_desc[k*DESC_W+DESC_LEN_LSB+:LEN_W];
+          end
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -464,13 +437,14 @@ module htm_qm_table (
         end else begin
           view_hv_q[g] <= ent_hv[view_voq];
           // a slot still being fetched has no length yet
-          view_nv_q[g] <= ent_hv[view_voq] && ent_nv[view_voq] && ent_nr[view_voq];
+          view_nv_q[g] <= ent_hv[view_voq] && ent_nv[view_voq] && (ent_nr[view_voq] || view_ret_hit);
         end
       end
 
       always @(posedge clk) begin
         view_hlen_q[g*LEN_W+:LEN_W] <= ent_head[view_voq*DESC_W+DESC_LEN_LSB+:LEN_W];
-        view_nlen_q[g*LEN_W+:LEN_W] <= ent_next[view_voq*DESC_W+DESC_LEN_LSB+:LEN_W];
+        view_nlen_q[g*LEN_W+:LEN_W] <= ent_nr[view_voq] ? ent_next[view_voq*DESC_W+DESC_LEN_LSB+:LEN_W]
+                                                        : view_ret_len;
       end
     end
   endgenerate
