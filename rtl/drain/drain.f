@@ -1,6 +1,8 @@
 rtl/drain/htm_drain_add.v
 rtl/drain/htm_drain_wire.v
 rtl/drain/htm_drain_list.v
+rtl/drain/htm_drain_room.v
+rtl/drain/htm_drain_select.v
 rtl/drain/htm_drain_uplink.v
 rtl/drain/htm_drain_pkt.v
 rtl/drain/htm_drain_fence.v
