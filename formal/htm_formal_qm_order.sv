@@ -499,6 +499,8 @@ module htm_formal_qm_order (
   reg view_a_next_q;  // A stood behind the head
   reg view_b_head_q;
   reg view_b_next_q;
+  reg view_a_shift_q;  // A stood behind a head that was dispatched
+  reg view_b_shift_q;
 
   assign drn_qm_view_row = {{((O - 1) * ROW_W) {1'b0}}, track_voq[VOQ_W-1:CLASS_W]};
 
@@ -508,11 +510,15 @@ module htm_formal_qm_order (
       view_a_next_q <= 1'b0;
       view_b_head_q <= 1'b0;
       view_b_next_q <= 1'b0;
+      view_a_shift_q <= 1'b0;
+      view_b_shift_q <= 1'b0;
     end else begin
       view_a_head_q <= (a_state_q == TRK_QUEUED) && (a_pos_q == {QCNT_W{1'b0}});
       view_a_next_q <= (a_state_q == TRK_QUEUED) && (a_pos_q == {{(QCNT_W - 1) {1'b0}}, 1'b1});
       view_b_head_q <= (b_state_q == TRK_QUEUED) && (b_pos_q == {QCNT_W{1'b0}});
       view_b_next_q <= (b_state_q == TRK_QUEUED) && (b_pos_q == {{(QCNT_W - 1) {1'b0}}, 1'b1});
+      view_a_shift_q <= v_disp && (a_state_q == TRK_QUEUED) && (a_pos_q == {{(QCNT_W - 1) {1'b0}}, 1'b1});
+      view_b_shift_q <= v_disp && (b_state_q == TRK_QUEUED) && (b_pos_q == {{(QCNT_W - 1) {1'b0}}, 1'b1});
     end
   end
 
@@ -612,6 +618,13 @@ module htm_formal_qm_order (
       end
       if (view_b_next_q && view_next_valid) begin
         assert (view_next_len == b_desc[DESC_LEN_LSB+:LEN_W]);
+      end
+      // the frame behind a dispatched head is shown in the next cycle, which the drain relies on
+      if (view_a_shift_q) begin
+        assert (view_next_valid && (view_next_len == a_desc[DESC_LEN_LSB+:LEN_W]));
+      end
+      if (view_b_shift_q) begin
+        assert (view_next_valid && (view_next_len == b_desc[DESC_LEN_LSB+:LEN_W]));
       end
       // no VOQ loses its frames or shows frames it does not have
       if (nonempty_known_q) begin

@@ -110,6 +110,17 @@ module htm_formal_qm_order_sva (
       b_second
   ) && view_next_valid |-> view_next_len == b_len);
 
+  // the frame behind a dispatched head is shown in the next cycle
+  a_view_shift_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      v_disp && a_second
+  ) |-> view_next_valid && view_next_len == a_len);
+
+  a_view_shift_b :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      v_disp && b_second
+  ) |-> view_next_valid && view_next_len == b_len);
+
   genvar o;
   generate
     for (o = 0; o < NUM_OUTPUTS; o = o + 1) begin : g_out

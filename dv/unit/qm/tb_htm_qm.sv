@@ -8,6 +8,7 @@ module tb;
   parameter NUM_BANKS = (2 * NUM_PORTS <= 16) ? 16 : (2 * NUM_PORTS <= 32) ? 32 : 64;
   parameter RANDOM_CYCLES = 6000;  // +cycles=N overrides
   bit short_run;  // +short: fewer restore and bank rounds, for the largest build
+  bit round_trip_run;  // +round_trip: only the round trip with every output at once
 
   `include "htm_defs.vh"
 
@@ -15,8 +16,12 @@ module tb;
   localparam O = NUM_OUTPUTS;
   localparam VIEW_LAG = 2;
   localparam NEXT_HIDE_MAX = 12;  // cycles a fetched slot may stay hidden from the view
-  localparam FETCH_BOUND = 6;  // dispatch to the fetched frame at the view, banks otherwise idle
+  localparam FETCH_BOUND = 4;  // dispatch to the fetched frame at the view, banks otherwise idle
   localparam HOT_ROWS = (2 * O < NUM_DESTS) ? 2 * O : NUM_DESTS;
+  localparam ROUND_TRIP_MAX = 6;  // dispatch of F to the first cycle the drain can dispatch F+2
+  localparam RT_FRAMES = 12;  // frames of each output's VOQ in the round-trip case
+  localparam RT_SELECT = 2;  // cycles from the view to a dispatch in the drain
+  localparam RT_CADENCE = 3;  // fewest cycles between two dispatches of an uplink
 
   // FRAMES
   class frame_t;
@@ -268,6 +273,7 @@ module tb;
   int cov_rst_nonempty = 0;
   int cov_disp_and_rst = 0;
   int cov_meet = 0;  // a refill read and a splice write reach one bank in one cycle
+  int cov_reserve = 0;  // VOQs served again by a second output and the packet path
   int cov_rst_link = 0;  // restores in front of two or more frames, which write a link
   int cov_splice_restored = 0;  // splices that write the link entry of a restored frame
 
@@ -311,6 +317,16 @@ module tb;
   int fetch_cyc[$];
   int fetch_worst = 0;
   int fetch_checked = 0;
+
+  // ROUND TRIP
+  // Each output runs as an uplink does: a frame may be dispatched RT_SELECT cycles after the
+  // view first showed it and RT_CADENCE cycles after the output's last dispatch.
+  bit rt_judge = 0;
+  int rt_seen[int];  // first cycle the view showed a frame, by frame id
+  int rt_voq[O];
+  int rt_left[O];
+  int rt_last[O];
+  int rt_acc[O][$];
   bit scan_expect_valid = 0;
   int scan_expect = 0;
   int scan_voq_prev = 0;
@@ -400,6 +416,18 @@ module tb;
         end
       end
       if (fetch_judge) check_fetches(old);
+      if (rt_judge) begin
+        for (int o = 0; o < O; o++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            int b;
+            b = o * NUM_CLASSES + c;
+            if (qm_drn_view_head_ready[b] && !rt_seen.exists(snap_hid[old][o][c]))
+              rt_seen[snap_hid[old][o][c]] = cyc;
+            if (qm_drn_view_next_valid[b] && !rt_seen.exists(snap_nid[old][o][c]))
+              rt_seen[snap_nid[old][o][c]] = cyc;
+          end
+        end
+      end
       if (qm_nonempty != snap_ne[old]) begin
         for (int v = 0; v < NUM_VOQS; v++) begin
           if (qm_nonempty[v] != snap_ne[old][v])
@@ -484,6 +512,10 @@ module tb;
           if (last_disp_cyc[o] >= 0 && cyc - last_disp_cyc[o] > disp_gap_max[o])
             disp_gap_max[o] = cyc - last_disp_cyc[o];
           last_disp_cyc[o] = cyc;
+          if (rt_judge) begin
+            rt_acc[o].push_back(cyc);
+            rt_last[o] = cyc;
+          end
         end
         disp_seq[o]++;
       end
@@ -717,6 +749,7 @@ module tb;
     end
 
     // dispatches
+    if (rt_judge) round_trip_drive();
     for (int o = 0; o < O; o++) begin
       if (closing[o] && !close_wait[o] && !owns_restore(o) && !(drn_qm_disp_valid[o]))
         closing[o] = 0;
@@ -781,6 +814,24 @@ module tb;
 
     drive_walk();
     if (rand_enq) random_arrivals();
+  endtask
+
+  function automatic bit rt_busy();
+    for (int o = 0; o < O; o++) if (rt_left[o] > 0) return 1;
+    return 0;
+  endfunction
+
+  task automatic round_trip_drive();
+    for (int o = 0; o < O; o++) begin
+      int v;
+      v = rt_voq[o];
+      if (rt_left[o] == 0 || disp_todo[o].size() > 0) continue;
+      if (drn_qm_disp_valid[o] && !disp_fired[o]) continue;
+      if (cyc < rt_last[o] + RT_CADENCE || model_q[v].size() == 0) continue;
+      if (!rt_seen.exists(model_q[v][0].id) || rt_seen[model_q[v][0].id] > cyc - RT_SELECT) continue;
+      put_disp(o, v, cyc);
+      rt_left[o]--;
+    end
   endtask
 
   task automatic drive_walk();
@@ -1059,9 +1110,9 @@ module tb;
       wait_quiet();
       fetch_judge = 0;
       view_pin[o] = -1;
-      // The view shows a fetched frame two cycles late, so the gaps alternate between two and
-      // four cycles, one dispatch every third cycle on average.
-      `QM_CHECK(disp_gap_max[o] <= 4 && (last_disp_cyc[o] - first_disp_cyc[o]) <= 3 * 9, $sformatf(
+      // The view shows a returning fetch in the next cycle, so the gaps alternate between two
+      // and three cycles.
+      `QM_CHECK(disp_gap_max[o] <= 3 && (last_disp_cyc[o] - first_disp_cyc[o]) <= 21, $sformatf(
                 "back-to-back dispatches of VOQ %0d on output %0d spaced up to %0d cycles, %0d in all",
                 v,
                 o,
@@ -1073,6 +1124,101 @@ module tb;
     end
     `QM_CHECK(fetch_checked >= 3 * 8, $sformatf("only %0d fetches timed", fetch_checked))
     $display("fetch to view: %0d fetches timed, slowest %0d cycles", fetch_checked, fetch_worst);
+  endtask
+
+  // Every output serves a VOQ of its own as an uplink would, all starting in one cycle, so that
+  // the fetches meet at the frame-link banks. The round trip from the dispatch of frame F to the
+  // first cycle in which the output could dispatch F+2 must not exceed ROUND_TRIP_MAX.
+  task automatic case_round_trip();
+    int rounds;
+    int worst;
+    int count[int];
+    rounds = short_run ? 2 : 16;
+    worst = 0;
+    for (int r = 0; r < rounds; r++) begin
+      int start;
+      for (int o = 0; o < O; o++) begin
+        rt_voq[o] = voq_of(o + O * (r % 2), (r + o) % NUM_CLASSES);
+        for (int n = 0; n < RT_FRAMES; n++) put_frame((o + n) % P, rt_voq[o], 0);
+      end
+      wait_quiet();
+      for (int o = 0; o < O; o++) begin
+        view_pin[o] = rt_voq[o] / NUM_CLASSES;
+        rt_left[o] = RT_FRAMES;
+        rt_last[o] = -RT_CADENCE;
+        rt_acc[o].delete();
+      end
+      // every view shows its row before the first sighting counts
+      wait_cycles(4);
+      rt_seen.delete();
+      rt_judge = 1;
+      for (int guard = 0; guard < 2000 && rt_busy(); guard++) @(posedge clk);
+      wait_quiet();
+      rt_judge = 0;
+      for (int o = 0; o < O; o++) begin
+        view_pin[o] = -1;
+        `QM_CHECK(rt_acc[o].size() == RT_FRAMES, $sformatf(
+                  "output %0d dispatched %0d of %0d frames in the round-trip case", o,
+                  rt_acc[o].size(), RT_FRAMES))
+        start = rt_acc[o][0];
+        `QM_CHECK(start == rt_acc[0][0], $sformatf(
+                  "output %0d started in cycle %0d, output 0 in %0d", o, start, rt_acc[0][0]))
+        for (int n = 0; n + 2 < rt_acc[o].size(); n++) begin
+          int trip;
+          trip = rt_acc[o][n+2] - rt_acc[o][n];
+          count[trip] = count.exists(trip) ? count[trip] + 1 : 1;
+          if (trip > worst) worst = trip;
+          `QM_CHECK(trip <= ROUND_TRIP_MAX, $sformatf(
+                    "output %0d VOQ %0d round trip of %0d cycles from the dispatch in cycle %0d",
+                    o, rt_voq[o], trip, rt_acc[o][n]))
+        end
+      end
+      release_outstanding();
+    end
+    foreach (count[t]) $display("round trip of %0d cycles: %0d times", t, count[t]);
+    $display("round trip with %0d outputs at once: longest %0d cycles", O, worst);
+  endtask
+
+  // A VOQ of five or more frames leaves service after its owner took one or two, and another
+  // output and then the packet path serve it again. Both chain heads stay in the table while no
+  // output serves the VOQ, and the checks of every dispatch see order and count.
+  task automatic case_reserve();
+    for (int depth = 5; depth <= 7; depth++) begin
+      for (int taken = 1; taken <= 2; taken++) begin
+        int v;
+        int first;
+        int second;
+        int n;
+        v = voq_of((depth + taken) % HOT_ROWS, (depth * 3 + taken) % NUM_CLASSES);
+        first = owner_of(v);
+        second = (first + 1 + taken) % (O - 1);
+        if (second == first) second = (second + 1) % (O - 1);
+        for (int k = 0; k < depth; k++) put_frame(k % P, v, 0);
+        wait_quiet();
+        n = model_q[v].size();
+        `QM_CHECK(n == depth, $sformatf("VOQ %0d holds %0d frames, %0d enqueued", v, n, depth))
+        for (int k = 0; k < taken; k++) put_disp(first, v, 0);
+        wait_quiet();
+        release_outstanding();
+        // out of service for a while, then another uplink
+        wait_cycles(20);
+        `QM_CHECK(dut.u_table.ent_hv[v] && dut.u_table.ent_nv[v] && dut.u_table.ent_nr[v],
+                  $sformatf("VOQ %0d out of service without both chain heads", v))
+        for (int k = 0; k < taken; k++) put_disp(second, v, 0);
+        wait_quiet();
+        release_outstanding();
+        wait_cycles(20);
+        // the packet path takes the rest
+        n = model_q[v].size();
+        for (int k = 0; k < n; k++) put_disp(O - 1, v, 0);
+        wait_quiet();
+        release_outstanding();
+        `QM_CHECK(model_q[v].size() == 0 && n == depth - 2 * taken, $sformatf(
+                  "VOQ %0d left %0d frames, the packet path took %0d of %0d", v,
+                  model_q[v].size(), n, depth - 2 * taken))
+        cov_reserve++;
+      end
+    end
   endtask
 
   // The dispatch of A starts the read of A's link entry in bank b, and in the same cycle every
@@ -1261,6 +1407,7 @@ module tb;
   initial begin
     void'($value$plusargs("cycles=%d", random_cycles));
     short_run = $test$plusargs("short");
+    round_trip_run = $test$plusargs("round_trip");
     for (int c = 0; c < NUM_CELLS; c++) free_cells.push_back(c);
     for (int o = 0; o < O; o++) begin
       disp_seq[o] = 0;
@@ -1294,6 +1441,18 @@ module tb;
     rst_n = 1'b1;
     wait_cycles(4);
 
+    if (round_trip_run) begin
+      phase("round trip", 60000);
+      case_round_trip();
+      phase("end checks", 1000);
+      `QM_CHECK(all_empty(), "VOQs left non-empty in the model")
+      wait_cycles(4);
+      `QM_CHECK(free_cells.size() == NUM_CELLS, $sformatf(
+                "%0d cells not returned", NUM_CELLS - free_cells.size()))
+      $display("%0d passed, %0d failed", n_pass, n_fail);
+      $finish;
+    end
+
     phase("only and splice", 4000);
     case_only_and_splice();
     phase("splice in flight", 10000);
@@ -1304,6 +1463,8 @@ module tb;
     case_restore();
     phase("back to back", 4000);
     case_back_to_back();
+    phase("out of service", 20000);
+    case_reserve();
     phase("forwarding", 10000);
     case_forward();
     phase("reads meeting writes", 10000);
@@ -1328,6 +1489,8 @@ module tb;
     `QM_CHECK(cov_splice_restored > 0, "no splice wrote the link entry of a restored frame")
     `QM_CHECK(cov_meet > 0, "no refill read met a splice write at a bank")
     `QM_CHECK(cells_checked > 0, "no cell read request checked")
+    `QM_CHECK(cov_reserve == 6, $sformatf("%0d of 6 VOQs served again after leaving service",
+                                          cov_reserve))
     wait_cycles(4);
     `QM_CHECK(free_cells.size() == NUM_CELLS, $sformatf(
               "%0d cells not returned", NUM_CELLS - free_cells.size()))
