@@ -204,8 +204,11 @@ module htm_qm_flink (
         end
       end
 
+      // The fetch registers load in every cycle in which the lane holds no request, so the wide
+      // enable of a fetch start stays off the path from the dispatch VOQ. A fetch always starts in
+      // such a cycle, and a granted one is used only up to its data cycle.
       always @(posedge clk) begin
-        if (fetch_start[g]) begin
+        if (!fl_req_q[g]) begin
           fl_cell_q[g*CELL_W+:CELL_W] <= fetch_cell[g*CELL_W+:CELL_W];
           fl_voq_q[g*VOQ_W+:VOQ_W]    <= fetch_voq[g*VOQ_W+:VOQ_W];
         end
@@ -217,7 +220,7 @@ module htm_qm_flink (
       genvar k;
       for (k = 0; k < NUM_DESTS; k = k + 1) begin : g_row
         always @(posedge clk) begin
-          if (fetch_start[g]) begin
+          if (!fl_req_q[g]) begin
             fl_row_hot_q[g*NUM_DESTS+k] <= (start_row == k);
           end
         end
@@ -226,14 +229,14 @@ module htm_qm_flink (
       // queue that waits for them, start from flops.
       for (k = 0; k < B_N; k = k + 1) begin : g_bank_hot
         always @(posedge clk) begin
-          if (fetch_start[g]) begin
+          if (!fl_req_q[g]) begin
             fl_bank_hot_q[g*B_N+k] <= (fetch_cell[g*CELL_W+INDEX_W+:BANK_W] == k);
           end
         end
       end
       for (k = 0; k < NUM_CLASSES; k = k + 1) begin : g_class
         always @(posedge clk) begin
-          if (fetch_start[g]) begin
+          if (!fl_req_q[g]) begin
             fl_class_hot_q[g*NUM_CLASSES+k] <= (start_class == k);
           end
         end
