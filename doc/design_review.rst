@@ -257,8 +257,8 @@ The rows below keep the numbers of that review.
      - ``rate_line64`` and ``rate_line65`` (one VOQ per uplink at line rate,
        no growing backlog), ``rate_slot64`` (busy slots of one VOQ at 95%)
        and ``rate_packet64_voq`` (one VOQ on the packet path at line rate).
-       The packet-path run passes. The three uplink runs fail at about 81%
-       of line rate, see the known issues.
+       All four pass in the simulator, the uplinks at 100.04% (64 bytes)
+       and 100.00% (65 bytes) of line rate.
    * - 11
      - Cell-log returns. Two ports whose frames started one cycle apart put
        cell i of both frames in the same bank pair, so both logs push to one
@@ -327,3 +327,33 @@ The rows below keep the numbers of that review.
        back, every wait checked against the bound and the longest printed.
        ``sched_commits`` runs 1,000 commits with the same checks on the APB
        waits.
+   * - 16
+     - A VOQ holds A to E, linked A to C, B to D, C to E. After A and B leave,
+       D's descriptor exists only in the table. If only VOQs in service kept
+       their second descriptor, a VOQ leaving service would lose D and every
+       later odd frame, and their cells would leak.
+     - high
+     - Every VOQ keeps both chain heads (``head`` and ``next``) in the table,
+       in service or not. The VOQ table is the one flop table above 4,096
+       bits.
+     - ``qm`` unit testbench, out-of-service case: VOQs of five to seven
+       frames, one to three taken by the owner, both chain heads checked in
+       the table while no output serves the VOQ, then served again by another
+       uplink and by the packet path, with order checked at every dispatch
+       and the count at the end. The order proof ``qm_order`` over two chains
+       and two VOQs.
+   * - 17
+     - At 16 ports there are 17 outputs. With dispatch turns every other
+       cycle each output gets a turn every 2 cycles, and one VOQ reaches line
+       rate only if the round trip of row 10's two chains holds at that size.
+     - medium
+     - One dispatch lane per output, so a dispatch is accepted in any cycle
+       unless the output's previous frame-link fetch waits for its bank. A
+       returning fetch is shown in the view at once. The round trip from the
+       dispatch of F to the first cycle the uplink can dispatch F+2 is six
+       cycles with up to one cycle of bank wait, and a dispatch is accepted
+       within ``NUM_OUTPUTS`` cycles, asserted in every run.
+     - ``p16_line65`` and ``p12_c32k_line65`` (65-byte frames on every uplink
+       at line rate at 16 and 12 ports), ``rate_line64``, ``rate_line65`` and
+       ``rate_slot64`` at 8 ports, and the round-trip case of the ``qm`` unit
+       testbench with every output dispatching at once.

@@ -122,6 +122,8 @@ a_view_head_a, _b      with A (B) at the head, the view of output 0 shows a head
                        (B's) length one cycle later
 a_view_next_a, _b      with A (B) second in the VOQ, a next slot that the view shows
                        valid one cycle later has A's (B's) length
+a_view_shift_a, _b     with A (B) second in the VOQ and its head dispatched, the view
+                       shows A (B) as the next slot one cycle later
 =====================  ===============================================================
 
 The length field holds the first cell, so the views tell the frames apart.
@@ -287,7 +289,7 @@ proof             unit              engine    depth  run time    result
 ================  ================  ========  =====  ==========  ======
 flist             htm_ing_free,     bmc3      12     4 to 7 min  pass
                   htm_ing_log
-qm_order          htm_qm_table      bmc3      9      124 s       pass
+qm_order          htm_qm_table      bmc3      9      517 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
 drain_progress    htm_drain_uplink  bmc3      21     155 s       pass
 ================  ================  ========  =====  ==========  ======
@@ -304,9 +306,12 @@ ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
 lane each, ``flist`` passed again in 8 min 7 s (445 CPU-s), run alone with
 ``make build/formal/flist.ok``.
 
-The ``qm_order`` row is the later run on two VOQs, alone, with
-a load of about 20 on the machine. It used 62 CPU-s and 540 MB, half of the
-time in the netlist preparation.
+The ``qm_order`` row is the run after every output got a dispatch lane of its
+own and the view check of a dispatched head was added, with
+``make build/formal/qm_order.ok`` and one other job of ours on a machine
+loaded to about 18. The last of its nine steps took 474 s, and the proof's
+time limit is 1,500 s. On two VOQs before that change it took 124 s (62 CPU-s
+and 540 MB, half of the time in the netlist preparation).
 
 ``make formal-deep`` runs the proofs in ``formal/deep`` one at a time, outside
 CI. For the order proof it is the same harness at depth 11 with ``smtbmc``

@@ -12,46 +12,41 @@ way, and the coverage step a bullet that starts with ``coverage``.
 Failing tests
 -------------
 
-Uplink rate from one VOQ. An uplink takes a new 64-byte frame of one VOQ
-about every four cycles, while such a frame lasts 3.23 cycles at line rate.
-The two frame chains give a dispatch of frame F the fetch of frame F+2, so the
-fetch has two dispatch intervals (6.5 cycles) to reach the drain. That budget
-has to hold the queue manager's acceptance of the dispatch, the frame-link
-read behind the output's previous fetch, the two cycles of view lag and the
-drain's two cycles from view to dispatch, about eight cycles in all. The drain
-alone dispatches one frame every three cycles when each fetch is seen two
-cycles after its dispatch (unit testbench, ``uplink_rate``). When the unit
-testbench takes an output's dispatch only in every other cycle, as ``htm_qm``
-does, the same uplink sends one frame every 4.00 cycles (80.8%) even with
-reads of two cycles, so the dispatch phase alone accounts for the figures
-below.
+Round trip of one VOQ with every output fetching at once. The two frame
+chains give a dispatch of frame F the frame-link read of F+2, and one VOQ
+keeps an uplink at line rate when the drain can dispatch F+2 six cycles after
+F. That holds when the read waits at most one cycle at its frame-link bank.
+The banks follow the frames' first cells, so three or more outputs can meet
+at one bank, and a read that waits two cycles or more adds a cycle to the
+round trip for each cycle past the first. The top-level rate tests pass
+(``rate_line64`` at 100.04% of line rate on every uplink), because an uplink
+dispatches a frame every 3 cycles against 3.23 for a 64-byte frame and most
+round trips keep to six cycles.
 
-* ``top.rate_line64.vl`` Each uplink sends 64-byte frames of one VOQ at 80.6%
-  of line rate and falls 7.3 us behind its port.
-* ``top.rate_line65.vl`` 65-byte frames go at 81.5% of line rate, 6.9 us
-  behind.
-* ``top.rate_slot64.vl`` Slots with a backlog of 64-byte frames of one VOQ
-  carry 82.5% to 82.8% of line rate, below the 95% target.
-* ``top.p12_c32k_line65.sim`` The 12-port build with 65-byte frames of every
-  class at full load: every frame is accepted, but each uplink runs at 81.4%
-  of line rate.
-* ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
+* ``qm.round_trip.*`` Every output serves a VOQ of its own, all starting in
+  one cycle, for 16 rounds of 12 frames. Of 1,440 round trips 1,373 take six
+  cycles, 59 seven, 6 eight and 2 nine, against the target of six
+  (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
+  of bank wait above the design's one.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
-holds the target with 20 us slots (lowest window 98.9%). The start permission
-of the next frame is now raised two cycles after a start and the drain takes a
-VOQ again as soon as its head is ready, which raised the lowest backlogged
-slot of the drain unit testbench from 96.8% to 98.2%, but the window below is
-unchanged. Its first beat follows the ready by 4 cycles, its backlog exceeds
+holds the target with 20 us slots (lowest window 98.9%, tail waste at most
+231 ns). The drain takes a VOQ again as soon as its head is ready, which
+raised the lowest backlogged slot of the drain unit testbench from 96.8% to
+98.2%. With dispatches taken in any cycle and the start permission moved on
+in the cycle after a start, the windows below are unchanged, measured in the
+simulator (``make test-one RUN=top.uniform.sim``, ``top.backpressure.sim``
+and ``top.sched_util.sim``). In the window of ``uniform`` the first beat follows
+the ready by 4 cycles, the backlog exceeds
 the window, and frames of the row were left behind, so the loss lies at the
 tail, where no head left in the row fitted the time before the deadline.
 
-* ``top.uniform.vl`` One busy window at 94.5% of line rate in 3 us slots
-  (6 frames, 150 ns of 2,748 ns unused).
-* ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
-  random sink backpressure (89.4% and 85.9%).
+* ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots
+  (6 frames, 150 ns of 2,748 ns unused, tail waste at most 549 ns).
+* ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
+  random sink backpressure (89.4% and 85.9%, tail waste at most 386 ns).
 
 Starvation count after the packet-path turn change. On the final design
 ``make stress`` passed 91 of its 92 runs. The one failure is a counter: every
@@ -101,20 +96,25 @@ Missed targets
   -31 ps and ``htm_drain`` -184.9 ps. These figures move by up to about
   85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
-  gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
-  taken at 40% of the cycle.
+  gave -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
+  taken at 40% of the cycle. With that flag formed after the write register
+  and a dispatch lane per output it gives -63.6 ps in the frame links, from
+  the dispatch VOQ to a fetch lane's register behind a wide enable, which has
+  since been removed without a new run, and -382.3 ps port to port in the
+  table (htm_qm, Table timing).
 * Packet-path clock. Since a class turn ends at the dispatch that leaves less
   than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
   the packet path's probe row (``pkt_view_row``), against -74 ps before. The
   path runs from the view's length through the three compares of the look
   and the turn-end decision (htm_drain: uplink and packet-path drain, Timing).
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
-  behind a dispatch to reach the drain within about two cycles of the
-  dispatch. This is the second attempt (one frame chain gave 64.5%, two
-  chains give 80.6%). A third chain, or a view without lag for the output's
-  own VOQ, would be needed, and also a dispatch taken in any cycle or an
-  uplink that can dispatch two cycles after the previous dispatch, because
-  the dispatch phase alone holds one output to a frame every four cycles.
+  behind a dispatch to reach the drain four cycles after the dispatch. After
+  one frame chain (64.5%) and two chains with dispatch turns every other
+  cycle (80.6%), every output now has a dispatch lane of its own, a
+  returning fetch is shown in the view at once, and the start permission
+  moves on in the cycle after a start. Every uplink carries one VOQ at line
+  rate at 8, 12 and 16 ports, but the round trip exceeds six cycles when a
+  fetch waits two or more cycles at its bank (Failing tests).
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
 * Formal depth. The proofs are bounded. The order proof runs on two VOQs at
@@ -214,10 +214,6 @@ Weaknesses
   frame to frame is slower than a stream of one size.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
-* The close at the deadline waits for a dispatch in flight to be accepted.
-  The fit check raises no dispatch in the last 56 ns, so the truncation
-  bound holds while ``htm_qm`` accepts a dispatch within 25 cycles, which the
-  microarchitecture does not promise.
 * The drain testbench seldom has a frame in progress at the deadline. With
   the deadline compare of the drain moved 6 ns late, ``drain.seed1.sim``
   reported no late truncation. The top-level ``sched_stall_sweep`` covers the

@@ -193,15 +193,18 @@ qm_close_ack                O                walker of o has stopped, level whil
 
 The view of output o shows, in cycle t, the row that o named in cycle t-2,
 with the VOQ table as it stood at the end of cycle t-2. ``qm_nonempty`` shows
-the table at the end of cycle t-2 as well. A dispatch of frame F in cycle d
-makes the frame behind it the head, ready if its descriptor was held, and
-starts the frame-link read of the frame two behind F. That read completes at
-the view (``next_valid`` of the new head, and ``head_ready`` once that frame is
-the head) by cycle d+6 unless its frame-link bank is held by other refill
-reads. So one VOQ can be dispatched from every third cycle, which carries
-64-byte frames at line rate. ``htm_drain`` takes a VOQ again as soon as the
-view shows its head ready, allowing for the two cycles of view lag after its
-own dispatch. The service stamp is ``timebase_ns >> STAMP_SHIFT``,
+the table at the end of cycle t-2 as well, except that a frame-link read
+returning in cycle t-1 is already shown as ``next_valid`` and ``next_len``. A
+dispatch of frame F in cycle d makes the frame behind it the head, ready if
+its descriptor was held, and starts the frame-link read of the frame two
+behind F. That read reaches the view as ``next_valid`` of the new head by
+cycle d+4 when it waits at most one cycle behind other outputs' reads at its
+frame-link bank. An uplink can then dispatch F+2 in cycle d+6, so one VOQ is
+dispatched every third cycle, which carries 64-byte frames at line rate. In
+the cycle after a dispatch of F the view holds the frame behind F whenever
+the table did. ``htm_drain`` takes a VOQ again as soon as the view shows its
+head ready, allowing for the two cycles of view lag after its own dispatch.
+The service stamp is ``timebase_ns >> STAMP_SHIFT``,
 truncated to ``STAMP_W`` bits, of the last dispatch from the VOQ or of its
 change from empty to not empty, whichever is later.
 
@@ -217,9 +220,16 @@ of that output to the walker in the transfer cycle. The walker always takes
 them, into a queue of ``DISP_MAX`` frames per output.
 
 A dispatch is raised only for a VOQ that output o serves and that the view
-shows not empty. ``htm_qm`` accepts a dispatch of output o within two cycles,
-unless the previous descriptor fetch of o is still waiting for its frame-link
-bank, and then starts the walk of its cells. Enqueue and restore ready also
+shows not empty. Every output has a dispatch lane of its own. ``htm_qm``
+accepts a dispatch of output o in the cycle it is raised, unless the previous
+descriptor fetch of o is still waiting for its frame-link bank, and then
+starts the walk of its cells. A dispatch raised in cycle t is accepted by
+cycle t + ``NUM_OUTPUTS`` (9 cycles at 8 ports, 17 at 16), because reads go
+ahead of writes at a frame-link bank and its read arbiter is a round robin
+over the outputs. The fit check of ``htm_drain`` raises no dispatch later
+than ``DISPATCH_NS`` + ``START_LAG_NS`` (56 ns) before the deadline, so a
+dispatch in flight is accepted before the close at the deadline, which waits
+for it. Enqueue and restore ready also
 fall while a frame-link write queue is nearly full. Only output o touches the head of a VOQ
 it serves, so two dispatches never meet on one VOQ.
 

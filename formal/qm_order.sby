@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 9
-timeout 600
+timeout 1500
 
 [engines]
 abc bmc3

@@ -18,8 +18,11 @@ module                contents
 htm_drain             timebase and circuit event registers,
                       wire time table, restore arbiter, one uplink part per
                       uplink
-htm_drain_uplink      window state, selection, fit check, start permission,
-                      close and rewind of one uplink
+htm_drain_uplink      window state, start permission, close and rewind of one
+                      uplink, with its room and selection parts
+htm_drain_room        rooms before the deadline and the projection of the
+                      uplink's dispatched frames
+htm_drain_select      eligibility, deficits and the pick of one uplink
 htm_drain_wire        wire time of one class's head frame, multiply and cache
 htm_drain_add         prefix adder of the time, room and deficit arithmetic
 htm_drain_list        dispatch list of one output, indexed by sequence number
@@ -90,9 +93,12 @@ class dispatched in the previous cycle the view's ``next`` fields stand for
 the head, because a known frame behind the head is held in the table and is
 ready once it becomes the head. Otherwise a class is taken only when the view
 shows ``head_ready``. The length of a head that is not ready is not known, so
-such a class, and a class just dispatched whose ``next`` is still low, waits.
-It keeps its turn and holds back the lower levels until the view shows its
-head. A class counts as empty, and loses its deficit, only when the view's
+such a class waits. It keeps its turn and holds back the lower levels until
+the view shows its head. A class just dispatched whose ``next`` is low has no
+frame behind the dispatched head, because ``htm_qm`` shows that frame in the
+cycle after the dispatch whenever its table held it. Such a class neither
+waits nor counts as empty in that cycle, and the next view shows whether a
+frame has arrived since. A class counts as empty, and loses its deficit, only when the view's
 head is low. Per class the part registers an eligibility bit: a head exists
 and is ready, the class is not fenced, its wire time is known and the fit
 check passes. The pick takes the highest ``PRIO``
@@ -110,10 +116,24 @@ made until the view is two cycles old.
 
 After a dispatch the part waits one cycle for the eligibility to catch up,
 so an uplink dispatches at most one frame every three cycles. One VOQ keeps
-that pace when the view shows the frame behind a new head (``next_valid``) in
-the cycle after the dispatch. That needs the frame-link read started by the
-dispatch before to complete within two cycles. A read of three or four cycles
-makes the class wait for ``head_ready`` and costs one or two cycles per frame.
+that pace when the view shows the frame two behind a dispatch as ``next`` of
+the new head four cycles after the dispatch, which ``htm_qm`` does with one
+cycle of bank wait to spare. The drain's side of that round trip is:
+
+=====  ==========================================================
+cycle  uplink part
+=====  ==========================================================
+d      dispatch of F transfers
+d+1    eligibility of F+1 from the view's ``next`` fields
+d+2    pick of F+1, ``upl_disp_valid`` registered
+d+3    dispatch of F+1 transfers
+d+4    eligibility of F+2 from the view's ``next`` fields
+d+5    pick of F+2
+d+6    dispatch of F+2 transfers
+=====  ==========================================================
+
+A frame whose fetch waits two or more cycles at its bank makes the class wait
+for ``head_ready`` and costs one cycle per extra cycle of waiting.
 
 The wire time ``ceil((len + WIRE_OVERHEAD) x TIME_PER_BYTE / 65536)`` is
 computed per class in six stages: the length from the view, sum, look-up of
@@ -148,11 +168,12 @@ the next, when no pick can happen, so the eligibility of that cycle already
 sees it.
 
 ``DISPATCH_NS`` is 48 ns (23 cycles) and covers dispatch to first beat
-without a sink stall. We count two cycles for ``htm_qm`` to accept, two for
-the walker to issue the first read, up to three of bank arbitration,
-``BUF_RD_LAT`` of three, two for the reorder buffer and egress register, and
-four cycles of the drain's own lag from sampling the timebase to the dispatch
-request. That is 16 cycles, and we keep 7 cycles of margin. The bound does
+without a sink stall. We count one cycle for ``htm_qm`` to accept while the
+output has no fetch waiting for its bank, two for the walker to issue the
+first read, up to three of bank arbitration, ``BUF_RD_LAT`` of three, two for
+the reorder buffer and egress register, and four cycles of the drain's own
+lag from sampling the timebase to the dispatch request. That is 15 cycles,
+and we keep 8 cycles of margin. The bound does
 not guard correctness, which the start permission does. A late first beat
 only costs a rewind.
 
@@ -164,9 +185,27 @@ oldest unstarted frame exactly when the uplink is open, no close is pending
 and ``timebase + 8 + wire_ns(len) <= deadline`` held in the previous cycle.
 That check compares the latest start less the registered timebase, formed
 from flops, with the step of the live timebase in its low three bits, so it
-stays exact to the nanosecond. The oldest list entry follows the start
-pointer in the cycle after a start. The permission for the next frame is then
-raised two cycles after a start, and frames can start every third cycle.
+stays exact to the nanosecond.
+
+After a start the permission moves to the frame behind the one that started
+in the next cycle. The list's oldest entry follows the start pointer only a
+cycle later, so the part keeps the wire time of every dispatched frame by
+sequence number and forms the latest start of the frame behind the oldest
+from flops ahead of the start. ``htm_rd`` loads that frame's first beat as
+the last beat of the frame before leaves, so frames of 64 and 65 bytes start
+every third cycle.
+
+=====  ==============================================================
+cycle  event
+=====  ==============================================================
+s      first beat of frame n leaves
+s+1    ``rd_drn_start`` of n, the permission of n+1 is registered
+s+2    ``drn_rd_start_ok`` names n+1, ``htm_rd`` loads its first beat
+s+3    first beat of n+1 leaves
+=====  ==============================================================
+
+With the permission of n+1 a cycle later, 64-byte frames started every fourth
+cycle (80.6% of line rate in ``top.rate_line64.sim``).
 
 Times in the part are kept modulo 2^34 ns, twice the longest slot. The room,
 time and deficit subtracts on critical paths go through ``htm_drain_add``,
@@ -401,28 +440,31 @@ beats (3.99 between dispatches), because every turn end cost a probe that
 found the deficit short and then a cycle for each class passed over before
 the next probe.
 
-Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) in a
-tree whose queue manager accepts the next dispatch of an output only after
-its previous descriptor fetch has returned:
+Top-level runs in the simulator (``make test-one RUN=top.<name>.sim``) with a
+dispatch taken in any cycle, the start permission moved on in the cycle
+after a start and a class just dispatched holding nothing back when its
+``next`` is low:
 
 =====================  ======  ==================================================
 run                    result  measured
 =====================  ======  ==================================================
-rate_line64            FAIL    80.6% of line rate on every uplink
-rate_line65            FAIL    81.5% of line rate
-rate_slot64            FAIL    lowest backlogged window 82.3%
-rate_packet64          PASS    packet path at 106.65% of line rate (88.3% before
-                               the turn end at the last dispatch)
-rate_packet_bound      PASS
+rate_line64            PASS    100.04% of line rate on every uplink (80.6% with
+                               dispatch turns every other cycle)
+rate_line65            PASS    100.00% of line rate
+rate_slot64            PASS    lowest backlogged window 100.0% (82.3% before)
+p12_c32k_line65        PASS    100.11% on uplink 0 (93.9% with the class wait
+                               after every dispatch)
+p16_line65             PASS
+rate_packet64          PASS    packet path at 106.67% of line rate
+rate_packet64_voq      PASS    packet path at 107.51% from one VOQ
 uniform                FAIL    one window at 94.5%, tail waste at most 549 ns
 backpressure           FAIL    two windows at 89.4% and 85.9%
 sched_util             PASS    lowest window 98.9%, tail waste at most 231 ns
-sched_drain_start      PASS    drain start at most 21 cycles
+sched_drain_start      PASS    drain start at most 20 cycles
 =====================  ======  ==================================================
 
-After the change to the turn end, ``rate_packet64``, ``rate_packet_bound``
-and ``uniform`` were run again with the results above, and the other rows
-were not.
+The unit testbench was run again at seed 1 at the default size after these
+changes (15 passed, 0 failed).
 
 Mutations were used before the head-ready changes to check that the
 testbench can fail: a start lead of 0 ns and of 4 ns, uplink fences removed,
@@ -534,19 +576,11 @@ Boundary notes
 * The drain reads a head's length only when ``head_ready`` is high, and it
   takes ``next_valid`` to mean that the frame behind the head is held in the
   table, so that it is ready as soon as a dispatch makes it the head.
-* One VOQ reaches line rate only if the view shows ``next_valid`` of the new
-  head in the cycle after a dispatch, that is, if the frame-link read started
-  by the dispatch before completes within two cycles. The microarchitecture
-  note allows that read until the sixth cycle after its dispatch, and with
-  reads of three or four cycles a lone VOQ gets one frame every 3.5 to
-  4 cycles. The drain's own path from the view to a dispatch is two cycles.
-* ``htm_qm`` takes a dispatch of an output only in every other cycle, which
-  its acceptance within two cycles allows. An uplink needs three cycles from
-  one dispatch to the next, so every dispatch then waits a cycle, and one VOQ
-  gets a 64-byte frame every four cycles (80.8% of line rate, figures under
-  Results), close to the 80.6% of ``top.rate_line64``. Line rate from one VOQ
-  would need a second dispatch two cycles after the first, or a queue manager
-  that takes a dispatch in any cycle.
+* ``htm_qm`` takes a dispatch in any cycle unless the output's previous
+  frame-link fetch waits for its bank. One VOQ then keeps one dispatch every
+  three cycles as long as each fetch waits at most one cycle at its bank
+  (round trip under Selection). The drain's own path from the view to a
+  dispatch is two cycles.
 * ``drn_close_trunc`` is also raised without ``drn_close_req`` for one cycle
   after ``circuit_down``. This widens its meaning in the microarchitecture
   note, where it is only given with the close.
@@ -558,8 +592,10 @@ Boundary notes
   first beat is offered from D+1 on, and the frame is truncated by its next
   beat.
 * The close at the deadline waits for a dispatch in flight to be accepted.
-  The fit check raises no dispatch in the last 56 ns before the deadline, so
-  the bound holds while ``htm_qm`` accepts a dispatch within 25 cycles.
+  The fit check raises no dispatch in the last 56 ns before the deadline
+  (``DISPATCH_NS`` and ``START_LAG_NS``), and ``htm_qm`` accepts a dispatch
+  within ``NUM_OUTPUTS`` cycles of being raised, at most 17 cycles (35.4 ns)
+  at 16 ports. The close therefore never waits past the deadline.
 * With ``PRIO`` at its reset values every class has a level of its own, so
   the order of service on an uplink is fixed. A slot can then end with up to
   one maximum frame unused because the next head in line does not fit. In

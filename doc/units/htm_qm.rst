@@ -54,6 +54,11 @@ never waits for the data of the fetch before it. Two fetches of one VOQ can be
 in flight, the one of the last dispatch in its data cycle while the next
 dispatch issues its own.
 
+Both chain heads, ``head`` and ``next``, are kept for every VOQ whether an
+output serves it or not. The descriptor in ``next`` is the only pointer to
+the second chain, so a VOQ that leaves service with five frames keeps all of
+them and is served again from the same two slots by any output.
+
 Whether a third frame is queued is decided from flops: it is exactly when
 ``next`` is valid and the head's first cell differs from ``pretail``. The
 returned descriptor is data only. A slot that is not ready takes the return
@@ -72,54 +77,75 @@ presented in the cycle before, so it rises at the earliest in the cycle after
 dispatch of the VOQ counts, whether it starts a fetch or not, which keeps the
 table lookup off the ready path.
 
-Fetch timing
-------------
+Dispatch lanes and round trip
+-----------------------------
 
-A fetch is issued in the cycle after its dispatch and, with its bank free, is
-granted in that cycle. The descriptor returns one cycle later and is
-forwarded into a dequeue of the same cycle. The view shows it two cycles after
-that.
+Every output has a dispatch lane of its own, so ``htm_qm`` takes a dispatch
+in any cycle. ``qm_drn_disp_ready`` is low only while the output's previous
+frame-link fetch waits for its bank. A fetch is issued in the cycle after its
+dispatch and, with its bank free, is granted in that cycle. The descriptor
+returns one cycle later, goes into the table's ``next`` slot and, in the same
+cycle, into the view register of every output whose view names the VOQ. The
+view therefore shows a returning fetch one cycle after its data cycle instead
+of two.
 
-===========  ============================================================
-cycle        event
-===========  ============================================================
-d            dispatch of F, ``next`` becomes the head
-d+1          link read of F granted
-d+2          descriptor in the table, or forwarded into a dispatch of d+2
-d+4          ``next_valid`` of the new head at the view
-===========  ============================================================
+One VOQ at line rate needs two frames per fetch round trip, counted from the
+dispatch of F to the first cycle in which the drain can dispatch F+2. An
+uplink dispatches at most every third cycle, so the round trip is at least
+six cycles and the frames leave every three cycles, against 3.23 cycles for
+a 64-byte frame at line rate. The table below is an uplink serving one VOQ of
+64-byte frames with the fetch of F granted at once.
 
-The microarchitecture bounds this at cycle d+6, which leaves two cycles for a
-fetch that waits behind other fetches at its bank. The unit testbench holds a
-VOQ's view on its row while it is dispatched as fast as the view allows and
-fails any fetch that reaches the view later than d+6.
+=====  ==============================================  ======================================
+cycle  ``htm_qm``                                      ``htm_drain`` (uplink)
+=====  ==============================================  ======================================
+d      dispatch of F, F+1 becomes the head, fetch of
+       F's link entry starts
+d+1    fetch granted at its bank                       F+1 eligible from the view's ``next``
+d+2    descriptor of F+2 in the table and the view     pick of F+1
+       register
+d+3    view shows F+2 as ``next_valid``                dispatch of F+1
+d+4                                                    F+2 eligible from the view's ``next``
+d+5                                                    pick of F+2
+d+6                                                    dispatch of F+2
+=====  ==============================================  ======================================
 
-An output's next dispatch is accepted only once its previous fetch has been
+The drain first looks at F+2 in cycle d+4, so a fetch that waits one cycle
+behind another output's fetch at its bank still keeps the round trip at six
+cycles. Each further cycle of waiting adds one. A fetch waits behind at most
+``NUM_OUTPUTS - 1`` others, because reads go ahead of writes and the read
+arbiter is a round robin with one request per output.
+
+The output's next dispatch is accepted only once its previous fetch has been
 granted a bank, so that fetch has returned by the cycle the dispatch moves its
 slot. The head is therefore always held in the table, and
 ``qm_drn_view_head_ready`` is high exactly when ``qm_drn_view_head_valid``
-is. The drain may still wait for it as the microarchitecture describes. With
-the drain taking a VOQ again as soon as the view allows, the gaps between its
-dispatches alternate between two and four cycles, one every third cycle on
-average.
+is. It also means that in the cycle after a dispatch the view holds the
+frame behind the dispatched head whenever the table did, from the table or
+from a fetch returning in the dispatch cycle. The drain relies on that.
+
+A dispatch raised in cycle t transfers by cycle t + ``NUM_OUTPUTS`` (9 cycles
+at 8 ports, 17 at 16): it waits only for the output's previous fetch, which
+was issued at the latest in cycle t and is granted within ``NUM_OUTPUTS - 1``
+further cycles, and ready follows the grant by one cycle. The bound holds by
+construction and is asserted in every run (``a_accept_bound``).
 
 Rates and ready
 ---------------
 
-Ports and outputs run in pairs of cycles: port p and output o are served in
-cycles whose parity is that of their index. The table therefore has
-ceil(P/2) enqueue lanes and ceil((P+1)/2) dispatch lanes. Every ready is a
-flop.
+Ports run in pairs of cycles: port p is served in cycles whose parity is that
+of its index, so the table has ceil(P/2) enqueue lanes. It has one dispatch
+lane per output. Every ready is a flop.
 
 ==================  ==============================================================
-ready               high in a cycle of its parity, unless
+ready               high unless
 ==================  ==============================================================
-qm_ing_enq_ready    a frame-link write queue is near full
+qm_ing_enq_ready    (cycles of the port's parity only) a frame-link write queue is
+                    near full
 qm_drn_disp_ready   the output's last descriptor fetch has not been granted a bank
-qm_drn_rst_ready    (any cycle) no restore was presented in the cycle before, one
-                    transferred then, its VOQ was dispatched then, a fetch of its
-                    VOQ waits or is granted, or a frame-link write queue is near
-                    full
+qm_drn_rst_ready    no restore was presented in the cycle before, one transferred
+                    then, its VOQ was dispatched then, a fetch of its VOQ waits or
+                    is granted, or a frame-link write queue is near full
 ==================  ==============================================================
 
 Same-cycle resolution
@@ -159,12 +185,15 @@ when a queue holds more than four entries, counted before a write leaves it
 in the same cycle, which leaves room for the two cycles of writes that a
 registered ready lets through.
 
-The link entry that an enqueue writes is picked after that register. The
-table passes, for each enqueue lane, the tail and pretail of its VOQ as they
-stand in the table and a one-hot pick among them, the restored frame and the
-frames of the lanes before it, and the frame links form the entry from the
-registered values. The splice chain then works on picks of a few bits instead
-of cell pointers.
+Whether an enqueue writes a link, and which entry, is decided after that
+register. The table passes, for each enqueue lane, the head, next and
+third-frame flags of its VOQ as they stand in the table, whether the dequeue,
+the restore or an earlier lane of the same cycle touches the same VOQ, and the
+VOQ's tail and pretail. The frame links register these terms and run the
+splice chain on them: it yields the write valid and a one-hot pick among the
+pretail, the tail, the restored frame and the frames of the earlier lanes. No
+path runs from an enqueue VOQ through the table lookup and the chain into a
+write-queue flop.
 
 Table timing
 ------------
@@ -237,18 +266,40 @@ still waits for the head and next flags of the VOQ and the whole splice
 chain. In these runs the enqueue VOQ comes at 40% of the cycle, while in the
 whole block it comes from a flop of the ingress. Register paths inside
 ``htm_qm_flink`` vary by about 200 ps between runs with the buffering of the
-pop, which drives every slot of the queue. The next step would be to pass the
-head and next flags and the chain's matches in the same way and form the
-valid flag after the register too.
+pop, which drives every slot of the queue. The head and next flags and the chain's matches
+now pass the register in the same way, and the valid flag is formed after it
+(Frame-link banks above).
+
+With that change and a dispatch lane per output we ran the table again at
+16 rows (``make synth-unit UNIT=htm_qm_table SYN_PARAMS=NUM_DESTS=16
+SYN_THREADS=2``, 313,628 cells, 36,225 flops, 32 RAM macros, 2.7 GB):
+
+====================  ==========  ==============================================
+part                  worst       path
+====================  ==========  ==============================================
+table                 -382.3 ps   dispatch VOQ to ``tbl_walk_desc``, port to port
+frame links           -63.6 ps    dispatch VOQ through the head's first cell to a
+                                  fetch lane's bank one-hot, behind the fetch
+                                  start's enable of 56 loads
+====================  ==========  ==============================================
+
+No enqueue path is among the failing frame-link endpoints any more. The table
+figure is the head lookup of a dispatch between two ports that each take 40%
+of the cycle, which the whole block does not have, as before. The fetch
+registers now load in every cycle in which the lane holds no request, which
+takes the enable off the second path. The unit has not been synthesized since
+that change.
 
 Views, nonempty and scan
 ------------------------
 
 The view row is registered, the row of 8 entries is read in the next cycle
 and registered again, so output o sees in cycle t the row named in t-2 with
-the table at the end of t-2. ``next_valid`` of a class is high only while the
-descriptor behind the head is in the table, so it is low for two cycles after
-a dispatch that starts a fetch. ``head_len`` and ``next_len`` are defined
+the table at the end of t-2. A fetch returning in t-1 is taken into the view
+register directly, so its descriptor is shown as ``next_valid`` and
+``next_len`` in t. ``next_valid`` of a class is otherwise high only while the
+descriptor behind the head is in the table, so after a dispatch that starts a
+fetch it is low for one cycle when the fetch is granted at once. ``head_len`` and ``next_len`` are defined
 while ``head_ready`` and ``next_valid`` are high. ``qm_nonempty`` is a
 registered copy of the head-valid flags and so shows the same table state as
 the views. The scan stamp is registered from the stamp of the named VOQ as it
@@ -459,8 +510,10 @@ runs with this checker bound (see Results).
 Verification
 ------------
 
-The bound checker ``htm_qm_sva`` covers the table's handshakes, the ready
-parity, the walker hand-off, acceptance within two cycles, dequeues only from
+The bound checker ``htm_qm_sva`` covers the table's handshakes, the enqueue
+ready parity, the walker hand-off, acceptance of a dispatch within
+``NUM_OUTPUTS`` cycles of being raised and in the cycle after it is raised
+when no fetch of the output is outstanding, dequeues only from
 non-empty VOQs, no fetch of the link entry of either of the last two frames,
 one dequeue per VOQ per cycle and the head-before-next invariant. For
 restores it checks that ready falls while the write queues are backed up, that
@@ -494,8 +547,13 @@ The phases are:
   them in half of the cases, which puts restored frames into both chains;
 * back to back: ten frames of one VOQ dispatched as fast as the view allows,
   three times, with the view of the output held on the VOQ's row. Every
-  fetch must reach the view by cycle d+6, the gaps must not exceed four
-  cycles and the ten dispatches must take at most 27 cycles;
+  fetch must reach the view by cycle d+3, the gaps must not exceed three
+  cycles and the ten dispatches must take at most 21 cycles;
+* out of service: VOQs of five to seven frames, from which the owner takes
+  one to three frames and stops. After 20 cycles with both chain heads
+  checked in the table, another uplink takes as many, and after another 20
+  cycles the packet path takes the rest. Order and count are checked at
+  every dispatch by the reference FIFO and at the end;
 * forwarding: a fetch meets a queued write to its own entry, with and without
   older writes ahead of it in the bank;
 * reads meeting writes: a dispatch whose fetch reads bank b, a second
@@ -503,6 +561,14 @@ The phases are:
   parity whose link write goes to bank b, all in one cycle, four times;
 * random mix: enqueues of 64 to 9,216 bytes, dispatches, closes and restores
   for 6,000 cycles (``+cycles``), after which every VOQ is drained.
+
+With ``+round_trip`` the testbench runs one case instead (``qm.round_trip``).
+Every output serves a VOQ of 12 frames of its own, all starting in one
+cycle, as an uplink does: a frame is dispatched two cycles after the view
+first showed it and at least three cycles after the output's previous
+dispatch. The round trip from the dispatch of F to that of F+2 must not
+exceed six cycles for any frame, over 16 rounds on VOQs of changing rows and
+classes.
 
 Every phase has a cycle budget and a run that exceeds it fails and stops. The
 run ends with the coverage checks of the cases above and a check that every
@@ -512,64 +578,73 @@ Results
 -------
 
 Each run ends with its ``N passed, N failed`` line. The simulator runs below
-are of the final RTL (``make test-one RUN=qm.<name>.sim``).
+are of the RTL with a dispatch lane per output and the view taking returning
+fetches (``make test-one RUN=qm.<name>.sim``).
 
 =======================================================  ====  =========  ======  ========  ======
 build                                                    seed  checks     frames  restores  result
 =======================================================  ====  =========  ======  ========  ======
-default                                                  1     2,570,177  2,493   1,447     pass
-default                                                  2     2,461,436  2,482   1,619     pass
-NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     985,204    1,435   961       pass
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,235,097  740     161       pass
+default                                                  1     2,743,277  2,495   1,594     pass
+default                                                  2     2,709,929  2,591   1,654     pass
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     1,052,480  1,397   765       pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,420,637  787     99        pass
 =======================================================  ====  =========  ======  ========  ======
 
-In every run the back-to-back case gave ten dispatches of one VOQ in 26
-cycles with gaps of at most four, and the slowest of the 24 timed fetches
-reached the view four cycles after its dispatch, against the bound of six. In
-the bank case each round had a read and the writes of two to eight splices
-reach one bank in the same cycle. At seed 1, 693 restores went in front of two
-or more frames and wrote a link, and 102 splices wrote the link entry of a
-restored frame. Fetches forwarded from a queued write were two to four a run.
 The 16-port run has ``+short`` and ``+cycles=600``: up to three frames
 instead of five in the restore case, two bank rounds instead of four, and 600
 cycles of the random mix.
 
-In Verilator, from random register values (``+verilator+rand+reset+2``), the
-same tests passed: seed 1 of the default build with 2,473,053 checks, the
-4-port build with 1,051,250 and the 16-port build with 1,330,457
-(``make test-one RUN=qm.<name>.vl VL_JOBS=1``). On the shared machine, under
-load averages of 13 to 60, the default build and run took 354 CPU seconds and
-the 16-port build and run 780 CPU seconds, of which the run was about 112 s.
-The 16-port figure is above the ten minutes of one core that the plan allows
-for it (see the known issues).
+In the back-to-back case the ten dispatches of one VOQ took 21 cycles with
+gaps of at most three, and the slowest of the 24 timed fetches reached the
+view three cycles after its dispatch. Before the view took returning fetches
+the same case gave 26 cycles and four. The out-of-service case served six
+VOQs again, each by a second uplink and the packet path, with every frame in
+order.
 
-Three planted faults each failed the default run at seed 1: a restore that
-writes the head instead of the frame behind it into the restored frame's link
-entry (40 failed checks), a splice that writes the tail's link entry instead
-of the pretail's (27,627), and a frame-link bank that never forwards from its
-write queue (18).
+The round-trip run (``make test-one RUN=qm.round_trip.sim``, seed 5) fails:
 
-The formal proofs ``qm_order`` and ``walk_progress`` (``make formal``) pass,
-in 91 s and 41 s, and so do the simulator runs of their harnesses.
+=============  ===============
+round trip     times
+=============  ===============
+6 cycles       1,373
+7 cycles       59
+8 cycles       6
+9 cycles       2
+=============  ===============
 
-Verilator lint with ``-Wall`` is clean on the whole design at the default
-build. slang is clean on the whole design with the checkers bound at the
-default build, and on the unit testbenches of the queue manager and the two
-proofs.
+All nine outputs start in one cycle and stay close to one another, so their
+fetches often meet at a frame-link bank. A fetch that meets two others waits
+two cycles, which the round trip does not absorb (Known limits and the known
+issues).
 
-At the top level, in this tree and in the simulator, ``smoke`` (1,704 checks)
-and ``mix64`` (322,459) pass. ``rate_line64`` and ``rate_line65`` still fail
-as the known issues describe (64.5% and 65.3% of line rate on every uplink),
-because the drain in this tree does not yet take a VOQ again on
-``head_ready``.
+The pipeline model (``make model``) passes with 2,714 states and checks that
+no dispatch leaves the frame behind the head hidden from the view. The order
+proof ``qm_order`` (``make formal``) checks the same at the view: a tracked
+frame standing behind a head that is dispatched is shown as ``next`` in the
+next cycle. It passes at depth 9 in 517 s on the shared machine, against
+124 s before the dispatch lanes were doubled, so its time limit is now
+1,500 s. Its simulator twin passes seeds 1 and 2 (``make test-one
+RUN=formal_qm_order.seed1.sim``), and fails at once with the view no longer
+taking returning fetches.
+
+Verilator lint with ``-Wall`` and slang, the latter also with the checkers
+bound, are clean on the whole design at the default build
+(``build/lint/vl-default.ok``, ``slang-default.ok`` and
+``slang-sva-default.ok`` of the Makefile). The mutant rows of the changed
+files, ``m02``, ``m09``, ``m22`` and ``m34``, are each killed by their test.
+
+At the top level in the simulator, ``rate_line64`` (100.04% of line rate on
+every uplink), ``rate_line65`` (100.00%), ``rate_slot64``,
+``p12_c32k_line65`` (100.11% on uplink 0), ``p16_line65``,
+``rate_packet64``, ``rate_packet64_voq``, ``smoke``, ``mix64``, ``mix65``,
+``commit`` and every ``sched_*`` test pass.
 
 Known limits
 ------------
 
-* A fetch that loses its bank to another output's fetch delays that output's
-  next dispatch by two cycles, and can delay the fetched frame at the view
-  past cycle d+6.
-* ``next_valid`` in the view lags a dispatch that starts a fetch by four
-  cycles, so the drain takes one VOQ every third cycle on average.
+* A fetch that waits two or more cycles at its frame-link bank lengthens the
+  round trip of its VOQ by a cycle for each cycle past the first. The banks
+  are chosen by the first cells of the frames, so nothing keeps three
+  outputs from fetching from one bank in the same cycle.
 * ``qm_drn_rst_ready`` rises one cycle after ``drn_qm_rst_valid`` at the
   earliest, so restores of one close go at most every other cycle.
