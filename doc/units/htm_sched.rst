@@ -15,8 +15,9 @@ Structure
 ===================  ===========================================================
 module               contents
 ===================  ===========================================================
-htm_sched            slot state, commit control, read-ahead queue and its fetch
-                     pipeline, handback rows
+htm_sched            slot state, commit control, leads, table loads, next slot
+htm_sched_ahead      read-ahead queue, its pointers and the fetch pipeline
+htm_sched_hb         handback rows and their candidates
 htm_sched_tbl        table RAM with both schedule copies, register port, copy
                      after a flip
 htm_sched_alarm      fires when the timebase reaches a queued time less a lead
@@ -170,34 +171,35 @@ Timing
 
 Synthesized alone at the default build and the slow corner, with the unit
 port budgets of the project, by ``make synth-unit UNIT=htm_sched`` (with
-``SYN_THREADS=2``), the unit meets 480 MHz with a worst slack of +64 ps. The
-table RAM is three macros.
+``SYN_THREADS=3``), the unit meets 480 MHz with a worst slack of +73.5 ps.
+The table RAM is three macros.
 
 ================  ===========  ============================================
 instance          worst slack  endpoint
 ================  ===========  ============================================
-htm_sched         +64 ps       ``fe_slot_q``, from the live timebase
+u_tbl             +73.5 ps     ``slot_written_q``, set at a flip
+htm_sched         +106 ps      ``act_epoch_q``, loaded at a flip
+u_presel_alarm    +134 ps      its timer's fire
+u_ahead           +151 ps      ``fe_slot_q``, from the live timebase
                                through the boundary fire
-u_tbl             +66 ps       ``tbl_shadow_slot0``, the same
-u_presel_alarm    +101 ps      its timer's fire
-u_lock_alarm      +181 ps      its timer's fire
-u_hb_alarm        +222 ps      its timer's fire
-u_bnd_timer       +332 ps      ``tmr_arm_lo_s1``
+u_hb_alarm        +260 ps      its timer's fire
+u_lock_alarm      +294 ps      its timer's fire
+u_bnd_timer       +343 ps      ``tmr_arm_hi_s2``
+u_hb              +425 ps      ``cand_active_q``
 ================  ===========  ============================================
 
-The paths from ``csr_sch_rd`` were the worst of the unit in the synthesis of
-the whole block (``rd_pair_q``, the read address flop, at -100 ps), where the
-request is decoded from ``PADDR`` and its fan-out is loaded with the wires of
-the whole die. In the unit run their worst slack went from +236 ps (stage 1
-of the fetch pipeline, through the grant's fan-out of about 140 enables) to
-+764 ps (``copy_ptr_q``). The boundary fire from the live timebase is now the
-worst path, and it moves by up to 85 ps between runs of nearly the same
-source (-20 ps in one run of this change before a lint fix).
+These are slacks before repair, with wires estimated by fan-out. The layout
+estimate of the same run meets the clock by 1 ps, on the path from the read
+stage of the table RAM to ``sched_csr_rdata``, which feeds ``PRDATA`` through
+one select in ``htm_csr``. The figures move by up to 85 ps between runs of
+nearly the same source.
 
-Before this change the layout estimate of the unit run met the clock by
-1 ps, on the path from the RAM read address to ``sched_csr_rdata``. It has
-not been measured again. That output feeds
-``PRDATA`` through one select in ``htm_csr``.
+Every endpoint in the table but ``u_bnd_timer`` is reached from the live
+timebase through the boundary fire. The paths from ``csr_sch_rd`` were the
+worst of the unit in the synthesis of the whole block (``rd_pair_q``, the read
+address flop, at -100 ps), where the request is decoded from ``PADDR`` and its
+fan-out is loaded with the wires of the whole die. They have not been timed in
+the whole block since the read stage was changed.
 
 Verification
 ------------
@@ -214,17 +216,24 @@ register port and the copy are covered by the top-level tests.
 The runs below were made one by one with ``make test-one`` in the simulator,
 on the current RTL:
 
-=========================  ======  ============
-run                        result  checks
-=========================  ======  ============
-drain.seed1.sim            pass    13 scenarios
-top.commit.sim             pass    255
-top.sched_handback.sim     pass    34,798
-top.sched_drain_start.sim  pass    289,041
-top.sched_short_slot.sim   pass    26,331
-top.sched_remap.sim        pass    366,804
-top.sched_commits.sim      pass    4,546,428
-=========================  ======  ============
+==============================  ======  ============
+run                             result  checks
+==============================  ======  ============
+top.commit.sim                  pass    175
+top.sched_handback.sim          pass    34,630
+top.sched_drain_start.sim       pass    288,123
+top.sched_short_slot.sim        pass    26,145
+top.sched_remap.sim             pass    365,603
+top.sched_copy.sim              pass    362,168
+top.sched_commits.sim           pass    4,527,147
+top.sched_util.sim              pass    300,077
+top.sched_stall_sweep.sim       pass    540,559
+top.sched_handback_lead.sim     pass    97,839
+==============================  ======  ============
+
+The other runs of the schedule list (``sched_down_midframe``, ``sched_sinks``,
+``sched_jitter`` with three seeds, ``sched_down_first``, ``sched_no_ready``
+and ``sched_all_open``) pass in the simulator as well.
 
 ``sched_commits`` applied 1,000 schedule commits under traffic (1,002
 commits in all, as the model expects), with every copy inside its bound. The
@@ -233,8 +242,9 @@ the commit lead of the specification, the larger of ``PRESELECT_NS`` and
 ``HANDBACK_NS`` + 32 ns.
 
 Three runs of other builds also pass: ``top.sweep_uniform.sim`` (4 ports,
-41,709 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 1,307) and
-``top.p12_c4k_errors.sim`` (12 ports, 8,705).
+40,505 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 878) and
+``top.p12_c4k_errors.sim`` (12 ports, 8,308). So does ``drain.seed1.sim``
+(15 scenarios), whose testbench writes the table RAM through ``u_tbl``.
 
 The commit and register tests never access the shadow during a copy. A
 scratch change to the commit test, not kept, read and wrote the shadow in the
