@@ -590,6 +590,9 @@ NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     1,052,480  1,397 
 NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,420,637  787     99        pass
 =======================================================  ====  =========  ======  ========  ======
 
+In Verilator, from random register values, seed 1 of the default build
+passed with 2,694,251 checks (``make test-one RUN=qm.seed1.vl VL_JOBS=2``).
+
 The 16-port run has ``+short`` and ``+cycles=600``: up to three frames
 instead of five in the restore case, two bank rounds instead of four, and 600
 cycles of the random mix.
@@ -637,7 +640,9 @@ At the top level in the simulator, ``rate_line64`` (100.04% of line rate on
 every uplink), ``rate_line65`` (100.00%), ``rate_slot64``,
 ``p12_c32k_line65`` (100.11% on uplink 0), ``p16_line65``,
 ``rate_packet64``, ``rate_packet64_voq``, ``smoke``, ``mix64``, ``mix65``,
-``commit`` and every ``sched_*`` test pass.
+``commit`` and every ``sched_*`` test pass, and so do the default-build
+ones among them in Verilator (``make test-one RUN=top.<name>.vl
+VL_JOBS=2``).
 
 Known limits
 ------------
