@@ -257,8 +257,8 @@ The rows below keep the numbers of that review.
      - ``rate_line64`` and ``rate_line65`` (one VOQ per uplink at line rate,
        no growing backlog), ``rate_slot64`` (busy slots of one VOQ at 95%)
        and ``rate_packet64_voq`` (one VOQ on the packet path at line rate).
-       The packet-path run passes. The three uplink runs fail at about 81%
-       of line rate, see the known issues.
+       All four pass in the simulator, the uplinks at 100.04% (64 bytes)
+       and 100.00% (65 bytes) of line rate.
    * - 11
      - Cell-log returns. Two ports whose frames started one cycle apart put
        cell i of both frames in the same bank pair, so both logs push to one
@@ -371,3 +371,71 @@ numbers of that review.
        in a cycle (``a_pair_once``) and the exact return time
        (``a_log_delay``) in every top-level run, and the free-list proof
        (``make formal``) covers the delay lines and the spare-pair writes.
+   * - 16
+     - A VOQ holds A to E, linked A to C, B to D, C to E. After A and B leave,
+       D's descriptor exists only in the table. If only VOQs in service kept
+       their second descriptor, a VOQ leaving service would lose D and every
+       later odd frame, and their cells would leak.
+     - high
+     - Every VOQ keeps both chain heads (``head`` and ``next``) in the table,
+       in service or not. The VOQ table is the one flop table above 4,096
+       bits.
+     - ``qm`` unit testbench, out-of-service case: VOQs of five to seven
+       frames, one or two taken by the owner, both chain heads checked in the
+       table while no output serves the VOQ, then served again by another
+       uplink and by the packet path, with order checked at every dispatch
+       and the count at the end. The order proof ``qm_order`` over two chains
+       and two VOQs.
+   * - 17
+     - At 16 ports there are 17 outputs. With dispatch turns every other
+       cycle each output gets a turn every 2 cycles, and one VOQ reaches line
+       rate only if the round trip of row 10's two chains holds at that size.
+     - medium
+     - One dispatch lane per output, so a dispatch is accepted in any cycle
+       unless the output's previous frame-link fetch waits for its bank. A
+       returning fetch is shown in the view at once. The round trip from the
+       dispatch of F to the first cycle the uplink can dispatch F+2 is six
+       cycles with up to one cycle of bank wait, and a dispatch is accepted
+       within ``NUM_OUTPUTS`` cycles, asserted in every run.
+     - ``p16_line65`` and ``p12_c32k_line65`` (65-byte frames on every uplink
+       at line rate at 16 and 12 ports), ``rate_line64``, ``rate_line65`` and
+       ``rate_slot64`` at 8 ports, and ``qm.round_trip`` with every output
+       dispatching at once, which fails (see the known issues).
+   * - 18
+     - Making every bound behind the fit check's latency L hold by
+       construction inflates L, because a first-cell read can wait behind
+       about 144 requests at its bank, and the drain then refuses frames that
+       fit. A started frame whose later cells wait longer than the reorder
+       buffer covers (about 39 cycles) stalls past the deadline, so its last
+       byte leaves late or a lossless frame is cut.
+     - high
+     - L only guides the selection, and the first beat is gated by a second
+       fit check at the actual time. Reads of an output's head frame are
+       issued from its candidate register ahead of every queued read, within
+       ``DIRECT_WAIT`` (21) cycles, and a frame is committed only when none of
+       its own reads waits in a bank queue. The bound is stated in the
+       interface specification beside the second check.
+     - ``pair_tail`` top-level test: eight ports phased into one pair with
+       64-byte and 1,500-byte frames, then eight uplinks draining them in
+       slots with packed tails, no last byte past the deadline and no
+       truncation without ``circuit_down``. ``a_direct_wait`` and
+       ``a_commit_unqueued`` of ``htm_rd_out_sva`` in every run. The read
+       path unit test reports the longest direct wait.
+   * - 19
+     - With writes registered two or three times on their way to a bank, a
+       boundary first-cell read that wins a bank over writes for that cycle
+       meets a write already in the crossbar, and the next port's write can
+       meet the same bank a cycle later. A cell is lost or needs a buffer of
+       no stated size.
+     - medium
+     - A write is fixed at allocation and never refused at its bank. A read
+       that must win a bank reserves it with the hold, which the read path
+       raises four cycles ahead of the bank cycle (from the request of a
+       head frame's first cell, before it is a candidate, and from every
+       write that meets a waiting direct read), and issues against the write
+       mask of two cycles before.
+     - ``sched_drain_start_bus`` and ``sched_all_open_bus`` top-level tests
+       (every uplink opening at one boundary while every port writes at bus
+       rate), drain start at most 24 cycles. ``a_write_reaches_bank`` of
+       ``htm_buf_sva`` in every run. The boundary phase of the read path unit
+       test (every port writing its scratch cell while every output starts).

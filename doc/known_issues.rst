@@ -12,80 +12,58 @@ way, and the coverage step a bullet that starts with ``coverage``.
 Failing tests
 -------------
 
-Uplink rate from one VOQ. An uplink takes a new 64-byte frame of one VOQ
-about every four cycles, while such a frame lasts 3.23 cycles at line rate.
-The two frame chains give a dispatch of frame F the fetch of frame F+2, so the
-fetch has two dispatch intervals (6.5 cycles) to reach the drain. That budget
-has to hold the queue manager's acceptance of the dispatch, the frame-link
-read behind the output's previous fetch, the two cycles of view lag and the
-drain's two cycles from view to dispatch, about eight cycles in all. The drain
-alone dispatches one frame every three cycles when each fetch is seen two
-cycles after its dispatch (unit testbench, ``uplink_rate``). When the unit
-testbench takes an output's dispatch only in every other cycle, as ``htm_qm``
-does, the same uplink sends one frame every 4.00 cycles (80.8%) even with
-reads of two cycles, so the dispatch phase alone accounts for the figures
-below.
+Round trip of one VOQ with every output fetching at once. The two frame
+chains give a dispatch of frame F the frame-link read of F+2, and one VOQ
+keeps an uplink at line rate when the drain can dispatch F+2 six cycles after
+F. That holds when the read waits at most one cycle at its frame-link bank.
+The banks follow the frames' first cells, so three or more outputs can meet
+at one bank, and a read that waits two cycles or more adds a cycle to the
+round trip for each cycle past the first. The top-level rate tests pass
+(``rate_line64`` at 100.04% of line rate on every uplink), because an uplink
+dispatches a frame every 3 cycles against 3.23 for a 64-byte frame and most
+round trips keep to six cycles.
 
-* ``top.rate_line64.vl`` Each uplink sends 64-byte frames of one VOQ at 80.6%
-  of line rate and falls 7.3 us behind its port.
-* ``top.rate_line65.vl`` 65-byte frames go at 81.5% of line rate, 6.9 us
-  behind.
-* ``top.rate_slot64.vl`` Slots with a backlog of 64-byte frames of one VOQ
-  carry 82.5% to 82.8% of line rate, below the 95% target.
-* ``top.p12_c32k_line65.sim`` The 12-port build with 65-byte frames of every
-  class at full load: every frame is accepted, but each uplink runs at 81.4%
-  of line rate.
-* ``top.p16_line65.sim`` The same at 16 ports, 81.4% on each uplink.
-* ``top.line_all64.vl`` With every uplink and the packet path each draining
-  one VOQ of 64-byte frames at once, every uplink runs at 80.6% of line rate
-  and its backlog grows from 247 to 699 frames over 15 us. The packet path
-  keeps up (106.7%).
+* ``qm.round_trip.*`` Every output serves a VOQ of its own, all starting in
+  one cycle, for 16 rounds of 12 frames. Of 1,440 round trips 1,373 take six
+  cycles, 59 seven, 6 eight and 2 nine, against the target of six
+  (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
+  of bank wait above the design's one.
 
-Every port at bus rate across the slot boundaries. Since the spare pairs and
-delay-line logs of the ingress, ``sched_drain_start_bus`` loses a frame. Its
-drain start is within the target (23 cycles at most). Before that change it
-lost nothing and missed the drain start by one cycle (25 cycles, uplink 1,
-row 26).
+Drain start with reads and writes meeting at the banks. Two runs miss the
+24-cycle drain start in one or two windows. Both pass every other check, and
+no last beat passes its deadline.
 
-* ``top.sched_drain_start_bus.vl`` One frame of port 0 that ``RX_FRAMES``
-  counts as enqueued never leaves, and ``FREE_CELLS`` stays 95 cells short of
-  NUM_CELLS after 60 us of drain.
+* ``top.pair_tail.*`` With the cells of rows 0 to 7 in four neighbouring bank
+  pairs, uplinks 5 and 7 send their first beat 32 and 39 cycles after
+  ``circuit_ready`` (32 on uplink 5 before the crossbars were registered). In
+  a run of an earlier version of the read path the first read request of
+  uplink 5 reached the read path 37 cycles after the ready and the first
+  beat followed it by 10 cycles, so most of the time is spent before the read
+  path. That part was not traced further.
+* ``top.sched_drain_start_bus.*`` With every port at bus rate across each
+  boundary, one window starts 25 cycles after ``circuit_ready``, as before the
+  crossbars were registered. In the window traced the first request came 13
+  cycles after the ready, its direct read waited two cycles for writes
+  already allocated, and the read path took 12 cycles in all.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
-holds the target with 20 us slots (lowest window 98.9%). The start permission
-of the next frame is now raised two cycles after a start and the drain takes a
-VOQ again as soon as its head is ready, which raised the lowest backlogged
-slot of the drain unit testbench from 96.8% to 98.2%, but the window below is
-unchanged. Its first beat follows the ready by 4 cycles, its backlog exceeds
+holds the target with 20 us slots (lowest window 98.9%, tail waste at most
+231 ns). The drain takes a VOQ again as soon as its head is ready, which
+raised the lowest backlogged slot of the drain unit testbench from 96.8% to
+98.2%. With dispatches taken in any cycle and the start permission moved on
+in the cycle after a start, the windows below are unchanged, measured in the
+simulator (``make test-one RUN=top.uniform.sim``, ``top.backpressure.sim``
+and ``top.sched_util.sim``). In the window of ``uniform`` the first beat follows
+the ready by 4 cycles, the backlog exceeds
 the window, and frames of the row were left behind, so the loss lies at the
 tail, where no head left in the row fitted the time before the deadline.
 
-* ``top.uniform.vl`` One busy window at 94.5% of line rate in 3 us slots
-  (6 frames, 150 ns of 2,748 ns unused).
-* ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
-  random sink backpressure (89.4% and 85.9%).
-
-Lossy floor in the reference model. Lossy cells no longer take a bank's last
-``LOSSY_FLOOR`` free cells, and a lossy frame whose next cell finds only banks
-at the floor in its open pairs is discarded as if the shared pool were empty
-(interface specification, Admission and flow control). The reference model
-does not know this rule yet, so when lossy traffic fills the buffer it counts
-such a discard as a fate the rules do not allow.
-
-* ``top.adm_lossy_full.*`` 2 of 422 frames (``.sim``, seed 21) were discarded
-  by the lossy floor while the shared pool still admitted every cell. The
-  buffer was filled with lossy cells to the point where the floor binds.
-
-Register map in the testbench. ``LOSSY_FLOOR`` at 0x0048 is a new register,
-and the testbench's register model still treats 0x0048 as unmapped.
-
-* ``top.regs.*`` The read and write of 0x0048 return no ``PSLVERR``, where the
-  model expects it.
-* ``top.random_init.*`` The same, and the random value it writes to 0x0048
-  sets a lossy floor far above any bank's free cells, so lossy frames are
-  discarded at a load that needs no discard.
+* ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots
+  (6 frames, 150 ns of 2,748 ns unused, tail waste at most 549 ns).
+* ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
+  random sink backpressure (89.4% and 85.9%, tail waste at most 386 ns).
 
 Mutants that survive
 --------------------
@@ -102,6 +80,9 @@ Mutants that survive
   of a stage only while the stage holds a fetch of the original. With it the
   base case passes at depth 2, but induction was still undecided after 29
   minutes (25 minutes of solver CPU time, 1.1 GB), so the row is not proved.
+  With the schedule unit split into its parts the miter follows the fetch into
+  ``htm_sched_ahead``. Its base case passes again at depth 2, and a run of
+  the proof task stopped after 15 minutes with induction still undecided.
 
 Missed targets
 --------------
@@ -128,8 +109,12 @@ Missed targets
   flags of the table RAM from the live timebase). These figures move by up
   to about 85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
-  gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
-  taken at 40% of the cycle.
+  gave -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
+  taken at 40% of the cycle. With that flag formed after the write register
+  and a dispatch lane per output it gives -63.6 ps in the frame links, from
+  the dispatch VOQ to a fetch lane's register behind a wide enable, which has
+  since been removed without a new run, and -382.3 ps port to port in the
+  table (htm_qm, Table timing).
 * Drain clock. ``make synth-unit UNIT=htm_drain SYN_THREADS=3`` gives
   -2.3 ps at the rebase room of an uplink (``room_busy_q``), with 9.3 ps of
   total negative slack. The packet path meets the clock with +85.7 ps, since
@@ -138,12 +123,13 @@ Missed targets
   packet path's probe row and -113.3 ps at the pending count of an uplink
   list, so the uplinks' figure moves by about 100 ps between runs.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
-  behind a dispatch to reach the drain within about two cycles of the
-  dispatch. This is the second attempt (one frame chain gave 64.5%, two
-  chains give 80.6%). A third chain, or a view without lag for the output's
-  own VOQ, would be needed, and also a dispatch taken in any cycle or an
-  uplink that can dispatch two cycles after the previous dispatch, because
-  the dispatch phase alone holds one output to a frame every four cycles.
+  behind a dispatch to reach the drain four cycles after the dispatch. After
+  one frame chain (64.5%) and two chains with dispatch turns every other
+  cycle (80.6%), every output now has a dispatch lane of its own, a
+  returning fetch is shown in the view at once, and the start permission
+  moves on in the cycle after a start. Every uplink carries one VOQ at line
+  rate at 8, 12 and 16 ports, but the round trip exceeds six cycles when a
+  fetch waits two or more cycles at its bank (Failing tests).
 * Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
   changes to the fit check and the start permission (``top.uniform.vl``).
 * Formal depth. The proofs are bounded. The order proof runs on two VOQs at
@@ -219,16 +205,22 @@ Missed targets
 * Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
   the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
   route DRC, setup and hold met at both corners) and their routed netlists are
-  proved equal to the RTL. ``htm_rd`` routes with no DRC at 20% utilization but
-  misses setup by 224 ps and hold by 272 ps (first attempt at 35% failed global
-  routing). ``htm_buf`` failed global routing at 35% utilization, with the
-  read crossbar far over the tracks. Its second attempt at 20% was stopped
-  during clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns
-  on the read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a
-  register stage near the banks before it can be laid out alone. ``htm_csr``,
-  ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not been laid out alone, and
-  ``htm_qm`` (about 700,000 cells) is beyond what the flow takes in one run
-  here.
+  proved equal to the RTL. The results of ``htm_buf`` and ``htm_rd`` after the
+  crossbars were registered are in the sign-off notes. ``htm_buf`` with the
+  registered crossbars was laid out twice, at 20% utilization, and both runs
+  were stopped in the repair after clock-tree synthesis, at 17.7 GB and
+  14.9 GB. The best figures come before that: setup slack after placement of
+  -1,883 ps (recovery of a reset pin from ``rst_n``) in the first run, and a
+  tree of 1,743 to 1,785 ps with 42 ps of skew in the second, which gave its
+  ports that latency and loaded the wide registers without enables. No
+  routed netlist of the unit exists. ``htm_rd`` routes with no DRC at 20% utilization and
+  300 to 450 ps on its port clock, but misses setup at WC by 81.6 ps (from
+  ``m_axis_tready``) and hold by 84.3 ps at WC and 97.6 ps at BC, after its
+  hold repair reached the buffer limit. A second attempt with a 10 ps hold
+  margin failed global routing on congestion near the ports. Both units are
+  described in the sign-off notes. ``htm_csr``, ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not
+  been laid out alone, and ``htm_qm`` (about 700,000 cells) is beyond what
+  the flow takes in one run here.
 * Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)
   passes ``smoke``, ``errors`` and ``reset`` in the simulator from unknown
   values with every control output known after reset. The synthesized and
@@ -243,9 +235,10 @@ Features not built or not tested
   register presets them, so the wrap is not tested.
 * ``STARVED`` is checked against bounds and is exact only in
   ``sched_handback``.
-* The admission lag and the refund of a discarded frame's cells are stated in
-  the interface specification, but the reference model checks them as bounds,
-  not exactly.
+* The admission lag is stated in the interface specification, but the
+  reference model checks it as a bound, not exactly. The refund of a
+  discarded cell is checked exactly (384 cycles after its write) at the
+  boundary of the ingress, which a gate-level run does not have.
 
 Weaknesses
 ----------
@@ -271,10 +264,6 @@ Weaknesses
   frame to frame is slower than a stream of one size.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
-* The close at the deadline waits for a dispatch in flight to be accepted.
-  The fit check raises no dispatch in the last 56 ns, so the truncation
-  bound holds while ``htm_qm`` accepts a dispatch within 25 cycles, which the
-  microarchitecture does not promise.
 * The drain testbench seldom has a frame in progress at the deadline. With
   the deadline compare of the drain moved 6 ns late, ``drain.seed1.sim``
   reported no late truncation. The top-level ``sched_stall_sweep`` covers the
@@ -284,6 +273,17 @@ Weaknesses
   restores and the new frames take about 40 cycles. The uplink now does this
   as soon as such a frame stops fitting, so only a ready in those cycles is
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
+* The second fit check at the first beat assumes that the egress never waits
+  for a cell of a started frame. The read path bounds that wait by
+  construction (a direct read is issued within ``DIRECT_WAIT``, 21 cycles at
+  the default build, and is back ``BUF_RD_LAT`` later), but the check keeps no
+  margin for it, so a frame whose reads meet the full bound near the end of a
+  packed window can end past its deadline and be truncated. No run has shown
+  it.
+* The bound on a direct read relies on the allocator keeping every write off
+  a held bank in the cycle it sees the hold, on the owned pair and on a lent
+  pair alike, and on the write leaving on ``ing_buf_wr_*`` in the next cycle.
+  ``a_direct_wait`` fails in any run where that stops being so.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
 * A lossless frame within its headroom can still reach ``DROP_NOBUF`` when
@@ -304,7 +304,8 @@ Weaknesses
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
   three cycles a port, half the rate their description and printed figure
-  give, and no test discards at more than half a cell a cycle a port.
+  give. The ``ing_discard_*`` tests discard at the highest rate a port can,
+  0.498 cells a cycle.
 * A VOQ whose own frame the packet path has selected and not started returns
   to the circuit path only after the packet path's close has given that frame
   back, and the close waits for the packet path's frame in progress, of any

@@ -546,6 +546,7 @@ module tb_htm_top;
     $display("measure: lossless frames lost %0d", lossless_lost);
     if (check_lossless)
       check(lossless_lost == 0, $sformatf("%0d lossless frames lost", lossless_lost));
+    check_cell_logs();
   endtask
 
   // UPLINK MEASUREMENTS
@@ -1105,6 +1106,7 @@ module tb_htm_top;
   `include "htm_tb_tests_rate.svh"
   `include "htm_tb_tests_discard.svh"
   `include "htm_tb_tests_stress.svh"
+  `include "htm_tb_tests_ingress.svh"
   `include "htm_tb_tests_line.svh"
 
   task automatic run_group(input int group, input string name, output bit found);
@@ -1115,7 +1117,8 @@ module tb_htm_top;
       2: tests_csr(name, found);
       3: tests_discard(name, found);
       5: tests_stress(name, found);
-      6: tests_line(name, found);
+      6: tests_ingress(name, found);
+      7: tests_line(name, found);
       default: tests_rate(name, found);
     endcase
   endtask
@@ -1192,7 +1195,7 @@ module tb_htm_top;
       "starve": test_starve();
       default: begin
         found = 1'b0;
-        for (int group = 0; group < 7 && !found; group++) run_group(group, test_name, found);
+        for (int group = 0; group < 8 && !found; group++) run_group(group, test_name, found);
         if (!found) begin
           check(0, $sformatf("unknown test %s", test_name));
           ends_with_drain = 0;
