@@ -15,7 +15,24 @@ Verilator. Every model keeps its own random generator seeded from ``+seed``,
 so a seed gives the same stimulus in both. The clock runs at 480 MHz and
 ``timebase_ns`` is floor(cycle x 25 / 12).
 
-==============================  ===================================================
+==============================  ==========================================================
+file                            role
+==============================  ==========================================================
+``htm_tb_pkg.sv``               frame record, payload pattern, wire time, check counters
+``htm_tb_ref_model.sv``         reference model: frame fates, windows, register map, refunds
+``htm_tb_scoreboard.sv``        checks every output beat and the order after the run
+``htm_tb_mac.sv``               MAC model, one per ingress port
+``htm_tb_sink.sv``              uplink and packet-path sinks
+``htm_tb_optical.sv``           optical controller: slot table, circuit events
+``htm_tb_apb.sv``               APB4 master
+``htm_tb_pfc_monitor.sv``       XOFF events, pause quanta and XOFF latency
+``htm_tb_bank_monitor.sv``      cell writes per bank, bound to ``htm_ing``
+``htm_tb_rewind_monitor.sv``    dispatches, starts, closes and give-backs of every
+                                output, bound to ``htm_drain``
+``tb_htm_top.sv``               clock, reset, test sequences, counter checks, measurements
+``dv/sva/htm_top_sva.sv``       bound checker on the ports of ``htm_top``
+==============================  ==========================================================
+
 The MAC model sends frames of 64 to 9,216 bytes at a set fraction of line rate
 (12.5 bytes/ns with 20 bytes of overhead per frame). The first 16 bytes of a
 frame hold its identifier, its flow sequence number, port, destination, class
