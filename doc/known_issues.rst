@@ -29,22 +29,19 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
-Drain start with reads and writes meeting at the banks. Two runs miss the
-24-cycle drain start in one or two windows. Both pass every other check, and
-no last beat passes its deadline.
+Every port at bus rate across the slot boundaries. ``sched_drain_start_bus``
+loses a frame and misses the drain start by one cycle. ``sched_all_open_bus``,
+the same bursts with every uplink opening at one boundary, passes.
 
-* ``top.pair_tail.*`` With the cells of rows 0 to 7 in four neighbouring bank
-  pairs, uplinks 5 and 7 send their first beat 32 and 39 cycles after
-  ``circuit_ready`` (32 on uplink 5 before the crossbars were registered). In
-  a run of an earlier version of the read path the first read request of
-  uplink 5 reached the read path 37 cycles after the ready and the first
-  beat followed it by 10 cycles, so most of the time is spent before the read
-  path. That part was not traced further.
-* ``top.sched_drain_start_bus.*`` With every port at bus rate across each
-  boundary, one window starts 25 cycles after ``circuit_ready``, as before the
-  crossbars were registered. In the window traced the first request came 13
-  cycles after the ready, its direct read waited two cycles for writes
-  already allocated, and the read path took 12 cycles in all.
+* ``top.sched_drain_start_bus.*`` One frame of port 7 that ``RX_FRAMES``
+  counts as enqueued never leaves, ``FREE_CELLS`` stays 142 cells short of
+  NUM_CELLS after 60 us of drain, and the cell-log check reports 142 refunds
+  that did not come 384 cycles after their writes. One window starts 25
+  cycles after ``circuit_ready`` (uplink 0, row 50). In a window traced on an
+  earlier version the first request came 13 cycles after the ready, its
+  direct read waited two cycles for writes already allocated, and the read
+  path took 12 cycles in all. Before the spare pairs and delay-line logs the
+  test lost nothing.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.

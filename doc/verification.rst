@@ -1113,12 +1113,20 @@ sched_all_open_bus     285,715  0       drain start at most 21 cycles, 11 bounda
                                         with every port at bus rate
 =====================  =======  ======  ==============================================
 
-With the packet-path and ingress changes of this release merged, the same
-runs give: ``pair_tail`` passes (26,966 checks, drain start at most 4 cycles,
-8 packed tails, 6 frames rewound, the fill over twelve banks),
-``sched_all_open_bus`` passes with the same figures, ``line_all64`` is
-unchanged, and ``sched_drain_start_bus`` keeps its drain start within 23
-cycles but loses one frame of port 0 (see the known issues).
+On the design with every change of this release (queue manager, read path,
+ingress, packet path and register split), the same runs give:
+
+=====================  =======  ======  ==============================================
+test                   passed   failed  figures
+=====================  =======  ======  ==============================================
+line_all64             486,147  0       every uplink and the packet path at 107.5% of
+                                        line rate, uplink backlog 170 to 22 frames
+pair_tail              26,967   0       drain start at most 4 cycles, 8 packed tails
+                                        (smallest 14 ns), the fill over twelve banks
+sched_drain_start_bus  558,680  7       one frame of port 7 lost, 142 cells not back,
+                                        drain start 25 cycles in one window
+sched_all_open_bus     285,738  0       drain start within 24 cycles
+=====================  =======  ======  ==============================================
 
 Discard and reclaim tests
 -------------------------
