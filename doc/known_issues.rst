@@ -29,22 +29,19 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
-Drain start with reads and writes meeting at the banks. Two runs miss the
-24-cycle drain start in one or two windows. Both pass every other check, and
-no last beat passes its deadline.
+Every port at bus rate across the slot boundaries. ``sched_drain_start_bus``
+loses a frame and misses the drain start by one cycle. ``sched_all_open_bus``,
+the same bursts with every uplink opening at one boundary, passes.
 
-* ``top.pair_tail.*`` With the cells of rows 0 to 7 in four neighbouring bank
-  pairs, uplinks 5 and 7 send their first beat 32 and 39 cycles after
-  ``circuit_ready`` (32 on uplink 5 before the crossbars were registered). In
-  a run of an earlier version of the read path the first read request of
-  uplink 5 reached the read path 37 cycles after the ready and the first
-  beat followed it by 10 cycles, so most of the time is spent before the read
-  path. That part was not traced further.
-* ``top.sched_drain_start_bus.*`` With every port at bus rate across each
-  boundary, one window starts 25 cycles after ``circuit_ready``, as before the
-  crossbars were registered. In the window traced the first request came 13
-  cycles after the ready, its direct read waited two cycles for writes
-  already allocated, and the read path took 12 cycles in all.
+* ``top.sched_drain_start_bus.*`` One frame of port 7 that ``RX_FRAMES``
+  counts as enqueued never leaves, ``FREE_CELLS`` stays 142 cells short of
+  NUM_CELLS after 60 us of drain, and the cell-log check reports 142 refunds
+  that did not come 384 cycles after their writes. One window starts 25
+  cycles after ``circuit_ready`` (uplink 0, row 50). In a window traced on an
+  earlier version the first request came 13 cycles after the ready, its
+  direct read waited two cycles for writes already allocated, and the read
+  path took 12 cycles in all. Before the spare pairs and delay-line logs the
+  test lost nothing.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
@@ -233,10 +230,8 @@ Features not built or not tested
 
 * The byte counters wrap after about 43 ms of line rate on one port and no
   register presets them, so the wrap is not tested.
-* The interface specification now states when an output gives frames back
-  (Counters, Frames given back), but the reference model still bounds
-  ``REWOUND`` from above only, and the stress tests print it. ``STARVED`` is
-  exact only in ``sched_handback``.
+* ``STARVED`` is checked against bounds and is exact only in
+  ``sched_handback``.
 * The admission lag is stated in the interface specification, but the
   reference model checks it as a bound, not exactly. The refund of a
   discarded cell is checked exactly (384 cycles after its write) at the
@@ -275,14 +270,6 @@ Weaknesses
   restores and the new frames take about 40 cycles. The uplink now does this
   as soon as such a frame stops fitting, so only a ready in those cycles is
   late. ``sched_jitter`` with seeds 29 to 31 has no such window.
-* Frames returned by a close for a new selection can leave in the same
-  window. The reference model bounds ``REWOUND`` by the frames of the row that
-  did not leave in the window, so such a frame counts against a bound that
-  does not include it. The projection is now rebased when a late ready finds
-  frames dispatched before it, which ended the one case seen
-  (``sched_jitter`` seed 30, ``REWOUND`` 7 against 5 on uplink 1), but a sink
-  that stalls a frame until the one behind it no longer fits can still cause
-  it.
 * The second fit check at the first beat assumes that the egress never waits
   for a cell of a started frame. The read path bounds that wait by
   construction (a direct read is issued within ``DIRECT_WAIT``, 21 cycles at
@@ -296,8 +283,6 @@ Weaknesses
   ``a_direct_wait`` fails in any run where that stops being so.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
-* The specification does not state how many frames an output selects ahead.
-  The tests bound it rather than check it exactly.
 * A lossless frame within its headroom can still reach ``DROP_NOBUF`` when
   lossless cells themselves leave free cells in only a few pairs while every
   port is busy. Then no pair is lent, and a port writes only in the cycles it

@@ -1,9 +1,10 @@
 Hartland-TM top-level verification
 ==================================
 
-The top-level testbench drives ``htm_top`` at its ports only. Its reference
-model and its tests were written from the interface specification alone,
-without reading the RTL. Where the design and the specification disagree, the
+The top-level testbench drives ``htm_top`` at its ports. Two bound checkers
+also observe unit-boundary signals named in the microarchitecture. Its
+reference model and its tests were written from the interface specification
+alone, without reading the RTL. Where the design and the specification disagree, the
 specification decides, and the test keeps failing until the design is fixed.
 
 Testbench
@@ -14,20 +15,23 @@ Verilator. Every model keeps its own random generator seeded from ``+seed``,
 so a seed gives the same stimulus in both. The clock runs at 480 MHz and
 ``timebase_ns`` is floor(cycle x 25 / 12).
 
-==========================  ==========================================================
-file                        role
-==========================  ==========================================================
-``htm_tb_pkg.sv``           frame record, payload pattern, wire time, check counters
-``htm_tb_ref_model.sv``     reference model: frame fates, windows, register map, refunds
-``htm_tb_scoreboard.sv``    checks every output beat and the order after the run
-``htm_tb_mac.sv``           MAC model, one per ingress port
-``htm_tb_sink.sv``          uplink and packet-path sinks
-``htm_tb_optical.sv``       optical controller: slot table, circuit events
-``htm_tb_apb.sv``           APB4 master
-``htm_tb_pfc_monitor.sv``   XOFF events, pause quanta and XOFF latency
-``tb_htm_top.sv``           clock, reset, test sequences, counter checks, measurements
-``dv/sva/htm_top_sva.sv``   bound checker on the ports of ``htm_top``
-==========================  ==========================================================
+==============================  ==========================================================
+file                            role
+==============================  ==========================================================
+``htm_tb_pkg.sv``               frame record, payload pattern, wire time, check counters
+``htm_tb_ref_model.sv``         reference model: frame fates, windows, register map, refunds
+``htm_tb_scoreboard.sv``        checks every output beat and the order after the run
+``htm_tb_mac.sv``               MAC model, one per ingress port
+``htm_tb_sink.sv``              uplink and packet-path sinks
+``htm_tb_optical.sv``           optical controller: slot table, circuit events
+``htm_tb_apb.sv``               APB4 master
+``htm_tb_pfc_monitor.sv``       XOFF events, pause quanta and XOFF latency
+``htm_tb_bank_monitor.sv``      cell writes per bank, bound to ``htm_ing``
+``htm_tb_rewind_monitor.sv``    dispatches, starts, closes and give-backs of every
+                                output, bound to ``htm_drain``
+``tb_htm_top.sv``               clock, reset, test sequences, counter checks, measurements
+``dv/sva/htm_top_sva.sv``       bound checker on the ports of ``htm_top``
+==============================  ==========================================================
 
 The MAC model sends frames of 64 to 9,216 bytes at a set fraction of line rate
 (12.5 bytes/ns with 20 bytes of overhead per frame). The first 16 bytes of a
@@ -189,7 +193,9 @@ regs               reset value and access type of every register, unmapped
 commit             immediate remap and threshold commits, a refused threshold
                    commit, a duplicate row, a schedule commit while running,
                    refused shadow writes, ``PRESELECT_NS``, stopping the schedule,
-                   a schedule started with a past epoch
+                   a schedule started with a past epoch, and a remap and schedule
+                   commit in one write with none running, ``COMMITS`` read before
+                   and after its slot 0
 reset              reset during traffic, an APB read and ``s_axis_tready`` in the
                    first cycle after the reset period, then traffic again
 pfc                a lossless class to a row without a circuit until XOFF has held
@@ -205,7 +211,7 @@ Schedule and circuit tests
 
 These are listed in ``dv/tb/tests_sched.txt``. Each one drains itself and
 then, besides the checks above, compares ``COMMITS`` with the controller
-model and bounds ``REWOUND`` and ``STARVED`` (see below). It also checks that
+model, checks ``REWOUND`` and bounds ``STARVED`` (see below). It also checks that
 no packet-path frame of a row starts within ``HANDBACK_NS`` before a slot
 that serves the row, which the scoreboard cannot see at the first beat.
 
@@ -282,22 +288,48 @@ sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
                      circuit up in the boundary cycle. All uplinks of a slot open in
                      one cycle, drain start on each uplink over at least eight
                      windows with a frame waiting
+sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
+                     ``sched_drain_start`` and ``sched_all_open`` with every port at
+                     bus rate (back-to-back beats) from 300 ns before to 200 ns
+                     after each slot boundary, so first-cell reads meet a write on
+                     every port. The same checks, and every port has a beat valid
+                     in every cycle from 8 cycles before the boundary cycle to 24
+                     after it at 16 boundaries (8 in ``sched_all_open_bus``) or
+                     more
 ===================  ================================================================
 
 Every schedule test prints the cycles it took from the start of the test
 sequence. Each new test line sets ``+max_cycles`` above that figure plus the
 drain limit, so a test that hangs ends at the watchdog.
 
-``REWOUND`` cannot be predicted exactly, because the specification does not
-say how many frames an output selects ahead. We bound it from above. A frame
-returned unstarted leaves later, so an uplink can have returned at most the
-frames of its slot's row that arrived before the slot ended and had not left
-before it began, other than those it sent. The packet path returns frames
-only at a handback. ``STARVED`` is bounded on both sides. A VOQ moves at most
-once between two slots that serve its row, and only while it holds a frame,
-and every run of packet-path frames of a VOQ that no such slot splits needed
-a move. ``sched_handback`` also checks the exact count, which follows from its
-stimulus.
+An output gives frames back to their VOQs only at a close: an uplink that
+closes for the slot or whose oldest selected frame can no longer start in
+time, and the packet path when a handback begins. It then gives back every
+frame it dispatched and had not started, and restores them before its next
+dispatch. A bound checker on ``htm_drain`` follows this at the unit boundary:
+
+* a dispatch of output o is ``drn_qm_disp_valid`` with ``qm_drn_disp_ready``,
+  and a start is ``rd_drn_start``,
+* at the first cycle of each close acknowledgement (``drn_close_req`` with
+  ``rd_close_ack``) the frames dispatched and not started are due to be given
+  back, a start in that cycle counting as started,
+* each ``drn_ev_rewind`` pulse must fall between a close acknowledgement of
+  its output and the next dispatch of that output,
+* every give-back is a restore at a VOQ head (``drn_qm_rst_valid`` with
+  ``qm_drn_rst_ready``).
+
+After the drain ``REWOUND`` of every output must equal the frames due at its
+closes and also its dispatches less its starts, and the sum over the outputs
+must equal the restores. The counts restart with ``rst_n``, as the counters
+do, so a test that sets ``CTRL.COUNTER_CLEAR`` cannot use this check.
+
+``STARVED`` is bounded on both sides. A VOQ moves at most once between two
+slots that serve its row, and only while it holds a frame, which gives the
+upper bound. For the lower bound, two packet-path frames of a VOQ needed two
+moves when an uplink opened on the row between them and no packet-path frame
+of the VOQ was in progress through that whole window. A slot whose uplink
+never opened leaves the VOQ on the packet path. ``sched_handback`` also checks
+the exact count, which follows from its stimulus.
 
 The tests other than ``sched_util`` print the utilization and tail waste but
 do not check them, because their slots are too short for the target.
@@ -470,8 +502,6 @@ Open points in the specification
 * "Carries at least 95% of line rate" does not say over which interval. We
   take the time from ``circuit_ready`` to the deadline, which makes the target
   hard to meet in 3 us slots when the tail may waste up to one maximum frame.
-* Whether ``COMMITS`` counts an immediate commit with no schedule running as
-  one event is inferred, not stated.
 * The register bits outside a field are not defined, so only field bits are
   compared.
 * "t_first + wire_ns(L) <= deadline" does not say whether t_first is the time
@@ -483,7 +513,6 @@ Open points in the specification
 * Whether the starvation time of a VOQ that has just returned to its circuit
   counts from its last uplink frame, possibly long before, or from the return
   is not stated. ``sched_handback`` expects one move per slot without the row.
-* How many frames an output selects ahead, and so ``REWOUND``, is not stated.
 
 Test flow
 ---------
@@ -517,8 +546,9 @@ the five ``adm_*`` tests not named above, the six ``disc_*`` tests not named
 above, the four ``ing_*`` tests not named above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
 ``sched_short_slot``, ``sched_down_midframe``, ``sched_remap``,
 ``sched_jitter``, ``sched_jitter_s30``, ``sched_jitter_s31``,
-``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready`` and
-``sched_all_open``. Their Verilator runs are needed for
+``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready``,
+``sched_all_open``, ``sched_drain_start_bus``, ``sched_all_open_bus``,
+``line_all64`` and ``pair_tail``. Their Verilator runs are needed for
 coverage, and a second run of the same stimulus in the simulator costs about
 as much again (16.7 against 13.7 CPU-s for ``mix64``), while the start from
 unknown values is checked by the tests kept in both. Any of them runs in the
@@ -849,8 +879,7 @@ simulator. ``sched_commits`` was not run in Verilator.
 Not covered yet
 ---------------
 
-``REWOUND`` is bounded but not predicted exactly, and ``STARVED`` is exact
-only in ``sched_handback``. Service order by
+``STARVED`` is exact only in ``sched_handback``. Service order by
 ``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound and 64-bit
 byte-counter wrap are not checked yet.
 
@@ -1009,6 +1038,95 @@ first failed check, and every failing run stopped at the first failure that
 the simulator reports, with the same figure. ``rate_packet_bound`` had failed
 in Verilator before on a swap of two frames of different ports whose last
 beats came one cycle apart, which the ``ORDER_WINDOW`` rule now allows.
+
+Every output at once
+--------------------
+
+These are listed in ``dv/tb/tests_line.txt``. They load every output together,
+so that the fetches and reads of nine outputs meet at the frame-link and
+buffer banks.
+
+``line_all64`` feeds each uplink and the packet path from one VOQ of 64-byte
+frames. One slot of 1 ms gives uplink u row u, and row NUM_DESTS - 1 is left
+to the packet path (class 1, ``STARVE_NS`` 1,000 ns). Eight ports cannot feed
+nine outputs at line rate, so the packet-path VOQ is filled first, with every
+port at bus rate for 3 us. Every port then sends to row p + 1 (class 0) at
+bus rate for 1 us, which leaves each uplink a backlog, and at line rate for
+the rest of the run. The window measured starts 1 us after the ports fall
+back to line rate and lasts ``+traffic_ns``. Over it:
+
+* every output carries at least 99.5% of line rate, measured as in the
+  line-rate tests (wire bytes of every frame but the last over the time from
+  the first start to the last). The 0.5% covers the rounding of a start to a
+  cycle and is not a waiver of the target,
+* the backlog of every uplink at the end of the window is at most 8 frames
+  above that at its start, and the packet-path VOQ still holds frames at the
+  end,
+* the checks of the line-rate tests hold: ``tready`` high, no loss, discard
+  or truncation, flow order.
+
+``pair_tail`` is the case of the design review in which eight ports fill one
+bank pair and eight uplinks then drain it with the tails of their slots
+packed. Port p starts a frame only in a cycle t with (t + p) mod NUM_PAIRS
+fixed, and the MAC model leaves NUM_PAIRS - 2 idle cycles between the cells of
+a frame (``traffic.cell_gap``, one more before a last cell of one beat), so
+that every cell ends in a cycle in which its port owns the same pair. Each of
+rows 0 to 7 receives 1,500-byte frames of class 1 and three times as many
+64-byte frames of class 0, 85% of what two banks hold in all. Slots of 1,500
+ns with a guard of 100 ns then give uplink u row u, into sinks that are always
+ready and with no ``circuit_down``. Class 1 goes first, and when its head no
+longer fits the 64-byte frames fill the tail. A bound checker on ``htm_ing``
+counts the writes of each bank from ``ing_bank_wr_mask`` during the fill. The
+test checks:
+
+* the fill wrote exactly its cells, once each,
+* no last beat after the deadline of its window, and no uplink frame
+  truncated,
+* at least NUM_PORTS windows whose last frame ends less than one 1,500-byte
+  wire time before the deadline,
+* drain start in every window with a frame waiting.
+
+The utilization target is not checked here, because two banks read at most
+two cells a cycle, less than eight uplinks take at line rate. The design does
+not keep every cell in the pair its port owned when the cell ended. On the
+release design the fill reached four neighbouring pairs (banks 0 to 5 and 14
+to 15), and with the spare pairs of the ingress it reaches twelve banks, 81%
+of the cells in the busiest eight. The interface lets a cell wait and lets a
+port write a pair that its owner leaves unused, so the banks are printed and
+not checked.
+
+Simulator results on the release design, each run with ``make test-one
+RUN=top.<test>.sim``:
+
+=====================  =======  ======  ==============================================
+test                   passed   failed  figures
+=====================  =======  ======  ==============================================
+line_all64             486,132  16      every uplink at 80.6% of line rate, backlog
+                                        247 to 699 frames a row, packet path at
+                                        106.7% and still backlogged, 20,040 cycles
+pair_tail              26,970   1       drain start 32 cycles in one window, no late
+                                        last beat, no truncation, 13 packed tails,
+                                        65 frames rewound, 7,096 cycles
+sched_drain_start_bus  562,713  1       drain start 25 cycles in one window, 24
+                                        boundaries with every port at bus rate
+sched_all_open_bus     285,715  0       drain start at most 21 cycles, 11 boundaries
+                                        with every port at bus rate
+=====================  =======  ======  ==============================================
+
+On the design with every change of this release (queue manager, read path,
+ingress, packet path and register split), the same runs give:
+
+=====================  =======  ======  ==============================================
+test                   passed   failed  figures
+=====================  =======  ======  ==============================================
+line_all64             486,147  0       every uplink and the packet path at 107.5% of
+                                        line rate, uplink backlog 170 to 22 frames
+pair_tail              26,967   0       drain start at most 4 cycles, 8 packed tails
+                                        (smallest 14 ns), the fill over twelve banks
+sched_drain_start_bus  558,680  7       one frame of port 7 lost, 142 cells not back,
+                                        drain start 25 cycles in one window
+sched_all_open_bus     285,738  0       drain start within 24 cycles
+=====================  =======  ======  ==============================================
 
 Discard and reclaim tests
 -------------------------
@@ -1288,19 +1406,14 @@ the last cells and the polls of ``FREE_CELLS``.
 
 The drain start, the utilization and the tail waste are printed but not
 checked, because random sinks, late circuits and short slots leave them
-without meaning. ``REWOUND`` is printed against the bound of the schedule
-tests and not checked. That bound counts frames given back at a close of an
-uplink or at a handback start. In the stress runs the outputs also gave
-frames back in the middle of a window or of a slot (see the known issues),
-which the specification does not rule out, because it does not say how many
-frames an output selects ahead.
+without meaning. ``REWOUND`` is checked as in the schedule tests.
 
 With no schedule running, a remap commit and a schedule commit written in one
-``COMMIT`` write load their tables at different times, the remap at once and
-the schedule at its epoch. The design counts two events in ``COMMITS`` and the
-controller model one. The specification counts one per boundary at which a
-table was loaded and does not say how the load at once counts, so the stress
-tests write the two apart.
+``COMMIT`` write load their tables at different times, the remap in the cycle
+after the write and the schedule at the start of its slot 0. ``COMMITS``
+counts each cycle in which any table is loaded, so such a write counts two,
+and the controller model does the same. The stress tests write both bits
+together whenever they commit a table with no schedule running.
 
 Every run prints the settings of each phase and each table it commits.
 ``+stress_watch=ADDR`` makes every read of the second process read ADDR
@@ -1360,6 +1473,13 @@ before the restores. With the drain change that returns such frames before
 the ready and waits for a settled view, ``make stress`` passed all 92 runs of
 its list (seeds 101 to 191 and ``stress_short_s207``), run three at a time,
 on the design before the packet-path turn change. On the final design it
-passed 91 of 92, run eight at a time. ``stress_reset_s142`` fails one check,
-``STARVED`` one below the model's range, and is listed in the known issues.
-The table above is from the design before the drain change.
+passed 91 of 92, run eight at a time. ``stress_reset_s142`` failed one check,
+``STARVED`` one below the model's range. Its cause was a VOQ that another
+class of its row kept on the packet path through a slot that opened the row,
+which the design no longer does. With ``REWOUND`` checked exactly, the
+``STARVED`` low bound of the specification and combined commits, seeds 104,
+122 and 142 of ``stress_reset`` passed on the release design
+(``make build/test/run/stress.stress_reset_s<seed>.sim.status``), with
+``STARVED`` 86, 98 and 94 and 50, 61 and 40 frames rewound. The other seeds
+have not been run again. The table above is from the design before the
+drain change.

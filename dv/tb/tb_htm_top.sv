@@ -609,7 +609,12 @@ module tb_htm_top;
         if (w.first_beat_cycle < 0) late_windows++;
         else if (w.first_beat_cycle - w.open_cycle > meas_start_max)
           meas_start_max = int'(w.first_beat_cycle - w.open_cycle);
-        if (w.first_beat_cycle - w.open_cycle > DrainStartLimit) late_windows++;
+        if (w.first_beat_cycle - w.open_cycle > DrainStartLimit) begin
+          late_windows++;
+          if (late_windows <= 3)
+            $display("late window: uplink %0d row %0d opened in cycle %0d, first beat %0d cycles later",
+                     w.uplink, w.row, w.open_cycle, w.first_beat_cycle - w.open_cycle);
+        end
       end
 
       // utilization and tail waste where the backlog exceeds the capacity, sinks that keep up
@@ -1031,6 +1036,21 @@ module tb_htm_top;
     stop_schedule();
     wait_for_slot_time(200);
     expect_reg(RegStatus, 0, 32'h1, "STATUS.RUNNING after the second stop");
+
+    // remap and schedule in one write with none running: two loads, two counts
+    u_optical.program_remap(3, 5);
+    u_optical.program_schedule(2, longint'(timebase_ns) + 2000, 100);
+    u_optical.commit(CommitSchedule | CommitRemap);
+    repeat (4) @(posedge clk);
+    expect_reg(RegRemapAct + 12, 5, 32'hFFFF, "REMAP_ACT[3] loaded at once with the schedule pending");
+    read_reg(RegCommits, v);
+    check(v == model.commits, $sformatf("COMMITS %0d before slot 0, expected %0d", v, model.commits));
+    wait_for_slot_time(100);
+    read_reg(RegCommits, v);
+    check(v == model.commits, $sformatf("COMMITS %0d after slot 0 began, expected %0d", v,
+          model.commits));
+    stop_schedule();
+    wait_for_slot_time(200);
     read_reg(RegCommits, v);
     check(v == model.commits, $sformatf("COMMITS %0d, expected %0d", v, model.commits));
     read_reg(RegDupRow, v);
@@ -1087,6 +1107,7 @@ module tb_htm_top;
   `include "htm_tb_tests_discard.svh"
   `include "htm_tb_tests_stress.svh"
   `include "htm_tb_tests_ingress.svh"
+  `include "htm_tb_tests_line.svh"
 
   task automatic run_group(input int group, input string name, output bit found);
     /*verilator no_inline_task*/
@@ -1097,6 +1118,7 @@ module tb_htm_top;
       3: tests_discard(name, found);
       5: tests_stress(name, found);
       6: tests_ingress(name, found);
+      7: tests_line(name, found);
       default: tests_rate(name, found);
     endcase
   endtask
@@ -1173,7 +1195,7 @@ module tb_htm_top;
       "starve": test_starve();
       default: begin
         found = 1'b0;
-        for (int group = 0; group < 7 && !found; group++) run_group(group, test_name, found);
+        for (int group = 0; group < 8 && !found; group++) run_group(group, test_name, found);
         if (!found) begin
           check(0, $sformatf("unknown test %s", test_name));
           ends_with_drain = 0;
