@@ -1251,21 +1251,21 @@ store about 4,068 cells, more than the 3,136 its pair keeps above
 ``LOSSY_FLOOR`` (480 a bank), so the lossy ports must also write pairs 0 and 1
 as spares.
 
-=======================  ================================================================
-test                     stimulus and checks
-=======================  ================================================================
-ing_row15                the fill, then port 6 sends lossless 65-byte frames of class 3 to
-                         row 6 at line rate for 6 us with the MAC delay at 1 us, while
-                         the lossy ports go on. Then the circuits open and everything
-                         drains
-ing_row15_all            the same fill, then every port sends lossless 65-byte frames of
-                         both lossless classes to its own row at line rate for 6 us
-ing_discard_err9184      every port at bus rate for 20 us with 9,184-byte errored frames,
-                         all starting in the same cycle
-ing_discard_over9248_    the same with 9,248-byte oversize frames, each port one cycle
-apart                    after the one before
-ing_discard_err65_apart  the same with 65-byte errored frames for 10 us
-=======================  ================================================================
+===========================  ================================================================
+test                         stimulus and checks
+===========================  ================================================================
+ing_row15                    the fill, then port 6 sends lossless 65-byte frames of class 3 to
+                             row 6 at line rate for 6 us with the MAC delay at 1 us, while
+                             the lossy ports go on. Then the circuits open and everything
+                             drains
+ing_row15_all                the same fill, then every port sends lossless 65-byte frames of
+                             both lossless classes to its own row at line rate for 6 us
+ing_discard_err9184          every port at bus rate for 20 us with 9,184-byte errored frames,
+                             all starting in the same cycle
+ing_discard_over9248_apart   the same with 9,248-byte oversize frames, each port one cycle
+                             after the one before
+ing_discard_err65_apart      the same with 65-byte errored frames for 10 us
+===========================  ================================================================
 
 Both row-15 tests must lose no lossless frame and count no ``DROP_HEADROOM``.
 Every early cell of a lossy port must land in its own pair, the spare-pair
