@@ -38,13 +38,18 @@ elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable
   -f $(1) $(addprefix --ours ,$(ELAB_MODELS)) $(addprefix --blackbox ,$(ELAB_MACROS))
 
 # SYNTHESIS
-SYN_THREADS ?= $(shell nproc)
+SYN_THREADS ?= 3
 SYN_EFFORT ?= high
 SYN_PARAMS ?=
-# $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC])
-synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
-  SYN_PARAMS='$(SYN_PARAMS)' SYN_STAGES='$(SYN_STAGES)' \
-  $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
+# $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC,KEEP,BLACKBOX]): KEEP names modules built once and kept as
+# modules, BLACKBOX the units that stay instances because they are built in runs of their own.
+synth_run = env SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) \
+  SYN_DONT_USE='$(SYN_DONT_USE)' SYN_PARAMS='$(SYN_PARAMS)' SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(5)' \
+  SYN_BLACKBOX='$(6)' $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
+
+# $(call assemble_run,SDC,NETLISTS): the whole block timed from the netlists of its parts, as written
+assemble_run = env SYN_TOP=$(SYN_TOP) SYN_THREADS=$(SYN_THREADS) \
+  $(GATESYN) tools/assemble.tcl $(1) $(2) -- $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
 tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
