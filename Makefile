@@ -186,67 +186,105 @@ elab: $(BUILD)/syn/htm_syn.f
 	  || { cat $(BUILD)/elab/elab.log; echo "FAIL elab ($(BUILD)/elab/elab.log)"; exit 1; }
 
 # SYNTHESIS
+# The whole block is too large for one run within memory, so each unit is synthesized alone with the
+# unit budgets of syn/unit.sdc, the top level around them with the units as black boxes, and the
+# netlists are then joined and timed together with the constraints of the block.
+SYN_UNITS := htm_ing htm_adm htm_buf htm_qm htm_rd htm_sched htm_drain htm_csr
+# The 512 queue entries of htm_qm are one module built once. Flat, the unit alone passed 8.7 GB.
+SYN_KEEP_htm_qm := htm_qm_entry
+SYN_MEM_GB ?= 9
+SYN_TIMEOUT ?= 5400
+# $(call guard,NAME,SECONDS): stops a job past SYN_MEM_GB of memory or a wall-clock limit
+guard = python3 scripts/run_limited.py --mem-gb $(SYN_MEM_GB) --timeout $(2) --name "$(1)" --
+
 synth: $(BUILD)/syn/htm_syn.f
 	@for lib in $(SYN_LIBS) $(SYN_MACRO_LIBS); do \
 	  [ -f $$lib ] || { echo "missing library $$lib"; exit 1; }; done
-	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$<,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/synth/synth.log; echo "FAIL synth"; exit 1; }
+	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth/top
+	@for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYN_UNIT_DIR=$(BUILD)/synth/$$unit SYN_BRIEF=1 || exit 1; done
+	$(call guard,synth $(SYN_TOP) top level,$(SYN_TIMEOUT)) $(call synth_run,$<,$(BUILD)/synth/top,,,,$(SYN_UNITS)) \
+	  > $(BUILD)/synth/top/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth/top/synth.log; echo "FAIL synth $(SYN_TOP) top level"; exit 1; }
+	@sed -E 's/^( *htm_[a-z]+) #\(.*\) (u_[a-z_]+ \()$$/\1 \2/' $(BUILD)/synth/top/$(SYN_TOP).v \
+	  | cat - $(foreach unit,$(SYN_UNITS),$(BUILD)/synth/$(unit)/$(unit).v) > $(BUILD)/synth/$(SYN_TOP).v
+	$(call guard,timing of $(SYN_TOP),$(SYN_TIMEOUT)) $(call assemble_run,$(SYN_SDC),$(BUILD)/synth/$(SYN_TOP).v) \
+	  > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth/synth.log; echo "FAIL timing of $(SYN_TOP)"; exit 1; }
 	@python3 scripts/check_synth.py $(BUILD)/synth/synth.log --period $(SYN_PERIOD_PS)
 
-# One unit alone at the default size, such as UNIT=htm_drain, with the unit budgets of syn/unit.sdc
+# One unit alone, such as UNIT=htm_drain, with the unit budgets of syn/unit.sdc
+SYN_UNIT_DIR ?= $(BUILD)/synth-$(UNIT)
 synth-unit: $(BUILD)/syn/htm_syn.f
 	@test -n "$(UNIT)" || { echo "give UNIT=<module>"; exit 1; }
-	@mkdir -p $(BUILD)/synth-$(UNIT)
-	$(call synth_run,$<,$(BUILD)/synth-$(UNIT),$(UNIT),syn/unit.sdc) > $(BUILD)/synth-$(UNIT)/synth.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/synth-$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
-	@python3 scripts/check_synth.py $(BUILD)/synth-$(UNIT)/synth.log --period $(SYN_PERIOD_PS)
+	@mkdir -p $(SYN_UNIT_DIR)
+	$(call guard,synth $(UNIT),$(SYN_TIMEOUT)) $(call synth_run,$<,$(SYN_UNIT_DIR),$(UNIT),syn/unit.sdc,$(SYN_KEEP_$(UNIT))) \
+	  > $(SYN_UNIT_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(SYN_UNIT_DIR)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
+	@python3 scripts/check_synth.py $(SYN_UNIT_DIR)/synth.log --period $(SYN_PERIOD_PS) $(if $(SYN_BRIEF),--brief $(UNIT))
 
 # LAYOUT
-# The whole block at the reduced build PNR_PARAMS, from its own synthesis, through the stock OpenROAD
-# flow with syn/layout/config.mk and syn/layout/htm_top.sdc, then the routed netlist against the RTL
-# at the same parameters. The default build is far above the size that the flow takes in one run
-# here. `make pnr-unit UNIT=<module>` lays out one unit alone at the default size with
-# syn/layout/unit.sdc instead. Outside CI.
+# make pnr lays out each unit alone through the stock OpenROAD flow with syn/layout/config.mk and
+# syn/layout/unit.sdc, from a synthesis of its own, and proves the routed netlist equal to the RTL.
+# A unit is laid out at the default size unless PNR_PARAMS_<unit> names the reduced build. htm_qm is
+# about 700,000 cells at the default size, far more than the flow or the proof takes in one run here.
+# pnr-top lays out the whole block at the reduced build, for the paths between units. Outside CI.
 PNR_PARAMS ?= NUM_PORTS=2 NUM_DESTS=2 NUM_CELLS=32 NUM_BANKS=4
-PNR_UNITS ?= htm_adm htm_sched htm_csr htm_buf htm_ing htm_rd htm_drain htm_qm
-PNR_CORES ?= $(NPROC)
+PNR_UNITS ?= htm_adm htm_sched htm_csr htm_ing htm_drain htm_qm htm_buf htm_rd
+PNR_PARAMS_htm_qm := $(PNR_PARAMS)
+PNR_CORES ?= 3
+PNR_TIMEOUT ?= 7200
 PNR_UTIL_htm_top ?= 30
 PNR_UTIL_htm_rd := 20
 PNR_UTIL_htm_buf := 20
-.PHONY: pnr pnr-synth pnr-layout pnr-units pnr-unit eq-top eq-unit
+.PHONY: pnr pnr-top pnr-synth pnr-layout pnr-unit eq-top eq-unit
 pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; \
+	echo "layout and proof of each unit:"; \
+	for unit in $(PNR_UNITS); do \
+	  printf '  %-10s %-26s %-20s %s\n' $$unit "$$(tail -n 1 $(BUILD)/pnr-$$unit/check.txt 2>/dev/null || echo 'FAIL pnr, no check')" \
+	    "$$(cat $(BUILD)/eq-$$unit.status 2>/dev/null || echo 'FAIL equivalence, not run')" \
+	    "$$(cat $(BUILD)/synth-$$unit/rtl.txt 2>/dev/null)"; done; \
+	exit $$status
+
+# Synthesis with stages for the proof, layout, then the proof. The proof runs after a failed check
+# of the layout too, as long as the flow wrote a routed netlist.
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "give UNIT=<module>"; exit 1; }
+	@rm -f $(BUILD)/eq-$(UNIT).status
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_PARAMS='$(PNR_PARAMS_$(UNIT))' SYN_KEEP_$(UNIT)= \
+	  SYN_STAGES=$(abspath $(BUILD)/synth-$(UNIT)/stages)
+	@echo "rtl $$(git log -1 --format=%h -- rtl)$$(git status --porcelain -- rtl | grep -q . && echo ' with local changes')" \
+	  "$(if $(PNR_PARAMS_$(UNIT)),reduced build,default size)" > $(BUILD)/synth-$(UNIT)/rtl.txt
+	@status=0; $(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT) || status=1; \
+	if [ -f $(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v ]; then \
+	  $(MAKE) --no-print-directory eq-unit UNIT=$(UNIT) EQ_PARAMS='$(PNR_PARAMS_$(UNIT))' || status=1; \
+	else echo "FAIL equivalence, no routed netlist" > $(BUILD)/eq-$(UNIT).status; status=1; fi; exit $$status
+
+# The whole block at PNR_PARAMS, for the paths between units. Its proof is eq-top.
+pnr-top:
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-layout UNIT=htm_top
-	@$(MAKE) --no-print-directory eq-top
 
 pnr-synth: SYN_PARAMS = $(PNR_PARAMS)
 pnr-synth: SYN_STAGES = $(abspath $(BUILD)/synth-htm_top/stages)
 pnr-synth: $(BUILD)/syn/htm_syn.f
 	@mkdir -p $(BUILD)/synth-htm_top
-	$(call synth_run,$<,$(BUILD)/synth-htm_top) > $(BUILD)/synth-htm_top/synth.log 2>&1 \
+	$(call guard,synth htm_top,$(SYN_TIMEOUT)) $(call synth_run,$<,$(BUILD)/synth-htm_top) > $(BUILD)/synth-htm_top/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth-htm_top/synth.log; echo "FAIL synth htm_top"; exit 1; }
 	@python3 scripts/check_synth.py $(BUILD)/synth-htm_top/synth.log --period $(SYN_PERIOD_PS)
 
 # The flow on the netlist in $(BUILD)/synth-$(UNIT), then the check of its reports
 pnr-layout:
 	@rm -rf $(BUILD)/pnr-$(UNIT) && mkdir -p $(BUILD)/pnr-$(UNIT)
-	HTM_NETLIST=$(abspath $(BUILD)/synth-$(UNIT)/$(UNIT).v) HTM_UNIT=$(UNIT) \
+	$(call guard,layout $(UNIT),$(PNR_TIMEOUT)) env HTM_NETLIST=$(abspath $(BUILD)/synth-$(UNIT)/$(UNIT).v) HTM_UNIT=$(UNIT) \
 	  HTM_CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)) HTM_PLACE_DENSITY=$(PNR_DENSITY) \
 	  HTM_LAYOUT_DIR=$(abspath syn/layout) \
 	  HTM_MACROS="$$(grep -o 'fake[a-z0-9_]*' $(BUILD)/synth-$(UNIT)/$(UNIT).v | sort -u | tr '\n' ' ')" \
 	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)"; exit 1; }
-	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT)
-
-pnr-units:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; exit $$status
-
-pnr-unit:
-	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYN_STAGES=$(abspath $(BUILD)/synth-$(UNIT)/stages)
-	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
-	@$(MAKE) --no-print-directory eq-unit UNIT=$(UNIT)
+	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)" | tee $(BUILD)/pnr-$(UNIT)/check.txt; exit 1; }
+	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT) | tee $(BUILD)/pnr-$(UNIT)/check.txt
 
 # The routed netlist of htm_top against its RTL at PNR_PARAMS, from the reset state. Without a reset
 # the search found no relation between the registers of the whole block. EQ_TOP_FILES can name the
@@ -259,11 +297,13 @@ eq-top: $(EQ_TOP_FILES)
 	  > $(BUILD)/eq-htm_top.log 2>&1 && echo "PASS equivalence htm_top" \
 	  || { tail -n 5 $(BUILD)/eq-htm_top.log; echo "FAIL equivalence htm_top"; exit 1; }
 
-# The routed netlist of one unit against its RTL
-eq-unit:
-	@{ $(call eq_run,$(BUILD)/syn/htm_syn.f,$(UNIT),$(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth-$(UNIT)/stages,$(BUILD)/eq-$(UNIT)); } \
-	  > $(BUILD)/eq-$(UNIT).log 2>&1 && echo "PASS equivalence $(UNIT)" \
-	  || { tail -n 5 $(BUILD)/eq-$(UNIT).log; echo "FAIL equivalence $(UNIT)"; exit 1; }
+# The routed netlist of one unit against its RTL, at the parameters EQ_PARAMS of its build
+EQ_PARAMS ?=
+eq-unit: $(BUILD)/syn/htm_syn.f
+	@rm -f $(BUILD)/eq-$(UNIT).status
+	@( $(call eq_run,$(BUILD)/syn/htm_syn.f,$(UNIT),$(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth-$(UNIT)/stages,$(BUILD)/eq-$(UNIT),$(EQ_PARAMS)) ) \
+	  > $(BUILD)/eq-$(UNIT).log 2>&1 && echo "PASS equivalence" | tee $(BUILD)/eq-$(UNIT).status \
+	  || { tail -n 5 $(BUILD)/eq-$(UNIT).log; echo "FAIL equivalence" | tee $(BUILD)/eq-$(UNIT).status; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
