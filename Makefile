@@ -25,7 +25,7 @@ LIMIT = timeout --kill-after=30
 # $(call timed,STEP,JOB): prefix that records the wall and CPU time of one job of a CI step
 timed = $(TESTFLOW) timed --step $(1) --name $(2) --
 
-.PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth synth-unit clean
+.PHONY: all ci check-tools lint lint-prepare lint-report test test-prepare test-report test-one elab synth synth-unit synth-time clean
 all: ci
 
 OPEN_TOOLS := verilator verilator_coverage slang verible-verilog-format sby timeout
@@ -208,7 +208,11 @@ synth: $(BUILD)/syn/htm_syn.f
 	  || { tail -n 40 $(BUILD)/synth/top/synth.log; echo "FAIL synth $(SYN_TOP) top level"; exit 1; }
 	@sed -E 's/^( *htm_[a-z]+) #\(.*\) (u_[a-z_]+ \()$$/\1 \2/' $(BUILD)/synth/top/$(SYN_TOP).v \
 	  | cat - $(foreach unit,$(SYN_UNITS),$(BUILD)/synth/$(unit)/$(unit).v) > $(BUILD)/synth/$(SYN_TOP).v
-	$(call guard,timing of $(SYN_TOP),$(SYN_TIMEOUT)) $(call assemble_run,$(SYN_SDC),$(BUILD)/synth/$(SYN_TOP).v) \
+	@$(MAKE) --no-print-directory synth-time
+
+# The timing of the joined netlist alone, again
+synth-time:
+	$(call guard,timing of $(SYN_TOP),$(SYN_TIMEOUT)) $(call assemble_run,$(SYN_SDC) syn/joined.sdc,$(BUILD)/synth/$(SYN_TOP).v) \
 	  > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth/synth.log; echo "FAIL timing of $(SYN_TOP)"; exit 1; }
 	@python3 scripts/check_synth.py $(BUILD)/synth/synth.log --period $(SYN_PERIOD_PS)
