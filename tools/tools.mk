@@ -47,9 +47,9 @@ synth_run = env SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFF
   SYN_DONT_USE='$(SYN_DONT_USE)' SYN_PARAMS='$(SYN_PARAMS)' SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(5)' \
   SYN_BLACKBOX='$(6)' $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
-# $(call assemble_run,SDC,NETLISTS): the whole block timed from the netlists of its parts, as written
+# $(call assemble_run,SDC_FILES,NETLISTS): the whole block timed from the netlists of its parts, as written
 assemble_run = env SYN_TOP=$(SYN_TOP) SYN_THREADS=$(SYN_THREADS) \
-  $(GATESYN) tools/assemble.tcl $(1) $(2) -- $(SYN_LIBS) $(SYN_MACRO_LIBS)
+  $(GATESYN) tools/assemble.tcl $(1) -- $(2) -- $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
 tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
