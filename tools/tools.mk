@@ -55,10 +55,14 @@ assemble_run = env SYN_TOP=$(SYN_TOP) SYN_THREADS=$(SYN_THREADS) \
 tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
 
 # LAYOUT
-# $(call pnr_run,CONFIG,WORK_DIR): the stock OpenROAD flow with the router in place of openroad, from a
+# $(call pnr_run,CONFIG,WORK_DIR,UNIT): the stock OpenROAD flow with the router in place of openroad, from a
 # netlist of synthesis. The flow's own synthesis stage only copies that netlist.
+# A unit's neighbours hang off the same balanced tree, so the virtual clock of its ports takes the
+# arrival of the unit's own tree at its registers (align_virtual_clocks -follow). With fixed latencies
+# the 192 macros of htm_ing gave a tree so much deeper that 16,899 endpoints missed hold.
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
-  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  $(if $(filter-out htm_top,$(3)),PNR_ALIGN_VIRTUAL_CLOCKS=1)
 
 # EQUIVALENCE
 # Wall-clock budget of one proof in seconds
