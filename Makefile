@@ -241,6 +241,8 @@ PNR_TIMEOUT ?= 7200
 PNR_UTIL_htm_top ?= 30
 PNR_UTIL_htm_rd := 20
 PNR_UTIL_htm_buf := 20
+# The 192 register-file macros of htm_ing left 2,576 route DRC errors at 35%
+PNR_UTIL_htm_ing := 20
 .PHONY: pnr pnr-top pnr-synth pnr-layout pnr-unit eq-top eq-unit
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
@@ -286,7 +288,7 @@ pnr-layout:
 	  HTM_CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)) HTM_PLACE_DENSITY=$(PNR_DENSITY) \
 	  HTM_LAYOUT_DIR=$(abspath syn/layout) \
 	  HTM_MACROS="$$(grep -o 'fake[a-z0-9_]*' $(BUILD)/synth-$(UNIT)/$(UNIT).v | sort -u | tr '\n' ' ')" \
-	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
+	  $(call pnr_run,syn/layout/config.mk,$(BUILD)/pnr-$(UNIT),$(UNIT)) > $(BUILD)/pnr-$(UNIT)/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr-$(UNIT)/flow.log; echo "FAIL pnr $(UNIT)" | tee $(BUILD)/pnr-$(UNIT)/check.txt; exit 1; }
 	@python3 scripts/check_pnr.py $(BUILD)/pnr-$(UNIT) --design $(UNIT) | tee $(BUILD)/pnr-$(UNIT)/check.txt
 
