@@ -10,9 +10,9 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # The neighbours of a unit are clocked by the same tree, so its ports are timed against a virtual
 # clock that carries that tree's insertion delay. Without it every input would miss hold by the
 # whole insertion delay of the unit's own tree.
-# The minimum is the earliest leaf of a unit's own tree at the fast corner (about 111 ps in
-# htm_csr). At 90 ps a path from an input straight to an output (PADDR to csr_sch_addr) needed
-# 90 ps of hold buffers within a setup budget of 20% of the cycle, and its repair fell short.
+# The layout run replaces both latencies by the arrival of the unit's own tree at its registers,
+# at every step. The values here stand for a small unit's tree, whose earliest leaf at the fast
+# corner was about 111 ps in htm_csr.
 create_clock -name clk_ports -period $clk_period
 set_clock_latency -source -min 110 [get_clocks clk_ports]
 set_clock_latency -source -max 200 [get_clocks clk_ports]
