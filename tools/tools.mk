@@ -60,9 +60,11 @@ tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
 # A unit's neighbours hang off the same balanced tree, so the virtual clock of its ports takes the
 # arrival of the unit's own tree at its registers (align_virtual_clocks -follow). With fixed latencies
 # the 192 macros of htm_ing gave a tree so much deeper that 16,899 endpoints missed hold.
+# The flow's variable for it is not read here, so a hook runs the command before each step.
+PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-  $(if $(filter-out htm_top,$(3)),PNR_ALIGN_VIRTUAL_CLOCKS=1)
+  $(if $(filter-out htm_top,$(3)),$(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(abspath tools/align_ports.tcl)))
 
 # EQUIVALENCE
 # Wall-clock budget of one proof in seconds
