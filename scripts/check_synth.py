@@ -65,8 +65,8 @@ def main():
         print(f"clock period         {args.period:.0f} ps")
         if worst is not None:
             print(f"worst setup slack    {worst:.1f} ps ({state})")
-        if "total_negative_slack_ps" in slack:
-            print(f"total negative slack {slack['total_negative_slack_ps']} ps")
+        if slack.get("total_negative_slack_ps", "none") != "none":
+            print(f"total negative slack {float(slack['total_negative_slack_ps']):.1f} ps")
         for name in ("cells", "flops", "macros"):
             if name in counts:
                 print(f"{name:20} {counts[name]}")
