@@ -236,6 +236,8 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 PNR_PARAMS ?= NUM_PORTS=2 NUM_DESTS=2 NUM_CELLS=32 NUM_BANKS=4
 PNR_UNITS ?= htm_adm htm_sched htm_csr htm_ing htm_drain htm_qm htm_buf htm_rd
 PNR_PARAMS_htm_qm := $(PNR_PARAMS)
+# Without the reset the proof of htm_qm found no relation between the registers in 16 minutes
+EQ_RESET_htm_qm := rst_n=0
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 7200
 PNR_UTIL_htm_top ?= 30
@@ -265,7 +267,7 @@ pnr-unit:
 	  "$(if $(PNR_PARAMS_$(UNIT)),reduced build,default size)" > $(BUILD)/synth-$(UNIT)/rtl.txt
 	@status=0; $(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT) || status=1; \
 	if [ -f $(BUILD)/pnr-$(UNIT)/results/asap7/$(UNIT)/base/6_final.v ]; then \
-	  $(MAKE) --no-print-directory eq-unit UNIT=$(UNIT) EQ_PARAMS='$(PNR_PARAMS_$(UNIT))' || status=1; \
+	  $(MAKE) --no-print-directory eq-unit UNIT=$(UNIT) EQ_PARAMS='$(PNR_PARAMS_$(UNIT))' EQ_RESET='$(EQ_RESET_$(UNIT))' || status=1; \
 	else echo "FAIL equivalence, no routed netlist" > $(BUILD)/eq-$(UNIT).status; status=1; fi; exit $$status
 
 # The whole block at PNR_PARAMS, for the paths between units. Its proof is eq-top.
