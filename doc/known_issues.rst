@@ -53,17 +53,25 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.vl`` Two busy windows below 95% in 3 us slots with
   random sink backpressure (89.4% and 85.9%).
 
-Starvation count after the packet-path turn change. On the final design
-``make stress`` passed 91 of its 92 runs. The one failure is a counter: every
-frame left whole and in order, but ``STARVED`` read one below the lowest
-count the reference model allows. The same seed passed before a class turn of
-the packet path was made to end at its last dispatch, which also drops the
-deficit of a class without an eligible row at once. The cause has not been
-looked into.
+Lossy floor in the reference model. Lossy cells no longer take a bank's last
+``LOSSY_FLOOR`` free cells, and a lossy frame whose next cell finds only banks
+at the floor in its open pairs is discarded as if the shared pool were empty
+(interface specification, Admission and flow control). The reference model
+does not know this rule yet, so when lossy traffic fills the buffer it counts
+such a discard as a fate the rules do not allow.
 
-* ``stress.stress_reset_s142.sim`` A ``make stress`` run (``+test=stress_reset
-  +seed=142 +traffic_ns=45000``). 217,573 checks pass, and ``STARVED`` reads
-  95 against the model's range of 96 to 139.
+* ``top.adm_lossy_full.*`` 2 of 422 frames (``.sim``, seed 21) were discarded
+  by the lossy floor while the shared pool still admitted every cell. The
+  buffer was filled with lossy cells to the point where the floor binds.
+
+Register map in the testbench. ``LOSSY_FLOOR`` at 0x0048 is a new register,
+and the testbench's register model still treats 0x0048 as unmapped.
+
+* ``top.regs.*`` The read and write of 0x0048 return no ``PSLVERR``, where the
+  model expects it.
+* ``top.random_init.*`` The same, and the random value it writes to 0x0048
+  sets a lossy floor far above any bank's free cells, so lossy frames are
+  discarded at a load that needs no discard.
 
 Mutants that survive
 --------------------
@@ -96,18 +104,25 @@ Missed targets
   these paths has been reworked since, and the whole block has not been
   synthesized again. The units alone, with 40% of the cycle at every port
   (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
-  ``htm_sched`` +64 ps, ``htm_rd`` -93 ps (the combinational bank read, port
-  to port, with every register endpoint at +2 ps or more), ``htm_csr``
-  -31 ps and ``htm_drain`` -184.9 ps. These figures move by up to about
-  85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
+  ``htm_rd`` -93 ps (the combinational bank read, port to port, with every
+  register endpoint at +2 ps or more) and ``htm_drain`` -2.3 ps. After the
+  split of both units into their parts, ``make synth-unit UNIT=htm_csr
+  SYN_THREADS=3`` gives +66.5 ps (the remap read word ``prdata_rmp_q``
+  from ``PADDR``, against -31 ps at the counter read word before the change
+  of the read path), and
+  ``make synth-unit UNIT=htm_sched SYN_THREADS=3`` gives +73.5 ps (the write
+  flags of the table RAM from the live timebase). These figures move by up
+  to about 85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
   memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
   gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
   taken at 40% of the cycle.
-* Packet-path clock. Since a class turn ends at the dispatch that leaves less
-  than a minimum frame, ``make synth-unit UNIT=htm_drain`` gives -184.9 ps at
-  the packet path's probe row (``pkt_view_row``), against -74 ps before. The
-  path runs from the view's length through the three compares of the look
-  and the turn-end decision (htm_drain: uplink and packet-path drain, Timing).
+* Drain clock. ``make synth-unit UNIT=htm_drain SYN_THREADS=3`` gives
+  -2.3 ps at the rebase room of an uplink (``room_busy_q``), with 9.3 ps of
+  total negative slack. The packet path meets the clock with +85.7 ps, since
+  its next probe follows a turn end known from flops (htm_drain: uplink and
+  packet-path drain, Timing). The run before that change gave -169.3 ps at the
+  packet path's probe row and -113.3 ps at the pending count of an uplink
+  list, so the uplinks' figure moves by about 100 ps between runs.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain within about two cycles of the
   dispatch. This is the second attempt (one frame chain gave 64.5%, two
@@ -121,8 +136,8 @@ Missed targets
   depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
   while its dispatch checks alone need depth 10. The free-list proof is
-  bounded at depth 12 with cell logs of 4 entries and range queues of 3,
-  smaller than the shipped 512 and 8. Unbounded proofs did not converge
+  bounded at depth 10 with delay-line logs of 4 slots, smaller than the
+  shipped 383. Unbounded proofs did not converge
   (``abc pdr``, five minutes on the free lists, ten on the order proof).
 * Drain progress proof. At its CI depth of 21 no frame is yet in progress at
   D, so the truncation bound is proved only by ``make formal-deep`` (depth
@@ -139,8 +154,36 @@ Missed targets
   run before (``vl-default`` lint 131 against 91 CPU-s, the top-level model
   build 1,529 against 936), and the proofs grew from 309 to 887 CPU-s, most
   of it the free-list proof after the change of the return arbitration
-  (646 CPU-s). At this rate a two-core machine needs about 90 minutes, inside
+  (646 CPU-s). With the delay-line logs that proof takes 187.6 to 243.3
+  CPU-s, and the full run was not repeated. At this rate a two-core machine needs about 90 minutes, inside
   the two hours of CI but above the half hour it aims at.
+
+  The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
+  ``rd.p4``) now run in the simulator only, as the top-level sweeps did, so
+  CI builds five Verilator models instead of eight. Built by hand at two jobs
+  (``make -j2 -f Makefile -f build/test/runs.mk`` with the three model
+  targets, CPU time from the timed step of the test flow), the three took
+  145, 78 and 53 CPU-s, and their Verilator runs 1.6, 53.5 and 7.3 CPU-s
+  (``/usr/bin/time`` on the run targets), about 340 CPU-s in all on a
+  lightly loaded machine. Their runs in the simulator stay. The whole CI has
+  not been run since.
+
+  The top-level model build is unchanged. Measured with ``/usr/bin/time -v``
+  on ``make -j1 -f Makefile -f build/test/runs.mk
+  build/test/vl/top/Vtb_htm_top`` while another build of mine ran beside it,
+  it took 846 CPU-s (782 user, 65 system), of which Verilator itself took
+  136 CPU-s. Alone at two jobs on a quieter machine it took 802 CPU-s. Two
+  changes to it were measured the same way and not kept:
+
+  * The testbench files taken out of the line coverage, which counts only
+    ``rtl/`` and the cover points of ``dv/sva``, cut the C++ from 174 to
+    171 MB and gave 836 CPU-s, within the spread of two runs.
+  * With that, the queue-manager entry kept out of line (``no_inline`` on
+    ``htm_qm_entry``) cut the C++ to 141 MB and the build to 686 CPU-s, but
+    ``top.mix64.vl`` then took 14.9 and 17.8 CPU-s in two runs against 9.8
+    and 11.4 for the present model run just before each, about half as much
+    again, so the 40 top-level Verilator runs would cost more than the build
+    saves.
 * Layout. ``make pnr`` lays out the whole block at the reduced build
   NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
   legal parameter ranges of the interface. Its netlist has 242,592 cells,
@@ -184,7 +227,9 @@ Features not built or not tested
 
 * The byte counters wrap after about 43 ms of line rate on one port and no
   register presets them, so the wrap is not tested.
-* The reference model bounds ``REWOUND`` from above only. ``STARVED`` is
+* The interface specification now states when an output gives frames back
+  (Counters, Frames given back), but the reference model still bounds
+  ``REWOUND`` from above only, and the stress tests print it. ``STARVED`` is
   exact only in ``sched_handback``.
 * The admission lag and the refund of a discarded frame's cells are stated in
   the interface specification, but the reference model checks them as bounds,
@@ -239,33 +284,35 @@ Weaknesses
   young to the scan.
 * The specification does not state how many frames an output selects ahead.
   The tests bound it rather than check it exactly.
-* The return arbitration keeps output frees from slowing a cell log, but the
-  logs can slow each other. A waiting log is guaranteed only one cell every 8
-  cycles when all eight logs wait on its bank. A port discarding at bus rate
-  whose every cell met all the other logs at its bank would fill its cell log
-  after about 976 cycles and then wait, so its frames could reach
-  ``DROP_NOBUF``. Each bank is written at most once a cycle, which bounds the
-  logs together but not one log. No test arranges such a meeting, and the
-  top-level ports cannot force one, because the ingress picks every cell's
-  bank (``formal_flist.contend`` forces output frees onto the bank of one log).
+* A lossless frame within its headroom can still reach ``DROP_NOBUF`` when
+  lossless cells themselves leave free cells in only a few pairs while every
+  port is busy. Then no pair is lent, and a port writes only in the cycles it
+  owns a pair with free cells. The lossy floor and the spare pairs remove
+  the cases caused by lossy traffic and by discards, but nothing spreads the
+  lossless shared cells over the banks except the steering away from low
+  pairs.
+* A lossy cell whose open pairs are at the floor ends its frame even when
+  other pairs are above the floor, which it would own a few cycles later. So
+  lossy frames are discarded somewhat before the buffer as a whole reaches
+  the floor.
+* The unit synthesis of ``htm_ing`` meets 480 MHz at the slow corner with
+  only 10.7 ps to spare, and the synthesis and layout of the whole block were
+  not rerun after the spare pairs, the lossy floor and the delay-line logs.
 * The discard tests count every cell of a frame as written, but the ingress
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
   three cycles a port, half the rate their description and printed figure
   give, and no test discards at more than half a cell a cycle a port.
-* The ingress keeps the enqueue of a good frame within 10 cycles of its last
-  beat, which the ordering window between ports relies on, only while its
-  cells find banks at once and the queue manager keeps the link and enqueue
-  ready high. The bound checker asserts the bound in every top-level run, but
-  nothing in the design enforces it.
-* ``REWOUND`` counts frames that an output gives back outside a close or a
-  handback start. In ``stress_reset`` seed 122 uplink 3 counted two returns in
-  the middle of a window, in the cycles in which it started a frame, with one
-  other frame of its row waiting. In seed 104 the packet path counted returns
-  in the middle of slots that served their rows, together with moves that
-  ``STARVED`` counts. Every such frame left later, whole and in order. The
-  stress tests print ``REWOUND`` against the bound of the schedule tests and
-  do not check it.
+* A VOQ whose own frame the packet path has selected and not started returns
+  to the circuit path only after the packet path's close has given that frame
+  back, and the close waits for the packet path's frame in progress, of any
+  row, to end. A sink that holds that frame through a whole window keeps the
+  VOQ on the packet path for the slot, although an uplink opened on its row.
+* A VOQ returns to the circuit path when an uplink starts to preselect for a
+  slot that serves its row, before it is known whether the uplink opens. If
+  it does not open, the starvation scan moves the VOQ back after the slot and
+  ``STARVED`` counts that move, where the interface specification keeps the
+  VOQ on the packet path. Its frames are served as the specification says.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.

@@ -5,7 +5,10 @@ module htm_csr_cnt (
     cnt_clear,
     cnt_rd_addr,
     cnt_rd_access,
-    cnt_rd_data,
+    cnt_rd_port,
+    cnt_rd_out,
+    cnt_rd_glb,
+    cnt_rd_hold,
     ing_ev_rx_frame,
     ing_ev_rx_bytes,
     ing_ev_drop,
@@ -61,7 +64,10 @@ module htm_csr_cnt (
   input wire cnt_clear;
   input wire [ADDR_W-1:0] cnt_rd_addr;
   input wire cnt_rd_access;
-  output reg [WORD_W-1:0] cnt_rd_data;
+  output wire [WORD_W-1:0] cnt_rd_port;  // high byte-counter words read zero
+  output wire [WORD_W-1:0] cnt_rd_out;
+  output wire [WORD_W-1:0] cnt_rd_glb;
+  output wire [WORD_W-1:0] cnt_rd_hold;
 
   // EVENTS
   input wire [P-1:0] ing_ev_rx_frame;
@@ -315,7 +321,6 @@ module htm_csr_cnt (
   wire [2:0] rd_out_reg = cnt_rd_addr[2:0];
   wire [1:0] rd_glb_reg = cnt_rd_addr[1:0];
   wire rd_in_ports = (cnt_rd_addr[ADDR_W-1:9] == 5'b00010);
-  wire rd_in_outs = (cnt_rd_addr[ADDR_W-1:8] == 6'b000110);
 
   wire [WORD_W-1:0] rd_port_word = port_view[{rd_port, rd_port_reg}*WORD_W+:WORD_W];
   wire [WORD_W-1:0] rd_out_word = out_view[{rd_out, rd_out_reg}*WORD_W+:WORD_W];
@@ -326,43 +331,46 @@ module htm_csr_cnt (
   // HOLDING REGISTER
   // One register serves every byte counter. A low-word read loads it and the high-word read of
   // any byte counter returns it. The load adds the carry that the high word has not yet taken.
-  reg [WORD_W-1:0] hold_q;
-  wire rd_is_lo = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_LO) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_LO) : 1'b0;
-  wire rd_is_hi = rd_in_ports ? (rd_port_reg == REG_RX_BYTES_HI) : rd_in_outs ? (rd_out_reg == REG_TX_BYTES_HI) : 1'b0;
-
   // The load takes two cycles, the selected word in the first and the carry add in the second.
-  // A high-word read is at least two cycles after its low-word read.
-  reg hold_load_s1;
+  // A high-word read is at least two cycles after its low-word read. The low-word decode is
+  // taken from the registered address, off the path of the late setup-phase address.
+  reg [WORD_W-1:0] hold_q;
+  reg hold_access_s1;
+  reg [ADDR_W-1:8] hold_range_s1;
+  reg [3:0] hold_reg_s1;
   reg [WORD_W-1:0] hold_hi_s1;
   reg [WORD_W-1:0] hold_carry_s1;
 
+  wire hold_in_ports = (hold_range_s1[ADDR_W-1:9] == 5'b00010);
+  wire hold_in_outs = (hold_range_s1 == 6'b000110);
+  wire hold_is_lo = hold_in_ports ? (hold_reg_s1 == REG_RX_BYTES_LO) :
+      hold_in_outs ? (hold_reg_s1[2:0] == REG_TX_BYTES_LO) : 1'b0;
+
   always @(posedge clk) begin
+    hold_range_s1 <= cnt_rd_addr[ADDR_W-1:8];
+    hold_reg_s1 <= cnt_rd_addr[3:0];
     hold_hi_s1 <= rd_in_ports ? rd_port_hi : rd_out_hi;
     hold_carry_s1 <= {{(WORD_W - 1) {1'b0}}, rd_in_ports ? port_carry[rd_port] : out_carry[rd_out]};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_load_s1 <= 1'b0;
+      hold_access_s1 <= 1'b0;
       hold_q <= {WORD_W{1'b0}};
     end else begin
-      hold_load_s1 <= cnt_rd_access && rd_is_lo;
-      if (hold_load_s1) begin
+      hold_access_s1 <= cnt_rd_access;
+      if (hold_access_s1 && hold_is_lo) begin
         hold_q <= hold_hi_s1 + hold_carry_s1;
       end
     end
   end
 
-  always @(*) begin
-    if (rd_is_hi) begin
-      cnt_rd_data = hold_q;
-    end else if (rd_in_ports) begin
-      cnt_rd_data = rd_port_word;
-    end else if (rd_in_outs) begin
-      cnt_rd_data = rd_out_word;
-    end else begin
-      cnt_rd_data = rd_glb_word;
-    end
-  end
+  assign cnt_rd_hold = hold_q;
+
+  // Each group has its own read register in the register block, so no select between the
+  // groups follows the late address. The holding register has a read path of its own.
+  assign cnt_rd_port = rd_port_word;
+  assign cnt_rd_out  = rd_out_word;
+  assign cnt_rd_glb  = rd_glb_word;
 
 endmodule
