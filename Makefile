@@ -231,7 +231,7 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 # make pnr lays out each unit alone through the stock OpenROAD flow with syn/layout/config.mk and
 # syn/layout/unit.sdc, from a synthesis of its own, and proves the routed netlist equal to the RTL.
 # A unit is laid out at the default size unless PNR_PARAMS_<unit> names the reduced build. htm_qm is
-# about 700,000 cells at the default size, far more than the flow or the proof takes in one run here.
+# about 890,000 cells at the default size, far more than the flow or the proof takes in one run here.
 # pnr-top lays out the whole block at the reduced build, for the paths between units. Outside CI.
 PNR_PARAMS ?= NUM_PORTS=2 NUM_DESTS=2 NUM_CELLS=32 NUM_BANKS=4
 PNR_UNITS ?= htm_adm htm_sched htm_csr htm_ing htm_drain htm_qm htm_buf htm_rd
