@@ -93,29 +93,25 @@ Missed targets
 --------------
 
 * Clock. ``make synth`` of the default build at the slow corner, before
-  placement, missed 480 MHz by 166 ps in its last run (295 ps and 422 ps in
-  the two rounds of pipelining before it). The worst endpoint of each unit
-  in that run: ``htm_qm`` -166 ps (a frame-link store cell, ``st_cell_q``),
-  ``htm_sched`` -100 ps (the read pair of the table RAM, ``rd_pair_q``),
-  ``htm_ing`` -78 ps (the ready of an output free, ``rd_ready_q``),
-  ``htm_rd`` -35 ps (the row register of a reorder-buffer RAM) and
-  ``htm_drain`` -12 ps (the packet-path deficit). ``htm_csr`` (+20 ps),
-  ``PRDATA`` (+190 ps), ``htm_adm`` and ``htm_buf`` met it. Every one of
-  these paths has been reworked since, and the whole block has not been
-  synthesized again. The units alone, with 40% of the cycle at every port
-  (``make synth-unit``), now give ``htm_ing`` +95 ps, ``htm_adm`` +36 ps,
-  ``htm_rd`` -93 ps (the combinational bank read, port to port, with every
-  register endpoint at +2 ps or more) and ``htm_drain`` -2.3 ps. After the
-  split of both units into their parts, ``make synth-unit UNIT=htm_csr
-  SYN_THREADS=3`` gives +66.5 ps (the remap read word ``prdata_rmp_q``
-  from ``PADDR``, against -31 ps at the counter read word before the change
-  of the read path), and
-  ``make synth-unit UNIT=htm_sched SYN_THREADS=3`` gives +73.5 ps (the write
-  flags of the table RAM from the live timebase). These figures move by up
-  to about 85 ps between runs of nearly the same source. ``htm_qm`` alone ran out of
-  memory in synthesis on the shared machine, and ``htm_qm_table`` at 16 rows
-  gives -134 ps at the valid flag of a frame-link write, from an enqueue VOQ
-  taken at 40% of the cycle.
+  placement, misses 480 MHz by 507.5 ps on the RTL of commit ``d728c92``.
+  The block is synthesized unit by unit and the joined netlist is timed as a
+  whole (Sign-off notes, Synthesis). Worst slack of each unit in the block:
+  ``htm_qm`` -507.5 ps (from the read pointer of an ingress enqueue FIFO
+  through the enqueue VOQ decode of the queue table to an entry's
+  ``ent_stamp_q``), ``htm_drain`` -170.7 ps (an uplink's
+  ``lst_pend_count``), ``htm_rd`` -125.5 ps (a bank FIFO, from an output's
+  ``out_cand_urgent``) and ``htm_ing`` -35.3 ps (a free-list read pointer,
+  from the return queue). ``htm_sched`` (+14.9 ps), ``htm_csr`` (+18.9 ps),
+  ``htm_adm``, ``htm_buf`` and the ports met it. Alone, with 40% of the
+  cycle at every port (``make synth-unit``), the units give ``htm_qm``
+  -662.5 ps, ``htm_drain`` -169.3 ps, ``htm_rd`` -92.6 ps, ``htm_ing``
+  -62.1 ps and ``htm_csr`` -31.0 ps. ``htm_qm`` keeps its queue entry as one
+  module built for all 512 places, so that it fits the memory of a job,
+  which makes paths into an entry slower than a flat build would. The
+  joined netlist does not time the buffer trees of its wide nets. The RTL
+  has moved on since that run. After the split of both units into their
+  parts, ``make synth-unit`` gives ``htm_csr`` +66.5 ps and ``htm_sched``
+  +73.5 ps, and the drain entry below has its latest figure.
 * Drain clock. ``make synth-unit UNIT=htm_drain SYN_THREADS=3`` gives
   -2.3 ps at the rebase room of an uplink (``room_busy_q``), with 9.3 ps of
   total negative slack. The packet path meets the clock with +85.7 ps, since
@@ -184,43 +180,49 @@ Missed targets
     and 11.4 for the present model run just before each, about half as much
     again, so the 40 top-level Verilator runs would cost more than the build
     saves.
-* Layout. ``make pnr`` lays out the whole block at the reduced build
-  NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4, which lies below the
-  legal parameter ranges of the interface. Its netlist has 242,592 cells,
-  above the 50,000 to 150,000 we aimed for, because the 256-bit data path
-  keeps its width at every build. The second of two runs passes the layout
-  check (every one of 317,279 nets routed, no route DRC or antenna violation,
-  setup +161.0 ps and hold +43.2 ps at WC, setup +745.1 ps and hold +18.3 ps
-  at BC, a minimum and a maximum delay on all 1,942 ports). The first run
-  missed setup at WC by 18.2 ps on an input path that the hold repair had
-  filled with buffers (``timebase_ns`` to ``dl_hit_q`` of an uplink in the
-  drain). No proof of the routed netlist against the RTL at this build has
-  given an answer (``make eq-top``, also the last step of ``make pnr``).
-  Without a reset the proofs of the two routed netlists ended after 70 and 44
-  minutes with exit 2, and the synthesized netlist gave none in 30 minutes.
-  The checker then found no relation between the registers and asked for the
-  reset to be named. With ``rst_n`` held at 0 for 4 cycles the proof of the
-  second run, against the RTL it was laid out from, ended after 33 minutes
-  with exit 2 at 5.5 GB.
-* Layout of units alone. ``make pnr-unit UNIT=<module>`` lays out one unit at
-  the default size. ``htm_adm`` and ``htm_sched`` pass (every net routed, no
-  route DRC, setup and hold met at both corners) and their routed netlists are
-  proved equal to the RTL. ``htm_rd`` routes with no DRC at 20% utilization but
-  misses setup by 224 ps and hold by 272 ps (first attempt at 35% failed global
-  routing). ``htm_buf`` failed global routing at 35% utilization, with the
-  read crossbar far over the tracks. Its second attempt at 20% was stopped
-  during clock-tree repair, at 17 GB of memory, with a setup slack of -2.7 ns
-  on the read-crossbar outputs (``buf_rd_ret_data``). The crossbar needs a
-  register stage near the banks before it can be laid out alone. ``htm_csr``,
-  ``htm_ing``, ``htm_drain`` and ``htm_qm`` have not been laid out alone, and
-  ``htm_qm`` (about 700,000 cells) is beyond what the flow takes in one run
-  here.
-* Gate-level run. The synthesized netlist of the 4-port build (825,212 cells)
-  passes ``smoke``, ``errors`` and ``reset`` in the simulator from unknown
-  values with every control output known after reset. The synthesized and
-  routed netlists of the layout build pass ``smoke`` the same way (145 checks
-  each, as at the RTL). The default build has not been simulated at gate
-  level, because its synthesis ran out of memory on the shared machine.
+* Layout of the whole block. ``make pnr-top`` lays out the whole block at
+  the reduced build NUM_PORTS=2, NUM_DESTS=2, NUM_CELLS=32, NUM_BANKS=4,
+  which lies below the legal parameter ranges of the interface, for the
+  paths between units. The second of two runs, from the RTL before the
+  latest timing changes, passes the layout check (every one of 317,279 nets
+  routed, no route DRC or antenna violation, setup +161.0 ps and hold
+  +43.2 ps at WC, setup +745.1 ps and hold +18.3 ps at BC). Its proof
+  against the RTL is not done: no proof of a netlist of the whole block has
+  given an answer (``make eq-top``, exit 2 after 30 to 70 minutes, the last
+  one from the reset). The block has not been laid out again on the present
+  RTL.
+* Layout of units. ``make pnr`` lays out each unit alone and proves its routed
+  netlist (Sign-off notes, Results of the units). ``htm_adm``, ``htm_sched``
+  and ``htm_csr`` (the second attempt) pass the layout check at the default
+  size, and their routed netlists are proved equal to the RTL. They were laid
+  out with fixed latencies of the port clock and have not been laid out again
+  with the port clock on their own tree, which ``make pnr`` now uses. ``htm_ing``
+  misses after two attempts. At 35% it left 2,576 route DRC errors around its
+  192 register-file macros, and with the port clock on its own tree and 20% it
+  still left 2,090, with setup -433.9 ps and hold -209.3 ps after global
+  routing (both routed netlists are proved equal to the RTL). Its clock tree
+  reached its registers between 341 ps and 614 ps, and the hold repair put in
+  33,724 buffers. The macros need a floorplan of their own. ``htm_qm``, laid
+  out at the reduced build, misses setup at WC after two attempts, by 70.4 ps
+  at best (-79.1 ps with the port clock on its tree), on paths from an input
+  straight to an output (``drn_qm_disp_voq`` to ``qm_drn_disp_desc``). Neither
+  proof of its routed netlists gave an answer (exit 2 after 992 s without a
+  reset and after 1,394 s from the reset, with registers that the reset leaves
+  unset named as the likely cause). ``htm_drain`` (255,847 cells) has not been
+  laid out. These results come from the RTL of commit ``d728c92``. ``htm_rd``
+  routed with no DRC at 20% utilization in an earlier run but missed setup by
+  224 ps and hold by 272 ps, and ``htm_buf`` failed global routing at 35% and
+  was stopped during clock-tree repair at 20% (17 GB, -2.7 ns on the
+  read-crossbar outputs ``buf_rd_ret_data``). Both are laid out in runs of
+  their own and are not part of the runs above.
+* Gate-level run. The joined netlist of ``make synth`` at the default build
+  (1,503,147 cells) passes ``smoke`` in the simulator from unknown values
+  (1,473 checks, 9,118 cycles), with every control output known after reset.
+  So do the synthesized netlist of the 4-port build (``smoke``, ``errors``
+  and ``reset``) and the synthesized and routed netlists of the 2-port layout
+  build (``smoke``, 145 checks each, as at the RTL). Only these tests have
+  been run at gate level, and the routed netlists of the units have not been
+  simulated.
 
 Features not built or not tested
 --------------------------------

@@ -1,14 +1,213 @@
 Sign-off
 ========
 
-We lay out the whole block, ``htm_top``, at a reduced build through the stock
-OpenROAD flow and check the routed result at the slow (WC) and fast (BC)
-corners of ASAP7 at 480 MHz. The default build (about 1.6 million cells) and
-the smallest swept build (825,212 cells) are far above what the flow takes in
-one run on this machine, and the queue manager alone is about 700,000 cells
-at the default size, so a layout of each unit alone cannot close for every
-unit. The layout of single units at the default size is kept as
-``make pnr-unit UNIT=<module>``, and its results are in the known issues.
+We synthesize the default build of ``htm_top`` one unit at a time and time
+the joined netlist of the whole block at the slow corner of ASAP7. Each unit
+is then laid out alone through the stock OpenROAD flow, checked at the slow
+(WC) and fast (BC) corners at 480 MHz, and its routed netlist is proved
+equal to its RTL. The whole block is also laid out at a reduced build, as a
+timing run of the paths between units.
+
+Every synthesis and layout job runs with three threads and is stopped by
+``scripts/run_limited.py`` if it passes 9 GB (``SYN_MEM_GB``) or its
+wall-clock limit. The script prints the wall time and peak memory of each
+job at the end of its log.
+
+Synthesis
+---------
+
+The default build does not fit one synthesis run within the memory a job may
+take on our shared machine. A flat run of ``htm_qm`` alone had passed
+8.7 GB when it was stopped after 7 minutes. ``make synth`` therefore builds
+the block in three steps:
+
+#. Each unit of ``SYN_UNITS`` is synthesized alone at the default size with
+   the unit budgets of ``syn/unit.sdc`` (``make synth-unit``), into
+   ``build/synth/<unit>/``. ``htm_qm`` keeps its queue entry
+   (``htm_qm_entry``) as a module that is built once for all 512 places
+   (``SYN_KEEP_htm_qm``).
+#. ``htm_top`` is synthesized with the eight units as black boxes, which
+   leaves the reset synchronizer, into ``build/synth/top/``.
+#. The netlists are joined into ``build/synth/htm_top.v`` and the whole
+   block is timed as written with ``syn/htm_top.sdc`` and
+   ``syn/joined.sdc`` (``make synth-time`` repeats this step alone).
+   ``scripts/check_synth.py`` then prints the summary below and fails on a
+   missing report section or on a line it cannot parse.
+
+Synthesis leaves nets of 128 loads and more to the buffers of the layout and
+times them as buffered. The joined netlist has none of those buffers, so
+``syn/joined.sdc`` makes these nets ideal. This covers the reset tree from
+the synchronizer and unit outputs that fan out into another unit, such as
+``drn_qm_rst_desc`` (513 loads in ``htm_qm``). Timed alone in the same way,
+``htm_drain`` gives -169.3 ps, exactly its figure in synthesis, and
+``htm_sched`` +66.3 ps against +64.4 ps. Note that the buffer trees of these
+nets are not timed at all, so paths through them can be up to a tree's delay
+worse after layout.
+
+Keeping ``htm_qm_entry`` brings ``htm_qm`` down to 4.1 GB and 5 to 7 minutes,
+but the entry is built once for the worst of its places and no logic moves
+across its ports. Paths that end in an entry are therefore slower than a
+flat build would make them.
+
+Results at the slow corner, before placement, from the RTL of commit
+``d728c92``:
+
+============  ==============  ==============  =========  ========  ======
+unit          worst slack in  worst slack     cells      flops     RAM
+              the block (ps)  alone (ps)                           macros
+============  ==============  ==============  =========  ========  ======
+htm_ing       -35.3           -62.1           79,407     20,091    192
+htm_adm       +203.6          +35.9           34,068     6,487     0
+htm_buf       +693.5          +294.2          129,036    13,517    256
+htm_qm        -507.5          -662.5          889,860    107,633   48
+htm_rd        -125.5          -92.6           56,753     14,929    108
+htm_sched     +14.9           +64.4           29,706     5,867     3
+htm_drain     -170.7          -169.3          255,847    59,332    0
+htm_csr       +18.9           -31.0           28,465     6,868     0
+top level     +359.4          -               5          2         0
+whole block   -507.5          -               1,503,147  234,726   607
+============  ==============  ==============  =========  ========  ======
+
+The worst slack in the block is taken at register data pins and output
+ports inside each unit. A unit alone has 40% of the cycle outside each port,
+and in the block its ports see the real paths of its neighbours, so the two
+figures differ both ways. The worst path of the block starts at the read
+pointer of an ingress enqueue FIFO (``u_ing.g_port[6].u_port.u_eq``), runs
+through the enqueue VOQ decode of the queue table and ends at the stamp of a
+queue entry (``ent_stamp_q``). The other misses are inside their units:
+``htm_drain`` at an uplink's pending count (``lst_pend_count``),
+``htm_rd`` at a bank FIFO from an output's urgent candidate
+(``out_cand_urgent``) and ``htm_ing`` at a free-list read pointer from the
+return queue.
+
+============================  ==========  ===========
+job                           wall time   peak memory
+============================  ==========  ===========
+``htm_qm``                    438 s       4.07 GB
+``htm_drain``                 353 s       2.27 GB
+six other units               207 s       1.62 GB
+top level                     7 s         0.20 GB
+timing of the joined netlist  192 s       5.24 GB
+============================  ==========  ===========
+
+The first complete run of ``make synth`` took 22 minutes (1,305 s) on the
+shared machine, at a load of 13 to 19 on 8 cores. The timing step was then
+repeated with ``syn/joined.sdc`` (``make synth-time``), which gave the
+figures above.
+
+Layout
+------
+
+``make pnr`` lays out each unit of ``PNR_UNITS`` alone with
+``syn/layout/config.mk`` and ``syn/layout/unit.sdc``, from a synthesis of
+its own with the stages that the proof needs (``build/synth-<unit>/``, with
+no kept modules). A unit is laid out at the default size, except
+``htm_qm``, which is about 890,000 cells there and is laid out at the
+reduced build of the next section (``PNR_PARAMS_htm_qm``). For each unit
+``make pnr`` runs three steps:
+
+#. ``synth-unit`` with ``SYN_STAGES``, which also writes the RTL commit
+   that the unit was laid out from to ``build/synth-<unit>/rtl.txt``.
+#. ``pnr-layout``, the flow on that netlist, then ``scripts/check_pnr.py``
+   on its reports.
+#. ``eq-unit``, the proof of the routed netlist against the RTL at the
+   parameters of the build. It runs after a failed layout check too, as long
+   as a routed netlist was written.
+
+At the end ``make pnr`` prints one line for each unit with the result of its
+check, of its proof and the RTL commit. ``make pnr-unit UNIT=<module>`` runs
+the three steps for one unit.
+
+After the final report the flow sources ``syn/layout/signoff.tcl``, which
+writes the worst and total negative setup and hold slack of each corner and
+the count of unrouted signal nets to ``6_signoff.rpt``. The check fails on a
+missing report, result or section, on a route DRC or antenna violation, on an
+unrouted net, on a port (``clk`` excepted) without both a minimum and a
+maximum delay in the final SDC, and on negative setup or hold slack at either
+corner. The proof passes only if the equivalence checker exits with 0.
+
+======================  ============  ==================================================
+setting                 value         reason
+======================  ============  ==================================================
+core utilization        35%           20% for ``htm_ing``, ``htm_rd`` and ``htm_buf``,
+                                      30% for the whole block
+place density           0.50
+corners                 WC and BC     slow and fast NLDM libraries, RVT
+hold margin             25 ps         detailed routing took about 8 ps of it
+setup margin            0             50 ps for the whole block
+cores                   3             ``PNR_CORES``
+======================  ============  ==================================================
+
+Results of the units
+--------------------
+
+All results below are from the RTL of commit ``d728c92``, at a load of 9
+to 19 on 8 cores. The unit settings changed twice during these runs, so
+each column names the port clock it was laid out with. ``fixed 90`` and
+``fixed 110`` are the latencies of ``syn/layout/unit.sdc`` at a minimum of
+90 ps and 110 ps, and ``tree`` is the port clock that follows the unit's
+own tree, which ``make pnr`` uses now.
+
+=========================  ==========  ==========  ==========  ==========  ==========
+figure                     htm_adm     htm_sched   htm_csr     htm_ing     htm_qm
+=========================  ==========  ==========  ==========  ==========  ==========
+build                      default     default     default     default     reduced
+attempt                    first       first       second      second      second
+port clock                 fixed 90    fixed 90    fixed 110   tree        tree
+core utilization           35%         35%         35%         20%         35%
+cells after layout         50,839      43,533      40,757      201,990     38,676
+RAM macros                 0           3           0           192         0
+routed nets                52,592      42,431      40,660      180,226     37,343
+unrouted nets              0           0           0           -           0
+route DRC, antenna         0, 0        0, 0        0, 0        2,090, 0    0, 0
+ports with min and max     2,433 of    1,612 of    2,975 of    -           1,174 of
+delay                      2,433       1,612       2,975                   1,174
+setup WNS at WC (ps)       +174.0      +146.9      +5.1        -433.9      -79.1
+hold WNS at WC (ps)        +55.0       +51.9       +55.2       -209.3      +28.4
+setup WNS at BC (ps)       +614.2      +622.9      +143.4      -           +92.9
+hold WNS at BC (ps)        +0.1        +6.2        +1.4        -           +24.4
+layout check               PASS        PASS        PASS        FAIL        FAIL
+proof of routed netlist    PASS, 22 s  PASS, 35 s  PASS, 27 s  PASS, 34 s  no answer
+layout wall time, memory   187 s,      239 s,      162 s,      887 s,      150 s,
+                           0.81 GB     0.82 GB     0.77 GB     2.81 GB     0.63 GB
+=========================  ==========  ==========  ==========  ==========  ==========
+
+The figures of ``htm_ing`` are those after global routing, the worst of both
+corners, because the final report stopped at its route DRC errors (the
+extraction keeps no parasitics of a layout with shorts). Its proof compared
+the routed netlist all the same.
+
+The first attempts that missed:
+
+* ``htm_csr`` at ``fixed 90`` missed hold at BC by 2.7 ps (TNS -8.7 ps)
+  on a path from an input straight to an output (``PADDR[7]`` to
+  ``csr_sch_addr[5]``). Such a path had to take 90 ps at BC within a setup
+  budget of 20% of the cycle, and the hold repair fell short. Setup at WC
+  was +3.4 ps.
+* ``htm_ing`` at ``fixed 90`` and 35% left 2,576 route DRC errors (metal
+  spacing, shorts and end-of-line rules around its 192 register-file
+  macros), which also stopped the extraction of the final report. Its tree
+  was so much deeper than the port clock that 16,899 endpoints missed hold
+  after global routing and 30,807 hold buffers left -174.8 ps. The proof of
+  that routed netlist passed. The second attempt runs at 20% and with the
+  port clock on the tree.
+* ``htm_qm`` at ``fixed 110`` missed setup at WC by 70.4 ps (TNS
+  -4,299.4 ps) on paths from an input straight to an output
+  (``drn_qm_disp_voq`` to ``qm_drn_disp_desc``), which have 20% of the
+  cycle less the 90 ps between the two latencies of the port clock.
+  The proof of that routed netlist named no reset and gave no answer in
+  992 s (exit 2). The checker found no relation between the registers and
+  asked for the reset to be named, so the proof of ``htm_qm`` now holds
+  ``rst_n`` at 0 for 4 cycles (``EQ_RESET_htm_qm``). The second attempt, with
+  the port clock on the tree, missed by 79.1 ps (TNS -4,666.6 ps) on the
+  same kind of path (``drn_qm_disp_voq[7]`` to ``qm_drn_disp_desc[48]``),
+  because the tree still reaches the registers over about 95 ps. In the
+  whole block these ports are timed from the drain's flops to the drain's
+  flops, which the synthesis of the joined netlist covers. The proof of the
+  second routed netlist, from the reset, gave no answer either (exit 2 after
+  1,394 s of search, 448 registers of the reference left unknown). The
+  checker named registers that the reset leaves unset as the likely cause,
+  so ``htm_qm`` has no proved routed netlist.
 
 Reduced build
 -------------
@@ -25,81 +224,27 @@ NUM_BANKS    4      the power of two at or above 2 x NUM_PORTS
 This is the build of the formal proofs, and ``PNR_PARAMS`` in the Makefile
 holds it. Every unit is present. The data path keeps its full width of 256
 bits a beat, and most of the logic grows with the ports and that width, not
-with the buffer or the number of VOQs. The build therefore has 242,592 cells,
-63,661 flops and 62 RAM macros (36 ``fakeregfile_32x46`` in the read path, 24
-in the ingress and 2 ``fakeregfile_64x64`` in the schedule table). A build
-with NUM_DESTS=4 and NUM_CELLS=256 gave 249,116 cells, so the count hardly
-moves with those two. Neither build reaches the 50,000 to 150,000 cells we
-aimed for, but the flow lays this one out in 34 to 37 minutes on three cores.
+with the buffer or the number of VOQs. The whole block therefore has 242,592
+cells, 63,661 flops and 62 RAM macros at this build.
 
 No test line names this build, so it was first run in the simulator with
 ``make gls-rtl``, which runs ``smoke`` on the RTL with the bound checkers.
 It passed with 145 checks over 3,277 cycles.
 
-Flow
-----
+Whole block at the reduced build
+--------------------------------
 
-``make pnr`` runs three steps, none of them in CI:
+``make pnr-top`` synthesizes ``htm_top`` at ``PNR_PARAMS`` into
+``build/synth-htm_top`` and lays it out with ``syn/layout/htm_top.sdc``.
+This run times the paths between units, which the layouts of single units
+leave to their port budgets. ``make eq-top`` proves its routed netlist, but
+no such proof has given an answer, so the proof of the whole block is not
+done (see Equivalence).
 
-#. ``pnr-synth`` synthesizes ``htm_top`` at ``PNR_PARAMS`` with the
-   synthesis constraints into ``build/synth-htm_top``.
-#. ``pnr-layout UNIT=htm_top`` runs the flow with ``syn/layout/config.mk``
-   and ``syn/layout/htm_top.sdc`` on that netlist, then
-   ``scripts/check_pnr.py`` on its reports.
-#. ``eq-top`` proves the routed netlist equal to the RTL at the same
-   parameters.
-
-After the final report the flow sources ``syn/layout/signoff.tcl``, which
-writes the worst and total negative setup and hold slack of each corner and
-the count of unrouted signal nets to ``6_signoff.rpt``. The check fails on a
-missing report, result or section, on a route DRC or antenna violation, on an
-unrouted net, on a port (``clk`` excepted) without both a minimum and a
-maximum delay in the final SDC, and on negative setup or hold slack at either
-corner.
-
-======================  ============  ==================================================
-setting                 value         reason
-======================  ============  ==================================================
-core utilization        30%           room for the macros and the hold buffers
-place density           0.50
-corners                 WC and BC     slow and fast NLDM libraries, RVT
-hold margin             25 ps         detailed routing took about 8 ps of it
-setup margin            50 ps         detailed routing took about 45 ps in the first run
-cores                   3             ``PNR_CORES``
-======================  ============  ==================================================
-
-Constraints
------------
-
-The ports are timed against a virtual clock, ``clk_io``, whose source latency
-stands for the insertion delay of the neighbours' clock tree. Every port but
-``clk`` has a minimum and a maximum delay, ``rst_n`` included. ``rst_n``
-reaches only the asynchronous pins of the reset synchronizer, whose recovery
-and removal are timed.
-
-===========================  ==================================
-item                         value
-===========================  ==================================
-clock ``clk``                2,083 ps (480 MHz)
-uncertainty                  60 ps setup, 20 ps hold
-``clk_io`` source latency    150 ps minimum, 200 ps maximum
-input delay                  625 ps maximum, 20 ps minimum
-output delay                 625 ps maximum, 20 ps minimum
-input drive                  ``BUFx2_ASAP7_75t_R``
-output load                  2 fF
-===========================  ==================================
-
-The port budget leaves 70% of the cycle to the block, as in synthesis. The
-first run had a minimum latency of 90 ps. Its hold repair put in about
-45,000 buffers, many of them on the inputs, and one input path lost its setup
-slack to them.
-
-Results
--------
-
-The second run is the one that the settings above give. Both ran with
-``PNR_CORES=3`` while the machine was shared with other jobs (a load of about
-19 on 8 cores).
+Two runs were made, from the RTL before the latest timing changes to the
+frame links, the schedule table, the packet path and the free return
+arbitration. Both ran with ``PNR_CORES=3`` while the machine was shared
+with other jobs (a load of about 19 on 8 cores).
 
 =================================  =====================  ===================
 figure                             first run              second run
@@ -126,27 +271,53 @@ through the deadline compare of uplink 1 in the drain to ``dl_hit_q``. The
 hold repair had put about 700 ps of buffers on that path, at both ends, for
 the short paths from the same input and into the same flop. The second run
 raised the minimum latency of ``clk_io`` and the setup margin, and needed no
-change of the RTL. Before placement, synthesis at this build misses the slow
-corner by 167 ps at the row register of a reorder-buffer RAM in the read path
-(``pnr-synth``). The repairs of the layout close that path.
+change of the RTL.
+
+Constraints
+-----------
+
+The ports of the whole block are timed against a virtual clock, ``clk_io``,
+whose source latency stands for the insertion delay of the neighbours' clock
+tree. The ports of a unit are timed in the same way against ``clk_ports``,
+but its neighbours hang off the same balanced tree as the unit itself, so
+the layout gives ``clk_ports`` the arrival of the unit's own tree at its
+registers at every step. The latencies in ``syn/layout/unit.sdc`` stand
+for a small unit's tree and hold only before that. Every port but ``clk``
+has a minimum and a maximum delay, ``rst_n`` included. In the whole block
+``rst_n`` reaches only the asynchronous pins of the reset synchronizer,
+whose recovery and removal are timed.
+
+===========================  ==============================  ==============================
+item                         whole block                     unit
+===========================  ==============================  ==============================
+clock ``clk``                2,083 ps (480 MHz)              2,083 ps
+uncertainty                  60 ps setup, 20 ps hold         60 ps setup, 20 ps hold
+virtual clock latency        150 ps minimum, 200 ps maximum  the unit's own tree (110 ps
+                                                             minimum, 200 ps maximum before)
+input delay                  625 ps maximum, 20 ps minimum   833 ps maximum, 20 ps minimum
+output delay                 625 ps maximum, 20 ps minimum   833 ps maximum, 20 ps minimum
+input drive                  ``BUFx2_ASAP7_75t_R``           ``BUFx2_ASAP7_75t_R``
+output load                  2 fF                            2 fF
+===========================  ==============================  ==============================
+
+The port budget leaves 70% of the cycle to the block and 60% to a unit, as
+in synthesis. In the first layout of the whole block the minimum latency was
+90 ps. Its hold repair put in about 45,000 buffers, many of them on the
+inputs, and one input path lost its setup slack to them.
 
 Equivalence
 -----------
 
-``eq-top`` builds a reference of the RTL with the parameters of the build
-and proves the routed netlist against it with the stages of its synthesis as
-hints, as ``eq-unit`` does for a unit. Its job names the reset, so ``rst_n``
-is held at 0 for 4 cycles and both designs are compared from the reset
-state. The per-unit jobs name no reset, and ``htm_adm`` and ``htm_sched``
-pass without one.
+``eq-unit`` builds a reference of the RTL of one unit at the parameters of
+its build and proves the routed netlist against it, with the stages of its
+synthesis as hints. The unit jobs name no reset.
 
-With the reset named, the proof of the routed netlist of the second run
-gave no answer either (exit 2 after 33 minutes, 5.5 GB), so the
-routed netlist of the whole block is not proved equal to its RTL. The
-checker started from the reset and again found no relation between the
-registers of the two designs. Its hint named the second flop of the reset
-synchronizer (``u_rst_sync.sync_q[1]``) as having no partner in the
-reference. ``eq-top`` gives the proof 40 minutes, and this run had 33.
+``eq-top`` does the same for the whole block at the reduced build. Its job
+names the reset, so ``rst_n`` is held at 0 for 4 cycles and both designs are
+compared from the reset state, because without it the checker found no
+relation between the registers of the two designs and asked for the reset to
+be named. No proof of a routed or synthesized netlist of the whole block has
+given an answer:
 
 ==========================  ==========  =====================================
 netlist                     budget      result
@@ -157,26 +328,20 @@ routed, second run          44 min      no answer (exit 2), 6.1 GB
 routed, second run, reset   33 min      no answer (exit 2), 5.5 GB
 ==========================  ==========  =====================================
 
-The first three proofs named no reset. At the end of both routed ones the
-checker found no relation between the registers of the two designs and asked
-for the reset to be named (``rst_n`` at 0), because without it the netlist
-may start in a state that the RTL lacks.
-
-The routed netlist was laid out from the RTL before the latest timing changes
-to the frame links, the schedule table, the packet path and the free return
-arbitration. The proof with the reset therefore reads a file list of that RTL
-(``EQ_TOP_FILES``). ``make eq-top`` takes ``6_final.v`` and the stages of
-synthesis from the build folder and does not lay the block out again.
+In the last run the checker's hint named the second flop of the reset
+synchronizer (``u_rst_sync.sync_q[1]``) as having no partner in the
+reference. ``EQ_TOP_FILES`` can name the file list of the RTL that the
+netlist was laid out from, where ``rtl/`` has moved on since.
 
 Gate-level run
 --------------
 
-The synthesized netlist of the build runs ``smoke`` in the simulator from
-unknown register values (``make gls``, with ``GLS_NETLIST`` set to
-``build/synth-htm_top/htm_top.v`` and ``SYN_PARAMS`` to the build). The
-routed netlist of the second run was run the same way. The testbench checks
-that every control output is 0 or 1 on each of the four falling edges after
-the release of reset.
+The synthesized netlist of the reduced build runs ``smoke`` in the
+simulator from unknown register values (``make gls``, with ``GLS_NETLIST``
+set to ``build/synth-htm_top/htm_top.v`` and ``SYN_PARAMS`` to the build).
+The routed netlist of the second run of the whole block was run the same
+way. The testbench checks that every control output is 0 or 1 on each of
+the four falling edges after the release of reset.
 
 =========================  ================  ================  ================
 figure                     RTL               synthesized       routed
@@ -194,5 +359,7 @@ The commands were::
     make gls GLS_NETLIST=build/synth-htm_top/htm_top.v \
       SYN_PARAMS="NUM_PORTS=2 NUM_DESTS=2 NUM_CELLS=32 NUM_BANKS=4"
 
-``make gls`` now binds the cycle watchdog of the test flow into the
-testbench, because the flow judges no run without its report.
+The joined netlist of the default build that ``make synth`` writes
+(``build/synth/htm_top.v``) runs ``smoke`` in the same way with
+``make gls``. It passed with 1,473 checks over 9,118 cycles, in 256 s and
+about 3.1 GB, from the RTL of commit ``d728c92``.
