@@ -38,22 +38,33 @@ elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable
   -f $(1) $(addprefix --ours ,$(ELAB_MODELS)) $(addprefix --blackbox ,$(ELAB_MACROS))
 
 # SYNTHESIS
-SYN_THREADS ?= $(shell nproc)
+SYN_THREADS ?= 3
 SYN_EFFORT ?= high
 SYN_PARAMS ?=
-# $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC])
-synth_run = SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_DONT_USE='$(SYN_DONT_USE)' \
-  SYN_PARAMS='$(SYN_PARAMS)' SYN_STAGES='$(SYN_STAGES)' \
-  $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
+# $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC,KEEP,BLACKBOX]): KEEP names modules built once and kept as
+# modules, BLACKBOX the units that stay instances because they are built in runs of their own.
+synth_run = env SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) \
+  SYN_DONT_USE='$(SYN_DONT_USE)' SYN_PARAMS='$(SYN_PARAMS)' SYN_STAGES='$(SYN_STAGES)' SYN_KEEP='$(5)' \
+  SYN_BLACKBOX='$(6)' $(GATESYN) tools/synth.tcl $(1) $(or $(4),$(SYN_SDC)) $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS)
+
+# $(call assemble_run,SDC_FILES,NETLISTS): the whole block timed from the netlists of its parts, as written
+assemble_run = env SYN_TOP=$(SYN_TOP) SYN_THREADS=$(SYN_THREADS) \
+  $(GATESYN) tools/assemble.tcl $(1) -- $(2) -- $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 # VERSIONS
 tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
 
 # LAYOUT
-# $(call pnr_run,CONFIG,WORK_DIR): the stock OpenROAD flow with the router in place of openroad, from a
+# $(call pnr_run,CONFIG,WORK_DIR,UNIT): the stock OpenROAD flow with the router in place of openroad, from a
 # netlist of synthesis. The flow's own synthesis stage only copies that netlist.
+# A unit's neighbours hang off the same balanced tree, so the virtual clock of its ports takes the
+# arrival of the unit's own tree at its registers (align_virtual_clocks -follow). With fixed latencies
+# the 192 macros of htm_ing gave a tree so much deeper that 16,899 endpoints missed hold.
+# The flow's variable for it is not read here, so a hook runs the command before each step.
+PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
-  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  $(if $(filter-out htm_top,$(3)),$(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(abspath tools/align_ports.tcl)))
 
 # EQUIVALENCE
 # Wall-clock budget of one proof in seconds
