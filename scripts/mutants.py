@@ -268,7 +268,7 @@ def mutant(row, timeout):
     failures = [line for line in log.split("\n") if RUNTIME_FAIL.search(line)]
     if failures:
         return "killed", failures[0].replace("ERROR: ", "")[:80] + moved
-    return "no build", f"test did not run ({detail})" + moved
+    return "no run", f"test did not run ({detail})" + moved
 
 
 def run(args):
@@ -331,6 +331,12 @@ def report(args):
     counted = [r for r in rows if r["outcome"] in ("killed", "survived")]
     killed = [r for r in counted if r["outcome"] == "killed"]
     print(f"{len(killed)} of {len(counted)} mutants killed, {len(rows) - len(counted)} not counted")
+
+    # A row whose test did not run is no result, so it fails the step like a survivor
+    unrun = [r for r in rows if r["ci"] and r["outcome"] == "no run"]
+    if unrun:
+        print("mutants: test did not run for " + " ".join(r["id"] for r in unrun))
+        return 1
 
     # A survivor passes when it is proved equivalent, or waived with a reason
     survivors = [r for r in rows if r["ci"] and r["outcome"] in ("survived", "timeout", "not run")]
