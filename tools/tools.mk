@@ -41,6 +41,8 @@ elab_run = $(GATESYN) lint --top $(SYN_TOP) --rules chip --no-latches --portable
 SYN_THREADS ?= 3
 SYN_EFFORT ?= high
 SYN_PARAMS ?=
+# Progress notes that synthesis may write between the lines of a report section
+SYN_LOG_NOTE := ^Note: \[[A-Z]+-[0-9]+\] 
 # $(call synth_run,FILE_LIST,OUT_DIR[,TOP,SDC,KEEP,BLACKBOX]): KEEP names modules built once and kept as
 # modules, BLACKBOX the units that stay instances because they are built in runs of their own.
 synth_run = env SYN_TOP=$(or $(3),$(SYN_TOP)) SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) \
