@@ -215,7 +215,7 @@ synth-time:
 	$(call guard,timing of $(SYN_TOP),$(SYN_TIMEOUT)) $(call assemble_run,$(SYN_SDC) syn/joined.sdc,$(BUILD)/synth/$(SYN_TOP).v) \
 	  > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth/synth.log; echo "FAIL timing of $(SYN_TOP)"; exit 1; }
-	@python3 scripts/check_synth.py $(BUILD)/synth/synth.log --period $(SYN_PERIOD_PS)
+	@python3 scripts/check_synth.py $(BUILD)/synth/synth.log --period $(SYN_PERIOD_PS) --skip '$(SYN_LOG_NOTE)'
 
 # One unit alone, such as UNIT=htm_drain, with the unit budgets of syn/unit.sdc
 SYN_UNIT_DIR ?= $(BUILD)/synth-$(UNIT)
@@ -225,7 +225,7 @@ synth-unit: $(BUILD)/syn/htm_syn.f
 	$(call guard,synth $(UNIT),$(SYN_TIMEOUT)) $(call synth_run,$<,$(SYN_UNIT_DIR),$(UNIT),syn/unit.sdc,$(SYN_KEEP_$(UNIT))) \
 	  > $(SYN_UNIT_DIR)/synth.log 2>&1 \
 	  || { tail -n 40 $(SYN_UNIT_DIR)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
-	@python3 scripts/check_synth.py $(SYN_UNIT_DIR)/synth.log --period $(SYN_PERIOD_PS) $(if $(SYN_BRIEF),--brief $(UNIT))
+	@python3 scripts/check_synth.py $(SYN_UNIT_DIR)/synth.log --period $(SYN_PERIOD_PS) --skip '$(SYN_LOG_NOTE)' $(if $(SYN_BRIEF),--brief $(UNIT))
 
 # LAYOUT
 # make pnr lays out each unit alone through the stock OpenROAD flow with syn/layout/config.mk and
@@ -281,7 +281,7 @@ pnr-synth: $(BUILD)/syn/htm_syn.f
 	@mkdir -p $(BUILD)/synth-htm_top
 	$(call guard,synth htm_top,$(SYN_TIMEOUT)) $(call synth_run,$<,$(BUILD)/synth-htm_top) > $(BUILD)/synth-htm_top/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth-htm_top/synth.log; echo "FAIL synth htm_top"; exit 1; }
-	@python3 scripts/check_synth.py $(BUILD)/synth-htm_top/synth.log --period $(SYN_PERIOD_PS)
+	@python3 scripts/check_synth.py $(BUILD)/synth-htm_top/synth.log --period $(SYN_PERIOD_PS) --skip '$(SYN_LOG_NOTE)'
 
 # The flow on the netlist in $(BUILD)/synth-$(UNIT), then the check of its reports
 pnr-layout:

@@ -12,13 +12,13 @@ UNIT_LINE = re.compile(rf"^unit (\S+) +worst_slack_ps +({NUMBER}|none) cells +(\
 COUNT_LINE = re.compile(r"^(cells|flops|macros) (\d+)$")
 
 
-def parse(lines, pattern, section, problems):
+def parse(lines, pattern, section, problems, skip=None):
     """Matches of every line of a section up to its first path report, which must all parse."""
     found = []
     for line in lines:
         if line.startswith("--- "):
             break
-        if not line.strip():
+        if not line.strip() or (skip and skip.match(line)):
             continue
         match = pattern.match(line.strip())
         if match:
@@ -33,7 +33,9 @@ def main():
     parser.add_argument("log")
     parser.add_argument("--period", type=float, required=True)
     parser.add_argument("--brief", metavar="NAME", help="one line for a unit synthesized alone")
+    parser.add_argument("--skip", metavar="REGEX", help="progress notes of the tool to pass over")
     args = parser.parse_args()
+    skip = re.compile(args.skip) if args.skip else None
 
     text = open(args.log, errors="replace").read()
     sections = {}
@@ -41,9 +43,9 @@ def main():
         sections[match.group(1).strip()] = match.group(2).splitlines()
     problems = [f"missing section {name}" for name in SECTIONS if name not in sections]
 
-    slack = dict(parse(sections.get("WORST SETUP SLACK", []), SLACK_LINE, "WORST SETUP SLACK", problems))
-    units = parse(sections.get("WORST PATHS BY UNIT", []), UNIT_LINE, "WORST PATHS BY UNIT", problems)
-    counts = dict(parse(sections.get("COUNTS", []), COUNT_LINE, "COUNTS", problems))
+    slack = dict(parse(sections.get("WORST SETUP SLACK", []), SLACK_LINE, "WORST SETUP SLACK", problems, skip))
+    units = parse(sections.get("WORST PATHS BY UNIT", []), UNIT_LINE, "WORST PATHS BY UNIT", problems, skip)
+    counts = dict(parse(sections.get("COUNTS", []), COUNT_LINE, "COUNTS", problems, skip))
     if "worst_setup_slack_ps" not in slack:
         problems.append("no worst setup slack")
     elif slack["worst_setup_slack_ps"] == "none":
