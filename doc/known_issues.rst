@@ -84,33 +84,35 @@ Mutants that survive
 Missed targets
 --------------
 
-* Clock. ``make synth`` of the default build at the slow corner, before
-  placement, misses 480 MHz by 507.5 ps on the RTL of commit ``d728c92``.
-  The block is synthesized unit by unit and the joined netlist is timed as a
-  whole (Sign-off notes, Synthesis). Worst slack of each unit in the block:
-  ``htm_qm`` -507.5 ps (from the read pointer of an ingress enqueue FIFO
-  through the enqueue VOQ decode of the queue table to an entry's
-  ``ent_stamp_q``), ``htm_drain`` -170.7 ps (an uplink's
-  ``lst_pend_count``), ``htm_rd`` -125.5 ps (a bank FIFO, from an output's
-  ``out_cand_urgent``) and ``htm_ing`` -35.3 ps (a free-list read pointer,
-  from the return queue). ``htm_sched`` (+14.9 ps), ``htm_csr`` (+18.9 ps),
-  ``htm_adm``, ``htm_buf`` and the ports met it. Alone, with 40% of the
-  cycle at every port (``make synth-unit``), the units give ``htm_qm``
-  -662.5 ps, ``htm_drain`` -169.3 ps, ``htm_rd`` -92.6 ps, ``htm_ing``
-  -62.1 ps and ``htm_csr`` -31.0 ps. ``htm_qm`` keeps its queue entry as one
-  module built for all 512 places, so that it fits the memory of a job,
-  which makes paths into an entry slower than a flat build would. The
-  joined netlist does not time the buffer trees of its wide nets. The RTL
-  has moved on since that run. After the split of both units into their
-  parts, ``make synth-unit`` gives ``htm_csr`` +66.5 ps and ``htm_sched``
-  +73.5 ps, and the drain entry below has its latest figure.
-* Drain clock. ``make synth-unit UNIT=htm_drain SYN_THREADS=3`` gives
-  -2.3 ps at the rebase room of an uplink (``room_busy_q``), with 9.3 ps of
-  total negative slack. The packet path meets the clock with +85.7 ps, since
-  its next probe follows a turn end known from flops (htm_drain: uplink and
-  packet-path drain, Timing). The run before that change gave -169.3 ps at the
-  packet path's probe row and -113.3 ps at the pending count of an uplink
-  list, so the uplinks' figure moves by about 100 ps between runs.
+* Clock. ``make synth`` of the default build misses 480 MHz at the slow
+  corner, before placement, after two runs of the whole block. The block is
+  synthesized unit by unit and the joined netlist is timed as a whole
+  (Sign-off notes, Synthesis). On the RTL of this release (commit
+  ``86649fc``, before the last fixes of the read path and the ingress) the
+  worst slack is -535.4 ps, and on the RTL of release 1.0 it was -507.5 ps.
+  The paths that remain, by unit, in the latest run:
+
+  - ``htm_qm`` -535.4 ps. The enqueue VOQ leaves an ingress enqueue FIFO
+    (``fifo_rd_ptr``) without a register, and the queue table decodes it
+    into an entry's next descriptor (``ent_next_q``) in the same cycle. The
+    flag of a frame-link write from the enqueue VOQ no longer fails, but the
+    entry write from the same decode does. The fix is a register on the
+    enqueue VOQ with the table's same-VOQ forwarding moved one stage, which
+    has not been made.
+  - ``htm_drain`` -221.1 ps at the pending count of an uplink list
+    (``lst_pend_count``). Alone (``make synth-unit UNIT=htm_drain``) the
+    unit gives -164.6 ps there. The packet path meets the clock.
+  - ``htm_rd`` -190.9 ps from the reorder buffer's head pointer to the
+    output beat's ``tkeep``.
+  - ``htm_ing`` +10.6 ps, ``htm_csr`` +88.1 ps, ``htm_sched`` +88.3 ps,
+    ``htm_adm`` +203.6 ps, ``htm_buf`` +829.9 ps and ``PRDATA`` +350.6 ps
+    meet it.
+
+  ``htm_qm`` keeps its queue entry as one module built for all 512 places,
+  so that it fits the memory of a job, which makes paths into an entry
+  slower than a flat build would. The joined netlist does not time the
+  buffer trees of its wide nets. Unit figures move by up to about 100 ps
+  between runs of nearly the same source.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain four cycles after the dispatch. After
   one frame chain (64.5%) and two chains with dispatch turns every other
