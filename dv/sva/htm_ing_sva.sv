@@ -240,6 +240,56 @@ module htm_ing_sva (
         ing_adm_ref_port[(NUM_OUTPUTS+p)*PORT_W+:PORT_W] == PORT_W'(p) &&
         ing_adm_ref_class[(NUM_OUTPUTS+p)*CLASS_W+:CLASS_W] == wr_line_class[LOG_DELAY-1]);
 
+    // FRAME OUTCOME
+    // Every stored cell is returned at its exit from the log exactly when its
+    // frame was not enqueued by then. A frame still open at that exit can only
+    // be discarded, so it must not be enqueued later.
+    localparam int FrameRing = 1024;
+    localparam int FrameRingW = 10;
+    logic [FrameRingW-1:0] frame_ends_q;  // frames ended before this cycle
+    logic [FrameRingW-1:0] frame_at_store_q;
+    logic [FrameRing-1:0] frame_known_q;
+    logic [FrameRing-1:0] frame_enq_q;
+    logic [FrameRing-1:0] frame_returned_q;
+    logic [FrameRingW-1:0] wr_line_frame[LOG_DELAY];
+    logic [FrameRingW-1:0] exit_frame;
+    logic exit_kept;
+
+    assign exit_frame = wr_line_frame[LOG_DELAY-1];
+    assign exit_kept  = frame_known_q[exit_frame] && frame_enq_q[exit_frame];
+
+    always @(posedge clk) begin
+      frame_at_store_q <= frame_ends_q;
+      wr_line_frame[0] <= frame_at_store_q;
+      for (int d = 1; d < LOG_DELAY; d++) wr_line_frame[d] <= wr_line_frame[d-1];
+    end
+
+    always @(posedge clk or negedge rst_n)
+      if (!rst_n) begin
+        frame_ends_q     <= '0;
+        frame_known_q    <= '0;
+        frame_enq_q      <= '0;
+        frame_returned_q <= '0;
+      end else begin
+        if (wr_line_valid[LOG_DELAY-1] && ing_adm_ref_valid[NUM_OUTPUTS+p])
+          frame_returned_q[exit_frame] <= 1'b1;
+        if (port_frame_end[p]) begin
+          frame_known_q[frame_ends_q] <= 1'b1;
+          frame_enq_q[frame_ends_q] <= port_frame_enq[p];
+          frame_known_q[frame_ends_q+FrameRingW'(FrameRing/2)] <= 1'b0;
+          frame_returned_q[frame_ends_q+FrameRingW'(FrameRing/2)] <= 1'b0;
+          frame_ends_q <= frame_ends_q + 1'b1;
+        end
+      end
+
+    a_log_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_line_valid[LOG_DELAY-1] |-> ing_adm_ref_valid[NUM_OUTPUTS+p] == !exit_kept);
+
+    a_enq_not_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_frame_enq[p] |-> !frame_returned_q[frame_ends_q]);
+
     a_log_push :
     assert property (@(posedge clk) disable iff (!rst_n)
         log_ret_valid[p] |=> free_bank_push[2*ret_cell_q[INDEX_W+:BANK_W]]);
