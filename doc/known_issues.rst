@@ -29,20 +29,6 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
-Every port at bus rate across the slot boundaries. ``sched_drain_start_bus``
-loses a frame and misses the drain start by one cycle. ``sched_all_open_bus``,
-the same bursts with every uplink opening at one boundary, passes.
-
-* ``top.sched_drain_start_bus.*`` One frame of port 7 that ``RX_FRAMES``
-  counts as enqueued never leaves, ``FREE_CELLS`` stays 142 cells short of
-  NUM_CELLS after 60 us of drain, and the cell-log check reports 142 refunds
-  that did not come 384 cycles after their writes. One window starts 25
-  cycles after ``circuit_ready`` (uplink 0, row 50). In a window traced on an
-  earlier version the first request came 13 cycles after the ready, its
-  direct read waited two cycles for writes already allocated, and the read
-  path took 12 cycles in all. Before the spare pairs and delay-line logs the
-  test lost nothing.
-
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
