@@ -29,23 +29,6 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
-Drain start with reads and writes meeting at the banks. Two runs miss the
-24-cycle drain start in one or two windows. Both pass every other check, and
-no last beat passes its deadline.
-
-* ``top.pair_tail.*`` With the cells of rows 0 to 7 in four neighbouring bank
-  pairs, uplinks 5 and 7 send their first beat 32 and 39 cycles after
-  ``circuit_ready`` (32 on uplink 5 before the crossbars were registered). In
-  a run of an earlier version of the read path the first read request of
-  uplink 5 reached the read path 37 cycles after the ready and the first
-  beat followed it by 10 cycles, so most of the time is spent before the read
-  path. That part was not traced further.
-* ``top.sched_drain_start_bus.*`` With every port at bus rate across each
-  boundary, one window starts 25 cycles after ``circuit_ready``, as before the
-  crossbars were registered. In the window traced the first request came 13
-  cycles after the ready, its direct read waited two cycles for writes
-  already allocated, and the read path took 12 cycles in all.
-
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
@@ -264,6 +247,18 @@ Weaknesses
 * Each class caches the wire time of two frame lengths, and a new length takes
   six cycles to compute, so one VOQ whose short frames change length from
   frame to frame is slower than a stream of one size.
+* The drain start has no margin with every port at bus rate across the
+  boundaries. ``sched_drain_start_bus`` reaches the 24-cycle limit in its
+  worst window (``make test-one RUN=top.sched_drain_start_bus.sim``). The
+  uplink already picks in the boundary cycle, so the rest of the time is
+  spent in the queue manager and the read path. In the window traced the
+  queue manager's first read request came 9 cycles after the dispatch, and 4
+  cycles after it once the pick had moved to the boundary.
+* Before the drain's pick moved to the boundary cycle, the same run lost
+  frames (port 7 counted 149 received frames and 148 left, and
+  ``FREE_CELLS`` ended at 32,626 of 32,768). With the pick at the boundary
+  alone it lost frames of port 0. With the wait for unknown wire times it
+  passes, but the loss was not traced and can come back with other timing.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
 * The drain testbench seldom has a frame in progress at the deadline. With
