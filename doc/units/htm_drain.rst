@@ -497,15 +497,15 @@ prints in the simulator. The uplink had its view and eligibility for the row
 35 cycles before the ready, but it picked only once it was active. The
 figures are cycles after R:
 
-=====================================  ================  ===============
+=====================================  ================  ================
 event                                  pick when active  pick at boundary
-=====================================  ================  ===============
+=====================================  ================  ================
 ``sched_drn_boundary`` at the uplink   1                 1
 first pick                             2                 1
 dispatch taken by ``htm_qm``           3                 2
 first read request to ``htm_rd``       12                6
 first beat                             25                16
-=====================================  ================  ===============
+=====================================  ================  ================
 
 The time from dispatch to the first read request depends on the bank
 traffic in ``htm_qm`` (9 and 4 cycles here) and was not traced further. The
