@@ -29,6 +29,17 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
+Drain start with every port at bus rate in the Verilator run. The Verilator
+model starts from a random reset state, so its traffic meets the banks at
+other times than in the simulator.
+
+* ``top.sched_all_open_bus.vl`` One window (uplink 3, row 11, opened in cycle
+  10144) sends its first beat 25 cycles after ``circuit_ready``. The
+  simulator run passes with 22 cycles at most
+  (``make test-one RUN=top.sched_all_open_bus.sim``). The window was not
+  traced, and the run was not repeated on the design before the drain's pick
+  moved to the boundary cycle.
+
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
