@@ -37,8 +37,8 @@ other times than in the simulator.
   10144) sends its first beat 25 cycles after ``circuit_ready``. The
   simulator run passes with 22 cycles at most
   (``make test-one RUN=top.sched_all_open_bus.sim``). The window was not
-  traced, and the run was not repeated on the design before the drain's pick
-  moved to the boundary cycle.
+  traced. Before the drain's pick moved to the boundary cycle the run missed
+  in the same way (uplink 5, row 5, cycle 5344, 25 cycles).
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
