@@ -29,6 +29,17 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
+Drain start with every port at bus rate in the Verilator run. The Verilator
+model starts from a random reset state, so its traffic meets the banks at
+other times than in the simulator.
+
+* ``top.sched_all_open_bus.vl`` One window (uplink 3, row 11, opened in cycle
+  10144) sends its first beat 25 cycles after ``circuit_ready``. The
+  simulator run passes with 22 cycles at most
+  (``make test-one RUN=top.sched_all_open_bus.sim``). The window was not
+  traced. Before the drain's pick moved to the boundary cycle the run missed
+  in the same way (uplink 5, row 5, cycle 5344, 25 cycles).
+
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
@@ -243,6 +254,21 @@ Weaknesses
 * Each class caches the wire time of two frame lengths, and a new length takes
   six cycles to compute, so one VOQ whose short frames change length from
   frame to frame is slower than a stream of one size.
+* The drain start has no margin with every port at bus rate across the
+  boundaries. ``sched_drain_start_bus`` reaches the 24-cycle limit in its
+  worst window (``make test-one RUN=top.sched_drain_start_bus.sim``). The
+  uplink already picks in the boundary cycle, so the rest of the time is
+  spent in the queue manager and the read path. In the window traced the
+  queue manager's first read request came 9 cycles after the dispatch, and 4
+  cycles after it once the pick had moved to the boundary.
+* ``sched_drain_start_bus`` with its first drain limit of 60 us reported a
+  lost frame and 142 leaked cells. Traced cycle by cycle, that frame (port 7,
+  row 8, class 0, 9,033 bytes) was stored and enqueued correctly and was still
+  in its VOQ when the drain ended, because every window of row 8 served its
+  higher classes first and then had no room for it. With a drain of 200 us it
+  leaves in the next window of the row, ``FREE_CELLS`` returns to NUM_CELLS
+  and every log refund comes on time. A class that never fits the tail of a
+  window its higher classes fill waits for a window they leave room in.
 * A MAC that ignores XOFF can pass ``HEADROOM`` by up to 3 cells a port and
   class, because the admission status lags the charges by three cycles.
 * The drain testbench seldom has a frame in progress at the deadline. With
