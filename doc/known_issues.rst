@@ -40,6 +40,16 @@ other times than in the simulator.
   traced. Before the drain's pick moved to the boundary cycle the run missed
   in the same way (uplink 5, row 5, cycle 5344, 25 cycles).
 
+Lag of one uplink at 16 ports. With the drain's pick moved to the boundary
+cycle and a ready head of unknown wire time holding lower classes back,
+every uplink of the 16-port build still carries 65-byte frames of one VOQ
+at 99.90% to 100.15% of line rate, but one falls behind its ingress by
+slightly more than the test allows. Before that drain change the same run
+passed with every lag at 167 ns or less. The cause has not been traced.
+
+* ``top.p16_line65.sim`` Uplink 14 falls 525 ns behind its ingress against
+  the test's bound of 514 ns (``make test-one RUN=top.p16_line65.sim``).
+
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
