@@ -464,45 +464,45 @@ All runs below are in the simulator at the default build unless named
 otherwise, with every bound checker on, and were run with ``make test-one``
 on the present revision of the unit.
 
-==================================  ======  ===============================================
-run                                 result  figures
-==================================  ======  ===============================================
-``top.smoke.sim``                   pass
-``top.errors.sim``                  pass    enqueue lag 3 to 5 cycles, 318 to 599 log
-                                            returns a port
-``top.mix65.sim``                   pass    enqueue lag 3 to 5 cycles
-``top.disc_lossy_lossless.sim``     pass    no lossless loss, 3 to 222 spare-pair writes a
-                                            port, lowest ``FREE_CELLS`` 6,299
-``top.disc_error_port.sim``         pass    8,082 log returns on port 0
-``top.ing_row15.sim``               pass    no lossless loss, 5,648 spare-pair writes in
-                                            the fill (869 to 976 a lossy port), no lossy
-                                            cell written after its cycle
-``top.ing_row15_all.sim``           pass    no lossless loss, 5,666 spare-pair writes
-``top.ing_discard_err9184.sim``     pass    38,896 refunds, each exactly 384 cycles after
-                                            its write, return rate 3.9842 cells a cycle,
-                                            equal to the write rate
-``top.ing_discard_over9248_apart``  pass    38,016 refunds exactly on time, 3.9471 cells a
-``.sim``                                    cycle both ways
-``top.ing_discard_err65_apart.sim`` pass    12,815 refunds exactly on time, 2.6624 cells a
-                                            cycle both ways
-``top.rate_line_errors.sim``        pass    no ``DROP_NOBUF`` on any port
-``top.rate_reclaim.sim``            pass    largest ``FREE_CELLS`` deficit 1,293 cells, the
-                                            last 899 back in 384 cycles
-``formal_flist.contend.sim``        pass    log 0 met two or more output frees at its bank
-                                            in 121 of 8,000 cycles
-==================================  ======  ===============================================
+======================================  ======  ===============================================
+run                                     result  figures
+======================================  ======  ===============================================
+``top.smoke.sim``                       pass
+``top.errors.sim``                      pass    enqueue lag 3 to 5 cycles, 318 to 599 log
+                                                returns a port
+``top.mix65.sim``                       pass    enqueue lag 3 to 5 cycles
+``top.disc_lossy_lossless.sim``         pass    no lossless loss, 3 to 222 spare-pair writes a
+                                                port, lowest ``FREE_CELLS`` 6,299
+``top.disc_error_port.sim``             pass    8,082 log returns on port 0
+``top.ing_row15.sim``                   pass    no lossless loss, 5,648 spare-pair writes in
+                                                the fill (869 to 976 a lossy port), no lossy
+                                                cell written after its cycle
+``top.ing_row15_all.sim``               pass    no lossless loss, 5,666 spare-pair writes
+``top.ing_discard_err9184.sim``         pass    38,896 refunds, each exactly 384 cycles after
+                                                its write, return rate 3.9842 cells a cycle,
+                                                equal to the write rate
+``top.ing_discard_over9248_apart``      pass    38,016 refunds exactly on time, 3.9471 cells a
+                                                cycle both ways
+``top.ing_discard_err65_apart.sim``     pass    12,815 refunds exactly on time, 2.6624 cells a
+                                                cycle both ways
+``top.rate_line_errors.sim``            pass    no ``DROP_NOBUF`` on any port
+``top.rate_reclaim.sim``                pass    largest ``FREE_CELLS`` deficit 1,293 cells, the
+                                                last 899 back in 384 cycles
+``formal_flist.contend.sim``            pass    log 0 met two or more output frees at its bank
+                                                in 121 of 8,000 cycles
+======================================  ======  ===============================================
 
 These runs pass as well: ``top.mix64``, ``top.reset``, ``top.sweep_errors``,
 ``top.csr_reset_traffic``, ``top.p4_c32k_errors``, ``top.p12_c4k_errors``,
 ``top.rate_bank``, ``top.rate_bank65``, ``top.rate_line_mix``, ``top.pfc``,
 ``top.backlog``,
-every ``top.adm_*`` run but ``top.adm_lossy_full``, every ``top.disc_*`` run,
+every ``top.adm_*`` run, every ``top.disc_*`` run,
 and ``formal_flist.seed1``, ``seed2`` and ``p4``, all in the simulator. The
 five ``top.ing_*`` runs are the ingress tests of the top-level testbench,
 which checks the exact refund time and the wait rule, and were run with the
 revision of the testbench that holds them. ``top.adm_lossy_full``,
-``top.regs`` and ``top.random_init`` fail for the reasons in the known
-issues. No Verilator run (``.vl``) was repeated.
+``top.regs`` and ``top.random_init`` pass with the testbench's model of the
+lossy floor and of ``LOSSY_FLOOR``. No Verilator run (``.vl``) was repeated.
 
 Lint with Verilator ``-Wall`` is clean at the default build, and slang is
 clean at the default build and at 4, 12 and 16 ports, with the bound checkers
