@@ -29,26 +29,52 @@ round trips keep to six cycles.
   (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
   of bank wait above the design's one.
 
-Drain start with every port at bus rate in the Verilator run. The Verilator
-model starts from a random reset state, so its traffic meets the banks at
-other times than in the simulator.
+Drain start with every port at bus rate across the slot boundaries. Two
+tests run every ingress port at bus rate from 300 ns before to 200 ns after
+every boundary. In the window traced (uplink 0, row 50) the drain saw the
+boundary one cycle after ``circuit_ready`` and picked one cycle later, the
+queue manager took the dispatch a cycle after that, its first read request
+came 9 cycles after the dispatch, and the read path took 13 cycles to the
+first beat. A pick in the boundary cycle itself brought the window to 16
+cycles, but it broke the drain progress proof (a dispatch that did not fit)
+and the assertion that no frame starts while its uplink closes
+(``sched_stall_sweep``), so it was not kept.
 
-* ``top.sched_all_open_bus.vl`` One window (uplink 3, row 11, opened in cycle
-  10144) sends its first beat 25 cycles after ``circuit_ready``. The
-  simulator run passes with 22 cycles at most
-  (``make test-one RUN=top.sched_all_open_bus.sim``). The window was not
-  traced. Before the drain's pick moved to the boundary cycle the run missed
-  in the same way (uplink 5, row 5, cycle 5344, 25 cycles).
+* ``top.sched_drain_start_bus.*`` One window sends its first beat 25 cycles
+  after ``circuit_ready`` against the target of 24 (``make test-one
+  RUN=top.sched_drain_start_bus.sim``). Every frame leaves and every cell
+  comes back.
+* ``top.sched_all_open_bus.vl`` The same bursts with every uplink opening at
+  one boundary. One window (uplink 5, row 5) sends its first beat 25 cycles
+  after ``circuit_ready``. The simulator run passes with 22 cycles at most.
 
-Lag of one uplink at 16 ports. With the drain's pick moved to the boundary
-cycle and a ready head of unknown wire time holding lower classes back,
-every uplink of the 16-port build still carries 65-byte frames of one VOQ
-at 99.90% to 100.15% of line rate, but one falls behind its ingress by
-slightly more than the test allows. Before that drain change the same run
-passed with every lag at 167 ns or less. The cause has not been traced.
+Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
+uplink carries 65-byte frames of one VOQ at 95.5% to 97.6% of line rate and
+falls 2 to 4 us behind its ingress, while the 8-port and 12-port builds keep
+line rate. Traced per frame, the bank candidate of an output pauses for a
+cycle after the last cell of the head frame leaves, because the flag that
+says whether the candidate belongs to the head frame is a cycle late there,
+and with two-cell frames that costs about one push cycle in three. A flag
+formed a cycle ahead from the head frame and the frame behind it removed the
+pause and brought every uplink to line rate, but with it a frame started
+while its uplink closed in ``sched_stall_sweep``, so it was not kept.
 
-* ``top.p16_line65.sim`` Uplink 14 falls 525 ns behind its ingress against
-  the test's bound of 514 ns (``make test-one RUN=top.p16_line65.sim``).
+* ``top.p16_line65.sim`` Every uplink at 95.5% to 97.6% of line rate, up to
+  4.3 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
+
+Lossless loss at 12 ports and 4,096 cells. The headroom of that build is 85
+cells a port and lossless class, less than one maximum frame (144 cells).
+The cells of a discarded frame now stay charged for exactly 384 cycles after
+their writes, so under heavy lossy discards the free shared pool stays empty
+for longer, and a lossless frame that starts then is charged to headroom
+from its first cell. The cause was reasoned from the counters and has not
+been traced cycle by cycle.
+
+* ``top.p12_c4k_backpressure.sim`` One lossless frame of port 6 (class 3,
+  7,092 bytes, 111 cells) is discarded with ``DROP_HEADROOM``, with no XOFF
+  event measured before it (``make test-one
+  RUN=top.p12_c4k_backpressure.sim``). The run passed before the delay-line
+  logs and the lossy floor.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
@@ -264,13 +290,6 @@ Weaknesses
 * Each class caches the wire time of two frame lengths, and a new length takes
   six cycles to compute, so one VOQ whose short frames change length from
   frame to frame is slower than a stream of one size.
-* The drain start has no margin with every port at bus rate across the
-  boundaries. ``sched_drain_start_bus`` reaches the 24-cycle limit in its
-  worst window (``make test-one RUN=top.sched_drain_start_bus.sim``). The
-  uplink already picks in the boundary cycle, so the rest of the time is
-  spent in the queue manager and the read path. In the window traced the
-  queue manager's first read request came 9 cycles after the dispatch, and 4
-  cycles after it once the pick had moved to the boundary.
 * ``sched_drain_start_bus`` with its first drain limit of 60 us reported a
   lost frame and 142 leaked cells. Traced cycle by cycle, that frame (port 7,
   row 8, class 0, 9,033 bytes) was stored and enqueued correctly and was still

@@ -53,10 +53,7 @@ draining (the kept frame still in progress).
   down at any time after the ready, ends the slot for the uplink.
 * At most two frames are dispatched before the ready. They are dispatched in
   the cycle after the boundary from the preselected candidates, so their
-  first cells wait in ``htm_rd`` when the circuit comes up. The preselected
-  context makes its first pick in the boundary cycle itself, while it is
-  still in the preselected state, because the row is the uplink's own from
-  that cycle on.
+  first cells wait in ``htm_rd`` when the circuit comes up.
 * The uplink closes at the deadline, at a down, at the boundary and when the
   schedule stops. Every uplink close asserts ``drn_close_trunc``.
   ``htm_rd`` cuts the frame in progress only when there is one. A dispatch in
@@ -97,9 +94,7 @@ the head, because a known frame behind the head is held in the table and is
 ready once it becomes the head. Otherwise a class is taken only when the view
 shows ``head_ready``. The length of a head that is not ready is not known, so
 such a class waits. It keeps its turn and holds back the lower levels until
-the view shows its head. A ready head whose wire time is not yet in the
-cache waits in the same way, so a lower level is not served in the cycles
-after the head moved up. A class just dispatched whose ``next`` is low has no
+the view shows its head. A class just dispatched whose ``next`` is low has no
 frame behind the dispatched head, because ``htm_qm`` shows that frame in the
 cycle after the dispatch whenever its table held it. Such a class neither
 waits nor counts as empty in that cycle, and the next view shows whether a
@@ -490,34 +485,6 @@ sched_drain_start      PASS    drain start at most 20 cycles
 
 The unit testbench was run again at seed 1 at the default size after these
 changes (15 passed, 0 failed).
-
-We traced the one window of ``sched_drain_start_bus`` that missed the
-24-cycle drain start (uplink 0, row 50, ``circuit_ready`` in cycle R) with
-prints in the simulator. The uplink had its view and eligibility for the row
-35 cycles before the ready, but it picked only once it was active. The
-figures are cycles after R:
-
-=====================================  ================  ================
-event                                  pick when active  pick at boundary
-=====================================  ================  ================
-``sched_drn_boundary`` at the uplink   1                 1
-first pick                             2                 1
-dispatch taken by ``htm_qm``           3                 2
-first read request to ``htm_rd``       12                6
-first beat                             25                16
-=====================================  ================  ================
-
-The time from dispatch to the first read request depends on the bank
-traffic in ``htm_qm`` (9 and 4 cycles here) and was not traced further. The
-read path took 13 and 10 cycles from the request to the first beat. With the
-pick at the boundary and the wait for unknown wire times, the worst window of
-the run starts 24 cycles after its ready, exactly at the limit. The worst
-drain start is 20 cycles in ``sched_drain_start`` and ``sched_all_open`` and
-22 cycles in ``sched_all_open_bus`` (``make test-one RUN=top.<name>.sim``). The unit
-testbench at seed 1 passes (15 passed, 0 failed). The first version of the
-early pick, without the wait, failed its ``priority_wdrr`` case. A class 2
-frame was sent while class 0 waited for the wire time of its new head and
-class 1 had just been dispatched.
 
 Before these changes, after the packet path's turn end was taken from flops,
 ``rate_packet64`` gave 106.65%, ``rate_packet64_voq`` 107.51% from one VOQ,

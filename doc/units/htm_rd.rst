@@ -56,14 +56,9 @@ The *head frame* of an output is the frame of its head slot: the committed
 frame, or the next one to be committed when no frame is committed or the
 committed one has loaded its last beat. A candidate of the head frame is a
 *direct* read. Every other candidate is *queued*. Whether the candidate
-belongs to the head frame is kept in a flop, compared one cycle ahead. In the
-cycle that the last cell of the head frame leaves, the compare is made with
-the frame of the next slot instead, and the release picks the result, so the
-flag is right in the next cycle and the candidate is pushed without a pause.
-This matters at line rate with two-cell frames, where a frame leaves every
-three or four cycles. A pause of one cycle per frame costs the candidate
-register one push in three, and at 16 ports the reads then fall behind the
-output.
+belongs to the head frame is kept in a flop, compared one cycle ahead, and no
+candidate is queued in the cycle after the last cell of the head frame
+leaves, when that flop can be stale.
 
 A direct read skips the bank queues. Each bank picks one direct read a cycle
 by round robin over the outputs whose candidate names it, and issues it in

@@ -206,10 +206,8 @@ module htm_drain_select (
         // cycle after a dispatch the view already holds the frame behind the dispatched head if the table did,
         // because htm_qm takes a dispatch only once the output's previous fetch has its bank and shows a
         // returning fetch at once. A class just dispatched whose next is low therefore holds nothing back.
-        // A ready head whose wire time is still being computed waits as well, or a lower level would be served
-        // in the few cycles after the head moved up.
         sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && upl_view_head_valid[c] && !cand_shifted[c] &&
-            (!upl_view_head_ready[c] || !cand_known[c]);
+            !upl_view_head_ready[c];
         sel_def_ok_q[c] <= cand_def_ok[c];
         sel_turn_ok_q[c] <= cand_turn_ok[c];
         // a low next only says that the frame behind the head is not fetched yet

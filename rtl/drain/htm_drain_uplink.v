@@ -372,11 +372,7 @@ module htm_drain_uplink (
   // SELECTION
   // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
   // before a restore or of the previous row. The view age holds the pick back for that cycle.
-  // A preselected context picks in its boundary cycle, so the first dispatch transfers in the cycle after the
-  // boundary. The row belongs to the uplink from the boundary on, and the pick saves a cycle of drain start.
-  wire ctx_pick_state = (upl_state_q == ST_ACTIVE) ||
-      ((upl_state_q == ST_PRE) && sched_drn_boundary && upl_cur_valid);
-  wire sel_pick_ok = ctx_pick_state && ctx_view_ok && !ctx_close_want_q && !ctx_close && !ctx_stuck &&
+  wire sel_pick_ok = (upl_state_q == ST_ACTIVE) && ctx_view_ok && !ctx_close_want_q && !ctx_close && !ctx_stuck &&
       !room_hold && ctx_valid_q && sched_drn_running && !dl_hit_q &&
       (upl_open || (ctx_pre_count_q != PRE_MAX[1:0])) && (lst_count < DISP_LIMIT);
 

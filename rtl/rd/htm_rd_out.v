@@ -230,27 +230,22 @@ module htm_rd_out (
   reg [ROB_DEPTH-1:0] rd_head_frame;  // slot holds a cell of the head frame
   wire rd_head_queued = |(rd_rob_queued & rd_head_frame);
 
-  // The candidate's frame is compared one cycle ahead, from flops, with the frame that will be the head
-  // frame. When the last cell of the head frame leaves, that is the frame of the slot after the head,
-  // so both compares are formed and the late release picks one. Any stale cycle (a close that cut a
-  // frame short) only delays a commit, by the check below.
+  // The candidate's frame is compared with the head frame one cycle ahead, from flops. In the cycle
+  // after the last cell of a frame leaves the head that flag is stale, so nothing is queued then.
+  // Any other stale cycle (a close that cut a frame short) only delays a commit, by the check below.
   reg out_cand_head;  // the candidate belongs to the head frame
-  wire rd_head_leaves;
-  wire [SEQ_W-1:0] rd_step_seq = rd_rob_meta[rd_rob_head_step][META_SEQ_LSB+:SEQ_W];
-  wire [SEQ_W-1:0] rd_cand_next_seq = rd_cand_load ? rd_push_seq : out_cand_seq;
-  wire rd_cand_head_stay = (rd_cand_next_seq == rd_c_seq);
-  wire rd_cand_head_step = (rd_cand_next_seq == rd_step_seq);
+  reg rd_head_moved;  // the last cell of the head frame was released in the previous cycle
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_cand_head <= 1'b0;
     end else begin
-      out_cand_head <= rd_head_leaves ? rd_cand_head_step : rd_cand_head_stay;
+      out_cand_head <= rd_cand_load ? (rd_push_seq == rd_c_seq) : (out_cand_seq == rd_c_seq);
     end
   end
 
   assign out_cand_direct = out_cand_valid && out_cand_head;
-  assign out_cand_queue  = out_cand_valid && !out_cand_direct;
+  assign out_cand_queue  = out_cand_valid && !out_cand_direct && !rd_head_moved;
 
   wire rd_queued_push = out_cand_accept && out_cand_queue;
 
@@ -328,7 +323,13 @@ module htm_rd_out (
       (rd_ld_cont_ok || (rd_ld_start_ok && !rd_fr_active)));
   wire rd_release = out_tready ? rd_rel_if_ready : rd_rel_if_held;
 
-  assign rd_head_leaves = rd_release && rd_c_meta[META_EOP];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_head_moved <= 1'b0;
+    end else begin
+      rd_head_moved <= rd_release && rd_c_meta[META_EOP];
+    end
+  end
 
   // REORDER BUFFER UPDATE
   // The release is the latest signal of the unit, so both counts are stepped ahead and picked by it.
