@@ -120,8 +120,7 @@ Missed targets
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
   corner, before placement, after two runs of the whole block. The block is
   synthesized unit by unit and the joined netlist is timed as a whole
-  (Sign-off notes, Synthesis). On the RTL of this release (commit
-  ``86649fc``, before the last fixes of the read path and the ingress) the
+  (Sign-off notes, Synthesis). On the RTL of this revision the
   worst slack is -535.4 ps, and on the RTL of release 1.0 it was -507.5 ps.
   The paths that remain, by unit, in the latest run:
 
