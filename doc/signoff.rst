@@ -369,10 +369,12 @@ Units at the default size
 ``syn/unit.sdc``, lays it out with ``syn/layout/config.mk`` and
 ``syn/layout/unit.sdc``, checks the reports with ``scripts/check_pnr.py`` and
 proves the routed netlist equal to the RTL (``eq-unit``). The runs below used
-``PNR_CORES=4`` on the shared machine. A unit with a deep clock tree of its own
-gives that tree's insertion delay to the virtual clock of its ports
-(``PNR_PORT_LATENCY_<module>`` in the Makefile), because the neighbours that
-drive and take its ports sit on the same tree.
+``PNR_CORES=4`` on the shared machine. These runs gave the virtual clock of
+the ports fixed latencies for the unit's own tree (1,550 to 1,700 ps for
+``htm_buf``, 300 to 450 ps for ``htm_rd``), because the neighbours that drive
+and take its ports sit on the same tree. ``make pnr`` now takes the arrival
+of the unit's own tree at every step instead, and neither unit has been laid
+out that way.
 
 htm_buf
 ~~~~~~~
