@@ -76,6 +76,19 @@ been traced cycle by cycle.
   RUN=top.p12_c4k_backpressure.sim``). The run passed before the delay-line
   logs and the lossy floor.
 
+Strict priority in the drain. Since a class dispatched with no frame behind
+it no longer holds lower classes back for a cycle, a ready head whose wire
+time is not yet known does not hold them back either, so a lower class can
+be served while a higher one is backlogged. A head of unknown wire time that
+holds lower classes back closes this gap, but it was tried only together with
+the pick in the boundary cycle and backed out with it.
+
+* ``drain.seed1.vl`` The Verilator run of the drain unit testbench, from a
+  random initial state, serves one frame of a lower class while the top
+  level is backlogged (``priority_wdrr``), and one uplink sends nothing in a
+  slot in which a frame of its row fitted (``rotate_fence``, uplink 7). The
+  simulator run passes (``make test-one RUN=drain.seed1.sim``).
+
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
 In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
