@@ -26,7 +26,8 @@ module htm_ing_log (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LINE_SLOT_W = $clog2(LINE_DEPTH);
-  localparam [LINE_SLOT_W-1:0] LINE_LAST = LINE_DEPTH - 1;
+  localparam integer LINE_LAST_INDEX = LINE_DEPTH - 1;
+  localparam [LINE_SLOT_W-1:0] LINE_LAST = LINE_LAST_INDEX[LINE_SLOT_W-1:0];
   localparam ENTRY_W = 2 + CLASS_W + CELL_W;  // {valid, first, class, cell}
 
   input wire clk;
