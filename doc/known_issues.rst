@@ -184,15 +184,16 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
-* CI time. A full ``.ci/run`` on a clean clone, alone on the 8-core machine,
-  passed in 1,874 s and 10,665 CPU-s, above the 7,200 CPU-s (an hour on two
-  cores) we aim at. The same jobs took about 45% more CPU time than in the
-  run before (``vl-default`` lint 131 against 91 CPU-s, the top-level model
-  build 1,529 against 936), and the proofs grew from 309 to 887 CPU-s, most
-  of it the free-list proof after the change of the return arbitration
-  (646 CPU-s). With the delay-line logs that proof takes 187.6 to 243.3
-  CPU-s, and the full run was not repeated. At this rate a two-core machine needs about 90 minutes, inside
-  the two hours of CI but above the half hour it aims at.
+* CI time. A full ``.ci/run`` on a clean clone of this revision, alone on the
+  8-core machine, took 1,103 s and 8,071 CPU-s, above the 7,200 CPU-s (an
+  hour on two cores) we aim at. Its steps took 692 CPU-s of lint, 719 of
+  proofs, 1,804 of Verilator model builds (1,025 the top level), 2,369 of
+  simulator runs, 1,644 of Verilator runs and 801 of mutants. That run
+  failed only the Verilator lint of the 4, 12 and 16-port builds on one
+  constant of the cell log and the Verilator run of the drain unit
+  testbench, both mended or listed since. At this rate a two-core machine
+  needs about 70 minutes, inside the two hours of CI but above the half
+  hour it aims at.
 
   The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
   ``rd.p4``) now run in the simulator only, as the top-level sweeps did, so
