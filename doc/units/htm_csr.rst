@@ -36,6 +36,7 @@ register of the byte counters. Each unmapped word reads zero in its group, so no
 follows the late address. The decode
 result is registered as well, together with the low word address bits,
 ``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
+A ``CTRL`` write that sets ``COUNTER_CLEAR`` is decoded into a flop of its own.
 In the access phase ``PRDATA`` is the OR of these registers, and writes
 take effect at the end of the cycle from the registered decode, so no APB
 input reaches a register other than these. A write merges its byte lanes
@@ -133,11 +134,20 @@ Counters
 
 The event inputs are registered once, and the counters take them in the
 next cycle. A read returns the value before the increment of its own access
-cycle. The clear of a ``CTRL.COUNTER_CLEAR`` write is registered before it
-fans out to every counter, so the counters clear at the end of the cycle
-after the access phase. The increments lost to it are those of events that
-arrived in the access cycle. ``DUP_ROW`` adds the
+cycle. The clear of a ``CTRL.COUNTER_CLEAR`` write is decoded in the setup
+phase and fans out to every counter from a flop in the access phase. The
+counters clear at the end of the access phase, so the next access, a read in
+the very next cycle included, reads zero. The increments lost to the clear
+are those of events that arrived in the setup phase. ``DUP_ROW`` adds the
 number of uplinks flagged in a cycle.
+
+Every other write takes effect at the end of its access phase as well, so
+the next access sees it. This holds for the shadows, the plain registers,
+the pending bits of ``COMMIT``, the write-one-to-clear of ``ERR_STATUS`` and
+the schedule table, whose register write reaches the RAM at the end of the
+access phase. Commits applied at once with no schedule running load the
+active tables one or two cycles later, and ``COMMIT`` reads their bits set
+until then.
 
 Each byte counter is a low and a high word. The carry of the low-word add is
 registered and goes into the high word one cycle later, so no cycle holds a

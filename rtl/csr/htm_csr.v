@@ -377,16 +377,16 @@ module htm_csr (
   );
 
   // COUNTER CLEAR
-  // The clear is registered before it fans out to every counter, so the counters clear in the
-  // cycle after the access phase. Events reach them a cycle late as well, which makes the
-  // increment lost to a clear the one of the access-phase cycle.
+  // Decoded in the setup phase, so that the counters clear at the end of the access phase and
+  // the next access reads zero. A CTRL write never waits or errs.
   reg counter_clear_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_clear_q <= 1'b0;
     end else begin
-      counter_clear_q <= wr_glb && (acc_glb == GLB_CTRL) && wr_bits[0];
+      counter_clear_q <= PSEL && !PENABLE && PWRITE && in_glb && (setup_glb == GLB_CTRL) && PSTRB[0] &&
+          PWDATA[0];
     end
   end
 
