@@ -139,12 +139,15 @@ uplink. An entry whose destination is at or above ``NUM_DESTS`` is not valid.
 Handback rows
 -------------
 
-``sched_drn_hb_rows`` is registered from three sources:
+``sched_drn_hb_rows`` is registered from four sources:
 
 * the rows of the current slot,
 * the row masks of the queued entries that have passed their handback point,
 * while a commit decision has discarded queued entries and the new first
-  entry has not yet passed its handback point, the candidate rows.
+  entry has not yet passed its handback point, the candidate rows,
+* from the cycle a schedule commit is seen with no schedule running until
+  its slot 0 begins, the candidate rows, while the start of slot 0 is inside
+  the handback lead.
 
 The candidate rows cover the cycles in which a commit decided right at the
 handback point refetches its first slot. They are the rows of shadow slot 0
@@ -152,6 +155,26 @@ under both remap tables and the rows of the decided entry under the remap
 shadow, all kept up to date in flops, so they are ready in the decision
 cycle. They may name more rows than the new slot serves, which only holds
 back the packet path for those rows for a few cycles.
+
+A schedule that starts from idle has its slot 0 queued about ten cycles
+after the commit is seen, and fetched again during the wait when a remap
+commit or an ``EPOCH`` already passed moves it. The queue alone would
+therefore leave the rows of slot 0 out for those cycles. The start of slot 0
+is instead compared with the timebase in two registered stages, from the
+shadow ``EPOCH`` in the cycle the commit is seen and from the start of the
+wait after it. The shadow ``EPOCH`` is written at least two cycles before the
+``COMMIT`` write, so the comparison is current when the pending bit is first
+seen. The handback rows then hold the rows of slot 0 from the second cycle
+after the access phase of the ``COMMIT`` write. The timebase compared is
+three cycles old, so a start that enters the lead during the wait is seen up
+to three cycles late, well within the 32 ns margin of the handback lead.
+
+The packet path needs four more cycles from the handback rows to its start
+permission, through the blocked rows and the handback close of
+``htm_drain``. A frame of such a row can therefore still have its first beat
+offered in the five cycles after the access phase of the ``COMMIT`` write,
+and none later. The specification asks for none from the write on, which is
+listed among the departures below.
 
 Departures from the specification
 ---------------------------------
@@ -162,6 +185,9 @@ Departures from the specification
   ``PRESELECT_NS`` is below 64 and ``HANDBACK_NS`` below 32.
 * When ``EPOCH`` has already passed at a schedule commit, slot 0 starts about
   64 ns after the commit is seen.
+* A ``COMMIT`` write that starts a schedule inside the handback lead holds
+  back the packet path from the sixth cycle after its access phase, not from
+  the write itself (Handback rows).
 * The queue holds four slots ahead. With 1,024 ns slots this covers a
   handback lead up to 3 us. A longer ``HANDBACK_NS`` with slots that short
   sets the rows of the fifth slot late.

@@ -3,10 +3,16 @@ module htm_sched_hb (
     clk,
     rst_n,
     csr_remap_shadow,
+    csr_epoch_shadow,
     act_remap,
     shadow_slot0,
+    sch_tb,
+    sch_hb_lead,
     sch_running,
     sch_active,
+    sch_wait,
+    sch_enter_wait,
+    sch_start_time,
     sch_pop,
     sch_cur_rows,
     table_pending,
@@ -39,16 +45,24 @@ module htm_sched_hb (
   localparam AQ_IDX_W = 2;
   localparam AQ_PTR_W = AQ_IDX_W + 1;
   localparam [DEST_W:0] DEST_LIMIT = NUM_DESTS[DEST_W:0];
+  localparam HALF_W = 32;
+  localparam ALARM_W = 17;
 
   input wire clk;
   input wire rst_n;
   input wire [REMAP_W-1:0] csr_remap_shadow;
+  input wire [TIME_W-1:0] csr_epoch_shadow;
   input wire [REMAP_W-1:0] act_remap;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SLOT_ENTRY_W-1:0] shadow_slot0;  // the duration field is not used
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TIME_W-1:0] sch_tb;  // timebase, one cycle old
+  input wire [ALARM_W-1:0] sch_hb_lead;  // HANDBACK_NS plus the margin
   input wire sch_running;
   input wire sch_active;
+  input wire sch_wait;  // schedule committed, waiting for slot 0
+  input wire sch_enter_wait;
+  input wire [TIME_W-1:0] sch_start_time;  // start of slot 0 while waiting
   input wire sch_pop;
   input wire [NUM_DESTS-1:0] sch_cur_rows;
   input wire table_pending;  // schedule or remap commit pending and not yet decided
@@ -125,6 +139,35 @@ module htm_sched_hb (
   // The decision comes a nanosecond after the handback point when the two leads are equal.
   wire cand_early = sch_running && (hb_offset > lk_offset) && table_pending;
 
+  // START OF A SCHEDULE
+  // Slot 0 of a schedule started from idle is queued some ten cycles after the commit and is
+  // fetched again when a remap commit or a passed EPOCH moves it. Its candidate rows are handed
+  // back from the commit on instead, while its start is inside the lead. The shadow EPOCH is
+  // written two cycles or more before the COMMIT write, so the compare is current in time.
+  reg [HALF_W:0] start_lo_s1;  // start less timebase, bits 31:0 and borrow
+  reg [HALF_W-1:0] start_hi_s1;
+  reg [HALF_W-1:0] start_tb_hi_s1;
+  reg [ALARM_W-1:0] start_lead_s1;
+  reg start_past_s2;  // the start is behind the timebase
+  reg start_close_s2;  // the start is ahead by less than 2^32 ns
+  reg start_lo_in_s2;  // bits 31:0 of the difference within the lead
+
+  wire [TIME_W-1:0] start_time = sch_wait ? sch_start_time : csr_epoch_shadow;
+  wire [HALF_W-1:0] start_hi_diff = start_hi_s1 - start_tb_hi_s1 - {{(HALF_W - 1) {1'b0}}, start_lo_s1[HALF_W]};
+
+  always @(posedge clk) begin
+    start_lo_s1 <= {1'b0, start_time[HALF_W-1:0]} - {1'b0, sch_tb[HALF_W-1:0]};
+    start_hi_s1 <= start_time[TIME_W-1:HALF_W];
+    start_tb_hi_s1 <= sch_tb[TIME_W-1:HALF_W];
+    start_lead_s1 <= sch_hb_lead;
+    start_past_s2 <= start_hi_diff[HALF_W-1];
+    start_close_s2 <= (start_hi_diff == {HALF_W{1'b0}});
+    start_lo_in_s2 <= (start_lo_s1[HALF_W-1:0] <= {{(HALF_W - ALARM_W) {1'b0}}, start_lead_s1});
+  end
+
+  wire start_near = start_past_s2 || (start_close_s2 && start_lo_in_s2);
+  wire start_hold = (sch_wait || sch_enter_wait) && start_near;
+
   reg [NUM_DESTS-1:0] hb_queued;
 
   always @(*) begin
@@ -142,7 +185,7 @@ module htm_sched_hb (
     end else begin
       sched_drn_hb_rows <= (sch_running ? sch_cur_rows : {NUM_DESTS{1'b0}}) |
           (sch_active ? hb_queued : {NUM_DESTS{1'b0}}) |
-          ((cand_active_q || cand_early) ? cand_rows_q : {NUM_DESTS{1'b0}});
+          ((cand_active_q || cand_early || start_hold) ? cand_rows_q : {NUM_DESTS{1'b0}});
     end
   end
 
