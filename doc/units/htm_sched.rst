@@ -234,10 +234,12 @@ The bound checker ``htm_sched_sva`` holds the handshake and invariant
 properties (done only for pending bits, one-cycle boundary pulse, stable
 current slot between boundaries, locked next slot equal to the slot that
 follows, no two valid uplinks on one row, the rows of the current slot in the
-handback rows, the copy length, and register requests at most every other
-cycle during the copy). The drain testbench writes the shadow half of the RAM
-directly and checks the schedule against its reference as before. The
-register port and the copy are covered by the top-level tests.
+handback rows, the rows of slot 0 in the handback rows while a starting
+schedule waits with its start inside the lead, the copy length, and register
+requests at most every other cycle during the copy). The drain testbench
+writes the shadow half of the RAM directly and checks the schedule against its
+reference as before. The register port and the copy are covered by the
+top-level tests.
 
 The runs below were made one by one with ``make test-one`` in the simulator,
 on the current RTL:

@@ -148,8 +148,17 @@ module htm_drain_sva (
         a_rd_down_after_down :
         assert property (@(posedge clk) disable iff (!rst_n) drn_rd_down[o] |-> $past(circuit_down[o]));
       end
-      a_no_start_closing :
-      assert property (@(posedge clk) disable iff (!rst_n) drn_close_req[o] |-> !drn_rd_start_ok[o]);
+      // The close at the deadline is raised in the cycle that first sees it, while the permission
+      // is a flop, so an uplink may show both in the first cycle of a close. The read path takes no
+      // start while the close is raised, and the permission is withdrawn from the next cycle on.
+      if (o < P) begin : g_close_upl
+        a_no_start_closing :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            drn_close_req[o] && $past(drn_close_req[o]) |-> !drn_rd_start_ok[o]);
+      end else begin : g_close_pkt
+        a_no_start_closing :
+        assert property (@(posedge clk) disable iff (!rst_n) drn_close_req[o] |-> !drn_rd_start_ok[o]);
+      end
 
       // FENCE, one output per VOQ
       for (p = o + 1; p < O; p = p + 1) begin : g_pair

@@ -19,7 +19,15 @@ module htm_sched_sva (
     sched_drn_next_deadline,
     sched_drn_hb_rows,
     sched_csr_busy,
-    csr_sch_rd
+    csr_sch_rd,
+    timebase_ns,
+    csr_epoch_shadow,
+    csr_handback_ns,
+    shadow_slot0,
+    act_remap_q,
+    sch_wait_q,
+    sch_start_q,
+    sch_enter_wait
 );
 
   parameter NUM_PORTS = 8;
@@ -52,6 +60,14 @@ module htm_sched_sva (
   input wire [NUM_DESTS-1:0] sched_drn_hb_rows;
   input wire sched_csr_busy;
   input wire csr_sch_rd;
+  input wire [TIME_W-1:0] timebase_ns;
+  input wire [TIME_W-1:0] csr_epoch_shadow;
+  input wire [15:0] csr_handback_ns;
+  input wire [SLOT_ENTRY_W-1:0] shadow_slot0;
+  input wire [NUM_DESTS*ROW_W-1:0] act_remap_q;
+  input wire sch_wait_q;
+  input wire [TIME_W-1:0] sch_start_q;
+  input wire sch_enter_wait;
 
   // SCHEDULE COPY
   // The copy starts in the cycle after the boundary cycle. A held access reads again in the
@@ -60,8 +76,11 @@ module htm_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       sched_csr_busy
   ) |-> ##[1:SCHED_COPY_CYCLES-3] !sched_csr_busy);
+  // Register reads leave every other cycle of the copy to it. A read in the last copy cycle may
+  // be followed by the re-read of a held access, which falls after the copy.
   a_register_port_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) (csr_sch_rd && sched_csr_busy) |=> !csr_sch_rd);
+  assert property (@(posedge clk) disable iff (!rst_n) (csr_sch_rd && sched_csr_busy) |=>
+      !(csr_sch_rd && sched_csr_busy));
 
   // HANDBACK ROWS
   // The rows of the current slot stay in the handback rows until it ends.
@@ -74,6 +93,50 @@ module htm_sched_sva (
         sched_drn_hb_rows[sched_drn_cur_row[h*ROW_W+:ROW_W]]);
     end
   endgenerate
+
+  // START OF A SCHEDULE
+  // From the cycle a schedule commit is seen with no schedule running until slot 0 begins, the
+  // rows that shadow slot 0 serves under the active remap are handed back while its start is
+  // inside the handback lead. The 16 ns allow for the age of the timebase the design compares.
+  function automatic logic [NUM_DESTS-1:0] slot_rows(input logic [SLOT_ENTRY_W-1:0] entry,
+                                                     input logic [NUM_DESTS*ROW_W-1:0] remap);
+    logic [NUM_DESTS-1:0] rows;
+    int dest;
+    rows = '0;
+    for (int u = 0; u < NUM_PORTS; u++) begin
+      dest = int'(entry[NS_W+u*SCHED_ENTRY_W+:DEST_W]);
+      if (entry[NS_W+u*SCHED_ENTRY_W+DEST_W] && dest < NUM_DESTS)
+        rows[remap[dest*ROW_W+:ROW_W]] = 1'b1;
+    end
+    return rows;
+  endfunction
+
+  wire [TIME_W-1:0] start_time = sch_wait_q ? sch_start_q : csr_epoch_shadow;
+  wire [TIME_W-1:0] start_lead = TIME_W'(csr_handback_ns) + TIME_W'(HB_MARGIN_NS);
+  wire [NUM_DESTS-1:0] start_rows = slot_rows(shadow_slot0, act_remap_q);
+  wire start_inside = (sch_wait_q || sch_enter_wait) && (start_time + 64'd16 <= timebase_ns + start_lead);
+
+  logic [15:0] lead_d1;
+  logic [15:0] lead_d2;
+  logic [15:0] lead_d3;
+
+  always @(posedge clk) begin
+    lead_d1 <= csr_handback_ns;
+    lead_d2 <= lead_d1;
+    lead_d3 <= lead_d2;
+  end
+
+  wire lead_settled = (csr_handback_ns == lead_d1) && (lead_d1 == lead_d2) && (lead_d2 == lead_d3);
+
+  a_hb_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_inside && lead_settled |=>
+      ((sched_drn_hb_rows & $past(
+      start_rows
+  )) == $past(
+      start_rows
+  )));
+  c_hb_start :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_enter_wait && start_inside && (start_rows != '0));
 
   // COMMITS
   a_done_pending :

@@ -119,9 +119,10 @@ module htm_top_sva (
       pfc_quanta == '0 && !irq && !PREADY);
   /* verilator lint_on SYNCASYNCNET */
 
+  // AXI4-Stream asks a master for TVALID low while reset is asserted, and lets it rise only after
+  // the first edge that samples the reset released. A sink may hold TREADY high throughout.
   a_reset_inputs_quiet :
-  assert property (@(posedge clk) !active |->
-      s_axis_tvalid == '0 && m_axis_tready == '0 && !pkt_axis_tready);
+  assert property (@(posedge clk) !rst_n || !out_q1 |-> s_axis_tvalid == '0);
 
   a_ingress_ready :
   assert property (@(posedge clk) active |-> s_axis_tready == '1);
@@ -228,10 +229,14 @@ module htm_top_sva (
       PSTRB
   ));
 
-  // Only a schedule shadow access or a COMMIT write may wait, for the copy after a schedule commit.
+  // Only a schedule shadow entry or a COMMIT write may wait, for the copy after a schedule commit.
+  // PADDR[1:0] is ignored, and words above NUM_PORTS of a slot are unmapped.
+  wire apb_shadow_entry = (PADDR[15:13] == 3'b010) && (PADDR[6:2] <= NUM_PORTS);
+  wire apb_commit_write = PWRITE && (PADDR[15:2] == 14'h0004);
+
   a_apb_no_wait :
   assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE &&
-      !((PADDR[15:13] == 3'b010) || (PWRITE && (PADDR == 16'h0010))) |-> PREADY);
+      !(apb_shadow_entry || apb_commit_write) |-> PREADY);
   a_apb_wait_bounded :
   assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE && !PREADY |->
       ##[1:SCHED_COPY_CYCLES] PREADY);
