@@ -42,9 +42,12 @@ request the MAC adds frames with the error bit, runts of 1 to 63 bytes,
 oversize frames of 9,217 to 9,416 bytes and, where ``DEST_W`` leaves room,
 destinations at or above ``NUM_DESTS``. It stops starting frames of a class a
 set delay after that class's XOFF rises and finishes the frame in progress.
-A port can also be given one frame length of its own, and can start its
-frames in fixed cycles, one every N cycles from a given cycle, in place of the
-paced load.
+The delay can instead be drawn at each rise from a range, by a generator of
+its own so that the frames sent do not depend on it. A port can also be given
+one frame length of its own, for all its frames or a share of them, and can
+start its frames in fixed cycles, one every N cycles from a given cycle plus a
+skew of its own, in place of the paced load. A port can be limited to a
+number of frames.
 
 The optical controller programs the slot table and the remap table over APB
 and keeps its own copy of the shadow and active tables. From that copy it
@@ -539,6 +542,8 @@ These top-level tests of the default build run in both simulators:
 * ``disc_err65_apart``, ``disc_err9216_apart``, ``disc_lossy_lossless`` and
   ``ing_discard_err65_apart``, for the return of discarded cells through the
   cell logs.
+* ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
+  at the ports and takes about 15 s a run.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -1265,6 +1270,12 @@ ing_discard_err9184          every port at bus rate for 20 us with 9,184-byte er
 ing_discard_over9248_apart   the same with 9,248-byte oversize frames, each port one cycle
                              after the one before
 ing_discard_err65_apart      the same with 65-byte errored frames for 10 us
+ing_parity_fill              port p starts a 1,230-byte lossy frame every 48 cycles from cycle
+                             c + p, 86 frames of random lossy class and row, so every cell is
+                             written while its port owns a pair of one parity. Then every port
+                             sends lossless frames (80% of 65 bytes, the rest 64 to 200) of
+                             classes 3 and 4 to random rows at line rate for 8 us, with the
+                             MAC delay drawn from 0 to 1 us at each XOFF rise. Seeds 66 to 68
 ===========================  ================================================================
 
 Both row-15 tests must lose no lossless frame and count no ``DROP_HEADROOM``.
@@ -1289,6 +1300,16 @@ nothing. The checks are:
   some port must write a spare pair,
 * no lossy cell, in the fill or while the lossless frames arrive, may be
   written to a bank that holds ``LOSSY_FLOOR`` or fewer free cells.
+
+``ing_parity_fill`` leaves the pairs of one parity at ``LOSSY_FLOOR`` and
+the other parity almost empty. The interface specification says that a
+lossless frame within its headroom is not discarded with ``DROP_NOBUF``
+because of lossy traffic, so the test requires ``DROP_NOBUF`` of zero and no
+lossless frame lost on every port, besides ``DROP_HEADROOM`` of zero and the
+end checks of the admission tests. The drain runs on the default schedule. The
+test prints the cells the fill wrote to each pair, the first lossless frame
+lost, with ``FREE_CELLS`` at that time, and the lowest ``FREE_CELLS`` of the
+burst.
 
 The discard tests run at the highest rate a port can discard at. The cell
 that holds the last beat of an errored frame or a runt is not stored, so a
@@ -1325,6 +1346,14 @@ ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port
 No lossy cell waited in either row-15 fill, so the lending check had no
 needy cell to judge there, and the spare-pair count is what shows the lending.
 The fewest free cells a lossy write left in a bank was 482 in both.
+On the present design ``ing_parity_fill`` fails on all three seeds. The fill
+leaves 13,467 cells in use, about 3,100 in each odd pair and at most 276 in
+each even pair, with 22 lossy frames refused at the floor. Every port then
+loses lossless frames with ``DROP_NOBUF`` (28 to 56 a port, 382, 352 and 334
+in all), the first about 1,920 to 1,950 cycles into the burst while
+``FREE_CELLS`` is about 10,500. No frame is counted under ``DROP_HEADROOM``,
+and each run takes about 21,000 cycles and 15 s in the simulator.
+
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
 NUM_CELLS 5 cycles after the last refund was due in each discard run. On the

@@ -23,6 +23,7 @@ module htm_tb_mac #(
   localparam int ErrorBit = TUSER_W - 1;
 
   htm_tb_rng rng;
+  htm_tb_rng pause_rng;  // apart from rng, so the frames do not depend on the XOFF times
   int credit;
   bit in_frame;
   int unsigned id;
@@ -33,10 +34,14 @@ module htm_tb_mac #(
   int unsigned seq;
   bit err;
   longint xoff_since[NumClasses];
+  int pause_delay[NumClasses];  // ns from the XOFF rise to the last frame start of the class
   longint frames_started;
   int gap_left;
 
-  initial rng = null;
+  initial begin
+    rng = null;
+    pause_rng = null;
+  end
 
   // BEAT CONTENTS
   function automatic void drive_beat();
@@ -49,8 +54,11 @@ module htm_tb_mac #(
 
   // NEXT FRAME
   function automatic bit class_paused(int c, longint ns);
+    int delay;
     if (traffic.xoff_delay_ns < 0) return 0;
-    return xoff_since[c] >= 0 && ns >= xoff_since[c] + traffic.xoff_delay_ns;
+    delay = (traffic.xoff_delay_max_ns > traffic.xoff_delay_ns) ? pause_delay[c] :
+        traffic.xoff_delay_ns;
+    return xoff_since[c] >= 0 && ns >= xoff_since[c] + delay;
   endfunction
 
   function automatic bit pick_frame(longint ns);
@@ -70,7 +78,9 @@ module htm_tb_mac #(
     if (traffic.len_edge_pct > 0 && rng.percent(traffic.len_edge_pct))
       len = (rng.range(0, 2) == 2) ? MaxFrame : MinFrame + rng.range(0, 1);
     if (traffic.port_dest[PORT] >= 0) dest = traffic.port_dest[PORT];
-    if (traffic.port_len[PORT] > 0) len = traffic.port_len[PORT];
+    if (traffic.port_len[PORT] > 0 &&
+        (traffic.port_len_pct >= 100 || rng.percent(traffic.port_len_pct)))
+      len = traffic.port_len[PORT];
     bad_pct = (traffic.port_bad_pct[PORT] >= 0) ? traffic.port_bad_pct[PORT] : traffic.bad_pct;
     if (bad_pct > 0 && rng.percent(bad_pct)) begin
       kind = (traffic.bad_kind >= 0) ? traffic.bad_kind :
@@ -105,8 +115,9 @@ module htm_tb_mac #(
   // beat goes out in the cycle after the one this is decided in.
   function automatic bit start_allowed();
     longint offset;
+    if (traffic.port_frames[PORT] == 0) return 0;
     if (traffic.period_cycles[PORT] <= 0) return credit >= 0;
-    offset = longint'(cycle) + 1 - traffic.period_origin;
+    offset = longint'(cycle) + 1 - traffic.period_origin - traffic.period_skew[PORT];
     return offset % traffic.period_cycles[PORT] == 0;
   endfunction
 
@@ -122,11 +133,17 @@ module htm_tb_mac #(
       for (int c = 0; c < NumClasses; c++) xoff_since[c] = -1;
     end else begin
       if (rng == null) rng = new(traffic.seed * 64 + PORT + 1);
+      if (pause_rng == null) pause_rng = new(traffic.seed * 64 + PORT + 33);
 
       // XOFF as seen by the MAC
       for (int c = 0; c < NumClasses; c++)
-      if (!xoff[c]) xoff_since[c] = -1;
-      else if (xoff_since[c] < 0) xoff_since[c] = longint'(timebase_ns);
+      if (!xoff[c]) begin
+        xoff_since[c] = -1;
+      end else if (xoff_since[c] < 0) begin
+        xoff_since[c] = longint'(timebase_ns);
+        if (traffic.xoff_delay_max_ns > traffic.xoff_delay_ns)
+          pause_delay[c] = pause_rng.range(traffic.xoff_delay_ns, traffic.xoff_delay_max_ns);
+      end
 
       // line-rate pacing
       if (traffic.enable[PORT] && credit < CreditScale * MaxFrame)
@@ -161,6 +178,7 @@ module htm_tb_mac #(
                    pick_frame(longint'(timebase_ns))) begin
         in_frame = 1;
         frames_started++;
+        if (traffic.port_frames[PORT] > 0) traffic.port_frames[PORT]--;
         credit = credit - CreditScale * (len + FrameOverhead);
         model.frame_started(id, longint'(cycle) + 1);
         drive_beat();

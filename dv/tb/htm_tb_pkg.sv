@@ -173,6 +173,8 @@ package htm_tb_pkg;
     int dest_hi;
     int port_dest[];  // one destination per port, negative for the range above
     int port_len[];  // one frame length per port, negative for the range
+    int port_len_pct;  // share of the frames that take port_len, the rest from the range
+    int port_frames[];  // frames a port may still start, negative for no limit
     bit class_enable[NumClasses];
     int bad_pct;  // frames with a discard reason of the stimulus
     int port_bad_pct[];  // per port, negative for bad_pct
@@ -180,9 +182,11 @@ package htm_tb_pkg;
     int bad_kind;  // 0 error bit, 1 runt, 2 oversize, 3 destination, negative for any
     bit allow_dest_error;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
+    int xoff_delay_max_ns;  // above xoff_delay_ns, a delay drawn at each XOFF rise
     int cell_gap;  // idle cycles between the cells of a frame, 0 for back-to-back beats
     int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
     int period_cycles[];  // per port, a frame start exactly every N cycles, 0 for paced load
+    int period_skew[];  // per port, cycles added to period_origin
     longint period_origin;  // a cycle in which a periodic port may start a frame
     int sink_ready_pct;
     int sink_stall_pct;  // chance a cycle starts a stall
@@ -198,6 +202,8 @@ package htm_tb_pkg;
       port_classes = new[ports];
       sink_mode = new[ports + 1];
       period_cycles = new[ports];
+      period_skew = new[ports];
+      port_frames = new[ports];
       foreach (enable[p]) begin
         enable[p]    = 0;
         load_pct[p]  = 100;
@@ -206,7 +212,10 @@ package htm_tb_pkg;
         port_bad_pct[p] = -1;
         port_classes[p] = -1;
         period_cycles[p] = 0;
+        period_skew[p] = 0;
+        port_frames[p] = -1;
       end
+      port_len_pct = 100;
       period_origin = 0;
       foreach (sink_mode[o]) sink_mode[o] = 0;
       len_min = MinFrame;
@@ -219,6 +228,7 @@ package htm_tb_pkg;
       bad_kind = -1;
       allow_dest_error = 0;
       xoff_delay_ns = 500;
+      xoff_delay_max_ns = -1;
       cell_gap = 0;
       sink_ready_pct = 70;
       sink_stall_pct = 2;

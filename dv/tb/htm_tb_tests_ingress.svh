@@ -588,6 +588,130 @@ task automatic test_ing_discard();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// PARITY FILL
+// Port p starts a 1,230-byte lossy frame every 48 cycles (line rate) from cycle c + p, so every
+// port ends its cells in the cycles in which it owns a pair of one parity. Lossless frames of
+// 64 to 200 bytes then come from every port at line rate, with a MAC delay drawn at each XOFF
+// rise from 0 to 1 us. No lossless frame may be lost, and no port may count DROP_NOBUF.
+localparam int IngParityFrames = 86;
+localparam int IngParityLen = 1230;
+localparam int IngParityPeriod = 48;  // cycles of one 1,230-byte frame at line rate
+localparam int IngParityLead = 8;  // cycles from the setup to the first start
+localparam int IngBurstNs = 8000;
+localparam int IngBurstLenMax = 200;
+localparam int IngBurstShortPct = 80;  // frames of 65 bytes, the rest of 64 to 200
+
+task automatic test_ing_parity_fill();
+  /*verilator no_inline_task*/
+  longint start_cycle;
+  longint origin;
+  longint burst_start;
+  longint first_loss;
+  logic [31:0] v;
+  int pair_cells[NUM_PAIRS];
+  string line;
+  int refused;
+  int fill_free;
+  int lost[NUM_PORTS];
+  int lost_all;
+  int nobuf;
+
+  start_cycle = longint'(cycle);
+  ends_with_drain = 0;
+  ing_need_probes();
+  fork
+    rate_watch_ready();
+  join_none
+
+  // lossy fill
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  @(negedge clk);
+  origin = longint'(cycle) + IngParityLead;
+  traffic.period_origin = origin;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    traffic.port_len[p] = IngParityLen;
+    traffic.port_classes[p] = disc_lossy_mask();
+    traffic.period_cycles[p] = IngParityPeriod;
+    traffic.period_skew[p] = p;
+    traffic.port_frames[p] = IngParityFrames;
+    traffic.load_pct[p] = 100;
+    traffic.enable[p] = 1;
+  end
+  while (longint'(cycle) < origin + IngParityFrames * IngParityPeriod + NUM_PORTS) @(posedge clk);
+  for (int p = 0; p < NUM_PORTS; p++)
+  check(traffic.port_frames[p] == 0, $sformatf(
+        "port %0d sent %0d of its %0d fill frames", p, IngParityFrames - traffic.port_frames[p],
+        IngParityFrames));
+
+  foreach (pair_cells[k]) pair_cells[k] = 0;
+  foreach (model.log_writes[i])
+  if (model.log_writes[i].cycle >= origin) pair_cells[model.log_writes[i].bank/2]++;
+  line = "fill: cells written to pairs 0 to 7:";
+  foreach (pair_cells[k]) line = $sformatf("%s %0d", line, pair_cells[k]);
+  $display("%s", line);
+  read_reg(RegFreeCells, v);
+  fill_free = int'(v);
+  disc_sum_drops(PortDropSop, refused);
+  disc_sum_drops(PortDropMid, nobuf);
+  refused += nobuf;
+  $display("fill: %0d cells in use, %0d lossy frames refused", NUM_CELLS - fill_free, refused);
+
+  // lossless burst
+  @(negedge clk);
+  traffic.xoff_delay_ns = 0;
+  traffic.xoff_delay_max_ns = adm_mac_delay();
+  traffic.len_min = MinFrame;
+  traffic.len_max = IngBurstLenMax;
+  traffic.port_len_pct = IngBurstShortPct;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    traffic.port_len[p] = MinFrame + 1;
+    traffic.port_classes[p] = disc_lossless_mask();
+    traffic.period_cycles[p] = 0;
+    traffic.port_frames[p] = -1;
+  end
+  burst_start = longint'(cycle);
+  disc_polling = 1;
+  fork
+    disc_poll_free();
+  join_none
+  wait_ns(IngBurstNs);
+  disc_polling = 0;
+  disc_stop_ports();
+
+  // drain on the default schedule
+  start_default_schedule(slot_ns, 1000);
+  drain(drain_limit_ns);
+  adm_final_checks();
+
+  // every port, lossless frames lost and DROP_NOBUF
+  lost_all = 0;
+  first_loss = -1;
+  foreach (lost[p]) lost[p] = 0;
+  foreach (model.frames[i])
+  if (model.counted(i) && model.frames[i].fate == FATE_ELIGIBLE &&
+      model.frames[i].departures == 0 && model.lossless[model.frames[i].cls]) begin
+    lost[model.frames[i].port]++;
+    lost_all++;
+    if (first_loss < 0 || model.frames[i].arrive_last_cycle < first_loss)
+      first_loss = model.frames[i].arrive_last_cycle;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    read_reg(16'(RegPortCounters + 16'h40 * p + PortDropNobuf), v);
+    nobuf = int'(v);
+    $display("port %0d: %0d lossless frames lost, DROP_NOBUF %0d", p, lost[p], nobuf);
+    check(lost[p] == 0, $sformatf("port %0d lost %0d lossless frames", p, lost[p]));
+    check(nobuf == 0, $sformatf("port %0d DROP_NOBUF %0d", p, nobuf));
+  end
+  if (first_loss >= 0)
+    $display("first lossless frame lost: last beat %0d cycles into the burst, FREE_CELLS %0d",
+             first_loss - burst_start, disc_sample_free[disc_sample_at(first_loss)]);
+  $display("lowest FREE_CELLS in the burst: %0d", disc_lowest_free());
+  $display("lossless frames lost: %0d (target 0)", lost_all);
+  rate_report_discards();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 task automatic tests_ingress(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -595,6 +719,7 @@ task automatic tests_ingress(input string name, output bit found);
     "ing_row15": test_ing_row15(0);
     "ing_row15_all": test_ing_row15(1);
     "ing_discard": test_ing_discard();
+    "ing_parity_fill": test_ing_parity_fill();
     default: found = 1'b0;
   endcase
 endtask
