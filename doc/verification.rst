@@ -544,6 +544,7 @@ These top-level tests of the default build run in both simulators:
   cell logs.
 * ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
   at the ports and takes about 15 s a run.
+* ``prio_strict`` and ``prio_strict_wdrr``, which are short.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -885,8 +886,9 @@ Not covered yet
 ---------------
 
 ``STARVED`` is exact only in ``sched_handback``. Service order by
-``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound and 64-bit
-byte-counter wrap are not checked yet.
+``PRIO`` and ``WDRR_QUANTUM`` is checked only on one uplink and one row (Service
+order on an uplink). The packet-path service bound and 64-bit byte-counter
+wrap are not checked yet.
 
 Line-rate tests
 ---------------
@@ -1239,6 +1241,49 @@ cells with every frame, and the window of ``disc_err9216_same`` ends higher
 on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
+
+Service order on an uplink
+--------------------------
+
+These tests are listed in ``dv/tb/tests_line.txt``. One slot repeats, in
+which uplink 0 serves a single row, and ``circuit_ready`` comes about three
+cycles (6 ns) after each boundary. ``STARVE_NS`` stays 0, so the packet path
+takes nothing, and the sinks are always ready.
+
+=================  ================================================================
+test               stimulus and checks
+=================  ================================================================
+prio_strict        reset ``PRIO`` and quanta. Port c sends six frames of 64 to 1,200
+                   bytes of class c to row 14, which settle for 2 us before a slot of
+                   20 us opens on it. No uplink frame of the row may start while a
+                   class of a higher level holds a head that was enqueued by then and
+                   fits before the deadline, and all 48 frames leave on uplink 0
+prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 and
+                   6,000 bytes. Port 0 sends 128-byte frames of class 1 and port 1
+                   frames of 64 to 1,200 bytes of class 2, both to row 20 at line rate
+                   for 6 us, then slots of 4 us open on the row. In the first window
+                   both classes must stay backlogged, and the rounds each was served
+                   (its bytes over its quantum) may differ by at most one round and
+                   one maximum frame of each class in rounds of its quantum
+=================  ================================================================
+
+The judgement is made from the frames the testbench sent and saw leave. The
+head of a class at the first beat of a frame is its oldest frame that had
+arrived ``EnqueueAllowance`` (64) cycles before and had not started, which is
+its VOQ order because one port feeds each class. The specification states
+weighted deficit round robin without a bound on its error, so the bound of
+``prio_strict_wdrr`` (1.26 rounds here) is our own. It allows the round in
+progress at the end of the window and a deficit of up to one frame in each
+class. Both tests keep every end check of the schedule tests, and leave the
+drain start and utilization unchecked, since other tests own them.
+
+On the present design both fail. In ``prio_strict`` the classes of the first
+frames on uplink 0 run 7, 7, 6, 7, 6, 7, 6, 5, 7, 6, 7, 6, 6, 5, and six frames
+start while a higher class holds a head that fits. In ``prio_strict_wdrr``
+class 1 is served 37,120 bytes (18.56 rounds) and class 2 20,910 bytes (3.48
+rounds) in a window of 3,894 ns, both backlogged throughout. With class 1 at
+random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
+6.77 rounds, within the bound. Each run takes under 11,000 cycles.
 
 Ingress allocation and cell-log tests
 -------------------------------------

@@ -287,12 +287,211 @@ task automatic test_pair_tail();
         "only %0d windows had a packed tail", packed_tails));
 endtask
 
+// SERVICE ORDER ON AN UPLINK
+localparam int OffPrio = 0;
+localparam int PrioRow = 14;
+localparam int PrioFrames = 6;  // of every class, each class from the port of its number
+localparam int PrioLenMax = 1200;
+localparam int PrioSlotNs = 20000;
+localparam int PrioReadyNs = 6;  // circuit_ready about three cycles after the boundary
+localparam int PrioSettleNs = 2000;
+localparam int WdrrRow = 20;
+localparam int WdrrLevel = 6;
+localparam int WdrrClassA = 1;
+localparam int WdrrClassB = 2;
+localparam int WdrrQuantumA = 2000;
+localparam int WdrrQuantumB = 6000;
+localparam int WdrrLenA = 128;  // class A has one frame length, class B 64 to 1,200 bytes
+localparam int WdrrFillNs = 6000;  // more than a window carries, from one port per class
+localparam int WdrrSlotNs = 4000;
+
+int prio_level[NumClasses];
+
+task automatic line_class_service(input int c, input int level, input int quantum);
+  /*verilator no_inline_task*/
+  u_apb.write_ok(16'(RegClassBase + ClassStride * c + OffPrio), 32'(level));
+  u_apb.write_ok(16'(RegClassBase + ClassStride * c + OffQuantum), 32'(quantum));
+  prio_level[c] = level;
+endtask
+
+// One slot repeated, uplink 0 on row, circuit_ready a few cycles after each boundary
+task automatic line_one_uplink(input int row, input int slot_len);
+  /*verilator no_inline_task*/
+  int entries[NUM_PORTS];
+  foreach (entries[u]) entries[u] = (u == 0) ? row : -1;
+  u_optical.gap_min_ns = PrioReadyNs;
+  u_optical.gap_max_ns = PrioReadyNs;
+  u_optical.program_slot(0, slot_len, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + 1000, 100);
+  u_optical.commit(CommitSchedule);
+endtask
+
+// The head of a VOQ at a cycle: the oldest frame of the class that was enqueued by then and had
+// not started. One port feeds each class, so arrival order is VOQ order.
+function automatic int line_voq_head(input int row, input int cls, input longint at_cycle);
+  int head;
+  int row_ids[$];
+  frame_t f;
+  head = -1;
+  if (!model.frames_of_row.exists(row)) return -1;
+  row_ids = model.frames_of_row[row];
+  foreach (row_ids[k]) begin
+    f = model.frames[row_ids[k]];
+    if (!rate_in_run(row_ids[k]) || f.cls != cls) continue;
+    if (f.arrive_last_cycle + EnqueueAllowance > at_cycle) continue;
+    if (f.departures > 0 && f.leave_first_cycle <= at_cycle) continue;
+    if (head < 0 || f.arrive_last_cycle < model.frames[head].arrive_last_cycle) head = row_ids[k];
+  end
+  return head;
+endfunction
+
+// No uplink frame of the row starts while a class of a higher level holds a head that fits
+task automatic line_check_strict(input int row, input longint from_cycle);
+  /*verilator no_inline_task*/
+  int ids[$];
+  int head;
+  int wrong;
+  string order;
+  frame_t f;
+  line_frames_of(0, from_cycle, longint'(cycle), ids);
+  order = "";
+  foreach (ids[k]) if (k < 24) order = $sformatf("%s %0d", order, model.frames[ids[k]].cls);
+  $display("classes of the first frames on uplink 0:%s", order);
+  wrong = 0;
+  foreach (ids[k]) begin
+    f = model.frames[ids[k]];
+    if (f.dest != row || f.window < 0) continue;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (prio_level[c] <= prio_level[f.cls]) continue;
+      head = line_voq_head(row, c, f.leave_first_cycle);
+      if (head < 0) continue;
+      if (f.leave_first_ns + model.frame_wire_ns(model.frames[head].len) >
+          model.windows[f.window].deadline_ns)
+        continue;
+      wrong++;
+      if (wrong <= 5)
+        $display("frame %0d of class %0d (level %0d) starts in cycle %0d while class %0d (level %0d) holds frame %0d of %0d bytes",
+                 f.id, f.cls, prio_level[f.cls], f.leave_first_cycle, c, prio_level[c], head,
+                 model.frames[head].len);
+    end
+  end
+  $display("uplink frames of row %0d: %0d, started past a higher level that had a frame fitting: %0d (target 0)",
+           row, ids.size(), wrong);
+  check(ids.size() == NumClasses * PrioFrames, $sformatf(
+        "%0d frames of row %0d on uplink 0, expected %0d", ids.size(), row, NumClasses * PrioFrames));
+  check(wrong == 0, $sformatf("%0d frames started past a higher level", wrong));
+endtask
+
+// Bytes of two classes of one level served in the first window of the row. The specification
+// gives no error bound for the round robin, so we allow one round and one maximum frame of each
+// class, in rounds of its quantum: |A/QA - B/QB| <= 1 + LA/QA + LB/QB.
+task automatic line_check_wdrr(input int row, input longint from_cycle);
+  /*verilator no_inline_task*/
+  int index;
+  int classes[2];
+  int quanta[2];
+  int longest[2];
+  longint served[2];
+  bit backlogged[2];
+  real rounds[2];
+  real bound;
+  window_t w;
+  frame_t f;
+  classes = '{WdrrClassA, WdrrClassB};
+  quanta = '{WdrrQuantumA, WdrrQuantumB};
+  longest = '{WdrrLenA, PrioLenMax};
+  index = -1;
+  foreach (model.windows[i])
+  if (index < 0 && model.windows[i].uplink == 0 && model.windows[i].row == row &&
+      model.windows[i].open_cycle >= from_cycle)
+    index = i;
+  check(index >= 0, $sformatf("no window of row %0d on uplink 0", row));
+  if (index < 0) return;
+  w = model.windows[index];
+  foreach (served[k]) begin
+    served[k] = 0;
+    backlogged[k] = 0;
+  end
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (!rate_in_run(i) || f.dest != row) continue;
+    for (int k = 0; k < 2; k++) begin
+      if (f.cls != classes[k]) continue;
+      if (f.departures > 0 && f.window == index && !f.truncated) served[k] += f.len;
+      if (f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
+          (f.departures == 0 || f.leave_first_ns > w.deadline_ns))
+        backlogged[k] = 1;
+    end
+  end
+  bound = 1.0 + real'(longest[0]) / real'(quanta[0]) + real'(longest[1]) / real'(quanta[1]);
+  foreach (rounds[k]) rounds[k] = real'(served[k]) / real'(quanta[k]);
+  for (int k = 0; k < 2; k++) begin
+    $display("class %0d, quantum %0d: %0d bytes in the window of %0d ns, %.2f rounds, backlogged to its end %0d",
+             classes[k], quanta[k], served[k], w.deadline_ns - w.open_ns, rounds[k], backlogged[k]);
+    check(backlogged[k], $sformatf("class %0d emptied inside the window", classes[k]));
+  end
+  $display("rounds apart: %.2f (bound %.2f)", (rounds[0] > rounds[1]) ? rounds[0] - rounds[1] :
+           rounds[1] - rounds[0], bound);
+  check(rounds[0] - rounds[1] <= bound && rounds[1] - rounds[0] <= bound, $sformatf(
+        "classes of one level served %.2f and %.2f rounds of their quanta in one window",
+        rounds[0], rounds[1]));
+endtask
+
+// Six frames of every class wait in one row before a window opens on it, or with +prio_wdrr=1
+// two classes of one level with different quanta and frame lengths hold a backlog larger than a
+// window. STARVE_NS stays 0, so the packet path takes none of them.
+task automatic test_prio_strict();
+  /*verilator no_inline_task*/
+  htm_tb_rng rng;
+  int wdrr;
+  longint start_cycle;
+  if (!$value$plusargs("prio_wdrr=%d", wdrr)) wdrr = 0;
+  rng = new(seed * 64 + 50);
+  start_cycle = longint'(cycle);
+  check_drain_start = 0;
+  check_utilization = 0;
+  ends_with_drain = 0;
+  for (int c = 0; c < NumClasses; c++) prio_level[c] = c;
+
+  if (!wdrr) begin
+    for (int n = 0; n < PrioFrames; n++)
+    for (int c = 0; c < NumClasses; c++)
+    model.send_directed(c % NUM_PORTS, PrioRow, c, rng.range(MinFrame, PrioLenMax));
+    wait_ns(PrioSettleNs);
+    line_one_uplink(PrioRow, PrioSlotNs);
+  end else begin
+    line_class_service(WdrrClassA, WdrrLevel, WdrrQuantumA);
+    line_class_service(WdrrClassB, WdrrLevel, WdrrQuantumB);
+    traffic.len_min = MinFrame;
+    traffic.len_max = PrioLenMax;
+    foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == WdrrClassA || c == WdrrClassB);
+    traffic.port_classes[0] = 1 << WdrrClassA;
+    traffic.port_classes[1] = 1 << WdrrClassB;
+    traffic.port_len[0] = WdrrLenA;
+    for (int p = 0; p < 2; p++) begin
+      traffic.port_dest[p] = WdrrRow;
+      traffic.load_pct[p]  = 100;
+      traffic.enable[p]    = 1;
+    end
+    wait_ns(WdrrFillNs);
+    disc_stop_ports();
+    wait_ns(PrioSettleNs);
+    line_one_uplink(WdrrRow, WdrrSlotNs);
+  end
+  drain(drain_limit_ns);
+  sched_final_checks();
+  if (!wdrr) line_check_strict(PrioRow, start_cycle);
+  else line_check_wdrr(WdrrRow, start_cycle);
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 task automatic tests_line(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "line_all64": test_line_all64();
     "pair_tail": test_pair_tail();
+    "prio_strict": test_prio_strict();
     default: found = 1'b0;
   endcase
 endtask
