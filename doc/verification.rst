@@ -544,7 +544,8 @@ These top-level tests of the default build run in both simulators:
   cell logs.
 * ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
   at the ports and takes about 15 s a run.
-* ``prio_strict`` and ``prio_strict_wdrr``, which are short.
+* ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit`` and
+  ``drain_start_deficit_q1611``, which are short.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -1242,12 +1243,12 @@ on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
 
-Service order on an uplink
---------------------------
+Service order and drain start
+-----------------------------
 
-These tests are listed in ``dv/tb/tests_line.txt``. One slot repeats, in
-which uplink 0 serves a single row, and ``circuit_ready`` comes about three
-cycles (6 ns) after each boundary. ``STARVE_NS`` stays 0, so the packet path
+These tests are listed in ``dv/tb/tests_line.txt``. In the two service-order
+tests one slot repeats, in which uplink 0 serves a single row, and
+``circuit_ready`` comes about three cycles (6 ns) after each boundary. ``STARVE_NS`` stays 0, so the packet path
 takes nothing, and the sinks are always ready.
 
 =================  ================================================================
@@ -1265,6 +1266,15 @@ prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 
                    both classes must stay backlogged, and the rounds each was served
                    (its bytes over its quantum) may differ by at most one round and
                    one maximum frame of each class in rounds of its quantum
+drain_start_       classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,132 and
+deficit            4,264 bytes. Port u sends three frames of 6,000 to 9,216 bytes of
+                   class 1 or 2 to a random row of its own, which wait 5 us. A
+                   schedule then starts from idle with one slot of 4,636 ns that gives
+                   uplink u that row, with ``circuit_ready`` 3 to 6 cycles after the
+                   boundary. The first beat of every first window must come at most
+                   24 cycles after its ``circuit_ready``
+drain_start_       the same with quanta of 1,611 and 3,222 bytes, heads of 5,600 to
+deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
 =================  ================================================================
 
 The judgement is made from the frames the testbench sent and saw leave. The
@@ -1277,13 +1287,23 @@ progress at the end of the window and a deficit of up to one frame in each
 class. Both tests keep every end check of the schedule tests, and leave the
 drain start and utilization unchecked, since other tests own them.
 
-On the present design both fail. In ``prio_strict`` the classes of the first
+The drain-start tests judge a window by the measurement of the schedule tests
+(a frame of the row that arrived 64 cycles before the ready and fits), check
+that all eight first windows had such a frame, and keep every end check,
+drain start included. They print, for every uplink, the ready cycle after the
+boundary, the drain start and the class and length of the oldest head.
+
+On the present design all four fail. In ``prio_strict`` the classes of the first
 frames on uplink 0 run 7, 7, 6, 7, 6, 7, 6, 5, 7, 6, 7, 6, 6, 5, and six frames
 start while a higher class holds a head that fits. In ``prio_strict_wdrr``
 class 1 is served 37,120 bytes (18.56 rounds) and class 2 20,910 bytes (3.48
 rounds) in a window of 3,894 ns, both backlogged throughout. With class 1 at
 random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
-6.77 rounds, within the bound. Each run takes under 11,000 cycles.
+6.77 rounds, within the bound. In ``drain_start_deficit`` uplink 6 (row 12,
+a class 1 head of 8,797 bytes) sends its first beat 30 cycles after
+``circuit_ready``. In ``drain_start_deficit_q1611`` three uplinks whose oldest
+head is of class 1 take 25 and 26 cycles, and the uplinks with a class 2 head
+take 17 and 18. Each run takes under 11,000 cycles.
 
 Ingress allocation and cell-log tests
 -------------------------------------

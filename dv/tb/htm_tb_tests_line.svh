@@ -485,6 +485,110 @@ task automatic test_prio_strict();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// DRAIN START BEHIND A DEFICIT
+// Two classes of one level with quanta well below their head frames, so that a round robin needs
+// several rounds before a head may go. Each uplink serves a row of its own that has held such
+// frames for thousands of cycles, and the schedule starts from idle. With +deficit_quantum=N
+// class 1 takes quantum N and class 2 twice that, the heads are about 5,700 bytes, and the row of
+// uplink 0 holds both classes.
+localparam int DeficitLevel = 6;
+localparam int DeficitQuantum = 2132;  // class 1, and twice this for class 2
+localparam int DeficitFrames = 3;  // a row, all of which fit one window
+localparam int DeficitLenMin = 6000;
+localparam int DeficitHeadLen = 5700;
+localparam int DeficitHeadSpread = 100;
+localparam int DeficitSettleNs = 5000;
+localparam int DeficitSlotNs = 4636;
+localparam int DeficitReadyMinNs = 6;  // circuit_ready 3 to 6 cycles after the boundary
+localparam int DeficitReadyMaxNs = 12;
+
+task automatic test_drain_start_deficit();
+  /*verilator no_inline_task*/
+  htm_tb_rng rng;
+  int quantum;
+  bit variant;
+  int rows[NUM_PORTS];
+  int order[$];
+  int pick;
+  int cls;
+  int len;
+  int waiting;
+  int worst;
+  int head;
+  int other;
+  longint start_cycle;
+  longint boundary_cycle;
+  window_t w;
+
+  variant = $value$plusargs("deficit_quantum=%d", quantum);
+  if (!variant) quantum = DeficitQuantum;
+  rng = new(seed * 64 + 51);
+  start_cycle = longint'(cycle);
+  check_utilization = 0;
+  ends_with_drain = 0;
+  line_class_service(1, DeficitLevel, quantum);
+  line_class_service(2, DeficitLevel, 2 * quantum);
+
+  // a row of its own for every uplink
+  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
+  foreach (rows[u]) begin
+    pick = rng.range(0, order.size() - 1);
+    rows[u] = order[pick];
+    order.delete(pick);
+  end
+
+  // frames of class 1 or 2 into each row, both classes into the row of uplink 0 in the variant
+  foreach (rows[u]) begin
+    cls = rng.range(1, 2);
+    for (int n = 0; n < DeficitFrames; n++) begin
+      if (variant && u == 0) cls = 1 + n % 2;
+      len = variant ? rng.range(DeficitHeadLen - DeficitHeadSpread, DeficitHeadLen + DeficitHeadSpread) :
+          rng.range(DeficitLenMin, MaxFrame);
+      model.send_directed(u, rows[u], cls, len);
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  wait_ns(DeficitSettleNs);
+
+  // one slot for every uplink from idle
+  u_optical.gap_min_ns = DeficitReadyMinNs;
+  u_optical.gap_max_ns = DeficitReadyMaxNs;
+  sched_slot(0, DeficitSlotNs, rows);
+  sched_start(1, 1000, 100);
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  // the first window of each uplink
+  waiting = 0;
+  worst = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.slot_count != 1) continue;
+    head = line_voq_head(w.row, 1, w.open_cycle);
+    other = line_voq_head(w.row, 2, w.open_cycle);
+    if (head < 0 || (other >= 0 &&
+        model.frames[other].arrive_last_cycle < model.frames[head].arrive_last_cycle))
+      head = other;
+    boundary_cycle = (w.slot_start_ns * 12 + 24) / 25;
+    $display("uplink %0d row %0d: ready %0d cycles after the boundary, first beat %0d cycles after ready, oldest head class %0d of %0d bytes",
+             w.uplink, w.row, w.open_cycle - boundary_cycle,
+             sched_drain_start_of(i), (head >= 0) ? model.frames[head].cls : -1,
+             (head >= 0) ? model.frames[head].len : 0);
+    if (!sched_frame_waiting(i)) continue;
+    waiting++;
+    if (sched_drain_start_of(i) > worst) worst = sched_drain_start_of(i);
+    check(sched_drain_start_of(i) <= DrainStartLimit, $sformatf(
+          "uplink %0d (row %0d): first beat %0d cycles after circuit_ready", w.uplink, w.row,
+          sched_drain_start_of(i)));
+  end
+  $display("first windows with a frame waiting: %0d, drain start max %0d cycles (target %0d)",
+           waiting, worst, DrainStartLimit);
+  check(waiting == NUM_PORTS, $sformatf("%0d of %0d first windows had a frame waiting", waiting,
+                                        NUM_PORTS));
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 task automatic tests_line(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -492,6 +596,7 @@ task automatic tests_line(input string name, output bit found);
     "line_all64": test_line_all64();
     "pair_tail": test_pair_tail();
     "prio_strict": test_prio_strict();
+    "drain_start_deficit": test_drain_start_deficit();
     default: found = 1'b0;
   endcase
 endtask
