@@ -167,6 +167,9 @@ holds:
 * the queue manager has held off the port's cell links or enqueues until 8
   links or 4 frame ends wait.
 
+A frame none of whose cells waits is enqueued no later than 64 cycles after
+its last beat.
+
 A good frame is discarded with DROP_NOBUF in exactly two cases:
 
 * one of its cells waits while its port's cell queue is full,
@@ -237,8 +240,8 @@ The remap table maps a schedule destination d to a VOQ row, ``remap[d]``. An
 uplink whose entry in the current slot is valid with destination d serves row
 ``remap[d]`` in that slot. If two or more valid entries of one slot resolve to
 the same row, the lowest-numbered uplink serves that row and the others are
-closed for that slot. ``DUP_ROW`` counts one per extra uplink per slot, and
-``ERR_STATUS.DUP_ROW`` is set.
+closed for that slot. Each time such a slot begins, ``DUP_ROW`` counts one
+for each extra uplink and ``ERR_STATUS.DUP_ROW`` is set.
 
 All times are values of ``timebase_ns`` as sampled by the block. The boundary
 cycle of a slot is the first cycle in which ``timebase_ns`` is at or past the
@@ -253,24 +256,32 @@ Circuits and uplink windows
 ``circuit_ready[u]`` and ``circuit_down[u]`` are one-cycle pulses. An event
 sampled in a boundary cycle belongs to the new slot.
 
-* Uplink u *opens* on ``circuit_ready[u]`` if a schedule is running, its
-  entry in the current slot is valid and not closed as a duplicate, and u has
-  not opened before in this slot. Other ready pulses are ignored.
+* Uplink u *opens* on the first ``circuit_ready[u]`` of the slot that finds a
+  schedule running and its entry in the current slot valid and not closed as
+  a duplicate. Every later ready pulse in the slot is ignored.
 * An open uplink *closes* on ``circuit_down[u]``, at the deadline, or at the
-  end of the slot. It does not open again in that slot. A ready and a down in
-  the same cycle leave the uplink closed.
-* While open, the uplink sends frames of the VOQs of its row. A frame's first
-  beat is transferred only while the uplink is open and only if the frame's
-  wire time fits: ``t_first + wire_ns(L) <= deadline``, with t_first the time
-  of its first beat and L its length.
+  end of the slot. It does not open again in that slot. If the ready that
+  would open it comes with a down in the same cycle, the uplink stays closed
+  for the rest of the slot.
+* While open, the uplink sends frames of the VOQs of its row. It selects each
+  frame ahead of its first beat, and selects a frame of length L only if
+  ``max(t + 48, busy_until) + wire_ns(L) <= deadline - 8``, in ns, with t
+  the time of the selection. ``busy_until`` is the time of the first beat of
+  the frame in progress plus the wire times of that frame and of the frames
+  selected behind it. Each cycle in which that frame transfers no beat, as
+  when the sink holds a beat, moves ``busy_until`` on by the advance of
+  ``timebase_ns`` in that cycle. Before the first frame of the slot starts,
+  ``busy_until`` counts from the slot start, or from ``circuit_ready`` if
+  that is later.
 * ``wire_ns(L)`` is ceil((L + ``WIRE_OVERHEAD``) x ``TIME_PER_BYTE`` / 65536).
   With the reset values this is the time of L + 20 bytes at 100 Gb/s.
-* The check is made again at the first beat, against the time of that beat.
-  After it, the block delivers each cell of the frame to the egress within a
-  bound that holds by construction: every cell was read from the buffer
-  before the first beat, or is read within 2 x ``NUM_OUTPUTS`` + 3 cycles (21 at
-  the default build) of being the output's next read and is at the egress
-  5 cycles later.
+* A selected frame's first beat is transferred only while the uplink is open
+  and only if ``t_first + wire_ns(L) <= deadline``, with t_first the time of
+  that beat. After it, the block delivers each cell of the frame to the egress
+  within a bound that holds by construction: every cell was read from the
+  buffer before the first beat, or is read within 2 x ``NUM_OUTPUTS`` + 3
+  cycles (21 at the default build) of being the output's next read and is at
+  the egress 5 cycles later.
 * A frame in progress at ``circuit_down`` is truncated: its next beat ends it
   with the error marker. A frame still in progress when ``timebase_ns``
   reaches the deadline is truncated the same way. ``TRUNCATED`` of the uplink
@@ -297,36 +308,62 @@ It follows that on every uplink whose sink takes every beat it is offered
 before the deadline, the last beat of every frame that is not truncated is
 transferred no later than the deadline of the slot in which it started.
 
+The selection rule also keeps the last byte of every frame on the wire by the
+deadline, because ``busy_until`` follows the wire time and not the bus. With
+``TIME_PER_BYTE`` above its reset value the bus runs well ahead of the wire,
+and an open uplink may then wait for its deadline with a head frame that would
+pass the check at the first beat.
+
 Service order on an uplink
 --------------------------
 
 Among the classes of its row that have a frame and are not fenced, an open
 uplink picks by strict priority on ``PRIO`` (higher first). Classes of equal
 priority share by weighted deficit round robin, with ``WDRR_QUANTUM`` bytes
-added per round. A class whose head frame does not fit before the deadline is
-passed over and the next candidate is tried.
+added per round. A class whose head frame does not meet the selection rule
+(Circuits and uplink windows) is passed over and the next candidate is tried.
 
 Targets at the top level, each measured by ``make test``:
 
 * The first beat on an uplink leaves no more than 24 cycles after the
-  ``circuit_ready`` that opened it, when its row holds a frame that fits.
-* Over every slot whose backlog for the uplink exceeds its capacity, the
-  uplink carries at least 95% of line rate, and the time left unused at the
-  tail of the slot is at most one maximum frame time.
+  ``circuit_ready`` that opened it, when its sink is always ready, no
+  ``circuit_down`` comes, and at the ready its row holds a frame that fits. A
+  frame fits here if its last beat came at least 64 cycles before the ready
+  while none of its cells waited, and it meets the selection rule at the
+  ready with nothing selected before it (``t + 48 + wire_ns(L) <= deadline -
+  8``, t the time of the ready).
+* A window runs from ``circuit_ready`` to the deadline. Over every window
+  whose backlog exceeds that time, with no ``circuit_down`` and a sink that
+  takes beats at least at line rate, the uplink carries at least 95% of line
+  rate, and the time left unused at the tail of the window is at most one
+  maximum frame time. The backlog is the wire time of the frames of the row
+  that were waiting at the ready as above, each no longer than the window.
+  The rate is the wire time of the frames that started in the window and
+  were not truncated, over the time from ``circuit_ready`` to the deadline.
 
 Packet path
 -----------
 
-A VOQ that is not empty and has had no frame sent on an uplink for longer than
-its class's ``STARVE_NS`` moves to the packet path. ``STARVE_NS`` of zero
-disables this for the class. The packet-path port sends the frames of packet-
-path VOQs whenever its sink is ready, with no deadline. While those VOQs hold
-frames and the sink is ready, it sends at the 100 Gb/s line rate for every
-frame size, whether the frames come from one VOQ or from many. It serves
-those VOQs by
-deficit round robin over classes with the ``WDRR_QUANTUM`` of each class, and
-round robin over rows within a class, so every packet-path VOQ is served
-within a bound.
+A VOQ that is not empty moves to the packet path when more than its class's
+``STARVE_NS`` has passed since its last service. Its last service is the
+later of the last selection of one of its frames by any output and the last
+time it became non-empty. A selection counts from the cycle it is made, which
+can be before that frame's first beat, and still counts if the frame is given
+back. Times are taken in steps of 64 ns: the VOQ moves once
+floor(t / 64) - floor(t_s / 64) exceeds floor(``STARVE_NS`` / 64), with t the
+present time and t_s its last service, and a scan checks each VOQ once every
+8 x NUM_DESTS cycles. ``STARVE_NS`` of zero disables this for the class.
+
+The packet-path port sends the frames of packet-path VOQs whenever its sink is
+ready, with no deadline. While those VOQs hold frames and the sink is ready,
+it sends at the 100 Gb/s line rate for every frame size, whether the frames
+come from one VOQ or from many, with one exception. While every uplink also
+carries one VOQ of 65-byte frames, one packet-path VOQ of 65-byte frames is
+carried at 94.7% to 98.8% of line rate, because a fetch from it can take up to
+nine cycles when three or more outputs meet at one frame-link bank. It serves
+those VOQs by deficit round robin over classes with the ``WDRR_QUANTUM`` of
+each class, and round robin over rows within a class, so every packet-path VOQ
+is served within a bound.
 
 A packet-path VOQ returns to the circuit path when a slot begins in which an
 uplink serves its row. The handback starts ``HANDBACK_NS`` before that slot's
@@ -342,21 +379,38 @@ Commits
 -------
 
 Software writes the schedule, the remap table and the thresholds into shadow
-copies, then sets bits of ``COMMIT``. The copies are loaded into the active
-tables at once, all in one cycle, at a slot boundary:
+copies, then sets bits of ``COMMIT``. A commit is applied in one cycle, the
+boundary cycle of a slot, or for the commits applied at once below, a cycle
+shortly after the ``COMMIT`` write. The schedule and remap active copies load
+at the end of that cycle. The threshold active copies load, and the
+``COMMIT`` bits of the applied commits clear, at the end of the next cycle.
+So a read of ``COMMIT`` whose setup phase is the cycle after the
+one in which a commit is applied still shows its bit, and a shadow write whose
+access phase is that cycle is refused.
 
 * If no schedule is running, a pending schedule commit starts the schedule.
   Slot 0 begins at ``EPOCH`` if that is at least 128 ns after the ``COMMIT``
   write, and otherwise no later than 128 ns after the write. The active
-  ``EPOCH`` reads back the actual start. The schedule commit is applied, and
-  its ``COMMIT`` bit clears, when slot 0 begins. Pending remap and threshold
-  commits are applied at once when no schedule is running, also while a
-  committed schedule waits for slot 0.
+  ``EPOCH`` reads back the actual start. The schedule commit is applied in the
+  boundary cycle of slot 0. Pending remap and threshold commits are applied at
+  once when no schedule is running, also while a committed schedule waits for
+  slot 0, and so is a schedule commit with ``NUM_SLOTS`` of zero while no
+  schedule is running or waiting. Such commits are applied in the cycle after
+  the access phase of the ``COMMIT`` write, or up to two cycles later if a
+  commit of the same table was applied in one of the two cycles before that
+  access phase.
 * If a schedule is running, pending commits are applied at the first boundary
-  that is at least the larger of ``PRESELECT_NS`` and the handback lead
-  (``HANDBACK_NS`` + 32 ns) after the ``COMMIT`` write completes. A schedule
-  commit starts the new table at its slot 0 at that boundary, and the active
-  ``EPOCH`` reads back that boundary's time.
+  that is at least the commit lead after the ``COMMIT`` write completes. The
+  commit lead is the largest of 64 ns, ``PRESELECT_NS`` and the handback lead
+  (``HANDBACK_NS`` + 32 ns). A boundary is decided at its decision point, the
+  boundary less the commit lead in force when that point is passed, and takes
+  every commit whose ``COMMIT`` write completed no later than that point. A
+  change of ``PRESELECT_NS`` or ``HANDBACK_NS`` therefore moves the decision
+  point of every boundary not yet decided. A ``COMMIT`` write less than 16
+  cycles after a write to either register may be applied one boundary earlier
+  or later than this rule gives. A schedule commit starts the new table at its
+  slot 0 at that boundary, and the active ``EPOCH`` reads back that boundary's
+  time.
 * A schedule committed with ``NUM_SLOTS`` of zero stops the schedule at that
   boundary. Every uplink closes.
 * ``circuit_ready`` in the boundary cycle of a commit belongs to the new slot
@@ -375,14 +429,15 @@ A write to a shadow entry whose commit is pending is refused with
 shared pool, and ``ERR_STATUS.THR_REFUSED`` is set.
 
 ``COMMITS`` counts the cycles in which commits are applied, that is in which
-one or more active tables are loaded and their ``COMMIT`` bits clear. Commits
-applied in the same cycle count once. The count therefore follows what
-software sees change in the active registers. With a schedule running, every
-commit pending at its boundary is applied there and counts once together. With
-no schedule running, a ``COMMIT`` write that sets ``SCHEDULE`` and ``REMAP``,
-with ``NUM_SLOTS`` above zero, counts two: one for the remap, applied at once,
-and one for the schedule when slot 0 begins. With ``NUM_SLOTS`` of zero the
-same write counts one, because both are applied at once.
+one or more active tables start to load. Their ``COMMIT`` bits clear one cycle
+later, as above. Commits applied in the same cycle count once. The count
+therefore follows what software sees change in the active registers. With a
+schedule running, every commit pending at its boundary is applied there and
+counts once together. With no schedule running, a ``COMMIT`` write that sets
+``SCHEDULE`` and ``REMAP``, with ``NUM_SLOTS`` above zero, counts two: one for
+the remap, applied at once, and one for the schedule when slot 0 begins. With
+``NUM_SLOTS`` of zero the same write counts one, because both are applied at
+once.
 
 Admission and flow control
 --------------------------
@@ -408,7 +463,11 @@ saturating at zero.
   ``XOFF_THR``, or the free shared pool falls below ``SHARED_FLOOR``. It is
   asserted no more than 8 cycles after the cell write that crosses. It is
   released when the sum of its counts is below ``XON_THR``, its headroom count
-  is zero and the free shared pool is at or above ``SHARED_FLOOR``.
+  is zero and the free shared pool is at or above ``SHARED_FLOOR``, no more
+  than 8 cycles after the refund that meets the last of these conditions.
+* A threshold commit that makes a class lossy releases the XOFF of that class
+  on every port at once, whatever its counts. ``pfc_xoff`` falls in the ninth
+  cycle after the cycle in which the commit is applied (see Commits).
 * ``pfc_xoff[8p+c]`` is the XOFF of (p, c). ``pfc_quanta`` of (p, c) is the
   class's ``PAUSE_QUANTA`` while XOFF is asserted and zero otherwise.
 
@@ -482,14 +541,15 @@ offset  name              access  reset         fields
                                                 [3] APB
 0x0018  ERR_ENABLE        RW      0             same bits, enable for ``irq``
 0x001C  FREE_CELLS        RO      NUM_CELLS     cells in the free pool
-0x0020  EPOCH_LO          SH      0             epoch [31:0], ns
-0x0024  EPOCH_HI          SH      0             epoch [63:32]
-0x0028  GUARD_NS          SH      100           guard, ns
+0x0020  EPOCH_LO          SH      0             [31:0] epoch bits [31:0], ns
+0x0024  EPOCH_HI          SH      0             [31:0] epoch bits [63:32]
+0x0028  GUARD_NS          SH      100           [31:0] guard, ns
 0x002C  NUM_SLOTS         SH      0             [6:0] slots in the schedule, 0 to 64
 0x0030  TIME_PER_BYTE     RW      5243          [23:0] wire time of a byte, 2^-16 ns
 0x0034  WIRE_OVERHEAD     RW      20            [7:0] bytes added to each frame
 0x0038  PRESELECT_NS      RW      256           [15:0] commit and pre-selection lead, ns,
-                                                values below 32 act as 32
+                                                below 32 acts as 32 for pre-selection,
+                                                commit lead never below 64 (Commits)
 0x003C  HANDBACK_NS       RW      1024          [15:0] packet-path handback lead, ns
 0x0040  SHARED_FLOOR      SH      C/128         [15:0] cells (threshold table)
 0x0044  MIN_SHARED        SH      C/32          [15:0] cells (threshold table)
@@ -512,25 +572,39 @@ the reset ``HEADROOM`` of the per-class registers, rounded down: 480 in the
 default build, 128 at 4,096 cells and 4 ports, 64 at 4,096 cells and 16
 ports.
 
+``FREE_CELLS`` no longer counts a cell from the cycle after the cycle in
+which it is written, and counts it again from the second cycle after its
+refund. A read returns the count as it stood in its setup phase. For a cell
+of a discarded frame the count therefore rises 385 cycles after it fell.
+
 Per-class registers
 ~~~~~~~~~~~~~~~~~~~
 
-Class c has a block of plain registers at 0x0100 + 0x20 x c, a block of
-threshold shadows at 0x0200 + 0x20 x c and the active thresholds, read-only
-with the same layout, at 0x0300 + 0x20 x c.
+Class c has a block of plain registers at 0x0100 + 0x20 x c:
 
 ======  ================  ======  ============  ===================================================
 offset  name              access  reset         fields
 ======  ================  ======  ============  ===================================================
 +0x00   PRIO              RW      c             [2:0] strict-priority level, 7 is served first
 +0x04   WDRR_QUANTUM      RW      9216          [15:0] bytes per round
-+0x08   STARVE_NS         RW      0             starvation bound in ns, 0 disables
++0x08   STARVE_NS         RW      0             [31:0] starvation bound in ns, 0 disables
 +0x0C   PAUSE_QUANTA      RW      0xFFFF        [15:0] quanta sent with XOFF
+======  ================  ======  ============  ===================================================
+
+It has a block of threshold shadows at 0x0200 + 0x20 x c, and the active
+thresholds, read-only with the same layout, at 0x0300 + 0x20 x c:
+
+======  ================  ======  ============  ===================================================
+offset  name              access  reset         fields
+======  ================  ======  ============  ===================================================
 +0x10   LOSSLESS          SH      c in {3, 4}   [0] class is lossless
 +0x14   XOFF_THR          SH      see below     [15:0] shared cells of one port at which XOFF rises
 +0x18   XON_THR           SH      see below     [15:0] cells of one port below which XOFF falls
 +0x1C   ALPHA_HEADROOM    SH      see below     [3:0] ALPHA, [31:16] HEADROOM cells per port
 ======  ================  ======  ============  ===================================================
+
+The words at +0x10 to +0x1C of a plain block, and at +0x00 to +0x0C of a
+threshold block, are unmapped.
 
 Reset values of the thresholds follow the buffer size: ``HEADROOM`` is the
 smaller of 480 and NUM_CELLS / (4 x NUM_PORTS) (480 in the default build, 256
@@ -555,10 +629,13 @@ read-only, at 0x6000 + 0x80 x s.
 ======  ================  ======  ======  =========================================================
 offset  name              access  reset   fields
 ======  ================  ======  ======  =========================================================
-+0x00   DURATION_NS       SH      0       slot duration in ns
++0x00   DURATION_NS       SH      0       [31:0] slot duration in ns
 +0x04   ENTRY[u]          SH      0       at +0x04 + 4u, [31] valid, [DEST_W-1:0] destination,
                                           for u below NUM_PORTS
 ======  ================  ======  ======  =========================================================
+
+An entry whose destination is at or above NUM_DESTS, which can be written
+where ``DEST_W`` exceeds ``ROW_W``, is not valid whatever its valid bit.
 
 Counters
 ~~~~~~~~
@@ -570,6 +647,15 @@ reading low then high is atomic. A counter increment in the cycle of a clear
 is lost. A read returns the counter as it stood at the end of the setup
 phase, before any increment of that cycle.
 ``CTRL.COUNTER_CLEAR`` clears every counter.
+
+A counter takes its event at the second rising edge of ``clk`` after the edge
+at which the event is seen at the ports or registers: the transfer of a beat,
+the rise of a ``pfc_xoff`` bit, or the end of a boundary cycle or of a cycle
+in which commits are applied. A read whose setup phase follows that second
+edge returns the new value. ``TX_BYTES`` adds the bytes of each beat as it is
+transferred, and ``TX_FRAMES`` and ``TRUNCATED`` count at the transfer of a
+frame's last beat. The other counters count events inside the block and have
+no fixed lag from the ports.
 
 Ingress port p has its counters at 0x1000 + 0x40 x p:
 
@@ -587,7 +673,8 @@ offset  name              counts
 +0x20   DROP_LOSSY_MID
 +0x24   DROP_HEADROOM
 +0x28   DROP_NOBUF
-+0x2C   XOFF_EVENTS       rising edges of any XOFF bit of the port
++0x2C   XOFF_EVENTS       cycles in which one or more XOFF bits of the
+                          port rise
 ======  ================  =============================================
 
 Output o, uplinks 0 to NUM_PORTS-1 and then the packet path at o = NUM_PORTS,
@@ -598,7 +685,8 @@ offset  name              counts
 ======  ================  =============================================
 +0x00   TX_FRAMES         frames whose last beat was transferred,
                           truncated ones included
-+0x04   TX_BYTES_LO       bytes transferred, truncating beat excluded
++0x04   TX_BYTES_LO       bytes transferred, beat by beat, truncating
+                          beat excluded
 +0x08   TX_BYTES_HI
 +0x0C   TRUNCATED         frames ended with the error marker
 +0x10   REWOUND           frames returned to their VOQ unstarted
@@ -621,7 +709,9 @@ whose first beat has been offered is never given back.
 * An uplink closes for the slot: at ``circuit_down`` after its ready, at the
   deadline, at the end of the slot, or when the schedule stops. This includes
   an uplink that never opened in the slot, which gives back the frames it
-  selected before ``circuit_ready``.
+  selected before ``circuit_ready``. If the sink still holds a frame of the
+  uplink at the close, the uplink gives back its other selected frames only
+  when that frame ends, and no other output takes them meanwhile.
 * The oldest frame that an uplink has selected and whose first beat has not
   been transferred can no longer start in time
   (``timebase_ns + 8 + wire_ns(L) > deadline``) for three consecutive cycles
@@ -646,7 +736,7 @@ Requests that meet
 requests in the same cycle                              outcome
 ======================================================  ==========================================
 ``circuit_ready`` in a boundary cycle                   belongs to the new slot
-``circuit_ready`` and ``circuit_down`` on one uplink    the uplink stays closed
+``circuit_ready`` and ``circuit_down`` on one uplink    the uplink stays closed for the slot
 ``circuit_down`` in the cycle of a first beat, or the    the frame has started and is truncated
 cycle before it
 ``COMMIT`` write in a boundary cycle                    applies at a later boundary

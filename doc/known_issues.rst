@@ -294,9 +294,6 @@ Weaknesses
   of the remap shadow until the refetched slot is queued. These rows are a
   superset, so for about 15 cycles the packet path may hold back rows that the
   new slot does not serve.
-* The commit lead is never below 64 ns. With ``PRESELECT_NS`` below 64 and
-  ``HANDBACK_NS`` below 32, a commit written less than 64 ns before a boundary
-  waits for the next one.
 * The VOQ table is 512 flop entries with many read ports, 44% of the gates of
   the design. Moving its views to RAM copies would remove only the view
   multiplexers, because up to 19 entries change a cycle.
