@@ -155,7 +155,7 @@
 #define HTM_SLOT_RESET               0u
 
 /* COMMIT TIMING */
-#define HTM_HB_MARGIN_NS      32u  /* the commit lead is the larger of PRESELECT_NS and HANDBACK_NS + this */
+#define HTM_HB_MARGIN_NS      32u  /* the commit lead is the largest of 64 ns, PRESELECT_NS and HANDBACK_NS + this */
 #define HTM_SCHED_COPY_CYCLES 80u  /* longest wait of a shadow access or COMMIT write after a schedule commit */
 
 /* INGRESS PORT COUNTERS, port p below NUM_PORTS */
