@@ -92,7 +92,11 @@ transfer may wait only if it reads or writes a schedule shadow entry or writes
 controller model applied. A schedule commit with none running counts twice,
 from the cycle its ``COMMIT`` write completes and from the start of slot 0.
 Every other transfer must complete with zero wait states. The master keeps the
-longest wait and its address, which the schedule tests print. The controller
+longest wait and its address, which the schedule tests print. PADDR bits [1:0]
+are left out of the address decode of these checks, as the register map
+ignores them. A test can also hand the master a list of transfers, which it
+runs back to back with each setup phase in the cycle after the previous access
+completed, or ask for the setup phase of a transfer in a given cycle. The controller
 model times a commit from the cycle in which the ``COMMIT`` write completed.
 
 Reference model and scoreboard
@@ -420,6 +424,10 @@ csr_counter_clear      counters after a run from power-up, then ``COUNTER_CLEAR`
 csr_reset_traffic      reset during traffic with the ports sending through it, a
                        counter read and beats in the first cycle after the reset
                        period, reset values of thresholds and tables, traffic again
+csr_clear_read         errored and good frames to one row, then each of six counters
+                       read while it holds a count and again in the access right after
+                       a ``COUNTER_CLEAR`` write, with no idle cycle between them. The
+                       same for a W1C bit, two RW registers, a shadow and ``CTRL``
 adm_sweep4_*           xon_release, zero_loss and refuse at NUM_PORTS=4,
                        NUM_DESTS=16, NUM_CELLS=4096 (headroom 256, MAC delay 326 ns)
 adm_sweep16_*          zero_loss and refuse at NUM_PORTS=16 (headroom 480)

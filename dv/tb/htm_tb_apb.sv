@@ -1,4 +1,4 @@
-// APB4 master with read and write tasks; one transfer at a time.
+// APB4 master with read and write tasks, run one transfer at a time or back to back.
 module htm_tb_apb (
     input wire clk,
     output logic PSEL,
@@ -44,19 +44,21 @@ module htm_tb_apb (
   endfunction
 
   // Only a schedule shadow entry or a COMMIT write may wait, and only until the copy that
-  // follows a schedule commit has ended.
+  // follows a schedule commit has ended. PADDR bits [1:0] take no part in the decode.
   function automatic void check_wait(input bit write, input logic [15:0] addr,
                                      input longint first_cycle, input longint end_cycle,
                                      input int waits);
     bit may_wait;
     longint boundary;
+    logic [15:0] word;
     if (waits == 0) return;
     waited_accesses++;
     if (waits > longest_wait) begin
       longest_wait = waits;
       longest_wait_addr = addr;
     end
-    may_wait = (addr >= ShadowFirst && addr <= ShadowLast) || (write && addr == RegCommit);
+    word = addr & 16'hFFFC;
+    may_wait = (word >= ShadowFirst && word <= ShadowLast) || (write && word == RegCommit);
     boundary = -1;
     foreach (copy_start[i])
     if (copy_start[i] <= end_cycle && copy_start[i] + SchedCopyCycles >= first_cycle)
@@ -90,23 +92,32 @@ module htm_tb_apb (
   end
 
   // REQUEST AND ENGINE
-  // Callers post one request and wait; the engine below runs every transfer.
-  bit req_valid;
-  bit req_write;
-  logic [15:0] req_addr;
-  logic [31:0] req_wdata;
-  logic [3:0] req_strb;
-  logic [31:0] rsp_rdata;
-  bit rsp_err;
+  // Callers post a list of transfers and wait. The engine runs the list with no idle cycle
+  // between transfers, each setup phase in the cycle after the previous access completed.
+  typedef struct {
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+  } transfer_t;
 
-  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                         input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+  bit req_valid;
+  transfer_t req_list[$];
+  longint req_setup_cycle;  // cycle of the first setup phase, -1 for the next one
+  logic [31:0] rsp_rdata[$];
+  bit rsp_err[$];
+
+  // Figures of the last list
+  longint setup_cycles[$];
+  longint done_cycles[$];
+  int wait_counts[$];
+
+  task automatic access_list(input transfer_t list[$], input longint setup_cycle,
+                             output logic [31:0] rdata[$], output bit err[$]);
     while (busy) @(posedge clk);
     busy = 1;
-    req_write = write;
-    req_addr = addr;
-    req_wdata = wdata;
-    req_strb = strb;
+    req_list = list;
+    req_setup_cycle = setup_cycle;
     req_valid = 1;
     wait (!req_valid);
     rdata = rsp_rdata;
@@ -114,41 +125,73 @@ module htm_tb_apb (
     busy  = 0;
   endtask
 
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    transfer_t list[$];
+    logic [31:0] rdata_list[$];
+    bit err_list[$];
+    list.push_back('{write: write, addr: addr, wdata: wdata, strb: strb});
+    access_list(list, -1, rdata_list, err_list);
+    rdata = rdata_list[0];
+    err   = err_list[0];
+  endtask
+
   // Setup on one edge, access on the next, sampled before the edge that completes it.
   initial begin
     int waits;
     longint first_cycle;
+    transfer_t t;
     req_valid = 0;
     forever begin
       wait (req_valid);
-      @(posedge clk);
-      PSEL <= 1'b1;
-      PENABLE <= 1'b0;
-      PWRITE <= req_write;
-      PADDR <= req_addr;
-      PWDATA <= req_write ? req_wdata : 32'h0;
-      PSTRB <= req_write ? req_strb : 4'h0;
-      PPROT <= 3'b000;
-      @(posedge clk);
-      PENABLE <= 1'b1;
-      waits = 0;
-      @(negedge clk);
-      first_cycle = longint'(tb_htm_top.cycle);
-      forever begin
-        if (PREADY === 1'b1) break;
-        waits++;
-        if (waits > MaxWait) break;
-        @(posedge clk);
+      rsp_rdata.delete();
+      rsp_err.delete();
+      setup_cycles.delete();
+      done_cycles.delete();
+      wait_counts.delete();
+      if (req_setup_cycle >= 0) begin
         @(negedge clk);
+        while (longint'(tb_htm_top.cycle) + 1 < req_setup_cycle) @(negedge clk);
+        check(longint'(tb_htm_top.cycle) + 1 == req_setup_cycle, $sformatf(
+              "APB setup phase asked for cycle %0d, already past in cycle %0d", req_setup_cycle,
+              tb_htm_top.cycle));
       end
-      done_cycle = longint'(tb_htm_top.cycle);
-      check(waits <= MaxWait, $sformatf("APB access to %h: PREADY never rose", req_addr));
-      check_wait(req_write, req_addr, first_cycle, done_cycle, waits);
-      rsp_rdata = PRDATA;
-      rsp_err   = PSLVERR;
       @(posedge clk);
-      PSEL <= 1'b0;
-      PENABLE <= 1'b0;
+      foreach (req_list[k]) begin
+        t = req_list[k];
+        PSEL <= 1'b1;
+        PENABLE <= 1'b0;
+        PWRITE <= t.write;
+        PADDR <= t.addr;
+        PWDATA <= t.write ? t.wdata : 32'h0;
+        PSTRB <= t.write ? t.strb : 4'h0;
+        PPROT <= 3'b000;
+        @(posedge clk);
+        PENABLE <= 1'b1;
+        waits = 0;
+        @(negedge clk);
+        first_cycle = longint'(tb_htm_top.cycle);
+        forever begin
+          if (PREADY === 1'b1) break;
+          waits++;
+          if (waits > MaxWait) break;
+          @(posedge clk);
+          @(negedge clk);
+        end
+        done_cycle = longint'(tb_htm_top.cycle);
+        check(waits <= MaxWait, $sformatf("APB access to %h: PREADY never rose", t.addr));
+        check_wait(t.write, t.addr, first_cycle, done_cycle, waits);
+        rsp_rdata.push_back(PRDATA);
+        rsp_err.push_back(PSLVERR);
+        setup_cycles.push_back(first_cycle - 1);
+        done_cycles.push_back(done_cycle);
+        wait_counts.push_back(waits);
+        @(posedge clk);
+        if (k == req_list.size() - 1) begin
+          PSEL <= 1'b0;
+          PENABLE <= 1'b0;
+        end
+      end
       req_valid = 0;
     end
   end
@@ -179,6 +222,33 @@ module htm_tb_apb (
     bit err;
     read(addr, data, err);
     check(!err, $sformatf("read of %h refused", addr));
+  endtask
+
+  // A write and a read whose setup phase is the cycle after the write completes
+  task automatic write_then_read(input logic [15:0] write_addr, input logic [31:0] data,
+                                 input logic [15:0] read_addr, output logic [31:0] rdata,
+                                 output bit write_err, output bit read_err);
+    transfer_t list[$];
+    logic [31:0] rdata_list[$];
+    bit err_list[$];
+    list.push_back('{write: 1'b1, addr: write_addr, wdata: data, strb: 4'hF});
+    list.push_back('{write: 1'b0, addr: read_addr, wdata: 32'h0, strb: 4'h0});
+    access_list(list, -1, rdata_list, err_list);
+    write_err = err_list[0];
+    read_err = err_list[1];
+    rdata = rdata_list[1];
+  endtask
+
+  // A read whose setup phase is the given cycle
+  task automatic read_at(input longint setup_cycle, input logic [15:0] addr,
+                         output logic [31:0] data, output bit err);
+    transfer_t list[$];
+    logic [31:0] rdata_list[$];
+    bit err_list[$];
+    list.push_back('{write: 1'b0, addr: addr, wdata: 32'h0, strb: 4'h0});
+    access_list(list, setup_cycle, rdata_list, err_list);
+    data = rdata_list[0];
+    err  = err_list[0];
   endtask
 
 endmodule

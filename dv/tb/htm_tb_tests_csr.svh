@@ -197,12 +197,166 @@ task automatic test_csr_reset_traffic();
   adm_final_checks();
 endtask
 
+// ACCESSES BACK TO BACK AFTER A WRITE
+// Port 0 sends errored frames and port 1 good ones to row 5, which uplink 0 serves in every
+// slot. Each counter is read once it holds a count, then CTRL.COUNTER_CLEAR is written and the
+// counter read with its setup phase in the cycle after that write. A W1C, two RW registers,
+// a shadow and CTRL are then written and read back the same way.
+localparam int CsrRow = 5;
+
+function automatic int csr_frames_of(int port);
+  int n;
+  n = 0;
+  foreach (model.frames[i]) if (model.frames[i].port == port) n++;
+  return n;
+endfunction
+
+task automatic csr_send(input int errored, input int good);
+  /*verilator no_inline_task*/
+  int target[2];
+  target[0] = csr_frames_of(0) + errored;
+  target[1] = csr_frames_of(1) + good;
+  for (int p = 0; p < 2; p++) traffic.enable[p] = (csr_frames_of(p) < target[p]);
+  while (traffic.enable[0] || traffic.enable[1]) begin
+    @(posedge clk);
+    for (int p = 0; p < 2; p++) if (csr_frames_of(p) >= target[p]) traffic.enable[p] = 0;
+  end
+  wait_ns(1000);
+  drain(drain_limit_ns);
+endtask
+
+// Counts from the model and scoreboard since the last clear
+function automatic longint csr_expected(input string name);
+  longint n;
+  n = 0;
+  foreach (model.frames[i]) begin
+    if (!model.counted(i)) continue;
+    case (name)
+      "DROP_ERROR": if (model.frames[i].port == 0 && model.frames[i].fate == FATE_DROP_ERROR) n++;
+      "RX_FRAMES": if (model.frames[i].port == 1 && model.frames[i].departures > 0) n++;
+      "RX_BYTES_LO":
+      if (model.frames[i].port == 1 && model.frames[i].departures > 0) n += model.frames[i].len;
+      default: ;
+    endcase
+  end
+  case (name)
+    "TX_FRAMES": n = sb.tx_frames[0];
+    "TX_BYTES_LO": n = sb.tx_bytes[0];
+    "COMMITS": n = model.commits;
+    default: ;
+  endcase
+  return n;
+endfunction
+
+task automatic csr_clear_then_read(input string name, input logic [15:0] addr);
+  /*verilator no_inline_task*/
+  logic [31:0] v;
+  logic [31:0] expected;
+  bit write_err;
+  bit read_err;
+  expected = 32'(csr_expected(name));
+  check(expected != 0, $sformatf("%s holds no count before the clear", name));
+  expect_reg(addr, expected, 32'hFFFF_FFFF, {name, " before the clear"});
+
+  u_apb.write_then_read(RegCtrl, 1, addr, v, write_err, read_err);
+  check(u_apb.setup_cycles[1] == u_apb.done_cycles[0] + 1, $sformatf(
+        "read of %s set up in cycle %0d, the clear completed in cycle %0d", name,
+        u_apb.setup_cycles[1], u_apb.done_cycles[0]));
+  model.count_start_cycle = u_apb.done_cycles[0];
+  model.commits = 0;
+  model.dup_rows = 0;
+  sb.clear_counts();
+  u_pfc.clear_counts();
+  $display("%s: %0d before COUNTER_CLEAR (access phase cycle %0d), %0d in the read set up in cycle %0d",
+           name, expected, u_apb.done_cycles[0], v, u_apb.setup_cycles[1]);
+  check(!write_err && !read_err && v == 0, $sformatf(
+        "%s reads %0d (PSLVERR %0d %0d) in the access after COUNTER_CLEAR, expected 0", name, v,
+        write_err, read_err));
+  expect_reg(addr, 0, 32'hFFFF_FFFF, {name, " after the clear"});
+endtask
+
+task automatic csr_write_then_read(input logic [15:0] addr, input logic [31:0] data,
+                                   input logic [31:0] expected, input logic [31:0] mask,
+                                   input string name);
+  /*verilator no_inline_task*/
+  logic [31:0] v;
+  bit write_err;
+  bit read_err;
+  u_apb.write_then_read(addr, data, addr, v, write_err, read_err);
+  check(u_apb.setup_cycles[1] == u_apb.done_cycles[0] + 1, $sformatf(
+        "read of %s set up in cycle %0d, the write completed in cycle %0d", name,
+        u_apb.setup_cycles[1], u_apb.done_cycles[0]));
+  check(!write_err && !read_err && (v & mask) == (expected & mask), $sformatf(
+        "%s reads %h (PSLVERR %0d %0d) in the access after a write of %h, expected %h", name, v,
+        write_err, read_err, data, expected & mask));
+endtask
+
+task automatic test_csr_clear_read();
+  /*verilator no_inline_task*/
+  int entries[NUM_PORTS];
+  logic [31:0] v;
+  bit err;
+  exact_drops = 1;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = CsrRow;
+  traffic.dest_hi = CsrRow;
+  traffic.bad_kind = 0;
+  traffic.port_bad_pct[0] = 100;
+  traffic.port_bad_pct[1] = 0;
+  traffic.load_pct[0] = 20;
+  traffic.load_pct[1] = 20;
+  foreach (entries[u]) entries[u] = -1;
+  entries[0] = CsrRow;
+  u_optical.program_slot(0, slot_ns, entries);
+  u_optical.program_schedule(1, longint'(timebase_ns) + 1000, 100);
+  u_optical.commit(CommitSchedule);
+  wait_ns(1500);
+
+  // counters
+  csr_send(3, 0);
+  csr_clear_then_read("DROP_ERROR", RegPortCounters + 16'h0C);
+  csr_send(3, 3);
+  csr_clear_then_read("RX_FRAMES", RegPortCounters + 16'h40);
+  csr_send(0, 3);
+  csr_clear_then_read("RX_BYTES_LO", RegPortCounters + 16'h44);
+  csr_send(0, 3);
+  csr_clear_then_read("TX_FRAMES", RegOutCounters);
+  csr_send(0, 3);
+  csr_clear_then_read("TX_BYTES_LO", RegOutCounters + 16'h04);
+  u_optical.program_remap(CsrRow + 1, CsrRow + 2);
+  u_optical.program_remap(CsrRow + 2, CsrRow + 1);
+  u_optical.commit(CommitRemap);
+  while (u_optical.remap_pending) @(posedge clk);
+  wait_ns(100);
+  csr_clear_then_read("COMMITS", RegCommits);
+
+  // other access types
+  u_apb.read(16'h2000, v, err);
+  check(err, "unmapped read without PSLVERR");
+  expect_reg(RegErrStatus, ErrApb, ErrApb, "ERR_STATUS.APB after PSLVERR");
+  csr_write_then_read(RegErrStatus, ErrApb, 0, ErrApb, "ERR_STATUS.APB (W1C)");
+  csr_write_then_read(RegTimePerByte, 5000, 5000, 32'hFF_FFFF, "TIME_PER_BYTE");
+  u_apb.write_ok(RegTimePerByte, 5243);
+  csr_write_then_read(16'(RegClassBase + ClassStride * 5 + OffPauseQuanta), 16'h1357, 16'h1357,
+                      32'hFFFF, "PAUSE_QUANTA of class 5");
+  u_apb.write_ok(16'(RegClassBase + ClassStride * 5 + OffPauseQuanta), 16'hFFFF);
+  csr_write_then_read(RegRemap + 16'(4 * 9), 3, 3, 32'(NUM_DESTS - 1), "remap shadow 9");
+  u_apb.write_ok(RegRemap + 16'(4 * 9), u_optical.shadow_remap[9]);
+  csr_write_then_read(RegCtrl, 1, 0, 32'h1, "CTRL");
+
+  ends_with_drain = 0;
+  drain(drain_limit_ns);
+  adm_final_checks();
+endtask
+
 task automatic tests_csr(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "csr_counter_clear": test_csr_counter_clear();
     "csr_reset_traffic": test_csr_reset_traffic();
+    "csr_clear_read": test_csr_clear_read();
     default: found = 1'b0;
   endcase
 endtask
