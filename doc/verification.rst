@@ -292,6 +292,13 @@ sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
                      circuit up in the boundary cycle. All uplinks of a slot open in
                      one cycle, drain start on each uplink over at least eight
                      windows with a frame waiting
+sched_handback_idle  row 9 class 7 starved onto the packet path (``STARVE_NS`` 200) by
+                     every port at 25% with frames of 64 to 200 bytes, then a table of
+                     one 1,500 ns slot giving the row to uplink 0, committed with no
+                     schedule running and its epoch 208 to 508 ns ahead (drawn from
+                     the seed), inside the handback lead of 1,180 ns. No packet-path
+                     frame of the row starts after the ``COMMIT`` write until that slot
+                     ends
 sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
                      ``sched_drain_start`` and ``sched_all_open`` with every port at
                      bus rate (back-to-back beats) from 300 ns before to 200 ns
@@ -334,6 +341,11 @@ moves when an uplink opened on the row between them and no packet-path frame
 of the VOQ was in progress through that whole window. A slot whose uplink
 never opened leaves the VOQ on the packet path. ``sched_handback`` also checks
 the exact count, which follows from its stimulus.
+
+The handback of a slot begins ``HANDBACK_NS`` before its boundary in these
+checks. For the first slot of a schedule started from rest whose ``COMMIT``
+write came later than that, it begins in the cycle after the write, because
+the rows were not known before it.
 
 The tests other than ``sched_util`` print the utilization and tail waste but
 do not check them, because their slots are too short for the target.

@@ -69,6 +69,7 @@ module htm_tb_optical #(
   bit schedule_pending;
   bit remap_pending;
   longint commit_write_ns;
+  longint start_decided_ns;  // last COMMIT write that decided the rows of a start from rest
   longint last_load_cycle;
   int slot;
   longint slot_count;
@@ -144,6 +145,7 @@ module htm_tb_optical #(
     commit_boundary_cycles.delete();
     commit_write_cycles.delete();
     last_load_cycle = -1;
+    start_decided_ns = -1;
   endfunction
 
   initial clear_tables();
@@ -209,6 +211,7 @@ module htm_tb_optical #(
     if (mask & CommitRemap) begin
       if (!running) apply_remap();
       else remap_pending = 1;
+      if (start_pending) start_decided_ns = now_ns;
     end
     if (mask & CommitSchedule) begin
       // a stop before slot 0 cancels the start
@@ -218,6 +221,7 @@ module htm_tb_optical #(
         count_load(load_cycle);
       end else if (!running && !start_pending) begin
         apply_schedule();
+        start_decided_ns = now_ns;
         tb_htm_top.u_apb.note_copy(tb_htm_top.u_apb.done_cycle);
         if (active_slots == 0) count_load(load_cycle);
         else if (shadow_epoch >= now_ns + StartLead) begin
@@ -250,7 +254,7 @@ module htm_tb_optical #(
     slot_count = 0;
     tb_htm_top.u_apb.note_copy((actual * 12 + 24) / 25);
     count_load((actual * 12 + 24) / 25);
-    begin_slot(actual);
+    begin_slot(actual, start_decided_ns);
   endtask
 
   function automatic void apply_remap();
@@ -269,7 +273,8 @@ module htm_tb_optical #(
   endfunction
 
   // SLOT START
-  function automatic void begin_slot(longint start);
+  // decided_ns is the COMMIT write of a table that starts here from rest, -1 elsewhere
+  function automatic void begin_slot(longint start, longint decided_ns);
     longint duration;
     int row;
     bit taken[int];
@@ -297,7 +302,7 @@ module htm_tb_optical #(
       end else begin
         taken[row] = 1;
         winner[u]  = 1;
-        model.add_served(start, row);
+        model.add_served(start, row, decided_ns);
         slot_entries.push_back('{uplink: u, row: row, start_ns: start, end_ns: slot_end,
                                window: -1});
         entry_of[u] = slot_entries.size() - 1;
@@ -354,7 +359,7 @@ module htm_tb_optical #(
         slot_count = 0;
         tb_htm_top.u_apb.note_copy(next_cycle);
         count_load(next_cycle);
-        begin_slot(start_ns);
+        begin_slot(start_ns, start_decided_ns);
       end else if (running && next_ns >= slot_end) begin
         if ((schedule_pending || remap_pending) && slot_end - commit_write_ns >= commit_lead_ns())
         begin
@@ -378,7 +383,7 @@ module htm_tb_optical #(
           end
         end else begin
           slot = (slot + 1 >= active_slots) ? 0 : slot + 1;
-          begin_slot(slot_end);
+          begin_slot(slot_end, -1);
         end
       end
 

@@ -26,6 +26,7 @@ package htm_tb_ref_pkg;
   typedef struct {
     longint boundary_ns;
     int row;
+    longint decided_ns;  // COMMIT write of a table started inside the handback lead, else -1
   } served_t;
 
   // Register reset values and access types
@@ -272,8 +273,18 @@ package htm_tb_ref_pkg;
       open_window[uplink] = -1;
     endfunction
 
-    function void add_served(longint boundary_ns, int row);
-      served.push_back('{boundary_ns: boundary_ns, row: row});
+    function void add_served(longint boundary_ns, int row, longint decided_ns);
+      served.push_back('{boundary_ns: boundary_ns, row: row, decided_ns: decided_ns});
+    endfunction
+
+    // The packet path holds back a served row from HANDBACK_NS before the boundary, or from
+    // the cycle after the COMMIT write where the table was committed later than that.
+    function longint handback_start_ns(int k);
+      longint start;
+      start = served[k].boundary_ns - handback_ns;
+      if (served[k].decided_ns >= 0 && served[k].decided_ns + 1 > start)
+        start = served[k].decided_ns + 1;
+      return start;
     endfunction
 
     // WIRE TIME WITH THE PROGRAMMED RATE

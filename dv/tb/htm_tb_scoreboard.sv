@@ -196,7 +196,7 @@ package htm_tb_sb_pkg;
             "%s: packet path with STARVE_NS zero for the class", where));
       in_handback = 0;
       foreach (m.served[i])
-      if (m.served[i].row == f.dest && ns >= m.served[i].boundary_ns - m.handback_ns &&
+      if (m.served[i].row == f.dest && ns >= m.handback_start_ns(i) &&
           ns < m.served[i].boundary_ns)
         in_handback = 1;
       check(!in_handback, $sformatf("%s: packet path starts a frame inside the handback lead", where

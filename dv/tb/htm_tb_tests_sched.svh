@@ -144,7 +144,7 @@ function automatic int sched_handback_violations();
     if (f.departures == 0 || f.out != NUM_PORTS || !model.counted(i)) continue;
     foreach (model.served[k])
     if (model.served[k].row == f.dest &&
-        f.leave_first_ns >= model.served[k].boundary_ns - model.handback_ns &&
+        f.leave_first_ns >= model.handback_start_ns(k) &&
         f.leave_first_ns < model.served[k].boundary_ns) begin
       n++;
       if (n <= 3)
@@ -1444,6 +1444,95 @@ task automatic test_sched_all_open();
   end
 endtask
 
+// 16. A SCHEDULE STARTED INSIDE THE HANDBACK LEAD
+// Row 9 class 7 is on the packet path, fed by every port at a quarter of line rate with frames
+// of 64 to 200 bytes, so the packet path starts a frame of the row every few cycles. A table
+// whose one slot gives the row to uplink 0 is committed with its epoch 208 to 508 ns ahead,
+// well inside the handback lead of 1,180 ns. From the COMMIT write on, the packet path must
+// start no frame of the row until that slot has ended.
+task automatic test_sched_handback_idle();
+  /*verilator no_inline_task*/
+  int rows[NUM_PORTS];
+  int row;
+  int cls;
+  int lead_ns;
+  int started;
+  int earlier;
+  longint epoch;
+  longint commit_cycle;
+  longint commit_ns;
+  longint slot_end_ns;
+  longint first_after;
+  frame_t f;
+  htm_tb_rng rng;
+  row = 9;
+  cls = 7;
+  rng = new(seed * 64 + 61);
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  u_apb.write_ok(RegClassBase + ClassStride * cls + OffStarve, 200);
+  model.starve_ns[cls] = 200;
+  u_apb.write_ok(RegHandback, 1148);
+  model.handback_ns = 1148;
+  foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == cls);
+  traffic.len_min = MinFrame;
+  traffic.len_max = 200;
+  traffic.dest_lo = row;
+  traffic.dest_hi = row;
+  sched_traffic(0, NUM_PORTS - 1, 25);
+  wait_ns(3000);
+  earlier = sched_departed(NUM_PORTS, row, cls, cls);
+  check(earlier > 0, "no frame of the row on the packet path before the commit");
+
+  // one slot serving the row, committed with its epoch inside the handback lead
+  sched_no_entries(rows);
+  rows[0] = row;
+  sched_slot(0, 1500, rows);
+  lead_ns = rng.range(208, 508);
+  // the four writes after the epoch is taken and the COMMIT write take about 30 ns
+  epoch = longint'(timebase_ns) + lead_ns + 30;
+  u_optical.program_schedule(1, epoch, 100);
+  u_optical.commit(CommitSchedule);
+  commit_cycle = u_apb.done_cycle;
+  commit_ns = cycle_to_ns(commit_cycle);
+  slot_end_ns = epoch + 1500;
+  $display("COMMIT written in cycle %0d at %0d ns, epoch %0d ns ahead, handback lead %0d ns",
+           commit_cycle, commit_ns, epoch - commit_ns, model.handback_ns + 32);
+  check(epoch - commit_ns >= 128 && epoch - commit_ns < model.handback_ns + 32, $sformatf(
+        "epoch %0d ns after the COMMIT write, not inside the handback lead", epoch - commit_ns));
+
+  // a few slots of the table, then a stop and the drain on the packet path
+  while (longint'(timebase_ns) < slot_end_ns + 3 * 1500 + 200) @(posedge clk);
+  sched_stop_traffic();
+  stop_schedule();
+  sched_wait_applied();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  started = 0;
+  first_after = -1;
+  foreach (model.frames[i]) begin
+    f = model.frames[i];
+    if (f.departures == 0 || f.out != NUM_PORTS || f.dest != row || !model.counted(i)) continue;
+    if (f.leave_first_cycle <= commit_cycle) continue;
+    if (first_after < 0 || f.leave_first_cycle < first_after) first_after = f.leave_first_cycle;
+    if (f.leave_first_ns >= slot_end_ns) continue;
+    started++;
+    if (started <= 3)
+      $display("packet path: frame %0d of row %0d starts in cycle %0d, %0d cycles after the COMMIT write",
+               i, row, f.leave_first_cycle, f.leave_first_cycle - commit_cycle);
+  end
+  $display("packet-path frames of row %0d before the commit: %0d, started from the COMMIT write to the end of the first slot: %0d (target 0)",
+           row, earlier, started);
+  if (first_after >= 0)
+    $display("first packet-path frame of row %0d after the commit: %0d cycles after the COMMIT write, the first slot ends %0d ns after it",
+             row, first_after - commit_cycle, slot_end_ns - commit_ns);
+  check(started == 0, $sformatf(
+        "%0d packet-path frames of row %0d start after the COMMIT write, inside the handback",
+        started, row));
+endtask
+
 task automatic tests_sched(input string name, output bit found);
   /*verilator no_inline_task*/
   longint start_cycle;
@@ -1454,7 +1543,7 @@ task automatic tests_sched(input string name, output bit found);
                    "sched_handback", "sched_remap", "sched_sinks", "sched_jitter",
                    "sched_stall_sweep", "sched_copy", "sched_handback_lead", "sched_down_first",
                    "sched_no_ready", "sched_all_open", "sched_drain_start_bus",
-                   "sched_all_open_bus"})
+                   "sched_all_open_bus", "sched_handback_idle"})
     check_utilization = 0;
   start_cycle = longint'(cycle);
   case (name)
@@ -1473,6 +1562,7 @@ task automatic tests_sched(input string name, output bit found);
     "sched_down_first": test_sched_down_first();
     "sched_no_ready": test_sched_no_ready();
     "sched_all_open": test_sched_all_open();
+    "sched_handback_idle": test_sched_handback_idle();
     "sched_drain_start_bus": begin
       sched_bus_bursts = 1;
       test_sched_drain_start();
