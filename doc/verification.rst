@@ -95,7 +95,11 @@ transfer may wait only if it reads or writes a schedule shadow entry or writes
 controller model applied. A schedule commit with none running counts twice,
 from the cycle its ``COMMIT`` write completes and from the start of slot 0.
 Every other transfer must complete with zero wait states. The master keeps the
-longest wait and its address, which the schedule tests print. The controller
+longest wait and its address, which the schedule tests print. PADDR bits [1:0]
+are left out of the address decode of these checks, as the register map
+ignores them. A test can also hand the master a list of transfers, which it
+runs back to back with each setup phase in the cycle after the previous access
+completed, or ask for the setup phase of a transfer in a given cycle. The controller
 model times a commit from the cycle in which the ``COMMIT`` write completed.
 
 Reference model and scoreboard
@@ -291,6 +295,13 @@ sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
                      circuit up in the boundary cycle. All uplinks of a slot open in
                      one cycle, drain start on each uplink over at least eight
                      windows with a frame waiting
+sched_handback_idle  row 9 class 7 starved onto the packet path (``STARVE_NS`` 200) by
+                     every port at 25% with frames of 64 to 200 bytes, then a table of
+                     one 1,500 ns slot giving the row to uplink 0, committed with no
+                     schedule running and its epoch 208 to 508 ns ahead (drawn from
+                     the seed), inside the handback lead of 1,180 ns. No packet-path
+                     frame of the row starts after the ``COMMIT`` write until that slot
+                     ends
 sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
                      ``sched_drain_start`` and ``sched_all_open`` with every port at
                      bus rate (back-to-back beats) from 300 ns before to 200 ns
@@ -333,6 +344,11 @@ moves when an uplink opened on the row between them and no packet-path frame
 of the VOQ was in progress through that whole window. A slot whose uplink
 never opened leaves the VOQ on the packet path. ``sched_handback`` also checks
 the exact count, which follows from its stimulus.
+
+The handback of a slot begins ``HANDBACK_NS`` before its boundary in these
+checks. For the first slot of a schedule started from rest whose ``COMMIT``
+write came later than that, it begins in the cycle after the write, because
+the rows were not known before it.
 
 The tests other than ``sched_util`` print the utilization and tail waste but
 do not check them, because their slots are too short for the target.
@@ -423,6 +439,10 @@ csr_counter_clear      counters after a run from power-up, then ``COUNTER_CLEAR`
 csr_reset_traffic      reset during traffic with the ports sending through it, a
                        counter read and beats in the first cycle after the reset
                        period, reset values of thresholds and tables, traffic again
+csr_clear_read         errored and good frames to one row, then each of six counters
+                       read while it holds a count and again in the access right after
+                       a ``COUNTER_CLEAR`` write, with no idle cycle between them. The
+                       same for a W1C bit, two RW registers, a shadow and ``CTRL``
 adm_sweep4_*           xon_release, zero_loss and refuse at NUM_PORTS=4,
                        NUM_DESTS=16, NUM_CELLS=4096 (headroom 256, MAC delay 326 ns)
 adm_sweep16_*          zero_loss and refuse at NUM_PORTS=16 (headroom 480)
