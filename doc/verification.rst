@@ -64,10 +64,13 @@ a commit was applied.
 
 Sinks hold ``tready`` high (bus rate), pace it to line rate, drop it at random,
 stall for random runs of cycles, or nearly stop it from 300 ns before each
-deadline. Two more patterns serve the schedule tests. One paces to line rate
+deadline. Three more patterns serve the schedule tests. One paces to line rate
 and stalls once a window, from a planned offset before the deadline cycle, on
-the next first, middle or last beat. The other holds the first beat offered in
-each window for one cycle.
+the next first, middle or last beat. Another holds the first beat offered in
+each window for one cycle, and the third is ready except through the last
+150 ns before each deadline. Sinks drive ``tready`` low in the reset period
+unless a test asks for them to hold it high there too, which AXI4-Stream
+allows.
 
 Each uplink sink checks the truncation rule of the specification exactly. D
 is the first cycle at or past the deadline, or the cycle after
@@ -299,6 +302,16 @@ sched_handback_idle  row 9 class 7 starved onto the packet path (``STARVE_NS`` 2
                      the seed), inside the handback lead of 1,180 ns. No packet-path
                      frame of the row starts after the ``COMMIT`` write until that slot
                      ends
+commit_alias         the default schedule under 20% load. Three rounds commit the live
+                     table, then write ``COMMIT`` at 0x0011, 0x0012 and 0x0013 with the
+                     schedule and remap bits 0 to 3 cycles after that commit applies,
+                     during the schedule copy. The write must wait, then the pending
+                     bits, ``EPOCH_LO_ACT`` and the remap swap it commits as for 0x0010
+copy_read_last       two-slot tables that differ in every word of their slots,
+                     committed 41 times. After each flip one shadow word is read with
+                     its setup phase 16 to 56 cycles after the boundary cycle, one
+                     offset per commit. Every read returns the live table, and the
+                     sweep must cross the end of the copy (some reads wait, some not)
 sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
                      ``sched_drain_start`` and ``sched_all_open`` with every port at
                      bus rate (back-to-back beats) from 300 ns before to 200 ns
@@ -440,6 +453,10 @@ csr_clear_read         errored and good frames to one row, then each of six coun
                        read while it holds a count and again in the access right after
                        a ``COUNTER_CLEAR`` write, with no idle cycle between them. The
                        same for a W1C bit, two RW registers, a shadow and ``CTRL``
+reset_ready_sinks      the reset test with every uplink and packet-path sink holding
+                       ``tready`` high from the power-up reset on, reset periods
+                       included (``+sink_ready_in_reset``). Every check of the reset
+                       test, and the cycles of each reset with every sink ready
 adm_sweep4_*           xon_release, zero_loss and refuse at NUM_PORTS=4,
                        NUM_DESTS=16, NUM_CELLS=4096 (headroom 256, MAC delay 326 ns)
 adm_sweep16_*          zero_loss and refuse at NUM_PORTS=16 (headroom 480)

@@ -199,10 +199,15 @@ module htm_tb_optical #(
   // schedule running, remap and threshold commits and a schedule of zero slots load in the next
   // cycle, and a schedule of one or more slots loads at the start of its slot 0.
   task automatic commit(input int mask);
+    commit_to(16'(RegCommit), mask);
+  endtask
+
+  // The same through any address that decodes to COMMIT
+  task automatic commit_to(input logic [15:0] addr, input int mask);
     bit err;
     longint now_ns;
     longint load_cycle;
-    tb_htm_top.u_apb.write(16'(RegCommit), 32'(mask), err);
+    tb_htm_top.u_apb.write(addr, 32'(mask), err);
     check(!err, $sformatf("COMMIT write %0h refused", mask));
     now_ns = cycle_to_ns(tb_htm_top.u_apb.done_cycle);
     load_cycle = tb_htm_top.u_apb.done_cycle + 1;

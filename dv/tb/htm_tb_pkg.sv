@@ -182,6 +182,7 @@ package htm_tb_pkg;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
     int cell_gap;  // idle cycles between the cells of a frame, 0 for back-to-back beats
     int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
+    bit sink_ready_in_reset;  // tready high through the reset period as well
     int period_cycles[];  // per port, a frame start exactly every N cycles, 0 for paced load
     longint period_origin;  // a cycle in which a periodic port may start a frame
     int sink_ready_pct;
@@ -209,6 +210,7 @@ package htm_tb_pkg;
       end
       period_origin = 0;
       foreach (sink_mode[o]) sink_mode[o] = 0;
+      sink_ready_in_reset = 0;
       len_min = MinFrame;
       len_max = MaxFrame;
       len_edge_pct = 0;

@@ -55,6 +55,7 @@ module htm_tb_sink #(
   localparam int StallLeadNs = 300;
   localparam int StallTailNs = 50;
   localparam int SweepGiveUp = 8;  // cycles past the deadline a sweep stall may still begin
+  localparam int CloseStallNs = 150;
 
   htm_tb_rng rng;
   int credit;
@@ -118,7 +119,7 @@ module htm_tb_sink #(
     int plan;
     int offset;
     if (!rst_n) begin
-      tready <= 1'b0;
+      tready <= (traffic != null) && traffic.sink_ready_in_reset;
       credit = 0;
       stall_left = 0;
       holding = 0;
@@ -213,7 +214,7 @@ module htm_tb_sink #(
       if (tvalid && tready)
         credit = credit - CreditScale * ($countones(tkeep) + (tlast ? FrameOverhead : 0));
       if (credit < CreditScale * 2 * BeatBytes) credit = credit + LineCreditPerCycle;
-      if (!run) tready <= 1'b0;
+      if (!run) tready <= traffic.sink_ready_in_reset;
       else
         case (traffic.sink_mode[OUTPUT])
           1: tready <= credit >= 0;
@@ -260,6 +261,11 @@ module htm_tb_sink #(
               if (tvalid) hold_window = w;
               tready <= tvalid;
             end else tready <= 1'b1;
+          end
+          7: begin
+            // low through the last CloseStallNs before each deadline
+            tready <= !(slot_running && longint'(timebase_ns) + CloseStallNs >= slot_deadline &&
+                        longint'(timebase_ns) < slot_deadline);
           end
           default: tready <= 1'b1;
         endcase

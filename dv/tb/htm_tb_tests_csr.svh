@@ -350,6 +350,30 @@ task automatic test_csr_clear_read();
   adm_final_checks();
 endtask
 
+// SINKS READY THROUGH RESET
+// Every uplink and packet-path sink holds tready high from the first reset on, reset periods
+// included, which AXI4-Stream allows. The sequence is that of the reset test, with a reset in
+// the middle of frames, and the cycles of reset periods with every sink ready are counted.
+int csr_ready_reset_cycles;
+
+always @(negedge clk)
+  if (!run_q2 && m_axis_tready == '1 && pkt_axis_tready === 1'b1) csr_ready_reset_cycles++;
+
+task automatic test_reset_ready_sinks();
+  /*verilator no_inline_task*/
+  int at_start;
+  check(traffic.sink_ready_in_reset, "the sinks were not ready through the power-up reset");
+  at_start = csr_ready_reset_cycles;
+  $display("cycles of the power-up reset with every sink ready: %0d", at_start);
+  check(at_start >= 4, $sformatf("every sink ready in %0d cycles of the power-up reset", at_start));
+  foreach (traffic.sink_mode[o]) traffic.sink_mode[o] = 0;
+  test_reset();
+  $display("cycles of the reset in traffic with every sink ready: %0d",
+           csr_ready_reset_cycles - at_start);
+  check(csr_ready_reset_cycles - at_start >= 3, $sformatf(
+        "every sink ready in %0d cycles of the reset in traffic", csr_ready_reset_cycles - at_start));
+endtask
+
 task automatic tests_csr(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -357,6 +381,7 @@ task automatic tests_csr(input string name, output bit found);
     "csr_counter_clear": test_csr_counter_clear();
     "csr_reset_traffic": test_csr_reset_traffic();
     "csr_clear_read": test_csr_clear_read();
+    "reset_ready_sinks": test_reset_ready_sinks();
     default: found = 1'b0;
   endcase
 endtask

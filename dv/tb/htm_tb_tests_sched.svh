@@ -1533,6 +1533,158 @@ task automatic test_sched_handback_idle();
         started, row));
 endtask
 
+// 17. COMMIT WRITES THROUGH THE ALIASES OF ITS ADDRESS DURING THE COPY
+// The default schedule runs under light traffic. Each round commits the live table again and,
+// a few cycles after that commit applies, writes COMMIT at 0x0011, 0x0012 or 0x0013 with the
+// schedule bit and a remap bit for two swapped destinations. The write arrives during the
+// schedule copy, so it waits, and it must then act as a write to 0x0010.
+task automatic test_commit_alias();
+  /*verilator no_inline_task*/
+  logic [31:0] v;
+  logic [15:0] alias_addr;
+  int flips;
+  int first;
+  int second;
+  int delay;
+  longint boundary_cycle;
+  htm_tb_rng rng;
+  rng = new(seed * 64 + 62);
+  check_drain_start = 0;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = NUM_DESTS - 1;
+  start_default_schedule(slot_ns, 1000);
+  sched_wait_applied();
+  sched_traffic(0, NUM_PORTS - 1, 20);
+  u_apb.clear_waits();
+
+  for (int k = 1; k <= 3; k++) begin
+    alias_addr = RegCommit | 16'(k);
+    first = 2 * k;
+    second = 2 * k + 1;
+    wait_for_slot_time(500);
+    u_optical.program_remap(first, u_optical.active_remap[second]);
+    u_optical.program_remap(second, u_optical.active_remap[first]);
+    flips = u_optical.commit_boundaries.size();
+    u_optical.commit(CommitSchedule);
+    sched_wait_flip(flips);
+    boundary_cycle = u_optical.commit_boundary_cycles[$];
+
+    flips = u_optical.commit_boundaries.size();
+    delay = rng.range(0, 3);
+    repeat (delay) @(posedge clk);
+    u_optical.commit_to(alias_addr, CommitSchedule | CommitRemap);
+    $display("COMMIT write to %h set up %0d cycles after the boundary cycle %0d, %0d wait states",
+             alias_addr, u_apb.setup_cycles[0] - boundary_cycle, boundary_cycle,
+             u_apb.wait_counts[0]);
+    check(u_apb.wait_counts[0] > 0, $sformatf(
+          "COMMIT write to %h %0d cycles after the boundary cycle did not wait for the copy",
+          alias_addr, u_apb.setup_cycles[0] - boundary_cycle));
+    expect_reg(RegCommit, CommitSchedule | CommitRemap, 32'h7, $sformatf(
+               "COMMIT pending bits after a write to %h", alias_addr));
+    sched_wait_flip(flips);
+    repeat (4) @(posedge clk);
+    expect_reg(RegCommit, 0, 32'h7, $sformatf("COMMIT pending bits after the commit written to %h",
+               alias_addr));
+    read_reg(RegEpochLoAct, v);
+    check(v == u_optical.commit_boundaries[$][31:0], $sformatf(
+          "EPOCH_LO_ACT %0d after the commit written to %h, expected the boundary %0d", v,
+          alias_addr, u_optical.commit_boundaries[$]));
+    expect_reg(RegRemapAct + 16'(4 * first), u_optical.active_remap[first], 32'(NUM_DESTS - 1),
+               $sformatf("REMAP_ACT[%0d] after the commit written to %h", first, alias_addr));
+    expect_reg(RegRemapAct + 16'(4 * second), u_optical.active_remap[second], 32'(NUM_DESTS - 1),
+               $sformatf("REMAP_ACT[%0d] after the commit written to %h", second, alias_addr));
+  end
+
+  // the identity remap again before the drain
+  for (int d = 0; d < NUM_DESTS; d++)
+    if (u_optical.shadow_remap[d] != d) u_optical.program_remap(d, d);
+  u_optical.commit(CommitRemap);
+  sched_wait_applied();
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+endtask
+
+// 18. A SHADOW READ SET UP AT EVERY CYCLE AROUND THE END OF THE COPY
+// Two-slot tables that differ in every word of their two slots are committed in turn. After
+// each flip one word of the two slots is read with its setup phase a set number of cycles after
+// the boundary cycle, from CopySweepFirst to CopySweepLast, one offset per commit. Every read
+// must return the live table, waiting if it arrives during the copy.
+localparam int CopySweepFirst = 16;
+localparam int CopySweepLast = 56;
+
+function automatic int copy_sweep_duration(input int s, input int k);
+  return 1400 + 40 * ((s + k) % 4);
+endfunction
+
+task automatic copy_sweep_table(input int k);
+  /*verilator no_inline_task*/
+  int rows[NUM_PORTS];
+  for (int s = 0; s < 2; s++) begin
+    foreach (rows[u]) rows[u] = ((s + k) % 3 == 2) ? -1 : sched_copy_dest(u, s, k);
+    sched_slot(s, copy_sweep_duration(s, k), rows);
+  end
+endtask
+
+task automatic test_copy_read_last();
+  /*verilator no_inline_task*/
+  logic [31:0] v;
+  logic [31:0] expected;
+  logic [31:0] mask;
+  logic [15:0] addr;
+  bit err;
+  int flips;
+  int slot;
+  int word;
+  int waited;
+  longint boundary_cycle;
+  check_drain_start = 0;
+  copy_sweep_table(0);
+  sched_start(2, 1000, 100);
+  sched_wait_applied();
+  waited = 0;
+
+  for (int k = CopySweepFirst; k <= CopySweepLast; k++) begin
+    copy_sweep_table(k - CopySweepFirst + 1);
+    flips = u_optical.commit_boundaries.size();
+    u_optical.commit(CommitSchedule);
+    sched_wait_flip(flips);
+    boundary_cycle = u_optical.commit_boundary_cycles[$];
+
+    slot = (k / 9) % 2;
+    word = k % 9;
+    addr = RegSlot + 16'(16'h80 * slot + 4 * word);
+    u_apb.read_at(boundary_cycle + k, addr, v, err);
+    if (u_apb.wait_counts[0] > 0) waited++;
+    if (word == 0) begin
+      expected = 32'(u_optical.active_duration[slot]);
+      mask = 32'hFFFF_FFFF;
+    end else begin
+      expected = (u_optical.active_entry[slot][word-1] < 0) ? 0 :
+          32'h8000_0000 | u_optical.active_entry[slot][word-1];
+      mask = 32'h8000_0000 | ((1 << DEST_W) - 1);
+    end
+    check(u_apb.setup_cycles[0] == boundary_cycle + k, $sformatf(
+          "read of %h set up in cycle %0d, asked for %0d", addr, u_apb.setup_cycles[0],
+          boundary_cycle + k));
+    check(!err && (v & mask) == expected, $sformatf(
+          "shadow %h set up %0d cycles after the boundary cycle %0d reads %h (PSLVERR %0d, %0d wait states), live table %h",
+          addr, k, boundary_cycle, v, err, u_apb.wait_counts[0], expected));
+  end
+  $display("shadow reads set up %0d to %0d cycles after a commit boundary: %0d waited for the copy",
+           CopySweepFirst, CopySweepLast, waited);
+  check(waited > 0 && waited <= CopySweepLast - CopySweepFirst, $sformatf(
+        "%0d of %0d reads waited, so the sweep did not cross the end of the copy", waited,
+        CopySweepLast - CopySweepFirst + 1));
+
+  stop_schedule();
+  sched_wait_applied();
+  drain(drain_limit_ns);
+  sched_final_checks();
+endtask
+
 task automatic tests_sched(input string name, output bit found);
   /*verilator no_inline_task*/
   longint start_cycle;
@@ -1543,7 +1695,8 @@ task automatic tests_sched(input string name, output bit found);
                    "sched_handback", "sched_remap", "sched_sinks", "sched_jitter",
                    "sched_stall_sweep", "sched_copy", "sched_handback_lead", "sched_down_first",
                    "sched_no_ready", "sched_all_open", "sched_drain_start_bus",
-                   "sched_all_open_bus", "sched_handback_idle"})
+                   "sched_all_open_bus", "sched_handback_idle", "commit_alias",
+                   "copy_read_last"})
     check_utilization = 0;
   start_cycle = longint'(cycle);
   case (name)
@@ -1563,6 +1716,8 @@ task automatic tests_sched(input string name, output bit found);
     "sched_no_ready": test_sched_no_ready();
     "sched_all_open": test_sched_all_open();
     "sched_handback_idle": test_sched_handback_idle();
+    "commit_alias": test_commit_alias();
+    "copy_read_last": test_copy_read_last();
     "sched_drain_start_bus": begin
       sched_bus_bursts = 1;
       test_sched_drain_start();

@@ -1146,6 +1146,8 @@ module tb_htm_top;
     sb = new(model);
     traffic = new(NUM_PORTS);
     traffic.seed = seed;
+    // sinks ready from the first reset on, before any test sequence runs
+    traffic.sink_ready_in_reset = $test$plusargs("sink_ready_in_reset");
     // smaller builds reserve less headroom: one maximum frame, a margin, then 0.294 cells a ns
     if ((model.headroom[3] - 160) * 1000 / 294 < traffic.xoff_delay_ns)
       traffic.xoff_delay_ns = (model.headroom[3] > 160) ? (model.headroom[3] - 160) * 1000 / 294 : 0;
