@@ -67,8 +67,10 @@ stall for random runs of cycles, or nearly stop it from 300 ns before each
 deadline. Three more patterns serve the schedule tests. One paces to line rate
 and stalls once a window, from a planned offset before the deadline cycle, on
 the next first, middle or last beat. Another holds the first beat offered in
-each window for one cycle, and the third is ready except through the last
-150 ns before each deadline. Sinks drive ``tready`` low in the reset period
+each window for one cycle. The third, in the last 150 ns before each
+deadline, holds the first beat of the next frame until that frame has a set
+time to spare (0 to 9 ns, one more at each hold) and lets every other beat
+there wait a cycle. Sinks drive ``tready`` low in the reset period
 unless a test asks for them to hold it high there too, which AXI4-Stream
 allows.
 
@@ -312,6 +314,12 @@ copy_read_last       two-slot tables that differ in every word of their slots,
                      its setup phase 16 to 56 cycles after the boundary cycle, one
                      offset per commit. Every read returns the live table, and the
                      sweep must cross the end of the copy (some reads wait, some not)
+p4_close_stall       NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096. Port p sends frames of
+                     64 to 1,700 bytes to row p at 50%, uplink p serves it in slot 0
+                     of 1,100 and 1,024 ns, so every window ends with a backlog. Each
+                     uplink sink holds the first beat offered in the last 150 ns until
+                     the frame has 0 to 9 ns to spare. Every time to spare reached
+                     twice or more, the truncation rule, fit and deadline of every frame
 sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
                      ``sched_drain_start`` and ``sched_all_open`` with every port at
                      bus rate (back-to-back beats) from 300 ns before to 200 ns

@@ -25,6 +25,7 @@ package htm_tb_sb_pkg;
     int offer_window[];  // set by the sink: window open when the first beat was offered
     bit frame_held[];  // set by the sink: a beat of the frame waited before the deadline
     bit held_frames[int];
+    longint first_offer[int];  // cycle an uplink frame's first beat was first offered
 
     // per output results
     int tx_frames[];
@@ -166,6 +167,7 @@ package htm_tb_sb_pkg;
       // A first beat held by the sink is judged by the cycle it was first offered.
       offered = (offer_cycle[o] > 0 && offer_cycle[o] <= cycle) ? offer_cycle[o] : cycle;
       offered_ns = cycle_to_ns(offered);
+      first_offer[id] = offered;
       check(offered > win.open_cycle && (win.down_cycle < 0 || offered <= win.down_cycle + 1),
             $sformatf(
             "%s: outside the window (open cycle %0d, down cycle %0d)",

@@ -23,6 +23,12 @@ package htm_tb_sink_pkg;
   int rule_late_max = -1;  // latest truncating beat offered, in cycles after D
   int rule_bound_max = -1 << 30;  // latest truncating beat offered, in cycles after its bound
   int rule_violations;
+
+  // sink mode 7: held first beats and the time to spare when each was taken
+  localparam int CloseSpareMin = 0;  // ns
+  localparam int CloseSpareSteps = 10;
+  int close_holds;
+  int close_spare_hits[CloseSpareSteps];
 endpackage
 
 module htm_tb_sink #(
@@ -75,6 +81,10 @@ module htm_tb_sink #(
 
   int sweep_window;  // last window given a sweep stall
   int hold_window;  // last window whose first offered beat was held
+  int stall_window;  // window of the present stall of mode 7
+  bit stall_done;
+  longint release_cycle;
+  longint release_spare;
 
   initial rng = null;
 
@@ -118,6 +128,7 @@ module htm_tb_sink #(
     int w;
     int plan;
     int offset;
+    int held_id;
     if (!rst_n) begin
       tready <= (traffic != null) && traffic.sink_ready_in_reset;
       credit = 0;
@@ -127,6 +138,9 @@ module htm_tb_sink #(
       lag_pending = 0;
       sweep_window = -1;
       hold_window = -1;
+      stall_window = -1;
+      stall_done = 0;
+      release_cycle = -1;
     end else begin
       if (rng == null) rng = new(traffic.seed * 64 + 48 + OUTPUT);
       c = longint'(cycle);
@@ -263,9 +277,46 @@ module htm_tb_sink #(
             end else tready <= 1'b1;
           end
           7: begin
-            // low through the last CloseStallNs before each deadline
-            tready <= !(slot_running && longint'(timebase_ns) + CloseStallNs >= slot_deadline &&
-                        longint'(timebase_ns) < slot_deadline);
+            // In the last CloseStallNs of a window, hold the first beat of the next frame and
+            // take it when the frame has a set number of ns to spare, one more ns at each
+            // hold. Other beats there wait one cycle each.
+            w = (OUTPUT < model.num_ports) ? model.open_window[OUTPUT] : -1;
+            if (w != stall_window) begin
+              stall_window = w;
+              stall_done = 0;
+              release_cycle = -1;
+            end
+            if (w < 0 || stall_done ||
+                cycle_to_ns(c + 1) + CloseStallNs < model.windows[w].deadline_ns) begin
+              tready <= 1'b1;
+            end else if (tvalid && tready) begin
+              if (release_cycle >= 0) begin
+                stall_done = 1;
+                if (release_spare >= CloseSpareMin &&
+                    release_spare < CloseSpareMin + CloseSpareSteps)
+                  close_spare_hits[release_spare-CloseSpareMin]++;
+              end
+              tready <= stall_done;
+            end else if (tvalid && sb.st[OUTPUT].active) begin
+              tready <= 1'b1;
+            end else if (tvalid) begin
+              if (release_cycle < 0) begin
+                held_id = sb.decode_header(tdata, tkeep);
+                release_spare = CloseSpareMin + close_holds % CloseSpareSteps;
+                close_holds++;
+                release_cycle = c;
+                if (held_id >= 0)
+                  while (cycle_to_ns(release_cycle + 1) + model.frame_wire_ns(
+                      model.frames[held_id].len) + release_spare <= model.windows[w].deadline_ns)
+                    release_cycle++;
+                if (held_id >= 0)
+                  release_spare = model.windows[w].deadline_ns - cycle_to_ns(release_cycle) -
+                      model.frame_wire_ns(model.frames[held_id].len);
+              end
+              tready <= (c + 1 >= release_cycle);
+            end else begin
+              tready <= 1'b0;
+            end
           end
           default: tready <= 1'b1;
         endcase

@@ -1685,6 +1685,50 @@ task automatic test_copy_read_last();
   sched_final_checks();
 endtask
 
+// 19. FIRST BEATS HELD INTO THE LAST NS THAT THEY FIT
+// For the 4-port build. Port p sends frames of 64 to 1,700 bytes to row p, and uplink p serves
+// the row in the first of two slots, so every window ends with a backlog. In the last 150 ns
+// of a window each uplink sink holds the first beat of the next frame and takes it when the
+// frame has 0 to 9 ns to spare, one more ns at each hold, and lets every other beat there
+// wait a cycle. The uplink may then start the frame behind it while the margin of the held
+// frame has run out. Nothing may start that does not fit, no complete frame may end late,
+// and truncations follow the rule of the sinks.
+task automatic test_p4_close_stall();
+  /*verilator no_inline_task*/
+  int rows[NUM_PORTS];
+  int fewest;
+  check_drain_start = 0;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1700;
+  foreach (traffic.port_dest[p]) begin
+    traffic.port_dest[p] = p;
+    traffic.sink_mode[p] = 7;
+  end
+  foreach (rows[u]) rows[u] = u;
+  sched_slot(0, 1100, rows);
+  sched_no_entries(rows);
+  sched_slot(1, 1024, rows);
+  sched_start(2, 1000, 100);
+  sched_wait_applied();
+  sched_traffic(0, NUM_PORTS - 1, 50);
+  wait_ns(60000);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  fewest = 1 << 30;
+  for (int k = 0; k < htm_tb_sink_pkg::CloseSpareSteps; k++) begin
+    $display("first beats taken with %0d ns to spare: %0d", htm_tb_sink_pkg::CloseSpareMin + k,
+             htm_tb_sink_pkg::close_spare_hits[k]);
+    if (htm_tb_sink_pkg::close_spare_hits[k] < fewest)
+      fewest = htm_tb_sink_pkg::close_spare_hits[k];
+  end
+  $display("first beats held in the last 150 ns of a window: %0d", htm_tb_sink_pkg::close_holds);
+  check(fewest >= 2, $sformatf("a time to spare of %0d to %0d ns was reached only %0d times",
+        htm_tb_sink_pkg::CloseSpareMin,
+        htm_tb_sink_pkg::CloseSpareMin + htm_tb_sink_pkg::CloseSpareSteps - 1, fewest));
+endtask
+
 task automatic tests_sched(input string name, output bit found);
   /*verilator no_inline_task*/
   longint start_cycle;
@@ -1696,7 +1740,7 @@ task automatic tests_sched(input string name, output bit found);
                    "sched_stall_sweep", "sched_copy", "sched_handback_lead", "sched_down_first",
                    "sched_no_ready", "sched_all_open", "sched_drain_start_bus",
                    "sched_all_open_bus", "sched_handback_idle", "commit_alias",
-                   "copy_read_last"})
+                   "copy_read_last", "p4_close_stall"})
     check_utilization = 0;
   start_cycle = longint'(cycle);
   case (name)
@@ -1718,6 +1762,7 @@ task automatic tests_sched(input string name, output bit found);
     "sched_handback_idle": test_sched_handback_idle();
     "commit_alias": test_commit_alias();
     "copy_read_last": test_copy_read_last();
+    "p4_close_stall": test_p4_close_stall();
     "sched_drain_start_bus": begin
       sched_bus_bursts = 1;
       test_sched_drain_start();
