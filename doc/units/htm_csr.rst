@@ -243,8 +243,17 @@ on the current RTL:
 =============================  ======  ========
 run                            result  checks
 =============================  ======  ========
-top.regs.sim                   pass    5,633
-top.csr_counter_clear.sim      pass    64,467
-top.csr_reset_traffic.sim      pass    169,816
-top.commit.sim                 pass    175
+top.regs.sim                   pass    5,637
+top.csr_counter_clear.sim      pass    64,469
+top.csr_clear_read.sim         pass    1,375
+top.csr_reset_traffic.sim      pass    169,808
+top.reset.sim                  pass    156,798
+top.reset_ready_sinks.sim      pass    156,801
+top.commit.sim                 pass    205
+top.commit_alias.sim           pass    65,768
 =============================  ======  ========
+
+``csr_clear_read`` reads the counters in the access right after a
+``COUNTER_CLEAR`` write, with back-to-back transfers. It failed on the
+registered clear and passes with the clear decoded in the setup phase, also
+with seeds 143 and 243.

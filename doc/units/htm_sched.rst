@@ -247,21 +247,25 @@ on the current RTL:
 ==============================  ======  ============
 run                             result  checks
 ==============================  ======  ============
-top.commit.sim                  pass    175
-top.sched_handback.sim          pass    34,630
-top.sched_drain_start.sim       pass    288,123
-top.sched_short_slot.sim        pass    26,145
-top.sched_remap.sim             pass    365,603
-top.sched_copy.sim              pass    362,168
-top.sched_commits.sim           pass    4,527,147
-top.sched_util.sim              pass    300,077
-top.sched_stall_sweep.sim       pass    540,559
-top.sched_handback_lead.sim     pass    97,839
+top.commit.sim                  pass    205
+top.commit_alias.sim            pass    65,768
+top.sched_handback.sim          pass    34,651
+top.sched_handback_idle.sim     fail    see below
+top.sched_copy.sim              pass    362,189
+top.copy_read_last.sim          pass    2,246
+top.sched_commits.sim           pass    4,527,168
+top.sched_stall_sweep.sim       pass    540,591
+top.sched_sinks.sim             pass    405,552
 ==============================  ======  ============
 
-The other runs of the schedule list (``sched_down_midframe``, ``sched_sinks``,
-``sched_jitter`` with three seeds, ``sched_down_first``, ``sched_no_ready``
-and ``sched_all_open``) pass in the simulator as well.
+``sched_handback_idle`` starts a one-slot schedule from idle with ``EPOCH``
+208 to 508 ns ahead and a handback lead of 1,180 ns, while the packet path
+serves the row of that slot. Before the change four frames of the row
+started on the packet path after the ``COMMIT`` write in each of seeds 38,
+138 and 238, from 2 to at least 15 cycles after it. Now one does in each, 2,
+3 and 4 cycles after it, inside the five cycles given above. The test asks for none from the write
+on, so it fails. The Verilator-only runs of the schedule list were not
+repeated after the change.
 
 ``sched_commits`` applied 1,000 schedule commits under traffic (1,002
 commits in all, as the model expects), with every copy inside its bound. The
@@ -269,10 +273,9 @@ drain testbench and the reference models of the top-level testbench follow
 the commit lead of the specification, the larger of ``PRESELECT_NS`` and
 ``HANDBACK_NS`` + 32 ns.
 
-Three runs of other builds also pass: ``top.sweep_uniform.sim`` (4 ports,
-40,505 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 878) and
-``top.p12_c4k_errors.sim`` (12 ports, 8,308). So does ``drain.seed1.sim``
-(15 scenarios), whose testbench writes the table RAM through ``u_tbl``.
+``top.sweep_uniform.sim`` (4 ports, 35,717 checks) passes on the current
+RTL, and so does ``drain.seed1.sim`` (15 scenarios), whose testbench writes
+the table RAM through ``u_tbl``.
 
 The commit and register tests never access the shadow during a copy. A
 scratch change to the commit test, not kept, read and wrote the shadow in the
