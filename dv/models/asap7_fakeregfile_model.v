@@ -16,10 +16,13 @@ module asap7_fakeregfile_model #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  // A read of the word written at the same edge returns the old word.
+  // A read of the word written at the same edge returns the old word. The output is unknown after a
+  // cycle without a read, as in the platform model.
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= {WIDTH{1'bx}};
     end
   end
 

@@ -54,7 +54,8 @@ module tb_ram_1r1w_check #(
     wr_data = '0;
   end
 
-  // Reads often hit the word being written, to check that the old word comes back.
+  // Reads often hit the word being written, to check that the old word comes back. The word is
+  // checked only in the cycle after its read, as in the single-port check.
   always @(negedge clk) begin
     wr_en   <= $urandom_range(1);
     rd_en   <= $urandom_range(1);
@@ -75,10 +76,8 @@ module tb_ram_1r1w_check #(
       ref_mem[wr_addr]   <= wr_data;
       ref_known[wr_addr] <= 1'b1;
     end
-    if (rd_en) begin
-      expect_data  <= ref_mem[rd_addr];
-      expect_known <= ref_known[rd_addr];
-    end
+    expect_data  <= ref_mem[rd_addr];
+    expect_known <= rd_en && ref_known[rd_addr];
   end
 
 endmodule

@@ -51,7 +51,8 @@ module tb_ram_sp_check #(
     wdata = '0;
   end
 
-  // Inputs change on the falling edge, the reference follows the rising edge.
+  // Inputs change on the falling edge, the reference follows the rising edge. The word is checked
+  // only in the cycle after its read, because the macros drive unknown data after any other cycle.
   always @(negedge clk) begin
     en    <= ($urandom_range(3) != 0);
     we    <= $urandom_range(1);
@@ -70,10 +71,9 @@ module tb_ram_sp_check #(
     if (en && we) begin
       ref_mem[addr]   <= wdata;
       ref_known[addr] <= 1'b1;
-    end else if (en) begin
-      expect_data  <= ref_mem[addr];
-      expect_known <= ref_known[addr];
     end
+    expect_data  <= ref_mem[addr];
+    expect_known <= en && !we && ref_known[addr];
   end
 
 endmodule
