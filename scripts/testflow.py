@@ -14,6 +14,9 @@ import time
 BUILD = os.path.join(os.environ.get("BUILD", "build"), "test")
 STEPS = os.path.join(os.environ.get("BUILD", "build"), "steps")
 TOP_FILES = "-f rtl/htm.f {sva} -f dv/tb/tb.f"
+# Top-level tests also run in the synthesis view: macro wrappers and the macro models
+SYN_FILES = "-f {build}/syn/htm_syn.f {sva} -f dv/models/models.f -f dv/tb/tb.f"
+SYN_TESTS = ("smoke", "mix65", "backpressure", "sched_sinks")
 WATCHDOG = "+define+HTM_TB_TOP={top} dv/common/htm_tb_watchdog.sv"
 PASS_LINE = re.compile(r"\b([0-9]+) passed, 0 failed\b")
 FAIL_COUNT = re.compile(r"\b[0-9]+ passed, [1-9][0-9]* failed\b")
@@ -61,7 +64,7 @@ def read_tests(path, default):
 
 
 def max_cycles_of(scope, plusargs):
-    return int(plusarg(plusargs, "max_cycles", MAX_CYCLES_TOP if scope == "top" else MAX_CYCLES_UNIT))
+    return int(plusarg(plusargs, "max_cycles", MAX_CYCLES_TOP if scope in ("top", "syn") else MAX_CYCLES_UNIT))
 
 
 def plusarg(plusargs, name, default):
@@ -113,6 +116,10 @@ def collect():
         for name, params, plusargs, comment in top_tests:
             runs.append((f"top.{name}", "top", TOP_FILES.format(sva=sva), "tb_htm_top", params,
                          plusargs, comment))
+            if name in SYN_TESTS:
+                plain = [arg for arg in plusargs if arg not in ONE_SIMULATOR] + ["+sim_only"]
+                runs.append((f"syn.{name}", "syn", SYN_FILES.format(build=os.path.dirname(BUILD), sva=sva),
+                             "tb_htm_top", params, plain, "synthesis view, built in the simulator only"))
     return runs
 
 
@@ -166,7 +173,7 @@ def write_makefile(out):
             one_simulator.append(f"{name}.{simulators[0]}\t{reason}")
         # Rules are written for a marked line in the other simulator too, for make test-one and
         # the mutant flow, but CI builds and runs only what the line asks for
-        runnable = ("sim",) if scope == "top" and params else SIMULATORS
+        runnable = ("sim",) if (scope == "top" and params) or scope == "syn" else SIMULATORS
         if "vl" in runnable and key not in rules:
             rules.add(key)
             if "vl" in simulators:
@@ -184,7 +191,7 @@ def write_makefile(out):
                 all_status.append((scope != "top", simulator != "vl", status))
             if simulator == "sim":
                 command = f"$(call sim_run,{files},{top},{seed},{gargs},{plus},{BUILD}/cache/{key})"
-                deps = ""
+                deps = os.path.dirname(BUILD) + "/syn/htm_syn.f" if scope == "syn" else ""
                 clean = ""
             else:
                 data = coverage_file(run)
