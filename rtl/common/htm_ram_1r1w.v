@@ -14,6 +14,8 @@ module htm_ram_1r1w #(
 
   // BEHAVIOURAL ARRAY
   // A read of the address written in the same cycle returns the old word.
+  // Users take the word only in the cycle after its read, because the macros drive unknown data
+  // after any other cycle.
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_q;
 

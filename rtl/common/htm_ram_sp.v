@@ -13,6 +13,8 @@ module htm_ram_sp #(
 
   // BEHAVIOURAL ARRAY
   // Synthesis replaces this body through the macro map in the synthesis script.
+  // Users take the word only in the cycle after its read, because the macros drive unknown data
+  // after any other cycle.
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rdata_q;
 

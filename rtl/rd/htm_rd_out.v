@@ -161,9 +161,9 @@ module htm_rd_out (
   wire rd_alloc = rd_req_fire && rd_req_kept;
 
   // HEAD SLOT
-  // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded, and its
-  // word waits in the output register of the data RAM.
-  reg rd_data_ok;  // the RAM output holds the word of the head slot
+  // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded, and the
+  // data RAM reads its word again in every cycle until then.
+  reg rd_data_ok;  // the RAM output is the word of the head slot
   reg rd_c_beat;  // next beat of the cell, 0 or 1
   wire [CELL_W-1:0] rd_c_cell = rd_rob_cell[rd_rob_head];
   wire [META_W-1:0] rd_c_meta = rd_rob_meta[rd_rob_head];
@@ -316,7 +316,6 @@ module htm_rd_out (
   // input of the unit, so the release and the RAM read are formed for both of its values and picked by it
   // last. Each form is the beat selection and free sources above with that value of the ready.
   wire rd_rel_drop = rd_head_avail && rd_c_drop;
-  wire rd_head_stay = !rd_data_ok && rd_head_ready;
   wire rd_rel_if_ready = rd_rel_drop || (rd_free_head_ok && !(out_tvalid && rd_m_free)) || (rd_c_last_beat &&
       (rd_ld_cont_ok || (rd_ld_start_ok && (!rd_fr_active || (out_tvalid && out_tlast && !rd_m_trunc)))));
   wire rd_rel_if_held = rd_rel_drop || rd_free_head_ok || (rd_c_last_beat && !out_tvalid &&
@@ -366,12 +365,15 @@ module htm_rd_out (
 
   // HEAD POINTERS
   // The head and its ready bit are kept ahead in flops, so the release starts from a short path.
-  // The data RAM holds the head word in its output register. Once that word is there, the RAM address
-  // moves on to the next slot and only the read enable waits for the release, so the late release
-  // drives one pin. A slot written in this cycle reads back the old word, so the word of a slot whose
-  // flag is set now is read in the next cycle.
-  wire rd_ram_read = out_tready ? (rd_rel_if_ready || rd_head_stay) : (rd_rel_if_held || rd_head_stay);
-  wire [ROB_W-1:0] rd_ram_addr = rd_data_ok ? rd_rob_head_step : rd_rob_head;
+  // The macro output is unknown after a cycle without a read, so the RAM reads the head slot in every
+  // cycle and the slot after it in the cycle of a release. The release picks the address last. A slot
+  // written in this cycle reads back the old word, so the word of a slot whose flag is set now is read
+  // in the next cycle.
+  wire rd_step_ready = rd_rob_ready[rd_rob_head_step];
+  wire rd_ram_read = rd_head_ready || rd_step_ready;
+  wire [ROB_W-1:0] rd_ram_addr_if_ready = rd_rel_if_ready ? rd_rob_head_step : rd_rob_head;
+  wire [ROB_W-1:0] rd_ram_addr_if_held = rd_rel_if_held ? rd_rob_head_step : rd_rob_head;
+  wire [ROB_W-1:0] rd_ram_addr = out_tready ? rd_ram_addr_if_ready : rd_ram_addr_if_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,8 +387,7 @@ module htm_rd_out (
       end
       rd_head_ready <= rd_release ? rd_rob_ready_set[rd_rob_head_step] :
           rd_rob_ready_set[rd_rob_head];
-      // a slot left without its word loaded reads its successor one cycle later
-      rd_data_ok <= rd_release ? (rd_data_ok && rd_rob_ready[rd_rob_head_step]) : (rd_data_ok || rd_head_ready);
+      rd_data_ok <= rd_release ? rd_step_ready : rd_head_ready;
       if (rd_release) begin
         rd_c_beat <= 1'b0;
       end else if (rd_ld_beat) begin

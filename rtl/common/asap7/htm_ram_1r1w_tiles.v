@@ -48,18 +48,16 @@ module htm_ram_1r1w_tiles #(
   endgenerate
 
   // READ ROW
-  // The row of the last read is held, like the macro outputs, until the next read. A RAM of one
-  // row has no row to hold, and the flop would only add a load to the read enable.
+  // The read data is defined only in the cycle after a read, so the row is taken in every cycle and
+  // the read enable stays off the flop. A RAM of one row needs no row register.
   wire [ROW_W-1:0] tile_rd_row_sel;
 
   generate
-    if (ROWS > 1) begin : g_row_hold
+    if (ROWS > 1) begin : g_row_reg
       reg [ROW_W-1:0] tile_rd_row_q;
 
       always @(posedge clk) begin
-        if (rd_en) begin
-          tile_rd_row_q <= tile_rd_row;
-        end
+        tile_rd_row_q <= tile_rd_row;
       end
 
       assign tile_rd_row_sel = tile_rd_row_q;

@@ -39,13 +39,11 @@ module htm_ram_sp_tiles #(
   endgenerate
 
   // READ ROW
-  // The row of the last read is held, like the macro outputs, until the next read.
+  // The read data is defined only in the cycle after a read, so the row is taken in every cycle.
   reg [ROW_W-1:0] tile_row_q;
 
   always @(posedge clk) begin
-    if (en && !we) begin
-      tile_row_q <= tile_row;
-    end
+    tile_row_q <= tile_row;
   end
 
   // MACRO ARRAY
