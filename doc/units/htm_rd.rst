@@ -38,11 +38,14 @@ are kept ahead in flops, so the release needs neither the count nor a search.
 
 The head slot is the cell being framed. It stays in the buffer until its last
 beat is loaded into the output register, and its meta is read from the slot
-flops by the head pointer. Its word waits in the output register of the data
-RAM. While that word is not loaded, the RAM reads the head slot, and once it
-is, the RAM address moves on to the next slot and the read waits for the
-release. A word returned in one cycle is read in the next, because a read of a
-slot written in the same cycle returns the old word.
+flops by the head pointer. The data RAM reads the head slot in every cycle,
+and the slot after it in the cycle of a release, so every beat is formed from
+the word read in the cycle before. The RAM macros drive unknown data after a
+cycle without a read, so no beat may use a word read earlier, and
+``a_word_read`` checks this in every run, also on the behavioural RAM, which
+holds its word. The read enable is high while the head slot or the one after
+it has its flag set. A word returned in one cycle is read in the next, because
+a read of a slot written in the same cycle returns the old word.
 
 A second pointer walks the slots in order and loads each into the output's
 bank candidate register with its bank, index, tag and ``seq``. From there the
@@ -279,13 +282,16 @@ a_commit_unqueued         a frame is committed only with none of its reads in a
                           bank queue
 a_direct_wait             a direct read is issued within ``DIRECT_WAIT`` cycles
 a_direct_not_queued       a direct read is never pushed into a queue
+a_word_read               every beat is formed from a read of the head slot
+                          in the cycle before, not written in that cycle
 ========================  ======================================================
 
 With ``a_return_latency`` of ``htm_buf_sva`` these give the delivery bound of a
 started frame above.
 
 The unit testbench ``dv/unit/rd/tb_htm_rd.sv`` runs ``htm_rd`` with
-``htm_buf``. Its models write random frames into the banks through the write
+``htm_buf``, both built with the RAM wrappers of synthesis and the macro
+models. Its models write random frames into the banks through the write
 port under the pair rotation and the hold, dispatch them to random outputs
 with their own ``seq``, walk their cells with random gaps, give start
 permissions (sometimes for a wrong ``seq``), close outputs with and without
@@ -337,7 +343,8 @@ cycle on the streaming output, from its first beat to its last. First beat is
 the longest time in cycles from the boundary dispatch to a first beat, and
 direct wait the longest wait of a direct read against ``DIRECT_WAIT``. The
 first row also passes in Verilator (``rd.seed1.vl``). The other rows were run
-only in the simulator after the crossbar change. In every run no plain beat was first offered after a cut and no truncating beat
+only in the simulator after the crossbar change. All four rows gave the same
+counts again with the macro models. In every run no plain beat was first offered after a cut and no truncating beat
 came late. A reset in mid-traffic is not part of the unit test.
 
 Timing
@@ -362,7 +369,7 @@ flop
 The sink's ready arrives at 833 ps and decides whether the head slot leaves
 the buffer. Before, that decision loaded the cell stage and the head copy,
 about 100 flops an output. Now it drives the head pointers, the flags, the
-count and the read enable of the data RAM, which is picked last by the ready.
+count and the data RAM, which is picked last by the ready.
 The worst path is now the combinational bank read from the write mask of the
 same cycle, which the unit budgets leave 20% of the cycle. An earlier run,
 before the beat selection and the release shared their conditions, missed by
@@ -390,6 +397,15 @@ read enable of the data RAM, where a one-times cell drives twelve macros
 (487 ps of the path). The synthesis estimate with the layout's wires, tree
 and port buffers meets the clock with 3 ps to spare. The figures of the
 layout are in the sign-off notes.
+
+Since the runs of the table, the data RAM reads the head slot in every cycle
+(see Requests and the reorder buffer). Its read enable now comes from flops,
+and the release picks the four address bits instead, between two addresses
+formed for each value of the sink's ready. That path therefore ends at the
+address pins of the twelve macros, with the same logic before the last
+select. The read latency is unchanged, so the credits of the reorder buffer,
+the ten cycles from a request to its first beat and ``DIRECT_WAIT`` stay as
+above. The unit has not been synthesized with this change.
 
 Boundary notes
 --------------

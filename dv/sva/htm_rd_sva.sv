@@ -278,7 +278,11 @@ module htm_rd_out_sva (
     rd_head_queued,
     out_cand_direct,
     out_cand_queue,
-    out_cand_accept
+    out_cand_accept,
+    rd_ram_read,
+    rd_ram_addr,
+    buf_rd_ret_valid,
+    buf_rd_ret_tag
 );
 
   parameter NUM_PORTS = 8;
@@ -316,6 +320,10 @@ module htm_rd_out_sva (
   input wire out_cand_direct;
   input wire out_cand_queue;
   input wire out_cand_accept;
+  input wire rd_ram_read;
+  input wire [ROB_W-1:0] rd_ram_addr;
+  input wire buf_rd_ret_valid;
+  input wire [ROB_W-1:0] buf_rd_ret_tag;
 
   a_head_step :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rob_head_step == ROB_W'(rd_rob_head + 1));
@@ -346,6 +354,14 @@ module htm_rd_out_sva (
   a_release_forms :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_release == (rd_rel_drop || (rd_ld_beat && rd_c_last_beat) || rd_free_head));
+
+  // DATA RAM
+  // The macros drive unknown data after a cycle without a read, and the behavioural RAM holds its word,
+  // so every beat must come from a read of the head slot in the cycle before, not written in that cycle.
+  a_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_ld_beat |-> $past(rd_ram_read) && ($past(rd_ram_addr) == rd_rob_head) &&
+      !$past(buf_rd_ret_valid && (buf_rd_ret_tag == rd_ram_addr)));
 
   // DELIVERY OF A STARTED FRAME
   // Every read of a committed frame was issued before its first beat or is a direct read, and a direct
