@@ -359,9 +359,13 @@ module htm_rd_out_sva (
   // The macros drive unknown data after a cycle without a read, and the behavioural RAM holds its word,
   // so every beat must come from a read of the head slot in the cycle before, not written in that cycle.
   a_word_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_ld_beat |-> $past(rd_ram_read) && ($past(rd_ram_addr) == rd_rob_head) &&
-      !$past(buf_rd_ret_valid && (buf_rd_ret_tag == rd_ram_addr)));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_beat |-> $past(
+      rd_ram_read
+  ) && ($past(
+      rd_ram_addr
+  ) == rd_rob_head) && !$past(
+      buf_rd_ret_valid && (buf_rd_ret_tag == rd_ram_addr)
+  ));
 
   // DELIVERY OF A STARTED FRAME
   // Every read of a committed frame was issued before its first beat or is a direct read, and a direct
