@@ -64,7 +64,8 @@ def read_tests(path, default):
 
 
 def max_cycles_of(scope, plusargs):
-    return int(plusarg(plusargs, "max_cycles", MAX_CYCLES_TOP if scope in ("top", "syn") else MAX_CYCLES_UNIT))
+    top = scope in ("top", "syn")
+    return int(plusarg(plusargs, "max_cycles", MAX_CYCLES_TOP if top else MAX_CYCLES_UNIT))
 
 
 def plusarg(plusargs, name, default):
@@ -118,8 +119,9 @@ def collect():
                          plusargs, comment))
             if name in SYN_TESTS:
                 plain = [arg for arg in plusargs if arg not in ONE_SIMULATOR] + ["+sim_only"]
-                runs.append((f"syn.{name}", "syn", SYN_FILES.format(build=os.path.dirname(BUILD), sva=sva),
-                             "tb_htm_top", params, plain, "synthesis view, built in the simulator only"))
+                files = SYN_FILES.format(build=os.path.dirname(BUILD), sva=sva)
+                runs.append((f"syn.{name}", "syn", files, "tb_htm_top", params, plain,
+                             "synthesis view, built in the simulator only"))
     return runs
 
 
