@@ -1482,6 +1482,7 @@ task automatic test_sched_handback_idle();
   traffic.dest_hi = row;
   sched_traffic(0, NUM_PORTS - 1, 25);
   wait_ns(3000);
+  repeat (rng.range(0, 200)) @(posedge clk);
   earlier = sched_departed(NUM_PORTS, row, cls, cls);
   check(earlier > 0, "no frame of the row on the packet path before the commit");
 
