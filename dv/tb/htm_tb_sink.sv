@@ -304,7 +304,7 @@ module htm_tb_sink #(
                 held_id = sb.decode_header(tdata, tkeep);
                 release_spare = CloseSpareMin + close_holds % CloseSpareSteps;
                 close_holds++;
-                release_cycle = c;
+                release_cycle = c + 1;
                 if (held_id >= 0)
                   while (cycle_to_ns(release_cycle + 1) + model.frame_wire_ns(
                       model.frames[held_id].len) + release_spare <= model.windows[w].deadline_ns)
