@@ -42,9 +42,12 @@ request the MAC adds frames with the error bit, runts of 1 to 63 bytes,
 oversize frames of 9,217 to 9,416 bytes and, where ``DEST_W`` leaves room,
 destinations at or above ``NUM_DESTS``. It stops starting frames of a class a
 set delay after that class's XOFF rises and finishes the frame in progress.
-A port can also be given one frame length of its own, and can start its
-frames in fixed cycles, one every N cycles from a given cycle, in place of the
-paced load.
+The delay can instead be drawn at each rise from a range, by a generator of
+its own so that the frames sent do not depend on it. A port can also be given
+one frame length of its own, for all its frames or a share of them, and can
+start its frames in fixed cycles, one every N cycles from a given cycle plus a
+skew of its own, in place of the paced load. A port can be limited to a
+number of frames.
 
 The optical controller programs the slot table and the remap table over APB
 and keeps its own copy of the shadow and active tables. From that copy it
@@ -584,6 +587,10 @@ These top-level tests of the default build run in both simulators:
 * ``disc_err65_apart``, ``disc_err9216_apart``, ``disc_lossy_lossless`` and
   ``ing_discard_err65_apart``, for the return of discarded cells through the
   cell logs.
+* ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
+  at the ports and takes about 15 s a run.
+* ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit`` and
+  ``drain_start_deficit_q1611``, which are short.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -925,8 +932,9 @@ Not covered yet
 ---------------
 
 ``STARVED`` is exact only in ``sched_handback``. Service order by
-``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound and 64-bit
-byte-counter wrap are not checked yet.
+``PRIO`` and ``WDRR_QUANTUM`` is checked only on one uplink and one row (Service
+order on an uplink). The packet-path service bound and 64-bit byte-counter
+wrap are not checked yet.
 
 Line-rate tests
 ---------------
@@ -1280,6 +1288,68 @@ on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
 
+Service order and drain start
+-----------------------------
+
+These tests are listed in ``dv/tb/tests_line.txt``. In the two service-order
+tests one slot repeats, in which uplink 0 serves a single row, and
+``circuit_ready`` comes about three cycles (6 ns) after each boundary. ``STARVE_NS`` stays 0, so the packet path
+takes nothing, and the sinks are always ready.
+
+=================  ================================================================
+test               stimulus and checks
+=================  ================================================================
+prio_strict        reset ``PRIO`` and quanta. Port c sends six frames of 64 to 1,200
+                   bytes of class c to row 14, which settle for 2 us before a slot of
+                   20 us opens on it. No uplink frame of the row may start while a
+                   class of a higher level holds a head that was enqueued by then and
+                   fits before the deadline, and all 48 frames leave on uplink 0
+prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 and
+                   6,000 bytes. Port 0 sends 128-byte frames of class 1 and port 1
+                   frames of 64 to 1,200 bytes of class 2, both to row 20 at line rate
+                   for 6 us, then slots of 4 us open on the row. In the first window
+                   both classes must stay backlogged, and the rounds each was served
+                   (its bytes over its quantum) may differ by at most one round and
+                   one maximum frame of each class in rounds of its quantum
+drain_start_       classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,132 and
+deficit            4,264 bytes. Port u sends three frames of 6,000 to 9,216 bytes of
+                   class 1 or 2 to a random row of its own, which wait 5 us. A
+                   schedule then starts from idle with one slot of 4,636 ns that gives
+                   uplink u that row, with ``circuit_ready`` 3 to 6 cycles after the
+                   boundary. The first beat of every first window must come at most
+                   24 cycles after its ``circuit_ready``
+drain_start_       the same with quanta of 1,611 and 3,222 bytes, heads of 5,600 to
+deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
+=================  ================================================================
+
+The judgement is made from the frames the testbench sent and saw leave. The
+head of a class at the first beat of a frame is its oldest frame that had
+arrived ``EnqueueAllowance`` (64) cycles before and had not started, which is
+its VOQ order because one port feeds each class. The specification states
+weighted deficit round robin without a bound on its error, so the bound of
+``prio_strict_wdrr`` (1.26 rounds here) is our own. It allows the round in
+progress at the end of the window and a deficit of up to one frame in each
+class. Both tests keep every end check of the schedule tests, and leave the
+drain start and utilization unchecked, since other tests own them.
+
+The drain-start tests judge a window by the measurement of the schedule tests
+(a frame of the row that arrived 64 cycles before the ready and fits), check
+that all eight first windows had such a frame, and keep every end check,
+drain start included. They print, for every uplink, the ready cycle after the
+boundary, the drain start and the class and length of the oldest head.
+
+On the present design all four fail. In ``prio_strict`` the classes of the first
+frames on uplink 0 run 7, 7, 6, 7, 6, 7, 6, 5, 7, 6, 7, 6, 6, 5, and six frames
+start while a higher class holds a head that fits. In ``prio_strict_wdrr``
+class 1 is served 37,120 bytes (18.56 rounds) and class 2 20,910 bytes (3.48
+rounds) in a window of 3,894 ns, both backlogged throughout. With class 1 at
+random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
+6.77 rounds, within the bound. In ``drain_start_deficit`` uplink 6 (row 12,
+a class 1 head of 8,797 bytes) sends its first beat 30 cycles after
+``circuit_ready``. In ``drain_start_deficit_q1611`` three uplinks whose oldest
+head is of class 1 take 25 and 26 cycles, and the uplinks with a class 2 head
+take 17 and 18. Each run takes under 11,000 cycles.
+
 Ingress allocation and cell-log tests
 -------------------------------------
 
@@ -1310,6 +1380,12 @@ ing_discard_err9184          every port at bus rate for 20 us with 9,184-byte er
 ing_discard_over9248_apart   the same with 9,248-byte oversize frames, each port one cycle
                              after the one before
 ing_discard_err65_apart      the same with 65-byte errored frames for 10 us
+ing_parity_fill              port p starts a 1,230-byte lossy frame every 48 cycles from cycle
+                             c + p, 86 frames of random lossy class and row, so every cell is
+                             written while its port owns a pair of one parity. Then every port
+                             sends lossless frames (80% of 65 bytes, the rest 64 to 200) of
+                             classes 3 and 4 to random rows at line rate for 8 us, with the
+                             MAC delay drawn from 0 to 1 us at each XOFF rise. Seeds 66 to 68
 ===========================  ================================================================
 
 Both row-15 tests must lose no lossless frame and count no ``DROP_HEADROOM``.
@@ -1334,6 +1410,16 @@ nothing. The checks are:
   some port must write a spare pair,
 * no lossy cell, in the fill or while the lossless frames arrive, may be
   written to a bank that holds ``LOSSY_FLOOR`` or fewer free cells.
+
+``ing_parity_fill`` leaves the pairs of one parity at ``LOSSY_FLOOR`` and
+the other parity almost empty. The interface specification says that a
+lossless frame within its headroom is not discarded with ``DROP_NOBUF``
+because of lossy traffic, so the test requires ``DROP_NOBUF`` of zero and no
+lossless frame lost on every port, besides ``DROP_HEADROOM`` of zero and the
+end checks of the admission tests. The drain runs on the default schedule. The
+test prints the cells the fill wrote to each pair, the first lossless frame
+lost, with ``FREE_CELLS`` at that time, and the lowest ``FREE_CELLS`` of the
+burst.
 
 The discard tests run at the highest rate a port can discard at. The cell
 that holds the last beat of an errored frame or a runt is not stored, so a
@@ -1370,6 +1456,14 @@ ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port
 No lossy cell waited in either row-15 fill, so the lending check had no
 needy cell to judge there, and the spare-pair count is what shows the lending.
 The fewest free cells a lossy write left in a bank was 482 in both.
+On the present design ``ing_parity_fill`` fails on all three seeds. The fill
+leaves 13,467 cells in use, about 3,100 in each odd pair and at most 276 in
+each even pair, with 22 lossy frames refused at the floor. Every port then
+loses lossless frames with ``DROP_NOBUF`` (28 to 56 a port, 382, 352 and 334
+in all), the first about 1,920 to 1,950 cycles into the burst while
+``FREE_CELLS`` is about 10,500. No frame is counted under ``DROP_HEADROOM``,
+and each run takes about 21,000 cycles and 15 s in the simulator.
+
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
 NUM_CELLS 5 cycles after the last refund was due in each discard run. On the
