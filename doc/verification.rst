@@ -561,6 +561,17 @@ Open points in the specification
 * Whether the starvation time of a VOQ that has just returned to its circuit
   counts from its last uplink frame, possibly long before, or from the return
   is not stated. ``sched_handback`` expects one move per slot without the row.
+* When a ``COUNTER_CLEAR`` write takes effect is not stated. The Counters
+  section gives the lag of counted events, but not of the clear.
+  ``csr_clear_read`` expects a read whose setup phase follows the access phase
+  of the write to return zero, as a read after a write to any other register
+  returns the new value.
+* The Packet path section starts the handback ``HANDBACK_NS`` before the
+  boundary, and Frames given back ``HANDBACK_NS`` + 32 ns before it. The
+  checks use ``HANDBACK_NS``, the later start.
+* The reset rules name the outputs and the circuit inputs, but not
+  ``m_axis_tready`` and ``pkt_axis_tready``. AXI4-Stream leaves them free in
+  reset, and ``reset_ready_sinks`` holds them high.
 
 Test flow
 ---------
@@ -591,6 +602,10 @@ These top-level tests of the default build run in both simulators:
   at the ports and takes about 15 s a run.
 * ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit`` and
   ``drain_start_deficit_q1611``, which are short.
+* ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
+  ``commit_alias`` and ``copy_read_last``, which reproduce failures at the
+  ports or of bound checkers in short runs. ``p4_close_stall`` runs in the
+  simulator only, as a 4-port build.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
