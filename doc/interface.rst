@@ -44,6 +44,9 @@ assertion of ``rst_n`` until then the reset period. During the reset period:
 * ``PREADY`` is low, so no APB transfer completes,
 * ``circuit_ready`` and ``circuit_down`` are ignored.
 
+``m_axis_tready`` and ``pkt_axis_tready`` may take any value in the reset
+period.
+
 No port accepts a transfer in the reset period. In the first cycle after it
 every port works normally: ``s_axis_tready`` is high and an APB access
 completes with zero wait states. After any reset, whether at power-up or in
@@ -366,8 +369,9 @@ each class, and round robin over rows within a class, so every packet-path VOQ
 is served within a bound.
 
 A packet-path VOQ returns to the circuit path when a slot begins in which an
-uplink serves its row. The handback starts ``HANDBACK_NS`` before that slot's
-boundary. From then on the packet path starts no new frame of that row, and
+uplink serves its row. The handback starts at the handback lead
+(``HANDBACK_NS`` + 32 ns) before that slot's boundary, or at the COMMIT write
+of a schedule that starts with that slot inside the lead. From then on the packet path starts no new frame of that row, and
 its selected frames of that row that have not started are returned to their
 VOQs. This lasts until the end of that slot. If no uplink opens on the row in
 it, the VOQ stays on the packet path, which serves it again from the next
@@ -646,7 +650,8 @@ holding register, and a read of the high word returns the holding register, so
 reading low then high is atomic. A counter increment in the cycle of a clear
 is lost. A read returns the counter as it stood at the end of the setup
 phase, before any increment of that cycle.
-``CTRL.COUNTER_CLEAR`` clears every counter.
+``CTRL.COUNTER_CLEAR`` clears every counter at the end of the access phase of
+its write, so an access whose setup phase is the next cycle reads zero.
 
 A counter takes its event at the second rising edge of ``clk`` after the edge
 at which the event is seen at the ports or registers: the transfer of a beat,
