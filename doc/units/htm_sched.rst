@@ -260,10 +260,10 @@ top.sched_sinks.sim             pass    405,552
 
 ``sched_handback_idle`` starts a one-slot schedule from idle with ``EPOCH``
 208 to 508 ns ahead and a handback lead of 1,180 ns, while the packet path
-serves the row of that slot. Before the change four frames of the row
+serves the row of that slot. Before the change three frames of the row
 started on the packet path after the ``COMMIT`` write in each of seeds 38,
-138 and 238, from 2 to at least 15 cycles after it. Now one does in each, 2,
-3 and 4 cycles after it, inside the five cycles given above. The test asks for none from the write
+138 and 238, the last of them 13 to 15 cycles after it. Now one does in
+each, 2, 3 and 5 cycles after it, inside the five cycles given above. The test asks for none from the write
 on, so it fails. The Verilator-only runs of the schedule list were not
 repeated after the change.
 
