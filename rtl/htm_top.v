@@ -207,10 +207,13 @@ module htm_top (
   wire [         TIME_W-1:0] sched_drn_next_start;
   wire [         TIME_W-1:0] sched_drn_next_deadline;
   wire [      NUM_DESTS-1:0] sched_drn_hb_rows;
+  wire                       sched_drn_idle;
+  wire                       sched_drn_start_hold;
   wire                       sched_thr_load;
 
   // CONFIGURATION AND READBACK
   wire [                    2:0] csr_commit_pending;
+  wire                           csr_sched_commit;
   wire [                    2:0] sched_commit_done;
   wire                           csr_sch_rd;
   wire [         SLOT_W+5:0] csr_sch_addr;
@@ -466,6 +469,7 @@ module htm_top (
       .rst_n                  (core_rst_n),
       .timebase_ns            (timebase_ns),
       .csr_commit_pending     (csr_commit_pending),
+      .csr_sched_commit       (csr_sched_commit),
       .sched_commit_done      (sched_commit_done),
       .csr_sch_rd             (csr_sch_rd),
       .csr_sch_addr           (csr_sch_addr),
@@ -499,6 +503,8 @@ module htm_top (
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
       .sched_drn_hb_rows      (sched_drn_hb_rows),
+      .sched_drn_idle         (sched_drn_idle),
+      .sched_drn_start_hold   (sched_drn_start_hold),
       .sched_ev_commit        (sched_ev_commit),
       .sched_ev_dup_row       (sched_ev_dup_row)
   );
@@ -527,6 +533,9 @@ module htm_top (
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
       .sched_drn_hb_rows      (sched_drn_hb_rows),
+      .sched_drn_idle         (sched_drn_idle),
+      .sched_drn_start_hold   (sched_drn_start_hold),
+      .csr_sched_commit       (csr_sched_commit),
       .csr_tpb                (csr_tpb),
       .csr_overhead           (csr_overhead),
       .csr_preselect_ns       (csr_preselect_ns),
@@ -587,6 +596,7 @@ module htm_top (
       .PSLVERR             (PSLVERR),
       .irq                 (irq),
       .csr_commit_pending  (csr_commit_pending),
+      .csr_sched_commit    (csr_sched_commit),
       .sched_commit_done   (sched_commit_done),
       .csr_sch_rd          (csr_sch_rd),
       .csr_sch_addr        (csr_sch_addr),

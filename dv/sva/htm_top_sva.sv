@@ -34,7 +34,8 @@ module htm_top_sva (
     PRDATA,
     PREADY,
     PSLVERR,
-    irq
+    irq,
+    sched_drn_idle
 );
 
   parameter NUM_PORTS = 8;
@@ -80,6 +81,7 @@ module htm_top_sva (
   input wire PREADY;
   input wire PSLVERR;
   input wire irq;
+  input wire sched_drn_idle;  // no schedule running or waiting, from inside the block
 
   localparam int ErrorMarker = TUSER_OUT_W - 1;
 
@@ -240,6 +242,36 @@ module htm_top_sva (
   a_apb_wait_bounded :
   assert property (@(posedge clk) disable iff (!active) PSEL && PENABLE && !PREADY |->
       ##[1:SCHED_COPY_CYCLES] PREADY);
+
+  // PACKET-PATH STARTS AT A SCHEDULE COMMIT
+  // Every access-phase cycle of a COMMIT write that sets SCHEDULE while no schedule runs or waits
+  // keeps the packet path from offering a new first beat in the next 17 cycles.
+  localparam int CommitStopCycles = 17;
+
+  wire apb_sched_commit = PSEL && PENABLE && apb_commit_write && PSTRB[0] && PWDATA[0];
+  logic pkt_in_frame;
+  logic pkt_held;
+  logic [4:0] commit_stop_left;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      pkt_in_frame <= 1'b0;
+      pkt_held <= 1'b0;
+      commit_stop_left <= '0;
+    end else begin
+      if (pkt_axis_tvalid && pkt_axis_tready) pkt_in_frame <= !pkt_axis_tlast;
+      pkt_held <= pkt_axis_tvalid && !pkt_axis_tready;
+      if (apb_sched_commit && sched_drn_idle) commit_stop_left <= 5'(CommitStopCycles);
+      else if (commit_stop_left != '0) commit_stop_left <= commit_stop_left - 5'd1;
+    end
+
+  wire pkt_first_offered = pkt_axis_tvalid && !pkt_in_frame && !pkt_held;
+
+  a_pkt_commit_stop :
+  assert property (@(posedge clk) disable iff (!active) commit_stop_left != '0 |-> !pkt_first_offered);
+  c_pkt_commit_stop :
+  cover property (@(posedge clk) disable iff (!active)
+      commit_stop_left == 5'(CommitStopCycles) && pkt_in_frame);
 
   a_apb_unmapped_read_zero :
   assert property (@(posedge clk) disable iff (!active)

@@ -4,6 +4,7 @@ module htm_mutant_m37 (
     rst_n,
     timebase_ns,
     csr_commit_pending,
+    csr_sched_commit,
     csr_sch_rd,
     csr_sch_addr,
     csr_sch_wr,
@@ -39,6 +40,7 @@ module htm_mutant_m37 (
   input wire rst_n;
   input wire [TIME_W-1:0] timebase_ns;
   input wire [NUM_COMMITS-1:0] csr_commit_pending;
+  input wire csr_sched_commit;
   input wire csr_sch_rd;
   input wire [SCH_ADDR_W-1:0] csr_sch_addr;
   input wire csr_sch_wr;
@@ -87,6 +89,7 @@ module htm_mutant_m37 (
       .rst_n(rst_n),
       .timebase_ns(timebase_ns),
       .csr_commit_pending(csr_commit_pending),
+      .csr_sched_commit(csr_sched_commit),
       .sched_commit_done(gold_sched_commit_done),
       .csr_sch_rd(csr_sch_rd),
       .csr_sch_addr(csr_sch_addr),
@@ -120,6 +123,10 @@ module htm_mutant_m37 (
       .sched_drn_next_start(gold_sched_drn_next_start),
       .sched_drn_next_deadline(gold_sched_drn_next_deadline),
       .sched_drn_hb_rows(gold_sched_drn_hb_rows),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .sched_drn_idle(),
+      .sched_drn_start_hold(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sched_ev_commit(gold_sched_ev_commit),
       .sched_ev_dup_row(gold_sched_ev_dup_row)
   );
@@ -160,6 +167,7 @@ module htm_mutant_m37 (
       .rst_n(rst_n),
       .timebase_ns(timebase_ns),
       .csr_commit_pending(csr_commit_pending),
+      .csr_sched_commit(csr_sched_commit),
       .sched_commit_done(mut_sched_commit_done),
       .csr_sch_rd(csr_sch_rd),
       .csr_sch_addr(csr_sch_addr),
@@ -193,6 +201,10 @@ module htm_mutant_m37 (
       .sched_drn_next_start(mut_sched_drn_next_start),
       .sched_drn_next_deadline(mut_sched_drn_next_deadline),
       .sched_drn_hb_rows(mut_sched_drn_hb_rows),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .sched_drn_idle(),
+      .sched_drn_start_hold(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sched_ev_commit(mut_sched_ev_commit),
       .sched_ev_dup_row(mut_sched_ev_dup_row)
   );

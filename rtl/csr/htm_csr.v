@@ -14,6 +14,7 @@ module htm_csr (
     PSLVERR,
     irq,
     csr_commit_pending,
+    csr_sched_commit,
     sched_commit_done,
     csr_sch_rd,
     csr_sch_addr,
@@ -101,6 +102,7 @@ module htm_csr (
 
   // COMMITS AND SHADOWS
   output wire [2:0] csr_commit_pending;
+  output reg csr_sched_commit;  // access phase of a COMMIT write that sets SCHEDULE
   input wire [2:0] sched_commit_done;
   output wire csr_sch_rd;
   output wire [SCH_ADDR_W-1:0] csr_sch_addr;
@@ -403,6 +405,17 @@ module htm_csr (
   end
 
   assign csr_commit_pending = pending_q;
+
+  // Flagged from the setup phase, so that the packet path can hold back its starts from the
+  // access phase on. The flag stays up while the write waits for the schedule copy.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_sched_commit <= 1'b0;
+    end else begin
+      csr_sched_commit <= (PSEL && !PENABLE && PWRITE && in_glb && (setup_glb == GLB_COMMIT) && PSTRB[0] &&
+          PWDATA[TBL_SCHED]) || (csr_sched_commit && acc_phase && acc_wait);
+    end
+  end
 
   // ERROR STATUS AND INTERRUPT
   reg [ERR_W-1:0] err_set;

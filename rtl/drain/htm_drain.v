@@ -17,6 +17,9 @@ module htm_drain (
     sched_drn_next_start,
     sched_drn_next_deadline,
     sched_drn_hb_rows,
+    sched_drn_idle,
+    sched_drn_start_hold,
+    csr_sched_commit,
     csr_tpb,
     csr_overhead,
     csr_preselect_ns,
@@ -94,6 +97,9 @@ module htm_drain (
   input wire [TIME_W-1:0] sched_drn_next_start;
   input wire [TIME_W-1:0] sched_drn_next_deadline;
   input wire [NUM_DESTS-1:0] sched_drn_hb_rows;
+  input wire sched_drn_idle;
+  input wire sched_drn_start_hold;
+  input wire csr_sched_commit;
   input wire [23:0] csr_tpb;
   input wire [7:0] csr_overhead;
   input wire [15:0] csr_preselect_ns;
@@ -315,6 +321,14 @@ module htm_drain (
   wire pkt_stall_unused = rd_drn_stall[PKT_OUTPUT];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A COMMIT write that starts a schedule from idle stops packet-path starts from its access phase
+  // on, ahead of its handback rows. The stop is formed from flops of htm_csr and htm_sched in a few
+  // gates, because htm_rd uses the permission late in the cycle.
+  wire pkt_start_ok;
+  wire pkt_commit_stop = (csr_sched_commit && sched_drn_idle) || sched_drn_start_hold;
+
+  assign drn_rd_start_ok[PKT_OUTPUT] = pkt_start_ok && !pkt_commit_stop;
+
   htm_drain_pkt #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -341,7 +355,7 @@ module htm_drain (
       .pkt_retire         (rd_drn_retire[PKT_OUTPUT]),
       .pkt_close_ack      (rd_close_ack[PKT_OUTPUT]),
       .pkt_close_req      (drn_close_req[PKT_OUTPUT]),
-      .pkt_start_ok       (drn_rd_start_ok[PKT_OUTPUT]),
+      .pkt_start_ok       (pkt_start_ok),
       .pkt_start_ok_seq   (drn_rd_start_ok_seq[PKT_OUTPUT*SEQ_W+:SEQ_W]),
       .pkt_rew_valid      (rew_valid[PKT_OUTPUT]),
       .pkt_rew_voq        (rew_voq[PKT_OUTPUT*VOQ_W+:VOQ_W]),

@@ -4,6 +4,7 @@ module htm_sched (
     rst_n,
     timebase_ns,
     csr_commit_pending,
+    csr_sched_commit,
     sched_commit_done,
     csr_sch_rd,
     csr_sch_addr,
@@ -37,6 +38,8 @@ module htm_sched (
     sched_drn_next_start,
     sched_drn_next_deadline,
     sched_drn_hb_rows,
+    sched_drn_idle,
+    sched_drn_start_hold,
     sched_ev_commit,
     sched_ev_dup_row
 );
@@ -70,11 +73,14 @@ module htm_sched (
   localparam AHEAD = 4;  // slots read ahead of the current one
   localparam AQ_IDX_W = 2;
   localparam AQ_PTR_W = AQ_IDX_W + 1;
+  localparam HOLD_CYCLES = 16;  // packet-path hold after a COMMIT write that starts a schedule
+  localparam HOLD_W = 5;
 
   input wire clk;
   input wire rst_n;
   input wire [TIME_W-1:0] timebase_ns;
   input wire [NUM_COMMITS-1:0] csr_commit_pending;
+  input wire csr_sched_commit;  // access phase of a COMMIT write that sets SCHEDULE
   output reg [NUM_COMMITS-1:0] sched_commit_done;
   input wire csr_sch_rd;
   input wire [SCH_ADDR_W-1:0] csr_sch_addr;
@@ -108,6 +114,8 @@ module htm_sched (
   output reg [TIME_W-1:0] sched_drn_next_start;
   output reg [TIME_W-1:0] sched_drn_next_deadline;
   output wire [NUM_DESTS-1:0] sched_drn_hb_rows;
+  output wire sched_drn_idle;  // no schedule running or waiting for slot 0
+  output wire sched_drn_start_hold;
   output reg sched_ev_commit;
   output reg [P-1:0] sched_ev_dup_row;
 
@@ -546,7 +554,26 @@ module htm_sched (
       .sched_drn_hb_rows(sched_drn_hb_rows)
   );
 
+  // PACKET-PATH HOLD AT A START
+  // The handback rows of a schedule started from idle reach the packet path's start permission
+  // about five cycles after the COMMIT write, and frames of those rows already selected or in
+  // dispatch can land in its list some cycles later. The drain therefore stops every packet-path
+  // start during the write and for HOLD_CYCLES after it, until the regular handback holds them.
+  reg [HOLD_W-1:0] sch_hold_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_hold_cnt_q <= {HOLD_W{1'b0}};
+    end else if (csr_sched_commit && sch_idle) begin
+      sch_hold_cnt_q <= HOLD_CYCLES[HOLD_W-1:0];
+    end else if (sch_hold_cnt_q != {HOLD_W{1'b0}}) begin
+      sch_hold_cnt_q <= sch_hold_cnt_q - 1'b1;
+    end
+  end
+
   // OUTPUTS
+  assign sched_drn_idle = sch_idle;
+  assign sched_drn_start_hold = (sch_hold_cnt_q != {HOLD_W{1'b0}});
   assign sched_act_num_slots = act_num_slots_q;
   assign sched_act_epoch = act_epoch_q;
   assign sched_act_guard = act_guard_q;

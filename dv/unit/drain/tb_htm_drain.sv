@@ -47,6 +47,8 @@ module tb;
   logic [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
   logic [NUM_CLASSES*NS_W-1:0] csr_starve_ns = '0;
   wire [NUM_DESTS-1:0] sched_drn_hb_rows;
+  wire sched_drn_idle;
+  wire sched_drn_start_hold;
   wire [6:0] sched_act_num_slots;
   wire [63:0] sched_act_epoch;
   wire [NS_W-1:0] sched_act_guard;
@@ -111,6 +113,7 @@ module tb;
       .rst_n                  (rst_n),
       .timebase_ns            (timebase_ns),
       .csr_commit_pending     (csr_commit_pending),
+      .csr_sched_commit       (1'b0),
       .sched_commit_done      (sched_commit_done),
       .csr_sch_rd             (1'b0),
       .csr_sch_addr           ('0),
@@ -144,6 +147,8 @@ module tb;
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
       .sched_drn_hb_rows      (sched_drn_hb_rows),
+      .sched_drn_idle         (sched_drn_idle),
+      .sched_drn_start_hold   (sched_drn_start_hold),
       .sched_ev_commit        (sched_ev_commit),
       .sched_ev_dup_row       (sched_ev_dup_row)
   );
@@ -171,6 +176,9 @@ module tb;
       .sched_drn_next_start   (sched_drn_next_start),
       .sched_drn_next_deadline(sched_drn_next_deadline),
       .sched_drn_hb_rows      (sched_drn_hb_rows),
+      .sched_drn_idle         (sched_drn_idle),
+      .sched_drn_start_hold   (sched_drn_start_hold),
+      .csr_sched_commit       (1'b0),
       .csr_tpb                (csr_tpb),
       .csr_overhead           (csr_overhead),
       .csr_preselect_ns       (csr_preselect_ns),
