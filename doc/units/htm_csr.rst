@@ -36,7 +36,8 @@ register of the byte counters. Each unmapped word reads zero in its group, so no
 follows the late address. The decode
 result is registered as well, together with the low word address bits,
 ``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
-A ``CTRL`` write that sets ``COUNTER_CLEAR`` is decoded into a flop of its own.
+A ``CTRL`` write that sets ``COUNTER_CLEAR`` is decoded into a flop of its own,
+and so is a ``COMMIT`` write that sets ``SCHEDULE``.
 In the access phase ``PRDATA`` is the OR of these registers, and writes
 take effect at the end of the cycle from the registered decode, so no APB
 input reaches a register other than these. A write merges its byte lanes
@@ -110,6 +111,16 @@ The pending bits are set by ``COMMIT`` writes and cleared by
 ``sched_commit_done``. A request in the cycle of its own done pulse stays
 pending for the next boundary, as the specification asks for a ``COMMIT``
 write in a boundary cycle.
+
+``csr_sched_commit`` is high in every access-phase cycle of a ``COMMIT``
+write whose byte lane 0 is enabled and sets ``SCHEDULE``, the cycles in which
+it waits for the copy included. Like the counter clear, it is decoded from
+``PADDR``, ``PWRITE``, ``PSTRB`` and ``PWDATA`` in the setup phase into a flop
+of its own, and it stays high while ``PREADY`` is low. ``htm_sched`` and
+``htm_drain`` use it to hold back packet-path starts when the write starts a
+schedule from idle, before the pending bit is set (see the unit note of
+``htm_sched``, section "Handback rows"). The flag is raised for a write that
+is refused with ``PSLVERR`` as well, which only holds those starts back.
 
 The threshold check keeps a running sum of ``HEADROOM`` over the classes
 marked lossless in the shadow. A write to ``LOSSLESS`` or ``ALPHA_HEADROOM``

@@ -314,6 +314,12 @@ Fences and path changes
   on the packet path through a window that opened on its row while a frame of
   another class of the row waited for its return, and ``STARVED`` read one
   below the reference model's range.
+* The packet path's start permission is also masked while
+  ``csr_sched_commit`` and ``sched_drn_idle`` are both high, or
+  ``sched_drn_start_hold`` is high. A schedule started from idle inside the
+  handback lead thus starts no frame on the packet path from its ``COMMIT``
+  write on, before its handback rows arrive (unit note of ``htm_sched``,
+  section "Handback rows").
 
 Verification
 ------------

@@ -171,10 +171,50 @@ to three cycles late, well within the 32 ns margin of the handback lead.
 
 The packet path needs four more cycles from the handback rows to its start
 permission, through the blocked rows and the handback close of
-``htm_drain``. A frame of such a row can therefore still have its first beat
-offered in the five cycles after the access phase of the ``COMMIT`` write,
-and none later. The specification asks for none from the write on, which is
-listed among the departures below.
+``htm_drain``. A frame of the row whose dispatch began before the rows were
+blocked can also reach the packet path's list a few cycles after that. To
+cover these cycles we stop every packet-path start from the access phase of
+the write:
+
+* ``htm_csr`` decodes the setup phase of a ``COMMIT`` write that sets
+  ``SCHEDULE`` into ``csr_sched_commit``, which is high in each of its
+  access-phase cycles.
+* While no schedule is running or waiting (``sched_drn_idle``), each such
+  cycle loads a hold counter with ``HOLD_CYCLES`` (16), and
+  ``sched_drn_start_hold`` is high while the counter is not zero.
+* ``htm_drain`` masks the packet path's ``drn_rd_start_ok`` while
+  ``csr_sched_commit`` and ``sched_drn_idle`` are both high, or
+  ``sched_drn_start_hold`` is high. The mask is formed from flops in a few
+  gates, because ``htm_rd`` uses the permission late in its cycle.
+
+With the access phase of the write in cycle t and no wait state:
+
+=====  ===================================================================
+cycle  event
+=====  ===================================================================
+t-1    setup phase, decoded into ``csr_sched_commit``
+t      ``csr_sched_commit`` masks the packet-path start permission
+t+1    pending bit set, hold counter at 16 and masking the permission
+t+2    handback rows hold the rows of slot 0
+t+3    blocked rows in ``htm_drain``
+t+4    handback close
+t+5    start permission low from the handback close
+t+16   last cycle of the hold
+=====  ===================================================================
+
+``htm_rd`` offers a first beat in the cycle after it sees the permission, so
+the packet path offers no first beat from t+1 to t+17, and the handback rows
+hold the rows of slot 0 back after that. A write that waits for the schedule
+copy stops the packet path from its first access-phase cycle on.
+
+The stop does not depend on ``EPOCH``, ``NUM_SLOTS`` or the rows of slot 0.
+These can be written two cycles before the ``COMMIT`` write, so the rows and
+the compare above are not current before the pending bit is set. The stop
+therefore also holds frames of other rows, and it also comes when slot 0
+starts outside the handback lead. It costs the packet path 17 cycles at each
+such write. The 16 cycles of the hold cover the regular handback, and a
+dispatch started just before the rows were blocked that then waits up to
+about ten cycles for ``htm_qm``.
 
 Departures from the specification
 ---------------------------------
@@ -185,9 +225,10 @@ Departures from the specification
   ``PRESELECT_NS`` is below 64 and ``HANDBACK_NS`` below 32.
 * When ``EPOCH`` has already passed at a schedule commit, slot 0 starts about
   64 ns after the commit is seen.
-* A ``COMMIT`` write that starts a schedule inside the handback lead holds
-  back the packet path from the sixth cycle after its access phase, not from
-  the write itself (Handback rows).
+* A ``COMMIT`` write that sets ``SCHEDULE`` while no schedule is running or
+  waiting stops every packet-path start for 17 cycles from its access phase
+  (Handback rows). The specification holds back only the rows of slot 0, and
+  only when slot 0 starts inside the handback lead.
 * The queue holds four slots ahead. With 1,024 ns slots this covers a
   handback lead up to 3 us. A longer ``HANDBACK_NS`` with slots that short
   sets the rows of the fifth slot late.
@@ -227,6 +268,13 @@ address flop, at -100 ps), where the request is decoded from ``PADDR`` and its
 fan-out is loaded with the wires of the whole die. They have not been timed in
 the whole block since the read stage was changed.
 
+The stop at a schedule start has not been through synthesis. It adds the
+five-bit counter ``sch_hold_cnt_q`` here, one flop decoded from the setup
+phase in ``htm_csr`` like the counter clear, and a few gates from these flops
+and ``sch_running_q`` and ``sch_wait_q`` to the packet path's
+``drn_rd_start_ok``, a path that crosses from ``htm_csr`` and ``htm_sched``
+into ``htm_drain`` and on to ``htm_rd``.
+
 Verification
 ------------
 
@@ -236,13 +284,17 @@ current slot between boundaries, locked next slot equal to the slot that
 follows, no two valid uplinks on one row, the rows of the current slot in the
 handback rows, the rows of slot 0 in the handback rows while a starting
 schedule waits with its start inside the lead, the copy length, and register
-requests at most every other cycle during the copy). The drain testbench
+requests at most every other cycle during the copy). The bound checker of
+the block, ``htm_top_sva``, asserts the stop at a schedule start
+(``a_pkt_commit_stop``). From each access-phase cycle of a ``COMMIT`` write
+that sets ``SCHEDULE`` while no schedule runs or waits, no new first beat is
+offered on the packet path in the next 17 cycles. The drain testbench
 writes the shadow half of the RAM directly and checks the schedule against its
-reference as before. The register port and the copy are covered by the
-top-level tests.
+reference as before. It ties ``csr_sched_commit`` low. The register port and
+the copy are covered by the top-level tests.
 
-The runs below were made one by one with ``make test-one`` in the simulator,
-on the current RTL:
+The runs below were made one by one in the simulator, with the command lines
+of ``make test-one``, on the current RTL:
 
 ==============================  ======  ============
 run                             result  checks
@@ -250,7 +302,7 @@ run                             result  checks
 top.commit.sim                  pass    205
 top.commit_alias.sim            pass    65,768
 top.sched_handback.sim          pass    34,651
-top.sched_handback_idle.sim     fail    see below
+top.sched_handback_idle.sim     pass    40,707
 top.sched_copy.sim              pass    362,189
 top.copy_read_last.sim          pass    2,246
 top.sched_commits.sim           pass    4,527,168
@@ -260,12 +312,20 @@ top.sched_sinks.sim             pass    405,552
 
 ``sched_handback_idle`` starts a one-slot schedule from idle with ``EPOCH``
 208 to 508 ns ahead and a handback lead of 1,180 ns, while the packet path
-serves the row of that slot. Before the change three frames of the row
-started on the packet path after the ``COMMIT`` write in each of seeds 38,
-138 and 238, the last of them 13 to 15 cycles after it. Now one does in
-each, 2, 3 and 5 cycles after it, inside the five cycles given above. The test asks for none from the write
-on, so it fails. The Verilator-only runs of the schedule list were not
-repeated after the change.
+serves the row of that slot. With the handback rows alone, one frame of the
+row started on the packet path 2, 3 and 5 cycles after the ``COMMIT`` write
+in seeds 38, 138 and 238. With the stop none does, and the test passes on
+all three seeds (40,707, 39,762 and 40,265 checks). The first frame of the
+row on the packet path after the write starts about 4,600 cycles later,
+after the first slot. With the mask taken out of ``htm_drain``, seed 38 fails
+both the test and ``a_pkt_commit_stop``.
+
+After the stop was added, ``sched_handback`` (seed 26, 34,651 checks),
+``sched_handback_lead`` (97,860), ``starve`` (8,010), ``rate_packet64``
+and ``rate_packet64_voq`` (48,134 each, 106.7% and 107.5% of line rate on
+the packet path), ``regs`` (5,637), ``smoke`` (1,474) and
+``drain.seed1.sim`` also pass in the simulator. The Verilator runs of the
+schedule list were not repeated.
 
 ``sched_commits`` applied 1,000 schedule commits under traffic (1,002
 commits in all, as the model expects), with every copy inside its bound. The
