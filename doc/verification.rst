@@ -1278,7 +1278,7 @@ prio_strict        reset ``PRIO`` and quanta. Port c sends six frames of 64 to 1
                    bytes of class c to row 14, which settle for 2 us before a slot of
                    20 us opens on it. No uplink frame of the row may start while a
                    class of a higher level holds a head that was enqueued by then and
-                   fits before the deadline, and all 48 frames leave on uplink 0
+                   meets the selection rule, and all 48 frames leave on uplink 0
 prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 and
                    6,000 bytes. Port 0 sends 128-byte frames of class 1 and port 1
                    frames of 64 to 1,200 bytes of class 2, both to row 20 at line rate
@@ -1300,7 +1300,10 @@ deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
 The judgement is made from the frames the testbench sent and saw leave. The
 head of a class at the first beat of a frame is its oldest frame that had
 arrived ``EnqueueAllowance`` (64) cycles before and had not started, which is
-its VOQ order because one port feeds each class. The specification states
+its VOQ order because one port feeds each class. The head meets the selection
+rule if it would with the frame in progress, that is if max(t + 48, t + the
+frame's wire time) plus the head's wire time is at most the deadline less
+8 ns, t the frame's first beat. The specification states
 weighted deficit round robin without a bound on its error, so the bound of
 ``prio_strict_wdrr`` (1.26 rounds here) is our own. It allows the round in
 progress at the end of the window and a deficit of up to one frame in each

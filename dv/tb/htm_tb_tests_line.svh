@@ -289,6 +289,8 @@ endtask
 
 // SERVICE ORDER ON AN UPLINK
 localparam int OffPrio = 0;
+localparam int LineSelectLeadNs = 48;  // selection rule, ns ahead of the selection
+localparam int LineSelectMarginNs = 8;  // and before the deadline
 localparam int PrioRow = 14;
 localparam int PrioFrames = 6;  // of every class, each class from the port of its number
 localparam int PrioLenMax = 1200;
@@ -345,11 +347,14 @@ function automatic int line_voq_head(input int row, input int cls, input longint
   return head;
 endfunction
 
-// No uplink frame of the row starts while a class of a higher level holds a head that fits
+// No uplink frame of the row starts while a class of a higher level holds a head that fits. A
+// head fits if it meets the selection rule at the first beat of the frame, with that frame in
+// progress: max(t + 48, t + wire of the frame) + its wire time <= deadline - 8.
 task automatic line_check_strict(input int row, input longint from_cycle);
   /*verilator no_inline_task*/
   int ids[$];
   int head;
+  longint busy_until;
   int wrong;
   string order;
   frame_t f;
@@ -365,8 +370,11 @@ task automatic line_check_strict(input int row, input longint from_cycle);
       if (prio_level[c] <= prio_level[f.cls]) continue;
       head = line_voq_head(row, c, f.leave_first_cycle);
       if (head < 0) continue;
-      if (f.leave_first_ns + model.frame_wire_ns(model.frames[head].len) >
-          model.windows[f.window].deadline_ns)
+      busy_until = f.leave_first_ns + model.frame_wire_ns(f.len);
+      if (busy_until < f.leave_first_ns + LineSelectLeadNs)
+        busy_until = f.leave_first_ns + LineSelectLeadNs;
+      if (busy_until + model.frame_wire_ns(model.frames[head].len) >
+          model.windows[f.window].deadline_ns - LineSelectMarginNs)
         continue;
       wrong++;
       if (wrong <= 5)
@@ -378,7 +386,8 @@ task automatic line_check_strict(input int row, input longint from_cycle);
   $display("uplink frames of row %0d: %0d, started past a higher level that had a frame fitting: %0d (target 0)",
            row, ids.size(), wrong);
   check(ids.size() == NumClasses * PrioFrames, $sformatf(
-        "%0d frames of row %0d on uplink 0, expected %0d", ids.size(), row, NumClasses * PrioFrames));
+        "%0d frames of row %0d on uplink 0, expected %0d", ids.size(), row,
+        NumClasses * PrioFrames));
   check(wrong == 0, $sformatf("%0d frames started past a higher level", wrong));
 endtask
 
@@ -464,7 +473,8 @@ task automatic test_prio_strict();
     line_class_service(WdrrClassB, WdrrLevel, WdrrQuantumB);
     traffic.len_min = MinFrame;
     traffic.len_max = PrioLenMax;
-    foreach (traffic.class_enable[c]) traffic.class_enable[c] = (c == WdrrClassA || c == WdrrClassB);
+    foreach (traffic.class_enable[c])
+      traffic.class_enable[c] = (c == WdrrClassA || c == WdrrClassB);
     traffic.port_classes[0] = 1 << WdrrClassA;
     traffic.port_classes[1] = 1 << WdrrClassB;
     traffic.port_len[0] = WdrrLenA;
@@ -542,8 +552,9 @@ task automatic test_drain_start_deficit();
     cls = rng.range(1, 2);
     for (int n = 0; n < DeficitFrames; n++) begin
       if (variant && u == 0) cls = 1 + n % 2;
-      len = variant ? rng.range(DeficitHeadLen - DeficitHeadSpread, DeficitHeadLen + DeficitHeadSpread) :
-          rng.range(DeficitLenMin, MaxFrame);
+      if (variant)
+        len = rng.range(DeficitHeadLen - DeficitHeadSpread, DeficitHeadLen + DeficitHeadSpread);
+      else len = rng.range(DeficitLenMin, MaxFrame);
       model.send_directed(u, rows[u], cls, len);
     end
   end
