@@ -611,6 +611,7 @@ task automatic test_ing_parity_fill();
   int pair_cells[NUM_PAIRS];
   string line;
   int refused;
+  int refused_mid;
   int fill_free;
   int lost[NUM_PORTS];
   int lost_all;
@@ -619,9 +620,6 @@ task automatic test_ing_parity_fill();
   start_cycle = longint'(cycle);
   ends_with_drain = 0;
   ing_need_probes();
-  fork
-    rate_watch_ready();
-  join_none
 
   // lossy fill
   traffic.dest_lo = 0;
@@ -653,8 +651,8 @@ task automatic test_ing_parity_fill();
   read_reg(RegFreeCells, v);
   fill_free = int'(v);
   disc_sum_drops(PortDropSop, refused);
-  disc_sum_drops(PortDropMid, nobuf);
-  refused += nobuf;
+  disc_sum_drops(PortDropMid, refused_mid);
+  refused += refused_mid;
   $display("fill: %0d cells in use, %0d lossy frames refused", NUM_CELLS - fill_free, refused);
 
   // lossless burst

@@ -457,6 +457,7 @@ task automatic test_prio_strict();
   if (!$value$plusargs("prio_wdrr=%d", wdrr)) wdrr = 0;
   rng = new(seed * 64 + 50);
   start_cycle = longint'(cycle);
+  // drain start and utilization have tests of their own
   check_drain_start = 0;
   check_utilization = 0;
   ends_with_drain = 0;
