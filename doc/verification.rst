@@ -1326,7 +1326,10 @@ random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
 a class 1 head of 8,797 bytes) sends its first beat 30 cycles after
 ``circuit_ready``. In ``drain_start_deficit_q1611`` three uplinks whose oldest
 head is of class 1 take 25 and 26 cycles, and the uplinks with a class 2 head
-take 17 and 18. Each run takes under 11,000 cycles.
+take 17 and 18. Each run takes under 11,000 cycles. In Verilator all four
+stop at the same first failed check, except that the random start of
+``drain_start_deficit_q1611`` gives four late windows of 25 to 27 cycles. The
+Verilator model of the default build took 800 s to build with two jobs.
 
 Ingress allocation and cell-log tests
 -------------------------------------
@@ -1440,7 +1443,9 @@ each even pair, with 22 lossy frames refused at the floor. Every port then
 loses lossless frames with ``DROP_NOBUF`` (28 to 56 a port, 382, 352 and 334
 in all), the first about 1,920 to 1,950 cycles into the burst while
 ``FREE_CELLS`` is about 10,500. No frame is counted under ``DROP_HEADROOM``,
-and each run takes about 21,000 cycles and 15 s in the simulator.
+and each run takes about 21,000 cycles and 15 s in the simulator. In
+Verilator the three seeds stop at the same first failed check (382, 352 and
+334 lossless frames lost) after the same fill.
 
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
