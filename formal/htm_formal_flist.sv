@@ -55,7 +55,7 @@ module htm_formal_flist (
   input wire rst_n;
   /* verilator lint_on SYNCASYNCNET */
   input wire [P-1:0] env_store;
-  input wire [P-1:0] env_own;  // take the owned pair when it is not lent
+  input wire [P-1:0] env_own;  // take the owned pair when it is not closed
   input wire [P-1:0] env_hi;  // bank of the pair
   input wire [P-1:0] env_end;
   input wire [P-1:0] env_good;
@@ -92,12 +92,12 @@ module htm_formal_flist (
   wire [NUM_BANKS*INDEX_W-1:0] free_bank_head;
   wire [2*NUM_BANKS-1:0] free_bank_push;
   wire [2*NUM_BANKS*INDEX_W-1:0] free_bank_push_index;
-  wire [P-1:0] spare_lent;
+  wire [P-1:0] spare_closed;
   wire [P*NUM_PAIRS-1:0] spare_borrow_oh;
   wire [P*PAIR_W-1:0] spare_borrow_pair;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // balance status, floor flags and RAM activity are not checked here
+  // balance status, floor flags, passes and RAM activity are not checked here
   htm_ing_free #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -132,7 +132,6 @@ module htm_formal_flist (
       .free_ram_count      (),
       .ing_free_count      (ing_free_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // The predictions, holds, floor flags and low marks are free, so every
   // match the spare-pair logic can make is tried.
@@ -152,14 +151,17 @@ module htm_formal_flist (
       .spare_bank_hold   (env_hold),
       .spare_bank_above  (env_above),
       .spare_pair_low    (env_low),
-      .spare_lent        (spare_lent),
+      .spare_closed      (spare_closed),
+      .spare_passed      (),
       .spare_borrow_oh   (spare_borrow_oh),
       .spare_borrow_pair (spare_borrow_pair)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // PORTS
   // Port p owns pair p + 1 + t in decision cycle t, as in the ingress, and
-  // takes either its owned pair, when it is not lent, or the pair lent to it.
+  // takes either its owned pair, when it is not lent or passed over, or the
+  // pair lent to it.
   // As in the ingress, the log sees a store one cycle after the decision and
   // the outcome of a frame one cycle after the decision that ends it.
   reg [PAIR_W-1:0] cycle_pair_q;  // pair of port 0
@@ -198,7 +200,7 @@ module htm_formal_flist (
     for (p = 0; p < P; p = p + 1) begin
       own_pair = cycle_pair_q + p[PAIR_W-1:0];
       force_end[p] = frame_open_q[p] && (frame_age_q[p*AGE_W+:AGE_W] == FRAME_AGE_LAST);
-      if (env_own[p] && !spare_lent[p]) begin
+      if (env_own[p] && !spare_closed[p]) begin
         bank_pick = {own_pair, env_hi[p]};
         can_pick  = 1'b1;
       end else begin

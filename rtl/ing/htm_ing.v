@@ -170,7 +170,11 @@ module htm_ing (
   wire [          P-1:0] port_pred_idle;
   wire [          P-1:0] port_pred_lossy;
   wire [          P-1:0] port_pred_shallow;
-  wire [          P-1:0] spare_lent;
+  wire [          P-1:0] spare_closed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // status observed by the bound checker
+  wire [          P-1:0] spare_passed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [P*NUM_PAIRS-1:0] spare_borrow_oh;
   wire [   P*PAIR_W-1:0] spare_borrow_pair;
 
@@ -190,7 +194,8 @@ module htm_ing (
       .spare_bank_hold   (rd_ing_bank_hold),
       .spare_bank_above  (free_bank_above),
       .spare_pair_low    (free_pair_low),
-      .spare_lent        (spare_lent),
+      .spare_closed      (spare_closed),
+      .spare_passed      (spare_passed),
       .spare_borrow_oh   (spare_borrow_oh),
       .spare_borrow_pair (spare_borrow_pair)
   );
@@ -229,9 +234,8 @@ module htm_ing (
           .port_bank_hold   (rd_ing_bank_hold),
           .port_bank_head   (free_bank_head),
           .port_bank_above  (free_bank_above),
-          .port_pair_low    (free_pair_low),
           .port_pair_pref_hi(free_pair_pref_hi),
-          .port_lent        (spare_lent[p]),
+          .port_closed      (spare_closed[p]),
           .port_borrow_oh   (spare_borrow_oh[p*NUM_PAIRS+:NUM_PAIRS]),
           .port_borrow_pair (spare_borrow_pair[p*PAIR_W+:PAIR_W]),
           .port_pred_busy   (port_pred_busy[p]),

@@ -14,9 +14,8 @@ module htm_ing_port (
     port_bank_hold,
     port_bank_head,
     port_bank_above,
-    port_pair_low,
     port_pair_pref_hi,
-    port_lent,
+    port_closed,
     port_borrow_oh,
     port_borrow_pair,
     port_pred_busy,
@@ -65,7 +64,7 @@ module htm_ing_port (
   localparam CF_PTR_W = $clog2(CF_DEPTH);
   localparam CF_CNT_W = $clog2(CF_DEPTH + 1);
   localparam [CF_CNT_W-1:0] CF_FULL = CF_DEPTH;  // never reached
-  localparam [CF_CNT_W-1:0] SKIP_LEVEL = CF_DEPTH / 2;  // below this a port prefers a lent pair to a low one
+  localparam [CF_CNT_W-1:0] SKIP_LEVEL = CF_DEPTH / 2;  // below this a low owned pair is passed over
   localparam [CF_CNT_W-1:0] NOBUF_LEVEL = CF_DEPTH - 1;  // at this a waiting cell is dropped
   localparam LQ_DEPTH = 8;
   localparam EQ_DEPTH = 4;
@@ -114,9 +113,8 @@ module htm_ing_port (
   input wire [NUM_BANKS-1:0] port_bank_hold;
   input wire [NUM_BANKS*INDEX_W-1:0] port_bank_head;
   input wire [NUM_BANKS-1:0] port_bank_above;  // above the lossy floor
-  input wire [NUM_PAIRS-1:0] port_pair_low;
   input wire [NUM_PAIRS-1:0] port_pair_pref_hi;
-  input wire port_lent;  // the owned pair is lent to another port this cycle
+  input wire port_closed;  // the owned pair is lent or passed over this cycle
   input wire [NUM_PAIRS-1:0] port_borrow_oh;  // pair lent to this port, or none
   input wire [PAIR_W-1:0] port_borrow_pair;
   output wire port_pred_busy;
@@ -390,20 +388,17 @@ module htm_ing_port (
   end
 
   // OWNED AND BORROWED PAIR
-  // A pair is lent only by an owner that cannot have a cell at its head, so
-  // the owner never waits for it. A low owned pair is passed for a lent one
-  // while the FIFO is shallow, to steer cells towards the emptier pairs, but
-  // a cell never waits while its owned pair can take it.
-  wire own_ok_lo = |(ok_lo_all & own_pair_oh_q) && !port_lent;
-  wire own_ok_hi = |(ok_hi_all & own_pair_oh_q) && !port_lent;
-  wire own_low = port_pair_low[own_pair_q];
+  // The owned pair is closed when the match lent it, which it does only while
+  // no cell can reach the head, or when the port passes it over because it is
+  // low and the FIFO is shallow. Both come from one flop of the match.
+  wire own_ok_lo = |(ok_lo_all & own_pair_oh_q) && !port_closed;
+  wire own_ok_hi = |(ok_hi_all & own_pair_oh_q) && !port_closed;
   wire own_pick_hi = own_ok_hi && (!own_ok_lo || port_pair_pref_hi[own_pair_q]);
   wire bor_ok_lo = |(ok_lo_all & port_borrow_oh);
   wire bor_ok_hi = |(ok_hi_all & port_borrow_oh);
   wire bor_pick_hi = bor_ok_hi && (!bor_ok_lo || port_pair_pref_hi[port_borrow_pair]);
   wire bor_use = bor_ok_lo || bor_ok_hi;
-  wire pass_low = own_low && (cf_level < SKIP_LEVEL) && bor_use;
-  wire own_use = (own_ok_lo || own_ok_hi) && !pass_low;
+  wire own_use = own_ok_lo || own_ok_hi;
   wire [BANK_W-1:0] own_bank = own_use ? {own_pair_q, own_pick_hi} :
                                          {port_borrow_pair, bor_pick_hi};
   wire [INDEX_W-1:0] own_index = port_bank_head[own_bank*INDEX_W+:INDEX_W];
@@ -411,8 +406,8 @@ module htm_ing_port (
 
   // LOSSY FLOOR
   // A lossy cell that has pairs open to it and finds no bank above the floor
-  // in them ends its frame.
-  wire [NUM_PAIRS-1:0] open_oh = (port_lent ? {NUM_PAIRS{1'b0}} : own_pair_oh_q) | port_borrow_oh;
+  // in them ends its frame. A pair passed over is not open, so that cell waits.
+  wire [NUM_PAIRS-1:0] open_oh = (port_closed ? {NUM_PAIRS{1'b0}} : own_pair_oh_q) | port_borrow_oh;
   wire floor_block = h_lossy_q && (|open_oh) && !(|((above_lo_all | above_hi_all) & open_oh));
 
   // ADMISSION

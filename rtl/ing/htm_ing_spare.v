@@ -1,4 +1,4 @@
-// Spare-pair match: pairs of idle owners are lent to ports that cannot use their own or find it low.
+// Spare-pair match: pairs of idle owners and low pairs passed over are lent to ports that need one.
 module htm_ing_spare (
     clk,
     rst_n,
@@ -10,7 +10,8 @@ module htm_ing_spare (
     spare_bank_hold,
     spare_bank_above,
     spare_pair_low,
-    spare_lent,
+    spare_closed,
+    spare_passed,
     spare_borrow_oh,
     spare_borrow_pair
 );
@@ -45,7 +46,8 @@ module htm_ing_spare (
   input wire [NUM_BANKS-1:0] spare_bank_above;
   input wire [NUM_PAIRS-1:0] spare_pair_low;
 
-  output reg [P-1:0] spare_lent;
+  output reg [P-1:0] spare_closed;  // the owner may not use its pair, lent or passed over
+  output reg [P-1:0] spare_passed;  // the owner passes its low pair over
   output reg [P*NUM_PAIRS-1:0] spare_borrow_oh;
   output reg [P*PAIR_W-1:0] spare_borrow_pair;
 
@@ -137,11 +139,16 @@ module htm_ing_spare (
   end
 
   // REQUESTS
-  // A port whose pair is low asks only for pairs that are not.
+  // A busy owner whose pair is low passes it over while its FIFO is shallow,
+  // and its cell waits for a pair that is not low. With every port busy
+  // nothing would be lent otherwise, and the emptier pairs would go on taking
+  // cells as fast as the rest. A port whose pair is low asks only for pairs
+  // that are not.
   wire [P-1:0] own_usable = (lossy_q & owner_lossy) | (~lossy_q & owner_any);
+  wire [P-1:0] pass = busy_q & shallow_q & owner_low;
   wire [P-1:0] steer = own_usable & owner_low & shallow_q;
   wire [P-1:0] needy = busy_q & (~own_usable | steer);
-  wire [P-1:0] spare = idle_q;
+  wire [P-1:0] spare = idle_q | pass;
 
   reg [P*P-1:0] req;  // [o*P + n], port n asks for the pair of port o
   integer n;
@@ -203,19 +210,20 @@ module htm_ing_spare (
   end
 
   // RESULT
-  reg [P-1:0] lent;
+  // The passes join the OR of the accepts as early inputs.
+  reg [P-1:0] closed;
   reg [P*NUM_PAIRS-1:0] borrow_oh;
   reg [P*PAIR_W-1:0] borrow_pair;
   integer k;
 
   always @(*) begin
-    lent = {P{1'b0}};
+    closed = pass;
     borrow_oh = {(P * NUM_PAIRS) {1'b0}};
     borrow_pair = {(P * PAIR_W) {1'b0}};
     for (n = 0; n < P; n = n + 1) begin
       for (o = 0; o < P; o = o + 1) begin
         if (accept[n*P+o]) begin
-          lent[o] = 1'b1;
+          closed[o] = 1'b1;
           borrow_oh[n*NUM_PAIRS+:NUM_PAIRS] = borrow_oh[n*NUM_PAIRS+:NUM_PAIRS] |
               owner_oh[o*NUM_PAIRS+:NUM_PAIRS];
         end
@@ -230,11 +238,13 @@ module htm_ing_spare (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spare_lent        <= {P{1'b0}};
+      spare_closed      <= {P{1'b0}};
+      spare_passed      <= {P{1'b0}};
       spare_borrow_oh   <= {(P * NUM_PAIRS) {1'b0}};
       spare_borrow_pair <= {(P * PAIR_W) {1'b0}};
     end else begin
-      spare_lent        <= lent;
+      spare_closed      <= closed;
+      spare_passed      <= pass;
       spare_borrow_oh   <= borrow_oh;
       spare_borrow_pair <= borrow_pair;
     end
