@@ -41,7 +41,9 @@ module htm_ing_sva (
     log_ret_class,
     s_axis_tlast,
     port_frame_end,
-    port_frame_enq
+    port_frame_enq,
+    spare_closed,
+    spare_passed
 );
 
   parameter NUM_PORTS = 8;
@@ -100,6 +102,8 @@ module htm_ing_sva (
   input wire [P-1:0] s_axis_tlast;
   input wire [P-1:0] port_frame_end;
   input wire [P-1:0] port_frame_enq;
+  input wire [P-1:0] spare_closed;
+  input wire [P-1:0] spare_passed;
 
   // CYCLE COUNT
   // t of the pair rotation, zero in the first cycle out of reset
@@ -181,6 +185,12 @@ module htm_ing_sva (
 
     a_charge_with_write :
     assert property (@(posedge clk) disable iff (!rst_n) ing_adm_chg_valid[p] == ing_buf_wr_valid[p]);
+
+    // An owned pair that is lent or passed over at the decision is not written
+    // by its owner in the next cycle.
+    a_closed_unused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_buf_wr_valid[p] && $past(spare_closed[p]) |-> pair_spare[p]);
 
     a_link_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,8 +317,8 @@ module htm_ing_sva (
     assert property (@(posedge clk) disable iff (!rst_n) !port_cf_full[p]);
 
     // FIGURES FOR THE UNIT NOTE
-    // Lag from the last beat to the enqueue, not bounded by the design, and
-    // the writes to a pair lent by its owner.
+    // Lag from the last beat to the enqueue, not bounded by the design, the
+    // writes to a pair lent by its owner and the low pairs passed over.
     logic [31:0] last_beat_q[LagRing];
     logic [31:0] enq_beat_q[LagRing];
     logic [LagRingW-1:0] beats_q;
@@ -342,6 +352,7 @@ module htm_ing_sva (
     int lag_max = 0;
     longint spare_writes = 0;
     longint log_returns = 0;
+    longint passes = 0;
     always @(posedge clk)
       if (rst_n) begin
         if (ing_qm_enq_valid[p] && qm_ing_enq_ready[p]) begin
@@ -350,15 +361,17 @@ module htm_ing_sva (
         end
         if (pair_spare[p]) spare_writes++;
         if (log_ret_valid[p]) log_returns++;
+        if (spare_passed[p]) passes++;
       end
     final
       $display(
-          "ingress port %0d: enqueue lag %0d to %0d cycles, %0d spare-pair writes, %0d log returns",
+          "ingress port %0d: enqueue lag %0d to %0d cycles, %0d spare-pair writes, %0d log returns, %0d low pairs passed over",
           p,
           lag_min,
           lag_max,
           spare_writes,
-          log_returns
+          log_returns,
+          passes
       );
   end
 

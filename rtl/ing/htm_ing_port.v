@@ -74,6 +74,9 @@ module htm_ing_port (
   // A frame still open this long after its first write is dropped, so that
   // its outcome is known before that cell leaves the log.
   localparam [AGE_W-1:0] AGE_LAST = LOG_DELAY - 9;
+  // A frame open this long passes no pair over, so that the cells it still
+  // holds in the FIFO are stored well before its age limit.
+  localparam [AGE_W-1:0] PASS_AGE = LOG_DELAY * 2 / 3;
   localparam [PAIR_W-1:0] PORT_PAIR_NEXT = PORT_ID[PAIR_W-1:0] + 1'b1;  // pair of cycle 1
   localparam [PORT_W-1:0] PORT_NUM = PORT_ID;
 
@@ -120,7 +123,7 @@ module htm_ing_port (
   output wire port_pred_busy;
   output wire port_pred_idle;
   output wire port_pred_lossy;
-  output wire port_pred_shallow;
+  output wire port_pred_shallow;  // the port may pass its low pair over
   output wire [NUM_BANKS-1:0] port_bank_pop;
 
   output reg port_wr_valid;
@@ -680,7 +683,7 @@ module htm_ing_port (
   assign port_pred_idle = (cf_level == {CF_CNT_W{1'b0}}) && !cf_push && !port_beat_valid;
   assign port_pred_busy = !port_pred_idle;
   assign port_pred_lossy = !port_lossless[pred_class];
-  assign port_pred_shallow = (cf_level < SKIP_LEVEL);
+  assign port_pred_shallow = (cf_level < SKIP_LEVEL) && !(fr_open_q && (fr_age_q >= PASS_AGE));
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
