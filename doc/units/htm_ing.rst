@@ -121,10 +121,9 @@ taken.
 A fixed rotation alone can let a periodic traffic pattern fill half the
 pairs. A 1,230-byte frame every 48 cycles writes cells at one parity of t,
 and with the ports' start phases aligned every port writes the same half of
-the pairs. The spare pairs below and their steering towards pairs that are
-not low spread such patterns.
-The FIFO depth covers the holds and the short bursts of a full cell followed
-by a short last cell.
+the pairs. The spare pairs and the low pairs passed over (both below) spread
+such patterns. The FIFO depth covers the holds and the short bursts of a full
+cell followed by a short last cell.
 
 Spare pairs
 -----------
@@ -145,38 +144,87 @@ decision:
   way, so no entry can reach the head by cycle a. Busy is the rest, so a cell
   whose last beat arrives in cycle a-2 can already ask for a pair,
 * lossy: the class of the oldest entry is lossy,
-* shallow: the cell FIFO holds fewer than ``SKIP_LEVEL`` (8) entries,
+* shallow: the cell FIFO holds fewer than ``SKIP_LEVEL`` (8) entries, and the
+  frame in progress has been open for fewer than ``PASS_AGE`` (256) cycles,
 * per bank: the free list can pop and the bank is not held, and the bank is
   above the lossy floor; per pair: the pair is low (below).
 
-A port is needy when it is busy and its pair of cycle a has no bank it may
-use, or when that pair is low and the port is shallow. A pair is spare when
-its owner is idle. Every needy port asks for every spare pair with a bank it
-may use, and a port needy only because its pair is low asks only for pairs
-that are not low. Each spare pair grants one of the ports that ask, and each
-port accepts one of its grants, each from a round-robin pointer, the pair's
-kept per owner and the port's own. Both pointers move one past the other side
-of an accepted grant, as in one pass of iSLIP. A pointer that moved with time
-only would alias with periodic traffic: with six ports that send a cell every
-8 cycles, a rotation over 8 positions served the same two ports every time.
-The result is registered: ``port_lent`` tells the owner that its pair is lent
-for cycle a, and ``port_borrow_oh`` and ``port_borrow_pair`` give the
-borrower the pair.
+A port passes its pair over when it is busy and shallow and its pair of cycle
+a is low. A port is needy when it is busy and its pair of cycle a has no bank
+it may use, or when that pair is low and the port is shallow. A pair is spare
+when its owner is idle or passes it over. Every needy port asks for every
+spare pair with a bank it may use, and a port needy only because its pair is
+low asks only for pairs that are not low. Each spare pair grants one of the
+ports that ask, and each port accepts one of its grants, each from a
+round-robin pointer, the pair's kept per owner and the port's own. Both
+pointers move one past the other side of an accepted grant, as in one pass of
+iSLIP. A pointer that moved with time only would alias with periodic traffic:
+with six ports that send a cell every 8 cycles, a rotation over 8 positions
+served the same two ports every time. The result is registered:
+``port_closed`` tells the owner that its pair is lent or passed over for
+cycle a, and ``port_borrow_oh`` and ``port_borrow_pair`` give the borrower
+the pair.
 
-In cycle a a port uses its own pair, or the borrowed pair when its own cannot
-take the cell, or when its own pair is low, it is shallow and the borrowed
-pair can take the cell. Both are checked against the current free lists and
-holds, so a loan made on old status only costs the pair for that cycle. Only
-an idle owner lends, and idle is exact, so a lent pair never holds back its
-owner's cell. Only one port borrows it, so a bank still takes at most one
-write a cycle. Pairs that no port owns (fewer ports than pairs) are never
-lent, so they still serve reads only.
+In cycle a a port uses its own pair unless it is closed, or the borrowed pair
+when its own cannot take the cell. Both are checked against the current free
+lists and holds, so a loan made on old status only costs the pair for that
+cycle. A closed pair is never written by its owner and only one port borrows
+it, so a bank still takes at most one write a cycle. Pairs that no port owns
+(fewer ports than pairs) are never lent, so they still serve reads only.
 
 The low marks steer cells towards the emptier pairs. A pair is low when its
 free cells are more than 1/8 below the average over pairs. The marks and the
 within-pair preference are computed from registered counts and are two cycles
-old, which only delays the steering. A cell never waits while its own pair
-can take it.
+old, which only delays the steering.
+
+Low pairs passed over
+---------------------
+
+With every port busy no owner is idle and nothing is lent, so the rotation
+alone decides where cells go. Take a lossy fill of 1,230-byte frames, one
+every 48 cycles, with port p starting in cycle p. Every port writes at the
+same parity of pairs, and that parity ends at the lossy floor while the
+other holds about four times as many free cells. Lossless 65-byte frames at
+line rate on every port then take cells from both parities at the same rate,
+the low parity runs empty first, and from then each port stores a cell only
+in the cycles it owns a pair of the other parity. That is half a cell a cycle
+against the 0.61 that arrive, so the cell FIFO overflows while the port is
+still within its headroom.
+
+A busy port whose pair is low therefore passes it over while it is shallow,
+and the cell waits for a pair that is not low. The pair passed over is spare
+and can be lent to a port that cannot use its own. At 0.61 cells a cycle a
+port stores about half a cell a cycle in the pairs that are not low, its FIFO
+deepens to ``SKIP_LEVEL``, and it stores the rest in its own pair whatever
+its mark. The low pairs take fewer cells than the others until they are
+within 1/8 of the average again, for lossy and lossless cells alike.
+
+Notes on the rule:
+
+* A cell can now wait while its own pair could take it, but only while the
+  FIFO is shallow. The shallow bit is two cycles old and the FIFO takes one
+  entry a cycle, so a port that passes its pair over holds at most
+  ``SKIP_LEVEL`` + 1 entries, far from ``NOBUF_LEVEL``. Above that level the
+  port stores as it did before the rule.
+* The pair with the most free cells is never low, and a port owns it once in
+  every ``NUM_PAIRS`` cycles, so without holds a cell waits at most
+  ``NUM_PAIRS`` - 1 cycles for a pair that is not low. The last seven cells
+  of a frame could add up to 105 cycles at 16 pairs, so a frame open for
+  ``PASS_AGE`` cycles passes nothing over and its last cells keep the margin
+  to the age limit.
+* A lossy cell whose pair is passed over has no open pair and waits rather
+  than ending its frame at the floor.
+* Pass and loan reach the port as one flop, ``port_closed``. The earlier
+  rule, which passed a low pair in the decision only when a borrowed pair
+  could take the cell, is gone, and with it the FIFO level and the borrowed
+  pair's banks from the term that selects the owned pair.
+
+In the case above after the fill, the free shared pool holds about 11,500
+cells and falls below ``SHARED_FLOOR`` after about 2,300 cycles of the burst
+(4.9 cells a cycle). With the emptier parity passed over, the fuller pairs
+take about one cell a cycle each and the emptier ones about a quarter, so
+both still hold free cells when XOFF rises and after the 480 cycles a MAC
+may go on sending, even with the fill as uneven as it was before the rule.
 
 Lossy floor
 -----------
@@ -190,10 +238,10 @@ register, so up to three pops are not yet seen when a lossy cell takes the
 bank, and the margin covers them. A lossy head counts a bank as usable only
 while its flag is set.
 
-The open pairs of a head are its own pair, unless lent, and the borrowed
-pair. A lossy cell whose open pairs have no bank above the floor ends its
-frame with ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``, as if the shared pool
-were empty. A port with no open pair waits instead.
+The open pairs of a head are its own pair, unless it is closed, and the
+borrowed pair. A lossy cell whose open pairs have no bank above the floor
+ends its frame with ``DROP_LOSSY_SOP`` or ``DROP_LOSSY_MID``, as if the
+shared pool were empty. A port with no open pair waits instead.
 
 Links and frame end
 -------------------
@@ -321,8 +369,9 @@ Parameters and limits
 * The unit needs ``NUM_PORTS`` at most ``NUM_BANKS / 2``, which the derived
   ``NUM_BANKS`` of ``htm_top`` always gives. With more ports two ports would
   own one pair.
-* Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15, link
-  queue 8, end queue 4, ``LOG_DELAY`` 384, head cache 8, output free queue 2.
+* Local sizes: ``CF_DEPTH`` 16, ``SKIP_LEVEL`` 8, ``NOBUF_LEVEL`` 15,
+  ``PASS_AGE`` 256, link queue 8, end queue 4, ``LOG_DELAY`` 384, head cache
+  8, output free queue 2.
   They are localparams of ``htm_ing``, ``htm_ing_port``, ``htm_ing_flist``
   and ``htm_ing_free``. The shared constants are ``REF_LANES`` and
   ``RST_LOSSY_FLOOR``.
@@ -352,8 +401,11 @@ ways:
   find-first is a prefix tree. The log lane is an OR of the log exits, which
   come from RAM outputs.
 * The spare-pair match reads only registered status and is registered itself,
-  so the decision sees a loan as three flops. The borrowed pair adds one
-  select level to the bank choice in front of the pop.
+  so the decision sees a loan as three flops. A pass joins the OR of the
+  accepted grants in front of the closed flop, as an early input. The
+  borrowed pair adds one select level to the bank choice in front of the pop.
+* The shallow bit that decides a pass is formed from the FIFO level and the
+  frame age two cycles ahead, so the decision sees no level compare.
 
 Sums over ports and banks (free count, pair occupancy, averages) are
 registered before use.
@@ -369,7 +421,9 @@ The age limit first took the decision's close terms and missed by 190.8 ps,
 so it is now set from flops and cancelled by ``fr_open_q``. Before the spare
 pairs, the lossy floor and the delay-line logs the unit had 95.2 ps to spare
 (``SYN_THREADS=1``). The synthesis of the whole block (``make synth``) was not
-rerun.
+rerun. These figures are from the RTL before the low pairs were passed over,
+and the unit has not been synthesized since.
+
 Verification
 ------------
 
@@ -384,6 +438,8 @@ a_wr_mask                  ``ing_bank_wr_mask`` is the decode of the writes
 a_pair_once                no two ports write one pair in a cycle
 a_pair_owned               every pair written is owned by a port in that cycle
 a_charge_with_write        a charge comes with every write and only then
+a_closed_unused            a port does not write its owned pair in the cycle after
+                           the match closed it (lent or passed over)
 a_link_hold, a_enq_hold    payloads hold while valid waits for ready
 a_enq_desc                 port field, enqueue length 64 to 9,216
 a_one_at_a_time            a port offers one link or enqueue at a time
@@ -407,7 +463,8 @@ a_alloc_free_cell          (deep) a write uses a free cell
 
 The deep properties keep a shadow bit per cell and are built with
 ``HTM_SVA_DEEP``. At the end of a run the checker prints, for each port, the
-enqueue lag range, the spare-pair writes and the log returns.
+enqueue lag range, the spare-pair writes, the log returns and the cycles in
+which it passed its pair over.
 
 Free-list conservation proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,9 +473,10 @@ Free-list conservation proof
 harness ``htm_formal_flist`` at 2 ports, 4 banks and 32 cells. The harness
 holds two cell logs with delay lines of 4 slots, the spare-pair match, the
 push lanes and the free lists. Its environment stores cells by popping a
-free list that offers one, in the owned pair when it is not lent or in the
-pair lent to the port, as the ports do. The match gets free busy, idle and
-lossy status, holds and floor flags, so every loan it can make is tried. The
+free list that offers one, in the owned pair when it is not closed or in the
+pair lent to the port, as the ports do. The match gets free busy, idle,
+lossy and shallow status, low marks, holds and floor flags, so every loan
+and pass it can make is tried. The
 environment ends frames as good or discarded at random, discards a frame
 still open 3 cycles before its first cell would leave the log, as the ports
 do for their age limit, and frees the cells of good frames on random output
