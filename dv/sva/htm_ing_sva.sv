@@ -189,8 +189,9 @@ module htm_ing_sva (
     // An owned pair that is lent or passed over at the decision is not written
     // by its owner in the next cycle.
     a_closed_unused :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ing_buf_wr_valid[p] && $past(spare_closed[p]) |-> pair_spare[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) ing_buf_wr_valid[p] && $past(
+        spare_closed[p]
+    ) |-> pair_spare[p]);
 
     a_link_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
