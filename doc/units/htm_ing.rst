@@ -497,7 +497,8 @@ path. The checks are:
   wait in the return path some index is pushed within 3 cycles.
 
 Together these keep every cell in exactly one place. ``make formal`` proves
-the checks to a depth of 10 cycles (``abc bmc3``), in 187.6 to 243.3 CPU-s. A cell
+the checks to a depth of 10 cycles (``abc bmc3``), in 120.7 CPU-s on the
+present revision (187.6 to 243.3 CPU-s in earlier runs). A cell
 handed out in the first cycle after reset is discarded, leaves its log and is
 back on its free list within that depth. The proof is bounded, so it says
 nothing about longer runs.
@@ -519,8 +520,9 @@ Top-level runs
 ~~~~~~~~~~~~~~
 
 All runs below are in the simulator at the default build unless named
-otherwise, with every bound checker on, and were run with ``make test-one``
-on the present revision of the unit.
+otherwise, with every bound checker on, on the present revision of the unit.
+They were run with ``make test-one``, and those listed for Verilator only
+with the simulator's command of the test flow and the same arguments.
 
 ======================================  ======  ===============================================
 run                                     result  figures
@@ -529,13 +531,19 @@ run                                     result  figures
 ``top.errors.sim``                      pass    enqueue lag 3 to 5 cycles, 318 to 599 log
                                                 returns a port
 ``top.mix65.sim``                       pass    enqueue lag 3 to 5 cycles
-``top.disc_lossy_lossless.sim``         pass    no lossless loss, 3 to 222 spare-pair writes a
-                                                port, lowest ``FREE_CELLS`` 6,299
+``top.ing_parity_fill.sim``             pass    seeds 66 to 70: no lossless loss, no
+                                                ``DROP_NOBUF``, no lossy frame refused in the
+                                                fill, 891 to 1,069 passes a port, lowest
+                                                ``FREE_CELLS`` 6,308 to 6,854
+``top.disc_lossy_lossless.sim``         pass    no lossless loss, 0 to 40 spare-pair writes a
+                                                port, lowest ``FREE_CELLS`` 6,833
 ``top.disc_error_port.sim``             pass    8,082 log returns on port 0
-``top.ing_row15.sim``                   pass    no lossless loss, 5,648 spare-pair writes in
-                                                the fill (869 to 976 a lossy port), no lossy
-                                                cell written after its cycle
-``top.ing_row15_all.sim``               pass    no lossless loss, 5,666 spare-pair writes
+``top.ing_row15.sim``                   fail    no lossless loss, 3,904 spare-pair writes in
+                                                the fill, 3,470 lossy cells of the fill
+                                                written after their cycle with their own pair
+                                                above the floor (below)
+``top.ing_row15_all.sim``               fail    no lossless loss, 3,915 spare-pair writes,
+                                                the same 3,470 cells
 ``top.ing_discard_err9184.sim``         pass    38,896 refunds, each exactly 384 cycles after
                                                 its write, return rate 3.9842 cells a cycle,
                                                 equal to the write rate
@@ -547,25 +555,33 @@ run                                     result  figures
 ``top.rate_reclaim.sim``                pass    largest ``FREE_CELLS`` deficit 1,293 cells, the
                                                 last 899 back in 384 cycles
 ``formal_flist.contend.sim``            pass    log 0 met two or more output frees at its bank
-                                                in 121 of 8,000 cycles
+                                                in 112 of 8,000 cycles
 ======================================  ======  ===============================================
+
+Before the low pairs were passed over, ``top.ing_parity_fill`` lost 382, 352
+and 334 lossless frames on seeds 66 to 68, all with ``DROP_NOBUF``, the first
+about 1,920 cycles into the burst with more than 10,500 cells free. The fill
+then wrote 209 to 276 cells to each even pair and 3,068 to 3,135 to each odd
+one. With the rule the fill writes 1,366 to 1,511 and 2,016 to 2,018.
+
+The two ``ing_row15`` runs fail only the testbench's check of the earlier wait
+rule, under which a cell never waited while its own pair could take it. In
+the fill of those runs pairs 2 to 7 are low, and the lossy ports pass them
+over while pairs 0 and 1 hold more. Every other check of both runs passes.
 
 These runs pass as well: ``top.mix64``, ``top.reset``, ``top.sweep_errors``,
 ``top.csr_reset_traffic``, ``top.p4_c32k_errors``, ``top.p12_c4k_errors``,
 ``top.rate_bank``, ``top.rate_bank65``, ``top.rate_line_mix``, ``top.pfc``,
-``top.backlog``,
-every ``top.adm_*`` run, every ``top.disc_*`` run,
-and ``formal_flist.seed1``, ``seed2`` and ``p4``, all in the simulator. The
-five ``top.ing_*`` runs are the ingress tests of the top-level testbench,
-which checks the exact refund time and the wait rule, and were run with the
-revision of the testbench that holds them. ``top.adm_lossy_full``,
-``top.regs`` and ``top.random_init`` pass with the testbench's model of the
-lossy floor and of ``LOSSY_FLOOR``. No Verilator run (``.vl``) was repeated.
+``top.backlog``, ``top.regs``, ``top.random_init``, every ``top.adm_*`` run,
+every ``top.disc_*`` run, ``top.ing_parity_fill`` at 4 ports with 4,096 and
+32,768 cells and at 12 and 16 ports (seed 66), and ``formal_flist.seed1``,
+``seed2`` and ``p4``, all in the simulator. ``top.p12_c4k_backpressure``
+still fails as before, with the same frame discarded for headroom. No
+Verilator run (``.vl``) was repeated.
 
-Lint with Verilator ``-Wall`` is clean at the default build, and slang is
-clean at the default build and at 4, 12 and 16 ports, with the bound checkers
-at the default build and at 16 ports, and on the unit testbench
-``formal_flist``.
+Lint with Verilator ``-Wall`` is clean at the default build and at 4, 12 and
+16 ports, and slang is clean at the same builds, with the bound checkers at
+each of them, and on the testbench and the unit testbench ``formal_flist``.
 
 Not done: no coverage measurement of the new modules, no unbounded proof and
 no synthesis of the whole block.
