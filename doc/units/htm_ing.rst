@@ -186,10 +186,10 @@ every 48 cycles, with port p starting in cycle p. Every port writes at the
 same parity of pairs, and that parity ends at the lossy floor while the
 other holds about four times as many free cells. Lossless 65-byte frames at
 line rate on every port then take cells from both parities at the same rate,
-the low parity runs empty first, and from then each port stores a cell only
-in the cycles it owns a pair of the other parity. That is half a cell a cycle
-against the 0.61 that arrive, so the cell FIFO overflows while the port is
-still within its headroom.
+the low parity runs out of free cells first, and from then each port stores
+a cell only in the cycles it owns a pair of the other parity. That is half a
+cell a cycle against the 0.61 that arrive, so the cell FIFO overflows while
+the port is still within its headroom.
 
 A busy port whose pair is low therefore passes it over while it is shallow,
 and the cell waits for a pair that is not low. The pair passed over is spare
@@ -221,10 +221,11 @@ Notes on the rule:
 
 In the case above after the fill, the free shared pool holds about 11,500
 cells and falls below ``SHARED_FLOOR`` after about 2,300 cycles of the burst
-(4.9 cells a cycle). With the emptier parity passed over, the fuller pairs
-take about one cell a cycle each and the emptier ones about a quarter, so
-both still hold free cells when XOFF rises and after the 480 cycles a MAC
-may go on sending, even with the fill as uneven as it was before the rule.
+(4.9 cells a cycle). With the low parity passed over, the other pairs take
+about one cell a cycle each and the low ones about a quarter. Even from a
+fill as uneven as before the rule (960 and 3,800 free cells a pair), a pair
+then holds about 1,500 or 440 free cells when XOFF rises and 1,000 or 330
+after the 480 cycles a MAC may go on sending.
 
 Lossy floor
 -----------
