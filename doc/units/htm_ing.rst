@@ -584,5 +584,6 @@ Lint with Verilator ``-Wall`` is clean at the default build and at 4, 12 and
 16 ports, and slang is clean at the same builds, with the bound checkers at
 each of them, and on the testbench and the unit testbench ``formal_flist``.
 
-Not done: no coverage measurement of the new modules, no unbounded proof and
-no synthesis of the whole block.
+Not done: no coverage measurement of the new modules, no unbounded proof, no
+synthesis of the unit since the low pairs were passed over and none of the
+whole block.
