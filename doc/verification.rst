@@ -67,10 +67,15 @@ a commit was applied.
 
 Sinks hold ``tready`` high (bus rate), pace it to line rate, drop it at random,
 stall for random runs of cycles, or nearly stop it from 300 ns before each
-deadline. Two more patterns serve the schedule tests. One paces to line rate
+deadline. Three more patterns serve the schedule tests. One paces to line rate
 and stalls once a window, from a planned offset before the deadline cycle, on
-the next first, middle or last beat. The other holds the first beat offered in
-each window for one cycle.
+the next first, middle or last beat. Another holds the first beat offered in
+each window for one cycle. The third, in the last 150 ns before each
+deadline, holds the first beat of the next frame until that frame has a set
+time to spare (0 to 9 ns, one more at each hold) and lets every other beat
+there wait a cycle. Sinks drive ``tready`` low in the reset period
+unless a test asks for them to hold it high there too, which AXI4-Stream
+allows.
 
 Each uplink sink checks the truncation rule of the specification exactly. D
 is the first cycle at or past the deadline, or the cycle after
@@ -302,6 +307,22 @@ sched_handback_idle  row 9 class 7 starved onto the packet path (``STARVE_NS`` 2
                      the seed), inside the handback lead of 1,180 ns. No packet-path
                      frame of the row starts after the ``COMMIT`` write until that slot
                      ends
+commit_alias         the default schedule under 20% load. Three rounds commit the live
+                     table, then write ``COMMIT`` at 0x0011, 0x0012 and 0x0013 with the
+                     schedule and remap bits 0 to 3 cycles after that commit applies,
+                     during the schedule copy. The write must wait, then the pending
+                     bits, ``EPOCH_LO_ACT`` and the remap swap it commits as for 0x0010
+copy_read_last       two-slot tables that differ in every word of their slots,
+                     committed 41 times. After each flip one shadow word is read with
+                     its setup phase 16 to 56 cycles after the boundary cycle, one
+                     offset per commit. Every read returns the live table, and the
+                     sweep must cross the end of the copy (some reads wait, some not)
+p4_close_stall       NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096. Port p sends frames of
+                     64 to 1,700 bytes to row p at 50%, uplink p serves it in slot 0
+                     of 1,100 and 1,024 ns, so every window ends with a backlog. Each
+                     uplink sink holds the first beat offered in the last 150 ns until
+                     the frame has 0 to 9 ns to spare. Every time to spare reached
+                     twice or more, the truncation rule, fit and deadline of every frame
 sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
                      ``sched_drain_start`` and ``sched_all_open`` with every port at
                      bus rate (back-to-back beats) from 300 ns before to 200 ns
@@ -443,6 +464,10 @@ csr_clear_read         errored and good frames to one row, then each of six coun
                        read while it holds a count and again in the access right after
                        a ``COUNTER_CLEAR`` write, with no idle cycle between them. The
                        same for a W1C bit, two RW registers, a shadow and ``CTRL``
+reset_ready_sinks      the reset test with every uplink and packet-path sink holding
+                       ``tready`` high from the power-up reset on, reset periods
+                       included (``+sink_ready_in_reset``). Every check of the reset
+                       test, and the cycles of each reset with every sink ready
 adm_sweep4_*           xon_release, zero_loss and refuse at NUM_PORTS=4,
                        NUM_DESTS=16, NUM_CELLS=4096 (headroom 256, MAC delay 326 ns)
 adm_sweep16_*          zero_loss and refuse at NUM_PORTS=16 (headroom 480)
@@ -536,6 +561,17 @@ Open points in the specification
 * Whether the starvation time of a VOQ that has just returned to its circuit
   counts from its last uplink frame, possibly long before, or from the return
   is not stated. ``sched_handback`` expects one move per slot without the row.
+* When a ``COUNTER_CLEAR`` write takes effect is not stated. The Counters
+  section gives the lag of counted events, but not of the clear.
+  ``csr_clear_read`` expects a read whose setup phase follows the access phase
+  of the write to return zero, as a read after a write to any other register
+  returns the new value.
+* The Packet path section starts the handback ``HANDBACK_NS`` before the
+  boundary, and Frames given back ``HANDBACK_NS`` + 32 ns before it. The
+  checks use ``HANDBACK_NS``, the later start.
+* The reset rules name the outputs and the circuit inputs, but not
+  ``m_axis_tready`` and ``pkt_axis_tready``. AXI4-Stream leaves them free in
+  reset, and ``reset_ready_sinks`` holds them high.
 
 Test flow
 ---------
@@ -564,6 +600,12 @@ These top-level tests of the default build run in both simulators:
   cell logs.
 * ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
   at the ports and takes about 15 s a run.
+* ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit`` and
+  ``drain_start_deficit_q1611``, which are short.
+* ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
+  ``commit_alias`` and ``copy_read_last``, which reproduce failures at the
+  ports or of bound checkers in short runs. ``p4_close_stall`` runs in the
+  simulator only, as a 4-port build.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -905,8 +947,9 @@ Not covered yet
 ---------------
 
 ``STARVED`` is exact only in ``sched_handback``. Service order by
-``PRIO`` and ``WDRR_QUANTUM``, the packet-path service bound and 64-bit
-byte-counter wrap are not checked yet.
+``PRIO`` and ``WDRR_QUANTUM`` is checked only on one uplink and one row (Service
+order on an uplink). The packet-path service bound and 64-bit byte-counter
+wrap are not checked yet.
 
 Line-rate tests
 ---------------
@@ -1259,6 +1302,68 @@ cells with every frame, and the window of ``disc_err9216_same`` ends higher
 on that swing than it starts, which the raw measure took for returns falling
 behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
 and 34,368 checks. The other Verilator runs were not repeated.
+
+Service order and drain start
+-----------------------------
+
+These tests are listed in ``dv/tb/tests_line.txt``. In the two service-order
+tests one slot repeats, in which uplink 0 serves a single row, and
+``circuit_ready`` comes about three cycles (6 ns) after each boundary. ``STARVE_NS`` stays 0, so the packet path
+takes nothing, and the sinks are always ready.
+
+=================  ================================================================
+test               stimulus and checks
+=================  ================================================================
+prio_strict        reset ``PRIO`` and quanta. Port c sends six frames of 64 to 1,200
+                   bytes of class c to row 14, which settle for 2 us before a slot of
+                   20 us opens on it. No uplink frame of the row may start while a
+                   class of a higher level holds a head that was enqueued by then and
+                   fits before the deadline, and all 48 frames leave on uplink 0
+prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 and
+                   6,000 bytes. Port 0 sends 128-byte frames of class 1 and port 1
+                   frames of 64 to 1,200 bytes of class 2, both to row 20 at line rate
+                   for 6 us, then slots of 4 us open on the row. In the first window
+                   both classes must stay backlogged, and the rounds each was served
+                   (its bytes over its quantum) may differ by at most one round and
+                   one maximum frame of each class in rounds of its quantum
+drain_start_       classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,132 and
+deficit            4,264 bytes. Port u sends three frames of 6,000 to 9,216 bytes of
+                   class 1 or 2 to a random row of its own, which wait 5 us. A
+                   schedule then starts from idle with one slot of 4,636 ns that gives
+                   uplink u that row, with ``circuit_ready`` 3 to 6 cycles after the
+                   boundary. The first beat of every first window must come at most
+                   24 cycles after its ``circuit_ready``
+drain_start_       the same with quanta of 1,611 and 3,222 bytes, heads of 5,600 to
+deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
+=================  ================================================================
+
+The judgement is made from the frames the testbench sent and saw leave. The
+head of a class at the first beat of a frame is its oldest frame that had
+arrived ``EnqueueAllowance`` (64) cycles before and had not started, which is
+its VOQ order because one port feeds each class. The specification states
+weighted deficit round robin without a bound on its error, so the bound of
+``prio_strict_wdrr`` (1.26 rounds here) is our own. It allows the round in
+progress at the end of the window and a deficit of up to one frame in each
+class. Both tests keep every end check of the schedule tests, and leave the
+drain start and utilization unchecked, since other tests own them.
+
+The drain-start tests judge a window by the measurement of the schedule tests
+(a frame of the row that arrived 64 cycles before the ready and fits), check
+that all eight first windows had such a frame, and keep every end check,
+drain start included. They print, for every uplink, the ready cycle after the
+boundary, the drain start and the class and length of the oldest head.
+
+On the present design all four fail. In ``prio_strict`` the classes of the first
+frames on uplink 0 run 7, 7, 6, 7, 6, 7, 6, 5, 7, 6, 7, 6, 6, 5, and six frames
+start while a higher class holds a head that fits. In ``prio_strict_wdrr``
+class 1 is served 37,120 bytes (18.56 rounds) and class 2 20,910 bytes (3.48
+rounds) in a window of 3,894 ns, both backlogged throughout. With class 1 at
+random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
+6.77 rounds, within the bound. In ``drain_start_deficit`` uplink 6 (row 12,
+a class 1 head of 8,797 bytes) sends its first beat 30 cycles after
+``circuit_ready``. In ``drain_start_deficit_q1611`` three uplinks whose oldest
+head is of class 1 take 25 and 26 cycles, and the uplinks with a class 2 head
+take 17 and 18. Each run takes under 11,000 cycles.
 
 Ingress allocation and cell-log tests
 -------------------------------------
