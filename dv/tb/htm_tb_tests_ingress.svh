@@ -2,6 +2,7 @@
 
 // INGRESS SETTINGS
 localparam int IngLossyPorts = 6;
+localparam int SkipLevel = 8;  // cell queue below which a port passes a low pair over
 localparam int IngFirstPair = 2;  // the lossy ports fill pairs 2 to 7
 localparam int IngLosslessPort = 6;
 localparam int IngLosslessClass = 3;
@@ -331,8 +332,10 @@ task automatic ing_check_lending(input longint from_cycle, input longint to_cycl
 endtask
 
 // A cell may wait only while no bank open to its port has a free cell (above the floor, with
-// the margin of 3 cells, for a lossy cell) or while the queue manager holds the port off with 4
-// frame ends waiting. Each lossy frame of the fill is one cell, so it has no links, and a cell
+// the margin of 3 cells, for a lossy cell), while the queue manager holds the port off with 4
+// frame ends waiting, or while its port passes a low own pair over. The pass is judged on status
+// two cycles old, so the low mark and the queue length are given a margin of 8 cells and 2
+// entries. Each lossy frame of the fill is one cell, so it has no links, and a cell
 // written later than the cycle it was ready in waited there. The count of waiting frame ends
 // takes every frame stored before that cycle and not yet enqueued, so one frame end of margin is
 // given for the enqueue of a frame just written.
@@ -345,6 +348,10 @@ task automatic ing_check_waits(input longint from_cycle, input longint to_cycle)
   int next;
   int own;
   int waiting_ends;
+  int queued;
+  int passed;
+  longint pair_free;
+  longint all_free;
   int checked;
   int wrong;
   longint ready;
@@ -369,6 +376,7 @@ task automatic ing_check_waits(input longint from_cycle, input longint to_cycle)
   end
   next = 0;
   checked = 0;
+  passed = 0;
   wrong = 0;
   foreach (delayed[k]) begin
     ready = delayed[k].cycle;
@@ -387,14 +395,28 @@ task automatic ing_check_waits(input longint from_cycle, input longint to_cycle)
     waiting_ends = stored[delayed[k].port] - enqueued[delayed[k].port];
     checked++;
     if (waiting_ends >= 3) continue;
+
+    // Passed low pair
+    all_free = 0;
+    foreach (written[b]) all_free += BANK_DEPTH - written[b];
+    pair_free = 2 * BANK_DEPTH - written[2*own] - written[2*own+1];
+    queued = 0;
+    for (int i = next; i < model.log_writes.size() && model.log_writes[i].cycle < ready + 400; i++)
+    if (model.log_writes[i].port == delayed[k].port && model.log_writes[i].id >= 0 &&
+        model.frames[model.log_writes[i].id].arrive_last_cycle + ing_write_lag <= ready)
+      queued++;
+    if (8 * NUM_BANKS / 2 * (pair_free - 8) < 7 * all_free && queued < SkipLevel + 2) begin
+      passed++;
+      continue;
+    end
     wrong++;
     if (wrong <= 5)
       $display("cycle %0d: port %0d holds frame %0d with %0d and %0d free cells in the banks of its pair %0d and %0d frame ends waiting",
                ready, delayed[k].port, delayed[k].id, BANK_DEPTH - written[2*own],
                BANK_DEPTH - written[2*own+1], own, waiting_ends);
   end
-  $display("lossy cells of the fill written later than their cycle: %0d, with their own pair above the floor: %0d, of which without a hold-off: %0d",
-           delayed.size(), checked, wrong);
+  $display("lossy cells of the fill written later than their cycle: %0d, with their own pair above the floor: %0d, of which behind a passed low pair: %0d, without a hold-off: %0d",
+           delayed.size(), checked, passed, wrong);
   check(wrong == 0, $sformatf("%0d lossy cells waited with their own pair above the floor", wrong));
 endtask
 
