@@ -156,14 +156,18 @@ holds 15 cells and frame-end markers, unless it has to wait. In every cycle a
 port may write the two banks of the pair it owns in that cycle, and also the
 two banks of one pair that another port owns and leaves unused in that cycle
 and that is lent to it. The ownership rotates (see "Hartland-TM
-microarchitecture", section "htm_ing and htm_buf"). A pair is lent only when
-its owner cannot have a cell to store in that cycle, so lending never holds
-back the owner, and it is lent to a port that could not use its own pair, or
-whose own pair held clearly fewer free cells than the average, two cycles
-before. A port uses its own pair whenever that pair can take its cell, except
-that it may take a lent pair instead. A cell waits only while one of these
-holds:
+microarchitecture", section "htm_ing and htm_buf"). A port passes its own
+pair over when, two cycles before, that pair held more than 1/8 fewer free
+cells than the average over pairs, the port's cell queue held fewer than 8
+entries and its frame in progress had been open for fewer than 256 cycles. A
+pair is lent only when its owner cannot have a cell to store in that cycle or
+passes the pair over. It is lent to a port that could not use its own pair,
+or whose own pair held clearly fewer free cells than the average, two cycles
+before. A port uses its own pair whenever that pair can take its cell and is
+neither lent nor passed over, except that it may take a lent pair instead. A
+cell waits only while one of these holds:
 
+* its port passes its own pair over and no pair lent to it can take the cell,
 * no bank open to its port in that cycle has a free cell that is not held
   back for an urgent read (for a lossy cell, a free cell above the lossy floor,
   see Admission and flow control),
@@ -187,9 +191,10 @@ Lossy cells never take the last ``LOSSY_FLOOR`` cells of a bank, and at reset
 port that cannot use its own pair borrows an unused one, and the cell log that
 returns discarded cells never makes a cell wait. So a lossless frame within
 its headroom is not discarded with DROP_NOBUF because of lossy traffic or of
-discards. It can still be if lossless cells themselves leave free cells in
-only a few pairs while every port is busy, so that no pair is lent, or if the
-queue manager holds the port off.
+discards. Passing low pairs over keeps the free cells spread over the pairs
+while every port is busy, so such a frame is not discarded with DROP_NOBUF
+because of where earlier cells were stored either, lossy or lossless. It can
+still be if the queue manager holds the port off.
 
 The cells a discarded frame had stored are returned to the free pool by its
 port exactly 384 cycles after each was written (see Admission and flow
@@ -489,7 +494,7 @@ cells. The block judges this from a free count up to 3 cycles old with a
 margin for the cells taken since, so it may treat a bank that holds up to
 ``LOSSY_FLOOR`` + 3 free cells as being at the floor. A lossy frame whose
 next cell finds no bank above the floor in the pairs open to its port in the
-cycle it is handled (its owned pair, unless lent, and a pair lent to it) is
+cycle it is handled (its owned pair, unless lent or passed over, and a pair lent to it) is
 discarded like a frame that finds the free shared pool empty, with
 DROP_LOSSY_SOP at its first cell and DROP_LOSSY_MID at a later one.
 
