@@ -376,9 +376,13 @@ is served within a bound.
 A packet-path VOQ returns to the circuit path when a slot begins in which an
 uplink serves its row. The handback starts at the handback lead
 (``HANDBACK_NS`` + 32 ns) before that slot's boundary, or at the COMMIT write
-of a schedule that starts with that slot inside the lead. From then on the packet path starts no new frame of that row, and
-its selected frames of that row that have not started are returned to their
-VOQs. This lasts until the end of that slot. If no uplink opens on the row in
+of a schedule that starts with that slot inside the lead. From then on the
+packet path starts no new frame of that row, and its selected frames of that
+row that have not started are returned to their VOQs. A COMMIT write that sets
+SCHEDULE while no schedule runs or waits to start holds back every
+packet-path start, of any row, from the cycle after its setup phase to the
+16th cycle after its access phase, while the handback of the rows of slot 0
+takes over. This lasts until the end of that slot. If no uplink opens on the row in
 it, the VOQ stays on the packet path, which serves it again from the next
 slot. A VOQ is never served by two outputs at once. Before a VOQ moves from one
 output to another, every frame that the first output took from it has ended.
