@@ -279,8 +279,15 @@ module htm_rd_out_sva (
     out_cand_direct,
     out_cand_queue,
     out_cand_accept,
+    rd_rob_fetch,
+    rd_fetch_ahead,
     rd_ram_read,
-    rd_ram_addr,
+    rd_word_live,
+    rd_data_ok,
+    rd_s_seq,
+    rd_c_seq,
+    rd_c_cell,
+    rd_m_cell,
     buf_rd_ret_valid,
     buf_rd_ret_tag
 );
@@ -320,8 +327,15 @@ module htm_rd_out_sva (
   input wire out_cand_direct;
   input wire out_cand_queue;
   input wire out_cand_accept;
+  input wire [ROB_W-1:0] rd_rob_fetch;
+  input wire [1:0] rd_fetch_ahead;
   input wire rd_ram_read;
-  input wire [ROB_W-1:0] rd_ram_addr;
+  input wire rd_word_live;
+  input wire rd_data_ok;
+  input wire [SEQ_W-1:0] rd_s_seq;
+  input wire [SEQ_W-1:0] rd_c_seq;
+  input wire [CELL_W-1:0] rd_c_cell;
+  input wire [CELL_W-1:0] rd_m_cell;
   input wire buf_rd_ret_valid;
   input wire [ROB_W-1:0] buf_rd_ret_tag;
 
@@ -355,17 +369,67 @@ module htm_rd_out_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_release == (rd_rel_drop || (rd_ld_beat && rd_c_last_beat) || rd_free_head));
 
-  // DATA RAM
+  // DATA RAM AND WORD STAGE
+  // The fetch pointer reads from flops only and runs at most two slots ahead of the head.
+  a_fetch_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_fetch_ahead <= 2'd2) && (rd_fetch_ahead == ROB_W'(rd_rob_fetch - rd_rob_head)));
+
+  a_fetch_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_ram_read == (rd_rob_ready[rd_rob_fetch] && (rd_fetch_ahead != 2'd2)));
+
+  // Shadow of each word register: the slot whose read loaded it, and whether that word is still the
+  // slot's own (not written in the cycle of the read, nor since).
+  logic sva_read_q;
+  logic [ROB_W-1:0] sva_read_slot_q;
+  logic sva_read_clean_q;
+  logic [ROB_W-1:0] sva_entry_slot[2];
+  logic [1:0] sva_entry_clean;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_read_q <= 1'b0;
+      sva_read_slot_q <= '0;
+      sva_read_clean_q <= 1'b0;
+      sva_entry_slot[0] <= '0;
+      sva_entry_slot[1] <= '0;
+      sva_entry_clean <= '0;
+    end else begin
+      sva_read_q <= rd_ram_read;
+      sva_read_slot_q <= rd_rob_fetch;
+      sva_read_clean_q <= !(buf_rd_ret_valid && (buf_rd_ret_tag == rd_rob_fetch));
+      for (int e = 0; e < 2; e++) begin
+        if (sva_read_q && (sva_read_slot_q[0] == e[0])) begin
+          sva_entry_slot[e]  <= sva_read_slot_q;
+          sva_entry_clean[e] <= sva_read_clean_q && !(buf_rd_ret_valid && (buf_rd_ret_tag == sva_read_slot_q));
+        end else if (buf_rd_ret_valid && (buf_rd_ret_tag == sva_entry_slot[e])) begin
+          sva_entry_clean[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // The macros drive unknown data after a cycle without a read, and the behavioural RAM holds its word,
-  // so every beat must come from a read of the head slot in the cycle before, not written in that cycle.
+  // so every beat must come from a read of the head slot in the cycle before, or from the word register
+  // that such a read loaded.
   a_word_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_beat |-> $past(
-      rd_ram_read
-  ) && ($past(
-      rd_ram_addr
-  ) == rd_rob_head) && !$past(
-      buf_rd_ret_valid && (buf_rd_ret_tag == rd_ram_addr)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_beat |-> (rd_word_live ?
+      (sva_read_q && (sva_read_slot_q == rd_rob_head) && sva_read_clean_q) :
+      ((sva_entry_slot[rd_rob_head[0]] == rd_rob_head) && sva_entry_clean[rd_rob_head[0]])));
+
+  // Beat fields kept with the word must be those of the head slot.
+  a_word_meta :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_ok |-> (rd_s_seq == rd_c_seq));
+
+  a_word_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_beat |=> (rd_m_cell == $past(rd_c_cell)));
+
+  c_beat_from_ram :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_ld_beat && rd_word_live);
+
+  c_beat_from_register :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_ld_beat && !rd_word_live);
 
   // DELIVERY OF A STARTED FRAME
   // Every read of a committed frame was issued before its first beat or is a direct read, and a direct

@@ -161,29 +161,58 @@ module htm_rd_out (
   wire rd_alloc = rd_req_fire && rd_req_kept;
 
   // HEAD SLOT
-  // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded, and the
-  // data RAM reads its word again in every cycle until then.
-  reg rd_data_ok;  // the RAM output is the word of the head slot
+  // The head slot is the cell being framed. It stays in the buffer until its last beat is loaded. Its
+  // meta here serves the release, drops and frees, which need no word.
   reg rd_c_beat;  // next beat of the cell, 0 or 1
   wire [CELL_W-1:0] rd_c_cell = rd_rob_cell[rd_rob_head];
   wire [META_W-1:0] rd_c_meta = rd_rob_meta[rd_rob_head];
-  wire [CELL_DATA_W-1:0] rd_c_data;
 
   // A slot's ready flag is cleared when it leaves the head, so an empty buffer has a clear head flag.
   wire rd_head_avail = rd_head_ready;
-  wire rd_c_valid = rd_data_ok;
 
   wire [SEQ_W-1:0] rd_c_seq = rd_c_meta[META_SEQ_LSB+:SEQ_W];
-  wire [CBYTES_W-1:0] rd_c_bytes = rd_c_meta[META_BYTES_LSB+:CBYTES_W];
-  wire rd_c_two = (rd_c_bytes > HALF_BYTES);
-  wire rd_c_last_beat = rd_c_beat || !rd_c_two;
-  wire rd_c_first = rd_c_meta[META_SOP] && !rd_c_beat;
-  wire [VOQ_W-1:0] rd_c_voq = rd_c_meta[META_VOQ_LSB+:VOQ_W];
+  wire [CLASS_W-1:0] rd_c_class = rd_c_meta[META_VOQ_LSB+:CLASS_W];
   wire [PORT_W-1:0] rd_c_port = rd_c_meta[META_PORT_LSB+:PORT_W];
-  wire [DEST_W-1:0] rd_c_dest = {{(DEST_W - ROW_W) {1'b0}}, rd_c_voq[VOQ_W-1:CLASS_W]};
-  wire [USER_FIELDS_W-1:0] rd_c_user = {rd_c_port, rd_c_dest, rd_c_voq[CLASS_W-1:0]};
   wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
   wire rd_c_cut = rd_fr_cut && (rd_c_seq == rd_fr_seq);
+
+  // WORD STAGE
+  // The data RAM is read ahead of the head from flops alone, into two word registers, one for the
+  // slots of each parity. The fetch pointer runs at most two slots ahead of the head, so the head and
+  // the slot after it can both hold their words. A word is also taken straight from the RAM output in
+  // the cycle after its read, while it is loaded into its register. The beat fields of each word are
+  // formed at the read and kept beside it, so a beat needs no field of the reorder buffer.
+  reg [ROB_W-1:0] rd_rob_fetch;  // next slot to read
+  reg [1:0] rd_fetch_ahead;  // slots read ahead of the head, 0..2
+  reg rd_ram_read;  // the fetch slot is ready and the stage has room
+  reg rd_ram_read_q;
+  reg rd_ram_entry_q;  // word register of the read in the previous cycle
+  reg rd_data_ok;  // the word of the head slot is in the stage or on the RAM output
+  reg rd_word_live;  // the word of the head slot is on the RAM output
+  wire [CELL_DATA_W-1:0] rd_ram_data;
+  reg [CELL_DATA_W-1:0] rd_word_q[0:1];
+
+  reg [KEEP_W-1:0] rd_w_keep0[0:1];
+  reg [KEEP_W-1:0] rd_w_keep1[0:1];
+  reg [BYTES_W-1:0] rd_w_bytes0[0:1];
+  reg [BYTES_W-1:0] rd_w_bytes1[0:1];
+  reg [1:0] rd_w_two;
+  reg [1:0] rd_w_sop;
+  reg [1:0] rd_w_eop;
+  reg [SEQ_W-1:0] rd_w_seq[0:1];
+  reg [USER_FIELDS_W-1:0] rd_w_user[0:1];
+  reg [CELL_W-1:0] rd_w_cell[0:1];
+
+  // Fields of the head cell from its word register, valid while its word is there
+  wire rd_c_entry = rd_rob_head[0];
+  wire rd_c_valid = rd_data_ok;
+  wire [SEQ_W-1:0] rd_s_seq = rd_w_seq[rd_c_entry];
+  wire rd_c_two = rd_w_two[rd_c_entry];
+  wire rd_c_last_beat = rd_c_beat || !rd_c_two;
+  wire rd_c_first = rd_w_sop[rd_c_entry] && !rd_c_beat;
+  wire rd_c_eop = rd_w_eop[rd_c_entry];
+  wire [USER_FIELDS_W-1:0] rd_c_user = rd_w_user[rd_c_entry];
+  wire rd_s_drop = drn_close_req && !(rd_fr_active && (rd_s_seq == rd_fr_seq));
 
   // BANK CANDIDATE SELECT
   reg out_cand_valid;
@@ -227,8 +256,9 @@ module htm_rd_out (
   // bank queues, and a frame is committed only when none of its own reads is still queued there, so
   // every read of a committed frame was issued before its first beat or is direct.
   reg [ROB_DEPTH-1:0] rd_rob_queued;  // read waits in a bank queue
-  reg [ROB_DEPTH-1:0] rd_head_frame;  // slot holds a cell of the head frame
-  wire rd_head_queued = |(rd_rob_queued & rd_head_frame);
+  reg [ROB_DEPTH-1:0] rd_entry_frame[0:1];  // slot holds a cell of the frame of a word register
+  reg [1:0] rd_entry_queued;
+  wire rd_head_queued = rd_entry_queued[rd_c_entry];
 
   // The candidate's frame is compared with the head frame one cycle ahead, from flops. In the cycle
   // after the last cell of a frame leaves the head that flag is stale, so nothing is queued then.
@@ -249,10 +279,15 @@ module htm_rd_out (
 
   wire rd_queued_push = out_cand_accept && out_cand_queue;
 
+  // The commit only looks at this while the head's word is in the stage, so the frame of each word
+  // register stands for the head frame.
   always @(*) begin
     for (i = 0; i < ROB_DEPTH; i = i + 1) begin
-      rd_head_frame[i] = (rd_rob_meta[i][META_SEQ_LSB+:SEQ_W] == rd_c_seq);
+      rd_entry_frame[0][i] = (rd_rob_meta[i][META_SEQ_LSB+:SEQ_W] == rd_w_seq[0]);
+      rd_entry_frame[1][i] = (rd_rob_meta[i][META_SEQ_LSB+:SEQ_W] == rd_w_seq[1]);
     end
+    rd_entry_queued[0] = |(rd_rob_queued & rd_entry_frame[0]);
+    rd_entry_queued[1] = |(rd_rob_queued & rd_entry_frame[1]);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -294,9 +329,9 @@ module htm_rd_out (
   // BEAT SELECTION
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
   wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
-  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
-      (drn_rd_start_ok_seq == rd_c_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
-  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
+  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_s_drop && rd_c_first && drn_rd_start_ok &&
+      (drn_rd_start_ok_seq == rd_s_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
+  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_s_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
   wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;
   wire rd_ld_cont = rd_out_adv && rd_ld_cont_ok;
   wire rd_ld_beat = rd_ld_first || rd_ld_cont;
@@ -309,7 +344,7 @@ module htm_rd_out (
   wire rd_free_push = rd_free_sent || rd_free_head;
   wire [FREE_W-1:0] rd_free_data = rd_free_sent ?
       {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]} :
-      {rd_c_cell, rd_c_port, rd_c_voq[CLASS_W-1:0]};
+      {rd_c_cell, rd_c_port, rd_c_class};
 
   // RELEASE
   // A slot of a dropped frame leaves silently once its read is done. The sink's ready is the latest
@@ -365,21 +400,10 @@ module htm_rd_out (
 
   // HEAD POINTERS
   // The head and its ready bit are kept ahead in flops, so the release starts from a short path.
-  // The macro output is unknown after a cycle without a read, so the RAM reads the head slot in every
-  // cycle and the slot after it in the cycle of a release. The release picks the address last. A slot
-  // written in this cycle reads back the old word, so the word of a slot whose flag is set now is read
-  // in the next cycle.
-  wire rd_step_ready = rd_rob_ready[rd_rob_head_step];
-  wire rd_ram_read = rd_head_ready || rd_step_ready;
-  wire [ROB_W-1:0] rd_ram_addr_if_ready = rd_rel_if_ready ? rd_rob_head_step : rd_rob_head;
-  wire [ROB_W-1:0] rd_ram_addr_if_held = rd_rel_if_held ? rd_rob_head_step : rd_rob_head;
-  wire [ROB_W-1:0] rd_ram_addr = out_tready ? rd_ram_addr_if_ready : rd_ram_addr_if_held;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_rob_head_step <= {{(ROB_W - 1) {1'b0}}, 1'b1};
       rd_head_ready    <= 1'b0;
-      rd_data_ok       <= 1'b0;
       rd_c_beat        <= 1'b0;
     end else begin
       if (rd_release) begin
@@ -387,12 +411,43 @@ module htm_rd_out (
       end
       rd_head_ready <= rd_release ? rd_rob_ready_set[rd_rob_head_step] :
           rd_rob_ready_set[rd_rob_head];
-      rd_data_ok <= rd_release ? rd_step_ready : rd_head_ready;
       if (rd_release) begin
         rd_c_beat <= 1'b0;
       end else if (rd_ld_beat) begin
         rd_c_beat <= 1'b1;
       end
+    end
+  end
+
+  // FETCH
+  // A word returned in one cycle is read in the next, because a read of a slot written in the same
+  // cycle returns the old word, so the read takes the flag with this cycle's returns. A released head
+  // always has its flag set, so with nothing read ahead the fetch slot is read in that cycle and the
+  // pointer never falls behind the head. The release only picks between precomputed flop inputs here.
+  wire [ROB_W-1:0] rd_fetch_next = rd_ram_read ? (rd_rob_fetch + 1'b1) : rd_rob_fetch;
+  wire [1:0] rd_ahead_if_held = rd_fetch_ahead + {1'b0, rd_ram_read};
+  wire [1:0] rd_ahead_if_rel = rd_ram_read ? rd_fetch_ahead : (rd_fetch_ahead - 1'b1);
+  wire [1:0] rd_ahead_next = rd_release ? rd_ahead_if_rel : rd_ahead_if_held;
+  wire rd_fetch_flag = rd_rob_ready_set[rd_fetch_next];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rob_fetch   <= {ROB_W{1'b0}};
+      rd_fetch_ahead <= 2'd0;
+      rd_ram_read    <= 1'b0;
+      rd_ram_read_q  <= 1'b0;
+      rd_ram_entry_q <= 1'b0;
+      rd_data_ok     <= 1'b0;
+      rd_word_live   <= 1'b0;
+    end else begin
+      rd_rob_fetch   <= rd_fetch_next;
+      rd_fetch_ahead <= rd_ahead_next;
+      rd_ram_read    <= rd_fetch_flag && (rd_release ? (rd_ahead_if_rel != 2'd2) : (rd_ahead_if_held != 2'd2));
+      rd_ram_read_q  <= rd_ram_read;
+      rd_ram_entry_q <= rd_rob_fetch[0];
+      rd_data_ok <= rd_release ? ((rd_fetch_ahead == 2'd2) || ((rd_fetch_ahead == 2'd1) && rd_ram_read)) :
+          ((rd_fetch_ahead != 2'd0) || rd_ram_read);
+      rd_word_live <= rd_ram_read && (rd_fetch_ahead == (rd_release ? 2'd1 : 2'd0));
     end
   end
 
@@ -437,22 +492,70 @@ module htm_rd_out (
       .wr_addr(buf_rd_ret_tag),
       .wr_data(buf_rd_ret_data),
       .rd_en  (rd_ram_read),
-      .rd_addr(rd_ram_addr),
-      .rd_data(rd_c_data)
+      .rd_addr(rd_rob_fetch),
+      .rd_data(rd_ram_data)
   );
 
-  // BEAT FORMING
-  wire [BYTES_W-1:0] rd_beat_bytes = rd_c_beat ? (rd_c_bytes[BYTES_W-1:0] - HALF_BYTES[BYTES_W-1:0]) :
-      (rd_c_two ? HALF_BYTES[BYTES_W-1:0] : rd_c_bytes[BYTES_W-1:0]);
-  wire [BEAT_W-1:0] rd_beat_data = rd_c_beat ? rd_c_data[CELL_DATA_W-1:BEAT_W] :
-      rd_c_data[BEAT_W-1:0];
-  reg [KEEP_W-1:0] rd_beat_keep;
+  // WORD REGISTERS
+  // Beat fields of the fetch slot
+  wire [META_W-1:0] rd_f_meta = rd_rob_meta[rd_rob_fetch];
+  wire [CBYTES_W-1:0] rd_f_bytes = rd_f_meta[META_BYTES_LSB+:CBYTES_W];
+  wire rd_f_two = (rd_f_bytes > HALF_BYTES);
+  wire [BYTES_W-1:0] rd_f_bytes0 = rd_f_two ? HALF_BYTES[BYTES_W-1:0] : rd_f_bytes[BYTES_W-1:0];
+  wire [BYTES_W-1:0] rd_f_bytes1 = rd_f_bytes[BYTES_W-1:0] - HALF_BYTES[BYTES_W-1:0];
+  wire [VOQ_W-1:0] rd_f_voq = rd_f_meta[META_VOQ_LSB+:VOQ_W];
+  wire [DEST_W-1:0] rd_f_dest = {{(DEST_W - ROW_W) {1'b0}}, rd_f_voq[VOQ_W-1:CLASS_W]};
+  reg [KEEP_W-1:0] rd_f_keep0;
+  reg [KEEP_W-1:0] rd_f_keep1;
 
   always @(*) begin
     for (i = 0; i < KEEP_W; i = i + 1) begin
-      rd_beat_keep[i] = (i < rd_beat_bytes);
+      rd_f_keep0[i] = (i < rd_f_bytes0);
+      rd_f_keep1[i] = (i < rd_f_bytes1);
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        rd_w_keep0[i]  <= {KEEP_W{1'b0}};
+        rd_w_keep1[i]  <= {KEEP_W{1'b0}};
+        rd_w_bytes0[i] <= {BYTES_W{1'b0}};
+        rd_w_bytes1[i] <= {BYTES_W{1'b0}};
+        rd_w_seq[i]    <= {SEQ_W{1'b0}};
+        rd_w_user[i]   <= {USER_FIELDS_W{1'b0}};
+        rd_w_cell[i]   <= {CELL_W{1'b0}};
+      end
+      rd_w_two <= 2'b00;
+      rd_w_sop <= 2'b00;
+      rd_w_eop <= 2'b00;
+    end else if (rd_ram_read) begin
+      rd_w_keep0[rd_rob_fetch[0]]  <= rd_f_keep0;
+      rd_w_keep1[rd_rob_fetch[0]]  <= rd_f_keep1;
+      rd_w_bytes0[rd_rob_fetch[0]] <= rd_f_bytes0;
+      rd_w_bytes1[rd_rob_fetch[0]] <= rd_f_bytes1;
+      rd_w_seq[rd_rob_fetch[0]]    <= rd_f_meta[META_SEQ_LSB+:SEQ_W];
+      rd_w_user[rd_rob_fetch[0]]   <= {rd_f_meta[META_PORT_LSB+:PORT_W], rd_f_dest, rd_f_voq[CLASS_W-1:0]};
+      rd_w_cell[rd_rob_fetch[0]]   <= rd_rob_cell[rd_rob_fetch];
+      rd_w_two[rd_rob_fetch[0]]    <= rd_f_two;
+      rd_w_sop[rd_rob_fetch[0]]    <= rd_f_meta[META_SOP];
+      rd_w_eop[rd_rob_fetch[0]]    <= rd_f_meta[META_EOP];
+    end
+  end
+
+  // The RAM output is valid only in the cycle after its read, so the word is loaded then.
+  always @(posedge clk) begin
+    if (rd_ram_read_q) begin
+      rd_word_q[rd_ram_entry_q] <= rd_ram_data;
+    end
+  end
+
+  // BEAT FORMING
+  wire [CELL_DATA_W-1:0] rd_c_data = rd_word_live ? rd_ram_data : rd_word_q[rd_c_entry];
+  wire [BYTES_W-1:0] rd_beat_bytes = rd_c_beat ? rd_w_bytes1[rd_c_entry] : rd_w_bytes0[rd_c_entry];
+  wire [KEEP_W-1:0] rd_beat_keep = rd_c_beat ? rd_w_keep1[rd_c_entry] : rd_w_keep0[rd_c_entry];
+  wire [BEAT_W-1:0] rd_beat_data = rd_c_beat ? rd_c_data[CELL_DATA_W-1:BEAT_W] :
+      rd_c_data[BEAT_W-1:0];
 
   // OUTPUT REGISTER
   always @(posedge clk or negedge rst_n) begin
@@ -479,14 +582,14 @@ module htm_rd_out (
       rd_m_bytes <= {BYTES_W{1'b0}};
     end else if (rd_ld_beat) begin
       out_tvalid <= 1'b1;
-      out_tlast  <= rd_c_meta[META_EOP] && rd_c_last_beat;
+      out_tlast  <= rd_c_eop && rd_c_last_beat;
       out_tuser  <= {1'b0, rd_c_user};
       out_tkeep  <= rd_beat_keep;
       rd_m_free  <= rd_c_last_beat;
-      rd_m_cell  <= rd_c_cell;
+      rd_m_cell  <= rd_w_cell[rd_c_entry];
       rd_m_first <= rd_c_first;
       rd_m_trunc <= 1'b0;
-      rd_m_seq   <= rd_c_seq;
+      rd_m_seq   <= rd_s_seq;
       rd_m_bytes <= rd_beat_bytes;
     end else if (rd_xfer) begin
       out_tvalid <= 1'b0;
@@ -523,15 +626,15 @@ module htm_rd_out (
       end
       if (rd_ld_first) begin
         rd_fr_active     <= 1'b1;
-        rd_fr_seq        <= rd_c_seq;
+        rd_fr_seq        <= rd_s_seq;
         rd_fr_user       <= rd_c_user;
-        rd_fr_last_cm    <= rd_c_meta[META_EOP] && rd_c_last_beat;
+        rd_fr_last_cm    <= rd_c_eop && rd_c_last_beat;
         rd_fr_trunc      <= 1'b0;
         rd_fr_cut_q      <= 1'b0;
         rd_fr_trunc_sent <= 1'b0;
         rd_fr_eop_freed  <= 1'b0;
       end else begin
-        if (rd_ld_cont && rd_c_meta[META_EOP] && rd_c_last_beat) begin
+        if (rd_ld_cont && rd_c_eop && rd_c_last_beat) begin
           rd_fr_last_cm <= 1'b1;
         end
         if (rd_fr_cut_new) begin
