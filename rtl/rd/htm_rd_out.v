@@ -192,8 +192,6 @@ module htm_rd_out (
   wire [CELL_DATA_W-1:0] rd_ram_data;
   reg [CELL_DATA_W-1:0] rd_word_q[0:1];
 
-  reg [KEEP_W-1:0] rd_w_keep0[0:1];
-  reg [KEEP_W-1:0] rd_w_keep1[0:1];
   reg [BYTES_W-1:0] rd_w_bytes0[0:1];
   reg [BYTES_W-1:0] rd_w_bytes1[0:1];
   reg [1:0] rd_w_two;
@@ -328,7 +326,8 @@ module htm_rd_out (
 
   // BEAT SELECTION
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
-  wire rd_ld_trunc = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new) && rd_out_adv;
+  wire rd_cut_pending = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new);
+  wire rd_ld_trunc = rd_cut_pending && rd_out_adv;
   wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_s_drop && rd_c_first && drn_rd_start_ok &&
       (drn_rd_start_ok_seq == rd_s_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
   wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_s_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
@@ -348,8 +347,8 @@ module htm_rd_out (
 
   // RELEASE
   // A slot of a dropped frame leaves silently once its read is done. The sink's ready is the latest
-  // input of the unit, so the release and the RAM read are formed for both of its values and picked by it
-  // last. Each form is the beat selection and free sources above with that value of the ready.
+  // input of the unit, so the release is formed for both of its values and picked by it last. Each form
+  // is the beat selection and free sources above with that value of the ready.
   wire rd_rel_drop = rd_head_avail && rd_c_drop;
   wire rd_rel_if_ready = rd_rel_drop || (rd_free_head_ok && !(out_tvalid && rd_m_free)) || (rd_c_last_beat &&
       (rd_ld_cont_ok || (rd_ld_start_ok && (!rd_fr_active || (out_tvalid && out_tlast && !rd_m_trunc)))));
@@ -505,21 +504,10 @@ module htm_rd_out (
   wire [BYTES_W-1:0] rd_f_bytes1 = rd_f_bytes[BYTES_W-1:0] - HALF_BYTES[BYTES_W-1:0];
   wire [VOQ_W-1:0] rd_f_voq = rd_f_meta[META_VOQ_LSB+:VOQ_W];
   wire [DEST_W-1:0] rd_f_dest = {{(DEST_W - ROW_W) {1'b0}}, rd_f_voq[VOQ_W-1:CLASS_W]};
-  reg [KEEP_W-1:0] rd_f_keep0;
-  reg [KEEP_W-1:0] rd_f_keep1;
-
-  always @(*) begin
-    for (i = 0; i < KEEP_W; i = i + 1) begin
-      rd_f_keep0[i] = (i < rd_f_bytes0);
-      rd_f_keep1[i] = (i < rd_f_bytes1);
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < 2; i = i + 1) begin
-        rd_w_keep0[i]  <= {KEEP_W{1'b0}};
-        rd_w_keep1[i]  <= {KEEP_W{1'b0}};
         rd_w_bytes0[i] <= {BYTES_W{1'b0}};
         rd_w_bytes1[i] <= {BYTES_W{1'b0}};
         rd_w_seq[i]    <= {SEQ_W{1'b0}};
@@ -530,8 +518,6 @@ module htm_rd_out (
       rd_w_sop <= 2'b00;
       rd_w_eop <= 2'b00;
     end else if (rd_ram_read) begin
-      rd_w_keep0[rd_rob_fetch[0]]  <= rd_f_keep0;
-      rd_w_keep1[rd_rob_fetch[0]]  <= rd_f_keep1;
       rd_w_bytes0[rd_rob_fetch[0]] <= rd_f_bytes0;
       rd_w_bytes1[rd_rob_fetch[0]] <= rd_f_bytes1;
       rd_w_seq[rd_rob_fetch[0]]    <= rd_f_meta[META_SEQ_LSB+:SEQ_W];
@@ -553,9 +539,15 @@ module htm_rd_out (
   // BEAT FORMING
   wire [CELL_DATA_W-1:0] rd_c_data = rd_word_live ? rd_ram_data : rd_word_q[rd_c_entry];
   wire [BYTES_W-1:0] rd_beat_bytes = rd_c_beat ? rd_w_bytes1[rd_c_entry] : rd_w_bytes0[rd_c_entry];
-  wire [KEEP_W-1:0] rd_beat_keep = rd_c_beat ? rd_w_keep1[rd_c_entry] : rd_w_keep0[rd_c_entry];
   wire [BEAT_W-1:0] rd_beat_data = rd_c_beat ? rd_c_data[CELL_DATA_W-1:BEAT_W] :
       rd_c_data[BEAT_W-1:0];
+  reg [KEEP_W-1:0] rd_beat_keep;
+
+  always @(*) begin
+    for (i = 0; i < KEEP_W; i = i + 1) begin
+      rd_beat_keep[i] = (i < rd_beat_bytes);
+    end
+  end
 
   // OUTPUT REGISTER
   always @(posedge clk or negedge rst_n) begin
@@ -563,7 +555,6 @@ module htm_rd_out (
       out_tvalid <= 1'b0;
       out_tlast  <= 1'b0;
       out_tuser  <= {TUSER_OUT_W{1'b0}};
-      out_tkeep  <= {KEEP_W{1'b0}};
       rd_m_free  <= 1'b0;
       rd_m_cell  <= {CELL_W{1'b0}};
       rd_m_first <= 1'b0;
@@ -574,7 +565,6 @@ module htm_rd_out (
       out_tvalid <= 1'b1;
       out_tlast  <= 1'b1;
       out_tuser  <= {1'b1, rd_fr_user};
-      out_tkeep  <= {KEEP_W{1'b0}};
       rd_m_free  <= 1'b0;
       rd_m_first <= 1'b0;
       rd_m_trunc <= 1'b1;
@@ -584,7 +574,6 @@ module htm_rd_out (
       out_tvalid <= 1'b1;
       out_tlast  <= rd_c_eop && rd_c_last_beat;
       out_tuser  <= {1'b0, rd_c_user};
-      out_tkeep  <= rd_beat_keep;
       rd_m_free  <= rd_c_last_beat;
       rd_m_cell  <= rd_w_cell[rd_c_entry];
       rd_m_first <= rd_c_first;
@@ -596,12 +585,21 @@ module htm_rd_out (
     end
   end
 
-  // The truncating beat carries no bytes, so its data is zero.
+  // The data and keep follow the head beat in every cycle the register may load, and only tvalid and
+  // the sideband wait for the start permission and the close. This keeps the drain's inputs off the
+  // enables of the wide fields. The truncating beat carries no bytes, so its data and keep are zero.
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_tkeep <= {KEEP_W{1'b0}};
+    end else if (rd_out_adv) begin
+      out_tkeep <= rd_cut_pending ? {KEEP_W{1'b0}} : rd_beat_keep;
+    end
+  end
+
   always @(posedge clk) begin
-    if (rd_ld_trunc) begin
-      out_tdata <= {BEAT_W{1'b0}};
-    end else if (rd_ld_beat) begin
-      out_tdata <= rd_beat_data;
+    if (rd_out_adv) begin
+      out_tdata <= rd_cut_pending ? {BEAT_W{1'b0}} : rd_beat_data;
     end
   end
 
