@@ -15,8 +15,9 @@ module         contents
 htm_rd         output lane arbitration, bank read ports, wiring of the parts
 htm_rd_bank    one per bank: push arbitration, request queue, direct reads, head
                age and hold
-htm_rd_out     one per output: reorder buffer, bank candidate, output register,
-               free queue, frame state, close, truncation, drain and event pulses
+htm_rd_out     one per output: reorder buffer, bank candidate, word stage, output
+               register, free queue, frame state, close, truncation, drain and
+               event pulses
 =============  ===================================================================
 
 Requests and the reorder buffer
@@ -37,15 +38,29 @@ occupied ring has a clear flag. The flag of the head and the next head pointer
 are kept ahead in flops, so the release needs neither the count nor a search.
 
 The head slot is the cell being framed. It stays in the buffer until its last
-beat is loaded into the output register, and its meta is read from the slot
-flops by the head pointer. The data RAM reads the head slot in every cycle,
-and the slot after it in the cycle of a release, so every beat is formed from
-the word read in the cycle before. The RAM macros drive unknown data after a
-cycle without a read, so no beat may use a word read earlier, and
+beat is loaded into the output register. Its meta is read from the slot flops
+by the head pointer for the release, drops and frees.
+
+Words leave the data RAM through a word stage of two 512-bit registers, one
+for the slots of each parity. A fetch pointer reads the slots in order, at
+most two ahead of the head, so the head and the slot after it can both hold
+their words. The read enable and address are flops, formed a cycle ahead, and
+the sink's ready only picks between two precomputed values of the flops that
+count the slots read ahead. The word is loaded into its register in the cycle
+after the read, and in that cycle it can also be taken straight from the RAM
+output. The beat fields of the slot (byte counts of both beats, ``sop``,
+``eop``, ``seq``, ``tuser`` fields and cell) are formed from the slot flops at
+the read and kept beside the word, so a beat needs no field chosen by the
+head pointer.
+
+The RAM macros drive unknown data after a cycle without a read. Every beat
+therefore comes either from the RAM output in the cycle after a read of the
+head slot, or from the word register that such a read loaded.
 ``a_word_read`` checks this in every run, also on the behavioural RAM, which
-holds its word. The read enable is high while the head slot or the one after
-it has its flag set. A word returned in one cycle is read in the next, because
-a read of a slot written in the same cycle returns the old word.
+holds its word. A word returned in one cycle is read in the next, because a
+read of a slot written in the same cycle returns the old word. A released
+head always has its flag set, so the fetch pointer never falls behind the
+head. A dropped slot may be read and its word is never used.
 
 A second pointer walks the slots in order and loads each into the output's
 bank candidate register with its bank, index, tag and ``seq``. From there the
@@ -141,7 +156,8 @@ cycles.
 From a request transfer to the first beat on the bus takes ten cycles when
 nothing waits: two to the candidate register, ``BUF_RD_LAT`` from the issue
 there to the return, one to set the flag, one to read the RAM and one into the
-output register.
+output register. The word stage adds no cycle, because a word is taken from
+the RAM output in the cycle after its read while its register is loaded.
 
 Egress framing
 --------------
@@ -155,6 +171,10 @@ Beats are loaded into the output register, which drives ``m_axis_*`` and
 ``pkt_axis_*``. A new beat is loaded in the cycle the register empties or
 transfers, so an output sends one beat a cycle when the sink is ready and the
 data is there. ``tvalid`` falls between beats only when the next cell is late.
+The data and ``tkeep`` fields load the head beat in every such cycle, and only
+``tvalid``, ``tlast``, ``tuser`` and the sideband wait for the start
+permission and the close. This keeps the drain's inputs off the enables of
+the wide fields. While ``tvalid`` is low the data may change.
 
 The first beat of a frame is loaded only in a cycle where ``drn_rd_start_ok``
 is high, ``drn_rd_start_ok_seq`` equals the frame's ``seq``,
@@ -276,6 +296,10 @@ a_count_bound             the slot count never exceeds ``ROB_DEPTH``
 a_ready_is_room           ``rd_qm_req_ready`` is high exactly when a slot is free
 a_release_forms           the release picked by the sink's ready equals its
                           plain form
+a_fetch_ahead             the fetch pointer is zero to two slots ahead of the
+                          head
+a_fetch_read              the RAM reads exactly when the fetch slot has its
+                          flag set and the stage has room
 a_cut_next_beat           once a cut frame can load a beat, it loads the
                           truncating beat
 a_commit_unqueued         a frame is committed only with none of its reads in a
@@ -283,7 +307,11 @@ a_commit_unqueued         a frame is committed only with none of its reads in a
 a_direct_wait             a direct read is issued within ``DIRECT_WAIT`` cycles
 a_direct_not_queued       a direct read is never pushed into a queue
 a_word_read               every beat is formed from a read of the head slot
-                          in the cycle before, not written in that cycle
+                          in the cycle before, or from the word register that
+                          read loaded, and the slot was not written since
+a_word_meta               the ``seq`` kept with the head's word is that of the
+                          head slot
+a_word_cell               the cell of a loaded beat is that of the head slot
 ========================  ======================================================
 
 With ``a_return_latency`` of ``htm_buf_sva`` these give the delivery bound of a
@@ -364,6 +392,12 @@ no row register in the data RAM          -93 ps     -1.1 ns   ``rd_buf_rd_valid`
 delayed write mask, direct reads         -134 ps    no note   a bank queue slot, from the head pointer
 head-frame flag of the candidate in a    -131 ps    -26 ns    ``rd_data_ok``, from the head pointer
 flop
+head slot read in every cycle, address   -232 ps    no note   data RAM address pins, from the sink's ready
+picked by the sink's ready
+word stage, data loaded with the         -134 ps    -12 ns    ``out_tdata``, from ``drn_rd_start_ok_seq``
+sideband
+word stage, data and keep loaded         +16 ps     0         ``rd_ram_read``, from the head pointer
+whenever the register may load
 =======================================  =========  ========  ============================================
 
 The sink's ready arrives at 833 ps and decides whether the head slot leaves
@@ -398,14 +432,28 @@ read enable of the data RAM, where a one-times cell drives twelve macros
 and port buffers meets the clock with 3 ps to spare. The figures of the
 layout are in the sign-off notes.
 
-Since the runs of the table, the data RAM reads the head slot in every cycle
-(see Requests and the reorder buffer). Its read enable now comes from flops,
-and the release picks the four address bits instead, between two addresses
-formed for each value of the sink's ready. That path therefore ends at the
-address pins of the twelve macros, with the same logic before the last
-select. The read latency is unchanged, so the credits of the reorder buffer,
-the ten cycles from a request to its first beat and ``DIRECT_WAIT`` stay as
-above. The unit has not been synthesized with this change.
+The sixth row read the head slot in every cycle, because the macros drive
+unknown data after a cycle without a read, and the sink's ready picked the
+read address between two precomputed ones. That put the ready, at 833 ps,
+in front of the address pins of the twelve macros of each output. The word
+stage (see Requests and the reorder buffer) takes the ready off every RAM
+pin: the read address and enable are flops, and the ready only picks the
+next state of the head, the fetch count and the stage flags.
+
+In the seventh row the start permission compare of the drain's
+``drn_rd_start_ok_seq`` reached the load enable of the 256 data bits of the
+output register. The data and keep now load in every cycle the register
+empties or transfers, so that compare only gates ``tvalid`` and about 60
+sideband flops. The keep is decoded from the byte counts kept with each word,
+which also removes the path from the head pointer through the slot meta to
+``tkeep``. The eighth row meets the clock with no negative slack. Its worst
+path runs from the head pointer through the drop check and the release into
+the read flop of the data RAM.
+
+The last two rows were run with three threads. The word stage costs area:
+98,227 cells and 24,740 flops against 56,753 and 14,929 before, mostly the
+two 512-bit word registers of each of the nine outputs and their load
+multiplexers.
 
 Boundary notes
 --------------
