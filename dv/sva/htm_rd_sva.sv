@@ -284,7 +284,7 @@ module htm_rd_out_sva (
     rd_ram_read,
     rd_word_live,
     rd_data_ok,
-    rd_s_seq,
+    rd_c_word_seq,
     rd_c_seq,
     rd_c_cell,
     rd_m_cell,
@@ -332,7 +332,7 @@ module htm_rd_out_sva (
   input wire rd_ram_read;
   input wire rd_word_live;
   input wire rd_data_ok;
-  input wire [SEQ_W-1:0] rd_s_seq;
+  input wire [SEQ_W-1:0] rd_c_word_seq;
   input wire [SEQ_W-1:0] rd_c_seq;
   input wire [CELL_W-1:0] rd_c_cell;
   input wire [CELL_W-1:0] rd_m_cell;
@@ -401,7 +401,7 @@ module htm_rd_out_sva (
       sva_read_clean_q <= !(buf_rd_ret_valid && (buf_rd_ret_tag == rd_rob_fetch));
       for (int e = 0; e < 2; e++) begin
         if (sva_read_q && (sva_read_slot_q[0] == e[0])) begin
-          sva_entry_slot[e]  <= sva_read_slot_q;
+          sva_entry_slot[e] <= sva_read_slot_q;
           sva_entry_clean[e] <= sva_read_clean_q && !(buf_rd_ret_valid && (buf_rd_ret_tag == sva_read_slot_q));
         end else if (buf_rd_ret_valid && (buf_rd_ret_tag == sva_entry_slot[e])) begin
           sva_entry_clean[e] <= 1'b0;
@@ -420,10 +420,12 @@ module htm_rd_out_sva (
 
   // Beat fields kept with the word must be those of the head slot.
   a_word_meta :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_ok |-> (rd_s_seq == rd_c_seq));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_ok |-> (rd_c_word_seq == rd_c_seq));
 
   a_word_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_beat |=> (rd_m_cell == $past(rd_c_cell)));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ld_beat |=> (rd_m_cell == $past(
+      rd_c_cell
+  )));
 
   c_beat_from_ram :
   cover property (@(posedge clk) disable iff (!rst_n) rd_ld_beat && rd_word_live);

@@ -173,7 +173,7 @@ module htm_rd_out (
   wire [SEQ_W-1:0] rd_c_seq = rd_c_meta[META_SEQ_LSB+:SEQ_W];
   wire [CLASS_W-1:0] rd_c_class = rd_c_meta[META_VOQ_LSB+:CLASS_W];
   wire [PORT_W-1:0] rd_c_port = rd_c_meta[META_PORT_LSB+:PORT_W];
-  wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
+  wire rd_head_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
   wire rd_c_cut = rd_fr_cut && (rd_c_seq == rd_fr_seq);
 
   // WORD STAGE
@@ -204,13 +204,13 @@ module htm_rd_out (
   // Fields of the head cell from its word register, valid while its word is there
   wire rd_c_entry = rd_rob_head[0];
   wire rd_c_valid = rd_data_ok;
-  wire [SEQ_W-1:0] rd_s_seq = rd_w_seq[rd_c_entry];
+  wire [SEQ_W-1:0] rd_c_word_seq = rd_w_seq[rd_c_entry];
   wire rd_c_two = rd_w_two[rd_c_entry];
   wire rd_c_last_beat = rd_c_beat || !rd_c_two;
   wire rd_c_first = rd_w_sop[rd_c_entry] && !rd_c_beat;
   wire rd_c_eop = rd_w_eop[rd_c_entry];
   wire [USER_FIELDS_W-1:0] rd_c_user = rd_w_user[rd_c_entry];
-  wire rd_s_drop = drn_close_req && !(rd_fr_active && (rd_s_seq == rd_fr_seq));
+  wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_word_seq == rd_fr_seq));
 
   // BANK CANDIDATE SELECT
   reg out_cand_valid;
@@ -328,9 +328,9 @@ module htm_rd_out (
   // A beat loaded before the cut stays offered until it transfers, and the truncating beat follows it.
   wire rd_cut_pending = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new);
   wire rd_ld_trunc = rd_cut_pending && rd_out_adv;
-  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_s_drop && rd_c_first && drn_rd_start_ok &&
-      (drn_rd_start_ok_seq == rd_s_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
-  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_s_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
+  wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
+      (drn_rd_start_ok_seq == rd_c_word_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
+  wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
   wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;
   wire rd_ld_cont = rd_out_adv && rd_ld_cont_ok;
   wire rd_ld_beat = rd_ld_first || rd_ld_cont;
@@ -349,7 +349,7 @@ module htm_rd_out (
   // A slot of a dropped frame leaves silently once its read is done. The sink's ready is the latest
   // input of the unit, so the release is formed for both of its values and picked by it last. Each form
   // is the beat selection and free sources above with that value of the ready.
-  wire rd_rel_drop = rd_head_avail && rd_c_drop;
+  wire rd_rel_drop = rd_head_avail && rd_head_drop;
   wire rd_rel_if_ready = rd_rel_drop || (rd_free_head_ok && !(out_tvalid && rd_m_free)) || (rd_c_last_beat &&
       (rd_ld_cont_ok || (rd_ld_start_ok && (!rd_fr_active || (out_tvalid && out_tlast && !rd_m_trunc)))));
   wire rd_rel_if_held = rd_rel_drop || rd_free_head_ok || (rd_c_last_beat && !out_tvalid &&
@@ -428,6 +428,8 @@ module htm_rd_out (
   wire [1:0] rd_ahead_if_rel = rd_ram_read ? rd_fetch_ahead : (rd_fetch_ahead - 1'b1);
   wire [1:0] rd_ahead_next = rd_release ? rd_ahead_if_rel : rd_ahead_if_held;
   wire rd_fetch_flag = rd_rob_ready_set[rd_fetch_next];
+  wire rd_ok_if_rel = (rd_fetch_ahead == 2'd2) || ((rd_fetch_ahead == 2'd1) && rd_ram_read);
+  wire rd_ok_if_held = (rd_fetch_ahead != 2'd0) || rd_ram_read;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,12 +443,11 @@ module htm_rd_out (
     end else begin
       rd_rob_fetch   <= rd_fetch_next;
       rd_fetch_ahead <= rd_ahead_next;
-      rd_ram_read    <= rd_fetch_flag && (rd_release ? (rd_ahead_if_rel != 2'd2) : (rd_ahead_if_held != 2'd2));
+      rd_ram_read    <= rd_fetch_flag && (rd_ahead_next != 2'd2);
       rd_ram_read_q  <= rd_ram_read;
       rd_ram_entry_q <= rd_rob_fetch[0];
-      rd_data_ok <= rd_release ? ((rd_fetch_ahead == 2'd2) || ((rd_fetch_ahead == 2'd1) && rd_ram_read)) :
-          ((rd_fetch_ahead != 2'd0) || rd_ram_read);
-      rd_word_live <= rd_ram_read && (rd_fetch_ahead == (rd_release ? 2'd1 : 2'd0));
+      rd_data_ok     <= rd_release ? rd_ok_if_rel : rd_ok_if_held;
+      rd_word_live   <= rd_ram_read && (rd_fetch_ahead == (rd_release ? 2'd1 : 2'd0));
     end
   end
 
@@ -520,12 +521,14 @@ module htm_rd_out (
     end else if (rd_ram_read) begin
       rd_w_bytes0[rd_rob_fetch[0]] <= rd_f_bytes0;
       rd_w_bytes1[rd_rob_fetch[0]] <= rd_f_bytes1;
-      rd_w_seq[rd_rob_fetch[0]]    <= rd_f_meta[META_SEQ_LSB+:SEQ_W];
-      rd_w_user[rd_rob_fetch[0]]   <= {rd_f_meta[META_PORT_LSB+:PORT_W], rd_f_dest, rd_f_voq[CLASS_W-1:0]};
-      rd_w_cell[rd_rob_fetch[0]]   <= rd_rob_cell[rd_rob_fetch];
-      rd_w_two[rd_rob_fetch[0]]    <= rd_f_two;
-      rd_w_sop[rd_rob_fetch[0]]    <= rd_f_meta[META_SOP];
-      rd_w_eop[rd_rob_fetch[0]]    <= rd_f_meta[META_EOP];
+      rd_w_seq[rd_rob_fetch[0]] <= rd_f_meta[META_SEQ_LSB+:SEQ_W];
+      rd_w_user[rd_rob_fetch[0]] <= {
+        rd_f_meta[META_PORT_LSB+:PORT_W], rd_f_dest, rd_f_voq[CLASS_W-1:0]
+      };
+      rd_w_cell[rd_rob_fetch[0]] <= rd_rob_cell[rd_rob_fetch];
+      rd_w_two[rd_rob_fetch[0]] <= rd_f_two;
+      rd_w_sop[rd_rob_fetch[0]] <= rd_f_meta[META_SOP];
+      rd_w_eop[rd_rob_fetch[0]] <= rd_f_meta[META_EOP];
     end
   end
 
@@ -578,7 +581,7 @@ module htm_rd_out (
       rd_m_cell  <= rd_w_cell[rd_c_entry];
       rd_m_first <= rd_c_first;
       rd_m_trunc <= 1'b0;
-      rd_m_seq   <= rd_s_seq;
+      rd_m_seq   <= rd_c_word_seq;
       rd_m_bytes <= rd_beat_bytes;
     end else if (rd_xfer) begin
       out_tvalid <= 1'b0;
@@ -624,7 +627,7 @@ module htm_rd_out (
       end
       if (rd_ld_first) begin
         rd_fr_active     <= 1'b1;
-        rd_fr_seq        <= rd_s_seq;
+        rd_fr_seq        <= rd_c_word_seq;
         rd_fr_user       <= rd_c_user;
         rd_fr_last_cm    <= rd_c_eop && rd_c_last_beat;
         rd_fr_trunc      <= 1'b0;
