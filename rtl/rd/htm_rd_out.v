@@ -91,8 +91,8 @@ module htm_rd_out (
   input wire [CELL_DATA_W-1:0] buf_rd_ret_data;
 
   // EGRESS STREAM
-  output reg [BEAT_W-1:0] out_tdata;
-  output reg [KEEP_W-1:0] out_tkeep;
+  output wire [BEAT_W-1:0] out_tdata;
+  output wire [KEEP_W-1:0] out_tkeep;
   output reg out_tlast;
   output reg [TUSER_OUT_W-1:0] out_tuser;
   output reg out_tvalid;
@@ -588,23 +588,37 @@ module htm_rd_out (
     end
   end
 
-  // The data and keep follow the head beat in every cycle the register may load, and only tvalid and
-  // the sideband wait for the start permission and the close. This keeps the drain's inputs off the
-  // enables of the wide fields. The truncating beat carries no bytes, so its data and keep are zero.
+  // EGRESS DATA
+  // The data and keep of a beat go to two registers used in turn. The one off the stream takes the
+  // head beat in every cycle, and a load only flips the select flop, so neither the sink's ready nor
+  // the drain's inputs reach an enable of the wide fields. A truncating beat is marked by a flag and
+  // driven as zero data and keep.
+  reg rd_o_sel;  // register on the stream
+  reg [1:0] rd_o_zero;  // register holds a truncating beat
+  reg [BEAT_W-1:0] rd_o_data[0:1];
+  reg [KEEP_W-1:0] rd_o_keep[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_tkeep <= {KEEP_W{1'b0}};
-    end else if (rd_out_adv) begin
-      out_tkeep <= rd_cut_pending ? {KEEP_W{1'b0}} : rd_beat_keep;
+      rd_o_sel     <= 1'b0;
+      rd_o_zero    <= 2'b11;
+      rd_o_keep[0] <= {KEEP_W{1'b0}};
+      rd_o_keep[1] <= {KEEP_W{1'b0}};
+    end else begin
+      if (rd_ld_trunc || rd_ld_beat) begin
+        rd_o_sel <= !rd_o_sel;
+      end
+      rd_o_zero[!rd_o_sel] <= rd_cut_pending;
+      rd_o_keep[!rd_o_sel] <= rd_beat_keep;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_out_adv) begin
-      out_tdata <= rd_cut_pending ? {BEAT_W{1'b0}} : rd_beat_data;
-    end
+    rd_o_data[!rd_o_sel] <= rd_beat_data;
   end
+
+  assign out_tdata = rd_o_zero[rd_o_sel] ? {BEAT_W{1'b0}} : rd_o_data[rd_o_sel];
+  assign out_tkeep = rd_o_zero[rd_o_sel] ? {KEEP_W{1'b0}} : rd_o_keep[rd_o_sel];
 
   // FRAME STATE UPDATE
   wire rd_fr_trunc_done = rd_fr_active && rd_fr_trunc_sent && rd_fr_eop_freed;
