@@ -171,10 +171,13 @@ Beats are loaded into the output register, which drives ``m_axis_*`` and
 ``pkt_axis_*``. A new beat is loaded in the cycle the register empties or
 transfers, so an output sends one beat a cycle when the sink is ready and the
 data is there. ``tvalid`` falls between beats only when the next cell is late.
-The data and ``tkeep`` fields load the head beat in every such cycle, and only
-``tvalid``, ``tlast``, ``tuser`` and the sideband wait for the start
-permission and the close. This keeps the drain's inputs off the enables of
-the wide fields. While ``tvalid`` is low the data may change.
+The data and ``tkeep`` of a beat are held in two registers used in turn. The
+register off the stream takes the head beat in every cycle, and a load only
+flips the flop that selects the register on the stream. Only ``tvalid``,
+``tlast``, ``tuser`` and the sideband wait for the start permission and the
+close, so neither the sink's ready nor the drain's inputs reach an enable of
+the wide fields. A truncating beat sets a flag with its register, which
+drives zero data and keep. While ``tvalid`` is low the data may change.
 
 The first beat of a frame is loaded only in a cycle where ``drn_rd_start_ok``
 is high, ``drn_rd_start_ok_seq`` equals the frame's ``seq``,
@@ -398,6 +401,7 @@ word stage, data loaded with the         -134 ps    -12 ns    ``out_tdata``, fro
 sideband
 word stage, data and keep loaded         +16 ps     0         ``rd_ram_read``, from the head pointer
 whenever the register may load
+the same logic, written again            -84 ps     -5.2 ns   ``out_tdata``, from ``m_axis_tready``
 =======================================  =========  ========  ============================================
 
 The sink's ready arrives at 833 ps and decides whether the head slot leaves
@@ -442,18 +446,26 @@ next state of the head, the fetch count and the stage flags.
 
 In the seventh row the start permission compare of the drain's
 ``drn_rd_start_ok_seq`` reached the load enable of the 256 data bits of the
-output register. The data and keep now load in every cycle the register
-empties or transfers, so that compare only gates ``tvalid`` and about 60
-sideband flops. The keep is decoded from the byte counts kept with each word,
-which also removes the path from the head pointer through the slot meta to
-``tkeep``. The eighth row meets the clock with no negative slack. Its worst
-path runs from the head pointer through the drop check and the release into
-the read flop of the data RAM.
+output register. The data and keep were then loaded in every cycle the
+register empties or transfers, so that compare only gates ``tvalid`` and
+about 60 sideband flops. The keep is decoded from the byte counts kept with
+each word, which also removes the path from the head pointer through the
+slot meta to ``tkeep``. The eighth row meets the clock, with its worst path
+from the head pointer through the drop check and the release into the read
+flop of the data RAM. The ninth row has the same logic with two flop inputs
+written out differently, and misses at the data register. There the ready
+drives the load enable of the 288 data and keep flops of an output through
+a tree of two gates and three buffers. The figure moves by about 100 ps
+between the two runs. In both the estimate with the layout's wires, tree and
+port buffers meets the clock by 2 ps, at a bank queue read pointer.
 
-The last two rows were run with three threads. The word stage costs area:
-98,227 cells and 24,740 flops against 56,753 and 14,929 before, mostly the
-two 512-bit word registers of each of the nine outputs and their load
-multiplexers.
+The egress data is now held in two registers used in turn (see Egress
+framing), which takes the ready off that tree. The unit has not been
+synthesized with this change. The last three rows were run with three
+threads. The word stage costs area: 98,126 cells and 24,740 flops against
+56,753 and 14,929 before, mostly the two 512-bit word registers of each of
+the nine outputs and their load multiplexers. The second data register adds
+about 2,600 flops.
 
 Boundary notes
 --------------
