@@ -210,7 +210,8 @@ Egress ports
 Each uplink and the packet-path port is an AXI4-Stream master with the same
 packing as the ingress. A frame leaves with the bytes it arrived with, in
 order, one frame at a time on each port. ``tvalid`` may fall between two beats
-of a frame when the read path is late. ``tuser`` is constant over the beats of
+of a frame when the read path is late. ``tdata`` and ``tkeep`` are not defined
+while ``tvalid`` is low. ``tuser`` is constant over the beats of
 a frame except for the error marker, which is set only on the last beat of a
 truncated frame. The destination and class fields are the frame's own, and the
 source port is its ingress port.
