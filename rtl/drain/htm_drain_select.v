@@ -71,6 +71,7 @@ module htm_drain_select (
   reg [NUM_CLASSES*NUM_CLASSES-1:0] sel_above_q;  // bit c*8+d: class d has a higher PRIO than class c
   reg [NUM_CLASSES-1:0] sel_empty_q;
   reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
+  reg [LEN_W-1:0] sel_len_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
   reg [CLASS_W-1:0] sel_rr_q;
   reg sel_cool_q;
@@ -206,8 +207,10 @@ module htm_drain_select (
         // cycle after a dispatch the view already holds the frame behind the dispatched head if the table did,
         // because htm_qm takes a dispatch only once the output's previous fetch has its bank and shows a
         // returning fetch at once. A class just dispatched whose next is low therefore holds nothing back.
-        sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && upl_view_head_valid[c] && !cand_shifted[c] &&
-            !upl_view_head_ready[c];
+        // A ready head whose wire time is still being computed waits as well, or a lower level or the next
+        // class of the level would be served in the cycles after the head moved up.
+        sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && ((upl_view_head_valid[c] && !cand_shifted[c] &&
+            !upl_view_head_ready[c]) || (cand_valid[c] && cand_ready[c] && !cand_known[c]));
         sel_def_ok_q[c] <= cand_def_ok[c];
         sel_turn_ok_q[c] <= cand_turn_ok[c];
         // a low next only says that the frame behind the head is not fetched yet
@@ -218,6 +221,7 @@ module htm_drain_select (
 
   always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      sel_len_q[c] <= cand_len[c*LEN_W+:LEN_W];
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
       sel_turn_left_q[c] <= cand_turn_left[c*DEF_W+:DEF_W];
       sel_turn_sum_q[c] <= turn_sum_q[c][DEF_W-1:0];
@@ -241,15 +245,16 @@ module htm_drain_select (
   end
 
   // PICK
-  // Strict priority first, then deficit round robin among the classes of the top level.
-  reg [NUM_CLASSES-1:0] pick_level;
+  // Strict priority first, then deficit round robin among the classes of the top level. A class that waits for
+  // its head or its wire time keeps its place, so the pick holds when the round robin comes to it.
+  reg [NUM_CLASSES-1:0] pick_level;  // eligible or waiting, at the top level
   reg [CLASS_W-1:0] pick_class;
+  wire [NUM_CLASSES-1:0] sel_cand = sel_elig_q | sel_wait_q;
   wire pick_any = |pick_level;
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      pick_level[c] = sel_elig_q[c] &&
-          (((sel_elig_q | sel_wait_q) & sel_above_q[c*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
+      pick_level[c] = sel_cand[c] && ((sel_cand & sel_above_q[c*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
     end
     pick_class = {CLASS_W{1'b0}};
     for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
@@ -264,17 +269,190 @@ module htm_drain_select (
     end
   end
 
+  wire [NUM_CLASSES-1:0] level_elig = pick_level & sel_elig_q;
+
   // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
   // before a restore or of the previous row. The view age holds the pick back for that cycle.
   wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q;
-  // the class holding the turn keeps it while it waits for its head
-  wire pick_hold = sel_turn_q && sel_wait_q[sel_rr_q] &&
-      (((sel_elig_q | sel_wait_q) & sel_above_q[sel_rr_q*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
+  wire pick_hold = sel_wait_q[pick_class];
   wire pick_go = pick_allowed && pick_any && !pick_hold;
 
   // A class alone at its level that has run out of deficit starts its next turn at once, as the round would.
   wire pick_single = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
   wire pick_new_turn = (pick_class != sel_rr_q) || !sel_turn_q || (!sel_def_ok_q[pick_class] && pick_single);
+
+  // TOP-UP ROUNDS
+  // A class whose head does not fit its deficit plus one quantum would be followed by rounds in which no class
+  // of the level sends. The largest number k of such rounds is found from the registered state, one bit of k a
+  // cycle from the top, by adding 2^b quanta to every class of the level while none of them reaches its head.
+  // The pick that meets such a head then gives every class k quanta, one more to those the last round passes
+  // before the first class that can send, and dispatches the head of that class as its turn. Any change of the
+  // level's heads, deficits or members starts the search again, and a pick before it is done adds one quantum
+  // as a round would.
+  localparam TOP_BITS = LEN_W;  // k is below the longest head
+  localparam [2:0] TOP_STEP = 3'd0;
+  localparam [2:0] TOP_SUM = 3'd1;
+  localparam [2:0] TOP_SEND = 3'd2;
+  localparam [2:0] TOP_LEFT = 3'd3;
+  localparam [2:0] TOP_DONE = 3'd4;
+
+  reg [2:0] top_phase_q;
+  reg [3:0] top_bit_q;
+  reg [NUM_CLASSES-1:0] top_mask_q;  // eligible classes of the level
+  reg [NUM_CLASSES-1:0] top_short_q;  // the deficit is below the head
+  reg [NUM_CLASSES-1:0] top_fits_q;  // the head fits k rounds and one more quantum
+  reg top_found_q;  // some class of the level fits
+  reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];  // head less the deficit and the quanta added so far
+  reg [LEN_W-1:0] top_add_q[0:NUM_CLASSES-1];  // k quanta
+  reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus k quanta
+  reg [DEF_W-1:0] top_sum_next_q[0:NUM_CLASSES-1];  // and one more
+  reg [DEF_W-1:0] top_left_q[0:NUM_CLASSES-1];  // and less the head
+  // by the class whose turn starts (from) or ends (after), the class that sends and those passed before it
+  reg [CLASS_W-1:0] top_from_send_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] top_from_pass_q[0:NUM_CLASSES-1];
+  reg [CLASS_W-1:0] top_after_send_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] top_after_pass_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] top_level_q1;
+  reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
+  reg pick_write_q1;  // a pick changed a deficit
+
+  reg [NUM_CLASSES-1:0] top_len_moved;
+  reg [NUM_CLASSES-1:0] top_step_ok;
+  reg [LEN_W-1:0] top_part[0:NUM_CLASSES-1];
+
+  always @(*) begin : top_step_terms
+    reg [TOP_BITS+QUANTUM_W-1:0] shifted;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      top_len_moved[c] = sel_len_q[c] != top_len_q1[c];
+      shifted = {{TOP_BITS{1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} << top_bit_q;
+      top_part[c] = shifted[LEN_W-1:0];
+      top_step_ok[c] = !top_mask_q[c] || (top_short_q[c] && (shifted[TOP_BITS+QUANTUM_W-1:LEN_W] == 0) &&
+          (shifted[LEN_W-1:0] < top_rest_q[c]));
+    end
+  end
+
+  // from flops only
+  wire top_restart = pick_write_q1 || (level_elig != top_level_q1) || ((pick_level & sel_wait_q) != 0) ||
+      ((top_len_moved & level_elig) != 0);
+  wire top_take = (top_mask_q != 0) && (&top_step_ok);
+  wire top_ready = (top_phase_q == TOP_DONE) && !top_restart && top_found_q && top_mask_q[pick_class];
+  // a new turn whose head does not fit a quantum, or a turn that ends
+  wire top_from = pick_new_turn && !sel_turn_ok_q[pick_class];
+  wire top_after = !pick_new_turn && !sel_def_ok_q[pick_class];
+  wire topup_go = pick_go && (top_from || top_after) && top_ready;
+  wire [CLASS_W-1:0] top_send = top_from ? top_from_send_q[pick_class] : top_after_send_q[pick_class];
+  wire [NUM_CLASSES-1:0] top_pass = top_from ? top_from_pass_q[pick_class] : top_after_pass_q[pick_class];
+
+  always @(posedge clk) begin : top_search
+    integer o;
+    reg [CLASS_W-1:0] e;
+    reg found;
+    reg [NUM_CLASSES-1:0] passed;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      top_len_q1[c] <= sel_len_q[c];
+    end
+    if (top_restart) begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        top_short_q[c] <= (sel_deficit_q[c][DEF_W-1:LEN_W] == 0) && (sel_deficit_q[c][LEN_W-1:0] < sel_len_q[c]);
+        top_rest_q[c] <= sel_len_q[c] - sel_deficit_q[c][LEN_W-1:0];
+        top_add_q[c] <= {LEN_W{1'b0}};
+      end
+    end else begin
+      case (top_phase_q)
+        TOP_STEP: begin
+          if (top_take) begin
+            for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+              top_rest_q[c] <= top_rest_q[c] - top_part[c];
+              top_add_q[c]  <= top_add_q[c] + top_part[c];
+            end
+          end
+        end
+        TOP_SUM: begin
+          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+            top_fits_q[c] <= !top_short_q[c] ||
+                ({{(QUANTUM_W - LEN_W) {1'b0}}, top_rest_q[c]} <= csr_quantum[c*QUANTUM_W+:QUANTUM_W]);
+            top_sum_q[c] <= sel_deficit_q[c] + {{(DEF_W - LEN_W) {1'b0}}, top_add_q[c]};
+          end
+        end
+        // the first class in round robin order that can send, and the classes passed before it
+        TOP_SEND: begin
+          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+            top_sum_next_q[c] <= top_sum_q[c] +
+                {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
+            found = 1'b0;
+            passed = {NUM_CLASSES{1'b0}};
+            top_from_send_q[c] <= c[CLASS_W-1:0];
+            for (o = 0; o < NUM_CLASSES; o = o + 1) begin
+              e = c[CLASS_W-1:0] + o[CLASS_W-1:0];
+              if (!found && top_mask_q[e]) begin
+                if (top_fits_q[e]) begin
+                  found = 1'b1;
+                  top_from_send_q[c] <= e;
+                end else begin
+                  passed[e] = 1'b1;
+                end
+              end
+            end
+            top_from_pass_q[c] <= passed;
+            found = 1'b0;
+            passed = {NUM_CLASSES{1'b0}};
+            top_after_send_q[c] <= c[CLASS_W-1:0];
+            for (o = 1; o <= NUM_CLASSES; o = o + 1) begin
+              e = c[CLASS_W-1:0] + o[CLASS_W-1:0];
+              if (!found && top_mask_q[e]) begin
+                if (top_fits_q[e]) begin
+                  found = 1'b1;
+                  top_after_send_q[c] <= e;
+                end else begin
+                  passed[e] = 1'b1;
+                end
+              end
+            end
+            top_after_pass_q[c] <= passed;
+          end
+        end
+        TOP_LEFT: begin
+          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+            top_left_q[c] <= top_sum_next_q[c] - {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[c]};
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_phase_q <= TOP_STEP;
+      top_bit_q <= 4'd0;
+      top_mask_q <= {NUM_CLASSES{1'b0}};
+      top_level_q1 <= {NUM_CLASSES{1'b0}};
+      top_found_q <= 1'b0;
+      pick_write_q1 <= 1'b0;
+    end else begin
+      // a turn that ends without a top-up changes no deficit
+      pick_write_q1 <= pick_go && (pick_new_turn || sel_def_ok_q[pick_class] || topup_go);
+      top_level_q1 <= level_elig;
+      if (top_restart) begin
+        top_mask_q <= level_elig;
+        top_phase_q <= TOP_STEP;
+        top_bit_q <= TOP_BITS - 1;
+        top_found_q <= 1'b0;
+      end else if (top_phase_q == TOP_STEP) begin
+        if (top_bit_q == 4'd0) begin
+          top_phase_q <= TOP_SUM;
+        end else begin
+          top_bit_q <= top_bit_q - 1'b1;
+        end
+      end else if (top_phase_q != TOP_DONE) begin
+        top_phase_q <= top_phase_q + 1'b1;
+        if (top_phase_q == TOP_SEND) begin
+          top_found_q <= (top_mask_q & top_fits_q) != {NUM_CLASSES{1'b0}};
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,7 +478,19 @@ module htm_drain_select (
         end
       end
       // a class gets its quantum when its turn starts and keeps the turn while its head fits the deficit
-      if (pick_go) begin
+      if (topup_go) begin
+        for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+          if (top_mask_q[c]) begin
+            sel_deficit_q[c] <= (c[CLASS_W-1:0] == top_send) ? top_left_q[c] :
+                top_pass[c] ? top_sum_next_q[c] : top_sum_q[c];
+          end
+        end
+        sel_rr_q <= top_send;
+        sel_turn_q <= 1'b1;
+        upl_disp_valid <= 1'b1;
+        disp_class_q <= top_send;
+        disp_wire_q <= sel_wire_q[top_send];
+      end else if (pick_go) begin
         if (pick_new_turn) begin
           sel_rr_q   <= pick_class;
           sel_turn_q <= 1'b1;
