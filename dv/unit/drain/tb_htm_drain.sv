@@ -253,6 +253,7 @@ module tb;
   // STATISTICS
   longint starts_by_class[O][NUM_CLASSES];
   longint bytes_by_class[O][NUM_CLASSES];
+  int start_class[O][$];  // class of every first beat, in order
   int restores_by_out[O];
   int rewinds_seen[O];
   bit restored_prev[O];  // a restore of the output transferred last cycle
@@ -1034,6 +1035,7 @@ module tb;
           f_state[id] = F_STARTED;
           f_deadline[id] = ref_deadline;
           starts_by_class[o][v%NUM_CLASSES]++;
+          start_class[o].push_back(v % NUM_CLASSES);
           bytes_by_class[o][v%NUM_CLASSES] += f_len[id];
           rd_inprog[o] = id;
           rd_truncated[o] = 1'b0;
@@ -1068,13 +1070,16 @@ module tb;
           qm_version++;
           // Two frame chains: the new head is the known next, and the read of the frame two behind the
           // dispatched one starts now. It is in the view by the sixth cycle unless its bank is held.
+          // An uplink's next dispatch waits until that read is in the view, because htm_qm shows the frame
+          // behind a dispatched head in the cycle after the dispatch whenever its table holds it, and the
+          // uplinks rely on that. The packet path also copes with reads that finish later.
           begin
             int bank_wait;
             bank_wait = ((!qm_fast || qm_accept == 2) && $urandom_range(0, 9) == 0) ?
                 $urandom_range(1, 6) : 0;
             head_known[v] = (next_known[v] > cycle) ? next_known[v] : cycle;
             next_known[v] = cycle + bank_wait + $urandom_range(2, fetch_max);
-            fetch_hold[o] = cycle + bank_wait;
+            fetch_hold[o] = (o < P) ? next_known[v] + 1 : cycle + bank_wait;
           end
           if (voq_owner[v] >= 0 && voq_owner[v] != o)
             fail($sformatf(
@@ -1282,6 +1287,7 @@ module tb;
         starts_by_class[o][c] = 0;
         bytes_by_class[o][c]  = 0;
       end
+      start_class[o].delete();
     end
     for (int u = 0; u < P; u++) begin
       ready_due[u] = -1;
@@ -1591,6 +1597,111 @@ module tb;
              bytes_by_class[0][3], ratio);
     if (ratio < 2.85 || ratio > 3.15)
       fail($sformatf("WDRR byte ratio %f, expected 3.0 within 5%%", ratio));
+    finish_scenario();
+  endtask
+
+  // every class at its own level, lengths that change every frame: classes leave in order of level
+  task automatic scen_prio_order();
+    string seen;
+    int bad;
+    scen_name = "priority_order";
+    reset_all();
+    ready_delay_max = 3;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int k = 0; k < 6; k++) add_frame(14, c, $urandom_range(64, 1200));
+    end
+    run_cycles(3000);
+    make_schedule(1, 20000, 100, 0, 0);
+    for (int u = 0; u < P; u++) sh_valid[0][u] = (u == 0);
+    sh_dest[0][0] = 14;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    run_cycles(12000);
+    seen = "";
+    bad = -1;
+    foreach (start_class[0][i]) begin
+      seen = {seen, $sformatf(" %0d", start_class[0][i])};
+      if (bad < 0 && i > 0 && start_class[0][i] > start_class[0][i-1]) bad = i;
+    end
+    $display("  priority_order: classes of the first beats%s", seen);
+    if (start_class[0].size() != 6 * NUM_CLASSES)
+      fail($sformatf("%0d of %0d frames sent", start_class[0].size(), 6 * NUM_CLASSES));
+    if (bad >= 0)
+      fail($sformatf("frame %0d of class %0d left after class %0d", bad, start_class[0][bad],
+                     start_class[0][bad-1]));
+    finish_scenario();
+  endtask
+
+  // Two classes of one level with quanta in ratio 3 and lengths that change every frame, first short frames
+  // and quanta above them, then frames of up to 1,200 bytes and quanta far below. After every turn a class keeps
+  // less than its head, so while both are backlogged their rounds (bytes over quantum) differ by at most one
+  // round and one longest frame over the smaller quantum.
+  task automatic wdrr_equal_phase(int quantum, int len_max, int frames);
+    real rounds_a;
+    real rounds_b;
+    real bound;
+    reset_all();
+    ready_delay_max = 3;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd5;
+    csr_prio[6*PRIO_W+:PRIO_W] = 3'd5;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(3 * quantum);
+    csr_quantum[6*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum);
+    for (int k = 0; k < frames; k++) begin
+      add_frame(9, 2, $urandom_range(64, len_max));
+      add_frame(9, 6, $urandom_range(64, len_max));
+    end
+    make_schedule(1, 20000, 100, 0, 0);
+    for (int u = 0; u < P; u++) sh_valid[0][u] = (u == 0);
+    sh_dest[0][0] = 9;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    // one window, both classes still backlogged at its end
+    run_cycles(700 + 20000 * 12 / 25);
+    rounds_a = real'(bytes_by_class[0][2]) / real'(3 * quantum);
+    rounds_b = real'(bytes_by_class[0][6]) / real'(quantum);
+    bound = 1.0 + real'(len_max) / real'(quantum);
+    $display("  wdrr_equal: quanta %0d and %0d, %0d and %0d bytes, %f and %f rounds (bound on the difference %f)",
+             3 * quantum, quantum, bytes_by_class[0][2], bytes_by_class[0][6], rounds_a, rounds_b, bound);
+    if (starts_by_class[0][2] >= frames || starts_by_class[0][6] >= frames)
+      fail("a class ran out of frames within the window");
+    if (bytes_by_class[0][2] + bytes_by_class[0][6] < 100000)
+      fail("the window carried too little to measure");
+    if (rounds_a - rounds_b > bound || rounds_b - rounds_a > bound)
+      fail($sformatf("rounds %f and %f differ by more than %f", rounds_a, rounds_b, bound));
+  endtask
+
+  task automatic scen_wdrr_equal();
+    int errors;
+    scen_name = "wdrr_equal";
+    wdrr_equal_phase(400, 127, 3000);
+    errors = scen_errors;
+    wdrr_equal_phase(100, 1200, 400);
+    scen_errors += errors;
+    finish_scenario();
+  endtask
+
+  // classes 1 and 2 at one level with quanta far below their head frames, all eight uplinks opening at once
+  task automatic scen_start_deficit();
+    scen_name = "drain_start_deficit";
+    reset_all();
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd2132;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd4264;
+    for (int u = 0; u < P; u++) begin
+      for (int k = 0; k < 40; k++) begin
+        if (u % 3 != 2) add_frame(3 * u + 1, 1, $urandom_range(6000, 9216));
+        if (u % 3 != 0) add_frame(3 * u + 1, 2, $urandom_range(6000, 9216));
+      end
+    end
+    make_schedule(1, 4636, 100, 1, 3);
+    for (int u = 0; u < P; u++) sh_dest[0][u] = 3 * u + 1;
+    sh_epoch = tb_at(cycle) + 8000;
+    commit(1);
+    run_cycles(30000);
+    $display("  drain_start_deficit: longest drain start %0d cycles", max_drain_start);
+    if (start_class[0].size() < 10) fail($sformatf("only %0d frames sent on uplink 0", start_class[0].size()));
+    if (max_drain_start > 24) fail($sformatf("first beat %0d cycles after ready", max_drain_start));
     finish_scenario();
   endtask
 
@@ -1935,6 +2046,9 @@ module tb;
     if (only == "" || only == "late_ready") scen_late_ready();
     if (only == "" || only == "utilization") scen_util();
     if (only == "" || only == "priority_wdrr") scen_prio();
+    if (only == "" || only == "priority_order") scen_prio_order();
+    if (only == "" || only == "wdrr_equal") scen_wdrr_equal();
+    if (only == "" || only == "drain_start_deficit") scen_start_deficit();
     if (only == "" || only == "short_slot") scen_short_slot();
     if (only == "" || only == "commit") scen_commit();
     if (only == "" || only == "dup_row") scen_dup();
