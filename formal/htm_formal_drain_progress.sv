@@ -503,12 +503,26 @@ module htm_formal_drain_progress (
 
   wire disp_raise = upl_disp_valid && !disp_valid_q;
   reg [USED_CLASSES-1:0] progress_wait;  // per class, a ready head that fits waits for the first dispatch of the slot
+  reg [USED_CLASSES-1:0] head_here_q;
+  // A ready head of a higher class holds the lower ones back until its own wire time is known, so the wait of a
+  // class starts again when one appears. The higher class has a bound of its own.
+  reg [USED_CLASSES-1:0] higher_new;
+
+  always @* begin : higher_heads
+    integer d;
+    for (c = 0; c < USED_CLASSES; c = c + 1) begin
+      higher_new[c] = 1'b0;
+      for (d = c + 1; d < USED_CLASSES; d = d + 1) begin
+        higher_new[c] = higher_new[c] || (head_here[d] && !head_here_q[d]);
+      end
+    end
+  end
 
   always @* begin
     for (c = 0; c < USED_CLASSES; c = c + 1) begin
       progress_wait[c] = head_here[c] &&
           (tb_q + DISPATCH_NS + START_LAG_NS + wire_ns(tbl_head_len_q[c]) <= deadline) &&
-          !slot_disp_q && !window_shut && !disp_raise;
+          !slot_disp_q && !window_shut && !disp_raise && !higher_new[c];
     end
   end
 
@@ -523,6 +537,7 @@ module htm_formal_drain_progress (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {HELD_W{1'b0}};
+      head_here_q <= {USED_CLASSES{1'b0}};
       disp_valid_q <= 1'b0;
       slot_disp_q <= 1'b0;
       for (c = 0; c < USED_CLASSES; c = c + 1) begin
@@ -534,6 +549,7 @@ module htm_formal_drain_progress (
       held_q <= held_q + {{(HELD_W - 1) {1'b0}}, disp_xfer} - {{(HELD_W - 1) {1'b0}}, rd_retire_q} -
           {{(HELD_W - 1) {1'b0}}, rew_pop};
       disp_valid_q <= upl_disp_valid;
+      head_here_q <= head_here;
       slot_disp_q <= slot_disp_q || disp_raise;
       for (c = 0; c < USED_CLASSES; c = c + 1) begin
         progress_wait_q[c] <= progress_wait[c] ? progress_wait_q[c] + 1'b1 : {WAIT_W{1'b0}};
