@@ -93,8 +93,10 @@ class dispatched in the previous cycle the view's ``next`` fields stand for
 the head, because a known frame behind the head is held in the table and is
 ready once it becomes the head. Otherwise a class is taken only when the view
 shows ``head_ready``. The length of a head that is not ready is not known, so
-such a class waits. It keeps its turn and holds back the lower levels until
-the view shows its head. A class just dispatched whose ``next`` is low has no
+such a class waits. A ready head whose wire time is not yet in the class's
+cache waits in the same way, because its fit is not known. A waiting class
+holds back the lower levels, and the round robin of its own level stops at
+it, so it keeps its turn or its place in the round. A class just dispatched whose ``next`` is low has no
 frame behind the dispatched head, because ``htm_qm`` shows that frame in the
 cycle after the dispatch whenever its table held it. Such a class neither
 waits nor counts as empty in that cycle, and the next view shows whether a
@@ -109,6 +111,28 @@ eligible, so the next one that fits is served. The part keeps, per class, the
 deficit plus a quantum less the head, so a turn that starts with a head that
 fits dispatches in the same pick. A class alone at its level whose head no
 longer fits its deficit starts its next turn at once.
+
+A head larger than the deficit plus one quantum would need rounds in which no
+class of the level sends, each a pick of three or four cycles. Instead the
+part gives the level those rounds in one pick. With D the deficit, Q the
+quantum and L the head of every eligible class of the level, it finds the
+largest k for which every class still has D + kQ < L. The pick that meets
+such a head, at the start or the end of a turn, then
+
+* adds kQ to every eligible class of the level,
+* adds one more Q to the classes that the next round passes before the first
+  class, in round-robin order from the current one, with D + (k+1)Q >= L,
+* and dispatches the head of that class as the start of its turn.
+
+This is what k empty rounds and the passes before the first send would do,
+so the byte shares are those of deficit round robin. k is found one bit a
+cycle from bit 13 down, by adding 2^b quanta to every class while none of
+them reaches its head, and three more cycles form the new deficits and the
+class that sends. A change of the level's members, heads or deficits, or a
+waiting class at the level, starts the search again, and a pick before it has
+finished adds one quantum as before. A preselected uplink has the result
+before the boundary, so its first pick dispatches. A class whose
+``WDRR_QUANTUM`` is zero never reaches its head and takes no part.
 
 The eligibility is registered, so in the first cycle of a new context or
 after the restores of a close it still describes the old view. No pick is
@@ -143,7 +167,12 @@ with its carry and round up. The table is kept once in ``htm_drain`` and rebuilt
 a change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD``. Every cache is empty
 until the table is complete, 17 cycles after the change. Each class keeps
 the results for two lengths, the head and the frame behind it, so the wire
-time is ready when a dispatch shifts the head.
+time is ready when a dispatch shifts the head. The frame two behind a
+dispatch reaches the view only when its class takes it, so a new length
+makes the class wait up to six cycles. One VOQ alone loses nothing to that
+wait, because no other class could be served in those cycles, but a higher
+class whose head arrives just before a boundary can delay the first
+dispatch of the slot by the same amount.
 
 Fit check
 ---------
@@ -325,7 +354,9 @@ dispatch makes the known next frame the head and starts the read of the frame
 two behind it, known two to four cycles later, a head that is not ready shown
 with a random length, one dequeue in ten waiting up to six more cycles for its
 bank and holding the output's dispatch ready meanwhile, dispatch otherwise
-accepted within two cycles, restores, stamps) and the read side (start after a random latency,
+accepted within two cycles, an uplink's next dispatch held until the read
+behind its previous one is in the view, as ``htm_qm`` holds it, restores,
+stamps) and the read side (start after a random latency,
 line-rate frame times, random stalls, truncation and close acknowledge). Its
 reference model is written from the specification: slot boundaries, rows,
 windows, wire times and commit timing. It checks every first beat (open
@@ -362,6 +393,19 @@ late_sink        the sink holds every frame until it barely fits, exercising
                  the edge of the start permission
 priority_wdrr    prio 7, 7, 3, 1 on one uplink, quanta 6000 and 2000, the
                  lower levels get nothing and the byte ratio is 3.0 within 5%
+priority_order   six frames of 64 to 1,200 bytes of every class at its reset
+                 level in one row, one 20 us slot. All 48 are sent and the
+                 classes of the first beats never rise
+wdrr_equal       two classes of one level, quanta in ratio 3, lengths that
+                 change every frame (64 to 127 bytes with quanta 1,200 and 400,
+                 then 64 to 1,200 bytes with quanta 300 and 100). At the end
+                 of a 20 us window both are backlogged and their rounds (bytes
+                 over quantum) differ by at most 1 + longest frame / smaller
+                 quantum
+drain_start_     classes 1 and 2 at level 6, quanta 2,132 and 4,264, rows of
+deficit          frames of 6,000 to 9,216 bytes queued 8 us before the start,
+                 eight uplinks in a repeated 4,636 ns slot. The first beat
+                 follows the ready by at most 24 cycles
 short_slot       a slot shorter than every head frame, nothing starts and every
                  dispatched frame is restored
 commit           six commits at random times, ready in the boundary cycle of
@@ -432,6 +476,19 @@ size were run (15 passed, 0 failed each). In held_first_beat with seed 1 the
 beat was taken at 3,664 ns, the close acknowledged at 4,277 ns, the next
 first beat left at 4,304 ns and 5 frames started before the deadline. Mutant ``m34``, which keeps the old
 projection at such an acknowledge, sends none and fails the case.
+
+After the hold for a pending wire time, the empty rounds in one pick and the
+uplink's dispatch held for the read behind it in the model, seeds 1, 2 and 3
+at the default size and seed 1 at 4 ports and 16 rows were run (18 passed, 0
+failed each). The longest drain start in drain_start_deficit is 18 to 20
+cycles (31 in seed 1 with the selection before these changes). With that
+selection priority_order and the first phase of wdrr_equal fail in seed 1
+(first beats of classes 7, 7, 6, 6, 7, 7, and 78.5 against 235.1 rounds). The model change lowers the lowest backlogged slot of utilization
+to between 95.1% and 97.0% over these seeds, with the selection before these
+changes as well, because a dispatch now waits for a read of three or four
+cycles. Before it, a dispatch passed such a read and the uplink then saw no
+frame behind the head, which served a lower class while the top level was
+backlogged.
 
 In seed 1 at the default size the lowest utilization of a backlogged slot is
 98.2% with at most 300 ns unused at the tail (one maximum frame is 739 ns),
@@ -603,6 +660,14 @@ carry-save form, and to read both candidates of the oldest entry from flops.
 Synthesis has not been run since the close before the ready, the pick after
 a new view and the rebase at a late ready were added. They add terms from
 flops to the pick enable and one 34-bit add from flops into the rebase room.
+
+Nor has it been run since the search for empty rounds, which adds about
+1,100 flops to each uplink (rests and quanta added for eight classes, three
+deficit sums, and the class that sends and the passed classes by starting
+class). Each of its steps is one 14-bit compare and subtract from flops. The
+pick now takes its hold from the class it picks, and a pick with a top-up
+takes the sending class and its wire time from flops chosen by the picked
+class, which adds a multiplexer level to both.
 
 Boundary notes
 --------------

@@ -1619,7 +1619,7 @@ module tb;
     run_cycles(12000);
     seen = "";
     bad = -1;
-    foreach (start_class[0][i]) begin
+    for (int i = 0; i < start_class[0].size(); i++) begin
       seen = {seen, $sformatf(" %0d", start_class[0][i])};
       if (bad < 0 && i > 0 && start_class[0][i] > start_class[0][i-1]) bad = i;
     end
