@@ -229,7 +229,10 @@ module htm_drain_room (
   // Frames dispatched before the ready were projected from the start of the slot. When the ready comes later,
   // the projection is moved to the timebase plus their wire time, so nothing is dispatched behind a frame that
   // can no longer fit, only to be returned with it.
-  wire open_rebase = upl_active && upl_open && !upl_open_q1 && lst_oldest_valid;
+  // The list's oldest entry trails its count by a cycle, and the rooms trail a new context, so a ready that comes
+  // with the load of the next slot would rebase on the last frame of the slot before. No frame of a context is
+  // dispatched before its view is in place.
+  wire open_rebase = upl_active && upl_open && !upl_open_q1 && lst_oldest_valid && ctx_view_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
