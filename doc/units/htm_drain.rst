@@ -189,7 +189,12 @@ projected from the start of the slot, so when the uplink opens with such
 frames unstarted, ``busy_until`` is moved to the timebase plus their wire
 times, and selection waits the four cycles until that is in place. Without
 this, frames were dispatched behind one that no longer fitted after a late
-ready and were returned with it. The check is kept as two rooms, deadline
+ready and were returned with it. The move is made only once the context's
+view is in place. The list's oldest entry trails its count by a cycle, so a
+ready in the cycle after the load of the next slot saw the last frame of the
+slot before, and the move to the old deadline left no room for the whole
+slot (rotate_fence, uplink 7 of ``drain.seed1.vl`` and 7 of 37 seeds of the
+scenario alone in the simulator). The check is kept as two rooms, deadline
 less ``now + DISPATCH_NS`` and deadline less ``busy_until``, and a class is
 eligible when its wire time fits both. Both rooms less the dispatched wire
 time are registered in the transfer cycle and the smaller one is taken in
@@ -561,9 +566,12 @@ ratio to 3.14, inside the 5% tolerance. Setting a list entry invalid at its
 push, so that the fences no longer see the frames an output holds, is not
 reported in seed 1. These mutations have not been repeated since.
 
+With that change ``drain.seed1.vl`` passes (18 passed, 0 failed), and
+rotate_fence alone passes seeds 1 to 70 in the simulator.
+
 Not covered here: a change of ``TIME_PER_BYTE`` while frames are queued,
-schedule starts with ``EPOCH`` already passed, ``PRESELECT_NS`` below 32 ns,
-the 16-port build and a Verilator run.
+schedule starts with ``EPOCH`` already passed, ``PRESELECT_NS`` below 32 ns
+and the 16-port build.
 
 Timing
 ------
