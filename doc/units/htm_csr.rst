@@ -36,6 +36,8 @@ register of the byte counters. Each unmapped word reads zero in its group, so no
 follows the late address. The decode
 result is registered as well, together with the low word address bits,
 ``PWRITE``, ``PWDATA``, ``PSTRB`` and a flag that the cycle was a setup phase.
+A ``CTRL`` write that sets ``COUNTER_CLEAR`` is decoded into a flop of its own,
+and so is a ``COMMIT`` write that sets ``SCHEDULE``.
 In the access phase ``PRDATA`` is the OR of these registers, and writes
 take effect at the end of the cycle from the registered decode, so no APB
 input reaches a register other than these. A write merges its byte lanes
@@ -110,6 +112,16 @@ The pending bits are set by ``COMMIT`` writes and cleared by
 pending for the next boundary, as the specification asks for a ``COMMIT``
 write in a boundary cycle.
 
+``csr_sched_commit`` is high in every access-phase cycle of a ``COMMIT``
+write whose byte lane 0 is enabled and sets ``SCHEDULE``, the cycles in which
+it waits for the copy included. Like the counter clear, it is decoded from
+``PADDR``, ``PWRITE``, ``PSTRB`` and ``PWDATA`` in the setup phase into a flop
+of its own, and it stays high while ``PREADY`` is low. ``htm_sched`` and
+``htm_drain`` use it to hold back packet-path starts when the write starts a
+schedule from idle, before the pending bit is set (see the unit note of
+``htm_sched``, section "Handback rows"). The flag is raised for a write that
+is refused with ``PSLVERR`` as well, which only holds those starts back.
+
 The threshold check keeps a running sum of ``HEADROOM`` over the classes
 marked lossless in the shadow. A write to ``LOSSLESS`` or ``ALPHA_HEADROOM``
 takes the old contribution of its class out of the sum and puts the new one
@@ -133,11 +145,20 @@ Counters
 
 The event inputs are registered once, and the counters take them in the
 next cycle. A read returns the value before the increment of its own access
-cycle. The clear of a ``CTRL.COUNTER_CLEAR`` write is registered before it
-fans out to every counter, so the counters clear at the end of the cycle
-after the access phase. The increments lost to it are those of events that
-arrived in the access cycle. ``DUP_ROW`` adds the
+cycle. The clear of a ``CTRL.COUNTER_CLEAR`` write is decoded in the setup
+phase and fans out to every counter from a flop in the access phase. The
+counters clear at the end of the access phase, so the next access, a read in
+the very next cycle included, reads zero. The increments lost to the clear
+are those of events that arrived in the setup phase. ``DUP_ROW`` adds the
 number of uplinks flagged in a cycle.
+
+Every other write takes effect at the end of its access phase as well, so
+the next access sees it. This holds for the shadows, the plain registers,
+the pending bits of ``COMMIT``, the write-one-to-clear of ``ERR_STATUS`` and
+the schedule table, whose register write reaches the RAM at the end of the
+access phase. Commits applied at once with no schedule running load the
+active tables one or two cycles later, and ``COMMIT`` reads their bits set
+until then.
 
 Each byte counter is a low and a high word. The carry of the low-word add is
 registered and goes into the high word one cycle later, so no cycle holds a
@@ -233,8 +254,17 @@ on the current RTL:
 =============================  ======  ========
 run                            result  checks
 =============================  ======  ========
-top.regs.sim                   pass    5,633
-top.csr_counter_clear.sim      pass    64,467
-top.csr_reset_traffic.sim      pass    169,816
-top.commit.sim                 pass    175
+top.regs.sim                   pass    5,637
+top.csr_counter_clear.sim      pass    64,469
+top.csr_clear_read.sim         pass    1,375
+top.csr_reset_traffic.sim      pass    169,808
+top.reset.sim                  pass    156,798
+top.reset_ready_sinks.sim      pass    156,801
+top.commit.sim                 pass    205
+top.commit_alias.sim           pass    65,768
 =============================  ======  ========
+
+``csr_clear_read`` reads the counters in the access right after a
+``COUNTER_CLEAR`` write, with back-to-back transfers. It failed on the
+registered clear and passes with the clear decoded in the setup phase, also
+with seeds 143 and 243.
