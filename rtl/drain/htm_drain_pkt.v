@@ -105,6 +105,12 @@ module htm_drain_pkt (
   reg [DEF_W-1:0] pkt_renew_q;  // deficit of the current class plus its quantum
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
 
+  // EMPTY ROUNDS
+  reg top_hold_q;  // no new probe while the empty rounds are counted
+  reg top_apply_q;  // the deficits with the empty rounds are written in this cycle
+  reg [NUM_CLASSES-1:0] top_mask_q;
+  reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus the quanta of the rounds found so far
+
   // PROBE IN FLIGHT
   reg prb_valid_q;
   reg [1:0] prb_age_q;
@@ -366,7 +372,7 @@ module htm_drain_pkt (
 
   // PROBE
   // The next probe is named in the look cycle, so a probe is decided every three cycles.
-  wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT);
+  wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT) && !top_hold_q;
   wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
   wire probe_grant = grant_found && probe_open;
   wire probe_issue = late_end_q ? probe_grant : look ? (look_go && (end_ahead ? probe_grant : probe_ready)) :
@@ -405,6 +411,14 @@ module htm_drain_pkt (
       end
       if (prb_valid_q && (prb_age_q != LOOK_AGE)) begin
         prb_age_q <= prb_age_q + 1'b1;
+      end
+
+      if (top_apply_q) begin
+        for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+          if (top_mask_q[c]) begin
+            pkt_deficit_q[c] <= top_sum_q[c];
+          end
+        end
       end
 
       // a class without an eligible row loses its deficit, the current one only once its probe is back
@@ -499,6 +513,156 @@ module htm_drain_pkt (
           end
         end
         default: pkt_state_q <= ST_SELECT;
+      endcase
+    end
+  end
+
+  // EMPTY ROUNDS
+  // A head longer than the deficit plus one quantum would cost rounds in which no class sends, each a
+  // probe per class. Every class keeps the length of its last look that did not dispatch. Once every class
+  // with an eligible row is short of that length by more than a quantum, the probes stop, and the largest
+  // k for which every such class still has D + kQ below its length is found one bit a cycle from the
+  // registered state. Every such class then gets kQ at once and the probes go on from the current turn.
+  // A class whose quantum is zero never reaches its length and takes no part.
+  localparam [3:0] TOP_BIT_FIRST = LEN_W - 1;
+  localparam [1:0] TOP_IDLE = 2'd0;
+  localparam [1:0] TOP_HOLD = 2'd1;
+  localparam [1:0] TOP_STEP = 2'd2;
+  localparam [1:0] TOP_APPLY = 2'd3;
+
+  reg [NUM_CLASSES-1:0] miss_valid_q;  // the last look of the class did not dispatch
+  reg [LEN_W-1:0] miss_len_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] miss_short_q;  // the deficit is below the length
+  reg [LEN_W-1:0] miss_rest_q[0:NUM_CLASSES-1];  // the length less the deficit
+  reg [NUM_CLASSES-1:0] quantum_zero_q;
+  reg [NUM_CLASSES-1:0] miss_far_q;  // more than one quantum short, or no quantum
+  reg [1:0] top_phase_q;
+  reg [3:0] top_bit_q;
+  reg [1:0] top_quiet_q;  // cycles without a probe or a deficit write
+  reg [1:0] top_rest_wait_q;  // the flags still show the deficits before a write
+  reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_valid_q <= {NUM_CLASSES{1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (!pkt_any_q[c] || (upd_valid_q && (upd_class_q == c[CLASS_W-1:0]))) begin
+          miss_valid_q[c] <= 1'b0;
+        end
+      end
+      if (look_take) begin
+        miss_valid_q[pkt_class_q] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : miss_terms
+    reg [QUANTUM_W-1:0] quantum;
+    if (look_take) begin
+      miss_len_q[pkt_class_q] <= look_len;
+    end
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      quantum = csr_quantum[c*QUANTUM_W+:QUANTUM_W];
+      miss_short_q[c] <= miss_valid_q[c] && (pkt_deficit_q[c][DEF_W-1:LEN_W] == {HIGH_W{1'b0}}) &&
+          (pkt_deficit_q[c][LEN_W-1:0] < miss_len_q[c]);
+      miss_rest_q[c] <= miss_len_q[c] - pkt_deficit_q[c][LEN_W-1:0];
+      quantum_zero_q[c] <= (quantum == {QUANTUM_W{1'b0}});
+      miss_far_q[c] <= quantum_zero_q[c] ||
+          (miss_short_q[c] && ({{(QUANTUM_W - LEN_W) {1'b0}}, miss_rest_q[c]} > quantum));
+    end
+  end
+
+  wire top_want = ((pkt_any_q & ~quantum_zero_q) != {NUM_CLASSES{1'b0}}) &&
+      ((pkt_any_q & ~miss_far_q) == {NUM_CLASSES{1'b0}});
+  wire top_calm = !pkt_hb_close && (pkt_state_q == ST_SELECT);
+  wire top_quiet = top_calm && !prb_valid_q && !pkt_grant_q && !upd_valid_q && !late_end_q && !top_apply_q;
+  wire top_keep = top_quiet && (pkt_any_q == top_mask_q);
+
+  reg [NUM_CLASSES-1:0] top_step_ok;
+  reg [LEN_W-1:0] top_part[0:NUM_CLASSES-1];
+
+  always @(*) begin : top_step_terms
+    reg [LEN_W+QUANTUM_W-1:0] shifted;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      shifted = {{LEN_W{1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} << top_bit_q;
+      top_part[c] = shifted[LEN_W-1:0];
+      top_step_ok[c] = !top_mask_q[c] || quantum_zero_q[c] ||
+          ((shifted[LEN_W+QUANTUM_W-1:LEN_W] == {QUANTUM_W{1'b0}}) && (shifted[LEN_W-1:0] < top_rest_q[c]));
+    end
+  end
+
+  always @(posedge clk) begin : top_search
+    if ((top_phase_q == TOP_HOLD) && (top_quiet_q == 2'd3)) begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        top_rest_q[c] <= miss_rest_q[c];
+        top_sum_q[c]  <= pkt_deficit_q[c];
+      end
+    end else if ((top_phase_q == TOP_STEP) && (&top_step_ok)) begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        top_rest_q[c] <= top_rest_q[c] - top_part[c];
+        top_sum_q[c]  <= top_sum_q[c] + {{(DEF_W - LEN_W) {1'b0}}, top_part[c]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_phase_q <= TOP_IDLE;
+      top_hold_q <= 1'b0;
+      top_apply_q <= 1'b0;
+      top_bit_q <= 4'd0;
+      top_quiet_q <= 2'd0;
+      top_rest_wait_q <= 2'd0;
+      top_mask_q <= {NUM_CLASSES{1'b0}};
+    end else begin
+      top_apply_q <= 1'b0;
+      if (top_rest_wait_q != 2'd0) begin
+        top_rest_wait_q <= top_rest_wait_q - 1'b1;
+      end
+      case (top_phase_q)
+        TOP_IDLE: begin
+          top_quiet_q <= 2'd0;
+          if (top_want && top_calm && (top_rest_wait_q == 2'd0)) begin
+            top_phase_q <= TOP_HOLD;
+            top_hold_q  <= 1'b1;
+          end
+        end
+        // the probe in flight comes back and the flags catch up with the last deficit write
+        TOP_HOLD: begin
+          if (!top_quiet) begin
+            top_quiet_q <= 2'd0;
+            if (!top_calm) begin
+              top_phase_q <= TOP_IDLE;
+              top_hold_q  <= 1'b0;
+            end
+          end else if (top_quiet_q != 2'd3) begin
+            top_quiet_q <= top_quiet_q + 1'b1;
+          end else if (top_want) begin
+            top_phase_q <= TOP_STEP;
+            top_bit_q   <= TOP_BIT_FIRST;
+            top_mask_q  <= pkt_any_q;
+          end else begin
+            top_phase_q <= TOP_IDLE;
+            top_hold_q  <= 1'b0;
+          end
+        end
+        TOP_STEP: begin
+          if (!top_keep) begin
+            top_phase_q <= TOP_IDLE;
+            top_hold_q  <= 1'b0;
+          end else if (top_bit_q == 4'd0) begin
+            top_phase_q <= TOP_APPLY;
+          end else begin
+            top_bit_q <= top_bit_q - 1'b1;
+          end
+        end
+        default: begin
+          top_phase_q <= TOP_IDLE;
+          top_hold_q <= 1'b0;
+          top_rest_wait_q <= 2'd3;
+          top_apply_q <= top_keep;
+        end
       endcase
     end
   end
