@@ -536,6 +536,96 @@ task automatic test_rate_packet(input int len_min, input int len_max, input bit 
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// PACKET PATH, SMALL QUANTUM
+// No schedule, so every VOQ starves onto the packet path. The eight ports together offer twice the
+// line rate of long frames in a few rows and classes, which keeps every class backlogged there.
+localparam int SmallLenMin = 6000;
+localparam int SmallRows = 2;
+localparam int SmallClasses = 3;
+localparam int SmallStarveNs = 128;
+localparam int SmallLoadPct = 25;
+localparam int SmallSettleNs = 5000;  // from the first packet-path start until every VOQ holds a backlog
+
+task automatic test_pkt_small_quantum(input int quantum);
+  /*verilator no_inline_task*/
+  longint start_cycle;
+  longint first_ns;
+  longint stop_ns;
+  longint bytes[SmallClasses];
+  longint total;
+  real share;
+  real limit;
+  int ids[$];
+  real frames_per_ns;
+  real bytes_per_ns;
+
+  start_cycle = longint'(cycle);
+  fork
+    rate_watch_ready();
+  join_none
+  for (int c = 0; c < NumClasses; c++) begin
+    u_apb.write_ok(RegClassBase + ClassStride * c + OffStarve, SmallStarveNs);
+    u_apb.write_ok(RegClassBase + ClassStride * c + OffQuantum, quantum);
+    model.starve_ns[c] = SmallStarveNs;
+    traffic.class_enable[c] = (c < SmallClasses);
+  end
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  ends_with_drain = 0;
+  traffic.len_min = SmallLenMin;
+  traffic.len_max = MaxFrame;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = SmallRows - 1;
+  foreach (traffic.enable[p]) begin
+    traffic.load_pct[p] = SmallLoadPct;
+    traffic.enable[p]   = 1;
+  end
+  run_traffic(traffic_ns);
+  stop_ns = longint'(timebase_ns);
+  drain(drain_limit_ns);
+  final_checks();
+
+  // backlogged interval, from the settle time after the first start to the end of the traffic
+  first_ns = -1;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == NUM_PORTS &&
+        (first_ns < 0 || model.frames[i].leave_first_ns < first_ns))
+      first_ns = model.frames[i].leave_first_ns;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == NUM_PORTS &&
+        model.frames[i].leave_first_ns >= first_ns + SmallSettleNs &&
+        model.frames[i].leave_first_ns <= stop_ns)
+      ids.push_back(i);
+  ids.sort() with (model.frames[item].leave_first_cycle);
+  check(ids.size() > 1, "no backlogged packet-path frames to measure");
+  rate_of(ids, 1, frames_per_ns, bytes_per_ns);
+  $display("packet-path rate, quantum %0d: %0d frames from %0d to %0d ns, %.3f bytes/ns, %.2f%% of line rate (target 100%%)",
+           quantum, ids.size(), first_ns + SmallSettleNs, stop_ns, bytes_per_ns,
+           rate_pct(bytes_per_ns));
+  check(rate_pct(bytes_per_ns) >= 100.0, $sformatf(
+        "packet path at %.2f%% of line rate with a quantum of %0d", rate_pct(bytes_per_ns), quantum));
+
+  // Equal quanta give equal byte shares. The deficit of a class at either end of the interval
+  // can hold up to one maximum frame plus one quantum, which bounds the difference.
+  foreach (bytes[c]) bytes[c] = 0;
+  total = 0;
+  foreach (ids[k]) begin
+    bytes[model.frames[ids[k]].cls] += model.frames[ids[k]].len;
+    total += model.frames[ids[k]].len;
+  end
+  share = real'(total) / SmallClasses;
+  limit = 2.0 * real'(MaxFrame + quantum);
+  foreach (bytes[c]) begin
+    $display("class %0d: %0d bytes, share %.0f, limit %.0f", c, bytes[c], share, limit);
+    check(bytes[c] > 0, $sformatf("class %0d not served in the backlogged interval", c));
+    check(real'(bytes[c]) >= share - limit && real'(bytes[c]) <= share + limit, $sformatf(
+          "class %0d sent %0d bytes against a share of %.0f", c, bytes[c], share));
+  end
+  rate_report_flows();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 // RECLAIM
 // Every frame discarded at its end or earlier: error bit, runt or oversize.
 task automatic test_rate_reclaim();
@@ -712,6 +802,8 @@ task automatic tests_rate(input string name, output bit found);
     "rate_packet64": test_rate_packet(MinFrame, MinFrame, 1, 0);
     "rate_packet64_voq": test_rate_packet(MinFrame, MinFrame, 1, 1);
     "rate_reclaim": test_rate_reclaim();
+    "pkt_small_quantum": test_pkt_small_quantum(256);
+    "pkt_small_quantum64": test_pkt_small_quantum(64);
     "rate_errors": test_rate_errors();
     default: found = 1'b0;
   endcase
