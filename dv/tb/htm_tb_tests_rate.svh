@@ -544,7 +544,7 @@ localparam int SmallRows = 2;
 localparam int SmallClasses = 3;
 localparam int SmallStarveNs = 128;
 localparam int SmallLoadPct = 25;
-localparam int SmallSettleNs = 5000;  // from the first packet-path start until every VOQ holds a backlog
+localparam int SmallSettleNs = 12000;  // from the first packet-path start until every VOQ holds more than the dispatch list
 
 task automatic test_pkt_small_quantum(input int quantum);
   /*verilator no_inline_task*/
