@@ -996,6 +996,13 @@ rate_packet64        the same with 64-byte frames. Packet-path rate at least lin
                      rate
 rate_packet64_voq    ports 0 and 1 at 100% into one VOQ (row 1, class 0) with
                      64-byte frames. Packet-path rate from one VOQ at least line rate
+pkt_small_quantum,   no schedule, every port at 25% for 36 us with 6,000 to 9,216-byte
+pkt_small_quantum64  frames of classes 0 to 2 in rows 0 and 1, ``STARVE_NS`` of 128 ns
+                     and ``WDRR_QUANTUM`` of 256 or 64 for every class. Over the
+                     backlogged interval (12 us after the first packet-path start to
+                     the end of the traffic) the packet-path rate is at least line
+                     rate, and each class sends its equal share of the bytes within
+                     one maximum frame plus one quantum at each end of the interval
 rate_reclaim         every port at 100% with errored, runt and oversize frames only
                      for 10 us, no schedule. ``FREE_CELLS`` read over APB through the
                      burst and until it is back at NUM_CELLS, cells returned per

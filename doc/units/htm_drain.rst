@@ -274,6 +274,48 @@ the only one with frames, does not end its turn at that dispatch. While it is
 alone, its next head that does not fit the deficit is taken with the deficit
 plus a quantum, which starts its next turn at once.
 
+A head longer than the deficit plus one quantum would cost rounds in which
+no class sends, and every turn of such a round is a probe. We give those
+rounds in one step instead. Every class keeps the length L of its last probe
+that did not dispatch, which a dispatch of the class or the loss of its last
+eligible row clears. The rule is:
+
+* once every class with an eligible row has such a length and is short of it
+  by more than its quantum (D + Q < L, with D its present deficit), no new
+  probe is named,
+* when no probe is in flight and no deficit has been written for four cycles,
+  the largest k for which every such class still has D + kQ < L is found one
+  bit a cycle from bit 13 down, by adding 2^b quanta to every class while none
+  of them reaches its length,
+* every such class then gets kQ in one cycle, and the probes go on from the
+  current class, whose turn has already started.
+
+This is what k empty rounds would give, so the byte shares are those of
+deficit round robin. The class whose probe meets its length first then sends
+after at most one more round of probes. The length is that of the row last
+probed, and the next probe of the class names the next row, so the rounds are
+counted against the heads the probes have seen. A change of the eligible
+classes, a probe, a turn start or a deficit write during the search drops it
+and the probes go on as before. The flags that start the search are
+registered from the deficits in two steps, so after the rounds are added no
+new search starts for three cycles. A class whose ``WDRR_QUANTUM`` is zero
+takes no part, and the search starts only while some class has a quantum. The
+hold costs about 20 cycles once per such head, against 230 cycles for a
+6,000-byte frame on the wire.
+
+Before this change a quantum of 64 bytes with frames of 6,000 to 9,216 bytes
+in three classes held the packet path at 63% of line rate, because every
+round cost three probes for 192 bytes. With it ``pkt_small_quantum`` and
+``pkt_small_quantum64`` measure 122.6% (the read path runs ahead of line rate
+while backlogged), and each class stays within 12 KB of its share of about
+122 KB. Classes are counted as empty whenever all of their frames sit in the
+dispatch list, and a class that is empty when the rounds are given misses
+them all at once, so the test measures only after every VOQ holds more than
+the list. Synthesis of the unit at 3 threads after this change gives a worst
+slack of -207.6 ps (total -13.0 ns) at ``top_rest_q`` of an uplink's
+selection. The packet path meets 480 MHz with 81.1 ps to spare, its worst
+endpoint being ``pkt_deficit_q``.
+
 The next probe is named in the look cycle, before the compares with the
 view's length have settled, so it follows a turn end that is known from
 flops. With less than two minimum frames (128 bytes) of deficit every head
