@@ -141,56 +141,77 @@ cores                   3             ``PNR_CORES``
 Results of the units
 --------------------
 
-All results below are from the RTL of commit ``d728c92``, at a load of 9
-to 19 on 8 cores. The unit settings changed twice during these runs, so
-each column names the port clock it was laid out with. ``fixed 90`` and
-``fixed 110`` are the latencies of ``syn/layout/unit.sdc`` at a minimum of
-90 ps and 110 ps, and ``tree`` is the port clock that follows the unit's
-own tree, which ``make pnr`` uses now.
+The units whose RTL changed in this revision were laid out again with
+``make pnr-unit`` and the port clock on the unit's own tree, at a load of 3
+to 17 on 8 cores with ``PNR_CORES=2``. Each column gives the RTL commit that
+``build/synth-<unit>/rtl.txt`` recorded.
 
-=========================  ==========  ==========  ==========  ==========  ==========
-figure                     htm_adm     htm_sched   htm_csr     htm_ing     htm_qm
-=========================  ==========  ==========  ==========  ==========  ==========
-build                      default     default     default     default     reduced
-attempt                    first       first       second      second      second
-port clock                 fixed 90    fixed 90    fixed 110   tree        tree
-core utilization           35%         35%         35%         20%         35%
-cells after layout         50,839      43,533      40,757      201,990     38,676
-RAM macros                 0           3           0           192         0
-routed nets                52,592      42,431      40,660      180,226     37,343
-unrouted nets              0           0           0           -           0
-route DRC, antenna         0, 0        0, 0        0, 0        2,090, 0    0, 0
-ports with min and max     2,433 of    1,612 of    2,975 of    -           1,174 of
-delay                      2,433       1,612       2,975                   1,174
-setup WNS at WC (ps)       +174.0      +146.9      +5.1        -433.9      -79.1
-hold WNS at WC (ps)        +55.0       +51.9       +55.2       -209.3      +28.4
-setup WNS at BC (ps)       +614.2      +622.9      +143.4      -           +92.9
-hold WNS at BC (ps)        +0.1        +6.2        +1.4        -           +24.4
-layout check               PASS        PASS        PASS        FAIL        FAIL
-proof of routed netlist    PASS, 22 s  PASS, 35 s  PASS, 27 s  PASS, 34 s  no answer
-layout wall time, memory   187 s,      239 s,      162 s,      887 s,      150 s,
-                           0.81 GB     0.82 GB     0.77 GB     2.81 GB     0.63 GB
-=========================  ==========  ==========  ==========  ==========  ==========
+=========================  ==========  ==========  ==========  ==========
+figure                     htm_csr     htm_sched   htm_rd      htm_ing
+=========================  ==========  ==========  ==========  ==========
+RTL commit                 ``65939a3`` ``65939a3`` ``f71e5b6`` ``3c3509e``
+worst slack alone in       +12.9       -152.1      -66.7       -42.0
+synthesis (ps)
+core utilization           35%         35%         20%         20%
+cells after layout         43,067      45,073      216,283     -
+RAM macros                 0           3           108         184
+routed nets                42,966      43,998      209,159     -
+unrouted nets              0           0           0           not routed
+route DRC, antenna         0, 0        0, 0        0, 0        2,910, 0
+ports with min and max     2,992 of    1,615 of    8,632 of    -
+delay                      2,992       1,615       8,632
+setup WNS at WC (ps)       +16.7       +166.6      -25.7       -310.4
+hold WNS at WC (ps)        +62.5       +34.7       -161.4      -
+setup WNS at BC (ps)       +145.7      +605.5      +423.6      -
+hold WNS at BC (ps)        +12.7       +21.9       -65.1       -
+layout check               PASS        PASS        FAIL        FAIL
+proof of routed netlist    PASS        PASS        PASS        none
+layout wall time, memory   74 s,       87 s,       380 s,      722 s,
+                           0.73 GB     0.80 GB     2.90 GB     3.11 GB
+=========================  ==========  ==========  ==========  ==========
 
-The figures of ``htm_ing`` are those after global routing, the worst of both
-corners, because the final report stopped at its route DRC errors (the
-extraction keeps no parasitics of a layout with shorts). Its proof compared
-the routed netlist all the same.
+The setup figure of ``htm_ing`` is the one after global routing. Its
+detailed routing stopped with 2,910 violations left around the register-file
+macros and with unrouted nets, so no routed netlist was written. This is the
+third layout of the unit that misses, and the macros still need a floorplan of
+their own. ``htm_rd`` routes cleanly and its routed netlist is proved equal to
+the RTL, but it misses setup at WC by 25.7 ps and hold at both corners, for
+the reason given in its own section below. The worst path of ``htm_sched`` in
+synthesis runs from the shadow EPOCH input through the start compare of a
+schedule started from idle (``u_hb.start_lo_s1``), and the layout meets it.
 
-The first attempts that missed:
+``htm_adm`` and ``htm_qm`` were not laid out again. Their results below are
+from the RTL of commit ``d728c92``, at a load of 9 to 19 on 8 cores.
+``htm_adm`` has not changed since. ``htm_qm`` has changed only in its RAM
+wrappers and in the paths that the joined timing of ``make synth`` names.
+``fixed 90`` is a latency of ``syn/layout/unit.sdc`` at a minimum of 90 ps,
+and ``tree`` is the port clock that follows the unit's own tree, which
+``make pnr`` uses now.
 
-* ``htm_csr`` at ``fixed 90`` missed hold at BC by 2.7 ps (TNS -8.7 ps)
-  on a path from an input straight to an output (``PADDR[7]`` to
-  ``csr_sch_addr[5]``). Such a path had to take 90 ps at BC within a setup
-  budget of 20% of the cycle, and the hold repair fell short. Setup at WC
-  was +3.4 ps.
-* ``htm_ing`` at ``fixed 90`` and 35% left 2,576 route DRC errors (metal
-  spacing, shorts and end-of-line rules around its 192 register-file
-  macros), which also stopped the extraction of the final report. Its tree
-  was so much deeper than the port clock that 16,899 endpoints missed hold
-  after global routing and 30,807 hold buffers left -174.8 ps. The proof of
-  that routed netlist passed. The second attempt runs at 20% and with the
-  port clock on the tree.
+=========================  ==========  ==========
+figure                     htm_adm     htm_qm
+=========================  ==========  ==========
+build                      default     reduced
+attempt                    first       second
+port clock                 fixed 90    tree
+core utilization           35%         35%
+cells after layout         50,839      38,676
+RAM macros                 0           0
+routed nets                52,592      37,343
+unrouted nets              0           0
+route DRC, antenna         0, 0        0, 0
+ports with min and max     2,433 of    1,174 of
+delay                      2,433       1,174
+setup WNS at WC (ps)       +174.0      -79.1
+hold WNS at WC (ps)        +55.0       +28.4
+setup WNS at BC (ps)       +614.2      +92.9
+hold WNS at BC (ps)        +0.1        +24.4
+layout check               PASS        FAIL
+proof of routed netlist    PASS, 22 s  no answer
+layout wall time, memory   187 s,      150 s,
+                           0.81 GB     0.63 GB
+=========================  ==========  ==========
+
 * ``htm_qm`` at ``fixed 110`` missed setup at WC by 70.4 ps (TNS
   -4,299.4 ps) on paths from an input straight to an output
   (``drn_qm_disp_voq`` to ``qm_drn_disp_desc``), which have 20% of the
@@ -412,8 +433,10 @@ to lay the buffer out in a core closer to its macros.
 htm_rd
 ~~~~~~
 
-The unit has 58,952 cells, 14,599 flops and 108 macros after synthesis, and
-is laid out at 20% utilization. Its clock tree reaches the registers 405 to
+The two runs of this section are from the RTL before the egress word was
+registered, when the unit had 58,952 cells, 14,599 flops and 108 macros after
+synthesis. The present RTL has 110,567 cells and 27,359 flops, and its layout
+is in Results of the units. The unit is laid out at 20% utilization. Its clock tree reaches the registers 405 to
 645 ps after the clock pin at the slow corner.
 
 ==================================  ======================  ======================
