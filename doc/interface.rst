@@ -381,7 +381,9 @@ carried at 94.7% to 98.8% of line rate, because a fetch from it can take up to
 nine cycles when three or more outputs meet at one frame-link bank. It serves
 those VOQs by deficit round robin over classes with the ``WDRR_QUANTUM`` of
 each class, and round robin over rows within a class, so every packet-path VOQ
-is served within a bound.
+is served within a bound. Rounds in which no class can send take no time, so a
+head larger than its deficit plus one quantum does not delay the frame that is
+sent next.
 
 A packet-path VOQ returns to the circuit path when a slot begins in which an
 uplink serves its row. The handback starts at the handback lead
