@@ -217,13 +217,17 @@ entered into the specification before the units were written.
        fill while 7,800 shared cells are free, and 65-byte frames then get a
        usable pair only every second cycle, below line rate.
      - medium
-     - The ingress balances occupancy. It prefers the emptier bank of a pair
-       and may pass over a pair that is fuller than average while its FIFO has
-       room.
+     - The ingress balances occupancy. It prefers the emptier bank of a pair,
+       and a port whose own pair holds more than 1/8 fewer free cells than
+       the average passes it over while its cell queue is short, also when
+       every port is busy. A pair passed over can be lent.
      - ``rate_bank`` top-level test: every port at line rate with 1,230-byte
        frames through a fill and a drain, with no ``tready`` drop and no loss.
        ``rate_bank65`` follows the fill with 65-byte frames at line rate
-       before the circuits open, with no discard.
+       before the circuits open, with no discard. ``ing_parity_fill`` (three
+       seeds): a lossy fill on one parity of the pair rotation, then lossless
+       65-byte frames at line rate on every port with the MAC stopping up to
+       1 us after XOFF, no lossless frame lost and ``DROP_NOBUF`` at zero.
 
 Review of the plan changes
 --------------------------
@@ -361,7 +365,8 @@ numbers of that review.
        each other or the spare-pair writes.
      - ``ing_row15`` top-level test: the case itself, with the MAC at its
        maximum pause delay, zero lossless loss, the spare-pair writes counted,
-       no lossy cell waiting while its pair is above the floor.
+       no lossy cell waiting while its pair is above the floor, unless its
+       port passes that pair over as low.
        ``ing_row15_all``: the same fill followed by lossless 65-byte frames on
        every port, zero lossless loss. ``ing_discard_err9184``,
        ``ing_discard_over9248_apart`` and ``ing_discard_err65_apart``:
