@@ -50,49 +50,51 @@ across its ports. Paths that end in an entry are therefore slower than a
 flat build would make them.
 
 Results at the slow corner, before placement, from the RTL of commit
-``d728c92``:
+``913401f``:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
               the block (ps)  alone (ps)                           macros
 ============  ==============  ==============  =========  ========  ======
-htm_ing       -35.3           -62.1           79,407     20,091    192
+htm_ing       -112.3          -42.0           84,073     20,753    184
 htm_adm       +203.6          +35.9           34,068     6,487     0
-htm_buf       +693.5          +294.2          129,036    13,517    256
-htm_qm        -507.5          -662.5          889,860    107,633   48
-htm_rd        -125.5          -92.6           56,753     14,929    108
-htm_sched     +14.9           +64.4           29,706     5,867     3
-htm_drain     -170.7          -169.3          255,847    59,332    0
-htm_csr       +18.9           -31.0           28,465     6,868     0
-top level     +359.4          -               5          2         0
-whole block   -507.5          -               1,503,147  234,726   607
+htm_buf       +837.0          +833.5          169,626    44,945    256
+htm_qm        -712.1          -1,053.6        961,505    107,614   48
+htm_rd        +57.7           -66.7           110,567    27,359    108
+htm_sched     -92.5           -152.1          29,250     5,940     3
+htm_drain     -178.5          -207.6          312,306    68,330    0
+htm_csr       +54.3           +12.9           28,491     7,019     0
+top level     +440.2          -               3          0         0
+whole block   -712.1          -               1,729,891  288,449   599
 ============  ==============  ==============  =========  ========  ======
 
 The worst slack in the block is taken at register data pins and output
 ports inside each unit. A unit alone has 40% of the cycle outside each port,
 and in the block its ports see the real paths of its neighbours, so the two
 figures differ both ways. The worst path of the block starts at the read
-pointer of an ingress enqueue FIFO (``u_ing.g_port[6].u_port.u_eq``), runs
-through the enqueue VOQ decode of the queue table and ends at the stamp of a
-queue entry (``ent_stamp_q``). The other misses are inside their units:
-``htm_drain`` at an uplink's pending count (``lst_pend_count``),
-``htm_rd`` at a bank FIFO from an output's urgent candidate
-(``out_cand_urgent``) and ``htm_ing`` at a free-list read pointer from the
-return queue.
+pointer of an ingress enqueue FIFO (``u_ing.g_port[1].u_port.u_eq``), leaves
+the ingress as the enqueue VOQ after 760 ps, and runs through the enqueue VOQ
+decode of the queue table to the next descriptor of a queue entry
+(``ent_next_q``). The other misses are inside their units: ``htm_drain`` in
+the search for rounds in which no class can send (``top_rest_q``),
+``htm_ing`` at a free-list read pointer from the return queue, and
+``htm_sched`` at the start compare of a schedule started from idle
+(``start_past_s2``), which the layout of the unit alone meets. ``htm_rd``
+meets the clock in the block since its egress word is registered.
 
 ============================  ==========  ===========
 job                           wall time   peak memory
 ============================  ==========  ===========
-``htm_qm``                    438 s       4.07 GB
-``htm_drain``                 353 s       2.27 GB
-six other units               207 s       1.62 GB
-top level                     7 s         0.20 GB
-timing of the joined netlist  192 s       5.24 GB
+``htm_qm``                    260 s       4.68 GB
+``htm_drain``                 98 s        2.60 GB
+six other units               99 s        1.32 GB
+top level                     3 s         0.20 GB
+timing of the joined netlist  107 s       6.19 GB
 ============================  ==========  ===========
 
-The first complete run of ``make synth`` took 22 minutes (1,305 s) on the
-shared machine, at a load of 13 to 19 on 8 cores. The timing step was then
-repeated with ``syn/joined.sdc`` (``make synth-time``), which gave the
+The whole run took about 10 minutes at a load of 3 to 8 on 8 cores. Only
+``htm_drain`` was synthesized again after its packet-path change, and the
+joined netlist was then timed again (``make synth-time``), which gave the
 figures above.
 
 Layout
@@ -146,30 +148,34 @@ The units whose RTL changed in this revision were laid out again with
 to 17 on 8 cores with ``PNR_CORES=2``. Each column gives the RTL commit that
 ``build/synth-<unit>/rtl.txt`` recorded.
 
-=========================  ==========  ==========  ==========  ==========
-figure                     htm_csr     htm_sched   htm_rd      htm_ing
-=========================  ==========  ==========  ==========  ==========
-RTL commit                 ``65939a3`` ``65939a3`` ``f71e5b6`` ``3c3509e``
-worst slack alone in       +12.9       -152.1      -66.7       -42.0
+=========================  ==========  ==========  ==========  ==========  ==========
+figure                     htm_csr     htm_sched   htm_rd      htm_drain   htm_ing
+=========================  ==========  ==========  ==========  ==========  ==========
+RTL commit                 ``65939a3`` ``65939a3`` ``f71e5b6`` ``0d0d1d7`` ``3c3509e``
+worst slack alone in       +12.9       -152.1      -66.7       -207.6      -42.0
 synthesis (ps)
-core utilization           35%         35%         20%         20%
-cells after layout         43,067      45,073      216,283     -
-RAM macros                 0           3           108         184
-routed nets                42,966      43,998      209,159     -
-unrouted nets              0           0           0           not routed
-route DRC, antenna         0, 0        0, 0        0, 0        2,910, 0
-ports with min and max     2,992 of    1,615 of    8,632 of    -
-delay                      2,992       1,615       8,632
-setup WNS at WC (ps)       +16.7       +166.6      -25.7       -310.4
-hold WNS at WC (ps)        +62.5       +34.7       -161.4      -
-setup WNS at BC (ps)       +145.7      +605.5      +423.6      -
-hold WNS at BC (ps)        +12.7       +21.9       -65.1       -
-layout check               PASS        PASS        FAIL        FAIL
-proof of routed netlist    PASS        PASS        PASS        none
-layout wall time, memory   74 s,       87 s,       380 s,      722 s,
-                           0.73 GB     0.80 GB     2.90 GB     3.11 GB
-=========================  ==========  ==========  ==========  ==========
+core utilization           35%         35%         20%         35%         20%
+cells after layout         43,067      45,073      216,283     439,179     -
+RAM macros                 0           3           108         0           184
+routed nets                42,966      43,998      209,159     444,978     -
+unrouted nets              0           0           0           0           not routed
+route DRC, antenna         0, 0        0, 0        0, 0        0, 0        2,910, 0
+ports with min and max     2,992 of    1,615 of    8,632 of    4,611 of    -
+delay                      2,992       1,615       8,632       4,611
+setup WNS at WC (ps)       +16.7       +166.6      -25.7       -127.0      -310.4
+hold WNS at WC (ps)        +62.5       +34.7       -161.4      -45.5       -
+setup WNS at BC (ps)       +145.7      +605.5      +423.6      -10.9       -
+hold WNS at BC (ps)        +12.7       +21.9       -65.1       -117.4      -
+layout check               PASS        PASS        FAIL        FAIL        FAIL
+proof of routed netlist    PASS        PASS        PASS        PASS        none
+layout wall time, memory   74 s,       87 s,       380 s,      580 s,      722 s,
+                           0.73 GB     0.80 GB     2.90 GB     5.77 GB     3.11 GB
+=========================  ==========  ==========  ==========  ==========  ==========
 
+``htm_drain`` was laid out here for the first time. It routes cleanly and its
+routed netlist is proved equal to the RTL, but it misses setup at both
+corners and hold at both corners. Its setup miss lies in the same search for
+empty rounds that synthesis names.
 The setup figure of ``htm_ing`` is the one after global routing. Its
 detailed routing stopped with 2,910 violations left around the register-file
 macros and with unrouted nets, so no routed netlist was written. This is the
@@ -474,6 +480,8 @@ clock for both the inputs and the outputs at both corners, so a fix is in the
 constraints of the ports or the tree, not in the RTL.
 
 The joined netlist of the default build that ``make synth`` writes
-(``build/synth/htm_top.v``) runs ``smoke`` in the same way with
-``make gls``. It passed with 1,473 checks over 9,118 cycles, in 256 s and
-about 3.1 GB, from the RTL of commit ``d728c92``.
+(``build/synth/htm_top.v``) runs ``smoke`` in the same way with ``make gls``,
+with macro models whose read data is unknown after every cycle without a
+read. On the RTL of commit ``913401f`` it passed with 1,473 checks over 9,118
+cycles in 51 s, and every control output was known on the four edges after
+reset.
