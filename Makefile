@@ -176,7 +176,9 @@ vl_build = verilator --cc --exe --main --timing --assert --x-initial unique --x-
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps $(VL_INCDIRS) $(LINT_VLT) $(1) --top-module $(2) $(3) \
   $(VL_COVERAGE) --Mdir $(4) && $(MAKE) --no-print-directory -C $(4) -f V$(2).mk $(or $(5),$(VL_CXX_OPT))
 # $(call vl_run,MODEL,SEED,PLUSARGS)
-vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) $(3)
+# A Verilator model stops at its first $error unless the error limit is raised, which would leave
+# every later check of a failing run unrun, so the limit is set far above any count of checks.
+vl_run = $(1) +verilator+rand+reset+2 +verilator+seed+$(2) +verilator+error+limit+1000000 $(3)
 
 # ELABORATION
 elab: $(BUILD)/syn/htm_syn.f
