@@ -4,10 +4,18 @@ Known issues
 This is the one list of what does not work yet: failing tests, missed
 targets, features not built and weaknesses found by reasoning or by a probe.
 Each entry has its reason. The test flow reads the bullets that start with a
-run name in literals (``top.<test>.<sim|vl>``, ``*`` for both simulators) and
-reports those runs as known failures instead of failing the target. The
-mutant flow reads the bullets that start with ``mutant`` and a row id the same
-way, and the coverage step a bullet that starts with ``coverage``.
+run name in literals (``top.<test>.<sim|vl>``, ``*`` for both simulators),
+followed by ``fails on`` and the message of the failing check in literals.
+The message is a regular expression (Python syntax) searched in each failing
+line of the run's log, as the testbench prints it, and may wrap at a space.
+A run may have more than one entry. A listed run is a known failure only when
+it ran to its end and every failing line matches one of its entries, with as
+many failed checks as lines matched (Hartland-TM top-level verification,
+Verdicts). Any other failure fails ``make test``. The coverage step reads the
+bullets that start with ``coverage`` the same way, with the message matched
+against each missed figure and cover point. The mutant flow reads the bullets
+that start with ``mutant`` and a row id, and excuses that row only when it
+survives.
 
 Failing tests
 -------------
@@ -23,11 +31,12 @@ round trip for each cycle past the first. The top-level rate tests pass
 dispatches a frame every 3 cycles against 3.23 for a 64-byte frame and most
 round trips keep to six cycles.
 
-* ``qm.round_trip.*`` Every output serves a VOQ of its own, all starting in
-  one cycle, for 16 rounds of 12 frames. Of 1,440 round trips 1,373 take six
-  cycles, 59 seven, 6 eight and 2 nine, against the target of six
-  (``make test-one RUN=qm.round_trip.sim``). The longest leaves three cycles
-  of bank wait above the design's one.
+* ``qm.round_trip.*`` fails on ``FAIL cycle [0-9]+: output [0-9]+ VOQ [0-9]+
+  round trip of [0-9]+ cycles from the dispatch``. Every output serves a VOQ
+  of its own, all starting in one cycle, for 16 rounds of 12 frames. Of 1,440
+  round trips 1,373 take six cycles, 59 seven, 6 eight and 2 nine, against
+  the target of six (``make test-one RUN=qm.round_trip.sim``). The longest
+  leaves three cycles of bank wait above the design's one.
 
 Drain start with every port at bus rate across the slot boundaries. Two
 tests run every ingress port at bus rate from 300 ns before to 200 ns after
@@ -40,13 +49,18 @@ cycles, but it broke the drain progress proof (a dispatch that did not fit)
 and the assertion that no frame starts while its uplink closes
 (``sched_stall_sweep``), so it was not kept.
 
-* ``top.sched_drain_start_bus.*`` One window sends its first beat 25 cycles
-  after ``circuit_ready`` against the target of 24 (``make test-one
-  RUN=top.sched_drain_start_bus.sim``). Every frame leaves and every cell
-  comes back.
-* ``top.sched_all_open_bus.vl`` The same bursts with every uplink opening at
-  one boundary. One window (uplink 5, row 5) sends its first beat 25 cycles
-  after ``circuit_ready``. The simulator run passes with 22 cycles at most.
+* ``top.sched_drain_start_bus.*`` fails on ``check failed: 1 windows start
+  later than 24 cycles after circuit_ready$``. One window sends its first
+  beat 25 cycles after ``circuit_ready`` in the simulator (uplink 0, row 50)
+  and 26 cycles in Verilator (uplink 3, row 61), against the target of 24
+  (``make test-one RUN=top.sched_drain_start_bus.sim``). Every frame leaves
+  and every cell comes back.
+* ``top.sched_all_open_bus.vl`` fails on ``check failed: (1 windows start
+  later than 24 cycles after circuit_ready|uplink 5: drain start 25
+  cycles)$``. The same bursts with every uplink opening at one boundary. One
+  window (uplink 5, row 5) sends its first beat 25 cycles after
+  ``circuit_ready``, which both the window check and the check of its uplink
+  report. The simulator run passes with 22 cycles at most.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
 uplink carries 65-byte frames of one VOQ at 95.5% to 97.6% of line rate and
@@ -59,7 +73,8 @@ formed a cycle ahead from the head frame and the frame behind it removed the
 pause and brought every uplink to line rate, but with it a frame started
 while its uplink closed in ``sched_stall_sweep``, so it was not kept.
 
-* ``top.p16_line65.sim`` Every uplink at 95.5% to 97.6% of line rate, up to
+* ``top.p16_line65.sim`` fails on ``check failed: uplink [0-9]+ falls [0-9]+
+  ns behind its ingress$``. Every uplink at 95.5% to 97.6% of line rate, up to
   4.3 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
 
 Lossless loss at 12 ports and 4,096 cells. The headroom of that build is 85
@@ -70,9 +85,10 @@ for longer, and a lossless frame that starts then is charged to headroom
 from its first cell. The cause was reasoned from the counters and has not
 been traced cycle by cycle.
 
-* ``top.p12_c4k_backpressure.sim`` One lossless frame of port 6 (class 3,
-  7,092 bytes, 111 cells) is discarded with ``DROP_HEADROOM``, with no XOFF
-  event measured before it (``make test-one
+* ``top.p12_c4k_backpressure.sim`` fails on ``check failed: (port 6
+  DROP_HEADROOM 1|1 lossless frames lost)$``. One lossless frame of port 6
+  (class 3, 7,092 bytes, 111 cells) is discarded with ``DROP_HEADROOM``, with
+  no XOFF event measured before it, and counts as lost (``make test-one
   RUN=top.p12_c4k_backpressure.sim``). The run passed before the delay-line
   logs and the lossy floor.
 
@@ -83,11 +99,21 @@ be served while a higher one is backlogged. A head of unknown wire time that
 holds lower classes back closes this gap, but it was tried only together with
 the pick in the boundary cycle and backed out with it.
 
-* ``drain.seed1.vl`` The Verilator run of the drain unit testbench, from a
-  random initial state, serves one frame of a lower class while the top
-  level is backlogged (``priority_wdrr``), and one uplink sends nothing in a
-  slot in which a frame of its row fitted (``rotate_fence``, uplink 7). The
+* ``drain.seed1.vl`` fails on ``FAIL \[priority_wdrr\] cycle [0-9]+ tb [0-9]+:
+  lower classes served while the top level is backlogged: 1, 0$``. The
+  Verilator run of the drain unit testbench, from a random initial state,
+  serves one frame of a lower class while the top level is backlogged. The
   simulator run passes (``make test-one RUN=drain.seed1.sim``).
+
+An uplink idle in a slot that had a frame for it. The drain unit testbench
+checks that an uplink sends a frame in every slot in which a frame of its
+row fits. The cause has not been found.
+
+* ``drain.seed1.vl`` fails on ``FAIL \[rotate_fence\] cycle [0-9]+ tb [0-9]+:
+  uplink 7 sent nothing in a slot where a frame of its row fitted$``. In the
+  Verilator run, ``rotate_fence`` reports this once, for the slot seen in
+  cycle 2,880 (6,000 ns on the timebase), and its end checks pass. The
+  simulator run of the same seed passes the scenario.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
@@ -103,10 +129,13 @@ the ready by 4 cycles, the backlog exceeds
 the window, and frames of the row were left behind, so the loss lies at the
 tail, where no head left in the row fitted the time before the deadline.
 
-* ``top.uniform.*`` One busy window at 94.5% of line rate in 3 us slots
-  (6 frames, 150 ns of 2,748 ns unused, tail waste at most 549 ns).
-* ``top.backpressure.*`` Two busy windows below 95% in 3 us slots with
-  random sink backpressure (89.4% and 85.9%, tail waste at most 386 ns).
+* ``top.uniform.*`` fails on ``check failed: 2 busy windows below 95% of line
+  rate$``. In 3 us slots one busy window is at 94.5% of line rate (uplink 7,
+  row 59, 6 frames, 150 ns of 2,748 ns unused) and one at 90.6% (uplink 5,
+  row 44, 7 frames), in both simulators, with tail waste at most 610 ns.
+* ``top.backpressure.*`` fails on ``check failed: 2 busy windows below 95%
+  of line rate$``. Two busy windows below 95% in 3 us slots with random sink
+  backpressure (89.4% and 85.9%, tail waste at most 386 ns).
 
 Mutants that survive
 --------------------

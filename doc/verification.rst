@@ -575,6 +575,42 @@ sizes alone. We have
 not measured coverage after the moves, because that needs a full
 ``make test``.
 
+Verdicts
+~~~~~~~~
+
+A run passes when it exits with status 0, reports no error and no failed
+check, prints its pass line (``N passed, 0 failed``) and the watchdog's cycle
+count. A time-out, a watchdog stop, a crash or a missing line fails it. The
+failing lines of a log are those that begin with ``ERROR``, ``FATAL``,
+``FAIL``, ``%Error`` or ``%Fatal`` and those that report a failed assertion.
+Verilator runs are given a high error limit, because a Verilator model
+otherwise stops at its first ``$error`` and the later checks of the run
+never run.
+
+A test that fails stays in the suite only with an entry in the known issues
+that names the run and the message of the check it fails, as described at the
+head of that list. The summary counts a listed run as known failing only when
+all of these hold:
+
+* the run ended by itself, with exit status 0 or 1 and a pass line, and with
+  no time-out and no watchdog stop,
+* every failing line matches the pattern of one of the run's entries, and at
+  least one line does,
+* the failed count of the pass line equals the lines matched. In the drain
+  testbench it equals the failed scenarios instead, and each scenario's
+  ``FAIL <scenario>: N errors`` must equal its lines matched.
+
+A testbench that stops printing failures after a limit therefore cannot be
+excused past it. The closing lines that only repeat the outcome are not
+matched against the patterns: ``N checks failed`` of the top-level
+testbench, which must equal the failed count, the drain testbench's closing
+error and the stop that Verilator reports after a ``$fatal``. Any other
+failure of a listed run fails ``make test``, and the summary prints the first
+line that was not excused. A listed run that passes is reported as
+passing now, so that its entry can be taken off. The coverage step applies the
+same rule to each missed figure and cover point, and the mutant flow excuses a
+listed row only when it survives.
+
 Cycle limits
 ~~~~~~~~~~~~
 

@@ -319,14 +319,25 @@ def check_plan_covers(covers):
     return out, failed
 
 
-def known_issue():
-    """The reason of a known-issues bullet that starts with ``coverage``, or None."""
-    if os.path.isfile(testflow.KNOWN_ISSUES):
-        for raw in open(testflow.KNOWN_ISSUES):
-            match = re.match(r"^\*\s+``coverage``\s*(.*)", raw.strip())
-            if match:
-                return match.group(1).strip() or "listed in the known issues"
-    return None
+def known_misses(missed):
+    """(True, detail) when every missed figure or cover point matches a ``coverage`` entry of the
+    known issues and one does at least, else (False, the first miss not excused)."""
+    patterns = []
+    for name, pattern, _ in testflow.known_entries():
+        if name != "coverage":
+            continue
+        if pattern is None:
+            return False, "the coverage entry names no figure"
+        try:
+            patterns.append(re.compile(pattern))
+        except re.error as err:
+            return False, f"the coverage pattern does not compile: {err}"
+    if not patterns:
+        return False, "not in the known issues"
+    for miss in missed:
+        if not any(pattern.search(miss) for pattern in patterns):
+            return False, f"not excused: {miss}"
+    return True, "listed in the known issues"
 
 
 def main():
@@ -397,7 +408,7 @@ def main():
     branch_percent = percent(totals[2], totals[3])
 
     covers = cover_points(points)
-    plan_lines, plan_failed = check_plan_covers(covers)
+    plan_lines, _ = check_plan_covers(covers)
     report += ["", "Cover points of the test plan"] + plan_lines
     others = sorted(key for key in covers if key[0] != PLAN_CHECKER)
     if others:
@@ -421,20 +432,18 @@ def main():
         missed.append(f"lines {line_percent:.1f}% below {TARGET_PERCENT:.0f}%")
     if branch_percent < TARGET_PERCENT:
         missed.append(f"branches {branch_percent:.1f}% below {TARGET_PERCENT:.0f}%")
-    if plan_failed:
-        missed.append("a cover point of the test plan was not hit or not found")
+    missed += [" ".join(line.split()) for line in plan_lines if not line.startswith("PASS")]
     figures = f"lines {line_percent:.1f}%, branches {branch_percent:.1f}%"
-    reason = known_issue()
+    excused, why = known_misses(missed)
     status = 0
     if errors:
         report += [""] + errors
         report.append("FAIL coverage: " + ", ".join(["errors in the flow"] + missed))
         status = 1
-    elif missed and reason is not None:
-        report.append(f"KNOWN ISSUE coverage: {figures}; " + ", ".join(missed) +
-                      f"; known issue: {reason}")
+    elif missed and excused:
+        report.append(f"KNOWN ISSUE coverage: {figures}; " + ", ".join(missed) + f"; {why}")
     elif missed:
-        report.append("FAIL coverage: " + ", ".join(missed))
+        report.append("FAIL coverage: " + ", ".join(missed) + f"; {why}")
         status = 1
     else:
         report.append(f"PASS coverage: {figures}")

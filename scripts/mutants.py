@@ -347,8 +347,8 @@ def report(args):
         print(f"mutants: {len(waived)} waivers, two are allowed")
         return 1
     known = known_survivors()
-    listed = [r for r in unwaived if r["id"] in known]
-    unwaived = [r for r in unwaived if r["id"] not in known]
+    listed = [r for r in unwaived if r["id"] in known and r["outcome"] == "survived"]
+    unwaived = [r for r in unwaived if r not in listed]
     for row in listed:
         print(f"mutants: {row['id']} survives, on the known-issues list: {known[row['id']]}")
     if unwaived:

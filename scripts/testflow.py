@@ -318,6 +318,8 @@ def run(args):
         returncode = execute(command, log, args.timeout)
     elapsed = time.time() - start
     record("runs-" + args.name.rsplit(".", 1)[-1], args.name, start, children_cpu())
+    with open(log_path, "a") as log:
+        log.write(f"# exit {returncode}\n")
     text = open(log_path, errors="replace").read()
     verdict, detail = judge(returncode, text)
     with open(f"{BUILD}/run/{args.name}.status", "w") as handle:
@@ -345,23 +347,116 @@ def build(args):
 KNOWN_ISSUES = "doc/known_issues.rst"
 STEP_ORDER = ["lint", "formal", "models", "runs-sim", "runs-vl", "lint-report", "test-report",
               "coverage", "elab", "formal-report", "mutants"]
-KNOWN_RUN = re.compile(r"^\*\s+``([\w.*?-]+\.(?:sim|vl|\*))``\s*(.*)")
+KNOWN_ENTRY = re.compile(r"^\*\s+``([^`\s]+)``(?:\s+fails on\s+``(.+?)``\.?)?\s*(.*)$")
+KNOWN_RUN = re.compile(r"[\w.*?-]+\.(?:sim|vl|\*)")
+
+# LOG LINES OF A FAILURE
+EXIT_LINE = re.compile(r"^# exit (-?[0-9]+)$", re.M)
+FAILING_LINE = re.compile(r"^(?:ERROR|FATAL|FAIL)\b|^(?:\[[0-9]+\] )?%(?:Error|Fatal)|Assertion failed")
+COUNT_LINE = re.compile(r"\b([0-9]+) passed, ([0-9]+) failed\b")
+SCENARIO_COUNT = re.compile(r"^FAIL (\w+): ([0-9]+) errors$")
+SCENARIO_LINE = re.compile(r"^FAIL \[(\w+)\]")
+# Closing lines that repeat the count of failed checks, the drain bench's, which has none, and
+# Verilator's stop after a $fatal
+CLOSING_LINE = re.compile(r"\b([0-9]+) checks failed$|\bdrain unit test failed$|: Verilog \$stop$")
 
 
-def known_failing():
-    """Runs listed in the known-issues list: bullets that start with a run name in literals."""
-    known = {}
+def known_entries():
+    """Known-issues bullets that start with a name in literals, as (name, pattern, reason). The
+    pattern follows as "fails on ``pattern``" and is None where the bullet gives none."""
+    bullets = []
     if os.path.isfile(KNOWN_ISSUES):
+        inside = False
         for raw in open(KNOWN_ISSUES):
-            match = KNOWN_RUN.match(raw.strip())
-            if match:
-                known[match.group(1)] = match.group(2).strip() or "listed in the known issues"
-    return known
+            if raw.startswith("* "):
+                bullets.append(raw.strip())
+                inside = True
+            elif inside and raw.startswith("  ") and raw.strip():
+                bullets[-1] += " " + raw.strip()
+            else:
+                inside = False
+    entries = []
+    for bullet in bullets:
+        match = KNOWN_ENTRY.match(bullet)
+        if match:
+            entries.append(match.groups())
+    return entries
+
+
+def known_runs():
+    return [entry for entry in known_entries() if KNOWN_RUN.fullmatch(entry[0])]
+
+
+def excuse(name, entries):
+    """(True, detail) when a listed run ended and every failing line of its log matches one of
+    its entries, at least one line does, and the counts of failed checks equal what matched;
+    else (False, what was not excused)."""
+    patterns = []
+    for run, pattern, _ in entries:
+        if pattern is None:
+            return False, f"the entry of {run} names no message"
+        try:
+            patterns.append(re.compile(pattern))
+        except re.error as err:
+            return False, f"the pattern of {run} does not compile: {err}"
+    path = f"{BUILD}/{name}.log"
+    text = open(path, errors="replace").read() if os.path.isfile(path) else ""
+    exits = EXIT_LINE.findall(text)
+    watchdog = WATCHDOG_LINE.search(text)
+    counts = COUNT_LINE.findall(text)
+    if not exits:
+        return False, "no exit status in the log"
+    if exits[-1] == "124":
+        return False, "timed out"
+    if watchdog:
+        return False, f"watchdog: {watchdog.group(1)}"
+    if exits[-1] not in ("0", "1"):
+        return False, f"exit {exits[-1]}"
+    if not counts:
+        return False, "no pass line"
+
+    matched = [0] * len(patterns)
+    scenarios, scenario_counts, closing = {}, {}, []
+    for line in text.splitlines():
+        if not FAILING_LINE.search(line):
+            continue
+        count = SCENARIO_COUNT.match(line)
+        if count:
+            scenario_counts[count.group(1)] = int(count.group(2))
+            continue
+        close = CLOSING_LINE.search(line)
+        if close:
+            closing += [int(close.group(1))] if close.group(1) else []
+            continue
+        index = next((i for i, pattern in enumerate(patterns) if pattern.search(line)), None)
+        if index is None:
+            return False, f"not excused: {line.strip()}"
+        matched[index] += 1
+        scenario = SCENARIO_LINE.match(line)
+        if scenario:
+            scenarios[scenario.group(1)] = scenarios.get(scenario.group(1), 0) + 1
+    if not sum(matched):
+        return False, "no failing line matches its entry"
+
+    # A bench that stops printing failures after a limit has failures nobody has read
+    for scenario, errors in scenario_counts.items():
+        if scenarios.get(scenario, 0) != errors:
+            return False, f"{scenario}: {errors} errors, {scenarios.get(scenario, 0)} excused"
+    failed = int(counts[-1][1])
+    expected = len(scenario_counts) if scenario_counts else sum(matched)
+    if failed != expected:
+        return False, f"{failed} failed, {expected} excused"
+    for count in closing:
+        if count != failed:
+            return False, f"{failed} failed, the closing line says {count}"
+    unseen = [entries[i][1] for i, hits in enumerate(matched) if not hits]
+    detail = f"{sum(matched)} failing line{'s' if sum(matched) > 1 else ''} as listed"
+    return True, detail + "".join(f"; no line matches {pattern}" for pattern in unseen)
 
 
 def summary(_args):
     runs = open(f"{BUILD}/runs.txt").read().split() if os.path.isfile(f"{BUILD}/runs.txt") else []
-    known = known_failing()
+    known = known_runs()
     cpu = {**job_times("runs-sim"), **job_times("runs-vl")}
     rows = []
     failed = 0
@@ -373,13 +468,16 @@ def summary(_args):
                 elapsed = f"{elapsed} {cpu[name][2]:.1f}"
         else:
             verdict, elapsed, detail = "FAIL", "-", "not run (build failed)"
-        reason = next((r for p, r in known.items()
-                       if fnmatch.fnmatchcase(name, p) or fnmatch.fnmatchcase(name, p + ".*")), None)
-        if reason is not None:
-            if verdict == "PASS":
-                verdict, detail = "KNOWN FAIL PASSED", "passes now, take it off the list"
+        entries = [entry for entry in known if fnmatch.fnmatchcase(name, entry[0])]
+        if entries and verdict == "PASS":
+            verdict, detail = "KNOWN FAIL PASSED", "passes now, take it off the list"
+        elif entries:
+            excused, why = excuse(name, entries)
+            if excused:
+                verdict, detail = "KNOWN FAIL", why
             else:
-                verdict, detail = "KNOWN FAIL", f"{detail}; {reason}"
+                failed += 1
+                detail = f"{detail}; listed, but {why}"
         elif verdict != "PASS":
             failed += 1
         rows.append((name, verdict, elapsed, detail))
