@@ -36,7 +36,9 @@ round trips keep to six cycles.
   of its own, all starting in one cycle, for 16 rounds of 12 frames. Of 1,440
   round trips 1,373 take six cycles, 59 seven, 6 eight and 2 nine, against
   the target of six (``make test-one RUN=qm.round_trip.sim``). The longest
-  leaves three cycles of bank wait above the design's one.
+  leaves three cycles of bank wait above the design's one. The Verilator
+  run, from a random initial state, has 1,367 of six cycles, 70 of seven and
+  3 of eight.
 
 Drain start with every port at bus rate across the slot boundaries. Two
 tests run every ingress port at bus rate from 300 ns before to 200 ns after

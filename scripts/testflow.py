@@ -352,7 +352,8 @@ KNOWN_RUN = re.compile(r"[\w.*?-]+\.(?:sim|vl|\*)")
 
 # LOG LINES OF A FAILURE
 EXIT_LINE = re.compile(r"^# exit (-?[0-9]+)$", re.M)
-FAILING_LINE = re.compile(r"^(?:ERROR|FATAL|FAIL)\b|^(?:\[[0-9]+\] )?%(?:Error|Fatal)|Assertion failed")
+FAILING_LINE = re.compile(r"^(?:ERROR|FATAL|FAIL)\b|^(?:\[[0-9]+\] )?%(?:Error|Fatal)|"
+                          r"Assertion failed")
 COUNT_LINE = re.compile(r"\b([0-9]+) passed, ([0-9]+) failed\b")
 SCENARIO_COUNT = re.compile(r"^FAIL (\w+): ([0-9]+) errors$")
 SCENARIO_LINE = re.compile(r"^FAIL \[(\w+)\]")
