@@ -561,6 +561,17 @@ Open points in the specification
 * Whether the starvation time of a VOQ that has just returned to its circuit
   counts from its last uplink frame, possibly long before, or from the return
   is not stated. ``sched_handback`` expects one move per slot without the row.
+* When a ``COUNTER_CLEAR`` write takes effect is not stated. The Counters
+  section gives the lag of counted events, but not of the clear.
+  ``csr_clear_read`` expects a read whose setup phase follows the access phase
+  of the write to return zero, as a read after a write to any other register
+  returns the new value.
+* The Packet path section starts the handback ``HANDBACK_NS`` before the
+  boundary, and Frames given back ``HANDBACK_NS`` + 32 ns before it. The
+  checks use ``HANDBACK_NS``, the later start.
+* The reset rules name the outputs and the circuit inputs, but not
+  ``m_axis_tready`` and ``pkt_axis_tready``. AXI4-Stream leaves them free in
+  reset, and ``reset_ready_sinks`` holds them high.
 
 Test flow
 ---------
@@ -591,6 +602,10 @@ These top-level tests of the default build run in both simulators:
   at the ports and takes about 15 s a run.
 * ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit`` and
   ``drain_start_deficit_q1611``, which are short.
+* ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
+  ``commit_alias`` and ``copy_read_last``, which reproduce failures at the
+  ports or of bound checkers in short runs. ``p4_close_stall`` runs in the
+  simulator only, as a 4-port build.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -1339,7 +1354,7 @@ prio_strict        reset ``PRIO`` and quanta. Port c sends six frames of 64 to 1
                    bytes of class c to row 14, which settle for 2 us before a slot of
                    20 us opens on it. No uplink frame of the row may start while a
                    class of a higher level holds a head that was enqueued by then and
-                   fits before the deadline, and all 48 frames leave on uplink 0
+                   meets the selection rule, and all 48 frames leave on uplink 0
 prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 and
                    6,000 bytes. Port 0 sends 128-byte frames of class 1 and port 1
                    frames of 64 to 1,200 bytes of class 2, both to row 20 at line rate
@@ -1361,7 +1376,10 @@ deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
 The judgement is made from the frames the testbench sent and saw leave. The
 head of a class at the first beat of a frame is its oldest frame that had
 arrived ``EnqueueAllowance`` (64) cycles before and had not started, which is
-its VOQ order because one port feeds each class. The specification states
+its VOQ order because one port feeds each class. The head meets the selection
+rule if it would with the frame in progress, that is if max(t + 48, t + the
+frame's wire time) plus the head's wire time is at most the deadline less
+8 ns, t the frame's first beat. The specification states
 weighted deficit round robin without a bound on its error, so the bound of
 ``prio_strict_wdrr`` (1.26 rounds here) is our own. It allows the round in
 progress at the end of the window and a deficit of up to one frame in each
@@ -1384,7 +1402,10 @@ random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
 a class 1 head of 8,797 bytes) sends its first beat 30 cycles after
 ``circuit_ready``. In ``drain_start_deficit_q1611`` three uplinks whose oldest
 head is of class 1 take 25 and 26 cycles, and the uplinks with a class 2 head
-take 17 and 18. Each run takes under 11,000 cycles.
+take 17 and 18. Each run takes under 11,000 cycles. In Verilator all four
+stop at the same first failed check, except that the random start of
+``drain_start_deficit_q1611`` gives four late windows of 25 to 27 cycles. The
+Verilator model of the default build took 800 s to build with two jobs.
 
 Ingress allocation and cell-log tests
 -------------------------------------
@@ -1498,7 +1519,9 @@ each even pair, with 22 lossy frames refused at the floor. Every port then
 loses lossless frames with ``DROP_NOBUF`` (28 to 56 a port, 382, 352 and 334
 in all), the first about 1,920 to 1,950 cycles into the burst while
 ``FREE_CELLS`` is about 10,500. No frame is counted under ``DROP_HEADROOM``,
-and each run takes about 21,000 cycles and 15 s in the simulator.
+and each run takes about 21,000 cycles and 15 s in the simulator. In
+Verilator the three seeds stop at the same first failed check (382, 352 and
+334 lossless frames lost) after the same fill.
 
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` read

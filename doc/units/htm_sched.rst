@@ -139,12 +139,15 @@ uplink. An entry whose destination is at or above ``NUM_DESTS`` is not valid.
 Handback rows
 -------------
 
-``sched_drn_hb_rows`` is registered from three sources:
+``sched_drn_hb_rows`` is registered from four sources:
 
 * the rows of the current slot,
 * the row masks of the queued entries that have passed their handback point,
 * while a commit decision has discarded queued entries and the new first
-  entry has not yet passed its handback point, the candidate rows.
+  entry has not yet passed its handback point, the candidate rows,
+* from the cycle a schedule commit is seen with no schedule running until
+  its slot 0 begins, the candidate rows, while the start of slot 0 is inside
+  the handback lead.
 
 The candidate rows cover the cycles in which a commit decided right at the
 handback point refetches its first slot. They are the rows of shadow slot 0
@@ -152,6 +155,26 @@ under both remap tables and the rows of the decided entry under the remap
 shadow, all kept up to date in flops, so they are ready in the decision
 cycle. They may name more rows than the new slot serves, which only holds
 back the packet path for those rows for a few cycles.
+
+A schedule that starts from idle has its slot 0 queued about ten cycles
+after the commit is seen, and fetched again during the wait when a remap
+commit or an ``EPOCH`` already passed moves it. The queue alone would
+therefore leave the rows of slot 0 out for those cycles. The start of slot 0
+is instead compared with the timebase in two registered stages, from the
+shadow ``EPOCH`` in the cycle the commit is seen and from the start of the
+wait after it. The shadow ``EPOCH`` is written at least two cycles before the
+``COMMIT`` write, so the comparison is current when the pending bit is first
+seen. The handback rows then hold the rows of slot 0 from the second cycle
+after the access phase of the ``COMMIT`` write. The timebase compared is
+three cycles old, so a start that enters the lead during the wait is seen up
+to three cycles late, well within the 32 ns margin of the handback lead.
+
+The packet path needs four more cycles from the handback rows to its start
+permission, through the blocked rows and the handback close of
+``htm_drain``. A frame of such a row can therefore still have its first beat
+offered in the five cycles after the access phase of the ``COMMIT`` write,
+and none later. The specification asks for none from the write on, which is
+listed among the departures below.
 
 Departures from the specification
 ---------------------------------
@@ -162,6 +185,9 @@ Departures from the specification
   ``PRESELECT_NS`` is below 64 and ``HANDBACK_NS`` below 32.
 * When ``EPOCH`` has already passed at a schedule commit, slot 0 starts about
   64 ns after the commit is seen.
+* A ``COMMIT`` write that starts a schedule inside the handback lead holds
+  back the packet path from the sixth cycle after its access phase, not from
+  the write itself (Handback rows).
 * The queue holds four slots ahead. With 1,024 ns slots this covers a
   handback lead up to 3 us. A longer ``HANDBACK_NS`` with slots that short
   sets the rows of the fifth slot late.
@@ -208,10 +234,12 @@ The bound checker ``htm_sched_sva`` holds the handshake and invariant
 properties (done only for pending bits, one-cycle boundary pulse, stable
 current slot between boundaries, locked next slot equal to the slot that
 follows, no two valid uplinks on one row, the rows of the current slot in the
-handback rows, the copy length, and register requests at most every other
-cycle during the copy). The drain testbench writes the shadow half of the RAM
-directly and checks the schedule against its reference as before. The
-register port and the copy are covered by the top-level tests.
+handback rows, the rows of slot 0 in the handback rows while a starting
+schedule waits with its start inside the lead, the copy length, and register
+requests at most every other cycle during the copy). The drain testbench
+writes the shadow half of the RAM directly and checks the schedule against its
+reference as before. The register port and the copy are covered by the
+top-level tests.
 
 The runs below were made one by one with ``make test-one`` in the simulator,
 on the current RTL:
@@ -219,21 +247,25 @@ on the current RTL:
 ==============================  ======  ============
 run                             result  checks
 ==============================  ======  ============
-top.commit.sim                  pass    175
-top.sched_handback.sim          pass    34,630
-top.sched_drain_start.sim       pass    288,123
-top.sched_short_slot.sim        pass    26,145
-top.sched_remap.sim             pass    365,603
-top.sched_copy.sim              pass    362,168
-top.sched_commits.sim           pass    4,527,147
-top.sched_util.sim              pass    300,077
-top.sched_stall_sweep.sim       pass    540,559
-top.sched_handback_lead.sim     pass    97,839
+top.commit.sim                  pass    205
+top.commit_alias.sim            pass    65,768
+top.sched_handback.sim          pass    34,651
+top.sched_handback_idle.sim     fail    see below
+top.sched_copy.sim              pass    362,189
+top.copy_read_last.sim          pass    2,246
+top.sched_commits.sim           pass    4,527,168
+top.sched_stall_sweep.sim       pass    540,591
+top.sched_sinks.sim             pass    405,552
 ==============================  ======  ============
 
-The other runs of the schedule list (``sched_down_midframe``, ``sched_sinks``,
-``sched_jitter`` with three seeds, ``sched_down_first``, ``sched_no_ready``
-and ``sched_all_open``) pass in the simulator as well.
+``sched_handback_idle`` starts a one-slot schedule from idle with ``EPOCH``
+208 to 508 ns ahead and a handback lead of 1,180 ns, while the packet path
+serves the row of that slot. Before the change three frames of the row
+started on the packet path after the ``COMMIT`` write in each of seeds 38,
+138 and 238, the last of them 13 to 15 cycles after it. Now one does in
+each, 2, 3 and 5 cycles after it, inside the five cycles given above. The test asks for none from the write
+on, so it fails. The Verilator-only runs of the schedule list were not
+repeated after the change.
 
 ``sched_commits`` applied 1,000 schedule commits under traffic (1,002
 commits in all, as the model expects), with every copy inside its bound. The
@@ -241,10 +273,9 @@ drain testbench and the reference models of the top-level testbench follow
 the commit lead of the specification, the larger of ``PRESELECT_NS`` and
 ``HANDBACK_NS`` + 32 ns.
 
-Three runs of other builds also pass: ``top.sweep_uniform.sim`` (4 ports,
-40,505 checks), ``top.adm_sweep16_refuse.sim`` (16 ports, 878) and
-``top.p12_c4k_errors.sim`` (12 ports, 8,308). So does ``drain.seed1.sim``
-(15 scenarios), whose testbench writes the table RAM through ``u_tbl``.
+``top.sweep_uniform.sim`` (4 ports, 35,717 checks) passes on the current
+RTL, and so does ``drain.seed1.sim`` (15 scenarios), whose testbench writes
+the table RAM through ``u_tbl``.
 
 The commit and register tests never access the shadow during a copy. A
 scratch change to the commit test, not kept, read and wrote the shadow in the
