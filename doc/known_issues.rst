@@ -53,9 +53,9 @@ and the assertion that no frame starts while its uplink closes
 
 * ``top.sched_drain_start_bus.*`` fails on ``check failed: 1 windows start
   later than 24 cycles after circuit_ready$``. One window sends its first
-  beat 25 cycles after ``circuit_ready`` in the simulator (uplink 0, row 50)
-  and 26 cycles in Verilator (uplink 3, row 61), against the target of 24
-  (``make test-one RUN=top.sched_drain_start_bus.sim``). Every frame leaves
+  beat 25 cycles after ``circuit_ready`` against the target of 24, uplink 3
+  (row 60) in the simulator and uplink 0 (row 33) in Verilator (``make
+  test-one RUN=top.sched_drain_start_bus.sim``). Every frame leaves
   and every cell comes back.
 * ``top.sched_all_open_bus.vl`` fails on ``check failed: (1 windows start
   later than 24 cycles after circuit_ready|uplink 5: drain start 25
@@ -138,6 +138,9 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.backpressure.*`` fails on ``check failed: 2 busy windows below 95%
   of line rate$``. Two busy windows below 95% in 3 us slots with random sink
   backpressure (89.4% and 85.9%, tail waste at most 386 ns).
+* ``syn.backpressure.sim`` fails on ``check failed: 2 busy windows below 95%
+  of line rate$``. The same test in the synthesis view gives the same two
+  windows.
 
 Mutants that survive
 --------------------
