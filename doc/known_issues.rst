@@ -55,8 +55,8 @@ and the assertion that no frame starts while its uplink closes
   later than 24 cycles after circuit_ready$``. One window sends its first
   beat 25 cycles after ``circuit_ready`` against the target of 24, uplink 3
   (row 60) in the simulator and uplink 0 (row 33) in Verilator (``make
-  test-one RUN=top.sched_drain_start_bus.sim``). Every frame leaves
-  and every cell comes back.
+  test-one RUN=top.sched_drain_start_bus.sim``). Every frame leaves and
+  every cell comes back.
 * ``top.sched_all_open_bus.vl`` fails on ``check failed: (1 windows start
   later than 24 cycles after circuit_ready|uplink 5: drain start 25
   cycles)$``. The same bursts with every uplink opening at one boundary. One
