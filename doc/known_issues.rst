@@ -51,22 +51,23 @@ cycles, but it broke the drain progress proof (a dispatch that did not fit)
 and the assertion that no frame starts while its uplink closes
 (``sched_stall_sweep``), so it was not kept.
 
-* ``top.sched_drain_start_bus.*`` fails on ``check failed: 1 windows start
-  later than 24 cycles after circuit_ready$``. One window sends its first
-  beat 25 cycles after ``circuit_ready`` against the target of 24, uplink 3
-  (row 60) in the simulator and uplink 0 (row 33) in Verilator (``make
-  test-one RUN=top.sched_drain_start_bus.sim``). Every frame leaves and
-  every cell comes back.
-* ``top.sched_all_open_bus.vl`` fails on ``check failed: (1 windows start
-  later than 24 cycles after circuit_ready|uplink 5: drain start 25
-  cycles)$``. The same bursts with every uplink opening at one boundary. One
-  window (uplink 5, row 5) sends its first beat 25 cycles after
-  ``circuit_ready``, which both the window check and the check of its uplink
-  report. The simulator run passes with 22 cycles at most.
+* ``top.sched_drain_start_bus.vl`` fails on ``check failed: 2 windows start
+  later than 24 cycles after circuit_ready$``. Two windows send their first
+  beat 25 cycles (uplink 2, row 44) and 27 cycles (uplink 3, row 61) after
+  ``circuit_ready`` against the target of 24. Every frame leaves and every
+  cell comes back. The simulator run passes with 24 cycles at most (``make
+  test-one RUN=top.sched_drain_start_bus.sim``).
+* ``top.sched_all_open_bus.vl`` fails on ``check failed: (2 windows start
+  later than 24 cycles after circuit_ready|uplink 0: drain start 25
+  cycles|uplink 3: drain start 31 cycles)$``. The same bursts with every
+  uplink opening at one boundary. Two windows send their first beat 31 cycles
+  (uplink 3, row 11) and 25 cycles (uplink 0, row 8) after ``circuit_ready``,
+  which the window check and the checks of the two uplinks report. The
+  simulator run passes with 23 cycles at most.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
-uplink carries 65-byte frames of one VOQ at 95.5% to 97.6% of line rate and
-falls 2 to 4 us behind its ingress, while the 8-port and 12-port builds keep
+uplink carries 65-byte frames of one VOQ at 93.2% to 95.6% of line rate and
+falls 3 to 6.4 us behind its ingress, while the 8-port and 12-port builds keep
 line rate. Traced per frame, the bank candidate of an output pauses for a
 cycle after the last cell of the head frame leaves, because the flag that
 says whether the candidate belongs to the head frame is a cycle late there,
@@ -76,8 +77,11 @@ pause and brought every uplink to line rate, but with it a frame started
 while its uplink closed in ``sched_stall_sweep``, so it was not kept.
 
 * ``top.p16_line65.sim`` fails on ``check failed: uplink [0-9]+ falls [0-9]+
-  ns behind its ingress$``. Every uplink at 95.5% to 97.6% of line rate, up to
-  4.3 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
+  ns behind its ingress$``. Every uplink at 93.2% to 95.6% of line rate, up to
+  6.4 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
+* ``top.p16_line65.sim`` fails on ``check failed: dequeue rate 4\.5690 below
+  4\.6653 frames/cycle$``. The outputs together carry 4.569 frames a cycle,
+  below the 4.665 that the enqueue rate over the run and the lag limit allow.
 
 Lossless loss at 12 ports and 4,096 cells. The headroom of that build is 85
 cells a port and lossless class, less than one maximum frame (144 cells).
@@ -93,29 +97,6 @@ been traced cycle by cycle.
   no XOFF event measured before it, and counts as lost (``make test-one
   RUN=top.p12_c4k_backpressure.sim``). The run passed before the delay-line
   logs and the lossy floor.
-
-Strict priority in the drain. Since a class dispatched with no frame behind
-it no longer holds lower classes back for a cycle, a ready head whose wire
-time is not yet known does not hold them back either, so a lower class can
-be served while a higher one is backlogged. A head of unknown wire time that
-holds lower classes back closes this gap, but it was tried only together with
-the pick in the boundary cycle and backed out with it.
-
-* ``drain.seed1.vl`` fails on ``FAIL \[priority_wdrr\] cycle [0-9]+ tb [0-9]+:
-  lower classes served while the top level is backlogged: 1, 0$``. The
-  Verilator run of the drain unit testbench, from a random initial state,
-  serves one frame of a lower class while the top level is backlogged. The
-  simulator run passes (``make test-one RUN=drain.seed1.sim``).
-
-An uplink idle in a slot that had a frame for it. The drain unit testbench
-checks that an uplink sends a frame in every slot in which a frame of its
-row fits. The cause has not been found.
-
-* ``drain.seed1.vl`` fails on ``FAIL \[rotate_fence\] cycle [0-9]+ tb [0-9]+:
-  uplink 7 sent nothing in a slot where a frame of its row fitted$``. In the
-  Verilator run, ``rotate_fence`` reports this once, for the slot seen in
-  cycle 2,880 (6,000 ns on the timebase), and its end checks pass. The
-  simulator run of the same seed passes the scenario.
 
 Utilization in short slots. Classes have distinct priority levels by default,
 so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
@@ -134,7 +115,7 @@ tail, where no head left in the row fitted the time before the deadline.
 * ``top.uniform.*`` fails on ``check failed: 2 busy windows below 95% of line
   rate$``. In 3 us slots one busy window is at 94.5% of line rate (uplink 7,
   row 59, 6 frames, 150 ns of 2,748 ns unused) and one at 90.6% (uplink 5,
-  row 44, 7 frames), in both simulators, with tail waste at most 610 ns.
+  row 44, 7 frames), in both simulators, with tail waste at most 607 ns.
 * ``top.backpressure.*`` fails on ``check failed: 2 busy windows below 95%
   of line rate$``. Two busy windows below 95% in 3 us slots with random sink
   backpressure (89.4% and 85.9%, tail waste at most 386 ns).
