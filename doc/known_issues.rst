@@ -146,27 +146,24 @@ Missed targets
 --------------
 
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
-  corner, before placement, after two runs of the whole block. The block is
-  synthesized unit by unit and the joined netlist is timed as a whole
-  (Sign-off notes, Synthesis). On the RTL of this revision the
-  worst slack is -535.4 ps, and on the RTL of release 1.0 it was -507.5 ps.
-  The paths that remain, by unit, in the latest run:
+  corner, before placement. The block is synthesized unit by unit and the
+  joined netlist is timed as a whole (Sign-off notes, Synthesis). On the RTL
+  of this revision the worst slack is -712.1 ps, and on the RTL of release
+  1.0 it was -507.5 ps. The paths that remain, by unit:
 
-  - ``htm_qm`` -535.4 ps. The enqueue VOQ leaves an ingress enqueue FIFO
-    (``fifo_rd_ptr``) without a register, and the queue table decodes it
-    into an entry's next descriptor (``ent_next_q``) in the same cycle. The
-    flag of a frame-link write from the enqueue VOQ no longer fails, but the
-    entry write from the same decode does. The fix is a register on the
-    enqueue VOQ with the table's same-VOQ forwarding moved one stage, which
-    has not been made.
-  - ``htm_drain`` -221.1 ps at the pending count of an uplink list
-    (``lst_pend_count``). Alone (``make synth-unit UNIT=htm_drain``) the
-    unit gives -164.6 ps there. The packet path meets the clock.
-  - ``htm_rd`` -190.9 ps from the reorder buffer's head pointer to the
-    output beat's ``tkeep``.
-  - ``htm_ing`` +10.6 ps, ``htm_csr`` +88.1 ps, ``htm_sched`` +88.3 ps,
-    ``htm_adm`` +203.6 ps, ``htm_buf`` +829.9 ps and ``PRDATA`` +350.6 ps
-    meet it.
+  - ``htm_qm`` -712.1 ps. The enqueue VOQ leaves an ingress enqueue FIFO
+    (``fifo_rd_ptr``) without a register, after 760 ps in the ingress, and
+    the queue table decodes it into an entry's next descriptor
+    (``ent_next_q``) in the same cycle. The fix is a register on the enqueue
+    VOQ with the table's same-VOQ forwarding moved one stage, which has not
+    been made.
+  - ``htm_drain`` -178.5 ps in the search for rounds in which no class of a
+    level can send (``top_rest_q``). Alone the unit gives -207.6 ps there.
+  - ``htm_ing`` -112.3 ps at a free-list read pointer from the return queue.
+  - ``htm_sched`` -92.5 ps at the start compare of a schedule started from
+    idle (``start_past_s2``). The layout of the unit alone meets it.
+  - ``htm_rd`` +57.7 ps, ``htm_csr`` +54.3 ps, ``htm_adm`` +203.6 ps,
+    ``htm_buf`` +837.0 ps and ``PRDATA`` +440.2 ps meet it.
 
   ``htm_qm`` keeps its queue entry as one module built for all 512 places,
   so that it fits the memory of a job, which makes paths into an entry
@@ -248,41 +245,43 @@ Missed targets
   one from the reset). The block has not been laid out again on the present
   RTL.
 * Layout of units. ``make pnr`` lays out each unit alone and proves its routed
-  netlist (Sign-off notes, Results of the units). ``htm_adm``, ``htm_sched``
-  and ``htm_csr`` (the second attempt) pass the layout check at the default
-  size, and their routed netlists are proved equal to the RTL. They were laid
-  out with fixed latencies of the port clock and have not been laid out again
-  with the port clock on their own tree, which ``make pnr`` now uses. ``htm_ing``
-  misses after two attempts. At 35% it left 2,576 route DRC errors around its
-  192 register-file macros, and with the port clock on its own tree and 20% it
-  still left 2,090, with setup -433.9 ps and hold -209.3 ps after global
-  routing (both routed netlists are proved equal to the RTL). Its clock tree
-  reached its registers between 341 ps and 614 ps, and the hold repair put in
-  33,724 buffers. The macros need a floorplan of their own. ``htm_qm``, laid
-  out at the reduced build, misses setup at WC after two attempts, by 70.4 ps
-  at best (-79.1 ps with the port clock on its tree), on paths from an input
-  straight to an output (``drn_qm_disp_voq`` to ``qm_drn_disp_desc``). Neither
-  proof of its routed netlists gave an answer (exit 2 after 992 s without a
-  reset and after 1,394 s from the reset, with registers that the reset leaves
-  unset named as the likely cause). ``htm_drain`` (255,847 cells) has not been
-  laid out. These results come from the RTL of commit ``d728c92``. ``htm_rd`` and ``htm_buf`` were laid out in runs of their own,
-  after their crossbars were registered (Sign-off notes, Units at the
-  default size). ``htm_rd`` routes with no DRC at 20% utilization but misses
-  setup at WC by 81.6 ps (from ``m_axis_tready``) and hold by 84.3 ps at WC
-  and 97.6 ps at BC, after its hold repair reached the buffer limit, and a
-  second attempt with a 10 ps hold margin failed global routing on
-  congestion near the ports. ``htm_buf`` was laid out twice at 20%
-  utilization and both runs were stopped in the repair after clock-tree
-  synthesis, at 17.7 GB and 14.9 GB, so no routed netlist of it exists and
-  neither unit has a proof of a routed netlist.
+  netlist (Sign-off notes, Results of the units). On the RTL of this
+  revision ``htm_csr`` and ``htm_sched`` pass the layout check at the default
+  size with the port clock on their own tree, and their routed netlists are
+  proved equal to the RTL. ``htm_adm`` passed on the RTL of commit
+  ``d728c92``, which it still has, with a fixed latency of the port clock.
+  The others miss:
+
+  - ``htm_rd`` routes with no DRC at 20% utilization and its routed netlist
+    is proved, but it misses setup at WC by 25.7 ps and hold by 161.4 ps at
+    WC and 65.1 ps at BC, the best of three attempts. The hold misses come
+    from the skew of its own tree against one port clock for inputs and
+    outputs.
+  - ``htm_drain`` routes with no DRC and its routed netlist is proved, but
+    it misses setup by 127.0 ps at WC and 10.9 ps at BC and hold by 45.5 ps
+    at WC and 117.4 ps at BC, in its first attempt.
+  - ``htm_ing`` misses after three attempts. The latest, at 20%, left 2,910
+    route DRC violations around its 184 register-file macros and unrouted
+    nets, with setup -310.4 ps after global routing, so no routed netlist was
+    written. The macros need a floorplan of their own.
+  - ``htm_qm``, laid out at the reduced build on the RTL of commit
+    ``d728c92``, misses setup at WC after two attempts, by 70.4 ps at best,
+    on paths from an input straight to an output (``drn_qm_disp_voq`` to
+    ``qm_drn_disp_desc``). Neither proof of its routed netlists gave an
+    answer (exit 2 after 992 s without a reset and after 1,394 s from the
+    reset).
+  - ``htm_buf`` was laid out twice at 20% utilization and both runs were
+    stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
+    so no routed netlist of it exists.
 * Gate-level run. The joined netlist of ``make synth`` at the default build
-  (1,503,147 cells) passes ``smoke`` in the simulator from unknown values
-  (1,473 checks, 9,118 cycles), with every control output known after reset.
-  So do the synthesized netlist of the 4-port build (``smoke``, ``errors``
-  and ``reset``) and the synthesized and routed netlists of the 2-port layout
-  build (``smoke``, 145 checks each, as at the RTL). Only these tests have
-  been run at gate level, and the routed netlists of the units have not been
-  simulated.
+  (1,729,891 cells, RTL of this revision) passes ``smoke`` in the simulator
+  from unknown values (1,473 checks, 9,118 cycles), with macro models whose
+  read data is unknown after every cycle without a read, and every control
+  output known after reset. The synthesized netlist of the 4-port build
+  (``smoke``, ``errors`` and ``reset``) and the synthesized and routed
+  netlists of the 2-port layout build (``smoke``) passed on earlier RTL with
+  macro models that held their read data, and were not run again. The routed
+  netlists of the units have not been simulated.
 
 Features not built or not tested
 --------------------------------
@@ -314,7 +313,29 @@ Weaknesses
   multiplexers, because up to 19 entries change a cycle.
 * Each class caches the wire time of two frame lengths, and a new length takes
   six cycles to compute, so one VOQ whose short frames change length from
-  frame to frame is slower than a stream of one size.
+  frame to frame is slower than a stream of one size. A class waits for it and
+  holds the lower levels back, so a higher-class head that arrives just
+  before a boundary can delay the first dispatch of the slot by up to six
+  cycles.
+* The uplink's search for rounds in which no class can send starts again on
+  any change of its level's heads, deficits or members, but not on a change of
+  ``WDRR_QUANTUM``. A quantum written during a search is used from the next
+  search on.
+* On the packet path, with every class backlogged, the bytes of two classes
+  with equal quanta can differ by up to about 20 KB over 24 us with frames of
+  6,000 to 9,216 bytes (``pkt_small_quantum``), more than deficit round robin
+  allows. It is seen with and without the packet path's empty rounds in one
+  step, and the cause is not known. The packet path counts the rounds against
+  the heads its probes have seen, and holds a long head for about 20 cycles
+  while it finds them.
+* A COMMIT write that sets SCHEDULE while no schedule runs holds back every
+  packet-path start for 17 cycles, also when slot 0 starts outside the
+  handback lead, and a refused COMMIT write does the same. While such a
+  schedule waits to start, a row that slot 0 would serve under the other
+  remap table is also held back.
+* The behavioural RAM wrappers hold their read word, so only the
+  synthesis-view runs (``syn.*``) and the read path's own checker
+  (``a_word_read``) catch a use of a RAM word after the cycle of its read.
 * ``sched_drain_start_bus`` with its first drain limit of 60 us reported a
   lost frame and 142 leaked cells. Traced cycle by cycle, that frame (port 7,
   row 8, class 0, 9,033 bytes) was stored and enqueued correctly and was still
@@ -347,20 +368,14 @@ Weaknesses
   ``a_direct_wait`` fails in any run where that stops being so.
 * Starvation stamps wrap after about 1.07 s, so a VOQ older than that looks
   young to the scan.
-* A lossless frame within its headroom can still reach ``DROP_NOBUF`` when
-  lossless cells themselves leave free cells in only a few pairs while every
-  port is busy. Then no pair is lent, and a port writes only in the cycles it
-  owns a pair with free cells. The lossy floor and the spare pairs remove
-  the cases caused by lossy traffic and by discards, but nothing spreads the
-  lossless shared cells over the banks except the steering away from low
-  pairs.
+* The rule that passes low pairs over keeps the free cells spread over the
+  pairs in ``ing_parity_fill`` at 4, 8, 12 and 16 ports. Its margins at 16
+  pairs were argued, not measured.
 * A lossy cell whose open pairs are at the floor ends its frame even when
-  other pairs are above the floor, which it would own a few cycles later. So
-  lossy frames are discarded somewhat before the buffer as a whole reaches
+  other pairs are above the floor, which it would own a few cycles later,
+  unless its own pair is low and its cell queue short, when it waits instead.
+  So lossy frames are discarded somewhat before the buffer as a whole reaches
   the floor.
-* The unit synthesis of ``htm_ing`` meets 480 MHz at the slow corner with
-  only 10.7 ps to spare, and the synthesis and layout of the whole block were
-  not rerun after the spare pairs, the lossy floor and the delay-line logs.
 * The discard tests count every cell of a frame as written, but the ingress
   does not store the cell that holds the last beat of an errored frame or a
   runt. So ``disc_err65_same`` and ``disc_err65_apart`` store one cell every
