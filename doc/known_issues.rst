@@ -178,8 +178,9 @@ Missed targets
   moves on in the cycle after a start. Every uplink carries one VOQ at line
   rate at 8, 12 and 16 ports, but the round trip exceeds six cycles when a
   fetch waits two or more cycles at its bank (Failing tests).
-* Utilization in 3 us slots. Lowest busy window 94.5% after two rounds of
-  changes to the fit check and the start permission (``top.uniform.vl``).
+* Utilization in 3 us slots. Lowest busy window 90.6% in ``top.uniform``
+  and 85.9% with random sink backpressure in ``top.backpressure`` (Failing
+  tests).
 * Formal depth. The proofs are bounded. The order proof runs on two VOQs at
   depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
