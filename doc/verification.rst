@@ -876,7 +876,8 @@ The schedule and circuit tests were run in the simulator on the design as
 committed when this group was added, and in Verilator with the same check
 counts, except 406,550 in ``sched_sinks``. That Verilator run was made before
 the stalling sink read the controller's slot at the falling edge, and was not
-repeated because the model build then ran out of memory. Verilator stops at the first failed check, which is the same one in
+repeated because the model build then ran out of memory. Verilator then
+stopped at the first failed check, which is the same one in
 ``sched_down_midframe`` and ``sched_jitter``. ``sched_commits`` was not run in
 Verilator. The Verilator model simulates 280 to 470 ns a second on the loaded
 machine, so its 1.2 ms would take about an hour, past the time limit of the
@@ -1144,8 +1145,8 @@ free-count bound.
 The runs above the line were also taken in Verilator on the same commit
 (``make test-one RUN=top.<test>.vl``), except the 12 and 16-port runs, which
 the test flow runs in the simulator only. ``rate_line_mix``, ``rate_bank``,
-``rate_packet_bound`` and ``rate_bank65`` passed with the same check counts. Verilator stops at the
-first failed check, and every failing run stopped at the first failure that
+``rate_packet_bound`` and ``rate_bank65`` passed with the same check counts.
+Verilator then stopped at the first failed check, and every failing run stopped at the first failure that
 the simulator reports, with the same figure. ``rate_packet_bound`` had failed
 in Verilator before on a swap of two frames of different ports whose last
 beats came one cycle apart, which the ``ORDER_WINDOW`` rule now allows.
