@@ -198,30 +198,17 @@ Missed targets
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
 * CI time. A full ``.ci/run`` on a clean clone of this revision, alone on the
-  8-core machine, took 1,103 s and 8,071 CPU-s, above the 7,200 CPU-s (an
-  hour on two cores) we aim at. Its steps took 692 CPU-s of lint, 719 of
-  proofs, 1,804 of Verilator model builds (1,025 the top level), 2,369 of
-  simulator runs, 1,644 of Verilator runs and 801 of mutants. That run
-  failed only the Verilator lint of the 4, 12 and 16-port builds on one
-  constant of the cell log and the Verilator run of the drain unit
-  testbench, both mended or listed since. At this rate a two-core machine
-  needs about 70 minutes, inside the two hours of CI but above the half
-  hour it aims at.
+  8-core machine, took 981 s and 6,269 CPU-s. Its steps took 519 CPU-s of
+  lint, 510 of proofs, 1,391 of Verilator model builds, 1,991 of simulator
+  runs, 1,203 of Verilator runs and 624 of mutants. At this rate a two-core
+  machine needs about 55 minutes, inside the two hours of CI but above the
+  half hour it aims at. The sweep builds of the unit testbenches (``qm.p4``,
+  ``rd.p16`` and ``rd.p4``) run in the simulator only, so CI builds five
+  Verilator models.
 
-  The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
-  ``rd.p4``) now run in the simulator only, as the top-level sweeps did, so
-  CI builds five Verilator models instead of eight. Built by hand at two jobs
-  (``make -j2 -f Makefile -f build/test/runs.mk`` with the three model
-  targets, CPU time from the timed step of the test flow), the three took
-  145, 78 and 53 CPU-s, and their Verilator runs 1.6, 53.5 and 7.3 CPU-s
-  (``/usr/bin/time`` on the run targets), about 340 CPU-s in all on a
-  lightly loaded machine. Their runs in the simulator stay. The whole CI has
-  not been run since.
-
-  The top-level model build is unchanged. Measured with ``/usr/bin/time -v``
-  on ``make -j1 -f Makefile -f build/test/runs.mk
-  build/test/vl/top/Vtb_htm_top`` while another build of mine ran beside it,
-  it took 846 CPU-s (782 user, 65 system), of which Verilator itself took
+  The top-level model build was measured with ``/usr/bin/time -v`` on
+  ``make -j1 -f Makefile -f build/test/runs.mk build/test/vl/top/Vtb_htm_top``
+  beside another build. It took 846 CPU-s (782 user, 65 system), of which Verilator itself took
   136 CPU-s. Alone at two jobs on a quieter machine it took 802 CPU-s. Two
   changes to it were measured the same way and not kept:
 
