@@ -14,6 +14,7 @@ module htm_tb_optical #(
   import htm_tb_ref_pkg::*;
 
   localparam int MaxSlots = 64;
+  localparam int MinCommitLead = 64;  // floor of the commit lead, ns
   localparam int MinDuration = 1024;
   localparam int MinPreselect = 32;
   localparam int HandbackMargin = 32;  // a commit also waits for the handback lead plus this
@@ -185,7 +186,8 @@ module htm_tb_optical #(
   function automatic longint commit_lead_ns();
     longint handback_lead;
     handback_lead = longint'(model.handback_ns) + HandbackMargin;
-    return (handback_lead > preselect_ns) ? handback_lead : longint'(preselect_ns);
+    if (handback_lead < preselect_ns) handback_lead = preselect_ns;
+    return (handback_lead < MinCommitLead) ? MinCommitLead : handback_lead;
   endfunction
 
   // COMMITS counts the cycles in which any active table is loaded, so loads of one cycle count once
@@ -300,8 +302,9 @@ module htm_tb_optical #(
       stray_down_ns[u] = -1;
       ready_together[u] = 0;
       cut_mid_frame[u] = 0;
-      if (active_entry[slot][u] < 0) continue;
-      row = active_remap[active_entry[slot][u]%NUM_DESTS];
+      // an entry whose destination is at or above NUM_DESTS is not valid
+      if (active_entry[slot][u] < 0 || active_entry[slot][u] >= NUM_DESTS) continue;
+      row = active_remap[active_entry[slot][u]];
       if (taken.exists(row)) begin
         model.dup_rows++;
       end else begin
@@ -405,7 +408,7 @@ module htm_tb_optical #(
                   uplink: u,
                   slot: slot,
                   slot_count: slot_count,
-                  row: active_remap[active_entry[slot][u]%NUM_DESTS],
+                  row: active_remap[active_entry[slot][u]],
                   slot_start_ns: slot_start,
                   slot_end_ns: slot_end,
                   deadline_ns: deadline,

@@ -886,7 +886,7 @@ function automatic bit sched_frame_waiting(input int index);
     if (f.departures > 0 && f.out < NUM_PORTS &&
         f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
         f.leave_first_cycle > w.open_cycle &&
-        w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns)
+        w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns - SelectMarginNs)
       return 1;
   end
   return 0;

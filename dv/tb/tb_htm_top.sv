@@ -54,6 +54,7 @@ module tb_htm_top;
 
   // MEASUREMENT LIMITS
   localparam int DrainStartLimit = 24;  // cycles from circuit_ready to the first beat
+  localparam int SelectMarginNs = 8;  // a frame is selected only if it ends this early
   localparam int EnqueueAllowance = 64;  // cycles from a last beat end_ns its frame may be served
   localparam int XoffLatencyLimit = 32;  // cycles from the crossing ingress beat to XOFF
   localparam int UtilizationPercent = 95;
@@ -599,7 +600,7 @@ module tb_htm_top;
         if (f.leave_first_cycle <= w.open_cycle) continue;
         // a frame longer than the whole window is no load for it
         if (model.frame_wire_ns(f.len) <= capacity_ns) backlog_ns += model.frame_wire_ns(f.len);
-        if (w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns)
+        if (w.open_ns + 2 * DrainStartLimit + model.frame_wire_ns(f.len) <= w.deadline_ns - SelectMarginNs)
           has_frame = 1;
       end
 
