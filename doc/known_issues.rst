@@ -380,6 +380,11 @@ Weaknesses
   it does not open, the starvation scan moves the VOQ back after the slot and
   ``STARVED`` counts that move, where the interface specification keeps the
   VOQ on the packet path. Its frames are served as the specification says.
+* The testbench's handback checks start the handback at ``HANDBACK_NS``
+  before the boundary, 32 ns later than the interface specification, so a
+  packet-path start in those 32 ns is not reported. The scoreboard sees only
+  slots that have begun, so an early packet-path start is reported at the end
+  of the run.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.
