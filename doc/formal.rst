@@ -233,7 +233,9 @@ a_disp_fit             a dispatch is raised only if the fit check passes with th
 a_disp_progress_0, _1  while class 0 (1) has a ready head that fits with the current
                        timebase (``tb + DISPATCH_NS + START_LAG_NS + wire_ns(L) <=
                        deadline``), the slot has had no dispatch and D has not come,
-                       the first dispatch is raised within 14 cycles
+                       the first dispatch is raised within 14 cycles. The wait
+                       starts again when a ready head of a higher class appears,
+                       which holds the lower classes until its wire time is known
 a_start_open           ``drn_rd_start_ok`` is high only while the window is open
 a_trunc_lag            a frame still in progress in D + ``TRUNC_LAG`` + 1 has been
                        told to truncate, so its next beat is the truncating one
