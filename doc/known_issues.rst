@@ -49,7 +49,17 @@ came 9 cycles after the dispatch, and the read path took 13 cycles to the
 first beat. A pick in the boundary cycle itself brought the window to 16
 cycles, but it broke the drain progress proof (a dispatch that did not fit)
 and the assertion that no frame starts while its uplink closes
-(``sched_stall_sweep``), so it was not kept.
+(``sched_stall_sweep``), so it was not kept. Since a head of unknown wire
+time holds the lower levels back, every late window follows the same
+pattern: class 7 dispatches 3 and 6 cycles after the ready, its third frame
+has a new length and waits for its wire time, and classes 6 and below are
+held until about 15 cycles after the ready. With the wire time known at once
+(a scratch model, not kept) ``sched_all_open_bus.vl`` gives 23 cycles at
+most and ``sched_drain_start_bus.vl`` one window of 25, so the margin on the
+read side stays thin whatever the selection does. The wire time takes 7
+cycles from the view plus 1 for the registered eligibility. Forwarding the
+last multiply stage, a registered overhead term and a cache shared between
+the classes of an uplink would shorten it, and have not been built.
 
 * ``top.sched_drain_start_bus.vl`` fails on ``check failed: 2 windows start
   later than 24 cycles after circuit_ready$``. Two windows send their first
@@ -74,7 +84,12 @@ says whether the candidate belongs to the head frame is a cycle late there,
 and with two-cell frames that costs about one push cycle in three. A flag
 formed a cycle ahead from the head frame and the frame behind it removed the
 pause and brought every uplink to line rate, but with it a frame started
-while its uplink closed in ``sched_stall_sweep``, so it was not kept.
+while its uplink closed in ``sched_stall_sweep``, so it was not kept. With a
+head of unknown wire time holding the lower levels back, the uplinks fell
+from 95.5%-97.6% to 93.2%-95.6%. The holds are the first head of each class,
+whose cycles used to carry lower-class frames out of priority order. A wire
+time known at once still gives 94.2% to 97.0%, so the remaining loss is in
+the read path.
 
 * ``top.p16_line65.sim`` fails on ``check failed: uplink [0-9]+ falls [0-9]+
   ns behind its ingress$``. Every uplink at 93.2% to 95.6% of line rate, up to
