@@ -213,10 +213,10 @@ Missed targets
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
 * CI time. A full ``.ci/run`` on a clean clone of this revision, alone on the
-  8-core machine, took 981 s and 6,269 CPU-s. Its steps took 519 CPU-s of
-  lint, 510 of proofs, 1,391 of Verilator model builds, 1,991 of simulator
-  runs, 1,203 of Verilator runs and 624 of mutants. At this rate a two-core
-  machine needs about 55 minutes, inside the two hours of CI but above the
+  8-core machine, took 800 s and 6,040 CPU-s. Its steps took 473 CPU-s of
+  lint, 422 of proofs, 1,248 of Verilator model builds, 1,986 of simulator
+  runs, 1,335 of Verilator runs and 546 of mutants. At this rate a two-core
+  machine needs about 50 minutes, inside the two hours of CI but above the
   half hour it aims at. The sweep builds of the unit testbenches (``qm.p4``,
   ``rd.p16`` and ``rd.p4``) run in the simulator only, so CI builds five
   Verilator models.
