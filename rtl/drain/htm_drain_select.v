@@ -307,11 +307,9 @@ module htm_drain_select (
   reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus k quanta
   reg [DEF_W-1:0] top_sum_next_q[0:NUM_CLASSES-1];  // and one more
   reg [DEF_W-1:0] top_left_q[0:NUM_CLASSES-1];  // and less the head
-  // by the class whose turn starts (from) or ends (after), the class that sends and those passed before it
+  // by the class whose turn starts, the class that sends and those passed before it
   reg [CLASS_W-1:0] top_from_send_q[0:NUM_CLASSES-1];
   reg [NUM_CLASSES-1:0] top_from_pass_q[0:NUM_CLASSES-1];
-  reg [CLASS_W-1:0] top_after_send_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] top_after_pass_q[0:NUM_CLASSES-1];
   reg [NUM_CLASSES-1:0] top_level_q1;
   reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
   reg pick_write_q1;  // a pick changed a deficit
@@ -340,8 +338,20 @@ module htm_drain_select (
   wire top_from = pick_new_turn && !sel_turn_ok_q[pick_class];
   wire top_after = !pick_new_turn && !sel_def_ok_q[pick_class];
   wire topup_go = pick_go && (top_from || top_after) && top_ready;
-  wire [CLASS_W-1:0] top_send = top_from ? top_from_send_q[pick_class] : top_after_send_q[pick_class];
-  wire [NUM_CLASSES-1:0] top_pass = top_from ? top_from_pass_q[pick_class] : top_after_pass_q[pick_class];
+  // A turn that ends searches on from the class after it, so it takes the search of that class's turn. The
+  // rotation is wiring, which keeps an increment off the pick.
+  reg [CLASS_W-1:0] top_after_send[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] top_after_pass[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      top_after_send[c] = top_from_send_q[(c+1)%NUM_CLASSES];
+      top_after_pass[c] = top_from_pass_q[(c+1)%NUM_CLASSES];
+    end
+  end
+
+  wire [CLASS_W-1:0] top_send = top_from ? top_from_send_q[pick_class] : top_after_send[pick_class];
+  wire [NUM_CLASSES-1:0] top_pass = top_from ? top_from_pass_q[pick_class] : top_after_pass[pick_class];
 
   always @(posedge clk) begin : top_search
     integer o;
@@ -394,21 +404,6 @@ module htm_drain_select (
               end
             end
             top_from_pass_q[c] <= passed;
-            found = 1'b0;
-            passed = {NUM_CLASSES{1'b0}};
-            top_after_send_q[c] <= c[CLASS_W-1:0];
-            for (o = 1; o <= NUM_CLASSES; o = o + 1) begin
-              e = c[CLASS_W-1:0] + o[CLASS_W-1:0];
-              if (!found && top_mask_q[e]) begin
-                if (top_fits_q[e]) begin
-                  found = 1'b1;
-                  top_after_send_q[c] <= e;
-                end else begin
-                  passed[e] = 1'b1;
-                end
-              end
-            end
-            top_after_pass_q[c] <= passed;
           end
         end
         TOP_LEFT: begin
