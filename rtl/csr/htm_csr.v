@@ -378,6 +378,10 @@ module htm_csr (
       .res_refuse    (thr_refuse)
   );
 
+  // SETUP-PHASE WRITES
+  // A write to the low byte of a global register, seen in its setup phase
+  wire setup_glb_write = PSEL && !PENABLE && PWRITE && in_glb && PSTRB[0];
+
   // COUNTER CLEAR
   // Decoded in the setup phase, so that the counters clear at the end of the access phase and
   // the next access reads zero. A CTRL write never waits or errs.
@@ -387,8 +391,7 @@ module htm_csr (
     if (!rst_n) begin
       counter_clear_q <= 1'b0;
     end else begin
-      counter_clear_q <= PSEL && !PENABLE && PWRITE && in_glb && (setup_glb == GLB_CTRL) && PSTRB[0] &&
-          PWDATA[0];
+      counter_clear_q <= setup_glb_write && (setup_glb == GLB_CTRL) && PWDATA[0];
     end
   end
 
@@ -412,8 +415,8 @@ module htm_csr (
     if (!rst_n) begin
       csr_sched_commit <= 1'b0;
     end else begin
-      csr_sched_commit <= (PSEL && !PENABLE && PWRITE && in_glb && (setup_glb == GLB_COMMIT) && PSTRB[0] &&
-          PWDATA[TBL_SCHED]) || (csr_sched_commit && acc_phase && acc_wait);
+      csr_sched_commit <= (setup_glb_write && (setup_glb == GLB_COMMIT) && PWDATA[TBL_SCHED]) ||
+          (csr_sched_commit && acc_phase && acc_wait);
     end
   end
 
