@@ -163,7 +163,7 @@ Missed targets
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
   corner, before placement. The block is synthesized unit by unit and the
   joined netlist is timed as a whole (Sign-off notes, Synthesis). On the RTL
-  of this revision the worst slack is -712.1 ps, and on the RTL of release
+  of commit ``913401f`` the worst slack is -712.1 ps, and on the RTL of release
   1.0 it was -507.5 ps. The paths that remain, by unit:
 
   - ``htm_qm`` -712.1 ps. The enqueue VOQ leaves an ingress enqueue FIFO
@@ -212,8 +212,8 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
-* CI time. A full ``.ci/run`` on a clean clone of this revision, alone on the
-  8-core machine, took 800 s and 6,040 CPU-s. Its steps took 473 CPU-s of
+* CI time. A full ``.ci/run`` on a clean clone of commit ``a11e1b9``, alone
+  on the 8-core machine, took 800 s and 6,040 CPU-s. Its steps took 473 CPU-s of
   lint, 422 of proofs, 1,248 of Verilator model builds, 1,986 of simulator
   runs, 1,335 of Verilator runs and 546 of mutants. At this rate a two-core
   machine needs about 50 minutes, inside the two hours of CI but above the
@@ -277,7 +277,7 @@ Missed targets
     stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
     so no routed netlist of it exists.
 * Gate-level run. The joined netlist of ``make synth`` at the default build
-  (1,729,891 cells, RTL of this revision) passes ``smoke`` in the simulator
+  (1,729,891 cells, RTL of commit ``913401f``) passes ``smoke`` in the simulator
   from unknown values (1,473 checks, 9,118 cycles), with macro models whose
   read data is unknown after every cycle without a read, and every control
   output known after reset. The synthesized netlist of the 4-port build

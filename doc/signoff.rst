@@ -143,7 +143,7 @@ cores                   3             ``PNR_CORES``
 Results of the units
 --------------------
 
-The units whose RTL changed in this revision were laid out again with
+The units whose RTL changed since commit ``d728c92`` were laid out again with
 ``make pnr-unit`` and the port clock on the unit's own tree, at a load of 3
 to 17 on 8 cores with ``PNR_CORES=2``. Each column gives the RTL commit that
 ``build/synth-<unit>/rtl.txt`` recorded.
@@ -172,7 +172,10 @@ layout wall time, memory   74 s,       87 s,       380 s,      580 s,      722 s
                            0.73 GB     0.80 GB     2.90 GB     5.77 GB     3.11 GB
 =========================  ==========  ==========  ==========  ==========  ==========
 
-``htm_drain`` was laid out here for the first time. It routes cleanly and its
+The search of an ending turn in ``htm_drain_select`` and a setup-phase write
+term in ``htm_csr`` were simplified after these runs without a change of
+behaviour, and were not laid out again. ``htm_drain`` was laid out here for
+the first time. It routes cleanly and its
 routed netlist is proved equal to the RTL, but it misses setup at both
 corners and hold at both corners. Its setup miss lies in the same search for
 empty rounds that synthesis names.
