@@ -388,16 +388,24 @@ sent next.
 A packet-path VOQ returns to the circuit path when a slot begins in which an
 uplink serves its row. The handback starts at the handback lead
 (``HANDBACK_NS`` + 32 ns) before that slot's boundary, or at the COMMIT write
-of a schedule that starts with that slot inside the lead. From then on the
-packet path starts no new frame of that row, and its selected frames of that
-row that have not started are returned to their VOQs. A COMMIT write that sets
-SCHEDULE while no schedule runs or waits to start holds back every
-packet-path start, of any row, from the cycle after its setup phase to the
-16th cycle after its access phase, while the handback of the rows of slot 0
-takes over. This lasts until the end of that slot. If no uplink opens on the row in
-it, the VOQ stays on the packet path, which serves it again from the next
-slot. A VOQ is never served by two outputs at once. Before a VOQ moves from one
-output to another, every frame that the first output took from it has ended.
+of a schedule that starts with that slot inside the lead, and lasts until the
+end of that slot. The packet path's selected frames of that row that have not
+started are then returned to their VOQs. The stop of new starts takes effect
+within those 32 ns, so a first beat of the row can still come up to 32 ns
+after the handback starts. Unless the handback starts at a COMMIT write, none
+comes from ``HANDBACK_NS`` before the boundary on.
+
+A COMMIT write that sets SCHEDULE while no schedule runs or waits to start
+holds back the packet-path frames of every row while the handback of the rows
+of slot 0 takes over. No packet-path first beat is first offered from the
+second cycle after the write's setup phase to the 17th cycle after the last
+cycle of its access phase. A first beat offered in the first cycle of the
+access phase comes from a start taken in the setup phase.
+
+If no uplink opens on the row in its slot, the VOQ stays on the packet path,
+which serves it again from the next slot. A VOQ is never served by two
+outputs at once. Before a VOQ moves from one output to another, every frame
+that the first output took from it has ended.
 This is what keeps the ordering rule above across a change of path.
 
 Commits

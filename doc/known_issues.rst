@@ -113,19 +113,18 @@ been traced cycle by cycle.
   RUN=top.p12_c4k_backpressure.sim``). The run passed before the delay-line
   logs and the lossy floor.
 
-Utilization in short slots. Classes have distinct priority levels by default,
-so an uplink may end a slot with up to one maximum frame time (739 ns) unused.
-In 3 us slots that alone is more than 5% of a busy window. ``sched_util``
-holds the target with 20 us slots (lowest window 98.9%, tail waste at most
-231 ns). The drain takes a VOQ again as soon as its head is ready, which
-raised the lowest backlogged slot of the drain unit testbench from 96.8% to
-98.2%. With dispatches taken in any cycle and the start permission moved on
-in the cycle after a start, the windows below are unchanged, measured in the
-simulator (``make test-one RUN=top.uniform.sim``, ``top.backpressure.sim``
-and ``top.sched_util.sim``). In the window of ``uniform`` the first beat follows
-the ready by 4 cycles, the backlog exceeds
-the window, and frames of the row were left behind, so the loss lies at the
-tail, where no head left in the row fitted the time before the deadline.
+Utilization in short windows. Frames leave each VOQ in FIFO order, so a
+window can end with every head left in its row needing more time than remains
+before the deadline, and no selection can use that time. Up to one maximum
+frame time (739 ns) can therefore be left unused at the tail of a busy window,
+which is within the tail-waste target but more than 5% of every window shorter
+than about 14.8 us. The 95% target can be missed in every such window. In the
+window of ``uniform`` below, the first beat follows the ready by 4 cycles, the
+backlog exceeds the window, and frames of the row were left behind because no
+head left fitted the time before the deadline. ``sched_util`` holds the
+target in 20 us slots (lowest window 98.9%, tail waste at most 231 ns, ``make
+test``). The lowest busy windows measured are in the 3 us slots of the
+traffic tests (``make test-one RUN=top.uniform.sim``, ``top.backpressure.sim``).
 
 * ``top.uniform.*`` fails on ``check failed: 2 busy windows below 95% of line
   rate$``. In 3 us slots one busy window is at 94.5% of line rate (uplink 7,
@@ -193,9 +192,11 @@ Missed targets
   moves on in the cycle after a start. Every uplink carries one VOQ at line
   rate at 8, 12 and 16 ports, but the round trip exceeds six cycles when a
   fetch waits two or more cycles at its bank (Failing tests).
-* Utilization in 3 us slots. Lowest busy window 90.6% in ``top.uniform``
-  and 85.9% with random sink backpressure in ``top.backpressure`` (Failing
-  tests).
+* Utilization in windows shorter than about 14.8 us. Up to one maximum
+  frame time can be unused at the tail of a busy window, which is more than
+  5% of such a window. Lowest busy window 90.6% in the 3 us slots of
+  ``top.uniform`` and 85.9% with random sink backpressure in
+  ``top.backpressure`` (Failing tests).
 * Formal depth. The proofs are bounded. The order proof runs on two VOQs at
   depth 9 in ``make formal`` and at depth 11 in ``make formal-deep``. It
   catches the planted restore fault from depth 8 through its view checks,
@@ -331,9 +332,10 @@ Weaknesses
   step, and the cause is not known. The packet path counts the rounds against
   the heads its probes have seen, and holds a long head for about 20 cycles
   while it finds them.
-* A COMMIT write that sets SCHEDULE while no schedule runs holds back every
-  packet-path start for 17 cycles, also when slot 0 starts outside the
-  handback lead, and a refused COMMIT write does the same. While such a
+* A COMMIT write that sets SCHEDULE while no schedule runs holds back the
+  packet-path first beats of every row for 17 cycles after its access phase,
+  also when slot 0 starts outside the handback lead, and a refused COMMIT
+  write does the same. While such a
   schedule waits to start, a row that slot 0 would serve under the other
   remap table is also held back.
 * The behavioural RAM wrappers hold their read word, so only the
@@ -395,11 +397,8 @@ Weaknesses
   it does not open, the starvation scan moves the VOQ back after the slot and
   ``STARVED`` counts that move, where the interface specification keeps the
   VOQ on the packet path. Its frames are served as the specification says.
-* The testbench's handback checks start the handback at ``HANDBACK_NS``
-  before the boundary, 32 ns later than the interface specification, so a
-  packet-path start in those 32 ns is not reported. The scoreboard sees only
-  slots that have begun, so an early packet-path start is reported at the end
-  of the run.
+* The scoreboard sees only slots that have begun, so a packet-path start
+  inside a handback is reported at the end of the run.
 * The 16-port build of the queue-manager testbench runs in the simulator
   only, because its Verilator model is 170 MB of C++, so coverage does not
   see branches taken only at 16 ports.

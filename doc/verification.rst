@@ -371,8 +371,10 @@ checks. For the first slot of a schedule started from rest whose ``COMMIT``
 write came later than that, it begins in the cycle after the write, because
 the rows were not known before it.
 
-The tests other than ``sched_util`` print the utilization and tail waste but
-do not check them, because their slots are too short for the target.
+Tests whose slots are too short for the target by design print the
+utilization and tail waste without checking them. The traffic tests with 3 us
+slots check them, and miss 95% where a window ends with up to one maximum
+frame time unused.
 
 Measured targets
 ----------------
@@ -566,9 +568,6 @@ Open points in the specification
   ``csr_clear_read`` expects a read whose setup phase follows the access phase
   of the write to return zero, as a read after a write to any other register
   returns the new value.
-* The Packet path section starts the handback ``HANDBACK_NS`` before the
-  boundary, and Frames given back ``HANDBACK_NS`` + 32 ns before it. The
-  checks use ``HANDBACK_NS``, the later start.
 * The reset rules name the outputs and the circuit inputs, but not
   ``m_axis_tready`` and ``pkt_axis_tready``. AXI4-Stream leaves them free in
   reset, and ``reset_ready_sinks`` holds them high.
