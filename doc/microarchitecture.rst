@@ -246,7 +246,9 @@ restore pending.
 On ``drn_close_req`` the walker of o finishes the walk of the frame named by
 ``rd_qm_busy_seq`` if ``rd_qm_busy_valid`` is high and that frame is the one it
 is walking, abandons every other walk, drops its dispatched frames that it had
-not started, and then raises ``qm_close_ack``.
+not started, and then raises ``qm_close_ack``. A frame named by
+``rd_qm_cut_seq`` while ``rd_qm_cut_valid`` is high is kept the same way.
+``qm_close_ack`` does not wait for the tail context below.
 
 htm_qm and htm_rd
 -----------------
@@ -262,9 +264,57 @@ rd_qm_busy_valid            O            a frame is in progress at the egress of
 rd_qm_busy_seq              O x SEQ_W    its sequence number
 ==========================  ===========  =========================================================
 
+==========================  ===========  =========================================================
+signal                      width        meaning
+==========================  ===========  =========================================================
+rd_qm_cut_valid             O            frame ``cut_seq`` of o was truncated, level until ``cut_ready``
+rd_qm_cut_seq               O x SEQ_W
+qm_rd_cut_ready             O            the walker took the cut (comb, from flops of both units)
+qm_rd_tail_valid            O            a cell of a truncated frame, free it without a read
+qm_rd_tail_cell             O x CELL_W
+qm_rd_tail_port             O x PORT_W   ingress port and class of the cell's frame
+qm_rd_tail_class            O x 3
+rd_qm_tail_ready            O
+==========================  ===========  =========================================================
+
 Requests of one output arrive in frame order and, within a frame, in cell
 order. A frame is *in progress* from the transfer of its first beat until its
-last beat transfers or, when truncated, until its last cell is freed.
+last beat transfers, the truncating beat included.
+
+Each walker has two walk contexts of the same form. One walks the frames in
+dispatch order and raises the cell requests. The other, the tail context,
+only frees. When a frame is truncated, ``htm_rd`` raises ``rd_qm_cut_valid``
+with its sequence number and keeps taking and freeing the requests of that
+frame. The walker takes the cut in one of three ways:
+
+* If its walking context holds the frame (the walk is active, or a chain
+  queue still holds one of its cells) and the tail context is idle, the two
+  contexts swap roles in the transfer cycle. The former walking context goes
+  on following the two chains of the frame, and every cell it finds leaves
+  on ``qm_rd_tail_*`` instead of as a request. The idle context takes the
+  next dispatched frame at once.
+* If the walking context holds no cell of the frame, the cut is taken at once.
+* If the tail context is still busy with an earlier frame, the cut waits. The
+  walking context goes on walking the frame and its cells reach ``htm_rd`` as
+  requests, which are freed there. The cut is taken when the tail context
+  becomes idle or the walking context holds no more of the frame.
+
+After the transfer the walker loads no request of the cut frame into its
+output register, so the only ones that may still arrive are the one held
+there. ``htm_rd`` frees the cut frame's cells that reach it, from its reorder
+buffer and without a buffer read, and starts no frame while any may still
+arrive. The tail context has the link-read ports of its walker only in cycles
+in which the walking context does not request them, and keeps a port that it
+has asked for until the read is granted. Its frees go to the free queue of the
+output in cycles with no free of a sent or buffered cell.
+
+A tail holds at most 143 cells. With the walking context idle and the free
+queue drained, the tail context frees about one cell in 1.5 cycles, since
+each chain takes a link read every third cycle, so a whole tail is freed
+within 250 cycles of the truncation. While the walking context reads links on
+the same chain, every tail read waits for at most one read of the walking
+context and one bank arbitration. Cells of a tail stay charged until they
+are freed, as every cell awaiting return does.
 
 htm_rd and htm_buf
 ------------------
@@ -305,7 +355,7 @@ drn_rd_start_ok             O            the frame ``start_ok_seq`` may transfer
 drn_rd_start_ok_seq         O x SEQ_W
 rd_drn_start                O            first beat of frame ``start_seq`` transferred
 rd_drn_start_seq            O x SEQ_W
-rd_drn_retire               O            frame ``retire_seq`` has ended (last beat, or truncated and freed)
+rd_drn_retire               O            frame ``retire_seq`` has ended (last beat or truncating beat)
 rd_drn_retire_seq           O x SEQ_W
 rd_drn_stall                O            a frame is in progress and no beat transferred this cycle
 rd_close_ack                O            close of o complete, level while ``close_req``
@@ -315,15 +365,17 @@ rd_close_ack                O            close of o complete, level while ``clos
 ``drn_rd_start_ok_seq`` equals the frame's sequence number, and never while
 ``drn_close_req`` is high. On ``drn_close_req`` it keeps the frame in progress,
 if any. With ``drn_close_trunc`` the next beat of that frame carries ``tlast``
-and the error marker, and its remaining cells are freed as they arrive. Without
+and the error marker, and its remaining cells are freed in the background
+(htm_qm and htm_rd). Without
 it the frame finishes normally. ``drn_rd_down`` is ``circuit_down`` of an open
 uplink, one cycle after the drain registers it. ``htm_rd`` truncates the frame
 in progress of that output on it the same way and starts no frame until the
 close that follows, while the drain drops ``drn_rd_start_ok`` at once. A beat
 already offered stays offered, as the interface specification says. Every request and buffered cell of any other
 frame of output o is dropped without a free. ``rd_close_ack`` rises when the
-kept frame has ended, ``qm_close_ack`` is high, and no read of output o is in
-flight.
+kept frame has ended, ``qm_close_ack`` is high, the reorder buffer of o is
+empty and no read of output o is in flight. A truncated frame ends with its
+truncating beat, so the close does not wait for its tail.
 
 The frames of o that were dispatched and have no ``rd_drn_start`` by the ack
 are the rewound ones. ``htm_drain`` restores them and counts them.
