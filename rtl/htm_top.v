@@ -174,6 +174,14 @@ module htm_top (
   wire [              O-1:0] rd_qm_req_ready;
   wire [              O-1:0] rd_qm_busy_valid;
   wire [        O*SEQ_W-1:0] rd_qm_busy_seq;
+  wire [              O-1:0] rd_qm_cut_valid;
+  wire [        O*SEQ_W-1:0] rd_qm_cut_seq;
+  wire [              O-1:0] qm_rd_cut_ready;
+  wire [              O-1:0] qm_rd_tail_valid;
+  wire [       O*CELL_W-1:0] qm_rd_tail_cell;
+  wire [       O*PORT_W-1:0] qm_rd_tail_port;
+  wire [      O*CLASS_W-1:0] qm_rd_tail_class;
+  wire [              O-1:0] rd_qm_tail_ready;
 
   // READ PATH TO BUFFER
   wire [              B-1:0] rd_buf_rd_valid;
@@ -397,7 +405,15 @@ module htm_top (
       .qm_rd_req_meta        (qm_rd_req_meta),
       .rd_qm_req_ready       (rd_qm_req_ready),
       .rd_qm_busy_valid      (rd_qm_busy_valid),
-      .rd_qm_busy_seq        (rd_qm_busy_seq)
+      .rd_qm_busy_seq        (rd_qm_busy_seq),
+      .rd_qm_cut_valid       (rd_qm_cut_valid),
+      .rd_qm_cut_seq         (rd_qm_cut_seq),
+      .qm_rd_cut_ready       (qm_rd_cut_ready),
+      .qm_rd_tail_valid      (qm_rd_tail_valid),
+      .qm_rd_tail_cell       (qm_rd_tail_cell),
+      .qm_rd_tail_port       (qm_rd_tail_port),
+      .qm_rd_tail_class      (qm_rd_tail_class),
+      .rd_qm_tail_ready      (rd_qm_tail_ready)
   );
 
   // READ PATH AND EGRESS
@@ -415,6 +431,14 @@ module htm_top (
       .rd_qm_req_ready    (rd_qm_req_ready),
       .rd_qm_busy_valid   (rd_qm_busy_valid),
       .rd_qm_busy_seq     (rd_qm_busy_seq),
+      .rd_qm_cut_valid    (rd_qm_cut_valid),
+      .rd_qm_cut_seq      (rd_qm_cut_seq),
+      .qm_rd_cut_ready    (qm_rd_cut_ready),
+      .qm_rd_tail_valid   (qm_rd_tail_valid),
+      .qm_rd_tail_cell    (qm_rd_tail_cell),
+      .qm_rd_tail_port    (qm_rd_tail_port),
+      .qm_rd_tail_class   (qm_rd_tail_class),
+      .rd_qm_tail_ready   (rd_qm_tail_ready),
       .ing_bank_wr_mask   (ing_bank_wr_mask),
       .rd_ing_bank_hold   (rd_ing_bank_hold),
       .rd_buf_rd_valid    (rd_buf_rd_valid),

@@ -36,7 +36,15 @@ module htm_qm (
     qm_rd_req_meta,
     rd_qm_req_ready,
     rd_qm_busy_valid,
-    rd_qm_busy_seq
+    rd_qm_busy_seq,
+    rd_qm_cut_valid,
+    rd_qm_cut_seq,
+    qm_rd_cut_ready,
+    qm_rd_tail_valid,
+    qm_rd_tail_cell,
+    qm_rd_tail_port,
+    qm_rd_tail_class,
+    rd_qm_tail_ready
 );
 
   parameter NUM_PORTS = 8;
@@ -102,6 +110,16 @@ module htm_qm (
   input wire [O-1:0] rd_qm_req_ready;
   input wire [O-1:0] rd_qm_busy_valid;
   input wire [O*SEQ_W-1:0] rd_qm_busy_seq;
+
+  // CUT FRAMES AND THEIR TAILS
+  input wire [O-1:0] rd_qm_cut_valid;
+  input wire [O*SEQ_W-1:0] rd_qm_cut_seq;
+  output wire [O-1:0] qm_rd_cut_ready;
+  output wire [O-1:0] qm_rd_tail_valid;
+  output wire [O*CELL_W-1:0] qm_rd_tail_cell;
+  output wire [O*PORT_W-1:0] qm_rd_tail_port;
+  output wire [O*CLASS_W-1:0] qm_rd_tail_class;
+  input wire [O-1:0] rd_qm_tail_ready;
 
   // TABLE TO WALKERS
   wire [O-1:0] tbl_walk_valid;
@@ -171,7 +189,15 @@ module htm_qm (
       .qm_rd_req_meta(qm_rd_req_meta),
       .rd_qm_req_ready(rd_qm_req_ready),
       .rd_qm_busy_valid(rd_qm_busy_valid),
-      .rd_qm_busy_seq(rd_qm_busy_seq)
+      .rd_qm_busy_seq(rd_qm_busy_seq),
+      .rd_qm_cut_valid(rd_qm_cut_valid),
+      .rd_qm_cut_seq(rd_qm_cut_seq),
+      .qm_rd_cut_ready(qm_rd_cut_ready),
+      .qm_rd_tail_valid(qm_rd_tail_valid),
+      .qm_rd_tail_cell(qm_rd_tail_cell),
+      .qm_rd_tail_port(qm_rd_tail_port),
+      .qm_rd_tail_class(qm_rd_tail_class),
+      .rd_qm_tail_ready(rd_qm_tail_ready)
   );
 
 endmodule

@@ -17,7 +17,15 @@ module htm_qm_walk (
     qm_rd_req_meta,
     rd_qm_req_ready,
     rd_qm_busy_valid,
-    rd_qm_busy_seq
+    rd_qm_busy_seq,
+    rd_qm_cut_valid,
+    rd_qm_cut_seq,
+    qm_rd_cut_ready,
+    qm_rd_tail_valid,
+    qm_rd_tail_cell,
+    qm_rd_tail_port,
+    qm_rd_tail_class,
+    rd_qm_tail_ready
 );
 
   parameter NUM_PORTS = 8;
@@ -59,6 +67,16 @@ module htm_qm_walk (
   input wire [NUM_OUTPUTS-1:0] rd_qm_req_ready;
   input wire [NUM_OUTPUTS-1:0] rd_qm_busy_valid;
   input wire [NUM_OUTPUTS*SEQ_W-1:0] rd_qm_busy_seq;
+
+  // CUT FRAMES AND THEIR TAILS
+  input wire [NUM_OUTPUTS-1:0] rd_qm_cut_valid;
+  input wire [NUM_OUTPUTS*SEQ_W-1:0] rd_qm_cut_seq;
+  output wire [NUM_OUTPUTS-1:0] qm_rd_cut_ready;
+  output wire [NUM_OUTPUTS-1:0] qm_rd_tail_valid;
+  output wire [NUM_OUTPUTS*CELL_W-1:0] qm_rd_tail_cell;
+  output wire [NUM_OUTPUTS*PORT_W-1:0] qm_rd_tail_port;
+  output wire [NUM_OUTPUTS*CLASS_W-1:0] qm_rd_tail_class;
+  input wire [NUM_OUTPUTS-1:0] rd_qm_tail_ready;
 
   wire [          NUM_READERS-1:0] lnk_rd_valid;
   wire [   NUM_READERS*CELL_W-1:0] lnk_rd_cell;
@@ -115,10 +133,18 @@ module htm_qm_walk (
           .close_ack        (qm_close_ack[o]),
           .busy_valid       (rd_qm_busy_valid[o]),
           .busy_seq         (rd_qm_busy_seq[o*SEQ_W+:SEQ_W]),
+          .cut_valid        (rd_qm_cut_valid[o]),
+          .cut_seq          (rd_qm_cut_seq[o*SEQ_W+:SEQ_W]),
+          .cut_ready        (qm_rd_cut_ready[o]),
           .req_valid        (qm_rd_req_valid[o]),
           .req_cell         (qm_rd_req_cell[o*CELL_W+:CELL_W]),
           .req_meta         (qm_rd_req_meta[o*META_W+:META_W]),
           .req_ready        (rd_qm_req_ready[o]),
+          .tail_valid       (qm_rd_tail_valid[o]),
+          .tail_cell        (qm_rd_tail_cell[o*CELL_W+:CELL_W]),
+          .tail_port        (qm_rd_tail_port[o*PORT_W+:PORT_W]),
+          .tail_class       (qm_rd_tail_class[o*CLASS_W+:CLASS_W]),
+          .tail_ready       (rd_qm_tail_ready[o]),
           .lnk_rd_valid     (lnk_rd_valid[o*CHAINS+:CHAINS]),
           .lnk_rd_cell      (lnk_rd_cell[o*CHAINS*CELL_W+:CHAINS*CELL_W]),
           .lnk_rd_bank      (lnk_rd_bank[o*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),

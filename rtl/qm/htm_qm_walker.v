@@ -11,10 +11,18 @@ module htm_qm_walker (
     close_ack,
     busy_valid,
     busy_seq,
+    cut_valid,
+    cut_seq,
+    cut_ready,
     req_valid,
     req_cell,
     req_meta,
     req_ready,
+    tail_valid,
+    tail_cell,
+    tail_port,
+    tail_class,
+    tail_ready,
     lnk_rd_valid,
     lnk_rd_cell,
     lnk_rd_bank,
@@ -35,24 +43,10 @@ module htm_qm_walker (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CHAINS = 2;  // even cells, odd cells
-  localparam CHAIN_DEPTH = 4;
-  localparam CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
   localparam ENTRY_W = CELL_W + META_W;  // {cell, meta}
   localparam FRAME_W = SEQ_W + VOQ_W + DESC_W;  // {seq, voq, desc}
   localparam FRAME_CNT_W = $clog2(FRAME_SLOTS + 1);
-  localparam OFFSET_W = $clog2(CELL_BYTES);
-  localparam IDX_W = CCNT_W + 1;  // cell index with room for the look-ahead sums
 
-  localparam [IDX_W-1:0] NEXT_STEP = CHAINS;  // cell k links to cell k+2
-  localparam [IDX_W-1:0] AFTER_STEP = 2 * CHAINS;
-  localparam [NUM_BANKS-1:0] BANK_ONE = 1;
-  localparam [CHAIN_CNT_W-1:0] CHAIN_ONE = 1;
-  localparam [CHAIN_CNT_W-1:0] CHAIN_ROOM_ONE = CHAIN_DEPTH - 1;
-  localparam [CHAIN_CNT_W-1:0] CHAIN_ROOM_TWO = CHAIN_DEPTH - 2;
-  localparam [CBYTES_W-1:0] FULL_BYTES = CELL_BYTES;
-  localparam [LEN_W-1:0] ONE_CELL_LEN = CELL_BYTES;
-  localparam [LEN_W-1:0] TWO_CELL_LEN = 2 * CELL_BYTES;
-  localparam [LEN_W-1:0] THREE_CELL_LEN = 3 * CELL_BYTES;
 
   input wire clk;
   input wire rst_n;
@@ -70,11 +64,23 @@ module htm_qm_walker (
   input wire busy_valid;
   input wire [SEQ_W-1:0] busy_seq;
 
+  // CUT FRAME
+  input wire cut_valid;
+  input wire [SEQ_W-1:0] cut_seq;
+  output wire cut_ready;
+
   // CELL REQUESTS OUT
   output wire req_valid;
   output wire [CELL_W-1:0] req_cell;
   output wire [META_W-1:0] req_meta;
   input wire req_ready;
+
+  // TAIL FREES OUT
+  output wire tail_valid;
+  output wire [CELL_W-1:0] tail_cell;
+  output wire [PORT_W-1:0] tail_port;
+  output wire [CLASS_W-1:0] tail_class;
+  input wire tail_ready;
 
   // LINK READS, ONE PER CHAIN
   output wire [CHAINS-1:0] lnk_rd_valid;
@@ -108,251 +114,218 @@ module htm_qm_walker (
       .count    (frm_count)
   );
 
-  // HEAD FRAME
-  wire [DESC_W-1:0] head_desc = frm_head[DESC_W-1:0];
-  wire [VOQ_W-1:0] head_voq = frm_head[DESC_W+:VOQ_W];
-  wire [SEQ_W-1:0] head_seq = frm_head[DESC_W+VOQ_W+:SEQ_W];
-  wire [CELL_W-1:0] head_first = head_desc[DESC_FIRST_LSB+:CELL_W];
-  wire [CELL_W-1:0] head_second = head_desc[DESC_SECOND_LSB+:CELL_W];
-  wire [LEN_W-1:0] head_len = head_desc[DESC_LEN_LSB+:LEN_W];
-  wire [PORT_W-1:0] head_port = head_desc[DESC_PORT_LSB+:PORT_W];
-  // Only the cell number of the last byte is used.
+  // WALK CONTEXTS
+  // Context role_q walks the dispatched frames, the other one frees the tail of a truncated frame.
+  reg role_q;
+  reg [SEQ_W-1:0] tail_seq_q;
+
+  wire [1:0] wc_load;
+  wire [1:0] wc_load_room;
+  wire [1:0] wc_drop_en;
+  wire [1:0] wc_keep_a_valid;
+  wire [2*SEQ_W-1:0] wc_keep_a_seq;
+  wire [1:0] wc_keep_b_valid;
+  wire [1:0] wc_emit_valid;
+  wire [2*ENTRY_W-1:0] wc_emit_entry;
+  wire [1:0] wc_emit_take;
+  wire [1:0] wc_active;
+  // Only the walking context's finish and head match are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEN_W-1:0] head_len_less = head_len - 1'b1;
+  wire [1:0] wc_finished;
+  wire [1:0] wc_head_hit;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CCNT_W-1:0] head_last = head_len_less[OFFSET_W+:CCNT_W];
-  wire head_two = head_len > ONE_CELL_LEN;
-  wire head_three = head_len > TWO_CELL_LEN;
-  wire head_four = head_len > THREE_CELL_LEN;
-  wire [CBYTES_W-1:0] head_tail_bytes =
-      (head_len[OFFSET_W-1:0] == {OFFSET_W{1'b0}}) ? FULL_BYTES : {1'b0, head_len[OFFSET_W-1:0]};
-  wire [CBYTES_W-1:0] head_bytes0 = head_two ? FULL_BYTES : head_tail_bytes;
-  wire [CBYTES_W-1:0] head_bytes1 = head_three ? FULL_BYTES : head_tail_bytes;
-  wire [META_W-1:0] head_meta0 = {head_port, head_voq, head_seq, head_bytes0, !head_two, 1'b1};
-  wire [META_W-1:0] head_meta1 = {head_port, head_voq, head_seq, head_bytes1, !head_three, 1'b0};
+  wire [2*SEQ_W-1:0] wc_seq;
+  wire [1:0] wc_idle;
+  wire [2*CHAINS-1:0] wc_rd_valid;
+  wire [2*CHAINS*CELL_W-1:0] wc_rd_cell;
+  wire [2*CHAINS*NUM_BANKS-1:0] wc_rd_bank;
+  wire [2*CHAINS-1:0] wc_rd_granted;
+  wire [2*CHAINS-1:0] wc_rd_data_valid;
 
-  // WALK CONTEXT
-  reg ctx_active_q;
-  reg [CCNT_W-1:0] ctx_last_q;
-  reg [CBYTES_W-1:0] ctx_tail_bytes_q;
-  reg [PORT_W-1:0] ctx_port_q;
-  reg [VOQ_W-1:0] ctx_voq_q;
-  reg [SEQ_W-1:0] ctx_seq_q;
+  wire walk_sel = role_q;
+  wire tail_sel = !role_q;
+  wire [SEQ_W-1:0] walk_seq = wc_seq[walk_sel*SEQ_W+:SEQ_W];
+  wire walk_active = wc_active[walk_sel];
+  wire walk_idle_ctx = wc_idle[walk_sel];
+  wire tail_idle = wc_idle[tail_sel];
 
-  reg [CHAINS-1:0] fetch_req_q;  // link read waits for its bank
-  reg [CHAINS-1:0] fetch_wait_q;  // link read granted, data next cycle
-  reg [CHAINS*CELL_W-1:0] fetch_cell_q;  // newest known cell of the chain
-  reg [CHAINS*CCNT_W-1:0] tail_idx_q;  // its index in the frame
-  reg [CHAINS-1:0] chain_more_q;  // the chain has cells beyond its newest
-  reg [CHAINS-1:0] chain_done_q;  // no link read left or in flight
-  reg [CHAINS*NUM_BANKS-1:0] fetch_bank_q;  // bank of the newest cell, one-hot
+  // CUT
+  // The walking context holds the cut frame while it walks it or a chain head is one of its cells.
+  wire walk_holds_cut = cut_valid && ((walk_active && (walk_seq == cut_seq)) || wc_head_hit[walk_sel]);
+  wire handoff = walk_holds_cut && tail_idle;
 
-  wire [CHAINS-1:0] chain_push;
-  wire [CHAINS*ENTRY_W-1:0] chain_push_data;
-  wire [CHAINS-1:0] chain_pop;
-  wire [CHAINS*ENTRY_W-1:0] chain_head;
-  wire [CHAINS-1:0] chain_empty;
-  // Reservations keep the chain queues from filling.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CHAINS-1:0] chain_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CHAINS*CHAIN_CNT_W-1:0] chain_count;
-  wire [CHAINS-1:0] chain_more;
-  wire [CHAINS-1:0] chain_more_after;
-  wire [CHAINS-1:0] chain_done;
-  wire [CHAINS-1:0] chain_take;
-  wire [CHAINS-1:0] chain_room_two;
-  wire [CHAINS-1:0] chain_hold;
-
-  wire ctx_keep = busy_valid && (busy_seq == ctx_seq_q);
-  wire ctx_abandon = close_req && ctx_active_q && !ctx_keep;
-  wire ctx_finished = ctx_active_q && (&chain_done);
-  wire ctx_load = !close_req && !frm_empty && (!ctx_active_q || ctx_finished) && (&chain_room_two);
-
-  assign frm_pop = ctx_load || (close_req && !frm_empty);
+  assign cut_ready = !walk_holds_cut || tail_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_active_q <= 1'b0;
-      ctx_last_q   <= {CCNT_W{1'b0}};
-    end else if (ctx_load) begin
-      ctx_active_q <= 1'b1;
-      ctx_last_q   <= head_last;
-    end else if (ctx_abandon || ctx_finished) begin
-      ctx_active_q <= 1'b0;
+      role_q     <= 1'b0;
+      tail_seq_q <= {SEQ_W{1'b0}};
+    end else if (handoff) begin
+      role_q     <= !role_q;
+      tail_seq_q <= cut_seq;
     end
   end
 
-  always @(posedge clk) begin
-    if (ctx_load) begin
-      ctx_tail_bytes_q <= head_tail_bytes;
-      ctx_port_q       <= head_port;
-      ctx_voq_q        <= head_voq;
-      ctx_seq_q        <= head_seq;
-    end
-  end
+  // FRAME LOAD
+  wire ctx_load = !close_req && !frm_empty && wc_load_room[walk_sel] && !handoff;
 
-  // CHAINS
-  genvar c;
+  assign frm_pop = ctx_load || (close_req && !frm_empty);
+
+  // EMISSION TARGETS
+  reg out_valid_q;
+  reg [CELL_W-1:0] out_cell_q;
+  reg [META_W-1:0] out_meta_q;
+  reg tail_valid_q;
+  reg [CELL_W-1:0] tail_cell_q;
+  reg [PORT_W-1:0] tail_port_q;
+  reg [CLASS_W-1:0] tail_class_q;
+  reg close_ack_q;
+
+  wire out_free = !out_valid_q || req_ready;
+  wire tail_free = !tail_valid_q || tail_ready;
+  wire [ENTRY_W-1:0] walk_entry = wc_emit_entry[walk_sel*ENTRY_W+:ENTRY_W];
+  // A freed cell needs only its pointer, port and class.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRY_W-1:0] tail_entry = wc_emit_entry[tail_sel*ENTRY_W+:ENTRY_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire walk_emit = wc_emit_valid[walk_sel] && out_free;
+  wire tail_emit = wc_emit_valid[tail_sel] && tail_free;
+
+  genvar k;
   generate
-    for (c = 0; c < CHAINS; c = c + 1) begin : g_chain
-      localparam [CCNT_W-1:0] CHAIN_ID = c;
-      wire [CHAIN_CNT_W-1:0] count = chain_count[c*CHAIN_CNT_W+:CHAIN_CNT_W];
-      wire [CCNT_W-1:0] tail_idx = tail_idx_q[c*CCNT_W+:CCNT_W];
-      wire [IDX_W-1:0] next_idx = {1'b0, tail_idx} + NEXT_STEP;
-      wire [IDX_W-1:0] after_idx = {1'b0, tail_idx} + AFTER_STEP;
-      wire next_eop = (next_idx == {1'b0, ctx_last_q});
-      wire [CBYTES_W-1:0] next_bytes = next_eop ? ctx_tail_bytes_q : FULL_BYTES;
-      wire [META_W-1:0] next_meta = {ctx_port_q, ctx_voq_q, ctx_seq_q, next_bytes, next_eop, 1'b0};
-      wire busy = fetch_req_q[c] || fetch_wait_q[c];
-      wire [CELL_W-1:0] link_data = lnk_rd_data[c*CELL_W+:CELL_W];
-      wire [CELL_W-1:0] load_cell = (c == 0) ? head_first : head_second;
-      wire load_push = (c == 0) ? 1'b1 : head_two;
-      wire load_fetch = (c == 0) ? head_three : head_four;
-      wire [CELL_W-1:0] fetch_next = chain_take[c] ? link_data : load_cell;
+    for (k = 0; k < 2; k = k + 1) begin : g_ctx
+      localparam CTX_ID = k;
+      wire is_walk = (role_q == CTX_ID[0]);
 
-      assign chain_more[c] = chain_more_q[c];
-      assign chain_more_after[c] = after_idx <= {1'b0, ctx_last_q};
-      assign chain_done[c] = chain_done_q[c];
-      assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_abandon;
-      assign chain_room_two[c] = count <= CHAIN_ROOM_TWO;
+      assign wc_load[k] = is_walk && ctx_load;
+      assign wc_drop_en[k] = is_walk ? close_req : 1'b1;
+      assign wc_keep_a_valid[k] = is_walk ? busy_valid : 1'b1;
+      assign wc_keep_a_seq[k*SEQ_W+:SEQ_W] = is_walk ? busy_seq : tail_seq_q;
+      assign wc_keep_b_valid[k] = is_walk && cut_valid;
+      assign wc_emit_take[k] = is_walk ? out_free : tail_free;
 
-      // A lone entry is the chain's newest cell. It waits until the bank reads
-      // its link entry, at the latest in the cycle it leaves, because the cell
-      // can be reused and its entry rewritten as soon as it is freed.
-      assign chain_hold[c] = (count == CHAIN_ONE) &&
-          ((fetch_req_q[c] && !lnk_rd_granted[c]) ||
-           (ctx_active_q && chain_more[c] && !fetch_req_q[c] && !fetch_wait_q[c]));
-
-      assign chain_push[c] = (ctx_load && load_push) || chain_take[c];
-      assign chain_push_data[c*ENTRY_W+:ENTRY_W] =
-          chain_take[c] ? {link_data, next_meta} : {load_cell, (c == 0) ? head_meta0 : head_meta1};
-
-      // Requests change only while idle or just after a grant, because the
-      // bank reads the address from here in the cycle after the grant.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fetch_req_q[c]               <= 1'b0;
-          fetch_wait_q[c]              <= 1'b0;
-          chain_more_q[c]              <= 1'b0;
-          chain_done_q[c]              <= 1'b1;
-          tail_idx_q[c*CCNT_W+:CCNT_W] <= {CCNT_W{1'b0}};
-        end else if (ctx_abandon) begin
-          fetch_req_q[c]  <= 1'b0;
-          fetch_wait_q[c] <= 1'b0;
-          chain_more_q[c] <= 1'b0;
-          chain_done_q[c] <= 1'b1;
-        end else if (ctx_load) begin
-          fetch_req_q[c]               <= load_fetch;
-          fetch_wait_q[c]              <= 1'b0;
-          chain_more_q[c]              <= load_fetch;
-          chain_done_q[c]              <= !load_fetch;
-          tail_idx_q[c*CCNT_W+:CCNT_W] <= CHAIN_ID;
-        end else if (chain_take[c]) begin
-          fetch_req_q[c]               <= chain_more_after[c] && (count <= CHAIN_ROOM_TWO);
-          fetch_wait_q[c]              <= 1'b0;
-          chain_more_q[c]              <= chain_more_after[c];
-          chain_done_q[c]              <= !chain_more_after[c];
-          tail_idx_q[c*CCNT_W+:CCNT_W] <= next_idx[CCNT_W-1:0];
-        end else if (fetch_req_q[c] && lnk_rd_granted[c]) begin
-          fetch_req_q[c]  <= 1'b0;
-          fetch_wait_q[c] <= 1'b1;
-        end else if (ctx_active_q && !busy && chain_more[c] && (count <= CHAIN_ROOM_ONE)) begin
-          fetch_req_q[c] <= 1'b1;
-        end
-      end
-
-      always @(posedge clk) begin
-        // Loads and returns never meet, so the data select uses the faster one.
-        if (ctx_load || chain_take[c]) begin
-          fetch_cell_q[c*CELL_W+:CELL_W]       <= fetch_next;
-          fetch_bank_q[c*NUM_BANKS+:NUM_BANKS] <= BANK_ONE << fetch_next[INDEX_W+:BANK_W];
-        end
-      end
-
-      htm_fifo #(
-          .WIDTH(ENTRY_W),
-          .DEPTH(CHAIN_DEPTH)
-      ) u_cells (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (chain_push[c]),
-          .push_data(chain_push_data[c*ENTRY_W+:ENTRY_W]),
-          .pop      (chain_pop[c]),
-          .pop_data (chain_head[c*ENTRY_W+:ENTRY_W]),
-          .empty    (chain_empty[c]),
-          .full     (chain_full[c]),
-          .count    (chain_count[c*CHAIN_CNT_W+:CHAIN_CNT_W])
+      htm_qm_walk_ctx #(
+          .NUM_PORTS(NUM_PORTS),
+          .NUM_DESTS(NUM_DESTS),
+          .NUM_CELLS(NUM_CELLS),
+          .NUM_BANKS(NUM_BANKS)
+      ) u_ctx (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .load             (wc_load[k]),
+          .load_desc        (frm_head[DESC_W-1:0]),
+          .load_voq         (frm_head[DESC_W+:VOQ_W]),
+          .load_seq         (frm_head[DESC_W+VOQ_W+:SEQ_W]),
+          .load_room        (wc_load_room[k]),
+          .drop_en          (wc_drop_en[k]),
+          .keep_a_valid     (wc_keep_a_valid[k]),
+          .keep_a_seq       (wc_keep_a_seq[k*SEQ_W+:SEQ_W]),
+          .keep_b_valid     (wc_keep_b_valid[k]),
+          .keep_b_seq       (cut_seq),
+          .emit_valid       (wc_emit_valid[k]),
+          .emit_entry       (wc_emit_entry[k*ENTRY_W+:ENTRY_W]),
+          .emit_take        (wc_emit_take[k]),
+          .ctx_active       (wc_active[k]),
+          .ctx_finished     (wc_finished[k]),
+          .ctx_seq          (wc_seq[k*SEQ_W+:SEQ_W]),
+          .ctx_idle         (wc_idle[k]),
+          .head_seq_hit     (wc_head_hit[k]),
+          .lnk_rd_valid     (wc_rd_valid[k*CHAINS+:CHAINS]),
+          .lnk_rd_cell      (wc_rd_cell[k*CHAINS*CELL_W+:CHAINS*CELL_W]),
+          .lnk_rd_bank      (wc_rd_bank[k*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
+          .lnk_rd_granted   (wc_rd_granted[k*CHAINS+:CHAINS]),
+          .lnk_rd_data_valid(wc_rd_data_valid[k*CHAINS+:CHAINS]),
+          .lnk_rd_data      (lnk_rd_data)
       );
     end
   endgenerate
 
-  assign lnk_rd_valid = fetch_req_q;
-  assign lnk_rd_cell  = fetch_cell_q;
-  assign lnk_rd_bank  = fetch_bank_q;
+  // LINK PORTS
+  // Each chain port is shared by the two contexts. The walking context takes a free port first. A
+  // context that asked for the port and is still asking keeps it, so a tail read is never overtaken
+  // once raised, and the port stays with its owner in the cycle the bank reads the address. The
+  // owner of the granted read also takes its data in the next cycle.
+  reg [CHAINS-1:0] port_owner_q;  // context on the port in the previous cycle
+  reg [CHAINS-1:0] port_asked_q;  // it asked in that cycle
+  reg [CHAINS-1:0] data_owner_q;  // context of the read whose data returns now
+  wire [CHAINS-1:0] port_owner;
 
-  // EMISSION
-  // Every frame starts on the even chain, and the chains alternate within it.
-  // During a close only cells of the frame in progress at the egress leave,
-  // and the cells of every other frame are dropped from the chain heads.
-  reg emit_chain_q;
-  reg out_valid_q;
-  reg [CELL_W-1:0] out_cell_q;
-  reg [META_W-1:0] out_meta_q;
-  reg close_ack_q;
-
-  wire [CHAINS-1:0] head_keep;
-  wire [  ENTRY_W-1:0] emit_entry = emit_chain_q ? chain_head[ENTRY_W+:ENTRY_W] : chain_head[ENTRY_W-1:0];
-  wire emit_eop = emit_entry[META_EOP];
-  wire                 emit_ready = !chain_empty[emit_chain_q] && !chain_hold[emit_chain_q] &&
-                                    (!close_req || head_keep[emit_chain_q]);
-  wire out_free = !out_valid_q || req_ready;
-  wire emit = emit_ready && out_free;
-
+  genvar c;
   generate
-    for (c = 0; c < CHAINS; c = c + 1) begin : g_emit
-      localparam EMIT_ID = c;
-      assign head_keep[c] = busy_valid && (chain_head[c*ENTRY_W+META_SEQ_LSB+:SEQ_W] == busy_seq);
-      assign chain_pop[c] = (emit && (emit_chain_q == EMIT_ID[0])) ||
-          (close_req && !chain_empty[c] && !head_keep[c]);
+    for (c = 0; c < CHAINS; c = c + 1) begin : g_port
+      wire walk_asks = wc_rd_valid[walk_sel*CHAINS+c];
+      wire owner_asks = wc_rd_valid[port_owner_q[c]*CHAINS+c];
+      wire stay = lnk_rd_granted[c] || (port_asked_q[c] && owner_asks);
+
+      assign port_owner[c] = stay ? port_owner_q[c] : (walk_asks ? walk_sel : tail_sel);
+      assign lnk_rd_valid[c] = wc_rd_valid[port_owner[c]*CHAINS+c];
+      assign lnk_rd_cell[c*CELL_W+:CELL_W] =
+          wc_rd_cell[(port_owner[c]*CHAINS+c)*CELL_W+:CELL_W];
+      assign lnk_rd_bank[c*NUM_BANKS+:NUM_BANKS] =
+          wc_rd_bank[(port_owner[c]*CHAINS+c)*NUM_BANKS+:NUM_BANKS];
+
+      for (k = 0; k < 2; k = k + 1) begin : g_back
+        localparam CTX_ID = k;
+        assign wc_rd_granted[k*CHAINS+c] = lnk_rd_granted[c] && (port_owner_q[c] == CTX_ID[0]);
+        assign wc_rd_data_valid[k*CHAINS+c] = lnk_rd_data_valid[c] && (data_owner_q[c] == CTX_ID[0]);
+      end
     end
   endgenerate
 
-  wire walk_idle = frm_empty && !ctx_active_q && !(|fetch_req_q) && !(|fetch_wait_q) &&
-       !(|lnk_rd_granted) && !(|lnk_rd_data_valid) && (&chain_empty) && !out_valid_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      emit_chain_q <= 1'b0;
+      port_owner_q <= {CHAINS{1'b0}};
+      port_asked_q <= {CHAINS{1'b0}};
+      data_owner_q <= {CHAINS{1'b0}};
+    end else begin
+      port_owner_q <= port_owner;
+      port_asked_q <= lnk_rd_valid;
+      data_owner_q <= port_owner;
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       out_valid_q  <= 1'b0;
+      tail_valid_q <= 1'b0;
       close_ack_q  <= 1'b0;
     end else begin
-      if (emit) begin
-        emit_chain_q <= emit_eop ? 1'b0 : !emit_chain_q;
-      end else if (close_req && walk_idle) begin
-        emit_chain_q <= 1'b0;
-      end
-
-      if (emit) begin
+      if (walk_emit) begin
         out_valid_q <= 1'b1;
       end else if (req_ready) begin
         out_valid_q <= 1'b0;
       end
 
-      close_ack_q <= close_req && (close_ack_q || walk_idle);
+      if (tail_emit) begin
+        tail_valid_q <= 1'b1;
+      end else if (tail_ready) begin
+        tail_valid_q <= 1'b0;
+      end
+
+      close_ack_q <= close_req && (close_ack_q || (frm_empty && walk_idle_ctx && !out_valid_q));
     end
   end
 
   always @(posedge clk) begin
-    if (emit) begin
-      out_cell_q <= emit_entry[META_W+:CELL_W];
-      out_meta_q <= emit_entry[META_W-1:0];
+    if (walk_emit) begin
+      out_cell_q <= walk_entry[META_W+:CELL_W];
+      out_meta_q <= walk_entry[META_W-1:0];
+    end
+    if (tail_emit) begin
+      tail_cell_q  <= tail_entry[META_W+:CELL_W];
+      tail_port_q  <= tail_entry[META_PORT_LSB+:PORT_W];
+      tail_class_q <= tail_entry[META_VOQ_LSB+:CLASS_W];
     end
   end
 
-  assign req_valid = out_valid_q;
-  assign req_cell  = out_cell_q;
-  assign req_meta  = out_meta_q;
-  assign close_ack = close_ack_q;
+  assign req_valid  = out_valid_q;
+  assign req_cell   = out_cell_q;
+  assign req_meta   = out_meta_q;
+  assign close_ack  = close_ack_q;
+  assign tail_valid = tail_valid_q;
+  assign tail_cell  = tail_cell_q;
+  assign tail_port  = tail_port_q;
+  assign tail_class = tail_class_q;
 
 endmodule

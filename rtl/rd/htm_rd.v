@@ -8,6 +8,14 @@ module htm_rd (
     rd_qm_req_ready,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
+    rd_qm_cut_valid,
+    rd_qm_cut_seq,
+    qm_rd_cut_ready,
+    qm_rd_tail_valid,
+    qm_rd_tail_cell,
+    qm_rd_tail_port,
+    qm_rd_tail_class,
+    rd_qm_tail_ready,
     ing_bank_wr_mask,
     rd_ing_bank_hold,
     rd_buf_rd_valid,
@@ -73,6 +81,14 @@ module htm_rd (
   output wire [O-1:0] rd_qm_req_ready;
   output wire [O-1:0] rd_qm_busy_valid;
   output wire [O*SEQ_W-1:0] rd_qm_busy_seq;
+  output wire [O-1:0] rd_qm_cut_valid;
+  output wire [O*SEQ_W-1:0] rd_qm_cut_seq;
+  input wire [O-1:0] qm_rd_cut_ready;
+  input wire [O-1:0] qm_rd_tail_valid;
+  input wire [O*CELL_W-1:0] qm_rd_tail_cell;
+  input wire [O*PORT_W-1:0] qm_rd_tail_port;
+  input wire [O*CLASS_W-1:0] qm_rd_tail_class;
+  output wire [O-1:0] rd_qm_tail_ready;
 
   // INGRESS BANK STATUS
   input wire [B-1:0] ing_bank_wr_mask;
@@ -217,6 +233,14 @@ module htm_rd (
           .rd_qm_req_ready    (rd_qm_req_ready[go]),
           .rd_qm_busy_valid   (rd_qm_busy_valid[go]),
           .rd_qm_busy_seq     (rd_qm_busy_seq[go*SEQ_W+:SEQ_W]),
+          .rd_qm_cut_valid    (rd_qm_cut_valid[go]),
+          .rd_qm_cut_seq      (rd_qm_cut_seq[go*SEQ_W+:SEQ_W]),
+          .qm_rd_cut_ready    (qm_rd_cut_ready[go]),
+          .qm_rd_tail_valid   (qm_rd_tail_valid[go]),
+          .qm_rd_tail_cell    (qm_rd_tail_cell[go*CELL_W+:CELL_W]),
+          .qm_rd_tail_port    (qm_rd_tail_port[go*PORT_W+:PORT_W]),
+          .qm_rd_tail_class   (qm_rd_tail_class[go*CLASS_W+:CLASS_W]),
+          .rd_qm_tail_ready   (rd_qm_tail_ready[go]),
           .out_cand_queue     (rd_cand_queue[go]),
           .out_cand_direct    (rd_cand_direct[go]),
           .out_cand_bank      (rd_cand_bank[go*BANK_W+:BANK_W]),

@@ -8,6 +8,14 @@ module htm_rd_out (
     rd_qm_req_ready,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
+    rd_qm_cut_valid,
+    rd_qm_cut_seq,
+    qm_rd_cut_ready,
+    qm_rd_tail_valid,
+    qm_rd_tail_cell,
+    qm_rd_tail_port,
+    qm_rd_tail_class,
+    rd_qm_tail_ready,
     out_cand_queue,
     out_cand_direct,
     out_cand_bank,
@@ -74,6 +82,16 @@ module htm_rd_out (
   output wire rd_qm_busy_valid;
   output wire [SEQ_W-1:0] rd_qm_busy_seq;
 
+  // CUT FRAME AND TAIL FREES
+  output wire rd_qm_cut_valid;
+  output wire [SEQ_W-1:0] rd_qm_cut_seq;
+  input wire qm_rd_cut_ready;
+  input wire qm_rd_tail_valid;
+  input wire [CELL_W-1:0] qm_rd_tail_cell;
+  input wire [PORT_W-1:0] qm_rd_tail_port;
+  input wire [CLASS_W-1:0] qm_rd_tail_class;
+  output wire rd_qm_tail_ready;
+
   // BANK CANDIDATE
   output wire out_cand_queue;
   output wire out_cand_direct;
@@ -133,14 +151,22 @@ module htm_rd_out (
   reg rd_fr_last_cm;  // beat with tlast committed
   reg rd_fr_trunc;  // truncating beat committed
   reg rd_fr_cut_q;  // truncation requested, no further beat of the frame is sent
-  reg rd_fr_trunc_sent;
-  reg rd_fr_eop_freed;
   reg rd_fr_in_progress;  // first beat transferred, frame not ended
 
   // Every cell of a truncated frame that has not been sent is freed without a beat. The down lasts
   // one cycle, so the cut is kept.
   wire rd_fr_cut_new = rd_fr_active && !rd_fr_trunc && !rd_fr_last_cm && (drn_close_trunc || drn_rd_down);
   wire rd_fr_cut = rd_fr_active && (rd_fr_trunc || rd_fr_cut_q || rd_fr_cut_new);
+
+  // CUT RECORD
+  // The frame ends with its truncating beat, but cells of it may still reach the buffer until the walker
+  // has taken the cut and the last of them has left the head. Until then they are freed, not dropped, and
+  // no frame starts.
+  reg rd_cut_valid_q;
+  reg rd_cut_taken_q;
+  reg [SEQ_W-1:0] rd_cut_seq_q;
+  wire rd_cut_any = rd_fr_cut || rd_cut_valid_q;
+  wire [SEQ_W-1:0] rd_cut_seq = rd_cut_valid_q ? rd_cut_seq_q : rd_fr_seq;
 
   // REORDER BUFFER STATE
   reg [ROB_W-1:0] rd_rob_head;
@@ -157,7 +183,8 @@ module htm_rd_out (
   // INTAKE
   wire [SEQ_W-1:0] rd_req_seq = qm_rd_req_meta[META_SEQ_LSB+:SEQ_W];
   wire rd_req_fire = qm_rd_req_valid && rd_qm_req_ready;
-  wire rd_req_kept = !drn_close_req || (rd_fr_active && (rd_req_seq == rd_fr_seq));
+  wire rd_req_kept = !drn_close_req || (rd_fr_active && (rd_req_seq == rd_fr_seq)) ||
+      (rd_cut_any && (rd_req_seq == rd_cut_seq));
   wire rd_alloc = rd_req_fire && rd_req_kept;
 
   // HEAD SLOT
@@ -173,8 +200,8 @@ module htm_rd_out (
   wire [SEQ_W-1:0] rd_c_seq = rd_c_meta[META_SEQ_LSB+:SEQ_W];
   wire [CLASS_W-1:0] rd_c_class = rd_c_meta[META_VOQ_LSB+:CLASS_W];
   wire [PORT_W-1:0] rd_c_port = rd_c_meta[META_PORT_LSB+:PORT_W];
-  wire rd_head_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq));
-  wire rd_c_cut = rd_fr_cut && (rd_c_seq == rd_fr_seq);
+  wire rd_c_cut = rd_cut_any && (rd_c_seq == rd_cut_seq);
+  wire rd_head_drop = drn_close_req && !(rd_fr_active && (rd_c_seq == rd_fr_seq)) && !rd_c_cut;
 
   // WORD STAGE
   // The data RAM is read ahead of the head from flops alone, into two word registers, one for the
@@ -210,7 +237,8 @@ module htm_rd_out (
   wire rd_c_first = rd_w_sop[rd_c_entry] && !rd_c_beat;
   wire rd_c_eop = rd_w_eop[rd_c_entry];
   wire [USER_FIELDS_W-1:0] rd_c_user = rd_w_user[rd_c_entry];
-  wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_word_seq == rd_fr_seq));
+  wire rd_c_drop = drn_close_req && !(rd_fr_active && (rd_c_word_seq == rd_fr_seq)) &&
+      !(rd_cut_any && (rd_c_word_seq == rd_cut_seq));
 
   // BANK CANDIDATE SELECT
   reg out_cand_valid;
@@ -218,8 +246,8 @@ module htm_rd_out (
   wire [CELL_W-1:0] rd_push_cell = rd_rob_cell[rd_rob_push];
   wire [SEQ_W-1:0] rd_push_seq = rd_rob_meta[rd_rob_push][META_SEQ_LSB+:SEQ_W];
   wire rd_push_avail = (rd_rob_unpushed != {(ROB_W + 1) {1'b0}});
-  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq));
-  wire rd_push_cut = rd_fr_cut && (rd_push_seq == rd_fr_seq);
+  wire rd_push_cut = rd_cut_any && (rd_push_seq == rd_cut_seq);
+  wire rd_push_drop = drn_close_req && !(rd_fr_active && (rd_push_seq == rd_fr_seq)) && !rd_push_cut;
   wire rd_push_skip = rd_push_avail && (rd_push_drop || rd_push_cut);
   wire rd_cand_free = !out_cand_valid || out_cand_accept;
   wire rd_cand_load = rd_push_avail && !rd_push_skip && rd_cand_free;
@@ -312,7 +340,7 @@ module htm_rd_out (
 
   wire rd_xfer = out_tvalid && out_tready;
   wire rd_out_adv = !out_tvalid || out_tready;
-  wire rd_fr_end_now = rd_xfer && out_tlast && !rd_m_trunc;
+  wire rd_fr_end_now = rd_xfer && out_tlast;
   wire rd_fr_open = !rd_fr_active || rd_fr_end_now;
 
   // FREE QUEUE
@@ -329,7 +357,8 @@ module htm_rd_out (
   wire rd_cut_pending = rd_fr_active && !rd_fr_trunc && (rd_fr_cut_q || rd_fr_cut_new);
   wire rd_ld_trunc = rd_cut_pending && rd_out_adv;
   wire rd_ld_start_ok = rd_free_room && rd_c_valid && !rd_c_drop && rd_c_first && drn_rd_start_ok &&
-      (drn_rd_start_ok_seq == rd_c_word_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued;
+      (drn_rd_start_ok_seq == rd_c_word_seq) && !drn_close_req && !drn_rd_down && !rd_head_queued &&
+      !rd_cut_valid_q;
   wire rd_ld_cont_ok = rd_free_room && rd_c_valid && !rd_c_drop && !rd_c_first && rd_fr_active && !rd_fr_cut;
   wire rd_ld_first = rd_out_adv && rd_ld_start_ok && rd_fr_open;
   wire rd_ld_cont = rd_out_adv && rd_ld_cont_ok;
@@ -340,10 +369,38 @@ module htm_rd_out (
   wire rd_free_sent = rd_xfer && rd_m_free;
   wire rd_free_head_ok = rd_head_avail && rd_c_cut && rd_free_room;
   wire rd_free_head = rd_free_head_ok && !rd_free_sent;
-  wire rd_free_push = rd_free_sent || rd_free_head;
+  wire rd_tail_empty;
+  wire [FREE_W-1:0] rd_tail_data;
+  wire rd_free_tail = !rd_tail_empty && rd_free_room && !rd_free_sent && !rd_free_head;
+  wire rd_free_push = rd_free_sent || rd_free_head || rd_free_tail;
   wire [FREE_W-1:0] rd_free_data = rd_free_sent ?
       {rd_m_cell, out_tuser[CLASS_W+DEST_W+:PORT_W], out_tuser[CLASS_W-1:0]} :
-      {rd_c_cell, rd_c_port, rd_c_class};
+      (rd_free_head ? {rd_c_cell, rd_c_port, rd_c_class} : rd_tail_data);
+
+  // TAIL QUEUE
+  // Cells of a tail that the walker frees in the background wait here for a cycle with no other free.
+  wire rd_tail_full;
+  // Only the empty and full flags are needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] rd_tail_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  htm_fifo #(
+      .WIDTH(FREE_W),
+      .DEPTH(2)
+  ) u_tail_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (qm_rd_tail_valid && !rd_tail_full),
+      .push_data({qm_rd_tail_cell, qm_rd_tail_port, qm_rd_tail_class}),
+      .pop      (rd_free_tail),
+      .pop_data (rd_tail_data),
+      .empty    (rd_tail_empty),
+      .full     (rd_tail_full),
+      .count    (rd_tail_count)
+  );
+
+  assign rd_qm_tail_ready = !rd_tail_full;
 
   // RELEASE
   // A slot of a dropped frame leaves silently once its read is done. The sink's ready is the latest
@@ -621,8 +678,6 @@ module htm_rd_out (
   assign out_tkeep = rd_o_zero[rd_o_sel] ? {KEEP_W{1'b0}} : rd_o_keep[rd_o_sel];
 
   // FRAME STATE UPDATE
-  wire rd_fr_trunc_done = rd_fr_active && rd_fr_trunc_sent && rd_fr_eop_freed;
-  wire rd_free_eop = rd_free_head && rd_c_meta[META_EOP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,11 +687,9 @@ module htm_rd_out (
       rd_fr_last_cm     <= 1'b0;
       rd_fr_trunc       <= 1'b0;
       rd_fr_cut_q       <= 1'b0;
-      rd_fr_trunc_sent  <= 1'b0;
-      rd_fr_eop_freed   <= 1'b0;
       rd_fr_in_progress <= 1'b0;
     end else begin
-      if (rd_fr_end_now || rd_fr_trunc_done) begin
+      if (rd_fr_end_now) begin
         rd_fr_active <= 1'b0;
       end
       if (rd_ld_first) begin
@@ -646,8 +699,6 @@ module htm_rd_out (
         rd_fr_last_cm    <= rd_c_eop && rd_c_last_beat;
         rd_fr_trunc      <= 1'b0;
         rd_fr_cut_q      <= 1'b0;
-        rd_fr_trunc_sent <= 1'b0;
-        rd_fr_eop_freed  <= 1'b0;
       end else begin
         if (rd_ld_cont && rd_c_eop && rd_c_last_beat) begin
           rd_fr_last_cm <= 1'b1;
@@ -658,17 +709,11 @@ module htm_rd_out (
         if (rd_ld_trunc) begin
           rd_fr_trunc <= 1'b1;
         end
-        if (rd_xfer && rd_m_trunc) begin
-          rd_fr_trunc_sent <= 1'b1;
-        end
-        if (rd_free_eop) begin
-          rd_fr_eop_freed <= 1'b1;
-        end
       end
 
       if (rd_xfer && rd_m_first && !out_tlast) begin
         rd_fr_in_progress <= 1'b1;
-      end else if (rd_fr_end_now || rd_fr_trunc_done) begin
+      end else if (rd_fr_end_now) begin
         rd_fr_in_progress <= 1'b0;
       end
     end
@@ -676,6 +721,34 @@ module htm_rd_out (
 
   assign rd_qm_busy_valid = rd_fr_active;
   assign rd_qm_busy_seq   = rd_fr_seq;
+
+  // CUT RECORD UPDATE
+  // The cells of the cut frame sit at the head of the buffer, ahead of every later frame, so the record
+  // ends once the walker has taken the cut and neither the head nor the request in is of that frame.
+  wire rd_cut_left = (rd_rob_count == {(ROB_W + 1) {1'b0}}) || (rd_c_seq != rd_cut_seq_q);
+  wire rd_cut_end = rd_cut_taken_q && rd_cut_left && !(qm_rd_req_valid && (rd_req_seq == rd_cut_seq_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_cut_valid_q <= 1'b0;
+      rd_cut_taken_q <= 1'b0;
+      rd_cut_seq_q   <= {SEQ_W{1'b0}};
+    end else if (rd_fr_cut_new && !rd_fr_cut_q) begin
+      rd_cut_valid_q <= 1'b1;
+      rd_cut_taken_q <= 1'b0;
+      rd_cut_seq_q   <= rd_fr_seq;
+    end else if (rd_cut_valid_q) begin
+      if (rd_cut_end) begin
+        rd_cut_valid_q <= 1'b0;
+      end
+      if (qm_rd_cut_ready) begin
+        rd_cut_taken_q <= 1'b1;
+      end
+    end
+  end
+
+  assign rd_qm_cut_valid = rd_cut_valid_q && !rd_cut_taken_q;
+  assign rd_qm_cut_seq   = rd_cut_seq_q;
 
   // FREE QUEUE
   htm_fifo #(
@@ -711,11 +784,11 @@ module htm_rd_out (
     end else begin
       rd_drn_start <= rd_xfer && rd_m_first;
       rd_drn_start_seq <= rd_m_seq;
-      rd_drn_retire <= rd_fr_end_now || rd_fr_trunc_done;
-      rd_drn_retire_seq <= rd_fr_end_now ? rd_m_seq : rd_fr_seq;
+      rd_drn_retire <= rd_fr_end_now;
+      rd_drn_retire_seq <= rd_m_seq;
       rd_drn_stall <= rd_fr_in_progress && !rd_xfer;
       rd_close_ack <= drn_close_req && qm_close_ack && !qm_rd_req_valid && !rd_fr_active &&
-          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !out_tvalid && rd_free_empty;
+          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !out_tvalid;
       rd_ev_tx_frame <= rd_xfer && out_tlast;
       rd_ev_tx_bytes <= rd_xfer ? rd_m_bytes : {BYTES_W{1'b0}};
       rd_ev_trunc <= rd_xfer && rd_m_trunc;
