@@ -65,6 +65,7 @@ module htm_rd_out (
 
   localparam FREE_DEPTH = 8;
   localparam FREE_W = CELL_W + PORT_W + CLASS_W;
+  localparam FREE_Q_W = FREE_W + 1;  // {tail, cell, port, class}
   localparam FREE_CNT_W = $clog2(FREE_DEPTH + 1);
   localparam [FREE_CNT_W-1:0] FREE_ROOM_MAX = FREE_DEPTH - 3;
   localparam BYTES_W = 6;  // bytes of one beat, 0..32
@@ -751,16 +752,30 @@ module htm_rd_out (
   assign rd_qm_cut_seq   = rd_cut_seq_q;
 
   // FREE QUEUE
+  // Entries are marked by source, so that the close can wait for the frees of its own frames and
+  // not for a tail.
+  wire rd_free_pop_tail;
+  reg [FREE_CNT_W-1:0] rd_free_own;  // entries not of a tail
+  wire rd_free_pop = ing_rd_free_ready && !rd_free_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_free_own <= {FREE_CNT_W{1'b0}};
+    end else if ((rd_free_push && !rd_free_tail) != (rd_free_pop && !rd_free_pop_tail)) begin
+      rd_free_own <= (rd_free_push && !rd_free_tail) ? (rd_free_own + 1'b1) : (rd_free_own - 1'b1);
+    end
+  end
+
   htm_fifo #(
-      .WIDTH(FREE_W),
+      .WIDTH(FREE_Q_W),
       .DEPTH(FREE_DEPTH)
   ) u_free_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (rd_free_push),
-      .push_data(rd_free_data),
+      .push_data({rd_free_tail, rd_free_data}),
       .pop      (ing_rd_free_ready),
-      .pop_data ({rd_free_cell, rd_free_port, rd_free_class}),
+      .pop_data ({rd_free_pop_tail, rd_free_cell, rd_free_port, rd_free_class}),
       .empty    (rd_free_empty),
       .full     (rd_free_full),
       .count    (rd_free_count)
@@ -788,7 +803,8 @@ module htm_rd_out (
       rd_drn_retire_seq <= rd_m_seq;
       rd_drn_stall <= rd_fr_in_progress && !rd_xfer;
       rd_close_ack <= drn_close_req && qm_close_ack && !qm_rd_req_valid && !rd_fr_active &&
-          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !out_tvalid;
+          (rd_rob_count == {(ROB_W + 1) {1'b0}}) && !out_tvalid &&
+          (rd_free_own == {FREE_CNT_W{1'b0}});
       rd_ev_tx_frame <= rd_xfer && out_tlast;
       rd_ev_tx_bytes <= rd_xfer ? rd_m_bytes : {BYTES_W{1'b0}};
       rd_ev_trunc <= rd_xfer && rd_m_trunc;

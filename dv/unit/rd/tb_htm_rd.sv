@@ -35,6 +35,14 @@ module tb;
   wire [O-1:0] rd_qm_req_ready;
   wire [O-1:0] rd_qm_busy_valid;
   wire [O*SEQ_W-1:0] rd_qm_busy_seq;
+  wire [O-1:0] rd_qm_cut_valid;
+  wire [O*SEQ_W-1:0] rd_qm_cut_seq;
+  logic [O-1:0] qm_rd_cut_ready;
+  logic [O-1:0] qm_rd_tail_valid;
+  logic [O*CELL_W-1:0] qm_rd_tail_cell;
+  logic [O*PORT_W-1:0] qm_rd_tail_port;
+  logic [O*CLASS_W-1:0] qm_rd_tail_class;
+  wire [O-1:0] rd_qm_tail_ready;
   logic [B-1:0] ing_bank_wr_mask;
   wire [B-1:0] rd_ing_bank_hold;
   wire [B-1:0] rd_buf_rd_valid;
@@ -132,6 +140,14 @@ module tb;
       .rd_qm_req_ready    (rd_qm_req_ready),
       .rd_qm_busy_valid   (rd_qm_busy_valid),
       .rd_qm_busy_seq     (rd_qm_busy_seq),
+      .rd_qm_cut_valid    (rd_qm_cut_valid),
+      .rd_qm_cut_seq      (rd_qm_cut_seq),
+      .qm_rd_cut_ready    (qm_rd_cut_ready),
+      .qm_rd_tail_valid   (qm_rd_tail_valid),
+      .qm_rd_tail_cell    (qm_rd_tail_cell),
+      .qm_rd_tail_port    (qm_rd_tail_port),
+      .qm_rd_tail_class   (qm_rd_tail_class),
+      .rd_qm_tail_ready   (rd_qm_tail_ready),
       .ing_bank_wr_mask   (ing_bank_wr_mask),
       .rd_ing_bank_hold   (rd_ing_bank_hold),
       .rd_buf_rd_valid    (rd_buf_rd_valid),
@@ -236,6 +252,9 @@ module tb;
   bit hold_abandoned[O];
   bit req_live[O];  // the request on the bus belongs to a walk still wanted
   int owed_frees[O];  // cells of ended frames of o not yet freed
+  int tail_q[O][$];  // cells handed to the walker's tail, not yet offered
+  int tail_owed[O];  // cells handed to the tail and not yet freed
+  bit c_tail[int];  // the cell is freed through the tail
   bit trunc_drain[O];
   bit prev_ok[O];
   int prev_ok_seq[O];
@@ -271,6 +290,9 @@ module tb;
   int cut_slow = 0;  // cycles after a cut in which the truncating beat was due and missing
   int cuts_seen = 0;
   int req_pct = 100;
+  int tail_pct = 100;  // chance that the tail model offers a cell in a cycle
+  int cut_take_pct = 70;  // chance that the walker model takes a cut it can take
+  int tail_takes = 0;
   int flood_until = 0;  // every port without a frame cell writes its scratch cell until then
   int flood_writes = 0;
   int flood_held = 0;  // flood writes left out because the bank was held
@@ -745,6 +767,10 @@ module tb;
     c_sent[cptr]  = 0;
     f_freed[f]++;
     if (f_state[f] == F_DONE || f_state[f] == F_TRUNCATED) owed_frees[o]--;
+    if (c_tail.exists(cptr) && c_tail[cptr]) begin
+      c_tail[cptr] = 0;
+      tail_owed[o]--;
+    end
     pool[cptr>>INDEX_W].push_back(cptr & ((1 << INDEX_W) - 1));
   endtask
 
@@ -805,11 +831,12 @@ module tb;
           ok = 0;
         end
       end
-      if (owed_frees[o] != 0) begin
+      // the cells handed to the tail are freed in the background
+      if (owed_frees[o] != tail_owed[o]) begin
         fail($sformatf(
              "output %0d: close acknowledged with %0d cells of ended frames not freed",
              o,
-             owed_frees[o]
+             owed_frees[o] - tail_owed[o]
              ));
         ok = 0;
       end
@@ -1003,6 +1030,23 @@ module tb;
   task automatic drive_walker(int o);
     bit xfer;
     xfer = qm_rd_req_valid[o] && rd_qm_req_ready[o];
+
+    // tail frees, held until taken
+    if (!(qm_rd_tail_valid[o] && !rd_qm_tail_ready[o])) begin
+      if (tail_q[o].size() != 0 && chance(tail_pct)) begin
+        int cptr;
+        int tf;
+        cptr = tail_q[o].pop_front();
+        tf = c_owner[cptr];
+        qm_rd_tail_valid[o] <= 1'b1;
+        qm_rd_tail_cell[o*CELL_W+:CELL_W] <= CELL_W'(cptr);
+        qm_rd_tail_port[o*PORT_W+:PORT_W] <= PORT_W'(f_port[tf]);
+        qm_rd_tail_class[o*CLASS_W+:CLASS_W] <= CLASS_W'(f_voq[tf] % NUM_CLASSES);
+      end else begin
+        qm_rd_tail_valid[o] <= 1'b0;
+      end
+    end
+
     if (xfer && req_live[o]) begin
       int f;
       f = walk_q[o][0];
@@ -1014,10 +1058,37 @@ module tb;
       end
     end
 
+    // cut: taken at once unless the walk of the frame goes on, and then taken by handing the rest
+    // of the frame to the tail, only while no request is left on the bus and the tail is empty
+    qm_rd_cut_ready[o] <= 1'b0;
+    if (rd_qm_cut_valid[o] && !qm_rd_cut_ready[o]) begin
+      bit holds;
+      holds = walk_q[o].size() != 0 &&
+          (SEQ_W'(f_seq[walk_q[o][0]]) == rd_qm_cut_seq[o*SEQ_W+:SEQ_W]);
+      if (!holds) begin
+        qm_rd_cut_ready[o] <= 1'b1;
+      end else if ((!qm_rd_req_valid[o] || xfer) && tail_q[o].size() == 0 && !qm_rd_tail_valid[o] &&
+                   chance(cut_take_pct)) begin
+        int f;
+        f = walk_q[o][0];
+        for (int k = walk_idx[o]; k < f_ncells[f]; k++) begin
+          tail_q[o].push_back(f_cells[f_base[f]+k]);
+          c_tail[f_cells[f_base[f]+k]] = 1;
+          tail_owed[o]++;
+        end
+        void'(walk_q[o].pop_front());
+        walk_idx[o] = 0;
+        req_live[o] = 0;
+        tail_takes++;
+        qm_rd_cut_ready[o] <= 1'b1;
+      end
+    end
+
     if (closing[o] && drn_close_req[o]) begin
       // finish only the frame the egress has in progress
       if (walk_q[o].size() != 0 &&
-          !(rd_qm_busy_valid[o] && rd_qm_busy_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[walk_q[o][0]]))) begin
+          !(rd_qm_busy_valid[o] && rd_qm_busy_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[walk_q[o][0]])) &&
+          !(rd_qm_cut_valid[o] && rd_qm_cut_seq[o*SEQ_W+:SEQ_W] == SEQ_W'(f_seq[walk_q[o][0]]))) begin
         walk_q[o].delete();
         walk_idx[o] = 0;
         req_live[o] = 0;
@@ -1229,6 +1300,11 @@ module tb;
     drn_close_trunc = '0;
     drn_rd_down = '0;
     qm_close_ack = '0;
+    qm_rd_cut_ready = '0;
+    qm_rd_tail_valid = '0;
+    qm_rd_tail_cell = '0;
+    qm_rd_tail_port = '0;
+    qm_rd_tail_class = '0;
     ing_buf_wr_valid = '0;
     ing_buf_wr_cell = '0;
     ing_buf_wr_data = '0;
@@ -1244,6 +1320,60 @@ module tb;
       run_cycles(40);
     end
     wait_idle("directed");
+
+    // a maximum frame cut after eight cells, whose tail the walker model frees slowly, so the next
+    // frame of the output must start while the tail is still being freed
+    begin
+      int cut_frame;
+      int next_frame;
+      int trunc_cyc;
+      int owed_at_first;
+      int waited;
+      disp_pct = 100;
+      fixed_len = MAX_FRAME;
+      cut_frame = f_len.size();
+      make_frame(0, 0);
+      fixed_len = 0;
+      tail_pct = 25;
+      cut_take_pct = 100;
+      waited = 0;
+      while (f_off[cut_frame] < 8 * CELL_BYTES && waited < WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      fixed_len = CELL_BYTES;
+      next_frame = f_len.size();
+      make_frame(1, 0);
+      fixed_len = 0;
+      @(negedge clk);
+      closing[0] = 1;
+      close_start[0] = cyc;
+      qm_ack_delay[0] = 0;
+      hold_abandoned[0] = 0;
+      drn_close_req[0] <= 1'b1;
+      drn_close_trunc[0] <= 1'b1;
+      drn_rd_start_ok[0] <= 1'b0;
+      while (f_state[cut_frame] != F_TRUNCATED && waited < WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      trunc_cyc = cyc;
+      while (f_off[next_frame] == 0 && waited < WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      owed_at_first = tail_owed[0];
+      if (waited >= WAIT_LIMIT) fail("tail: frames did not end");
+      else if (tail_takes == 0) fail("tail: the cut was never handed to the tail");
+      else if (owed_at_first == 0) fail("tail: the next frame started only after the tail was freed");
+      else passed++;
+      $display("tail: next first beat %0d cycles after the truncating beat, %0d tail cells still owed",
+               cyc - trunc_cyc, owed_at_first);
+      tail_pct = 100;
+      cut_take_pct = 70;
+      disp_pct = 50;
+      wait_idle("tail");
+    end
 
     // every output, random backpressure on streams, frees and starts
     max_len   = MAX_FRAME;
@@ -1354,6 +1484,7 @@ module tb;
              truncations, rewinds);
     $display("close: %0d cuts of a frame in progress, %0d late plain beats, %0d late truncations",
              cuts_seen, cut_late, cut_slow);
+    $display("close: %0d cuts handed to the tail", tail_takes);
     if (cuts_seen == 0) fail("close: no frame in progress was cut");
     else if (cut_late == 0 && cut_slow == 0) passed++;
 
