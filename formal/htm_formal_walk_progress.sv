@@ -57,7 +57,7 @@ module htm_formal_walk_progress (
   wire [O-1:0] rd_qm_req_ready = {env_req_ready[O-1:1], 1'b1};
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // link writes, closes and the cell fields are outside this proof
+  // link writes, closes, cuts and the cell fields are outside this proof
   htm_qm_walk #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_DESTS(NUM_DESTS),
@@ -81,7 +81,15 @@ module htm_formal_walk_progress (
       .qm_rd_req_meta   (qm_rd_req_meta),
       .rd_qm_req_ready  (rd_qm_req_ready),
       .rd_qm_busy_valid ({O{1'b0}}),
-      .rd_qm_busy_seq   ({(O * SEQ_W) {1'b0}})
+      .rd_qm_busy_seq   ({(O * SEQ_W) {1'b0}}),
+      .rd_qm_cut_valid  ({O{1'b0}}),
+      .rd_qm_cut_seq    ({(O * SEQ_W) {1'b0}}),
+      .qm_rd_cut_ready  (),
+      .qm_rd_tail_valid (),
+      .qm_rd_tail_cell  (),
+      .qm_rd_tail_port  (),
+      .qm_rd_tail_class (),
+      .rd_qm_tail_ready ({O{1'b1}})
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

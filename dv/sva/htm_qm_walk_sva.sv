@@ -18,6 +18,14 @@ module htm_qm_walk_sva (
     rd_qm_req_ready,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
+    rd_qm_cut_valid,
+    rd_qm_cut_seq,
+    qm_rd_cut_ready,
+    qm_rd_tail_valid,
+    qm_rd_tail_cell,
+    qm_rd_tail_port,
+    qm_rd_tail_class,
+    rd_qm_tail_ready,
     walk_frame_full
 );
 
@@ -57,6 +65,14 @@ module htm_qm_walk_sva (
   input wire [O-1:0] rd_qm_req_ready;
   input wire [O-1:0] rd_qm_busy_valid;
   input wire [O*SEQ_W-1:0] rd_qm_busy_seq;
+  input wire [O-1:0] rd_qm_cut_valid;
+  input wire [O*SEQ_W-1:0] rd_qm_cut_seq;
+  input wire [O-1:0] qm_rd_cut_ready;
+  input wire [O-1:0] qm_rd_tail_valid;
+  input wire [O*CELL_W-1:0] qm_rd_tail_cell;
+  input wire [O*PORT_W-1:0] qm_rd_tail_port;
+  input wire [O*CLASS_W-1:0] qm_rd_tail_class;
+  input wire [O-1:0] rd_qm_tail_ready;
   input wire [O-1:0] walk_frame_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -110,6 +126,14 @@ module htm_qm_walk_sva (
       reg [SEQ_W-1:0] open_seq_q;
       reg [CCNT_W-1:0] done_q;  // cells of the open frame requested
       reg cut_q;  // a close came since the open frame started
+      reg taken_q;  // a cut was taken in the previous cycle
+      reg [SEQ_W-1:0] taken_seq_q;
+      reg gone_q;  // a cut was taken and no later request of its frame may be loaded
+      reg [SEQ_W-1:0] gone_seq_q;
+      wire cut_seq_hit = rd_qm_cut_valid[o] && (meta_seq == rd_qm_cut_seq[o*SEQ_W+:SEQ_W]);
+      reg prev_valid_q;
+      reg prev_ready_q;
+      wire loaded = qm_rd_req_valid[o] && (!prev_valid_q || prev_ready_q);
       wire [CCNT_W-1:0] index = meta[META_SOP] ? {CCNT_W{1'b0}} : done_q;
       wire [LEN_W-1:0] len = len_by_seq[meta_seq];
       wire [CCNT_W-1:0] cells = cells_of(len);
@@ -151,6 +175,53 @@ module htm_qm_walk_sva (
         end
       end
 
+      // The request register may take one more cell of a cut frame in the cycle the cut is taken.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          prev_valid_q <= 1'b0;
+          prev_ready_q <= 1'b0;
+          taken_q <= 1'b0;
+          gone_q  <= 1'b0;
+        end else begin
+          prev_valid_q <= qm_rd_req_valid[o];
+          prev_ready_q <= rd_qm_req_ready[o];
+          taken_q <= rd_qm_cut_valid[o] && qm_rd_cut_ready[o];
+          if (rd_qm_cut_valid[o] && qm_rd_cut_ready[o]) begin
+            taken_seq_q <= rd_qm_cut_seq[o*SEQ_W+:SEQ_W];
+          end
+          if (taken_q) begin
+            gone_q     <= 1'b1;
+            gone_seq_q <= taken_seq_q;
+          end else if (tbl_walk_valid[o] && (tbl_walk_seq[o*SEQ_W+:SEQ_W] == gone_seq_q)) begin
+            gone_q <= 1'b0;
+          end
+        end
+      end
+
+      // CUT AND TAIL HANDSHAKES
+      a_cut_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_qm_cut_valid[o] && !qm_rd_cut_ready[o] |=> rd_qm_cut_valid[o] && $stable(
+          rd_qm_cut_seq[o*SEQ_W+:SEQ_W]
+      ));
+
+      a_tail_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          qm_rd_tail_valid[o] && !rd_qm_tail_ready[o] |=> qm_rd_tail_valid[o] && $stable(
+          qm_rd_tail_cell[o*CELL_W+:CELL_W]
+      ) && $stable(
+          qm_rd_tail_port[o*PORT_W+:PORT_W]
+      ) && $stable(
+          qm_rd_tail_class[o*CLASS_W+:CLASS_W]
+      ));
+
+      a_cut_no_request :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          gone_q && loaded |-> meta_seq != gone_seq_q);
+
+      c_cut_taken :
+      cover property (@(posedge clk) disable iff (!rst_n) rd_qm_cut_valid[o] && qm_rd_cut_ready[o]);
+
       a_req_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           qm_rd_req_valid[o] && !rd_qm_req_ready[o] |=> qm_rd_req_valid[o] &&
@@ -189,11 +260,8 @@ module htm_qm_walk_sva (
       a_close_keep :
       assert property (@(posedge clk) disable iff (!rst_n) drn_close_req[o] && $past(
           drn_close_req[o]
-      ) && qm_rd_req_valid[o] && (!$past(
-          qm_rd_req_valid[o]
-      ) || $past(
-          rd_qm_req_ready[o]
-      )) |-> rd_qm_busy_valid[o] && meta_seq == rd_qm_busy_seq[o*SEQ_W+:SEQ_W]);
+      ) && loaded |-> (rd_qm_busy_valid[o] && meta_seq == rd_qm_busy_seq[o*SEQ_W+:SEQ_W]) ||
+          cut_seq_hit || (taken_q && meta_seq == taken_seq_q));
     end
   endgenerate
 
@@ -205,3 +273,144 @@ bind htm_qm_walk htm_qm_walk_sva #(
     .NUM_CELLS(NUM_CELLS),
     .NUM_BANKS(NUM_BANKS)
 ) u_qm_walk_sva (.*);
+
+// Tail context of one walker: it frees only cells of the cut frame, each once, and all of them.
+module htm_qm_walker_sva (
+    clk,
+    rst_n,
+    frm_valid,
+    frm_desc,
+    frm_seq,
+    req_valid,
+    req_cell,
+    req_meta,
+    req_ready,
+    cut_valid,
+    cut_seq,
+    handoff,
+    tail_sel,
+    tail_seq_q,
+    wc_idle,
+    tail_valid,
+    tail_cell,
+    tail_ready
+);
+
+  parameter NUM_PORTS = 8;
+  parameter NUM_DESTS = 64;
+  parameter NUM_CELLS = 32768;
+  parameter NUM_BANKS = 16;
+  parameter FRAME_SLOTS = 12;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "htm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam OFFSET_W = $clog2(CELL_BYTES);
+  localparam [LEN_W-1:0] CELL_ROUND = CELL_BYTES - 1;
+  // A sanity bound on a tail's life. The tail yields the link ports and the free queue, so its
+  // true time depends on the traffic around it.
+  localparam TAIL_LIMIT = 8 * NUM_OUTPUTS * 144;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire clk;
+  input wire rst_n;
+  input wire frm_valid;
+  input wire [DESC_W-1:0] frm_desc;
+  input wire [SEQ_W-1:0] frm_seq;
+  input wire req_valid;
+  input wire [CELL_W-1:0] req_cell;
+  input wire [META_W-1:0] req_meta;
+  input wire req_ready;
+  input wire cut_valid;
+  input wire [SEQ_W-1:0] cut_seq;
+  input wire handoff;
+  input wire tail_sel;
+  input wire [SEQ_W-1:0] tail_seq_q;
+  input wire [1:0] wc_idle;
+  input wire tail_valid;
+  input wire [CELL_W-1:0] tail_cell;
+  input wire tail_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  int len_by_seq[int];
+  bit req_cells[int][int];  // cells requested, by sequence number
+  bit tail_cells[int];  // cells freed by the tail in this episode
+  bit ep_active;
+  bit ep_ending;
+  int ep_seq;
+  int ep_cycles;
+  wire [SEQ_W-1:0] req_seq = req_meta[META_SEQ_LSB+:SEQ_W];
+
+  function automatic int cells_of(int len);
+    return (len + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ep_active = 0;
+      ep_ending = 0;
+      ep_cycles = 0;
+      req_cells.delete();
+      len_by_seq.delete();
+      tail_cells.delete();
+    end else begin
+      if (frm_valid) begin
+        len_by_seq[int'(frm_seq)] = int'(frm_desc[DESC_LEN_LSB+:LEN_W]);
+        req_cells.delete(int'(frm_seq));
+      end
+      if (req_valid && req_ready) req_cells[int'(req_seq)][int'(req_cell)] = 1;
+      if (tail_valid && tail_ready) begin
+        a_tail_in_episode : assert (ep_active)
+        else $error("tail free outside a tail episode");
+        a_tail_once :
+        assert (!tail_cells.exists(int'(tail_cell)) &&
+                !(req_cells.exists(ep_seq) && req_cells[ep_seq].exists(int'(tail_cell))))
+        else $error("cell 0x%0h of the cut frame freed twice", tail_cell);
+        tail_cells[int'(tail_cell)] = 1;
+      end
+      if (ep_active) begin
+        ep_cycles++;
+        a_tail_limit : assert (ep_cycles <= TAIL_LIMIT)
+        else $error("tail of seq %0d not freed in %0d cycles", ep_seq, TAIL_LIMIT);
+        if (wc_idle[tail_sel] && !tail_valid) ep_ending = 1;
+        // every cell of the frame left once, as a request or from the tail
+        if (ep_ending && !(req_valid && int'(req_seq) == ep_seq)) begin
+          int n_req;
+          n_req = req_cells.exists(ep_seq) ? req_cells[ep_seq].size() : 0;
+          a_tail_all : assert (n_req + tail_cells.size() == cells_of(len_by_seq[ep_seq]))
+          else
+            $error(
+                "cut frame seq %0d: %0d cells requested and %0d freed by the tail, %0d in the frame",
+                ep_seq,
+                n_req,
+                tail_cells.size(),
+                cells_of(
+                    len_by_seq[ep_seq]
+                )
+            );
+          ep_active = 0;
+          ep_ending = 0;
+        end
+      end
+      if (handoff) begin
+        a_handoff_idle : assert (!ep_active)
+        else $error("tail handed a frame while busy");
+        ep_active = 1;
+        ep_ending = 0;
+        ep_cycles = 0;
+        ep_seq = int'(cut_seq);
+        tail_cells.delete();
+      end
+    end
+  end
+
+endmodule
+
+bind htm_qm_walker htm_qm_walker_sva #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DESTS  (NUM_DESTS),
+    .NUM_CELLS  (NUM_CELLS),
+    .NUM_BANKS  (NUM_BANKS),
+    .FRAME_SLOTS(FRAME_SLOTS)
+) u_qm_walker_sva (.*);

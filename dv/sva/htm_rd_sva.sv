@@ -265,6 +265,8 @@ module htm_rd_out_sva (
     rd_fr_trunc,
     rd_fr_cut_q,
     rd_fr_last_cm,
+    rd_cut_valid_q,
+    rd_c_cut,
     out_tvalid,
     out_tready,
     out_tlast,
@@ -313,6 +315,8 @@ module htm_rd_out_sva (
   input wire rd_fr_trunc;
   input wire rd_fr_cut_q;
   input wire rd_fr_last_cm;
+  input wire rd_cut_valid_q;
+  input wire rd_c_cut;
   input wire out_tvalid;
   input wire out_tready;
   input wire out_tlast;
@@ -458,6 +462,16 @@ module htm_rd_out_sva (
   cover property (@(posedge clk) disable iff (!rst_n) out_cand_direct && !out_cand_accept);
 
   // CUT
+  // Cells of a cut frame are freed, never dropped, and no frame starts while any may still arrive.
+  a_cut_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rel_drop |-> !rd_c_cut);
+
+  a_cut_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cut_valid_q |-> !rd_ld_first);
+
+  c_cut_record :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_cut_valid_q && !rd_fr_active);
+
   // Once a cut frame may load a beat, that beat is the truncating one.
   a_cut_next_beat :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -92,6 +92,14 @@ module tb;
   logic [O-1:0] rd_qm_req_ready;
   logic [O-1:0] rd_qm_busy_valid;
   logic [O*SEQ_W-1:0] rd_qm_busy_seq;
+  // The read path model keeps every frame it starts to its last cell, so no cut is raised here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [O-1:0] qm_rd_cut_ready;
+  wire [O-1:0] qm_rd_tail_valid;
+  wire [O*CELL_W-1:0] qm_rd_tail_cell;
+  wire [O*PORT_W-1:0] qm_rd_tail_port;
+  wire [O*CLASS_W-1:0] qm_rd_tail_class;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   htm_qm #(
       .NUM_PORTS(NUM_PORTS),
@@ -135,7 +143,15 @@ module tb;
       .qm_rd_req_meta        (qm_rd_req_meta),
       .rd_qm_req_ready       (rd_qm_req_ready),
       .rd_qm_busy_valid      (rd_qm_busy_valid),
-      .rd_qm_busy_seq        (rd_qm_busy_seq)
+      .rd_qm_busy_seq        (rd_qm_busy_seq),
+      .rd_qm_cut_valid       ({O{1'b0}}),
+      .rd_qm_cut_seq         ({(O * SEQ_W) {1'b0}}),
+      .qm_rd_cut_ready       (qm_rd_cut_ready),
+      .qm_rd_tail_valid      (qm_rd_tail_valid),
+      .qm_rd_tail_cell       (qm_rd_tail_cell),
+      .qm_rd_tail_port       (qm_rd_tail_port),
+      .qm_rd_tail_class      (qm_rd_tail_class),
+      .rd_qm_tail_ready      ({O{1'b1}})
   );
 
   // CHECK COUNTS
@@ -1489,6 +1505,7 @@ module tb;
     `QM_CHECK(cov_splice_restored > 0, "no splice wrote the link entry of a restored frame")
     `QM_CHECK(cov_meet > 0, "no refill read met a splice write at a bank")
     `QM_CHECK(cells_checked > 0, "no cell read request checked")
+    `QM_CHECK(qm_rd_tail_valid == '0, "a tail free without a cut")
     `QM_CHECK(cov_reserve == 6, $sformatf("%0d of 6 VOQs served again after leaving service",
                                           cov_reserve))
     wait_cycles(4);
