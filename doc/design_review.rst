@@ -444,3 +444,25 @@ numbers of that review.
        rate), drain start at most 24 cycles. ``a_write_reaches_bank`` of
        ``htm_buf_sva`` in every run. The boundary phase of the read path unit
        test (every port writing its scratch cell while every output starts).
+   * - 20
+     - A frame of 9,216 bytes is truncated at the deadline with about 130
+       cells unsent. The close and the frame stay open until every remaining
+       cell has been walked and freed, about one cell a cycle, so the next
+       window's first beat comes up to 149 cycles after its
+       ``circuit_ready``. A frame cut at ``circuit_down`` holds the close the
+       same way.
+     - high
+     - A truncated frame ends with its truncating beat, and the close waits
+       only for the frees of its own frames. The walker takes the cut over a
+       handshake with the read path and hands the rest of the frame to a
+       second walk context that only frees, at lower priority on the link
+       ports and the free queue, while the other context walks the next
+       frame. One tail is freed at a time, and a second cut waits, with its
+       cells freed as requests through the reorder buffer.
+     - ``rd`` unit test, phase ``tail``: a maximum frame cut after eight
+       cells with its tail freed slowly, the next frame's first beat while
+       tail cells are still owed, every cell freed once with its port and
+       class. Cuts handed to the tail at random in the close phase.
+       ``a_tail_once``, ``a_tail_all`` and ``a_cut_no_request`` of
+       ``htm_qm_walk_sva``, and ``a_cut_not_dropped`` and ``a_cut_no_start``
+       of ``htm_rd_out_sva``, in every top-level run.

@@ -181,7 +181,7 @@ module htm_qm_walk_sva (
           prev_valid_q <= 1'b0;
           prev_ready_q <= 1'b0;
           taken_q <= 1'b0;
-          gone_q  <= 1'b0;
+          gone_q <= 1'b0;
         end else begin
           prev_valid_q <= qm_rd_req_valid[o];
           prev_ready_q <= rd_qm_req_ready[o];
@@ -361,24 +361,32 @@ module htm_qm_walker_sva (
       end
       if (req_valid && req_ready) req_cells[int'(req_seq)][int'(req_cell)] = 1;
       if (tail_valid && tail_ready) begin
-        a_tail_in_episode : assert (ep_active)
+        a_tail_in_episode :
+        assert (ep_active)
         else $error("tail free outside a tail episode");
         a_tail_once :
-        assert (!tail_cells.exists(int'(tail_cell)) &&
-                !(req_cells.exists(ep_seq) && req_cells[ep_seq].exists(int'(tail_cell))))
+        assert (!tail_cells.exists(
+            int'(tail_cell)
+        ) && !(req_cells.exists(
+            ep_seq
+        ) && req_cells[ep_seq].exists(
+            int'(tail_cell)
+        )))
         else $error("cell 0x%0h of the cut frame freed twice", tail_cell);
         tail_cells[int'(tail_cell)] = 1;
       end
       if (ep_active) begin
         ep_cycles++;
-        a_tail_limit : assert (ep_cycles <= TAIL_LIMIT)
+        a_tail_limit :
+        assert (ep_cycles <= TAIL_LIMIT)
         else $error("tail of seq %0d not freed in %0d cycles", ep_seq, TAIL_LIMIT);
         if (wc_idle[tail_sel] && !tail_valid) ep_ending = 1;
         // every cell of the frame left once, as a request or from the tail
         if (ep_ending && !(req_valid && int'(req_seq) == ep_seq)) begin
           int n_req;
           n_req = req_cells.exists(ep_seq) ? req_cells[ep_seq].size() : 0;
-          a_tail_all : assert (n_req + tail_cells.size() == cells_of(len_by_seq[ep_seq]))
+          a_tail_all :
+          assert (n_req + tail_cells.size() == cells_of(len_by_seq[ep_seq]))
           else
             $error(
                 "cut frame seq %0d: %0d cells requested and %0d freed by the tail, %0d in the frame",
@@ -394,7 +402,8 @@ module htm_qm_walker_sva (
         end
       end
       if (handoff) begin
-        a_handoff_idle : assert (!ep_active)
+        a_handoff_idle :
+        assert (!ep_active)
         else $error("tail handed a frame while busy");
         ep_active = 1;
         ep_ending = 0;

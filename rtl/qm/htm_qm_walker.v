@@ -245,9 +245,9 @@ module htm_qm_walker (
   // context that asked for the port and is still asking keeps it, so a tail read is never overtaken
   // once raised, and the port stays with its owner in the cycle the bank reads the address. The
   // owner of the granted read also takes its data in the next cycle.
-  reg [CHAINS-1:0] port_owner_q;  // context on the port in the previous cycle
-  reg [CHAINS-1:0] port_asked_q;  // it asked in that cycle
-  reg [CHAINS-1:0] data_owner_q;  // context of the read whose data returns now
+  reg  [CHAINS-1:0] port_owner_q;  // context on the port in the previous cycle
+  reg  [CHAINS-1:0] port_asked_q;  // it asked in that cycle
+  reg  [CHAINS-1:0] data_owner_q;  // context of the read whose data returns now
   wire [CHAINS-1:0] port_owner;
 
   genvar c;
@@ -259,8 +259,7 @@ module htm_qm_walker (
 
       assign port_owner[c] = stay ? port_owner_q[c] : (walk_asks ? walk_sel : tail_sel);
       assign lnk_rd_valid[c] = wc_rd_valid[port_owner[c]*CHAINS+c];
-      assign lnk_rd_cell[c*CELL_W+:CELL_W] =
-          wc_rd_cell[(port_owner[c]*CHAINS+c)*CELL_W+:CELL_W];
+      assign lnk_rd_cell[c*CELL_W+:CELL_W] = wc_rd_cell[(port_owner[c]*CHAINS+c)*CELL_W+:CELL_W];
       assign lnk_rd_bank[c*NUM_BANKS+:NUM_BANKS] =
           wc_rd_bank[(port_owner[c]*CHAINS+c)*NUM_BANKS+:NUM_BANKS];
 

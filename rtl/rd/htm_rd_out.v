@@ -694,12 +694,12 @@ module htm_rd_out (
         rd_fr_active <= 1'b0;
       end
       if (rd_ld_first) begin
-        rd_fr_active     <= 1'b1;
-        rd_fr_seq        <= rd_c_word_seq;
-        rd_fr_user       <= rd_c_user;
-        rd_fr_last_cm    <= rd_c_eop && rd_c_last_beat;
-        rd_fr_trunc      <= 1'b0;
-        rd_fr_cut_q      <= 1'b0;
+        rd_fr_active  <= 1'b1;
+        rd_fr_seq     <= rd_c_word_seq;
+        rd_fr_user    <= rd_c_user;
+        rd_fr_last_cm <= rd_c_eop && rd_c_last_beat;
+        rd_fr_trunc   <= 1'b0;
+        rd_fr_cut_q   <= 1'b0;
       end else begin
         if (rd_ld_cont && rd_c_eop && rd_c_last_beat) begin
           rd_fr_last_cm <= 1'b1;

@@ -1037,7 +1037,7 @@ module tb;
         int cptr;
         int tf;
         cptr = tail_q[o].pop_front();
-        tf = c_owner[cptr];
+        tf   = c_owner[cptr];
         qm_rd_tail_valid[o] <= 1'b1;
         qm_rd_tail_cell[o*CELL_W+:CELL_W] <= CELL_W'(cptr);
         qm_rd_tail_port[o*PORT_W+:PORT_W] <= PORT_W'(f_port[tf]);
@@ -1068,7 +1068,9 @@ module tb;
       if (!holds) begin
         qm_rd_cut_ready[o] <= 1'b1;
       end else if ((!qm_rd_req_valid[o] || xfer) && tail_q[o].size() == 0 && !qm_rd_tail_valid[o] &&
-                   chance(cut_take_pct)) begin
+                   chance(
+              cut_take_pct
+          )) begin
         int f;
         f = walk_q[o][0];
         for (int k = walk_idx[o]; k < f_ncells[f]; k++) begin
@@ -1329,7 +1331,7 @@ module tb;
       int trunc_cyc;
       int owed_at_first;
       int waited;
-      disp_pct = 100;
+      disp_pct  = 100;
       fixed_len = MAX_FRAME;
       cut_frame = f_len.size();
       make_frame(0, 0);
@@ -1341,7 +1343,7 @@ module tb;
         @(posedge clk);
         waited++;
       end
-      fixed_len = CELL_BYTES;
+      fixed_len  = CELL_BYTES;
       next_frame = f_len.size();
       make_frame(1, 0);
       fixed_len = 0;
@@ -1350,7 +1352,7 @@ module tb;
       close_start[0] = cyc;
       qm_ack_delay[0] = 0;
       hold_abandoned[0] = 0;
-      drn_close_req[0] <= 1'b1;
+      drn_close_req[0]   <= 1'b1;
       drn_close_trunc[0] <= 1'b1;
       drn_rd_start_ok[0] <= 1'b0;
       while (f_state[cut_frame] != F_TRUNCATED && waited < WAIT_LIMIT) begin
@@ -1365,10 +1367,12 @@ module tb;
       owed_at_first = tail_owed[0];
       if (waited >= WAIT_LIMIT) fail("tail: frames did not end");
       else if (tail_takes == 0) fail("tail: the cut was never handed to the tail");
-      else if (owed_at_first == 0) fail("tail: the next frame started only after the tail was freed");
+      else if (owed_at_first == 0)
+        fail("tail: the next frame started only after the tail was freed");
       else passed++;
-      $display("tail: next first beat %0d cycles after the truncating beat, %0d tail cells still owed",
-               cyc - trunc_cyc, owed_at_first);
+      $display(
+          "tail: next first beat %0d cycles after the truncating beat, %0d tail cells still owed",
+          cyc - trunc_cyc, owed_at_first);
       tail_pct = 100;
       cut_take_pct = 70;
       disp_pct = 50;
