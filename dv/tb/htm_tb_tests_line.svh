@@ -601,6 +601,274 @@ task automatic test_drain_start_deficit();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// UPLINK ROUNDS WITH SMALL QUANTA
+// Classes 1 and 2 share level 6 with quanta of 20 and 87 bytes, hundreds of rounds below their
+// frames. Every uplink serves a row of its own that holds two frames of each class, one port to
+// each VOQ, and all of them fit one window. Rounds in which no class can send take no time, so
+// the frames must follow one another as fast as the read path allows.
+localparam int TinyQuantumA = 20;  // class 1
+localparam int TinyQuantumB = 87;  // class 2
+localparam int TinyFrames = 2;  // of each class in every row
+localparam int TinySettleNs = 1000;
+localparam int TinySlotNs = 4636;
+localparam int TinyLossyFloor = 16;  // builds too small for the backlog as lossy frames
+localparam logic [15:0] RegLossyFloor = 16'h0048;
+
+// Cells the backlog takes against what lossy frames may hold at the reset thresholds. Where it
+// passes half of that, the lossless classes become lossy and LOSSY_FLOOR falls, so that no cell
+// of the backlog is refused.
+task automatic tiny_make_room(input int cells);
+  /*verilator no_inline_task*/
+  int room;
+  room = model.shared_pool();
+  if (NUM_CELLS - NUM_BANKS * model.lossy_floor < room)
+    room = NUM_CELLS - NUM_BANKS * model.lossy_floor;
+  $display("backlog of %0d cells, %0d cells open to lossy frames", cells, room);
+  if (2 * cells <= room) return;
+  adm_shadow_from_model();
+  foreach (adm_lossless[c]) adm_lossless[c] = 0;
+  adm_write_shadows();
+  adm_commit_now(0, "every class lossy");
+  u_apb.write_ok(RegLossyFloor, TinyLossyFloor);
+  model.lossy_floor = TinyLossyFloor;
+  repeat (4) @(posedge clk);
+endtask
+
+// Whether a frame of the row that was enqueued by a cycle and had not started would meet the
+// selection rule then, with nothing selected behind the frame in progress
+function automatic int tiny_fitting_head(input int row, input longint at_cycle,
+                                          input longint busy_until, input longint deadline_ns);
+  longint t;
+  longint start;
+  frame_t f;
+  int row_ids[$];
+  t = cycle_to_ns(at_cycle);
+  start = (busy_until > t + LineSelectLeadNs) ? busy_until : t + LineSelectLeadNs;
+  if (!model.frames_of_row.exists(row)) return -1;
+  row_ids = model.frames_of_row[row];
+  foreach (row_ids[k]) begin
+    f = model.frames[row_ids[k]];
+    if (!rate_in_run(row_ids[k]) || f.arrive_last_cycle + EnqueueAllowance > at_cycle) continue;
+    if (f.departures > 0 && f.leave_first_cycle <= at_cycle) continue;
+    if (start + model.frame_wire_ns(f.len) <= deadline_ns - LineSelectMarginNs) return row_ids[k];
+  end
+  return -1;
+endfunction
+
+// Idle cycles from the last beat of a frame to the first beat of the next, wherever a frame of
+// the row met the selection rule at that last beat. A frame selected ahead becomes the output's
+// next read when the last cell of the frame before it is read, and is at the egress within
+// 2 x NUM_OUTPUTS + 3 read cycles and 5 more. One selected only then is no worse off than at a
+// circuit_ready, which allows DrainStartLimit. The larger of the two bounds the gap.
+function automatic int tiny_gap_limit();
+  int read_path;
+  read_path = 2 * NUM_OUTPUTS + 3 + 5;
+  return (read_path > DrainStartLimit) ? read_path : DrainStartLimit;
+endfunction
+
+task automatic tiny_check_gaps(output int checked, output int late, output int worst);
+  /*verilator no_inline_task*/
+  int ids[$];
+  int head;
+  int gap;
+  longint busy_until;
+  window_t w;
+  frame_t a;
+  frame_t b;
+  checked = 0;
+  late = 0;
+  worst = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.down_cycle >= 0 || traffic.sink_mode[w.uplink] != 0) continue;
+    ids.delete();
+    foreach (model.frames[k])
+      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
+        ids.push_back(k);
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    foreach (ids[k]) begin
+      a = model.frames[ids[k]];
+      if (a.truncated) continue;
+      busy_until = a.leave_first_ns + model.frame_wire_ns(a.len);
+      head = tiny_fitting_head(w.row, a.leave_last_cycle, busy_until, w.deadline_ns);
+      if (head < 0) continue;
+      checked++;
+      if (k + 1 >= ids.size()) begin
+        late++;
+        check(0, $sformatf(
+              "uplink %0d (row %0d): frame of %0d bytes ends in cycle %0d and none follows in the window, frame of %0d bytes class %0d fits",
+              w.uplink, w.row, a.len, a.leave_last_cycle, model.frames[head].len,
+              model.frames[head].cls));
+        continue;
+      end
+      b = model.frames[ids[k+1]];
+      gap = int'(b.leave_first_cycle - a.leave_last_cycle - 1);
+      if (gap > worst) worst = gap;
+      if (gap > tiny_gap_limit()) begin
+        late++;
+        check(0, $sformatf(
+              "uplink %0d (row %0d): %0d idle cycles after a class %0d frame of %0d bytes (last beat cycle %0d) before a class %0d frame of %0d bytes, limit %0d",
+              w.uplink, w.row, gap, a.cls, a.len, a.leave_last_cycle, b.cls, b.len,
+              tiny_gap_limit()));
+      end
+    end
+  end
+endtask
+
+// Service order in the first window of each uplink. Both classes start at zero deficit with
+// every frame waiting, so the k-th frame of class c can go in round ceil(bytes of its first k
+// frames / quantum), and the frames must leave in the order of those rounds.
+task automatic tiny_check_rounds(output int out_of_order);
+  /*verilator no_inline_task*/
+  int ids[$];
+  int voq[$];
+  int round_of[int];
+  longint bytes;
+  int quantum;
+  int last_round;
+  int last_id;
+  window_t w;
+  out_of_order = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.slot_count != 1) continue;
+    round_of.delete();
+    for (int c = 0; c < NumClasses; c++) begin
+      if (c != 1 && c != 2) continue;
+      quantum = (c == 1) ? TinyQuantumA : TinyQuantumB;
+      voq = model.frames_of_row[w.row];
+      voq = voq.find(item) with (rate_in_run(item) && model.frames[item].cls == c);
+      voq.sort() with (model.frames[item].arrive_last_cycle);
+      bytes = 0;
+      foreach (voq[k]) begin
+        bytes += model.frames[voq[k]].len;
+        round_of[voq[k]] = int'((bytes + quantum - 1) / quantum);
+      end
+    end
+    ids.delete();
+    foreach (model.frames[k])
+      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
+        ids.push_back(k);
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    last_round = 0;
+    last_id = -1;
+    foreach (ids[k]) begin
+      if (!round_of.exists(ids[k])) continue;
+      if (round_of[ids[k]] < last_round) begin
+        out_of_order++;
+        check(0, $sformatf(
+              "uplink %0d (row %0d): class %0d frame of %0d bytes (round %0d) leaves after class %0d frame of %0d bytes (round %0d)",
+              w.uplink, w.row, model.frames[ids[k]].cls, model.frames[ids[k]].len,
+              round_of[ids[k]], model.frames[last_id].cls, model.frames[last_id].len, last_round));
+      end else begin
+        last_round = round_of[ids[k]];
+        last_id = ids[k];
+      end
+    end
+  end
+endtask
+
+task automatic test_wdrr_small_quanta();
+  /*verilator no_inline_task*/
+  htm_tb_rng rng;
+  int rows[NUM_PORTS];
+  int order[$];
+  int pick;
+  int sent;
+  int left;
+  int checked;
+  int late;
+  int worst;
+  int out_of_order;
+  int waiting;
+  longint backlog_ns;
+  string classes;
+  int ids[$];
+  longint start_cycle;
+  window_t w;
+
+  rng = new(seed * 64 + 52);
+  start_cycle = longint'(cycle);
+  check_utilization = 0;
+  ends_with_drain = 0;
+  tiny_make_room(NUM_PORTS * 2 * TinyFrames * cells_of(MaxFrame));
+  line_class_service(1, DeficitLevel, TinyQuantumA);
+  line_class_service(2, DeficitLevel, TinyQuantumB);
+
+  // a row of its own for every uplink
+  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
+  foreach (rows[u]) begin
+    pick = rng.range(0, order.size() - 1);
+    rows[u] = order[pick];
+    order.delete(pick);
+  end
+
+  // class 1 of the row of uplink u from port u, class 2 from the next port
+  sent = 0;
+  for (int n = 0; n < TinyFrames; n++)
+  foreach (rows[u]) begin
+    model.send_directed(u, rows[u], 1, rng.range(DeficitLenMin, MaxFrame));
+    model.send_directed((u + 1) % NUM_PORTS, rows[u], 2, rng.range(DeficitLenMin, MaxFrame));
+    sent += 2;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  wait_ns(TinySettleNs);
+
+  // one slot for every uplink from idle
+  u_optical.gap_min_ns = DeficitReadyMinNs;
+  u_optical.gap_max_ns = DeficitReadyMaxNs;
+  sched_slot(0, TinySlotNs, rows);
+  sched_start(1, 1000, 100);
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  // the first window of each uplink, which has time for its whole row
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.slot_count != 1) continue;
+    waiting = 0;
+    backlog_ns = 0;
+    foreach (model.frames[k])
+      if (rate_in_run(k) && model.frames[k].dest == w.row &&
+          model.frames[k].arrive_last_cycle + EnqueueAllowance <= w.open_cycle) begin
+        waiting++;
+        backlog_ns += model.frame_wire_ns(model.frames[k].len);
+      end
+    check(waiting == 2 * TinyFrames && w.open_ns + LineSelectLeadNs + backlog_ns <=
+          w.deadline_ns - LineSelectMarginNs, $sformatf(
+          "uplink %0d (row %0d): %0d frames of %0d ns waiting at the ready, window of %0d ns",
+          w.uplink, w.row, waiting, backlog_ns, w.deadline_ns - w.open_ns));
+    ids.delete();
+    foreach (model.frames[k])
+      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
+        ids.push_back(k);
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    classes = "";
+    foreach (ids[k])
+      classes = $sformatf("%s %0d/%0d@%0d..%0d", classes, model.frames[ids[k]].cls,
+                          model.frames[ids[k]].len,
+                          model.frames[ids[k]].leave_first_cycle - w.open_cycle,
+                          model.frames[ids[k]].leave_last_cycle - w.open_cycle);
+    $display("uplink %0d row %0d: ready in cycle %0d, frames (class/bytes@cycles after ready):%s",
+             w.uplink, w.row, w.open_cycle, classes);
+  end
+  left = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE &&
+        (model.frames[i].departures == 0 || model.frames[i].out >= NUM_PORTS))
+      left++;
+  check(left == 0, $sformatf("%0d of %0d frames did not leave on their uplink", left, sent));
+
+  tiny_check_gaps(checked, late, worst);
+  $display("gaps after a frame with a fitting frame waiting: %0d, %0d over %0d cycles, largest %0d cycles",
+           checked, late, tiny_gap_limit(), worst);
+  check(checked > 0, "no frame ended with a fitting frame waiting");
+  tiny_check_rounds(out_of_order);
+  $display("frames out of round order in the first windows: %0d (target 0)", out_of_order);
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 task automatic tests_line(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -609,6 +877,7 @@ task automatic tests_line(input string name, output bit found);
     "pair_tail": test_pair_tail();
     "prio_strict": test_prio_strict();
     "drain_start_deficit": test_drain_start_deficit();
+    "wdrr_small_quanta": test_wdrr_small_quanta();
     default: found = 1'b0;
   endcase
 endtask
