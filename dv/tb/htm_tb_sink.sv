@@ -29,6 +29,10 @@ package htm_tb_sink_pkg;
   localparam int CloseSpareSteps = 10;
   int close_holds;
   int close_spare_hits[CloseSpareSteps];
+
+  // sink mode 8: tready low from hold_from to hold_to, both cycles included
+  longint hold_from[MaxOutputs];
+  longint hold_to[MaxOutputs];
 endpackage
 
 module htm_tb_sink #(
@@ -318,6 +322,7 @@ module htm_tb_sink #(
               tready <= 1'b0;
             end
           end
+          8: tready <= c + 1 < hold_from[OUTPUT] || c + 1 > hold_to[OUTPUT];
           default: tready <= 1'b1;
         endcase
     end

@@ -1730,6 +1730,146 @@ task automatic test_p4_close_stall();
         htm_tb_sink_pkg::CloseSpareMin + htm_tb_sink_pkg::CloseSpareSteps - 1, fewest));
 endtask
 
+// DRAIN START AFTER A TRUNCATED FRAME
+// Uplink 0 serves row 3 in slot 0 and row 5 in slot 1 of 2 us each, with circuit_ready about
+// two cycles after every boundary. A maximum frame of row 3 waits for slot 0 and starts there.
+// In the first phase the sink holds tready low from 40 cycles after the boundary until 3
+// cycles past the deadline, so the frame is truncated at the deadline with most of its cells
+// unsent. In the second phase circuit_down cuts it 200 beats in. Each time a 64-byte frame of
+// row 5 arrives 200 cycles into slot 0, and slot 1 must start it within DrainStartLimit of its
+// circuit_ready.
+localparam int TruncRow = 3;
+localparam int TruncNextRow = 5;
+localparam int TruncSlotNs = 2000;
+localparam int TruncGuardNs = 100;
+localparam int TruncReadyNs = 4;  // circuit_ready one or two cycles after the boundary
+localparam int TruncHoldAfter = 40;  // cycles from the boundary to the start of the hold
+localparam int TruncHoldPast = 3;  // cycles past the deadline cycle that the hold lasts
+localparam int TruncShortAfter = 200;  // cycles into slot 0 at which the short frame is sent
+localparam int TruncDownBeats = 200;
+localparam int TruncSinkHold = 8;  // sink mode with tready low over a span of cycles
+localparam int TruncSelectLeadNs = 48;  // selection rule, ns ahead of the selection
+
+function automatic longint trunc_cycle_of(input longint ns);
+  return (ns * 12 + 24) / 25;
+endfunction
+
+// Until the controller is in the given slot, then the cycle of that slot's boundary
+task automatic trunc_wait_slot(input int s, output longint boundary_cycle);
+  /*verilator no_inline_task*/
+  @(posedge clk);
+  while (!u_optical.running || u_optical.slot != s) @(posedge clk);
+  boundary_cycle = trunc_cycle_of(u_optical.slot_start);
+endtask
+
+function automatic int trunc_frame(input int row, input int len, input longint after_cycle);
+  foreach (model.frames[i])
+  if (rate_in_run(i) && model.frames[i].dest == row && model.frames[i].len == len &&
+      model.frames[i].arrive_first_cycle >= after_cycle)
+    return i;
+  return -1;
+endfunction
+
+// The window of slot 1 that follows a truncation, and its first beat against the target
+task automatic trunc_check_phase(input string cause, input longint long_sent_cycle,
+                                 input longint short_sent_cycle, input longint next_boundary);
+  /*verilator no_inline_task*/
+  int long_id;
+  int short_id;
+  int index;
+  window_t w;
+  frame_t f;
+  long_id = trunc_frame(TruncRow, MaxFrame, long_sent_cycle);
+  short_id = trunc_frame(TruncNextRow, MinFrame, short_sent_cycle);
+  index = -1;
+  foreach (model.windows[i])
+    if (index < 0 && model.windows[i].uplink == 0 && model.windows[i].open_cycle >= next_boundary)
+      index = i;
+  check(long_id >= 0 && short_id >= 0 && index >= 0, $sformatf(
+        "%s: frames %0d and %0d, window %0d not found", cause, long_id, short_id, index));
+  if (long_id < 0 || short_id < 0 || index < 0) return;
+
+  f = model.frames[long_id];
+  $display("%s: frame of %0d bytes on uplink %0d, first beat in cycle %0d, last in cycle %0d, truncated %0d",
+           cause, f.len, f.out, f.leave_first_cycle, f.leave_last_cycle, f.truncated);
+  check(f.departures == 1 && f.out == 0 && f.truncated, $sformatf(
+        "%s: frame of row %0d not truncated on uplink 0 (output %0d, marker %0d)", cause,
+        TruncRow, f.out, f.truncated));
+
+  w = model.windows[index];
+  f = model.frames[short_id];
+  check(w.row == TruncNextRow && w.down_cycle < 0 &&
+        f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
+        w.open_ns + TruncSelectLeadNs + model.frame_wire_ns(f.len) <=
+            w.deadline_ns - SelectMarginNs,
+        $sformatf("%s: window of row %0d opened in cycle %0d without a fitting frame waiting",
+                  cause, w.row, w.open_cycle));
+  $display("%s: uplink 0 row %0d ready %0d cycles after the boundary, first beat %0d cycles after ready (target %0d)",
+           cause, w.row, w.open_cycle - next_boundary, sched_drain_start_of(index),
+           DrainStartLimit);
+  check(sched_drain_start_of(index) <= DrainStartLimit, $sformatf(
+        "uplink 0 (row %0d) after a frame truncated by %s: first beat %0d cycles after circuit_ready",
+        w.row, cause, sched_drain_start_of(index)));
+endtask
+
+task automatic test_drain_start_after_trunc();
+  /*verilator no_inline_task*/
+  int rows[NUM_PORTS];
+  longint boundary;
+  longint deadline_ns;
+  longint long_sent[2];
+  longint short_sent[2];
+  longint next_boundary[2];
+  logic [31:0] v;
+  exact_drops = 1;
+  check_drain_start = 0;
+  u_optical.gap_min_ns = TruncReadyNs;
+  u_optical.gap_max_ns = TruncReadyNs;
+  sched_no_entries(rows);
+  rows[0] = TruncRow;
+  sched_slot(0, TruncSlotNs, rows);
+  rows[0] = TruncNextRow;
+  sched_slot(1, TruncSlotNs, rows);
+  sched_start(2, 1000, TruncGuardNs);
+
+  for (int phase = 0; phase < 2; phase++) begin
+    // the long frame of row 3 arrives in slot 1, out of its window
+    trunc_wait_slot(1, boundary);
+    long_sent[phase] = longint'(cycle);
+    model.send_directed(0, TruncRow, 0, MaxFrame);
+
+    // slot 0: the sink holds the frame past the deadline, or the circuit is lost in it
+    boundary = trunc_cycle_of(u_optical.slot_end);
+    deadline_ns = u_optical.slot_end + TruncSlotNs - TruncGuardNs;
+    if (phase == 0) begin
+      htm_tb_sink_pkg::hold_from[0] = boundary + TruncHoldAfter;
+      htm_tb_sink_pkg::hold_to[0] = trunc_cycle_of(deadline_ns) + TruncHoldPast;
+      traffic.sink_mode[0] = TruncSinkHold;
+    end else begin
+      traffic.sink_mode[0] = 0;
+      u_optical.mid_frame_pct = 100;
+      u_optical.mid_frame_uplinks = 1;
+      u_optical.mid_frame_beats = TruncDownBeats;
+    end
+    while (longint'(cycle) < boundary + TruncShortAfter) @(posedge clk);
+    u_optical.mid_frame_pct = 0;
+    short_sent[phase] = longint'(cycle);
+    model.send_directed(1, TruncNextRow, 0, MinFrame);
+
+    // slot 1 serves row 5 into a ready sink
+    trunc_wait_slot(1, next_boundary[phase]);
+  end
+  traffic.sink_mode[0] = 0;
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  trunc_check_phase("the deadline", long_sent[0], short_sent[0], next_boundary[0]);
+  trunc_check_phase("circuit_down", long_sent[1], short_sent[1], next_boundary[1]);
+  read_reg(16'(RegOutCounters + 16'h0C), v);
+  $display("uplink 0 TRUNCATED %0d (expected 2)", v);
+  check(v == 2, $sformatf("uplink 0 TRUNCATED %0d, expected 2", v));
+endtask
+
 task automatic tests_sched(input string name, output bit found);
   /*verilator no_inline_task*/
   longint start_cycle;
@@ -1741,7 +1881,7 @@ task automatic tests_sched(input string name, output bit found);
                    "sched_stall_sweep", "sched_copy", "sched_handback_lead", "sched_down_first",
                    "sched_no_ready", "sched_all_open", "sched_drain_start_bus",
                    "sched_all_open_bus", "sched_handback_idle", "commit_alias",
-                   "copy_read_last", "p4_close_stall"})
+                   "copy_read_last", "p4_close_stall", "drain_start_after_trunc"})
     check_utilization = 0;
   start_cycle = longint'(cycle);
   case (name)
@@ -1764,6 +1904,7 @@ task automatic tests_sched(input string name, output bit found);
     "commit_alias": test_commit_alias();
     "copy_read_last": test_copy_read_last();
     "p4_close_stall": test_p4_close_stall();
+    "drain_start_after_trunc": test_drain_start_after_trunc();
     "sched_drain_start_bus": begin
       sched_bus_bursts = 1;
       test_sched_drain_start();
