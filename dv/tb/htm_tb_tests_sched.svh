@@ -1735,9 +1735,10 @@ endtask
 // two cycles after every boundary. A maximum frame of row 3 waits for slot 0 and starts there.
 // In the first phase the sink holds tready low from 40 cycles after the boundary until 3
 // cycles past the deadline, so the frame is truncated at the deadline with most of its cells
-// unsent. In the second phase circuit_down cuts it 200 beats in. Each time a 64-byte frame of
-// row 5 arrives 200 cycles into slot 0, and slot 1 must start it within DrainStartLimit of its
-// circuit_ready.
+// unsent. In the second phase circuit_down cuts it 200 beats in. In the third the sink holds
+// it from the same cycle as in the first, circuit_down comes 50 ns before the deadline and the
+// sink takes beats again 8 cycles after the down. Each time a 64-byte frame of row 5 arrives
+// 200 cycles into slot 0, and slot 1 must start it within DrainStartLimit of its circuit_ready.
 localparam int TruncRow = 3;
 localparam int TruncNextRow = 5;
 localparam int TruncSlotNs = 2000;
@@ -1747,6 +1748,8 @@ localparam int TruncHoldAfter = 40;  // cycles from the boundary to the start of
 localparam int TruncHoldPast = 3;  // cycles past the deadline cycle that the hold lasts
 localparam int TruncShortAfter = 200;  // cycles into slot 0 at which the short frame is sent
 localparam int TruncDownBeats = 200;
+localparam int TruncDownLeadNs = 50;  // circuit_down this far ahead of the deadline
+localparam int TruncDownHold = 8;  // cycles past the circuit_down cycle that the hold lasts
 localparam int TruncSinkHold = 8;  // sink mode with tready low over a span of cycles
 localparam int TruncSelectLeadNs = 48;  // selection rule, ns ahead of the selection
 
@@ -1795,6 +1798,11 @@ task automatic trunc_check_phase(input string cause, input longint long_sent_cyc
   check(f.departures == 1 && f.out == 0 && f.truncated, $sformatf(
         "%s: frame of row %0d not truncated on uplink 0 (output %0d, marker %0d)", cause,
         TruncRow, f.out, f.truncated));
+  if (cause != "the deadline")
+    check(f.window >= 0 && model.windows[f.window].down_cycle >= 0 &&
+          f.leave_last_cycle > model.windows[f.window].down_cycle, $sformatf(
+          "%s: frame of row %0d ended in cycle %0d without a circuit_down before it", cause,
+          TruncRow, f.leave_last_cycle));
 
   w = model.windows[index];
   f = model.frames[short_id];
@@ -1817,9 +1825,9 @@ task automatic test_drain_start_after_trunc();
   int rows[NUM_PORTS];
   longint boundary;
   longint deadline_ns;
-  longint long_sent[2];
-  longint short_sent[2];
-  longint next_boundary[2];
+  longint long_sent[3];
+  longint short_sent[3];
+  longint next_boundary[3];
   logic [31:0] v;
   exact_drops = 1;
   check_drain_start = 0;
@@ -1832,7 +1840,7 @@ task automatic test_drain_start_after_trunc();
   sched_slot(1, TruncSlotNs, rows);
   sched_start(2, 1000, TruncGuardNs);
 
-  for (int phase = 0; phase < 2; phase++) begin
+  for (int phase = 0; phase < 3; phase++) begin
     // the long frame of row 3 arrives in slot 1, out of its window
     trunc_wait_slot(1, boundary);
     long_sent[phase] = longint'(cycle);
@@ -1845,14 +1853,23 @@ task automatic test_drain_start_after_trunc();
       htm_tb_sink_pkg::hold_from[0] = boundary + TruncHoldAfter;
       htm_tb_sink_pkg::hold_to[0] = trunc_cycle_of(deadline_ns) + TruncHoldPast;
       traffic.sink_mode[0] = TruncSinkHold;
-    end else begin
+    end else if (phase == 1) begin
       traffic.sink_mode[0] = 0;
       u_optical.mid_frame_pct = 100;
       u_optical.mid_frame_uplinks = 1;
       u_optical.mid_frame_beats = TruncDownBeats;
+    end else begin
+      // the ready comes TruncReadyNs after the boundary and the loss is timed from it
+      u_optical.down_pct = 100;
+      u_optical.loss_min_ns = TruncSlotNs - TruncGuardNs - TruncReadyNs - TruncDownLeadNs;
+      u_optical.loss_max_ns = u_optical.loss_min_ns;
+      htm_tb_sink_pkg::hold_from[0] = boundary + TruncHoldAfter;
+      htm_tb_sink_pkg::hold_to[0] = trunc_cycle_of(deadline_ns - TruncDownLeadNs) + TruncDownHold;
+      traffic.sink_mode[0] = TruncSinkHold;
     end
     while (longint'(cycle) < boundary + TruncShortAfter) @(posedge clk);
     u_optical.mid_frame_pct = 0;
+    u_optical.down_pct = 0;
     short_sent[phase] = longint'(cycle);
     model.send_directed(1, TruncNextRow, 0, MinFrame);
 
@@ -1865,9 +1882,11 @@ task automatic test_drain_start_after_trunc();
 
   trunc_check_phase("the deadline", long_sent[0], short_sent[0], next_boundary[0]);
   trunc_check_phase("circuit_down", long_sent[1], short_sent[1], next_boundary[1]);
+  trunc_check_phase("circuit_down near the deadline", long_sent[2], short_sent[2],
+                    next_boundary[2]);
   read_reg(16'(RegOutCounters + 16'h0C), v);
-  $display("uplink 0 TRUNCATED %0d (expected 2)", v);
-  check(v == 2, $sformatf("uplink 0 TRUNCATED %0d, expected 2", v));
+  $display("uplink 0 TRUNCATED %0d (expected 3)", v);
+  check(v == 3, $sformatf("uplink 0 TRUNCATED %0d, expected 3", v));
 endtask
 
 task automatic tests_sched(input string name, output bit found);
