@@ -184,7 +184,11 @@ package htm_tb_pkg;
     int xoff_delay_ns;  // MAC response to XOFF, negative ignores XOFF
     int xoff_delay_max_ns;  // above xoff_delay_ns, a delay drawn at each XOFF rise
     int cell_gap;  // idle cycles between the cells of a frame, 0 for back-to-back beats
-    int sink_mode[];  // 0 always ready, 1 line rate, 2 random, 3 random stalls
+    // Sink modes: 0 always ready, 1 line rate, 2 random, 3 random stalls, 4 nearly stopped
+    // around each deadline, 5 line rate with one planned stall a window, 6 first beat of each
+    // window held a cycle, 7 first beats near the deadline held to a set time to spare, 8 low
+    // over a span of cycles
+    int sink_mode[];
     bit sink_ready_in_reset;  // tready high through the reset period as well
     int period_cycles[];  // per port, a frame start exactly every N cycles, 0 for paced load
     int period_skew[];  // per port, cycles added to period_origin
