@@ -67,13 +67,14 @@ a commit was applied.
 
 Sinks hold ``tready`` high (bus rate), pace it to line rate, drop it at random,
 stall for random runs of cycles, or nearly stop it from 300 ns before each
-deadline. Three more patterns serve the schedule tests. One paces to line rate
+deadline. Four more patterns serve the schedule tests. One paces to line rate
 and stalls once a window, from a planned offset before the deadline cycle, on
 the next first, middle or last beat. Another holds the first beat offered in
 each window for one cycle. The third, in the last 150 ns before each
 deadline, holds the first beat of the next frame until that frame has a set
 time to spare (0 to 9 ns, one more at each hold) and lets every other beat
-there wait a cycle. Sinks drive ``tready`` low in the reset period
+there wait a cycle. The fourth holds ``tready`` low over a set range of
+cycles, both ends included. Sinks drive ``tready`` low in the reset period
 unless a test asks for them to hold it high there too, which AXI4-Stream
 allows.
 
@@ -227,111 +228,121 @@ model, checks ``REWOUND`` and bounds ``STARVED`` (see below). It also checks tha
 no packet-path frame of a row starts within ``HANDBACK_NS`` before a slot
 that serves the row, which the scoreboard cannot see at the first beat.
 
-===================  ================================================================
-test                 stimulus and checks
-===================  ================================================================
-sched_util           two uplinks into line-rate sinks, slots of 20 us, four ports
-                     at 100% and then 50% to the four rows they serve. Utilization
-                     and tail waste, at least six windows with backlog over capacity
-sched_commits        1,000 schedule commits under 20% load, each a table of one to
-                     three slots of 1,024 to 1,280 ns whose rows move on. Every frame
-                     against the expected table, ``EPOCH_LO_ACT`` after each commit,
-                     the number applied
-sched_drain_start    ``circuit_ready`` of every uplink in the boundary cycle, and a
-                     commit every third slot that turns the rows by one uplink.
-                     Drain start over all windows and over those at commit
-                     boundaries
-sched_short_slot     slots of 1,024 ns (written as 500) with a guard of 400 ns and
-                     heads of 7,400 bytes or more, then short frames of class 0
-                     behind them, then long slots. Nothing sent that does not fit,
-                     the short frames passed to, no long frame in a short slot
-sched_down_midframe  row 5 with frames of four classes, circuit lost three beats
-                     into a frame on uplink 0, then uplink 3 (through the remap
-                     table) and a long slot in which two classes starve. One
-                     truncation, the rest leave later on uplink 3 and the packet
-                     path, in order
-sched_handback       maximum frames of one VOQ, starved onto a packet path ready
-                     40% of cycles, ``HANDBACK_NS`` of 300, a 12 us slot without the
-                     row and a 16 us slot with it. ``STARVED`` exactly 2, a window
-                     opening with a packet-path frame in flight, the row back on its
-                     uplink
-sched_remap          default schedule at 40% load with 16 remap commits, some with
-                     two destinations of one slot on one row. Rows of every frame,
-                     ``DUP_ROW``, ``COMMITS``
-sched_sinks          eight uplinks with six sink patterns, rows loaded past what the
-                     uplinks carry in 10 us slots. No complete frame whose beats the
-                     sink never held ends after its deadline, frames stalled into it
-                     are truncated
-sched_jitter         ready 0 to 5 us after the boundary of 5 us slots, loss within
-                     400 ns of ready or mid-frame, downs before ready, second
-                     readies, ready with down. Every frame against its window
-sched_stall_sweep    port p fills row p at line rate, uplink u serves row u in slots
-                     of 1,200 ns, sinks paced to line rate. Each sink stalls once a
-                     window for 1 to 64 cycles, from 0 to 48 cycles (100 ns) before
-                     the deadline cycle, on a first, middle or last beat, two
-                     passes over every offset and kind. The truncation rule on
-                     every frame, a stall begun at every offset and at 20 or more
-                     offsets for each kind
-sched_copy           tables of 64 slots, half written as 100 to 156 ns. Twelve
-                     rounds of a table that changes every entry, then a second
-                     commit 0 to 88 cycles after its flip, alone or after writes
-                     to slots 0 and 1. Every frame against the model's table,
-                     shadow slots 0, 1, 31 and 63 read back as the live table at
-                     once, the whole active table every third round,
-                     ``EPOCH_LO_ACT``, every APB wait within the bound
-sched_handback_lead  row 6 class 2 with maximum frames from two ports, starved onto
-                     a packet path paced to line rate. A table opening the row is
-                     committed 24 ns inside and 24 ns outside the commit lead
-                     (``HANDBACK_NS`` + 32 ns), then a 1,024 ns slot comes before
-                     the slot of the row for two rounds, circuits up in the
-                     boundary cycle. Per case a maximum packet-path frame of the
-                     row in flight at the handback start, drain start, the
-                     boundary at which each commit applied
-sched_down_first     row 5 with frames of 1,500 to 3,000 bytes. The sink of uplink 0
-                     holds the first beat one cycle and ``circuit_down`` comes in
-                     the cycle it is taken. One frame, truncated, on uplink 0, the
-                     row on uplink 4 in the next slot, order kept
-sched_no_ready       row 6 starved onto the packet path, a slot that gives it to
-                     uplink 2 without ``circuit_ready``. No uplink frame, no
-                     packet-path frame of the row started from the handback lead
-                     to the end of that slot, the packet path serving the row again
-                     in the next slot
-sched_all_open       two slots of 2 us give uplink u rows u and u + 8, every
-                     circuit up in the boundary cycle. All uplinks of a slot open in
-                     one cycle, drain start on each uplink over at least eight
-                     windows with a frame waiting
-sched_handback_idle  row 9 class 7 starved onto the packet path (``STARVE_NS`` 200) by
-                     every port at 25% with frames of 64 to 200 bytes, then a table of
-                     one 1,500 ns slot giving the row to uplink 0, committed with no
-                     schedule running and its epoch 208 to 508 ns ahead (drawn from
-                     the seed), inside the handback lead of 1,180 ns. No packet-path
-                     frame of the row starts after the ``COMMIT`` write until that slot
-                     ends
-commit_alias         the default schedule under 20% load. Three rounds commit the live
-                     table, then write ``COMMIT`` at 0x0011, 0x0012 and 0x0013 with the
-                     schedule and remap bits 0 to 3 cycles after that commit applies,
-                     during the schedule copy. The write must wait, then the pending
-                     bits, ``EPOCH_LO_ACT`` and the remap swap it commits as for 0x0010
-copy_read_last       two-slot tables that differ in every word of their slots,
-                     committed 41 times. After each flip one shadow word is read with
-                     its setup phase 16 to 56 cycles after the boundary cycle, one
-                     offset per commit. Every read returns the live table, and the
-                     sweep must cross the end of the copy (some reads wait, some not)
-p4_close_stall       NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096. Port p sends frames of
-                     64 to 1,700 bytes to row p at 50%, uplink p serves it in slot 0
-                     of 1,100 and 1,024 ns, so every window ends with a backlog. Each
-                     uplink sink holds the first beat offered in the last 150 ns until
-                     the frame has 0 to 9 ns to spare. Every time to spare reached
-                     twice or more, the truncation rule, fit and deadline of every frame
-sched_*_bus          ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
-                     ``sched_drain_start`` and ``sched_all_open`` with every port at
-                     bus rate (back-to-back beats) from 300 ns before to 200 ns
-                     after each slot boundary, so first-cell reads meet a write on
-                     every port. The same checks, and every port has a beat valid
-                     in every cycle from 8 cycles before the boundary cycle to 24
-                     after it at 16 boundaries (8 in ``sched_all_open_bus``) or
-                     more
-===================  ================================================================
+=======================  ================================================================
+test                     stimulus and checks
+=======================  ================================================================
+sched_util               two uplinks into line-rate sinks, slots of 20 us, four ports
+                         at 100% and then 50% to the four rows they serve. Utilization
+                         and tail waste, at least six windows with backlog over capacity
+sched_commits            1,000 schedule commits under 20% load, each a table of one to
+                         three slots of 1,024 to 1,280 ns whose rows move on. Every frame
+                         against the expected table, ``EPOCH_LO_ACT`` after each commit,
+                         the number applied
+sched_drain_start        ``circuit_ready`` of every uplink in the boundary cycle, and a
+                         commit every third slot that turns the rows by one uplink.
+                         Drain start over all windows and over those at commit
+                         boundaries
+sched_short_slot         slots of 1,024 ns (written as 500) with a guard of 400 ns and
+                         heads of 7,400 bytes or more, then short frames of class 0
+                         behind them, then long slots. Nothing sent that does not fit,
+                         the short frames passed to, no long frame in a short slot
+sched_down_midframe      row 5 with frames of four classes, circuit lost three beats
+                         into a frame on uplink 0, then uplink 3 (through the remap
+                         table) and a long slot in which two classes starve. One
+                         truncation, the rest leave later on uplink 3 and the packet
+                         path, in order
+sched_handback           maximum frames of one VOQ, starved onto a packet path ready
+                         40% of cycles, ``HANDBACK_NS`` of 300, a 12 us slot without the
+                         row and a 16 us slot with it. ``STARVED`` exactly 2, a window
+                         opening with a packet-path frame in flight, the row back on its
+                         uplink
+sched_remap              default schedule at 40% load with 16 remap commits, some with
+                         two destinations of one slot on one row. Rows of every frame,
+                         ``DUP_ROW``, ``COMMITS``
+sched_sinks              eight uplinks with six sink patterns, rows loaded past what the
+                         uplinks carry in 10 us slots. No complete frame whose beats the
+                         sink never held ends after its deadline, frames stalled into it
+                         are truncated
+sched_jitter             ready 0 to 5 us after the boundary of 5 us slots, loss within
+                         400 ns of ready or mid-frame, downs before ready, second
+                         readies, ready with down. Every frame against its window
+sched_stall_sweep        port p fills row p at line rate, uplink u serves row u in slots
+                         of 1,200 ns, sinks paced to line rate. Each sink stalls once a
+                         window for 1 to 64 cycles, from 0 to 48 cycles (100 ns) before
+                         the deadline cycle, on a first, middle or last beat, two
+                         passes over every offset and kind. The truncation rule on
+                         every frame, a stall begun at every offset and at 20 or more
+                         offsets for each kind
+sched_copy               tables of 64 slots, half written as 100 to 156 ns. Twelve
+                         rounds of a table that changes every entry, then a second
+                         commit 0 to 88 cycles after its flip, alone or after writes
+                         to slots 0 and 1. Every frame against the model's table,
+                         shadow slots 0, 1, 31 and 63 read back as the live table at
+                         once, the whole active table every third round,
+                         ``EPOCH_LO_ACT``, every APB wait within the bound
+sched_handback_lead      row 6 class 2 with maximum frames from two ports, starved onto
+                         a packet path paced to line rate. A table opening the row is
+                         committed 24 ns inside and 24 ns outside the commit lead
+                         (``HANDBACK_NS`` + 32 ns), then a 1,024 ns slot comes before
+                         the slot of the row for two rounds, circuits up in the
+                         boundary cycle. Per case a maximum packet-path frame of the
+                         row in flight at the handback start, drain start, the
+                         boundary at which each commit applied
+sched_down_first         row 5 with frames of 1,500 to 3,000 bytes. The sink of uplink 0
+                         holds the first beat one cycle and ``circuit_down`` comes in
+                         the cycle it is taken. One frame, truncated, on uplink 0, the
+                         row on uplink 4 in the next slot, order kept
+sched_no_ready           row 6 starved onto the packet path, a slot that gives it to
+                         uplink 2 without ``circuit_ready``. No uplink frame, no
+                         packet-path frame of the row started from the handback lead
+                         to the end of that slot, the packet path serving the row again
+                         in the next slot
+sched_all_open           two slots of 2 us give uplink u rows u and u + 8, every
+                         circuit up in the boundary cycle. All uplinks of a slot open in
+                         one cycle, drain start on each uplink over at least eight
+                         windows with a frame waiting
+sched_handback_idle      row 9 class 7 starved onto the packet path (``STARVE_NS`` 200) by
+                         every port at 25% with frames of 64 to 200 bytes, then a table of
+                         one 1,500 ns slot giving the row to uplink 0, committed with no
+                         schedule running and its epoch 208 to 508 ns ahead (drawn from
+                         the seed), inside the handback lead of 1,180 ns. No packet-path
+                         frame of the row starts after the ``COMMIT`` write until that slot
+                         ends
+commit_alias             the default schedule under 20% load. Three rounds commit the live
+                         table, then write ``COMMIT`` at 0x0011, 0x0012 and 0x0013 with the
+                         schedule and remap bits 0 to 3 cycles after that commit applies,
+                         during the schedule copy. The write must wait, then the pending
+                         bits, ``EPOCH_LO_ACT`` and the remap swap it commits as for 0x0010
+copy_read_last           two-slot tables that differ in every word of their slots,
+                         committed 41 times. After each flip one shadow word is read with
+                         its setup phase 16 to 56 cycles after the boundary cycle, one
+                         offset per commit. Every read returns the live table, and the
+                         sweep must cross the end of the copy (some reads wait, some not)
+p4_close_stall           NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096. Port p sends frames of
+                         64 to 1,700 bytes to row p at 50%, uplink p serves it in slot 0
+                         of 1,100 and 1,024 ns, so every window ends with a backlog. Each
+                         uplink sink holds the first beat offered in the last 150 ns until
+                         the frame has 0 to 9 ns to spare. Every time to spare reached
+                         twice or more, the truncation rule, fit and deadline of every frame
+drain_start_after_trunc  uplink 0 serves row 3 in slot 0 and row 5 in slot 1, both of 2 us
+                         with a guard of 100 ns, ready 4 ns after each boundary. A
+                         9,216-byte frame of row 3 starts in slot 0 three times and is
+                         cut at the deadline while the sink holds ``tready`` low from 40
+                         cycles after the boundary to 3 past the deadline, by
+                         ``circuit_down`` 200 beats in, and by ``circuit_down`` 50 ns
+                         before the deadline while the sink holds it as before until 8
+                         cycles after the down. Each time a 64-byte frame of row 5 waits
+                         for slot 1. Each long frame truncated, the first beat of slot 1
+                         within 24 cycles of its ``circuit_ready``, ``TRUNCATED`` 3
+sched_*_bus              ``sched_drain_start_bus`` and ``sched_all_open_bus`` are
+                         ``sched_drain_start`` and ``sched_all_open`` with every port at
+                         bus rate (back-to-back beats) from 300 ns before to 200 ns
+                         after each slot boundary, so first-cell reads meet a write on
+                         every port. The same checks, and every port has a beat valid
+                         in every cycle from 8 cycles before the boundary cycle to 24
+                         after it at 16 boundaries (8 in ``sched_all_open_bus``) or
+                         more
+=======================  ================================================================
 
 Every schedule test prints the cycles it took from the start of the test
 sequence. Each new test line sets ``+max_cycles`` above that figure plus the
@@ -600,12 +611,13 @@ These top-level tests of the default build run in both simulators:
   cell logs.
 * ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
   at the ports and takes about 15 s a run.
-* ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit`` and
-  ``drain_start_deficit_q1611``, which are short.
+* ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit``,
+  ``drain_start_deficit_q1611``, ``wdrr_small_quanta`` and
+  ``drain_start_after_trunc``, which are short.
 * ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
   ``commit_alias`` and ``copy_read_last``, which reproduce failures at the
-  ports or of bound checkers in short runs. ``p4_close_stall`` runs in the
-  simulator only, as a 4-port build.
+  ports or of bound checkers in short runs. ``p4_close_stall`` and
+  ``p4_c4k_wdrr_small_quanta`` run in the simulator only, as 4-port builds.
 
 The 44 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -1379,6 +1391,14 @@ deficit            4,264 bytes. Port u sends three frames of 6,000 to 9,216 byte
                    24 cycles after its ``circuit_ready``
 drain_start_       the same with quanta of 1,611 and 3,222 bytes, heads of 5,600 to
 deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
+wdrr_small_quanta  classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 20 and 87
+                   bytes. Uplink u serves a random row of its own, which holds two
+                   frames of 6,000 to 9,216 bytes of each class (class 1 from port u,
+                   class 2 from port u + 1), all fitting one slot of 4,636 ns. Every
+                   frame leaves on its uplink, a frame that fits follows the one
+                   before within the larger of the read path (2 x ``NUM_OUTPUTS`` +
+                   8) and 24 cycles, and frames leave in the order of their rounds.
+                   Also run at NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
 =================  ================================================================
 
 The judgement is made from the frames the testbench sent and saw leave. The
