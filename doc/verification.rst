@@ -619,7 +619,7 @@ These top-level tests of the default build run in both simulators:
   ports or of bound checkers in short runs. ``p4_close_stall`` and
   ``p4_c4k_wdrr_small_quanta`` run in the simulator only, as 4-port builds.
 
-The 44 other top-level tests of the default build run in Verilator only:
+The 48 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
 the five ``adm_*`` tests not named above, the six ``disc_*`` tests not named
 above, the four ``ing_*`` tests not named above, the eleven ``rate_*`` tests, ``sched_util``, ``sched_drain_start``,
@@ -636,7 +636,7 @@ simulator with ``make test-one RUN=top.<name>.sim``.
 ========================  ==========  ================================================
 runs                      simulator   reason
 ========================  ==========  ================================================
-44 top-level tests        Verilator   default build, to save CPU time
+48 top-level tests        Verilator   default build, to save CPU time
 ``sched_commits``         simulator   1.2 ms of simulated time, longer than the
                                       wall-clock limit in Verilator
 the sweep builds          simulator   no Verilator build at these sizes
