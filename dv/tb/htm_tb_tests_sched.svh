@@ -1772,10 +1772,122 @@ task automatic tests_sched(input string name, output bit found);
       sched_bus_bursts = 1;
       test_sched_all_open();
     end
+    "sched_start_bus60": test_sched_start_bus60();
     default: found = 1'b0;
   endcase
   if (found) begin
     sched_no_drain();
     $display("test cycles: %0d", longint'(cycle) - start_cycle);
   end
+endtask
+
+// 20. DRAIN START WITH EVERY PORT AT BUS RATE OVER A 60% LOAD
+// Two slots of 2 us give uplink u row A(u) and then row B(u), 16 rows in all, assigned to the
+// uplinks by the seed. Every port sends frames of 64 to 1,500 bytes of any class to those rows
+// at 60% of line rate, and at bus rate from 300 ns before to 200 ns after every boundary.
+// Every circuit comes up in its boundary cycle. Each window whose row holds a frame that fits
+// at the ready must send its first beat within DrainStartLimit cycles of it.
+localparam int StartBus60TrafficNs = 32000;
+localparam int StartBus60FitLeadNs = 48;  // selection lead at the ready, nothing selected yet
+
+// A frame of the row that had arrived EnqueueAllowance cycles before the ready, had not left
+// by then and meets the selection rule at the ready. Frames that never left were discarded.
+function automatic bit sched_start_bus60_fits(input int index);
+  window_t w;
+  frame_t f;
+  int row_ids[$];
+  w = model.windows[index];
+  if (!model.frames_of_row.exists(w.row)) return 0;
+  row_ids = model.frames_of_row[w.row];
+  foreach (row_ids[k]) begin
+    f = model.frames[row_ids[k]];
+    if (f.departures > 0 && f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
+        f.leave_first_cycle > w.open_cycle &&
+        w.open_ns + StartBus60FitLeadNs + model.frame_wire_ns(f.len) <=
+        w.deadline_ns - SelectMarginNs)
+      return 1;
+  end
+  return 0;
+endfunction
+
+task automatic test_sched_start_bus60();
+  /*verilator no_inline_task*/
+  int rows[NUM_PORTS];
+  int order[2*NUM_PORTS];
+  int pick;
+  int swap;
+  int measured;
+  int late;
+  int apart;
+  int start;
+  int worst;
+  int worst_index;
+  string rows_text;
+  window_t w;
+  htm_tb_rng rng;
+  rng = new(seed * 64 + 56);
+  check_drain_start = 0;
+  check_utilization = 0;
+  sched_bus_bursts = 1;
+  u_optical.gap_min_ns = 0;
+  u_optical.gap_max_ns = 0;
+  traffic.len_min = MinFrame;
+  traffic.len_max = 1500;
+  traffic.dest_lo = 0;
+  traffic.dest_hi = 2 * NUM_PORTS - 1;
+
+  // rows 0 to 2 x NUM_PORTS - 1 in an order of the seed
+  foreach (order[i]) order[i] = i;
+  for (int i = 2 * NUM_PORTS - 1; i > 0; i--) begin
+    pick = rng.range(0, i);
+    swap = order[i];
+    order[i] = order[pick];
+    order[pick] = swap;
+  end
+  foreach (rows[u]) rows[u] = order[u];
+  sched_slot(0, 2000, rows);
+  foreach (rows[u]) rows[u] = order[u+NUM_PORTS];
+  sched_slot(1, 2000, rows);
+  foreach (order[i])
+    rows_text = {rows_text, $sformatf("%s%0d", (i == NUM_PORTS) ? " | " : " ", order[i])};
+  $display("rows of slot 0 | slot 1 by uplink:%s", rows_text);
+  sched_start(2, 3000, 100);
+  sched_traffic(0, NUM_PORTS - 1, 60);
+  sched_start_bursts();
+  wait_ns(StartBus60TrafficNs);
+  sched_end_bursts(StartBus60TrafficNs / 2000 - 2);
+  sched_stop_traffic();
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  // every window, then those whose row held a frame that fits
+  measured = 0;
+  late = 0;
+  apart = 0;
+  worst = -1;
+  worst_index = -1;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (cycle_to_ns(w.open_cycle - 1) >= w.slot_start_ns || w.open_ns < w.slot_start_ns) apart++;
+    if (w.down_cycle >= 0 || traffic.sink_mode[w.uplink] != 0 || !sched_start_bus60_fits(i))
+      continue;
+    measured++;
+    start = sched_drain_start_of(i);
+    if (start > worst) begin
+      worst = start;
+      worst_index = i;
+    end
+    if (start > DrainStartLimit) late++;
+    check(start <= DrainStartLimit, $sformatf(
+          "uplink %0d row %0d: first beat %0d cycles after circuit_ready in cycle %0d",
+          w.uplink, w.row, start, w.open_cycle));
+  end
+  check(apart == 0, $sformatf("%0d windows opened outside their boundary cycle", apart));
+  $display("windows with a frame that fits at the ready: %0d of %0d, %0d later than %0d cycles",
+           measured, model.windows.size(), late, DrainStartLimit);
+  if (worst_index >= 0)
+    $display("drain start max: %0d cycles (uplink %0d, row %0d, target %0d)", worst,
+             model.windows[worst_index].uplink, model.windows[worst_index].row, DrainStartLimit);
+  check(measured >= 8 * NUM_PORTS, $sformatf(
+        "only %0d windows had a frame that fits at the ready", measured));
 endtask
