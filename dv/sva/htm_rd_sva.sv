@@ -276,6 +276,10 @@ module htm_rd_out_sva (
     rd_ld_beat,
     rd_c_last_beat,
     rd_free_head,
+    rd_free_tail,
+    rd_free_push,
+    rd_free_full,
+    ing_rd_free_ready,
     rd_ld_first,
     rd_head_queued,
     out_cand_direct,
@@ -327,6 +331,10 @@ module htm_rd_out_sva (
   input wire rd_c_last_beat;
   input wire rd_free_head;
   input wire rd_ld_first;
+  input wire rd_free_tail;
+  input wire rd_free_push;
+  input wire rd_free_full;
+  input wire ing_rd_free_ready;
   input wire rd_head_queued;
   input wire out_cand_direct;
   input wire out_cand_queue;
@@ -468,6 +476,13 @@ module htm_rd_out_sva (
 
   a_cut_no_start :
   assert property (@(posedge clk) disable iff (!rst_n) rd_cut_valid_q |-> !rd_ld_first);
+
+  // Tail frees take the room check of the loads, so a stalled free queue never overflows.
+  a_free_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free_push |-> !rd_free_full);
+
+  c_free_tail_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_free_tail && !ing_rd_free_ready);
 
   c_cut_record :
   cover property (@(posedge clk) disable iff (!rst_n) rd_cut_valid_q && !rd_fr_active);

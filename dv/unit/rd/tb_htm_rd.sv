@@ -1343,7 +1343,7 @@ module tb;
         @(posedge clk);
         waited++;
       end
-      fixed_len  = CELL_BYTES;
+      fixed_len  = 6 * CELL_BYTES;
       next_frame = f_len.size();
       make_frame(1, 0);
       fixed_len = 0;
@@ -1373,6 +1373,28 @@ module tb;
       $display(
           "tail: next first beat %0d cycles after the truncating beat, %0d tail cells still owed",
           cyc - trunc_cyc, owed_at_first);
+
+      // frees held back while the tail and the next frame both fill the free queue
+      begin
+        int stall_tail;
+        int stall_max;
+        stall_tail = 0;
+        stall_max  = 0;
+        tail_pct   = 100;
+        free_pct   = 0;
+        repeat (40) begin
+          @(posedge clk);
+          if (u_rd.g_out[0].u_out.rd_free_tail) stall_tail++;
+          if (int'(u_rd.g_out[0].u_out.rd_free_count) > stall_max)
+            stall_max = int'(u_rd.g_out[0].u_out.rd_free_count);
+        end
+        free_pct = 100;
+        if (stall_tail == 0) fail("tail: no tail free met the held free queue");
+        else if (stall_max > 7) fail($sformatf("tail: free queue reached %0d entries", stall_max));
+        else passed++;
+        $display("tail: %0d tail frees while frees were held, free queue at most %0d", stall_tail,
+                 stall_max);
+      end
       tail_pct = 100;
       cut_take_pct = 70;
       disp_pct = 50;
