@@ -288,9 +288,15 @@ module htm_qm_walker_sva (
     cut_valid,
     cut_seq,
     handoff,
+    park,
+    tail_load,
     tail_sel,
     tail_seq_q,
     wc_idle,
+    walk_active,
+    walk_seq,
+    tail_emit,
+    tail_entry,
     tail_valid,
     tail_cell,
     tail_ready
@@ -325,94 +331,134 @@ module htm_qm_walker_sva (
   input wire cut_valid;
   input wire [SEQ_W-1:0] cut_seq;
   input wire handoff;
+  input wire park;
+  input wire tail_load;
   input wire tail_sel;
   input wire [SEQ_W-1:0] tail_seq_q;
   input wire [1:0] wc_idle;
+  input wire walk_active;
+  input wire [SEQ_W-1:0] walk_seq;
+  input wire tail_emit;
+  input wire [CELL_W+META_W-1:0] tail_entry;
   input wire tail_valid;
   input wire [CELL_W-1:0] tail_cell;
   input wire tail_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  int len_by_seq[int];
-  bit req_cells[int][int];  // cells requested, by sequence number
+  int frame_count;
+  int id_of_seq[int];  // newest frame of each sequence number
+  int len_of[int];
+  bit req_cells[int][int];  // cells requested, by frame
   bit tail_cells[int];  // cells freed by the tail in this episode
+  int parked[$];  // frames parked for the tail, in order
   bit ep_active;
-  bit ep_ending;
-  int ep_seq;
+  int ep_frame;
   int ep_cycles;
   wire [SEQ_W-1:0] req_seq = req_meta[META_SEQ_LSB+:SEQ_W];
+  wire [CELL_W-1:0] tail_entry_cell = tail_entry[META_W+:CELL_W];
 
   function automatic int cells_of(int len);
     return (len + CELL_BYTES - 1) / CELL_BYTES;
   endfunction
 
+  task automatic start_episode(int frame);
+    a_handoff_idle :
+    assert (!ep_active)
+    else $error("tail handed a frame while busy");
+    ep_active = 1;
+    ep_cycles = 0;
+    ep_frame  = frame;
+    tail_cells.delete();
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ep_active = 0;
-      ep_ending = 0;
-      ep_cycles = 0;
+      ep_active   = 0;
+      ep_cycles   = 0;
+      frame_count = 0;
+      id_of_seq.delete();
+      len_of.delete();
       req_cells.delete();
-      len_by_seq.delete();
       tail_cells.delete();
+      parked.delete();
     end else begin
-      if (frm_valid) begin
-        len_by_seq[int'(frm_seq)] = int'(frm_desc[DESC_LEN_LSB+:LEN_W]);
-        req_cells.delete(int'(frm_seq));
-      end
-      if (req_valid && req_ready) req_cells[int'(req_seq)][int'(req_cell)] = 1;
-      if (tail_valid && tail_ready) begin
-        a_tail_in_episode :
-        assert (ep_active)
-        else $error("tail free outside a tail episode");
+      if (req_valid && req_ready && id_of_seq.exists(int'(req_seq)))
+        req_cells[id_of_seq[int'(req_seq)]][int'(req_cell)] = 1;
+      // Cells of a later frame may sit behind the cut frame's cells in the queues handed over, and
+      // they are dropped there, since that frame is rewound by the close that follows the cut.
+      if (tail_emit) begin
+        a_tail_seq :
+        assert (ep_active && tail_entry[META_SEQ_LSB+:SEQ_W] == tail_seq_q)
+        else
+          $error(
+              "tail frees cell 0x%0h of seq %0d, the cut frame is seq %0d",
+              tail_entry_cell,
+              tail_entry[META_SEQ_LSB+:SEQ_W],
+              tail_seq_q
+          );
         a_tail_once :
         assert (!tail_cells.exists(
-            int'(tail_cell)
+            int'(tail_entry_cell)
         ) && !(req_cells.exists(
-            ep_seq
-        ) && req_cells[ep_seq].exists(
-            int'(tail_cell)
+            ep_frame
+        ) && req_cells[ep_frame].exists(
+            int'(tail_entry_cell)
         )))
-        else $error("cell 0x%0h of the cut frame freed twice", tail_cell);
-        tail_cells[int'(tail_cell)] = 1;
+        else $error("cell 0x%0h of the cut frame freed twice", tail_entry_cell);
+        tail_cells[int'(tail_entry_cell)] = 1;
       end
       if (ep_active) begin
         ep_cycles++;
         a_tail_limit :
         assert (ep_cycles <= TAIL_LIMIT)
-        else $error("tail of seq %0d not freed in %0d cycles", ep_seq, TAIL_LIMIT);
-        if (wc_idle[tail_sel] && !tail_valid) ep_ending = 1;
-        // every cell of the frame left once, as a request or from the tail
-        if (ep_ending && !(req_valid && int'(req_seq) == ep_seq)) begin
+        else $error("tail of frame %0d not freed in %0d cycles", ep_frame, TAIL_LIMIT);
+        // every cell of the frame left once, as a request, as the request still held, or from the
+        // tail
+        if (wc_idle[tail_sel]) begin
           int n_req;
-          n_req = req_cells.exists(ep_seq) ? req_cells[ep_seq].size() : 0;
+          int n_held;
+          n_req = req_cells.exists(ep_frame) ? req_cells[ep_frame].size() : 0;
+          n_held = (req_valid && id_of_seq.exists(int'(req_seq)) &&
+                    id_of_seq[int'(req_seq)] == ep_frame &&
+                    !(req_cells.exists(ep_frame) && req_cells[ep_frame].exists(int'(req_cell))));
           a_tail_all :
-          assert (n_req + tail_cells.size() == cells_of(len_by_seq[ep_seq]))
+          assert (n_req + n_held + tail_cells.size() == cells_of(len_of[ep_frame]))
           else
             $error(
-                "cut frame seq %0d: %0d cells requested and %0d freed by the tail, %0d in the frame",
-                ep_seq,
+                "cut frame %0d: %0d cells requested, %0d held and %0d freed by the tail, %0d in the frame",
+                ep_frame,
                 n_req,
+                n_held,
                 tail_cells.size(),
                 cells_of(
-                    len_by_seq[ep_seq]
+                    len_of[ep_frame]
                 )
             );
           ep_active = 0;
-          ep_ending = 0;
         end
       end
-      if (handoff) begin
-        a_handoff_idle :
-        assert (!ep_active)
-        else $error("tail handed a frame while busy");
-        ep_active = 1;
-        ep_ending = 0;
-        ep_cycles = 0;
-        ep_seq = int'(cut_seq);
-        tail_cells.delete();
+      if (handoff) start_episode(id_of_seq[int'(cut_seq)]);
+      if (park) parked.push_back(id_of_seq[int'(cut_seq)]);
+      if (tail_load) begin
+        a_park_order :
+        assert (parked.size() > 0)
+        else $error("tail loaded with nothing parked");
+        if (parked.size() > 0) start_episode(parked.pop_front());
+      end
+      if (frm_valid) begin
+        frame_count++;
+        id_of_seq[int'(frm_seq)] = frame_count;
+        len_of[frame_count] = int'(frm_desc[DESC_LEN_LSB+:LEN_W]);
       end
     end
   end
+
+  // A cut handed over after the walk had moved on to the next frame
+  c_handoff_next_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n) handoff && !(walk_active && walk_seq == cut_seq));
+
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) park);
 
 endmodule
 

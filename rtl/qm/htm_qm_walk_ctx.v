@@ -12,6 +12,10 @@ module htm_qm_walk_ctx (
     keep_a_seq,
     keep_b_valid,
     keep_b_seq,
+    hold_b,
+    park,
+    park_ok,
+    park_frame,
     emit_valid,
     emit_entry,
     emit_take,
@@ -42,6 +46,7 @@ module htm_qm_walk_ctx (
   localparam CHAIN_DEPTH = 4;
   localparam CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
   localparam ENTRY_W = CELL_W + META_W;  // {cell, meta}
+  localparam FRAME_W = SEQ_W + VOQ_W + DESC_W;  // {seq, voq, desc}
   localparam OFFSET_W = $clog2(CELL_BYTES);
   localparam IDX_W = CCNT_W + 1;  // cell index with room for the look-ahead sums
 
@@ -73,6 +78,14 @@ module htm_qm_walk_ctx (
   input wire [SEQ_W-1:0] keep_a_seq;
   input wire keep_b_valid;
   input wire [SEQ_W-1:0] keep_b_seq;
+
+  // PARKING
+  // The rest of the walked frame keep_b_seq is handed out as a frame of its own that starts at the
+  // two chain heads. Its cells then leave this context without a request.
+  input wire hold_b;  // emit no cell of keep_b_seq
+  input wire park;
+  output wire park_ok;  // both heads of the rest are queued
+  output wire [FRAME_W-1:0] park_frame;
 
   // EMISSION
   output wire emit_valid;
@@ -148,7 +161,12 @@ module htm_qm_walk_ctx (
   wire [CHAINS-1:0] head_b;
 
   wire ctx_keep = (keep_a_valid && (keep_a_seq == ctx_seq_q)) || (keep_b_valid && (keep_b_seq == ctx_seq_q));
-  wire ctx_abandon = drop_en && ctx_active_q && !ctx_keep;
+  wire ctx_abandon = (drop_en && ctx_active_q && !ctx_keep) || park;
+
+  // Cells of a parked frame still queued here are dropped from the heads without a free.
+  reg purge_q;
+  reg [SEQ_W-1:0] purge_seq_q;
+  wire [CHAINS-1:0] head_purge;
 
   assign ctx_finished = ctx_active_q && (&chain_done_q);
   assign load_room = (!ctx_active_q || ctx_finished) && (&chain_room_two);
@@ -200,6 +218,7 @@ module htm_qm_walk_ctx (
       assign chain_room_two[c] = count <= CHAIN_ROOM_TWO;
       assign head_b[c] = !chain_empty[c] && keep_b_valid && (head_seq == keep_b_seq);
       assign head_keep[c] = (keep_a_valid && (head_seq == keep_a_seq)) || head_b[c];
+      assign head_purge[c] = !chain_empty[c] && purge_q && (head_seq == purge_seq_q);
 
       // A lone entry is the chain's newest cell. It waits until the bank reads
       // its link entry, at the latest in the cycle it leaves, because the cell
@@ -283,14 +302,15 @@ module htm_qm_walk_ctx (
 
   assign emit_entry = emit_chain_q ? chain_head[ENTRY_W+:ENTRY_W] : chain_head[ENTRY_W-1:0];
   assign emit_valid = !chain_empty[emit_chain_q] && !chain_hold[emit_chain_q] &&
-      (!drop_en || head_keep[emit_chain_q]);
+      (!drop_en || head_keep[emit_chain_q]) && !head_purge[emit_chain_q] &&
+      !(hold_b && head_b[emit_chain_q]);
   wire emit = emit_valid && emit_take;
 
   generate
     for (c = 0; c < CHAINS; c = c + 1) begin : g_emit
       localparam EMIT_ID = c;
       assign chain_pop[c] = (emit && (emit_chain_q == EMIT_ID[0])) ||
-          (drop_en && !chain_empty[c] && !head_keep[c]);
+          (drop_en && !chain_empty[c] && !head_keep[c]) || head_purge[c];
     end
   endgenerate
 
@@ -304,6 +324,35 @@ module htm_qm_walk_ctx (
       emit_chain_q <= emit_entry[META_EOP] ? 1'b0 : !emit_chain_q;
     end else if (drop_en && ctx_idle) begin
       emit_chain_q <= 1'b0;
+    end
+  end
+
+  // PARKED FRAME
+  // The next cell to emit is the head of the emit chain, and the cell after it the head of the
+  // other chain. Its index follows from the newest cell of the chain and the queue count.
+  wire [CHAIN_CNT_W-1:0] park_count = chain_count[emit_chain_q*CHAIN_CNT_W+:CHAIN_CNT_W];
+  wire [CCNT_W-1:0] park_newest = tail_idx_q[emit_chain_q*CCNT_W+:CCNT_W];
+  wire [CCNT_W-1:0] park_back = {{(CCNT_W - CHAIN_CNT_W) {1'b0}}, park_count - CHAIN_ONE} << 1;
+  wire [CCNT_W-1:0] park_left = ctx_last_q - (park_newest - park_back) + 1'b1;
+  wire [CELL_W-1:0] park_next =
+      emit_chain_q ? chain_head[META_W+:CELL_W] : chain_head[ENTRY_W+META_W+:CELL_W];
+  wire [LEN_W-1:0] park_len = {park_left, {OFFSET_W{1'b0}}};
+
+  assign park_ok = ctx_active_q && keep_b_valid && (keep_b_seq == ctx_seq_q) && head_b[emit_chain_q] &&
+      (emit_entry[META_EOP] || head_b[!emit_chain_q]);
+  assign park_frame = {
+    ctx_seq_q, ctx_voq_q, ctx_port_q, park_len, park_next, emit_entry[META_W+:CELL_W]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_q     <= 1'b0;
+      purge_seq_q <= {SEQ_W{1'b0}};
+    end else if (park) begin
+      purge_q     <= 1'b1;
+      purge_seq_q <= ctx_seq_q;
+    end else if (!(|head_purge)) begin
+      purge_q <= 1'b0;
     end
   end
 

@@ -46,6 +46,8 @@ module htm_qm_walker (
   localparam ENTRY_W = CELL_W + META_W;  // {cell, meta}
   localparam FRAME_W = SEQ_W + VOQ_W + DESC_W;  // {seq, voq, desc}
   localparam FRAME_CNT_W = $clog2(FRAME_SLOTS + 1);
+  localparam PARK_SLOTS = 2;
+  localparam PARK_CNT_W = $clog2(PARK_SLOTS + 1);
 
 
   input wire clk;
@@ -125,6 +127,11 @@ module htm_qm_walker (
   wire [1:0] wc_keep_a_valid;
   wire [2*SEQ_W-1:0] wc_keep_a_seq;
   wire [1:0] wc_keep_b_valid;
+  wire [1:0] wc_hold_b;
+  wire [1:0] wc_park;
+  wire [1:0] wc_park_ok;
+  wire [2*FRAME_W-1:0] wc_park_frame;
+  wire [2*FRAME_W-1:0] wc_load_frame;
   wire [1:0] wc_emit_valid;
   wire [2*ENTRY_W-1:0] wc_emit_entry;
   wire [1:0] wc_emit_take;
@@ -149,25 +156,68 @@ module htm_qm_walker (
   wire walk_idle_ctx = wc_idle[walk_sel];
   wire tail_idle = wc_idle[tail_sel];
 
+  // PARKED TAILS
+  // Rests of cut frames that wait for the tail context, in cut order
+  wire park_empty;
+  wire park_full;
+  wire [FRAME_W-1:0] park_head;
+  wire park;
+  wire tail_load;
+  // Only the flags are needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PARK_CNT_W-1:0] park_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  htm_fifo #(
+      .WIDTH(FRAME_W),
+      .DEPTH(PARK_SLOTS)
+  ) u_parked (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (park),
+      .push_data(wc_park_frame[walk_sel*FRAME_W+:FRAME_W]),
+      .pop      (tail_load),
+      .pop_data (park_head),
+      .empty    (park_empty),
+      .full     (park_full),
+      .count    (park_count)
+  );
+
   // CUT
   // The walking context holds the cut frame while it walks it or a chain head is one of its cells.
-  wire walk_holds_cut = cut_valid && ((walk_active && (walk_seq == cut_seq)) || wc_head_hit[walk_sel]);
-  wire handoff = walk_holds_cut && tail_idle;
+  // With the tail context free the two swap roles. Otherwise a frame still being walked is parked
+  // once both chain heads of its rest are queued, and its cells stop at the heads until then.
+  // Any other cut waits while the walking context sends its last queued cells as requests.
+  reg parked_q;  // the cut frame was parked in the previous cycle
 
-  assign cut_ready = !walk_holds_cut || tail_idle;
+  wire walk_holds_cut = cut_valid && ((walk_active && (walk_seq == cut_seq)) || wc_head_hit[walk_sel]);
+  wire tail_free = tail_idle && park_empty;
+  wire handoff = walk_holds_cut && tail_free && !parked_q;
+  wire park_wait = walk_holds_cut && !tail_free && !parked_q && !park_full && walk_active &&
+      (walk_seq == cut_seq);
+
+  assign park = park_wait && wc_park_ok[walk_sel];
+  assign tail_load = tail_idle && !park_empty;
+  assign cut_ready = !walk_holds_cut || handoff || parked_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       role_q     <= 1'b0;
       tail_seq_q <= {SEQ_W{1'b0}};
-    end else if (handoff) begin
-      role_q     <= !role_q;
-      tail_seq_q <= cut_seq;
+      parked_q   <= 1'b0;
+    end else begin
+      if (handoff) begin
+        role_q     <= !role_q;
+        tail_seq_q <= cut_seq;
+      end else if (tail_load) begin
+        tail_seq_q <= park_head[DESC_W+VOQ_W+:SEQ_W];
+      end
+      parked_q <= park;
     end
   end
 
   // FRAME LOAD
-  wire ctx_load = !close_req && !frm_empty && wc_load_room[walk_sel] && !handoff;
+  wire ctx_load = !close_req && !frm_empty && wc_load_room[walk_sel] && !handoff && !park;
 
   assign frm_pop = ctx_load || (close_req && !frm_empty);
 
@@ -182,14 +232,14 @@ module htm_qm_walker (
   reg close_ack_q;
 
   wire out_free = !out_valid_q || req_ready;
-  wire tail_free = !tail_valid_q || tail_ready;
+  wire tail_out_free = !tail_valid_q || tail_ready;
   wire [ENTRY_W-1:0] walk_entry = wc_emit_entry[walk_sel*ENTRY_W+:ENTRY_W];
   // A freed cell needs only its pointer, port and class.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] tail_entry = wc_emit_entry[tail_sel*ENTRY_W+:ENTRY_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire walk_emit = wc_emit_valid[walk_sel] && out_free;
-  wire tail_emit = wc_emit_valid[tail_sel] && tail_free;
+  wire tail_emit = wc_emit_valid[tail_sel] && tail_out_free;
 
   genvar k;
   generate
@@ -197,12 +247,15 @@ module htm_qm_walker (
       localparam CTX_ID = k;
       wire is_walk = (role_q == CTX_ID[0]);
 
-      assign wc_load[k] = is_walk && ctx_load;
+      assign wc_load[k] = is_walk ? ctx_load : tail_load;
+      assign wc_load_frame[k*FRAME_W+:FRAME_W] = is_walk ? frm_head : park_head;
       assign wc_drop_en[k] = is_walk ? close_req : 1'b1;
       assign wc_keep_a_valid[k] = is_walk ? busy_valid : 1'b1;
       assign wc_keep_a_seq[k*SEQ_W+:SEQ_W] = is_walk ? busy_seq : tail_seq_q;
       assign wc_keep_b_valid[k] = is_walk && cut_valid;
-      assign wc_emit_take[k] = is_walk ? out_free : tail_free;
+      assign wc_hold_b[k] = is_walk && park_wait;
+      assign wc_park[k] = is_walk && park;
+      assign wc_emit_take[k] = is_walk ? out_free : tail_out_free;
 
       htm_qm_walk_ctx #(
           .NUM_PORTS(NUM_PORTS),
@@ -213,15 +266,19 @@ module htm_qm_walker (
           .clk              (clk),
           .rst_n            (rst_n),
           .load             (wc_load[k]),
-          .load_desc        (frm_head[DESC_W-1:0]),
-          .load_voq         (frm_head[DESC_W+:VOQ_W]),
-          .load_seq         (frm_head[DESC_W+VOQ_W+:SEQ_W]),
+          .load_desc        (wc_load_frame[k*FRAME_W+:DESC_W]),
+          .load_voq         (wc_load_frame[k*FRAME_W+DESC_W+:VOQ_W]),
+          .load_seq         (wc_load_frame[k*FRAME_W+DESC_W+VOQ_W+:SEQ_W]),
           .load_room        (wc_load_room[k]),
           .drop_en          (wc_drop_en[k]),
           .keep_a_valid     (wc_keep_a_valid[k]),
           .keep_a_seq       (wc_keep_a_seq[k*SEQ_W+:SEQ_W]),
           .keep_b_valid     (wc_keep_b_valid[k]),
           .keep_b_seq       (cut_seq),
+          .hold_b           (wc_hold_b[k]),
+          .park             (wc_park[k]),
+          .park_ok          (wc_park_ok[k]),
+          .park_frame       (wc_park_frame[k*FRAME_W+:FRAME_W]),
           .emit_valid       (wc_emit_valid[k]),
           .emit_entry       (wc_emit_entry[k*ENTRY_W+:ENTRY_W]),
           .emit_take        (wc_emit_take[k]),
