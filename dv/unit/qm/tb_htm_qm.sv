@@ -37,6 +37,7 @@ module tb;
     int cells_seen;
     int links_left;
     bit restored;
+    bit freed[int];  // cells of a cut frame freed so far
 
     function logic [DESC_W-1:0] desc();
       logic [DESC_W-1:0] d;
@@ -92,14 +93,14 @@ module tb;
   logic [O-1:0] rd_qm_req_ready;
   logic [O-1:0] rd_qm_busy_valid;
   logic [O*SEQ_W-1:0] rd_qm_busy_seq;
-  // The read path model keeps every frame it starts to its last cell, so no cut is raised here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [O-1:0] rd_qm_cut_valid;
+  logic [O*SEQ_W-1:0] rd_qm_cut_seq;
   wire [O-1:0] qm_rd_cut_ready;
   wire [O-1:0] qm_rd_tail_valid;
   wire [O*CELL_W-1:0] qm_rd_tail_cell;
   wire [O*PORT_W-1:0] qm_rd_tail_port;
   wire [O*CLASS_W-1:0] qm_rd_tail_class;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [O-1:0] rd_qm_tail_ready;
 
   htm_qm #(
       .NUM_PORTS(NUM_PORTS),
@@ -144,14 +145,14 @@ module tb;
       .rd_qm_req_ready       (rd_qm_req_ready),
       .rd_qm_busy_valid      (rd_qm_busy_valid),
       .rd_qm_busy_seq        (rd_qm_busy_seq),
-      .rd_qm_cut_valid       ({O{1'b0}}),
-      .rd_qm_cut_seq         ({(O * SEQ_W) {1'b0}}),
+      .rd_qm_cut_valid       (rd_qm_cut_valid),
+      .rd_qm_cut_seq         (rd_qm_cut_seq),
       .qm_rd_cut_ready       (qm_rd_cut_ready),
       .qm_rd_tail_valid      (qm_rd_tail_valid),
       .qm_rd_tail_cell       (qm_rd_tail_cell),
       .qm_rd_tail_port       (qm_rd_tail_port),
       .qm_rd_tail_class      (qm_rd_tail_class),
-      .rd_qm_tail_ready      ({O{1'b1}})
+      .rd_qm_tail_ready      (rd_qm_tail_ready)
   );
 
   // CHECK COUNTS
@@ -274,6 +275,13 @@ module tb;
 
   // READ PATH
   frame_t rd_frame[O];  // frame in progress
+  frame_t cut_list[O][$];  // truncated frames with cells not yet freed
+  bit cut_on[O];  // cut raised and not yet taken
+  int cut_raised_cyc[O];
+  int cut_taken_wait[O];  // cycles from the last cut to its transfer
+  int tail_pct[O];  // chance that the tail output is ready in a cycle
+  int req_budget[O];  // requests taken before ready falls, -1 for no limit
+  int cut_frees = 0;  // cells of cut frames freed through the tail
   bit rd_block[O];
   bit close_wait[O];
   int cells_checked = 0;
@@ -601,6 +609,7 @@ module tb;
     for (int v = 0; v < NUM_VOQS; v++) snap_ne[slot][v] = (model_q[v].size() > 0);
 
     sample_walk();
+    sample_cut();
   endtask
 
   // Link writes and cell read requests.
@@ -673,6 +682,21 @@ module tb;
     frame_t f;
     int k;
     int bytes;
+    if (req_budget[o] > 0) req_budget[o]--;
+    // a request of a cut frame is freed by the read path
+    foreach (cut_list[o][n]) begin
+      if (cut_list[o][n].seq[SEQ_W-1:0] == meta[META_SEQ_LSB+:SEQ_W]) begin
+        f = cut_list[o][n];
+        k = f.cells_seen;
+        `QM_CHECK(k < f.ncells && req_cell == f.cells[k] && !f.freed.exists(req_cell), $sformatf(
+                  "output %0d cut frame %0d request of cell %0d, expected cell %0d", o, f.id,
+                  req_cell, (k < f.ncells) ? f.cells[k] : -1))
+        f.cells_seen++;
+        f.freed[req_cell] = 1;
+        cut_settle(o);
+        return;
+      end
+    end
     if (rd_frame[o] == null) begin
       if (drn_close_req[o]) begin
         dropped_total++;
@@ -709,6 +733,73 @@ module tb;
     end
   endtask
 
+  // A cut frame ends once every cell has been requested or freed by the tail.
+  task automatic cut_settle(int o);
+    int n;
+    n = 0;
+    while (n < cut_list[o].size()) begin
+      frame_t f;
+      f = cut_list[o][n];
+      if (f.freed.size() == f.ncells) begin
+        release_frame(f);
+        retire_total++;
+        cut_list[o].delete(n);
+      end else begin
+        n++;
+      end
+    end
+  endtask
+
+  // Tail frees and the cut handshake.
+  task automatic sample_cut();
+    for (int o = 0; o < O; o++) begin
+      if (rd_qm_cut_valid[o] && qm_rd_cut_ready[o]) begin
+        cut_on[o] = 0;
+        cut_taken_wait[o] = cyc - cut_raised_cyc[o];
+      end
+      if (qm_rd_tail_valid[o] && rd_qm_tail_ready[o]) begin
+        int cptr;
+        bit found;
+        cptr  = int'(qm_rd_tail_cell[o*CELL_W+:CELL_W]);
+        found = 0;
+        foreach (cut_list[o][n]) begin
+          frame_t f;
+          f = cut_list[o][n];
+          foreach (f.cells[k]) begin
+            if (f.cells[k] == cptr && !found) begin
+              found = 1;
+              `QM_CHECK(!f.freed.exists(cptr), $sformatf(
+                        "output %0d tail frees cell %0d of cut frame %0d twice", o, cptr, f.id))
+              `QM_CHECK(int'(qm_rd_tail_port[o*PORT_W+:PORT_W]) == f.port &&
+                        int'(qm_rd_tail_class[o*CLASS_W+:CLASS_W]) == f.voq % NUM_CLASSES,
+                        $sformatf("output %0d tail free of cell %0d has the wrong port or class",
+                                  o, cptr))
+              f.freed[cptr] = 1;
+              cut_frees++;
+            end
+          end
+        end
+        if (!found) fail($sformatf("output %0d tail frees cell %0d of no cut frame", o, cptr));
+        cut_settle(o);
+      end
+    end
+  endtask
+
+  // Truncate the frame in progress on output o, with the close that follows it.
+  task automatic cut_now(int o);
+    frame_t f;
+    f = rd_frame[o];
+    rd_frame[o] = null;
+    if (outstanding[o].size() > 0 && outstanding[o][0] == f) void'(outstanding[o].pop_front());
+    else fail($sformatf("output %0d cut frame %0d out of order", o, f.id));
+    foreach (f.cells[k]) if (k < f.cells_seen) f.freed[f.cells[k]] = 1;
+    cut_list[o].push_back(f);
+    cut_on[o] = 1;
+    cut_raised_cyc[o] = cyc;
+    closing[o] = 1;
+    close_wait[o] = 1;
+  endtask
+
   // DRIVE
   // Inputs change on the falling edge, so every edge samples settled values.
   always @(negedge clk) begin
@@ -739,6 +830,9 @@ module tb;
     rd_qm_req_ready <= '1;
     rd_qm_busy_valid <= '0;
     rd_qm_busy_seq <= '0;
+    rd_qm_cut_valid <= '0;
+    rd_qm_cut_seq <= '0;
+    rd_qm_tail_ready <= '1;
   endtask
 
   function automatic bit owns_restore(int o);
@@ -864,7 +958,12 @@ module tb;
     end
     for (int o = 0; o < O; o++) begin
       // the read path drops what it takes during a close, so it keeps taking
-      rd_qm_req_ready[o] <= (close_wait[o] || !rd_block[o]) && ($urandom_range(3) != 0);
+      rd_qm_req_ready[o] <= (close_wait[o] || !rd_block[o]) && ($urandom_range(3) != 0) &&
+          (req_budget[o] != 0);
+      rd_qm_cut_valid[o] <= cut_on[o];
+      if (cut_list[o].size() > 0)
+        rd_qm_cut_seq[o*SEQ_W+:SEQ_W] <= cut_list[o][cut_list[o].size()-1].seq[SEQ_W-1:0];
+      rd_qm_tail_ready[o] <= ($urandom_range(99) < tail_pct[o]);
       rd_qm_busy_valid[o] <= (rd_frame[o] != null);
       rd_qm_busy_seq[o*SEQ_W+:SEQ_W] <= (rd_frame[o] != null) ? rd_frame[o].seq : 0;
       drn_close_req[o] <= close_wait[o];
@@ -1371,6 +1470,110 @@ module tb;
 
   int random_cycles = RANDOM_CYCLES;
 
+  // Cuts on output 0. A short frame is cut after the walker has loaded the frame behind it, so
+  // the queues handed to the tail hold cells of both. Then, with the tail held, a frame is cut
+  // and the next window's frame is cut as well, and that second cut must not wait for the tail.
+  localparam CUT_TAKE_MAX = 12;  // cut raised to its transfer, with a parked slot free
+
+  task automatic wait_cut_free(string what);
+    int guard;
+    guard = 0;
+    while (guard < 4000 && cut_list[0].size() > 0) begin
+      @(posedge clk);
+      guard++;
+    end
+    `QM_CHECK(cut_list[0].size() == 0, $sformatf("%s: cells of a cut frame never freed", what))
+  endtask
+
+  task automatic wait_cut_at(int cells);
+    int guard;
+    guard = 0;
+    while (guard < 4000 && !(rd_frame[0] != null && rd_frame[0].cells_seen >= cells)) begin
+      @(posedge clk);
+      guard++;
+    end
+    `QM_CHECK(guard < 4000, "cut: frame never started")
+    @(negedge clk);
+  endtask
+
+  task automatic wait_cut_taken(string what);
+    int guard;
+    guard = 0;
+    while (guard < 4000 && (cut_on[0] || close_wait[0])) begin
+      @(posedge clk);
+      guard++;
+    end
+    `QM_CHECK(!cut_on[0] && !close_wait[0], $sformatf("%s: cut or close never taken", what))
+  endtask
+
+  task automatic case_cut();
+    int v;
+    int frees_before;
+    int guard;
+    int wait_first;
+    v = voq_of(0, NUM_CLASSES - 1);
+
+    // cut after the next frame was loaded
+    enq_todo[0].push_back(new_frame(0, v, 4 * CELL_BYTES));
+    enq_at[0].push_back(0);
+    enq_todo[0].push_back(new_frame(0, v, MAX_FRAME));
+    enq_at[0].push_back(0);
+    wait_quiet();
+    req_budget[0] = 1;
+    put_disp(0, v, 0);
+    put_disp(0, v, 0);
+    guard = 0;
+    while (guard < 2000 && !(rd_frame[0] != null && outstanding[0].size() == 2 &&
+                              dut.u_walk.g_out[0].u_walker.walk_active &&
+                              dut.u_walk.g_out[0].u_walker.walk_seq ==
+                              outstanding[0][1].seq[SEQ_W-1:0])) begin
+      @(posedge clk);
+      guard++;
+    end
+    `QM_CHECK(guard < 2000, "cut: the walker never loaded the frame behind the first")
+    @(negedge clk);
+    frees_before = cut_frees;
+    cut_now(0);
+    req_budget[0] = -1;
+    wait_cut_taken("next loaded");
+    wait_cut_free("next loaded");
+    `QM_CHECK(cut_frees > frees_before, "cut: no cell of the short frame freed by the tail")
+    $display("cut with the next frame loaded: %0d cells freed by the tail",
+             cut_frees - frees_before);
+    wait_quiet();
+
+    // a second cut while the tail is still held
+    enq_todo[0].push_back(new_frame(0, v, MAX_FRAME));
+    enq_at[0].push_back(0);
+    enq_todo[0].push_back(new_frame(0, v, MAX_FRAME));
+    enq_at[0].push_back(0);
+    wait_quiet();
+    tail_pct[0] = 0;
+    put_disp(0, v, 0);
+    put_disp(0, v, 0);
+    wait_cut_at(8);
+    cut_now(0);
+    wait_cut_taken("first of two");
+    wait_first = cut_taken_wait[0];
+    wait_quiet();
+    put_disp(0, v, 0);
+    put_disp(0, v, 0);
+    wait_cut_at(8);
+    cut_now(0);
+    wait_cut_taken("second of two");
+    `QM_CHECK(wait_first <= CUT_TAKE_MAX && cut_taken_wait[0] <= CUT_TAKE_MAX, $sformatf(
+              "cut: cuts taken %0d and %0d cycles after they were raised, the tail held",
+              wait_first, cut_taken_wait[0]))
+    $display("two cuts with the tail held: taken after %0d and %0d cycles", wait_first,
+             cut_taken_wait[0]);
+    wait_quiet();
+    tail_pct[0] = 50;
+    wait_cut_free("two cuts");
+    tail_pct[0] = 100;
+    drain_voq(v);
+    release_outstanding();
+  endtask
+
   task automatic case_random();
     rand_enq = 1;
     rand_disp = 1;
@@ -1434,6 +1637,9 @@ module tb;
       close_wait[o] = 0;
       rd_block[o] = 0;
       disp_fired[o] = 0;
+      cut_on[o] = 0;
+      tail_pct[o] = 100;
+      req_budget[o] = -1;
       view_pin[o] = -1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         next_hidden[o][c] = 0;
@@ -1485,6 +1691,8 @@ module tb;
     case_forward();
     phase("reads meeting writes", 10000);
     case_meet();
+    phase("cut", 30000);
+    case_cut();
     phase("random", random_cycles + 40000);
     case_random();
     phase("end checks", 1000);
