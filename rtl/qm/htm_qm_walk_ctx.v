@@ -161,7 +161,8 @@ module htm_qm_walk_ctx (
   wire [CHAINS-1:0] head_b;
 
   wire ctx_keep = (keep_a_valid && (keep_a_seq == ctx_seq_q)) || (keep_b_valid && (keep_b_seq == ctx_seq_q));
-  wire ctx_abandon = (drop_en && ctx_active_q && !ctx_keep) || park;
+  wire ctx_drop = drop_en && ctx_active_q && !ctx_keep;
+  wire ctx_abandon = ctx_drop || park;
 
   // Cells of a parked frame still queued here are dropped from the heads without a free.
   reg purge_q;
@@ -214,7 +215,8 @@ module htm_qm_walk_ctx (
       wire [SEQ_W-1:0] head_seq = chain_head[c*ENTRY_W+META_SEQ_LSB+:SEQ_W];
 
       assign chain_more_after[c] = after_idx <= {1'b0, ctx_last_q};
-      assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_abandon;
+      // A cell returned in the cycle of a park is queued and then purged with the others.
+      assign chain_take[c] = fetch_wait_q[c] && lnk_rd_data_valid[c] && !ctx_drop;
       assign chain_room_two[c] = count <= CHAIN_ROOM_TWO;
       assign head_b[c] = !chain_empty[c] && keep_b_valid && (head_seq == keep_b_seq);
       assign head_keep[c] = (keep_a_valid && (head_seq == keep_a_seq)) || head_b[c];

@@ -189,22 +189,26 @@ module htm_qm_walker (
   // once both chain heads of its rest are queued, and its cells stop at the heads until then.
   // Any other cut waits while the walking context sends its last queued cells as requests.
   reg parked_q;  // the cut frame was parked in the previous cycle
+  reg tail_busy_q;  // the tail context was busy or loaded in the previous cycle
 
   wire walk_holds_cut = cut_valid && ((walk_active && (walk_seq == cut_seq)) || wc_head_hit[walk_sel]);
-  wire tail_free = tail_idle && park_empty;
+  // The tail context is judged from the previous cycle, to keep the link grants off these paths.
+  // An idle context stays idle until it is loaded, so it is idle now if tail_busy_q is low.
+  wire tail_free = !tail_busy_q && park_empty;
   wire handoff = walk_holds_cut && tail_free && !parked_q;
   wire park_wait = walk_holds_cut && !tail_free && !parked_q && !park_full && walk_active &&
       (walk_seq == cut_seq);
 
   assign park = park_wait && wc_park_ok[walk_sel];
-  assign tail_load = tail_idle && !park_empty;
+  assign tail_load = !tail_busy_q && !park_empty;
   assign cut_ready = !walk_holds_cut || handoff || parked_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      role_q     <= 1'b0;
-      tail_seq_q <= {SEQ_W{1'b0}};
-      parked_q   <= 1'b0;
+      role_q      <= 1'b0;
+      tail_seq_q  <= {SEQ_W{1'b0}};
+      parked_q    <= 1'b0;
+      tail_busy_q <= 1'b0;
     end else begin
       if (handoff) begin
         role_q     <= !role_q;
@@ -213,6 +217,7 @@ module htm_qm_walker (
         tail_seq_q <= park_head[DESC_W+VOQ_W+:SEQ_W];
       end
       parked_q <= park;
+      tail_busy_q <= !tail_idle || handoff || tail_load;
     end
   end
 
