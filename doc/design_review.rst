@@ -457,12 +457,20 @@ numbers of that review.
        handshake with the read path and hands the rest of the frame to a
        second walk context that only frees, at lower priority on the link
        ports and the free queue, while the other context walks the next
-       frame. One tail is freed at a time, and a second cut waits, with its
-       cells freed as requests through the reorder buffer.
+       frame. A cut that meets a busy tail parks the rest of its frame,
+       from the two chain heads, in a queue of two that the tail context
+       works in order. The tail frees only cells of the cut frame, so the
+       first cells of a next frame already queued behind it are dropped for
+       the restore. The close never touches the tail context, and tail frees
+       take the free-queue room of a beat load.
      - ``rd`` unit test, phase ``tail``: a maximum frame cut after eight
        cells with its tail freed slowly, the next frame's first beat while
        tail cells are still owed, every cell freed once with its port and
-       class. Cuts handed to the tail at random in the close phase.
-       ``a_tail_once``, ``a_tail_all`` and ``a_cut_no_request`` of
-       ``htm_qm_walk_sva``, and ``a_cut_not_dropped`` and ``a_cut_no_start``
-       of ``htm_rd_out_sva``, in every top-level run.
+       class, and the frees held for 40 cycles while the tail and the next
+       frame both push. Cuts handed to the tail at random in the close phase.
+       ``qm`` unit test, phase ``cut``: a cut after the walker loaded the
+       next frame, and a second cut with the tail held, taken within 12
+       cycles. ``a_tail_once``, ``a_tail_all``, ``a_tail_seq`` and
+       ``a_cut_no_request`` of ``htm_qm_walk_sva`` in the ``qm`` unit test
+       and every top-level run, and ``a_cut_not_dropped``, ``a_cut_no_start``
+       and ``a_free_no_overflow`` of ``htm_rd_out_sva``.

@@ -442,8 +442,10 @@ Not covered
 * The progress proof holds the link writes and closes off. A link write goes
   ahead of every read at its bank, so a stream of writes to one bank can delay
   a walker without bound at this level.
-  With no cut, the tail context of each walker stays idle, so its sharing of
-  the link ports is checked only in simulation (``htm_qm_walker_sva``).
+  With no cut, the tail context of each walker stays idle and nothing is
+  parked, so its sharing of the link ports is checked only in simulation
+  (``htm_qm_walker_sva`` in the queue manager unit test and every top-level
+  run).
 * The drain proof covers one uplink part in one slot. The packet path, the
   fences, the restore arbiter shared by the outputs, preselection for the next
   slot, schedule commits and ``htm_drain`` itself are outside it (see Drain

@@ -248,7 +248,10 @@ On ``drn_close_req`` the walker of o finishes the walk of the frame named by
 is walking, abandons every other walk, drops its dispatched frames that it had
 not started, and then raises ``qm_close_ack``. A frame named by
 ``rd_qm_cut_seq`` while ``rd_qm_cut_valid`` is high is kept the same way.
-``qm_close_ack`` does not wait for the tail context below.
+These rules apply to the walking context only. The close never abandons the
+tail context below or drops a cell from its queues, whether or not
+``rd_qm_busy_valid`` and ``rd_qm_cut_valid`` are still high, and
+``qm_close_ack`` does not wait for it.
 
 htm_qm and htm_rd
 -----------------
@@ -285,36 +288,67 @@ Each walker has two walk contexts of the same form. One walks the frames in
 dispatch order and raises the cell requests. The other, the tail context,
 only frees. When a frame is truncated, ``htm_rd`` raises ``rd_qm_cut_valid``
 with its sequence number and keeps taking and freeing the requests of that
-frame. The walker takes the cut in one of three ways:
+frame. The walking context *holds* the cut frame while its walk state is that
+frame or a chain queue head is one of its cells. Cells of a frame always sit
+ahead of those of later frames in the queues, so a cut frame's queued cells
+are found at the heads even after the walk has loaded the next frame. The
+walker takes the cut in one of four ways:
 
-* If its walking context holds the frame (the walk is active, or a chain
-  queue still holds one of its cells) and the tail context is idle, the two
-  contexts swap roles in the transfer cycle. The former walking context goes
-  on following the two chains of the frame, and every cell it finds leaves
-  on ``qm_rd_tail_*`` instead of as a request. The idle context takes the
-  next dispatched frame at once.
-* If the walking context holds no cell of the frame, the cut is taken at once.
-* If the tail context is still busy with an earlier frame, the cut waits. The
-  walking context goes on walking the frame and its cells reach ``htm_rd`` as
-  requests, which are freed there. The cut is taken when the tail context
-  becomes idle or the walking context holds no more of the frame.
+* If the walking context does not hold the frame, the cut is taken at once.
+* If the tail context has been idle since the previous cycle and no rest is
+  parked (below), the two contexts swap roles in the transfer cycle, and nothing is loaded into the context
+  handed over in that cycle. The tail context frees only cells whose sequence
+  number is the cut frame's, and drops every other cell without a free. Those
+  can only be the first cells of the next frame, queued behind the cut
+  frame's, and the walk state of that frame is abandoned too. That frame has
+  no first beat and is rewound by the close that follows every cut, so its
+  cells stay allocated for the restore. The idle context takes the next
+  dispatched frame at once.
+* If the tail context is not free that way and the walk state is the cut
+  frame, the rest of the frame is parked. The walking context stops sending that frame's
+  cells until the head of its emit chain and, unless that head is the last
+  cell, the head of the other chain are queued. It then pushes the rest as a
+  frame of its own, with those two heads as its first and second cells and the
+  number of cells left, into a queue of two parked rests. It abandons the walk
+  and drops the queued cells of the frame without a free, and the cut is
+  taken in the next cycle. The heads have not been freed, so their link
+  entries still describe the rest of the frame.
+* Otherwise the cut waits. If only the walk has moved on, at most four queued
+  cells per chain and the request register remain, and they reach ``htm_rd``
+  as requests and are freed there. If two rests are parked already, the
+  walking context walks the whole frame this way. The cut is taken once the
+  walking context holds no more of the frame.
 
-After the transfer the walker loads no request of the cut frame into its
-output register, so the only ones that may still arrive are the one held
-there. ``htm_rd`` frees the cut frame's cells that reach it, from its reorder
-buffer and without a buffer read, and starts no frame while any may still
-arrive. The tail context has the link-read ports of its walker only in cycles
-in which the walking context does not request them, and keeps a port that it
-has asked for until the read is granted. Its frees go to the free queue of the
-output in cycles with no free of a sent or buffered cell.
+The tail context loads the oldest parked rest once it has been idle for a
+cycle, as it would a dispatched frame, and frees it. Both decisions look at
+the tail context of the previous cycle so that the link grants stay off the
+paths of the cut. After the transfer the walker loads no
+request of the cut frame into its output register, so the only one that may
+still arrive is the one held there. ``htm_rd`` frees the cut frame's cells that
+reach it, from its reorder buffer and without a buffer read, and starts no
+frame while any may still arrive.
 
-A tail holds at most 143 cells. With the walking context idle and the free
-queue drained, the tail context frees about one cell in 1.5 cycles, since
-each chain takes a link read every third cycle, so a whole tail is freed
-within 250 cycles of the truncation. While the walking context reads links on
-the same chain, every tail read waits for at most one read of the walking
-context and one bank arbitration. Cells of a tail stay charged until they
-are freed, as every cell awaiting return does.
+The tail context has the link-read ports of its walker only in cycles in
+which the walking context does not request them, and keeps a port that it has
+asked for until the read is granted. The next link read of the walking
+context on that chain can therefore wait for that grant, which takes as long
+as any read at that bank. Tail frees wait in a queue of two in ``htm_rd`` and
+go to the free queue of the output in cycles with no free of a sent or
+buffered cell. They need the same room as a beat load (five entries or
+fewer), so the free queue of eight never overflows. Five entries, a free
+pushed in the cycle of a load and the free of the loaded beat make seven at
+most.
+
+A tail holds at most 143 cells and has no time bound in general, because a
+stream of link writes to one bank holds off its reads there and
+``ing_rd_free_ready`` may stay low. With the walking context idle and the free
+queue drained, it frees about one cell in 1.5 cycles, since each chain takes a
+link read every third cycle. While the next frame streams it gets a link read
+only in the gaps of the walking context. Slow tails do not hold the drain,
+because later cuts park. Only a third cut on an output while one tail is
+being freed and two rests are parked waits, and then its frame's remaining
+cells are walked as requests before the next frame can start. Cells of a tail
+stay charged until they are freed, as every cell awaiting return does.
 
 htm_rd and htm_buf
 ------------------
@@ -374,8 +408,9 @@ close that follows, while the drain drops ``drn_rd_start_ok`` at once. A beat
 already offered stays offered, as the interface specification says. Every request and buffered cell of any other
 frame of output o is dropped without a free. ``rd_close_ack`` rises when the
 kept frame has ended, ``qm_close_ack`` is high, the reorder buffer of o is
-empty and no read of output o is in flight. A truncated frame ends with its
-truncating beat, so the close does not wait for its tail.
+empty, no read of output o is in flight and the free queue of o holds no free
+other than tail frees. A truncated frame ends with its truncating beat, so the
+close does not wait for its tail.
 
 The frames of o that were dispatched and have no ``rd_drn_start`` by the ack
 are the rewound ones. ``htm_drain`` restores them and counts them.
