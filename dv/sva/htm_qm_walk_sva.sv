@@ -125,7 +125,7 @@ module htm_qm_walk_sva (
       reg open_q;  // a frame has had its first cell requested and not its last
       reg [SEQ_W-1:0] open_seq_q;
       reg [CCNT_W-1:0] done_q;  // cells of the open frame requested
-      reg cut_q;  // a close came since the open frame started
+      reg cut_q;  // a close or a taken cut came since the open frame started
       reg taken_q;  // a cut was taken in the previous cycle
       reg [SEQ_W-1:0] taken_seq_q;
       reg gone_q;  // a cut was taken and no later request of its frame may be loaded
@@ -167,7 +167,7 @@ module htm_qm_walk_sva (
             open_seq_q <= meta_seq;
             done_q     <= index + 1'b1;
           end
-          if (drn_close_req[o]) begin
+          if (drn_close_req[o] || (rd_qm_cut_valid[o] && qm_rd_cut_ready[o])) begin
             cut_q <= 1'b1;
           end else if (fire && meta[META_SOP]) begin
             cut_q <= 1'b0;
@@ -299,7 +299,11 @@ module htm_qm_walker_sva (
     tail_entry,
     tail_valid,
     tail_cell,
-    tail_ready
+    tail_ready,
+    walk_sel,
+    wc_rd_valid,
+    port_owner,
+    lnk_rd_granted
 );
 
   parameter NUM_PORTS = 8;
@@ -343,6 +347,10 @@ module htm_qm_walker_sva (
   input wire tail_valid;
   input wire [CELL_W-1:0] tail_cell;
   input wire tail_ready;
+  input wire walk_sel;
+  input wire [3:0] wc_rd_valid;
+  input wire [1:0] port_owner;
+  input wire [1:0] lnk_rd_granted;
   /* verilator lint_on UNUSEDSIGNAL */
 
   int frame_count;
@@ -451,6 +459,14 @@ module htm_qm_walker_sva (
         len_of[frame_count] = int'(frm_desc[DESC_LEN_LSB+:LEN_W]);
       end
     end
+  end
+
+  // LINK PORTS
+  // The walking context has its chain port whenever it asks, except in the cycle after a grant.
+  for (genvar c = 0; c < 2; c++) begin : g_port
+    a_walk_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wc_rd_valid[walk_sel*2+c] && !lnk_rd_granted[c] |-> port_owner[c] == walk_sel);
   end
 
   // A cut handed over after the walk had moved on to the next frame

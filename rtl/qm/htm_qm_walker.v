@@ -303,12 +303,11 @@ module htm_qm_walker (
   endgenerate
 
   // LINK PORTS
-  // Each chain port is shared by the two contexts. The walking context takes a free port first. A
-  // context that asked for the port and is still asking keeps it, so a tail read is never overtaken
-  // once raised, and the port stays with its owner in the cycle the bank reads the address. The
-  // owner of the granted read also takes its data in the next cycle.
+  // Each chain port is shared by the two contexts. The walking context has the port whenever it
+  // asks, and a tail read that was not granted gives it back, so the walking context never waits
+  // for a grant of the tail. The port stays with its owner in the cycle the bank reads the address,
+  // and the owner of the granted read takes its data in the next cycle.
   reg  [CHAINS-1:0] port_owner_q;  // context on the port in the previous cycle
-  reg  [CHAINS-1:0] port_asked_q;  // it asked in that cycle
   reg  [CHAINS-1:0] data_owner_q;  // context of the read whose data returns now
   wire [CHAINS-1:0] port_owner;
 
@@ -316,10 +315,8 @@ module htm_qm_walker (
   generate
     for (c = 0; c < CHAINS; c = c + 1) begin : g_port
       wire walk_asks = wc_rd_valid[walk_sel*CHAINS+c];
-      wire owner_asks = wc_rd_valid[port_owner_q[c]*CHAINS+c];
-      wire stay = lnk_rd_granted[c] || (port_asked_q[c] && owner_asks);
 
-      assign port_owner[c] = stay ? port_owner_q[c] : (walk_asks ? walk_sel : tail_sel);
+      assign port_owner[c] = lnk_rd_granted[c] ? port_owner_q[c] : (walk_asks ? walk_sel : tail_sel);
       assign lnk_rd_valid[c] = wc_rd_valid[port_owner[c]*CHAINS+c];
       assign lnk_rd_cell[c*CELL_W+:CELL_W] = wc_rd_cell[(port_owner[c]*CHAINS+c)*CELL_W+:CELL_W];
       assign lnk_rd_bank[c*NUM_BANKS+:NUM_BANKS] =
@@ -336,11 +333,9 @@ module htm_qm_walker (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_owner_q <= {CHAINS{1'b0}};
-      port_asked_q <= {CHAINS{1'b0}};
       data_owner_q <= {CHAINS{1'b0}};
     end else begin
       port_owner_q <= port_owner;
-      port_asked_q <= lnk_rd_valid;
       data_owner_q <= port_owner;
     end
   end
