@@ -785,8 +785,8 @@ module tb;
     end
   endtask
 
-  // Truncate the frame in progress on output o, with the close that follows it.
-  task automatic cut_now(int o);
+  // Truncate the frame in progress on output o, with the close that follows it unless told.
+  task automatic cut_now(int o, bit close = 1);
     frame_t f;
     f = rd_frame[o];
     rd_frame[o] = null;
@@ -796,8 +796,8 @@ module tb;
     cut_list[o].push_back(f);
     cut_on[o] = 1;
     cut_raised_cyc[o] = cyc;
-    closing[o] = 1;
-    close_wait[o] = 1;
+    closing[o] = close;
+    close_wait[o] = close;
   endtask
 
   // DRIVE
@@ -1541,6 +1541,38 @@ module tb;
     $display("cut with the next frame loaded: %0d cells freed by the tail",
              cut_frees - frees_before);
     wait_quiet();
+
+    // a tail freed while the next frame streams and link writes crowd the banks, with the close
+    // left out so that both contexts read links
+    begin
+      int v1;
+      v1 = voq_of(1, NUM_CLASSES - 1);
+      enq_todo[0].push_back(new_frame(0, v, MAX_FRAME));
+      enq_at[0].push_back(0);
+      enq_todo[0].push_back(new_frame(0, v, MAX_FRAME));
+      enq_at[0].push_back(0);
+      wait_quiet();
+      put_disp(0, v, 0);
+      put_disp(0, v, 0);
+      wait_cut_at(8);
+      for (int p = 1; p < P && p < 7; p++) begin
+        enq_todo[p].push_back(new_frame(p, v1, MAX_FRAME));
+        enq_at[p].push_back(0);
+      end
+      frees_before = cut_frees;
+      cut_now(0, 0);
+      guard = 0;
+      while (guard < 4000 && (cut_list[0].size() > 0 || outstanding[0].size() > 0)) begin
+        @(posedge clk);
+        guard++;
+      end
+      `QM_CHECK(guard < 4000, "cut: tail or next frame not done while links were written")
+      $display("tail beside the next frame: %0d cells freed by the tail, done in %0d cycles",
+               cut_frees - frees_before, guard);
+      wait_quiet();
+      drain_voq(v1);
+      release_outstanding();
+    end
 
     // a second cut while the tail is still held
     enq_todo[0].push_back(new_frame(0, v, MAX_FRAME));
