@@ -455,9 +455,9 @@ numbers of that review.
      - A truncated frame ends with its truncating beat, and the close waits
        only for the frees of its own frames. The walker takes the cut over a
        handshake with the read path and hands the rest of the frame to a
-       second walk context that only frees, at lower priority on the link
-       ports and the free queue, while the other context walks the next
-       frame. A cut that meets a busy tail parks the rest of its frame,
+       second walk context that only frees, while the other context walks
+       the next frame. The tail gives way on the link ports and the free
+       queue, and a walking read waits at most one cycle for it. A cut that meets a busy tail parks the rest of its frame,
        from the two chain heads, in a queue of two that the tail context
        works in order. The tail frees only cells of the cut frame, so the
        first cells of a next frame already queued behind it are dropped for
@@ -469,8 +469,9 @@ numbers of that review.
        class, and the frees held for 40 cycles while the tail and the next
        frame both push. Cuts handed to the tail at random in the close phase.
        ``qm`` unit test, phase ``cut``: a cut after the walker loaded the
-       next frame, and a second cut with the tail held, taken within 12
-       cycles. ``a_tail_once``, ``a_tail_all``, ``a_tail_seq`` and
+       next frame, a tail freed beside the next frame while six ports write
+       links, and a second cut with the tail held, taken within 12 cycles.
+       ``a_tail_once``, ``a_tail_all``, ``a_tail_seq``, ``a_walk_port`` and
        ``a_cut_no_request`` of ``htm_qm_walk_sva`` in the ``qm`` unit test
        and every top-level run, and ``a_cut_not_dropped``, ``a_cut_no_start``
        and ``a_free_no_overflow`` of ``htm_rd_out_sva``.

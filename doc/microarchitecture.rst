@@ -329,22 +329,25 @@ reach it, from its reorder buffer and without a buffer read, and starts no
 frame while any may still arrive.
 
 The tail context has the link-read ports of its walker only in cycles in
-which the walking context does not request them, and keeps a port that it has
-asked for until the read is granted. The next link read of the walking
-context on that chain can therefore wait for that grant, which takes as long
-as any read at that bank. Tail frees wait in a queue of two in ``htm_rd`` and
-go to the free queue of the output in cycles with no free of a sent or
-buffered cell. They need the same room as a beat load (five entries or
-fewer), so the free queue of eight never overflows. Five entries, a free
-pushed in the cycle of a load and the free of the loaded beat make seven at
-most.
+which the walking context does not request them. A tail read that the bank
+did not grant gives the port back as soon as the walking context asks, and a
+granted one keeps it only for the cycle in which the bank reads the address.
+A walking read therefore waits at most one cycle for a tail read. At the bank
+a tail read still takes a turn of the round robin like any read.
+
+Tail frees wait in a queue of two in ``htm_rd`` and go to the free queue of
+the output in cycles with no free of a sent or buffered cell. They need the
+same room as a beat load (five entries or fewer), so the free queue of eight
+never overflows. Five entries, a free pushed in the cycle of a load and the
+free of the loaded beat make seven at most.
 
 A tail holds at most 143 cells and has no time bound in general, because a
 stream of link writes to one bank holds off its reads there and
 ``ing_rd_free_ready`` may stay low. With the walking context idle and the free
 queue drained, it frees about one cell in 1.5 cycles, since each chain takes a
 link read every third cycle. While the next frame streams it gets a link read
-only in the gaps of the walking context. Slow tails do not hold the drain,
+only in the gaps of the walking context, and in the top-level tests a tail is
+freed within 180 cycles. Slow tails do not hold the drain,
 because later cuts park. Only a third cut on an output while one tail is
 being freed and two rests are parked waits, and then its frame's remaining
 cells are walked as requests before the next frame can start. Cells of a tail
