@@ -222,7 +222,9 @@ module htm_qm_walker (
   end
 
   // FRAME LOAD
-  wire ctx_load = !close_req && !frm_empty && wc_load_room[walk_sel] && !handoff && !park;
+  // No frame is loaded while a cut is pending, which keeps the sequence compares of the cut off
+  // the load path. The transfer comes within a few cycles unless two rests are parked already.
+  wire ctx_load = !close_req && !frm_empty && wc_load_room[walk_sel] && !cut_valid;
 
   assign frm_pop = ctx_load || (close_req && !frm_empty);
 
