@@ -303,7 +303,8 @@ walker takes the cut in one of four ways:
   frame's, and the walk state of that frame is abandoned too. That frame has
   no first beat and is rewound by the close that follows every cut, so its
   cells stay allocated for the restore. The idle context takes the next
-  dispatched frame at once.
+  dispatched frame in the following cycle, since no frame is loaded while a
+  cut is pending.
 * If the tail context is not free that way and the walk state is the cut
   frame, the rest of the frame is parked. The walking context stops sending that frame's
   cells until the head of its emit chain and, unless that head is the last
