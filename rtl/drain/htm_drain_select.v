@@ -270,16 +270,65 @@ module htm_drain_select (
   end
 
   wire [NUM_CLASSES-1:0] level_elig = pick_level & sel_elig_q;
+  wire [NUM_CLASSES-1:0] level_wait = pick_level & sel_wait_q;
+  reg sel_settle_q;  // a deficit written without a dispatch, not yet in the fits
 
   // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
-  // before a restore or of the previous row. The view age holds the pick back for that cycle.
-  wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q;
+  // before a restore or of the previous row. The view age holds the pick back for that cycle. The fits and
+  // the deficit sums reach a written deficit two cycles late, so a pick that writes one without a dispatch
+  // holds the pick back for a second cycle.
+  wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q && !sel_settle_q;
   wire pick_hold = sel_wait_q[pick_class];
-  wire pick_go = pick_allowed && pick_any && !pick_hold;
 
   // A class alone at its level that has run out of deficit starts its next turn at once, as the round would.
   wire pick_single = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
   wire pick_new_turn = (pick_class != sel_rr_q) || !sel_turn_q || (!sel_def_ok_q[pick_class] && pick_single);
+  wire pick_keep = !pick_new_turn && sel_def_ok_q[pick_class];  // the turn goes on with the next head
+
+  // NEXT TURN
+  // A turn that starts or ends goes round the level from the pointer, or from the class after it when the
+  // class at the pointer ends its turn. Every class passed gets its quantum, and the first whose head fits its
+  // deficit plus a quantum starts its turn and sends, all in one pick. A waiting class stops the round and
+  // takes the pointer. Both starts are searched from flops and the turn state picks one.
+  wire pass_after = pick_level[sel_rr_q] && sel_turn_q;
+  wire [NUM_CLASSES-1:0] pass_stop = (level_elig & sel_turn_ok_q) | level_wait;
+  reg [1:0] pass_found;  // by start, the pointer and the class after it
+  reg [CLASS_W-1:0] pass_first[0:1];
+  reg [NUM_CLASSES-1:0] pass_before[0:1];
+
+  always @(*) begin : pass_search
+    integer s;
+    integer o;
+    reg [CLASS_W-1:0] start;
+    reg [NUM_CLASSES-1:0] turned;
+    reg [CLASS_W-1:0] step;
+    reg seen;
+    for (s = 0; s < 2; s = s + 1) begin
+      start = sel_rr_q + s[CLASS_W-1:0];
+      for (o = 0; o < NUM_CLASSES; o = o + 1) begin
+        turned[o] = pass_stop[start+o[CLASS_W-1:0]];
+      end
+      step = {CLASS_W{1'b0}};
+      for (o = NUM_CLASSES - 1; o >= 0; o = o - 1) begin
+        if (turned[o]) begin
+          step = o[CLASS_W-1:0];
+        end
+      end
+      seen = 1'b0;
+      pass_before[s] = {NUM_CLASSES{1'b0}};
+      for (o = 0; o < NUM_CLASSES; o = o + 1) begin
+        seen = seen || turned[o];
+        pass_before[s][start+o[CLASS_W-1:0]] = !seen;
+      end
+      pass_found[s] = |turned;
+      pass_first[s] = start + step;
+    end
+  end
+
+  wire pass_any = pass_after ? pass_found[1] : pass_found[0];
+  wire [CLASS_W-1:0] pass_class = pass_after ? pass_first[1] : pass_first[0];
+  wire [NUM_CLASSES-1:0] pass_over = (pass_after ? pass_before[1] : pass_before[0]) & level_elig;
+  wire pass_send = !sel_wait_q[pass_class];
 
   // TOP-UP ROUNDS
   // A class whose head does not fit its deficit plus one quantum would be followed by rounds in which no class
@@ -287,8 +336,9 @@ module htm_drain_select (
   // cycle from the top, by adding 2^b quanta to every class of the level while none of them reaches its head.
   // The pick that meets such a head then gives every class k quanta, one more to those the last round passes
   // before the first class that can send, and dispatches the head of that class as its turn. Any change of the
-  // level's heads, deficits or members starts the search again, and a pick before it is done adds one quantum
-  // as a round would.
+  // level's heads, deficits or members starts the search again. A pick that needs rounds waits for the search,
+  // because a single round in its place would write a deficit and start the search over. A class alone at its
+  // level has no rounds to weigh and sends its head at once with no deficit left.
   localparam TOP_BITS = LEN_W;  // k is below the longest head
   localparam [2:0] TOP_STEP = 3'd0;
   localparam [2:0] TOP_SUM = 3'd1;
@@ -334,10 +384,14 @@ module htm_drain_select (
       ((top_len_moved & level_elig) != 0);
   wire top_take = (top_mask_q != 0) && (&top_step_ok);
   wire top_ready = (top_phase_q == TOP_DONE) && !top_restart && top_found_q && top_mask_q[pick_class];
-  // a new turn whose head does not fit a quantum, or a turn that ends
-  wire top_from = pick_new_turn && !sel_turn_ok_q[pick_class];
-  wire top_after = !pick_new_turn && !sel_def_ok_q[pick_class];
-  wire topup_go = pick_go && (top_from || top_after) && top_ready;
+  // no class of the level fits within one more quantum
+  wire pick_rounds = !pick_keep && !pass_any && !pick_single;
+  wire pick_alone = !pick_keep && !pass_any && pick_single;
+  wire pick_wait = pick_rounds && !pass_after && !top_ready;
+  wire pick_go = pick_allowed && pick_any && !pick_hold && !pick_wait;
+  wire topup_go = pick_go && pick_rounds && top_ready;
+  // a turn that ends before the search is done writes nothing and leaves the search running
+  wire pick_end = pick_go && pick_rounds && !top_ready;
   // A turn that ends searches on from the class after it, so it takes the search of that class's turn. The
   // rotation is wiring, which keeps an increment off the pick.
   reg [CLASS_W-1:0] top_after_send[0:NUM_CLASSES-1];
@@ -350,8 +404,8 @@ module htm_drain_select (
     end
   end
 
-  wire [CLASS_W-1:0] top_send = top_from ? top_from_send_q[pick_class] : top_after_send[pick_class];
-  wire [NUM_CLASSES-1:0] top_pass = top_from ? top_from_pass_q[pick_class] : top_after_pass[pick_class];
+  wire [CLASS_W-1:0] top_send = pass_after ? top_after_send[pick_class] : top_from_send_q[pick_class];
+  wire [NUM_CLASSES-1:0] top_pass = pass_after ? top_after_pass[pick_class] : top_from_pass_q[pick_class];
 
   always @(posedge clk) begin : top_search
     integer o;
@@ -389,7 +443,7 @@ module htm_drain_select (
           for (c = 0; c < NUM_CLASSES; c = c + 1) begin
             top_sum_next_q[c] <= top_sum_q[c] +
                 {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
-            found = 1'b0;
+            found  = 1'b0;
             passed = {NUM_CLASSES{1'b0}};
             top_from_send_q[c] <= c[CLASS_W-1:0];
             for (o = 0; o < NUM_CLASSES; o = o + 1) begin
@@ -425,14 +479,15 @@ module htm_drain_select (
       top_level_q1 <= {NUM_CLASSES{1'b0}};
       top_found_q <= 1'b0;
       pick_write_q1 <= 1'b0;
+      sel_settle_q <= 1'b0;
     end else begin
-      // a turn that ends without a top-up changes no deficit
-      pick_write_q1 <= pick_go && (pick_new_turn || sel_def_ok_q[pick_class] || topup_go);
-      top_level_q1 <= level_elig;
+      pick_write_q1 <= pick_go && !pick_end;
+      sel_settle_q  <= pick_write_q1 && !upl_disp_valid;
+      top_level_q1  <= level_elig;
       if (top_restart) begin
-        top_mask_q <= level_elig;
+        top_mask_q  <= level_elig;
         top_phase_q <= TOP_STEP;
-        top_bit_q <= TOP_BITS - 1;
+        top_bit_q   <= TOP_BITS - 1;
         top_found_q <= 1'b0;
       end else if (top_phase_q == TOP_STEP) begin
         if (top_bit_q == 4'd0) begin
@@ -486,22 +541,32 @@ module htm_drain_select (
         disp_class_q <= top_send;
         disp_wire_q <= sel_wire_q[top_send];
       end else if (pick_go) begin
-        if (pick_new_turn) begin
-          sel_rr_q   <= pick_class;
-          sel_turn_q <= 1'b1;
-          if (sel_turn_ok_q[pick_class]) begin
-            upl_disp_valid <= 1'b1;
-            disp_class_q <= pick_class;
-            disp_wire_q <= sel_wire_q[pick_class];
-            sel_deficit_q[pick_class] <= sel_turn_left_q[pick_class];
-          end else begin
-            sel_deficit_q[pick_class] <= sel_turn_sum_q[pick_class];
-          end
-        end else if (sel_def_ok_q[pick_class]) begin
+        if (pick_keep) begin
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
           disp_wire_q <= sel_wire_q[pick_class];
           sel_deficit_q[pick_class] <= sel_def_left_q[pick_class];
+        end else if (pass_any) begin
+          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+            if (pass_over[c]) begin
+              sel_deficit_q[c] <= sel_turn_sum_q[c];
+            end
+          end
+          sel_rr_q   <= pass_class;
+          sel_turn_q <= pass_send;
+          if (pass_send) begin
+            upl_disp_valid <= 1'b1;
+            disp_class_q <= pass_class;
+            disp_wire_q <= sel_wire_q[pass_class];
+            sel_deficit_q[pass_class] <= sel_turn_left_q[pass_class];
+          end
+        end else if (pick_alone) begin
+          upl_disp_valid <= 1'b1;
+          disp_class_q <= pick_class;
+          disp_wire_q <= sel_wire_q[pick_class];
+          sel_deficit_q[pick_class] <= {DEF_W{1'b0}};
+          sel_rr_q <= pick_class;
+          sel_turn_q <= 1'b1;
         end else begin
           sel_rr_q   <= pick_class + 1'b1;
           sel_turn_q <= 1'b0;
