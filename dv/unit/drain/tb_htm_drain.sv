@@ -272,6 +272,10 @@ module tb;
   int dup_seen[P];
   int commits_seen;
   int max_drain_start;
+  longint max_gap_ns;  // longest time from the end of a frame to the next first beat of its uplink, in a slot
+  longint pkt_last_end;  // end of the last packet-path frame on the wire, -1 for none
+  longint pkt_gap_ns;  // longest time from there to the next packet-path first beat, while gap_pkt is set
+  bit gap_pkt;
   bit util_check;
   longint slot_busy[P];  // wire time of the frames started in the slot
   longint slot_last_end[P];
@@ -909,7 +913,8 @@ module tb;
         end
       end
       if (o < P && drn_rd_down[o] && !down_prev[o])
-        fail($sformatf("uplink %0d down to the read side without circuit_down in the cycle before", o));
+        fail($sformatf(
+             "uplink %0d down to the read side without circuit_down in the cycle before", o));
       if (o < P) down_prev[o] = circuit_down[o];
 
       // truncation with a close, or from circuit_down
@@ -1018,6 +1023,11 @@ module tb;
               hb_upl_sent = 1'b1;
             end
           end
+          if (o == PKT_OUTPUT) begin
+            if (gap_pkt && pkt_last_end >= 0 && tbx_beat - pkt_last_end > pkt_gap_ns)
+              pkt_gap_ns = tbx_beat - pkt_last_end;
+            pkt_last_end = tbx_beat + wire_ns(f_len[id]);
+          end
           start_count[o]++;
           if (id <= last_started[v])
             fail($sformatf("VOQ %0d starts frame %0d after frame %0d", v, id, last_started[v]));
@@ -1036,6 +1046,8 @@ module tb;
           end
           if (o < P) begin
             commit_slot_sent = 1'b1;
+            if (slot_sent[o] && tbx_beat - slot_last_end[o] > max_gap_ns)
+              max_gap_ns = tbx_beat - slot_last_end[o];
             slot_sent[o] = 1'b1;
             slot_busy[o] += wire_ns(f_len[id]);
             slot_last_end[o] = tbx_beat + wire_ns(f_len[id]);
@@ -1328,6 +1340,10 @@ module tb;
     trunc_count = 0;
     commits_seen = 0;
     max_drain_start = 0;
+    max_gap_ns = 0;
+    pkt_last_end = -1;
+    pkt_gap_ns = 0;
+    gap_pkt = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       tab_dur[s] = 0;
       sh_dur[s]  = 0;
@@ -1427,7 +1443,8 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && phase_name != "" && cycle > phase_end) begin
-      $display("FAIL [%s] watchdog: phase %s still running at cycle %0d", scen_name, phase_name, cycle);
+      $display("FAIL [%s] watchdog: phase %s still running at cycle %0d", scen_name, phase_name,
+               cycle);
       $error("drain unit test stopped by the watchdog");
       $finish;
     end
@@ -1626,7 +1643,7 @@ module tb;
     commit(1);
     run_cycles(12000);
     seen = "";
-    bad = -1;
+    bad  = -1;
     for (int i = 0; i < start_class[0].size(); i++) begin
       seen = {seen, $sformatf(" %0d", start_class[0][i])};
       if (bad < 0 && i > 0 && start_class[0][i] > start_class[0][i-1]) bad = i;
@@ -1635,8 +1652,12 @@ module tb;
     if (start_class[0].size() != 6 * NUM_CLASSES)
       fail($sformatf("%0d of %0d frames sent", start_class[0].size(), 6 * NUM_CLASSES));
     if (bad >= 0)
-      fail($sformatf("frame %0d of class %0d left after class %0d", bad, start_class[0][bad],
-                     start_class[0][bad-1]));
+      fail($sformatf(
+           "frame %0d of class %0d left after class %0d",
+           bad,
+           start_class[0][bad],
+           start_class[0][bad-1]
+           ));
     finish_scenario();
   endtask
 
@@ -1668,8 +1689,10 @@ module tb;
     rounds_a = real'(bytes_by_class[0][2]) / real'(3 * quantum);
     rounds_b = real'(bytes_by_class[0][6]) / real'(quantum);
     bound = 1.0 + real'(len_max) / real'(quantum);
-    $display("  wdrr_equal: quanta %0d and %0d, %0d and %0d bytes, %f and %f rounds (bound on the difference %f)",
-             3 * quantum, quantum, bytes_by_class[0][2], bytes_by_class[0][6], rounds_a, rounds_b, bound);
+    $display(
+        "  wdrr_equal: quanta %0d and %0d, %0d and %0d bytes, %f and %f rounds (bound on the difference %f)",
+        3 * quantum, quantum, bytes_by_class[0][2], bytes_by_class[0][6], rounds_a, rounds_b,
+        bound);
     if (starts_by_class[0][2] >= frames || starts_by_class[0][6] >= frames)
       fail("a class ran out of frames within the window");
     if (bytes_by_class[0][2] + bytes_by_class[0][6] < 100000)
@@ -1708,8 +1731,168 @@ module tb;
     commit(1);
     run_cycles(30000);
     $display("  drain_start_deficit: longest drain start %0d cycles", max_drain_start);
-    if (start_class[0].size() < 10) fail($sformatf("only %0d frames sent on uplink 0", start_class[0].size()));
+    if (start_class[0].size() < 10)
+      fail($sformatf("only %0d frames sent on uplink 0", start_class[0].size()));
     if (max_drain_start > 24) fail($sformatf("first beat %0d cycles after ready", max_drain_start));
+    finish_scenario();
+  endtask
+
+  // Classes 1 and 2 at one level with quanta of a few bytes and heads of 6,000 to 9,216 bytes, two frames of
+  // each class in the row of every uplink, one slot from idle. The rounds in which neither class can send
+  // take no time, so the four frames of a row leave back to back, well inside the window.
+  localparam GAP_CYCLES = 24;  // from the end of a frame to the next first beat
+
+  task automatic empty_rounds_phase(int quantum_1, int quantum_2);
+    longint epoch;
+    longint sent;
+    reset_all();
+    ready_delay_max = 5;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_1);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
+    for (int u = 0; u < P; u++) begin
+      for (int k = 0; k < 2; k++) begin
+        add_frame(3 * u, 1, $urandom_range(6000, 9216));
+        add_frame(3 * u, 2, $urandom_range(6000, 9216));
+      end
+    end
+    run_cycles(1000);
+    make_schedule(1, 4636, 100, 0, 0);
+    for (int u = 0; u < P; u++) sh_dest[0][u] = 3 * u;
+    epoch = tb_at(cycle) + 1500;
+    sh_epoch = epoch;
+    commit(1);
+    while (timebase_ns < epoch + 4636 - 100) run_cycles(1);
+    sent = 0;
+    for (int o = 0; o < P; o++) sent += starts_by_class[o][1] + starts_by_class[o][2];
+    $display(
+        "  empty_rounds: quanta %0d and %0d, %0d of %0d frames sent in the window, longest gap %0d ns, longest drain start %0d cycles",
+        quantum_1, quantum_2, sent, 4 * P, max_gap_ns, max_drain_start);
+    if (sent != 4 * P)
+      fail($sformatf(
+           "quanta %0d and %0d: %0d of %0d frames sent in the window",
+           quantum_1,
+           quantum_2,
+           sent,
+           4 * P
+           ));
+    if (max_gap_ns > tb_at(GAP_CYCLES))
+      fail($sformatf(
+           "quanta %0d and %0d: %0d ns from the end of a frame to the next first beat",
+           quantum_1,
+           quantum_2,
+           max_gap_ns
+           ));
+    if (max_drain_start > 24) fail($sformatf("first beat %0d cycles after ready", max_drain_start));
+  endtask
+
+  task automatic scen_empty_rounds();
+    int errors;
+    scen_name = "empty_rounds";
+    empty_rounds_phase(20, 87);
+    errors = scen_errors;
+    empty_rounds_phase(1, 256);
+    errors += scen_errors;
+    empty_rounds_phase(256, 3);
+    scen_errors += errors;
+    finish_scenario();
+  endtask
+
+  // 64-byte frames of classes 1 and 2 at one level with quanta of 20 and 87 bytes on one uplink. Most turns
+  // need rounds in which no class sends. The rate is reported, and the rounds of the two classes (bytes over
+  // quantum) differ by at most 1 + L/Q_1 + L/Q_2.
+  task automatic scen_small_rounds();
+    longint s0;
+    longint b1;
+    longint b2;
+    longint window;
+    real rounds_1;
+    real rounds_2;
+    real bound;
+    scen_name = "small_rounds";
+    reset_all();
+    ready_delay_max = 0;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd20;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd87;
+    for (int k = 0; k < 2500; k++) begin
+      add_frame(5, 1, 64);
+      add_frame(5, 2, 64);
+    end
+    make_schedule(1, 40000, 100, 5, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    phase("small rounds window", 8300);
+    run_cycles(2000);
+    s0 = start_count[0];
+    b1 = bytes_by_class[0][1];
+    b2 = bytes_by_class[0][2];
+    window = 6000;
+    run_cycles(int'(window));
+    b1 = bytes_by_class[0][1] - b1;
+    b2 = bytes_by_class[0][2] - b2;
+    rounds_1 = real'(b1) / 20.0;
+    rounds_2 = real'(b2) / 87.0;
+    bound = 1.0 + 64.0 / 20.0 + 64.0 / 87.0;
+    $display(
+        "  small_rounds: %0d starts in %0d cycles, first beats %f cycles apart, class bytes %0d and %0d, %f and %f rounds",
+        start_count[0] - s0, window,
+        real'(window) / real'((start_count[0] > s0) ? start_count[0] - s0 : 1), b1, b2, rounds_1,
+        rounds_2);
+    if (start_count[0] - s0 < 100) fail("too few frames to measure");
+    if (voq_q[5*NUM_CLASSES+1].size() == 0 || voq_q[5*NUM_CLASSES+2].size() == 0)
+      fail("a class ran empty inside the window");
+    if (rounds_1 - rounds_2 > bound || rounds_2 - rounds_1 > bound)
+      fail($sformatf("rounds %f and %f differ by more than %f", rounds_1, rounds_2, bound));
+    finish_scenario();
+  endtask
+
+  // The same heads and quanta of a few bytes on the packet path, four rows of two classes, once every VOQ has
+  // moved there.
+  task automatic pkt_empty_rounds_phase(int quantum_1, int quantum_2);
+    int frames;
+    reset_all();
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_1);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
+    csr_starve_ns[1*NS_W+:NS_W] = 500;
+    csr_starve_ns[2*NS_W+:NS_W] = 500;
+    for (int r = 20; r < 24; r++) begin
+      for (int k = 0; k < 6; k++) begin
+        add_frame(r, 1, $urandom_range(6000, 9216));
+        add_frame(r, 2, $urandom_range(6000, 9216));
+      end
+    end
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < 8; k++) run_cycles(1);
+    if (starved_seen < 8) fail($sformatf("%0d of 8 VOQs moved to the packet path", starved_seen));
+    gap_pkt = 1'b1;
+    // 48 frames of at most 9,216 bytes take below 36 us on the wire
+    phase("packet path", 18000);
+    run_cycles(17500);
+    frames = int'(starts_by_class[PKT_OUTPUT][1] + starts_by_class[PKT_OUTPUT][2]);
+    $display("  packet_empty_rounds: quanta %0d and %0d, %0d of 48 frames sent, longest gap %0d ns",
+             quantum_1, quantum_2, frames, pkt_gap_ns);
+    if (frames != 48)
+      fail($sformatf("quanta %0d and %0d: %0d of 48 frames sent", quantum_1, quantum_2, frames));
+    if (pkt_gap_ns > tb_at(GAP_CYCLES))
+      fail($sformatf(
+           "quanta %0d and %0d: %0d ns from the end of a frame to the next first beat",
+           quantum_1,
+           quantum_2,
+           pkt_gap_ns
+           ));
+  endtask
+
+  task automatic scen_pkt_empty_rounds();
+    int errors;
+    scen_name = "packet_empty_rounds";
+    pkt_empty_rounds_phase(20, 87);
+    errors = scen_errors;
+    pkt_empty_rounds_phase(1, 256);
+    scen_errors += errors;
     finish_scenario();
   endtask
 
@@ -1889,15 +2072,16 @@ module tb;
     base = 0;
     // Equal quanta give the two classes equal bytes. Each end of the window can fall inside a turn, so
     // the counts may differ by up to two quanta.
-    b3 = bytes_by_class[PKT_OUTPUT][3] - b3;
-    b5 = bytes_by_class[PKT_OUTPUT][5] - b5;
+    b3   = bytes_by_class[PKT_OUTPUT][3] - b3;
+    b5   = bytes_by_class[PKT_OUTPUT][5] - b5;
     if (classes > 1) $display("  packet_rate %s: class bytes %0d and %0d", what, b3, b5);
     if (classes > 1 && (b3 > b5 + 1024 || b5 > b3 + 1024))
       fail($sformatf("%s: class bytes %0d and %0d with equal quanta", what, b3, b5));
     for (int c = 3; c < 3 + 2 * classes; c += 2) begin
       base = 0;
       for (int r = first; r < first + rows; r++) base += voq_q[r*NUM_CLASSES+c].size();
-      if (base == 0) fail($sformatf("%s: the VOQs of class %0d ran empty inside the window", what, c));
+      if (base == 0)
+        fail($sformatf("%s: the VOQs of class %0d ran empty inside the window", what, c));
     end
   endtask
 
@@ -1950,12 +2134,15 @@ module tb;
     window = 6000;
     run_cycles(int'(window));
     start_interval = real'(window) / real'((start_count[0] > s0) ? start_count[0] - s0 : 1);
-    $display("  uplink_rate %s: %0d dispatches and %0d starts in %0d cycles, first beats %f cycles apart",
-             what, disp_count[0] - d0, start_count[0] - s0, window, start_interval);
+    $display(
+        "  uplink_rate %s: %0d dispatches and %0d starts in %0d cycles, first beats %f cycles apart",
+        what, disp_count[0] - d0, start_count[0] - s0, window, start_interval);
     // line rate of 64-byte frames with 20 bytes of overhead at 100 Gb/s is one frame every 6.72 ns
     if (checked && real'(start_count[0] - s0) < real'(tb_at(window)) / 6.72)
-      fail($sformatf("%s: uplink first beats %f cycles apart, below line rate", what, start_interval));
-    if (voq_q[5*NUM_CLASSES+2].size() == 0) fail($sformatf("%s: the VOQ ran empty inside the window", what));
+      fail($sformatf("%s: uplink first beats %f cycles apart, below line rate", what, start_interval
+           ));
+    if (voq_q[5*NUM_CLASSES+2].size() == 0)
+      fail($sformatf("%s: the VOQ ran empty inside the window", what));
   endtask
 
   task automatic scen_upl_rate();
@@ -2057,6 +2244,9 @@ module tb;
     if (only == "" || only == "priority_order") scen_prio_order();
     if (only == "" || only == "wdrr_equal") scen_wdrr_equal();
     if (only == "" || only == "drain_start_deficit") scen_start_deficit();
+    if (only == "" || only == "empty_rounds") scen_empty_rounds();
+    if (only == "" || only == "small_rounds") scen_small_rounds();
+    if (only == "" || only == "packet_empty_rounds") scen_pkt_empty_rounds();
     if (only == "" || only == "short_slot") scen_short_slot();
     if (only == "" || only == "commit") scen_commit();
     if (only == "" || only == "dup_row") scen_dup();
