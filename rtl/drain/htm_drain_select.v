@@ -364,6 +364,42 @@ module htm_drain_select (
   reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
   reg pick_write_q1;  // a pick changed a deficit
 
+  // Bit b of k can only be set while 2^b Q < L for every class, so the search skips the bits above the top bit
+  // of L less the top bit of Q. The bound is registered from the lengths and members of the cycle before, which
+  // are those of the search, because a change of either starts it again.
+  reg [4:0] top_quantum_msb_q[0:NUM_CLASSES-1];
+  reg [3:0] top_bound_q;
+
+  always @(posedge clk) begin : top_bound
+    integer o;
+    reg [4:0] quantum_msb;
+    reg [3:0] len_msb;
+    reg [3:0] bound;
+    reg [3:0] class_bound;
+    bound = TOP_BITS - 1;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      quantum_msb = 5'd0;
+      for (o = 0; o < QUANTUM_W; o = o + 1) begin
+        if (csr_quantum[c*QUANTUM_W+o]) begin
+          quantum_msb = o[4:0];
+        end
+      end
+      top_quantum_msb_q[c] <= quantum_msb;
+      len_msb = 4'd0;
+      for (o = 0; o < LEN_W; o = o + 1) begin
+        if (sel_len_q[c][o]) begin
+          len_msb = o[3:0];
+        end
+      end
+      class_bound = ({1'b0, len_msb} > top_quantum_msb_q[c]) ? len_msb - top_quantum_msb_q[c][3:0] : 4'd0;
+      if (level_elig[c] && (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) && (class_bound < bound))
+      begin
+        bound = class_bound;
+      end
+    end
+    top_bound_q <= bound;
+  end
+
   reg [NUM_CLASSES-1:0] top_len_moved;
   reg [NUM_CLASSES-1:0] top_step_ok;
   reg [LEN_W-1:0] top_part[0:NUM_CLASSES-1];
@@ -492,6 +528,8 @@ module htm_drain_select (
       end else if (top_phase_q == TOP_STEP) begin
         if (top_bit_q == 4'd0) begin
           top_phase_q <= TOP_SUM;
+        end else if (top_bit_q > top_bound_q) begin
+          top_bit_q <= top_bound_q;
         end else begin
           top_bit_q <= top_bit_q - 1'b1;
         end
