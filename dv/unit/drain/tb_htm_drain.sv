@@ -1799,10 +1799,10 @@ module tb;
     finish_scenario();
   endtask
 
-  // 64-byte frames of classes 1 and 2 at one level with quanta of 20 and 87 bytes on one uplink. Most turns
+  // 64-byte frames of classes 1 and 2 at one level with quanta below or near them on one uplink. Most turns
   // need rounds in which no class sends. The rate is reported, and the rounds of the two classes (bytes over
   // quantum) differ by at most 1 + L/Q_1 + L/Q_2.
-  task automatic scen_small_rounds();
+  task automatic small_rounds_phase(int quantum_1, int quantum_2);
     longint s0;
     longint b1;
     longint b2;
@@ -1810,13 +1810,14 @@ module tb;
     real rounds_1;
     real rounds_2;
     real bound;
-    scen_name = "small_rounds";
     reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 2;
     ready_delay_max = 0;
     csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
     csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
-    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd20;
-    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd87;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_1);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
     for (int k = 0; k < 2500; k++) begin
       add_frame(5, 1, 64);
       add_frame(5, 2, 64);
@@ -1834,12 +1835,12 @@ module tb;
     run_cycles(int'(window));
     b1 = bytes_by_class[0][1] - b1;
     b2 = bytes_by_class[0][2] - b2;
-    rounds_1 = real'(b1) / 20.0;
-    rounds_2 = real'(b2) / 87.0;
-    bound = 1.0 + 64.0 / 20.0 + 64.0 / 87.0;
+    rounds_1 = real'(b1) / real'(quantum_1);
+    rounds_2 = real'(b2) / real'(quantum_2);
+    bound = 1.0 + 64.0 / real'(quantum_1) + 64.0 / real'(quantum_2);
     $display(
-        "  small_rounds: %0d starts in %0d cycles, first beats %f cycles apart, class bytes %0d and %0d, %f and %f rounds",
-        start_count[0] - s0, window,
+        "  small_rounds: quanta %0d and %0d, %0d starts in %0d cycles, first beats %f cycles apart, class bytes %0d and %0d, %f and %f rounds",
+        quantum_1, quantum_2, start_count[0] - s0, window,
         real'(window) / real'((start_count[0] > s0) ? start_count[0] - s0 : 1), b1, b2, rounds_1,
         rounds_2);
     if (start_count[0] - s0 < 100) fail("too few frames to measure");
@@ -1847,6 +1848,15 @@ module tb;
       fail("a class ran empty inside the window");
     if (rounds_1 - rounds_2 > bound || rounds_2 - rounds_1 > bound)
       fail($sformatf("rounds %f and %f differ by more than %f", rounds_1, rounds_2, bound));
+  endtask
+
+  task automatic scen_small_rounds();
+    int errors;
+    scen_name = "small_rounds";
+    small_rounds_phase(20, 87);
+    errors = scen_errors;
+    small_rounds_phase(20, 30);
+    scen_errors += errors;
     finish_scenario();
   endtask
 
