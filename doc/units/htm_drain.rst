@@ -106,18 +106,31 @@ and is ready, the class is not fenced, its wire time is known and the fit
 check passes. The pick takes the highest ``PRIO``
 among eligible classes and then runs deficit round robin inside that level. A
 class gets ``WDRR_QUANTUM`` bytes when its turn starts and keeps the turn
-while its head fits its deficit. A class that does not fit is simply not
-eligible, so the next one that fits is served. The part keeps, per class, the
-deficit plus a quantum less the head, so a turn that starts with a head that
-fits dispatches in the same pick. A class alone at its level whose head no
-longer fits its deficit starts its next turn at once.
+while its head fits its deficit. A class whose head does not fit the window is
+not eligible, so the next one that fits is served.
 
-A head larger than the deficit plus one quantum would need rounds in which no
-class of the level sends, each a pick of three or four cycles. Instead the
-part gives the level those rounds in one pick. With D the deficit, Q the
-quantum and L the head of every eligible class of the level, it finds the
-largest k for which every class still has D + kQ < L. The pick that meets
-such a head, at the start or the end of a turn, then
+When a turn starts or ends, one pick goes round the level. It starts at the
+class at the pointer, or at the class after it when that class ends its turn.
+Every class passed gets its quantum, and the first class whose head fits its
+deficit plus a quantum starts its turn and dispatches. The part keeps, per
+class, the deficit plus a quantum and that sum less the head, so the round
+is found from flops. A waiting class ends the round and takes the pointer,
+and it starts its turn once its head is known. The deficit sums show a
+written deficit two cycles later, so a pick that writes one without a
+dispatch holds the next pick for one more cycle.
+
+A class alone at its level has no rounds to weigh. When its head no longer
+fits the deficit it starts its next turn at once, and a head larger than the
+deficit plus a quantum is dispatched at once and leaves a deficit of zero.
+Deficit round robin leaves a deficit between zero and one quantum after such
+a head, so the share bound of the interface specification still holds once a
+second class of the level is backlogged.
+
+When no class of the level fits within one more quantum, the level needs
+rounds in which no class sends. The part gives the level those rounds in one
+pick. With D the deficit, Q the quantum and L the head of every eligible
+class of the level, it finds the largest k for which every class still has
+D + kQ < L. The pick then
 
 * adds kQ to every eligible class of the level,
 * adds one more Q to the classes that the next round passes before the first
@@ -126,13 +139,29 @@ such a head, at the start or the end of a turn, then
 
 This is what k empty rounds and the passes before the first send would do,
 so the byte shares are those of deficit round robin. k is found one bit a
-cycle from bit 13 down, by adding 2^b quanta to every class while none of
-them reaches its head, and three more cycles form the new deficits and the
-class that sends. A change of the level's members, heads or deficits, or a
-waiting class at the level, starts the search again, and a pick before it has
-finished adds one quantum as before. A preselected uplink has the result
-before the boundary, so its first pick dispatches. A class whose
-``WDRR_QUANTUM`` is zero never reaches its head and takes no part.
+cycle, by adding 2^b quanta to every class while none of them reaches its
+head. No bit above the top bit of L less the top bit of Q can be added for
+any class, so the search skips to the lowest such bound among the classes of
+the level. Three more cycles form the new deficits and the class that sends.
+The search ends 18 cycles after it starts at most, and 8 cycles after it
+starts for heads below 128 bytes and quanta of 16 bytes or more.
+
+A change of the level's members, heads or deficits, or a waiting class at
+the level, starts the search again. A pick that needs the rounds waits for
+the search. A single round in its place would write a deficit and start the
+search over, and since the next pick comes a few cycles after every dispatch,
+the search would never end. A turn that ends before the search is done moves
+the pointer on and writes nothing. The search runs while the frame before is
+on the wire, so it delays a frame only behind a frame shorter than the
+search. A preselected uplink has the result before the boundary, so its first
+pick dispatches. A class whose ``WDRR_QUANTUM`` is zero never reaches its
+head and takes no part in the rounds.
+
+Two classes of one level with 64-byte frames, quanta of 20 and 87 bytes and
+a queue manager that takes every dispatch at once start a frame every 3.0
+cycles in the unit testbench (``small_rounds``), which is line rate. With
+quanta of 20 and 30 bytes, where nearly every turn needs the search, they
+start one every 6.6 cycles.
 
 The eligibility is registered, so in the first cycle of a new context or
 after the restores of a close it still describes the old view. No pick is
