@@ -292,43 +292,47 @@ module htm_drain_select (
   // takes the pointer. Both starts are searched from flops and the turn state picks one.
   wire pass_after = pick_level[sel_rr_q] && sel_turn_q;
   wire [NUM_CLASSES-1:0] pass_stop = (level_elig & sel_turn_ok_q) | level_wait;
-  reg [1:0] pass_found;  // by start, the pointer and the class after it
-  reg [CLASS_W-1:0] pass_first[0:1];
-  reg [NUM_CLASSES-1:0] pass_before[0:1];
+  wire pass_any = |pass_stop;
+  reg [NUM_CLASSES-1:0] pass_over_at[0:1];  // by start, the pointer and the class after it
+  reg [NUM_CLASSES-1:0] pass_first_at[0:1];
 
+  // The round from its start to class c is a range of the class numbers, or two when it wraps, so every
+  // class finds from masks whether the round stops before it or at it, with no rotation.
   always @(*) begin : pass_search
     integer s;
-    integer o;
-    reg [CLASS_W-1:0] start;
-    reg [NUM_CLASSES-1:0] turned;
-    reg [CLASS_W-1:0] step;
-    reg seen;
+    integer d;
+    reg [NUM_CLASSES-1:0] from;  // at or after the start
+    reg [NUM_CLASSES-1:0] upto;  // from the start up to class c
     for (s = 0; s < 2; s = s + 1) begin
-      start = sel_rr_q + s[CLASS_W-1:0];
-      for (o = 0; o < NUM_CLASSES; o = o + 1) begin
-        turned[o] = pass_stop[start+o[CLASS_W-1:0]];
+      for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+        from[d] = (s == 0) ? (d[CLASS_W-1:0] >= sel_rr_q) :
+            ((d[CLASS_W-1:0] > sel_rr_q) || (sel_rr_q == {CLASS_W{1'b1}}));
       end
-      step = {CLASS_W{1'b0}};
-      for (o = NUM_CLASSES - 1; o >= 0; o = o - 1) begin
-        if (turned[o]) begin
-          step = o[CLASS_W-1:0];
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+          upto[d] = from[c] ? (from[d] && (d <= c)) : (from[d] || (d <= c));
         end
+        pass_over_at[s][c] = (pass_stop & upto) == {NUM_CLASSES{1'b0}};
+        pass_first_at[s][c] = pass_stop[c] && ((pass_stop & upto & ~(1 << c)) == {NUM_CLASSES{1'b0}});
       end
-      seen = 1'b0;
-      pass_before[s] = {NUM_CLASSES{1'b0}};
-      for (o = 0; o < NUM_CLASSES; o = o + 1) begin
-        seen = seen || turned[o];
-        pass_before[s][start+o[CLASS_W-1:0]] = !seen;
-      end
-      pass_found[s] = |turned;
-      pass_first[s] = start + step;
     end
   end
 
-  wire pass_any = pass_after ? pass_found[1] : pass_found[0];
-  wire [CLASS_W-1:0] pass_class = pass_after ? pass_first[1] : pass_first[0];
-  wire [NUM_CLASSES-1:0] pass_over = (pass_after ? pass_before[1] : pass_before[0]) & level_elig;
-  wire pass_send = !sel_wait_q[pass_class];
+  wire [NUM_CLASSES-1:0] pass_over = (pass_after ? pass_over_at[1] : pass_over_at[0]) & level_elig;
+  wire [NUM_CLASSES-1:0] pass_first = pass_after ? pass_first_at[1] : pass_first_at[0];
+  wire [NUM_CLASSES-1:0] pass_sender = pass_first & ~sel_wait_q;
+  wire pass_send = |pass_sender;
+  reg [CLASS_W-1:0] pass_class;
+  reg [WIRE_W-1:0] pass_wire;
+
+  always @(*) begin
+    pass_class = {CLASS_W{1'b0}};
+    pass_wire  = {WIRE_W{1'b0}};
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      pass_class = pass_class | (c[CLASS_W-1:0] & {CLASS_W{pass_first[c]}});
+      pass_wire  = pass_wire | (sel_wire_q[c] & {WIRE_W{pass_first[c]}});
+    end
+  end
 
   // TOP-UP ROUNDS
   // A class whose head does not fit its deficit plus one quantum would be followed by rounds in which no class
@@ -364,19 +368,22 @@ module htm_drain_select (
   reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
   reg pick_write_q1;  // a pick changed a deficit
 
-  // Bit b of k can only be set while 2^b Q < L for every class, so the search skips the bits above the top bit
-  // of L less the top bit of Q. The bound is registered from the lengths and members of the cycle before, which
-  // are those of the search, because a change of either starts it again.
+  // Bit b of k can only be set while 2^b Q < L for every class, so the search skips the bits at which some
+  // class of the level has a head below 2^b times the top bit of its quantum. The bits left are registered from
+  // the lengths and members of the cycle before, which are those of the search, because a change of either
+  // starts it again.
   reg [4:0] top_quantum_msb_q[0:NUM_CLASSES-1];
-  reg [3:0] top_bound_q;
+  reg [NUM_CLASSES-1:0] top_quantum_zero_q;
+  reg [TOP_BITS-1:0] top_allowed_q;  // from bit 0 up to the highest bit that may be added
+  reg [3:0] top_allowed_msb;
 
   always @(posedge clk) begin : top_bound
     integer o;
     reg [4:0] quantum_msb;
-    reg [3:0] len_msb;
-    reg [3:0] bound;
-    reg [3:0] class_bound;
-    bound = TOP_BITS - 1;
+    reg [LEN_W-1:0] len_reach;  // bit i: the length reaches 2^i
+    reg [LEN_W-1:0] reach_shifted;
+    reg [TOP_BITS-1:0] allowed;
+    allowed = {TOP_BITS{1'b1}};
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       quantum_msb = 5'd0;
       for (o = 0; o < QUANTUM_W; o = o + 1) begin
@@ -384,20 +391,27 @@ module htm_drain_select (
           quantum_msb = o[4:0];
         end
       end
-      top_quantum_msb_q[c] <= quantum_msb;
-      len_msb = 4'd0;
+      top_quantum_msb_q[c]  <= quantum_msb;
+      top_quantum_zero_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}});
       for (o = 0; o < LEN_W; o = o + 1) begin
-        if (sel_len_q[c][o]) begin
-          len_msb = o[3:0];
-        end
+        len_reach[o] = |(sel_len_q[c] >> o);
       end
-      class_bound = ({1'b0, len_msb} > top_quantum_msb_q[c]) ? len_msb - top_quantum_msb_q[c][3:0] : 4'd0;
-      if (level_elig[c] && (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) && (class_bound < bound))
-      begin
-        bound = class_bound;
+      reach_shifted = len_reach >> top_quantum_msb_q[c];
+      if (level_elig[c] && !top_quantum_zero_q[c]) begin
+        allowed = allowed & reach_shifted[TOP_BITS-1:0];
       end
     end
-    top_bound_q <= bound;
+    top_allowed_q <= allowed;
+  end
+
+  always @(*) begin : top_allowed_top
+    integer o;
+    top_allowed_msb = 4'd0;
+    for (o = 0; o < TOP_BITS; o = o + 1) begin
+      if (top_allowed_q[o]) begin
+        top_allowed_msb = o[3:0];
+      end
+    end
   end
 
   reg [NUM_CLASSES-1:0] top_len_moved;
@@ -528,8 +542,8 @@ module htm_drain_select (
       end else if (top_phase_q == TOP_STEP) begin
         if (top_bit_q == 4'd0) begin
           top_phase_q <= TOP_SUM;
-        end else if (top_bit_q > top_bound_q) begin
-          top_bit_q <= top_bound_q;
+        end else if (!top_allowed_q[top_bit_q]) begin
+          top_bit_q <= top_allowed_msb;
         end else begin
           top_bit_q <= top_bit_q - 1'b1;
         end
@@ -589,14 +603,16 @@ module htm_drain_select (
             if (pass_over[c]) begin
               sel_deficit_q[c] <= sel_turn_sum_q[c];
             end
+            if (pass_sender[c]) begin
+              sel_deficit_q[c] <= sel_turn_left_q[c];
+            end
           end
           sel_rr_q   <= pass_class;
           sel_turn_q <= pass_send;
           if (pass_send) begin
             upl_disp_valid <= 1'b1;
             disp_class_q <= pass_class;
-            disp_wire_q <= sel_wire_q[pass_class];
-            sel_deficit_q[pass_class] <= sel_turn_left_q[pass_class];
+            disp_wire_q <= pass_wire;
           end
         end else if (pick_alone) begin
           upl_disp_valid <= 1'b1;
