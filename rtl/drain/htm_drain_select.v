@@ -335,10 +335,10 @@ module htm_drain_select (
   end
 
   // TOP-UP ROUNDS
-  // A class whose head does not fit its deficit plus one quantum would be followed by rounds in which no class
-  // of the level sends. The largest number k of such rounds is found from the registered state, one bit of k a
-  // cycle from the top, by adding 2^b quanta to every class of the level while none of them reaches its head.
-  // The pick that meets such a head then gives every class k quanta, one more to those the last round passes
+  // When no class of the level has a head that fits its deficit plus one quantum, rounds follow in which no
+  // class sends. The largest number k of such rounds is found from the registered state, one bit of k a cycle
+  // from the top, by adding 2^b quanta to every class of the level while none of them reaches its head. The
+  // pick that meets such a level then gives every class k quanta, one more to those the last round passes
   // before the first class that can send, and dispatches the head of that class as its turn. Any change of the
   // level's heads, deficits or members starts the search again. A pick that needs rounds waits for the search,
   // because a single round in its place would write a deficit and start the search over. A class alone at its
@@ -356,6 +356,7 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] top_short_q;  // the deficit is below the head
   reg [NUM_CLASSES-1:0] top_fits_q;  // the head fits k rounds and one more quantum
   reg top_found_q;  // some class of the level fits
+  reg top_retry_q;  // the search ended with no class that fits
   reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];  // head less the deficit and the quanta added so far
   reg [LEN_W-1:0] top_add_q[0:NUM_CLASSES-1];  // k quanta
   reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus k quanta
@@ -429,9 +430,10 @@ module htm_drain_select (
     end
   end
 
-  // from flops only
-  wire top_restart = pick_write_q1 || (level_elig != top_level_q1) || ((pick_level & sel_wait_q) != 0) ||
-      ((top_len_moved & level_elig) != 0);
+  // From flops only. A search that finds no class, because every quantum of the level is zero, runs again, so
+  // a pick that waits for it takes a quantum written since.
+  wire top_restart = pick_write_q1 || top_retry_q || (level_elig != top_level_q1) ||
+      ((pick_level & sel_wait_q) != 0) || ((top_len_moved & level_elig) != 0);
   wire top_take = (top_mask_q != 0) && (&top_step_ok);
   wire top_ready = (top_phase_q == TOP_DONE) && !top_restart && top_found_q && top_mask_q[pick_class];
   // no class of the level fits within one more quantum
@@ -528,12 +530,14 @@ module htm_drain_select (
       top_mask_q <= {NUM_CLASSES{1'b0}};
       top_level_q1 <= {NUM_CLASSES{1'b0}};
       top_found_q <= 1'b0;
+      top_retry_q <= 1'b0;
       pick_write_q1 <= 1'b0;
       sel_settle_q <= 1'b0;
     end else begin
+      top_retry_q <= (top_phase_q == TOP_DONE) && !top_restart && !top_found_q && (top_mask_q != 0);
       pick_write_q1 <= pick_go && !pick_end;
-      sel_settle_q  <= pick_write_q1 && !upl_disp_valid;
-      top_level_q1  <= level_elig;
+      sel_settle_q <= pick_write_q1 && !upl_disp_valid;
+      top_level_q1 <= level_elig;
       if (top_restart) begin
         top_mask_q  <= level_elig;
         top_phase_q <= TOP_STEP;
