@@ -1860,6 +1860,38 @@ module tb;
     finish_scenario();
   endtask
 
+  // Classes 1 and 2 of one level both with a quantum of zero never reach their heads. Quanta far below the
+  // heads written while the uplink is open must then be taken, and the level sends again.
+  task automatic scen_quantum_write();
+    longint sent;
+    scen_name = "quantum_write";
+    reset_all();
+    ready_delay_max = 0;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd0;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd0;
+    for (int k = 0; k < 40; k++) begin
+      add_frame(5, 1, $urandom_range(6000, 9216));
+      add_frame(5, 2, $urandom_range(6000, 9216));
+    end
+    make_schedule(1, 40000, 100, 5, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    phase("quantum write", 6000);
+    run_cycles(2000);
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd300;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd700;
+    sent = starts_by_class[0][1] + starts_by_class[0][2];
+    run_cycles(2000);
+    sent = starts_by_class[0][1] + starts_by_class[0][2] - sent;
+    $display("  quantum_write: %0d frames of classes 1 and 2 sent after the quanta were written",
+             sent);
+    if (sent < 4) fail($sformatf("only %0d frames sent after the quanta were written", sent));
+    finish_scenario();
+  endtask
+
   // The same heads and quanta of a few bytes on the packet path, four rows of two classes, once every VOQ has
   // moved there.
   task automatic pkt_empty_rounds_phase(int quantum_1, int quantum_2);
@@ -2256,6 +2288,7 @@ module tb;
     if (only == "" || only == "drain_start_deficit") scen_start_deficit();
     if (only == "" || only == "empty_rounds") scen_empty_rounds();
     if (only == "" || only == "small_rounds") scen_small_rounds();
+    if (only == "" || only == "quantum_write") scen_quantum_write();
     if (only == "" || only == "packet_empty_rounds") scen_pkt_empty_rounds();
     if (only == "" || only == "short_slot") scen_short_slot();
     if (only == "" || only == "commit") scen_commit();
