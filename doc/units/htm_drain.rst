@@ -155,13 +155,15 @@ the pointer on and writes nothing. The search runs while the frame before is
 on the wire, so it delays a frame only behind a frame shorter than the
 search. A preselected uplink has the result before the boundary, so its first
 pick dispatches. A class whose ``WDRR_QUANTUM`` is zero never reaches its
-head and takes no part in the rounds.
+head and takes no part in the rounds. When every class of the level has a
+quantum of zero the search finds no class that sends, and it then starts
+again, so a quantum written meanwhile is taken within one search.
 
 Two classes of one level with 64-byte frames, quanta of 20 and 87 bytes and
 a queue manager that takes every dispatch at once start a frame every 3.0
-cycles in the unit testbench (``small_rounds``), which is line rate. With
-quanta of 20 and 30 bytes, where nearly every turn needs the search, they
-start one every 6.6 cycles.
+cycles in the unit testbench (``small_rounds``), above the line rate of one
+every 3.23 cycles. With quanta of 20 and 30 bytes, where nearly every turn
+needs the search, they start one every 6.6 cycles.
 
 The eligibility is registered, so in the first cycle of a new context or
 after the restores of a close it still describes the old view. No pick is
