@@ -270,25 +270,79 @@ module htm_drain_select (
   end
 
   wire [NUM_CLASSES-1:0] level_elig = pick_level & sel_elig_q;
+  wire [NUM_CLASSES-1:0] level_wait = pick_level & sel_wait_q;
+  reg sel_settle_q;  // a deficit written without a dispatch, not yet in the fits
 
   // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
-  // before a restore or of the previous row. The view age holds the pick back for that cycle.
-  wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q;
+  // before a restore or of the previous row. The view age holds the pick back for that cycle. The fits and
+  // the deficit sums reach a written deficit two cycles late, so a pick that writes one without a dispatch
+  // holds the pick back for a second cycle.
+  wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q && !sel_settle_q;
   wire pick_hold = sel_wait_q[pick_class];
-  wire pick_go = pick_allowed && pick_any && !pick_hold;
 
   // A class alone at its level that has run out of deficit starts its next turn at once, as the round would.
   wire pick_single = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
   wire pick_new_turn = (pick_class != sel_rr_q) || !sel_turn_q || (!sel_def_ok_q[pick_class] && pick_single);
+  wire pick_keep = !pick_new_turn && sel_def_ok_q[pick_class];  // the turn goes on with the next head
+
+  // NEXT TURN
+  // A turn that starts or ends goes round the level from the pointer, or from the class after it when the
+  // class at the pointer ends its turn. Every class passed gets its quantum, and the first whose head fits its
+  // deficit plus a quantum starts its turn and sends, all in one pick. A waiting class stops the round and
+  // takes the pointer. Both starts are searched from flops and the turn state picks one.
+  wire pass_after = pick_level[sel_rr_q] && sel_turn_q;
+  wire [NUM_CLASSES-1:0] pass_stop = (level_elig & sel_turn_ok_q) | level_wait;
+  wire pass_any = |pass_stop;
+  reg [NUM_CLASSES-1:0] pass_over_at[0:1];  // by start, the pointer and the class after it
+  reg [NUM_CLASSES-1:0] pass_first_at[0:1];
+
+  // The round from its start to class c is a range of the class numbers, or two when it wraps, so every
+  // class finds from masks whether the round stops before it or at it, with no rotation.
+  always @(*) begin : pass_search
+    integer s;
+    integer d;
+    reg [NUM_CLASSES-1:0] from;  // at or after the start
+    reg [NUM_CLASSES-1:0] upto;  // from the start up to class c
+    for (s = 0; s < 2; s = s + 1) begin
+      for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+        from[d] = (s == 0) ? (d[CLASS_W-1:0] >= sel_rr_q) :
+            ((d[CLASS_W-1:0] > sel_rr_q) || (sel_rr_q == {CLASS_W{1'b1}}));
+      end
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+          upto[d] = from[c] ? (from[d] && (d <= c)) : (from[d] || (d <= c));
+        end
+        pass_over_at[s][c] = (pass_stop & upto) == {NUM_CLASSES{1'b0}};
+        pass_first_at[s][c] = pass_stop[c] && ((pass_stop & upto & ~(1 << c)) == {NUM_CLASSES{1'b0}});
+      end
+    end
+  end
+
+  wire [NUM_CLASSES-1:0] pass_over = (pass_after ? pass_over_at[1] : pass_over_at[0]) & level_elig;
+  wire [NUM_CLASSES-1:0] pass_first = pass_after ? pass_first_at[1] : pass_first_at[0];
+  wire [NUM_CLASSES-1:0] pass_sender = pass_first & ~sel_wait_q;
+  wire pass_send = |pass_sender;
+  reg [CLASS_W-1:0] pass_class;
+  reg [WIRE_W-1:0] pass_wire;
+
+  always @(*) begin
+    pass_class = {CLASS_W{1'b0}};
+    pass_wire  = {WIRE_W{1'b0}};
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      pass_class = pass_class | (c[CLASS_W-1:0] & {CLASS_W{pass_first[c]}});
+      pass_wire  = pass_wire | (sel_wire_q[c] & {WIRE_W{pass_first[c]}});
+    end
+  end
 
   // TOP-UP ROUNDS
-  // A class whose head does not fit its deficit plus one quantum would be followed by rounds in which no class
-  // of the level sends. The largest number k of such rounds is found from the registered state, one bit of k a
-  // cycle from the top, by adding 2^b quanta to every class of the level while none of them reaches its head.
-  // The pick that meets such a head then gives every class k quanta, one more to those the last round passes
+  // When no class of the level has a head that fits its deficit plus one quantum, rounds follow in which no
+  // class sends. The largest number k of such rounds is found from the registered state, one bit of k a cycle
+  // from the top, by adding 2^b quanta to every class of the level while none of them reaches its head. The
+  // pick that meets such a level then gives every class k quanta, one more to those the last round passes
   // before the first class that can send, and dispatches the head of that class as its turn. Any change of the
-  // level's heads, deficits or members starts the search again, and a pick before it is done adds one quantum
-  // as a round would.
+  // level's heads, deficits or members starts the search again. A pick that needs rounds waits for the search,
+  // because a single round in its place would write a deficit and start the search over. A class alone at its
+  // level has no rounds to weigh and sends its head at once with no deficit left.
   localparam TOP_BITS = LEN_W;  // k is below the longest head
   localparam [2:0] TOP_STEP = 3'd0;
   localparam [2:0] TOP_SUM = 3'd1;
@@ -302,6 +356,7 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] top_short_q;  // the deficit is below the head
   reg [NUM_CLASSES-1:0] top_fits_q;  // the head fits k rounds and one more quantum
   reg top_found_q;  // some class of the level fits
+  reg top_retry_q;  // the search ended with no class that fits
   reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];  // head less the deficit and the quanta added so far
   reg [LEN_W-1:0] top_add_q[0:NUM_CLASSES-1];  // k quanta
   reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus k quanta
@@ -313,6 +368,52 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] top_level_q1;
   reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
   reg pick_write_q1;  // a pick changed a deficit
+
+  // Bit b of k can only be set while 2^b Q < L for every class, so the search skips the bits at which some
+  // class of the level has a head below 2^b times the top bit of its quantum. The bits left are registered from
+  // the lengths and members of the cycle before, which are those of the search, because a change of either
+  // starts it again.
+  reg [4:0] top_quantum_msb_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] top_quantum_zero_q;
+  reg [TOP_BITS-1:0] top_allowed_q;  // from bit 0 up to the highest bit that may be added
+  reg [3:0] top_allowed_msb;
+
+  always @(posedge clk) begin : top_bound
+    integer o;
+    reg [4:0] quantum_msb;
+    reg [LEN_W-1:0] len_reach;  // bit i: the length reaches 2^i
+    reg [LEN_W-1:0] reach_shifted;
+    reg [TOP_BITS-1:0] allowed;
+    allowed = {TOP_BITS{1'b1}};
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      quantum_msb = 5'd0;
+      for (o = 0; o < QUANTUM_W; o = o + 1) begin
+        if (csr_quantum[c*QUANTUM_W+o]) begin
+          quantum_msb = o[4:0];
+        end
+      end
+      top_quantum_msb_q[c]  <= quantum_msb;
+      top_quantum_zero_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}});
+      for (o = 0; o < LEN_W; o = o + 1) begin
+        len_reach[o] = |(sel_len_q[c] >> o);
+      end
+      reach_shifted = len_reach >> top_quantum_msb_q[c];
+      if (level_elig[c] && !top_quantum_zero_q[c]) begin
+        allowed = allowed & reach_shifted[TOP_BITS-1:0];
+      end
+    end
+    top_allowed_q <= allowed;
+  end
+
+  always @(*) begin : top_allowed_top
+    integer o;
+    top_allowed_msb = 4'd0;
+    for (o = 0; o < TOP_BITS; o = o + 1) begin
+      if (top_allowed_q[o]) begin
+        top_allowed_msb = o[3:0];
+      end
+    end
+  end
 
   reg [NUM_CLASSES-1:0] top_len_moved;
   reg [NUM_CLASSES-1:0] top_step_ok;
@@ -329,15 +430,20 @@ module htm_drain_select (
     end
   end
 
-  // from flops only
-  wire top_restart = pick_write_q1 || (level_elig != top_level_q1) || ((pick_level & sel_wait_q) != 0) ||
-      ((top_len_moved & level_elig) != 0);
+  // From flops only. A search that finds no class, because every quantum of the level is zero, runs again, so
+  // a pick that waits for it takes a quantum written since.
+  wire top_restart = pick_write_q1 || top_retry_q || (level_elig != top_level_q1) ||
+      ((pick_level & sel_wait_q) != 0) || ((top_len_moved & level_elig) != 0);
   wire top_take = (top_mask_q != 0) && (&top_step_ok);
   wire top_ready = (top_phase_q == TOP_DONE) && !top_restart && top_found_q && top_mask_q[pick_class];
-  // a new turn whose head does not fit a quantum, or a turn that ends
-  wire top_from = pick_new_turn && !sel_turn_ok_q[pick_class];
-  wire top_after = !pick_new_turn && !sel_def_ok_q[pick_class];
-  wire topup_go = pick_go && (top_from || top_after) && top_ready;
+  // no class of the level fits within one more quantum
+  wire pick_rounds = !pick_keep && !pass_any && !pick_single;
+  wire pick_alone = !pick_keep && !pass_any && pick_single;
+  wire pick_wait = pick_rounds && !pass_after && !top_ready;
+  wire pick_go = pick_allowed && pick_any && !pick_hold && !pick_wait;
+  wire topup_go = pick_go && pick_rounds && top_ready;
+  // a turn that ends before the search is done writes nothing and leaves the search running
+  wire pick_end = pick_go && pick_rounds && !top_ready;
   // A turn that ends searches on from the class after it, so it takes the search of that class's turn. The
   // rotation is wiring, which keeps an increment off the pick.
   reg [CLASS_W-1:0] top_after_send[0:NUM_CLASSES-1];
@@ -350,8 +456,8 @@ module htm_drain_select (
     end
   end
 
-  wire [CLASS_W-1:0] top_send = top_from ? top_from_send_q[pick_class] : top_after_send[pick_class];
-  wire [NUM_CLASSES-1:0] top_pass = top_from ? top_from_pass_q[pick_class] : top_after_pass[pick_class];
+  wire [CLASS_W-1:0] top_send = pass_after ? top_after_send[pick_class] : top_from_send_q[pick_class];
+  wire [NUM_CLASSES-1:0] top_pass = pass_after ? top_after_pass[pick_class] : top_from_pass_q[pick_class];
 
   always @(posedge clk) begin : top_search
     integer o;
@@ -389,7 +495,7 @@ module htm_drain_select (
           for (c = 0; c < NUM_CLASSES; c = c + 1) begin
             top_sum_next_q[c] <= top_sum_q[c] +
                 {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
-            found = 1'b0;
+            found  = 1'b0;
             passed = {NUM_CLASSES{1'b0}};
             top_from_send_q[c] <= c[CLASS_W-1:0];
             for (o = 0; o < NUM_CLASSES; o = o + 1) begin
@@ -424,19 +530,24 @@ module htm_drain_select (
       top_mask_q <= {NUM_CLASSES{1'b0}};
       top_level_q1 <= {NUM_CLASSES{1'b0}};
       top_found_q <= 1'b0;
+      top_retry_q <= 1'b0;
       pick_write_q1 <= 1'b0;
+      sel_settle_q <= 1'b0;
     end else begin
-      // a turn that ends without a top-up changes no deficit
-      pick_write_q1 <= pick_go && (pick_new_turn || sel_def_ok_q[pick_class] || topup_go);
+      top_retry_q <= (top_phase_q == TOP_DONE) && !top_restart && !top_found_q && (top_mask_q != 0);
+      pick_write_q1 <= pick_go && !pick_end;
+      sel_settle_q <= pick_write_q1 && !upl_disp_valid;
       top_level_q1 <= level_elig;
       if (top_restart) begin
-        top_mask_q <= level_elig;
+        top_mask_q  <= level_elig;
         top_phase_q <= TOP_STEP;
-        top_bit_q <= TOP_BITS - 1;
+        top_bit_q   <= TOP_BITS - 1;
         top_found_q <= 1'b0;
       end else if (top_phase_q == TOP_STEP) begin
         if (top_bit_q == 4'd0) begin
           top_phase_q <= TOP_SUM;
+        end else if (!top_allowed_q[top_bit_q]) begin
+          top_bit_q <= top_allowed_msb;
         end else begin
           top_bit_q <= top_bit_q - 1'b1;
         end
@@ -486,22 +597,34 @@ module htm_drain_select (
         disp_class_q <= top_send;
         disp_wire_q <= sel_wire_q[top_send];
       end else if (pick_go) begin
-        if (pick_new_turn) begin
-          sel_rr_q   <= pick_class;
-          sel_turn_q <= 1'b1;
-          if (sel_turn_ok_q[pick_class]) begin
-            upl_disp_valid <= 1'b1;
-            disp_class_q <= pick_class;
-            disp_wire_q <= sel_wire_q[pick_class];
-            sel_deficit_q[pick_class] <= sel_turn_left_q[pick_class];
-          end else begin
-            sel_deficit_q[pick_class] <= sel_turn_sum_q[pick_class];
-          end
-        end else if (sel_def_ok_q[pick_class]) begin
+        if (pick_keep) begin
           upl_disp_valid <= 1'b1;
           disp_class_q <= pick_class;
           disp_wire_q <= sel_wire_q[pick_class];
           sel_deficit_q[pick_class] <= sel_def_left_q[pick_class];
+        end else if (pass_any) begin
+          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+            if (pass_over[c]) begin
+              sel_deficit_q[c] <= sel_turn_sum_q[c];
+            end
+            if (pass_sender[c]) begin
+              sel_deficit_q[c] <= sel_turn_left_q[c];
+            end
+          end
+          sel_rr_q   <= pass_class;
+          sel_turn_q <= pass_send;
+          if (pass_send) begin
+            upl_disp_valid <= 1'b1;
+            disp_class_q <= pass_class;
+            disp_wire_q <= pass_wire;
+          end
+        end else if (pick_alone) begin
+          upl_disp_valid <= 1'b1;
+          disp_class_q <= pick_class;
+          disp_wire_q <= sel_wire_q[pick_class];
+          sel_deficit_q[pick_class] <= {DEF_W{1'b0}};
+          sel_rr_q <= pick_class;
+          sel_turn_q <= 1'b1;
         end else begin
           sel_rr_q   <= pick_class + 1'b1;
           sel_turn_q <= 1'b0;
