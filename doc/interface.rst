@@ -348,8 +348,8 @@ Targets at the top level, each measured by ``make test``:
 * The first beat on an uplink leaves no more than 24 cycles after the
   ``circuit_ready`` that opened it, when its sink is ready from that
   ``circuit_ready`` on, no ``circuit_down`` comes in the window, and at the
-  ready its row holds a frame that fits. A frame truncated in an earlier
-  window does not delay it. A
+  ready its row holds a frame that fits, whatever the sink did in earlier
+  windows. A
   frame fits here if its last beat came at least 64 cycles before the ready
   while none of its cells waited, and it meets the selection rule at the
   ready with nothing selected before it (``t + 48 + wire_ns(L) <= deadline -
