@@ -349,11 +349,10 @@ Targets at the top level, each measured by ``make test``:
   ``circuit_ready`` that opened it, when its sink is ready from that
   ``circuit_ready`` on, no ``circuit_down`` comes in the window, and at the
   ready its row holds a frame that fits, whatever the sink did in earlier
-  windows. A
-  frame fits here if its last beat came at least 64 cycles before the ready
-  while none of its cells waited, and it meets the selection rule at the
-  ready with nothing selected before it (``t + 48 + wire_ns(L) <= deadline -
-  8``, t the time of the ready).
+  windows. A frame fits here if its last beat came at least 64 cycles before
+  the ready while none of its cells waited, and it meets the selection rule
+  at the ready with nothing selected before it (``t + 48 + wire_ns(L) <=
+  deadline - 8``, t the time of the ready).
 * A window runs from ``circuit_ready`` to the deadline. Over every window
   whose backlog exceeds that time, with no ``circuit_down`` and a sink that
   takes beats at least at line rate, the uplink carries at least 95% of line
