@@ -174,7 +174,8 @@ m18   csr    top.regs.sim                 killed      reset value of ``ERR_STATU
 m20   csr    top.sched_handback.sim       killed      packet-path ``REWOUND`` above its bound
 m21   csr    top.csr_counter_clear.sim    killed      ``RX_BYTES_HI`` after the clear
 m22   qm     qm.seed1.sim                 killed      assertion in the queue-manager checker
-m23   qm     qm.seed1.sim                 survived    equivalent
+m23   qm     qm.seed1.sim                 line gone   equivalent on the old line, which moved
+                                                          into the walk context module
 m24   csr    top.csr_counter_clear.sim    killed      ``TX_BYTES`` of uplink 0
 m25   drain  drain.seed1.sim              line gone   equivalent on the old line, which the
                                                           row search rewrite removed
@@ -203,9 +204,12 @@ Each survivor is listed with its fate or with the check that would catch it.
 ==== ==================================================================
 id   fate
 ==== ==================================================================
-m23  Proved equivalent. The fault sets ``chain_more_q`` when a context is
-     abandoned instead of clearing it. The flag is read only while a
-     context is active, and every load writes it.
+m23  Proved equivalent on the walker as drawn. The fault sets
+     ``chain_more_q`` when a context is abandoned instead of clearing it.
+     The flag is read only while a context is active, and every load
+     writes it. The walk state moved into ``htm_qm_walk_ctx`` when the
+     walker got its tail context, so the mutant flow reports the row as
+     line gone, and its miter, built on the old walker, was removed.
 m25  Proved equivalent. The default of ``pick`` is only used when
      ``found`` is set, and the loop sets both together. eqy shows it on
      the whole of ``htm_drain_pkt``, with ``htm_drain_list`` (unchanged)
@@ -248,9 +252,7 @@ inputs and start from one arbitrary state with reset asserted in cycle 0,
 and every output must be equal in every later cycle. Plain induction does not
 close on such a miter, because the two copies may differ for a long time. The
 miter therefore also asserts an invariant that relates the state of the two
-copies, for m23 that every flop and FIFO word but the mutated flag is equal
-and that the flag differs only while nothing reads it. With the invariant the
-proof closes at depth 2.
+copies.
 
 Each file has the tasks below, and ``make mutant-proofs`` passes only when
 each ends as it expects. ``make mutants`` runs the proofs listed in
@@ -264,17 +266,7 @@ task   model                                                         expected
 proof  the row's fault, with the invariant                           pass
 weak   the row's fault, with a part of the invariant dropped, so     unknown
        that induction finds a state it cannot exclude
-fault  a fault of our own on a neighbouring line that is not         fail
-       equivalent, which bounded checking must show as a trace
-       (m23 only)
 =====  ============================================================  ========
-
-For m23 the fault task keeps the link read request of chain ``c`` when a
-context is abandoned (line 241, ``1'b0`` to ``1'b1``), and the trace shows
-``lnk_rd_valid`` differing at step 4. Its weak task drops the condition on
-the flag. The three tasks of m23 took 43 and 55 CPU seconds in two runs of
-``make mutant-proofs``, in 49 MB. They ran in ``make mutants`` until CI came
-close to its CPU time, and now run in ``make mutant-proofs`` only.
 
 The miter of m37 compares the next-slot outputs of ``htm_sched`` only while
 ``sched_drn_next_locked`` is set, because the microarchitecture lets the
