@@ -95,6 +95,34 @@ module htm_drain_select (
   wire [NUM_CLASSES-1:0] cand_turn_ok;
   wire [NUM_CLASSES-1:0] cand_def_ok;
 
+  // WIRE OFFSET
+  // The wire time multiplies add WIRE_OVERHEAD x TIME_PER_BYTE, with 2^16 - 1 for the round up, in place of
+  // the overhead. The offset is built from the table and trails it by three cycles, so the caches stay
+  // flushed for three more cycles after a rebuild and after reset.
+  localparam OFFSET_W = 32;
+  reg [MULT_W-1:0] ovh_high_q;  // high digit of the overhead times the time per byte
+  reg [MULT_W-1:0] ovh_low_q;
+  reg [OFFSET_W-1:0] ovh_product_q;
+  reg [OFFSET_W-1:0] ovh_offset_q;
+  reg [2:0] ovh_flush_q;
+
+  always @(posedge clk) begin
+    ovh_high_q <= upl_wire_table[upl_wire_overhead[7:4]*MULT_W+:MULT_W];
+    ovh_low_q <= upl_wire_table[upl_wire_overhead[3:0]*MULT_W+:MULT_W];
+    ovh_product_q <= {ovh_high_q, 4'd0} + {4'd0, ovh_low_q};
+    ovh_offset_q <= ovh_product_q + 32'h0000_ffff;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovh_flush_q <= 3'b111;
+    end else begin
+      ovh_flush_q <= {ovh_flush_q[1:0], upl_wire_flush};
+    end
+  end
+
+  wire wire_flush = upl_wire_flush || (ovh_flush_q != 3'b000);
+
   // DEFICIT TERMS
   // The length from the view arrives late, so it only meets the low bits of the deficit and of the deficit
   // plus a quantum, and the high bits less one come from flops. Those follow the deficit a cycle late, which
@@ -135,8 +163,8 @@ module htm_drain_select (
           .clk            (clk),
           .rst_n          (rst_n),
           .wire_table     (upl_wire_table),
-          .wire_overhead  (upl_wire_overhead),
-          .wire_flush     (upl_wire_flush),
+          .wire_offset    (ovh_offset_q),
+          .wire_flush     (wire_flush),
           .wire_head_valid(upl_view_head_valid[g] && upl_view_head_ready[g] && ctx_view_ok),
           .wire_head_len  (upl_view_head_len[g*LEN_W+:LEN_W]),
           .wire_next_valid(upl_view_next_valid[g] && ctx_view_ok),

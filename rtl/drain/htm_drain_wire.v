@@ -3,7 +3,7 @@ module htm_drain_wire (
     clk,
     rst_n,
     wire_table,
-    wire_overhead,
+    wire_offset,
     wire_flush,
     wire_head_valid,
     wire_head_len,
@@ -17,22 +17,21 @@ module htm_drain_wire (
 );
 
   localparam LEN_W = 14;
-  localparam OVH_W = 8;
-  localparam SUM_W = 15;
-  localparam DIGIT_W = 4;  // the sum is multiplied one 4-bit digit at a time
+  localparam OFFSET_W = 32;
+  localparam DIGIT_W = 4;  // the length is multiplied one 4-bit digit at a time
+  localparam NUM_DIGITS = 4;
   localparam NUM_MULTIPLES = 1 << DIGIT_W;
   localparam MULT_W = 28;  // a digit times the time per byte
-  localparam PAIR_W = MULT_W + DIGIT_W;  // two digits
-  localparam HALF_W = PAIR_W - 16;
-  localparam BYTE_W = 8;
+  localparam PROD_W = 40;
+  localparam FRAC_W = 16;  // bits below 2^16, dropped after the round up
   localparam WIRE_W = 24;
   localparam NUM_WAYS = 2;
 
   input wire clk;
   input wire rst_n;
   input wire [NUM_MULTIPLES*MULT_W-1:0] wire_table;  // k x TIME_PER_BYTE for k = 0 to 15
-  input wire [OVH_W-1:0] wire_overhead;
-  input wire wire_flush;  // the table is being rebuilt
+  input wire [OFFSET_W-1:0] wire_offset;  // WIRE_OVERHEAD x TIME_PER_BYTE + 2^16 - 1
+  input wire wire_flush;  // the table or the offset is being rebuilt
   input wire wire_head_valid;
   input wire [LEN_W-1:0] wire_head_len;
   input wire wire_next_valid;
@@ -53,23 +52,8 @@ module htm_drain_wire (
   reg [LEN_W-1:0] mul_len_s0;
   reg mul_valid_s1;
   reg [LEN_W-1:0] mul_len_s1;
-  reg [SUM_W-1:0] mul_sum_s1;
-  reg mul_valid_s2;
-  reg [LEN_W-1:0] mul_len_s2;
-  reg [MULT_W-1:0] mul_part_s2[0:3];
-  reg mul_valid_s3;
-  reg [LEN_W-1:0] mul_len_s3;
-  reg [PAIR_W-1:0] mul_low_s3;  // digits 0 and 1
-  reg [PAIR_W-1:0] mul_high_s3;  // digits 2 and 3, weight 2^8
-  reg mul_valid_s4;
-  reg [LEN_W-1:0] mul_len_s4;
-  reg [HALF_W-1:0] mul_low_s4;
-  reg [PAIR_W-BYTE_W-1:0] mul_high_s4;
-  reg mul_carry_s4;
-  reg mul_sticky_s4;
-  reg mul_valid_s5;
-  reg [LEN_W-1:0] mul_len_s5;
-  reg [WIRE_W-1:0] mul_wire_s5;
+  reg [PROD_W-1:0] mul_sum_s1;  // the product plus the offset in carry-save form
+  reg [PROD_W-1:0] mul_carry_s1;
 
   // Both lengths are looked up at once and the shift selects afterwards.
   wire wc_hit0 = wc_valid_q[0] && (wc_len_q[0] == wire_head_len);
@@ -88,15 +72,14 @@ module htm_drain_wire (
   wire [LEN_W-1:0] mul_len = mul_want_head ? cand_len : wire_next_len;
 
   // already cached, or a duplicate in flight
-  wire mul_result_hit = (wc_valid_q[0] && (wc_len_q[0] == mul_len_s5)) ||
-      (wc_valid_q[1] && (wc_len_q[1] == mul_len_s5));
+  wire mul_result_hit = (wc_valid_q[0] && (wc_len_q[0] == mul_len_s1)) ||
+      (wc_valid_q[1] && (wc_len_q[1] == mul_len_s1));
   wire wc_victim = cand_hit0;  // keep the way that holds the current head
 
-  wire [BYTE_W:0] mul_mid_sum = {1'b0, mul_low_s3[2*BYTE_W-1:BYTE_W]} + {1'b0, mul_high_s3[BYTE_W-1:0]};
-  wire [1:0] mul_round = {1'b0, mul_carry_s4} + {1'b0, mul_sticky_s4};
-
   wire [MULT_W-1:0] wt_multiple[0:NUM_MULTIPLES-1];
-  wire [4*DIGIT_W-1:0] mul_digits_s1 = {{(4 * DIGIT_W - SUM_W) {1'b0}}, mul_sum_s1};
+  wire [NUM_DIGITS*DIGIT_W-1:0] mul_digits_s0 = {
+    {(NUM_DIGITS * DIGIT_W - LEN_W) {1'b0}}, mul_len_s0
+  };
 
   genvar k;
   generate
@@ -105,64 +88,114 @@ module htm_drain_wire (
     end
   endgenerate
 
+  // DIGIT PRODUCTS
+  // The offset enters as a fifth addend, so the length needs no add before the look-up, and its 2^16 - 1
+  // turns the floor of the last stage into the round up.
+  reg [PROD_W-1:0] mul_term[0:NUM_DIGITS];
+
   integer d;
 
-  // MULTIPLY
-  // ceil((len + overhead) * tpb / 2^16) in six stages: the length from the view, sum, table look-up per
-  // digit, digit pairs, the bits below 2^16, and the high part with its carry and round up.
-  always @(posedge clk) begin
-    mul_len_s0 <= mul_len;
-
-    mul_len_s1 <= mul_len_s0;
-    mul_sum_s1 <= {1'b0, mul_len_s0} + {{(SUM_W - OVH_W) {1'b0}}, wire_overhead};
-
-    mul_len_s2 <= mul_len_s1;
-    for (d = 0; d < 4; d = d + 1) begin
-      mul_part_s2[d] <= wt_multiple[mul_digits_s1[d*DIGIT_W+:DIGIT_W]];
+  always @(*) begin
+    for (d = 0; d < NUM_DIGITS; d = d + 1) begin
+      mul_term[d] = {{(PROD_W - MULT_W) {1'b0}}, wt_multiple[mul_digits_s0[d*DIGIT_W+:DIGIT_W]]} << (d * DIGIT_W);
     end
+    mul_term[NUM_DIGITS] = {{(PROD_W - OFFSET_W) {1'b0}}, wire_offset};
+  end
 
-    mul_len_s3 <= mul_len_s2;
-    mul_low_s3 <= {{DIGIT_W{1'b0}}, mul_part_s2[0]} + {mul_part_s2[1], {DIGIT_W{1'b0}}};
-    mul_high_s3 <= {{DIGIT_W{1'b0}}, mul_part_s2[2]} + {mul_part_s2[3], {DIGIT_W{1'b0}}};
+  // CARRY-SAVE TREE
+  // Five addends in three levels of full adders, so no carry ripples in this stage. Carries out of the top
+  // bit are dropped, as the sum stays below 2^39.
+  wire [PROD_W-1:0] csa_sum1 = mul_term[0] ^ mul_term[1] ^ mul_term[2];
+  wire [PROD_W-1:0] csa_carry1 = {
+    (mul_term[0][PROD_W-2:0] & mul_term[1][PROD_W-2:0]) | (mul_term[0][PROD_W-2:0] & mul_term[2][PROD_W-2:0]) |
+        (mul_term[1][PROD_W-2:0] & mul_term[2][PROD_W-2:0]),
+    1'b0
+  };
+  wire [PROD_W-1:0] csa_sum2 = csa_sum1 ^ csa_carry1 ^ mul_term[3];
+  wire [PROD_W-1:0] csa_carry2 = {
+    (csa_sum1[PROD_W-2:0] & csa_carry1[PROD_W-2:0]) | (csa_sum1[PROD_W-2:0] & mul_term[3][PROD_W-2:0]) |
+        (csa_carry1[PROD_W-2:0] & mul_term[3][PROD_W-2:0]),
+    1'b0
+  };
+  wire [PROD_W-1:0] csa_sum3 = csa_sum2 ^ csa_carry2 ^ mul_term[NUM_DIGITS];
+  wire [PROD_W-1:0] csa_carry3 = {
+    (csa_sum2[PROD_W-2:0] & csa_carry2[PROD_W-2:0]) |
+        (csa_sum2[PROD_W-2:0] & mul_term[NUM_DIGITS][PROD_W-2:0]) |
+        (csa_carry2[PROD_W-2:0] & mul_term[NUM_DIGITS][PROD_W-2:0]),
+    1'b0
+  };
 
-    mul_len_s4 <= mul_len_s3;
-    mul_low_s4 <= mul_low_s3[PAIR_W-1:2*BYTE_W];
-    mul_high_s4 <= mul_high_s3[PAIR_W-1:BYTE_W];
-    mul_carry_s4 <= mul_mid_sum[BYTE_W];
-    mul_sticky_s4 <= (|mul_low_s3[BYTE_W-1:0]) || (|mul_mid_sum[BYTE_W-1:0]);
+  // FINAL ADD
+  // Carry select on the carry out of the low 16 bits, whose sum is not needed.
+  wire mul_frac_carry;
+  wire [WIRE_W-1:0] mul_wire_plain;
+  wire [WIRE_W-1:0] mul_wire_carried;
 
-    mul_len_s5 <= mul_len_s4;
-    mul_wire_s5 <= {{(WIRE_W - HALF_W) {1'b0}}, mul_low_s4} + mul_high_s4 + {{(WIRE_W - 2) {1'b0}}, mul_round};
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(FRAC_W)
+  ) u_frac (
+      .add_a   (mul_sum_s1[FRAC_W-1:0]),
+      .add_b   (mul_carry_s1[FRAC_W-1:0]),
+      .add_cin (1'b0),
+      .add_sum (),
+      .add_cout(mul_frac_carry)
+  );
+
+  htm_drain_add #(
+      .WIDTH(WIRE_W)
+  ) u_plain (
+      .add_a   (mul_sum_s1[PROD_W-1:FRAC_W]),
+      .add_b   (mul_carry_s1[PROD_W-1:FRAC_W]),
+      .add_cin (1'b0),
+      .add_sum (mul_wire_plain),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(WIRE_W)
+  ) u_carried (
+      .add_a   (mul_sum_s1[PROD_W-1:FRAC_W]),
+      .add_b   (mul_carry_s1[PROD_W-1:FRAC_W]),
+      .add_cin (1'b1),
+      .add_sum (mul_wire_carried),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [WIRE_W-1:0] mul_wire = mul_frac_carry ? mul_wire_carried : mul_wire_plain;
+
+  // MULTIPLY
+  // The length from the view is registered, its digits are looked up and summed in carry-save form, and the
+  // final add writes the cache, so a wire time is known three cycles after its length is in the view.
+  always @(posedge clk) begin
+    mul_len_s0   <= mul_len;
+
+    mul_len_s1   <= mul_len_s0;
+    mul_sum_s1   <= csa_sum3;
+    mul_carry_s1 <= csa_carry3;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mul_valid_s0 <= 1'b0;
       mul_valid_s1 <= 1'b0;
-      mul_valid_s2 <= 1'b0;
-      mul_valid_s3 <= 1'b0;
-      mul_valid_s4 <= 1'b0;
-      mul_valid_s5 <= 1'b0;
       wc_valid_q   <= {NUM_WAYS{1'b0}};
     end else begin
       mul_valid_s0 <= mul_take && !wire_flush;
       mul_valid_s1 <= mul_valid_s0 && !wire_flush;
-      mul_valid_s2 <= mul_valid_s1 && !wire_flush;
-      mul_valid_s3 <= mul_valid_s2 && !wire_flush;
-      mul_valid_s4 <= mul_valid_s3 && !wire_flush;
-      mul_valid_s5 <= mul_valid_s4 && !wire_flush;
       if (wire_flush) begin
         wc_valid_q <= {NUM_WAYS{1'b0}};
-      end else if (mul_valid_s5 && !mul_result_hit) begin
+      end else if (mul_valid_s1 && !mul_result_hit) begin
         wc_valid_q[wc_victim] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (mul_valid_s5 && !mul_result_hit) begin
-      wc_len_q[wc_victim]  <= mul_len_s5;
-      wc_wire_q[wc_victim] <= mul_wire_s5;
+    if (mul_valid_s1 && !mul_result_hit) begin
+      wc_len_q[wc_victim]  <= mul_len_s1;
+      wc_wire_q[wc_victim] <= mul_wire;
     end
   end
 
