@@ -218,6 +218,13 @@ module tb;
       .drn_ev_starved         (drn_ev_starved)
   );
 
+  // wire time that each uplink dispatches with
+  logic [23:0] dut_disp_wire[P];
+
+  for (genvar u = 0; u < P; u++) begin : g_disp_wire
+    assign dut_disp_wire[u] = u_drain.g_uplink[u].u_uplink.u_select.disp_wire_q;
+  end
+
   // SCENARIO SETTINGS
   string scen_name;
   int scen_errors;
@@ -1125,6 +1132,17 @@ module tb;
                  ),
                  ref_deadline
                  ));
+          if (o < P && longint'(dut_disp_wire[o]) != wire_ns(f_len[id]))
+            fail($sformatf(
+                 "uplink %0d dispatches frame %0d len %0d with wire time %0d, expected %0d",
+                 o,
+                 id,
+                 f_len[id],
+                 dut_disp_wire[o],
+                 wire_ns(
+                     f_len[id]
+                 )
+                 ));
           out_list[o].push_back(id);
           stamp[v] = int'((tbx >> STAMP_SHIFT) & ((1 << STAMP_W) - 1));
         end
@@ -1958,6 +1976,38 @@ module tb;
     if (voq_q[5*NUM_CLASSES+2].size() == 0) fail($sformatf("%s: the VOQ ran empty inside the window", what));
   endtask
 
+  // One VOQ whose every frame has a new length, so each frame waits for its wire time. The frame two behind
+  // a dispatch is in the view four cycles after it, its wire time is known three cycles later, and the pick
+  // and the transfer take two more, so two dispatches take nine cycles.
+  task automatic upl_length_phase();
+    longint d0;
+    longint window;
+    real disp_interval;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 2;
+    ready_delay_max = 0;
+    // a wire faster than the default keeps the list from filling, so the starts never hold the dispatches
+    csr_tpb = 24'($urandom_range(1000, 5243));
+    csr_overhead = 8'($urandom_range(0, 20));
+    for (int k = 0; k < 4000; k++) add_frame(5, 2, 65 + (k * 7) % 32);
+    make_schedule(1, 40000, 100, 5, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    phase("uplink length window", 8300);
+    run_cycles(2000);
+    d0 = disp_count[0];
+    window = 6000;
+    run_cycles(int'(window));
+    disp_interval = real'(window) / real'((disp_count[0] > d0) ? disp_count[0] - d0 : 1);
+    $display("  uplink_rate a new length every frame: %0d dispatches in %0d cycles, %f cycles apart",
+             disp_count[0] - d0, window, disp_interval);
+    if (disp_interval > 4.55)
+      fail($sformatf("a new length every frame: dispatches %f cycles apart, expected 4.5", disp_interval));
+    if (voq_q[5*NUM_CLASSES+2].size() == 0) fail("a new length every frame: the VOQ ran empty inside the window");
+  endtask
+
   task automatic scen_upl_rate();
     int errors;
     scen_name   = "uplink_rate";
@@ -1972,6 +2022,9 @@ module tb;
     scen_errors += errors;
     errors = scen_errors;
     upl_rate_phase("one VOQ, dispatch taken in the output's phase", 1'b1, 2, 1'b0, 1);
+    scen_errors += errors;
+    errors = scen_errors;
+    upl_length_phase();
     scen_errors += errors;
     finish_scenario();
   endtask
