@@ -42,38 +42,41 @@ round trips keep to six cycles.
 
 Drain start with every port at bus rate across the slot boundaries. Two
 tests run every ingress port at bus rate from 300 ns before to 200 ns after
-every boundary. In the window traced (uplink 0, row 50) the drain saw the
-boundary one cycle after ``circuit_ready`` and picked one cycle later, the
-queue manager took the dispatch a cycle after that, its first read request
-came 9 cycles after the dispatch, and the read path took 13 cycles to the
-first beat. A pick in the boundary cycle itself brought the window to 16
-cycles, but it broke the drain progress proof (a dispatch that did not fit)
-and the assertion that no frame starts while its uplink closes
-(``sched_stall_sweep``), so it was not kept. Since a head of unknown wire
-time holds the lower levels back, every late window follows the same
-pattern: class 7 dispatches 3 and 6 cycles after the ready, its third frame
-has a new length and waits for its wire time, and classes 6 and below are
-held until about 15 cycles after the ready. With the wire time known at once
-(a scratch model, not kept) ``sched_all_open_bus.vl`` gives 23 cycles at
-most and ``sched_drain_start_bus.vl`` one window of 25, so the margin on the
-read side stays thin whatever the selection does. The wire time takes 7
-cycles from the view plus 1 for the registered eligibility. Forwarding the
-last multiply stage, a registered overhead term and a cache shared between
-the classes of an uplink would shorten it, and have not been built.
+every boundary. In every window of these tests the drain sees the boundary
+one cycle after ``circuit_ready``, picks one cycle later, and the queue
+manager takes the dispatch in the third cycle after the ready. Frames start
+in dispatch order, so the first beat is that of the first frame, and what
+follows is the read side. Over the 359 windows with a frame sent in the two
+tests in the simulator (seeds 36 and 37), the first read request of the
+uplink came 3 to 12 cycles after the dispatch (4.7 on average) and the first
+beat 10 to 14 cycles after the request (10.4 on average). In every window
+traced above 24 cycles the request came 8 to 12 cycles after the dispatch
+and the first beat 10 to 15 cycles after the request. A pick in the boundary cycle itself
+brought a window to 16 cycles, but it broke the drain progress proof (a
+dispatch that did not fit) and the assertion that no frame starts while its
+uplink closes (``sched_stall_sweep``), so it was not kept. A head whose wire
+time is not known holds the lower levels back, for at most three cycles,
+which can delay later dispatches of the window but not its first one. Which
+windows come out late changes with any change of timing, and in the
+simulator, with a temporary list line, ``sched_all_open_bus`` gives at most
+25, 23, 26 and 23 cycles with seeds 37 to 40.
 
-* ``top.sched_drain_start_bus.vl`` fails on ``check failed: 2 windows start
-  later than 24 cycles after circuit_ready$``. Two windows send their first
-  beat 25 cycles (uplink 2, row 44) and 27 cycles (uplink 3, row 61) after
-  ``circuit_ready`` against the target of 24. Every frame leaves and every
-  cell comes back. The simulator run passes with 24 cycles at most (``make
-  test-one RUN=top.sched_drain_start_bus.sim``).
-* ``top.sched_all_open_bus.vl`` fails on ``check failed: (2 windows start
-  later than 24 cycles after circuit_ready|uplink 0: drain start 25
-  cycles|uplink 3: drain start 31 cycles)$``. The same bursts with every
-  uplink opening at one boundary. Two windows send their first beat 31 cycles
-  (uplink 3, row 11) and 25 cycles (uplink 0, row 8) after ``circuit_ready``,
-  which the window check and the checks of the two uplinks report. The
-  simulator run passes with 23 cycles at most.
+* ``top.sched_drain_start_bus.vl`` fails on ``check failed: 1 windows start
+  later than 24 cycles after circuit_ready$``. One window sends its first
+  beat 25 cycles (uplink 6, row 16) after ``circuit_ready`` against the
+  target of 24. Every frame leaves and every cell comes back. In the
+  simulator the same test gives one window of 27 cycles (uplink 0, row 50,
+  one frame in the row), with the first read request 10 cycles after the
+  dispatch and the first beat 14 cycles after the request.
+* ``top.sched_all_open_bus.vl`` fails on ``check failed: (1 windows start
+  later than 24 cycles after circuit_ready|uplink 2: drain start 33
+  cycles)$``. The same bursts with every uplink opening at one boundary. One
+  window sends its first beat 33 cycles (uplink 2, row 10) after
+  ``circuit_ready``, which the window check and the check of the uplink
+  report. This window has not been traced, because the Verilator model has
+  no probes. In the simulator the same test gives one window of 25 cycles
+  (uplink 0, row 0), with the first read request 12 cycles after the
+  dispatch and the first beat 10 cycles after the request.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
 uplink carries 65-byte frames of one VOQ at 93.2% to 95.6% of line rate and

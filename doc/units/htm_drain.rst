@@ -160,19 +160,38 @@ A frame whose fetch waits two or more cycles at its bank makes the class wait
 for ``head_ready`` and costs one cycle per extra cycle of waiting.
 
 The wire time ``ceil((len + WIRE_OVERHEAD) x TIME_PER_BYTE / 65536)`` is
-computed per class in six stages: the length from the view, sum, look-up of
-each 4-bit digit of the sum in a table of the 16 multiples of
-``TIME_PER_BYTE``, two digit pairs, the bits below 2^16, and the high part
-with its carry and round up. The table is kept once in ``htm_drain`` and rebuilt one multiple a cycle after
-a change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD``. Every cache is empty
-until the table is complete, 17 cycles after the change. Each class keeps
-the results for two lengths, the head and the frame behind it, so the wire
-time is ready when a dispatch shifts the head. The frame two behind a
-dispatch reaches the view only when its class takes it, so a new length
-makes the class wait up to six cycles. One VOQ alone loses nothing to that
-wait, because no other class could be served in those cycles, but a higher
-class whose head arrives just before a boundary can delay the first
-dispatch of the slot by the same amount.
+computed per class as ``floor((len x TIME_PER_BYTE + offset) / 65536)``,
+where the offset ``WIRE_OVERHEAD x TIME_PER_BYTE + 65535`` is kept once per
+uplink. The length then goes to the table look-up without an add in front of
+it, and the 65535 turns the floor into the round up. The table of the 16
+multiples of ``TIME_PER_BYTE`` is kept once in ``htm_drain`` and rebuilt one
+multiple a cycle after a change of ``TIME_PER_BYTE`` or ``WIRE_OVERHEAD``.
+Each uplink forms its offset from two table entries in three registered
+steps, so every cache is empty until 20 cycles after the change, and for
+three cycles after reset. The multiply has three stages:
+
+=====  ==================================================================
+stage  contents
+=====  ==================================================================
+s0     the length from the view, registered
+s1     look-up of the four 4-bit digits of the length in the table, and the
+       four products and the offset reduced to a sum and a carry word by
+       three levels of full adders
+s2     the final add, the bits from 2^16 up of both words with and without
+       a carry in, selected by the carry out of the low 16 bits, written
+       into the cache
+=====  ==================================================================
+
+A wire time is known three cycles after its length is in the view, and the
+class's eligibility is registered a cycle later. Each class keeps the
+results for two lengths, the head and the frame behind it, so the wire time
+is ready when a dispatch shifts the head. The frame two behind a dispatch
+reaches the view only when its class takes it, so a new length makes the
+class wait up to three cycles. One VOQ whose frames all differ in length is
+then dispatched twice every nine cycles, against three times with equal
+lengths. A VOQ alone loses nothing else to that wait, because no other class
+could be served in those cycles, but a higher class with a new length holds
+the lower levels for as long.
 
 Fit check
 ---------
@@ -428,7 +447,8 @@ later than that, that ``drn_rd_down`` follows ``circuit_down`` by one cycle,
 per-VOQ
 order at every start and every restore, no dispatch of a head whose
 descriptor is still being fetched, one output per VOQ, ``DISP_MAX``, the
-sequence numbers, one rewind event per restore, and that a close raised
+sequence numbers, the wire time of every uplink dispatch against the
+reference model, one rewind event per restore, and that a close raised
 after the deadline asks for truncation. Every phase of a scenario
 has a cycle budget, and a phase that overruns it stops the run with an error. Except with the late sink,
 every slot in which a frame of the row still fitted 600 ns before the
@@ -489,7 +509,10 @@ uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
                  beats at line rate over 6,000 cycles with reads of two
                  cycles. Reads of two to four cycles, bank waits, and the
                  dispatch taken only in the output's phase are measured and
-                 printed, not checked
+                 printed, not checked. Then frames of 65 to 96 bytes whose
+                 length changes every frame, with ``TIME_PER_BYTE`` and
+                 ``WIRE_OVERHEAD`` drawn at random (1,000 to 5,243 and 0 to
+                 20): dispatches at most 4.5 cycles apart over 6,000 cycles
 handback         a row starved onto the packet path in a 10 us slot and served
                  by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
                  rounds. No packet-path first beat of the row at or after
@@ -724,6 +747,29 @@ class). Each of its steps is one 14-bit compare and subtract from flops. The
 pick now takes its hold from the class it picks, and a pick with a top-up
 takes the sending class and its wire time from flops chosen by the picked
 class, which adds a multiplexer level to both.
+
+Synthesis was run again on the present source, which holds that search and
+the wire time in three stages (``make synth-unit UNIT=htm_drain
+SYN_THREADS=2``, 3 minutes 40 seconds, 1.9 GB). The worst endpoint is
+``second_latest_q`` of an uplink at -155.1 ps, with -7.0 ns of total negative
+slack, against -152.7 ps (``top_rest_q``) and -9.6 ns for the source before
+with the wire time in seven stages. Timed as written with the wide nets
+ideal, the wire time paths keep these slacks:
+
+================================  ==========  ====================================
+endpoint                          slack       path
+================================  ==========  ====================================
+``mul_len_s0``                    +19.6 ps    view length, cache compare, length
+                                              select
+``mul_sum_s1``, ``mul_carry_s1``  +833.5 ps   digit look-up and three full-adder
+                                              levels
+``wc_wire_q``                     +66.6 ps    carry select of the final add and
+                                              the way select
+``ovh_product_q``                 +70.7 ps    28-bit add of the offset from flops
+================================  ==========  ====================================
+
+The unit has 52,990 flops, 15,228 fewer than with seven stages, because each
+class keeps two words of 40 bits where the multiply held about 330 bits.
 
 Boundary notes
 --------------
