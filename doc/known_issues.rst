@@ -40,43 +40,49 @@ round trips keep to six cycles.
   run, from a random initial state, has 1,367 of six cycles, 70 of seven and
   3 of eight.
 
-Drain start with every port at bus rate across the slot boundaries. Two
+Drain start with every port at bus rate across the slot boundaries. Three
 tests run every ingress port at bus rate from 300 ns before to 200 ns after
-every boundary. In every window of these tests the drain sees the boundary
-one cycle after ``circuit_ready``, picks one cycle later, and the queue
-manager takes the dispatch in the third cycle after the ready. Frames start
-in dispatch order, so the first beat is that of the first frame, and what
-follows is the read side. Over the 359 windows with a frame sent in the two
-tests in the simulator (seeds 36 and 37), the first read request of the
+every boundary. In every window of the two older ones the drain sees the
+boundary one cycle after ``circuit_ready``, picks one cycle later, and the
+queue manager takes the dispatch in the third cycle after the ready. Frames
+start in dispatch order, so the first beat is that of the first frame, and
+what follows is the read side. Over the 359 windows with a frame sent in the
+two tests in the simulator (seeds 36 and 37), the first read request of the
 uplink came 3 to 12 cycles after the dispatch (4.7 on average) and the first
 beat 10 to 14 cycles after the request (10.4 on average). In every window
-traced above 24 cycles the request came 8 to 12 cycles after the dispatch
-and the first beat 10 to 15 cycles after the request. A pick in the boundary cycle itself
-brought a window to 16 cycles, but it broke the drain progress proof (a
-dispatch that did not fit) and the assertion that no frame starts while its
-uplink closes (``sched_stall_sweep``), so it was not kept. A head whose wire
-time is not known holds the lower levels back, for at most three cycles,
-which can delay later dispatches of the window but not its first one. Which
-windows come out late changes with any change of timing, and in the
-simulator, with a temporary list line, ``sched_all_open_bus`` gives at most
-25, 23, 26 and 23 cycles with seeds 37 to 40.
+traced above 24 cycles the request came 8 to 12 cycles after the dispatch and
+the first beat 10 to 15 cycles after the request. A pick in the boundary
+cycle itself brought a window to 16 cycles, but it broke the drain progress
+proof (a dispatch that did not fit) and the assertion that no frame starts
+while its uplink closes (``sched_stall_sweep``), so it was not kept. A head
+whose wire time is not known holds the lower levels back for at most three
+cycles, which can delay later dispatches of a window but not its first one.
+The wire time used to take seven cycles, and then ``sched_start_bus60`` gave
+up to 33 cycles (seed 56), 27 (seed 53) and 28 (seed 61). Which windows come
+out late changes with any change of timing. In the simulator, with a
+temporary list line, ``sched_drain_start_bus`` gives one window of 27 cycles
+(uplink 0, row 50) and ``sched_all_open_bus`` one of 25 (uplink 0, row 0).
 
-* ``top.sched_drain_start_bus.vl`` fails on ``check failed: 1 windows start
-  later than 24 cycles after circuit_ready$``. One window sends its first
-  beat 25 cycles (uplink 6, row 16) after ``circuit_ready`` against the
-  target of 24. Every frame leaves and every cell comes back. In the
-  simulator the same test gives one window of 27 cycles (uplink 0, row 50,
-  one frame in the row), with the first read request 10 cycles after the
-  dispatch and the first beat 14 cycles after the request.
-* ``top.sched_all_open_bus.vl`` fails on ``check failed: (1 windows start
-  later than 24 cycles after circuit_ready|uplink 2: drain start 33
-  cycles)$``. The same bursts with every uplink opening at one boundary. One
-  window sends its first beat 33 cycles (uplink 2, row 10) after
-  ``circuit_ready``, which the window check and the check of the uplink
-  report. This window has not been traced, because the Verilator model has
-  no probes. In the simulator the same test gives one window of 25 cycles
-  (uplink 0, row 0), with the first read request 12 cycles after the
-  dispatch and the first beat 10 cycles after the request.
+* ``top.sched_drain_start_bus.vl`` fails on ``check failed: [0-9]+ windows
+  start later than 24 cycles after circuit_ready$``. One window sends its
+  first beat 25 cycles (uplink 6, row 16) after ``circuit_ready`` against
+  the target of 24. Every frame leaves and every cell comes back.
+* ``top.sched_all_open_bus.vl`` fails on ``check failed: ([0-9]+ windows
+  start later than 24 cycles after circuit_ready|uplink [0-9]+: drain start
+  [0-9]+ cycles)$``. The same bursts with every uplink opening at one
+  boundary. One window sends its first beat 33 cycles (uplink 2, row 10)
+  after ``circuit_ready``, which the window check and the check of the
+  uplink report. It has not been traced, because the Verilator model has no
+  probes.
+* ``top.sched_start_bus60_s53.sim`` fails on ``check failed: uplink [0-9]+
+  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
+  [0-9]+$``. Frames of 64 to 1,500 bytes at 60% of line rate on two slots of
+  2 us, with every port at bus rate around each boundary. One window sends
+  its first beat 25 cycles (uplink 7, row 0) after ``circuit_ready``.
+* ``top.sched_start_bus60_s61.sim`` fails on ``check failed: uplink [0-9]+
+  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
+  [0-9]+$``. The same test with seed 61: one window of 25 cycles (uplink 2,
+  row 13). Seeds 56 and 52 give 23 and 24 cycles at most and pass.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
 uplink carries 65-byte frames of one VOQ at 93.2% to 95.6% of line rate and
@@ -87,18 +93,17 @@ says whether the candidate belongs to the head frame is a cycle late there,
 and with two-cell frames that costs about one push cycle in three. A flag
 formed a cycle ahead from the head frame and the frame behind it removed the
 pause and brought every uplink to line rate, but with it a frame started
-while its uplink closed in ``sched_stall_sweep``, so it was not kept. With a
-head of unknown wire time holding the lower levels back, the uplinks fell
-from 95.5%-97.6% to 93.2%-95.6%. The holds are the first head of each class,
-whose cycles used to carry lower-class frames out of priority order. A wire
-time known at once still gives 94.2% to 97.0%, so the remaining loss is in
+while its uplink closed in ``sched_stall_sweep``, so it was not kept. A head
+of unknown wire time holds the lower levels back for up to three cycles, and
+with that the uplinks carry 94.1% to 96.2%, which a wire time known at once
+(a scratch model, 94.2% to 97.0%) hardly changes, so the remaining loss is in
 the read path.
 
 * ``top.p16_line65.sim`` fails on ``check failed: uplink [0-9]+ falls [0-9]+
-  ns behind its ingress$``. Every uplink at 93.2% to 95.6% of line rate, up to
-  6.4 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
-* ``top.p16_line65.sim`` fails on ``check failed: dequeue rate 4\.5690 below
-  4\.6653 frames/cycle$``. The outputs together carry 4.569 frames a cycle,
+  ns behind its ingress$``. Every uplink at 94.1% to 96.2% of line rate, up to
+  5.0 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
+* ``top.p16_line65.sim`` fails on ``check failed: dequeue rate 4\.6120 below
+  4\.6653 frames/cycle$``. The outputs together carry 4.612 frames a cycle,
   below the 4.665 that the enqueue rate over the run and the lag limit allow.
 
 Lossless loss at 12 ports and 4,096 cells. The headroom of that build is 85
@@ -129,10 +134,10 @@ target in 20 us slots (lowest window 98.9%, tail waste at most 231 ns, ``make
 test``). The lowest busy windows measured are in the 3 us slots of the
 traffic tests (``make test-one RUN=top.uniform.sim``, ``top.backpressure.sim``).
 
-* ``top.uniform.*`` fails on ``check failed: 2 busy windows below 95% of line
+* ``top.uniform.*`` fails on ``check failed: 1 busy windows below 95% of line
   rate$``. In 3 us slots one busy window is at 94.5% of line rate (uplink 7,
-  row 59, 6 frames, 150 ns of 2,748 ns unused) and one at 90.6% (uplink 5,
-  row 44, 7 frames), in both simulators, with tail waste at most 607 ns.
+  row 59, 6 frames, 150 ns of 2,748 ns unused), in both simulators, with tail
+  waste at most 515 ns.
 * ``top.backpressure.*`` fails on ``check failed: 2 busy windows below 95%
   of line rate$``. Two busy windows below 95% in 3 us slots with random sink
   backpressure (89.4% and 85.9%, tail waste at most 386 ns).
@@ -197,7 +202,7 @@ Missed targets
   fetch waits two or more cycles at its bank (Failing tests).
 * Utilization in windows shorter than about 14.8 us. Up to one maximum
   frame time can be unused at the tail of a busy window, which is more than
-  5% of such a window. Lowest busy window 90.6% in the 3 us slots of
+  5% of such a window. Lowest busy window 94.5% in the 3 us slots of
   ``top.uniform`` and 85.9% with random sink backpressure in
   ``top.backpressure`` (Failing tests).
 * Formal depth. The proofs are bounded. The order proof runs on two VOQs at
@@ -319,11 +324,29 @@ Weaknesses
   the design. Moving its views to RAM copies would remove only the view
   multiplexers, because up to 19 entries change a cycle.
 * Each class caches the wire time of two frame lengths, and a new length takes
-  six cycles to compute, so one VOQ whose short frames change length from
-  frame to frame is slower than a stream of one size. A class waits for it and
-  holds the lower levels back, so a higher-class head that arrives just
-  before a boundary can delay the first dispatch of the slot by up to six
-  cycles.
+  three cycles to compute, so one VOQ whose short frames change length from
+  frame to frame is dispatched about once in 4.5 cycles, slower than a stream
+  of one size (drain unit testbench, ``make test-one RUN=drain.seed1.sim``).
+  A class waits for it and holds the lower levels back for those cycles.
+* With two or more classes at one level whose quanta are both below the frame
+  size, a turn that cannot send within one quantum waits for the count of
+  empty rounds, which takes up to 18 cycles after the last change of the
+  level (8 for heads below 128 bytes). Frames of 64 bytes with quanta of 20
+  and 30 bytes leave once in 6.6 cycles, about 49% of line rate, against 3.23
+  cycles for line rate (``small_rounds`` of the drain unit testbench). Heads
+  of 6,000 bytes and more hide the count behind the frame on the wire, and
+  quanta at or above the frame size need no count.
+* Cells of a truncated frame stay charged until the tail context of the
+  output's walker has freed them, and no time bound holds for that. The
+  tail's link reads wait behind every link write at their bank and take only
+  the walking context's gaps on each chain port, and its frees wait while
+  ``ing_rd_free_ready`` is low. In the top-level tests a tail is freed within
+  180 cycles, and in the queue manager unit test, with six ports writing
+  links and the next frame streaming, within 331 cycles. A cut that meets a
+  busy tail parks the rest of its frame, up to two rests an output. A third
+  cut on the same output while a tail is freed and two rests are parked
+  waits, and that frame's remaining cells (up to 143) then leave as requests,
+  which delays the output's next first beat by about a cycle a cell.
 * The uplink's search for rounds in which no class can send starts again on
   any change of its level's heads, deficits or members, but not on a change of
   ``WDRR_QUANTUM``. A quantum written during a search is used from the next
