@@ -381,7 +381,7 @@ it sends at the 100 Gb/s line rate for every frame size, whether the frames
 come from one VOQ or from many, with one exception. While every uplink also
 carries one VOQ of 65-byte frames, one packet-path VOQ of 65-byte frames is
 carried at 94.7% to 98.8% of line rate, because a fetch from it can take up to
-nine cycles when three or more outputs meet at one frame-link bank. It serves
+ten cycles when three or more outputs meet at one frame-link bank. It serves
 those VOQs by deficit round robin over classes with the ``WDRR_QUANTUM`` of
 each class, and round robin over rows within a class, so every packet-path VOQ
 is served within a bound. Rounds in which no class can send take no time, so a

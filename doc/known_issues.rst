@@ -34,9 +34,9 @@ round trips keep to six cycles.
 * ``qm.round_trip.*`` fails on ``FAIL cycle [0-9]+: output [0-9]+ VOQ [0-9]+
   round trip of [0-9]+ cycles from the dispatch``. Every output serves a VOQ
   of its own, all starting in one cycle, for 16 rounds of 12 frames. Of 1,440
-  round trips 1,373 take six cycles, 59 seven, 6 eight and 2 nine, against
-  the target of six (``make test-one RUN=qm.round_trip.sim``). The longest
-  leaves three cycles of bank wait above the design's one. The Verilator
+  round trips 1,354 take six cycles, 72 seven, 10 eight, 2 nine and 2 ten,
+  against the target of six (``make test-one RUN=qm.round_trip.sim``). The
+  longest leaves four cycles of bank wait above the design's one. The Verilator
   run, from a random initial state, has 1,367 of six cycles, 70 of seven and
   3 of eight.
 
