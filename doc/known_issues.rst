@@ -170,22 +170,23 @@ Missed targets
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
   corner, before placement. The block is synthesized unit by unit and the
   joined netlist is timed as a whole (Sign-off notes, Synthesis). On the RTL
-  of commit ``913401f`` the worst slack is -712.1 ps, and on the RTL of release
+  of commit ``c7a99e6`` the worst slack is -740.3 ps, and on the RTL of release
   1.0 it was -507.5 ps. The paths that remain, by unit:
 
-  - ``htm_qm`` -712.1 ps. The enqueue VOQ leaves an ingress enqueue FIFO
-    (``fifo_rd_ptr``) without a register, after 760 ps in the ingress, and
-    the queue table decodes it into an entry's next descriptor
-    (``ent_next_q``) in the same cycle. The fix is a register on the enqueue
-    VOQ with the table's same-VOQ forwarding moved one stage, which has not
-    been made.
-  - ``htm_drain`` -178.5 ps in the search for rounds in which no class of a
-    level can send (``top_rest_q``). Alone the unit gives -207.6 ps there.
+  - ``htm_qm`` -740.3 ps. The enqueue valid leaves an ingress enqueue FIFO
+    (``fifo_rd_ptr``) without a register, after 908 ps in the ingress, and
+    the queue table decodes the enqueue into an entry (``ent_stamp_q``) in
+    the same cycle. The fix is a register on the enqueue with the table's
+    same-VOQ forwarding moved one stage, which has not been made.
+  - ``htm_drain`` -189.1 ps at the pending count of an uplink's frame list
+    (``lst_pend_count``). Alone the unit gives -135.6 ps.
+  - ``htm_rd`` -154.4 ps from an output's read candidate through the issue
+    into a bank request queue. Alone the unit gives -53.9 ps.
   - ``htm_ing`` -112.3 ps at a free-list read pointer from the return queue.
   - ``htm_sched`` -92.5 ps at the start compare of a schedule started from
     idle (``start_past_s2``). The layout of the unit alone meets it.
-  - ``htm_rd`` +57.7 ps, ``htm_csr`` +54.3 ps, ``htm_adm`` +203.6 ps,
-    ``htm_buf`` +837.0 ps and ``PRDATA`` +440.2 ps meet it.
+  - ``htm_csr`` +94.2 ps, ``htm_adm`` +203.6 ps, ``htm_buf`` +817.7 ps and
+    ``PRDATA`` +440.2 ps meet it.
 
   ``htm_qm`` keeps its queue entry as one module built for all 512 places,
   so that it fits the memory of a job, which makes paths into an entry
@@ -286,7 +287,7 @@ Missed targets
     stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
     so no routed netlist of it exists.
 * Gate-level run. The joined netlist of ``make synth`` at the default build
-  (1,729,891 cells, RTL of commit ``913401f``) passes ``smoke`` in the simulator
+  (1,741,593 cells, RTL of commit ``c7a99e6``) passes ``smoke`` in the simulator
   from unknown values (1,473 checks, 9,118 cycles), with macro models whose
   read data is unknown after every cycle without a read, and every control
   output known after reset. The synthesized netlist of the 4-port build

@@ -50,7 +50,7 @@ across its ports. Paths that end in an entry are therefore slower than a
 flat build would make them.
 
 Results at the slow corner, before placement, from the RTL of commit
-``913401f``:
+``c7a99e6``:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
@@ -58,44 +58,47 @@ unit          worst slack in  worst slack     cells      flops     RAM
 ============  ==============  ==============  =========  ========  ======
 htm_ing       -112.3          -42.0           84,073     20,753    184
 htm_adm       +203.6          +35.9           34,068     6,487     0
-htm_buf       +837.0          +833.5          169,626    44,945    256
-htm_qm        -712.1          -1,053.6        961,505    107,614   48
-htm_rd        +57.7           -66.7           110,567    27,359    108
+htm_buf       +817.7          +833.5          169,626    44,945    256
+htm_qm        -740.3          -820.0          985,170    113,041   48
+htm_rd        -154.4          -53.9           112,904    27,917    108
 htm_sched     -92.5           -152.1          29,250     5,940     3
-htm_drain     -178.5          -207.6          312,306    68,330    0
-htm_csr       +54.3           +12.9           28,491     7,019     0
+htm_drain     -189.1          -135.6          297,898    53,129    0
+htm_csr       +94.2           +69.9           28,599     7,019     0
 top level     +440.2          -               3          0         0
-whole block   -712.1          -               1,729,891  288,449   599
+whole block   -740.3          -               1,741,593  279,233   599
 ============  ==============  ==============  =========  ========  ======
 
 The worst slack in the block is taken at register data pins and output
 ports inside each unit. A unit alone has 40% of the cycle outside each port,
 and in the block its ports see the real paths of its neighbours, so the two
 figures differ both ways. The worst path of the block starts at the read
-pointer of an ingress enqueue FIFO (``u_ing.g_port[1].u_port.u_eq``), leaves
-the ingress as the enqueue VOQ after 760 ps, and runs through the enqueue VOQ
-decode of the queue table to the next descriptor of a queue entry
-(``ent_next_q``). The other misses are inside their units: ``htm_drain`` in
-the search for rounds in which no class can send (``top_rest_q``),
-``htm_ing`` at a free-list read pointer from the return queue, and
-``htm_sched`` at the start compare of a schedule started from idle
-(``start_past_s2``), which the layout of the unit alone meets. ``htm_rd``
-meets the clock in the block since its egress word is registered.
+pointer of an ingress enqueue FIFO (``u_ing.g_port[7].u_port.u_eq``), leaves
+the ingress as the enqueue valid after 908 ps, and runs through the enqueue
+decode of the queue table into a queue entry (``ent_stamp_q``). The other
+misses are inside their units: ``htm_drain`` at the pending count of an
+uplink's frame list (``lst_pend_count``), ``htm_rd`` from an output's read
+candidate through the issue into a bank request queue (``fifo_mem`` of
+``u_queue``), ``htm_ing`` at a free-list read pointer from the return queue,
+and ``htm_sched`` at the start compare of a schedule started from idle
+(``start_past_s2``), which the layout of the unit alone meets. The search for
+rounds in which no class can send, the drain's worst path before, is no longer
+the worst path of the unit. ``htm_rd`` met the clock in the block on the RTL before the tail
+of a truncated frame was freed in the background (+57.7 ps). Its worst path
+does not run through the logic of that change, and unit figures move by up
+to about 100 ps between runs of nearly the same source.
 
 ============================  ==========  ===========
 job                           wall time   peak memory
 ============================  ==========  ===========
-``htm_qm``                    260 s       4.68 GB
-``htm_drain``                 98 s        2.60 GB
-six other units               99 s        1.32 GB
-top level                     3 s         0.20 GB
-timing of the joined netlist  107 s       6.19 GB
+``htm_qm``                    490 s       4.83 GB
+``htm_drain``                 170 s       2.48 GB
+six other units               215 s       1.31 GB
+top level                     5 s         0.20 GB
+timing of the joined netlist  163 s       6.25 GB
 ============================  ==========  ===========
 
-The whole run took about 10 minutes at a load of 3 to 8 on 8 cores. Only
-``htm_drain`` was synthesized again after its packet-path change, and the
-joined netlist was then timed again (``make synth-time``), which gave the
-figures above.
+The whole run took about 16 minutes at a load of 5 to 10 on 8 cores, beside
+two unit layouts and test runs.
 
 Layout
 ------
@@ -485,6 +488,6 @@ constraints of the ports or the tree, not in the RTL.
 The joined netlist of the default build that ``make synth`` writes
 (``build/synth/htm_top.v``) runs ``smoke`` in the same way with ``make gls``,
 with macro models whose read data is unknown after every cycle without a
-read. On the RTL of commit ``913401f`` it passed with 1,473 checks over 9,118
-cycles in 51 s, and every control output was known on the four edges after
-reset.
+read. On the RTL of commit ``c7a99e6`` it passed with 1,473 checks over 9,118
+cycles in 149 s beside other jobs, and every control output was known on the
+four edges after reset.
