@@ -342,6 +342,15 @@ sched_*_bus              ``sched_drain_start_bus`` and ``sched_all_open_bus`` ar
                          in every cycle from 8 cycles before the boundary cycle to 24
                          after it at 16 boundaries (8 in ``sched_all_open_bus``) or
                          more
+sched_start_bus60        two slots of 2 us with a guard of 100 ns, uplink u serving one
+                         of 16 distinct rows in each (drawn from the seed), every port
+                         at 60% with frames of 64 to 1,500 bytes of random classes to
+                         those rows, and at bus rate from 300 ns before to 200 ns after
+                         each boundary, 32 us of traffic. Every ready in the boundary
+                         cycle. Each window whose row holds, at the ready, a frame that
+                         fits as the Targets define it must send its first beat within
+                         24 cycles, and at least 64 windows must qualify. Seeds 56, 53,
+                         61 and 52
 =======================  ================================================================
 
 Every schedule test prints the cycles it took from the start of the test
@@ -643,6 +652,7 @@ the sweep builds          simulator   no Verilator build at these sizes
                                       1,024 VOQ entries, 169 MB of C++
 the stress tests          simulator   their seeds are judged in the simulator, and a
                                       second run would add CPU time to CI
+``sched_start_bus60``     simulator   its seeds were chosen in the simulator
 ========================  ==========  ================================================
 
 The 16-port queue-manager model took 908 s to build in a loaded CI run. The
