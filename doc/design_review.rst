@@ -444,6 +444,25 @@ numbers of that review.
        rate), drain start at most 24 cycles. ``a_write_reaches_bank`` of
        ``htm_buf_sva`` in every run. The boundary phase of the read path unit
        test (every port writing its scratch cell while every output starts).
+
+Review of the tail of a truncated frame
+---------------------------------------
+
+The plan changed once more after the case of row 20: a truncated frame now
+ends with its truncating beat, and a second walk context of the output's
+walker frees the rest of the frame while the output starts its next one. A
+reviewer who had no part in the change worked cases through the changed plan
+and reported rows 21 to 26.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
    * - 20
      - A frame of 9,216 bytes is truncated at the deadline with about 130
        cells unsent. The close and the frame stay open until every remaining
@@ -456,22 +475,78 @@ numbers of that review.
        only for the frees of its own frames. The walker takes the cut over a
        handshake with the read path and hands the rest of the frame to a
        second walk context that only frees, while the other context walks
-       the next frame. The tail gives way on the link ports and the free
-       queue, and a walking read waits at most one cycle for it. A cut that meets a busy tail parks the rest of its frame,
-       from the two chain heads, in a queue of two that the tail context
-       works in order. The tail frees only cells of the cut frame, so the
-       first cells of a next frame already queued behind it are dropped for
-       the restore. The close never touches the tail context, and tail frees
-       take the free-queue room of a beat load.
-     - ``rd`` unit test, phase ``tail``: a maximum frame cut after eight
-       cells with its tail freed slowly, the next frame's first beat while
-       tail cells are still owed, every cell freed once with its port and
-       class, and the frees held for 40 cycles while the tail and the next
-       frame both push. Cuts handed to the tail at random in the close phase.
-       ``qm`` unit test, phase ``cut``: a cut after the walker loaded the
-       next frame, a tail freed beside the next frame while six ports write
-       links, and a second cut with the tail held, taken within 12 cycles.
-       ``a_tail_once``, ``a_tail_all``, ``a_tail_seq``, ``a_walk_port`` and
-       ``a_cut_no_request`` of ``htm_qm_walk_sva`` in the ``qm`` unit test
-       and every top-level run, and ``a_cut_not_dropped``, ``a_cut_no_start``
-       and ``a_free_no_overflow`` of ``htm_rd_out_sva``.
+       the next frame.
+     - ``drain_start_after_trunc`` top-level test: cuts at the deadline, at
+       ``circuit_down`` early in the slot and at ``circuit_down`` near the
+       deadline, each followed by a window on another row whose first beat
+       must come within 24 cycles (14 cycles in each). ``rd`` unit test,
+       phase ``tail``: a maximum frame cut after eight cells with its tail
+       freed slowly, the next frame's first beat while tail cells are still
+       owed, every cell freed once with its port and class.
+   * - 21
+     - The walker loads the next frame while the last cells of the cut frame
+       are still queued on its chains. Handing the whole context to the tail
+       would free the first cells of the next frame, which the close then
+       restores and sends from freed cells, and treating the frame as gone
+       would leak its queued cells.
+     - high
+     - The tail frees only cells of the cut frame, found through the chain
+       heads ahead of any later frame's cells, and drops the next frame's
+       cells for the restore. Nothing is loaded into the context in the cycle
+       it is handed over.
+     - ``qm`` unit test, phase ``cut``: a cut after the walker loaded the
+       next frame, the next frame restored and walked whole.
+       ``a_tail_seq`` and ``a_tail_once`` of ``htm_qm_walk_sva``, and the
+       cover point ``c_handoff_next_loaded``, hit in ``sched_sinks``.
+   * - 22
+     - A close that is still raised after the cut frame has been handed over
+       abandons every walk whose frame is neither kept nor cut, which read
+       literally includes the tail, so about 130 cells are never freed.
+     - medium
+     - The close never reaches the tail context, and ``qm_close_ack`` looks
+       only at the walking context.
+     - ``a_tail_all`` of ``htm_qm_walk_sva`` (cells requested and freed by
+       the tail add up to the frame) in every run, cuts followed by closes in
+       the ``rd`` unit test and in ``drain_start_after_trunc``.
+   * - 23
+     - Tail frees push into the output's free queue of eight while
+       ``ing_rd_free_ready`` is low, beside frees of sent cells, and overflow
+       it.
+     - medium
+     - A tail free needs the same room as a beat load (at most five entries
+       queued), so the queue peaks at seven.
+     - ``rd`` unit test, phase ``tail``: frees held for 40 cycles while the
+       tail and the next frame both push. ``a_free_no_overflow`` of
+       ``htm_rd_out_sva``.
+   * - 24
+     - A tail read that keeps a chain port until its bank grants it delays
+       the next frame's first link read and slows the walker while the next
+       frame streams.
+     - medium
+     - The tail gives a chain port back whenever the walking context asks,
+       unless its read was granted, so a walking read waits at most one
+       cycle for it. The tail still shares the output's requester at the
+       link bank, which the reviewer proposed to give a requester of its
+       own at the lowest priority. That has not been built.
+     - ``qm`` unit test, phase ``cut``: a tail freed beside the streaming
+       next frame while six ports write links. ``a_walk_port`` of
+       ``htm_qm_walk_sva``.
+   * - 25
+     - The plan gave 250 cycles to free a tail, which fails when the next
+       frame streams or link writes contend. A cut at the next deadline that
+       meets a busy tail waited, and the window after it started late again.
+     - medium
+     - A cut that meets a busy tail parks the rest of its frame, from the two
+       chain heads, in a queue of two that the tail works in order. No time
+       bound is claimed for a tail, and the known issues give the times
+       measured and the case of a third cut, which still waits.
+     - ``qm`` unit test, phase ``cut``: a second cut with the tail held is
+       taken within two cycles.
+   * - 26
+     - The read path acknowledged a close only with its free queue empty, so
+       tail frees would hold the close.
+     - low
+     - ``rd_close_ack`` counts only the frees of the output's own frames.
+     - ``drain_start_after_trunc``, in which the next window opens about 50
+       cycles after a cut that leaves about 130 cells, which a tail cannot
+       have freed by then.
