@@ -259,30 +259,28 @@ Missed targets
   RTL.
 * Layout of units. ``make pnr`` lays out each unit alone and proves its routed
   netlist (Sign-off notes, Results of the units). On the RTL of this
-  revision ``htm_csr`` and ``htm_sched`` pass the layout check at the default
-  size with the port clock on their own tree, and their routed netlists are
-  proved equal to the RTL. ``htm_adm`` passed on the RTL of commit
-  ``d728c92``, which it still has, with a fixed latency of the port clock.
-  The others miss:
+  revision ``htm_csr`` passes the layout check at the default size with the
+  port clock on its own tree, and its routed netlist is proved equal to the
+  RTL. ``htm_sched`` passed the same way on the RTL it still has, and
+  ``htm_adm`` on the RTL of commit ``d728c92``, which it still has, with a
+  fixed latency of the port clock. The others miss:
 
-  - ``htm_rd`` routes with no DRC at 20% utilization and its routed netlist
-    is proved, but it misses setup at WC by 25.7 ps and hold by 161.4 ps at
-    WC and 65.1 ps at BC, the best of three attempts. The hold misses come
-    from the skew of its own tree against one port clock for inputs and
-    outputs.
   - ``htm_drain`` routes with no DRC and its routed netlist is proved, but
-    it misses setup by 127.0 ps at WC and 10.9 ps at BC and hold by 45.5 ps
-    at WC and 117.4 ps at BC, in its first attempt.
+    it misses setup by 108.4 ps at WC, on a path from an input straight to
+    an output, and hold by 11.1 ps at WC and 98.6 ps at BC.
+  - ``htm_rd`` routes with no DRC at 15% utilization and its routed netlist
+    is proved, but it misses setup at WC by 17.0 ps and hold by 173.3 ps at
+    WC and 142.9 ps at BC. At 20%, the first attempt on this RTL, global
+    routing failed on congestion at the edge of the core where the ports
+    cross. The hold misses come from the skew of its own tree against one
+    port clock for inputs and outputs.
+  - ``htm_qm``, laid out at the reduced build, routes with no DRC but misses
+    setup at WC by 93.1 ps from the dispatch VOQ input into a queue entry.
+    QM_KI_PROOF
   - ``htm_ing`` misses after three attempts. The latest, at 20%, left 2,910
     route DRC violations around its 184 register-file macros and unrouted
     nets, with setup -310.4 ps after global routing, so no routed netlist was
     written. The macros need a floorplan of their own.
-  - ``htm_qm``, laid out at the reduced build on the RTL of commit
-    ``d728c92``, misses setup at WC after two attempts, by 70.4 ps at best,
-    on paths from an input straight to an output (``drn_qm_disp_voq`` to
-    ``qm_drn_disp_desc``). Neither proof of its routed netlists gave an
-    answer (exit 2 after 992 s without a reset and after 1,394 s from the
-    reset).
   - ``htm_buf`` was laid out twice at 20% utilization and both runs were
     stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
     so no routed netlist of it exists.

@@ -146,101 +146,106 @@ cores                   3             ``PNR_CORES``
 Results of the units
 --------------------
 
-The units whose RTL changed since commit ``d728c92`` were laid out again with
-``make pnr-unit`` and the port clock on the unit's own tree, at a load of 3
-to 17 on 8 cores with ``PNR_CORES=2``. Each column gives the RTL commit that
+The units whose RTL changed since their last layout were laid out again with
+``make pnr-unit`` and the port clock on the unit's own tree, with
+``PNR_CORES=2`` while synthesis, other layouts and test runs shared the
+machine (a load of 5 to 17 on 8 cores). ``htm_qm`` is laid out at the
+reduced build of the next section. Each column gives the RTL commit that
 ``build/synth-<unit>/rtl.txt`` recorded.
 
-=========================  ==========  ==========  ==========  ==========  ==========
-figure                     htm_csr     htm_sched   htm_rd      htm_drain   htm_ing
-=========================  ==========  ==========  ==========  ==========  ==========
-RTL commit                 ``65939a3`` ``65939a3`` ``f71e5b6`` ``0d0d1d7`` ``3c3509e``
-worst slack alone in       +12.9       -152.1      -66.7       -207.6      -42.0
+=========================  ==========  ==========  ==========  ==========
+figure                     htm_csr     htm_drain   htm_rd      htm_qm
+=========================  ==========  ==========  ==========  ==========
+RTL commit                 ``a6f33bc`` ``c7a99e6`` ``c7a99e6`` ``c7a99e6``
+build                      default     default     default     reduced
+attempt on this RTL        first       first       second      first
+worst slack alone in       +69.9       -135.6      -53.9       -55.2
 synthesis (ps)
-core utilization           35%         35%         20%         35%         20%
-cells after layout         43,067      45,073      216,283     439,179     -
-RAM macros                 0           3           108         0           184
-routed nets                42,966      43,998      209,159     444,978     -
-unrouted nets              0           0           0           0           not routed
-route DRC, antenna         0, 0        0, 0        0, 0        0, 0        2,910, 0
-ports with min and max     2,992 of    1,615 of    8,632 of    4,611 of    -
-delay                      2,992       1,615       8,632       4,611
-setup WNS at WC (ps)       +16.7       +166.6      -25.7       -127.0      -310.4
-hold WNS at WC (ps)        +62.5       +34.7       -161.4      -45.5       -
-setup WNS at BC (ps)       +145.7      +605.5      +423.6      -10.9       -
-hold WNS at BC (ps)        +12.7       +21.9       -65.1       -117.4      -
-layout check               PASS        PASS        FAIL        FAIL        FAIL
-proof of routed netlist    PASS        PASS        PASS        PASS        none
-layout wall time, memory   74 s,       87 s,       380 s,      580 s,      722 s,
-                           0.73 GB     0.80 GB     2.90 GB     5.77 GB     3.11 GB
-=========================  ==========  ==========  ==========  ==========  ==========
+core utilization           35%         35%         15%         35%
+cells after layout         41,822      406,767     228,012     44,757
+RAM macros                 0           0           108         0
+routed nets                41,721      412,292     216,532     43,348
+unrouted nets              0           0           0           0
+route DRC, antenna         0, 0        0, 0        0, 0        0, 0
+ports with min and max     2,992 of    4,611 of    8,893 of    1,225 of
+delay                      2,992       4,611       8,893       1,225
+setup WNS at WC (ps)       +20.1       -108.4      -17.0       -93.1
+hold WNS at WC (ps)        +47.5       -11.1       -173.3      +34.7
+setup WNS at BC (ps)       +147.1      +13.1       +414.6      +74.5
+hold WNS at BC (ps)        +16.2       -98.6       -142.9      +7.8
+layout check               PASS        FAIL        FAIL        FAIL
+proof of routed netlist    PASS        PASS        PASS        QM_PROOF
+layout wall time, memory   153 s,      1,324 s,    778 s,      179 s,
+                           0.75 GB     5.39 GB     2.89 GB     0.75 GB
+=========================  ==========  ==========  ==========  ==========
 
-The search of an ending turn in ``htm_drain_select`` and a setup-phase write
-term in ``htm_csr`` were simplified after these runs without a change of
-behaviour, and were not laid out again. ``htm_drain`` was laid out here for
-the first time. It routes cleanly and its
-routed netlist is proved equal to the RTL, but it misses setup at both
-corners and hold at both corners. Its setup miss lies in the same search for
-empty rounds that synthesis names.
+``htm_drain`` routes cleanly and its routed netlist is proved equal to the
+RTL. Its worst setup path at WC runs from an input straight to an output
+(``sched_drn_cur_valid`` to ``drn_rd_down``), which the port budgets of a
+unit alone leave short and the joined netlist of ``make synth`` times
+between flops. It misses hold at both corners, by less than before.
+
+The first layout of ``htm_rd`` on this RTL, at 20% utilization, stopped in
+global routing on congestion along the edge of the core where 1,333 nets
+must cross to the ports (``GRT-0116``), so no routed netlist was written.
+The second, at 15% (``PNR_UTIL_htm_rd=15``), routes cleanly and its routed
+netlist is proved, but it misses setup at WC by 17.0 ps and hold at both
+corners, for the reason given in its own section below. The cut and tail
+handshakes added 261 ports.
+
+``htm_qm`` at the reduced build routes cleanly and misses setup at WC by
+93.1 ps (TNS -5,174.7 ps) from the dispatch VOQ input into a queue entry
+(``drn_qm_disp_voq`` to ``ent_next_q``). The new handshake of a cut is a
+path from an input straight to an output (``rd_qm_cut_valid`` to
+``qm_rd_cut_ready``), as the microarchitecture states. QM_PROOF_TEXT
+
+``htm_csr`` passes and its routed netlist is proved, on the RTL with one
+setup-phase write term.
+
+The other units have not changed since their last layouts, whose results
+follow. ``htm_sched`` and ``htm_ing`` are from the RTL of commits
+``65939a3`` and ``3c3509e``, at a load of 3 to 17 on 8 cores, and
+``htm_adm`` from the RTL of commit ``d728c92``. ``fixed 90`` is a latency
+of ``syn/layout/unit.sdc`` at a minimum of 90 ps, and ``tree`` is the port
+clock that follows the unit's own tree, which ``make pnr`` uses now.
+
+=========================  ==========  ==========  ==========
+figure                     htm_sched   htm_ing     htm_adm
+=========================  ==========  ==========  ==========
+port clock                 tree        tree        fixed 90
+worst slack alone in       -152.1      -42.0       +35.9
+synthesis (ps)
+core utilization           35%         20%         35%
+cells after layout         45,073      -           50,839
+RAM macros                 3           184         0
+routed nets                43,998      -           52,592
+unrouted nets              0           not routed  0
+route DRC, antenna         0, 0        2,910, 0    0, 0
+ports with min and max     1,615 of    -           2,433 of
+delay                      1,615                   2,433
+setup WNS at WC (ps)       +166.6      -310.4      +174.0
+hold WNS at WC (ps)        +34.7       -           +55.0
+setup WNS at BC (ps)       +605.5      -           +614.2
+hold WNS at BC (ps)        +21.9       -           +0.1
+layout check               PASS        FAIL        PASS
+proof of routed netlist    PASS        none        PASS, 22 s
+layout wall time, memory   87 s,       722 s,      187 s,
+                           0.80 GB     3.11 GB     0.81 GB
+=========================  ==========  ==========  ==========
+
 The setup figure of ``htm_ing`` is the one after global routing. Its
 detailed routing stopped with 2,910 violations left around the register-file
-macros and with unrouted nets, so no routed netlist was written. This is the
-third layout of the unit that misses, and the macros still need a floorplan of
-their own. ``htm_rd`` routes cleanly and its routed netlist is proved equal to
-the RTL, but it misses setup at WC by 25.7 ps and hold at both corners, for
-the reason given in its own section below. The worst path of ``htm_sched`` in
-synthesis runs from the shadow EPOCH input through the start compare of a
-schedule started from idle (``u_hb.start_lo_s1``), and the layout meets it.
+macros and with unrouted nets, so no routed netlist was written. This was the
+third layout of the unit that missed, and the macros still need a floorplan
+of their own. The worst path of ``htm_sched`` in synthesis runs from the
+shadow EPOCH input through the start compare of a schedule started from idle
+(``u_hb.start_lo_s1``), and the layout meets it.
 
-``htm_adm`` and ``htm_qm`` were not laid out again. Their results below are
-from the RTL of commit ``d728c92``, at a load of 9 to 19 on 8 cores.
-``htm_adm`` has not changed since. ``htm_qm`` has changed only in its RAM
-wrappers and in the paths that the joined timing of ``make synth`` names.
-``fixed 90`` is a latency of ``syn/layout/unit.sdc`` at a minimum of 90 ps,
-and ``tree`` is the port clock that follows the unit's own tree, which
-``make pnr`` uses now.
-
-=========================  ==========  ==========
-figure                     htm_adm     htm_qm
-=========================  ==========  ==========
-build                      default     reduced
-attempt                    first       second
-port clock                 fixed 90    tree
-core utilization           35%         35%
-cells after layout         50,839      38,676
-RAM macros                 0           0
-routed nets                52,592      37,343
-unrouted nets              0           0
-route DRC, antenna         0, 0        0, 0
-ports with min and max     2,433 of    1,174 of
-delay                      2,433       1,174
-setup WNS at WC (ps)       +174.0      -79.1
-hold WNS at WC (ps)        +55.0       +28.4
-setup WNS at BC (ps)       +614.2      +92.9
-hold WNS at BC (ps)        +0.1        +24.4
-layout check               PASS        FAIL
-proof of routed netlist    PASS, 22 s  no answer
-layout wall time, memory   187 s,      150 s,
-                           0.81 GB     0.63 GB
-=========================  ==========  ==========
-
-* ``htm_qm`` at ``fixed 110`` missed setup at WC by 70.4 ps (TNS
-  -4,299.4 ps) on paths from an input straight to an output
-  (``drn_qm_disp_voq`` to ``qm_drn_disp_desc``), which have 20% of the
-  cycle less the 90 ps between the two latencies of the port clock.
-  The proof of that routed netlist named no reset and gave no answer in
-  992 s (exit 2). The checker found no relation between the registers and
-  asked for the reset to be named, so the proof of ``htm_qm`` now holds
-  ``rst_n`` at 0 for 4 cycles (``EQ_RESET_htm_qm``). The second attempt, with
-  the port clock on the tree, missed by 79.1 ps (TNS -4,666.6 ps) on the
-  same kind of path (``drn_qm_disp_voq[7]`` to ``qm_drn_disp_desc[48]``),
-  because the tree still reaches the registers over about 95 ps. In the
-  whole block these ports are timed from the drain's flops to the drain's
-  flops, which the synthesis of the joined netlist covers. The proof of the
-  second routed netlist, from the reset, gave no answer either (exit 2 after
-  1,394 s of search, 448 registers of the reference left unknown). The
-  checker named registers that the reset leaves unset as the likely cause,
-  so ``htm_qm`` has no proved routed netlist.
+The proof of ``htm_qm`` holds ``rst_n`` at 0 for 4 cycles
+(``EQ_RESET_htm_qm``), because without a named reset the checker found no
+relation between the registers. In the whole block the ports of ``htm_qm``
+are timed from the drain's flops to the drain's flops, which the joined
+netlist of ``make synth`` covers.
 
 Reduced build
 -------------
@@ -447,7 +452,7 @@ htm_rd
 
 The two runs of this section are from the RTL before the egress word was
 registered, when the unit had 58,952 cells, 14,599 flops and 108 macros after
-synthesis. The present RTL has 110,567 cells and 27,359 flops, and its layout
+synthesis. The present RTL has 112,904 cells and 27,917 flops, and its layout
 is in Results of the units. The unit is laid out at 20% utilization. Its clock tree reaches the registers 405 to
 645 ps after the clock pin at the slow corner.
 
