@@ -247,11 +247,14 @@ a_disp_max             the uplink holds at most ``DISP_MAX`` frames
 ``wire_ns`` is written in the harness from the formula of the specification.
 The four cycles in a_disp_fit are the drain's own lag from sampling the
 timebase to the dispatch request, which the unit note counts in
-``DISPATCH_NS``. The progress bound of 14 cycles is taken from the unit note:
-the view trails the table by one cycle from the table's own update, the wire
-time takes six stages and a cache write, the eligibility a register and the
-dispatch a flop, which is 10 cycles. A class of higher ``PRIO`` whose head is
-still being fetched holds the lower levels back, which adds ``FETCH_BOUND``.
+``DISPATCH_NS``. The progress bound of 14 cycles was taken from the unit
+note when the wire time took six stages and a cache write: the view trails
+the table by one cycle from the table's own update, then the wire time, the
+eligibility a register and the dispatch a flop, which was 10 cycles, and a
+class of higher ``PRIO`` whose head is still being fetched holds the lower
+levels back, which adds ``FETCH_BOUND``. The wire time now takes two stages
+and a cache write, so the same count gives 6 cycles plus ``FETCH_BOUND``, and
+the property keeps the looser bound of 14.
 The idle bound of 88 cycles, counted from D + 1, is ``TRUNC_LAG``,
 ``ACCEPT_BOUND`` for a dispatch in flight at a down, two beats at
 ``SINK_STALL`` (the first beat still offered and the truncating beat),
