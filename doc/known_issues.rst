@@ -276,7 +276,8 @@ Missed targets
     port clock for inputs and outputs.
   - ``htm_qm``, laid out at the reduced build, routes with no DRC but misses
     setup at WC by 93.1 ps from the dispatch VOQ input into a queue entry.
-    QM_KI_PROOF
+    The proof of its routed netlist, from the reset, gave no answer (exit 2
+    after 1,628 s), as on earlier RTL.
   - ``htm_ing`` misses after three attempts. The latest, at 20%, left 2,910
     route DRC violations around its 184 register-file macros and unrouted
     nets, with setup -310.4 ps after global routing, so no routed netlist was

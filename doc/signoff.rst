@@ -174,7 +174,7 @@ hold WNS at WC (ps)        +47.5       -11.1       -173.3      +34.7
 setup WNS at BC (ps)       +147.1      +13.1       +414.6      +74.5
 hold WNS at BC (ps)        +16.2       -98.6       -142.9      +7.8
 layout check               PASS        FAIL        FAIL        FAIL
-proof of routed netlist    PASS        PASS        PASS        QM_PROOF
+proof of routed netlist    PASS        PASS        PASS        no answer
 layout wall time, memory   153 s,      1,324 s,    778 s,      179 s,
                            0.75 GB     5.39 GB     2.89 GB     0.75 GB
 =========================  ==========  ==========  ==========  ==========
@@ -197,7 +197,9 @@ handshakes added 261 ports.
 93.1 ps (TNS -5,174.7 ps) from the dispatch VOQ input into a queue entry
 (``drn_qm_disp_voq`` to ``ent_next_q``). The new handshake of a cut is a
 path from an input straight to an output (``rd_qm_cut_valid`` to
-``qm_rd_cut_ready``), as the microarchitecture states. QM_PROOF_TEXT
+``qm_rd_cut_ready``), as the microarchitecture states. The proof of the routed netlist, from
+the reset, gave no answer (exit 2 after 1,628 s of search, no relation found
+between the registers), so ``htm_qm`` still has no proved routed netlist.
 
 ``htm_csr`` passes and its routed netlist is proved, on the RTL with one
 setup-phase write term.
