@@ -259,6 +259,7 @@ module tb;
   bit prev_ok[O];
   int prev_ok_seq[O];
   bit prev_close[O];
+  bit close_drive_bad[O];  // the close drive left the drain model, reported once
   bit prev_down[O];
   bit prev_valid[O];
   bit prev_ready[O];
@@ -776,6 +777,19 @@ module tb;
 
   // DRAIN PULSES, EVENTS AND CLOSE
   task automatic check_drain(int o);
+    // drive of the close
+    if ((drn_close_req[o] !== closing[o] || (drn_close_trunc[o] && !drn_close_req[o])) &&
+        !close_drive_bad[o]) begin
+      close_drive_bad[o] = 1;
+      fail($sformatf(
+           "output %0d: close request %b trunc %b, the drain model is %0s",
+           o,
+           drn_close_req[o],
+           drn_close_trunc[o],
+           closing[o] ? "closing" : "open"
+           ));
+    end
+
     if (rd_drn_start[o]) begin
       int seq;
       seq = int'(rd_drn_start_seq[o*SEQ_W+:SEQ_W]);
@@ -1352,9 +1366,12 @@ module tb;
       close_start[0] = cyc;
       qm_ack_delay[0] = 0;
       hold_abandoned[0] = 0;
-      drn_close_req[0]   <= 1'b1;
-      drn_close_trunc[0] <= 1'b1;
-      drn_rd_start_ok[0] <= 1'b0;
+      // Written at the falling edge without a nonblocking assignment. A variable that a suspending
+      // process writes that way gets one pending update per statement in Verilator, so the close
+      // acks of two outputs in one cycle would keep only the later one.
+      drn_close_req[0] = 1'b1;
+      drn_close_trunc[0] = 1'b1;
+      drn_rd_start_ok[0] = 1'b0;
       while (f_state[cut_frame] != F_TRUNCATED && waited < WAIT_LIMIT) begin
         @(posedge clk);
         waited++;
