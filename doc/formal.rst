@@ -304,12 +304,13 @@ flist             htm_ing_free,     bmc3      10     4 min 22 s  pass
                   htm_ing_spare
 qm_order          htm_qm_table      bmc3      9      517 s       pass
 walk_progress     htm_qm_walk       bmc3      16     86 s        pass
-drain_progress    htm_drain_uplink  bmc3      21     155 s       pass
+drain_progress    htm_drain_uplink  bmc3      21     314 s       pass
 ================  ================  ========  =====  ==========  ======
 
-The drain proof was run alone, with ``make build/formal/drain_progress.ok``.
-It used 69 and 78 CPU-s (user and system) in two runs and 214 MB, netlist
-preparation included.
+The drain proof was run alone with ``sby`` on ``formal/drain_progress.sby``
+and took 314 s on an otherwise quiet machine. Its time limit in the file is
+1,200 s, because a run of ``make ci`` beside synthesis and layout jobs passed
+600 s, and a run that reaches the limit fails.
 ``make formal-deep`` passed the same proof at depth 26 in 383 CPU-s (559 s
 wall) and 214 MB.
 

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 21
-timeout 600
+timeout 1200
 
 [engines]
 abc bmc3
