@@ -311,8 +311,8 @@ The drain proof was run alone with ``sby`` on ``formal/drain_progress.sby``
 and took 314 s on an otherwise quiet machine. Its time limit in the file is
 1,200 s, because a run of ``make ci`` beside synthesis and layout jobs passed
 600 s, and a run that reaches the limit fails.
-``make formal-deep`` passed the same proof at depth 26 in 383 CPU-s (559 s
-wall) and 214 MB.
+``make formal-deep`` passed the same proof at depth 26 on earlier RTL, in
+383 CPU-s (559 s wall) and 214 MB, and has not been run on this revision.
 
 After the two frame chains went in and the reclaim walkers were removed, we
 ran ``qm_order`` and ``walk_progress`` again, one at a time: they passed in
