@@ -37,8 +37,8 @@ round trips keep to six cycles.
   round trips 1,354 take six cycles, 72 seven, 10 eight, 2 nine and 2 ten,
   against the target of six (``make test-one RUN=qm.round_trip.sim``). The
   longest leaves four cycles of bank wait above the design's one. The Verilator
-  run, from a random initial state, has 1,367 of six cycles, 70 of seven and
-  3 of eight.
+  run, from a random initial state, has 1,375 of six cycles, 56 of seven, 8
+  of eight and 1 of nine.
 
 Drain start with every port at bus rate across the slot boundaries. Three
 tests run every ingress port at bus rate from 300 ns before to 200 ns after
