@@ -1404,9 +1404,12 @@ wdrr_small_quanta  classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 20 and
                    bytes. Uplink u serves a random row of its own, which holds two
                    frames of 6,000 to 9,216 bytes of each class (class 1 from port u,
                    class 2 from port u + 1), all fitting one slot of 4,636 ns. Every
-                   frame leaves on its uplink, a frame that fits follows the one
-                   before within the larger of the read path (2 x ``NUM_OUTPUTS`` +
-                   8) and 24 cycles, and frames leave in the order of their rounds.
+                   frame leaves on its uplink, and frames leave in the order of their
+                   rounds. A frame that meets the selection rule at the last beat of
+                   the frame before, with that frame's wire time counted from its
+                   first beat, follows it within the larger of the read path (2 x
+                   ``NUM_OUTPUTS`` + 8) and 24 cycles, and each of the three gaps
+                   of every uplink is judged.
                    Also run at NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
 =================  ================================================================
 

@@ -863,7 +863,9 @@ task automatic test_wdrr_small_quanta();
   tiny_check_gaps(checked, late, worst);
   $display("gaps after a frame with a fitting frame waiting: %0d, %0d over %0d cycles, largest %0d cycles",
            checked, late, tiny_gap_limit(), worst);
-  check(checked > 0, "no frame ended with a fitting frame waiting");
+  // every window holds its whole row, so each frame but the last of a window is judged
+  check(checked == (2 * TinyFrames - 1) * NUM_PORTS, $sformatf(
+        "%0d gaps judged, %0d expected", checked, (2 * TinyFrames - 1) * NUM_PORTS));
   tiny_check_rounds(out_of_order);
   $display("frames out of round order in the first windows: %0d (target 0)", out_of_order);
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
