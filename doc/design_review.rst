@@ -496,7 +496,7 @@ and reported rows 21 to 26.
        it is handed over.
      - ``qm`` unit test, phase ``cut``: a cut after the walker loaded the
        next frame, the next frame restored and walked whole.
-       ``a_tail_seq`` and ``a_tail_once`` of ``htm_qm_walk_sva``, and the
+       ``a_tail_seq`` and ``a_tail_once`` of ``htm_qm_walker_sva``, and the
        cover point ``c_handoff_next_loaded``, hit in ``sched_sinks``.
    * - 22
      - A close that is still raised after the cut frame has been handed over
@@ -505,7 +505,7 @@ and reported rows 21 to 26.
      - medium
      - The close never reaches the tail context, and ``qm_close_ack`` looks
        only at the walking context.
-     - ``a_tail_all`` of ``htm_qm_walk_sva`` (cells requested and freed by
+     - ``a_tail_all`` of ``htm_qm_walker_sva`` (cells requested and freed by
        the tail add up to the frame) in every run, cuts followed by closes in
        the ``rd`` unit test and in ``drain_start_after_trunc``.
    * - 23
@@ -530,7 +530,7 @@ and reported rows 21 to 26.
        own at the lowest priority. That has not been built.
      - ``qm`` unit test, phase ``cut``: a tail freed beside the streaming
        next frame while six ports write links. ``a_walk_port`` of
-       ``htm_qm_walk_sva``.
+       ``htm_qm_walker_sva``.
    * - 25
      - The plan gave 250 cycles to free a tail, which fails when the next
        frame streams or link writes contend. A cut at the next deadline that
@@ -541,7 +541,9 @@ and reported rows 21 to 26.
        bound is claimed for a tail, and the known issues give the times
        measured and the case of a third cut, which still waits.
      - ``qm`` unit test, phase ``cut``: a second cut with the tail held is
-       taken within two cycles.
+       taken within two cycles. Phase ``late close``: rests parked from
+       either chain with the close one to eight cycles after the cut, and the
+       next frame's first request checked to be its first cell.
    * - 26
      - The read path acknowledged a close only with its free queue empty, so
        tail frees would hold the close.

@@ -318,14 +318,16 @@ by following the frame's two link chains at once.
 Structure
 ~~~~~~~~~
 
-==============  ================================================================
-module          contents
-==============  ================================================================
-htm_qm_walk     the cell-link RAM and the output walkers
-htm_qm_clink    link write slots, per-bank arbitration, the link banks
-htm_qm_walker   frame queue, walk context, two chain queues, request register,
-                close
-==============  ================================================================
+===============  ================================================================
+module           contents
+===============  ================================================================
+htm_qm_walk      the cell-link RAM and the output walkers
+htm_qm_clink     link write slots, per-bank arbitration, the link banks
+htm_qm_walker    frame queue, two walk contexts (the walking one and the tail
+                 one), park queue, request register, tail free register, cut
+                 and close
+htm_qm_walk_ctx  one walk context: the walk state and its two chain queues
+===============  ================================================================
 
 Cell-link RAM
 ~~~~~~~~~~~~~
@@ -373,7 +375,7 @@ Output walkers
 ~~~~~~~~~~~~~~
 
 Frames from ``tbl_walk_*`` enter a queue of ``DISP_MAX`` entries, which the
-drain's limit keeps from overflowing. The head frame is loaded into the walk
+drain's limit keeps from overflowing. The head frame is loaded into the walking
 context when the previous frame needs no further link reads and both chain
 queues have room for two cells. Loading puts cell 0 on the even chain and
 cell 1 on the odd chain, and starts the link read of each when the frame has
@@ -401,17 +403,41 @@ From a dispatch to the first request of a frame takes three cycles for a
 frame of one or two cells and four cycles for a longer frame, because cell 0
 then waits for the grant of its own link read.
 
+Cuts
+~~~~
+
+The read path offers the cut of a truncated frame on ``rd_qm_cut_*``. The
+walker has a second walk context, the tail context, which frees the cells of
+a cut frame that were not requested and sends them on ``qm_rd_tail_*``. It
+shares the two link read ports of the walker and gives each back whenever
+the walking context asks, unless its own read was granted.
+
+When the walking context holds the cut frame, because it walks it or a chain
+head is one of its cells, and the tail context is free, the two contexts swap
+roles and the cut is taken at once. With the tail context busy, a frame that
+is still being walked is parked instead. Once both chain heads of its rest
+are queued, the rest goes into the park queue of two entries as a frame of
+its own, starting at those heads, and the tail context loads it when free.
+The park drops the frame's queued cells from the walking context and returns
+its emit chain to the even chain, and the cut is taken in the next cycle. A
+cut that can neither swap nor park waits until the read path has taken the
+frame's remaining cells as requests or the tail context is free. No frame is
+loaded while a cut is offered.
+
 Close
 ~~~~~
 
 While ``drn_close_req`` is high the walker loads no frame and drops one queued
-frame a cycle. The walk context is abandoned unless its sequence number is
-``rd_qm_busy_seq`` while ``rd_qm_busy_valid`` is high. A cell at the head of a
-chain queue leaves only if it belongs to that frame, and every other head is
-dropped. ``qm_close_ack`` rises once the frame queue, the context, both chain
-queues and the request register are empty and no link read is in flight. It
-stays high until ``drn_close_req`` falls. It is a flop, so it falls one cycle
-after ``drn_close_req``.
+frame a cycle. The close acts on the walking context only, and the tail
+context goes on freeing its rest. Two frames are kept: ``rd_qm_busy_seq``
+while ``rd_qm_busy_valid`` is high, and ``rd_qm_cut_seq`` while
+``rd_qm_cut_valid`` is high. The walk is abandoned unless its frame is one of
+them. A cell at the head of a chain queue leaves only if it belongs to a kept
+frame, and every other head is dropped. ``qm_close_ack`` rises once the frame
+queue, the walking context, its two chain queues and the request register are
+empty and no link read of the walking context is in flight. It stays high
+until ``drn_close_req`` falls. It is a flop, so it falls one cycle after
+``drn_close_req``.
 
 A request that is already in the request register when the close begins is
 held until it transfers, as the handshake requires. ``htm_rd`` drops it when
@@ -559,6 +585,13 @@ The phases are:
 * reads meeting writes: a dispatch whose fetch reads bank b, a second
   output's fetch in bank b and a splice on every port of the dispatch's
   parity whose link write goes to bank b, all in one cycle, four times;
+* cuts on output 0: a cut after the walker loaded the next frame, a tail freed
+  beside the streaming next frame while six ports write links, and two cuts
+  with the tail held, each taken within 12 cycles;
+* late close: with the tail held on an earlier cut, a frame is cut and its
+  rest parked from the even or the odd chain while the next frame's dispatch
+  is in flight, and the close comes one to eight cycles after the cut. The
+  next frame's first request must be its first cell;
 * random mix: enqueues of 64 to 9,216 bytes, dispatches, closes and restores
   for 6,000 cycles (``+cycles``), after which every VOQ is drained.
 

@@ -16,8 +16,8 @@ htm_rd         output lane arbitration, bank read ports, wiring of the parts
 htm_rd_bank    one per bank: push arbitration, request queue, direct reads, head
                age and hold
 htm_rd_out     one per output: reorder buffer, bank candidate, word stage, output
-               register, free queue, frame state, close, truncation, drain and
-               event pulses
+               register, free queue, tail queue, frame state, close, truncation,
+               cut record, drain and event pulses
 =============  ===================================================================
 
 Requests and the reorder buffer
@@ -181,18 +181,22 @@ drives zero data and keep. While ``tvalid`` is low the data may change.
 
 The first beat of a frame is loaded only in a cycle where ``drn_rd_start_ok``
 is high, ``drn_rd_start_ok_seq`` equals the frame's ``seq``,
-``drn_close_req`` is low and no read of the frame waits in a bank queue. The frame is then *committed*. Its first beat
-transfers in the next cycle or, if the sink is not ready, later.
+``drn_close_req`` is low, no read of the frame waits in a bank queue and no
+cut record is open (see Cut frames and tail frees). The frame is then
+*committed*. Its first beat transfers in the next cycle or, if the sink is not
+ready, later.
 ``rd_qm_busy_valid`` and ``rd_qm_busy_seq`` describe the committed frame from
 the cycle after the load until the frame ends, so a close that arrives while
 the first beat waits in the register keeps that frame. The next frame can be
-committed in the cycle the previous frame's last beat transfers.
+committed in the cycle the previous frame's last beat transfers. After a
+truncated frame it waits until the frame's cut record has closed.
 
 Frees
 -----
 
 A cell is freed when the beat that completes it transfers, or, for a
-truncated frame, when it reaches the head of the reorder buffer. Frees wait in a queue of eight entries for
+truncated frame, when it reaches the head of the reorder buffer or when the
+walker returns it on the tail port. Frees wait in a queue of eight entries for
 ``ing_rd_free_ready``. A beat that completes a cell cannot be held back once
 it is in the output register, so its free takes priority, and every other
 load or discard waits while the queue holds more than five entries. The queue
@@ -211,9 +215,11 @@ any, is kept. Every other frame of the output is dropped without a free:
   its word returns.
 
 ``rd_close_ack`` is a flop. It rises when ``qm_close_ack`` is high, no request
-is offered, no frame is committed, and the reorder buffer, output register and
-free queue are empty. It falls in the cycle after
-``drn_close_req`` falls.
+is offered, no frame is committed, the reorder buffer and output register are
+empty, and the free queue holds no free of the output's own frames. Each entry
+of the free queue is marked when it comes from the tail queue, and marked
+entries are not counted, so a tail still being freed does not hold the close.
+It falls in the cycle after ``drn_close_req`` falls.
 
 Truncation
 ----------
@@ -233,7 +239,8 @@ last beat is not yet loaded, and it is kept until the frame ends:
 
 A beat already in the output register stays offered unchanged until the sink
 takes it, as the stream requires. The truncated frame ends when its
-truncating beat has transferred and its last cell has been freed. The bytes of
+truncating beat transfers, and its remaining cells are freed after that, as
+below. The bytes of
 a truncating beat are not counted in ``rd_ev_tx_bytes``. No first beat is
 loaded in a cycle with ``drn_rd_down``, and the drain keeps the start
 permission low from then until the close.
@@ -243,6 +250,32 @@ truncating beat is offered in D+2, or in the cycle after the sink takes the
 beat it holds. After ``circuit_down`` in cycle C, D is C+1 and ``drn_rd_down``
 is high in D, so the truncating beat is offered in D+1 or after the held beat.
 Both are within ``TRUNC_LAG`` of the interface specification.
+
+Cut frames and tail frees
+-------------------------
+
+A cut opens a cut record with the frame's ``seq``, which the output offers to
+the walker until the walker takes it. While the record is open the walker may
+still send cells of the frame, during a close too. Each of them takes a slot,
+is marked done without a read and is freed when it reaches the head. The
+record closes once the cut has been taken and neither the head slot nor the
+offered request belongs to the frame.
+
+The cells that the walker no longer requests are freed by its tail context
+in the background. They enter a tail queue of two entries and move into the
+free queue in a cycle with room in which no sent cell and no head slot is
+freed.
+
+=====================  =========  ===========================================================
+signal                 direction  meaning
+=====================  =========  ===========================================================
+rd_qm_cut_valid        out        a cut of frame ``rd_qm_cut_seq`` waits for the walker
+rd_qm_cut_seq          out        ``seq`` of the cut frame
+qm_rd_cut_ready        in         the walker takes the cut
+qm_rd_tail_valid       in         a cell of a cut frame to free, with ``qm_rd_tail_cell``,
+                                  ``qm_rd_tail_port`` and ``qm_rd_tail_class``
+rd_qm_tail_ready       out        the tail queue is not full
+=====================  =========  ===========================================================
 
 Drain pulses and events
 -----------------------

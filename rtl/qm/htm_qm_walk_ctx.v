@@ -233,8 +233,12 @@ module htm_qm_walk_ctx (
       assign chain_push_data[c*ENTRY_W+:ENTRY_W] =
           chain_take[c] ? {link_data, next_meta} : {load_cell, (c == 0) ? head_meta0 : head_meta1};
 
-      // Requests change only while idle or just after a grant, because the
-      // bank reads the address from here in the cycle after the grant.
+      // A request is raised only with no read of the chain in flight and falls
+      // after its grant, and the cell address holds until the data returns,
+      // because the bank reads it in the cycle of lnk_rd_granted. A park or a drop
+      // withdraws a pending request at any time. That is harmless, because the
+      // link unit sets data valid only from a grant cycle in which the request
+      // is still presented, and a return after the withdrawal is not taken.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fetch_req_q[c]               <= 1'b0;
@@ -324,7 +328,7 @@ module htm_qm_walk_ctx (
       emit_chain_q <= 1'b0;
     end else if (emit) begin
       emit_chain_q <= emit_entry[META_EOP] ? 1'b0 : !emit_chain_q;
-    end else if (drop_en && ctx_idle) begin
+    end else if (park || (drop_en && ctx_idle)) begin
       emit_chain_q <= 1'b0;
     end
   end

@@ -187,7 +187,8 @@ module htm_qm_walker (
   // The walking context holds the cut frame while it walks it or a chain head is one of its cells.
   // With the tail context free the two swap roles. Otherwise a frame still being walked is parked
   // once both chain heads of its rest are queued, and its cells stop at the heads until then.
-  // Any other cut waits while the walking context sends its last queued cells as requests.
+  // With two rests parked already, the frame is walked to its end as requests instead. That cut,
+  // and one whose frame has no link read left, waits until its last cells have left as requests.
   reg parked_q;  // the cut frame was parked in the previous cycle
   reg tail_busy_q;  // the tail context was busy or loaded in the previous cycle
 
@@ -223,7 +224,9 @@ module htm_qm_walker (
 
   // FRAME LOAD
   // No frame is loaded while a cut is pending, which keeps the sequence compares of the cut off
-  // the load path. The transfer comes within a few cycles unless two rests are parked already.
+  // the load path. A cut is taken at a handoff, or in the cycle after its park, which waits only
+  // for the link reads of the two chain heads. Otherwise it waits for the read path to take the
+  // frame's remaining cells as requests, or for the tail context to become free.
   wire ctx_load = !close_req && !frm_empty && wc_load_room[walk_sel] && !cut_valid;
 
   assign frm_pop = ctx_load || (close_req && !frm_empty);

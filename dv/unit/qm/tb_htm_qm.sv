@@ -1606,6 +1606,101 @@ module tb;
     release_outstanding();
   endtask
 
+  // Cut with a late close. An earlier cut holds the tail context, so frame B's rest is parked
+  // when B is cut, and the dispatch of the next frame C is in flight at the cut. The close waits
+  // for that dispatch and comes 'delay' cycles after the cut, as the uplink's close does, so the
+  // walker can load C before it. The next cell of B is on the even or the odd chain, and the
+  // first request of C must be its first cell either way.
+  localparam LATE_CLOSE_MAX = 8;
+
+  frame_t late_next;  // frame whose first request is checked
+  bit late_next_seen;
+  int late_park_chain = -1;  // emit chain of the walking context at the park
+  int late_loads[2] = '{0, 0};  // C loaded before the close, by that chain
+
+  always @(posedge clk) begin
+    if (rst_n && late_next != null) begin
+      if (dut.u_walk.g_out[0].u_walker.park)
+        late_park_chain = dut.u_walk.g_out[0].u_walker.role_q ?
+            dut.u_walk.g_out[0].u_walker.g_ctx[1].u_ctx.emit_chain_q :
+            dut.u_walk.g_out[0].u_walker.g_ctx[0].u_ctx.emit_chain_q;
+      if (late_park_chain >= 0 && late_next.out == 0 && dut.u_walk.g_out[0].u_walker.ctx_load &&
+          dut.u_walk.g_out[0].u_walker.frm_head[DESC_W+VOQ_W+:SEQ_W] == late_next.seq[SEQ_W-1:0])
+        late_loads[late_park_chain]++;
+      if (qm_rd_req_valid[0] && rd_qm_req_ready[0] && late_next.out == 0 && !late_next_seen &&
+          qm_rd_req_meta[META_SEQ_LSB+:SEQ_W] == late_next.seq[SEQ_W-1:0]) begin
+        late_next_seen = 1;
+        `QM_CHECK(qm_rd_req_meta[META_SOP] && qm_rd_req_cell[CELL_W-1:0] == late_next.cells[0],
+                  $sformatf("late close: first request of frame %0d is cell %0d, sop %0d",
+                            late_next.id, qm_rd_req_cell[CELL_W-1:0], qm_rd_req_meta[META_SOP]))
+      end
+    end
+  end
+
+  task automatic case_late_close();
+    int v;
+    v = voq_of(0, NUM_CLASSES - 1);
+    view_pin[0] = 0;
+    for (int chain = 0; chain < 2; chain++) begin
+      for (int delay = 1; delay <= LATE_CLOSE_MAX; delay++) begin
+        frame_t next;
+
+        // tail context held on a first cut
+        tail_pct[0] = 0;
+        enq_todo[0].push_back(new_frame(0, v, 16 * CELL_BYTES));
+        enq_at[0].push_back(0);
+        wait_quiet();
+        put_disp(0, v, 0);
+        wait_cut_at(8);
+        cut_now(0);
+        wait_cut_taken("late close, first cut");
+        wait_quiet();
+
+        // B stalls after 7 + chain requests, so its next cell is on the chosen chain
+        enq_todo[0].push_back(new_frame(0, v, 32 * CELL_BYTES));
+        enq_at[0].push_back(0);
+        next = new_frame(0, v, 3 * CELL_BYTES);
+        enq_todo[0].push_back(next);
+        enq_at[0].push_back(0);
+        wait_quiet();
+        req_budget[0] = 7 + chain;
+        put_disp(0, v, 0);
+        wait_cut_at(7 + chain);
+        wait_cycles(12);
+        @(negedge clk);
+
+        late_next = next;
+        late_next_seen = 0;
+        late_park_chain = -1;
+        cut_now(0, 0);
+        req_budget[0] = -1;
+        put_disp(0, v, 0);
+        repeat (delay) @(negedge clk);
+        for (int guard = 0; guard < 100 && next.out != 0; guard++) @(negedge clk);
+        `QM_CHECK(next.out == 0, "late close: the next frame was never dispatched")
+        closing[0] = 1;
+        close_wait[0] = 1;
+        wait_cut_taken("late close");
+        `QM_CHECK(late_park_chain == chain, $sformatf(
+                  "late close, delay %0d: rest parked from chain %0d, chain %0d expected", delay,
+                  late_park_chain, chain))
+
+        tail_pct[0] = 100;
+        wait_cut_free("late close");
+        wait_quiet();
+        late_next = null;
+        drain_voq(v);
+        release_outstanding();
+      end
+    end
+    view_pin[0] = -1;
+    `QM_CHECK(late_loads[0] > 0 && late_loads[1] > 0, $sformatf(
+              "late close: next frame loaded before the close %0d times after even, %0d after odd",
+              late_loads[0], late_loads[1]))
+    $display("late close: next frame loaded before the close %0d times after even, %0d after odd",
+             late_loads[0], late_loads[1]);
+  endtask
+
   task automatic case_random();
     rand_enq = 1;
     rand_disp = 1;
@@ -1725,6 +1820,8 @@ module tb;
     case_meet();
     phase("cut", 30000);
     case_cut();
+    phase("late close", 10000);
+    case_late_close();
     phase("random", random_cycles + 40000);
     case_random();
     phase("end checks", 1000);
