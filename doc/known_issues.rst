@@ -347,10 +347,6 @@ Weaknesses
   cut on the same output while a tail is freed and two rests are parked
   waits, and that frame's remaining cells (up to 143) then leave as requests,
   which delays the output's next first beat by about a cycle a cell.
-* The uplink's search for rounds in which no class can send starts again on
-  any change of its level's heads, deficits or members, but not on a change of
-  ``WDRR_QUANTUM``. A quantum written during a search is used from the next
-  search on.
 * On the packet path, with every class backlogged, the bytes of two classes
   with equal quanta can differ by up to about 20 KB over 24 us with frames of
   6,000 to 9,216 bytes (``pkt_small_quantum``), more than deficit round robin

@@ -146,18 +146,27 @@ the level. Three more cycles form the new deficits and the class that sends.
 The search ends 18 cycles after it starts at most, and 8 cycles after it
 starts for heads below 128 bytes and quanta of 16 bytes or more.
 
-A change of the level's members, heads or deficits, or a waiting class at
-the level, starts the search again. A pick that needs the rounds waits for
-the search. A single round in its place would write a deficit and start the
-search over, and since the next pick comes a few cycles after every dispatch,
-the search would never end. A turn that ends before the search is done moves
-the pointer on and writes nothing. The search runs while the frame before is
-on the wire, so it delays a frame only behind a frame shorter than the
-search. A preselected uplink has the result before the boundary, so its first
-pick dispatches. A class whose ``WDRR_QUANTUM`` is zero never reaches its
-head and takes no part in the rounds. When every class of the level has a
-quantum of zero the search finds no class that sends, and it then starts
-again, so a quantum written meanwhile is taken within one search.
+A change of the level's members, heads or deficits, a waiting class at the
+level, or a change of any ``WDRR_QUANTUM`` starts the search again, so every
+result of a search is formed from one value of each quantum. The quanta are
+registered once for all outputs, with a flag that is high in the first cycle
+that shows new quanta. The flag restarts the search in that cycle and the
+next, because the bound on the bits of k is registered from the quanta of
+two cycles before. A ``PRIO`` write reaches the priority compares a cycle
+late, and when it changes the classes of the top level the search starts
+again.
+
+A pick that needs the rounds waits for the search. A single round in its
+place would write a deficit and start the search over, and since the next
+pick comes a few cycles after every dispatch, the search would never end. A
+turn that ends before the search is done moves the pointer on and writes
+nothing. The search runs while the frame before is on the wire, so it delays
+a frame only behind a frame shorter than the search. A preselected uplink
+has the result before the boundary, so its first pick dispatches. A class
+whose ``WDRR_QUANTUM`` is zero never reaches its head and takes no part in
+the rounds. When every class of the level has a quantum of zero the search
+finds no class that sends, and it then starts again, so a quantum written
+meanwhile is taken within one search.
 
 Two classes of one level with 64-byte frames, quanta of 20 and 87 bytes and
 a queue manager that takes every dispatch at once start a frame every 3.0
@@ -345,10 +354,10 @@ deficit round robin. The class whose probe meets its length first then sends
 after at most one more round of probes. The length is that of the row last
 probed, and the next probe of the class names the next row, so the rounds are
 counted against the heads the probes have seen. A change of the eligible
-classes, a probe, a turn start or a deficit write during the search drops it
-and the probes go on as before. The flags that start the search are
-registered from the deficits in two steps, so after the rounds are added no
-new search starts for three cycles. A class whose ``WDRR_QUANTUM`` is zero
+classes, a probe, a turn start, a deficit write or a quantum write during the
+search drops it and the probes go on as before. The flags that start the
+search are registered from the deficits in two steps, so after the rounds are
+added no new search starts for three cycles. A class whose ``WDRR_QUANTUM`` is zero
 takes no part, and the search starts only while some class has a quantum. The
 hold costs about 20 cycles once per such head, against 230 cycles for a
 6,000-byte frame on the wire.
@@ -544,6 +553,13 @@ uplink_rate      64-byte frames of one VOQ on uplink 0 in a 40 us slot, first
                  length changes every frame, with ``TIME_PER_BYTE`` and
                  ``WIRE_OVERHEAD`` drawn at random (1,000 to 5,243 and 0 to
                  20): dispatches at most 4.5 cycles apart over 6,000 cycles
+quantum_rewrite  classes 1 and 2 of one level on one uplink, heads of 1,400 to
+                 1,600 bytes, quanta of 1,000. The quantum of class 2 is written
+                 between 1,000 and 100 after every dispatch, at offsets that
+                 sweep 0 to 63 cycles with both values at every offset. While
+                 class 1 is backlogged no run of class 2 frames in the order
+                 of first beats carries more than two quanta and two longest
+                 frames (5,200 bytes)
 handback         a row starved onto the packet path in a 10 us slot and served
                  by an uplink in the next 3 us slot, ``HANDBACK_NS`` 2000, nine
                  rounds. No packet-path first beat of the row at or after

@@ -145,6 +145,7 @@ module htm_drain (
 
   // QUANTA
   reg [NUM_CLASSES*QUANTUM_W-1:0] drn_quantum_q;
+  reg drn_quantum_moved_q;  // drn_quantum_q took a new value at the last edge
 
   // PATH AND FENCES
   reg [NUM_VOQS-1:0] pkt_elig_q;
@@ -204,12 +205,16 @@ module htm_drain (
 
 
   // QUANTA
-  // The quanta are static while traffic flows, so they are registered once for every output.
+  // The quanta are registered once for every output. The moved flag is high in the first cycle that shows new
+  // quanta and restarts every search of empty rounds, so no search mixes two values of a quantum. It also
+  // rises once after reset, before anything is eligible.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drn_quantum_q <= {(NUM_CLASSES * QUANTUM_W) {1'b0}};
+      drn_quantum_moved_q <= 1'b0;
     end else begin
       drn_quantum_q <= csr_quantum;
+      drn_quantum_moved_q <= (csr_quantum != drn_quantum_q);
     end
   end
 
@@ -283,6 +288,7 @@ module htm_drain (
           .upl_wire_flush       (wt_flush_q),
           .csr_prio             (csr_prio),
           .csr_quantum          (drn_quantum_q),
+          .csr_quantum_moved    (drn_quantum_moved_q),
           .upl_blocked          (upl_blocked_q[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_row         (drn_qm_view_row[g*ROW_W+:ROW_W]),
           .upl_view_head_valid  (qm_drn_view_head_valid[g*NUM_CLASSES+:NUM_CLASSES]),
@@ -338,6 +344,7 @@ module htm_drain (
       .clk                (clk),
       .rst_n              (rst_n),
       .csr_quantum        (drn_quantum_q),
+      .csr_quantum_moved  (drn_quantum_moved_q),
       .pkt_elig           (pkt_elig_q),
       .pkt_hb_close       (pkt_hb_close_q),
       .pkt_view_row       (drn_qm_view_row[PKT_OUTPUT*ROW_W+:ROW_W]),

@@ -3,6 +3,7 @@ module htm_drain_pkt (
     clk,
     rst_n,
     csr_quantum,
+    csr_quantum_moved,
     pkt_elig,
     pkt_hb_close,
     pkt_view_row,
@@ -63,6 +64,7 @@ module htm_drain_pkt (
   input wire clk;
   input wire rst_n;
   input wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
+  input wire csr_quantum_moved;  // the quanta changed at the last edge
   input wire [NUM_VOQS-1:0] pkt_elig;  // nonempty, on the packet path, row not blocked
   input wire pkt_hb_close;  // unstarted frames of a row being handed back
   output reg [ROW_W-1:0] pkt_view_row;
@@ -538,7 +540,7 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] miss_far_q;  // more than one quantum short, or no quantum
   reg [1:0] top_phase_q;
   reg [3:0] top_bit_q;
-  reg [1:0] top_quiet_q;  // cycles without a probe or a deficit write
+  reg [1:0] top_quiet_q;  // cycles without a probe, a deficit write or a quantum write
   reg [1:0] top_rest_wait_q;  // the flags still show the deficits before a write
   reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];
 
@@ -576,7 +578,10 @@ module htm_drain_pkt (
   wire top_want = ((pkt_any_q & ~quantum_zero_q) != {NUM_CLASSES{1'b0}}) &&
       ((pkt_any_q & ~miss_far_q) == {NUM_CLASSES{1'b0}});
   wire top_calm = !pkt_hb_close && (pkt_state_q == ST_SELECT);
-  wire top_quiet = top_calm && !prb_valid_q && !pkt_grant_q && !upd_valid_q && !late_end_q && !top_apply_q;
+  // A quantum write drops the search. The steps read the quantum in every cycle and the zero flags trail it by
+  // a cycle, so a quantum written over a zero one would be added unchecked.
+  wire top_quiet = top_calm && !prb_valid_q && !pkt_grant_q && !upd_valid_q && !late_end_q && !top_apply_q &&
+      !csr_quantum_moved;
   wire top_keep = top_quiet && (pkt_any_q == top_mask_q);
 
   reg [NUM_CLASSES-1:0] top_step_ok;

@@ -1910,6 +1910,88 @@ module tb;
     finish_scenario();
   endtask
 
+  // Classes 1 and 2 of one level with heads of 1,400 to 1,600 bytes on one uplink, class 1 with a quantum of
+  // 1,000 and class 2 with one written between 1,000 and 100 after every dispatch. The write offset sweeps
+  // 0 to 63 cycles, about one frame time. Class 1 gets at most two quanta between two of its frames, so while
+  // it is backlogged a run of class 2 frames carries at most two quanta and two longest frames.
+  localparam REWRITE_SWEEP = 64;  // write offsets in cycles after a dispatch
+  localparam REWRITE_QUANTUM = 1000;
+  localparam REWRITE_LEN_MAX = 1600;
+
+  task automatic scen_quantum_rewrite();
+    int ids[3][$];  // frames of classes 1 and 2 in queue order
+    int taken[3];
+    int writes;
+    int run_bytes;
+    int run_max;
+    int bound;
+    longint window_end;
+    scen_name = "quantum_rewrite";
+    reset_all();
+    ready_delay_max = 0;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = REWRITE_QUANTUM;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = REWRITE_QUANTUM;
+    for (int k = 0; k < 500; k++) begin
+      for (int c = 1; c <= 2; c++) begin
+        ids[c].push_back(nframes);
+        add_frame(5, c, $urandom_range(1400, REWRITE_LEN_MAX));
+      end
+    end
+    make_schedule(1, 64000, 100, 5, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+    phase("quantum rewrites", 30000);
+    window_end = cycle + 28000;
+
+    // Each offset gets a write of either value. The writes land between clock edges, so the quantum
+    // register of the drain takes them at the next edge.
+    writes = 0;
+    while (cycle < window_end) begin
+      @(negedge clk);
+      if (drn_qm_disp_valid[0] && qm_drn_disp_ready[0]) begin
+        repeat ((writes / 2) % REWRITE_SWEEP) @(negedge clk);
+        csr_quantum[2*QUANTUM_W+:QUANTUM_W] = (csr_quantum[2*QUANTUM_W+:QUANTUM_W] == 16'd100) ?
+            REWRITE_QUANTUM : 16'd100;
+        writes++;
+      end
+    end
+
+    // longest run of class 2 bytes in the order of the first beats
+    run_bytes = 0;
+    run_max = 0;
+    taken[1] = 0;
+    taken[2] = 0;
+    for (int i = 0; i < start_class[0].size(); i++) begin
+      int c;
+      c = start_class[0][i];
+      if (c != 1 && c != 2) begin
+        fail($sformatf("class %0d started on uplink 0", c));
+      end else if (c == 2) begin
+        run_bytes += f_len[ids[2][taken[2]]];
+        if (run_bytes > run_max) run_max = run_bytes;
+        taken[2]++;
+      end else begin
+        run_bytes = 0;
+        taken[1]++;
+      end
+    end
+    bound = 2 * REWRITE_QUANTUM + 2 * REWRITE_LEN_MAX;
+    $display(
+        "  quantum_rewrite: %0d writes of the class 2 quantum, %0d and %0d frames sent, longest run of class 2 %0d bytes (bound %0d)",
+        writes, taken[1], taken[2], run_max, bound);
+    if (writes < 4 * REWRITE_SWEEP)
+      fail($sformatf("only %0d writes, below two sweeps of both values", writes));
+    if (voq_q[5*NUM_CLASSES+1].size() == 0 || voq_q[5*NUM_CLASSES+2].size() == 0)
+      fail("a class ran empty inside the window");
+    if (run_max > bound)
+      fail($sformatf("class 2 sent %0d bytes in a row while class 1 was backlogged, bound %0d", run_max,
+           bound));
+    finish_scenario();
+  endtask
+
   // The same heads and quanta of a few bytes on the packet path, four rows of two classes, once every VOQ has
   // moved there.
   task automatic pkt_empty_rounds_phase(int quantum_1, int quantum_2);
@@ -2342,6 +2424,7 @@ module tb;
     if (only == "" || only == "empty_rounds") scen_empty_rounds();
     if (only == "" || only == "small_rounds") scen_small_rounds();
     if (only == "" || only == "quantum_write") scen_quantum_write();
+    if (only == "" || only == "quantum_rewrite") scen_quantum_rewrite();
     if (only == "" || only == "packet_empty_rounds") scen_pkt_empty_rounds();
     if (only == "" || only == "short_slot") scen_short_slot();
     if (only == "" || only == "commit") scen_commit();
