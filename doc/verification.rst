@@ -620,8 +620,8 @@ These top-level tests of the default build run in both simulators:
 * ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
   at the ports and takes about 15 s a run.
 * ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit``,
-  ``drain_start_deficit_q1611``, ``wdrr_small_quanta`` and
-  ``drain_start_after_trunc``, which are short.
+  ``drain_start_deficit_q1611``, ``wdrr_small_quanta``,
+  ``wdrr_quantum_rewrite`` and ``drain_start_after_trunc``, which are short.
 * ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
   ``commit_alias`` and ``copy_read_last``, which reproduce failures at the
   ports or of bound checkers in short runs. ``p4_close_stall`` and
@@ -1408,6 +1408,17 @@ wdrr_small_quanta  classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 20 and
                    before within the larger of the read path (2 x ``NUM_OUTPUTS`` +
                    8) and 24 cycles, and frames leave in the order of their rounds.
                    Also run at NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
+wdrr_quantum_      classes 1 and 2 at ``PRIO`` 6, class 7 at 5. Uplink u serves a random
+rewrite            row of its own in one slot of 40 us. Port u sends 62 frames of class
+                   1 to that row and 26 of class 2 to the row of uplink u - 1, 1,000 to
+                   1,500 bytes at bus rate, so both classes stay backlogged. From the
+                   schedule commit until every frame has left, ``WDRR_QUANTUM`` of
+                   class 1 flips between 1,000 and 100 and, in a quarter of the writes,
+                   that of class 2 between 300 and 150, with 0 to 7 idle APB cycles
+                   between writes. Every run of one class between two frames of the
+                   other is bounded, writes must land at every cycle offset within the
+                   shortest frame after a first beat, and at least 40 runs of each
+                   class must be measured
 =================  ================================================================
 
 The judgement is made from the frames the testbench sent and saw leave. The
@@ -1443,6 +1454,28 @@ take 17 and 18. Each run takes under 11,000 cycles. In Verilator all four
 stop at the same first failed check, except that the random start of
 ``drain_start_deficit_q1611`` gives four late windows of 25 to 27 cycles. The
 Verilator model of the default build took 800 s to build with two jobs.
+
+The bound of ``wdrr_quantum_rewrite`` follows from the round robin rule. A
+turn sends at most its deficit plus one quantum, and the deficit a turn leaves
+is below the largest frame L. While the other class needs k turns to reach its
+next frame (k = ceil(L / its smallest quantum), 1 if that quantum is at least
+L), a run of one class is at most k x its largest quantum + L. The test allows
+one frame more, and one turn more where the measure starts after the first
+frame of a run because the other class had nothing waiting before. Quanta
+count from 512 cycles before the previous frame of the other class, and that
+class counts as waiting at a first beat if it holds a frame enqueued 512
+cycles before and not yet started.
+
+The class 2 quanta are kept below a frame on purpose. With class 2 at 1,500
+and 2,000 bytes no round is empty, the bound of a class 1 run is its largest
+quantum plus two frames, and the test passes on the present design (seeds 1,
+2, 3 and 69, class 1 runs of at most 1,498 bytes against 4,000). With the
+quanta above, rounds occur in which neither class can send, and the test fails
+on all six seeds run (1 to 5 and 69). On nearly every uplink one class keeps
+the turn until its backlog is gone, for example class 1 for 43,096 bytes
+against a bound of 13,000 on uplink 2 with seed 69. Class 2 runs of about
+11,000 bytes against 7,500 appear as well. A run takes about 5,950 cycles and
+15 to 45 s in the simulator.
 
 Ingress allocation and cell-log tests
 -------------------------------------

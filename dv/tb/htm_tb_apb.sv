@@ -239,6 +239,15 @@ module htm_tb_apb (
     rdata = rdata_list[1];
   endtask
 
+  // Writes back to back, the first setup phase in the given cycle or -1 for the next one
+  task automatic write_list_at(input longint setup_cycle, input logic [15:0] addrs[$],
+                               input logic [31:0] data[$], output bit err[$]);
+    transfer_t list[$];
+    logic [31:0] unused[$];
+    foreach (addrs[k]) list.push_back('{write: 1'b1, addr: addrs[k], wdata: data[k], strb: 4'hF});
+    access_list(list, setup_cycle, unused, err);
+  endtask
+
   // A read whose setup phase is the given cycle
   task automatic read_at(input longint setup_cycle, input logic [15:0] addr,
                          output logic [31:0] data, output bit err);

@@ -869,6 +869,392 @@ task automatic test_wdrr_small_quanta();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// QUANTUM REWRITES UNDER BACKLOG
+// Classes 1 and 2 share level 6 on every uplink, one row each, with frames of 1,000 to 1,500
+// bytes arriving faster than the uplink drains them. Meanwhile WDRR_QUANTUM of class 1 flips
+// between 1,000 and 100, and that of class 2 between 300 and 150, in APB writes as fast as the
+// bus goes with 0 to 7 idle cycles between them. Every run of one class between two frames of
+// the other is held to the round robin rule with the quanta in force over that run. Class 2
+// stays below a frame on purpose: only then are there rounds in which neither class can send,
+// which the uplink counts over several cycles, and a rewrite can land inside that count.
+localparam int RewriteClassA = 1;
+localparam int RewriteClassB = 2;
+localparam int RewriteLevel = 6;
+localparam int RewriteQuantumHighA = 1000;
+localparam int RewriteQuantumLowA = 100;
+localparam int RewriteQuantumHighB = 300;
+localparam int RewriteQuantumLowB = 150;
+localparam int RewriteSharePctB = 25;  // of the writes
+localparam int RewriteGapMax = 7;  // idle APB cycles between two writes
+localparam int RewriteLenMin = 1000;
+localparam int RewriteLenMax = 1500;
+localparam int RewriteFramesA = 62;  // a row, from port u
+localparam int RewriteFramesB = 26;  // a row, from port u + 1
+localparam int RewriteFillNs = 1000;  // of the fill before the schedule is committed
+localparam int RewriteEpochNs = 1000;
+localparam int RewriteSlotNs = 40000;  // longer than the drain, so one window holds every frame
+localparam int RewriteLimitNs = 30000;  // the writes stop here if frames are missing
+localparam int RewriteLeadCycles = 512;  // longest a frame is selected ahead of its first beat
+localparam int RewriteMinRuns = 5;  // closed runs of each class, per uplink on average
+
+longint rewrite_from[NumClasses][$];  // cycle from which each value is in force
+int rewrite_value[NumClasses][$];
+longint rewrite_landed[$];  // first cycle of each rewrite
+
+function automatic void rewrite_note(input int c, input longint from_cycle, input int value);
+  rewrite_from[c].push_back(from_cycle);
+  rewrite_value[c].push_back(value);
+endfunction
+
+function automatic int rewrite_uplink_frames();
+  int n;
+  n = 0;
+  for (int u = 0; u < NUM_PORTS; u++) n += sb.tx_frames[u];
+  return n;
+endfunction
+
+// Smallest and largest quantum of a class in force at any cycle of [from_cycle, to_cycle]
+function automatic void rewrite_quanta_over(input int c, input longint from_cycle,
+                                            input longint to_cycle, output int smallest,
+                                            output int largest);
+  int lo;
+  int hi;
+  int mid;
+  int first;
+  lo = 0;
+  hi = rewrite_from[c].size() - 1;
+  first = 0;
+  while (lo <= hi) begin
+    mid = (lo + hi) / 2;
+    if (rewrite_from[c][mid] <= from_cycle) begin
+      first = mid;
+      lo = mid + 1;
+    end else hi = mid - 1;
+  end
+  smallest = rewrite_value[c][first];
+  largest = smallest;
+  for (int k = first + 1; k < rewrite_from[c].size() && rewrite_from[c][k] <= to_cycle; k++) begin
+    if (rewrite_value[c][k] < smallest) smallest = rewrite_value[c][k];
+    if (rewrite_value[c][k] > largest) largest = rewrite_value[c][k];
+  end
+endfunction
+
+// A turn sends at most deficit + quantum, and the deficit a turn leaves is below the largest frame.
+// Where the other class's quantum is below a frame, it needs several turns for its next frame, and
+// this class gets a turn between each two of them.
+function automatic longint rewrite_bound(input int cls, input int other, input longint from_cycle,
+                                         input longint to_cycle, output int largest,
+                                         output int turns);
+  int smallest;
+  int other_smallest;
+  int other_largest;
+  rewrite_quanta_over(cls, from_cycle, to_cycle, smallest, largest);
+  rewrite_quanta_over(other, from_cycle, to_cycle, other_smallest, other_largest);
+  turns = (other_smallest >= RewriteLenMax) ? 1 :
+      (RewriteLenMax + other_smallest - 1) / other_smallest;
+  return longint'(turns) * largest + 2 * RewriteLenMax;
+endfunction
+
+// Frames of a list that were enqueued by one cycle and had not started by another
+function automatic int rewrite_waiting(input int ids[$], input longint arrived_by,
+                                       input longint at_cycle);
+  int n;
+  n = 0;
+  foreach (ids[k])
+    if (model.frames[ids[k]].arrive_last_cycle + EnqueueAllowance <= arrived_by &&
+        model.frames[ids[k]].leave_first_cycle > at_cycle)
+      n++;
+  return n;
+endfunction
+
+task automatic rewrite_writer(input int frames, input longint stop_ns);
+  /*verilator no_inline_task*/
+  htm_tb_rng rng;
+  logic [15:0] addrs[$];
+  logic [31:0] data[$];
+  int classes[$];
+  bit err[$];
+  int next_a;
+  int next_b;
+  int cls;
+  int gap;
+  longint setup;
+  rng = new(seed * 64 + 53);
+  next_a = RewriteQuantumLowA;
+  next_b = RewriteQuantumHighB;
+  setup = -1;
+  while (rewrite_uplink_frames() < frames && longint'(timebase_ns) < stop_ns) begin
+    // writes with no gap go in one list
+    addrs.delete();
+    data.delete();
+    classes.delete();
+    do begin
+      cls = rng.percent(RewriteSharePctB) ? RewriteClassB : RewriteClassA;
+      classes.push_back(cls);
+      addrs.push_back(16'(RegClassBase + ClassStride * cls + OffQuantum));
+      if (cls == RewriteClassA) begin
+        data.push_back(32'(next_a));
+        next_a = (next_a == RewriteQuantumHighA) ? RewriteQuantumLowA : RewriteQuantumHighA;
+      end else begin
+        data.push_back(32'(next_b));
+        next_b = (next_b == RewriteQuantumHighB) ? RewriteQuantumLowB : RewriteQuantumHighB;
+      end
+      gap = rng.range(0, RewriteGapMax);
+    end while (gap == 0);
+    u_apb.write_list_at(setup, addrs, data, err);
+    foreach (addrs[k]) begin
+      check(!err[k], $sformatf("WDRR_QUANTUM write %0d to class %0d refused", data[k], classes[k]));
+      rewrite_note(classes[k], u_apb.done_cycles[k] + 1, int'(data[k]));
+      rewrite_landed.push_back(u_apb.done_cycles[k] + 1);
+    end
+    setup = u_apb.done_cycles[addrs.size()-1] + 1 + gap;
+  end
+endtask
+
+// Offsets from the first beat of a frame, below one frame time, at which a rewrite landed
+function automatic int rewrite_offsets_hit(input int span);
+  bit hit[];
+  int ids[$];
+  int next;
+  int n;
+  longint offset;
+  hit = new[span];
+  foreach (hit[k]) hit[k] = 0;
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    ids.delete();
+    foreach (model.frames[i])
+      if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == u)
+        ids.push_back(i);
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    next = 0;
+    for (int k = 0; k + 1 < ids.size(); k++)
+      while (next < rewrite_landed.size() &&
+             rewrite_landed[next] < model.frames[ids[k+1]].leave_first_cycle) begin
+        offset = rewrite_landed[next] - model.frames[ids[k]].leave_first_cycle;
+        if (offset >= 0 && offset < span) hit[offset] = 1;
+        next++;
+      end
+  end
+  n = 0;
+  foreach (hit[k]) n += hit[k];
+  return n;
+endfunction
+
+function automatic string rewrite_run_text(input window_t w, input int cls, input int other,
+                                           input longint bytes, input longint first_cycle,
+                                           input longint last_cycle, input longint bound,
+                                           input int largest, input int turns,
+                                           input longint over_cycle);
+  return $sformatf(
+      "uplink %0d (row %0d): class %0d sent %0d bytes in cycles %0d to %0d while class %0d waited, over its bound of %0d bytes (quantum up to %0d, %0d turns) from cycle %0d",
+      w.uplink, w.row, cls, bytes, first_cycle, last_cycle, other, bound, largest, turns,
+      over_cycle);
+endfunction
+
+// A run is measured while the other class holds a frame that was enqueued before the selection
+// and starts after it, and it counts once a frame of the other class closes it. Where the other
+// class had no such frame at the start of the run, the measure starts later, inside a turn, so
+// one more turn is allowed. Bytes are judged at every frame, and a run over its bound is
+// reported once with its whole measured length.
+task automatic rewrite_check_runs(output int runs[2], output int over);
+  /*verilator no_inline_task*/
+  int classes[2];
+  int ids[$];
+  int of_class[2][$];
+  int row_ids[$];
+  int side;
+  int s;
+  bit deep;
+  bit measuring;
+  bit late_start;
+  bit excess;
+  longint bytes;
+  longint bound;
+  longint from_cycle;
+  longint run_first;
+  longint run_last;
+  longint excess_bound;
+  longint excess_cycle;
+  int excess_largest;
+  int excess_turns;
+  int largest;
+  int turns;
+  int uplink_runs[2];
+  longint longest[2];
+  longint longest_bound[2];
+  window_t w;
+  frame_t f;
+  classes = '{RewriteClassA, RewriteClassB};
+  runs = '{0, 0};
+  over = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.slot_count != 1) continue;
+    row_ids = model.frames_of_row[w.row];
+    for (int k = 0; k < 2; k++)
+      of_class[k] = row_ids.find(item) with (rate_in_run(item) &&
+                                             model.frames[item].departures > 0 &&
+                                             model.frames[item].cls == classes[k]);
+    ids.delete();
+    foreach (model.frames[k])
+      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
+        ids.push_back(k);
+    ids.sort() with (model.frames[item].leave_first_cycle);
+    uplink_runs = '{0, 0};
+    longest = '{0, 0};
+    longest_bound = '{0, 0};
+    side = -1;
+    measuring = 0;
+    foreach (ids[k]) begin
+      f = model.frames[ids[k]];
+      s = (f.cls == RewriteClassA) ? 0 : 1;
+      deep = rewrite_waiting(of_class[1-s], f.leave_first_cycle - RewriteLeadCycles,
+                             f.leave_first_cycle) > 0;
+
+      // end of a measured stretch
+      if (measuring && (s != side || !deep)) begin
+        if (s != side) uplink_runs[side]++;
+        if (excess) begin
+          over++;
+          check(0, rewrite_run_text(w, classes[side], classes[1-side], bytes, run_first, run_last,
+                                    excess_bound, excess_largest, excess_turns, excess_cycle));
+        end
+        measuring = 0;
+      end
+
+      // a new run, or the start of the measure inside one
+      if (s != side) begin
+        side = s;
+        late_start = 0;
+        from_cycle = ((k > 0) ? model.frames[ids[k-1]].leave_first_cycle : w.open_cycle) -
+            RewriteLeadCycles;
+      end else if (!measuring) begin
+        late_start = 1;
+      end
+      if (!deep) continue;
+      if (!measuring) begin
+        measuring = 1;
+        bytes = 0;
+        excess = 0;
+        run_first = f.leave_first_cycle;
+      end
+
+      bytes += f.len;
+      run_last = f.leave_first_cycle;
+      bound = rewrite_bound(classes[s], classes[1-s], from_cycle, f.leave_first_cycle, largest,
+                            turns);
+      if (late_start) begin
+        turns++;
+        bound += largest;
+      end
+      if (bytes > longest[s]) begin
+        longest[s] = bytes;
+        longest_bound[s] = bound;
+      end
+      if (bytes > bound && !excess) begin
+        excess = 1;
+        excess_bound = bound;
+        excess_largest = largest;
+        excess_turns = turns;
+        excess_cycle = f.leave_first_cycle;
+      end
+    end
+    if (measuring && excess) begin
+      over++;
+      check(0, rewrite_run_text(w, classes[side], classes[1-side], bytes, run_first, run_last,
+                                excess_bound, excess_largest, excess_turns, excess_cycle));
+    end
+    $display("uplink %0d row %0d: %0d frames, runs measured %0d of class %0d and %0d of class %0d, longest %0d bytes (bound %0d) and %0d bytes (bound %0d)",
+             w.uplink, w.row, ids.size(), uplink_runs[0], classes[0], uplink_runs[1], classes[1],
+             longest[0], longest_bound[0], longest[1], longest_bound[1]);
+    for (int k = 0; k < 2; k++) runs[k] += uplink_runs[k];
+  end
+endtask
+
+task automatic test_wdrr_quantum_rewrite();
+  /*verilator no_inline_task*/
+  htm_tb_rng rng;
+  int rows[NUM_PORTS];
+  int order[$];
+  int pick;
+  int sent;
+  int left;
+  int total;
+  int runs[2];
+  int over;
+  int span;
+  int offsets;
+  longint start_cycle;
+
+  rng = new(seed * 64 + 54);
+  start_cycle = longint'(cycle);
+  exact_drops = 1;
+  ends_with_drain = 0;
+  foreach (rewrite_from[c]) begin
+    rewrite_from[c].delete();
+    rewrite_value[c].delete();
+  end
+  rewrite_landed.delete();
+  line_class_service(RewriteClassA, RewriteLevel, RewriteQuantumHighA);
+  rewrite_note(RewriteClassA, u_apb.done_cycle + 1, RewriteQuantumHighA);
+  line_class_service(RewriteClassB, RewriteLevel, RewriteQuantumLowB);
+  rewrite_note(RewriteClassB, u_apb.done_cycle + 1, RewriteQuantumLowB);
+  u_apb.write_ok(16'(RegClassBase + ClassStride * 7 + OffPrio), RewriteLevel - 1);
+  prio_level[7] = RewriteLevel - 1;
+
+  // a row of its own for every uplink
+  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
+  foreach (rows[u]) begin
+    pick = rng.range(0, order.size() - 1);
+    rows[u] = order[pick];
+    order.delete(pick);
+  end
+
+  // class 1 of the row of uplink u from port u, class 2 from the next port, spread evenly
+  total = RewriteFramesA + RewriteFramesB;
+  sent = 0;
+  for (int n = 0; n < total; n++)
+  foreach (rows[u]) begin
+    if ((n + 1) * RewriteFramesA / total > n * RewriteFramesA / total)
+      model.send_directed(u, rows[u], RewriteClassA, rng.range(RewriteLenMin, RewriteLenMax));
+    else
+      model.send_directed(u, rows[(u + NUM_PORTS - 1) % NUM_PORTS], RewriteClassB,
+                          rng.range(RewriteLenMin, RewriteLenMax));
+    sent++;
+  end
+
+  // one long slot, with the rewrites from the commit until every frame has left
+  wait_ns(RewriteFillNs);
+  sched_slot(0, RewriteSlotNs, rows);
+  sched_start(1, RewriteEpochNs, 100);
+  rewrite_writer(sent, longint'(timebase_ns) + RewriteLimitNs);
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  left = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE &&
+        (model.frames[i].departures == 0 || model.frames[i].out >= NUM_PORTS ||
+         model.frames[i].window < 0 || model.windows[model.frames[i].window].slot_count != 1))
+      left++;
+  check(left == 0, $sformatf("%0d of %0d frames did not leave in the first window of their uplink",
+                             left, sent));
+
+  span = int'(model.frame_wire_ns(RewriteLenMin) * 12 / 25);
+  offsets = rewrite_offsets_hit(span);
+  $display("quantum rewrites: %0d, landing at %0d of the first %0d cycles after a first beat",
+           rewrite_landed.size(), offsets, span);
+  check(offsets == span, $sformatf("rewrites landed at only %0d of %0d offsets", offsets, span));
+
+  rewrite_check_runs(runs, over);
+  $display("runs measured: %0d of class %0d, %0d of class %0d, %0d over the bound (target 0)",
+           runs[0], RewriteClassA, runs[1], RewriteClassB, over);
+  check(runs[0] >= RewriteMinRuns * NUM_PORTS && runs[1] >= RewriteMinRuns * NUM_PORTS,
+        $sformatf("only %0d and %0d runs measured, at least %0d each needed", runs[0], runs[1],
+                  RewriteMinRuns * NUM_PORTS));
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 task automatic tests_line(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -878,6 +1264,7 @@ task automatic tests_line(input string name, output bit found);
     "prio_strict": test_prio_strict();
     "drain_start_deficit": test_drain_start_deficit();
     "wdrr_small_quanta": test_wdrr_small_quanta();
+    "wdrr_quantum_rewrite": test_wdrr_quantum_rewrite();
     default: found = 1'b0;
   endcase
 endtask
