@@ -258,7 +258,6 @@ module htm_formal_drain_progress (
       .upl_wire_flush       (1'b0),
       .csr_prio             ({3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}),
       .csr_quantum          ({NUM_CLASSES{QUANTUM}}),
-      .csr_quantum_moved    (1'b0),
       .upl_blocked          ({NUM_CLASSES{1'b0}}),
       .upl_view_row         (upl_view_row),
       .upl_view_head_valid  ({{(NUM_CLASSES - USED_CLASSES) {1'b0}}, view_head_valid_q}),

@@ -146,15 +146,16 @@ the level. Three more cycles form the new deficits and the class that sends.
 The search ends 18 cycles after it starts at most, and 8 cycles after it
 starts for heads below 128 bytes and quanta of 16 bytes or more.
 
-A change of the level's members, heads or deficits, a waiting class at the
-level, or a change of any ``WDRR_QUANTUM`` starts the search again, so every
-result of a search is formed from one value of each quantum. The quanta are
-registered once for all outputs, with a flag that is high in the first cycle
-that shows new quanta. The flag restarts the search in that cycle and the
-next, because the bound on the bits of k is registered from the quanta of
-two cycles before. A ``PRIO`` write reaches the priority compares a cycle
-late, and when it changes the classes of the top level the search starts
-again.
+A change of the level's members, heads or deficits, or a waiting class at
+the level, starts the search again. A ``WDRR_QUANTUM`` write does not. The
+steps after it add the new quantum, and the fits and the sums of one more
+quantum are formed from the quantum of one cycle, which the search holds, so
+no deficit can fall below zero. The bound on the bits of k is registered from
+the quanta of two cycles before, and a quantum written during the search can
+make it skip a bit that should have been added. The search then finds no
+class that sends and runs again. A ``PRIO`` write reaches the priority
+compares a cycle late, and when it changes the classes of the top level the
+search starts again.
 
 A pick that needs the rounds waits for the search. A single round in its
 place would write a deficit and start the search over, and since the next

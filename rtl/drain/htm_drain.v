@@ -206,8 +206,8 @@ module htm_drain (
 
   // QUANTA
   // The quanta are registered once for every output. The moved flag is high in the first cycle that shows new
-  // quanta and restarts every search of empty rounds, so no search mixes two values of a quantum. It also
-  // rises once after reset, before anything is eligible.
+  // quanta and drops the packet path's search of empty rounds. It also rises once after reset, before anything
+  // is eligible.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drn_quantum_q <= {(NUM_CLASSES * QUANTUM_W) {1'b0}};
@@ -288,7 +288,6 @@ module htm_drain (
           .upl_wire_flush       (wt_flush_q),
           .csr_prio             (csr_prio),
           .csr_quantum          (drn_quantum_q),
-          .csr_quantum_moved    (drn_quantum_moved_q),
           .upl_blocked          (upl_blocked_q[g*NUM_CLASSES+:NUM_CLASSES]),
           .upl_view_row         (drn_qm_view_row[g*ROW_W+:ROW_W]),
           .upl_view_head_valid  (qm_drn_view_head_valid[g*NUM_CLASSES+:NUM_CLASSES]),

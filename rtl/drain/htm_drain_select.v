@@ -7,7 +7,6 @@ module htm_drain_select (
     upl_wire_flush,
     csr_prio,
     csr_quantum,
-    csr_quantum_moved,
     upl_blocked,
     upl_view_head_valid,
     upl_view_head_len,
@@ -47,7 +46,6 @@ module htm_drain_select (
   input wire upl_wire_flush;
   input wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   input wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
-  input wire csr_quantum_moved;  // the quanta changed at the last edge
   input wire [NUM_CLASSES-1:0] upl_blocked;
   input wire [NUM_CLASSES-1:0] upl_view_head_valid;
   input wire [NUM_CLASSES*LEN_W-1:0] upl_view_head_len;
@@ -371,9 +369,11 @@ module htm_drain_select (
   // from the top, by adding 2^b quanta to every class of the level while none of them reaches its head. The
   // pick that meets such a level then gives every class k quanta, one more to those the last round passes
   // before the first class that can send, and dispatches the head of that class as its turn. Any change of the
-  // level's heads, deficits or members, or of any quantum, starts the search again. A pick that needs rounds
-  // waits for the search, because a single round in its place would write a deficit and start the search over.
-  // A class alone at its level has no rounds to weigh and sends its head at once with no deficit left.
+  // level's heads, deficits or members starts the search again. A quantum written during the search counts from
+  // the step that sees it, and the fits and the sums of one more quantum take the quantum of one cycle, so no
+  // deficit can come out below zero. A pick that needs rounds waits for the search, because a single round in
+  // its place would write a deficit and start the search over. A class alone at its level has no rounds to
+  // weigh and sends its head at once with no deficit left.
   localparam TOP_BITS = LEN_W;  // k is below the longest head
   localparam [2:0] TOP_STEP = 3'd0;
   localparam [2:0] TOP_SUM = 3'd1;
@@ -399,13 +399,13 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] top_level_q1;
   reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
   reg pick_write_q1;  // a pick changed a deficit
-  reg quantum_moved_q1;
+  reg [QUANTUM_W-1:0] top_quantum_q[0:NUM_CLASSES-1];  // the quantum of the fits
 
   // Bit b of k can only be set while 2^b Q < L for every class, so the search skips the bits at which some
   // class of the level has a head below 2^b times the top bit of its quantum. The bits left are registered from
-  // the lengths and members of the cycle before and the quanta of two cycles before. Those are the ones of the
-  // search, because a change of a length or of the members restarts it, and a change of the quanta restarts it
-  // for two cycles.
+  // the lengths and members of the cycle before and the quanta of two cycles before. The lengths and members are
+  // those of the search, because a change of either restarts it. A quantum written during the search can skip a
+  // bit that it should have added, and the search then ends with no class found and runs again.
   reg [4:0] top_quantum_msb_q[0:NUM_CLASSES-1];
   reg [NUM_CLASSES-1:0] top_quantum_zero_q;
   reg [TOP_BITS-1:0] top_allowed_q;  // from bit 0 up to the highest bit that may be added
@@ -463,11 +463,10 @@ module htm_drain_select (
     end
   end
 
-  // From flops only. A quantum write restarts the search in the first two cycles that show it, so no phase of a
-  // search and no top_ready at its end sees two values of a quantum. A search that finds no class, because
-  // every quantum of the level is zero, runs again, so a pick that waits for it takes a quantum written since.
-  wire top_restart = pick_write_q1 || top_retry_q || csr_quantum_moved || quantum_moved_q1 ||
-      (level_elig != top_level_q1) || ((pick_level & sel_wait_q) != 0) || ((top_len_moved & level_elig) != 0);
+  // From flops only. A search that finds no class, because every quantum of the level is zero, runs again, so
+  // a pick that waits for it takes a quantum written since.
+  wire top_restart = pick_write_q1 || top_retry_q || (level_elig != top_level_q1) ||
+      ((pick_level & sel_wait_q) != 0) || ((top_len_moved & level_elig) != 0);
   wire top_take = (top_mask_q != 0) && (&top_step_ok);
   wire top_ready = (top_phase_q == TOP_DONE) && !top_restart && top_found_q && top_mask_q[pick_class];
   // no class of the level fits within one more quantum
@@ -522,13 +521,13 @@ module htm_drain_select (
             top_fits_q[c] <= !top_short_q[c] ||
                 ({{(QUANTUM_W - LEN_W) {1'b0}}, top_rest_q[c]} <= csr_quantum[c*QUANTUM_W+:QUANTUM_W]);
             top_sum_q[c] <= sel_deficit_q[c] + {{(DEF_W - LEN_W) {1'b0}}, top_add_q[c]};
+            top_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
           end
         end
         // the first class in round robin order that can send, and the classes passed before it
         TOP_SEND: begin
           for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-            top_sum_next_q[c] <= top_sum_q[c] +
-                {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
+            top_sum_next_q[c] <= top_sum_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, top_quantum_q[c]};
             found  = 1'b0;
             passed = {NUM_CLASSES{1'b0}};
             top_from_send_q[c] <= c[CLASS_W-1:0];
@@ -566,12 +565,10 @@ module htm_drain_select (
       top_found_q <= 1'b0;
       top_retry_q <= 1'b0;
       pick_write_q1 <= 1'b0;
-      quantum_moved_q1 <= 1'b0;
       sel_settle_q <= 1'b0;
     end else begin
       top_retry_q <= (top_phase_q == TOP_DONE) && !top_restart && !top_found_q && (top_mask_q != 0);
       pick_write_q1 <= pick_go && !pick_end;
-      quantum_moved_q1 <= csr_quantum_moved;
       sel_settle_q <= pick_write_q1 && !upl_disp_valid;
       top_level_q1 <= level_elig;
       if (top_restart) begin

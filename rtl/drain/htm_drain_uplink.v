@@ -22,7 +22,6 @@ module htm_drain_uplink (
     upl_wire_flush,
     csr_prio,
     csr_quantum,
-    csr_quantum_moved,
     upl_blocked,
     upl_view_row,
     upl_view_head_valid,
@@ -101,7 +100,6 @@ module htm_drain_uplink (
   input wire upl_wire_flush;
   input wire [NUM_CLASSES*PRIO_W-1:0] csr_prio;
   input wire [NUM_CLASSES*QUANTUM_W-1:0] csr_quantum;
-  input wire csr_quantum_moved;  // the quanta changed at the last edge
   input wire [NUM_CLASSES-1:0] upl_blocked;
   output wire [ROW_W-1:0] upl_view_row;
   input wire [NUM_CLASSES-1:0] upl_view_head_valid;
@@ -391,7 +389,6 @@ module htm_drain_uplink (
       .upl_wire_flush     (upl_wire_flush),
       .csr_prio           (csr_prio),
       .csr_quantum        (csr_quantum),
-      .csr_quantum_moved  (csr_quantum_moved),
       .upl_blocked        (upl_blocked),
       .upl_view_head_valid(upl_view_head_valid),
       .upl_view_head_len  (upl_view_head_len),
