@@ -347,6 +347,31 @@ Weaknesses
   cut on the same output while a tail is freed and two rests are parked
   waits, and that frame's remaining cells (up to 143) then leave as requests,
   which delays the output's next first beat by about a cycle a cell.
+* A ``WDRR_QUANTUM`` write drops the packet path's search for rounds in which
+  no class can send, and its probes then go on one round at a time. Quantum
+  writes that follow each other closely keep the packet path at the rate of
+  its probes while its heads exceed their deficits plus one quantum. Found by
+  reading the RTL, not measured.
+* A ``WDRR_QUANTUM`` of zero gives a class no share of its level, as in
+  deficit round robin, but a class alone at its level sends at once with any
+  quantum. When every backlogged class of the top level of an uplink has a
+  quantum of zero, that uplink sends nothing, and its lower levels wait too,
+  until a quantum is written. Found by reading the RTL, not measured.
+* The selection rule keeps 8 ns before the deadline, so the time left unused
+  at the tail of a busy window can reach one maximum frame time plus 8 ns
+  (747 ns), above the tail-waste target, when the only heads left miss by
+  less than 8 ns. Found by reasoning, no run has shown it (largest tail
+  waste measured 598 ns, ``make test``).
+* A ``HANDBACK_NS`` write makes the handback alarm settle again for about 12
+  cycles. A handback point that falls in those cycles is taken when the alarm
+  has settled, up to about 25 ns late, so the packet path can start a frame of
+  that row after the point ``HANDBACK_NS`` before the boundary. Found by
+  reading the RTL, not measured.
+* ``sched_start_bus60`` judges a window without the clause of the Targets
+  that none of the fitting frame's cells waited, which the ports do not show.
+  In the late windows traced, the fitting frame was dispatched within a few
+  cycles of the ready and the delay came after the dispatch, in the queue
+  manager and the read path.
 * On the packet path, with every class backlogged, the bytes of two classes
   with equal quanta can differ by up to about 20 KB over 24 us with frames of
   6,000 to 9,216 bytes (``pkt_small_quantum``), more than deficit round robin

@@ -1469,16 +1469,12 @@ count from 512 cycles before the previous frame of the other class, and that
 class counts as waiting at a first beat if it holds a frame enqueued 512
 cycles before and not yet started.
 
-The class 2 quanta are kept below a frame on purpose. With class 2 at 1,500
-and 2,000 bytes no round is empty, the bound of a class 1 run is its largest
-quantum plus two frames, and the test passes on the present design (seeds 1,
-2, 3 and 69, class 1 runs of at most 1,498 bytes against 4,000). With the
-quanta above, rounds occur in which neither class can send, and the test fails
-on all six seeds run (1 to 5 and 69). On nearly every uplink one class keeps
-the turn until its backlog is gone, for example class 1 for 43,096 bytes
-against a bound of 13,000 on uplink 2 with seed 69. Class 2 runs of about
-11,000 bytes against 7,500 appear as well. A run takes about 5,950 cycles and
-15 to 45 s in the simulator.
+The class 2 quanta are kept below a frame, so that rounds occur in which
+neither class can send and the uplink counts them while quanta are written.
+With class 2 at or above a frame no round is empty and the test would not
+reach that count. A run takes about 6,000 cycles and 10 to 15 s in the
+simulator, and seeds 1 to 4 and 69 measure no run over its bound and a
+drain start of at most 4 cycles.
 
 Ingress allocation and cell-log tests
 -------------------------------------
