@@ -27,7 +27,7 @@ F. That holds when the read waits at most one cycle at its frame-link bank.
 The banks follow the frames' first cells, so three or more outputs can meet
 at one bank, and a read that waits two cycles or more adds a cycle to the
 round trip for each cycle past the first. The top-level rate tests pass
-(``rate_line64`` at 100.04% of line rate on every uplink), because an uplink
+(``rate_line64`` at 100.00% to 100.02% of line rate on every uplink), because an uplink
 dispatches a frame every 3 cycles against 3.23 for a 64-byte frame and most
 round trips keep to six cycles.
 
@@ -85,19 +85,18 @@ temporary list line, ``sched_drain_start_bus`` gives one window of 27 cycles
   row 13). Seeds 56 and 52 give 23 and 24 cycles at most and pass.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
-uplink carries 65-byte frames of one VOQ at 93.2% to 95.6% of line rate and
-falls 3 to 6.4 us behind its ingress, while the 8-port and 12-port builds keep
-line rate. Traced per frame, the bank candidate of an output pauses for a
-cycle after the last cell of the head frame leaves, because the flag that
-says whether the candidate belongs to the head frame is a cycle late there,
-and with two-cell frames that costs about one push cycle in three. A flag
-formed a cycle ahead from the head frame and the frame behind it removed the
-pause and brought every uplink to line rate, but with it a frame started
-while its uplink closed in ``sched_stall_sweep``, so it was not kept. A head
-of unknown wire time holds the lower levels back for up to three cycles, and
-with that the uplinks carry 94.1% to 96.2%, which a wire time known at once
-(a scratch model, 94.2% to 97.0%) hardly changes, so the remaining loss is in
-the read path.
+uplink carries 65-byte frames of one VOQ at 94.10% to 96.19% of line rate
+(``make test-one RUN=top.p16_line65.sim``) and falls behind its ingress,
+while the 8-port and 12-port builds keep line rate. Traced per frame, the
+bank candidate of an output pauses for a cycle after the last cell of the
+head frame leaves, because the flag that says whether the candidate belongs
+to the head frame is a cycle late there, and with two-cell frames that costs
+about one push cycle in three. A flag formed a cycle ahead from the head frame
+and the frame behind it removes the pause, but with it a frame starts while
+its uplink closes in ``sched_stall_sweep``, so the design keeps the late flag.
+A head of unknown wire time holds the lower levels back for up to three
+cycles, which a wire time known at once hardly changes, so the remaining loss
+is in the read path.
 
 * ``top.p16_line65.sim`` fails on ``check failed: uplink [0-9]+ falls [0-9]+
   ns behind its ingress$``. Every uplink at 94.1% to 96.2% of line rate, up to
