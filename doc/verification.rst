@@ -15,9 +15,9 @@ Verilator. Every model keeps its own random generator seeded from ``+seed``,
 so a seed gives the same stimulus in both. The clock runs at 480 MHz and
 ``timebase_ns`` is floor(cycle x 25 / 12).
 
-==============================  ==========================================================
+==============================  ============================================================
 file                            role
-==============================  ==========================================================
+==============================  ============================================================
 ``htm_tb_pkg.sv``               frame record, payload pattern, wire time, check counters
 ``htm_tb_ref_model.sv``         reference model: frame fates, windows, register map, refunds
 ``htm_tb_scoreboard.sv``        checks every output beat and the order after the run
@@ -31,7 +31,7 @@ file                            role
                                 output, bound to ``htm_drain``
 ``tb_htm_top.sv``               clock, reset, test sequences, counter checks, measurements
 ``dv/sva/htm_top_sva.sv``       bound checker on the ports of ``htm_top``
-==============================  ==========================================================
+==============================  ============================================================
 
 The MAC model sends frames of 64 to 9,216 bytes at a set fraction of line rate
 (12.5 bytes/ns with 20 bytes of overhead per frame). The first 16 bytes of a
@@ -191,9 +191,9 @@ destination one uplink once per round, then drain with circuits open until
 row needs a longer limit, because that row gets one window per round of the
 schedule: ``pfc`` and ``backlog`` use 150 us.
 
-=================  ================================================================
+=================  ===================================================================
 test               stimulus
-=================  ================================================================
+=================  ===================================================================
 smoke              port 0 at 20% load, 64 to 1,500 bytes, one destination
 uniform            every port at 100%, 64 to 9,216 bytes, every destination and class
 mix64, mix65       every port at 100% with 64-byte or 65-byte frames
@@ -217,7 +217,7 @@ backlog            one VOQ filled for 12 us before any schedule runs, then drain
 starve             two rows without a circuit and ``STARVE_NS`` of 2 us on every class
 sweep_uniform,     uniform and errors at NUM_PORTS=4, NUM_DESTS=16,
 sweep_errors       NUM_CELLS=4096
-=================  ================================================================
+=================  ===================================================================
 
 Schedule and circuit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -228,9 +228,9 @@ model, checks ``REWOUND`` and bounds ``STARVED`` (see below). It also checks tha
 no packet-path frame of a row starts within ``HANDBACK_NS`` before a slot
 that serves the row, which the scoreboard cannot see at the first beat.
 
-=======================  ================================================================
+=======================  ===================================================================
 test                     stimulus and checks
-=======================  ================================================================
+=======================  ===================================================================
 sched_util               two uplinks into line-rate sinks, slots of 20 us, four ports
                          at 100% and then 50% to the four rows they serve. Utilization
                          and tail waste, at least six windows with backlog over capacity
@@ -351,7 +351,7 @@ sched_start_bus60        two slots of 2 us with a guard of 100 ns, uplink u serv
                          fits as the Targets define it must send its first beat within
                          24 cycles, and at least 64 windows must qualify. Seeds 56, 53,
                          61 and 52
-=======================  ================================================================
+=======================  ===================================================================
 
 Every schedule test prints the cycles it took from the start of the test
 sequence. Each new test line sets ``+max_cycles`` above that figure plus the
@@ -503,37 +503,43 @@ against 8 cycles. At 16 ports the shared pool (17,408 cells) is smaller than
 the shared counts of every lossless class at ``XOFF_THR``, so the floor asserts
 XOFF first and no crossing is measured.
 
-Results of ``make test-one`` of each run in the simulator, on one commit:
+In ``make test`` these tests give the figures below. The column "in" gives
+the runs of each test, ``top.<test>.sim`` in the simulator (sim) or
+``top.<test>.vl`` in Verilator (vl), and "both" stands for the two runs with
+the same figures.
 
-=====================  ==========  ======  ===================================================
-run                    checks      failed  figures
-=====================  ==========  ======  ===================================================
-adm_lossy_full         169,527     0       422 fates within the rules, 368 exact, headroom 255
-                                           of 480 cells, no lossless loss
-adm_xon_release        31,520      0       4 releases inside windows of 113 cycles, XOFF
-                                           latency 6 cycles
-adm_thr_commit         275,783     0       6 commits, headroom 332 of 480 cells, no lossless
-                                           loss
-adm_zero_loss          251,668     0       no lossless loss, headroom 339 of 480 cells, XOFF
-                                           latency 6 cycles (16 crossings)
-adm_alpha              14,557      0       400 fates within the rules, 388 exact
-adm_refuse             1,307       0
-adm_sweep4_xon         6,802       0       4 releases inside their windows, XOFF latency 6
-                                           cycles
-adm_sweep4_zero_loss   31,308      0       no lossless loss, headroom 197 of 256 cells, XOFF
-                                           latency 7 cycles
-adm_sweep4_refuse      1,307       0
-adm_sweep16_zero_loss  315,566     0       no lossless loss, headroom 379 of 480 cells
-adm_sweep16_refuse     1,307       0
-csr_counter_clear      64,931      0
-csr_reset_traffic      170,242     0
-=====================  ==========  ======  ===================================================
+=====================  ====  =======  ======  =============================================
+test                   in    passed   failed  figures
+=====================  ====  =======  ======  =============================================
+adm_lossy_full         vl    167,872  0       0 of 422 fates outside the rules, 365 exact,
+                                              headroom 291 of 480 cells, no lossless loss
+adm_xon_release        both  31,084   0       4 releases inside windows of 113 cycles, XOFF
+                                              latency 6 cycles
+adm_thr_commit         vl    281,535  0       6 commits applied under load, headroom 340 of
+                                              480 cells, no lossless loss
+adm_zero_loss          vl    251,997  0       no lossless loss, headroom 339 of 480 cells,
+                                              XOFF latency 6 cycles over 16 events
+adm_alpha              vl    14,197   0       0 of 400 fates outside the rules, 370 exact
+adm_refuse             vl    878      0
+adm_sweep4_xon         sim   6,693    0       4 releases inside windows of 113 cycles, XOFF
+                                              latency 6 cycles
+adm_sweep4_zero_loss   sim   31,193   0       no lossless loss, headroom 197 of 256 cells,
+                                              XOFF latency 6 cycles over 8 events
+adm_sweep4_refuse      sim   878      0
+adm_sweep16_zero_loss  sim   312,587  0       no lossless loss, headroom 373 of 480 cells,
+                                              no XOFF latency event
+adm_sweep16_refuse     sim   878      0
+csr_counter_clear      both  64,469   0
+csr_reset_traffic      both  169,808  0
+csr_clear_read         both  1,375    0       six counters read 0 in the access right after
+                                              the clear
+reset_ready_sinks      both  156,789  0       every sink ready in 5 cycles of the power-up
+                                              reset and 4 of the reset in traffic
+=====================  ====  =======  ======  =============================================
 
-Every run except the two at 16 ports also passed in Verilator with the same
-check counts. The 16-port Verilator model was not built. In the mutant table,
-``adm_xon_release`` kills the rows of the XOFF release and of the headroom
-count's reset value, and ``csr_counter_clear`` kills the rows of the byte
-counters' carry and high-word reset values.
+In the mutant table of ``make ci``, ``top.adm_xon_release.sim`` kills m06
+(the XOFF release) and ``top.csr_counter_clear.sim`` kills m21, m24, m27 and
+m38 (the byte counters).
 
 Open points of these tests:
 
@@ -617,14 +623,14 @@ These top-level tests of the default build run in both simulators:
 * ``disc_err65_apart``, ``disc_err9216_apart``, ``disc_lossy_lossless`` and
   ``ing_discard_err65_apart``, for the return of discarded cells through the
   cell logs.
-* ``ing_parity_fill`` on its three seeds, which reproduces a lossless loss
-  at the ports and takes about 15 s a run.
+* ``ing_parity_fill`` on its three seeds, which checks lossless frames at
+  the ports after a lossy fill and takes about 46 s a run in the simulator.
 * ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit``,
   ``drain_start_deficit_q1611``, ``wdrr_small_quanta``,
   ``wdrr_quantum_rewrite`` and ``drain_start_after_trunc``, which are short.
 * ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
-  ``commit_alias`` and ``copy_read_last``, which reproduce failures at the
-  ports or of bound checkers in short runs. ``p4_close_stall`` and
+  ``commit_alias`` and ``copy_read_last``, which check corner cases at the
+  ports and in the bound checkers in short runs. ``p4_close_stall`` and
   ``p4_c4k_wdrr_small_quanta`` run in the simulator only, as 4-port builds.
 
 The 48 other top-level tests of the default build run in Verilator only:
@@ -636,10 +642,10 @@ above, the four ``ing_*`` tests not named above, the eleven ``rate_*`` tests, ``
 ``sched_handback_lead``, ``sched_down_first``, ``sched_no_ready``,
 ``sched_all_open``, ``sched_drain_start_bus``, ``sched_all_open_bus``,
 ``line_all64`` and ``pair_tail``. Their Verilator runs are needed for
-coverage, and a second run of the same stimulus in the simulator costs about
-as much again (16.7 against 13.7 CPU-s for ``mix64``), while the start from
-unknown values is checked by the tests kept in both. Any of them runs in the
-simulator with ``make test-one RUN=top.<name>.sim``.
+coverage, and a second run of the same stimulus in the simulator costs more
+than the first (49.1 against 19.6 CPU-s for ``mix64`` in ``make test``),
+while the start from unknown values is checked by the tests kept in both. Any
+of them runs in the simulator with ``make test-one RUN=top.<name>.sim``.
 
 ========================  ==========  ================================================
 runs                      simulator   reason
@@ -655,13 +661,11 @@ the stress tests          simulator   their seeds are judged in the simulator, a
 ``sched_start_bus60``     simulator   its seeds were chosen in the simulator
 ========================  ==========  ================================================
 
-The 16-port queue-manager model took 908 s to build in a loaded CI run. The
-other sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
+The other sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
 ``rd.p4``) also run in the simulator only, so only their default builds run
 in Verilator, and coverage loses the branches that are taken at the other
-sizes alone. We have
-not measured coverage after the moves, because that needs a full
-``make test``.
+sizes alone. In ``make ci`` the coverage of ``rtl/`` is 98.8% of lines and
+98.9% of branches, and every cover point of the test plan is hit.
 
 Verdicts
 ~~~~~~~~
@@ -709,15 +713,17 @@ unless the test line gives its own, and binds the watchdog of
 stops the run 1,000 cycles after the limit, so the top-level testbench's own
 watchdog, which reads the same plusarg, reports first. At the end of a run it
 prints the cycles used, which the summary shows, and a run without that line
-fails. The longest unit run, ``drain.seed1``, takes 574,574 cycles. The
-wall-clock limit (``TEST_TIMEOUT``) remains for a simulator that hangs.
+fails. The longest unit run, ``drain.seed1``, takes 763,185 cycles in the
+simulator and 763,269 in Verilator. The wall-clock limit (``TEST_TIMEOUT``)
+remains for a simulator that hangs.
 
 The mutant flow counts a mutant as killed only when its run ended by itself
 with a failed check, a failed assertion or a watchdog. A run that reaches the
 wall-clock limit counts as a timeout, and a mutant that does not build as not
-built, and neither is a kill. Mutant ``m14``, whose read-path test used to wait
-for the wall-clock limit, now ends at the watchdog after 10 CPU-s
-(``python3 scripts/mutants.py run m14``).
+built, and neither is a kill. In ``make ci`` mutant ``m14`` is killed in
+``rd.seed1.sim`` by the assertion ``a_direct_not_queued`` of the read-path
+checker after 1.1 CPU-s (``python3 scripts/mutants.py run m14`` runs it
+alone).
 
 Verilator models
 ~~~~~~~~~~~~~~~~
@@ -728,9 +734,9 @@ sequences into one C++ function of about 340,000 lines, which takes four
 minutes to compile at -O0 and over half an hour at -O1. Out of line, the
 largest file has 40,000 lines and Verilator itself runs in 67 s instead of
 219 s. Verilator reports IMPURE for tasks that read module variables, which
-``lint/verilator.vlt`` waives for the testbench files. The out-of-line model
-gives the same check counts as before in ``smoke``, ``mix64``, ``mix65``,
-``errors``, ``random_init`` and ``regs``.
+``lint/verilator.vlt`` waives for the testbench files. In ``make test``
+``smoke``, ``mix64``, ``mix65``, ``random_init`` and ``regs`` give the same
+check counts in Verilator as in the simulator.
 
 The top-level and queue-manager models (``VL_OPTIMIZED`` in the Makefile)
 are compiled with the run code at -O1 and the construction code at -O0. The
@@ -751,8 +757,10 @@ queue manager, default build, -O1      384             42 (seed1)
 =====================================  ==============  ==============
 
 The two top-level runs of ``uniform`` ran side by side, so the -O1 model runs
-2.9 times faster, and the queue-manager model 2.7 times. The top-level build
-takes about seven minutes of wall time on two free cores.
+2.9 times faster, and the queue-manager model 2.7 times. The figures of this
+table are from an earlier revision and were not repeated. In ``make ci``, on a
+machine shared with other jobs, the top-level model builds in 1,455.9 s and
+1,645.2 CPU-s and the queue-manager model in 420.3 s and 582.4 CPU-s.
 
 CI time
 ~~~~~~~
@@ -762,30 +770,30 @@ records the wall and CPU time of every lint job, proof, model build, test run
 and later step under ``build/steps``, and prints the table of the steps at
 the end. ``.ci/run`` prints the CPU time of the whole run.
 
-The last full run of the earlier flow used about 11,000 CPU-s before the
-mutants: 8,000 in test runs, 2,900 in model builds and the rest in lint and
-proofs. Its mutants ran on past 40 minutes. The table gives the step table
-that ``make ci`` printed in a full ``.ci/run`` of the present flow on a clean
-clone, on the 8-core build machine with nothing else running.
+The table gives the step table that ``make ci`` printed in a full
+``.ci/run`` on a clean clone. That run shared the machine with other jobs, so
+its wall times are longer than those of an idle machine.
 
-==================  ============  ======  ========  ==========================================
-step                before, CPU   jobs    wall s    CPU s
-==================  ============  ======  ========  ==========================================
-lint                611           22      1,380     849
-formal              309           4       966       887, 646 of it the free-list proof
-model builds        2,072         8       1,390     3,157
-simulator runs      1,606         62      864       2,800
-Verilator runs      1,151         67      530       1,667
-coverage, elab      8             2       6         12
-mutants             930           1       251       1,243, 33 rows
-total               6,717                           10,615 in the steps, 10,665 in all
-==================  ============  ======  ========  ==========================================
+==============  ====  ======  ==================================
+step            jobs  wall s  CPU s
+==============  ====  ======  ==================================
+lint            22    1,427   949
+formal          4     781     1,198
+model builds    5     1,456   2,840
+simulator runs  90    1,251   5,155
+Verilator runs  90    861     2,788
+coverage, elab  2     14      14
+mutants         1     326     1,767, 33 rows
+reports         3     0       0
+total           217           14,712 in the steps, 14,765 in all
+==============  ====  ======  ==================================
 
-The run took 1,874 s of wall time and passed, with 129 test runs (122 pass,
-7 known failing). It is over the 7,200 CPU-s of an hour on two cores, which
-the known issues list with the reasons. The formal harness tests now run in
-the simulator only, and the mutant proofs outside ``make mutants``, which
-took their model builds and runs out of this table.
+``.ci/run`` printed ``ci: finished in 2243 s and 14765 CPU-s with status 0``,
+and its lint, proof and test jobs took 1,900 s. Of its 180 test runs, 169
+pass and 11 are known failing. The run is over the 7,200 CPU-s of an hour on
+two cores, which the known issues list with the reasons. The formal harness
+tests run in the simulator only, so they add no Verilator model, and the
+mutant proofs run outside ``make mutants``.
 
 The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
 directed case, with fewer rounds of the restore and bank cases (``+short``),
@@ -816,17 +824,18 @@ as well as on a netlist. On each falling edge from the release of ``rst_n``
 until the block has run for one cycle (four edges), every ``tvalid``,
 ``tready`` and ``tlast``, ``pfc_xoff``, ``PREADY``, ``PSLVERR`` and ``irq``
 must be 0 or 1. An X or Z fails the run. The simulator runs the RTL in four
-states as well, so ``top.smoke.sim`` checks the same rule at the RTL (1,708
-checks, no failure). In Verilator the check cannot fail, because the values
-are two-state.
+states as well, so ``top.smoke.sim`` checks the same rule at the RTL, and it
+passes in ``make test`` with 1,474 checks. In Verilator the check cannot fail,
+because the values are two-state.
 
-The 4-port build was run with::
+``make gls`` is not part of CI. The figures below are from an earlier
+revision and were not repeated. The 4-port build was run with::
 
     make synth gls BUILD=build/p4 SYN_THREADS=3 SYN_PARAMS="NUM_PORTS=4 NUM_DESTS=16 NUM_CELLS=4096"
 
-=============================  ==========================================
+=============================  ============================================
 item                           result
-=============================  ==========================================
+=============================  ============================================
 build                          NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
 netlist                        825,212 cells, 189,560 flops, 172 macros
 synthesis                      34 minutes on the loaded machine
@@ -836,170 +845,151 @@ wall time                      71 s and 273 s in two runs, compile included
 speed                          27 to 103 cycles a second
 checks                         1,286 passed, 0 failed
 control outputs after reset    known at every edge checked
-=============================  ==========================================
+=============================  ============================================
 
 The RTL of the same build runs the same test to the same end time with the same
 1,286 checks. ``errors`` with seed 12 (the stimulus of ``sweep_errors``) was
 also run on this netlist with ``GLS_TEST=errors GLS_SEED=12``. It passed with
-12,671 checks over 27,243 ns (13,076 cycles) in 91 s, four checks more than
-the RTL run of ``sweep_errors`` in the table below, which was taken before the
-check of the control outputs was added. ``reset`` with seed 8, which resets the
-block in the middle of frames and sends traffic again, passed on this netlist
-with 49,385 checks over 32,232 ns (15,471 cycles) in 156 s. The control
-outputs were therefore known after a reset from X and after a reset from a
-running state. To show that the run can fail, one inverter that drives
-``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was replaced
-by a buffer in a copy of the netlist. The scoreboard then failed the run
-because frames on uplink 1 matched no ingress frame.
+12,671 checks over 27,243 ns (13,076 cycles) in 91 s. ``reset`` with seed 8,
+which resets the block in the middle of frames and sends traffic again, passed
+on this netlist with 49,385 checks over 32,232 ns (15,471 cycles) in 156 s.
+The control outputs were therefore known after a reset from X and after a
+reset from a running state. To show that the run can fail, one inverter that
+drives ``m_axis_tdata[261]`` (uplink 1, which carries the smoke traffic) was
+replaced by a buffer in a copy of the netlist. The scoreboard then failed the
+run because frames on uplink 1 matched no ingress frame.
 
-The default build (about 1.6 million cells) has not been run at gate level.
-Its synthesis with ``SYN_THREADS=4`` was killed by the kernel for lack of
-memory after 43 minutes, at 10.5 GB, while other jobs shared the machine.
+The default build (about 1.6 million cells) has not been run at gate level,
+because its synthesis ran out of memory (10.5 GB) on the shared machine.
 
 Results
 -------
 
-Every test was run in the simulator and in Verilator on the same commit of
-the design. The ``pfc``, ``backlog`` and ``sweep_uniform`` rows were run again
-in the simulator after their drain limit and the headroom of small builds were
-changed. Both give the same check counts, because the stimulus depends only
-on the seed. The Verilator runs start from random register values. The
-simulator runs start from zero, so ``random_init`` is a random start only in
-Verilator.
+The results below are those of ``make test`` in a full CI run on a clean
+clone. The column "in" is as in the admission results, and a cycle count is
+the one the test prints. The Verilator runs start from random register
+values. The simulator runs start from zero, so ``random_init`` is a random
+start only in Verilator.
 
-===============  =========  ======  =====================================================
-test             checks     failed  failures
-===============  =========  ======  =====================================================
-smoke            1,704      0
-uniform          147,636    1       one busy window at 94.5% of line rate
-mix64            322,459    0
-mix65            371,518    0
-backpressure     89,646     1       two busy windows below 95%, the lowest 85.9%
-errors           23,760     0
-random_init      10,017     0
-regs             8,443      0
-commit           255        0
-reset            157,142    0
-pfc              9,363      0
-backlog          16,395     0
-starve           8,165      0
-sweep_uniform    40,557     0
-sweep_errors     12,667     0
-===============  =========  ======  =====================================================
+=============  ====  =======  ======  ============================================
+test           in    passed   failed  figures
+=============  ====  =======  ======  ============================================
+smoke          both  1,474    0
+uniform        vl    147,364  1       one busy window at 94.5% of line rate (known
+                                      failing)
+mix64          both  322,158  0
+mix65          both  371,214  0
+backpressure   vl    89,352   1       two busy windows below 95%, the lowest 85.9%
+                                      (known failing)
+errors         vl    23,513   0
+random_init    both  6,998    0
+regs           both  5,637    0
+commit         both  205      0
+reset          both  156,786  0
+pfc            vl    9,026    0
+backlog        vl    15,965   0
+starve         vl    8,010    0
+sweep_uniform  sim   35,039   0
+sweep_errors   sim   12,559   0
+=============  ====  =======  ======  ============================================
 
-Measured in these runs: the drain start was at most 8 cycles, the tail waste
-at most 549 ns, and the XOFF latency 6 cycles. From random register values,
-the reset assertions of the admission and register-block checkers fail at the
-first clock edge, before ``rst_n`` has acted, and stop a Verilator run unless
-its error limit is raised. The counts above were taken with the limit raised.
+In these runs the drain start is at most 4 cycles, the tail waste at most
+515 ns (``uniform``) and the XOFF latency 6 cycles over one event (``pfc``).
+The synthesis-view runs ``syn.smoke.sim``, ``syn.mix65.sim`` and
+``syn.backpressure.sim`` give the check counts of the RTL runs of their tests,
+``backpressure`` with the same known failure.
 
-The schedule and circuit tests were run in the simulator on the design as
-committed when this group was added, and in Verilator with the same check
-counts, except 406,550 in ``sched_sinks``. That Verilator run was made before
-the stalling sink read the controller's slot at the falling edge, and was not
-repeated because the model build then ran out of memory. Verilator then
-stopped at the first failed check, which is the same one in
-``sched_down_midframe`` and ``sched_jitter``. ``sched_commits`` was not run in
-Verilator. The Verilator model simulates 280 to 470 ns a second on the loaded
-machine, so its 1.2 ms would take about an hour, past the time limit of the
-test flow. The two failing tests and ``sched_handback`` were run again in the
-simulator on a later commit of the drain unit, with the same results.
+The schedule and circuit tests give:
 
-===================  =========  ======  ================================================
-test                 checks     failed  failures
-===================  =========  ======  ================================================
-sched_util           300,383    0
-sched_commits        2,518,923  0
-sched_drain_start    289,041    0
-sched_short_slot     26,325     0
-sched_down_midframe  10,068     2       two beats after the close before the marked end
-sched_handback       34,798     0
-sched_remap          366,804    0
-sched_sinks          406,547    0
-sched_jitter         108,879    58      beats after the close, first beats two cycles
-                                        after ``circuit_down``
-===================  =========  ======  ================================================
+===================  ====  =========  ======  ================================================
+test                 in    passed     failed  figures
+===================  ====  =========  ======  ================================================
+sched_util           vl    300,098    0
+sched_commits        sim   4,527,168  0
+sched_drain_start    vl    288,144    0
+sched_short_slot     vl    26,166     0       160 short frames passed to, no long frame in a
+                                              short slot
+sched_down_midframe  vl    9,896      0       one truncation, 10 frames of the row on uplink 3
+                                              and 7 on the packet path
+sched_handback       both  34,651     0       2 moves to the packet path, the exact count
+                                              expected, 27 frames of the row on its uplink
+                                              after the handback
+sched_remap          vl    365,624    0       17 commits applied, 2 duplicate rows seen
+sched_sinks          sim   405,610    0       5 frames truncated at the deadline
+sched_sinks          vl    404,298    0       6 frames truncated at the deadline
+sched_jitter         vl    109,922    0       24 frames truncated
+sched_jitter_s30     vl    108,416    0       31 frames truncated
+sched_jitter_s31     vl    108,872    0       25 frames truncated
+===================  ====  =========  ======  ================================================
 
 Measured in these runs:
 
-====================================  ==========================  ============
-figure                                result                      target
-====================================  ==========================  ============
-utilization, 20 us slots              98.9% lowest of 9 windows   95%
-tail waste, 20 us slots               231 ns                      739 ns
-drain start, one common boundary      21 cycles                   24 cycles
-drain start, commit boundaries        21 cycles over 60 windows   24 cycles
-schedule commits applied              1,000                       1,000
-frames started that cross a deadline  0                           0
-latest complete frame vs. deadline    11 ns before it             not after it
-====================================  ==========================  ============
+====================================  ==========================  ============  =================
+figure                                result                      target        test
+====================================  ==========================  ============  =================
+utilization, 20 us slots              98.9% lowest of 9 windows   95%           sched_util
+tail waste, 20 us slots               231 ns                      739 ns        sched_util
+drain start, one common boundary      22 cycles                   24 cycles     sched_drain_start
+drain start, commit boundaries        22 cycles over 60 windows   24 cycles     sched_drain_start
+schedule commits applied              1,000                       1,000         sched_commits
+frames started that cross a deadline  0                           0             sched_short_slot
+latest complete frame vs. deadline    83 ns before it (86 in vl)  not after it  sched_sinks
+====================================  ==========================  ============  =================
 
-These runs checked an earlier close rule, under which a beat first offered two
-or more cycles after the close had to be the marked end. Under it
-``backpressure`` also failed, with normal beats in cycles D+2 to D+4. The
-specification now allows ``TRUNC_LAG`` (4 cycles), and the sinks check the rule
-given under Testbench. With it, on the present design in the simulator,
-``backpressure`` keeps only its utilization failure (89,346 checks passed),
-``sched_down_midframe`` (9,867) and ``sched_jitter`` (109,830) pass, and
-``sched_sinks`` keeps its one failure. ``sched_commits`` took 344 s of wall
-time for 1,024,362 cycles in its last run, and ``sched_util`` takes about
-3 minutes.
+The sinks check the truncation rule given under Testbench. Every truncating
+beat of ``sched_down_midframe`` and of the three ``sched_jitter`` seeds comes
+at most 1 cycle after D, and no truncating beat of ``sched_sinks`` comes after
+its bound. The two runs of ``sched_sinks`` differ in the cell-log refunds (72
+in the simulator, 186 in Verilator) and so in their check counts.
+``sched_commits`` takes 757.6 s of wall time and 680.2 CPU-s in the simulator,
+and ``sched_util`` 91.1 s in Verilator.
 
 Truncation rule, commit lead and copy wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The six tests below were run in the simulator with ``make test-one
-RUN=top.<test>.sim``, on a design that still applies a commit after
-``PRESELECT_NS`` alone and has no schedule copy. The tests follow the
-specification, so ``sched_copy``, ``sched_handback_lead`` and
-``sched_commits`` fail on it, as the known issues describe. The cycles are
-those of the test sequence as the test prints them.
+The six tests below give:
 
-===================  =======  ======  =======  ==========================================
-test                 passed   failed  cycles   figures
-===================  =======  ======  =======  ==========================================
-sched_stall_sweep    540,271  8       32,247   136 frames in progress at D, 80 truncated,
-                                               truncating beat at most 52 cycles after D
-                                               and never after its bound, 62 stalls past
-                                               D+4, 8 frames truncated before the deadline
-sched_copy           297,480  2,376   81,149   commits one slot earlier than the model,
-                                               no APB wait
-sched_handback_lead  87,847   18      58,205   commits one slot earlier than the model
-sched_down_first     4,149    0       10,365   ``circuit_down`` in the cycle the held first
-                                               beat was taken, truncating beat at D, one
-                                               frame on uplink 0, 17 frames of the row on
-                                               uplink 4 in the next slot
-sched_no_ready       15,199   0       15,183   two slots without a circuit and with frames
-                                               waiting, no packet-path frame of the row in
-                                               them, the row served again at most 586 ns
-                                               after each
-sched_all_open       156,657  0       13,476   drain start 17 to 21 cycles on each uplink,
-                                               12 windows each
-===================  =======  ======  =======  ==========================================
+===================  ====  =======  ======  ======  ==========================================
+test                 in    passed   failed  cycles  figures
+===================  ====  =======  ======  ======  ==========================================
+sched_stall_sweep    sim   540,504  0       32,490  139 frames in progress at D, 80 truncated,
+                                                    truncating beat at most 50 cycles after D
+                                                    and never after its bound, 57 stalls past
+                                                    D+4
+sched_stall_sweep    vl    540,389  0       32,247  146 frames in progress at D, 88 truncated,
+                                                    at most 52 cycles after D and never after
+                                                    its bound, 62 stalls past D+4
+sched_copy           both  362,189  0       57,382  25 commits applied as the model, 18 APB
+                                                    accesses waited, the longest 35 cycles
+sched_handback_lead  vl    97,860   0       45,083  5 commits applied as the model, a
+                                                    9,216-byte packet-path frame in flight at
+                                                    each handback start, drain start 17 cycles
+                                                    in all four cases
+sched_down_first     vl    4,178    0       10,365  ``circuit_down`` in the cycle the held
+                                                    first beat was taken, truncating beat 1
+                                                    cycle after D, one frame on uplink 0, 17
+                                                    frames of the row on uplink 4 in the next
+                                                    slot
+sched_no_ready       vl    15,225   0       15,183  two slots without a circuit and with
+                                                    frames waiting, no packet-path frame of
+                                                    the row in them, the row served again at
+                                                    most 573 ns after each
+sched_all_open       vl    156,683  0       13,476  drain start 18 to 22 cycles on each
+                                                    uplink, 12 windows each
+===================  ====  =======  ======  ======  ==========================================
 
-Stalls began at every offset from 0 to 48 cycles before the deadline cycle,
-on first beats at 36 offsets, on middle beats at 36 and on last beats at 31.
-A middle beat in the last 14 cycles is rare, because an uplink paced to line
-rate ends its frames by the deadline. No APB access waited in any run, so the
-longest wait and the bound of 80 cycles are checked but not yet exercised.
+In both runs of ``sched_stall_sweep`` a stall begins at every offset from 0
+to 48 cycles before the deadline cycle. In the simulator it begins on first
+beats at 37 offsets, on middle beats at 36 and on last beats at 31, and in
+Verilator at 37, 36 and 36. A middle beat in the last cycles is rare, because
+an uplink paced to line rate ends its frames by the deadline, and neither run
+stalls one in the last 8 cycles.
 
-The register tests pass in the simulator with the wait check of the APB
-master: ``regs`` (5,629 checks), ``commit`` (171), ``random_init`` (6,988),
-``csr_reset_traffic`` (169,807) and ``csr_counter_clear`` (64,462). Their
-counts are lower than in the tables above because a transfer without wait
-states is no longer counted as a check.
-
-In Verilator (``make test-one RUN=top.<test>.vl``, after a model build of
-1,313 s, on the testbench before the copy window after a late start was
-added, which changes no result here because no access waited)
-``sched_down_first``, ``sched_no_ready`` and
-``sched_all_open`` pass with the same check counts, and ``sched_stall_sweep``,
-``sched_copy`` and ``sched_handback_lead`` stop at the same first failed check
-as in the simulator. With the same model, ``sched_down_midframe``,
-``sched_jitter``, ``regs`` and ``commit`` pass with the simulator's counts,
-``sched_sinks`` passes (406,279 checks, where the simulator run has its one
-failure) and ``backpressure`` misses only the utilization target, as in the
-simulator. ``sched_commits`` was not run in Verilator.
+The schedule copy makes APB accesses wait in ``sched_copy``, in
+``sched_commits`` (1,000 accesses, the longest 35 cycles), in
+``copy_read_last`` (21, the longest 35) and in ``commit_alias`` (3, the
+longest 32). In every run the latest waited access completes at most 38
+cycles after its boundary, within the bound of 80.
 
 Not covered yet
 ---------------
@@ -1019,9 +1009,9 @@ tests one slot of 1 ms, longer than the run, gives uplink u destination u, and
 port p sends to destination p + 1. Every uplink then carries the load of one
 port with its circuit open for the whole run, and every sink is always ready.
 
-===================  ================================================================
+===================  =================================================================
 test                 stimulus and checks
-===================  ================================================================
+===================  =================================================================
 rate_line64,         every port at 100% for 30 us with 64-byte or 65-byte frames of
 rate_line65          class 0 only, so each uplink drains exactly one VOQ. Each port
                      accepts at least 99.9% of line rate, ``s_axis_tready`` is never
@@ -1072,7 +1062,7 @@ p16_*,               4,096 and 32,768 cells, 16 ports with 128 destinations, and
 p4_c32k_*            ports with 32,768 cells. ``p12_c32k_line65`` and ``p16_line65``
                      run ``rate_line65_all`` for 10 us, full load of 65-byte frames
                      on the 12-port and 16-port bank counts
-===================  ================================================================
+===================  =================================================================
 
 The ingress rate of a port is the wire bytes of every frame but the last over
 the time from the first frame's first beat to the last frame's first beat. The
@@ -1103,74 +1093,71 @@ own reason, and the good frames lost less the other buffer reasons. Where all
 discards come from the stimulus, every reason must be exact while the bound
 holds.
 
-Simulator results, each run with ``make test-one RUN=top.<test>.sim`` as
-``make test`` runs it. The runs above the line were taken on the commit that
-added the single-VOQ runs and the free-count bound. The runs below it were
-taken on an earlier commit and have not been repeated.
+The line-rate runs give:
 
-======================  =======  ======  ==============================================
-test                    passed   failed  figures
-======================  =======  ======  ==============================================
-rate_line64             652,972  9       ingress 100.00%, every uplink at 64.5% of line
-                                         rate from one VOQ and up to 16.6 us behind,
-                                         dequeue 1.60 against enqueue 2.48 frames a
-                                         cycle, 24,447 cycles
-rate_line65             727,015  18      uplinks at 65.3% from one VOQ and up to 14.5 us
-                                         behind, 144 frames a port discarded by
-                                         ``DROP_LOSSY_SOP`` as the backlog grew
-rate_line_mix           300,544  0       uplinks at most 670 ns behind
-rate_line_errors        99,394   27      at least 134 good frames in ``DROP_NOBUF``
-                                         with ``FREE_CELLS`` at least 30,493
-rate_slot64             388,360  2       72 busy windows of one VOQ, the lowest at 66.4%
-rate_packet_bound       31,895   0       packet path at 124.7% of line rate, wait at
-                                         most 2,302 ns against 3,940 ns
-rate_packet64           48,340   1       packet path at 88.0% of line rate from four
-                                         rows of eight classes
-rate_packet64_voq       48,352   1       packet path at 80.6% of line rate from one VOQ
-                                         (0.250 frames a cycle), 14,520 cycles
-rate_bank65             241,935  0       no discard, lowest ``FREE_CELLS`` 13,492, uplinks
-                                         at 113.5%, 15,282 cycles
-rate_reclaim            6,519    24      3.19 cells a cycle offered, 0.988 returned a
-                                         cycle after the burst, 7 to 12 ``DROP_NOBUF``
-                                         of errored, runt and oversize frames a port
-                                         with ``FREE_CELLS`` at least 30,159
-p12_c32k_line65         375,342  13      every port accepted at line rate with no
-                                         discard, uplinks at 65.2 to 65.3% and up to
-                                         13.5 us behind, 9,897 cycles
-p16_line65              499,370  17      as ``p12_c32k_line65``, 10,293 cycles
-rate_bank               511,482  0       lowest ``FREE_CELLS`` 18,074, uplinks at 123%
-----------------------  -------  ------  ----------------------------------------------
-p12_c4k_line_mix        292,814  0       every uplink at most 670 ns behind
-p12_c4k_errors          8,705    0
-p12_c4k_backpressure    15,532   2       uplink beats after ``circuit_down`` that are not
-                                         the marked end (the close rule of the sinks)
-p12_c32k_line_mix       292,475  0       every uplink at most 669 ns behind
-p12_c32k_errors         13,826   0
-p12_c32k_backpressure   45,462   6       as ``p12_c4k_backpressure``
-p16_line_mix            236,732  0       every uplink at most 663 ns behind
-p16_errors              14,311   0
-p16_backpressure        -        -       timed out at 900 s on a loaded machine, after
-                                         close-rule failures as above
-p4_c32k_line_mix        97,571   0       every uplink at most 659 ns behind
-p4_c32k_errors          4,792    0
-p4_c32k_backpressure    16,202   5       as ``p12_c4k_backpressure``
-======================  =======  ======  ==============================================
+=====================  ====  =======  ======  ==============================================
+test                   in    passed   failed  figures
+=====================  ====  =======  ======  ==============================================
+rate_line64            vl    649,641  0       ingress 100.00%, every uplink at 100.00 to
+                                              100.02% of line rate from one VOQ and at most
+                                              58 ns behind, dequeue 2.4807 against enqueue
+                                              2.4807 frames a cycle
+rate_line65            vl    747,897  0       uplinks at 99.90 to 99.98% from one VOQ and at
+                                              most 148 ns behind, dequeue 2.4490 against
+                                              enqueue 2.4516 frames a cycle
+rate_line_mix          vl    297,294  0       uplinks at most 663 ns behind
+rate_line_errors       vl    155,373  0       lowest ``FREE_CELLS`` 31,573, uplinks at most
+                                              669 ns behind
+rate_slot64            vl    388,130  0       48 busy windows of one VOQ, the lowest at
+                                              100.0%
+rate_bank              vl    506,510  0       lowest ``FREE_CELLS`` 18,070, uplinks at
+                                              115.73 to 116.38%
+rate_bank65            vl    239,628  0       no discard, lowest ``FREE_CELLS`` 13,492,
+                                              uplinks at 115.49 to 116.08%
+rate_packet_bound      vl    31,717   0       packet path at 124.70% of line rate, wait at
+                                              most 3,652 ns against 3,940 ns
+rate_packet64          vl    48,166   0       packet path at 106.70% of line rate (0.3308
+                                              frames a cycle), wait at most 1,483 ns against
+                                              2,436 ns
+rate_packet64_voq      vl    48,166   0       packet path at 107.50% of line rate from one
+                                              VOQ (0.3333 frames a cycle), wait at most
+                                              1,067 ns
+rate_reclaim           vl    2,934    0       3.194 cells a cycle offered, a deficit of 899
+                                              cells after the last beat returned in 384
+                                              cycles (2.341 a cycle), lowest ``FREE_CELLS``
+                                              31,475
+pkt_small_quantum      sim   89,100   0       packet path at 122.65% of line rate with a
+                                              quantum of 256 bytes, each class within 18,944
+                                              bytes of its share
+pkt_small_quantum      vl    89,100   0       122.63%, the same class bytes
+pkt_small_quantum64    both  88,377   0       122.57% with a quantum of 64 bytes, each class
+                                              within 18,560 bytes of its share
+p12_c32k_line65        sim   373,869  0       uplinks at 99.81 to 100.06% and at most 231 ns
+                                              behind
+p16_line65             sim   497,752  17      uplinks at 94.10 to 96.19%, 2,365 to 5,044 ns
+                                              behind against 514 ns, dequeue 4.6120 below
+                                              4.6653 frames a cycle (known failing)
+p12_c4k_line_mix       sim   296,729  0       every uplink at most 657 ns behind
+p12_c4k_errors         sim   8,309    0
+p12_c4k_backpressure   sim   14,248   2       one lossless frame of port 6 in
+                                              ``DROP_HEADROOM`` (known failing)
+p12_c32k_line_mix      sim   296,391  0       every uplink at most 659 ns behind
+p12_c32k_errors        sim   13,428   0
+p12_c32k_backpressure  sim   45,105   0
+p16_line_mix           sim   239,076  0       every uplink at most 658 ns behind
+p16_errors             sim   13,747   0
+p16_backpressure       sim   62,862   0
+p4_c32k_line_mix       sim   101,559  0       every uplink at most 654 ns behind
+p4_c32k_errors         sim   4,537    0
+p4_c32k_backpressure   sim   15,860   0
+=====================  ====  =======  ======  ==============================================
 
-``tready`` was high in every cycle of every run, and every port accepted 100%
-of line rate. The short frames show that an uplink takes one frame of a VOQ
-at most every five cycles, and the packet path one every four cycles from one
-VOQ and one every 3.7 cycles from many, while a port delivers a 64-byte frame every 3.2 cycles. Good frames are counted in
-``DROP_NOBUF`` with more than 90% of the buffer free, far above the
-free-count bound.
-
-The runs above the line were also taken in Verilator on the same commit
-(``make test-one RUN=top.<test>.vl``), except the 12 and 16-port runs, which
-the test flow runs in the simulator only. ``rate_line_mix``, ``rate_bank``,
-``rate_packet_bound`` and ``rate_bank65`` passed with the same check counts.
-Verilator then stopped at the first failed check, and every failing run stopped at the first failure that
-the simulator reports, with the same figure. ``rate_packet_bound`` had failed
-in Verilator before on a swap of two frames of different ports whose last
-beats came one cycle apart, which the ``ORDER_WINDOW`` rule now allows.
+In every run above that measures the ingress, ``s_axis_tready`` is high in
+every cycle and every port accepts 100.00 to 100.02% of line rate. With 64-byte frames of one VOQ every
+uplink keeps pace with its port (``rate_line64``). The packet path takes
+0.3333 frames a cycle from one VOQ (``rate_packet64_voq``) and 0.3308 from
+many (``rate_packet64``), while a port delivers a 64-byte frame every 3.2
+cycles. No run counts a good frame in ``DROP_NOBUF``.
 
 Every output at once
 --------------------
@@ -1221,45 +1208,31 @@ test checks:
 
 The utilization target is not checked here, because two banks read at most
 two cells a cycle, less than eight uplinks take at line rate. The design does
-not keep every cell in the pair its port owned when the cell ended. On the
-release design the fill reached four neighbouring pairs (banks 0 to 5 and 14
-to 15), and with the spare pairs of the ingress it reaches twelve banks, 81%
-of the cells in the busiest eight. The interface lets a cell wait and lets a
-port write a pair that its owner leaves unused, so the banks are printed and
-not checked.
+not keep every cell in the pair its port owned when the cell ended. In
+``pair_tail`` the fill writes its 3,456 cells over 12 banks, with 893 in the
+busiest even and odd bank. The interface lets a cell wait and lets a port
+write a pair that its owner leaves unused, so the banks are printed and not
+checked.
 
-Simulator results on the release design, each run with ``make test-one
-RUN=top.<test>.sim``:
+These runs give:
 
-=====================  =======  ======  ==============================================
-test                   passed   failed  figures
-=====================  =======  ======  ==============================================
-line_all64             486,132  16      every uplink at 80.6% of line rate, backlog
-                                        247 to 699 frames a row, packet path at
-                                        106.7% and still backlogged, 20,040 cycles
-pair_tail              26,970   1       drain start 32 cycles in one window, no late
-                                        last beat, no truncation, 13 packed tails,
-                                        65 frames rewound, 7,096 cycles
-sched_drain_start_bus  562,713  1       drain start 25 cycles in one window, 24
-                                        boundaries with every port at bus rate
-sched_all_open_bus     285,715  0       drain start at most 21 cycles, 11 boundaries
-                                        with every port at bus rate
-=====================  =======  ======  ==============================================
-
-On the design with every change of this release (queue manager, read path,
-ingress, packet path and register split), the same runs give:
-
-=====================  =======  ======  ==============================================
-test                   passed   failed  figures
-=====================  =======  ======  ==============================================
-line_all64             486,147  0       every uplink and the packet path at 107.5% of
-                                        line rate, uplink backlog 170 to 22 frames
-pair_tail              26,967   0       drain start at most 4 cycles, 8 packed tails
-                                        (smallest 14 ns), the fill over twelve banks
-sched_drain_start_bus  558,680  7       one frame of port 7 lost, 142 cells not back,
-                                        drain start 25 cycles in one window
-sched_all_open_bus     285,738  0       drain start within 24 cycles
-=====================  =======  ======  ==============================================
+=====================  ==  =======  ======  ==============================================
+test                   in  passed   failed  figures
+=====================  ==  =======  ======  ==============================================
+line_all64             vl  486,147  0       every uplink and the packet path at 107.52% of
+                                            line rate, uplink backlog 169 or 170 frames at
+                                            the window start and 21 or 22 at its end,
+                                            2,808 frames left on the packet path
+pair_tail              vl  26,967   0       drain start at most 4 cycles, 8 packed tails
+                                            (smallest 5 ns), no late last beat, no
+                                            truncation, 5 frames rewound
+sched_drain_start_bus  vl  556,542  1       drain start 25 cycles in one window (uplink
+                                            6), 24 boundaries with every port at bus rate
+                                            (known failing)
+sched_all_open_bus     vl  285,604  2       drain start 33 cycles in one window (uplink
+                                            2), 11 boundaries with every port at bus rate
+                                            (known failing)
+=====================  ==  =======  ======  ==============================================
 
 Discard and reclaim tests
 -------------------------
@@ -1334,39 +1307,38 @@ frames were cut mid-frame while they arrived. Both leave out the drain-start
 and utilization measurements, which belong to the line-rate and schedule
 tests.
 
-Simulator results on the commit that gave the logs and the outputs their own
-lanes of the return arbitration. The runs marked ``+vl_only`` in the test
-list were taken with the same command line in the simulator.
+These runs give:
 
-====================  =======  ======  =======  ================================================
-test                  passed   failed  cycles   figures
-====================  =======  ======  =======  ================================================
-disc_err65_same       34,283   0       28,450   no cell held past its earliest return, no
-                                                ``DROP_NOBUF``
-disc_err65_apart      34,293   0       28,470   as ``disc_err65_same``
-disc_err9216_same     34,368   0       28,784   4.000 cells a cycle written, raw deficit grew
-                                                by 376 cells over the window, no cell held
-                                                past its earliest return, cell log peak 144
-                                                entries, no ``DROP_NOBUF``
-disc_err9216_apart    34,556   0       28,801   as ``disc_err9216_same``, raw growth 374 cells
-disc_runt_same        34,319   0       28,447   ``FREE_CELLS`` never left NUM_CELLS
-disc_oversize_apart   34,657   0       28,821   no cell held past its earliest return, no
-                                                ``DROP_NOBUF``
-disc_lossy_mid        230,549  0       77,827   256 frames cut mid-frame, no ``DROP_NOBUF``,
-                                                lowest ``FREE_CELLS`` 7,693
-disc_error_port       206,286  0       37,770   no lossless frame lost, 106 errored frames all
-                                                in ``DROP_ERROR``, lowest ``FREE_CELLS`` 17,470
-disc_lossy_lossless   185,836  0       59,027   13 lossless frames started with the pool empty,
-                                                48 lossy frames cut meanwhile, lowest
-                                                ``FREE_CELLS`` 6,660, no lossless frame lost
-====================  =======  ======  =======  ================================================
+===================  ====  =======  ======  ======  ================================================
+test                 in    passed   failed  cycles  figures
+===================  ====  =======  ======  ======  ================================================
+disc_err65_same      vl    34,662   0       28,828  5.333 cells a cycle returned (target 5.333),
+                                                    cells held past their earliest return 992 at the
+                                                    start of the window and 1,008 at its end
+disc_err65_apart     both  34,672   0       28,838  5.333 cells a cycle returned, 1,001 cells held
+                                                    past their earliest return at both ends
+disc_err9216_same    vl    34,603   0       29,018  4.000 cells a cycle written and returned, raw
+                                                    deficit grew by 0 cells, 776 and 400 cells held
+                                                    past their earliest return
+disc_err9216_apart   both  34,791   0       29,025  4.000 cells a cycle, raw growth -2 cells, 764
+                                                    and 390 held
+disc_runt_same       vl    34,320   0       28,447  ``FREE_CELLS`` never left NUM_CELLS
+disc_oversize_apart  vl    34,892   0       29,055  3.972 cells a cycle written, 3.950 returned, 482
+                                                    and 397 held
+disc_lossy_mid       vl    221,238  0       75,523  256 frames cut mid-frame, lowest ``FREE_CELLS``
+                                                    8,788
+disc_error_port      vl    203,146  0       37,770  no lossless frame lost, 106 errored frames all
+                                                    in ``DROP_ERROR``, lowest ``FREE_CELLS`` 17,536
+disc_lossy_lossless  sim   185,014  0       57,802  13 lossless frames started with the pool empty,
+                                                    75 lossy frames cut meanwhile, lowest
+                                                    ``FREE_CELLS`` 6,833, no lossless frame lost
+disc_lossy_lossless  vl    185,014  0       57,802  the same, lowest ``FREE_CELLS`` 6,832
+===================  ====  =======  ======  ======  ================================================
 
-Every cell came back in every run, and ``FREE_CELLS`` never read above
-NUM_CELLS. The raw deficit of the long frames rises and falls by about 550
-cells with every frame, and the window of ``disc_err9216_same`` ends higher
-on that swing than it starts, which the raw measure took for returns falling
-behind. ``top.disc_err9216_same.vl`` passes in Verilator with the same figures
-and 34,368 checks. The other Verilator runs were not repeated.
+No run counts a ``DROP_NOBUF``, every cell comes back in every run, and
+``FREE_CELLS`` never reads above NUM_CELLS. The raw deficit of the long frames
+rises and falls with every frame, which is why the check takes the cells held
+past their earliest return.
 
 Service order and drain start
 -----------------------------
@@ -1376,9 +1348,9 @@ tests one slot repeats, in which uplink 0 serves a single row, and
 ``circuit_ready`` comes about three cycles (6 ns) after each boundary. ``STARVE_NS`` stays 0, so the packet path
 takes nothing, and the sinks are always ready.
 
-=================  ================================================================
+=================  =====================================================================
 test               stimulus and checks
-=================  ================================================================
+=================  =====================================================================
 prio_strict        reset ``PRIO`` and quanta. Port c sends six frames of 64 to 1,200
                    bytes of class c to row 14, which settle for 2 us before a slot of
                    20 us opens on it. No uplink frame of the row may start while a
@@ -1391,14 +1363,14 @@ prio_strict_wdrr   classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,000 
                    both classes must stay backlogged, and the rounds each was served
                    (its bytes over its quantum) may differ by at most one round and
                    one maximum frame of each class in rounds of its quantum
-drain_start_       classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,132 and
+drain_start\_      classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 2,132 and
 deficit            4,264 bytes. Port u sends three frames of 6,000 to 9,216 bytes of
                    class 1 or 2 to a random row of its own, which wait 5 us. A
                    schedule then starts from idle with one slot of 4,636 ns that gives
                    uplink u that row, with ``circuit_ready`` 3 to 6 cycles after the
                    boundary. The first beat of every first window must come at most
                    24 cycles after its ``circuit_ready``
-drain_start_       the same with quanta of 1,611 and 3,222 bytes, heads of 5,600 to
+drain_start\_      the same with quanta of 1,611 and 3,222 bytes, heads of 5,600 to
 deficit_q1611      5,800 bytes, and both classes in the row of uplink 0
 wdrr_small_quanta  classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 20 and 87
                    bytes. Uplink u serves a random row of its own, which holds two
@@ -1411,7 +1383,7 @@ wdrr_small_quanta  classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 20 and
                    ``NUM_OUTPUTS`` + 8) and 24 cycles, and each of the three gaps
                    of every uplink is judged.
                    Also run at NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096
-wdrr_quantum_      classes 1 and 2 at ``PRIO`` 6, class 7 at 5. Uplink u serves a random
+wdrr_quantum\_     classes 1 and 2 at ``PRIO`` 6, class 7 at 5. Uplink u serves a random
 rewrite            row of its own in one slot of 40 us. Port u sends 62 frames of class
                    1 to that row and 26 of class 2 to the row of uplink u - 1, 1,000 to
                    1,500 bytes at bus rate, so both classes stay backlogged. From the
@@ -1422,7 +1394,7 @@ rewrite            row of its own in one slot of 40 us. Port u sends 62 frames o
                    other is bounded, writes must land at every cycle offset within the
                    shortest frame after a first beat, and at least 40 runs of each
                    class must be measured
-=================  ================================================================
+=================  =====================================================================
 
 The judgement is made from the frames the testbench sent and saw leave. The
 head of a class at the first beat of a frame is its oldest frame that had
@@ -1443,20 +1415,19 @@ that all eight first windows had such a frame, and keep every end check,
 drain start included. They print, for every uplink, the ready cycle after the
 boundary, the drain start and the class and length of the oldest head.
 
-On the present design all four fail. In ``prio_strict`` the classes of the first
-frames on uplink 0 run 7, 7, 6, 7, 6, 7, 6, 5, 7, 6, 7, 6, 6, 5, and six frames
-start while a higher class holds a head that fits. In ``prio_strict_wdrr``
-class 1 is served 37,120 bytes (18.56 rounds) and class 2 20,910 bytes (3.48
-rounds) in a window of 3,894 ns, both backlogged throughout. With class 1 at
-random lengths of 64 to 1,200 bytes as well, the same window gives 7.83 and
-6.77 rounds, within the bound. In ``drain_start_deficit`` uplink 6 (row 12,
-a class 1 head of 8,797 bytes) sends its first beat 30 cycles after
-``circuit_ready``. In ``drain_start_deficit_q1611`` three uplinks whose oldest
-head is of class 1 take 25 and 26 cycles, and the uplinks with a class 2 head
-take 17 and 18. Each run takes under 11,000 cycles. In Verilator all four
-stop at the same first failed check, except that the random start of
-``drain_start_deficit_q1611`` gives four late windows of 25 to 27 cycles. The
-Verilator model of the default build took 800 s to build with two jobs.
+All four pass in both simulators. In ``prio_strict`` the first frames on
+uplink 0 are six of class 7 and then six each of classes 6, 5 and 4, and none
+of the 48 uplink frames of row 14 starts past a higher level that had a frame
+fitting. In ``prio_strict_wdrr`` class 1 is served 15,488 bytes (7.74 rounds)
+and class 2 41,796 bytes (6.97 rounds) in the window of 3,894 ns, both
+backlogged to its end, 0.78 rounds apart against the bound of 1.26.
+``drain_start_deficit`` has a drain start of at most 16 cycles over its eight
+first windows, and ``drain_start_deficit_q1611`` at most 14 cycles in the
+simulator and 15 in Verilator. Each run takes under 10,000 cycles.
+
+``wdrr_small_quanta`` judges 24 gaps in both simulators, none over 26 cycles
+and the largest 5 cycles, with no frame out of round order. Its 4-port run
+``p4_c4k_wdrr_small_quanta.sim`` judges 12 gaps, the largest 1 cycle.
 
 The bound of ``wdrr_quantum_rewrite`` follows from the round robin rule. A
 turn sends at most its deficit plus one quantum, and the deficit a turn leaves
@@ -1472,9 +1443,10 @@ cycles before and not yet started.
 The class 2 quanta are kept below a frame, so that rounds occur in which
 neither class can send and the uplink counts them while quanta are written.
 With class 2 at or above a frame no round is empty and the test would not
-reach that count. A run takes about 6,000 cycles and 10 to 15 s in the
-simulator, and seeds 1 to 4 and 69 measure no run over its bound and a
-drain start of at most 4 cycles.
+reach that count. ``wdrr_quantum_rewrite`` is not in the CI run that the
+other results come from. In ``make test-one`` runs it takes about 6,000
+cycles and 10 to 15 s in the simulator, and seeds 1 to 4 and 69 measure no
+run over its bound and a drain start of at most 4 cycles.
 
 Ingress allocation and cell-log tests
 -------------------------------------
@@ -1492,9 +1464,9 @@ store about 4,068 cells, more than the 3,136 its pair keeps above
 ``LOSSY_FLOOR`` (480 a bank), so the lossy ports must also write pairs 0 and 1
 as spares.
 
-===========================  ================================================================
+===========================  =================================================================
 test                         stimulus and checks
-===========================  ================================================================
+===========================  =================================================================
 ing_row15                    the fill, then port 6 sends lossless 65-byte frames of class 3 to
                              row 6 at line rate for 6 us with the MAC delay at 1 us, while
                              the lossy ports go on. Then the circuits open and everything
@@ -1512,7 +1484,7 @@ ing_parity_fill              port p starts a 1,230-byte lossy frame every 48 cyc
                              sends lossless frames (80% of 65 bytes, the rest 64 to 200) of
                              classes 3 and 4 to random rows at line rate for 8 us, with the
                              MAC delay drawn from 0 to 1 us at each XOFF rise. Seeds 66 to 68
-===========================  ================================================================
+===========================  =================================================================
 
 Both row-15 tests must lose no lossless frame and count no ``DROP_HEADROOM``.
 Every early cell of a lossy port must land in its own pair, the spare-pair
@@ -1537,15 +1509,16 @@ nothing. The checks are:
 * no lossy cell, in the fill or while the lossless frames arrive, may be
   written to a bank that holds ``LOSSY_FLOOR`` or fewer free cells.
 
-``ing_parity_fill`` leaves the pairs of one parity at ``LOSSY_FLOOR`` and
-the other parity almost empty. The interface specification says that a
-lossless frame within its headroom is not discarded with ``DROP_NOBUF``
-because of lossy traffic, so the test requires ``DROP_NOBUF`` of zero and no
-lossless frame lost on every port, besides ``DROP_HEADROOM`` of zero and the
-end checks of the admission tests. The drain runs on the default schedule. The
-test prints the cells the fill wrote to each pair, the first lossless frame
-lost, with ``FREE_CELLS`` at that time, and the lowest ``FREE_CELLS`` of the
-burst.
+``ing_parity_fill`` writes every lossy cell while its port owns a pair of one
+parity, so an ingress that kept each cell in that pair would leave that parity
+at ``LOSSY_FLOOR`` and the other almost empty. The interface specification
+says that a lossless frame within its headroom is not discarded with
+``DROP_NOBUF`` because of lossy traffic, so the test requires ``DROP_NOBUF``
+of zero and no lossless frame lost on every port, besides ``DROP_HEADROOM`` of
+zero and the end checks of the admission tests. The drain runs on the default
+schedule. The test prints the cells the fill wrote to each pair, the first
+lossless frame lost, with ``FREE_CELLS`` at that time, and the lowest
+``FREE_CELLS`` of the burst.
 
 The discard tests run at the highest rate a port can discard at. The cell
 that holds the last beat of an errored frame or a runt is not stored, so a
@@ -1560,48 +1533,45 @@ within 5 us of the last refund. Good frames then run on open circuits as in
 the discard tests, and the refund check is repeated over the whole run, so an
 enqueued frame whose cells were refunded would fail it.
 
-Simulator results with ``make test-one RUN=top.<test>.sim``, on the ingress
-that lends only the pairs of idle owners and never makes a cell wait for a
-low pair:
+These runs give:
 
-==========================  =======  ======  =======  ==========================================
-test                        passed   failed  cycles   figures
-==========================  =======  ======  =======  ==========================================
-ing_row15                   448,615  0       58,154   5,648 spare-pair writes in the fill, no late
-                                                      lossy cell, no lossless frame lost
-ing_row15_all               472,314  0       58,829   5,666 spare-pair writes in the fill, no late
-                                                      lossy cell, no lossless frame lost
-ing_discard_err9184         24,780   0       14,402   4,781 cells a port in 9,600 cycles (0.498 a
-                                                      cycle), 38,896 refunds all on time
-ing_discard_over9248_apart  24,690   0       14,285   0.493 cells a cycle a port over the burst,
-                                                      38,016 refunds all on time
-ing_discard_err65_apart     24,585   0       9,455    0.333 cells a cycle a port, 12,815 refunds
-                                                      all on time
-==========================  =======  ======  =======  ==========================================
+==========================  ====  =======  ======  ======  ============================================
+test                        in    passed   failed  cycles  figures
+==========================  ====  =======  ======  ======  ============================================
+ing_row15                   vl    448,598  0       55,597  3,904 spare-pair writes in the fill, no
+                                                           lossless frame lost
+ing_row15_all               vl    472,306  0       55,534  3,915 spare-pair writes in the fill, no
+                                                           lossless frame lost
+ing_discard_err9184         vl    24,780   0       14,392  4,781 cells a port in 9,600 cycles (0.4980 a
+                                                           cycle), 38,896 refunds all on time
+ing_discard_over9248_apart  vl    24,690   0       14,275  0.4927 to 0.4939 cells a cycle a port,
+                                                           38,016 refunds all on time
+ing_discard_err65_apart     both  24,585   0       9,445   0.3326 to 0.3330 cells a cycle a port,
+                                                           12,815 refunds all on time
+ing_parity_fill             both  220,460  0       21,039  seed 66, no lossless frame lost,
+                                                           ``DROP_NOBUF`` 0 on every port, lowest
+                                                           ``FREE_CELLS`` 6,543
+ing_parity_fill_s67         both  220,889  0       21,039  seed 67, the same, lowest ``FREE_CELLS``
+                                                           6,501
+ing_parity_fill_s68         both  217,427  0       21,039  seed 68, the same, lowest ``FREE_CELLS``
+                                                           6,854
+==========================  ====  =======  ======  ======  ============================================
 
-No lossy cell waited in either row-15 fill, so the lending check had no
-needy cell to judge there, and the spare-pair count is what shows the lending.
-The fewest free cells a lossy write left in a bank was 482 in both.
-On the present design ``ing_parity_fill`` fails on all three seeds. The fill
-leaves 13,467 cells in use, about 3,100 in each odd pair and at most 276 in
-each even pair, with 22 lossy frames refused at the floor. Every port then
-loses lossless frames with ``DROP_NOBUF`` (28 to 56 a port, 382, 352 and 334
-in all), the first about 1,920 to 1,950 cycles into the burst while
-``FREE_CELLS`` is about 10,500. No frame is counted under ``DROP_HEADROOM``,
-and each run takes about 21,000 cycles and 15 s in the simulator. In
-Verilator the three seeds stop at the same first failed check (382, 352 and
-334 lossless frames lost) after the same fill.
+In both row-15 fills no lossy cell is needy (0 with an unused pair above the
+floor), so the lending check has no cell to judge there, and the spare-pair
+count is what shows the lending. Each fill writes 3,478 lossy cells later than
+their ready cycle, 3,470 of them behind a passed low pair and none without a
+hold-off. The fewest free cells a lossy write leaves in a bank is 482 in both.
+
+In each run of ``ing_parity_fill`` the fill leaves 13,760 cells in use with no
+lossy frame refused, and writes 2,016 to 2,018 cells to each odd pair and
+1,366 to 1,511 to each even pair.
 
 The oversize runs measure less than 144/289 because each port starts a cycle
-after the one before and the burst ends inside a frame. ``FREE_CELLS`` read
-NUM_CELLS 5 cycles after the last refund was due in each discard run. On the
-ingress before the lending fix, the row-15 fills made 8 spare-pair writes, and
-5,635 lossy cells were written late while their own pair had about 1,300 free
-cells a bank, which failed the wait check. In Verilator, on the testbench
-before the floor check was added, all five tests pass with the same figures,
-except for the number of checks of the row-15 tests (448,613 and 472,354). The row-15 tests take 40 s
-and 37 s to run there and the discard tests 6 to 13 s. The Verilator model of
-the default build took 918 s to build with two jobs.
+after the one before and the burst ends inside a frame. ``FREE_CELLS`` reads
+NUM_CELLS 5 cycles after the last refund was due in each discard run. In
+``make test`` the row-15 runs take 64.0 and 60.8 s of wall time in Verilator
+and the discard runs 12.1 to 20.5 s.
 
 Stress tests
 ------------
@@ -1700,29 +1670,28 @@ seeds, which ``make stress`` runs in the simulator outside CI, two at a time
 log and status in ``build/test`` as ``make test-one`` does, and the target
 fails if any run fails.
 
-Results in the simulator on the present design:
+The first row below is from ``make test``. The other rows are from an earlier
+revision of the design and were not repeated.
 
-==========================  =========  =======  ======  ======  ===============================
-runs                        seeds      traffic  passed  failed  failures
-==========================  =========  =======  ======  ======  ===============================
-``stress_reset_s2`` (CI)    2          6 us     1       0       25,511 checks, 19,492 cycles,
-                                                                37 CPU-s
-``make stress``             101-135    30 us    34      1       seed 108, a frame started in a
-                                                                short slot without fitting
-``make stress``             136-141    60 us    5       1       seed 138, the same
-listed, run one at a time   142-151    45 us    10      0
-listed, run one at a time   152-171    30 us    19      1       seed 154, the same
-listed, run two at a time   172-191    30 us    18      2       seeds 173 and 185, the same
-``+stress_short_pct=50``    201-208    30 us    6       2       seeds 202 and 207, the same
-==========================  =========  =======  ======  ======  ===============================
+=========================  =======  =======  ======  ======  ==============================
+runs                       seeds    traffic  passed  failed  failures
+=========================  =======  =======  ======  ======  ==============================
+``stress_reset_s2`` (CI)   2        6 us     1       0       25,559 checks, 19,489 cycles,
+                                                             71.9 CPU-s
+``make stress``            101-135  30 us    34      1       seed 108, a frame started in a
+                                                             short slot without fitting
+``make stress``            136-141  60 us    5       1       seed 138, the same
+listed, run one at a time  142-151  45 us    10      0
+listed, run one at a time  152-171  30 us    19      1       seed 154, the same
+listed, run two at a time  172-191  30 us    18      2       seeds 173 and 185, the same
+``+stress_short_pct=50``   201-208  30 us    6       2       seeds 202 and 207, the same
+=========================  =======  =======  ======  ======  ==============================
 
-The CI line took 37 CPU-s (user plus system) with ``make test-one`` while the
-shared machine ran at a load of 15, and 30 CPU-s with 8 us a part at another
-time. About 15 CPU-s of it is the simulator's elaboration. Seeds 142 to 191
-were run with the command line of ``make stress`` before they were added to
-its list. The runs with ``+stress_short_pct=50``, which writes
-half the slots as 500 ns, are not in the list, except seed 207 with 8 us of
-traffic (``stress_short_s207``), the shortest failing case.
+In ``make ci`` ``stress_reset_s2`` takes 76.1 s of wall time on the shared
+machine. It runs 7 phases with 2 schedule commits, 1 remap commit and 1 reset,
+and 257 frames leave the block. The runs with ``+stress_short_pct=50``, which
+writes half the slots as 500 ns, are not in the list, except seed 207 with
+8 us of traffic (``stress_short_s207``), the shortest case that failed.
 
 Over the 91 runs of seeds 101 to 191 the stress tests made 13.6 million
 checks over 2,119 phases, with 631 schedule commits, 304 remap commits, 41
@@ -1733,20 +1702,10 @@ ended, at most 38% into its bound (106.8 us the longest). The five failing
 runs failed only the fit rule of the scoreboard, once or twice each. Nothing
 in the stress runs pointed at a hang.
 
-The fit failures came from the uplink's handling of a late
-``circuit_ready``: frames dispatched before the ready that no longer fitted
-were returned only after it, and the pick that followed used the view from
-before the restores. With the drain change that returns such frames before
-the ready and waits for a settled view, ``make stress`` passed all 92 runs of
-its list (seeds 101 to 191 and ``stress_short_s207``), run three at a time,
-on the design before the packet-path turn change. On the final design it
-passed 91 of 92, run eight at a time. ``stress_reset_s142`` failed one check,
-``STARVED`` one below the model's range. Its cause was a VOQ that another
-class of its row kept on the packet path through a slot that opened the row,
-which the design no longer does. With ``REWOUND`` checked exactly, the
-``STARVED`` low bound of the specification and combined commits, seeds 104,
-122 and 142 of ``stress_reset`` passed on the release design
-(``make build/test/run/stress.stress_reset_s<seed>.sim.status``), with
-``STARVED`` 86, 98 and 94 and 50, 61 and 40 frames rewound. The other seeds
-have not been run again. The table above is from the design before the
-drain change.
+The fit failures came from frames dispatched before a late ``circuit_ready``
+that no longer fitted after it. The drain returns such frames before the
+ready and waits for a settled view before its next pick. With that drain
+``make stress`` passed 91 or all of its 92 runs on later revisions, and seeds
+104, 122 and 142 of ``stress_reset`` passed with ``REWOUND`` checked exactly
+(``make build/test/run/stress.stress_reset_s<seed>.sim.status``). None of
+these runs has been repeated on this revision.
