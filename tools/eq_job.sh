@@ -30,3 +30,10 @@ if [ -n "$EQ_RESET" ]; then
   echo "reset: {$reset}"
   echo "reset_cycles: ${EQ_RESET_CYCLES:-4}"
 fi
+
+# Registers that no reset sets
+# EQ_UNSET names what such registers of the candidate may power up as, for a unit whose data registers
+# have no reset by design.
+if [ -n "$EQ_UNSET" ]; then
+  echo "unset_registers: $EQ_UNSET"
+fi

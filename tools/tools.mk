@@ -84,5 +84,5 @@ eq_run = rm -rf $(5) && mkdir -p $(5)/in && \
     --findings $(5)/in/findings.txt -f $(1) && \
   cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
   EQ_BUDGET_S=$(EQ_BUDGET_S) EQ_THREADS=$(EQ_THREADS) EQ_MEM_GB=$(EQ_MEM_GB) \
-    EQ_RESET='$(EQ_RESET)' EQ_RESET_CYCLES=$(EQ_RESET_CYCLES) sh tools/eq_job.sh $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS) > $(5)/job.yaml && \
+    EQ_RESET='$(EQ_RESET)' EQ_RESET_CYCLES=$(EQ_RESET_CYCLES) EQ_UNSET='$(EQ_UNSET)' sh tools/eq_job.sh $(2) $(SYN_LIBS) $(SYN_MACRO_LIBS) > $(5)/job.yaml && \
   cd $(5) && $(EQCHECK) --config job.yaml
