@@ -169,16 +169,17 @@ Missed targets
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
   corner, before placement. The block is synthesized unit by unit and the
   joined netlist is timed as a whole (Sign-off notes, Synthesis). On the RTL
-  of commit ``c7a99e6`` the worst slack is -740.3 ps, and on the RTL of release
-  1.0 it was -507.5 ps. The paths that remain, by unit:
+  of commit ``784d5aa`` the worst slack is -555.4 ps. The paths that remain,
+  by unit:
 
-  - ``htm_qm`` -740.3 ps. The enqueue valid leaves an ingress enqueue FIFO
-    (``fifo_rd_ptr``) without a register, after 908 ps in the ingress, and
+  - ``htm_qm`` -555.4 ps. The enqueue valid leaves an ingress enqueue FIFO
+    (``fifo_rd_ptr``) without a register, and
     the queue table decodes the enqueue into an entry (``ent_stamp_q``) in
     the same cycle. The fix is a register on the enqueue with the table's
     same-VOQ forwarding moved one stage, which has not been made.
-  - ``htm_drain`` -189.1 ps at the pending count of an uplink's frame list
-    (``lst_pend_count``). Alone the unit gives -135.6 ps.
+  - ``htm_drain`` -201.0 ps from the oldest sequence of an uplink's frame
+    list into its second-latest time (``second_latest_q``). Alone the unit
+    gives -142.7 ps.
   - ``htm_rd`` -154.4 ps from an output's read candidate through the issue
     into a bank request queue. Alone the unit gives -53.9 ps.
   - ``htm_ing`` -112.3 ps at a free-list read pointer from the return queue.
@@ -190,7 +191,7 @@ Missed targets
   ``htm_qm`` keeps its queue entry as one module built for all 512 places,
   so that it fits the memory of a job, which makes paths into an entry
   slower than a flat build would. The joined netlist does not time the
-  buffer trees of its wide nets. Unit figures move by up to about 100 ps
+  buffer trees of its wide nets. Unit figures move by up to about 150 ps
   between runs of nearly the same source.
 * Rate from one VOQ. Line rate from one VOQ needs the fetch of the frame two
   behind a dispatch to reach the drain four cycles after the dispatch. After
@@ -265,8 +266,10 @@ Missed targets
   fixed latency of the port clock. The others miss:
 
   - ``htm_drain`` routes with no DRC and its routed netlist is proved, but
-    it misses setup by 108.4 ps at WC, on a path from an input straight to
-    an output, and hold by 11.1 ps at WC and 98.6 ps at BC.
+    it misses setup by 160.0 ps at WC and 36.9 ps at BC, on paths from an
+    input straight to an output, and hold by 11.3 ps at WC and 103.1 ps at
+    BC, also from an input to an output. This is the second layout since
+    its selection changed.
   - ``htm_rd`` routes with no DRC at 15% utilization and its routed netlist
     is proved, but it misses setup at WC by 17.0 ps and hold by 173.3 ps at
     WC and 142.9 ps at BC. At 20%, the first attempt on this RTL, global
@@ -274,9 +277,11 @@ Missed targets
     cross. The hold misses come from the skew of its own tree against one
     port clock for inputs and outputs.
   - ``htm_qm``, laid out at the reduced build, routes with no DRC but misses
-    setup at WC by 93.1 ps from the dispatch VOQ input into a queue entry.
-    The proof of its routed netlist, from the reset, gave no answer (exit 2
-    after 1,628 s), as on earlier RTL.
+    setup at WC by 77.0 ps on a path from an input straight to an output,
+    the handshake of a cut. The proof of its routed netlist, from the reset,
+    gave no answer (exit 2 after 1,297 s), nor did a second run that lets
+    the registers with no reset start from any value that matches after the
+    reset (exit 2 after 1,365 s), as on earlier RTL.
   - ``htm_ing`` misses after three attempts. The latest, at 20%, left 2,910
     route DRC violations around its 184 register-file macros and unrouted
     nets, with setup -310.4 ps after global routing, so no routed netlist was
@@ -285,8 +290,8 @@ Missed targets
     stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
     so no routed netlist of it exists.
 * Gate-level run. The joined netlist of ``make synth`` at the default build
-  (1,741,593 cells, RTL of commit ``c7a99e6``) passes ``smoke`` in the simulator
-  from unknown values (1,473 checks, 9,118 cycles), with macro models whose
+  (1,750,094 cells, RTL of commit ``784d5aa``) passes ``smoke`` in the
+  simulator from unknown values (``make gls``, 1,473 checks, 9,118 cycles), with macro models whose
   read data is unknown after every cycle without a read, and every control
   output known after reset. The synthesized netlist of the 4-port build
   (``smoke``, ``errors`` and ``reset``) and the synthesized and routed

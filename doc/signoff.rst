@@ -38,19 +38,19 @@ Synthesis leaves nets of 128 loads and more to the buffers of the layout and
 times them as buffered. The joined netlist has none of those buffers, so
 ``syn/joined.sdc`` makes these nets ideal. This covers the reset tree from
 the synchronizer and unit outputs that fan out into another unit, such as
-``drn_qm_rst_desc`` (513 loads in ``htm_qm``). Timed alone in the same way,
-``htm_drain`` gives -169.3 ps, exactly its figure in synthesis, and
-``htm_sched`` +66.3 ps against +64.4 ps. Note that the buffer trees of these
+``drn_qm_rst_desc`` (513 loads in ``htm_qm``). On earlier RTL, timed alone
+in the same way, ``htm_drain`` gave exactly its figure in synthesis and
+``htm_sched`` came within 2 ps of its figure. Note that the buffer trees of these
 nets are not timed at all, so paths through them can be up to a tree's delay
 worse after layout.
 
-Keeping ``htm_qm_entry`` brings ``htm_qm`` down to 4.1 GB and 5 to 7 minutes,
+Keeping ``htm_qm_entry`` brings ``htm_qm`` down to about 4.8 GB and 7 minutes,
 but the entry is built once for the worst of its places and no logic moves
 across its ports. Paths that end in an entry are therefore slower than a
 flat build would make them.
 
 Results at the slow corner, before placement, from the RTL of commit
-``c7a99e6``:
+``784d5aa``:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
@@ -59,46 +59,44 @@ unit          worst slack in  worst slack     cells      flops     RAM
 htm_ing       -112.3          -42.0           84,073     20,753    184
 htm_adm       +203.6          +35.9           34,068     6,487     0
 htm_buf       +817.7          +833.5          169,626    44,945    256
-htm_qm        -740.3          -820.0          985,170    113,041   48
+htm_qm        -555.4          -900.7          989,318    113,041   48
 htm_rd        -154.4          -53.9           112,904    27,917    108
 htm_sched     -92.5           -152.1          29,250     5,940     3
-htm_drain     -189.1          -135.6          297,898    53,129    0
+htm_drain     -201.0          -142.7          302,251    54,123    0
 htm_csr       +94.2           +69.9           28,599     7,019     0
 top level     +440.2          -               3          0         0
-whole block   -740.3          -               1,741,593  279,233   599
+whole block   -555.4          -               1,750,094  280,227   599
 ============  ==============  ==============  =========  ========  ======
 
 The worst slack in the block is taken at register data pins and output
 ports inside each unit. A unit alone has 40% of the cycle outside each port,
 and in the block its ports see the real paths of its neighbours, so the two
 figures differ both ways. The worst path of the block starts at the read
-pointer of an ingress enqueue FIFO (``u_ing.g_port[7].u_port.u_eq``), leaves
-the ingress as the enqueue valid after 908 ps, and runs through the enqueue
-decode of the queue table into a queue entry (``ent_stamp_q``). The other
-misses are inside their units: ``htm_drain`` at the pending count of an
-uplink's frame list (``lst_pend_count``), ``htm_rd`` from an output's read
-candidate through the issue into a bank request queue (``fifo_mem`` of
-``u_queue``), ``htm_ing`` at a free-list read pointer from the return queue,
-and ``htm_sched`` at the start compare of a schedule started from idle
-(``start_past_s2``), which the layout of the unit alone meets. The search for
-rounds in which no class can send, the drain's worst path before, is no longer
-the worst path of the unit. ``htm_rd`` met the clock in the block on the RTL before the tail
-of a truncated frame was freed in the background (+57.7 ps). Its worst path
-does not run through the logic of that change, and unit figures move by up
-to about 100 ps between runs of nearly the same source.
+pointer of an ingress enqueue FIFO (``u_ing.g_port[4].u_port.u_eq``), leaves
+the ingress as the enqueue valid, and runs through the enqueue decode of the
+queue table into a queue entry (``ent_stamp_q``). The other misses are inside
+their units: ``htm_drain`` from the oldest sequence of an uplink's frame list
+(``lst_oldest_seq``) into the second-latest time of the uplink
+(``second_latest_q``), ``htm_rd`` from an output's read candidate through the
+issue into a bank request queue (``fifo_mem`` of ``u_queue``), ``htm_ing`` at
+a free-list read pointer from the return queue, and ``htm_sched`` at the
+start compare of a schedule started from idle (``start_past_s2``), which the
+layout of the unit alone meets. Unit figures move by up to about 150 ps
+between runs of nearly the same source: ``htm_qm`` alone gives -900.7 ps
+here against -820.0 ps on RTL whose queue manager differs by one walker line.
 
 ============================  ==========  ===========
 job                           wall time   peak memory
 ============================  ==========  ===========
-``htm_qm``                    490 s       4.83 GB
-``htm_drain``                 170 s       2.48 GB
-six other units               215 s       1.31 GB
-top level                     5 s         0.20 GB
-timing of the joined netlist  163 s       6.25 GB
+``htm_qm``                    411 s       4.84 GB
+``htm_drain``                 282 s       2.67 GB
+six other units               234 s       1.31 GB
+top level                     9 s         0.20 GB
+timing of the joined netlist  225 s       6.24 GB
 ============================  ==========  ===========
 
-The whole run took about 16 minutes at a load of 5 to 10 on 8 cores, beside
-two unit layouts and test runs.
+The whole run took about 20 minutes on 8 cores, beside a unit layout, a
+proof and test runs.
 
 Layout
 ------
@@ -148,42 +146,47 @@ Results of the units
 
 The units whose RTL changed since their last layout were laid out again with
 ``make pnr-unit`` and the port clock on the unit's own tree, with
-``PNR_CORES=2`` while synthesis, other layouts and test runs shared the
-machine (a load of 5 to 17 on 8 cores). ``htm_qm`` is laid out at the
+``PNR_CORES`` of 2 or 3 while synthesis, other layouts and test runs shared
+the machine. ``htm_qm`` is laid out at the
 reduced build of the next section. Each column gives the RTL commit that
 ``build/synth-<unit>/rtl.txt`` recorded.
 
 =========================  ==========  ==========  ==========  ==========
 figure                     htm_csr     htm_drain   htm_rd      htm_qm
 =========================  ==========  ==========  ==========  ==========
-RTL commit                 ``a6f33bc`` ``c7a99e6`` ``c7a99e6`` ``c7a99e6``
+RTL commit                 ``a6f33bc`` ``784d5aa`` ``c7a99e6`` ``f5ef895``
 build                      default     default     default     reduced
 attempt on this RTL        first       first       second      first
-worst slack alone in       +69.9       -135.6      -53.9       -55.2
+worst slack alone in       +69.9       -142.7      -53.9       -85.8
 synthesis (ps)
 core utilization           35%         35%         15%         35%
-cells after layout         41,822      406,767     228,012     44,757
+cells after layout         41,822      418,367     228,012     45,542
 RAM macros                 0           0           108         0
-routed nets                41,721      412,292     216,532     43,348
+routed nets                41,721      424,000     216,532     44,129
 unrouted nets              0           0           0           0
 route DRC, antenna         0, 0        0, 0        0, 0        0, 0
 ports with min and max     2,992 of    4,611 of    8,893 of    1,225 of
 delay                      2,992       4,611       8,893       1,225
-setup WNS at WC (ps)       +20.1       -108.4      -17.0       -93.1
-hold WNS at WC (ps)        +47.5       -11.1       -173.3      +34.7
-setup WNS at BC (ps)       +147.1      +13.1       +414.6      +74.5
-hold WNS at BC (ps)        +16.2       -98.6       -142.9      +7.8
+setup WNS at WC (ps)       +20.1       -160.0      -17.0       -77.0
+hold WNS at WC (ps)        +47.5       -11.3       -173.3      +33.2
+setup WNS at BC (ps)       +147.1      -36.9       +414.6      +94.3
+hold WNS at BC (ps)        +16.2       -103.1      -142.9      +8.6
 layout check               PASS        FAIL        FAIL        FAIL
 proof of routed netlist    PASS        PASS        PASS        no answer
-layout wall time, memory   153 s,      1,324 s,    778 s,      179 s,
-                           0.75 GB     5.39 GB     2.89 GB     0.75 GB
+layout wall time, memory   153 s,      1,460 s,    778 s,      212 s,
+                           0.75 GB     5.47 GB     2.89 GB     0.76 GB
 =========================  ==========  ==========  ==========  ==========
 
 ``htm_drain`` routes cleanly and its routed netlist is proved equal to the
-RTL. Its worst setup path at WC runs from an input straight to an output
-(``sched_drn_cur_valid`` to ``drn_rd_down``), which the port budgets of a
-unit alone leave short and the joined netlist of ``make synth`` times
-between flops. It misses hold at both corners, by less than before.
+RTL. Its worst setup paths run from an input
+straight to an output (``sched_drn_running`` to ``drn_rd_down``, -160.0 ps at
+WC and -36.9 ps at BC), and so do its worst hold paths
+(``sched_drn_boundary`` to ``drn_rd_down``). The port budgets of a unit alone
+leave such paths short, and the joined netlist of ``make synth`` times them
+between flops. Its worst path that ends at a register starts at an input
+(``timebase_ns`` to an uplink's ``dl_hit_q``, -4.8 ps). This is the second
+layout of the unit since its selection changed, and the miss is listed in
+the Known issues.
 
 The first layout of ``htm_rd`` on this RTL, at 20% utilization, stopped in
 global routing on congestion along the edge of the core where 1,333 nets
@@ -194,12 +197,16 @@ corners, for the reason given in its own section below. The cut and tail
 handshakes added 261 ports.
 
 ``htm_qm`` at the reduced build routes cleanly and misses setup at WC by
-93.1 ps (TNS -5,174.7 ps) from the dispatch VOQ input into a queue entry
-(``drn_qm_disp_voq`` to ``ent_next_q``). The new handshake of a cut is a
-path from an input straight to an output (``rd_qm_cut_valid`` to
-``qm_rd_cut_ready``), as the microarchitecture states. The proof of the routed netlist, from
-the reset, gave no answer (exit 2 after 1,628 s of search, no relation found
-between the registers), so ``htm_qm`` still has no proved routed netlist.
+77.0 ps (TNS -3,707.7 ps) on a path from an input straight to an output
+(``rd_qm_cut_seq`` to ``qm_rd_cut_ready``), the handshake of a cut, as the
+microarchitecture states. Its paths that end at a register meet the clock.
+The proof of the routed netlist, from the reset, gave no answer (exit 2
+after 1,297 s of search, no relation found between the registers). A second
+run, with ``EQ_UNSET`` set so that the registers which no reset sets may
+start from any value that matches after the reset, gave no answer either
+(exit 2 after 1,365 s).
+The earlier layout of the unit gave no answer in the same way, so
+``htm_qm`` has no proved routed netlist.
 
 ``htm_csr`` passes and its routed netlist is proved, on the RTL with one
 setup-phase write term.
