@@ -151,31 +151,31 @@ the machine. ``htm_qm`` is laid out at the
 reduced build of the next section. Each column gives the RTL commit that
 ``build/synth-<unit>/rtl.txt`` recorded.
 
-=========================  ==========  ==========  ==========  ==========
-figure                     htm_csr     htm_drain   htm_rd      htm_qm
-=========================  ==========  ==========  ==========  ==========
-RTL commit                 ``a6f33bc`` ``784d5aa`` ``c7a99e6`` ``f5ef895``
-build                      default     default     default     reduced
-attempt on this RTL        first       first       second      first
-worst slack alone in       +69.9       -142.7      -53.9       -85.8
+=========================  ===========  ===========  ===========  ===========
+figure                     htm_csr      htm_drain    htm_rd       htm_qm
+=========================  ===========  ===========  ===========  ===========
+RTL commit                 ``a6f33bc``  ``784d5aa``  ``c7a99e6``  ``f5ef895``
+build                      default      default      default      reduced
+attempt on this RTL        first        first        second       first
+worst slack alone in       +69.9        -142.7       -53.9        -85.8
 synthesis (ps)
-core utilization           35%         35%         15%         35%
-cells after layout         41,822      418,367     228,012     45,542
-RAM macros                 0           0           108         0
-routed nets                41,721      424,000     216,532     44,129
-unrouted nets              0           0           0           0
-route DRC, antenna         0, 0        0, 0        0, 0        0, 0
-ports with min and max     2,992 of    4,611 of    8,893 of    1,225 of
-delay                      2,992       4,611       8,893       1,225
-setup WNS at WC (ps)       +20.1       -160.0      -17.0       -77.0
-hold WNS at WC (ps)        +47.5       -11.3       -173.3      +33.2
-setup WNS at BC (ps)       +147.1      -36.9       +414.6      +94.3
-hold WNS at BC (ps)        +16.2       -103.1      -142.9      +8.6
-layout check               PASS        FAIL        FAIL        FAIL
-proof of routed netlist    PASS        PASS        PASS        no answer
-layout wall time, memory   153 s,      1,460 s,    778 s,      212 s,
-                           0.75 GB     5.47 GB     2.89 GB     0.76 GB
-=========================  ==========  ==========  ==========  ==========
+core utilization           35%          35%          15%          35%
+cells after layout         41,822       418,367      228,012      45,542
+RAM macros                 0            0            108          0
+routed nets                41,721       424,000      216,532      44,129
+unrouted nets              0            0            0            0
+route DRC, antenna         0, 0         0, 0         0, 0         0, 0
+ports with min and max     2,992 of     4,611 of     8,893 of     1,225 of
+delay                      2,992        4,611        8,893        1,225
+setup WNS at WC (ps)       +20.1        -160.0       -17.0        -77.0
+hold WNS at WC (ps)        +47.5        -11.3        -173.3       +33.2
+setup WNS at BC (ps)       +147.1       -36.9        +414.6       +94.3
+hold WNS at BC (ps)        +16.2        -103.1       -142.9       +8.6
+layout check               PASS         FAIL         FAIL         FAIL
+proof of routed netlist    PASS         PASS         PASS         no answer
+layout wall time, memory   153 s,       1,460 s,     778 s,       212 s,
+                           0.75 GB      5.47 GB      2.89 GB      0.76 GB
+=========================  ===========  ===========  ===========  ===========
 
 ``htm_drain`` routes cleanly and its routed netlist is proved equal to the
 RTL. Its worst setup paths run from an input

@@ -516,7 +516,7 @@ wdrr_equal       two classes of one level, quanta in ratio 3, lengths that
                  of a 20 us window both are backlogged and their rounds (bytes
                  over quantum) differ by at most 1 + longest frame / smaller
                  quantum
-drain_start_     classes 1 and 2 at level 6, quanta 2,132 and 4,264, rows of
+drain_start\_    classes 1 and 2 at level 6, quanta 2,132 and 4,264, rows of
 deficit          frames of 6,000 to 9,216 bytes queued 8 us before the start,
                  eight uplinks in a repeated 4,636 ns slot. The first beat
                  follows the ready by at most 24 cycles
