@@ -34,9 +34,9 @@ round trips keep to six cycles.
 * ``qm.round_trip.*`` fails on ``FAIL cycle [0-9]+: output [0-9]+ VOQ [0-9]+
   round trip of [0-9]+ cycles from the dispatch``. Every output serves a VOQ
   of its own, all starting in one cycle, for 16 rounds of 12 frames. Of 1,440
-  round trips 1,354 take six cycles, 72 seven, 10 eight, 2 nine and 2 ten,
+  round trips 1,384 take six cycles, 50 seven, 4 eight and 2 nine,
   against the target of six (``make test-one RUN=qm.round_trip.sim``). The
-  longest leaves four cycles of bank wait above the design's one. The Verilator
+  longest leaves three cycles of bank wait above the design's one. The Verilator
   run, from a random initial state, has 1,375 of six cycles, 56 of seven, 8
   of eight and 1 of nine.
 
@@ -222,14 +222,15 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
-* CI time. A full ``.ci/run`` on a clean clone of commit ``a11e1b9``, alone
-  on the 8-core machine, took 800 s and 6,040 CPU-s. Its steps took 473 CPU-s of
-  lint, 422 of proofs, 1,248 of Verilator model builds, 1,986 of simulator
-  runs, 1,335 of Verilator runs and 546 of mutants. At this rate a two-core
-  machine needs about 50 minutes, inside the two hours of CI but above the
-  half hour it aims at. The sweep builds of the unit testbenches (``qm.p4``,
-  ``rd.p16`` and ``rd.p4``) run in the simulator only, so CI builds five
-  Verilator models.
+* CI time. A full ``.ci/run`` on a clean clone of commit ``6955a28``, on a
+  machine shared with synthesis, a layout and a proof, took 2,230 s and
+  14,292 CPU-s. Its steps took 923 CPU-s of lint, 1,386 of proofs, 2,715 of
+  Verilator model builds, 5,455 of simulator runs, 2,578 of Verilator runs
+  and 1,171 of mutants. At this rate a two-core machine needs about 119
+  minutes (14,292 CPU-s over two cores), just inside the two hours of CI and
+  far above the half hour it aims at. The sweep builds of the unit
+  testbenches (``qm.p4``, ``rd.p16`` and ``rd.p4``) run in the simulator
+  only, so CI builds five Verilator models.
 
   The top-level model build was measured with ``/usr/bin/time -v`` on
   ``make -j1 -f Makefile -f build/test/runs.mk build/test/vl/top/Vtb_htm_top``

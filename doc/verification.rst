@@ -624,7 +624,7 @@ These top-level tests of the default build run in both simulators:
   ``ing_discard_err65_apart``, for the return of discarded cells through the
   cell logs.
 * ``ing_parity_fill`` on its three seeds, which checks lossless frames at
-  the ports after a lossy fill and takes about 46 s a run in the simulator.
+  the ports after a lossy fill and takes about 33 to 39 s a run in the simulator.
 * ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit``,
   ``drain_start_deficit_q1611``, ``wdrr_small_quanta``,
   ``wdrr_quantum_rewrite`` and ``drain_start_after_trunc``, which are short.
@@ -643,7 +643,7 @@ above, the four ``ing_*`` tests not named above, the eleven ``rate_*`` tests, ``
 ``sched_all_open``, ``sched_drain_start_bus``, ``sched_all_open_bus``,
 ``line_all64`` and ``pair_tail``. Their Verilator runs are needed for
 coverage, and a second run of the same stimulus in the simulator costs more
-than the first (49.1 against 19.6 CPU-s for ``mix64`` in ``make test``),
+than the first (45.5 against 16.1 CPU-s for ``mix64`` in ``make test``),
 while the start from unknown values is checked by the tests kept in both. Any
 of them runs in the simulator with ``make test-one RUN=top.<name>.sim``.
 
@@ -713,8 +713,8 @@ unless the test line gives its own, and binds the watchdog of
 stops the run 1,000 cycles after the limit, so the top-level testbench's own
 watchdog, which reads the same plusarg, reports first. At the end of a run it
 prints the cycles used, which the summary shows, and a run without that line
-fails. The longest unit run, ``drain.seed1``, takes 763,185 cycles in the
-simulator and 763,269 in Verilator. The wall-clock limit (``TEST_TIMEOUT``)
+fails. The longest unit run, ``drain.seed1``, takes 791,084 cycles in the
+simulator and 791,670 in Verilator. The wall-clock limit (``TEST_TIMEOUT``)
 remains for a simulator that hangs.
 
 The mutant flow counts a mutant as killed only when its run ended by itself
@@ -722,7 +722,7 @@ with a failed check, a failed assertion or a watchdog. A run that reaches the
 wall-clock limit counts as a timeout, and a mutant that does not build as not
 built, and neither is a kill. In ``make ci`` mutant ``m14`` is killed in
 ``rd.seed1.sim`` by the assertion ``a_direct_not_queued`` of the read-path
-checker after 1.1 CPU-s (``python3 scripts/mutants.py run m14`` runs it
+checker after 1.0 CPU-s (``python3 scripts/mutants.py run m14`` runs it
 alone).
 
 Verilator models
@@ -759,8 +759,8 @@ queue manager, default build, -O1      384             42 (seed1)
 The two top-level runs of ``uniform`` ran side by side, so the -O1 model runs
 2.9 times faster, and the queue-manager model 2.7 times. The figures of this
 table are from an earlier revision and were not repeated. In ``make ci``, on a
-machine shared with other jobs, the top-level model builds in 1,455.9 s and
-1,645.2 CPU-s and the queue-manager model in 420.3 s and 582.4 CPU-s.
+machine shared with other jobs, the top-level model builds in 1,368.0 s and
+1,568.9 CPU-s and the queue-manager model in 508.9 s and 568.3 CPU-s.
 
 CI time
 ~~~~~~~
@@ -777,19 +777,19 @@ its wall times are longer than those of an idle machine.
 ==============  ====  ======  ==================================
 step            jobs  wall s  CPU s
 ==============  ====  ======  ==================================
-lint            22    1,427   949
-formal          4     781     1,198
-model builds    5     1,456   2,840
-simulator runs  90    1,251   5,155
-Verilator runs  90    861     2,788
-coverage, elab  2     14      14
-mutants         1     326     1,767, 33 rows
+lint            22    1,816   923
+formal          4     1,539   1,386
+model builds    5     1,368   2,715
+simulator runs  91    1,398   5,455
+Verilator runs  91    611     2,578
+coverage, elab  2     11      11
+mutants         1     185     1,171, 33 rows
 reports         3     0       0
-total           217           14,712 in the steps, 14,765 in all
+total           219           14,239 in the steps, 14,292 in all
 ==============  ====  ======  ==================================
 
-``.ci/run`` printed ``ci: finished in 2243 s and 14765 CPU-s with status 0``,
-and its lint, proof and test jobs took 1,900 s. Of its 180 test runs, 169
+``.ci/run`` printed ``ci: finished in 2230 s and 14292 CPU-s with status 2``,
+and its lint, proof and test jobs took 2,032 s. Of its 182 test runs, 171
 pass and 11 are known failing. The run is over the 7,200 CPU-s of an hour on
 two cores, which the known issues list with the reasons. The formal harness
 tests run in the simulator only, so they add no Verilator model, and the
@@ -941,8 +941,8 @@ beat of ``sched_down_midframe`` and of the three ``sched_jitter`` seeds comes
 at most 1 cycle after D, and no truncating beat of ``sched_sinks`` comes after
 its bound. The two runs of ``sched_sinks`` differ in the cell-log refunds (72
 in the simulator, 186 in Verilator) and so in their check counts.
-``sched_commits`` takes 757.6 s of wall time and 680.2 CPU-s in the simulator,
-and ``sched_util`` 91.1 s in Verilator.
+``sched_commits`` takes 703.4 s of wall time and 760.3 CPU-s in the simulator,
+and ``sched_util`` 62.0 s in Verilator.
 
 Truncation rule, commit lead and copy wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1570,8 +1570,8 @@ lossy frame refused, and writes 2,016 to 2,018 cells to each odd pair and
 The oversize runs measure less than 144/289 because each port starts a cycle
 after the one before and the burst ends inside a frame. ``FREE_CELLS`` reads
 NUM_CELLS 5 cycles after the last refund was due in each discard run. In
-``make test`` the row-15 runs take 64.0 and 60.8 s of wall time in Verilator
-and the discard runs 12.1 to 20.5 s.
+``make test`` the row-15 runs take 42.9 and 44.3 s of wall time in Verilator
+and the discard runs 8.3 to 12.1 s.
 
 Stress tests
 ------------
@@ -1677,7 +1677,7 @@ revision of the design and were not repeated.
 runs                       seeds    traffic  passed  failed  failures
 =========================  =======  =======  ======  ======  ==============================
 ``stress_reset_s2`` (CI)   2        6 us     1       0       25,559 checks, 19,489 cycles,
-                                                             71.9 CPU-s
+                                                             72.8 CPU-s
 ``make stress``            101-135  30 us    34      1       seed 108, a frame started in a
                                                              short slot without fitting
 ``make stress``            136-141  60 us    5       1       seed 138, the same
@@ -1687,7 +1687,7 @@ listed, run two at a time  172-191  30 us    18      2       seeds 173 and 185, 
 ``+stress_short_pct=50``   201-208  30 us    6       2       seeds 202 and 207, the same
 =========================  =======  =======  ======  ======  ==============================
 
-In ``make ci`` ``stress_reset_s2`` takes 76.1 s of wall time on the shared
+In ``make ci`` ``stress_reset_s2`` takes 57.6 s of wall time on the shared
 machine. It runs 7 phases with 2 schedule commits, 1 remap commit and 1 reset,
 and 257 frames leave the block. The runs with ``+stress_short_pct=50``, which
 writes half the slots as 500 ns, are not in the list, except seed 207 with
