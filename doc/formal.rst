@@ -299,18 +299,21 @@ loading at the time, and include the netlist preparation (about half of each).
 ================  ================  ========  =====  ==========  ======
 proof             unit              engine    depth  run time    result
 ================  ================  ========  =====  ==========  ======
-flist             htm_ing_free,     bmc3      10     4 min 22 s  pass
+flist             htm_ing_free,     bmc3      10     142 s       pass
                   htm_ing_log,
                   htm_ing_spare
-qm_order          htm_qm_table      bmc3      9      517 s       pass
-walk_progress     htm_qm_walk       bmc3      16     86 s        pass
-drain_progress    htm_drain_uplink  bmc3      21     314 s       pass
+qm_order          htm_qm_table      bmc3      9      484 s       pass
+walk_progress     htm_qm_walk       bmc3      16     19 s        pass
+drain_progress    htm_drain_uplink  bmc3      21     420 s       pass
 ================  ================  ========  =====  ==========  ======
 
-The drain proof was run alone with ``sby`` on ``formal/drain_progress.sby``
-and took 314 s on an otherwise quiet machine. Its time limit in the file is
-1,200 s, because a run of ``make ci`` beside synthesis and layout jobs passed
-600 s, and a run that reaches the limit fails.
+The run times are those of one ``make formal`` on an otherwise quiet 8-core
+machine, the four proofs side by side (8 min 5 s in all, 1,082 CPU-s). In a
+``make ci`` beside synthesis, a layout and a proof, ``drain_progress`` and
+``qm_order`` reached their time limits then of 1,200 s (at depth 20) and
+1,500 s (at depth 8) and failed. Their limits in the files are now 1,700 s,
+below the 1,800 s that the Makefile gives every proof, and a run that
+reaches a limit fails.
 ``make formal-deep`` passed the same proof at depth 26 on earlier RTL, in
 383 CPU-s (559 s wall) and 214 MB, and has not been run on this revision.
 
@@ -327,12 +330,8 @@ delay lines of 6 slots at depth 12 the eleventh step was still open after 5
 minutes and we stopped it, so the lines were shortened to 4 slots and the
 depth to 10.
 
-The ``qm_order`` row is the run after every output got a dispatch lane of its
-own and the view check of a dispatched head was added, with
-``make build/formal/qm_order.ok`` and one other job of ours on a machine
-loaded to about 18. The last of its nine steps took 474 s, and the proof's
-time limit is 1,500 s. On two VOQs before that change it took 124 s (62 CPU-s
-and 540 MB, half of the time in the netlist preparation).
+Most of the time of ``qm_order`` is in its last step: step 7 ended after
+58 s of solver time and step 8, the last of the nine, after 459 s.
 
 ``make formal-deep`` runs the proofs in ``formal/deep`` one at a time, outside
 CI. For the order proof it is the same harness at depth 11 with ``smtbmc``

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 21
-timeout 1200
+timeout 1700
 
 [engines]
 abc bmc3

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 9
-timeout 1500
+timeout 1700
 
 [engines]
 abc bmc3
