@@ -226,9 +226,13 @@ Missed targets
   machine shared with synthesis, a layout and a proof, took 2,230 s and
   14,292 CPU-s. Its steps took 923 CPU-s of lint, 1,386 of proofs, 2,715 of
   Verilator model builds, 5,455 of simulator runs, 2,578 of Verilator runs
-  and 1,171 of mutants. At this rate a two-core machine needs about 119
-  minutes (14,292 CPU-s over two cores), just inside the two hours of CI and
-  far above the half hour it aims at. The sweep builds of the unit
+  and 1,171 of mutants. Under that load ``drain_progress`` and ``qm_order``
+  reached their time limits of 1,200 s and 1,500 s, so the run ended with
+  status 2; alone, ``make formal`` passes all four proofs in 8 min 5 s, and
+  the two limits are now 1,700 s. At this rate a two-core machine needs
+  about 119 minutes (14,292 CPU-s over two cores), past the 110 minutes at
+  which ``.ci/run`` stops itself (``CI_TIMEOUT``) and far above the half hour
+  it aims at. CPU time under load is higher than on a quiet machine. The sweep builds of the unit
   testbenches (``qm.p4``, ``rd.p16`` and ``rd.p4``) run in the simulator
   only, so CI builds five Verilator models.
 

@@ -790,7 +790,8 @@ total           219           14,239 in the steps, 14,292 in all
 
 ``.ci/run`` printed ``ci: finished in 2230 s and 14292 CPU-s with status 2``,
 and its lint, proof and test jobs took 2,032 s. Of its 182 test runs, 171
-pass and 11 are known failing. The run is over the 7,200 CPU-s of an hour on
+pass and 11 are known failing. Status 2 comes from two proofs that reached
+their time limits under that load (formal notes). The run is over the 7,200 CPU-s of an hour on
 two cores, which the known issues list with the reasons. The formal harness
 tests run in the simulator only, so they add no Verilator model, and the
 mutant proofs run outside ``make mutants``.
