@@ -552,3 +552,48 @@ and reported rows 21 to 26.
      - ``drain_start_after_trunc``, in which the next window opens about 50
        cycles after a cut that leaves about 130 cells, which a tail cannot
        have freed by then.
+
+Review of the uplink selection and the walker against the RTL
+-------------------------------------------------------------
+
+Reviewers who had no part in the changes above read the RTL of the uplink
+selection and of the walker's tail and reported rows 27 and 28.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 27
+     - The search for rounds in which no class can send read
+       ``WDRR_QUANTUM`` in the cycle that judges the fits and again in the
+       cycle that forms the sums of one more quantum. A quantum written
+       between the two (from 1,000 to 100 bytes with a head of 1,500 and no
+       deficit) left the sender's deficit below zero, where it wrapped to
+       about 256 KB, and that class kept its turn while the other class of
+       its level was backlogged. The packet path's search could add a
+       quantum written over a zero one without its length check.
+     - high
+     - The search holds the quantum of the fits for the sums, so no deficit
+       can fall below zero, and a quantum write leaves it running, so
+       writes a few cycles apart do not hold a pick that needs the rounds.
+       The packet path drops its search on a quantum write and goes on with
+       its probes.
+     - ``wdrr_quantum_rewrite`` top-level test: class 1 quanta flipped
+       between 1,000 and 100 bytes while both classes are backlogged, every
+       run of one class bounded by the round robin rule. Drain unit test,
+       scenario ``quantum_rewrite``.
+   * - 28
+     - A park left the walking context on the odd chain when the next cell
+       of the cut frame was odd. With the close late, the walker could load
+       the next frame before it and request that frame's second cell first,
+       without its start of frame.
+     - medium
+     - A park returns the walking context to the even chain, as the end of
+       a frame does.
+     - ``qm`` unit test, phase ``late close``. ``a_req_continue`` of
+       ``htm_qm_walk_sva``.
