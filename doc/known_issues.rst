@@ -339,7 +339,7 @@ Weaknesses
   A class waits for it and holds the lower levels back for those cycles.
 * With two or more classes at one level whose quanta are both below the frame
   size, a turn that cannot send within one quantum waits for the count of
-  empty rounds, which takes up to 18 cycles after the last change of the
+  empty rounds, which takes up to 20 cycles after the last change of the
   level (8 for heads below 128 bytes). Frames of 64 bytes with quanta of 20
   and 30 bytes leave once in 6.6 cycles, about 49% of line rate, against 3.23
   cycles for line rate (``small_rounds`` of the drain unit testbench). Heads
