@@ -340,7 +340,7 @@ Weaknesses
 * With two or more classes at one level whose quanta are both below the frame
   size, a turn that cannot send within one quantum waits for the count of
   empty rounds, which takes up to 20 cycles after the last change of the
-  level (8 for heads below 128 bytes). Frames of 64 bytes with quanta of 20
+  level (about 10 for heads below 128 bytes). Frames of 64 bytes with quanta of 20
   and 30 bytes leave once in 6.6 cycles, about 49% of line rate, against 3.23
   cycles for line rate (``small_rounds`` of the drain unit testbench). Heads
   of 6,000 bytes and more hide the count behind the frame on the wire, and
