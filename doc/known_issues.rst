@@ -222,19 +222,18 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
-* CI time. A full ``.ci/run`` on a clean clone of commit ``6955a28``, on a
-  machine shared with synthesis, a layout and a proof, took 2,230 s and
-  14,292 CPU-s. Its steps took 923 CPU-s of lint, 1,386 of proofs, 2,715 of
-  Verilator model builds, 5,455 of simulator runs, 2,578 of Verilator runs
-  and 1,171 of mutants. Under that load ``drain_progress`` and ``qm_order``
-  reached their time limits of 1,200 s and 1,500 s, so the run ended with
-  status 2; alone, ``make formal`` passes all four proofs in 8 min 5 s, and
-  the two limits are now 1,700 s. At this rate a two-core machine needs
-  about 119 minutes (14,292 CPU-s over two cores), past the 110 minutes at
-  which ``.ci/run`` stops itself (``CI_TIMEOUT``) and far above the half hour
-  it aims at. CPU time under load is higher than on a quiet machine. The sweep builds of the unit
-  testbenches (``qm.p4``, ``rd.p16`` and ``rd.p4``) run in the simulator
-  only, so CI builds five Verilator models.
+* CI time. A full ``.ci/run`` on a clean clone of commit ``6e8153e``, alone
+  on the 8-core machine, took 1,860 s and 13,820 CPU-s. Its steps took 907
+  CPU-s of lint, 1,161 of proofs, 2,648 of Verilator model builds, 4,484 of
+  simulator runs, 2,874 of Verilator runs and 1,682 of mutants. At this rate
+  a two-core machine needs about 115 minutes (13,820 CPU-s over two cores),
+  past the 110 minutes at which ``.ci/run`` stops itself (``CI_TIMEOUT``)
+  and far above the half hour it aims at. A run beside synthesis, a layout
+  and a proof took 2,230 s and 14,292 CPU-s, and two proofs reached their
+  time limits then of 1,200 s and 1,500 s, which are now 1,700 s. The
+  longest single run is ``drain.seed1.vl``, 622 s of its limit of 900 s.
+  The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
+  ``rd.p4``) run in the simulator only, so CI builds five Verilator models.
 
   The top-level model build was measured with ``/usr/bin/time -v`` on
   ``make -j1 -f Makefile -f build/test/runs.mk build/test/vl/top/Vtb_htm_top``

@@ -758,9 +758,9 @@ queue manager, default build, -O1      384             42 (seed1)
 
 The two top-level runs of ``uniform`` ran side by side, so the -O1 model runs
 2.9 times faster, and the queue-manager model 2.7 times. The figures of this
-table are from an earlier revision and were not repeated. In ``make ci``, on a
-machine shared with other jobs, the top-level model builds in 1,368.0 s and
-1,568.9 CPU-s and the queue-manager model in 508.9 s and 568.3 CPU-s.
+table are from an earlier revision and were not repeated. In ``make ci``, alone
+on the 8-core machine, the top-level model builds in 1,178.3 s and 1,501.5
+CPU-s and the queue-manager model in 439.6 s and 555.9 CPU-s.
 
 CI time
 ~~~~~~~
@@ -771,27 +771,25 @@ and later step under ``build/steps``, and prints the table of the steps at
 the end. ``.ci/run`` prints the CPU time of the whole run.
 
 The table gives the step table that ``make ci`` printed in a full
-``.ci/run`` on a clean clone. That run shared the machine with other jobs, so
-its wall times are longer than those of an idle machine.
+``.ci/run`` on a clean clone, alone on the 8-core machine.
 
 ==============  ====  ======  ==================================
 step            jobs  wall s  CPU s
 ==============  ====  ======  ==================================
-lint            22    1,816   923
-formal          4     1,539   1,386
-model builds    5     1,368   2,715
-simulator runs  91    1,398   5,455
-Verilator runs  91    611     2,578
-coverage, elab  2     11      11
-mutants         1     185     1,171, 33 rows
+lint            22    1,244   907
+formal          4     646     1,161
+model builds    5     1,178   2,648
+simulator runs  91    994     4,484
+Verilator runs  91    622     2,874
+coverage, elab  2     13      13
+mutants         1     260     1,682, 33 rows
 reports         3     0       0
-total           219           14,239 in the steps, 14,292 in all
+total           219           13,770 in the steps, 13,820 in all
 ==============  ====  ======  ==================================
 
-``.ci/run`` printed ``ci: finished in 2230 s and 14292 CPU-s with status 2``,
-and its lint, proof and test jobs took 2,032 s. Of its 182 test runs, 171
-pass and 11 are known failing. Status 2 comes from two proofs that reached
-their time limits under that load (formal notes). The run is over the 7,200 CPU-s of an hour on
+``.ci/run`` printed ``ci: finished in 1860 s and 13820 CPU-s with status 0``,
+and its lint, proof and test jobs took 1,585 s. Of its 182 test runs, 171
+pass and 11 are known failing. The run is over the 7,200 CPU-s of an hour on
 two cores, which the known issues list with the reasons. The formal harness
 tests run in the simulator only, so they add no Verilator model, and the
 mutant proofs run outside ``make mutants``.
