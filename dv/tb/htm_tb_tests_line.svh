@@ -37,6 +37,27 @@ function automatic void line_frames_of(input int o, input longint from_cycle,
   ids.sort() with (model.frames[item].leave_first_cycle);
 endfunction
 
+// Frames that started in one window, by start
+function automatic void line_frames_of_window(input int w, output int ids[$]);
+  ids.delete();
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].window == w)
+      ids.push_back(i);
+  ids.sort() with (model.frames[item].leave_first_cycle);
+endfunction
+
+// A row of its own for every uplink, drawn from all rows
+function automatic void line_own_rows(input htm_tb_rng rng, output int rows[NUM_PORTS]);
+  int order[$];
+  int pick;
+  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
+  foreach (rows[u]) begin
+    pick = rng.range(0, order.size() - 1);
+    rows[u] = order[pick];
+    order.delete(pick);
+  end
+endfunction
+
 // Frames of a row that had arrived by a cycle and had not started
 function automatic int line_backlog(input int row, input longint at_cycle);
   int n;
@@ -519,8 +540,6 @@ task automatic test_drain_start_deficit();
   int quantum;
   bit variant;
   int rows[NUM_PORTS];
-  int order[$];
-  int pick;
   int cls;
   int len;
   int waiting;
@@ -540,13 +559,7 @@ task automatic test_drain_start_deficit();
   line_class_service(1, DeficitLevel, quantum);
   line_class_service(2, DeficitLevel, 2 * quantum);
 
-  // a row of its own for every uplink
-  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
-  foreach (rows[u]) begin
-    pick = rng.range(0, order.size() - 1);
-    rows[u] = order[pick];
-    order.delete(pick);
-  end
+  line_own_rows(rng, rows);
 
   // frames of class 1 or 2 into each row, both classes into the row of uplink 0 in the variant
   foreach (rows[u]) begin
@@ -681,11 +694,7 @@ task automatic tiny_check_gaps(output int checked, output int late, output int w
   foreach (model.windows[i]) begin
     w = model.windows[i];
     if (w.down_cycle >= 0 || traffic.sink_mode[w.uplink] != 0) continue;
-    ids.delete();
-    foreach (model.frames[k])
-      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
-        ids.push_back(k);
-    ids.sort() with (model.frames[item].leave_first_cycle);
+    line_frames_of_window(i, ids);
     foreach (ids[k]) begin
       a = model.frames[ids[k]];
       if (a.truncated) continue;
@@ -745,11 +754,7 @@ task automatic tiny_check_rounds(output int out_of_order);
         round_of[voq[k]] = int'((bytes + quantum - 1) / quantum);
       end
     end
-    ids.delete();
-    foreach (model.frames[k])
-      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
-        ids.push_back(k);
-    ids.sort() with (model.frames[item].leave_first_cycle);
+    line_frames_of_window(i, ids);
     last_round = 0;
     last_id = -1;
     foreach (ids[k]) begin
@@ -772,8 +777,6 @@ task automatic test_wdrr_small_quanta();
   /*verilator no_inline_task*/
   htm_tb_rng rng;
   int rows[NUM_PORTS];
-  int order[$];
-  int pick;
   int sent;
   int left;
   int checked;
@@ -795,13 +798,7 @@ task automatic test_wdrr_small_quanta();
   line_class_service(1, DeficitLevel, TinyQuantumA);
   line_class_service(2, DeficitLevel, TinyQuantumB);
 
-  // a row of its own for every uplink
-  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
-  foreach (rows[u]) begin
-    pick = rng.range(0, order.size() - 1);
-    rows[u] = order[pick];
-    order.delete(pick);
-  end
+  line_own_rows(rng, rows);
 
   // class 1 of the row of uplink u from port u, class 2 from the next port
   sent = 0;
@@ -839,11 +836,7 @@ task automatic test_wdrr_small_quanta();
           w.deadline_ns - LineSelectMarginNs, $sformatf(
           "uplink %0d (row %0d): %0d frames of %0d ns waiting at the ready, window of %0d ns",
           w.uplink, w.row, waiting, backlog_ns, w.deadline_ns - w.open_ns));
-    ids.delete();
-    foreach (model.frames[k])
-      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
-        ids.push_back(k);
-    ids.sort() with (model.frames[item].leave_first_cycle);
+    line_frames_of_window(i, ids);
     classes = "";
     foreach (ids[k])
       classes = $sformatf("%s %0d/%0d@%0d..%0d", classes, model.frames[ids[k]].cls,
@@ -1023,11 +1016,7 @@ function automatic int rewrite_offsets_hit(input int span);
   hit = new[span];
   foreach (hit[k]) hit[k] = 0;
   for (int u = 0; u < NUM_PORTS; u++) begin
-    ids.delete();
-    foreach (model.frames[i])
-      if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == u)
-        ids.push_back(i);
-    ids.sort() with (model.frames[item].leave_first_cycle);
+    line_frames_of(u, 0, longint'(cycle), ids);
     next = 0;
     for (int k = 0; k + 1 < ids.size(); k++)
       while (next < rewrite_landed.size() &&
@@ -1097,11 +1086,7 @@ task automatic rewrite_check_runs(output int runs[2], output int over);
       of_class[k] = row_ids.find(item) with (rate_in_run(item) &&
                                              model.frames[item].departures > 0 &&
                                              model.frames[item].cls == classes[k]);
-    ids.delete();
-    foreach (model.frames[k])
-      if (rate_in_run(k) && model.frames[k].departures > 0 && model.frames[k].window == i)
-        ids.push_back(k);
-    ids.sort() with (model.frames[item].leave_first_cycle);
+    line_frames_of_window(i, ids);
     uplink_runs = '{0, 0};
     longest = '{0, 0};
     longest_bound = '{0, 0};
@@ -1177,8 +1162,6 @@ task automatic test_wdrr_quantum_rewrite();
   /*verilator no_inline_task*/
   htm_tb_rng rng;
   int rows[NUM_PORTS];
-  int order[$];
-  int pick;
   int sent;
   int left;
   int total;
@@ -1204,13 +1187,7 @@ task automatic test_wdrr_quantum_rewrite();
   u_apb.write_ok(16'(RegClassBase + ClassStride * 7 + OffPrio), RewriteLevel - 1);
   prio_level[7] = RewriteLevel - 1;
 
-  // a row of its own for every uplink
-  for (int r = 0; r < NUM_DESTS; r++) order.push_back(r);
-  foreach (rows[u]) begin
-    pick = rng.range(0, order.size() - 1);
-    rows[u] = order[pick];
-    order.delete(pick);
-  end
+  line_own_rows(rng, rows);
 
   // class 1 of the row of uplink u from port u, class 2 from the next port, spread evenly
   total = RewriteFramesA + RewriteFramesB;
