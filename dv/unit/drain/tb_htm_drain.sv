@@ -1514,6 +1514,14 @@ module tb;
     end
   endtask
 
+  // One slot in which only uplink 0 is valid, serving the given row, committed to start soon
+  task automatic uplink0_slot(int dur, int row);
+    make_schedule(1, dur, 100, row, 0);
+    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
+    sh_epoch = tb_at(cycle) + 1500;
+    commit(1);
+  endtask
+
   task automatic fill_rows(int frames_per_voq);
     for (int r = 0; r < NUM_DESTS; r++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1840,10 +1848,7 @@ module tb;
       add_frame(5, 1, 64);
       add_frame(5, 2, 64);
     end
-    make_schedule(1, 40000, 100, 5, 0);
-    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
-    sh_epoch = tb_at(cycle) + 1500;
-    commit(1);
+    uplink0_slot(40000, 5);
     phase("small rounds window", 8300);
     run_cycles(2000);
     s0 = start_count[0];
@@ -1893,10 +1898,7 @@ module tb;
       add_frame(5, 1, $urandom_range(6000, 9216));
       add_frame(5, 2, $urandom_range(6000, 9216));
     end
-    make_schedule(1, 40000, 100, 5, 0);
-    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
-    sh_epoch = tb_at(cycle) + 1500;
-    commit(1);
+    uplink0_slot(40000, 5);
     phase("quantum write", 6000);
     run_cycles(2000);
     csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd300;
@@ -1939,10 +1941,7 @@ module tb;
         add_frame(5, c, $urandom_range(1400, REWRITE_LEN_MAX));
       end
     end
-    make_schedule(1, 64000, 100, 5, 0);
-    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
-    sh_epoch = tb_at(cycle) + 1500;
-    commit(1);
+    uplink0_slot(64000, 5);
     phase("quantum rewrites", 30000);
     window_end = cycle + 28000;
 
@@ -2265,10 +2264,7 @@ module tb;
     qm_accept = accept;
     ready_delay_max = 0;
     for (int k = 0; k < 4000; k++) add_frame(5, 2, 64);
-    make_schedule(1, 40000, 100, 5, 0);
-    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
-    sh_epoch = tb_at(cycle) + 1500;
-    commit(1);
+    uplink0_slot(40000, 5);
     phase("uplink rate window", 8300);
     run_cycles(2000);
     s0 = start_count[0];
@@ -2302,10 +2298,7 @@ module tb;
     csr_tpb = 24'($urandom_range(1000, 5243));
     csr_overhead = 8'($urandom_range(0, 20));
     for (int k = 0; k < 4000; k++) add_frame(5, 2, 65 + (k * 7) % 32);
-    make_schedule(1, 40000, 100, 5, 0);
-    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
-    sh_epoch = tb_at(cycle) + 1500;
-    commit(1);
+    uplink0_slot(40000, 5);
     phase("uplink length window", 8300);
     run_cycles(2000);
     d0 = disp_count[0];
@@ -2377,10 +2370,7 @@ module tb;
     held_row = 9;
     hold_voq = held_row * NUM_CLASSES + 7;
     add_frame(held_row, 7, MAX_FRAME);
-    make_schedule(1, 3000, 100, held_row, 0);
-    for (int u = 1; u < P; u++) sh_valid[0][u] = 1'b0;
-    sh_epoch = tb_at(cycle) + 1500;
-    commit(1);
+    uplink0_slot(3000, held_row);
     phase("held first beat", 6000);
     for (int k = 0; k < 5000 && held_stage < 4; k++) run_cycles(1);
     run_cycles(300);
