@@ -1234,6 +1234,332 @@ task automatic test_wdrr_quantum_rewrite();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// EMPTY ROUNDS AT LINE RATE
+// Classes 1 and 2 share level 6 with quanta below the frame length, so most rounds of the level
+// send nothing. Every uplink serves a row of its own that holds more frames of both classes than
+// one window carries, all enqueued before the schedule starts from idle. Counting the empty
+// rounds must cost no wire time, so every window with that backlog is held to the 95% target.
+localparam int EmptyLevel = 6;
+localparam int EmptyQuantumA = 21;  // class 1
+localparam int EmptyQuantumB = 34;  // class 2
+localparam int EmptyFramesA = 159;  // a row
+localparam int EmptyFramesB = 256;
+localparam int EmptySettleNs = 1000;
+localparam int EmptySlotNs = 2400;
+localparam int EmptyGuardNs = 100;
+localparam int EmptyEpochNs = 1000;
+
+// Most frames of one class that can leave while the other class stays backlogged, out of a
+// given number of frames of one length, by the byte share bound of the round robin
+function automatic int empty_class_most(input int frames, input int len, input int quantum,
+                                        input int other_quantum);
+  real own;
+  real other;
+  own = real'(len) / real'(quantum);
+  other = real'(len) / real'(other_quantum);
+  return int'($floor((1.0 + own + other + real'(frames) * other) / (own + other)));
+endfunction
+
+// Wire time of the frames of the row that waited at the ready, each no longer than the window
+function automatic longint empty_backlog_ns(input int index);
+  window_t w;
+  frame_t f;
+  int row_ids[$];
+  longint capacity_ns;
+  longint total;
+  w = model.windows[index];
+  capacity_ns = w.deadline_ns - w.open_ns;
+  total = 0;
+  if (!model.frames_of_row.exists(w.row)) return 0;
+  row_ids = model.frames_of_row[w.row];
+  foreach (row_ids[k]) begin
+    f = model.frames[row_ids[k]];
+    if (!rate_in_run(row_ids[k]) || f.arrive_last_cycle + EnqueueAllowance > w.open_cycle) continue;
+    if (f.departures > 0 && f.leave_first_cycle <= w.open_cycle) continue;
+    if (model.frame_wire_ns(f.len) <= capacity_ns) total += model.frame_wire_ns(f.len);
+  end
+  return total;
+endfunction
+
+// Rate and tail of every window whose backlog exceeds it
+task automatic empty_check_windows(output int busy, output int first_busy, output real lowest);
+  /*verilator no_inline_task*/
+  int ids[$];
+  int of_class[NumClasses];
+  longint capacity_ns;
+  longint backlog_ns;
+  longint tail_ns;
+  longint max_frame_ns;
+  real rate;
+  real spacing;
+  int gaps[int];
+  int gap;
+  int common;
+  window_t w;
+  busy = 0;
+  first_busy = 0;
+  lowest = 0.0;
+  max_frame_ns = model.frame_wire_ns(MaxFrame);
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    capacity_ns = w.deadline_ns - w.open_ns;
+    backlog_ns = empty_backlog_ns(i);
+    line_frames_of_window(i, ids);
+    if (ids.size() == 0 && backlog_ns == 0) continue;
+    foreach (of_class[c]) of_class[c] = 0;
+    foreach (ids[k]) of_class[model.frames[ids[k]].cls]++;
+    spacing = (ids.size() < 2) ? 0.0 :
+        real'(model.frames[ids[$]].leave_first_cycle - model.frames[ids[0]].leave_first_cycle) /
+        real'(ids.size() - 1);
+    gaps.delete();
+    common = 0;
+    for (int k = 1; k < ids.size(); k++) begin
+      gap = int'(model.frames[ids[k]].leave_first_cycle - model.frames[ids[k-1]].leave_first_cycle);
+      gaps[gap] = gaps.exists(gap) ? gaps[gap] + 1 : 1;
+      if (!gaps.exists(common) || gaps[gap] > gaps[common]) common = gap;
+    end
+    tail_ns = (w.frames > 0) ? w.deadline_ns - w.last_end_ns : capacity_ns;
+    rate = (capacity_ns > 0) ? 100.0 * real'(w.carried_ns) / real'(capacity_ns) : 0.0;
+    $display("uplink %0d row %0d slot %0d: ready at %0d ns, first beat %0d cycles after it, %0d frames (%0d of class 1, %0d of class 2), first beats %.2f cycles apart on average and %0d cycles apart %0d times, %.1f%% of line rate over %0d ns, tail %0d ns, backlog %0d ns",
+             w.uplink, w.row, w.slot_count, w.open_ns,
+             (w.first_beat_cycle < 0) ? -1 : w.first_beat_cycle - w.open_cycle, ids.size(),
+             of_class[1], of_class[2], spacing, common, gaps.exists(common) ? gaps[common] : 0,
+             rate, capacity_ns, tail_ns, backlog_ns);
+    if (backlog_ns <= capacity_ns || capacity_ns <= 0 || w.down_cycle >= 0 ||
+        traffic.sink_mode[w.uplink] > 1)
+      continue;
+    busy++;
+    if (w.slot_count == 1) first_busy++;
+    if (busy == 1 || rate < lowest) lowest = rate;
+    check(rate >= UtilizationPercent, $sformatf(
+          "uplink %0d (row %0d): window of %0d ns from circuit_ready at %0d ns carries %0d frames, %.1f%% of line rate with %0d ns of frames waiting, target %0d%%",
+          w.uplink, w.row, capacity_ns, w.open_ns, ids.size(), rate, backlog_ns,
+          UtilizationPercent));
+    check(tail_ns <= max_frame_ns, $sformatf(
+          "uplink %0d (row %0d): %0d ns unused before the deadline at %0d ns, over one maximum frame (%0d ns)",
+          w.uplink, w.row, tail_ns, w.deadline_ns, max_frame_ns));
+  end
+endtask
+
+// In the first window of an uplink both classes start from a zero deficit with every frame
+// waiting, so the k-th frame of a class leaves in round ceil(bytes of its first k frames /
+// quantum), whichever frame of its VOQ it is. Frames must leave in the order of their rounds.
+task automatic empty_check_rounds(input int quanta[2], output int out_of_order);
+  /*verilator no_inline_task*/
+  int ids[$];
+  longint bytes[2];
+  int round;
+  int last_round;
+  int last_id;
+  int side;
+  int wrong;
+  window_t w;
+  frame_t f;
+  out_of_order = 0;
+  foreach (model.windows[i]) begin
+    w = model.windows[i];
+    if (w.slot_count != 1) continue;
+    line_frames_of_window(i, ids);
+    bytes = '{0, 0};
+    last_round = 0;
+    last_id = -1;
+    wrong = 0;
+    foreach (ids[k]) begin
+      f = model.frames[ids[k]];
+      if (f.cls != 1 && f.cls != 2) continue;
+      side = f.cls - 1;
+      bytes[side] += f.len;
+      round = int'((bytes[side] + quanta[side] - 1) / quanta[side]);
+      if (round >= last_round) begin
+        last_round = round;
+        last_id = ids[k];
+        continue;
+      end
+      wrong++;
+      if (wrong <= 3)
+        check(0, $sformatf(
+              "uplink %0d (row %0d): class %0d frame in cycle %0d belongs to round %0d and leaves after a class %0d frame of round %0d in cycle %0d",
+              w.uplink, w.row, f.cls, f.leave_first_cycle, round, model.frames[last_id].cls,
+              last_round, model.frames[last_id].leave_first_cycle));
+    end
+    $display("uplink %0d row %0d: %0d frames in the first window, %0d rounds of class 1 and %0d of class 2, %0d out of round order",
+             w.uplink, w.row, ids.size(), (bytes[0] + quanta[0] - 1) / quanta[0],
+             (bytes[1] + quanta[1] - 1) / quanta[1], wrong);
+    out_of_order += wrong;
+  end
+endtask
+
+// Bytes of the two classes, in rounds of their quanta, over every stretch of an uplink's frames
+// in which both classes still had frames waiting. The difference is kept in units of one byte
+// over both quanta, so the bound 1 + LA/QA + LB/QB is compared exactly.
+task automatic empty_check_share(input int rows[NUM_PORTS], input int quanta[2],
+                                 output real worst, output int over);
+  /*verilator no_inline_task*/
+  int ids[$];
+  int waiting[2];
+  int longest[2];
+  int side;
+  longint scale;
+  longint bound;
+  longint difference;
+  longint low;
+  longint high;
+  longint low_cycle;
+  longint high_cycle;
+  longint bytes[2];
+  longint low_bytes[2];
+  longint high_bytes[2];
+  int judged;
+  frame_t f;
+  worst = 0.0;
+  over = 0;
+  scale = longint'(quanta[0]) * quanta[1];
+  for (int u = 0; u < NUM_PORTS; u++) begin
+    waiting = '{0, 0};
+    longest = '{0, 0};
+    foreach (model.frames[i]) begin
+      f = model.frames[i];
+      if (!rate_in_run(i) || f.dest != rows[u] || (f.cls != 1 && f.cls != 2)) continue;
+      waiting[f.cls-1]++;
+      if (f.len > longest[f.cls-1]) longest[f.cls-1] = f.len;
+    end
+    bound = scale + longint'(longest[0]) * quanta[1] + longint'(longest[1]) * quanta[0];
+    line_frames_of(u, 0, longint'(cycle), ids);
+    difference = 0;
+    low = 0;
+    high = 0;
+    bytes = '{0, 0};
+    low_bytes = '{0, 0};
+    high_bytes = '{0, 0};
+    low_cycle = (ids.size() > 0) ? model.frames[ids[0]].leave_first_cycle : 0;
+    high_cycle = low_cycle;
+    judged = 0;
+    foreach (ids[k]) begin
+      f = model.frames[ids[k]];
+      if (f.cls != 1 && f.cls != 2) continue;
+      side = f.cls - 1;
+      waiting[side]--;
+      if (waiting[0] == 0 || waiting[1] == 0) break;
+      judged++;
+      bytes[side] += f.len;
+      difference += (side == 0) ? longint'(f.len) * quanta[1] : -longint'(f.len) * quanta[0];
+      if (difference < low) begin
+        low = difference;
+        low_cycle = f.leave_first_cycle;
+        low_bytes = bytes;
+      end
+      if (difference > high) begin
+        high = difference;
+        high_cycle = f.leave_first_cycle;
+        high_bytes = bytes;
+      end
+    end
+    if (real'(high - low) / real'(scale) > worst) worst = real'(high - low) / real'(scale);
+    $display("uplink %0d row %0d: %0d frames judged with both classes waiting, classes up to %.2f rounds apart (bound %.2f)",
+             u, rows[u], judged, real'(high - low) / real'(scale), real'(bound) / real'(scale));
+    if (high - low <= bound) continue;
+    over++;
+    check(0, $sformatf(
+          "uplink %0d (row %0d): between the first beats in cycles %0d and %0d class 1 sent %0d bytes (quantum %0d) and class 2 %0d bytes (quantum %0d), %.2f rounds apart, bound %.2f",
+          u, rows[u], (low_cycle < high_cycle) ? low_cycle : high_cycle,
+          (low_cycle < high_cycle) ? high_cycle : low_cycle,
+          (high_bytes[0] > low_bytes[0]) ? high_bytes[0] - low_bytes[0] :
+          low_bytes[0] - high_bytes[0], quanta[0],
+          (high_bytes[1] > low_bytes[1]) ? high_bytes[1] - low_bytes[1] :
+          low_bytes[1] - high_bytes[1], quanta[1], real'(high - low) / real'(scale),
+          real'(bound) / real'(scale)));
+  end
+endtask
+
+task automatic test_wdrr_empty_rounds();
+  /*verilator no_inline_task*/
+  htm_tb_rng rng;
+  int quanta[2];
+  int counts[2];
+  int len;
+  int rows[NUM_PORTS];
+  int total;
+  int fit;
+  int most;
+  int left;
+  int busy;
+  int first_busy;
+  int out_of_order;
+  int over;
+  real lowest;
+  real worst;
+  longint start_cycle;
+
+  if (!$value$plusargs("quantum_a=%d", quanta[0])) quanta[0] = EmptyQuantumA;
+  if (!$value$plusargs("quantum_b=%d", quanta[1])) quanta[1] = EmptyQuantumB;
+  if (!$value$plusargs("frames_a=%d", counts[0])) counts[0] = EmptyFramesA;
+  if (!$value$plusargs("frames_b=%d", counts[1])) counts[1] = EmptyFramesB;
+  if (!$value$plusargs("frame_len=%d", len)) len = MinFrame;
+  rng = new(seed * 64 + 55);
+  start_cycle = longint'(cycle);
+  exact_drops = 1;
+  ends_with_drain = 0;
+  $display("quanta %0d and %0d bytes, %0d and %0d frames of %0d bytes a row", quanta[0],
+           quanta[1], counts[0], counts[1], len);
+
+  // the row must outlast a window at line rate with both classes waiting
+  fit = int'((EmptySlotNs - EmptyGuardNs - DeficitReadyMinNs) / model.frame_wire_ns(len));
+  check(counts[0] + counts[1] > fit, $sformatf(
+        "stimulus: %0d frames a row, and a window at line rate carries %0d",
+        counts[0] + counts[1], fit));
+  for (int k = 0; k < 2; k++) begin
+    most = empty_class_most(fit, len, quanta[k], quanta[1-k]);
+    check(counts[k] > most, $sformatf(
+          "stimulus: class %0d may send %0d frames in a window at line rate, and the row holds %0d",
+          k + 1, most, counts[k]));
+  end
+
+  tiny_make_room(NUM_PORTS * (counts[0] + counts[1]) * cells_of(len));
+  line_class_service(1, EmptyLevel, quanta[0]);
+  line_class_service(2, EmptyLevel, quanta[1]);
+  line_own_rows(rng, rows);
+
+  // both classes spread evenly over each row, frame n of the row of uplink u from port u + n
+  total = counts[0] + counts[1];
+  for (int n = 0; n < total; n++)
+  foreach (rows[u])
+  model.send_directed((u + n) % NUM_PORTS, rows[u],
+                      ((n + 1) * counts[0] / total > n * counts[0] / total) ? 1 : 2, len);
+  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  wait_ns(EmptySettleNs);
+
+  // one slot for every uplink from idle
+  u_optical.gap_min_ns = DeficitReadyMinNs;
+  u_optical.gap_max_ns = DeficitReadyMaxNs;
+  sched_slot(0, EmptySlotNs, rows);
+  sched_start(1, EmptyEpochNs, EmptyGuardNs);
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  left = 0;
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].fate == FATE_ELIGIBLE &&
+        (model.frames[i].departures == 0 || model.frames[i].out >= NUM_PORTS))
+      left++;
+  check(left == 0, $sformatf("%0d of %0d frames did not leave on their uplink", left,
+                             NUM_PORTS * total));
+
+  empty_check_windows(busy, first_busy, lowest);
+  $display("busy windows: %0d, lowest rate %.1f%% of line rate (target %0d%%)", busy, lowest,
+           UtilizationPercent);
+  check(first_busy == NUM_PORTS, $sformatf(
+        "%0d of %0d first windows had a backlog over their length", first_busy, NUM_PORTS));
+
+  empty_check_rounds(quanta, out_of_order);
+  $display("frames out of round order in the first windows: %0d (target 0)", out_of_order);
+
+  empty_check_share(rows, quanta, worst, over);
+  $display("classes at most %.2f rounds apart, %0d uplinks over the bound (target 0)", worst,
+           over);
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 task automatic tests_line(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -1244,6 +1570,7 @@ task automatic tests_line(input string name, output bit found);
     "drain_start_deficit": test_drain_start_deficit();
     "wdrr_small_quanta": test_wdrr_small_quanta();
     "wdrr_quantum_rewrite": test_wdrr_quantum_rewrite();
+    "wdrr_empty_rounds": test_wdrr_empty_rounds();
     default: found = 1'b0;
   endcase
 endtask
