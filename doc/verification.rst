@@ -627,11 +627,14 @@ These top-level tests of the default build run in both simulators:
   the ports after a lossy fill and takes about 33 to 39 s a run in the simulator.
 * ``prio_strict``, ``prio_strict_wdrr``, ``drain_start_deficit``,
   ``drain_start_deficit_q1611``, ``wdrr_small_quanta``,
-  ``wdrr_quantum_rewrite`` and ``drain_start_after_trunc``, which are short.
+  ``wdrr_quantum_rewrite``, ``wdrr_empty_rounds`` and
+  ``drain_start_after_trunc``, which are short.
 * ``csr_clear_read``, ``reset_ready_sinks``, ``sched_handback_idle``,
   ``commit_alias`` and ``copy_read_last``, which check corner cases at the
-  ports and in the bound checkers in short runs. ``p4_close_stall`` and
-  ``p4_c4k_wdrr_small_quanta`` run in the simulator only, as 4-port builds.
+  ports and in the bound checkers in short runs. ``p4_close_stall``,
+  ``p4_c4k_wdrr_small_quanta`` and the two ``p4_c4k_wdrr_empty_rounds_*``
+  runs are 4-port builds and run in the simulator only, and so do
+  ``wdrr_empty_rounds_q22_21`` and ``wdrr_empty_rounds_q38_47``.
 
 The 48 other top-level tests of the default build run in Verilator only:
 ``uniform``, ``backpressure``, ``errors``, ``pfc``, ``backlog``, ``starve``,
@@ -1393,6 +1396,19 @@ rewrite            row of its own in one slot of 40 us. Port u sends 62 frames o
                    other is bounded, writes must land at every cycle offset within the
                    shortest frame after a first beat, and at least 40 runs of each
                    class must be measured
+wdrr_empty\_       classes 1 and 2 at ``PRIO`` 6 with ``WDRR_QUANTUM`` of 21 and 34
+rounds             bytes. Uplink u serves a random row of its own, which holds 159
+                   frames of class 1 and 256 of class 2, all of 64 bytes, sent from
+                   the ports in turn before a schedule starts from idle with one slot
+                   of 2,400 ns (``GUARD_NS`` 100). ``circuit_ready`` comes 3 to 6
+                   cycles after the boundary. Every window whose backlog exceeds it
+                   must carry at least 95% of line rate with a tail of at most one
+                   maximum frame, frames of the first window must leave in the order
+                   of their rounds, and over every stretch of an uplink's frames in
+                   which both classes had frames waiting the classes may differ by at
+                   most 1 + L_A/Q_A + L_B/Q_B rounds. Also run with quanta 22/21 and
+                   38/47, and at NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096 with
+                   45/34 and 50/24, with frame counts given as plusargs
 =================  =====================================================================
 
 The judgement is made from the frames the testbench sent and saw leave. The
@@ -1427,6 +1443,32 @@ simulator and 15 in Verilator. Each run takes under 10,000 cycles.
 ``wdrr_small_quanta`` judges 24 gaps in both simulators, none over 26 cycles
 and the largest 5 cycles, with no frame out of round order. Its 4-port run
 ``p4_c4k_wdrr_small_quanta.sim`` judges 12 gaps, the largest 1 cycle.
+
+In ``wdrr_empty_rounds`` each class holds more frames than it can send in a
+window at line rate by the share bound, so both classes stay backlogged
+through a first window that runs at line rate. Its rounds are exact in the
+first window because both deficits start at zero with every frame waiting,
+so the k-th frame of a class goes in round ceil(bytes of its first k frames /
+quantum). With the RTL as it stands every run fails the rate target, with no
+frame out of round order and the share within its bound:
+
+=================================  ==============  ====================================
+run                                rate            first window of an uplink
+=================================  ==============  ====================================
+wdrr_empty_rounds (21/34)          57.2 to 57.5%   187 to 188 frames, mostly 8 cycles
+                                                   apart
+wdrr_empty_rounds_q22_21           44.0%           144 frames, mostly 9 cycles apart
+wdrr_empty_rounds_q38_47           86.7 to 87.1%   284 to 285 frames, mostly 3 cycles
+                                                   apart
+p4_c4k_wdrr_empty_rounds_q45_34    79.4 to 79.7%   260 to 261 frames, mostly 3 cycles
+                                                   apart
+p4_c4k_wdrr_empty_rounds_q50_24    83.0 to 83.3%   272 frames, mostly 3 cycles apart
+=================================  ==============  ====================================
+
+With quanta of 64 and 128 bytes (``+quantum_a=64 +quantum_b=128``), which
+leave no round empty, the same stimulus passes at 108.6 to 109.3% of line
+rate, with first beats 3 cycles apart. ``wdrr_empty_rounds`` gives the same
+figures in Verilator, and each run takes about 4,500 to 6,000 cycles.
 
 The bound of ``wdrr_quantum_rewrite`` follows from the round robin rule. A
 turn sends at most its deficit plus one quantum, and the deficit a turn leaves
