@@ -626,6 +626,163 @@ task automatic test_pkt_small_quantum(input int quantum);
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
+// PACKET PATH, EMPTY ROUNDS
+// Classes 1 and 2 share one level with quanta below their frames, so most rounds of the packet
+// path find no class that can send. The frames wait in two rows with starvation off, and the
+// four VOQs then move to the packet path together.
+localparam int EmptyLevel = 6;
+localparam int EmptyQuantumA = 117;  // class 1
+localparam int EmptyQuantumB = 66;  // class 2
+localparam int EmptyLen = 200;
+localparam int EmptyFrames = 200;  // of each class, over both rows
+localparam int EmptyFirstRow = 1;
+localparam int EmptyRows = 2;
+localparam int EmptyStarveNs = 300;
+localparam int EmptySettleNs = 1000;
+localparam int EmptyEdgeCycles = 2;
+
+task automatic test_pkt_empty_rounds();
+  /*verilator no_inline_task*/
+  int classes[2];
+  int quanta[2];
+  int len;
+  int frames;
+  longint start_cycle;
+  int ids[$];
+  int measured[$];
+  longint first_of_voq[int];
+  longint last_of_class[int];
+  longint voq;
+  longint from_cycle;
+  longint to_cycle;
+  longint span_cycles;
+  longint wire_bytes;
+  longint served[2];
+  real rounds[2];
+  real bound;
+  real pct;
+  real limit_pct;
+  real line_spacing;
+  int gap;
+  int gap_min;
+  int gap_max;
+  int gaps_over;
+  frame_t f;
+
+  if (!$value$plusargs("pkt_quantum1=%d", quanta[0])) quanta[0] = EmptyQuantumA;
+  if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = EmptyQuantumB;
+  if (!$value$plusargs("pkt_len=%d", len)) len = EmptyLen;
+  if (!$value$plusargs("pkt_frames=%d", frames)) frames = EmptyFrames;
+  classes = '{1, 2};
+  start_cycle = longint'(cycle);
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  tiny_make_room(2 * frames * cells_of(len));
+  foreach (classes[k]) line_class_service(classes[k], EmptyLevel, quanta[k]);
+
+  // backlog from the ports in turn, with no schedule and STARVE_NS zero
+  for (int n = 0; n < 2 * frames; n++)
+    model.send_directed(n % NUM_PORTS, EmptyFirstRow + (n / 2) % EmptyRows, classes[n%2], len);
+  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  wait_ns(EmptySettleNs);
+
+  // both classes starve onto the packet path
+  foreach (classes[k]) begin
+    model.starve_ns[classes[k]] = EmptyStarveNs;
+    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), EmptyStarveNs);
+  end
+  drain(drain_limit_ns);
+  sched_final_checks();
+
+  foreach (model.frames[i])
+    if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == NUM_PORTS)
+      ids.push_back(i);
+  ids.sort() with (model.frames[item].leave_first_cycle);
+  check(ids.size() == 2 * frames, $sformatf(
+        "%0d of %0d frames left on the packet path", ids.size(), 2 * frames));
+
+  // Both classes hold frames from the first start by which every VOQ has started a frame on the
+  // packet path, until the start of the last frame of the class that runs out first.
+  foreach (ids[k]) begin
+    f = model.frames[ids[k]];
+    voq = (longint'(f.dest) << 3) | f.cls;
+    if (!first_of_voq.exists(voq)) first_of_voq[voq] = f.leave_first_cycle;
+    last_of_class[f.cls] = f.leave_first_cycle;
+  end
+  check(first_of_voq.num() == 2 * EmptyRows && last_of_class.num() == 2, $sformatf(
+        "%0d VOQs and %0d classes reached the packet path", first_of_voq.num(),
+        last_of_class.num()));
+  from_cycle = 0;
+  foreach (first_of_voq[v]) if (first_of_voq[v] > from_cycle) from_cycle = first_of_voq[v];
+  to_cycle = -1;
+  foreach (last_of_class[c])
+    if (to_cycle < 0 || last_of_class[c] < to_cycle) to_cycle = last_of_class[c];
+  measured = ids.find(item) with (model.frames[item].leave_first_cycle >= from_cycle &&
+                                  model.frames[item].leave_first_cycle <= to_cycle);
+  check(measured.size() > 1, $sformatf(
+        "no interval with both classes on the packet path (cycles %0d to %0d)", from_cycle,
+        to_cycle));
+  if (measured.size() < 2) return;
+
+  // rate over the interval, every frame but the last against the span of their first beats
+  span_cycles = to_cycle - from_cycle;
+  wire_bytes = 0;
+  for (int k = 0; k + 1 < measured.size(); k++)
+    wire_bytes += model.frames[measured[k]].len + FrameOverhead;
+  pct = rate_pct(real'(wire_bytes) / (real'(span_cycles) * RateNsPerCycle));
+
+  // Both ends are first beats, which fall on whole cycles, so a block at exactly line rate can
+  // show up to one cycle more at each end. We allow those two cycles and nothing else.
+  limit_pct = 100.0 * real'(span_cycles) / real'(span_cycles + EmptyEdgeCycles);
+
+  line_spacing = real'(len + FrameOverhead) / RateLineBytesPerNs / RateNsPerCycle;
+  gap_min = -1;
+  gap_max = 0;
+  gaps_over = 0;
+  for (int k = 1; k < measured.size(); k++) begin
+    gap = int'(model.frames[measured[k]].leave_first_cycle -
+               model.frames[measured[k-1]].leave_first_cycle);
+    if (gap_min < 0 || gap < gap_min) gap_min = gap;
+    if (gap > gap_max) gap_max = gap;
+    if (real'(gap) > line_spacing + 1.0) gaps_over++;
+  end
+  $display("packet path, quanta %0d and %0d, %0d-byte frames: %0d frames from cycle %0d to %0d, %.2f%% of line rate (target 100%%, at least %.2f%% for the edges)",
+           quanta[0], quanta[1], len, measured.size(), from_cycle, to_cycle, pct, limit_pct);
+  $display("first beats %0d to %0d cycles apart, %.2f on average, %0d gaps over %.2f (line rate needs %.2f on average)",
+           gap_min, gap_max, real'(span_cycles) / real'(measured.size() - 1), gaps_over,
+           line_spacing + 1.0, line_spacing);
+  check(pct >= limit_pct, $sformatf(
+        "packet path at %.2f%% of line rate with both classes backlogged, quanta %0d and %0d, %0d-byte frames",
+        pct, quanta[0], quanta[1], len));
+
+  // Byte shares against the deficit round robin bound of the interface specification (Service
+  // order on an uplink), 1 + L/QA + L/QB rounds
+  foreach (served[k]) served[k] = 0;
+  foreach (measured[k]) begin
+    f = model.frames[measured[k]];
+    foreach (classes[j]) if (f.cls == classes[j]) served[j] += f.len;
+  end
+  bound = 1.0 + real'(len) / real'(quanta[0]) + real'(len) / real'(quanta[1]);
+  foreach (rounds[k]) begin
+    rounds[k] = real'(served[k]) / real'(quanta[k]);
+    $display("class %0d, quantum %0d: %0d bytes, %.2f rounds", classes[k], quanta[k], served[k],
+             rounds[k]);
+  end
+  $display("rounds apart: %.2f (bound %.2f)", (rounds[0] > rounds[1]) ? rounds[0] - rounds[1] :
+           rounds[1] - rounds[0], bound);
+  check(rounds[0] - rounds[1] <= bound && rounds[1] - rounds[0] <= bound, $sformatf(
+        "classes %0d and %0d served %.2f and %.2f rounds of their quanta on the packet path",
+        classes[0], classes[1], rounds[0], rounds[1]));
+  rate_report_flows();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
 // RECLAIM
 // Every frame discarded at its end or earlier: error bit, runt or oversize.
 task automatic test_rate_reclaim();
@@ -804,6 +961,7 @@ task automatic tests_rate(input string name, output bit found);
     "rate_reclaim": test_rate_reclaim();
     "pkt_small_quantum": test_pkt_small_quantum(256);
     "pkt_small_quantum64": test_pkt_small_quantum(64);
+    "pkt_empty_rounds": test_pkt_empty_rounds();
     "rate_errors": test_rate_errors();
     default: found = 1'b0;
   endcase
