@@ -1949,26 +1949,129 @@ endtask
 // at the ready must send its first beat within DrainStartLimit cycles of it.
 localparam int StartBus60TrafficNs = 32000;
 localparam int StartBus60FitLeadNs = 48;  // selection lead at the ready, nothing selected yet
+localparam int StartBus60Printed = 12;  // late windows printed in full
 
-// A frame of the row that had arrived EnqueueAllowance cycles before the ready, had not left
-// by then and meets the selection rule at the ready. Frames that never left were discarded.
-function automatic bit sched_start_bus60_fits(input int index);
-  window_t w;
+// CELL WAITS
+// A cell that does not wait is written a fixed lag after the beat that completes it, and the
+// smallest lag of the run is taken as that lag. A cell queued behind one that waited is also
+// written late, so its frame is left out as well, which can only leave windows unjudged.
+bit start_bus60_waited[int];  // frames with a cell written after that lag
+longint start_bus60_write_lag;
+
+// Cycle of the beat that completes a cell, for a frame whose beats came back to back
+function automatic longint sched_cell_last_beat(input int id, input int index);
+  int beats;
+  int beat;
+  beats = (model.frames[id].len + BeatBytes - 1) / BeatBytes;
+  beat = (2 * index + 1 < beats - 1) ? 2 * index + 1 : beats - 1;
+  return model.frames[id].arrive_last_cycle - (beats - 1) + beat;
+endfunction
+
+function automatic bit sched_cell_judged(input cell_write_t c);
   frame_t f;
+  if (c.id < 0) return 0;
+  f = model.frames[c.id];
+  if (f.arrive_last_cycle < 0 || f.arrive_first_cycle < 0) return 0;
+  if (c.index == cells_of(f.len) - 1) return 1;
+  return f.arrive_last_cycle - f.arrive_first_cycle == (f.len + BeatBytes - 1) / BeatBytes - 1;
+endfunction
+
+task automatic sched_find_cell_waits();
+  /*verilator no_inline_task*/
+  cell_write_t c;
+  longint lag;
+  start_bus60_waited.delete();
+  start_bus60_write_lag = 1 << 30;
+  foreach (model.log_writes[i]) begin
+    c = model.log_writes[i];
+    if (!sched_cell_judged(c)) continue;
+    lag = c.cycle - sched_cell_last_beat(c.id, c.index);
+    if (lag < start_bus60_write_lag) start_bus60_write_lag = lag;
+  end
+  foreach (model.log_writes[i]) begin
+    c = model.log_writes[i];
+    if (sched_cell_judged(c) &&
+        c.cycle - sched_cell_last_beat(c.id, c.index) > start_bus60_write_lag)
+      start_bus60_waited[c.id] = 1;
+  end
+  if (model.log_writes.size() == 0)
+    $display("cell writes not seen, frames whose cells waited cannot be told apart");
+  else
+    $display("cell write lag %0d cycles, %0d frames with a cell written later", start_bus60_write_lag,
+             start_bus60_waited.size());
+endtask
+
+// A frame fits at the ready when it was enqueued, its last beat came EnqueueAllowance cycles
+// before the ready with none of its cells waiting, it had not started by then and it meets the
+// selection rule at the ready with nothing selected before it.
+function automatic bit sched_start_bus60_fit(input window_t w, input frame_t f);
+  return f.departures > 0 && !start_bus60_waited.exists(f.id) &&
+      f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle && f.leave_first_cycle > w.open_cycle &&
+      w.open_ns + StartBus60FitLeadNs + model.frame_wire_ns(f.len) <= w.deadline_ns - SelectMarginNs;
+endfunction
+
+function automatic int sched_start_bus60_fits(input int index);
+  window_t w;
   int row_ids[$];
+  int n;
   w = model.windows[index];
   if (!model.frames_of_row.exists(w.row)) return 0;
   row_ids = model.frames_of_row[w.row];
+  n = 0;
+  foreach (row_ids[k]) if (sched_start_bus60_fit(w, model.frames[row_ids[k]])) n++;
+  return n;
+endfunction
+
+// The frame whose first beat opened the window on its uplink, or -1
+function automatic int sched_first_frame_of(input int index);
+  window_t w;
+  int row_ids[$];
+  w = model.windows[index];
+  if (w.first_beat_cycle < 0 || !model.frames_of_row.exists(w.row)) return -1;
+  row_ids = model.frames_of_row[w.row];
+  foreach (row_ids[k])
+  if (model.frames[row_ids[k]].out == w.uplink &&
+      model.frames[row_ids[k]].leave_first_cycle == w.first_beat_cycle)
+    return row_ids[k];
+  return -1;
+endfunction
+
+task automatic sched_print_late_start(input int index, input int fitting);
+  /*verilator no_inline_task*/
+  window_t w;
+  frame_t f;
+  int first;
+  int row_ids[$];
+  longint last_arrival;
+  bit [NumClasses-1:0] class_seen;
+  string classes;
+  w = model.windows[index];
+  row_ids = model.frames_of_row[w.row];
+  last_arrival = -1;
+  class_seen = '0;
   foreach (row_ids[k]) begin
     f = model.frames[row_ids[k]];
-    if (f.departures > 0 && f.arrive_last_cycle + EnqueueAllowance <= w.open_cycle &&
-        f.leave_first_cycle > w.open_cycle &&
-        w.open_ns + StartBus60FitLeadNs + model.frame_wire_ns(f.len) <=
-        w.deadline_ns - SelectMarginNs)
-      return 1;
+    if (!sched_start_bus60_fit(w, f)) continue;
+    class_seen[f.cls] = 1;
+    if (f.arrive_last_cycle > last_arrival) last_arrival = f.arrive_last_cycle;
   end
-  return 0;
-endfunction
+  for (int c = 0; c < NumClasses; c++) if (class_seen[c]) classes = {classes, $sformatf(" %0d", c)};
+  first = sched_first_frame_of(index);
+  if (first < 0) begin
+    $display("late window: uplink %0d row %0d slot %0d, ready in cycle %0d, no first beat in the window",
+             w.uplink, w.row, w.slot, w.open_cycle);
+  end else begin
+    f = model.frames[first];
+    $display("late window: uplink %0d row %0d slot %0d, ready in cycle %0d, first beat in cycle %0d (%0d cycles)",
+             w.uplink, w.row, w.slot, w.open_cycle, w.first_beat_cycle,
+             w.first_beat_cycle - w.open_cycle);
+    $display("  first frame %0d: class %0d, %0d bytes, port %0d, last beat in cycle %0d (%0d cycles before the ready)%s",
+             first, f.cls, f.len, f.port, f.arrive_last_cycle, w.open_cycle - f.arrive_last_cycle,
+             sched_start_bus60_fit(w, f) ? "" : ", not one that fits");
+  end
+  $display("  %0d frames fit at the ready, of classes%s, the last with its last beat %0d cycles before it",
+           fitting, classes, w.open_cycle - last_arrival);
+endtask
 
 task automatic test_sched_start_bus60();
   /*verilator no_inline_task*/
@@ -1976,6 +2079,7 @@ task automatic test_sched_start_bus60();
   int order[2*NUM_PORTS];
   int pick;
   int swap;
+  int fitting;
   int measured;
   int late;
   int apart;
@@ -2019,8 +2123,9 @@ task automatic test_sched_start_bus60();
   sched_stop_traffic();
   drain(drain_limit_ns);
   sched_final_checks();
+  sched_find_cell_waits();
 
-  // every window, then those whose row held a frame that fits
+  // windows opened in their boundary cycle, then those whose row held a frame that fits
   measured = 0;
   late = 0;
   apart = 0;
@@ -2029,25 +2134,30 @@ task automatic test_sched_start_bus60();
   foreach (model.windows[i]) begin
     w = model.windows[i];
     if (cycle_to_ns(w.open_cycle - 1) >= w.slot_start_ns || w.open_ns < w.slot_start_ns) apart++;
-    if (w.down_cycle >= 0 || traffic.sink_mode[w.uplink] != 0 || !sched_start_bus60_fits(i))
-      continue;
+    if (w.down_cycle >= 0 || traffic.sink_mode[w.uplink] != 0) continue;
+    fitting = sched_start_bus60_fits(i);
+    if (fitting == 0) continue;
     measured++;
     start = sched_drain_start_of(i);
     if (start > worst) begin
       worst = start;
       worst_index = i;
     end
-    if (start > DrainStartLimit) late++;
+    if (start > DrainStartLimit) begin
+      late++;
+      if (late <= StartBus60Printed) sched_print_late_start(i, fitting);
+    end
     check(start <= DrainStartLimit, $sformatf(
-          "uplink %0d row %0d: first beat %0d cycles after circuit_ready in cycle %0d",
-          w.uplink, w.row, start, w.open_cycle));
+          "uplink %0d row %0d: first beat %0d cycles after circuit_ready in cycle %0d", w.uplink,
+          w.row, start, w.open_cycle));
   end
   check(apart == 0, $sformatf("%0d windows opened outside their boundary cycle", apart));
   $display("windows with a frame that fits at the ready: %0d of %0d, %0d later than %0d cycles",
            measured, model.windows.size(), late, DrainStartLimit);
   if (worst_index >= 0)
-    $display("drain start max: %0d cycles (uplink %0d, row %0d, target %0d)", worst,
-             model.windows[worst_index].uplink, model.windows[worst_index].row, DrainStartLimit);
+    $display("drain start max: %0d cycles (uplink %0d, row %0d, ready in cycle %0d, target %0d)",
+             worst, model.windows[worst_index].uplink, model.windows[worst_index].row,
+             model.windows[worst_index].open_cycle, DrainStartLimit);
   check(measured >= 8 * NUM_PORTS, $sformatf(
         "only %0d windows had a frame that fits at the ready", measured));
 endtask
