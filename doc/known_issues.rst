@@ -83,6 +83,18 @@ temporary list line, ``sched_drain_start_bus`` gives one window of 27 cycles
   row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
   [0-9]+$``. The same test with seed 61: one window of 25 cycles (uplink 2,
   row 13). Seeds 56 and 52 give 23 and 24 cycles at most and pass.
+* ``top.sched_start_bus60_s45.sim`` fails on ``check failed: uplink [0-9]+
+  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
+  [0-9]+$``. Two windows of the first boundary, 26 cycles (uplink 6, row 3)
+  and 25 cycles (uplink 3, row 8).
+* ``top.sched_start_bus60_s23.sim`` fails on ``check failed: uplink [0-9]+
+  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
+  [0-9]+$``. Four windows at two boundaries, 25 and 26 cycles.
+* ``top.sched_start_bus60_s24.sim`` fails on ``check failed: uplink [0-9]+
+  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
+  [0-9]+$``. Two windows, 28 cycles (uplink 2, row 13) and 25 cycles
+  (uplink 6, row 12). In every late window of these runs the first frame
+  was of class 7 and had arrived more than 400 cycles before the ready.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
 uplink carries 65-byte frames of one VOQ at 94.10% to 96.19% of line rate
@@ -375,11 +387,13 @@ Weaknesses
   has settled, up to about 25 ns late, so the packet path can start a frame of
   that row after the point ``HANDBACK_NS`` before the boundary. Found by
   reading the RTL, not measured.
-* ``sched_start_bus60`` judges a window without the clause of the Targets
-  that none of the fitting frame's cells waited, which the ports do not show.
-  In the late windows traced, the fitting frame was dispatched within a few
-  cycles of the ready and the delay came after the dispatch, in the queue
-  manager and the read path.
+* ``sched_start_bus60`` tells that a cell waited from the cell writes at the
+  ingress boundary. The smallest lag from the beat that completes a cell to
+  its write is taken as the lag of a cell that did not wait (3 cycles in every
+  run). A cell queued behind one that waited is written late too, so its
+  frame is also left out. This can only leave a window unjudged. A netlist
+  has no such boundary, and there every frame is taken as one whose cells
+  did not wait.
 * On the packet path, with every class backlogged, the bytes of two classes
   with equal quanta can differ by up to about 20 KB over 24 us with frames of
   6,000 to 9,216 bytes (``pkt_small_quantum``), more than deficit round robin

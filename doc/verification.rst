@@ -350,7 +350,7 @@ sched_start_bus60        two slots of 2 us with a guard of 100 ns, uplink u serv
                          cycle. Each window whose row holds, at the ready, a frame that
                          fits as the Targets define it must send its first beat within
                          24 cycles, and at least 64 windows must qualify. Seeds 56, 53,
-                         61 and 52
+                         61, 52, 45, 23 and 24
 =======================  ===================================================================
 
 Every schedule test prints the cycles it took from the start of the test
