@@ -7,6 +7,7 @@ module htm_qm_clink (
     ing_qm_link_next,
     qm_ing_link_ready,
     lnk_rd_valid,
+    lnk_rd_first,
     lnk_rd_cell,
     lnk_rd_bank,
     lnk_rd_granted,
@@ -44,6 +45,7 @@ module htm_qm_clink (
 
   // WALKER LINK READS
   input wire [NUM_READERS-1:0] lnk_rd_valid;
+  input wire [NUM_OUTPUTS-1:0] lnk_rd_first;  // the even chain's read holds a first request
   input wire [NUM_READERS*CELL_W-1:0] lnk_rd_cell;
   input wire [NUM_READERS*NUM_BANKS-1:0] lnk_rd_bank;  // one-hot
   output wire [NUM_READERS-1:0] lnk_rd_granted;
@@ -52,7 +54,8 @@ module htm_qm_clink (
 
   // Every held write requests its bank, and a bank with a write request grants
   // no read. A read therefore never overtakes a write that transferred before
-  // it was granted.
+  // it was granted. The one exception is a first read (below), which waits only
+  // for the writes held at its bank when it was raised.
 
   reg [NUM_PORTS-1:0] link_ready_q;
   reg [NUM_WRITERS-1:0] wslot_valid_q;
@@ -117,11 +120,60 @@ module htm_qm_clink (
 
   assign qm_ing_link_ready = link_ready_q;
 
+  // FIRST READS
+  // A first read notes the slots that hold a write to its bank when it is raised, and once
+  // those have been granted it may go ahead of newer writes. Its own entry was written
+  // before the frame was enqueued, so no newer write can name it.
+  reg [NUM_OUTPUTS*NUM_WRITERS-1:0] first_older_q;
+  reg [NUM_OUTPUTS-1:0] first_seen_q;
+  reg [NUM_OUTPUTS-1:0] first_clear_q;  // no older write waits at the read's bank
+  wire [NUM_OUTPUTS-1:0] first_req;
+
+  genvar o;
+  generate
+    for (o = 0; o < NUM_OUTPUTS; o = o + 1) begin : g_first
+      localparam EVEN = o * 2;
+      wire raised = lnk_rd_valid[EVEN] && lnk_rd_first[o] && !lnk_rd_granted[EVEN];
+      wire [BANK_W-1:0] read_bank = lnk_rd_cell[EVEN*CELL_W+INDEX_W+:BANK_W];
+      reg [NUM_WRITERS-1:0] same_bank;
+      wire [NUM_WRITERS-1:0] older_next;
+      integer i;
+
+      always @(*) begin
+        for (i = 0; i < NUM_WRITERS; i = i + 1) begin
+          same_bank[i] = wslot_valid_q[i] && (wslot_cell_q[i*CELL_W+INDEX_W+:BANK_W] == read_bank);
+        end
+      end
+
+      assign older_next = (first_seen_q[o] ? first_older_q[o*NUM_WRITERS+:NUM_WRITERS] : same_bank) &
+          ~wslot_granted;
+      assign first_req[o] = lnk_rd_valid[EVEN] && lnk_rd_first[o] && first_clear_q[o];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          first_seen_q[o]  <= 1'b0;
+          first_clear_q[o] <= 1'b0;
+        end else begin
+          first_seen_q[o]  <= raised;
+          first_clear_q[o] <= raised && (older_next == {NUM_WRITERS{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        first_older_q[o*NUM_WRITERS+:NUM_WRITERS] <= older_next;
+      end
+    end
+  endgenerate
+
   // BANK ARBITRATION
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
       wire [NUM_WRITERS-1:0] bank_wr_req;
       wire [NUM_READERS-1:0] bank_rd_req;
+      wire [NUM_OUTPUTS-1:0] bank_first_req;
+      wire [NUM_OUTPUTS-1:0] bank_first_pick;
+      wire [NUM_READERS-1:0] bank_first_grant;
+      reg bank_first_took_q;  // a first read went ahead of a waiting write
       wire [NUM_WRITERS-1:0] bank_wr_pick;
       wire [NUM_READERS-1:0] bank_rd_pick;
       reg [INDEX_W-1:0] bank_addr;
@@ -142,6 +194,12 @@ module htm_qm_clink (
             !rd_grant_q[b*NUM_READERS+r];
       end
 
+      for (o = 0; o < NUM_OUTPUTS; o = o + 1) begin : g_first_req
+        assign bank_first_req[o] = first_req[o] && bank_rd_req[2*o];
+        assign bank_first_grant[2*o] = bank_first_pick[o];
+        assign bank_first_grant[2*o+1] = 1'b0;
+      end
+
       // Requesters are arbitrated in a tree: the two slots of a port, or the
       // two chains of a walker, form a pair, and two pairs a quad. A round
       // robin picks a quad, and at each level below it the member that was not
@@ -158,6 +216,8 @@ module htm_qm_clink (
       wire [NUM_RD_QUADS-1:0] bank_rd_quad_req;
       wire [NUM_WR_QUADS-1:0] bank_wr_quad_pick;
       wire [NUM_RD_QUADS-1:0] bank_rd_quad_pick;
+      // A first read takes the bank from a waiting write at most every other cycle.
+      wire bank_first_any = (|bank_first_req) && !(bank_first_took_q && bank_wr_any);
 
       for (g = 0; g < NUM_WR_PAIRS; g = g + 1) begin : g_wr_pair
         wire [1:0] pair_req = bank_wr_req[2*g+:2];
@@ -246,7 +306,7 @@ module htm_qm_clink (
           .clk   (clk),
           .rst_n (rst_n),
           .req   (bank_wr_quad_req),
-          .accept(bank_wr_any),
+          .accept(bank_wr_any && !bank_first_any),
           .grant (bank_wr_quad_pick)
       );
 
@@ -256,13 +316,32 @@ module htm_qm_clink (
           .clk   (clk),
           .rst_n (rst_n),
           .req   (bank_rd_quad_req),
-          .accept(!bank_wr_any),
+          .accept(!bank_wr_any && !bank_first_any),
           .grant (bank_rd_quad_pick)
       );
 
-      // Writes go first
-      assign wr_grant[b*NUM_WRITERS+:NUM_WRITERS] = bank_wr_pick;
-      assign rd_grant[b*NUM_READERS+:NUM_READERS] = bank_wr_any ? {NUM_READERS{1'b0}} : bank_rd_pick;
+      htm_rr_arb #(
+          .N(NUM_OUTPUTS)
+      ) u_first_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (bank_first_req),
+          .accept(bank_first_any),
+          .grant (bank_first_pick)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_first_took_q <= 1'b0;
+        end else begin
+          bank_first_took_q <= bank_first_any && bank_wr_any;
+        end
+      end
+
+      // First reads, then writes, then the other reads
+      assign wr_grant[b*NUM_WRITERS+:NUM_WRITERS] = bank_first_any ? {NUM_WRITERS{1'b0}} : bank_wr_pick;
+      assign rd_grant[b*NUM_READERS+:NUM_READERS] = bank_first_any ? bank_first_grant :
+          (bank_wr_any ? {NUM_READERS{1'b0}} : bank_rd_pick);
 
       // ACCESS
       always @(*) begin

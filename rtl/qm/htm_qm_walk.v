@@ -79,6 +79,7 @@ module htm_qm_walk (
   input wire [NUM_OUTPUTS-1:0] rd_qm_tail_ready;
 
   wire [          NUM_READERS-1:0] lnk_rd_valid;
+  wire [          NUM_OUTPUTS-1:0] lnk_rd_first;
   wire [   NUM_READERS*CELL_W-1:0] lnk_rd_cell;
   wire [NUM_READERS*NUM_BANKS-1:0] lnk_rd_bank;
   wire [          NUM_READERS-1:0] lnk_rd_granted;
@@ -104,6 +105,7 @@ module htm_qm_walk (
       .ing_qm_link_next (ing_qm_link_next),
       .qm_ing_link_ready(qm_ing_link_ready),
       .lnk_rd_valid     (lnk_rd_valid),
+      .lnk_rd_first     (lnk_rd_first),
       .lnk_rd_cell      (lnk_rd_cell),
       .lnk_rd_bank      (lnk_rd_bank),
       .lnk_rd_granted   (lnk_rd_granted),
@@ -146,6 +148,7 @@ module htm_qm_walk (
           .tail_class       (qm_rd_tail_class[o*CLASS_W+:CLASS_W]),
           .tail_ready       (rd_qm_tail_ready[o]),
           .lnk_rd_valid     (lnk_rd_valid[o*CHAINS+:CHAINS]),
+          .lnk_rd_first     (lnk_rd_first[o]),
           .lnk_rd_cell      (lnk_rd_cell[o*CHAINS*CELL_W+:CHAINS*CELL_W]),
           .lnk_rd_bank      (lnk_rd_bank[o*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
           .lnk_rd_granted   (lnk_rd_granted[o*CHAINS+:CHAINS]),

@@ -7,6 +7,7 @@ module htm_qm_walk_ctx (
     load_voq,
     load_seq,
     load_room,
+    first_en,
     drop_en,
     keep_a_valid,
     keep_a_seq,
@@ -25,6 +26,7 @@ module htm_qm_walk_ctx (
     ctx_idle,
     head_seq_hit,
     lnk_rd_valid,
+    lnk_rd_first,
     lnk_rd_cell,
     lnk_rd_bank,
     lnk_rd_granted,
@@ -70,6 +72,7 @@ module htm_qm_walk_ctx (
   input wire [VOQ_W-1:0] load_voq;
   input wire [SEQ_W-1:0] load_seq;
   output wire load_room;  // a frame may be loaded now
+  input wire first_en;  // a load into empty chains may mark its first link read
 
   // KEPT FRAMES
   // With drop_en, only the walk and the cells of the kept frames go on.
@@ -101,6 +104,7 @@ module htm_qm_walk_ctx (
 
   // LINK READS, ONE PER CHAIN
   output wire [CHAINS-1:0] lnk_rd_valid;
+  output wire lnk_rd_first;  // the even chain's read holds the frame's first request
   output wire [CHAINS*CELL_W-1:0] lnk_rd_cell;
   output wire [CHAINS*NUM_BANKS-1:0] lnk_rd_bank;
   input wire [CHAINS-1:0] lnk_rd_granted;
@@ -296,7 +300,23 @@ module htm_qm_walk_ctx (
     end
   endgenerate
 
+  // FIRST LINK READ
+  // Cell 0 of a frame loaded into empty chains waits for its own link read, and nothing is queued
+  // ahead of it, so that read may go ahead of newer link writes at its bank.
+  reg first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+    end else if (ctx_abandon || lnk_rd_granted[0]) begin
+      first_q <= 1'b0;
+    end else if (load) begin
+      first_q <= first_en && head_three && (&chain_empty);
+    end
+  end
+
   assign lnk_rd_valid = fetch_req_q;
+  assign lnk_rd_first = first_q;
   assign lnk_rd_cell  = fetch_cell_q;
   assign lnk_rd_bank  = fetch_bank_q;
 

@@ -24,6 +24,7 @@ module htm_qm_walker (
     tail_class,
     tail_ready,
     lnk_rd_valid,
+    lnk_rd_first,
     lnk_rd_cell,
     lnk_rd_bank,
     lnk_rd_granted,
@@ -86,6 +87,7 @@ module htm_qm_walker (
 
   // LINK READS, ONE PER CHAIN
   output wire [CHAINS-1:0] lnk_rd_valid;
+  output wire lnk_rd_first;  // the even chain's read holds the first request of a frame
   output wire [CHAINS*CELL_W-1:0] lnk_rd_cell;
   output wire [CHAINS*NUM_BANKS-1:0] lnk_rd_bank;
   input wire [CHAINS-1:0] lnk_rd_granted;
@@ -144,6 +146,7 @@ module htm_qm_walker (
   wire [2*SEQ_W-1:0] wc_seq;
   wire [1:0] wc_idle;
   wire [2*CHAINS-1:0] wc_rd_valid;
+  wire [1:0] wc_rd_first;
   wire [2*CHAINS*CELL_W-1:0] wc_rd_cell;
   wire [2*CHAINS*NUM_BANKS-1:0] wc_rd_bank;
   wire [2*CHAINS-1:0] wc_rd_granted;
@@ -280,6 +283,7 @@ module htm_qm_walker (
           .load_voq         (wc_load_frame[k*FRAME_W+DESC_W+:VOQ_W]),
           .load_seq         (wc_load_frame[k*FRAME_W+DESC_W+VOQ_W+:SEQ_W]),
           .load_room        (wc_load_room[k]),
+          .first_en         (is_walk),
           .drop_en          (wc_drop_en[k]),
           .keep_a_valid     (wc_keep_a_valid[k]),
           .keep_a_seq       (wc_keep_a_seq[k*SEQ_W+:SEQ_W]),
@@ -298,6 +302,7 @@ module htm_qm_walker (
           .ctx_idle         (wc_idle[k]),
           .head_seq_hit     (wc_head_hit[k]),
           .lnk_rd_valid     (wc_rd_valid[k*CHAINS+:CHAINS]),
+          .lnk_rd_first     (wc_rd_first[k]),
           .lnk_rd_cell      (wc_rd_cell[k*CHAINS*CELL_W+:CHAINS*CELL_W]),
           .lnk_rd_bank      (wc_rd_bank[k*CHAINS*NUM_BANKS+:CHAINS*NUM_BANKS]),
           .lnk_rd_granted   (wc_rd_granted[k*CHAINS+:CHAINS]),
@@ -334,6 +339,8 @@ module htm_qm_walker (
       end
     end
   endgenerate
+
+  assign lnk_rd_first = wc_rd_first[port_owner[0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
