@@ -80,6 +80,8 @@ module htm_formal_walk_progress (
       .qm_rd_req_cell   (),
       .qm_rd_req_meta   (qm_rd_req_meta),
       .rd_qm_req_ready  (rd_qm_req_ready),
+      .qm_rd_first_valid(),
+      .qm_rd_first_bank (),
       .rd_qm_busy_valid ({O{1'b0}}),
       .rd_qm_busy_seq   ({(O * SEQ_W) {1'b0}}),
       .rd_qm_cut_valid  ({O{1'b0}}),

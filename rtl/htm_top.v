@@ -172,6 +172,8 @@ module htm_top (
   wire [       O*CELL_W-1:0] qm_rd_req_cell;
   wire [       O*META_W-1:0] qm_rd_req_meta;
   wire [              O-1:0] rd_qm_req_ready;
+  wire [              O-1:0] qm_rd_first_valid;
+  wire [       O*BANK_W-1:0] qm_rd_first_bank;
   wire [              O-1:0] rd_qm_busy_valid;
   wire [        O*SEQ_W-1:0] rd_qm_busy_seq;
   wire [              O-1:0] rd_qm_cut_valid;
@@ -404,6 +406,8 @@ module htm_top (
       .qm_rd_req_cell        (qm_rd_req_cell),
       .qm_rd_req_meta        (qm_rd_req_meta),
       .rd_qm_req_ready       (rd_qm_req_ready),
+      .qm_rd_first_valid     (qm_rd_first_valid),
+      .qm_rd_first_bank      (qm_rd_first_bank),
       .rd_qm_busy_valid      (rd_qm_busy_valid),
       .rd_qm_busy_seq        (rd_qm_busy_seq),
       .rd_qm_cut_valid       (rd_qm_cut_valid),
@@ -429,6 +433,8 @@ module htm_top (
       .qm_rd_req_cell     (qm_rd_req_cell),
       .qm_rd_req_meta     (qm_rd_req_meta),
       .rd_qm_req_ready    (rd_qm_req_ready),
+      .qm_rd_first_valid  (qm_rd_first_valid),
+      .qm_rd_first_bank   (qm_rd_first_bank),
       .rd_qm_busy_valid   (rd_qm_busy_valid),
       .rd_qm_busy_seq     (rd_qm_busy_seq),
       .rd_qm_cut_valid    (rd_qm_cut_valid),

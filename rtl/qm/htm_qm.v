@@ -35,6 +35,8 @@ module htm_qm (
     qm_rd_req_cell,
     qm_rd_req_meta,
     rd_qm_req_ready,
+    qm_rd_first_valid,
+    qm_rd_first_bank,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
     rd_qm_cut_valid,
@@ -108,6 +110,8 @@ module htm_qm (
   output wire [O*CELL_W-1:0] qm_rd_req_cell;
   output wire [O*META_W-1:0] qm_rd_req_meta;
   input wire [O-1:0] rd_qm_req_ready;
+  output wire [O-1:0] qm_rd_first_valid;
+  output wire [O*BANK_W-1:0] qm_rd_first_bank;
   input wire [O-1:0] rd_qm_busy_valid;
   input wire [O*SEQ_W-1:0] rd_qm_busy_seq;
 
@@ -188,6 +192,8 @@ module htm_qm (
       .qm_rd_req_cell(qm_rd_req_cell),
       .qm_rd_req_meta(qm_rd_req_meta),
       .rd_qm_req_ready(rd_qm_req_ready),
+      .qm_rd_first_valid(qm_rd_first_valid),
+      .qm_rd_first_bank(qm_rd_first_bank),
       .rd_qm_busy_valid(rd_qm_busy_valid),
       .rd_qm_busy_seq(rd_qm_busy_seq),
       .rd_qm_cut_valid(rd_qm_cut_valid),

@@ -16,6 +16,8 @@ module htm_qm_walk (
     qm_rd_req_cell,
     qm_rd_req_meta,
     rd_qm_req_ready,
+    qm_rd_first_valid,
+    qm_rd_first_bank,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
     rd_qm_cut_valid,
@@ -65,6 +67,8 @@ module htm_qm_walk (
   output wire [NUM_OUTPUTS*CELL_W-1:0] qm_rd_req_cell;
   output wire [NUM_OUTPUTS*META_W-1:0] qm_rd_req_meta;
   input wire [NUM_OUTPUTS-1:0] rd_qm_req_ready;
+  output wire [NUM_OUTPUTS-1:0] qm_rd_first_valid;
+  output wire [NUM_OUTPUTS*BANK_W-1:0] qm_rd_first_bank;
   input wire [NUM_OUTPUTS-1:0] rd_qm_busy_valid;
   input wire [NUM_OUTPUTS*SEQ_W-1:0] rd_qm_busy_seq;
 
@@ -142,6 +146,8 @@ module htm_qm_walk (
           .req_cell         (qm_rd_req_cell[o*CELL_W+:CELL_W]),
           .req_meta         (qm_rd_req_meta[o*META_W+:META_W]),
           .req_ready        (rd_qm_req_ready[o]),
+          .first_valid      (qm_rd_first_valid[o]),
+          .first_bank       (qm_rd_first_bank[o*BANK_W+:BANK_W]),
           .tail_valid       (qm_rd_tail_valid[o]),
           .tail_cell        (qm_rd_tail_cell[o*CELL_W+:CELL_W]),
           .tail_port        (qm_rd_tail_port[o*PORT_W+:PORT_W]),

@@ -18,6 +18,8 @@ module htm_qm_walker (
     req_cell,
     req_meta,
     req_ready,
+    first_valid,
+    first_bank,
     tail_valid,
     tail_cell,
     tail_port,
@@ -77,6 +79,8 @@ module htm_qm_walker (
   output wire [CELL_W-1:0] req_cell;
   output wire [META_W-1:0] req_meta;
   input wire req_ready;
+  output wire first_valid;  // the first request of a frame on idle chains is emitted now
+  output wire [BANK_W-1:0] first_bank;
 
   // TAIL FREES OUT
   output wire tail_valid;
@@ -341,6 +345,10 @@ module htm_qm_walker (
   endgenerate
 
   assign lnk_rd_first = wc_rd_first[port_owner[0]];
+
+  // The grant of a first read releases cell 0 from its chain, so its request is loaded now.
+  assign first_valid = lnk_rd_granted[0] && lnk_rd_first && out_free;
+  assign first_bank  = lnk_rd_cell[INDEX_W+:BANK_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,6 +6,8 @@ module htm_rd (
     qm_rd_req_cell,
     qm_rd_req_meta,
     rd_qm_req_ready,
+    qm_rd_first_valid,
+    qm_rd_first_bank,
     rd_qm_busy_valid,
     rd_qm_busy_seq,
     rd_qm_cut_valid,
@@ -79,6 +81,8 @@ module htm_rd (
   input wire [O*CELL_W-1:0] qm_rd_req_cell;
   input wire [O*META_W-1:0] qm_rd_req_meta;
   output wire [O-1:0] rd_qm_req_ready;
+  input wire [O-1:0] qm_rd_first_valid;
+  input wire [O*BANK_W-1:0] qm_rd_first_bank;
   output wire [O-1:0] rd_qm_busy_valid;
   output wire [O*SEQ_W-1:0] rd_qm_busy_seq;
   output wire [O-1:0] rd_qm_cut_valid;
@@ -195,6 +199,7 @@ module htm_rd (
   wire [O*INDEX_W-1:0] rd_cand_index;
   wire [O*ROB_W-1:0] rd_cand_tag;
   wire [O-1:0] rd_req_hold;
+  wire [O-1:0] rd_first_hold;
   reg [O*BANK_W-1:0] rd_req_bank;
   wire [B*O-1:0] rd_bank_cand_grant;
   wire [B*O-1:0] rd_bank_direct_grant;
@@ -247,6 +252,8 @@ module htm_rd (
           .out_cand_index     (rd_cand_index[go*INDEX_W+:INDEX_W]),
           .out_cand_tag       (rd_cand_tag[go*ROB_W+:ROB_W]),
           .out_req_hold       (rd_req_hold[go]),
+          .qm_rd_first_valid  (qm_rd_first_valid[go]),
+          .out_first_hold     (rd_first_hold[go]),
           .out_cand_accept    (rd_cand_accept[go]),
           .out_queued_issue   (rd_queued_issue[go]),
           .out_queued_tag     (rd_queued_tag[go*ROB_W+:ROB_W]),
@@ -302,6 +309,8 @@ module htm_rd (
           .out_cand_tag     (rd_cand_tag),
           .out_req_hold     (rd_req_hold),
           .out_req_bank     (rd_req_bank),
+          .out_first_hold   (rd_first_hold),
+          .out_first_bank   (qm_rd_first_bank),
           .bank_cand_grant  (rd_bank_cand_grant[gb*O+:O]),
           .bank_direct_grant(rd_bank_direct_grant[gb*O+:O]),
           .bank_wr_busy     (rd_wr_busy[gb]),

@@ -9,6 +9,8 @@ module htm_rd_bank (
     out_cand_tag,
     out_req_hold,
     out_req_bank,
+    out_first_hold,
+    out_first_bank,
     bank_cand_grant,
     bank_direct_grant,
     bank_wr_busy,
@@ -49,6 +51,8 @@ module htm_rd_bank (
   input wire [O*ROB_W-1:0] out_cand_tag;
   input wire [O-1:0] out_req_hold;  // request of a head frame's first cell taken this cycle
   input wire [O*BANK_W-1:0] out_req_bank;
+  input wire [O-1:0] out_first_hold;  // that request is loaded by the walker this cycle
+  input wire [O*BANK_W-1:0] out_first_bank;
   output wire [O-1:0] bank_cand_grant;
   output wire [O-1:0] bank_direct_grant;
 
@@ -183,7 +187,8 @@ module htm_rd_bank (
   always @(*) begin
     bank_req_hit = 1'b0;
     for (o = 0; o < O; o = o + 1) begin
-      bank_req_hit = bank_req_hit | (out_req_hold[o] && (out_req_bank[o*BANK_W+:BANK_W] == THIS_BANK));
+      bank_req_hit = bank_req_hit | (out_req_hold[o] && (out_req_bank[o*BANK_W+:BANK_W] == THIS_BANK)) |
+          (out_first_hold[o] && (out_first_bank[o*BANK_W+:BANK_W] == THIS_BANK));
     end
   end
 

@@ -22,6 +22,8 @@ module htm_rd_out (
     out_cand_index,
     out_cand_tag,
     out_req_hold,
+    qm_rd_first_valid,
+    out_first_hold,
     out_cand_accept,
     out_queued_issue,
     out_queued_tag,
@@ -100,6 +102,8 @@ module htm_rd_out (
   output reg [INDEX_W-1:0] out_cand_index;
   output reg [ROB_W-1:0] out_cand_tag;
   output wire out_req_hold;  // the request taken now is the first cell of the head frame
+  input wire qm_rd_first_valid;  // the walker loads the first request of a frame now
+  output wire out_first_hold;  // and it will be the first cell of the head frame
   input wire out_cand_accept;
   input wire out_queued_issue;  // a queued read of this output was issued
   input wire [ROB_W-1:0] out_queued_tag;
@@ -258,6 +262,8 @@ module htm_rd_out (
   // writes are allocated that far ahead of their bank.
   assign out_req_hold = rd_alloc && (!rd_fr_active || rd_fr_last_cm) && qm_rd_req_meta[META_SOP] &&
       ((rd_rob_count == {(ROB_W + 1) {1'b0}}) || (rd_req_seq == rd_c_seq));
+  assign out_first_hold = qm_rd_first_valid && !drn_close_req && (!rd_fr_active || rd_fr_last_cm) &&
+      (rd_rob_count == {(ROB_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

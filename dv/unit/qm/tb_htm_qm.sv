@@ -91,6 +91,8 @@ module tb;
   wire [O*CELL_W-1:0] qm_rd_req_cell;
   wire [O*META_W-1:0] qm_rd_req_meta;
   logic [O-1:0] rd_qm_req_ready;
+  wire [O-1:0] qm_rd_first_valid;
+  wire [O*BANK_W-1:0] qm_rd_first_bank;
   logic [O-1:0] rd_qm_busy_valid;
   logic [O*SEQ_W-1:0] rd_qm_busy_seq;
   logic [O-1:0] rd_qm_cut_valid;
@@ -143,6 +145,8 @@ module tb;
       .qm_rd_req_cell        (qm_rd_req_cell),
       .qm_rd_req_meta        (qm_rd_req_meta),
       .rd_qm_req_ready       (rd_qm_req_ready),
+      .qm_rd_first_valid     (qm_rd_first_valid),
+      .qm_rd_first_bank      (qm_rd_first_bank),
       .rd_qm_busy_valid      (rd_qm_busy_valid),
       .rd_qm_busy_seq        (rd_qm_busy_seq),
       .rd_qm_cut_valid       (rd_qm_cut_valid),
@@ -612,6 +616,23 @@ module tb;
     sample_cut();
   endtask
 
+  // An announced first cell must be the next request, in the announced bank.
+  bit first_told[O];
+  int first_bank_told[O];
+  int first_announced = 0;
+
+  task automatic check_first(int o);
+    if (first_told[o]) begin
+      `QM_CHECK(qm_rd_req_valid[o] && qm_rd_req_meta[o*META_W+META_SOP] &&
+                (qm_rd_req_cell[o*CELL_W+INDEX_W+:BANK_W] == first_bank_told[o]), $sformatf(
+                "output %0d announced a first cell in bank %0d and did not offer it next", o,
+                first_bank_told[o]))
+    end
+    first_told[o] = qm_rd_first_valid[o] && !drn_close_req[o];
+    first_bank_told[o] = qm_rd_first_bank[o*BANK_W+:BANK_W];
+    if (first_told[o]) first_announced++;
+  endtask
+
   // Link writes and cell read requests.
   task automatic sample_walk();
     for (int p = 0; p < P; p++) begin
@@ -620,6 +641,7 @@ module tb;
     end
 
     for (int o = 0; o < O; o++) begin
+      check_first(o);
       if (qm_rd_req_valid[o] && rd_qm_req_ready[o]) begin
         read_request(o, qm_rd_req_cell[o*CELL_W+:CELL_W], qm_rd_req_meta[o*META_W+:META_W]);
       end
@@ -1832,6 +1854,7 @@ module tb;
     `QM_CHECK(enq_total == retire_total, $sformatf(
               "%0d frames enqueued, %0d retired", enq_total, retire_total))
     `QM_CHECK(cov_only_and_splice > 0, "no dispatch of the only frame met a splice")
+    `QM_CHECK(first_announced > 0, "no first cell was announced")
     `QM_CHECK(cov_splice_in_flight > 0, "no splice met a descriptor fetch in flight")
     `QM_CHECK(cov_splice_on_next > 0, "no splice onto the prefetched descriptor")
     `QM_CHECK(cov_two_ports > 0, "no two ports enqueued into one VOQ in one cycle")

@@ -33,6 +33,8 @@ module tb;
   logic [O*CELL_W-1:0] qm_rd_req_cell;
   logic [O*META_W-1:0] qm_rd_req_meta;
   wire [O-1:0] rd_qm_req_ready;
+  logic [O-1:0] qm_rd_first_valid;
+  logic [O*BANK_W-1:0] qm_rd_first_bank;
   wire [O-1:0] rd_qm_busy_valid;
   wire [O*SEQ_W-1:0] rd_qm_busy_seq;
   wire [O-1:0] rd_qm_cut_valid;
@@ -138,6 +140,8 @@ module tb;
       .qm_rd_req_cell     (qm_rd_req_cell),
       .qm_rd_req_meta     (qm_rd_req_meta),
       .rd_qm_req_ready    (rd_qm_req_ready),
+      .qm_rd_first_valid  (qm_rd_first_valid),
+      .qm_rd_first_bank   (qm_rd_first_bank),
       .rd_qm_busy_valid   (rd_qm_busy_valid),
       .rd_qm_busy_seq     (rd_qm_busy_seq),
       .rd_qm_cut_valid    (rd_qm_cut_valid),
@@ -251,6 +255,7 @@ module tb;
   int close_cool[O];  // no new close before this cycle
   bit hold_abandoned[O];
   bit req_live[O];  // the request on the bus belongs to a walk still wanted
+  bit first_told[O];  // the first cell of the walked frame was announced a cycle ahead
   int owed_frees[O];  // cells of ended frames of o not yet freed
   int tail_q[O][$];  // cells handed to the walker's tail, not yet offered
   int tail_owed[O];  // cells handed to the tail and not yet freed
@@ -1044,6 +1049,7 @@ module tb;
   task automatic drive_walker(int o);
     bit xfer;
     xfer = qm_rd_req_valid[o] && rd_qm_req_ready[o];
+    qm_rd_first_valid[o] <= 1'b0;
 
     // tail frees, held until taken
     if (!(qm_rd_tail_valid[o] && !rd_qm_tail_ready[o])) begin
@@ -1066,6 +1072,7 @@ module tb;
       f = walk_q[o][0];
       pend_rd_q[o].push_back(f_cells[f_base[f]+walk_idx[o]]);
       walk_idx[o]++;
+      first_told[o] = 0;
       if (walk_idx[o] == f_ncells[f]) begin
         void'(walk_q[o].pop_front());
         walk_idx[o] = 0;
@@ -1134,10 +1141,19 @@ module tb;
       meta[META_SEQ_LSB+:SEQ_W] = SEQ_W'(f_seq[f]);
       meta[META_VOQ_LSB+:VOQ_W] = VOQ_W'(f_voq[f]);
       meta[META_PORT_LSB+:PORT_W] = PORT_W'(f_port[f]);
-      req_live[o] = 1;
-      qm_rd_req_valid[o] <= 1'b1;
-      qm_rd_req_cell[o*CELL_W+:CELL_W] <= CELL_W'(f_cells[f_base[f]+walk_idx[o]]);
-      qm_rd_req_meta[o*META_W+:META_W] <= meta;
+      // Half of the first cells are announced one cycle before they are offered, as the walker
+      // does after the link read of a long frame's cell 0.
+      if (meta[META_SOP] && !first_told[o] && chance(50)) begin
+        first_told[o] = 1;
+        qm_rd_first_valid[o] <= 1'b1;
+        qm_rd_first_bank[o*BANK_W+:BANK_W] <= BANK_W'(f_cells[f_base[f]] >> INDEX_W);
+        qm_rd_req_valid[o] <= 1'b0;
+      end else begin
+        req_live[o] = 1;
+        qm_rd_req_valid[o] <= 1'b1;
+        qm_rd_req_cell[o*CELL_W+:CELL_W] <= CELL_W'(f_cells[f_base[f]+walk_idx[o]]);
+        qm_rd_req_meta[o*META_W+:META_W] <= meta;
+      end
     end else begin
       qm_rd_req_valid[o] <= 1'b0;
     end
@@ -1318,6 +1334,8 @@ module tb;
     qm_close_ack = '0;
     qm_rd_cut_ready = '0;
     qm_rd_tail_valid = '0;
+    qm_rd_first_valid = '0;
+    qm_rd_first_bank = '0;
     qm_rd_tail_cell = '0;
     qm_rd_tail_port = '0;
     qm_rd_tail_class = '0;
