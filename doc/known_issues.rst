@@ -34,55 +34,11 @@ round trips keep to six cycles.
 * ``qm.round_trip.*`` fails on ``FAIL cycle [0-9]+: output [0-9]+ VOQ [0-9]+
   round trip of [0-9]+ cycles from the dispatch``. Every output serves a VOQ
   of its own, all starting in one cycle, for 16 rounds of 12 frames. Of 1,440
-  round trips 1,384 take six cycles, 50 seven, 4 eight and 2 nine,
+  round trips 1,372 take six cycles, 62 seven and 6 eight,
   against the target of six (``make test-one RUN=qm.round_trip.sim``). The
-  longest leaves three cycles of bank wait above the design's one. The Verilator
-  run, from a random initial state, has 1,375 of six cycles, 56 of seven, 8
-  of eight and 1 of nine.
-
-Drain start with every port at bus rate across the slot boundaries. Three
-tests run every ingress port at bus rate from 300 ns before to 200 ns after
-every boundary. In every window of the two older ones the drain sees the
-boundary one cycle after ``circuit_ready``, picks one cycle later, and the
-queue manager takes the dispatch in the third cycle after the ready. Frames
-start in dispatch order, so the first beat is that of the first frame, and
-what follows is the read side. Over the 359 windows with a frame sent in the
-two tests in the simulator (seeds 36 and 37), the first read request of the
-uplink came 3 to 12 cycles after the dispatch (4.7 on average) and the first
-beat 10 to 14 cycles after the request (10.4 on average). In every window
-traced above 24 cycles the request came 8 to 12 cycles after the dispatch and
-the first beat 10 to 15 cycles after the request. A pick in the boundary
-cycle itself brought a window to 16 cycles, but it broke the drain progress
-proof (a dispatch that did not fit) and the assertion that no frame starts
-while its uplink closes (``sched_stall_sweep``), so it was not kept. A head
-whose wire time is not known holds the lower levels back for at most three
-cycles, which can delay later dispatches of a window but not its first one.
-The wire time used to take seven cycles, and then ``sched_start_bus60`` gave
-up to 33 cycles (seed 56), 27 (seed 53) and 28 (seed 61). Which windows come
-out late changes with any change of timing. In the simulator, with a
-temporary list line, ``sched_drain_start_bus`` gives one window of 27 cycles
-(uplink 0, row 50) and ``sched_all_open_bus`` one of 25 (uplink 0, row 0).
-
-* ``top.sched_drain_start_bus.vl`` fails on ``check failed: [0-9]+ windows
-  start later than 24 cycles after circuit_ready$``. One window sends its
-  first beat 25 cycles (uplink 6, row 16) after ``circuit_ready`` against
-  the target of 24. Every frame leaves and every cell comes back.
-* ``top.sched_all_open_bus.vl`` fails on ``check failed: ([0-9]+ windows
-  start later than 24 cycles after circuit_ready|uplink [0-9]+: drain start
-  [0-9]+ cycles)$``. The same bursts with every uplink opening at one
-  boundary. One window sends its first beat 33 cycles (uplink 2, row 10)
-  after ``circuit_ready``, which the window check and the check of the
-  uplink report. It has not been traced, because the Verilator model has no
-  probes.
-* ``top.sched_start_bus60_s53.sim`` fails on ``check failed: uplink [0-9]+
-  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
-  [0-9]+$``. Frames of 64 to 1,500 bytes at 60% of line rate on two slots of
-  2 us, with every port at bus rate around each boundary. One window sends
-  its first beat 25 cycles (uplink 7, row 0) after ``circuit_ready``.
-* ``top.sched_start_bus60_s61.sim`` fails on ``check failed: uplink [0-9]+
-  row [0-9]+: first beat [0-9]+ cycles after circuit_ready in cycle
-  [0-9]+$``. The same test with seed 61: one window of 25 cycles (uplink 2,
-  row 13). Seeds 56 and 52 give 23 and 24 cycles at most and pass.
+  longest leaves two cycles of bank wait above the design's one. The Verilator
+  run, from a random initial state, has 1,371 of six cycles, 60 of seven and
+  9 of eight.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
 uplink carries 65-byte frames of one VOQ at 94.10% to 96.19% of line rate
@@ -377,9 +333,18 @@ Weaknesses
   reading the RTL, not measured.
 * ``sched_start_bus60`` judges a window without the clause of the Targets
   that none of the fitting frame's cells waited, which the ports do not show.
-  In the late windows traced, the fitting frame was dispatched within a few
-  cycles of the ready and the delay came after the dispatch, in the queue
-  manager and the read path.
+  It therefore judges more windows than the target does.
+* The drain start with every port at bus rate across a boundary has no bound
+  by construction. After the dispatch, the first link read of a frame waits
+  for the link writes held at its bank when it is raised and for the first
+  reads of other walkers there, and its first cell can wait at its buffer
+  bank for the direct reads of other outputs. Over the windows of
+  ``sched_start_bus60`` with seeds 52, 53, 56 and 61 in the simulator, the
+  dispatch comes three cycles after ``circuit_ready``, the first request 3 to
+  8 cycles after the dispatch and the first beat 10 to 13 cycles after the
+  request, 22 cycles at most against the target of 24.
+  ``sched_drain_start_bus`` and ``sched_all_open_bus`` give 21 cycles at most
+  in Verilator.
 * On the packet path, with every class backlogged, the bytes of two classes
   with equal quanta can differ by up to about 20 KB over 24 us with frames of
   6,000 to 9,216 bytes (``pkt_small_quantum``), more than deficit round robin

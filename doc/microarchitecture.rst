@@ -265,6 +265,9 @@ qm_rd_req_meta              O x META_W
 rd_qm_req_ready             O
 rd_qm_busy_valid            O            a frame is in progress at the egress of o
 rd_qm_busy_seq              O x SEQ_W    its sequence number
+qm_rd_first_valid           O            the first request of a frame on idle chains of o is
+                                         offered in the next cycle (comb, from flops)
+qm_rd_first_bank            O x BANK_W   bank of its cell
 ==========================  ===========  =========================================================
 
 ==========================  ===========  =========================================================
@@ -281,7 +284,8 @@ rd_qm_tail_ready            O
 ==========================  ===========  =========================================================
 
 Requests of one output arrive in frame order and, within a frame, in cell
-order. A frame is *in progress* from the transfer of its first beat until its
+order. ``qm_rd_first_valid`` is a hint for the bank hold only, and
+``htm_rd`` needs nothing from it for correctness. A frame is *in progress* from the transfer of its first beat until its
 last beat transfers, the truncating beat included.
 
 Each walker has two walk contexts of the same form. One walks the frames in

@@ -371,6 +371,20 @@ Writes never starve. Reads could wait behind a long run of writes to one bank,
 but the ingress sends one link write per cell and spreads the cells over the
 banks.
 
+First reads are the exception. A walker that loads a frame of three or more
+cells into empty chain queues marks the link read of cell 0 as a first read,
+because that cell is the output's next request and waits for the read (Output
+walkers below). When a first read is raised, the RAM notes the write slots
+that hold a write to its bank. Once all of them have been granted, the read
+goes ahead of every later write at the bank, by a round robin over the
+walkers with a first read there. A waiting write gives way to a first read at
+most every other cycle. The entry of cell 0 was written before the frame was
+enqueued, so no later write can name it, and the read returns the written
+value as the microarchitecture requires.
+
+When every uplink opens at one boundary, the first reads of several walkers
+can meet at one bank, and they are served in turn between the waiting writes.
+
 Output walkers
 ~~~~~~~~~~~~~~
 
@@ -402,6 +416,19 @@ rewrite its link entry.
 From a dispatch to the first request of a frame takes three cycles for a
 frame of one or two cells and four cycles for a longer frame, because cell 0
 then waits for the grant of its own link read.
+
+The grant of a first read is announced to the read path in the cycle the
+request register loads cell 0, so the request is offered in the next cycle.
+The read path raises the hold of that bank from the announcement (Read path,
+Reservation).
+
+=====================  =========  ===========================================================
+signal                 direction  meaning
+=====================  =========  ===========================================================
+qm_rd_first_valid      out        the first request of a frame on idle chains is offered in
+                                  the next cycle
+qm_rd_first_bank       out        bank of its cell
+=====================  =========  ===========================================================
 
 Cuts
 ~~~~
@@ -467,6 +494,14 @@ The worst paths run from the chain flags through the walk-load decision into
 the chain queues, and their delay is mostly the fan-out of that decision. The
 bank arbitration keeps +424 ps at 16 ports.
 
+The present unit, with the first reads, was synthesized with ``make
+synth-unit UNIT=htm_qm_walk SYN_THREADS=2``, which gives 40% of the cycle to
+every port. At 8 ports it has 80,150 cells, 16,443 flops and 16 RAM macros.
+The worst path (-270.8 ps) runs from ``rd_qm_cut_seq`` through the cut and
+park decision into a chain queue slot, port to register, as it does without
+the first reads (-277.4 ps in the same run). The cell-link RAM, with the
+first-read notes and arbiters, keeps +422.9 ps.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -531,7 +566,9 @@ The last column for short frames is below 0.5 because the testbench could not
 keep every walker's queue filled, and the start latency above then shows.
 
 The unit testbench of ``htm_qm`` is the lasting test of the walker, and it
-runs with this checker bound (see Results).
+runs with this checker bound (see Results). The bounded proof
+``walk_progress`` (``make formal``) of the walkers with every output busy
+passes at depth 16 in 10 s.
 
 Verification
 ------------
@@ -556,7 +593,9 @@ descriptor and walker hand-off, the views and ``qm_nonempty`` two cycles late,
 and the scan stamp. ``head_len`` is compared while ``head_ready`` is shown,
 and a head or a frame behind it that stays hidden from the view for more than
 12 cycles fails. Its read-path model checks that each frame's cells arrive in
-chain order with the right metadata.
+chain order with the right metadata, and that a first cell announced outside
+a close is the next request, in the announced bank. A run without an
+announcement fails.
 
 Dispatches follow the drain's rule. A head is taken once a view that already
 shows the VOQ's last dispatch or restore has shown it ready, or has shown it
@@ -610,21 +649,20 @@ cell is back.
 Results
 -------
 
-Each run ends with its ``N passed, N failed`` line. The simulator runs below
-are of the RTL with a dispatch lane per output and the view taking returning
-fetches (``make test-one RUN=qm.<name>.sim``).
+Each run ends with its ``N passed, N failed`` line. The runs below are in the
+simulator (``make test-one RUN=qm.<name>.sim``).
 
 =======================================================  ====  =========  ======  ========  ======
 build                                                    seed  checks     frames  restores  result
 =======================================================  ====  =========  ======  ========  ======
-default                                                  1     2,743,277  2,495   1,594     pass
-default                                                  2     2,709,929  2,591   1,654     pass
-NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     1,052,480  1,397   765       pass
-NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     1,420,637  787     99        pass
+default                                                  1     3,120,182  2,511   1,406     pass
+default                                                  2     2,997,030  2,394   1,548     pass
+NUM_PORTS=4, NUM_DESTS=16, NUM_CELLS=4096                4     1,427,246  1,497   741       pass
+NUM_PORTS=16, NUM_DESTS=128, NUM_CELLS=4096, 32 banks    3     2,500,879  822     109       pass
 =======================================================  ====  =========  ======  ========  ======
 
 In Verilator, from random register values, seed 1 of the default build
-passed with 2,694,251 checks (``make test-one RUN=qm.seed1.vl VL_JOBS=2``).
+passed with 3,180,943 checks (``make test-one RUN=qm.seed1.vl VL_JOBS=2``).
 
 The 16-port run has ``+short`` and ``+cycles=600``: up to three frames
 instead of five in the restore case, two bank rounds instead of four, and 600
@@ -642,24 +680,25 @@ The round-trip run (``make test-one RUN=qm.round_trip.sim``, seed 5) fails:
 =============  ===============
 round trip     times
 =============  ===============
-6 cycles       1,373
-7 cycles       59
+6 cycles       1,372
+7 cycles       62
 8 cycles       6
-9 cycles       2
 =============  ===============
 
 All nine outputs start in one cycle and stay close to one another, so their
 fetches often meet at a frame-link bank. A fetch that meets two others waits
 two cycles, which the round trip does not absorb (Known limits and the known
-issues).
+issues). The banks are those of the frames' first cells, which the
+testbench takes from a pool that its read-path model refills, so the counts
+move with any change of request timing. Seeds 6, 7 and 8 give 1,350, 1,375
+and 1,385 round trips of six cycles, and at most nine, eight and eight cycles.
 
 The pipeline model (``make model``) passes with 2,714 states and checks that
 no dispatch leaves the frame behind the head hidden from the view. The order
 proof ``qm_order`` (``make formal``) checks the same at the view: a tracked
 frame standing behind a head that is dispatched is shown as ``next`` in the
-next cycle. It passes at depth 9 in 517 s on the shared machine, against
-124 s before the dispatch lanes were doubled, so its time limit is now
-1,500 s. Its simulator twin passes seeds 1 and 2 (``make test-one
+next cycle. It passes at depth 9 in 225 s alone on the shared machine,
+within its time limit of 1,500 s. Its simulator twin passes seeds 1 and 2 (``make test-one
 RUN=formal_qm_order.seed1.sim``), and fails at once with the view no longer
 taking returning fetches.
 

@@ -109,6 +109,11 @@ lasts, where it freed h + 2 with the bank written in the cycle after the
 port. We take the extra lead on this side of the boundary by raising the hold
 earlier:
 
+* in the cycle after the walker announces a frame's first request on
+  ``qm_rd_first_valid``, for ``qm_rd_first_bank``, while the output has no
+  frame committed, an empty reorder buffer and no close. The request is
+  offered one cycle after the announcement, so the bank is free for the read
+  issued in the cycle after the cell becomes the candidate,
 * in the cycle after an output takes the request of its head frame's first
   cell while no frame is committed, for the bank of that request, before it
   is a candidate,
@@ -357,7 +362,8 @@ The unit testbench ``dv/unit/rd/tb_htm_rd.sv`` runs ``htm_rd`` with
 ``htm_buf``, both built with the RAM wrappers of synthesis and the macro
 models. Its models write random frames into the banks through the write
 port under the pair rotation and the hold, dispatch them to random outputs
-with their own ``seq``, walk their cells with random gaps, give start
+with their own ``seq``, walk their cells with random gaps, announce half of
+the first cells on ``qm_rd_first_valid`` one cycle before they offer them, give start
 permissions (sometimes for a wrong ``seq``), close outputs with and without
 truncation, raise ``drn_rd_down`` on uplinks at random, re-dispatch the
 rewound frames, and drive random ``tready`` and ``ing_rd_free_ready``. The expected bytes of each frame are the words the
@@ -395,10 +401,10 @@ reports its counts. The test prints ``N passed, N failed``.
 ==========================  ====  ==============  ======  ===========  ===========  ======
 ports, dests, cells, banks  seed  frames, closes  stream  first beat   direct wait  result
 ==========================  ====  ==============  ======  ===========  ===========  ======
-8, 64, 32768, 16            1     1971, 73        1.00    17           6 of 21      pass
-8, 64, 32768, 16            2     1984, 100       1.00    16           6 of 21      pass
-16, 64, 4096, 32            3     1903, 118       1.00    15           7 of 37      pass
-4, 16, 4096, 16             4     1790, 78        1.00    14           4 of 13      pass
+8, 64, 32768, 16            1     1915, 108       1.00    15           7 of 21      pass
+8, 64, 32768, 16            2     1934, 82        1.00    17           7 of 21      pass
+16, 64, 4096, 32            3     1974, 122       1.00    16           7 of 37      pass
+4, 16, 4096, 16             4     1850, 67        1.00    15           5 of 13      pass
 ==========================  ====  ==============  ======  ===========  ===========  ======
 
 The rows are the unit's entries in the test list (``make test-one
@@ -406,10 +412,9 @@ RUN=rd.seed1.sim`` and so on), run in the simulator. Stream is the beats a
 cycle on the streaming output, from its first beat to its last. First beat is
 the longest time in cycles from the boundary dispatch to a first beat, and
 direct wait the longest wait of a direct read against ``DIRECT_WAIT``. The
-first row also passes in Verilator (``rd.seed1.vl``). The other rows were run
-only in the simulator after the crossbar change. All four rows gave the same
-counts again with the macro models. In every run no plain beat was first offered after a cut and no truncating beat
-came late. A reset in mid-traffic is not part of the unit test.
+first row also passes in Verilator (``rd.seed1.vl``). In every run no plain
+beat was first offered after a cut and no truncating beat came late. A reset
+in mid-traffic is not part of the unit test.
 
 Timing
 ------
@@ -435,6 +440,8 @@ sideband
 word stage, data and keep loaded         +16 ps     0         ``rd_ram_read``, from the head pointer
 whenever the register may load
 the same logic, written again            -84 ps     -5.2 ns   ``out_tdata``, from ``m_axis_tready``
+two data registers, hold from the        -2.2 ps    -3.6 ps   the slot count, from ``drn_rd_down``
+walker's announcement
 =======================================  =========  ========  ============================================
 
 The sink's ready arrives at 833 ps and decides whether the head slot leaves
@@ -493,9 +500,12 @@ between the two runs. In both the estimate with the layout's wires, tree and
 port buffers meets the clock by 2 ps, at a bank queue read pointer.
 
 The egress data is now held in two registers used in turn (see Egress
-framing), which takes the ready off that tree. The unit has not been
-synthesized with this change. The last three rows were run with three
-threads. The word stage costs area: 98,126 cells and 24,740 flops against
+framing), which takes the ready off that tree. In the last row, with 112,319
+cells and 27,917 flops (two threads), the worst path runs from an uplink's
+``drn_rd_down`` at 40% of the cycle into the slot count, and every path of
+the announced hold has more slack. The RTL just before the announcement gave
+-53.9 ps in the same run, at the cell of the output register's sideband. The
+three rows before it were run with three threads. The word stage costs area: 98,126 cells and 24,740 flops against
 56,753 and 14,929 before, mostly the two 512-bit word registers of each of
 the nine outputs and their load multiplexers. The second data register adds
 about 2,600 flops.
