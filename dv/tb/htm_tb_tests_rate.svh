@@ -630,16 +630,16 @@ endtask
 // Classes 1 and 2 share one level with quanta below their frames, so most rounds of the packet
 // path find no class that can send. The frames wait in two rows with starvation off, and the
 // four VOQs then move to the packet path together.
-localparam int EmptyLevel = 6;
-localparam int EmptyQuantumA = 117;  // class 1
-localparam int EmptyQuantumB = 66;  // class 2
-localparam int EmptyLen = 200;
-localparam int EmptyFrames = 200;  // of each class, over both rows
-localparam int EmptyFirstRow = 1;
-localparam int EmptyRows = 2;
-localparam int EmptyStarveNs = 300;
-localparam int EmptySettleNs = 1000;
-localparam int EmptyEdgeCycles = 2;
+localparam int PktEmptyLevel = 6;
+localparam int PktEmptyQuantumA = 117;  // class 1
+localparam int PktEmptyQuantumB = 66;  // class 2
+localparam int PktEmptyLen = 200;
+localparam int PktEmptyFrames = 200;  // of each class, over both rows
+localparam int PktEmptyFirstRow = 1;
+localparam int PktEmptyRows = 2;
+localparam int PktEmptyStarveNs = 300;
+localparam int PktEmptySettleNs = 1000;
+localparam int PktEmptyEdgeCycles = 2;
 
 task automatic test_pkt_empty_rounds();
   /*verilator no_inline_task*/
@@ -669,10 +669,10 @@ task automatic test_pkt_empty_rounds();
   int gaps_over;
   frame_t f;
 
-  if (!$value$plusargs("pkt_quantum1=%d", quanta[0])) quanta[0] = EmptyQuantumA;
-  if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = EmptyQuantumB;
-  if (!$value$plusargs("pkt_len=%d", len)) len = EmptyLen;
-  if (!$value$plusargs("pkt_frames=%d", frames)) frames = EmptyFrames;
+  if (!$value$plusargs("pkt_quantum1=%d", quanta[0])) quanta[0] = PktEmptyQuantumA;
+  if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = PktEmptyQuantumB;
+  if (!$value$plusargs("pkt_len=%d", len)) len = PktEmptyLen;
+  if (!$value$plusargs("pkt_frames=%d", frames)) frames = PktEmptyFrames;
   classes = '{1, 2};
   start_cycle = longint'(cycle);
   exact_drops = 1;
@@ -683,19 +683,19 @@ task automatic test_pkt_empty_rounds();
     rate_watch_ready();
   join_none
   tiny_make_room(2 * frames * cells_of(len));
-  foreach (classes[k]) line_class_service(classes[k], EmptyLevel, quanta[k]);
+  foreach (classes[k]) line_class_service(classes[k], PktEmptyLevel, quanta[k]);
 
   // backlog from the ports in turn, with no schedule and STARVE_NS zero
   for (int n = 0; n < 2 * frames; n++)
-    model.send_directed(n % NUM_PORTS, EmptyFirstRow + (n / 2) % EmptyRows, classes[n%2], len);
+    model.send_directed(n % NUM_PORTS, PktEmptyFirstRow + (n / 2) % PktEmptyRows, classes[n%2], len);
   for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
   while (s_axis_tvalid != '0) @(posedge clk);
-  wait_ns(EmptySettleNs);
+  wait_ns(PktEmptySettleNs);
 
   // both classes starve onto the packet path
   foreach (classes[k]) begin
-    model.starve_ns[classes[k]] = EmptyStarveNs;
-    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), EmptyStarveNs);
+    model.starve_ns[classes[k]] = PktEmptyStarveNs;
+    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), PktEmptyStarveNs);
   end
   drain(drain_limit_ns);
   sched_final_checks();
@@ -715,7 +715,7 @@ task automatic test_pkt_empty_rounds();
     if (!first_of_voq.exists(voq)) first_of_voq[voq] = f.leave_first_cycle;
     last_of_class[f.cls] = f.leave_first_cycle;
   end
-  check(first_of_voq.num() == 2 * EmptyRows && last_of_class.num() == 2, $sformatf(
+  check(first_of_voq.num() == 2 * PktEmptyRows && last_of_class.num() == 2, $sformatf(
         "%0d VOQs and %0d classes reached the packet path", first_of_voq.num(),
         last_of_class.num()));
   from_cycle = 0;
@@ -739,7 +739,7 @@ task automatic test_pkt_empty_rounds();
 
   // Both ends are first beats, which fall on whole cycles, so a block at exactly line rate can
   // show up to one cycle more at each end. We allow those two cycles and nothing else.
-  limit_pct = 100.0 * real'(span_cycles) / real'(span_cycles + EmptyEdgeCycles);
+  limit_pct = 100.0 * real'(span_cycles) / real'(span_cycles + PktEmptyEdgeCycles);
 
   line_spacing = real'(len + FrameOverhead) / RateLineBytesPerNs / RateNsPerCycle;
   gap_min = -1;
