@@ -23,6 +23,7 @@ htm_drain_uplink      window state, start permission, close and rewind of one
 htm_drain_room        rooms before the deadline and the projection of the
                       uplink's dispatched frames
 htm_drain_select      eligibility, deficits and the pick of one uplink
+htm_drain_need        rounds of quantum a head needs, by iterative division
 htm_drain_wire        wire time of one class's head frame, multiply and cache
 htm_drain_add         prefix adder of the time, room and deficit arithmetic
 htm_drain_list        dispatch list of one output, indexed by sequence number
@@ -233,6 +234,33 @@ then dispatched twice every nine cycles, against three times with equal
 lengths. A VOQ alone loses nothing else to that wait, because no other class
 could be served in those cycles, but a higher class with a new length holds
 the lower levels for as long.
+
+Rounds of quantum
+-----------------
+
+``htm_drain_need`` works out how many quanta a head still needs and what
+deficit its class keeps after sending it. With X the head length less the
+deficit and Q the quantum, it returns ceil(X/Q) and ceil(X/Q) x Q - X. It
+divides X - 1 by Q in radix 4 and starts at the digit of msb(X - 1) less
+msb(Q), so small quotients take few steps. X <= 0 and X <= Q are answered
+without steps. A start drops any division in progress.
+
+================  =====  ======  ===========================================
+port              dir    width   meaning
+================  =====  ======  ===========================================
+``need_start``    in     1       load ``need_over`` and ``need_quantum``
+``need_over``     in     19      X, signed, below 2^15 when positive
+``need_quantum``  in     16      Q, zero gives all ones as the rounds
+``need_busy``     out    1       a division is in progress
+``need_done``     out    1       one cycle, results valid from then on
+``need_rounds``   out    15      ceil(X/Q), zero when X <= 0
+``need_left``     out    18      rounds x Q - X
+================  =====  ======  ===========================================
+
+``need_done`` is high 3 cycles after the start cycle when X <= Q, and 4 + j
+cycles after it otherwise, with j = floor((msb(X - 1) - msb(Q)) / 2), at most
+11 cycles. The results hold until the next start. The widths are parameters
+(``OVER_W``, ``QUANTUM_W``, ``ROUNDS_W``, ``LEFT_W``).
 
 Fit check
 ---------
