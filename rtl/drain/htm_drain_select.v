@@ -61,18 +61,22 @@ module htm_drain_select (
   output reg [CLASS_W-1:0] disp_class_q;
   output reg [WIRE_W-1:0] disp_wire_q;
 
+  localparam FAST_ROUNDS = 4;  // needs up to this many quanta come from the view in one cycle
+  localparam NEED_W = 15;
+  localparam [NEED_W-1:0] NEED_NEVER = {NEED_W{1'b1}};  // a zero quantum below the head
+  localparam [NEED_W-1:0] NEED_FLOOR = FAST_ROUNDS + 1;  // the least need of a head beyond the view's sums
+  localparam SUM_W = DEF_W + 2;
+  localparam FOLD_W = DEF_W;
+  localparam OVER_W = DEF_W + 1;
+  localparam HOLD_W = 5;  // a class takes a new quantum at most once in 2^HOLD_W - 1 cycles
+
   reg [NUM_CLASSES-1:0] sel_elig_q;
   reg [NUM_CLASSES-1:0] sel_wait_q;  // eligible but for a head not yet ready, holds lower levels back
-  reg [NUM_CLASSES-1:0] sel_def_ok_q;
-  reg [NUM_CLASSES-1:0] sel_turn_ok_q;  // the head fits the deficit plus a new quantum
-  reg [DEF_W-1:0] sel_turn_left_q[0:NUM_CLASSES-1];  // deficit plus quantum less the head
-  reg [DEF_W-1:0] sel_turn_sum_q[0:NUM_CLASSES-1];  // deficit plus quantum
-  reg [DEF_W-1:0] sel_def_left_q[0:NUM_CLASSES-1];  // deficit less the head
   reg [NUM_CLASSES*NUM_CLASSES-1:0] sel_above_q;  // bit c*8+d: class d has a higher PRIO than class c
   reg [NUM_CLASSES-1:0] sel_empty_q;
+  reg [NUM_CLASSES-1:0] sel_here_q;  // the candidate is a ready frame of the context's row
   reg [WIRE_W-1:0] sel_wire_q[0:NUM_CLASSES-1];
   reg [LEN_W-1:0] sel_len_q[0:NUM_CLASSES-1];
-  reg [DEF_W-1:0] sel_deficit_q[0:NUM_CLASSES-1];
   reg [CLASS_W-1:0] sel_rr_q;
   reg sel_cool_q;
   reg sel_turn_q;  // the class at the pointer has had its quantum
@@ -80,6 +84,8 @@ module htm_drain_select (
 
   wire disp_xfer = upl_disp_valid && upl_disp_ready;
   integer c;
+  integer d;
+  integer j;
 
   // CANDIDATES
   // The view trails the table by two cycles, so a class dispatched last cycle shows its next frame.
@@ -90,10 +96,45 @@ module htm_drain_select (
   wire [NUM_CLASSES-1:0] cand_shifted;
   wire [NUM_CLASSES-1:0] cand_ready;
   wire [NUM_CLASSES-1:0] cand_fits;
-  wire [NUM_CLASSES*DEF_W-1:0] cand_turn_left;
-  wire [NUM_CLASSES*DEF_W-1:0] cand_def_left;
-  wire [NUM_CLASSES-1:0] cand_turn_ok;
-  wire [NUM_CLASSES-1:0] cand_def_ok;
+  wire [NUM_CLASSES*(FAST_ROUNDS+1)-1:0] cand_fast_le;  // bit c*(F+1)+k: the head fits the deficit plus k quanta
+  wire [NUM_CLASSES*(FAST_ROUNDS+1)*DEF_W-1:0] cand_fast_left;  // deficit plus k quanta less the head
+
+  // CLASS DEFICITS
+  // The deficit of a class is def_q plus fold_q quanta. The quanta given by a pick are only counted, and
+  // folded in one shift-add a cycle when the deficit itself is needed, after a head change that no dispatch
+  // made or a quantum change. The quantum of the deficit and of the pair below is the class's own copy.
+  reg [DEF_W-1:0] def_q[0:NUM_CLASSES-1];
+  reg [FOLD_W-1:0] fold_q[0:NUM_CLASSES-1];
+  reg [FOLD_W-1:0] fold_bits_q[0:NUM_CLASSES-1];  // quanta being folded, low bit next
+  reg [DEF_W-1:0] fold_step_q[0:NUM_CLASSES-1];  // the quantum shifted to that bit
+  reg [QUANTUM_W-1:0] pair_quantum_q[0:NUM_CLASSES-1];
+  reg [HOLD_W-1:0] hold_q[0:NUM_CLASSES-1];
+  reg [1:0] settle_q[0:NUM_CLASSES-1];  // cycles until the view's sums reflect def_q and the quantum
+  reg [NUM_CLASSES-1:0] wait_disp_q;  // sent, the view does not show the frame behind yet
+
+  // NEED PAIRS
+  // For the head of an established class, need_q quanta still to be given before the head fits and left_q
+  // the deficit that the class keeps after sending it. A pick only subtracts from the needs, and a sender
+  // takes its left as the new deficit. A need beyond the view's sums is a lower bound until the division
+  // ends, and the quanta given meanwhile are taken off the bound.
+  reg [NUM_CLASSES-1:0] est_q;
+  reg [NUM_CLASSES-1:0] exact_q;
+  reg [NEED_W-1:0] need_q[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] left_q[0:NUM_CLASSES-1];
+  reg [LEN_W-1:0] pair_len_q[0:NUM_CLASSES-1];
+  reg [NEED_W-1:0] give_q[0:NUM_CLASSES-1];  // quanta given by the pick of the cycle before
+  reg [NUM_CLASSES-1:0] div_wait_q;
+  reg [NUM_CLASSES-1:0] div_have_q;
+
+  // the deficit plus 0 to FAST_ROUNDS quanta
+  reg [SUM_W-1:0] fast_mult_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
+  reg [SUM_W-1:0] fast_sum_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
+  reg [SUM_W-LEN_W-1:0] fast_high_less_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
+
+  reg [NUM_CLASSES-1:0] div_start;
+  wire [NUM_CLASSES-1:0] div_done;
+  wire [NUM_CLASSES*NEED_W-1:0] div_rounds;
+  wire [NUM_CLASSES*DEF_W-1:0] div_left;
 
   // WIRE OFFSET
   // The wire time multiplies add WIRE_OVERHEAD x TIME_PER_BYTE, with 2^16 - 1 for the round up, in place of
@@ -122,27 +163,6 @@ module htm_drain_select (
   end
 
   wire wire_flush = upl_wire_flush || (ovh_flush_q != 3'b000);
-
-  // DEFICIT TERMS
-  // The length from the view arrives late, so it only meets the low bits of the deficit and of the deficit
-  // plus a quantum, and the high bits less one come from flops. Those follow the deficit a cycle late, which
-  // matters only for a pick in the second cycle after a write. Such a pick starts a new turn of a class whose
-  // head did not fit the last one, and it finds the head still not fitting.
-  localparam HIGH_W = DEF_W - LEN_W;
-  reg [DEF_W:0] turn_sum_q[0:NUM_CLASSES-1];  // deficit plus quantum
-  reg [HIGH_W-1:0] turn_high_less_q[0:NUM_CLASSES-1];
-  reg [HIGH_W-1:0] def_high_less_q[0:NUM_CLASSES-1];
-
-  always @(posedge clk) begin : deficit_terms
-    reg [DEF_W:0] sum;
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      sum = {1'b0, sel_empty_q[c] ? {DEF_W{1'b0}} : sel_deficit_q[c]} +
-          {{(DEF_W + 1 - QUANTUM_W) {1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]};
-      turn_sum_q[c] <= sum;
-      turn_high_less_q[c] <= sum[DEF_W-1:LEN_W] - 1'b1;
-      def_high_less_q[c] <= sel_deficit_q[c][DEF_W-1:LEN_W] - 1'b1;
-    end
-  end
 
   genvar g;
   genvar k;
@@ -203,30 +223,71 @@ module htm_drain_select (
       wire way1_fits = (now_high || (!now_neg && low_fits[2])) && (busy_high || (!busy_neg && low_fits[3]));
       assign cand_fits[g] = way_sel ? way1_fits : way0_fits;
 
-      wire [LEN_W:0] turn_low = {1'b0, turn_sum_q[g][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
-      wire [HIGH_W-1:0] turn_high = turn_sum_q[g][DEF_W-1:LEN_W];
-      wire [LEN_W:0] def_low = {1'b0, sel_deficit_q[g][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
-      wire [HIGH_W-1:0] def_high = sel_deficit_q[g][DEF_W-1:LEN_W];
-      assign cand_turn_left[g*DEF_W+:DEF_W] = {
-        turn_low[LEN_W] ? turn_high_less_q[g] : turn_high, turn_low[LEN_W-1:0]
-      };
-      assign cand_turn_ok[g] = turn_sum_q[g][DEF_W] || (turn_high != {HIGH_W{1'b0}}) || !turn_low[LEN_W];
-      assign cand_def_left[g*DEF_W+:DEF_W] = {
-        def_low[LEN_W] ? def_high_less_q[g] : def_high, def_low[LEN_W-1:0]
-      };
-      assign cand_def_ok[g] = (def_high != {HIGH_W{1'b0}}) || !def_low[LEN_W];
+
+      // The length from the view arrives late, so it meets only the low bits of each sum, and the high bits
+      // less one come from flops.
+      for (k = 0; k <= FAST_ROUNDS; k = k + 1) begin : g_fast
+        wire [LEN_W:0] low = {1'b0, fast_sum_q[g][k][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
+        wire [SUM_W-LEN_W-1:0] high = fast_sum_q[g][k][SUM_W-1:LEN_W];
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SUM_W-1:0] left = {low[LEN_W] ? fast_high_less_q[g][k] : high, low[LEN_W-1:0]};
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign cand_fast_le[g*(FAST_ROUNDS+1)+k] = (high != {(SUM_W - LEN_W) {1'b0}}) || !low[LEN_W];
+        // a left is used only where the head fits, and it is then below the deficit plus one quantum
+        assign cand_fast_left[(g*(FAST_ROUNDS+1)+k)*DEF_W+:DEF_W] = left[DEF_W-1:0];
+      end
+
+      htm_drain_need #(
+          .OVER_W   (OVER_W),
+          .QUANTUM_W(QUANTUM_W),
+          .ROUNDS_W (NEED_W),
+          .LEFT_W   (DEF_W)
+      ) u_need (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .need_start  (div_start[g]),
+          .need_over   ($signed({{(OVER_W - LEN_W) {1'b0}}, sel_len_q[g]} - {1'b0, def_q[g]})),
+          .need_quantum(pair_quantum_q[g]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .need_busy   ()
+          /* verilator lint_on PINCONNECTEMPTY */,
+          .need_done   (div_done[g]),
+          .need_rounds (div_rounds[g*NEED_W+:NEED_W]),
+          .need_left   (div_left[g*DEF_W+:DEF_W])
+      );
     end
   endgenerate
 
+  // VIEW SUMS
+  // The deficit plus 0 to FAST_ROUNDS quanta, registered, so the view's length finds the need of a head up
+  // to FAST_ROUNDS in the cycle it arrives. They trail def_q by a cycle and the quantum by two.
+
+  always @(posedge clk) begin : view_sums
+    reg [SUM_W-1:0] sum;
+    reg [SUM_W-1:0] mult;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      mult = {SUM_W{1'b0}};
+      for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
+        fast_mult_q[c][j] <= mult;
+        mult = mult + {{(SUM_W - QUANTUM_W) {1'b0}}, pair_quantum_q[c]};
+        sum = {{(SUM_W - DEF_W) {1'b0}}, def_q[c]} + fast_mult_q[c][j];
+        fast_sum_q[c][j] <= sum;
+        fast_high_less_q[c][j] <= sum[SUM_W-1:LEN_W] - 1'b1;
+      end
+    end
+  end
+
   // ELIGIBILITY
+  reg [FAST_ROUNDS:0] fast_le_q[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] fast_left_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
+
   always @(posedge clk or negedge rst_n) begin : sel_elig
     reg elig_base;
     if (!rst_n) begin
-      sel_elig_q <= {NUM_CLASSES{1'b0}};
-      sel_wait_q <= {NUM_CLASSES{1'b0}};
-      sel_def_ok_q <= {NUM_CLASSES{1'b0}};
-      sel_turn_ok_q <= {NUM_CLASSES{1'b0}};
+      sel_elig_q  <= {NUM_CLASSES{1'b0}};
+      sel_wait_q  <= {NUM_CLASSES{1'b0}};
       sel_empty_q <= {NUM_CLASSES{1'b0}};
+      sel_here_q  <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         elig_base = ctx_view_ok && cand_valid[c] && cand_known[c] && !upl_blocked[c] && cand_fits[c];
@@ -239,29 +300,50 @@ module htm_drain_select (
         // class of the level would be served in the cycles after the head moved up.
         sel_wait_q[c] <= ctx_view_ok && !upl_blocked[c] && ((upl_view_head_valid[c] && !cand_shifted[c] &&
             !upl_view_head_ready[c]) || (cand_valid[c] && cand_ready[c] && !cand_known[c]));
-        sel_def_ok_q[c] <= cand_def_ok[c];
-        sel_turn_ok_q[c] <= cand_turn_ok[c];
         // a low next only says that the frame behind the head is not fetched yet
         sel_empty_q[c] <= ctx_view_ok && !cand_shifted[c] && !upl_view_head_valid[c];
+        sel_here_q[c] <= ctx_view_ok && cand_valid[c] && cand_ready[c];
       end
     end
   end
 
   always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      sel_len_q[c] <= cand_len[c*LEN_W+:LEN_W];
+      sel_len_q[c]  <= cand_len[c*LEN_W+:LEN_W];
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
-      sel_turn_left_q[c] <= cand_turn_left[c*DEF_W+:DEF_W];
-      sel_turn_sum_q[c] <= turn_sum_q[c][DEF_W-1:0];
-      sel_def_left_q[c] <= cand_def_left[c*DEF_W+:DEF_W];
+      fast_le_q[c]  <= cand_fast_le[c*(FAST_ROUNDS+1)+:FAST_ROUNDS+1];
+      for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
+        fast_left_q[c][j] <= cand_fast_left[(c*(FAST_ROUNDS+1)+j)*DEF_W+:DEF_W];
+      end
+    end
+  end
+
+  // The registered view terms of a class describe its deficit exactly once the sums have settled, nothing is
+  // left to fold and the frame behind a dispatch has been seen.
+  reg [NUM_CLASSES-1:0] fresh_ok;
+  reg [FAST_ROUNDS:0] fast_first[0:NUM_CLASSES-1];  // one-hot need up to FAST_ROUNDS
+  reg [NUM_CLASSES-1:0] fast_known;
+  reg [NEED_W-1:0] fast_need[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] fast_left_need[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      fresh_ok[c] = sel_here_q[c] && !wait_disp_q[c] && (settle_q[c] == 2'd0) && (fold_q[c] == {FOLD_W{1'b0}}) &&
+          (fold_bits_q[c] == {FOLD_W{1'b0}});
+      fast_known[c] = |fast_le_q[c];
+      fast_first[c] = fast_le_q[c] & ~{fast_le_q[c][FAST_ROUNDS-1:0], 1'b0};
+      fast_need[c] = {NEED_W{1'b0}};
+      fast_left_need[c] = {DEF_W{1'b0}};
+      for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
+        fast_need[c] = fast_need[c] | (j[NEED_W-1:0] & {NEED_W{fast_first[c][j]}});
+        fast_left_need[c] = fast_left_need[c] | (fast_left_q[c][j] & {DEF_W{fast_first[c][j]}});
+      end
     end
   end
 
   // PRIORITY ORDER
-  // The compares are registered, so a PRIO write takes effect a cycle late. A write that changes the classes
-  // of the top level restarts the search of empty rounds.
+  // The compares are registered, so a PRIO write takes effect a cycle late.
   always @(posedge clk or negedge rst_n) begin : prio_order
-    integer d;
     if (!rst_n) begin
       sel_above_q <= {NUM_CLASSES * NUM_CLASSES{1'b0}};
     end else begin
@@ -273,11 +355,57 @@ module htm_drain_select (
     end
   end
 
+  // NEED COMPARES
+  // Registered from the needs, so the pick compares none of them. turns_q is the quanta a class takes before
+  // it sends when its turn starts, at least one, and one for a class without a pair. A class whose need was
+  // written in the cycle before has stale compares and holds the pick.
+  reg [NEED_W-1:0] turns_q[0:NUM_CLASSES-1];
+  reg [NEED_W-1:0] turns_less_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] turns_exact_q;  // an established pair with an exact need
+  reg [NUM_CLASSES-1:0] turns_never_q;
+  reg [FAST_ROUNDS+1:1] turns_above_q[0:NUM_CLASSES-1];  // bit j: more than j turns
+  reg [NUM_CLASSES*NUM_CLASSES-1:0] turns_lt_q;  // bit c*8+d: class c takes fewer than class d
+  reg [NUM_CLASSES-1:0] turns_stale_q;  // the need or the pair was written in the cycle before
+  reg [DEF_W-1:0] send_def_q[0:NUM_CLASSES-1];  // the deficit after sending at a turn start
+  reg [NEED_W-1:0] turns[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      turns[c] = (!est_q[c] || (need_q[c] == {NEED_W{1'b0}})) ? {{(NEED_W - 1) {1'b0}}, 1'b1} : need_q[c];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : need_compares
+    if (!rst_n) begin
+      turns_exact_q <= {NUM_CLASSES{1'b0}};
+      turns_never_q <= {NUM_CLASSES{1'b0}};
+    end else begin
+      turns_exact_q <= est_q & exact_q;
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        turns_never_q[c] <= est_q[c] && (need_q[c] == NEED_NEVER);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      turns_q[c] <= turns[c];
+      turns_less_q[c] <= turns[c] - 1'b1;
+      for (j = 1; j <= FAST_ROUNDS + 1; j = j + 1) begin
+        turns_above_q[c][j] <= turns[c] > j[NEED_W-1:0];
+      end
+      for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+        turns_lt_q[c*NUM_CLASSES+d] <= turns[c] < turns[d];
+      end
+      send_def_q[c] <= (need_q[c] == {NEED_W{1'b0}}) ? left_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, pair_quantum_q[c]} :
+          left_q[c];
+    end
+  end
+
   // PICK
-  // Strict priority first, then deficit round robin among the classes of the top level. A class that waits for
-  // its head or its wire time keeps its place, so the pick holds when the round robin comes to it.
+  // Strict priority first, then deficit round robin among the classes of the top level. A waiting class keeps
+  // its place, so the pick holds when the round robin comes to it.
   reg [NUM_CLASSES-1:0] pick_level;  // eligible or waiting, at the top level
-  reg [CLASS_W-1:0] pick_class;
   wire [NUM_CLASSES-1:0] sel_cand = sel_elig_q | sel_wait_q;
   wire pick_any = |pick_level;
 
@@ -285,314 +413,341 @@ module htm_drain_select (
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       pick_level[c] = sel_cand[c] && ((sel_cand & sel_above_q[c*NUM_CLASSES+:NUM_CLASSES]) == {NUM_CLASSES{1'b0}});
     end
-    pick_class = {CLASS_W{1'b0}};
-    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
-      if (pick_level[c]) begin
-        pick_class = c[CLASS_W-1:0];
-      end
-    end
-    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
-      if (pick_level[c] && (c[CLASS_W-1:0] >= sel_rr_q)) begin
-        pick_class = c[CLASS_W-1:0];
-      end
-    end
   end
 
-  wire [NUM_CLASSES-1:0] level_elig = pick_level & sel_elig_q;
-  wire [NUM_CLASSES-1:0] level_wait = pick_level & sel_wait_q;
-  reg sel_settle_q;  // a deficit written without a dispatch, not yet in the fits
+  wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q;
+  wire [NUM_CLASSES-1:0] rr_onehot = {{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << sel_rr_q;
 
-  // The eligibility is registered, so in the first cycle of a new view it still reflects the old one, from
-  // before a restore or of the previous row. The view age holds the pick back for that cycle. The fits and
-  // the deficit sums reach a written deficit two cycles late, so a pick that writes one without a dispatch
-  // holds the pick back for a second cycle.
-  wire pick_allowed = sel_pick_ok && !upl_disp_valid && !sel_cool_q && !sel_settle_q;
-  wire pick_hold = sel_wait_q[pick_class];
+  // The class at the pointer whose turn goes on is the last sender. Its need comes from the view's sums, and
+  // it sends again while its head fits the deficit. When its turn ends, the round starts at the class after
+  // it, and it comes last.
+  wire rr_turn = pick_level[sel_rr_q] && sel_turn_q;
+  wire [NUM_CLASSES-1:0] round = rr_turn ? (pick_level & ~rr_onehot) : pick_level;
+  wire round_single = (round & (round - 1'b1)) == {NUM_CLASSES{1'b0}};
 
-  // A class alone at its level that has run out of deficit starts its next turn at once, as the round would.
-  wire pick_single = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
-  wire pick_new_turn = (pick_class != sel_rr_q) || !sel_turn_q || (!sel_def_ok_q[pick_class] && pick_single);
-  wire pick_keep = !pick_new_turn && sel_def_ok_q[pick_class];  // the turn goes on with the next head
+  // ROUND
+  // The sender of a round is the first class in round-robin order from the pointer with the fewest turns. A
+  // waiting class counts one turn and has no exact need, so a round that comes to it holds.
+  reg [NUM_CLASSES-1:0] round_first;
+  reg [NUM_CLASSES*NUM_CLASSES-1:0] round_before;  // bit c*8+d: class d comes before class c
+  reg [NUM_CLASSES*NUM_CLASSES-1:0] round_lt;
 
-  // NEXT TURN
-  // A turn that starts or ends goes round the level from the pointer, or from the class after it when the
-  // class at the pointer ends its turn. Every class passed gets its quantum, and the first whose head fits its
-  // deficit plus a quantum starts its turn and sends, all in one pick. A waiting class stops the round and
-  // takes the pointer. Both starts are searched from flops and the turn state picks one.
-  wire pass_after = pick_level[sel_rr_q] && sel_turn_q;
-  wire [NUM_CLASSES-1:0] pass_stop = (level_elig & sel_turn_ok_q) | level_wait;
-  wire pass_any = |pass_stop;
-  reg [NUM_CLASSES-1:0] pass_over_at[0:1];  // by start, the pointer and the class after it
-  reg [NUM_CLASSES-1:0] pass_first_at[0:1];
-
-  // The round from its start to class c is a range of the class numbers, or two when it wraps, so every
-  // class finds from masks whether the round stops before it or at it, with no rotation.
-  always @(*) begin : pass_search
-    integer s;
-    integer d;
-    reg [NUM_CLASSES-1:0] from;  // at or after the start
-    reg [NUM_CLASSES-1:0] upto;  // from the start up to class c
-    for (s = 0; s < 2; s = s + 1) begin
+  always @(*) begin : round_search
+    reg [CLASS_W-1:0] rank_c;
+    reg [CLASS_W-1:0] rank_d;
+    reg ok;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      rank_c = c[CLASS_W-1:0] - sel_rr_q;
       for (d = 0; d < NUM_CLASSES; d = d + 1) begin
-        from[d] = (s == 0) ? (d[CLASS_W-1:0] >= sel_rr_q) :
-            ((d[CLASS_W-1:0] > sel_rr_q) || (sel_rr_q == {CLASS_W{1'b1}}));
-      end
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        for (d = 0; d < NUM_CLASSES; d = d + 1) begin
-          upto[d] = from[c] ? (from[d] && (d <= c)) : (from[d] || (d <= c));
-        end
-        pass_over_at[s][c] = (pass_stop & upto) == {NUM_CLASSES{1'b0}};
-        pass_first_at[s][c] = pass_stop[c] && ((pass_stop & upto & ~(1 << c)) == {NUM_CLASSES{1'b0}});
+        rank_d = d[CLASS_W-1:0] - sel_rr_q;
+        round_before[c*NUM_CLASSES+d] = rank_d < rank_c;
+        round_lt[c*NUM_CLASSES+d] = sel_wait_q[c] ? (!sel_wait_q[d] && turns_above_q[d][1]) :
+            (!sel_wait_q[d] && turns_lt_q[c*NUM_CLASSES+d]);
       end
     end
-  end
-
-  wire [NUM_CLASSES-1:0] pass_over = (pass_after ? pass_over_at[1] : pass_over_at[0]) & level_elig;
-  wire [NUM_CLASSES-1:0] pass_first = pass_after ? pass_first_at[1] : pass_first_at[0];
-  wire [NUM_CLASSES-1:0] pass_sender = pass_first & ~sel_wait_q;
-  wire pass_send = |pass_sender;
-  reg [CLASS_W-1:0] pass_class;
-  reg [WIRE_W-1:0] pass_wire;
-
-  always @(*) begin
-    pass_class = {CLASS_W{1'b0}};
-    pass_wire  = {WIRE_W{1'b0}};
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      pass_class = pass_class | (c[CLASS_W-1:0] & {CLASS_W{pass_first[c]}});
-      pass_wire  = pass_wire | (sel_wire_q[c] & {WIRE_W{pass_first[c]}});
-    end
-  end
-
-  // TOP-UP ROUNDS
-  // When no class of the level has a head that fits its deficit plus one quantum, rounds follow in which no
-  // class sends. The largest number k of such rounds is found from the registered state, one bit of k a cycle
-  // from the top, by adding 2^b quanta to every class of the level while none of them reaches its head. The
-  // pick that meets such a level then gives every class k quanta, one more to those the last round passes
-  // before the first class that can send, and dispatches the head of that class as its turn. Any change of the
-  // level's heads, deficits or members starts the search again. A quantum written during the search counts from
-  // the step that sees it, and the fits and the sums of one more quantum take the quantum of one cycle, so no
-  // deficit can come out below zero. A pick that needs rounds waits for the search, because a single round in
-  // its place would write a deficit and start the search over. A class alone at its level has no rounds to
-  // weigh and sends its head at once with no deficit left.
-  localparam TOP_BITS = LEN_W;  // k is below the longest head
-  localparam [2:0] TOP_STEP = 3'd0;
-  localparam [2:0] TOP_SUM = 3'd1;
-  localparam [2:0] TOP_SEND = 3'd2;
-  localparam [2:0] TOP_LEFT = 3'd3;
-  localparam [2:0] TOP_DONE = 3'd4;
-
-  reg [2:0] top_phase_q;
-  reg [3:0] top_bit_q;
-  reg [NUM_CLASSES-1:0] top_mask_q;  // eligible classes of the level
-  reg [NUM_CLASSES-1:0] top_short_q;  // the deficit is below the head
-  reg [NUM_CLASSES-1:0] top_fits_q;  // the head fits k rounds and one more quantum
-  reg top_found_q;  // some class of the level fits
-  reg top_retry_q;  // the search ended with no class that fits
-  reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];  // head less the deficit and the quanta added so far
-  reg [LEN_W-1:0] top_add_q[0:NUM_CLASSES-1];  // k quanta
-  reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus k quanta
-  reg [DEF_W-1:0] top_sum_next_q[0:NUM_CLASSES-1];  // and one more
-  reg [DEF_W-1:0] top_left_q[0:NUM_CLASSES-1];  // and less the head
-  // by the class whose turn starts, the class that sends and those passed before it
-  reg [CLASS_W-1:0] top_from_send_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] top_from_pass_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] top_level_q1;
-  reg [LEN_W-1:0] top_len_q1[0:NUM_CLASSES-1];
-  reg pick_write_q1;  // a pick changed a deficit
-  reg [QUANTUM_W-1:0] top_quantum_q[0:NUM_CLASSES-1];  // the quantum of the fits
-
-  // Bit b of k can only be set while 2^b Q < L for every class, so the search skips the bits at which some
-  // class of the level has a head below 2^b times the top bit of its quantum. The bits left are registered from
-  // the lengths and members of the cycle before and the quanta of two cycles before. The lengths and members are
-  // those of the search, because a change of either restarts it. A quantum written during the search can skip a
-  // bit that it should have added, and the search then ends with no class found and runs again.
-  reg [4:0] top_quantum_msb_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] top_quantum_zero_q;
-  reg [TOP_BITS-1:0] top_allowed_q;  // from bit 0 up to the highest bit that may be added
-  reg [3:0] top_allowed_msb;
-
-  always @(posedge clk) begin : top_bound
-    integer o;
-    reg [4:0] quantum_msb;
-    reg [LEN_W-1:0] len_reach;  // bit i: the length reaches 2^i
-    reg [LEN_W-1:0] reach_shifted;
-    reg [TOP_BITS-1:0] allowed;
-    allowed = {TOP_BITS{1'b1}};
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      quantum_msb = 5'd0;
-      for (o = 0; o < QUANTUM_W; o = o + 1) begin
-        if (csr_quantum[c*QUANTUM_W+o]) begin
-          quantum_msb = o[4:0];
+      ok = round[c];
+      for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+        if ((d != c) && round[d]) begin
+          ok = ok && (round_before[c*NUM_CLASSES+d] ? round_lt[c*NUM_CLASSES+d] : !round_lt[d*NUM_CLASSES+c]);
         end
       end
-      top_quantum_msb_q[c]  <= quantum_msb;
-      top_quantum_zero_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}});
-      for (o = 0; o < LEN_W; o = o + 1) begin
-        len_reach[o] = |(sel_len_q[c] >> o);
-      end
-      reach_shifted = len_reach >> top_quantum_msb_q[c];
-      if (level_elig[c] && !top_quantum_zero_q[c]) begin
-        allowed = allowed & reach_shifted[TOP_BITS-1:0];
-      end
-    end
-    top_allowed_q <= allowed;
-  end
-
-  always @(*) begin : top_allowed_top
-    integer o;
-    top_allowed_msb = 4'd0;
-    for (o = 0; o < TOP_BITS; o = o + 1) begin
-      if (top_allowed_q[o]) begin
-        top_allowed_msb = o[3:0];
-      end
+      round_first[c] = ok;
     end
   end
 
-  reg [NUM_CLASSES-1:0] top_len_moved;
-  reg [NUM_CLASSES-1:0] top_step_ok;
-  reg [LEN_W-1:0] top_part[0:NUM_CLASSES-1];
-
-  always @(*) begin : top_step_terms
-    reg [TOP_BITS+QUANTUM_W-1:0] shifted;
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      top_len_moved[c] = sel_len_q[c] != top_len_q1[c];
-      shifted = {{TOP_BITS{1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} << top_bit_q;
-      top_part[c] = shifted[LEN_W-1:0];
-      top_step_ok[c] = !top_mask_q[c] || (top_short_q[c] && (shifted[TOP_BITS+QUANTUM_W-1:LEN_W] == 0) &&
-          (shifted[LEN_W-1:0] < top_rest_q[c]));
-    end
-  end
-
-  // From flops only. A search that finds no class, because every quantum of the level is zero, runs again, so
-  // a pick that waits for it takes a quantum written since.
-  wire top_restart = pick_write_q1 || top_retry_q || (level_elig != top_level_q1) ||
-      ((pick_level & sel_wait_q) != 0) || ((top_len_moved & level_elig) != 0);
-  wire top_take = (top_mask_q != 0) && (&top_step_ok);
-  wire top_ready = (top_phase_q == TOP_DONE) && !top_restart && top_found_q && top_mask_q[pick_class];
-  // no class of the level fits within one more quantum
-  wire pick_rounds = !pick_keep && !pass_any && !pick_single;
-  wire pick_alone = !pick_keep && !pass_any && pick_single;
-  wire pick_wait = pick_rounds && !pass_after && !top_ready;
-  wire pick_go = pick_allowed && pick_any && !pick_hold && !pick_wait;
-  wire topup_go = pick_go && pick_rounds && top_ready;
-  // a turn that ends before the search is done writes nothing and leaves the search running
-  wire pick_end = pick_go && pick_rounds && !top_ready;
-  // A turn that ends searches on from the class after it, so it takes the search of that class's turn. The
-  // rotation is wiring, which keeps an increment off the pick.
-  reg [CLASS_W-1:0] top_after_send[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] top_after_pass[0:NUM_CLASSES-1];
+  reg [CLASS_W-1:0] first_class;
+  reg [NEED_W-1:0] first_turns;
+  reg [NEED_W-1:0] first_turns_less;
+  reg [FAST_ROUNDS+1:1] first_above;
+  reg [DEF_W-1:0] first_def;
+  reg first_exact;
 
   always @(*) begin
+    first_class = {CLASS_W{1'b0}};
+    first_turns = {NEED_W{1'b0}};
+    first_turns_less = {NEED_W{1'b0}};
+    first_above = {(FAST_ROUNDS + 1) {1'b0}};
+    first_def = {DEF_W{1'b0}};
+    first_exact = 1'b0;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      top_after_send[c] = top_from_send_q[(c+1)%NUM_CLASSES];
-      top_after_pass[c] = top_from_pass_q[(c+1)%NUM_CLASSES];
+      first_class = first_class | (c[CLASS_W-1:0] & {CLASS_W{round_first[c]}});
+      first_turns = first_turns | (turns_q[c] & {NEED_W{round_first[c]}});
+      first_turns_less = first_turns_less | (turns_less_q[c] & {NEED_W{round_first[c]}});
+      first_above = first_above | (turns_above_q[c] & {(FAST_ROUNDS + 1) {round_first[c] && !sel_wait_q[c]}});
+      first_def = first_def | (send_def_q[c] & {DEF_W{round_first[c]}});
+      first_exact = first_exact || (round_first[c] && turns_exact_q[c] && !turns_never_q[c] && !sel_wait_q[c]);
     end
   end
 
-  wire [CLASS_W-1:0] top_send = pass_after ? top_after_send[pick_class] : top_from_send_q[pick_class];
-  wire [NUM_CLASSES-1:0] top_pass = pass_after ? top_after_pass[pick_class] : top_from_pass_q[pick_class];
+  wire round_stale = (round & turns_stale_q) != {NUM_CLASSES{1'b0}};
 
-  always @(posedge clk) begin : top_search
-    integer o;
-    reg [CLASS_W-1:0] e;
-    reg found;
-    reg [NUM_CLASSES-1:0] passed;
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      top_len_q1[c] <= sel_len_q[c];
+  // The last sender against the round: it sends before the first class of the round when it needs fewer turns.
+  reg [FAST_ROUNDS:1] rr_first;  // a need of zero keeps the turn instead
+
+  always @(*) begin
+    for (j = 1; j <= FAST_ROUNDS; j = j + 1) begin
+      rr_first[j] = fast_first[sel_rr_q][j];
     end
-    if (top_restart) begin
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        top_short_q[c] <= (sel_deficit_q[c][DEF_W-1:LEN_W] == 0) && (sel_deficit_q[c][LEN_W-1:0] < sel_len_q[c]);
-        top_rest_q[c] <= sel_len_q[c] - sel_deficit_q[c][LEN_W-1:0];
-        top_add_q[c] <= {LEN_W{1'b0}};
-      end
+  end
+  wire rr_fresh = fresh_ok[sel_rr_q] && sel_elig_q[sel_rr_q];
+  wire rr_keep = fast_le_q[sel_rr_q][0];
+  wire first_waiting = (round_first & sel_wait_q) != {NUM_CLASSES{1'b0}};
+  wire rr_wins_fast = fast_known[sel_rr_q] && ((rr_first[FAST_ROUNDS:1] & first_above[FAST_ROUNDS:1]) != 0);
+  // beyond the sums, once the division has given its exact need
+  wire rr_pair = turns_exact_q[sel_rr_q] && !turns_stale_q[sel_rr_q];
+  wire rr_wins_pair = !fast_known[sel_rr_q] && rr_pair && !turns_never_q[sel_rr_q] && !first_waiting &&
+      turns_lt_q[sel_rr_q*NUM_CLASSES+first_class];
+  wire rr_unknown = !fast_known[sel_rr_q] && !rr_pair && first_above[FAST_ROUNDS+1];
+
+  // A class alone at its level sends at once. With a head larger than its deficit plus one quantum it keeps
+  // no deficit, because it has no other class to weigh its rounds against.
+  wire [CLASS_W-1:0] alone_class = rr_turn ? sel_rr_q : first_class;
+  wire alone_fresh = fresh_ok[alone_class] && sel_elig_q[alone_class];
+  wire alone_pair = turns_exact_q[alone_class] && !turns_stale_q[alone_class] && sel_elig_q[alone_class];
+  wire alone_short = fast_le_q[alone_class][1];
+  reg alone_ok;
+  reg [DEF_W-1:0] alone_def;
+
+  always @(*) begin
+    alone_ok  = 1'b1;
+    alone_def = {DEF_W{1'b0}};
+    if (alone_fresh) begin
+      if (alone_short) alone_def = fast_left_q[alone_class][1];
+    end else if (alone_pair) begin
+      if (!turns_above_q[alone_class][1]) alone_def = send_def_q[alone_class];
+    end else if (turns_above_q[alone_class][1] && est_q[alone_class] && !turns_stale_q[alone_class] &&
+                 sel_elig_q[alone_class]) begin
+      // a bound of two turns or more is enough to know the head does not fit one quantum
+      alone_def = {DEF_W{1'b0}};
     end else begin
-      case (top_phase_q)
-        TOP_STEP: begin
-          if (top_take) begin
-            for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-              top_rest_q[c] <= top_rest_q[c] - top_part[c];
-              top_add_q[c]  <= top_add_q[c] + top_part[c];
-            end
-          end
-        end
-        TOP_SUM: begin
-          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-            top_fits_q[c] <= !top_short_q[c] ||
-                ({{(QUANTUM_W - LEN_W) {1'b0}}, top_rest_q[c]} <= csr_quantum[c*QUANTUM_W+:QUANTUM_W]);
-            top_sum_q[c] <= sel_deficit_q[c] + {{(DEF_W - LEN_W) {1'b0}}, top_add_q[c]};
-            top_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
-          end
-        end
-        // the first class in round robin order that can send, and the classes passed before it
-        TOP_SEND: begin
-          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-            top_sum_next_q[c] <= top_sum_q[c] + {{(DEF_W - QUANTUM_W) {1'b0}}, top_quantum_q[c]};
-            found  = 1'b0;
-            passed = {NUM_CLASSES{1'b0}};
-            top_from_send_q[c] <= c[CLASS_W-1:0];
-            for (o = 0; o < NUM_CLASSES; o = o + 1) begin
-              e = c[CLASS_W-1:0] + o[CLASS_W-1:0];
-              if (!found && top_mask_q[e]) begin
-                if (top_fits_q[e]) begin
-                  found = 1'b1;
-                  top_from_send_q[c] <= e;
-                end else begin
-                  passed[e] = 1'b1;
-                end
-              end
-            end
-            top_from_pass_q[c] <= passed;
-          end
-        end
-        TOP_LEFT: begin
-          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-            top_left_q[c] <= top_sum_next_q[c] - {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[c]};
-          end
-        end
-        default: begin
-        end
-      endcase
+      alone_ok = 1'b0;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  // DECISION
+  localparam [1:0] SEND_RR = 2'd0;  // the last sender, its turn going on or a new one
+  localparam [1:0] SEND_FIRST = 2'd1;  // the first class of the round
+  localparam [1:0] SEND_ALONE = 2'd2;
+  localparam [1:0] SEND_KEEP = 2'd3;  // the turn of the last sender goes on
+
+  reg pick_send;
+  reg [1:0] pick_kind;
+  reg [CLASS_W-1:0] pick_class;
+  reg [DEF_W-1:0] pick_def;
+  reg [NEED_W-1:0] pick_turns;  // quanta given to the classes before the sender
+  reg [NEED_W-1:0] pick_turns_less;  // and to those after it
+
+  always @(*) begin
+    pick_send = 1'b0;
+    pick_kind = SEND_FIRST;
+    pick_class = first_class;
+    pick_def = first_def;
+    pick_turns = first_turns;
+    pick_turns_less = first_turns_less;
+    if (rr_turn) begin
+      if (rr_fresh) begin
+        if (rr_keep) begin
+          pick_send = 1'b1;
+          pick_kind = SEND_KEEP;
+          pick_class = sel_rr_q;
+          pick_def = fast_left_q[sel_rr_q][0];
+        end else if (round == {NUM_CLASSES{1'b0}}) begin
+          pick_send = 1'b1;
+          pick_kind = SEND_ALONE;
+          pick_class = sel_rr_q;
+          pick_def = alone_def;
+        end else if (!round_stale) begin
+          if (rr_wins_fast) begin
+            pick_send = 1'b1;
+            pick_kind = SEND_RR;
+            pick_class = sel_rr_q;
+            pick_def = fast_left_need[sel_rr_q];
+            pick_turns = fast_need[sel_rr_q];
+          end else if (rr_wins_pair) begin
+            pick_send = 1'b1;
+            pick_kind = SEND_RR;
+            pick_class = sel_rr_q;
+            pick_def = send_def_q[sel_rr_q];
+            pick_turns = turns_q[sel_rr_q];
+          end else if (!rr_unknown) begin
+            pick_send = first_exact;
+          end
+        end
+      end
+    end else if (round_single) begin
+      pick_send = alone_ok;
+      pick_kind = SEND_ALONE;
+      pick_def = alone_def;
+    end else begin
+      pick_send = first_exact && !round_stale;
+    end
+  end
+
+  wire pick_go = pick_allowed && pick_any && pick_send;
+
+  // Quanta given by the pick, applied in the next cycle. After the sender of the round every class gets one
+  // quantum less, the last sender included.
+  reg [NEED_W-1:0] pick_give[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      pick_give[c] = {NEED_W{1'b0}};
+      if (pick_kind == SEND_RR) begin
+        if (round[c]) pick_give[c] = pick_turns;
+      end else if (pick_kind == SEND_FIRST) begin
+        if (round[c] && (c[CLASS_W-1:0] != pick_class)) begin
+          pick_give[c] = round_before[pick_class*NUM_CLASSES+c] ? pick_turns : pick_turns_less;
+        end
+        if (rr_turn && (c[CLASS_W-1:0] == sel_rr_q)) pick_give[c] = pick_turns_less;
+      end
+    end
+  end
+
+  // CLASS STATE
+  // A pair is established from the registered view terms once they describe the deficit exactly, or from the
+  // division when the head needs more than FAST_ROUNDS quanta. A length that differs from the pair's head,
+  // an empty class and a sender drop the pair.
+  reg [NUM_CLASSES-1:0] quantum_moved;  // the register differs and the last change is old enough
+  reg [NUM_CLASSES-1:0] establish;
+  reg [NUM_CLASSES-1:0] pick_sends;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      quantum_moved[c] = (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != pair_quantum_q[c]) && (&hold_q[c]);
+      pick_sends[c] = pick_go && (pick_class == c[CLASS_W-1:0]);
+      establish[c] = !est_q[c] && fresh_ok[c] && !quantum_moved[c] && !pick_sends[c] && !sel_empty_q[c];
+      div_start[c] = establish[c] && !fast_known[c] && (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : class_state
+    reg fold_idle;
     if (!rst_n) begin
-      top_phase_q <= TOP_STEP;
-      top_bit_q <= 4'd0;
-      top_mask_q <= {NUM_CLASSES{1'b0}};
-      top_level_q1 <= {NUM_CLASSES{1'b0}};
-      top_found_q <= 1'b0;
-      top_retry_q <= 1'b0;
-      pick_write_q1 <= 1'b0;
-      sel_settle_q <= 1'b0;
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        def_q[c] <= {DEF_W{1'b0}};
+        fold_q[c] <= {FOLD_W{1'b0}};
+        fold_bits_q[c] <= {FOLD_W{1'b0}};
+        fold_step_q[c] <= {DEF_W{1'b0}};
+        pair_quantum_q[c] <= {QUANTUM_W{1'b0}};
+        hold_q[c] <= {HOLD_W{1'b1}};
+        settle_q[c] <= 2'd0;
+        need_q[c] <= {NEED_W{1'b0}};
+        left_q[c] <= {DEF_W{1'b0}};
+        pair_len_q[c] <= {LEN_W{1'b0}};
+        give_q[c] <= {NEED_W{1'b0}};
+      end
+      wait_disp_q <= {NUM_CLASSES{1'b0}};
+      est_q <= {NUM_CLASSES{1'b0}};
+      exact_q <= {NUM_CLASSES{1'b0}};
+      div_wait_q <= {NUM_CLASSES{1'b0}};
+      div_have_q <= {NUM_CLASSES{1'b0}};
+      turns_stale_q <= {NUM_CLASSES{1'b0}};
     end else begin
-      top_retry_q <= (top_phase_q == TOP_DONE) && !top_restart && !top_found_q && (top_mask_q != 0);
-      pick_write_q1 <= pick_go && !pick_end;
-      sel_settle_q <= pick_write_q1 && !upl_disp_valid;
-      top_level_q1 <= level_elig;
-      if (top_restart) begin
-        top_mask_q  <= level_elig;
-        top_phase_q <= TOP_STEP;
-        top_bit_q   <= TOP_BITS - 1;
-        top_found_q <= 1'b0;
-      end else if (top_phase_q == TOP_STEP) begin
-        if (top_bit_q == 4'd0) begin
-          top_phase_q <= TOP_SUM;
-        end else if (!top_allowed_q[top_bit_q]) begin
-          top_bit_q <= top_allowed_msb;
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        turns_stale_q[c] <= 1'b0;
+        give_q[c] <= pick_go ? pick_give[c] : {NEED_W{1'b0}};
+        if (settle_q[c] != 2'd0) settle_q[c] <= settle_q[c] - 1'b1;
+        if (!(&hold_q[c])) hold_q[c] <= hold_q[c] + 1'b1;
+        if (xfer_onehot_q1[c]) wait_disp_q[c] <= 1'b0;
+        if (div_done[c] && div_wait_q[c]) div_have_q[c] <= 1'b1;
+        fold_idle = (fold_q[c] == {FOLD_W{1'b0}}) && (fold_bits_q[c] == {FOLD_W{1'b0}});
+
+        if (pick_sends[c]) begin
+          // the sender's deficit is exact, and its next head is found from the view
+          def_q[c] <= pick_def;
+          fold_q[c] <= {FOLD_W{1'b0}};
+          fold_bits_q[c] <= {FOLD_W{1'b0}};
+          settle_q[c] <= 2'd2;
+          wait_disp_q[c] <= 1'b1;
+          est_q[c] <= 1'b0;
+          div_wait_q[c] <= 1'b0;
+          div_have_q[c] <= 1'b0;
+          turns_stale_q[c] <= 1'b1;
+        end else if (sel_empty_q[c]) begin
+          // an empty class loses its deficit
+          if ((def_q[c] != {DEF_W{1'b0}}) || !fold_idle) begin
+            def_q[c] <= {DEF_W{1'b0}};
+            fold_q[c] <= {FOLD_W{1'b0}};
+            fold_bits_q[c] <= {FOLD_W{1'b0}};
+            settle_q[c] <= 2'd2;
+          end
+          if (est_q[c]) turns_stale_q[c] <= 1'b1;
+          est_q[c] <= 1'b0;
+          div_wait_q[c] <= 1'b0;
+          div_have_q[c] <= 1'b0;
         end else begin
-          top_bit_q <= top_bit_q - 1'b1;
-        end
-      end else if (top_phase_q != TOP_DONE) begin
-        top_phase_q <= top_phase_q + 1'b1;
-        if (top_phase_q == TOP_SEND) begin
-          top_found_q <= (top_mask_q & top_fits_q) != {NUM_CLASSES{1'b0}};
+          // quanta given by the last pick
+          if (give_q[c] != {NEED_W{1'b0}}) begin
+            if (need_q[c] != NEED_NEVER) need_q[c] <= need_q[c] - give_q[c];
+            if (pair_quantum_q[c] != {QUANTUM_W{1'b0}}) fold_q[c] <= fold_q[c] + {{(FOLD_W - NEED_W) {1'b0}}, give_q[c]};
+            turns_stale_q[c] <= 1'b1;
+          end
+
+          // fold the counted quanta into the deficit, low bit first
+          if (fold_bits_q[c] != {FOLD_W{1'b0}}) begin
+            if (fold_bits_q[c][0]) def_q[c] <= def_q[c] + fold_step_q[c];
+            fold_bits_q[c] <= fold_bits_q[c] >> 1;
+            fold_step_q[c] <= fold_step_q[c] << 1;
+            settle_q[c] <= 2'd2;
+          end else if (!est_q[c] && (fold_q[c] != {FOLD_W{1'b0}}) && (give_q[c] == {NEED_W{1'b0}})) begin
+            fold_bits_q[c] <= fold_q[c];
+            fold_step_q[c] <= {{(DEF_W - QUANTUM_W) {1'b0}}, pair_quantum_q[c]};
+            fold_q[c] <= {FOLD_W{1'b0}};
+          end
+
+          // A new quantum drops the pair, the deficit is folded with the old one, and the pair is found again
+          // with the new one. Changes of one class are at least 2^HOLD_W - 1 cycles apart, so quantum writes
+          // in quick succession cannot keep a class from its pair.
+          if (quantum_moved[c]) begin
+            if (est_q[c]) turns_stale_q[c] <= 1'b1;
+            est_q[c] <= 1'b0;
+            div_wait_q[c] <= 1'b0;
+            div_have_q[c] <= 1'b0;
+            if (!est_q[c] && fold_idle && (give_q[c] == {NEED_W{1'b0}})) begin
+              pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
+              hold_q[c] <= {HOLD_W{1'b0}};
+              settle_q[c] <= 2'd3;
+            end
+          end else if (est_q[c] && sel_here_q[c] && (sel_len_q[c] != pair_len_q[c])) begin
+            // the head changed without a dispatch
+            est_q[c] <= 1'b0;
+            div_wait_q[c] <= 1'b0;
+            div_have_q[c] <= 1'b0;
+            turns_stale_q[c] <= 1'b1;
+          end else if (establish[c]) begin
+            est_q[c] <= 1'b1;
+            pair_len_q[c] <= sel_len_q[c];
+            turns_stale_q[c] <= 1'b1;
+            div_have_q[c] <= 1'b0;
+            if (fast_known[c]) begin
+              need_q[c]  <= fast_need[c];
+              left_q[c]  <= fast_left_need[c];
+              exact_q[c] <= 1'b1;
+            end else if (pair_quantum_q[c] == {QUANTUM_W{1'b0}}) begin
+              need_q[c]  <= NEED_NEVER;
+              left_q[c]  <= {DEF_W{1'b0}};
+              exact_q[c] <= 1'b1;
+            end else begin
+              need_q[c] <= NEED_FLOOR;
+              exact_q[c] <= 1'b0;
+              div_wait_q[c] <= 1'b1;
+            end
+          end else if (div_wait_q[c] && div_have_q[c] && (give_q[c] == {NEED_W{1'b0}})) begin
+            // the bound less the quanta given since the division started
+            need_q[c] <= div_rounds[c*NEED_W+:NEED_W] - NEED_FLOOR + need_q[c];
+            left_q[c] <= div_left[c*DEF_W+:DEF_W];
+            exact_q[c] <= 1'b1;
+            div_wait_q[c] <= 1'b0;
+            div_have_q[c] <= 1'b0;
+            turns_stale_q[c] <= 1'b1;
+          end
         end
       end
     end
   end
 
+  // DISPATCH
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upl_disp_valid <= 1'b0;
@@ -602,66 +757,18 @@ module htm_drain_select (
       sel_cool_q <= 1'b0;
       sel_turn_q <= 1'b0;
       xfer_onehot_q1 <= {NUM_CLASSES{1'b0}};
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        sel_deficit_q[c] <= {DEF_W{1'b0}};
-      end
     end else begin
       xfer_onehot_q1 <= disp_xfer ? ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << disp_class_q) : {NUM_CLASSES{1'b0}};
       sel_cool_q <= pick_go || disp_xfer;
       if (disp_xfer) begin
         upl_disp_valid <= 1'b0;
       end
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        if (sel_empty_q[c]) begin
-          sel_deficit_q[c] <= {DEF_W{1'b0}};
-        end
-      end
-      // a class gets its quantum when its turn starts and keeps the turn while its head fits the deficit
-      if (topup_go) begin
-        for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-          if (top_mask_q[c]) begin
-            sel_deficit_q[c] <= (c[CLASS_W-1:0] == top_send) ? top_left_q[c] :
-                top_pass[c] ? top_sum_next_q[c] : top_sum_q[c];
-          end
-        end
-        sel_rr_q <= top_send;
-        sel_turn_q <= 1'b1;
+      if (pick_go) begin
         upl_disp_valid <= 1'b1;
-        disp_class_q <= top_send;
-        disp_wire_q <= sel_wire_q[top_send];
-      end else if (pick_go) begin
-        if (pick_keep) begin
-          upl_disp_valid <= 1'b1;
-          disp_class_q <= pick_class;
-          disp_wire_q <= sel_wire_q[pick_class];
-          sel_deficit_q[pick_class] <= sel_def_left_q[pick_class];
-        end else if (pass_any) begin
-          for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-            if (pass_over[c]) begin
-              sel_deficit_q[c] <= sel_turn_sum_q[c];
-            end
-            if (pass_sender[c]) begin
-              sel_deficit_q[c] <= sel_turn_left_q[c];
-            end
-          end
-          sel_rr_q   <= pass_class;
-          sel_turn_q <= pass_send;
-          if (pass_send) begin
-            upl_disp_valid <= 1'b1;
-            disp_class_q <= pass_class;
-            disp_wire_q <= pass_wire;
-          end
-        end else if (pick_alone) begin
-          upl_disp_valid <= 1'b1;
-          disp_class_q <= pick_class;
-          disp_wire_q <= sel_wire_q[pick_class];
-          sel_deficit_q[pick_class] <= {DEF_W{1'b0}};
-          sel_rr_q <= pick_class;
-          sel_turn_q <= 1'b1;
-        end else begin
-          sel_rr_q   <= pick_class + 1'b1;
-          sel_turn_q <= 1'b0;
-        end
+        disp_class_q <= pick_class;
+        disp_wire_q <= sel_wire_q[pick_class];
+        sel_rr_q <= pick_class;
+        sel_turn_q <= 1'b1;
       end
     end
   end
