@@ -1825,10 +1825,12 @@ module tb;
     finish_scenario();
   endtask
 
-  // 64-byte frames of classes 1 and 2 at one level with quanta below or near them on one uplink. Most turns
-  // need rounds in which no class sends. The rate is reported, and the rounds of the two classes (bytes over
-  // quantum) differ by at most 1 + L/Q_1 + L/Q_2.
-  task automatic small_rounds_phase(int quantum_1, int quantum_2);
+  // 64-byte frames of classes 1 and 2 at one level with quanta below or near them on one uplink, and a queue
+  // manager that takes every dispatch at once. Most turns need rounds in which no class sends. Those rounds
+  // take no time, so the first beats keep line rate, and the rounds of the two classes (bytes over quantum)
+  // differ by at most 1 + L/Q_1 + L/Q_2.
+  task automatic small_rounds_phase(int quantum_1, int quantum_2, bit line_rate);
+    real frame_ns;
     longint s0;
     longint b1;
     longint b2;
@@ -1871,15 +1873,40 @@ module tb;
       fail("a class ran empty inside the window");
     if (rounds_1 - rounds_2 > bound || rounds_2 - rounds_1 > bound)
       fail($sformatf("rounds %f and %f differ by more than %f", rounds_1, rounds_2, bound));
+    // one 64-byte frame and its overhead at 100 Gb/s
+    frame_ns = real'((64 + csr_overhead) * 8) / 100.0;
+    if (line_rate && real'(start_count[0] - s0) < real'(tb_at(window)) / frame_ns)
+      fail($sformatf(
+           "quanta %0d and %0d: first beats %f cycles apart, below line rate",
+           quantum_1,
+           quantum_2,
+           real'(window) / real'((start_count[0] > s0) ? start_count[0] - s0 : 1)
+           ));
   endtask
+
+  // Two quanta of 1 make every head need 64 or so, beyond the four that the uplink finds from the view. The
+  // frame after a class sends then waits for the division, so only the byte shares are checked there.
+  localparam int SMALL_QUANTA[9][3] = '{
+      '{20, 87, 1},
+      '{20, 30, 1},
+      '{21, 34, 1},
+      '{22, 21, 1},
+      '{38, 47, 1},
+      '{45, 34, 1},
+      '{50, 24, 1},
+      '{1, 34, 1},
+      '{1, 1, 0}
+  };
 
   task automatic scen_small_rounds();
     int errors;
     scen_name = "small_rounds";
-    small_rounds_phase(20, 87);
-    errors = scen_errors;
-    small_rounds_phase(20, 30);
-    scen_errors += errors;
+    errors = 0;
+    foreach (SMALL_QUANTA[i]) begin
+      small_rounds_phase(SMALL_QUANTA[i][0], SMALL_QUANTA[i][1], SMALL_QUANTA[i][2] != 0);
+      errors += scen_errors;
+    end
+    scen_errors = errors;
     finish_scenario();
   endtask
 
