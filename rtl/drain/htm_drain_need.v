@@ -41,7 +41,7 @@ module htm_drain_need (
   reg [QUANTUM_W+1:0] triple_q;  // 3Q
   reg over_low_q;  // X <= 0
   reg over_one_q;  // 0 < X <= Q
-  reg [REM_W-1:0] rem_q;  // X - 1, then the partial remainder
+  reg [REM_W-1:0] rem_q;  // partial remainder of X - 1
   reg [ROUNDS_W-1:0] quot_q;
   reg [SHIFT_W-1:0] single_q;  // Q and 3Q aligned to the current quotient digit
   reg [SHIFT_W-1:0] triple_shift_q;
@@ -50,7 +50,21 @@ module htm_drain_need (
   assign need_busy = (phase_q != PH_IDLE);
 
   // ALIGNMENT
-  // The quotient has no digit above msb(X - 1) - msb(Q), so the first step starts there.
+  // The quotient has no digit above msb(X - 1) - msb(Q), so the first step starts there. X - 1 is formed
+  // here rather than at the start, which keeps the caller's subtract and this one in separate cycles.
+  wire [REM_W-1:0] over_less;
+
+  htm_drain_add #(
+      .WIDTH(REM_W)
+  ) u_less (
+      .add_a   (over_q[REM_W-1:0]),
+      .add_b   ({REM_W{1'b1}}),
+      .add_cin (1'b0),
+      .add_sum (over_less),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
   reg [4:0] rem_msb;
   reg [4:0] quantum_msb;
   // the digit count is half the gap, rounded down
@@ -64,7 +78,7 @@ module htm_drain_need (
     rem_msb = 5'd0;
     quantum_msb = 5'd0;
     for (b = 0; b < REM_W; b = b + 1) begin
-      if (rem_q[b]) rem_msb = b[4:0];
+      if (over_less[b]) rem_msb = b[4:0];
     end
     for (b = 0; b < QUANTUM_W; b = b + 1) begin
       if (quantum_q[b]) quantum_msb = b[4:0];
@@ -74,24 +88,40 @@ module htm_drain_need (
   end
 
   // RADIX-4 STEP
+  // The three trial subtracts are prefix adders, whose carry out is the compare.
   wire [SHIFT_W-1:0] rem_wide = {{(SHIFT_W - REM_W) {1'b0}}, rem_q};
-  wire [SHIFT_W-1:0] double_shift = {single_q[SHIFT_W-2:0], 1'b0};
-  wire take_three = (rem_wide >= triple_shift_q);
-  wire take_two = (rem_wide >= double_shift);
-  wire take_one = (rem_wide >= single_q);
+  wire [3*SHIFT_W-1:0] trial_divisor = {triple_shift_q, single_q[SHIFT_W-2:0], 1'b0, single_q};
+  wire [3*SHIFT_W-1:0] trial_rem;
+  wire [2:0] trial_take;  // bit d-1: the remainder holds d times the aligned quantum
+
+  genvar t;
+  generate
+    for (t = 0; t < 3; t = t + 1) begin : g_trial
+      htm_drain_add #(
+          .WIDTH(SHIFT_W)
+      ) u_trial (
+          .add_a   (rem_wide),
+          .add_b   (~trial_divisor[t*SHIFT_W+:SHIFT_W]),
+          .add_cin (1'b1),
+          .add_sum (trial_rem[t*SHIFT_W+:SHIFT_W]),
+          .add_cout(trial_take[t])
+      );
+    end
+  endgenerate
+
   reg [1:0] digit;
   reg [SHIFT_W-1:0] step_rem;  // below the aligned quantum, so within the remainder's width
 
   always @(*) begin
-    if (take_three) begin
+    if (trial_take[2]) begin
       digit = 2'd3;
-      step_rem = rem_wide - triple_shift_q;
-    end else if (take_two) begin
+      step_rem = trial_rem[2*SHIFT_W+:SHIFT_W];
+    end else if (trial_take[1]) begin
       digit = 2'd2;
-      step_rem = rem_wide - double_shift;
-    end else if (take_one) begin
+      step_rem = trial_rem[SHIFT_W+:SHIFT_W];
+    end else if (trial_take[0]) begin
       digit = 2'd1;
-      step_rem = rem_wide - single_q;
+      step_rem = trial_rem[0+:SHIFT_W];
     end else begin
       digit = 2'd0;
       step_rem = rem_wide;
@@ -108,17 +138,13 @@ module htm_drain_need (
       phase_q <= PH_IDLE;
       need_done <= 1'b0;
     end else begin
-      need_done <= 1'b0;
+      need_done <= (phase_q == PH_FINISH) && !need_start;
       if (need_start) begin
         phase_q <= PH_ALIGN;
       end else begin
         case (phase_q)
           PH_ALIGN: phase_q <= (over_low_q || over_one_q || (quantum_q == {QUANTUM_W{1'b0}})) ? PH_FINISH : PH_STEP;
           PH_STEP: phase_q <= (count_q == {COUNT_W{1'b0}}) ? PH_FINISH : PH_STEP;
-          PH_FINISH: begin
-            phase_q   <= PH_IDLE;
-            need_done <= 1'b1;
-          end
           default: phase_q <= PH_IDLE;
         endcase
       end
@@ -132,43 +158,46 @@ module htm_drain_need (
       triple_q <= {2'b00, need_quantum} + {1'b0, need_quantum, 1'b0};
       over_low_q <= need_over[OVER_W-1] || (need_over == {OVER_W{1'b0}});
       over_one_q <= !need_over[OVER_W-1] && (need_over <= $signed({{(OVER_W - QUANTUM_W) {1'b0}}, need_quantum}));
-      rem_q <= need_over[REM_W-1:0] - 1'b1;
-    end else begin
-      case (phase_q)
-        PH_ALIGN: begin
-          single_q <= {{(SHIFT_W - QUANTUM_W) {1'b0}}, quantum_q} << {first_digit, 1'b0};
-          triple_shift_q <= triple_q << {first_digit, 1'b0};
-          count_q <= first_digit;
-          quot_q <= {ROUNDS_W{1'b0}};
-        end
-        PH_STEP: begin
-          rem_q <= step_rem_low;
-          quot_q <= {quot_q[ROUNDS_W-3:0], digit};
-          single_q <= single_q >> 2;
-          triple_shift_q <= triple_shift_q >> 2;
-          count_q <= count_q - 1'b1;
-        end
-        PH_FINISH: begin
-          if (over_low_q) begin
-            need_rounds <= {ROUNDS_W{1'b0}};
-            need_left   <= -over_q;
-          end else if (quantum_q == {QUANTUM_W{1'b0}}) begin
-            need_rounds <= {ROUNDS_W{1'b1}};
-            need_left   <= {LEFT_W{1'b0}};
-          end else if (over_one_q) begin
-            need_rounds <= {{(ROUNDS_W - 1) {1'b0}}, 1'b1};
-            need_left   <= {{(LEFT_W - QUANTUM_W) {1'b0}}, quantum_q} - over_q;
-          end else begin
-            // ceil(X/Q) = floor((X-1)/Q) + 1, and the left is Q - 1 less the remainder of X - 1
-            need_rounds <= quot_q + 1'b1;
-            need_left <= {{(LEFT_W - QUANTUM_W) {1'b0}}, quantum_q} - 1'b1 -
-                {{(LEFT_W - REM_W) {1'b0}}, rem_q};
-          end
-        end
-        default: begin
-        end
-      endcase
     end
+  end
+
+  // The steps follow the phase alone, so a start reaches only the registers above. Whatever they do in the
+  // cycle of a start is overwritten by the alignment that follows it.
+  always @(posedge clk) begin
+    case (phase_q)
+      PH_ALIGN: begin
+        rem_q <= over_less;
+        single_q <= {{(SHIFT_W - QUANTUM_W) {1'b0}}, quantum_q} << {first_digit, 1'b0};
+        triple_shift_q <= triple_q << {first_digit, 1'b0};
+        count_q <= first_digit;
+        quot_q <= {ROUNDS_W{1'b0}};
+      end
+      PH_STEP: begin
+        rem_q <= step_rem_low;
+        quot_q <= {quot_q[ROUNDS_W-3:0], digit};
+        single_q <= single_q >> 2;
+        triple_shift_q <= triple_shift_q >> 2;
+        count_q <= count_q - 1'b1;
+      end
+      PH_FINISH: begin
+        if (over_low_q) begin
+          need_rounds <= {ROUNDS_W{1'b0}};
+          need_left   <= -over_q;
+        end else if (quantum_q == {QUANTUM_W{1'b0}}) begin
+          need_rounds <= {ROUNDS_W{1'b1}};
+          need_left   <= {LEFT_W{1'b0}};
+        end else if (over_one_q) begin
+          need_rounds <= {{(ROUNDS_W - 1) {1'b0}}, 1'b1};
+          need_left   <= {{(LEFT_W - QUANTUM_W) {1'b0}}, quantum_q} - over_q;
+        end else begin
+          // ceil(X/Q) = floor((X-1)/Q) + 1, and the left is Q - 1 less the remainder of X - 1
+          need_rounds <= quot_q + 1'b1;
+          need_left <= {{(LEFT_W - QUANTUM_W) {1'b0}}, quantum_q} - 1'b1 - {{(LEFT_W - REM_W) {1'b0}}, rem_q};
+        end
+      end
+      default: begin
+      end
+    endcase
   end
 
 endmodule
