@@ -111,6 +111,8 @@ module htm_drain_select (
   reg [HOLD_W-1:0] hold_q[0:NUM_CLASSES-1];
   reg [1:0] settle_q[0:NUM_CLASSES-1];  // cycles until the view's sums reflect def_q and the quantum
   reg [NUM_CLASSES-1:0] wait_disp_q;  // sent, the view does not show the frame behind yet
+  reg [NUM_CLASSES-1:0] pick_sent_q;  // the sender of the pick in the cycle before
+  reg [DEF_W-1:0] pick_def_q;  // and its new deficit
 
   // NEED PAIRS
   // For the head of an established class, need_q quanta still to be given before the head fits and left_q
@@ -122,7 +124,8 @@ module htm_drain_select (
   reg [NEED_W-1:0] need_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] left_q[0:NUM_CLASSES-1];
   reg [LEN_W-1:0] pair_len_q[0:NUM_CLASSES-1];
-  reg [NEED_W-1:0] give_q[0:NUM_CLASSES-1];  // quanta given by the pick of the cycle before
+  reg [NEED_W-1:0] give[0:NUM_CLASSES-1];  // quanta given by the pick of the cycle before
+  reg [NUM_CLASSES-1:0] give_any;
   reg [NUM_CLASSES-1:0] div_wait_q;
   reg [NUM_CLASSES-1:0] div_have_q;
 
@@ -260,7 +263,8 @@ module htm_drain_select (
 
   // VIEW SUMS
   // The deficit plus 0 to FAST_ROUNDS quanta, registered, so the view's length finds the need of a head up
-  // to FAST_ROUNDS in the cycle it arrives. They trail def_q by a cycle and the quantum by two.
+  // to FAST_ROUNDS in the cycle it arrives. They trail def_q by a cycle and the quantum by two. A sender's
+  // deficit is taken from the pick's register, a cycle before def_q has it.
 
   always @(posedge clk) begin : view_sums
     reg [SUM_W-1:0] sum;
@@ -270,7 +274,7 @@ module htm_drain_select (
       for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
         fast_mult_q[c][j] <= mult;
         mult = mult + {{(SUM_W - QUANTUM_W) {1'b0}}, pair_quantum_q[c]};
-        sum = {{(SUM_W - DEF_W) {1'b0}}, def_q[c]} + fast_mult_q[c][j];
+        sum = {{(SUM_W - DEF_W) {1'b0}}, pick_sent_q[c] ? pick_def_q : def_q[c]} + fast_mult_q[c][j];
         fast_sum_q[c][j] <= sum;
         fast_high_less_q[c][j] <= sum[SUM_W-1:LEN_W] - 1'b1;
       end
@@ -586,21 +590,50 @@ module htm_drain_select (
 
   wire pick_go = pick_allowed && pick_any && pick_send;
 
-  // Quanta given by the pick, applied in the next cycle. After the sender of the round every class gets one
-  // quantum less, the last sender included.
-  reg [NEED_W-1:0] pick_give[0:NUM_CLASSES-1];
+  // Quanta given by the pick, applied in the next cycle from the pick's registers. Every class of the round
+  // before the sender gets its turns, and every class after it, the last sender included, one quantum less.
+  reg give_valid_q;
+  reg give_first_q;  // the sender is the first class of the round, not the last sender
+  reg give_last_q;  // the last sender was at the level and comes last
+  reg [CLASS_W-1:0] give_from_q;  // the pointer before the pick
+  reg [NUM_CLASSES-1:0] give_round_q;
+  reg [NEED_W-1:0] give_turns_q;
+  reg [NEED_W-1:0] give_turns_less_q;
 
-  always @(*) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_valid_q <= 1'b0;
+    end else begin
+      give_valid_q <= pick_go && ((pick_kind == SEND_RR) || (pick_kind == SEND_FIRST));
+    end
+  end
+
+  always @(posedge clk) begin
+    give_first_q <= (pick_kind == SEND_FIRST);
+    give_last_q <= rr_turn;
+    give_from_q <= sel_rr_q;
+    give_round_q <= round;
+    give_turns_q <= pick_turns;
+    give_turns_less_q <= pick_turns_less;
+  end
+
+  always @(*) begin : gives
+    reg [CLASS_W-1:0] rank_sender;
+    reg [CLASS_W-1:0] rank_c;
+    rank_sender = sel_rr_q - give_from_q;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      pick_give[c] = {NEED_W{1'b0}};
-      if (pick_kind == SEND_RR) begin
-        if (round[c]) pick_give[c] = pick_turns;
-      end else if (pick_kind == SEND_FIRST) begin
-        if (round[c] && (c[CLASS_W-1:0] != pick_class)) begin
-          pick_give[c] = round_before[pick_class*NUM_CLASSES+c] ? pick_turns : pick_turns_less;
+      rank_c = c[CLASS_W-1:0] - give_from_q;
+      give[c] = {NEED_W{1'b0}};
+      if (give_valid_q) begin
+        if (!give_first_q) begin
+          if (give_round_q[c]) give[c] = give_turns_q;
+        end else if (give_last_q && (c[CLASS_W-1:0] == give_from_q)) begin
+          give[c] = give_turns_less_q;
+        end else if (give_round_q[c] && (c[CLASS_W-1:0] != sel_rr_q)) begin
+          give[c] = (rank_c < rank_sender) ? give_turns_q : give_turns_less_q;
         end
-        if (rr_turn && (c[CLASS_W-1:0] == sel_rr_q)) pick_give[c] = pick_turns_less;
       end
+      give_any[c] = (give[c] != {NEED_W{1'b0}});
     end
   end
 
@@ -608,16 +641,23 @@ module htm_drain_select (
   // A pair is established from the registered view terms once they describe the deficit exactly, or from the
   // division when the head needs more than FAST_ROUNDS quanta. A length that differs from the pair's head,
   // an empty class and a sender drop the pair.
-  reg [NUM_CLASSES-1:0] quantum_moved;  // the register differs and the last change is old enough
+  reg [NUM_CLASSES-1:0] quantum_moved_q;  // the register differs and the last change is old enough
+  reg [NUM_CLASSES-1:0] quantum_take;
   reg [NUM_CLASSES-1:0] establish;
   reg [NUM_CLASSES-1:0] pick_sends;
+  reg [NUM_CLASSES-1:0] div_apply;  // a division result is taken
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      quantum_moved[c] = (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != pair_quantum_q[c]) && (&hold_q[c]);
+      quantum_take[c] = quantum_moved_q[c] && !est_q[c] && (fold_q[c] == {FOLD_W{1'b0}}) &&
+          (fold_bits_q[c] == {FOLD_W{1'b0}}) && !give_any[c];
       pick_sends[c] = pick_go && (pick_class == c[CLASS_W-1:0]);
-      establish[c] = !est_q[c] && fresh_ok[c] && !quantum_moved[c] && !pick_sends[c] && !sel_empty_q[c];
+      // From flops, to keep the pick off the divider's load. A division started in the cycle of a send is
+      // dropped with the pair.
+      establish[c] = !est_q[c] && fresh_ok[c] && !quantum_moved_q[c] && !sel_empty_q[c] &&
+          !give_any[c];
       div_start[c] = establish[c] && !fast_known[c] && (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
+      div_apply[c] = div_wait_q[c] && div_have_q[c] && !give_any[c];
     end
   end
 
@@ -632,33 +672,32 @@ module htm_drain_select (
         pair_quantum_q[c] <= {QUANTUM_W{1'b0}};
         hold_q[c] <= {HOLD_W{1'b1}};
         settle_q[c] <= 2'd0;
-        need_q[c] <= {NEED_W{1'b0}};
-        left_q[c] <= {DEF_W{1'b0}};
-        pair_len_q[c] <= {LEN_W{1'b0}};
-        give_q[c] <= {NEED_W{1'b0}};
       end
       wait_disp_q <= {NUM_CLASSES{1'b0}};
       est_q <= {NUM_CLASSES{1'b0}};
-      exact_q <= {NUM_CLASSES{1'b0}};
       div_wait_q <= {NUM_CLASSES{1'b0}};
       div_have_q <= {NUM_CLASSES{1'b0}};
       turns_stale_q <= {NUM_CLASSES{1'b0}};
+      quantum_moved_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        quantum_moved_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != pair_quantum_q[c]) && (&hold_q[c]) &&
+            !quantum_take[c];
         turns_stale_q[c] <= 1'b0;
-        give_q[c] <= pick_go ? pick_give[c] : {NEED_W{1'b0}};
         if (settle_q[c] != 2'd0) settle_q[c] <= settle_q[c] - 1'b1;
         if (!(&hold_q[c])) hold_q[c] <= hold_q[c] + 1'b1;
         if (xfer_onehot_q1[c]) wait_disp_q[c] <= 1'b0;
         if (div_done[c] && div_wait_q[c]) div_have_q[c] <= 1'b1;
         fold_idle = (fold_q[c] == {FOLD_W{1'b0}}) && (fold_bits_q[c] == {FOLD_W{1'b0}});
 
-        if (pick_sends[c]) begin
-          // the sender's deficit is exact, and its next head is found from the view
-          def_q[c] <= pick_def;
+        if (pick_sent_q[c]) begin
+          // The sender's deficit is exact, and its next head is found from the view. The update is a cycle
+          // behind the pick, to keep the pick off the enables of the class state, and the sums already have
+          // the deficit.
+          def_q[c] <= pick_def_q;
           fold_q[c] <= {FOLD_W{1'b0}};
           fold_bits_q[c] <= {FOLD_W{1'b0}};
-          settle_q[c] <= 2'd2;
+          settle_q[c] <= 2'd1;
           wait_disp_q[c] <= 1'b1;
           est_q[c] <= 1'b0;
           div_wait_q[c] <= 1'b0;
@@ -678,9 +717,8 @@ module htm_drain_select (
           div_have_q[c] <= 1'b0;
         end else begin
           // quanta given by the last pick
-          if (give_q[c] != {NEED_W{1'b0}}) begin
-            if (need_q[c] != NEED_NEVER) need_q[c] <= need_q[c] - give_q[c];
-            if (pair_quantum_q[c] != {QUANTUM_W{1'b0}}) fold_q[c] <= fold_q[c] + {{(FOLD_W - NEED_W) {1'b0}}, give_q[c]};
+          if (give_any[c]) begin
+            if (pair_quantum_q[c] != {QUANTUM_W{1'b0}}) fold_q[c] <= fold_q[c] + {{(FOLD_W - NEED_W) {1'b0}}, give[c]};
             turns_stale_q[c] <= 1'b1;
           end
 
@@ -690,7 +728,7 @@ module htm_drain_select (
             fold_bits_q[c] <= fold_bits_q[c] >> 1;
             fold_step_q[c] <= fold_step_q[c] << 1;
             settle_q[c] <= 2'd2;
-          end else if (!est_q[c] && (fold_q[c] != {FOLD_W{1'b0}}) && (give_q[c] == {NEED_W{1'b0}})) begin
+          end else if (!est_q[c] && (fold_q[c] != {FOLD_W{1'b0}}) && !give_any[c]) begin
             fold_bits_q[c] <= fold_q[c];
             fold_step_q[c] <= {{(DEF_W - QUANTUM_W) {1'b0}}, pair_quantum_q[c]};
             fold_q[c] <= {FOLD_W{1'b0}};
@@ -699,12 +737,12 @@ module htm_drain_select (
           // A new quantum drops the pair, the deficit is folded with the old one, and the pair is found again
           // with the new one. Changes of one class are at least 2^HOLD_W - 1 cycles apart, so quantum writes
           // in quick succession cannot keep a class from its pair.
-          if (quantum_moved[c]) begin
+          if (quantum_moved_q[c]) begin
             if (est_q[c]) turns_stale_q[c] <= 1'b1;
             est_q[c] <= 1'b0;
             div_wait_q[c] <= 1'b0;
             div_have_q[c] <= 1'b0;
-            if (!est_q[c] && fold_idle && (give_q[c] == {NEED_W{1'b0}})) begin
+            if (quantum_take[c]) begin
               pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
               hold_q[c] <= {HOLD_W{1'b0}};
               settle_q[c] <= 2'd3;
@@ -717,31 +755,53 @@ module htm_drain_select (
             turns_stale_q[c] <= 1'b1;
           end else if (establish[c]) begin
             est_q[c] <= 1'b1;
-            pair_len_q[c] <= sel_len_q[c];
             turns_stale_q[c] <= 1'b1;
             div_have_q[c] <= 1'b0;
-            if (fast_known[c]) begin
-              need_q[c]  <= fast_need[c];
-              left_q[c]  <= fast_left_need[c];
-              exact_q[c] <= 1'b1;
-            end else if (pair_quantum_q[c] == {QUANTUM_W{1'b0}}) begin
-              need_q[c]  <= NEED_NEVER;
-              left_q[c]  <= {DEF_W{1'b0}};
-              exact_q[c] <= 1'b1;
-            end else begin
-              need_q[c] <= NEED_FLOOR;
-              exact_q[c] <= 1'b0;
-              div_wait_q[c] <= 1'b1;
-            end
-          end else if (div_wait_q[c] && div_have_q[c] && (give_q[c] == {NEED_W{1'b0}})) begin
-            // the bound less the quanta given since the division started
-            need_q[c] <= div_rounds[c*NEED_W+:NEED_W] - NEED_FLOOR + need_q[c];
-            left_q[c] <= div_left[c*DEF_W+:DEF_W];
-            exact_q[c] <= 1'b1;
+            div_wait_q[c] <= div_start[c];
+          end else if (div_apply[c]) begin
             div_wait_q[c] <= 1'b0;
             div_have_q[c] <= 1'b0;
             turns_stale_q[c] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // PAIR VALUES
+  // Written apart from the pick, so the pick reaches only the flags above. Values written in the cycle of a
+  // send or of a dropped pair are not used.
+  always @(posedge clk or negedge rst_n) begin : pair_values
+    if (!rst_n) begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        need_q[c] <= {NEED_W{1'b0}};
+        left_q[c] <= {DEF_W{1'b0}};
+        pair_len_q[c] <= {LEN_W{1'b0}};
+      end
+      exact_q <= {NUM_CLASSES{1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (give_any[c]) begin
+          if (need_q[c] != NEED_NEVER) need_q[c] <= need_q[c] - give[c];
+        end else if (establish[c]) begin
+          pair_len_q[c] <= sel_len_q[c];
+          if (fast_known[c]) begin
+            need_q[c]  <= fast_need[c];
+            left_q[c]  <= fast_left_need[c];
+            exact_q[c] <= 1'b1;
+          end else if (pair_quantum_q[c] == {QUANTUM_W{1'b0}}) begin
+            need_q[c]  <= NEED_NEVER;
+            left_q[c]  <= {DEF_W{1'b0}};
+            exact_q[c] <= 1'b1;
+          end else begin
+            need_q[c]  <= NEED_FLOOR;
+            exact_q[c] <= 1'b0;
+          end
+        end else if (div_apply[c]) begin
+          // the bound less the quanta given since the division started
+          need_q[c] <= div_rounds[c*NEED_W+:NEED_W] - NEED_FLOOR + need_q[c];
+          left_q[c] <= div_left[c*DEF_W+:DEF_W];
+          exact_q[c] <= 1'b1;
         end
       end
     end
@@ -757,7 +817,11 @@ module htm_drain_select (
       sel_cool_q <= 1'b0;
       sel_turn_q <= 1'b0;
       xfer_onehot_q1 <= {NUM_CLASSES{1'b0}};
+      pick_sent_q <= {NUM_CLASSES{1'b0}};
+      pick_def_q <= {DEF_W{1'b0}};
     end else begin
+      pick_sent_q <= pick_sends;
+      pick_def_q <= pick_def;
       xfer_onehot_q1 <= disp_xfer ? ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << disp_class_q) : {NUM_CLASSES{1'b0}};
       sel_cool_q <= pick_go || disp_xfer;
       if (disp_xfer) begin
