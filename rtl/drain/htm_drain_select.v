@@ -230,12 +230,24 @@ module htm_drain_select (
       // The length from the view arrives late, so it meets only the low bits of each sum, and the high bits
       // less one come from flops.
       for (k = 0; k <= FAST_ROUNDS; k = k + 1) begin : g_fast
-        wire [LEN_W:0] low = {1'b0, fast_sum_q[g][k][LEN_W-1:0]} - {1'b0, cand_len[g*LEN_W+:LEN_W]};
+        wire [LEN_W-1:0] low;
+        wire low_ok;  // no borrow out of the low bits
+
+        htm_drain_add #(
+            .WIDTH(LEN_W)
+        ) u_low (
+            .add_a   (fast_sum_q[g][k][LEN_W-1:0]),
+            .add_b   (~cand_len[g*LEN_W+:LEN_W]),
+            .add_cin (1'b1),
+            .add_sum (low),
+            .add_cout(low_ok)
+        );
+
         wire [SUM_W-LEN_W-1:0] high = fast_sum_q[g][k][SUM_W-1:LEN_W];
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [SUM_W-1:0] left = {low[LEN_W] ? fast_high_less_q[g][k] : high, low[LEN_W-1:0]};
+        wire [SUM_W-1:0] left = {low_ok ? high : fast_high_less_q[g][k], low};
         /* verilator lint_on UNUSEDSIGNAL */
-        assign cand_fast_le[g*(FAST_ROUNDS+1)+k] = (high != {(SUM_W - LEN_W) {1'b0}}) || !low[LEN_W];
+        assign cand_fast_le[g*(FAST_ROUNDS+1)+k] = (high != {(SUM_W - LEN_W) {1'b0}}) || low_ok;
         // a left is used only where the head fits, and it is then below the deficit plus one quantum
         assign cand_fast_left[(g*(FAST_ROUNDS+1)+k)*DEF_W+:DEF_W] = left[DEF_W-1:0];
       end
