@@ -97,7 +97,6 @@ module htm_drain_select (
   wire [NUM_CLASSES-1:0] cand_ready;
   wire [NUM_CLASSES-1:0] cand_fits;
   wire [NUM_CLASSES*(FAST_ROUNDS+1)-1:0] cand_fast_le;  // bit c*(F+1)+k: the head fits the deficit plus k quanta
-  wire [NUM_CLASSES*(FAST_ROUNDS+1)*DEF_W-1:0] cand_fast_left;  // deficit plus k quanta less the head
 
   // CLASS DEFICITS
   // The deficit of a class is def_q plus fold_q quanta. The quanta given by a pick are only counted, and
@@ -112,7 +111,8 @@ module htm_drain_select (
   reg [1:0] settle_q[0:NUM_CLASSES-1];  // cycles until the view's sums reflect def_q and the quantum
   reg [NUM_CLASSES-1:0] wait_disp_q;  // sent, the view does not show the frame behind yet
   reg [NUM_CLASSES-1:0] pick_sent_q;  // the sender of the pick in the cycle before
-  reg [DEF_W-1:0] pick_def_q;  // and its new deficit
+  reg [DEF_W-1:0] pick_def_q;  // and its new deficit, before the head is taken off
+  reg [LEN_W-1:0] pick_len_q;  // the head to take off, zero where the pick had the deficit ready
 
   // NEED PAIRS
   // For the head of an established class, need_q quanta still to be given before the head fits and left_q
@@ -132,7 +132,6 @@ module htm_drain_select (
   // the deficit plus 0 to FAST_ROUNDS quanta
   reg [SUM_W-1:0] fast_mult_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
   reg [SUM_W-1:0] fast_sum_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
-  reg [SUM_W-LEN_W-1:0] fast_high_less_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
 
   reg [NUM_CLASSES-1:0] div_start;
   wire [NUM_CLASSES-1:0] div_done;
@@ -230,7 +229,6 @@ module htm_drain_select (
       // The length from the view arrives late, so it meets only the low bits of each sum, and the high bits
       // less one come from flops.
       for (k = 0; k <= FAST_ROUNDS; k = k + 1) begin : g_fast
-        wire [LEN_W-1:0] low;
         wire low_ok;  // no borrow out of the low bits
 
         htm_drain_add #(
@@ -239,17 +237,14 @@ module htm_drain_select (
             .add_a   (fast_sum_q[g][k][LEN_W-1:0]),
             .add_b   (~cand_len[g*LEN_W+:LEN_W]),
             .add_cin (1'b1),
-            .add_sum (low),
+            /* verilator lint_off PINCONNECTEMPTY */
+            .add_sum ()
+            /* verilator lint_on PINCONNECTEMPTY */,
             .add_cout(low_ok)
         );
 
-        wire [SUM_W-LEN_W-1:0] high = fast_sum_q[g][k][SUM_W-1:LEN_W];
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [SUM_W-1:0] left = {low_ok ? high : fast_high_less_q[g][k], low};
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign cand_fast_le[g*(FAST_ROUNDS+1)+k] = (high != {(SUM_W - LEN_W) {1'b0}}) || low_ok;
-        // a left is used only where the head fits, and it is then below the deficit plus one quantum
-        assign cand_fast_left[(g*(FAST_ROUNDS+1)+k)*DEF_W+:DEF_W] = left[DEF_W-1:0];
+        assign cand_fast_le[g*(FAST_ROUNDS+1)+k] = (fast_sum_q[g][k][SUM_W-1:LEN_W] != {(SUM_W - LEN_W) {1'b0}}) ||
+            low_ok;
       end
 
       htm_drain_need #(
@@ -276,26 +271,59 @@ module htm_drain_select (
   // VIEW SUMS
   // The deficit plus 0 to FAST_ROUNDS quanta, registered, so the view's length finds the need of a head up
   // to FAST_ROUNDS in the cycle it arrives. They trail def_q by a cycle and the quantum by two. A sender's
-  // deficit is taken from the pick's register, a cycle before def_q has it.
+  // deficit is formed from the pick's registers, a cycle before def_q has it.
+  wire [DEF_W-1:0] pick_def_net;
 
-  always @(posedge clk) begin : view_sums
-    reg [SUM_W-1:0] sum;
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_pick_def (
+      .add_a   (pick_def_q),
+      .add_b   (~{{(DEF_W - LEN_W) {1'b0}}, pick_len_q}),
+      .add_cin (1'b1),
+      .add_sum (pick_def_net),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always @(posedge clk) begin : view_mults
     reg [SUM_W-1:0] mult;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       mult = {SUM_W{1'b0}};
       for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
         fast_mult_q[c][j] <= mult;
         mult = mult + {{(SUM_W - QUANTUM_W) {1'b0}}, pair_quantum_q[c]};
-        sum = {{(SUM_W - DEF_W) {1'b0}}, pick_sent_q[c] ? pick_def_q : def_q[c]} + fast_mult_q[c][j];
-        fast_sum_q[c][j] <= sum;
-        fast_high_less_q[c][j] <= sum[SUM_W-1:LEN_W] - 1'b1;
       end
     end
   end
 
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_sums
+      wire [DEF_W-1:0] base = pick_sent_q[g] ? pick_def_net : def_q[g];
+      for (k = 0; k <= FAST_ROUNDS; k = k + 1) begin : g_sum
+        wire [SUM_W-1:0] sum;
+
+        htm_drain_add #(
+            .WIDTH(SUM_W)
+        ) u_sum (
+            .add_a   ({{(SUM_W - DEF_W) {1'b0}}, base}),
+            .add_b   (fast_mult_q[g][k]),
+            .add_cin (1'b0),
+            .add_sum (sum),
+            /* verilator lint_off PINCONNECTEMPTY */
+            .add_cout()
+            /* verilator lint_on PINCONNECTEMPTY */
+        );
+
+        always @(posedge clk) begin
+          fast_sum_q[g][k] <= sum;
+        end
+      end
+    end
+  endgenerate
+
   // ELIGIBILITY
   reg [FAST_ROUNDS:0] fast_le_q[0:NUM_CLASSES-1];
-  reg [DEF_W-1:0] fast_left_q[0:NUM_CLASSES-1][0:FAST_ROUNDS];
 
   always @(posedge clk or negedge rst_n) begin : sel_elig
     reg elig_base;
@@ -328,9 +356,6 @@ module htm_drain_select (
       sel_len_q[c]  <= cand_len[c*LEN_W+:LEN_W];
       sel_wire_q[c] <= cand_wire[c*WIRE_W+:WIRE_W];
       fast_le_q[c]  <= cand_fast_le[c*(FAST_ROUNDS+1)+:FAST_ROUNDS+1];
-      for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
-        fast_left_q[c][j] <= cand_fast_left[(c*(FAST_ROUNDS+1)+j)*DEF_W+:DEF_W];
-      end
     end
   end
 
@@ -340,7 +365,8 @@ module htm_drain_select (
   reg [FAST_ROUNDS:0] fast_first[0:NUM_CLASSES-1];  // one-hot need up to FAST_ROUNDS
   reg [NUM_CLASSES-1:0] fast_known;
   reg [NEED_W-1:0] fast_need[0:NUM_CLASSES-1];
-  reg [DEF_W-1:0] fast_left_need[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] fast_sum_need[0:NUM_CLASSES-1];  // the deficit plus the quanta the head needs
+  wire [NUM_CLASSES*DEF_W-1:0] fast_left_need;
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -349,13 +375,31 @@ module htm_drain_select (
       fast_known[c] = |fast_le_q[c];
       fast_first[c] = fast_le_q[c] & ~{fast_le_q[c][FAST_ROUNDS-1:0], 1'b0};
       fast_need[c] = {NEED_W{1'b0}};
-      fast_left_need[c] = {DEF_W{1'b0}};
+      fast_sum_need[c] = {DEF_W{1'b0}};
       for (j = 0; j <= FAST_ROUNDS; j = j + 1) begin
         fast_need[c] = fast_need[c] | (j[NEED_W-1:0] & {NEED_W{fast_first[c][j]}});
-        fast_left_need[c] = fast_left_need[c] | (fast_left_q[c][j] & {DEF_W{fast_first[c][j]}});
+        fast_sum_need[c] = fast_sum_need[c] | (fast_sum_q[c][j][DEF_W-1:0] & {DEF_W{fast_first[c][j]}});
       end
     end
   end
+
+  // The left of a head that fits within FAST_ROUNDS quanta is below the deficit plus one quantum, so the low
+  // bits of the sum carry it.
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_left
+      htm_drain_add #(
+          .WIDTH(DEF_W)
+      ) u_left (
+          .add_a   (fast_sum_need[g]),
+          .add_b   (~{{(DEF_W - LEN_W) {1'b0}}, sel_len_q[g]}),
+          .add_cin (1'b1),
+          .add_sum (fast_left_need[g*DEF_W+:DEF_W]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .add_cout()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  endgenerate
 
   // PRIORITY ORDER
   // The compares are registered, so a PRIO write takes effect a cycle late.
@@ -506,6 +550,7 @@ module htm_drain_select (
       rr_first[j] = fast_first[sel_rr_q][j];
     end
   end
+
   wire rr_fresh = fresh_ok[sel_rr_q] && sel_elig_q[sel_rr_q];
   wire rr_keep = fast_le_q[sel_rr_q][0];
   wire first_waiting = (round_first & sel_wait_q) != {NUM_CLASSES{1'b0}};
@@ -524,12 +569,17 @@ module htm_drain_select (
   wire alone_short = fast_le_q[alone_class][1];
   reg alone_ok;
   reg [DEF_W-1:0] alone_def;
+  reg alone_less;  // the head is still to be taken off alone_def
 
   always @(*) begin
-    alone_ok  = 1'b1;
-    alone_def = {DEF_W{1'b0}};
+    alone_ok   = 1'b1;
+    alone_def  = {DEF_W{1'b0}};
+    alone_less = 1'b0;
     if (alone_fresh) begin
-      if (alone_short) alone_def = fast_left_q[alone_class][1];
+      if (alone_short) begin
+        alone_def  = fast_sum_q[alone_class][1][DEF_W-1:0];
+        alone_less = 1'b1;
+      end
     end else if (alone_pair) begin
       if (!turns_above_q[alone_class][1]) alone_def = send_def_q[alone_class];
     end else if (turns_above_q[alone_class][1] && est_q[alone_class] && !turns_stale_q[alone_class] &&
@@ -542,7 +592,7 @@ module htm_drain_select (
   end
 
   // DECISION
-  localparam [1:0] SEND_RR = 2'd0;  // the last sender, its turn going on or a new one
+  localparam [1:0] SEND_RR = 2'd0;  // the last sender, starting a new turn
   localparam [1:0] SEND_FIRST = 2'd1;  // the first class of the round
   localparam [1:0] SEND_ALONE = 2'd2;
   localparam [1:0] SEND_KEEP = 2'd3;  // the turn of the last sender goes on
@@ -551,6 +601,7 @@ module htm_drain_select (
   reg [1:0] pick_kind;
   reg [CLASS_W-1:0] pick_class;
   reg [DEF_W-1:0] pick_def;
+  reg pick_less;  // the sender's head is still to be taken off pick_def
   reg [NEED_W-1:0] pick_turns;  // quanta given to the classes before the sender
   reg [NEED_W-1:0] pick_turns_less;  // and to those after it
 
@@ -559,6 +610,7 @@ module htm_drain_select (
     pick_kind = SEND_FIRST;
     pick_class = first_class;
     pick_def = first_def;
+    pick_less = 1'b0;
     pick_turns = first_turns;
     pick_turns_less = first_turns_less;
     if (rr_turn) begin
@@ -567,18 +619,21 @@ module htm_drain_select (
           pick_send = 1'b1;
           pick_kind = SEND_KEEP;
           pick_class = sel_rr_q;
-          pick_def = fast_left_q[sel_rr_q][0];
+          pick_def = fast_sum_q[sel_rr_q][0][DEF_W-1:0];
+          pick_less = 1'b1;
         end else if (round == {NUM_CLASSES{1'b0}}) begin
           pick_send = 1'b1;
           pick_kind = SEND_ALONE;
           pick_class = sel_rr_q;
           pick_def = alone_def;
+          pick_less = alone_less;
         end else if (!round_stale) begin
           if (rr_wins_fast) begin
             pick_send = 1'b1;
             pick_kind = SEND_RR;
             pick_class = sel_rr_q;
-            pick_def = fast_left_need[sel_rr_q];
+            pick_def = fast_sum_need[sel_rr_q];
+            pick_less = 1'b1;
             pick_turns = fast_need[sel_rr_q];
           end else if (rr_wins_pair) begin
             pick_send = 1'b1;
@@ -595,6 +650,7 @@ module htm_drain_select (
       pick_send = alone_ok;
       pick_kind = SEND_ALONE;
       pick_def = alone_def;
+      pick_less = alone_less;
     end else begin
       pick_send = first_exact && !round_stale;
     end
@@ -604,50 +660,84 @@ module htm_drain_select (
 
   // Quanta given by the pick, applied in the next cycle from the pick's registers. Every class of the round
   // before the sender gets its turns, and every class after it, the last sender included, one quantum less.
-  reg give_valid_q;
-  reg give_first_q;  // the sender is the first class of the round, not the last sender
-  reg give_last_q;  // the last sender was at the level and comes last
-  reg [CLASS_W-1:0] give_from_q;  // the pointer before the pick
-  reg [NUM_CLASSES-1:0] give_round_q;
+  reg [NUM_CLASSES-1:0] give_more;
+  reg [NUM_CLASSES-1:0] give_less;
+  reg [NUM_CLASSES-1:0] give_more_q;
+  reg [NUM_CLASSES-1:0] give_less_q;
   reg [NEED_W-1:0] give_turns_q;
   reg [NEED_W-1:0] give_turns_less_q;
 
+  always @(*) begin : pick_gives
+    reg ahead;  // the class comes before the first class of the round
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      ahead = 1'b0;
+      for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+        ahead = ahead || (round_first[d] && round_before[d*NUM_CLASSES+c]);
+      end
+      give_more[c] = 1'b0;
+      give_less[c] = 1'b0;
+      if (pick_kind == SEND_RR) begin
+        give_more[c] = round[c];
+      end else if (pick_kind == SEND_FIRST) begin
+        give_more[c] = round[c] && !round_first[c] && ahead;
+        give_less[c] = (round[c] && !round_first[c] && !ahead) || (rr_turn && rr_onehot[c]);
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      give_valid_q <= 1'b0;
+      give_more_q <= {NUM_CLASSES{1'b0}};
+      give_less_q <= {NUM_CLASSES{1'b0}};
     end else begin
-      give_valid_q <= pick_go && ((pick_kind == SEND_RR) || (pick_kind == SEND_FIRST));
+      give_more_q <= pick_go ? give_more : {NUM_CLASSES{1'b0}};
+      give_less_q <= pick_go ? give_less : {NUM_CLASSES{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    give_first_q <= (pick_kind == SEND_FIRST);
-    give_last_q <= rr_turn;
-    give_from_q <= sel_rr_q;
-    give_round_q <= round;
     give_turns_q <= pick_turns;
     give_turns_less_q <= pick_turns_less;
   end
 
-  always @(*) begin : gives
-    reg [CLASS_W-1:0] rank_sender;
-    reg [CLASS_W-1:0] rank_c;
-    rank_sender = sel_rr_q - give_from_q;
+  always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      rank_c = c[CLASS_W-1:0] - give_from_q;
-      give[c] = {NEED_W{1'b0}};
-      if (give_valid_q) begin
-        if (!give_first_q) begin
-          if (give_round_q[c]) give[c] = give_turns_q;
-        end else if (give_last_q && (c[CLASS_W-1:0] == give_from_q)) begin
-          give[c] = give_turns_less_q;
-        end else if (give_round_q[c] && (c[CLASS_W-1:0] != sel_rr_q)) begin
-          give[c] = (rank_c < rank_sender) ? give_turns_q : give_turns_less_q;
-        end
-      end
+      give[c] = (give_turns_q & {NEED_W{give_more_q[c]}}) | (give_turns_less_q & {NEED_W{give_less_q[c]}});
       give_any[c] = (give[c] != {NEED_W{1'b0}});
     end
   end
+
+  // The given quanta leave the need and join the count as prefix adds, behind the pick's registers.
+  wire [NUM_CLASSES*NEED_W-1:0] need_less;
+  wire [NUM_CLASSES*FOLD_W-1:0] fold_more;
+
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_give
+      htm_drain_add #(
+          .WIDTH(NEED_W)
+      ) u_need_less (
+          .add_a   (need_q[g]),
+          .add_b   (~give[g]),
+          .add_cin (1'b1),
+          .add_sum (need_less[g*NEED_W+:NEED_W]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .add_cout()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+
+      htm_drain_add #(
+          .WIDTH(FOLD_W)
+      ) u_fold_more (
+          .add_a   (fold_q[g]),
+          .add_b   ({{(FOLD_W - NEED_W) {1'b0}}, give[g]}),
+          .add_cin (1'b0),
+          .add_sum (fold_more[g*FOLD_W+:FOLD_W]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .add_cout()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  endgenerate
 
   // CLASS STATE
   // A pair is established from the registered view terms once they describe the deficit exactly, or from the
@@ -706,7 +796,7 @@ module htm_drain_select (
           // The sender's deficit is exact, and its next head is found from the view. The update is a cycle
           // behind the pick, to keep the pick off the enables of the class state, and the sums already have
           // the deficit.
-          def_q[c] <= pick_def_q;
+          def_q[c] <= pick_def_net;
           fold_q[c] <= {FOLD_W{1'b0}};
           fold_bits_q[c] <= {FOLD_W{1'b0}};
           settle_q[c] <= 2'd1;
@@ -730,7 +820,7 @@ module htm_drain_select (
         end else begin
           // quanta given by the last pick
           if (give_any[c]) begin
-            if (pair_quantum_q[c] != {QUANTUM_W{1'b0}}) fold_q[c] <= fold_q[c] + {{(FOLD_W - NEED_W) {1'b0}}, give[c]};
+            if (pair_quantum_q[c] != {QUANTUM_W{1'b0}}) fold_q[c] <= fold_more[c*FOLD_W+:FOLD_W];
             turns_stale_q[c] <= 1'b1;
           end
 
@@ -794,12 +884,12 @@ module htm_drain_select (
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         if (give_any[c]) begin
-          if (need_q[c] != NEED_NEVER) need_q[c] <= need_q[c] - give[c];
+          if (need_q[c] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
         end else if (establish[c]) begin
           pair_len_q[c] <= sel_len_q[c];
           if (fast_known[c]) begin
             need_q[c]  <= fast_need[c];
-            left_q[c]  <= fast_left_need[c];
+            left_q[c]  <= fast_left_need[c*DEF_W+:DEF_W];
             exact_q[c] <= 1'b1;
           end else if (pair_quantum_q[c] == {QUANTUM_W{1'b0}}) begin
             need_q[c]  <= NEED_NEVER;
@@ -831,9 +921,11 @@ module htm_drain_select (
       xfer_onehot_q1 <= {NUM_CLASSES{1'b0}};
       pick_sent_q <= {NUM_CLASSES{1'b0}};
       pick_def_q <= {DEF_W{1'b0}};
+      pick_len_q <= {LEN_W{1'b0}};
     end else begin
       pick_sent_q <= pick_sends;
       pick_def_q <= pick_def;
+      pick_len_q <= pick_less ? sel_len_q[pick_class] : {LEN_W{1'b0}};
       xfer_onehot_q1 <= disp_xfer ? ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << disp_class_q) : {NUM_CLASSES{1'b0}};
       sel_cool_q <= pick_go || disp_xfer;
       if (disp_xfer) begin
