@@ -336,14 +336,13 @@ Weaknesses
   frame to frame is dispatched about once in 4.5 cycles, slower than a stream
   of one size (drain unit testbench, ``make test-one RUN=drain.seed1.sim``).
   A class waits for it and holds the lower levels back for those cycles.
-* With two or more classes at one level whose quanta are both below the frame
-  size, a turn that cannot send within one quantum waits for the count of
-  empty rounds, which takes up to 20 cycles after the last change of the
-  level (about 10 for heads below 128 bytes). Frames of 64 bytes with quanta of 20
-  and 30 bytes leave once in 6.6 cycles, about 49% of line rate, against 3.23
-  cycles for line rate (``small_rounds`` of the drain unit testbench). Heads
-  of 6,000 bytes and more hide the count behind the frame on the wire, and
-  quanta at or above the frame size need no count.
+* When every class of a level on an uplink needs more than four quanta for
+  its head, the frame after a dispatch of the level waits up to 14 cycles for
+  the division of the last sender's next head. Two classes with quanta of 1
+  byte and 64-byte frames leave once in 7.5 cycles, against 3.23 cycles for
+  line rate (``small_rounds`` of the drain unit testbench). Frames of 430
+  bytes and more hide the wait behind the frame on the wire, and there is no
+  wait while another class of the level needs four quanta or less.
 * Cells of a truncated frame stay charged until the tail context of the
   output's walker has freed them, and no time bound holds for that. The
   tail's link reads wait behind every link write at their bank and take only

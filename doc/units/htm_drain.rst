@@ -96,8 +96,8 @@ ready once it becomes the head. Otherwise a class is taken only when the view
 shows ``head_ready``. The length of a head that is not ready is not known, so
 such a class waits. A ready head whose wire time is not yet in the class's
 cache waits in the same way, because its fit is not known. A waiting class
-holds back the lower levels, and the round robin of its own level stops at
-it, so it keeps its turn or its place in the round. A class just dispatched whose ``next`` is low has no
+holds back the lower levels, and a round of its own level that would send it
+holds, so it keeps its turn or its place in the round. A class just dispatched whose ``next`` is low has no
 frame behind the dispatched head, because ``htm_qm`` shows that frame in the
 cycle after the dispatch whenever its table held it. Such a class neither
 waits nor counts as empty in that cycle, and the next view shows whether a
@@ -110,71 +110,88 @@ class gets ``WDRR_QUANTUM`` bytes when its turn starts and keeps the turn
 while its head fits its deficit. A class whose head does not fit the window is
 not eligible, so the next one that fits is served.
 
-When a turn starts or ends, one pick goes round the level. It starts at the
-class at the pointer, or at the class after it when that class ends its turn.
-Every class passed gets its quantum, and the first class whose head fits its
-deficit plus a quantum starts its turn and dispatches. The part keeps, per
-class, the deficit plus a quantum and that sum less the head, so the round
-is found from flops. A waiting class ends the round and takes the pointer,
-and it starts its turn once its head is known. The deficit sums show a
-written deficit two cycles later, so a pick that writes one without a
-dispatch holds the next pick for one more cycle.
+Per class the part keeps a deficit and, for the class's head, a pair of
+numbers: the need, the quanta still to be given before the head fits the
+deficit (zero when it fits already), and the left, the deficit that the
+class keeps after sending the head. The left does not depend on the other
+classes, so it is fixed as soon as the head is known. A pick works on the
+needs alone. A class whose turn starts takes max(need, 1) turns, and the
+sender of a round is the first class in round-robin order with the fewest
+turns, m. Every class that the round passes before the sender gets m quanta,
+every class after it gets m - 1, and the sender gets m and takes its left as
+the new deficit. This is what m - 1 rounds in which no class sends and the
+passes before the first send would do, so the byte shares are those of
+deficit round robin, and the rounds take no time. The quanta given are
+subtracted from the needs. The left of a class does not change when it is
+given quanta, because its need falls by as many.
+
+A round starts at the class at the pointer. When the class at the pointer
+ends its turn, the round starts at the class after it and the class at the
+pointer comes last. A class whose turn goes on sends again while its head
+fits its deficit, with no quantum added.
+
+The needs are compared in pairs and the results registered, so the pick
+selects from flops and computes nothing wide. A need written at the end of a
+cycle reaches the pick two cycles later, and a round with a class whose
+compares are stale holds for that cycle. The quanta of a pick and the
+sender's new deficit are written in the cycle after it, from the pick's
+registers, and picks are at least three cycles apart, so the compares are up
+to date at the next pick. The one exception is the last sender. Its
+next head reaches the view only in the cycle before the next pick
+(round trip below), so its need is found from the view directly. Its deficit
+is exact after the send, and the part keeps that deficit plus 0 to 4 quanta
+in registers. The view's length is compared with these five sums in the
+cycle it arrives, which gives the need of a head of up to four quanta and its
+left. The pick keeps the turn of the last sender when its head fits the
+deficit, and otherwise lets it send before the first class of the round only
+when it needs fewer turns than that class. Any other class with a new head
+has its pair in the compares two cycles after it becomes eligible, and counts
+one turn with no exact need until then.
+
+A head that needs more than four quanta is divided by ``htm_drain_need``
+(Rounds of quantum below) in the background. Until the division ends the
+class counts a lower bound of five turns, less the quanta given since. A
+round whose sender would be such a class holds, and a round that sends
+another class goes on. When every class of a level needs more than four
+quanta, the frame after a dispatch of the level can therefore wait up to 14
+cycles for the division of the last sender's next head. Two classes with
+quanta of 1 byte and 64-byte frames start a frame every 7.5 cycles.
+
+The quanta that a pick gives a class are counted, not added, because adding
+k quanta would need a multiply. The deficit itself is needed only when a
+head changes without a dispatch of its class (a new row at a window change,
+the restores after a close, a head that comes after an empty class) or when
+the quantum changes. The part then folds the count into the deficit, one
+shift-add a cycle from the low bit, at most 14 cycles, and finds the pair
+again from the sums or the division. The class waits meanwhile, as a class
+whose wire time is not known. A class that becomes empty loses its deficit.
+A preselected context loads its row at least ``PRESELECT_NS`` before its
+boundary, so its pairs are ready at the boundary.
 
 A class alone at its level has no rounds to weigh. When its head no longer
-fits the deficit it starts its next turn at once, and a head larger than the
-deficit plus a quantum is dispatched at once and leaves a deficit of zero.
-Deficit round robin leaves a deficit between zero and one quantum after such
-a head, so the share bound of the interface specification still holds once a
-second class of the level is backlogged.
+fits the deficit it starts its next turn at once. A head within the deficit
+plus one quantum leaves its left, and a larger head is dispatched at once and
+leaves a deficit of zero. Deficit round robin leaves a deficit between zero
+and one quantum after such a head, so the share bound of the interface
+specification still holds once a second class of the level is backlogged.
 
-When no class of the level fits within one more quantum, the level needs
-rounds in which no class sends. The part gives the level those rounds in one
-pick. With D the deficit, Q the quantum and L the head of every eligible
-class of the level, it finds the largest k for which every class still has
-D + kQ < L. The pick then
+Every class keeps its own copy of ``WDRR_QUANTUM``, which its sums, its needs
+and its count of given quanta use. When the register differs from the copy,
+the class drops its pair, folds its count with the old quantum, takes the new
+one and finds its pair again. A class takes a new quantum at most once in 31
+cycles, so writes that follow each other every few cycles cannot keep it from
+its pair. A write takes effect within 48 cycles, and each change can hold
+the class's level for up to 22 cycles, or 33 when the head then needs more
+than four quanta. A class whose quantum is zero and whose head exceeds its
+deficit is never the sender of a round, and a level whose classes are all in
+that state holds until a quantum is written. A ``PRIO`` write reaches the
+priority compares a cycle late.
 
-* adds kQ to every eligible class of the level,
-* adds one more Q to the classes that the next round passes before the first
-  class, in round-robin order from the current one, with D + (k+1)Q >= L,
-* and dispatches the head of that class as the start of its turn.
-
-This is what k empty rounds and the passes before the first send would do,
-so the byte shares are those of deficit round robin. k is found one bit a
-cycle, by adding 2^b quanta to every class while none of them reaches its
-head. No bit above the top bit of L less the top bit of Q can be added for
-any class, so the search skips to the lowest such bound among the classes of
-the level. Three more cycles form the new deficits and the class that sends.
-The search ends 18 cycles after it starts at most, and 8 cycles after it
-starts for heads below 128 bytes and quanta of 16 bytes or more.
-
-A change of the level's members, heads or deficits, or a waiting class at
-the level, starts the search again. A ``WDRR_QUANTUM`` write does not. The
-steps after it add the new quantum, and the fits and the sums of one more
-quantum are formed from the quantum of one cycle, which the search holds, so
-no deficit can fall below zero. The bound on the bits of k is registered from
-the quanta of two cycles before, and a quantum written during the search can
-make it skip a bit that should have been added. The search then finds no
-class that sends and runs again. A ``PRIO`` write reaches the priority
-compares a cycle late, and when it changes the classes of the top level the
-search starts again.
-
-A pick that needs the rounds waits for the search. A single round in its
-place would write a deficit and start the search over, and since the next
-pick comes a few cycles after every dispatch, the search would never end. A
-turn that ends before the search is done moves the pointer on and writes
-nothing. The search runs while the frame before is on the wire, so it delays
-a frame only behind a frame shorter than the search. A preselected uplink
-has the result before the boundary, so its first pick dispatches. A class
-whose ``WDRR_QUANTUM`` is zero never reaches its head and takes no part in
-the rounds. When every class of the level has a quantum of zero the search
-finds no class that sends, and it then starts again, so a quantum written
-meanwhile is taken within one search.
-
-Two classes of one level with 64-byte frames, quanta of 20 and 87 bytes and
-a queue manager that takes every dispatch at once start a frame every 3.0
-cycles in the unit testbench (``small_rounds``), above the line rate of one
-every 3.23 cycles. With quanta of 20 and 30 bytes, where nearly every turn
-needs the search, they start one every 6.6 cycles.
+Two classes of one level with 64-byte frames and a queue manager that takes
+every dispatch at once start a frame every 3.0 cycles in the unit testbench
+(``small_rounds``) with quanta of 20 and 87, 20 and 30, 21 and 34, 22 and
+21, 38 and 47, 45 and 34 or 50 and 24 bytes, and every 3.03 cycles with
+quanta of 1 and 34 bytes, against 3.23 cycles for line rate.
 
 The eligibility is registered, so in the first cycle of a new context or
 after the restores of a close it still describes the old view. No pick is
@@ -816,15 +833,7 @@ Synthesis has not been run since the close before the ready, the pick after
 a new view and the rebase at a late ready were added. They add terms from
 flops to the pick enable and one 34-bit add from flops into the rebase room.
 
-Nor has it been run since the search for empty rounds, which adds about
-1,100 flops to each uplink (rests and quanta added for eight classes, three
-deficit sums, and the class that sends and the passed classes by starting
-class). Each of its steps is one 14-bit compare and subtract from flops. The
-pick now takes its hold from the class it picks, and a pick with a top-up
-takes the sending class and its wire time from flops chosen by the picked
-class, which adds a multiplexer level to both.
-
-Synthesis was run again on the present source, which holds that search and
+Synthesis was run again on the source with a search for empty rounds and
 the wire time in three stages (``make synth-unit UNIT=htm_drain
 SYN_THREADS=2``, 3 minutes 40 seconds, 1.9 GB). The worst endpoint is
 ``second_latest_q`` of an uplink at -155.1 ps, with -7.0 ns of total negative
@@ -846,6 +855,34 @@ endpoint                          slack       path
 
 The unit has 52,990 flops, 15,228 fewer than with seven stages, because each
 class keeps two words of 40 bits where the multiply held about 330 bits.
+
+The selection now keeps needs in place of that search (Selection). We timed
+the unit as written with the wide nets ideal and took the worst endpoint
+inside the selection, for both sources in one session (``make synth-unit
+UNIT=htm_drain SYN_THREADS=2``, about 3 minutes and 2.4 GB):
+
+=====================  ==========  ==========  =========  ===============================
+source                 unit worst  unit total  selection  selection's worst endpoint
+=====================  ==========  ==========  =========  ===============================
+search for empty       -142.7 ps   -18.9 ns    -69.5 ps   ``sel_deficit_q``, 127 failing
+rounds                                                    endpoints
+needs                  -178.6 ps   -19.9 ns    -50.8 ps   ``disp_wire_q``, 54 failing
+                                                          endpoints
+=====================  ==========  ==========  =========  ===============================
+
+Both unit worst endpoints are ``second_latest_q`` of an uplink, outside the
+selection. The selection alone meets the clock with 8.9 ps to spare, with 40%
+of the period on its inputs. Three changes brought its paths in. The view's
+length meets the deficit plus 0 to 4 quanta in compares alone, and the left
+of a head is formed a cycle later from registers. The decisions of a pick
+(the sender's deficit, its head and two flags a class for the quanta given)
+are registered and applied in the next cycle, so the pick reaches no enable of
+the class state. The divider's start loads its inputs and phase only.
+
+The unit grew from 54,123 to 71,847 flops and from 302,251 to 398,727 cells.
+Per class of an uplink the needs add the five sums of 20 bits and their
+multiples of the quantum, the divider, the pair and the count of given
+quanta, about 280 flops.
 
 Boundary notes
 --------------
