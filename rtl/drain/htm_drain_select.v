@@ -799,7 +799,8 @@ module htm_drain_select (
           def_q[c] <= pick_def_net;
           fold_q[c] <= {FOLD_W{1'b0}};
           fold_bits_q[c] <= {FOLD_W{1'b0}};
-          settle_q[c] <= 2'd1;
+          // a quantum taken in the cycle of the pick is not in the sums yet
+          settle_q[c] <= (settle_q[c] > 2'd1) ? settle_q[c] - 1'b1 : 2'd1;
           wait_disp_q[c] <= 1'b1;
           est_q[c] <= 1'b0;
           div_wait_q[c] <= 1'b0;
