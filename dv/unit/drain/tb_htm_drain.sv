@@ -1940,9 +1940,10 @@ module tb;
   endtask
 
   // Classes 1 and 2 of one level with heads of 1,400 to 1,600 bytes on one uplink, class 1 with a quantum of
-  // 1,000 and class 2 with one written between 1,000 and 100 after every dispatch. The write offset sweeps
-  // 0 to 63 cycles, about one frame time. Class 1 gets at most two quanta between two of its frames, so while
-  // it is backlogged a run of class 2 frames carries at most two quanta and two longest frames.
+  // 1,000 and class 2 with one written between 1,000 and 100 after every dispatch, then every few cycles.
+  // The write offset after a dispatch sweeps 0 to 63 cycles, about one frame time. Class 1 gets at most two
+  // quanta between two of its frames, so while it is backlogged a run of class 2 frames carries at most two
+  // quanta and two longest frames.
   localparam REWRITE_SWEEP = 64;  // write offsets in cycles after a dispatch
   localparam REWRITE_QUANTUM = 1000;
   localparam REWRITE_LEN_MAX = 1600;
@@ -1954,6 +1955,7 @@ module tb;
     int run_bytes;
     int run_max;
     int bound;
+    longint rapid_starts;
     longint window_end;
     scen_name = "quantum_rewrite";
     reset_all();
@@ -1973,9 +1975,10 @@ module tb;
     window_end = cycle + 28000;
 
     // Each offset gets a write of either value. The writes land between clock edges, so the quantum
-    // register of the drain takes them at the next edge.
+    // register of the drain takes them at the next edge. In the second half of the window the quantum is
+    // written every 2 to 9 cycles instead, so that its changes meet the picks of class 2 in every phase.
     writes = 0;
-    while (cycle < window_end) begin
+    while (cycle < window_end - 14000) begin
       @(negedge clk);
       if (drn_qm_disp_valid[0] && qm_drn_disp_ready[0]) begin
         repeat ((writes / 2) % REWRITE_SWEEP) @(negedge clk);
@@ -1984,6 +1987,14 @@ module tb;
         writes++;
       end
     end
+    rapid_starts = start_count[0];
+    while (cycle < window_end) begin
+      repeat ($urandom_range(2, 9)) @(negedge clk);
+      csr_quantum[2*QUANTUM_W+:QUANTUM_W] = (csr_quantum[2*QUANTUM_W+:QUANTUM_W] == 16'd100) ?
+          REWRITE_QUANTUM : 16'd100;
+      writes++;
+    end
+    rapid_starts = start_count[0] - rapid_starts;
 
     // longest run of class 2 bytes in the order of the first beats
     run_bytes = 0;
@@ -2006,8 +2017,8 @@ module tb;
     end
     bound = 2 * REWRITE_QUANTUM + 2 * REWRITE_LEN_MAX;
     $display(
-        "  quantum_rewrite: %0d writes of the class 2 quantum, %0d and %0d frames sent, longest run of class 2 %0d bytes (bound %0d)",
-        writes, taken[1], taken[2], run_max, bound);
+        "  quantum_rewrite: %0d writes of the class 2 quantum, %0d and %0d frames sent, longest run of class 2 %0d bytes (bound %0d), %0d frames with writes every few cycles",
+        writes, taken[1], taken[2], run_max, bound, rapid_starts);
     if (writes < 4 * REWRITE_SWEEP)
       fail($sformatf("only %0d writes, below two sweeps of both values", writes));
     if (voq_q[5*NUM_CLASSES+1].size() == 0 || voq_q[5*NUM_CLASSES+2].size() == 0)
@@ -2015,6 +2026,10 @@ module tb;
     if (run_max > bound)
       fail($sformatf("class 2 sent %0d bytes in a row while class 1 was backlogged, bound %0d", run_max,
            bound));
+    // writes every few cycles must not stall the level: at least half of line rate in longest frames
+    if (rapid_starts < tb_at(14000) / (2 * wire_ns(REWRITE_LEN_MAX)))
+      fail($sformatf("only %0d frames started while the quantum was written every 2 to 9 cycles",
+           rapid_starts));
     finish_scenario();
   endtask
 
