@@ -31,8 +31,8 @@ module htm_drain_recip (
   // below Q, so the division starts there.
   reg [QUANTUM_W-1:0] quantum_q;
   reg [SHIFT_W-1:0] shift_q;
-  reg [REM_W-1:0] rem_q;
-  reg [MULT_W-1:0] quot_q;
+  reg [QUANTUM_W-1:0] rem_q;  // below Q
+  reg [MULT_W-2:0] quot_q;  // the quotient bits taken so far
   reg [COUNT_W-1:0] count_q;
   reg busy_q;
 
@@ -51,14 +51,18 @@ module htm_drain_recip (
 
   wire [SHIFT_W-1:0] start_shift = DIVIDEND_W[SHIFT_W-1:0] + log_ceil;
   // ones of the dividend above bit MULT_W: 2^(S - MULT_W) - 1 when S > MULT_W
-  wire [REM_W-1:0] start_rem = (start_shift > MULT_W[SHIFT_W-1:0]) ?
-      (({{(REM_W - 1) {1'b0}}, 1'b1} << (start_shift - MULT_W[SHIFT_W-1:0])) - 1'b1) : {REM_W{1'b0}};
+  wire [QUANTUM_W-1:0] start_rem = (start_shift > MULT_W[SHIFT_W-1:0]) ?
+      (({{(QUANTUM_W - 1) {1'b0}}, 1'b1} << (start_shift - MULT_W[SHIFT_W-1:0])) - 1'b1) :
+      {QUANTUM_W{1'b0}};
 
   // STEP
   wire [COUNT_W-1:0] bit_index = count_q - 1'b1;
   wire dividend_bit = bit_index < shift_q;
-  wire [REM_W-1:0] trial = {rem_q[REM_W-2:0], dividend_bit};
+  wire [REM_W-1:0] trial = {rem_q, dividend_bit};
   wire take = trial >= {1'b0, quantum_q};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REM_W-1:0] remainder = trial - {1'b0, quantum_q};  // below Q when taken
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,13 +89,13 @@ module htm_drain_recip (
       quantum_q <= recip_quantum;
       shift_q <= start_shift;
       rem_q <= start_rem;
-      quot_q <= {MULT_W{1'b0}};
+      quot_q <= {(MULT_W - 1) {1'b0}};
     end else if (busy_q) begin
-      rem_q <= take ? trial - {1'b0, quantum_q} : trial;
-      quot_q <= {quot_q[MULT_W-2:0], take};
+      rem_q <= take ? remainder[QUANTUM_W-1:0] : trial[QUANTUM_W-1:0];
+      quot_q <= {quot_q[MULT_W-3:0], take};
     end
     if (busy_q && (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1})) begin
-      recip_mult  <= {quot_q[MULT_W-2:0], take} + 1'b1;
+      recip_mult  <= {quot_q, take} + 1'b1;
       recip_shift <= shift_q;
     end
   end
