@@ -138,6 +138,16 @@ module htm_drain_select (
   wire [NUM_CLASSES*NEED_W-1:0] div_rounds;
   wire [NUM_CLASSES*DEF_W-1:0] div_left;
 
+  // RECIPROCALS
+  // Each class keeps the reciprocal of its quantum, formed when it takes the quantum, so the last sender's
+  // next head finds its need by a multiply.
+  localparam SHIFT_W = 5;
+  reg [NUM_CLASSES-1:0] recip_valid_q;
+  reg [NUM_CLASSES-1:0] quantum_take;  // the class takes the quantum register's value
+  wire [NUM_CLASSES-1:0] recip_done;
+  wire [NUM_CLASSES*QUANTUM_W-1:0] recip_mult;
+  wire [NUM_CLASSES*SHIFT_W-1:0] recip_shift;
+
   // WIRE OFFSET
   // The wire time multiplies add WIRE_OVERHEAD x TIME_PER_BYTE, with 2^16 - 1 for the round up, in place of
   // the overhead. The offset is built from the table and trails it by three cycles, so the caches stay
@@ -265,6 +275,19 @@ module htm_drain_select (
           .need_rounds (div_rounds[g*NEED_W+:NEED_W]),
           .need_left   (div_left[g*DEF_W+:DEF_W])
       );
+
+      htm_drain_recip #(
+          .DIVIDEND_W(NEED_W),
+          .QUANTUM_W (QUANTUM_W)
+      ) u_recip (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .recip_start  (quantum_take[g]),
+          .recip_quantum(csr_quantum[g*QUANTUM_W+:QUANTUM_W]),
+          .recip_done   (recip_done[g]),
+          .recip_mult   (recip_mult[g*QUANTUM_W+:QUANTUM_W]),
+          .recip_shift  (recip_shift[g*SHIFT_W+:SHIFT_W])
+      );
     end
   endgenerate
 
@@ -273,6 +296,9 @@ module htm_drain_select (
   // to FAST_ROUNDS in the cycle it arrives. They trail def_q by a cycle and the quantum by two. A sender's
   // deficit is formed from the pick's registers, a cycle before def_q has it.
   wire [DEF_W-1:0] pick_def_net;
+  wire [DEF_W-1:0] pick_def_less;
+  reg pick_big_q;  // the pick was the last sender's with a need from the multiply
+  wire [DEF_W-1:0] big_left;
 
   htm_drain_add #(
       .WIDTH(DEF_W)
@@ -280,11 +306,13 @@ module htm_drain_select (
       .add_a   (pick_def_q),
       .add_b   (~{{(DEF_W - LEN_W) {1'b0}}, pick_len_q}),
       .add_cin (1'b1),
-      .add_sum (pick_def_net),
+      .add_sum (pick_def_less),
       /* verilator lint_off PINCONNECTEMPTY */
       .add_cout()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign pick_def_net = pick_big_q ? big_left : pick_def_less;
 
   always @(posedge clk) begin : view_mults
     reg [SUM_W-1:0] mult;
@@ -462,6 +490,59 @@ module htm_drain_select (
     end
   end
 
+  // LAST SENDER BY MULTIPLY
+  // The head of the last sender arrives a cycle before the next pick. Its need beyond the view's sums is
+  // ceil(X/Q) = floor((X-1) x M / 2^S) + 1 for X = head - deficit, from registered operands, and its left is
+  // formed a cycle later. Against the round, a threshold per class is kept instead: the last sender's head
+  // needs fewer turns than class d when it fits the deficit plus turns(d) - 1 quanta.
+  localparam PRODUCT_W = NEED_W + QUANTUM_W;
+  localparam THRESHOLD_W = PRODUCT_W + 1;
+
+  wire [DEF_W-1:0] rr_def = def_q[sel_rr_q];
+  wire [QUANTUM_W-1:0] rr_quantum = pair_quantum_q[sel_rr_q];
+  wire [DEF_W-1:0] rr_over = {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[sel_rr_q]} - rr_def;
+  wire [NEED_W-1:0] rr_dividend = rr_over[NEED_W-1:0] - 1'b1;
+  wire [PRODUCT_W-1:0] rr_product = rr_dividend * recip_mult[sel_rr_q*QUANTUM_W+:QUANTUM_W];
+  // the quotient is below 2^NEED_W
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] rr_quotient = rr_product >> recip_shift[sel_rr_q*SHIFT_W+:SHIFT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0] + 1'b1;
+
+  reg [NEED_W-1:0] big_need_q;
+  reg [DEF_W-1:0] big_over_q;
+  reg [QUANTUM_W-1:0] big_quantum_q;
+
+  always @(posedge clk) begin
+    big_need_q <= rr_need;
+    big_over_q <= rr_over;
+    big_quantum_q <= rr_quantum;
+  end
+
+  assign big_left = big_need_q * big_quantum_q - big_over_q;
+
+  reg [NUM_CLASSES-1:0] rr_high_q;  // the threshold reaches beyond any length
+  reg [LEN_W-1:0] rr_limit_q[0:NUM_CLASSES-1];
+
+  always @(posedge clk) begin : thresholds
+    reg [THRESHOLD_W-1:0] limit;
+    reg [NEED_W-1:0] fewer;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      fewer = turns[c] - 1'b1;
+      limit = {{(THRESHOLD_W - DEF_W) {1'b0}}, rr_def} + {{(THRESHOLD_W - NEED_W) {1'b0}}, fewer} * rr_quantum;
+      rr_high_q[c] <= |limit[THRESHOLD_W-1:LEN_W];
+      rr_limit_q[c] <= limit[LEN_W-1:0];
+    end
+  end
+
+  reg [NUM_CLASSES-1:0] rr_below;  // the last sender's head needs fewer turns than the class
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      rr_below[c] = rr_high_q[c] || (sel_len_q[sel_rr_q] <= rr_limit_q[c]);
+    end
+  end
+
   // PICK
   // Strict priority first, then deficit round robin among the classes of the top level. A waiting class keeps
   // its place, so the pick holds when the round robin comes to it.
@@ -560,6 +641,9 @@ module htm_drain_select (
   wire rr_wins_pair = !fast_known[sel_rr_q] && rr_pair && !turns_never_q[sel_rr_q] && !first_waiting &&
       turns_lt_q[sel_rr_q*NUM_CLASSES+first_class];
   wire rr_unknown = !fast_known[sel_rr_q] && !rr_pair && first_above[FAST_ROUNDS+1];
+  // The multiply stands in for the division unless a bound from the division is still in the need.
+  wire rr_big = recip_valid_q[sel_rr_q] && !fast_known[sel_rr_q] && (!est_q[sel_rr_q] || exact_q[sel_rr_q]);
+  wire rr_wins_big = rr_big && !first_waiting && ((round_first & rr_below) != {NUM_CLASSES{1'b0}});
 
   // A class alone at its level sends at once. With a head larger than its deficit plus one quantum it keeps
   // no deficit, because it has no other class to weigh its rounds against.
@@ -598,6 +682,7 @@ module htm_drain_select (
   localparam [1:0] SEND_KEEP = 2'd3;  // the turn of the last sender goes on
 
   reg pick_send;
+  reg pick_big;
   reg [1:0] pick_kind;
   reg [CLASS_W-1:0] pick_class;
   reg [DEF_W-1:0] pick_def;
@@ -607,6 +692,7 @@ module htm_drain_select (
 
   always @(*) begin
     pick_send = 1'b0;
+    pick_big = 1'b0;
     pick_kind = SEND_FIRST;
     pick_class = first_class;
     pick_def = first_def;
@@ -641,7 +727,14 @@ module htm_drain_select (
             pick_class = sel_rr_q;
             pick_def = send_def_q[sel_rr_q];
             pick_turns = turns_q[sel_rr_q];
-          end else if (!rr_unknown) begin
+          end else if (rr_wins_big) begin
+            pick_send = 1'b1;
+            pick_big = 1'b1;
+            pick_kind = SEND_RR;
+            pick_class = sel_rr_q;
+            pick_def = {DEF_W{1'b0}};
+            pick_turns = rr_need;
+          end else if (!rr_unknown || rr_big) begin
             pick_send = first_exact;
           end
         end
@@ -744,10 +837,11 @@ module htm_drain_select (
   // division when the head needs more than FAST_ROUNDS quanta. A length that differs from the pair's head,
   // an empty class and a sender drop the pair.
   reg [NUM_CLASSES-1:0] quantum_moved_q;  // the register differs and the last change is old enough
-  reg [NUM_CLASSES-1:0] quantum_take;
   reg [NUM_CLASSES-1:0] establish;
   reg [NUM_CLASSES-1:0] pick_sends;
   reg [NUM_CLASSES-1:0] div_apply;  // a division result is taken
+  reg [NUM_CLASSES-1:0] mult_apply;  // the pair is established from the multiply
+  reg [NUM_CLASSES-1:0] left_wait_q;  // and its left follows a cycle later
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -758,7 +852,8 @@ module htm_drain_select (
       // dropped with the pair.
       establish[c] = !est_q[c] && fresh_ok[c] && !quantum_moved_q[c] && !sel_empty_q[c] &&
           !give_any[c];
-      div_start[c] = establish[c] && !fast_known[c] && (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
+      mult_apply[c] = establish[c] && !fast_known[c] && recip_valid_q[c] && (sel_rr_q == c[CLASS_W-1:0]);
+      div_start[c] = establish[c] && !fast_known[c] && !mult_apply[c] && (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
       div_apply[c] = div_wait_q[c] && div_have_q[c] && !give_any[c];
     end
   end
@@ -781,11 +876,18 @@ module htm_drain_select (
       div_have_q <= {NUM_CLASSES{1'b0}};
       turns_stale_q <= {NUM_CLASSES{1'b0}};
       quantum_moved_q <= {NUM_CLASSES{1'b0}};
+      recip_valid_q <= {NUM_CLASSES{1'b0}};
+      left_wait_q <= {NUM_CLASSES{1'b0}};
     end else begin
+      left_wait_q <= mult_apply;
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (quantum_take[c]) recip_valid_q[c] <= 1'b0;
+        else if (recip_done[c]) recip_valid_q[c] <= (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
+      end
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         quantum_moved_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != pair_quantum_q[c]) && (&hold_q[c]) &&
             !quantum_take[c];
-        turns_stale_q[c] <= 1'b0;
+        turns_stale_q[c] <= left_wait_q[c];
         if (settle_q[c] != 2'd0) settle_q[c] <= settle_q[c] - 1'b1;
         if (!(&hold_q[c])) hold_q[c] <= hold_q[c] + 1'b1;
         if (xfer_onehot_q1[c]) wait_disp_q[c] <= 1'b0;
@@ -884,6 +986,7 @@ module htm_drain_select (
       exact_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (left_wait_q[c]) left_q[c] <= big_left;
         if (give_any[c]) begin
           if (need_q[c] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
         end else if (establish[c]) begin
@@ -895,6 +998,9 @@ module htm_drain_select (
           end else if (pair_quantum_q[c] == {QUANTUM_W{1'b0}}) begin
             need_q[c]  <= NEED_NEVER;
             left_q[c]  <= {DEF_W{1'b0}};
+            exact_q[c] <= 1'b1;
+          end else if (mult_apply[c]) begin
+            need_q[c]  <= rr_need;
             exact_q[c] <= 1'b1;
           end else begin
             need_q[c]  <= NEED_FLOOR;
@@ -921,10 +1027,12 @@ module htm_drain_select (
       sel_turn_q <= 1'b0;
       xfer_onehot_q1 <= {NUM_CLASSES{1'b0}};
       pick_sent_q <= {NUM_CLASSES{1'b0}};
+      pick_big_q <= 1'b0;
       pick_def_q <= {DEF_W{1'b0}};
       pick_len_q <= {LEN_W{1'b0}};
     end else begin
       pick_sent_q <= pick_sends;
+      pick_big_q <= pick_go && pick_big;
       pick_def_q <= pick_def;
       pick_len_q <= pick_less ? sel_len_q[pick_class] : {LEN_W{1'b0}};
       xfer_onehot_q1 <= disp_xfer ? ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << disp_class_q) : {NUM_CLASSES{1'b0}};
