@@ -1884,9 +1884,7 @@ module tb;
            ));
   endtask
 
-  // Two quanta of 1 make every head need 64 or so, beyond the four that the uplink finds from the view. The
-  // frame after a class sends then waits for the division, so only the byte shares are checked there.
-  localparam int SMALL_QUANTA[9][3] = '{
+  localparam int SMALL_QUANTA[14][3] = '{
       '{20, 87, 1},
       '{20, 30, 1},
       '{21, 34, 1},
@@ -1895,7 +1893,12 @@ module tb;
       '{45, 34, 1},
       '{50, 24, 1},
       '{1, 34, 1},
-      '{1, 1, 0}
+      '{1, 1, 1},
+      '{1, 2, 1},
+      '{3, 5, 1},
+      '{7, 9, 1},
+      '{13, 17, 1},
+      '{5, 1, 1}
   };
 
   task automatic scen_small_rounds();
