@@ -1,6 +1,7 @@
 rtl/drain/htm_drain_add.v
 rtl/drain/htm_drain_need.v
 rtl/drain/htm_drain_recip.v
+rtl/drain/htm_drain_mult.v
 rtl/drain/htm_drain_wire.v
 rtl/drain/htm_drain_list.v
 rtl/drain/htm_drain_room.v

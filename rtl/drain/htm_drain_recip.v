@@ -32,9 +32,11 @@ module htm_drain_recip (
   reg [QUANTUM_W-1:0] quantum_q;
   reg [SHIFT_W-1:0] shift_q;
   reg [QUANTUM_W-1:0] rem_q;  // below Q
-  reg [MULT_W-2:0] quot_q;  // the quotient bits taken so far
+  reg [MULT_W-1:0] quot_q;  // the quotient bits taken so far
   reg [COUNT_W-1:0] count_q;
+  reg load_q;  // the quantum is in, the shift and the first remainder follow
   reg busy_q;
+  reg finish_q;  // the quotient is complete
 
   // SHIFT
   reg [SHIFT_W-1:0] log_ceil;
@@ -42,7 +44,7 @@ module htm_drain_recip (
   always @(*) begin : quantum_log
     integer b;
     reg [QUANTUM_W-1:0] less;
-    less = recip_quantum - 1'b1;
+    less = quantum_q - 1'b1;
     log_ceil = {SHIFT_W{1'b0}};
     for (b = 0; b < QUANTUM_W; b = b + 1) begin
       if (less[b]) log_ceil = b[SHIFT_W-1:0] + 1'b1;
@@ -66,36 +68,42 @@ module htm_drain_recip (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      load_q <= 1'b0;
       busy_q <= 1'b0;
+      finish_q <= 1'b0;
       recip_done <= 1'b0;
       count_q <= {COUNT_W{1'b0}};
     end else begin
-      recip_done <= 1'b0;
+      recip_done <= finish_q && !recip_start;
+      finish_q <= 1'b0;
+      load_q <= recip_start;
       if (recip_start) begin
+        busy_q <= 1'b0;
+      end else if (load_q) begin
         busy_q  <= 1'b1;
         count_q <= MULT_W[COUNT_W-1:0];
       end else if (busy_q) begin
         count_q <= count_q - 1'b1;
         if (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
-          busy_q <= 1'b0;
-          recip_done <= 1'b1;
+          busy_q   <= 1'b0;
+          finish_q <= 1'b1;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (recip_start) begin
-      quantum_q <= recip_quantum;
+    if (recip_start) quantum_q <= recip_quantum;
+    if (load_q) begin
       shift_q <= start_shift;
       rem_q <= start_rem;
-      quot_q <= {(MULT_W - 1) {1'b0}};
+      quot_q <= {MULT_W{1'b0}};
     end else if (busy_q) begin
       rem_q <= take ? remainder[QUANTUM_W-1:0] : trial[QUANTUM_W-1:0];
-      quot_q <= {quot_q[MULT_W-3:0], take};
+      quot_q <= {quot_q[MULT_W-2:0], take};
     end
-    if (busy_q && (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1})) begin
-      recip_mult  <= {quot_q, take} + 1'b1;
+    if (finish_q) begin
+      recip_mult  <= quot_q + 1'b1;
       recip_shift <= shift_q;
     end
   end

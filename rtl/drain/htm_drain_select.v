@@ -492,54 +492,168 @@ module htm_drain_select (
 
   // LAST SENDER BY MULTIPLY
   // The head of the last sender arrives a cycle before the next pick. Its need beyond the view's sums is
-  // ceil(X/Q) = floor((X-1) x M / 2^S) + 1 for X = head - deficit, from registered operands, and its left is
-  // formed a cycle later. Against the round, a threshold per class is kept instead: the last sender's head
-  // needs fewer turns than class d when it fits the deficit plus turns(d) - 1 quanta.
+  // ceil(X/Q) = floor((X-1) x M / 2^S) + 1 for X = head - deficit, and its left is formed a cycle later.
+  // Against the round, a limit per class is kept instead: the last sender's head needs fewer turns than
+  // class d when it is below turns(d) quanta plus the deficit plus one less one quantum.
+  // X - 1 and the reciprocal of the last sender are registered from the view. The pointer and the deficit
+  // stay put for at least a cycle before the last sender is fresh, so the registers then hold its values.
   localparam PRODUCT_W = NEED_W + QUANTUM_W;
-  localparam THRESHOLD_W = PRODUCT_W + 1;
 
   wire [DEF_W-1:0] rr_def = def_q[sel_rr_q];
   wire [QUANTUM_W-1:0] rr_quantum = pair_quantum_q[sel_rr_q];
-  wire [DEF_W-1:0] rr_over = {{(DEF_W - LEN_W) {1'b0}}, sel_len_q[sel_rr_q]} - rr_def;
-  wire [NEED_W-1:0] rr_dividend = rr_over[NEED_W-1:0] - 1'b1;
-  wire [PRODUCT_W-1:0] rr_product = rr_dividend * recip_mult[sel_rr_q*QUANTUM_W+:QUANTUM_W];
+  reg [LEN_W-1:0] rr_len;
+  reg [QUANTUM_W-1:0] rr_mult;
+  reg [SHIFT_W-1:0] rr_shift;
+
+  always @(*) begin
+    rr_len   = {LEN_W{1'b0}};
+    rr_mult  = {QUANTUM_W{1'b0}};
+    rr_shift = {SHIFT_W{1'b0}};
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      if (sel_rr_q == c[CLASS_W-1:0]) begin
+        rr_len   = cand_len[c*LEN_W+:LEN_W];
+        rr_mult  = recip_mult[c*QUANTUM_W+:QUANTUM_W];
+        rr_shift = recip_shift[c*SHIFT_W+:SHIFT_W];
+      end
+    end
+  end
+  // X - 1 is used only where X is positive, and it is then below 2^NEED_W
+  wire [NEED_W-1:0] rr_less;  // the arriving head less the deficit less one
+
+  htm_drain_add #(
+      .WIDTH(NEED_W)
+  ) u_rr_less (
+      .add_a   ({{(NEED_W - LEN_W) {1'b0}}, rr_len}),
+      .add_b   (~rr_def[NEED_W-1:0]),
+      .add_cin (1'b0),
+      .add_sum (rr_less),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  reg [LEN_W-1:0] rr_len_q;
+  reg [NEED_W-1:0] rr_dividend_q;
+  reg [QUANTUM_W-1:0] rr_mult_q;
+  reg [QUANTUM_W+1:0] rr_mult3_q;
+  reg [SHIFT_W-1:0] rr_shift_q;
+
+  always @(posedge clk) begin
+    rr_dividend_q <= rr_less;
+    rr_len_q <= rr_len;
+    rr_mult_q <= rr_mult;
+    rr_mult3_q <= {2'b00, rr_mult} + {1'b0, rr_mult, 1'b0};
+    rr_shift_q <= rr_shift;
+  end
+
+  wire [PRODUCT_W-1:0] rr_product;
+
+  htm_drain_mult #(
+      .A_W(NEED_W),
+      .B_W(QUANTUM_W)
+  ) u_rr_product (
+      .mult_a      (rr_dividend_q),
+      .mult_b      (rr_mult_q),
+      .mult_b3     (rr_mult3_q),
+      .mult_addend ({PRODUCT_W{1'b0}}),
+      .mult_product(rr_product)
+  );
+
   // the quotient is below 2^NEED_W
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-1:0] rr_quotient = rr_product >> recip_shift[sel_rr_q*SHIFT_W+:SHIFT_W];
+  wire [PRODUCT_W-1:0] rr_quotient = rr_product >> rr_shift_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0] + 1'b1;
 
+  // The quantum of the last sender and its triple are registered, as the pointer stays put for two cycles
+  // after a pick.
+  reg [QUANTUM_W-1:0] rr_quantum_q;
+  reg [QUANTUM_W+1:0] rr_triple_q;
   reg [NEED_W-1:0] big_need_q;
   reg [DEF_W-1:0] big_over_q;
   reg [QUANTUM_W-1:0] big_quantum_q;
+  reg [QUANTUM_W+1:0] big_triple_q;
 
   always @(posedge clk) begin
+    rr_quantum_q <= rr_quantum;
+    rr_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
     big_need_q <= rr_need;
-    big_over_q <= rr_over;
-    big_quantum_q <= rr_quantum;
+    big_over_q <= {{(DEF_W - NEED_W) {1'b0}}, rr_dividend_q} + 1'b1;
   end
 
-  assign big_left = big_need_q * big_quantum_q - big_over_q;
-
-  reg [NUM_CLASSES-1:0] rr_high_q;  // the threshold reaches beyond any length
-  reg [LEN_W-1:0] rr_limit_q[0:NUM_CLASSES-1];
-
-  always @(posedge clk) begin : thresholds
-    reg [THRESHOLD_W-1:0] limit;
-    reg [NEED_W-1:0] fewer;
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      fewer = turns[c] - 1'b1;
-      limit = {{(THRESHOLD_W - DEF_W) {1'b0}}, rr_def} + {{(THRESHOLD_W - NEED_W) {1'b0}}, fewer} * rr_quantum;
-      rr_high_q[c] <= |limit[THRESHOLD_W-1:LEN_W];
-      rr_limit_q[c] <= limit[LEN_W-1:0];
+  // A copy for the left alone, which is used only after the last sender was fresh, keeps the limits' load
+  // off the sender's deficit.
+  always @(posedge clk) begin
+    if (fresh_ok[sel_rr_q]) begin
+      big_quantum_q <= rr_quantum;
+      big_triple_q  <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
     end
   end
+
+  // the left is below the quantum, so the low bits of the product carry it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] big_given;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  htm_drain_mult #(
+      .A_W(NEED_W),
+      .B_W(QUANTUM_W)
+  ) u_big_given (
+      .mult_a      (big_need_q),
+      .mult_b      (big_quantum_q),
+      .mult_b3     (big_triple_q),
+      .mult_addend ({PRODUCT_W{1'b0}}),
+      .mult_product(big_given)
+  );
+
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_big_left (
+      .add_a   (big_given[DEF_W-1:0]),
+      .add_b   (~big_over_q),
+      .add_cin (1'b1),
+      .add_sum (big_left),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  reg [NUM_CLASSES-1:0] rr_high_q;  // the limit is beyond any head
+  reg [LEN_W-1:0] rr_limit_q[0:NUM_CLASSES-1];
+
+  // The need enters the multiply at once, and a class of one turn takes the deficit plus one at the end.
+  wire [PRODUCT_W-1:0] rr_offset = {{(PRODUCT_W - DEF_W) {1'b0}}, rr_def} + 1'b1 -
+      {{(PRODUCT_W - QUANTUM_W) {1'b0}}, rr_quantum_q};
+
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_limit
+      wire [PRODUCT_W-1:0] product;
+      wire one_turn = !est_q[g] || (need_q[g] == {NEED_W{1'b0}});
+      wire [PRODUCT_W-1:0] limit = one_turn ? {{(PRODUCT_W - DEF_W) {1'b0}}, rr_def} + 1'b1 : product;
+
+      htm_drain_mult #(
+          .A_W(NEED_W),
+          .B_W(QUANTUM_W)
+      ) u_limit (
+          .mult_a      (need_q[g]),
+          .mult_b      (rr_quantum_q),
+          .mult_b3     (rr_triple_q),
+          .mult_addend (rr_offset),
+          .mult_product(product)
+      );
+
+      always @(posedge clk) begin
+        rr_high_q[g]  <= |limit[PRODUCT_W-1:LEN_W];
+        rr_limit_q[g] <= limit[LEN_W-1:0];
+      end
+    end
+  endgenerate
 
   reg [NUM_CLASSES-1:0] rr_below;  // the last sender's head needs fewer turns than the class
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      rr_below[c] = rr_high_q[c] || (sel_len_q[sel_rr_q] <= rr_limit_q[c]);
+      rr_below[c] = rr_high_q[c] || (rr_len_q < rr_limit_q[c]);
     end
   end
 
