@@ -499,7 +499,14 @@ module htm_drain_select (
   // stay put for at least a cycle before the last sender is fresh, so the registers then hold its values.
   localparam PRODUCT_W = NEED_W + QUANTUM_W;
 
-  wire [DEF_W-1:0] rr_def = def_q[sel_rr_q];
+  // The last sender's deficit is registered as def_q takes it, from the sender's own update. Any other
+  // change of def_q keeps the class from being fresh for two cycles, so the copy is never used stale.
+  reg [DEF_W-1:0] rr_def_q;
+
+  always @(posedge clk) begin
+    rr_def_q <= pick_sent_q[sel_rr_q] ? pick_def_net : def_q[sel_rr_q];
+  end
+
   wire [QUANTUM_W-1:0] rr_quantum = pair_quantum_q[sel_rr_q];
   reg [LEN_W-1:0] rr_len;
   reg [QUANTUM_W-1:0] rr_mult;
@@ -524,7 +531,7 @@ module htm_drain_select (
       .WIDTH(NEED_W)
   ) u_rr_less (
       .add_a   ({{(NEED_W - LEN_W) {1'b0}}, rr_len}),
-      .add_b   (~rr_def[NEED_W-1:0]),
+      .add_b   (~rr_def_q[NEED_W-1:0]),
       .add_cin (1'b0),
       .add_sum (rr_less),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -556,6 +563,7 @@ module htm_drain_select (
       .mult_b      (rr_mult_q),
       .mult_b3     (rr_mult3_q),
       .mult_addend ({PRODUCT_W{1'b0}}),
+      .mult_late   ({PRODUCT_W{1'b0}}),
       .mult_product(rr_product)
   );
 
@@ -569,6 +577,7 @@ module htm_drain_select (
   // after a pick.
   reg [QUANTUM_W-1:0] rr_quantum_q;
   reg [QUANTUM_W+1:0] rr_triple_q;
+  reg [PRODUCT_W-1:0] rr_offset_q;  // one less the quantum
   reg [NEED_W-1:0] big_need_q;
   reg [DEF_W-1:0] big_over_q;
   reg [QUANTUM_W-1:0] big_quantum_q;
@@ -577,6 +586,7 @@ module htm_drain_select (
   always @(posedge clk) begin
     rr_quantum_q <= rr_quantum;
     rr_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
+    rr_offset_q <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} - {{(PRODUCT_W - QUANTUM_W) {1'b0}}, rr_quantum};
     big_need_q <= rr_need;
     big_over_q <= {{(DEF_W - NEED_W) {1'b0}}, rr_dividend_q} + 1'b1;
   end
@@ -603,6 +613,7 @@ module htm_drain_select (
       .mult_b      (big_quantum_q),
       .mult_b3     (big_triple_q),
       .mult_addend ({PRODUCT_W{1'b0}}),
+      .mult_late   ({PRODUCT_W{1'b0}}),
       .mult_product(big_given)
   );
 
@@ -621,24 +632,25 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] rr_high_q;  // the limit is beyond any head
   reg [LEN_W-1:0] rr_limit_q[0:NUM_CLASSES-1];
 
-  // The need enters the multiply at once, and a class of one turn takes the deficit plus one at the end.
-  wire [PRODUCT_W-1:0] rr_offset = {{(PRODUCT_W - DEF_W) {1'b0}}, rr_def} + 1'b1 -
-      {{(PRODUCT_W - QUANTUM_W) {1'b0}}, rr_quantum_q};
+  // The need enters the multiply at once, the deficit a level later, and a class of one turn takes the
+  // deficit plus one at the end.
 
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_limit
       wire [PRODUCT_W-1:0] product;
       wire one_turn = !est_q[g] || (need_q[g] == {NEED_W{1'b0}});
-      wire [PRODUCT_W-1:0] limit = one_turn ? {{(PRODUCT_W - DEF_W) {1'b0}}, rr_def} + 1'b1 : product;
+      wire [PRODUCT_W-1:0] limit = one_turn ? {{(PRODUCT_W - DEF_W) {1'b0}}, rr_def_q} + 1'b1 : product;
 
       htm_drain_mult #(
-          .A_W(NEED_W),
-          .B_W(QUANTUM_W)
+          .A_W (NEED_W),
+          .B_W (QUANTUM_W),
+          .LATE(1)
       ) u_limit (
           .mult_a      (need_q[g]),
           .mult_b      (rr_quantum_q),
           .mult_b3     (rr_triple_q),
-          .mult_addend (rr_offset),
+          .mult_addend (rr_offset_q),
+          .mult_late   ({{(PRODUCT_W - DEF_W) {1'b0}}, rr_def_q}),
           .mult_product(product)
       );
 
