@@ -11,9 +11,10 @@ module htm_drain_mult (
   parameter A_W = 15;
   parameter B_W = 16;
   parameter LATE = 0;  // 1 to add mult_late, a level of the tree later than the rows
+  parameter P_W = A_W + B_W;  // the product is kept modulo 2^P_W
 
-  localparam P_W = A_W + B_W;
   localparam ROW_W = B_W + 2;  // three times B
+  localparam WIDE_W = A_W + B_W + 2;
 
   input wire [A_W-1:0] mult_a;
   input wire [B_W-1:0] mult_b;
@@ -33,6 +34,9 @@ module htm_drain_mult (
   always @(*) begin : rows
     integer i;
     reg [ROW_W-1:0] pick;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [WIDE_W-1:0] wide;  // rows above P_W are dropped
+    /* verilator lint_on UNUSEDSIGNAL */
     for (i = 0; i < ROWS - 1; i = i + 1) begin
       case (a_wide[2*i+:2])
         2'd1: pick = {2'b00, mult_b};
@@ -40,7 +44,8 @@ module htm_drain_mult (
         2'd3: pick = mult_b3;
         default: pick = {ROW_W{1'b0}};
       endcase
-      row[i] = {{(P_W - ROW_W) {1'b0}}, pick} << (2 * i);
+      wide = {{(WIDE_W - ROW_W) {1'b0}}, pick} << (2 * i);
+      row[i] = wide[P_W-1:0];
     end
     row[ROWS-1] = mult_addend;
   end

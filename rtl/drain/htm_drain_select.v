@@ -492,7 +492,7 @@ module htm_drain_select (
 
   // LAST SENDER BY MULTIPLY
   // The head of the last sender arrives a cycle before the next pick. Its need beyond the view's sums is
-  // ceil(X/Q) = floor((X-1) x M / 2^S) + 1 for X = head - deficit, and its left is formed a cycle later.
+  // ceil(X/Q) = floor(((X-1) x M + 2^S) / 2^S) for X = head - deficit, and its left is formed a cycle later.
   // Against the round, a limit per class is kept instead: the last sender's head needs fewer turns than
   // class d when it is below turns(d) quanta plus the deficit plus one less one quantum.
   // X - 1 and the reciprocal of the last sender are registered from the view. The pointer and the deficit
@@ -509,6 +509,7 @@ module htm_drain_select (
 
   wire [QUANTUM_W-1:0] rr_quantum = pair_quantum_q[sel_rr_q];
   reg [LEN_W-1:0] rr_len;
+  integer rr_quantum_msb;
   reg [QUANTUM_W-1:0] rr_mult;
   reg [SHIFT_W-1:0] rr_shift;
 
@@ -516,6 +517,10 @@ module htm_drain_select (
     rr_len   = {LEN_W{1'b0}};
     rr_mult  = {QUANTUM_W{1'b0}};
     rr_shift = {SHIFT_W{1'b0}};
+    rr_quantum_msb = 0;
+    for (c = 0; c < QUANTUM_W; c = c + 1) begin
+      if (rr_quantum[c]) rr_quantum_msb = c;
+    end
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       if (sel_rr_q == c[CLASS_W-1:0]) begin
         rr_len   = cand_len[c*LEN_W+:LEN_W];
@@ -544,6 +549,7 @@ module htm_drain_select (
   reg [QUANTUM_W-1:0] rr_mult_q;
   reg [QUANTUM_W+1:0] rr_mult3_q;
   reg [SHIFT_W-1:0] rr_shift_q;
+  reg [PRODUCT_W-1:0] rr_unit_q;  // 2^S, which adds the one of the need to the quotient
 
   always @(posedge clk) begin
     rr_dividend_q <= rr_less;
@@ -551,6 +557,7 @@ module htm_drain_select (
     rr_mult_q <= rr_mult;
     rr_mult3_q <= {2'b00, rr_mult} + {1'b0, rr_mult, 1'b0};
     rr_shift_q <= rr_shift;
+    rr_unit_q <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << rr_shift;
   end
 
   wire [PRODUCT_W-1:0] rr_product;
@@ -562,22 +569,24 @@ module htm_drain_select (
       .mult_a      (rr_dividend_q),
       .mult_b      (rr_mult_q),
       .mult_b3     (rr_mult3_q),
-      .mult_addend ({PRODUCT_W{1'b0}}),
+      .mult_addend (rr_unit_q),
       .mult_late   ({PRODUCT_W{1'b0}}),
       .mult_product(rr_product)
   );
 
-  // the quotient is below 2^NEED_W
+  // the need is below 2^NEED_W
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] rr_quotient = rr_product >> rr_shift_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0] + 1'b1;
+  wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0];
 
   // The quantum of the last sender and its triple are registered, as the pointer stays put for two cycles
   // after a pick.
   reg [QUANTUM_W-1:0] rr_quantum_q;
   reg [QUANTUM_W+1:0] rr_triple_q;
-  reg [PRODUCT_W-1:0] rr_offset_q;  // one less the quantum
+  localparam LIMIT_W = DEF_W + 2;
+  reg [LIMIT_W-1:0] rr_offset_q;  // one less the quantum
+  reg [NEED_W-1:0] rr_mask_q;  // bits of a need whose product with the quantum reaches 2^DEF_W
   reg [NEED_W-1:0] big_need_q;
   reg [DEF_W-1:0] big_over_q;
   reg [QUANTUM_W-1:0] big_quantum_q;
@@ -586,7 +595,10 @@ module htm_drain_select (
   always @(posedge clk) begin
     rr_quantum_q <= rr_quantum;
     rr_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
-    rr_offset_q <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} - {{(PRODUCT_W - QUANTUM_W) {1'b0}}, rr_quantum};
+    rr_offset_q <= {{(LIMIT_W - 1) {1'b0}}, 1'b1} - {{(LIMIT_W - QUANTUM_W) {1'b0}}, rr_quantum};
+    for (c = 0; c < NEED_W; c = c + 1) begin
+      rr_mask_q[c] <= (c + rr_quantum_msb >= DEF_W);
+    end
     big_need_q <= rr_need;
     big_over_q <= {{(DEF_W - NEED_W) {1'b0}}, rr_dividend_q} + 1'b1;
   end
@@ -633,29 +645,32 @@ module htm_drain_select (
   reg [LEN_W-1:0] rr_limit_q[0:NUM_CLASSES-1];
 
   // The need enters the multiply at once, the deficit a level later, and a class of one turn takes the
-  // deficit plus one at the end.
+  // deficit plus one at the end. A need whose top bit and the quantum's add up to DEF_W or more gives a limit
+  // beyond any head, and the others give limits below 2^LIMIT_W, so the sum is only that wide.
 
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_limit
-      wire [PRODUCT_W-1:0] product;
+      wire [LIMIT_W-1:0] product;
       wire one_turn = !est_q[g] || (need_q[g] == {NEED_W{1'b0}});
-      wire [PRODUCT_W-1:0] limit = one_turn ? {{(PRODUCT_W - DEF_W) {1'b0}}, rr_def_q} + 1'b1 : product;
+      wire need_high = (need_q[g] & rr_mask_q) != {NEED_W{1'b0}};
+      wire [LIMIT_W-1:0] limit = one_turn ? {{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q} + 1'b1 : product;
 
       htm_drain_mult #(
           .A_W (NEED_W),
           .B_W (QUANTUM_W),
-          .LATE(1)
+          .LATE(1),
+          .P_W (LIMIT_W)
       ) u_limit (
           .mult_a      (need_q[g]),
           .mult_b      (rr_quantum_q),
           .mult_b3     (rr_triple_q),
           .mult_addend (rr_offset_q),
-          .mult_late   ({{(PRODUCT_W - DEF_W) {1'b0}}, rr_def_q}),
+          .mult_late   ({{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q}),
           .mult_product(product)
       );
 
       always @(posedge clk) begin
-        rr_high_q[g]  <= |limit[PRODUCT_W-1:LEN_W];
+        rr_high_q[g]  <= (!one_turn && need_high) || (|limit[LIMIT_W-1:LEN_W]);
         rr_limit_q[g] <= limit[LEN_W-1:0];
       end
     end
