@@ -333,12 +333,9 @@ output took from it has not ended (Packet path). Classes of equal priority
 share by weighted deficit round robin, with ``WDRR_QUANTUM`` bytes added per
 round and frame bytes charged. Rounds in which no class of the level can send
 take no time, so a head larger than its deficit plus one quantum does not
-delay the frame that is sent next. When every class of the level needs more
-than four quanta for its head, the frame after a dispatch of the level can
-wait up to 14 cycles for that count, which delays it only behind a frame
-shorter than 430 bytes. A ``WDRR_QUANTUM`` write takes effect within 48
-cycles, and each change of a class's quantum can hold back the frames of its
-level for up to 33 cycles. Over any interval in which two
+delay the frame that is sent next. A ``WDRR_QUANTUM`` write takes effect
+within 48 cycles, and each change of a class's quantum can hold back the
+frames of its level for up to 33 cycles. Over any interval in which two
 classes A and B of one level stay backlogged, the bytes sent of each, over its
 quantum, differ by at most 1 + L_A/Q_A + L_B/Q_B rounds, with L the largest
 frame and Q the quantum of each. A class whose head frame does not meet the

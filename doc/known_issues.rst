@@ -336,13 +336,6 @@ Weaknesses
   frame to frame is dispatched about once in 4.5 cycles, slower than a stream
   of one size (drain unit testbench, ``make test-one RUN=drain.seed1.sim``).
   A class waits for it and holds the lower levels back for those cycles.
-* When every class of a level on an uplink needs more than four quanta for
-  its head, the frame after a dispatch of the level waits up to 14 cycles for
-  the division of the last sender's next head. Two classes with quanta of 1
-  byte and 64-byte frames leave once in 7.5 cycles, against 3.23 cycles for
-  line rate (``small_rounds`` of the drain unit testbench). Frames of 430
-  bytes and more hide the wait behind the frame on the wire, and there is no
-  wait while another class of the level needs four quanta or less.
 * Cells of a truncated frame stay charged until the tail context of the
   output's walker has freed them, and no time bound holds for that. The
   tail's link reads wait behind every link write at their bank and take only

@@ -24,6 +24,8 @@ htm_drain_room        rooms before the deadline and the projection of the
                       uplink's dispatched frames
 htm_drain_select      eligibility, deficits and the pick of one uplink
 htm_drain_need        rounds of quantum a head needs, by iterative division
+htm_drain_recip       reciprocal of a quantum, by restoring division
+htm_drain_mult        radix-4 multiply and add in carry-save form
 htm_drain_wire        wire time of one class's head frame, multiply and cache
 htm_drain_add         prefix adder of the time, room and deficit arithmetic
 htm_drain_list        dispatch list of one output, indexed by sequence number
@@ -144,18 +146,33 @@ in registers. The view's length is compared with these five sums in the
 cycle it arrives, which gives the need of a head of up to four quanta and its
 left. The pick keeps the turn of the last sender when its head fits the
 deficit, and otherwise lets it send before the first class of the round only
-when it needs fewer turns than that class. Any other class with a new head
-has its pair in the compares two cycles after it becomes eligible, and counts
-one turn with no exact need until then.
+when it needs fewer turns than that class.
 
-A head that needs more than four quanta is divided by ``htm_drain_need``
-(Rounds of quantum below) in the background. Until the division ends the
-class counts a lower bound of five turns, less the quanta given since. A
-round whose sender would be such a class holds, and a round that sends
-another class goes on. When every class of a level needs more than four
-quanta, the frame after a dispatch of the level can therefore wait up to 14
-cycles for the division of the last sender's next head. Two classes with
-quanta of 1 byte and 64-byte frames start a frame every 7.5 cycles.
+A larger need of the last sender comes from a multiply. Every class keeps
+M = ceil(2^S / Q) for its quantum Q, with S = 15 + ceil(log2 Q), formed by
+``htm_drain_recip`` when the class takes the quantum. In the cycle the head
+arrives the part registers X - 1, with X the head less the deficit, and in
+the pick's cycle ceil(X/Q) = floor(((X - 1) x M + 2^S) / 2^S), which is exact
+for every X below 2^15. The left follows a cycle later as ceil(X/Q) x Q - X.
+The pick does not wait for the need. Against each class d of the level the
+part registers, in the cycle before, the limit turns(d) x Q + D + 1 - Q of
+the last sender (D its deficit), and the head needs fewer turns than d when
+it is below that limit. The pick compares the head with the limit of the
+round's first class, so it only compares a length, and the need goes to the
+quanta given and to the pair. A limit whose need and quantum have top bits
+that add up to 18 or more is beyond any head, so the limits are summed in 20
+bits.
+
+Any other class with a new head has its pair in the compares two cycles
+after it becomes eligible, and counts one turn with no exact need until then.
+A head of such a class that needs more than four quanta is divided by
+``htm_drain_need`` (Rounds of quantum below) in the background. Until the
+division ends the class counts a lower bound of five turns, less the quanta
+given since, and a round whose sender would be such a class holds. These
+heads were seen as ``next`` long before they are needed, so the division
+ends in time when the classes alternate. The last sender also falls back to
+the division for the 19 cycles after it takes a new quantum, while its
+reciprocal is formed.
 
 The quanta that a pick gives a class are counted, not added, because adding
 k quanta would need a multiply. The deficit itself is needed only when a
@@ -182,16 +199,20 @@ one and finds its pair again. A class takes a new quantum at most once in 31
 cycles, so writes that follow each other every few cycles cannot keep it from
 its pair. A write takes effect within 48 cycles, and each change can hold
 the class's level for up to 22 cycles, or 33 when the head then needs more
-than four quanta. A class whose quantum is zero and whose head exceeds its
-deficit is never the sender of a round, and a level whose classes are all in
+than four quanta and the division stands in for the reciprocal. A class
+whose quantum is zero and whose head exceeds its deficit is never the sender
+of a round, and a level whose classes are all in
 that state holds until a quantum is written. A ``PRIO`` write reaches the
 priority compares a cycle late.
 
 Two classes of one level with 64-byte frames and a queue manager that takes
 every dispatch at once start a frame every 3.0 cycles in the unit testbench
-(``small_rounds``) with quanta of 20 and 87, 20 and 30, 21 and 34, 22 and
-21, 38 and 47, 45 and 34 or 50 and 24 bytes, and every 3.03 cycles with
-quanta of 1 and 34 bytes, against 3.23 cycles for line rate.
+(``small_rounds``), against 3.23 cycles for line rate, with any of these
+pairs of quanta in bytes:
+
+* 20 and 87, 20 and 30, 21 and 34, 22 and 21, 38 and 47, 45 and 34, 50 and 24
+* 1 and 34, 1 and 1, 1 and 2, 5 and 1
+* 3 and 5, 7 and 9, 13 and 17
 
 The eligibility is registered, so in the first cycle of a new context or
 after the restores of a close it still describes the old view. No pick is
@@ -278,6 +299,26 @@ port              dir    width   meaning
 cycles after it otherwise, with j = floor((msb(X - 1) - msb(Q)) / 2), at most
 11 cycles. The results hold until the next start. The widths are parameters
 (``OVER_W``, ``QUANTUM_W``, ``ROUNDS_W``, ``LEFT_W``).
+
+``htm_drain_recip`` forms M = floor((2^S - 1) / Q) + 1 by restoring division,
+one quotient bit a cycle. Because M x Q - 2^S is below Q and 2^S is at least
+2^15 x Q, floor(Y x M / 2^S) = floor(Y / Q) for every Y below 2^15.
+
+=================  =====  =====  ==========================================
+port               dir    width  meaning
+=================  =====  =====  ==========================================
+``recip_start``    in     1      load ``recip_quantum``, dropping any run
+``recip_quantum``  in     16     Q, at least 1
+``recip_done``     out    1      one cycle, results valid from then on
+``recip_mult``     out    16     M
+``recip_shift``    out    5      S = 15 + ceil(log2 Q)
+=================  =====  =====  ==========================================
+
+``recip_done`` is high 18 cycles after the start cycle, and the results hold
+until the next start. ``htm_drain_mult`` returns a x b + addend + late modulo
+2^``P_W``. Its rows come from radix-4 digits of a, with 3b given from a
+register, and go through a tree of carry-save adders into one prefix adder.
+With ``LATE`` set the late input joins the tree a level after the rows.
 
 Fit check
 ---------
