@@ -875,7 +875,50 @@ module htm_drain_select (
     end
   end
 
-  wire pick_go = pick_allowed && pick_any && pick_send;
+  // LEVEL POINTERS
+  // Every level keeps its own last sender, so a pick at a higher level leaves the turn of a lower level as it
+  // was. When the pointer is not at the top level, the last sender of the top level is loaded in a cycle
+  // without a pick. A level that has none starts its round at its lowest class with no turn.
+  reg [NUM_CLASSES-1:0] level_last_q;  // the last sender of its level
+  reg [NUM_CLASSES-1:0] level_top;  // classes at the PRIO of the top level
+  reg [CLASS_W-1:0] level_low;  // the lowest class of the top level
+  reg [CLASS_W-1:0] level_ptr;
+  reg level_ptr_found;
+  wire [NUM_CLASSES-1:0] rr_higher = sel_above_q[sel_rr_q*NUM_CLASSES+:NUM_CLASSES];
+  reg [NUM_CLASSES-1:0] rr_lower;  // classes with a lower PRIO than the pointer's
+
+  always @(*) begin : level_pointer
+    level_low = {CLASS_W{1'b0}};
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (pick_level[c]) level_low = c[CLASS_W-1:0];
+    end
+    for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+      level_top[d] = !sel_above_q[level_low*NUM_CLASSES+d] && !sel_above_q[d*NUM_CLASSES+level_low];
+      rr_lower[d]  = sel_above_q[d*NUM_CLASSES+sel_rr_q];
+    end
+    level_ptr = level_low;
+    level_ptr_found = 1'b0;
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (level_last_q[c] && level_top[c]) begin
+        level_ptr = c[CLASS_W-1:0];
+        level_ptr_found = 1'b1;
+      end
+    end
+  end
+
+  // from flops: no class of the row above the pointer and one that is not below it
+  wire rr_at_top = ((sel_cand & rr_higher) == {NUM_CLASSES{1'b0}}) && ((sel_cand & ~rr_lower) != {NUM_CLASSES{1'b0}});
+  wire rr_move = pick_any && !rr_at_top;
+
+  wire pick_go = pick_allowed && pick_any && pick_send && rr_at_top;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_last_q <= {NUM_CLASSES{1'b0}};
+    end else if (pick_go) begin
+      level_last_q <= (level_last_q & ~level_top) | ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pick_class);
+    end
+  end
 
   // Quanta given by the pick, applied in the next cycle from the pick's registers. Every class of the round
   // before the sender gets its turns, and every class after it, the last sender included, one quantum less.
@@ -1046,6 +1089,12 @@ module htm_drain_select (
           est_q[c] <= 1'b0;
           div_wait_q[c] <= 1'b0;
           div_have_q[c] <= 1'b0;
+          // a quantum written while the class is empty is taken at once, as there is nothing to fold
+          if (quantum_take[c]) begin
+            pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
+            hold_q[c] <= {HOLD_W{1'b0}};
+            settle_q[c] <= 2'd3;
+          end
         end else begin
           // quanta given by the last pick
           if (give_any[c]) begin
@@ -1172,6 +1221,9 @@ module htm_drain_select (
         disp_wire_q <= sel_wire_q[pick_class];
         sel_rr_q <= pick_class;
         sel_turn_q <= 1'b1;
+      end else if (rr_move) begin
+        sel_rr_q <= level_ptr;
+        sel_turn_q <= level_ptr_found;
       end
     end
   end

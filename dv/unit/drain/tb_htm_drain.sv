@@ -2438,6 +2438,113 @@ module tb;
     finish_scenario();
   endtask
 
+
+  // Classes 1 and 2 share level 5 with equal quanta, and class 7 above them gets a 64-byte frame every
+  // `gap` cycles. The level's turn goes on after each frame of class 7, so the byte shares of the two stay
+  // within the round robin bound.
+  task automatic interrupt_phase(int gap, int quantum);
+    longint bytes_one;
+    longint bytes_two;
+    real rounds_one;
+    real rounds_two;
+    real bound;
+    reset_all();
+    ready_delay_max = 3;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd5;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd5;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum);
+    for (int k = 0; k < 1500; k++) begin
+      add_frame(5, 1, 100);
+      add_frame(5, 2, 100);
+    end
+    uplink0_slot(40000, 5);
+    phase("interrupted level", 20000);
+    run_cycles(2000);
+    bytes_one = bytes_by_class[0][1];
+    bytes_two = bytes_by_class[0][2];
+    if (gap == 0) run_cycles(6000);
+    else begin
+      for (int k = 0; k < 6000 / gap; k++) begin
+        add_frame(5, 7, 64);
+        run_cycles(gap);
+      end
+    end
+    bytes_one = bytes_by_class[0][1] - bytes_one;
+    bytes_two = bytes_by_class[0][2] - bytes_two;
+    rounds_one = real'(bytes_one) / real'(quantum);
+    rounds_two = real'(bytes_two) / real'(quantum);
+    bound = 1.0 + 200.0 / real'(quantum);
+    $display("  interrupt: class 7 every %0d cycles, %0d frames of it, classes 1 and 2 sent %0d and %0d bytes, %f and %f rounds (bound %f)",
+             gap, starts_by_class[0][7], bytes_one, bytes_two, rounds_one, rounds_two, bound);
+    if (rounds_one - rounds_two > bound || rounds_two - rounds_one > bound)
+      fail($sformatf("rounds %f and %f differ by more than %f", rounds_one, rounds_two, bound));
+  endtask
+
+  task automatic scen_interrupt();
+    int errors;
+    scen_name = "interrupt";
+    interrupt_phase(30, 1000);
+    errors = scen_errors;
+    interrupt_phase(0, 1000);
+    scen_errors += errors;
+    finish_scenario();
+  endtask
+
+  // Class 1 sends two 64-byte frames and runs empty. Its quantum is then written from 9216 to 100 bytes
+  // while it is empty, and 200 cycles later 64-byte frames arrive in class 1 and, a few cycles after them,
+  // in class 2 (quantum 100, same level). The new quantum must be in force by then.
+  task automatic empty_write_phase(int offset);
+    longint bytes_one;
+    longint bytes_two;
+    real difference;
+    real lowest;
+    real highest;
+    real bound;
+    reset_all();
+    ready_delay_max = 0;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd100;
+    add_frame(5, 1, 64);
+    add_frame(5, 1, 64);
+    uplink0_slot(40000, 5);
+    phase("quantum written while empty", 20000);
+    run_cycles(3000);
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd100;
+    run_cycles(200 + offset);
+    for (int k = 0; k < 400; k++) add_frame(5, 1, 64);
+    run_cycles(6);
+    for (int k = 0; k < 400; k++) add_frame(5, 2, 64);
+    run_cycles(30);
+    bytes_one = bytes_by_class[0][1];
+    bytes_two = bytes_by_class[0][2];
+    lowest = 0.0;
+    highest = 0.0;
+    bound = 1.0 + 64.0 / 100.0 + 64.0 / 100.0;
+    for (int t = 0; t < 1000; t++) begin
+      run_cycles(1);
+      difference = real'(bytes_by_class[0][1] - bytes_one) / 100.0 -
+          real'(bytes_by_class[0][2] - bytes_two) / 100.0;
+      if (difference < lowest) lowest = difference;
+      if (difference > highest) highest = difference;
+    end
+    $display("  empty_write: offset %0d, classes 1 and 2 sent %0d and %0d bytes, rounds apart %f to %f (bound %f)",
+             offset, bytes_by_class[0][1] - bytes_one, bytes_by_class[0][2] - bytes_two, lowest, highest,
+             bound);
+    if (highest - lowest > bound) fail($sformatf("rounds differ by %f, bound %f", highest - lowest, bound));
+  endtask
+
+  task automatic scen_empty_write();
+    int errors;
+    scen_name = "empty_write";
+    empty_write_phase(0);
+    errors = scen_errors;
+    empty_write_phase(1);
+    scen_errors += errors;
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -2469,6 +2576,8 @@ module tb;
     if (only == "" || only == "uplink_rate") scen_upl_rate();
     if (only == "" || only == "handback") scen_handback();
     if (only == "" || only == "held_first_beat") scen_held_first_beat();
+    if (only == "" || only == "interrupt") scen_interrupt();
+    if (only == "" || only == "empty_write") scen_empty_write();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
