@@ -138,6 +138,16 @@ module htm_drain_select (
   wire [NUM_CLASSES*NEED_W-1:0] div_rounds;
   wire [NUM_CLASSES*DEF_W-1:0] div_left;
 
+  // RECIPROCALS
+  // Each class keeps the reciprocal of its quantum, formed when it takes the quantum, so the last sender's
+  // next head finds its need by a multiply.
+  localparam SHIFT_W = 5;
+  reg [NUM_CLASSES-1:0] recip_valid_q;
+  reg [NUM_CLASSES-1:0] quantum_take;  // the class takes the quantum register's value
+  wire [NUM_CLASSES-1:0] recip_done;
+  wire [NUM_CLASSES*QUANTUM_W-1:0] recip_mult;
+  wire [NUM_CLASSES*SHIFT_W-1:0] recip_shift;
+
   // WIRE OFFSET
   // The wire time multiplies add WIRE_OVERHEAD x TIME_PER_BYTE, with 2^16 - 1 for the round up, in place of
   // the overhead. The offset is built from the table and trails it by three cycles, so the caches stay
@@ -265,6 +275,19 @@ module htm_drain_select (
           .need_rounds (div_rounds[g*NEED_W+:NEED_W]),
           .need_left   (div_left[g*DEF_W+:DEF_W])
       );
+
+      htm_drain_recip #(
+          .DIVIDEND_W(NEED_W),
+          .QUANTUM_W (QUANTUM_W)
+      ) u_recip (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .recip_start  (quantum_take[g]),
+          .recip_quantum(csr_quantum[g*QUANTUM_W+:QUANTUM_W]),
+          .recip_done   (recip_done[g]),
+          .recip_mult   (recip_mult[g*QUANTUM_W+:QUANTUM_W]),
+          .recip_shift  (recip_shift[g*SHIFT_W+:SHIFT_W])
+      );
     end
   endgenerate
 
@@ -273,6 +296,9 @@ module htm_drain_select (
   // to FAST_ROUNDS in the cycle it arrives. They trail def_q by a cycle and the quantum by two. A sender's
   // deficit is formed from the pick's registers, a cycle before def_q has it.
   wire [DEF_W-1:0] pick_def_net;
+  wire [DEF_W-1:0] pick_def_less;
+  reg pick_big_q;  // the pick was the last sender's with a need from the multiply
+  wire [DEF_W-1:0] big_left;
 
   htm_drain_add #(
       .WIDTH(DEF_W)
@@ -280,11 +306,13 @@ module htm_drain_select (
       .add_a   (pick_def_q),
       .add_b   (~{{(DEF_W - LEN_W) {1'b0}}, pick_len_q}),
       .add_cin (1'b1),
-      .add_sum (pick_def_net),
+      .add_sum (pick_def_less),
       /* verilator lint_off PINCONNECTEMPTY */
       .add_cout()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign pick_def_net = pick_big_q ? big_left : pick_def_less;
 
   always @(posedge clk) begin : view_mults
     reg [SUM_W-1:0] mult;
@@ -462,6 +490,200 @@ module htm_drain_select (
     end
   end
 
+  // LAST SENDER BY MULTIPLY
+  // The head of the last sender arrives a cycle before the next pick. Its need beyond the view's sums is
+  // ceil(X/Q) = floor(((X-1) x M + 2^S) / 2^S) for X = head - deficit, and its left is formed a cycle later.
+  // Against the round, a limit per class is kept instead: the last sender's head needs fewer turns than
+  // class d when it is below turns(d) quanta plus the deficit plus one less one quantum.
+  // X - 1 and the reciprocal of the last sender are registered from the view. The pointer and the deficit
+  // stay put for at least a cycle before the last sender is fresh, so the registers then hold its values.
+  localparam PRODUCT_W = NEED_W + QUANTUM_W;
+
+  // The last sender's deficit is registered as def_q takes it, from the sender's own update. Any other
+  // change of def_q keeps the class from being fresh for two cycles, so the copy is never used stale.
+  reg [DEF_W-1:0] rr_def_q;
+
+  always @(posedge clk) begin
+    rr_def_q <= pick_sent_q[sel_rr_q] ? pick_def_net : def_q[sel_rr_q];
+  end
+
+  wire [QUANTUM_W-1:0] rr_quantum = pair_quantum_q[sel_rr_q];
+  reg [LEN_W-1:0] rr_len;
+  integer rr_quantum_msb;
+  reg [QUANTUM_W-1:0] rr_mult;
+  reg [SHIFT_W-1:0] rr_shift;
+
+  always @(*) begin
+    rr_len   = {LEN_W{1'b0}};
+    rr_mult  = {QUANTUM_W{1'b0}};
+    rr_shift = {SHIFT_W{1'b0}};
+    rr_quantum_msb = 0;
+    for (c = 0; c < QUANTUM_W; c = c + 1) begin
+      if (rr_quantum[c]) rr_quantum_msb = c;
+    end
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      if (sel_rr_q == c[CLASS_W-1:0]) begin
+        rr_len   = cand_len[c*LEN_W+:LEN_W];
+        rr_mult  = recip_mult[c*QUANTUM_W+:QUANTUM_W];
+        rr_shift = recip_shift[c*SHIFT_W+:SHIFT_W];
+      end
+    end
+  end
+  // X - 1 is used only where X is positive, and it is then below 2^NEED_W
+  wire [NEED_W-1:0] rr_less;  // the arriving head less the deficit less one
+
+  htm_drain_add #(
+      .WIDTH(NEED_W)
+  ) u_rr_less (
+      .add_a   ({{(NEED_W - LEN_W) {1'b0}}, rr_len}),
+      .add_b   (~rr_def_q[NEED_W-1:0]),
+      .add_cin (1'b0),
+      .add_sum (rr_less),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  reg [LEN_W-1:0] rr_len_q;
+  reg [NEED_W-1:0] rr_dividend_q;
+  reg [QUANTUM_W-1:0] rr_mult_q;
+  reg [QUANTUM_W+1:0] rr_mult3_q;
+  reg [SHIFT_W-1:0] rr_shift_q;
+  reg [PRODUCT_W-1:0] rr_unit_q;  // 2^S, which adds the one of the need to the quotient
+
+  always @(posedge clk) begin
+    rr_dividend_q <= rr_less;
+    rr_len_q <= rr_len;
+    rr_mult_q <= rr_mult;
+    rr_mult3_q <= {2'b00, rr_mult} + {1'b0, rr_mult, 1'b0};
+    rr_shift_q <= rr_shift;
+    rr_unit_q <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << rr_shift;
+  end
+
+  wire [PRODUCT_W-1:0] rr_product;
+
+  htm_drain_mult #(
+      .A_W(NEED_W),
+      .B_W(QUANTUM_W)
+  ) u_rr_product (
+      .mult_a      (rr_dividend_q),
+      .mult_b      (rr_mult_q),
+      .mult_b3     (rr_mult3_q),
+      .mult_addend (rr_unit_q),
+      .mult_late   ({PRODUCT_W{1'b0}}),
+      .mult_product(rr_product)
+  );
+
+  // the need is below 2^NEED_W
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] rr_quotient = rr_product >> rr_shift_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0];
+
+  // The quantum of the last sender and its triple are registered, as the pointer stays put for two cycles
+  // after a pick.
+  reg [QUANTUM_W-1:0] rr_quantum_q;
+  reg [QUANTUM_W+1:0] rr_triple_q;
+  localparam LIMIT_W = DEF_W + 2;
+  reg [LIMIT_W-1:0] rr_offset_q;  // one less the quantum
+  reg [NEED_W-1:0] rr_mask_q;  // bits of a need whose product with the quantum reaches 2^DEF_W
+  reg [NEED_W-1:0] big_need_q;
+  reg [DEF_W-1:0] big_over_q;
+  reg [QUANTUM_W-1:0] big_quantum_q;
+  reg [QUANTUM_W+1:0] big_triple_q;
+
+  always @(posedge clk) begin
+    rr_quantum_q <= rr_quantum;
+    rr_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
+    rr_offset_q <= {{(LIMIT_W - 1) {1'b0}}, 1'b1} - {{(LIMIT_W - QUANTUM_W) {1'b0}}, rr_quantum};
+    for (c = 0; c < NEED_W; c = c + 1) begin
+      rr_mask_q[c] <= (c + rr_quantum_msb >= DEF_W);
+    end
+    big_need_q <= rr_need;
+    big_over_q <= {{(DEF_W - NEED_W) {1'b0}}, rr_dividend_q} + 1'b1;
+  end
+
+  // A copy for the left alone, which is used only after the last sender was fresh, keeps the limits' load
+  // off the sender's deficit.
+  always @(posedge clk) begin
+    if (fresh_ok[sel_rr_q]) begin
+      big_quantum_q <= rr_quantum;
+      big_triple_q  <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
+    end
+  end
+
+  // the left is below the quantum, so the low bits of the product carry it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] big_given;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  htm_drain_mult #(
+      .A_W(NEED_W),
+      .B_W(QUANTUM_W)
+  ) u_big_given (
+      .mult_a      (big_need_q),
+      .mult_b      (big_quantum_q),
+      .mult_b3     (big_triple_q),
+      .mult_addend ({PRODUCT_W{1'b0}}),
+      .mult_late   ({PRODUCT_W{1'b0}}),
+      .mult_product(big_given)
+  );
+
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_big_left (
+      .add_a   (big_given[DEF_W-1:0]),
+      .add_b   (~big_over_q),
+      .add_cin (1'b1),
+      .add_sum (big_left),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  reg [NUM_CLASSES-1:0] rr_high_q;  // the limit is beyond any head
+  reg [LEN_W-1:0] rr_limit_q[0:NUM_CLASSES-1];
+
+  // The need enters the multiply at once, the deficit a level later, and a class of one turn takes the
+  // deficit plus one at the end. A need whose top bit and the quantum's add up to DEF_W or more gives a limit
+  // beyond any head, and the others give limits below 2^LIMIT_W, so the sum is only that wide.
+
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_limit
+      wire [LIMIT_W-1:0] product;
+      wire one_turn = !est_q[g] || (need_q[g] == {NEED_W{1'b0}});
+      wire need_high = (need_q[g] & rr_mask_q) != {NEED_W{1'b0}};
+      wire [LIMIT_W-1:0] limit = one_turn ? {{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q} + 1'b1 : product;
+
+      htm_drain_mult #(
+          .A_W (NEED_W),
+          .B_W (QUANTUM_W),
+          .LATE(1),
+          .P_W (LIMIT_W)
+      ) u_limit (
+          .mult_a      (need_q[g]),
+          .mult_b      (rr_quantum_q),
+          .mult_b3     (rr_triple_q),
+          .mult_addend (rr_offset_q),
+          .mult_late   ({{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q}),
+          .mult_product(product)
+      );
+
+      always @(posedge clk) begin
+        rr_high_q[g]  <= (!one_turn && need_high) || (|limit[LIMIT_W-1:LEN_W]);
+        rr_limit_q[g] <= limit[LEN_W-1:0];
+      end
+    end
+  endgenerate
+
+  reg [NUM_CLASSES-1:0] rr_below;  // the last sender's head needs fewer turns than the class
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      rr_below[c] = rr_high_q[c] || (rr_len_q < rr_limit_q[c]);
+    end
+  end
+
   // PICK
   // Strict priority first, then deficit round robin among the classes of the top level. A waiting class keeps
   // its place, so the pick holds when the round robin comes to it.
@@ -560,6 +782,9 @@ module htm_drain_select (
   wire rr_wins_pair = !fast_known[sel_rr_q] && rr_pair && !turns_never_q[sel_rr_q] && !first_waiting &&
       turns_lt_q[sel_rr_q*NUM_CLASSES+first_class];
   wire rr_unknown = !fast_known[sel_rr_q] && !rr_pair && first_above[FAST_ROUNDS+1];
+  // The multiply stands in for the division unless a bound from the division is still in the need.
+  wire rr_big = recip_valid_q[sel_rr_q] && !fast_known[sel_rr_q] && (!est_q[sel_rr_q] || exact_q[sel_rr_q]);
+  wire rr_wins_big = rr_big && !first_waiting && ((round_first & rr_below) != {NUM_CLASSES{1'b0}});
 
   // A class alone at its level sends at once. With a head larger than its deficit plus one quantum it keeps
   // no deficit, because it has no other class to weigh its rounds against.
@@ -598,6 +823,7 @@ module htm_drain_select (
   localparam [1:0] SEND_KEEP = 2'd3;  // the turn of the last sender goes on
 
   reg pick_send;
+  reg pick_big;
   reg [1:0] pick_kind;
   reg [CLASS_W-1:0] pick_class;
   reg [DEF_W-1:0] pick_def;
@@ -607,6 +833,7 @@ module htm_drain_select (
 
   always @(*) begin
     pick_send = 1'b0;
+    pick_big = 1'b0;
     pick_kind = SEND_FIRST;
     pick_class = first_class;
     pick_def = first_def;
@@ -641,7 +868,14 @@ module htm_drain_select (
             pick_class = sel_rr_q;
             pick_def = send_def_q[sel_rr_q];
             pick_turns = turns_q[sel_rr_q];
-          end else if (!rr_unknown) begin
+          end else if (rr_wins_big) begin
+            pick_send = 1'b1;
+            pick_big = 1'b1;
+            pick_kind = SEND_RR;
+            pick_class = sel_rr_q;
+            pick_def = {DEF_W{1'b0}};
+            pick_turns = rr_need;
+          end else if (!rr_unknown || rr_big) begin
             pick_send = first_exact;
           end
         end
@@ -656,7 +890,50 @@ module htm_drain_select (
     end
   end
 
-  wire pick_go = pick_allowed && pick_any && pick_send;
+  // LEVEL POINTERS
+  // Every level keeps its own last sender, so a pick at a higher level leaves the turn of a lower level as it
+  // was. When the pointer is not at the top level, the last sender of the top level is loaded in a cycle
+  // without a pick. A level that has none starts its round at its lowest class with no turn.
+  reg [NUM_CLASSES-1:0] level_last_q;  // the last sender of its level
+  reg [NUM_CLASSES-1:0] level_top;  // classes at the PRIO of the top level
+  reg [CLASS_W-1:0] level_low;  // the lowest class of the top level
+  reg [CLASS_W-1:0] level_ptr;
+  reg level_ptr_found;
+  wire [NUM_CLASSES-1:0] rr_higher = sel_above_q[sel_rr_q*NUM_CLASSES+:NUM_CLASSES];
+  reg [NUM_CLASSES-1:0] rr_lower;  // classes with a lower PRIO than the pointer's
+
+  always @(*) begin : level_pointer
+    level_low = {CLASS_W{1'b0}};
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (pick_level[c]) level_low = c[CLASS_W-1:0];
+    end
+    for (d = 0; d < NUM_CLASSES; d = d + 1) begin
+      level_top[d] = !sel_above_q[level_low*NUM_CLASSES+d] && !sel_above_q[d*NUM_CLASSES+level_low];
+      rr_lower[d]  = sel_above_q[d*NUM_CLASSES+sel_rr_q];
+    end
+    level_ptr = level_low;
+    level_ptr_found = 1'b0;
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (level_last_q[c] && level_top[c]) begin
+        level_ptr = c[CLASS_W-1:0];
+        level_ptr_found = 1'b1;
+      end
+    end
+  end
+
+  // from flops: no class of the row above the pointer and one that is not below it
+  wire rr_at_top = ((sel_cand & rr_higher) == {NUM_CLASSES{1'b0}}) && ((sel_cand & ~rr_lower) != {NUM_CLASSES{1'b0}});
+  wire rr_move = pick_any && !rr_at_top;
+
+  wire pick_go = pick_allowed && pick_any && pick_send && rr_at_top;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_last_q <= {NUM_CLASSES{1'b0}};
+    end else if (pick_go) begin
+      level_last_q <= (level_last_q & ~level_top) | ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pick_class);
+    end
+  end
 
   // Quanta given by the pick, applied in the next cycle from the pick's registers. Every class of the round
   // before the sender gets its turns, and every class after it, the last sender included, one quantum less.
@@ -744,10 +1021,11 @@ module htm_drain_select (
   // division when the head needs more than FAST_ROUNDS quanta. A length that differs from the pair's head,
   // an empty class and a sender drop the pair.
   reg [NUM_CLASSES-1:0] quantum_moved_q;  // the register differs and the last change is old enough
-  reg [NUM_CLASSES-1:0] quantum_take;
   reg [NUM_CLASSES-1:0] establish;
   reg [NUM_CLASSES-1:0] pick_sends;
   reg [NUM_CLASSES-1:0] div_apply;  // a division result is taken
+  reg [NUM_CLASSES-1:0] mult_apply;  // the pair is established from the multiply
+  reg [NUM_CLASSES-1:0] left_wait_q;  // and its left follows a cycle later
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -758,7 +1036,8 @@ module htm_drain_select (
       // dropped with the pair.
       establish[c] = !est_q[c] && fresh_ok[c] && !quantum_moved_q[c] && !sel_empty_q[c] &&
           !give_any[c];
-      div_start[c] = establish[c] && !fast_known[c] && (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
+      mult_apply[c] = establish[c] && !fast_known[c] && recip_valid_q[c] && (sel_rr_q == c[CLASS_W-1:0]);
+      div_start[c] = establish[c] && !fast_known[c] && !mult_apply[c] && (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
       div_apply[c] = div_wait_q[c] && div_have_q[c] && !give_any[c];
     end
   end
@@ -781,11 +1060,18 @@ module htm_drain_select (
       div_have_q <= {NUM_CLASSES{1'b0}};
       turns_stale_q <= {NUM_CLASSES{1'b0}};
       quantum_moved_q <= {NUM_CLASSES{1'b0}};
+      recip_valid_q <= {NUM_CLASSES{1'b0}};
+      left_wait_q <= {NUM_CLASSES{1'b0}};
     end else begin
+      left_wait_q <= mult_apply;
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (quantum_take[c]) recip_valid_q[c] <= 1'b0;
+        else if (recip_done[c]) recip_valid_q[c] <= (pair_quantum_q[c] != {QUANTUM_W{1'b0}});
+      end
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         quantum_moved_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] != pair_quantum_q[c]) && (&hold_q[c]) &&
             !quantum_take[c];
-        turns_stale_q[c] <= 1'b0;
+        turns_stale_q[c] <= left_wait_q[c];
         if (settle_q[c] != 2'd0) settle_q[c] <= settle_q[c] - 1'b1;
         if (!(&hold_q[c])) hold_q[c] <= hold_q[c] + 1'b1;
         if (xfer_onehot_q1[c]) wait_disp_q[c] <= 1'b0;
@@ -818,6 +1104,12 @@ module htm_drain_select (
           est_q[c] <= 1'b0;
           div_wait_q[c] <= 1'b0;
           div_have_q[c] <= 1'b0;
+          // a quantum written while the class is empty is taken at once, as there is nothing to fold
+          if (quantum_take[c]) begin
+            pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
+            hold_q[c] <= {HOLD_W{1'b0}};
+            settle_q[c] <= 2'd3;
+          end
         end else begin
           // quanta given by the last pick
           if (give_any[c]) begin
@@ -884,6 +1176,7 @@ module htm_drain_select (
       exact_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if (left_wait_q[c]) left_q[c] <= big_left;
         if (give_any[c]) begin
           if (need_q[c] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
         end else if (establish[c]) begin
@@ -895,6 +1188,9 @@ module htm_drain_select (
           end else if (pair_quantum_q[c] == {QUANTUM_W{1'b0}}) begin
             need_q[c]  <= NEED_NEVER;
             left_q[c]  <= {DEF_W{1'b0}};
+            exact_q[c] <= 1'b1;
+          end else if (mult_apply[c]) begin
+            need_q[c]  <= rr_need;
             exact_q[c] <= 1'b1;
           end else begin
             need_q[c]  <= NEED_FLOOR;
@@ -921,10 +1217,12 @@ module htm_drain_select (
       sel_turn_q <= 1'b0;
       xfer_onehot_q1 <= {NUM_CLASSES{1'b0}};
       pick_sent_q <= {NUM_CLASSES{1'b0}};
+      pick_big_q <= 1'b0;
       pick_def_q <= {DEF_W{1'b0}};
       pick_len_q <= {LEN_W{1'b0}};
     end else begin
       pick_sent_q <= pick_sends;
+      pick_big_q <= pick_go && pick_big;
       pick_def_q <= pick_def;
       pick_len_q <= pick_less ? sel_len_q[pick_class] : {LEN_W{1'b0}};
       xfer_onehot_q1 <= disp_xfer ? ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << disp_class_q) : {NUM_CLASSES{1'b0}};
@@ -938,6 +1236,9 @@ module htm_drain_select (
         disp_wire_q <= sel_wire_q[pick_class];
         sel_rr_q <= pick_class;
         sel_turn_q <= 1'b1;
+      end else if (rr_move) begin
+        sel_rr_q <= level_ptr;
+        sel_turn_q <= level_ptr_found;
       end
     end
   end
