@@ -1,4 +1,5 @@
 rtl/drain/htm_drain_add.v
+rtl/drain/htm_drain_need.v
 rtl/drain/htm_drain_wire.v
 rtl/drain/htm_drain_list.v
 rtl/drain/htm_drain_room.v

@@ -94,28 +94,54 @@ module htm_drain_pkt (
   output wire [NUM_ENTRIES*VOQ_W-1:0] pkt_entry_voq;
   output wire [NUM_ENTRIES-1:0] pkt_entry_unstarted;
 
+  localparam RND_W = 16;  // round numbers, compared as differences
+  localparam NEED_W = 15;
+  localparam OVER_W = 19;
+  localparam KEY_W = RND_W + CLASS_W;
+
   reg [ST_W-1:0] pkt_state_q;
   reg [1:0] pkt_wait_q;
-  reg [CLASS_W-1:0] pkt_class_q;
-  reg pkt_turn_q;  // the class has had its quantum for this turn
-  reg pkt_grant_q;  // the quantum of a new turn is added in this cycle
+  reg [CLASS_W-1:0] pkt_class_q;  // class of the turn, or of the last turn
+  reg pkt_turn_q;
   reg late_end_q;  // the look before ended the turn where the flops could not foresee it
-  reg upd_valid_q;  // the deficit after a dispatch is written in this cycle
-  reg [CLASS_W-1:0] upd_class_q;
-  reg [DEF_W-1:0] upd_deficit_q;
-  reg [DEF_W-1:0] pkt_deficit_q[0:NUM_CLASSES-1];
-  reg [DEF_W-1:0] pkt_renew_q;  // deficit of the current class plus its quantum
+  reg late_end_d_q;
+  reg [DEF_W-1:0] cur_def_q;  // deficit of the class in turn
+  reg [DEF_W-1:0] pkt_renew_q;  // that deficit plus its quantum
+  reg [RND_W-1:0] rnd_q;  // round of the turn
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES*QUANTUM_W-1:0] qnt_q;  // quanta the pairs are computed with
+  reg qnt_pend_q;
 
-  // EMPTY ROUNDS
-  reg top_hold_q;  // no new probe while the empty rounds are counted
-  reg top_apply_q;  // the deficits with the empty rounds are written in this cycle
-  reg [NUM_CLASSES-1:0] top_mask_q;
-  reg [DEF_W-1:0] top_sum_q[0:NUM_CLASSES-1];  // deficit plus the quanta of the rounds found so far
+  // LOOK RESULTS, APPLIED A CYCLE LATER
+  reg upd_valid_q;  // a dispatch
+  reg upd_keep_q;  // the turn goes on after it
+  reg upd_renew_q;
+  reg upd_miss_q;  // the head did not fit and ended the turn
+  reg upd_drop_q;
+  reg upd_known_q;  // the probe was of the class's known head
+  reg upd_tail_q;  // the frame behind the head is the class's next head
+  reg upd_one_q;  // the missed head needs one more quantum
+  reg upd_behind_q;  // the view showed the frame behind the dispatched head
+  reg [CLASS_W-1:0] upd_class_q;
+  reg [ROW_W-1:0] upd_row_q;
+  reg [LEN_W-1:0] upd_len_q;
+  reg [DEF_W-1:0] upd_deficit_q;
+  reg [DEF_W-1:0] upd_base_q;  // deficit before the look
+  reg [RND_W-1:0] upd_rnd_q;
 
   // PROBE IN FLIGHT
   reg prb_valid_q;
   reg [1:0] prb_age_q;
+  reg [ROW_W-1:0] prb_row_q;
+  reg prb_known_q;
+  reg [2:0] view_probe_q;  // the view row held the probe's row, now and one and two cycles ago
+
+  // LEARN IN FLIGHT
+  reg [2:0] lrn_valid_q;
+  reg [CLASS_W-1:0] lrn_class_q[0:2];
+  reg [2:0] lrn_next_q;  // the next head, else the head
+  reg [2:0] lrn_same_q;  // the next head is behind the head in the same VOQ
+  reg [ROW_W-1:0] lrn_row_q[0:2];
 
   // RECENT DISPATCHES, NEWEST FIRST
   reg [VOQ_W-1:0] rct_voq_q[0:NUM_RECENT-1];
@@ -124,6 +150,46 @@ module htm_drain_pkt (
   // ROW PICK PER CLASS
   reg [NUM_CLASSES-1:0] pkt_any_q;
   reg [ROW_W-1:0] pkt_row_pick_q[0:NUM_CLASSES-1];
+  reg [ROW_W-1:0] after_head_q[0:NUM_CLASSES-1];  // first eligible row after the known head's
+  reg [ROW_W-1:0] cur_after_next_q;
+
+  // KNOWN HEADS
+  reg [NUM_CLASSES-1:0] hd_valid_q;
+  reg [NUM_CLASSES-1:0] hd_moved_q;  // written at the last edge
+  reg [ROW_W-1:0] hd_row_q[0:NUM_CLASSES-1];
+  reg [LEN_W-1:0] hd_len_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] hd_pair_q;
+  reg [RND_W-1:0] hd_fin_q[0:NUM_CLASSES-1];  // round in which the head fits
+  reg [DEF_W-1:0] hd_left_q[0:NUM_CLASSES-1];  // deficit after it
+  reg [DEF_W-1:0] hd_base_q[0:NUM_CLASSES-1];  // deficit at the end of round hd_ref_q
+  reg [RND_W-1:0] hd_ref_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] tl_valid_q;  // the frame behind the class's last dispatched head is known
+  reg [ROW_W-1:0] tl_row_q[0:NUM_CLASSES-1];
+  reg [LEN_W-1:0] tl_len_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] nx_valid_q;
+  reg [ROW_W-1:0] nx_row_q[0:NUM_CLASSES-1];
+  reg [LEN_W-1:0] nx_len_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] nx_pair_q;
+  reg [RND_W-1:0] nx_fin_q[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] nx_left_q[0:NUM_CLASSES-1];
+
+  // PICK TERMS
+  reg others_known_q;
+  reg best_valid_q;
+  reg [KEY_W-1:0] best_key_q;
+  reg [CLASS_W-1:0] best_class_q;
+  reg [ROW_W-1:0] best_row_q;
+  reg [RND_W-1:0] best_fin_q;
+  reg [DEF_W-1:0] best_sum_q;
+  reg self_cand_q;
+  reg self_known_q;
+  reg [KEY_W-1:0] self_key_q;
+  reg [DEF_W-1:0] self_sum_q;
+  reg next_end_q;  // the class in turn ends it after its known head
+  reg [KEY_W-1:0] next_key_q;
+  reg [ROW_W-1:0] next_row_q;
+  reg [RND_W-1:0] next_fin_q;
+  reg [DEF_W-1:0] next_sum_q;
 
   // LIST
   wire [SEQ_W-1:0] lst_tail_seq;
@@ -138,20 +204,21 @@ module htm_drain_pkt (
   wire [REL_W-1:0] lst_oldest_latest;
   wire [REL_W-1:0] lst_pend_wire;
   wire [NUM_CLASSES-1:0] lst_class_mask;
+  wire quantum_moved_unused = csr_quantum_moved;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire pkt_xfer = pkt_disp_valid && pkt_disp_ready;
-  wire [VOQ_W-1:0] pkt_probe_voq = {pkt_view_row, pkt_class_q};
+  wire [VOQ_W-1:0] pkt_probe_voq = {prb_row_q, pkt_class_q};
   wire pkt_closing = (pkt_state_q != ST_SELECT);
+  wire select_open = !pkt_hb_close && (pkt_state_q == ST_SELECT);
 
   integer c;
   integer r;
   integer i;
-  integer k;
 
   // ROUND ROBIN OVER ROWS
-  // First eligible row at or after the class's pointer, else the lowest. Each search is a tree of
-  // pairs, because a written loop that keeps the last match becomes a chain through every row.
+  // First eligible row at or after a pointer, else the lowest. Each search is a tree of pairs, because a
+  // written loop that keeps the last match becomes a chain through every row.
   localparam ROW_SLOTS = 1 << ROW_W;
 
   function [ROW_W:0] first_row;  // {found, row}, lowest row first
@@ -174,29 +241,51 @@ module htm_drain_pkt (
     end
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin : row_pick
-    reg [ROW_SLOTS-1:0] elig_rows;
+  function [ROW_W-1:0] row_from;  // first row at or after the pointer, wrapping
+    input [ROW_SLOTS-1:0] rows;
+    input [ROW_W-1:0] pointer;
     reg [ROW_SLOTS-1:0] ahead_rows;
     reg [ROW_W:0] ahead_first;
     reg [ROW_W:0] wrap_first;
+    integer slot;
+    begin
+      for (slot = 0; slot < ROW_SLOTS; slot = slot + 1) begin
+        ahead_rows[slot] = rows[slot] && (slot[ROW_W-1:0] >= pointer);
+      end
+      ahead_first = first_row(ahead_rows);
+      wrap_first = first_row(rows);
+      row_from = (ahead_first[ROW_W] || !wrap_first[ROW_W]) ? ahead_first[ROW_W-1:0] : wrap_first[ROW_W-1:0];
+    end
+  endfunction
+
+  reg [ROW_SLOTS-1:0] elig_rows[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      elig_rows[c] = {ROW_SLOTS{1'b0}};
+      for (r = 0; r < NUM_DESTS; r = r + 1) begin
+        elig_rows[c][r] = pkt_elig[r*NUM_CLASSES+c];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : row_pick
+    reg [ROW_W:0] any_first;
     if (!rst_n) begin
       pkt_any_q <= {NUM_CLASSES{1'b0}};
+      cur_after_next_q <= {ROW_W{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         pkt_row_pick_q[c] <= {ROW_W{1'b0}};
+        after_head_q[c]   <= {ROW_W{1'b0}};
       end
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        elig_rows  = {ROW_SLOTS{1'b0}};
-        ahead_rows = {ROW_SLOTS{1'b0}};
-        for (r = 0; r < NUM_DESTS; r = r + 1) begin
-          elig_rows[r]  = pkt_elig[r*NUM_CLASSES+c];
-          ahead_rows[r] = pkt_elig[r*NUM_CLASSES+c] && (r[ROW_W-1:0] >= pkt_rr_row_q[c]);
-        end
-        ahead_first = first_row(ahead_rows);
-        wrap_first  = first_row(elig_rows);
-        pkt_any_q[c] <= wrap_first[ROW_W];
-        pkt_row_pick_q[c] <= ahead_first[ROW_W] ? ahead_first[ROW_W-1:0] : wrap_first[ROW_W-1:0];
+        any_first = first_row(elig_rows[c]);
+        pkt_any_q[c] <= any_first[ROW_W];
+        pkt_row_pick_q[c] <= row_from(elig_rows[c], pkt_rr_row_q[c]);
+        after_head_q[c] <= row_from(elig_rows[c], hd_row_q[c] + 1'b1);
       end
+      cur_after_next_q <= row_from(elig_rows[pkt_class_q], nx_row_q[pkt_class_q] + 1'b1);
     end
   end
 
@@ -214,7 +303,10 @@ module htm_drain_pkt (
     end
   end
 
-  wire look = prb_valid_q && (prb_age_q == LOOK_AGE);
+  // A learn may have taken the view row while the probe waited, and the probe is then named again.
+  wire look_due = prb_valid_q && (prb_age_q == LOOK_AGE);
+  wire look = look_due && view_probe_q[2];
+  wire look_restart = look_due && !view_probe_q[2];
   wire look_room = ({1'b0, lst_count} + {{LCNT_W{1'b0}}, pkt_disp_valid}) < {1'b0, DISP_LIMIT};
   wire look_head_valid = pkt_view_head_valid[pkt_class_q];
   wire look_head_ready = pkt_view_head_ready[pkt_class_q];
@@ -239,11 +331,12 @@ module htm_drain_pkt (
 
   // DEFICIT TERMS
   // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
-  // bits less one come from flops a cycle behind. A look comes at least three cycles after the class and two
-  // after the deficit last changed, which is written in the cycle after a dispatch or a turn start.
+  // bits less one come from flops a cycle behind. A look comes at least three cycles after the deficit of
+  // its turn was written.
   localparam HIGH_W = DEF_W - LEN_W;
-  wire [DEF_W-1:0] look_deficit = pkt_deficit_q[pkt_class_q];
-  wire [DEF_W-1:0] look_renew_sum = look_deficit + {{(DEF_W - QUANTUM_W) {1'b0}}, csr_quantum[pkt_class_q*QUANTUM_W+:QUANTUM_W]};
+  wire [QUANTUM_W-1:0] cur_quantum = qnt_q[pkt_class_q*QUANTUM_W+:QUANTUM_W];
+  wire [DEF_W-1:0] look_deficit = cur_def_q;
+  wire [DEF_W-1:0] look_renew_sum = cur_def_q + {{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum};
   reg [HIGH_W-1:0] def_high_less_q;
   reg [HIGH_W-1:0] renew_high_less_q;
 
@@ -328,62 +421,262 @@ module htm_drain_pkt (
     twice_short_q <= (look_deficit < TWO_MIN_BYTES);
   end
 
-  // NEXT TURN
-  // The next class with an eligible row after the current one, or from the current one when it has no
-  // turn. The pick is registered and checked against the live row bits. The class and the turn are at
-  // least three cycles old when a turn ends in the look.
-  wire [CLASS_W-1:0] grant_start = pkt_class_q + {{(CLASS_W - 1) {1'b0}}, pkt_turn_q};
-  wire [2*NUM_CLASSES-1:0] grant_twice = {pkt_any_q, pkt_any_q} >> grant_start;
-  reg [CLASS_W-1:0] grant_step;
-  reg [CLASS_W-1:0] grant_class_q;
+  // PICK
+  // The next turn goes to the class whose known head fits in the earliest round, lowest class first within
+  // a round. Rounds in which no class can send are skipped in that step, because every waiting class holds
+  // the round in which its head fits (hd_fin_q) and the deficit left after it. The class of the last turn
+  // is compared on its own, with its exact round where known and one round ahead otherwise.
+  wire [KEY_W-1:0] self_bound = {{(RND_W - 1) {1'b0}}, 1'b1, pkt_class_q};
+  wire known_end = prb_known_q && next_end_q;
+  wire [KEY_W-1:0] ahead_self_key = known_end ? next_key_q : self_bound;
+  wire ahead_best = others_known_q && best_valid_q && (best_key_q < ahead_self_key);
+  wire ahead_self = others_known_q && known_end && (!best_valid_q || (next_key_q < best_key_q));
+  wire look_take = look_go && !look_drop;
+  wire end_if_fits = (!look_keep || known_end) && !look_lone;
+  wire end_if_short = !(look_lone && look_renew_fits);
+  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
+  wire end_ahead = look_take && !look_lone && (twice_short_q || known_end) && (ahead_best || ahead_self);
+
+  // The state of the last class is written a cycle after its look and reaches the registered terms a cycle
+  // later, so until then only its bound is used.
+  wire self_stale = late_end_q || late_end_d_q;
+  wire self_exact = self_known_q && !self_stale;
+  wire [KEY_W-1:0] idle_self_key = self_exact ? self_key_q : self_bound;
+  wire idle_best = others_known_q && best_valid_q && (!self_cand_q || (best_key_q < idle_self_key));
+  wire idle_self = others_known_q && self_cand_q && self_exact && (!best_valid_q || (self_key_q < best_key_q));
+  wire idle_open = select_open && !pkt_turn_q && (!prb_valid_q || late_end_q);
+  wire idle_pick = idle_open && (idle_best || idle_self);
+
+  wire pick_best = end_ahead ? ahead_best : (idle_pick && idle_best);
+  wire pick_fire = end_ahead || idle_pick;
+  wire [CLASS_W-1:0] pick_class = pick_best ? best_class_q : pkt_class_q;
+  wire [ROW_W-1:0] pick_row = pick_best ? best_row_q : (end_ahead ? next_row_q : hd_row_q[pkt_class_q]);
+  wire [RND_W-1:0] pick_fin = pick_best ? best_fin_q : (end_ahead ? next_fin_q : hd_fin_q[pkt_class_q]);
+  wire [DEF_W-1:0] pick_sum = pick_best ? best_sum_q : (end_ahead ? next_sum_q : self_sum_q);
+
+  // PROBE
+  // The next probe of the class in turn is named in the look cycle, so a probe is decided every three cycles.
+  // It takes the known next head when the look is of the known head, else the row after the pointer.
+  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && select_open;
+  wire stay_known = prb_valid_q ? (prb_known_q && nx_valid_q[pkt_class_q]) : hd_valid_q[pkt_class_q];
+  wire [ROW_W-1:0] stay_row = !stay_known ? pkt_row_pick_q[pkt_class_q] :
+      (prb_valid_q ? nx_row_q[pkt_class_q] : hd_row_q[pkt_class_q]);
+  wire stay_issue = look ? (look_go && !end_ahead && probe_ready) : (!prb_valid_q && probe_ready);
+  wire probe_issue = pick_fire || look_restart || (stay_issue && !late_end_q);
+  wire [ROW_W-1:0] probe_row = pick_fire ? pick_row : (look_restart ? prb_row_q : stay_row);
+  wire probe_known = pick_fire ? 1'b1 : (look_restart ? prb_known_q : stay_known);
+
+  // LEARN
+  // A class out of turn learns the length of its head, then of the frame after it, from a view of its own.
+  // A learn takes the view row for the cycle after a probe is named, and the probe's row is named again for
+  // its look cycle, so a dispatch still leaves from the row the view showed. A VOQ with a dispatch that the
+  // view does not show yet is left for later.
+  reg [NUM_CLASSES-1:0] lrn_want;
+  reg [NUM_CLASSES-1:0] lrn_busy;
+  reg [ROW_W-1:0] lrn_target[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] lrn_clean;
 
   always @(*) begin
-    grant_step = {CLASS_W{1'b0}};
-    for (k = NUM_CLASSES - 1; k >= 0; k = k - 1) begin
-      if (grant_twice[k]) begin
-        grant_step = k[CLASS_W-1:0];
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      lrn_busy[c] = 1'b0;
+      for (i = 0; i < 3; i = i + 1) begin
+        if (lrn_valid_q[i] && (lrn_class_q[i] == c[CLASS_W-1:0])) begin
+          lrn_busy[c] = 1'b1;
+        end
+      end
+      lrn_target[c] = hd_valid_q[c] ? after_head_q[c] : pkt_row_pick_q[c];
+      lrn_clean[c] = !(prb_valid_q && (pkt_probe_voq == {lrn_target[c], c[CLASS_W-1:0]}));
+      for (i = 0; i < NUM_RECENT; i = i + 1) begin
+        if ((rct_voq_q[i] == {lrn_target[c], c[CLASS_W-1:0]}) && (rct_age_q[i] != AGE_SEEN)) begin
+          lrn_clean[c] = 1'b0;
+        end
+      end
+      lrn_want[c] = pkt_any_q[c] && !(pkt_turn_q && (pkt_class_q == c[CLASS_W-1:0])) && !lrn_busy[c] &&
+          !hd_moved_q[c] && (!hd_valid_q[c] || !nx_valid_q[c]) && lrn_clean[c];
+    end
+  end
+
+  reg [CLASS_W-1:0] lrn_pick;
+
+  always @(*) begin
+    lrn_pick = {CLASS_W{1'b0}};
+    for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
+      if (lrn_want[c]) begin
+        lrn_pick = c[CLASS_W-1:0];
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_class_q <= {CLASS_W{1'b0}};
-    end else begin
-      grant_class_q <= grant_start + grant_step;
+  wire lrn_slot = select_open && !probe_issue && (!prb_valid_q || (prb_age_q == 2'd0));
+  wire lrn_issue = lrn_slot && (lrn_want != {NUM_CLASSES{1'b0}});
+
+  // the view of a learn, two cycles after it was named
+  wire [CLASS_W-1:0] seen_class = lrn_class_q[2];
+  wire [VOQ_W-1:0] seen_voq = {lrn_row_q[2], seen_class};
+  wire seen_head_ok = pkt_view_head_valid[seen_class] && pkt_view_head_ready[seen_class];
+  wire seen_ok = lrn_valid_q[2] && select_open && pkt_elig[seen_voq] &&
+      !(pkt_turn_q && (pkt_class_q == seen_class)) && (lrn_same_q[2] ?
+      (seen_head_ok && pkt_view_next_valid[seen_class]) : seen_head_ok);
+  wire seen_head = seen_ok && !lrn_next_q[2] && !hd_valid_q[seen_class];
+  wire seen_next = seen_ok && lrn_next_q[2] && hd_valid_q[seen_class] && !nx_valid_q[seen_class] &&
+      (lrn_same_q[2] == (hd_row_q[seen_class] == lrn_row_q[2]));
+  wire [LEN_W-1:0] seen_len = lrn_same_q[2] ? pkt_view_next_len[seen_class*LEN_W+:LEN_W] :
+      pkt_view_head_len[seen_class*LEN_W+:LEN_W];
+
+  // PAIRS
+  // Each class works out the round and the deficit left of its head from the base deficit, and of its next
+  // head from what the head leaves. One quantum or less is found at once, more by the divider.
+  reg [NUM_CLASSES-1:0] job_live_q;
+  reg [NUM_CLASSES-1:0] job_next_q;
+  reg [NUM_CLASSES-1:0] touch;  // the head, the next head or the quanta change at this edge
+  wire [NUM_CLASSES-1:0] job_head;
+  wire [NUM_CLASSES-1:0] job_next;
+  wire [NUM_CLASSES-1:0] job_quick;
+  wire [NUM_CLASSES-1:0] job_start;
+  wire [NUM_CLASSES-1:0] job_done;
+  wire [NUM_CLASSES*NEED_W-1:0] quick_need;
+  wire [NUM_CLASSES*DEF_W-1:0] quick_left;
+  wire [NUM_CLASSES*NEED_W-1:0] div_need;
+  wire [NUM_CLASSES*DEF_W-1:0] div_left;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_pair
+      wire [QUANTUM_W-1:0] quantum = qnt_q[g*QUANTUM_W+:QUANTUM_W];
+      wire head_job = hd_valid_q[g] && !hd_pair_q[g];
+      wire next_job = hd_valid_q[g] && hd_pair_q[g] && nx_valid_q[g] && !nx_pair_q[g];
+      wire [LEN_W-1:0] length = head_job ? hd_len_q[g] : nx_len_q[g];
+      wire [DEF_W-1:0] base = head_job ? hd_base_q[g] : hd_left_q[g];
+      wire signed [OVER_W-1:0] over = $signed({{(OVER_W - LEN_W) {1'b0}}, length}) -
+          $signed({{(OVER_W - DEF_W) {1'b0}}, base});
+      wire over_none = over[OVER_W-1] || (over == {OVER_W{1'b0}});
+      wire over_one = $signed(over) <= $signed({{(OVER_W - QUANTUM_W) {1'b0}}, quantum});
+      wire over_two = $signed(over) <= $signed({{(OVER_W - QUANTUM_W - 1) {1'b0}}, quantum, 1'b0});
+      wire [DEF_W-1:0] over_low = over[DEF_W-1:0];
+
+      assign job_head[g] = head_job;
+      assign job_next[g] = next_job;
+      assign job_quick[g] = over_two;
+      assign job_start[g] = (head_job || next_job) && !job_live_q[g] && !touch[g] && !job_quick[g];
+      assign quick_need[g*NEED_W+:NEED_W] = over_none ? {NEED_W{1'b0}} :
+          (over_one ? {{(NEED_W - 1) {1'b0}}, 1'b1} : {{(NEED_W - 2) {1'b0}}, 2'd2});
+      assign quick_left[g*DEF_W+:DEF_W] = over_none ? -over_low : (over_one ?
+          ({{(DEF_W - QUANTUM_W) {1'b0}}, quantum} - over_low) :
+          ({{(DEF_W - QUANTUM_W - 1) {1'b0}}, quantum, 1'b0} - over_low));
+
+      htm_drain_need #(
+          .OVER_W(OVER_W),
+          .QUANTUM_W(QUANTUM_W),
+          .ROUNDS_W(NEED_W),
+          .LEFT_W(DEF_W)
+      ) u_need (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .need_start  (job_start[g]),
+          .need_over   (over),
+          .need_quantum(quantum),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .need_busy   (),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .need_done   (job_done[g]),
+          .need_rounds (div_need[g*NEED_W+:NEED_W]),
+          .need_left   (div_left[g*DEF_W+:DEF_W])
+      );
+    end
+  endgenerate
+
+  // results written at this edge, from the quick path or the divider
+  reg [NUM_CLASSES-1:0] pair_head;
+  reg [NUM_CLASSES-1:0] pair_next;
+  reg [NEED_W-1:0] pair_need[0:NUM_CLASSES-1];
+  reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
+  reg [RND_W-1:0] pair_fin[0:NUM_CLASSES-1];
+
+  always @(*) begin : pair_terms
+    reg quick;
+    reg [RND_W-1:0] start_round;
+    reg [RND_W-1:0] raw_fin;
+    reg [RND_W-1:0] past;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      quick = (job_head[c] || job_next[c]) && !job_live_q[c] && job_quick[c];
+      pair_head[c] = !touch[c] && (quick ? job_head[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
+      pair_next[c] = !touch[c] && (quick ? job_next[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
+      pair_need[c] = quick ? quick_need[c*NEED_W+:NEED_W] : div_need[c*NEED_W+:NEED_W];
+      pair_left[c] = quick ? quick_left[c*DEF_W+:DEF_W] : div_left[c*DEF_W+:DEF_W];
+      // A head learned after its deficit's round must still wait for the class's next turn.
+      start_round = ((pkt_turn_q && (pkt_class_q == c[CLASS_W-1:0])) || (c[CLASS_W-1:0] > pkt_class_q)) ?
+          rnd_q : (rnd_q + 1'b1);
+      raw_fin = (pair_next[c] ? hd_fin_q[c] : hd_ref_q[c]) + {{(RND_W - NEED_W) {1'b0}}, pair_need[c]};
+      past = raw_fin - start_round;
+      pair_fin[c] = (!pair_next[c] && past[RND_W-1]) ? start_round : raw_fin;
     end
   end
 
-  wire grant_found = pkt_any_q[grant_class_q];
-  wire [CLASS_W-1:0] grant_class = grant_class_q;
-  wire [ROW_W-1:0] grant_row = pkt_row_pick_q[grant_class];
+  // PICK TERMS
+  // Every key is the class's round less the present one, then the class, and the smallest key is taken.
+  always @(posedge clk or negedge rst_n) begin : pick_terms
+    reg [NUM_CLASSES-1:0] cand;
+    reg all_known;
+    reg found;
+    reg [KEY_W-1:0] key;
+    reg [KEY_W-1:0] low_key;
+    reg [CLASS_W-1:0] low_class;
+    if (!rst_n) begin
+      others_known_q <= 1'b0;
+      best_valid_q <= 1'b0;
+      best_key_q <= {KEY_W{1'b0}};
+      best_class_q <= {CLASS_W{1'b0}};
+      best_row_q <= {ROW_W{1'b0}};
+      best_fin_q <= {RND_W{1'b0}};
+      best_sum_q <= {DEF_W{1'b0}};
+      self_cand_q <= 1'b0;
+      self_known_q <= 1'b0;
+      self_key_q <= {KEY_W{1'b0}};
+      self_sum_q <= {DEF_W{1'b0}};
+      next_end_q <= 1'b0;
+      next_key_q <= {KEY_W{1'b0}};
+      next_row_q <= {ROW_W{1'b0}};
+      next_fin_q <= {RND_W{1'b0}};
+      next_sum_q <= {DEF_W{1'b0}};
+    end else begin
+      all_known = 1'b1;
+      found = 1'b0;
+      low_key = {KEY_W{1'b1}};
+      low_class = {CLASS_W{1'b0}};
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        cand[c] = pkt_any_q[c] && (qnt_q[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) &&
+            (c[CLASS_W-1:0] != pkt_class_q);
+        if (cand[c] && !(hd_valid_q[c] && hd_pair_q[c])) begin
+          all_known = 1'b0;
+        end
+        key = {hd_fin_q[c] - rnd_q, c[CLASS_W-1:0]};
+        if (cand[c] && hd_valid_q[c] && hd_pair_q[c] && (!found || (key < low_key))) begin
+          found = 1'b1;
+          low_key = key;
+          low_class = c[CLASS_W-1:0];
+        end
+      end
+      others_known_q <= all_known;
+      best_valid_q <= found;
+      best_key_q <= low_key;
+      best_class_q <= low_class;
+      best_row_q <= hd_row_q[low_class];
+      best_fin_q <= hd_fin_q[low_class];
+      best_sum_q <= {{(DEF_W - LEN_W) {1'b0}}, hd_len_q[low_class]} + hd_left_q[low_class];
 
-  // A class picked again keeps its turn, and while it is alone its next head is taken with a renewed
-  // deficit.
-  wire look_take = look_go && !look_drop;
-  wire grant_other = (grant_class != pkt_class_q);
-  wire end_if_fits = !look_keep && grant_other;
-  wire end_if_short = !(look_lone && look_renew_fits);
-  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
+      self_cand_q <= pkt_any_q[pkt_class_q] && (cur_quantum != {QUANTUM_W{1'b0}});
+      self_known_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q];
+      self_key_q <= {hd_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
+      self_sum_q <= {{(DEF_W - LEN_W) {1'b0}}, hd_len_q[pkt_class_q]} + hd_left_q[pkt_class_q];
 
-  // The next probe and class follow the turn end known from flops. Any other turn end is taken from a
-  // register in the next cycle, which drops the probe just named and names one of the next class. The
-  // lengths from the view then reach only the dispatch and the deficit.
-  wire end_ahead = look_take && twice_short_q && !look_lone && grant_other;
-  wire end_now = end_ahead || late_end_q;
-
-  // PROBE
-  // The next probe is named in the look cycle, so a probe is decided every three cycles.
-  wire probe_open = !pkt_hb_close && (pkt_state_q == ST_SELECT) && !top_hold_q;
-  wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && probe_open;
-  wire probe_grant = grant_found && probe_open;
-  wire probe_issue = late_end_q ? probe_grant : look ? (look_go && (end_ahead ? probe_grant : probe_ready)) :
-      (!prb_valid_q && probe_ready);
-  wire [ROW_W-1:0] row_stay = probe_ready ? pkt_row_pick_q[pkt_class_q] : pkt_view_row;
-  wire [ROW_W-1:0] row_end = probe_grant ? grant_row : pkt_view_row;
-  wire [ROW_W-1:0] probe_row = late_end_q ? row_end :
-      look ? (look_go ? (end_ahead ? row_end : row_stay) : pkt_view_row) :
-      (prb_valid_q ? pkt_view_row : row_stay);
+      next_end_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q] && nx_valid_q[pkt_class_q] &&
+          nx_pair_q[pkt_class_q] && (nx_fin_q[pkt_class_q] != hd_fin_q[pkt_class_q]);
+      next_key_q <= {nx_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
+      next_row_q <= nx_row_q[pkt_class_q];
+      next_fin_q <= nx_fin_q[pkt_class_q];
+      next_sum_q <= {{(DEF_W - LEN_W) {1'b0}}, nx_len_q[pkt_class_q]} + nx_left_q[pkt_class_q];
+    end
+  end
 
   // DEFICIT ROUND ROBIN OVER CLASSES
   always @(posedge clk or negedge rst_n) begin
@@ -392,21 +685,26 @@ module htm_drain_pkt (
       pkt_wait_q <= 2'd0;
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
-      pkt_grant_q <= 1'b0;
       late_end_q <= 1'b0;
-      upd_valid_q <= 1'b0;
-      upd_class_q <= {CLASS_W{1'b0}};
-      upd_deficit_q <= {DEF_W{1'b0}};
+      late_end_d_q <= 1'b0;
+      cur_def_q <= {DEF_W{1'b0}};
       pkt_renew_q <= {DEF_W{1'b0}};
+      rnd_q <= {RND_W{1'b0}};
       pkt_view_row <= {ROW_W{1'b0}};
       prb_valid_q <= 1'b0;
       prb_age_q <= 2'd0;
+      prb_row_q <= {ROW_W{1'b0}};
+      prb_known_q <= 1'b0;
+      view_probe_q <= 3'd0;
+      lrn_valid_q <= 3'd0;
+      lrn_next_q <= 3'd0;
+      lrn_same_q <= 3'd0;
+      for (i = 0; i < 3; i = i + 1) begin
+        lrn_class_q[i] <= {CLASS_W{1'b0}};
+        lrn_row_q[i]   <= {ROW_W{1'b0}};
+      end
       pkt_disp_valid <= 1'b0;
       pkt_disp_voq <= {VOQ_W{1'b0}};
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        pkt_deficit_q[c] <= {DEF_W{1'b0}};
-        pkt_rr_row_q[c]  <= {ROW_W{1'b0}};
-      end
     end else begin
       if (pkt_xfer) begin
         pkt_disp_valid <= 1'b0;
@@ -414,36 +712,7 @@ module htm_drain_pkt (
       if (prb_valid_q && (prb_age_q != LOOK_AGE)) begin
         prb_age_q <= prb_age_q + 1'b1;
       end
-
-      if (top_apply_q) begin
-        for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-          if (top_mask_q[c]) begin
-            pkt_deficit_q[c] <= top_sum_q[c];
-          end
-        end
-      end
-
-      // a class without an eligible row loses its deficit, the current one only once its probe is back
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        if (!pkt_any_q[c] && ((c[CLASS_W-1:0] != pkt_class_q) || !prb_valid_q)) begin
-          pkt_deficit_q[c] <= {DEF_W{1'b0}};
-        end
-      end
-
-      // quantum of the turn started in the cycle before
-      pkt_grant_q <= 1'b0;
-      if (pkt_grant_q) begin
-        pkt_deficit_q[pkt_class_q] <= look_renew_sum;
-      end
-
-      // The deficit after a dispatch is written a cycle late, so the look reaches a few flops and not
-      // every deficit. The class looks again three cycles after its dispatch.
-      upd_valid_q   <= look_disp;
-      upd_class_q   <= pkt_class_q;
-      upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
-      if (upd_valid_q) begin
-        pkt_deficit_q[upd_class_q] <= upd_deficit_q;
-      end
+      late_end_d_q <= late_end_q;
 
       // look
       if (look_go) begin
@@ -455,46 +724,66 @@ module htm_drain_pkt (
         pkt_disp_voq   <= pkt_probe_voq;
       end
       late_end_q <= look_end && !end_ahead;
-      if (end_now) begin
-        if (grant_found) begin
-          pkt_class_q <= grant_class;
-          pkt_grant_q <= 1'b1;
-        end else begin
-          pkt_turn_q <= 1'b0;
-        end
+      if (look_end && !end_ahead) begin
+        pkt_turn_q <= 1'b0;
       end
-
-      pkt_view_row <= probe_row;
+      if (upd_valid_q && upd_keep_q) begin
+        cur_def_q <= upd_deficit_q;
+      end
+      if (upd_renew_q) begin
+        rnd_q <= rnd_q + 1'b1;
+      end
       if (late_end_q) begin
-        prb_valid_q <= probe_issue;
-      end
-      if (probe_issue) begin
-        prb_valid_q <= 1'b1;
-        prb_age_q   <= 2'd0;
+        prb_valid_q <= 1'b0;
       end
 
-      // The pointer moves past every row probed, whatever the look finds. It moves in the cycle after the
-      // probe, from flops, and the row pick of the class still sees it before the next probe. A probe
-      // dropped at a late turn end has not been looked at and leaves the pointer.
-      if (prb_valid_q && (prb_age_q == 2'd0) && !late_end_q) begin
-        pkt_rr_row_q[pkt_class_q] <= pkt_view_row + 1'b1;
+      // a turn without an eligible row ends once its probe is back
+      if (pkt_turn_q && !pkt_any_q[pkt_class_q] && !prb_valid_q) begin
+        pkt_turn_q <= 1'b0;
+      end
+
+      // the next turn, from the pick
+      if (pick_fire) begin
+        pkt_class_q <= pick_class;
+        pkt_turn_q  <= 1'b1;
+        rnd_q       <= pick_fin;
+        cur_def_q   <= pick_sum;
+      end
+
+      // probe and learn names share the view row
+      lrn_valid_q <= {lrn_valid_q[1:0], 1'b0};
+      lrn_next_q <= {lrn_next_q[1:0], 1'b0};
+      lrn_same_q <= {lrn_same_q[1:0], 1'b0};
+      lrn_class_q[1] <= lrn_class_q[0];
+      lrn_class_q[2] <= lrn_class_q[1];
+      lrn_row_q[1] <= lrn_row_q[0];
+      lrn_row_q[2] <= lrn_row_q[1];
+      view_probe_q <= {view_probe_q[1:0], view_probe_q[0]};
+      if (probe_issue) begin
+        pkt_view_row <= probe_row;
+        prb_row_q <= probe_row;
+        prb_known_q <= probe_known;
+        prb_valid_q <= 1'b1;
+        prb_age_q <= 2'd0;
+        view_probe_q[0] <= 1'b1;
+      end else if (lrn_issue) begin
+        pkt_view_row <= lrn_target[lrn_pick];
+        view_probe_q[0] <= 1'b0;
+        lrn_valid_q[0] <= 1'b1;
+        lrn_class_q[0] <= lrn_pick;
+        lrn_row_q[0] <= lrn_target[lrn_pick];
+        lrn_next_q[0] <= hd_valid_q[lrn_pick];
+        lrn_same_q[0] <= hd_valid_q[lrn_pick] && (after_head_q[lrn_pick] == hd_row_q[lrn_pick]);
+      end else if (prb_valid_q && (prb_age_q == 2'd1)) begin
+        pkt_view_row <= prb_row_q;
+        view_probe_q[0] <= 1'b1;
       end
 
       case (pkt_state_q)
         ST_SELECT: begin
-          if (!prb_valid_q) begin
-            if (pkt_hb_close) begin
-              // a dispatch in flight is accepted before the close
-              if (!pkt_disp_valid) begin
-                pkt_state_q <= ST_CLOSE;
-              end
-            end else if (!late_end_q && (!pkt_turn_q || !pkt_any_q[pkt_class_q])) begin
-              pkt_turn_q  <= grant_found;
-              pkt_grant_q <= grant_found;
-              if (grant_found) begin
-                pkt_class_q <= grant_class;
-              end
-            end
+          // a dispatch in flight is accepted before the close
+          if (!prb_valid_q && pkt_hb_close && !pkt_disp_valid) begin
+            pkt_state_q <= ST_CLOSE;
           end
         end
         ST_CLOSE: begin
@@ -519,158 +808,251 @@ module htm_drain_pkt (
     end
   end
 
-  // EMPTY ROUNDS
-  // A head longer than the deficit plus one quantum would cost rounds in which no class sends, each a
-  // probe per class. Every class keeps the length of its last look that did not dispatch. Once every class
-  // with an eligible row is short of that length by more than a quantum, the probes stop, and the largest
-  // k for which every such class still has D + kQ below its length is found one bit a cycle from the
-  // registered state. Every such class then gets kQ at once and the probes go on from the current turn.
-  // A class whose quantum is zero never reaches its length and takes no part.
-  localparam [3:0] TOP_BIT_FIRST = LEN_W - 1;
-  localparam [1:0] TOP_IDLE = 2'd0;
-  localparam [1:0] TOP_HOLD = 2'd1;
-  localparam [1:0] TOP_STEP = 2'd2;
-  localparam [1:0] TOP_APPLY = 2'd3;
+  // LOOK RESULTS
+  // The class's own state after a look is written a cycle late, so the look reaches a few flops and not
+  // every class. The frame behind a dispatched head is kept as the next head when the class comes back to
+  // that row next.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q <= 1'b0;
+      upd_keep_q <= 1'b0;
+      upd_renew_q <= 1'b0;
+      upd_miss_q <= 1'b0;
+      upd_drop_q <= 1'b0;
+      upd_known_q <= 1'b0;
+      upd_tail_q <= 1'b0;
+      upd_one_q <= 1'b0;
+      upd_behind_q <= 1'b0;
+      upd_class_q <= {CLASS_W{1'b0}};
+      upd_row_q <= {ROW_W{1'b0}};
+      upd_len_q <= {LEN_W{1'b0}};
+      upd_deficit_q <= {DEF_W{1'b0}};
+      upd_base_q <= {DEF_W{1'b0}};
+      upd_rnd_q <= {RND_W{1'b0}};
+    end else begin
+      upd_valid_q <= look_disp;
+      upd_keep_q <= !look_end;
+      upd_renew_q <= look_disp && look_renew;
+      upd_miss_q <= look_take && !look_fits && !look_renew;
+      upd_drop_q <= look_go && look_drop;
+      upd_known_q <= prb_known_q && nx_valid_q[pkt_class_q];
+      upd_tail_q <= prb_known_q && nx_valid_q[pkt_class_q] && (cur_after_next_q == prb_row_q) &&
+          (nx_row_q[pkt_class_q] != prb_row_q) && !look_shifted && look_next_valid;
+      upd_one_q <= look_renew_fits;
+      upd_behind_q <= !look_shifted && look_next_valid;
+      upd_class_q <= pkt_class_q;
+      upd_row_q <= prb_row_q;
+      upd_len_q <= (look_fits || look_renew) ? look_next_len : look_len;
+      upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
+      upd_base_q <= look_deficit;
+      upd_rnd_q <= rnd_q;
+    end
+  end
 
-  reg [NUM_CLASSES-1:0] miss_valid_q;  // the last look of the class did not dispatch
-  reg [LEN_W-1:0] miss_len_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] miss_short_q;  // the deficit is below the length
-  reg [LEN_W-1:0] miss_rest_q[0:NUM_CLASSES-1];  // the length less the deficit
-  reg [NUM_CLASSES-1:0] quantum_zero_q;
-  reg [NUM_CLASSES-1:0] miss_far_q;  // more than one quantum short, or no quantum
-  reg [1:0] top_phase_q;
-  reg [3:0] top_bit_q;
-  reg [1:0] top_quiet_q;  // cycles without a probe, a deficit write or a quantum write
-  reg [1:0] top_rest_wait_q;  // the flags still show the deficits before a write
-  reg [LEN_W-1:0] top_rest_q[0:NUM_CLASSES-1];
+  // QUANTA
+  // Quanta are taken at a turn start or while no class waits, and the pairs are then worked out again. A
+  // write therefore holds the picks for at most one divide after each turn start.
+  reg pick_fired_q;
+  wire [NUM_CLASSES-1:0] waiting = pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, pkt_turn_q} << pkt_class_q);
+  wire qnt_take = pick_fired_q || (waiting == {NUM_CLASSES{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_valid_q <= {NUM_CLASSES{1'b0}};
+      qnt_q <= {NUM_CLASSES * QUANTUM_W{1'b0}};
+      qnt_pend_q <= 1'b1;
+      pick_fired_q <= 1'b0;
     end else begin
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        if (!pkt_any_q[c] || (upd_valid_q && (upd_class_q == c[CLASS_W-1:0]))) begin
-          miss_valid_q[c] <= 1'b0;
-        end
+      pick_fired_q <= pick_fire;
+      if (qnt_q != csr_quantum) begin
+        qnt_pend_q <= 1'b1;
       end
-      if (look_take) begin
-        miss_valid_q[pkt_class_q] <= 1'b1;
+      if (qnt_take && qnt_pend_q) begin
+        qnt_q <= csr_quantum;
+        qnt_pend_q <= 1'b0;
       end
     end
   end
 
-  always @(posedge clk) begin : miss_terms
-    reg [QUANTUM_W-1:0] quantum;
-    if (look_take) begin
-      miss_len_q[pkt_class_q] <= look_len;
-    end
+  // KNOWN HEADS
+  wire heads_lost = !select_open;
+
+  always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      quantum = csr_quantum[c*QUANTUM_W+:QUANTUM_W];
-      miss_short_q[c] <= miss_valid_q[c] && (pkt_deficit_q[c][DEF_W-1:LEN_W] == {HIGH_W{1'b0}}) &&
-          (pkt_deficit_q[c][LEN_W-1:0] < miss_len_q[c]);
-      miss_rest_q[c] <= miss_len_q[c] - pkt_deficit_q[c][LEN_W-1:0];
-      quantum_zero_q[c] <= (quantum == {QUANTUM_W{1'b0}});
-      miss_far_q[c] <= quantum_zero_q[c] ||
-          (miss_short_q[c] && ({{(QUANTUM_W - LEN_W) {1'b0}}, miss_rest_q[c]} > quantum));
+      touch[c] = heads_lost || (upd_valid_q && (upd_class_q == c[CLASS_W-1:0])) ||
+          (upd_miss_q && (upd_class_q == c[CLASS_W-1:0])) || (upd_drop_q && (upd_class_q == c[CLASS_W-1:0])) ||
+          (seen_head && (seen_class == c[CLASS_W-1:0])) || (seen_next && (seen_class == c[CLASS_W-1:0])) ||
+          (!pkt_any_q[c]) || (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) ||
+          (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || (qnt_take && qnt_pend_q) ||
+          (tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c]);
     end
   end
 
-  wire top_want = ((pkt_any_q & ~quantum_zero_q) != {NUM_CLASSES{1'b0}}) &&
-      ((pkt_any_q & ~miss_far_q) == {NUM_CLASSES{1'b0}});
-  wire top_calm = !pkt_hb_close && (pkt_state_q == ST_SELECT);
-  // A quantum write drops the search. The steps read the quantum in every cycle and the zero flags trail it by
-  // a cycle, so a quantum written over a zero one would be added unchecked.
-  wire top_quiet = top_calm && !prb_valid_q && !pkt_grant_q && !upd_valid_q && !late_end_q && !top_apply_q &&
-      !csr_quantum_moved;
-  wire top_keep = top_quiet && (pkt_any_q == top_mask_q);
-
-  reg [NUM_CLASSES-1:0] top_step_ok;
-  reg [LEN_W-1:0] top_part[0:NUM_CLASSES-1];
-
-  always @(*) begin : top_step_terms
-    reg [LEN_W+QUANTUM_W-1:0] shifted;
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      shifted = {{LEN_W{1'b0}}, csr_quantum[c*QUANTUM_W+:QUANTUM_W]} << top_bit_q;
-      top_part[c] = shifted[LEN_W-1:0];
-      top_step_ok[c] = !top_mask_q[c] || quantum_zero_q[c] ||
-          ((shifted[LEN_W+QUANTUM_W-1:LEN_W] == {QUANTUM_W{1'b0}}) && (shifted[LEN_W-1:0] < top_rest_q[c]));
-    end
-  end
-
-  always @(posedge clk) begin : top_search
-    if ((top_phase_q == TOP_HOLD) && (top_quiet_q == 2'd3)) begin
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        top_rest_q[c] <= miss_rest_q[c];
-        top_sum_q[c]  <= pkt_deficit_q[c];
-      end
-    end else if ((top_phase_q == TOP_STEP) && (&top_step_ok)) begin
-      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        top_rest_q[c] <= top_rest_q[c] - top_part[c];
-        top_sum_q[c]  <= top_sum_q[c] + {{(DEF_W - LEN_W) {1'b0}}, top_part[c]};
-      end
-    end
-  end
+  // The frame behind a dispatched head that becomes the next head gets its pair at once when it needs at
+  // most two quanta, so the turn after the next can already be picked from flops.
+  wire [QUANTUM_W-1:0] tail_quantum = qnt_q[upd_class_q*QUANTUM_W+:QUANTUM_W];
+  wire signed [OVER_W-1:0] tail_over = $signed({{(OVER_W - LEN_W) {1'b0}}, upd_len_q}) -
+      $signed({{(OVER_W - DEF_W) {1'b0}}, nx_left_q[upd_class_q]});
+  wire tail_none = tail_over[OVER_W-1] || (tail_over == {OVER_W{1'b0}});
+  wire tail_one = $signed(tail_over) <= $signed({{(OVER_W - QUANTUM_W) {1'b0}}, tail_quantum});
+  wire tail_quick = $signed(tail_over) <= $signed({{(OVER_W - QUANTUM_W - 1) {1'b0}}, tail_quantum, 1'b0});
+  wire [RND_W-1:0] tail_need = tail_none ? {RND_W{1'b0}} : (tail_one ? {{(RND_W - 1) {1'b0}}, 1'b1} :
+      {{(RND_W - 2) {1'b0}}, 2'd2});
+  wire [DEF_W-1:0] tail_left = tail_none ? -tail_over[DEF_W-1:0] : (tail_one ?
+      ({{(DEF_W - QUANTUM_W) {1'b0}}, tail_quantum} - tail_over[DEF_W-1:0]) :
+      ({{(DEF_W - QUANTUM_W - 1) {1'b0}}, tail_quantum, 1'b0} - tail_over[DEF_W-1:0]));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      top_phase_q <= TOP_IDLE;
-      top_hold_q <= 1'b0;
-      top_apply_q <= 1'b0;
-      top_bit_q <= 4'd0;
-      top_quiet_q <= 2'd0;
-      top_rest_wait_q <= 2'd0;
-      top_mask_q <= {NUM_CLASSES{1'b0}};
-    end else begin
-      top_apply_q <= 1'b0;
-      if (top_rest_wait_q != 2'd0) begin
-        top_rest_wait_q <= top_rest_wait_q - 1'b1;
+      hd_valid_q <= {NUM_CLASSES{1'b0}};
+      hd_moved_q <= {NUM_CLASSES{1'b0}};
+      hd_pair_q <= {NUM_CLASSES{1'b0}};
+      nx_valid_q <= {NUM_CLASSES{1'b0}};
+      nx_pair_q <= {NUM_CLASSES{1'b0}};
+      tl_valid_q <= {NUM_CLASSES{1'b0}};
+      job_live_q <= {NUM_CLASSES{1'b0}};
+      job_next_q <= {NUM_CLASSES{1'b0}};
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        pkt_rr_row_q[c] <= {ROW_W{1'b0}};
+        hd_base_q[c] <= {DEF_W{1'b0}};
+        hd_ref_q[c] <= {RND_W{1'b0}};
       end
-      case (top_phase_q)
-        TOP_IDLE: begin
-          top_quiet_q <= 2'd0;
-          if (top_want && top_calm && (top_rest_wait_q == 2'd0)) begin
-            top_phase_q <= TOP_HOLD;
-            top_hold_q  <= 1'b1;
-          end
+    end else begin
+      hd_moved_q <= {NUM_CLASSES{1'b0}};
+
+      // The pointer moves past every row probed and back to a missed head. It moves in the cycle after the
+      // probe, from flops, and the row pick of the class still sees it before the next probe. A probe
+      // dropped at a late turn end has not been looked at and leaves the pointer.
+      if (prb_valid_q && (prb_age_q == 2'd0) && !late_end_q) begin
+        pkt_rr_row_q[pkt_class_q] <= prb_row_q + 1'b1;
+      end
+
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        // divider
+        if (job_start[c]) begin
+          job_live_q[c] <= 1'b1;
+          job_next_q[c] <= job_next[c];
+        end else if (job_done[c] || touch[c]) begin
+          job_live_q[c] <= 1'b0;
         end
-        // the probe in flight comes back and the flags catch up with the last deficit write
-        TOP_HOLD: begin
-          if (!top_quiet) begin
-            top_quiet_q <= 2'd0;
-            if (!top_calm) begin
-              top_phase_q <= TOP_IDLE;
-              top_hold_q  <= 1'b0;
+        if (pair_head[c]) begin
+          hd_pair_q[c] <= 1'b1;
+          hd_fin_q[c]  <= pair_fin[c];
+          hd_left_q[c] <= pair_left[c];
+        end
+        if (pair_next[c]) begin
+          nx_pair_q[c] <= 1'b1;
+          nx_fin_q[c]  <= pair_fin[c];
+          nx_left_q[c] <= pair_left[c];
+        end
+
+        // learns
+        if (seen_head && (seen_class == c[CLASS_W-1:0])) begin
+          hd_valid_q[c] <= 1'b1;
+          hd_moved_q[c] <= 1'b1;
+          hd_pair_q[c] <= 1'b0;
+          hd_row_q[c] <= lrn_row_q[2];
+          hd_len_q[c] <= seen_len;
+          pkt_rr_row_q[c] <= lrn_row_q[2];
+        end
+        if (seen_next && (seen_class == c[CLASS_W-1:0])) begin
+          nx_valid_q[c] <= 1'b1;
+          nx_pair_q[c]  <= 1'b0;
+          nx_row_q[c]   <= lrn_row_q[2];
+          nx_len_q[c]   <= seen_len;
+        end
+
+        // a kept frame behind an earlier dispatch becomes the next head once the class comes to its row
+        if (tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c] && !hd_moved_q[c] &&
+            (after_head_q[c] == tl_row_q[c]) && (hd_row_q[c] != tl_row_q[c])) begin
+          nx_valid_q[c] <= 1'b1;
+          nx_pair_q[c] <= 1'b0;
+          nx_row_q[c] <= tl_row_q[c];
+          nx_len_q[c] <= tl_len_q[c];
+          tl_valid_q[c] <= 1'b0;
+        end
+
+        // the class's own look
+        if (upd_class_q == c[CLASS_W-1:0]) begin
+          if (upd_valid_q) begin
+            hd_moved_q[c] <= 1'b1;
+            tl_valid_q[c] <= upd_behind_q && !upd_tail_q && !upd_renew_q;
+            tl_row_q[c] <= upd_row_q;
+            tl_len_q[c] <= upd_len_q;
+            if (upd_known_q && !upd_renew_q) begin
+              hd_valid_q[c] <= 1'b1;
+              hd_pair_q[c] <= nx_pair_q[c];
+              hd_row_q[c] <= nx_row_q[c];
+              hd_len_q[c] <= nx_len_q[c];
+              hd_fin_q[c] <= nx_fin_q[c];
+              hd_left_q[c] <= nx_left_q[c];
+              hd_base_q[c] <= hd_left_q[c];
+              hd_ref_q[c] <= hd_fin_q[c];
+              nx_valid_q[c] <= upd_tail_q;
+              nx_pair_q[c] <= tail_quick && nx_pair_q[c];
+              nx_row_q[c] <= upd_row_q;
+              nx_len_q[c] <= upd_len_q;
+              nx_fin_q[c] <= nx_fin_q[c] + tail_need;
+              nx_left_q[c] <= tail_left;
+            end else begin
+              hd_valid_q[c] <= 1'b0;
+              nx_valid_q[c] <= 1'b0;
+              hd_base_q[c]  <= upd_deficit_q;
+              hd_ref_q[c]   <= upd_renew_q ? (upd_rnd_q + 1'b1) : upd_rnd_q;
             end
-          end else if (top_quiet_q != 2'd3) begin
-            top_quiet_q <= top_quiet_q + 1'b1;
-          end else if (top_want) begin
-            top_phase_q <= TOP_STEP;
-            top_bit_q   <= TOP_BIT_FIRST;
-            top_mask_q  <= pkt_any_q;
-          end else begin
-            top_phase_q <= TOP_IDLE;
-            top_hold_q  <= 1'b0;
+          end
+          if (upd_miss_q) begin
+            // the missed head stays the class's head, one round ahead when a quantum reaches it
+            hd_valid_q[c] <= 1'b1;
+            hd_moved_q[c] <= 1'b1;
+            hd_pair_q[c] <= upd_one_q;
+            hd_row_q[c] <= upd_row_q;
+            hd_len_q[c] <= upd_len_q;
+            hd_fin_q[c] <= upd_rnd_q + 1'b1;
+            hd_left_q[c] <= upd_deficit_q;
+            hd_base_q[c] <= upd_base_q;
+            hd_ref_q[c] <= upd_rnd_q;
+            nx_valid_q[c] <= 1'b0;
+            pkt_rr_row_q[c] <= upd_row_q;
+          end
+          if (upd_drop_q) begin
+            hd_valid_q[c] <= 1'b0;
+            nx_valid_q[c] <= 1'b0;
           end
         end
-        TOP_STEP: begin
-          if (!top_keep) begin
-            top_phase_q <= TOP_IDLE;
-            top_hold_q  <= 1'b0;
-          end else if (top_bit_q == 4'd0) begin
-            top_phase_q <= TOP_APPLY;
-          end else begin
-            top_bit_q <= top_bit_q - 1'b1;
+
+        // heads that leave
+        if (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) begin
+          nx_valid_q[c] <= 1'b0;
+        end
+        if (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) begin
+          hd_valid_q[c] <= 1'b0;
+          nx_valid_q[c] <= 1'b0;
+        end
+        if (qnt_take && qnt_pend_q) begin
+          if (!(pick_fired_q && (pkt_class_q == c[CLASS_W-1:0]))) begin
+            hd_pair_q[c] <= 1'b0;
           end
+          nx_pair_q[c] <= 1'b0;
         end
-        default: begin
-          top_phase_q <= TOP_IDLE;
-          top_hold_q <= 1'b0;
-          top_rest_wait_q <= 2'd3;
-          top_apply_q <= top_keep;
+        if (tl_valid_q[c] && !pkt_elig[{tl_row_q[c], c[CLASS_W-1:0]}]) begin
+          tl_valid_q[c] <= 1'b0;
         end
-      endcase
+        // a class without an eligible row loses its deficit
+        if (!pkt_any_q[c] && !(pkt_turn_q && (pkt_class_q == c[CLASS_W-1:0]))) begin
+          hd_valid_q[c] <= 1'b0;
+          nx_valid_q[c] <= 1'b0;
+          hd_base_q[c]  <= {DEF_W{1'b0}};
+          hd_ref_q[c]   <= (c[CLASS_W-1:0] > pkt_class_q) ? (rnd_q - 1'b1) : rnd_q;
+        end
+        if (heads_lost) begin
+          hd_valid_q[c] <= 1'b0;
+          nx_valid_q[c] <= 1'b0;
+          tl_valid_q[c] <= 1'b0;
+        end
+      end
     end
   end
+
 
   // RECENT DISPATCHES
   always @(posedge clk or negedge rst_n) begin
@@ -764,6 +1146,6 @@ module htm_drain_pkt (
   assign pkt_close_req = (pkt_state_q == ST_CLOSE);
   assign pkt_rew_valid = (pkt_state_q == ST_REWIND) && (lst_unstarted != {LCNT_W{1'b0}});
   assign pkt_probe_active = prb_valid_q;
-  assign pkt_probe_row = pkt_view_row;
+  assign pkt_probe_row = prb_row_q;
 
 endmodule
