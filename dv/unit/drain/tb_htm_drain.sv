@@ -2393,6 +2393,83 @@ module tb;
     finish_scenario();
   endtask
 
+  // Classes 1 and 2 of two rows on the packet path with quanta below the frame size, so most rounds send
+  // nothing. While both classes hold frames the first beats keep line rate, one frame every
+  // (len + 20) x 8 / 100 ns. The window ends once either class has few frames left.
+  task automatic pkt_rounds_phase(int quantum_1, int quantum_2, int len);
+    longint c0;
+    longint s0;
+    longint window;
+    longint starts;
+    real line_ns;
+    real rate;
+    int left_1;
+    int left_2;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 4;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_1);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
+    for (int k = 0; k < 200; k++) begin
+      for (int r = 20; r < 22; r++) begin
+        add_frame(r, 1, len);
+        add_frame(r, 2, len);
+      end
+    end
+    csr_starve_ns[1*NS_W+:NS_W] = 300;
+    csr_starve_ns[2*NS_W+:NS_W] = 300;
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < 4; k++) run_cycles(1);
+    if (starved_seen < 4) fail($sformatf("%0d of 4 VOQs moved to the packet path", starved_seen));
+    phase("rounds window", 9000);
+    run_cycles(100);
+    c0 = cycle;
+    s0 = start_count[PKT_OUTPUT];
+    do begin
+      run_cycles(1);
+      left_1 = voq_q[20*NUM_CLASSES+1].size() + voq_q[21*NUM_CLASSES+1].size();
+      left_2 = voq_q[20*NUM_CLASSES+2].size() + voq_q[21*NUM_CLASSES+2].size();
+    end while (left_1 > 2 * DISP_MAX && left_2 > 2 * DISP_MAX && cycle < c0 + 8000);
+    window = cycle - c0;
+    starts = start_count[PKT_OUTPUT] - s0;
+    line_ns = real'(len + 20) * 8.0 / 100.0;
+    rate = 100.0 * real'(starts) * line_ns / real'(tb_at(window));
+    $display("  packet_rounds: quanta %0d and %0d, %0d-byte frames, %0d starts in %0d cycles, %.1f%% of line rate",
+             quantum_1, quantum_2, len, starts, window, rate);
+    if (window < 200) fail($sformatf("quanta %0d and %0d: window of %0d cycles", quantum_1, quantum_2, window));
+    // one frame of slack for the ends of the window
+    if (real'(starts + 1) * line_ns < real'(tb_at(window)))
+      fail($sformatf(
+           "quanta %0d and %0d, %0d-byte frames: %0d starts in %0d ns, below line rate",
+           quantum_1,
+           quantum_2,
+           len,
+           starts,
+           tb_at(window)
+           ));
+  endtask
+
+  task automatic scen_pkt_rounds();
+    int errors;
+    scen_name = "packet_rounds";
+    errors = 0;
+    pkt_rounds_phase(117, 66, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(20, 59, 64);
+    errors += scen_errors;
+    pkt_rounds_phase(40, 59, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(57, 54, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(40, 59, 64);
+    errors += scen_errors;
+    pkt_rounds_phase(57, 54, 64);
+    scen_errors += errors;
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -2424,6 +2501,7 @@ module tb;
     if (only == "" || only == "uplink_rate") scen_upl_rate();
     if (only == "" || only == "handback") scen_handback();
     if (only == "" || only == "held_first_beat") scen_held_first_beat();
+    if (only == "" || only == "packet_rounds") scen_pkt_rounds();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
