@@ -122,6 +122,7 @@ module htm_drain_pkt (
   reg upd_tail_q;  // the frame behind the head is the class's next head
   reg upd_one_q;  // the missed head needs one more quantum
   reg upd_behind_q;  // the view showed the frame behind the dispatched head
+  reg upd_late_q;  // that frame is the class's next head but is not fetched yet
   reg [CLASS_W-1:0] upd_class_q;
   reg [ROW_W-1:0] upd_row_q;
   reg [LEN_W-1:0] upd_len_q;
@@ -528,7 +529,9 @@ module htm_drain_pkt (
   // head from what the head leaves. One quantum or less is found at once, more by the divider.
   reg [NUM_CLASSES-1:0] job_live_q;
   reg [NUM_CLASSES-1:0] job_next_q;
-  reg [NUM_CLASSES-1:0] touch;  // the head, the next head or the quanta change at this edge
+  reg [NUM_CLASSES-1:0] touch_head;  // the head or the quanta change at this edge
+  reg [NUM_CLASSES-1:0] touch_next;  // the next head changes at this edge
+  reg [NUM_CLASSES-1:0] tl_move;  // a kept frame becomes the next head
   wire [NUM_CLASSES-1:0] job_head;
   wire [NUM_CLASSES-1:0] job_next;
   wire [NUM_CLASSES-1:0] job_quick;
@@ -557,7 +560,8 @@ module htm_drain_pkt (
       assign job_head[g] = head_job;
       assign job_next[g] = next_job;
       assign job_quick[g] = over_two;
-      assign job_start[g] = (head_job || next_job) && !job_live_q[g] && !touch[g] && !job_quick[g];
+      assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_head[g] &&
+          (head_job || (next_job && !touch_next[g]));
       assign quick_need[g*NEED_W+:NEED_W] = over_none ? {NEED_W{1'b0}} :
           (over_one ? {{(NEED_W - 1) {1'b0}}, 1'b1} : {{(NEED_W - 2) {1'b0}}, 2'd2});
       assign quick_left[g*DEF_W+:DEF_W] = over_none ? -over_low : (over_one ?
@@ -586,29 +590,49 @@ module htm_drain_pkt (
   endgenerate
 
   // results written at this edge, from the quick path or the divider
+  // The round of a head learned after its deficit's round is clamped to the class's next turn. Every
+  // candidate round is clamped from flops, and the compares of the quick path only pick one, because the
+  // view reaches the write enables through the learns and must not reach the adders.
   reg [NUM_CLASSES-1:0] pair_head;
   reg [NUM_CLASSES-1:0] pair_next;
-  reg [NEED_W-1:0] pair_need[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
   reg [RND_W-1:0] pair_fin[0:NUM_CLASSES-1];
 
+  function [RND_W-1:0] round_clamp;
+    input [RND_W-1:0] round;
+    input [RND_W-1:0] start_round;
+    input clamp;
+    reg [RND_W-1:0] past;
+    begin
+      past = round - start_round;
+      round_clamp = (clamp && past[RND_W-1]) ? start_round : round;
+    end
+  endfunction
+
   always @(*) begin : pair_terms
     reg quick;
+    reg is_next;
     reg [RND_W-1:0] start_round;
-    reg [RND_W-1:0] raw_fin;
-    reg [RND_W-1:0] past;
+    reg [RND_W-1:0] from_round;
+    reg [RND_W-1:0] quick_fin[0:2];
+    reg [RND_W-1:0] div_fin;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       quick = (job_head[c] || job_next[c]) && !job_live_q[c] && job_quick[c];
-      pair_head[c] = !touch[c] && (quick ? job_head[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
-      pair_next[c] = !touch[c] && (quick ? job_next[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
-      pair_need[c] = quick ? quick_need[c*NEED_W+:NEED_W] : div_need[c*NEED_W+:NEED_W];
+      is_next = quick ? job_next[c] : job_next_q[c];
+      pair_head[c] = !touch_head[c] && (quick ? job_head[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
+      pair_next[c] = !touch_head[c] && !touch_next[c] &&
+          (quick ? job_next[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
       pair_left[c] = quick ? quick_left[c*DEF_W+:DEF_W] : div_left[c*DEF_W+:DEF_W];
-      // A head learned after its deficit's round must still wait for the class's next turn.
       start_round = ((pkt_turn_q && (pkt_class_q == c[CLASS_W-1:0])) || (c[CLASS_W-1:0] > pkt_class_q)) ?
           rnd_q : (rnd_q + 1'b1);
-      raw_fin = (pair_next[c] ? hd_fin_q[c] : hd_ref_q[c]) + {{(RND_W - NEED_W) {1'b0}}, pair_need[c]};
-      past = raw_fin - start_round;
-      pair_fin[c] = (!pair_next[c] && past[RND_W-1]) ? start_round : raw_fin;
+      from_round = is_next ? hd_fin_q[c] : hd_ref_q[c];
+      quick_fin[0] = round_clamp(from_round, start_round, !is_next);
+      quick_fin[1] = round_clamp(from_round + 1'b1, start_round, !is_next);
+      quick_fin[2] = round_clamp(from_round + {{(RND_W - 2) {1'b0}}, 2'd2}, start_round, !is_next);
+      div_fin = round_clamp(from_round + {{(RND_W - NEED_W) {1'b0}}, div_need[c*NEED_W+:NEED_W]}, start_round,
+                            !is_next);
+      pair_fin[c] = !quick ? div_fin : (quick_need[c*NEED_W+:2] == 2'd0) ? quick_fin[0] :
+          ((quick_need[c*NEED_W+:2] == 2'd1) ? quick_fin[1] : quick_fin[2]);
     end
   end
 
@@ -823,6 +847,7 @@ module htm_drain_pkt (
       upd_tail_q <= 1'b0;
       upd_one_q <= 1'b0;
       upd_behind_q <= 1'b0;
+      upd_late_q <= 1'b0;
       upd_class_q <= {CLASS_W{1'b0}};
       upd_row_q <= {ROW_W{1'b0}};
       upd_len_q <= {LEN_W{1'b0}};
@@ -840,6 +865,8 @@ module htm_drain_pkt (
           (nx_row_q[pkt_class_q] != prb_row_q) && !look_shifted && look_next_valid;
       upd_one_q <= look_renew_fits;
       upd_behind_q <= !look_shifted && look_next_valid;
+      upd_late_q <= prb_known_q && nx_valid_q[pkt_class_q] && (cur_after_next_q == prb_row_q) &&
+          (nx_row_q[pkt_class_q] != prb_row_q) && !look_shifted && !look_next_valid;
       upd_class_q <= pkt_class_q;
       upd_row_q <= prb_row_q;
       upd_len_q <= (look_fits || look_renew) ? look_next_len : look_len;
@@ -876,14 +903,51 @@ module htm_drain_pkt (
   // KNOWN HEADS
   wire heads_lost = !select_open;
 
+  // LATE TAIL
+  // When the look of a known head finds the frame behind it not yet fetched, that frame is taken from the
+  // view of the same row two cycles later, which still shows the VOQ from before the dispatch. It becomes
+  // the class's next head if nothing else has written one.
+  reg tail_wait_q;
+  reg [CLASS_W-1:0] tail_class_q;
+  reg [ROW_W-1:0] tail_row_q;
+  reg [ROW_W-1:0] tail_head_q;  // row of the class's head once the dispatch is applied
+  reg [ROW_W-1:0] view_row_d1_q;
+  reg [ROW_W-1:0] view_row_d2_q;  // the row the view shows now
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_wait_q <= 1'b0;
+      tail_class_q <= {CLASS_W{1'b0}};
+      tail_row_q <= {ROW_W{1'b0}};
+      tail_head_q <= {ROW_W{1'b0}};
+      view_row_d1_q <= {ROW_W{1'b0}};
+      view_row_d2_q <= {ROW_W{1'b0}};
+    end else begin
+      view_row_d1_q <= pkt_view_row;
+      view_row_d2_q <= view_row_d1_q;
+      tail_wait_q <= upd_valid_q && upd_known_q && !upd_renew_q && upd_late_q;
+      tail_class_q <= upd_class_q;
+      tail_row_q <= upd_row_q;
+      tail_head_q <= nx_row_q[upd_class_q];
+    end
+  end
+
+  wire [VOQ_W-1:0] tail_voq = {tail_row_q, tail_class_q};
+  wire tail_take = tail_wait_q && select_open && (view_row_d2_q == tail_row_q) && pkt_elig[tail_voq] &&
+      hd_valid_q[tail_class_q] && (hd_row_q[tail_class_q] == tail_head_q) && !nx_valid_q[tail_class_q] &&
+      pkt_view_head_valid[tail_class_q] && pkt_view_next_valid[tail_class_q];
+
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      touch[c] = heads_lost || (upd_valid_q && (upd_class_q == c[CLASS_W-1:0])) ||
+      tl_move[c] = tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c] && !hd_moved_q[c] &&
+          (after_head_q[c] == tl_row_q[c]) && (hd_row_q[c] != tl_row_q[c]);
+      touch_head[c] = heads_lost || (upd_valid_q && (upd_class_q == c[CLASS_W-1:0])) ||
           (upd_miss_q && (upd_class_q == c[CLASS_W-1:0])) || (upd_drop_q && (upd_class_q == c[CLASS_W-1:0])) ||
-          (seen_head && (seen_class == c[CLASS_W-1:0])) || (seen_next && (seen_class == c[CLASS_W-1:0])) ||
-          (!pkt_any_q[c]) || (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) ||
-          (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || (qnt_take && qnt_pend_q) ||
-          (tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c]);
+          (seen_head && (seen_class == c[CLASS_W-1:0])) || (!pkt_any_q[c]) ||
+          (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) || (qnt_take && qnt_pend_q);
+      touch_next[c] = (seen_next && (seen_class == c[CLASS_W-1:0])) ||
+          (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || tl_move[c] ||
+          (tail_take && (tail_class_q == c[CLASS_W-1:0]));
     end
   end
 
@@ -931,7 +995,7 @@ module htm_drain_pkt (
         if (job_start[c]) begin
           job_live_q[c] <= 1'b1;
           job_next_q[c] <= job_next[c];
-        end else if (job_done[c] || touch[c]) begin
+        end else if (job_done[c] || touch_head[c] || (job_next_q[c] && touch_next[c])) begin
           job_live_q[c] <= 1'b0;
         end
         if (pair_head[c]) begin
@@ -943,6 +1007,13 @@ module htm_drain_pkt (
           nx_pair_q[c] <= 1'b1;
           nx_fin_q[c]  <= pair_fin[c];
           nx_left_q[c] <= pair_left[c];
+        end
+
+        if (tail_take && (tail_class_q == c[CLASS_W-1:0])) begin
+          nx_valid_q[c] <= 1'b1;
+          nx_pair_q[c]  <= 1'b0;
+          nx_row_q[c]   <= tail_row_q;
+          nx_len_q[c]   <= pkt_view_next_len[c*LEN_W+:LEN_W];
         end
 
         // learns
@@ -962,8 +1033,7 @@ module htm_drain_pkt (
         end
 
         // a kept frame behind an earlier dispatch becomes the next head once the class comes to its row
-        if (tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c] && !hd_moved_q[c] &&
-            (after_head_q[c] == tl_row_q[c]) && (hd_row_q[c] != tl_row_q[c])) begin
+        if (tl_move[c]) begin
           nx_valid_q[c] <= 1'b1;
           nx_pair_q[c] <= 1'b0;
           nx_row_q[c] <= tl_row_q[c];
