@@ -638,13 +638,73 @@ module htm_drain_pkt (
 
   // PICK TERMS
   // Every key is the class's round less the present one, then the class, and the smallest key is taken.
+  // The keys are compared in pairs side by side and the winner is picked one-hot, because a loop that keeps
+  // the lowest key so far becomes a chain through every class.
+  wire [NUM_CLASSES*RND_W-1:0] key_round;
+  wire [NUM_CLASSES*NUM_CLASSES-1:0] key_beats;  // [c*NUM_CLASSES+d]: class c comes before class d
+  reg [NUM_CLASSES-1:0] key_valid;
+  reg [NUM_CLASSES-1:0] key_win;
+  reg [DEF_W-1:0] head_sum[0:NUM_CLASSES-1];
+
+  genvar h;
+  generate
+    for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_key
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_key (
+          .add_a(hd_fin_q[g]),
+          .add_b(~rnd_q),
+          .add_cin(1'b1),
+          .add_sum(key_round[g*RND_W+:RND_W]),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+      assign key_beats[g*NUM_CLASSES+g] = 1'b1;
+      for (h = g + 1; h < NUM_CLASSES; h = h + 1) begin : g_pair
+        wire not_later;  // the key of class h is not below that of class g
+        /* verilator lint_off PINCONNECTEMPTY */
+        htm_drain_add #(
+            .WIDTH(RND_W)
+        ) u_cmp (
+            .add_a(key_round[h*RND_W+:RND_W]),
+            .add_b(~key_round[g*RND_W+:RND_W]),
+            .add_cin(1'b1),
+            .add_sum(),
+            .add_cout(not_later)
+        );
+        /* verilator lint_on PINCONNECTEMPTY */
+        assign key_beats[g*NUM_CLASSES+h] = not_later;
+        assign key_beats[h*NUM_CLASSES+g] = !not_later;
+      end
+    end
+  endgenerate
+
+  always @(*) begin : key_pick
+    reg others_clear;
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      key_valid[c] = pkt_any_q[c] && (qnt_q[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) &&
+          (c[CLASS_W-1:0] != pkt_class_q) && hd_valid_q[c] && hd_pair_q[c];
+      head_sum[c] = {{(DEF_W - LEN_W) {1'b0}}, hd_len_q[c]} + hd_left_q[c];
+    end
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      others_clear = 1'b1;
+      for (i = 0; i < NUM_CLASSES; i = i + 1) begin
+        if (key_valid[i] && !key_beats[c*NUM_CLASSES+i]) begin
+          others_clear = 1'b0;
+        end
+      end
+      key_win[c] = key_valid[c] && others_clear;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : pick_terms
-    reg [NUM_CLASSES-1:0] cand;
     reg all_known;
-    reg found;
-    reg [KEY_W-1:0] key;
     reg [KEY_W-1:0] low_key;
     reg [CLASS_W-1:0] low_class;
+    reg [ROW_W-1:0] low_row;
+    reg [RND_W-1:0] low_fin;
+    reg [DEF_W-1:0] low_sum;
     if (!rst_n) begin
       others_known_q <= 1'b0;
       best_valid_q <= 1'b0;
@@ -664,30 +724,30 @@ module htm_drain_pkt (
       next_sum_q <= {DEF_W{1'b0}};
     end else begin
       all_known = 1'b1;
-      found = 1'b0;
-      low_key = {KEY_W{1'b1}};
+      low_key = {KEY_W{1'b0}};
       low_class = {CLASS_W{1'b0}};
+      low_row = {ROW_W{1'b0}};
+      low_fin = {RND_W{1'b0}};
+      low_sum = {DEF_W{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        cand[c] = pkt_any_q[c] && (qnt_q[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) &&
-            (c[CLASS_W-1:0] != pkt_class_q);
-        if (cand[c] && !(hd_valid_q[c] && hd_pair_q[c])) begin
+        if (pkt_any_q[c] && (qnt_q[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) &&
+            (c[CLASS_W-1:0] != pkt_class_q) && !(hd_valid_q[c] && hd_pair_q[c])) begin
           all_known = 1'b0;
         end
-        key = {hd_fin_q[c] - rnd_q, c[CLASS_W-1:0]};
-        if (cand[c] && hd_valid_q[c] && hd_pair_q[c] && (!found || (key < low_key))) begin
-          found = 1'b1;
-          low_key = key;
-          low_class = c[CLASS_W-1:0];
-        end
+        // one-hot select
+        low_key = low_key | ({KEY_W{key_win[c]}} & {key_round[c*RND_W+:RND_W], c[CLASS_W-1:0]});
+        low_class = low_class | ({CLASS_W{key_win[c]}} & c[CLASS_W-1:0]);
+        low_row = low_row | ({ROW_W{key_win[c]}} & hd_row_q[c]);
+        low_fin = low_fin | ({RND_W{key_win[c]}} & hd_fin_q[c]);
+        low_sum = low_sum | ({DEF_W{key_win[c]}} & head_sum[c]);
       end
       others_known_q <= all_known;
-      best_valid_q <= found;
+      best_valid_q <= (key_valid != {NUM_CLASSES{1'b0}});
       best_key_q <= low_key;
       best_class_q <= low_class;
-      best_row_q <= hd_row_q[low_class];
-      best_fin_q <= hd_fin_q[low_class];
-      best_sum_q <= {{(DEF_W - LEN_W) {1'b0}}, hd_len_q[low_class]} + hd_left_q[low_class];
-
+      best_row_q <= low_row;
+      best_fin_q <= low_fin;
+      best_sum_q <= low_sum;
       self_cand_q <= pkt_any_q[pkt_class_q] && (cur_quantum != {QUANTUM_W{1'b0}});
       self_known_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q];
       self_key_q <= {hd_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
