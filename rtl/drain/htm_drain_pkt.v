@@ -116,6 +116,7 @@ module htm_drain_pkt (
   reg upd_valid_q;  // a dispatch
   reg upd_keep_q;  // the turn goes on after it
   reg upd_renew_q;
+  reg upd_skip_q;  // a lone class's known head sent with its own pair
   reg upd_miss_q;  // the head did not fit and ended the turn
   reg upd_drop_q;
   reg upd_known_q;  // the probe was of the class's known head
@@ -318,7 +319,8 @@ module htm_drain_pkt (
   // view of the same row. The wait is short and a lone VOQ would lose a whole probe otherwise.
   wire look_unready = pkt_elig[pkt_probe_voq] && (look_shifted ? !look_next_valid :
       (look_head_valid && !look_head_ready));
-  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready);
+  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready ||
+      (look_lone && lone_hold_q));
   wire look_go = look && !look_wait;
   wire look_valid = look_shifted ? look_next_valid : (look_head_valid && look_head_ready);
   wire [LEN_W-1:0] look_len = look_shifted ? look_next_len : look_head_len;
@@ -328,7 +330,12 @@ module htm_drain_pkt (
   // A class alone on the packet path starts its next turn at once, as the round would.
   wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
   wire look_renew = !look_fits && look_lone && look_renew_fits;
-  wire look_disp = look_go && !look_drop && (look_fits || look_renew);
+  // A class alone sends its known head at once when the head's round and the deficit left after it are
+  // known, since the rounds up to it take no time. While those are being worked out the look waits.
+  reg lone_skip_q;  // the probe is of the class's known head and its pair is known
+  reg lone_hold_q;  // the probe is of the class's known head and its pair is not known yet
+  wire look_skip = !look_fits && !look_renew && look_lone && lone_skip_q;
+  wire look_disp = look_go && !look_drop && (look_fits || look_renew || look_skip);
 
   // DEFICIT TERMS
   // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
@@ -435,7 +442,7 @@ module htm_drain_pkt (
   wire look_take = look_go && !look_drop;
   wire end_if_fits = (!look_keep || known_end) && !look_lone;
   wire end_if_short = !(look_lone && look_renew_fits);
-  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
+  wire look_end = look_take && (look_fits ? end_if_fits : (end_if_short && !look_skip));
   wire end_ahead = look_take && !look_lone && (twice_short_q || known_end) && (ahead_best || ahead_self);
 
   // The state of the last class is written a cycle after its look and reaches the registered terms a cycle
@@ -532,6 +539,10 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] touch_head;  // the head or the quanta change at this edge
   reg [NUM_CLASSES-1:0] touch_next;  // the next head changes at this edge
   reg [NUM_CLASSES-1:0] tl_move;  // a kept frame becomes the next head
+  reg [NUM_CLASSES-1:0] touch_rest;  // head changes other than the class's own look
+  reg [NUM_CLASSES-1:0] shift;  // the next head becomes the head
+  reg [NUM_CLASSES-1:0] relabel;
+  reg [NUM_CLASSES-1:0] shift_done;  // the divide of the next head ends as it moves up
   wire [NUM_CLASSES-1:0] job_head;
   wire [NUM_CLASSES-1:0] job_next;
   wire [NUM_CLASSES-1:0] job_quick;
@@ -812,10 +823,13 @@ module htm_drain_pkt (
         pkt_turn_q <= 1'b0;
       end
       if (upd_valid_q && upd_keep_q) begin
-        cur_def_q <= upd_deficit_q;
+        cur_def_q <= upd_skip_q ? hd_left_q[upd_class_q] : upd_deficit_q;
       end
       if (upd_renew_q) begin
         rnd_q <= rnd_q + 1'b1;
+      end
+      if (upd_skip_q) begin
+        rnd_q <= hd_fin_q[upd_class_q];
       end
       if (late_end_q) begin
         prb_valid_q <= 1'b0;
@@ -892,6 +906,20 @@ module htm_drain_pkt (
     end
   end
 
+  // LONE CLASS TERMS
+  wire probe_on_head = prb_valid_q && prb_known_q && pkt_turn_q && hd_valid_q[pkt_class_q] &&
+      (hd_row_q[pkt_class_q] == prb_row_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lone_skip_q <= 1'b0;
+      lone_hold_q <= 1'b0;
+    end else begin
+      lone_skip_q <= probe_on_head && hd_pair_q[pkt_class_q];
+      lone_hold_q <= probe_on_head && !hd_pair_q[pkt_class_q] && select_open;
+    end
+  end
+
   // LOOK RESULTS
   // The class's own state after a look is written a cycle late, so the look reaches a few flops and not
   // every class. The frame behind a dispatched head is kept as the next head when the class comes back to
@@ -901,6 +929,7 @@ module htm_drain_pkt (
       upd_valid_q <= 1'b0;
       upd_keep_q <= 1'b0;
       upd_renew_q <= 1'b0;
+      upd_skip_q <= 1'b0;
       upd_miss_q <= 1'b0;
       upd_drop_q <= 1'b0;
       upd_known_q <= 1'b0;
@@ -918,7 +947,8 @@ module htm_drain_pkt (
       upd_valid_q <= look_disp;
       upd_keep_q <= !look_end;
       upd_renew_q <= look_disp && look_renew;
-      upd_miss_q <= look_take && !look_fits && !look_renew;
+      upd_skip_q <= look_disp && look_skip;
+      upd_miss_q <= look_take && !look_fits && !look_renew && !look_skip;
       upd_drop_q <= look_go && look_drop;
       upd_known_q <= prb_known_q && nx_valid_q[pkt_class_q];
       upd_tail_q <= prb_known_q && nx_valid_q[pkt_class_q] && (cur_after_next_q == prb_row_q) &&
@@ -929,7 +959,7 @@ module htm_drain_pkt (
           (nx_row_q[pkt_class_q] != prb_row_q) && !look_shifted && !look_next_valid;
       upd_class_q <= pkt_class_q;
       upd_row_q <= prb_row_q;
-      upd_len_q <= (look_fits || look_renew) ? look_next_len : look_len;
+      upd_len_q <= (look_fits || look_renew || look_skip) ? look_next_len : look_len;
       upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
       upd_base_q <= look_deficit;
       upd_rnd_q <= rnd_q;
@@ -1001,10 +1031,13 @@ module htm_drain_pkt (
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       tl_move[c] = tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c] && !hd_moved_q[c] &&
           (after_head_q[c] == tl_row_q[c]) && (hd_row_q[c] != tl_row_q[c]);
-      touch_head[c] = heads_lost || (upd_valid_q && (upd_class_q == c[CLASS_W-1:0])) ||
-          (upd_miss_q && (upd_class_q == c[CLASS_W-1:0])) || (upd_drop_q && (upd_class_q == c[CLASS_W-1:0])) ||
-          (seen_head && (seen_class == c[CLASS_W-1:0])) || (!pkt_any_q[c]) ||
+      touch_rest[c] = heads_lost || (seen_head && (seen_class == c[CLASS_W-1:0])) || (!pkt_any_q[c]) ||
           (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) || (qnt_take && qnt_pend_q);
+      touch_head[c] = touch_rest[c] || ((upd_valid_q || upd_miss_q || upd_drop_q) && (upd_class_q == c[CLASS_W-1:0]));
+      shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && (upd_class_q == c[CLASS_W-1:0]);
+      // the divide of the next head goes on as that of the head when the head moves up
+      relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !touch_rest[c];
+      shift_done[c] = shift[c] && job_live_q[c] && job_next_q[c] && job_done[c] && !touch_rest[c];
       touch_next[c] = (seen_next && (seen_class == c[CLASS_W-1:0])) ||
           (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || tl_move[c] ||
           (tail_take && (tail_class_q == c[CLASS_W-1:0]));
@@ -1055,6 +1088,8 @@ module htm_drain_pkt (
         if (job_start[c]) begin
           job_live_q[c] <= 1'b1;
           job_next_q[c] <= job_next[c];
+        end else if (relabel[c]) begin
+          job_next_q[c] <= 1'b0;
         end else if (job_done[c] || touch_head[c] || (job_next_q[c] && touch_next[c])) begin
           job_live_q[c] <= 1'b0;
         end
@@ -1110,11 +1145,11 @@ module htm_drain_pkt (
             tl_len_q[c] <= upd_len_q;
             if (upd_known_q && !upd_renew_q) begin
               hd_valid_q[c] <= 1'b1;
-              hd_pair_q[c] <= nx_pair_q[c];
+              hd_pair_q[c] <= nx_pair_q[c] || shift_done[c];
               hd_row_q[c] <= nx_row_q[c];
               hd_len_q[c] <= nx_len_q[c];
-              hd_fin_q[c] <= nx_fin_q[c];
-              hd_left_q[c] <= nx_left_q[c];
+              hd_fin_q[c] <= shift_done[c] ? pair_fin[c] : nx_fin_q[c];
+              hd_left_q[c] <= shift_done[c] ? pair_left[c] : nx_left_q[c];
               hd_base_q[c] <= hd_left_q[c];
               hd_ref_q[c] <= hd_fin_q[c];
               nx_valid_q[c] <= upd_tail_q;
