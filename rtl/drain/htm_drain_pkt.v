@@ -548,10 +548,26 @@ module htm_drain_pkt (
   wire [NUM_CLASSES-1:0] job_quick;
   wire [NUM_CLASSES-1:0] job_start;
   wire [NUM_CLASSES-1:0] job_done;
-  wire [NUM_CLASSES*NEED_W-1:0] quick_need;
   wire [NUM_CLASSES*DEF_W-1:0] quick_left;
   wire [NUM_CLASSES*NEED_W-1:0] div_need;
   wire [NUM_CLASSES*DEF_W-1:0] div_left;
+
+  // The sums base + kQ - length for k = 0, 1 and 2 each go through a carry-save layer and a prefix adder, so
+  // their signs, which pick the round and the deficit left, are not behind a subtract and two compares.
+  localparam SUM_W = DEF_W + 2;
+  reg [NUM_CLASSES-1:0] start_here;  // the class's next turn is in the present round
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      start_here[c] = (pkt_turn_q && (pkt_class_q == c[CLASS_W-1:0])) || (c[CLASS_W-1:0] > pkt_class_q);
+    end
+  end
+
+  wire [NUM_CLASSES*RND_W-1:0] pair_fin_all;
+  reg [NUM_CLASSES-1:0] pair_head;
+  reg [NUM_CLASSES-1:0] pair_next;
+  reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
+  reg [RND_W-1:0] pair_fin[0:NUM_CLASSES-1];
 
   genvar g;
   generate
@@ -561,23 +577,76 @@ module htm_drain_pkt (
       wire next_job = hd_valid_q[g] && hd_pair_q[g] && nx_valid_q[g] && !nx_pair_q[g];
       wire [LEN_W-1:0] length = head_job ? hd_len_q[g] : nx_len_q[g];
       wire [DEF_W-1:0] base = head_job ? hd_base_q[g] : hd_left_q[g];
-      wire signed [OVER_W-1:0] over = $signed({{(OVER_W - LEN_W) {1'b0}}, length}) -
-          $signed({{(OVER_W - DEF_W) {1'b0}}, base});
-      wire over_none = over[OVER_W-1] || (over == {OVER_W{1'b0}});
-      wire over_one = $signed(over) <= $signed({{(OVER_W - QUANTUM_W) {1'b0}}, quantum});
-      wire over_two = $signed(over) <= $signed({{(OVER_W - QUANTUM_W - 1) {1'b0}}, quantum, 1'b0});
-      wire [DEF_W-1:0] over_low = over[DEF_W-1:0];
+      wire [OVER_W-1:0] over;
+
+      // base + kQ - length
+      wire [SUM_W-1:0] sum_base = {{(SUM_W - DEF_W) {1'b0}}, base};
+      wire [SUM_W-1:0] sum_len = ~{{(SUM_W - LEN_W) {1'b0}}, length};
+      wire [SUM_W-1:0] sum_one_q = {{(SUM_W - QUANTUM_W) {1'b0}}, quantum};
+      wire [SUM_W-1:0] sum_two_q = {{(SUM_W - QUANTUM_W - 1) {1'b0}}, quantum, 1'b0};
+      wire [SUM_W-1:0] save_one = sum_base ^ sum_len ^ sum_one_q;
+      wire [SUM_W-2:0] carry_one = (sum_base[SUM_W-2:0] & sum_len[SUM_W-2:0]) |
+          (sum_base[SUM_W-2:0] & sum_one_q[SUM_W-2:0]) | (sum_len[SUM_W-2:0] & sum_one_q[SUM_W-2:0]);
+      wire [SUM_W-1:0] save_two = sum_base ^ sum_len ^ sum_two_q;
+      wire [SUM_W-2:0] carry_two = (sum_base[SUM_W-2:0] & sum_len[SUM_W-2:0]) |
+          (sum_base[SUM_W-2:0] & sum_two_q[SUM_W-2:0]) | (sum_len[SUM_W-2:0] & sum_two_q[SUM_W-2:0]);
+      wire [SUM_W-1:0] left_zero;
+      wire [SUM_W-1:0] left_one;
+      wire [SUM_W-1:0] left_two;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(OVER_W)
+      ) u_over (
+          .add_a({{(OVER_W - LEN_W) {1'b0}}, length}),
+          .add_b(~{{(OVER_W - DEF_W) {1'b0}}, base}),
+          .add_cin(1'b1),
+          .add_sum(over),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(SUM_W)
+      ) u_left_zero (
+          .add_a(sum_base),
+          .add_b(sum_len),
+          .add_cin(1'b1),
+          .add_sum(left_zero),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(SUM_W)
+      ) u_left_one (
+          .add_a(save_one),
+          .add_b({carry_one, 1'b0}),
+          .add_cin(1'b1),
+          .add_sum(left_one),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(SUM_W)
+      ) u_left_two (
+          .add_a(save_two),
+          .add_b({carry_two, 1'b0}),
+          .add_cin(1'b1),
+          .add_sum(left_two),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      wire over_none = !left_zero[SUM_W-1];
+      wire over_one = !left_one[SUM_W-1];
+      wire over_two = !left_two[SUM_W-1];
 
       assign job_head[g] = head_job;
       assign job_next[g] = next_job;
       assign job_quick[g] = over_two;
       assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_head[g] &&
           (head_job || (next_job && !touch_next[g]));
-      assign quick_need[g*NEED_W+:NEED_W] = over_none ? {NEED_W{1'b0}} :
-          (over_one ? {{(NEED_W - 1) {1'b0}}, 1'b1} : {{(NEED_W - 2) {1'b0}}, 2'd2});
-      assign quick_left[g*DEF_W+:DEF_W] = over_none ? -over_low : (over_one ?
-          ({{(DEF_W - QUANTUM_W) {1'b0}}, quantum} - over_low) :
-          ({{(DEF_W - QUANTUM_W - 1) {1'b0}}, quantum, 1'b0} - over_low));
+      assign quick_left[g*DEF_W+:DEF_W] = over_none ? left_zero[DEF_W-1:0] :
+          (over_one ? left_one[DEF_W-1:0] : left_two[DEF_W-1:0]);
 
       htm_drain_need #(
           .OVER_W(OVER_W),
@@ -597,53 +666,80 @@ module htm_drain_pkt (
           .need_rounds (div_need[g*NEED_W+:NEED_W]),
           .need_left   (div_left[g*DEF_W+:DEF_W])
       );
+
+      // ROUND OF THE PAIR
+      // A head learned after its deficit's round is clamped to the class's next turn. Every candidate is
+      // clamped from flops and the signs above only pick one. The view reaches the write enables through the
+      // learns, never these adders.
+      wire is_next = job_live_q[g] ? job_next_q[g] : next_job;
+      wire [RND_W-1:0] start_round = start_here[g] ? rnd_q : (rnd_q + 1'b1);
+      wire [RND_W-1:0] from_round = is_next ? hd_fin_q[g] : hd_ref_q[g];
+      wire [RND_W-1:0] div_rounds = {{(RND_W - NEED_W) {1'b0}}, div_need[g*NEED_W+:NEED_W]};
+      wire [RND_W-1:0] div_save = from_round ^ div_rounds ^ ~start_round;
+      wire [RND_W-2:0] div_carry = (from_round[RND_W-2:0] & div_rounds[RND_W-2:0]) |
+          (from_round[RND_W-2:0] & ~start_round[RND_W-2:0]) | (div_rounds[RND_W-2:0] & ~start_round[RND_W-2:0]);
+      wire [RND_W-1:0] behind_by;  // from_round less start_round
+      wire [RND_W-1:0] div_round;
+      wire [RND_W-1:0] div_behind_by;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_behind (
+          .add_a(from_round),
+          .add_b(~start_round),
+          .add_cin(1'b1),
+          .add_sum(behind_by),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_div_round (
+          .add_a(from_round),
+          .add_b(div_rounds),
+          .add_cin(1'b0),
+          .add_sum(div_round),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_div_behind (
+          .add_a(div_save),
+          .add_b({div_carry, 1'b0}),
+          .add_cin(1'b1),
+          .add_sum(div_behind_by),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      wire clamp = !is_next;
+      wire behind_zero = behind_by[RND_W-1];
+      wire behind_one = behind_zero && (behind_by != {RND_W{1'b1}});
+      wire behind_two = behind_one && (behind_by != {{(RND_W - 1) {1'b1}}, 1'b0});
+      wire [RND_W-1:0] fin_zero = (clamp && behind_zero) ? start_round : from_round;
+      wire [RND_W-1:0] fin_one = (clamp && behind_one) ? start_round : (from_round + 1'b1);
+      wire [RND_W-1:0] fin_two = (clamp && behind_two) ? start_round :
+          (from_round + {{(RND_W - 2) {1'b0}}, 2'd2});
+      wire [RND_W-1:0] fin_div = (clamp && div_behind_by[RND_W-1]) ? start_round : div_round;
+      wire quick = (head_job || next_job) && !job_live_q[g] && over_two;
+
+      assign pair_fin_all[g*RND_W+:RND_W] = !quick ? fin_div :
+          (over_none ? fin_zero : (over_one ? fin_one : fin_two));
     end
   endgenerate
 
   // results written at this edge, from the quick path or the divider
-  // The round of a head learned after its deficit's round is clamped to the class's next turn. Every
-  // candidate round is clamped from flops, and the compares of the quick path only pick one, because the
-  // view reaches the write enables through the learns and must not reach the adders.
-  reg [NUM_CLASSES-1:0] pair_head;
-  reg [NUM_CLASSES-1:0] pair_next;
-  reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
-  reg [RND_W-1:0] pair_fin[0:NUM_CLASSES-1];
-
-  function [RND_W-1:0] round_clamp;
-    input [RND_W-1:0] round;
-    input [RND_W-1:0] start_round;
-    input clamp;
-    reg [RND_W-1:0] past;
-    begin
-      past = round - start_round;
-      round_clamp = (clamp && past[RND_W-1]) ? start_round : round;
-    end
-  endfunction
-
   always @(*) begin : pair_terms
     reg quick;
-    reg is_next;
-    reg [RND_W-1:0] start_round;
-    reg [RND_W-1:0] from_round;
-    reg [RND_W-1:0] quick_fin[0:2];
-    reg [RND_W-1:0] div_fin;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       quick = (job_head[c] || job_next[c]) && !job_live_q[c] && job_quick[c];
-      is_next = quick ? job_next[c] : job_next_q[c];
       pair_head[c] = !touch_head[c] && (quick ? job_head[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
       pair_next[c] = !touch_head[c] && !touch_next[c] &&
           (quick ? job_next[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
       pair_left[c] = quick ? quick_left[c*DEF_W+:DEF_W] : div_left[c*DEF_W+:DEF_W];
-      start_round = ((pkt_turn_q && (pkt_class_q == c[CLASS_W-1:0])) || (c[CLASS_W-1:0] > pkt_class_q)) ?
-          rnd_q : (rnd_q + 1'b1);
-      from_round = is_next ? hd_fin_q[c] : hd_ref_q[c];
-      quick_fin[0] = round_clamp(from_round, start_round, !is_next);
-      quick_fin[1] = round_clamp(from_round + 1'b1, start_round, !is_next);
-      quick_fin[2] = round_clamp(from_round + {{(RND_W - 2) {1'b0}}, 2'd2}, start_round, !is_next);
-      div_fin = round_clamp(from_round + {{(RND_W - NEED_W) {1'b0}}, div_need[c*NEED_W+:NEED_W]}, start_round,
-                            !is_next);
-      pair_fin[c] = !quick ? div_fin : (quick_need[c*NEED_W+:2] == 2'd0) ? quick_fin[0] :
-          ((quick_need[c*NEED_W+:2] == 2'd1) ? quick_fin[1] : quick_fin[2]);
+      pair_fin[c] = pair_fin_all[c*RND_W+:RND_W];
     end
   end
 
@@ -1047,16 +1143,57 @@ module htm_drain_pkt (
   // The frame behind a dispatched head that becomes the next head gets its pair at once when it needs at
   // most two quanta, so the turn after the next can already be picked from flops.
   wire [QUANTUM_W-1:0] tail_quantum = qnt_q[upd_class_q*QUANTUM_W+:QUANTUM_W];
-  wire signed [OVER_W-1:0] tail_over = $signed({{(OVER_W - LEN_W) {1'b0}}, upd_len_q}) -
-      $signed({{(OVER_W - DEF_W) {1'b0}}, nx_left_q[upd_class_q]});
-  wire tail_none = tail_over[OVER_W-1] || (tail_over == {OVER_W{1'b0}});
-  wire tail_one = $signed(tail_over) <= $signed({{(OVER_W - QUANTUM_W) {1'b0}}, tail_quantum});
-  wire tail_quick = $signed(tail_over) <= $signed({{(OVER_W - QUANTUM_W - 1) {1'b0}}, tail_quantum, 1'b0});
-  wire [RND_W-1:0] tail_need = tail_none ? {RND_W{1'b0}} : (tail_one ? {{(RND_W - 1) {1'b0}}, 1'b1} :
-      {{(RND_W - 2) {1'b0}}, 2'd2});
-  wire [DEF_W-1:0] tail_left = tail_none ? -tail_over[DEF_W-1:0] : (tail_one ?
-      ({{(DEF_W - QUANTUM_W) {1'b0}}, tail_quantum} - tail_over[DEF_W-1:0]) :
-      ({{(DEF_W - QUANTUM_W - 1) {1'b0}}, tail_quantum, 1'b0} - tail_over[DEF_W-1:0]));
+  wire [SUM_W-1:0] tail_base = {{(SUM_W - DEF_W) {1'b0}}, nx_left_q[upd_class_q]};
+  wire [SUM_W-1:0] tail_len = ~{{(SUM_W - LEN_W) {1'b0}}, upd_len_q};
+  wire [SUM_W-1:0] tail_one_q = {{(SUM_W - QUANTUM_W) {1'b0}}, tail_quantum};
+  wire [SUM_W-1:0] tail_two_q = {{(SUM_W - QUANTUM_W - 1) {1'b0}}, tail_quantum, 1'b0};
+  wire [SUM_W-1:0] tail_save_one = tail_base ^ tail_len ^ tail_one_q;
+  wire [SUM_W-2:0] tail_carry_one = (tail_base[SUM_W-2:0] & tail_len[SUM_W-2:0]) |
+      (tail_base[SUM_W-2:0] & tail_one_q[SUM_W-2:0]) | (tail_len[SUM_W-2:0] & tail_one_q[SUM_W-2:0]);
+  wire [SUM_W-1:0] tail_save_two = tail_base ^ tail_len ^ tail_two_q;
+  wire [SUM_W-2:0] tail_carry_two = (tail_base[SUM_W-2:0] & tail_len[SUM_W-2:0]) |
+      (tail_base[SUM_W-2:0] & tail_two_q[SUM_W-2:0]) | (tail_len[SUM_W-2:0] & tail_two_q[SUM_W-2:0]);
+  wire [SUM_W-1:0] tail_left_zero;
+  wire [SUM_W-1:0] tail_left_one;
+  wire [SUM_W-1:0] tail_left_two;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(SUM_W)
+  ) u_tail_zero (
+      .add_a(tail_base),
+      .add_b(tail_len),
+      .add_cin(1'b1),
+      .add_sum(tail_left_zero),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(SUM_W)
+  ) u_tail_one (
+      .add_a(tail_save_one),
+      .add_b({tail_carry_one, 1'b0}),
+      .add_cin(1'b1),
+      .add_sum(tail_left_one),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(SUM_W)
+  ) u_tail_two (
+      .add_a(tail_save_two),
+      .add_b({tail_carry_two, 1'b0}),
+      .add_cin(1'b1),
+      .add_sum(tail_left_two),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire tail_none = !tail_left_zero[SUM_W-1];
+  wire tail_one = !tail_left_one[SUM_W-1];
+  wire tail_quick = !tail_left_two[SUM_W-1];
+  wire [DEF_W-1:0] tail_left = tail_none ? tail_left_zero[DEF_W-1:0] :
+      (tail_one ? tail_left_one[DEF_W-1:0] : tail_left_two[DEF_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1156,7 +1293,8 @@ module htm_drain_pkt (
               nx_pair_q[c] <= tail_quick && nx_pair_q[c];
               nx_row_q[c] <= upd_row_q;
               nx_len_q[c] <= upd_len_q;
-              nx_fin_q[c] <= nx_fin_q[c] + tail_need;
+              nx_fin_q[c] <= tail_none ? nx_fin_q[c] :
+                  (nx_fin_q[c] + (tail_one ? {{(RND_W - 1) {1'b0}}, 1'b1} : {{(RND_W - 2) {1'b0}}, 2'd2}));
               nx_left_q[c] <= tail_left;
             end else begin
               hd_valid_q[c] <= 1'b0;
