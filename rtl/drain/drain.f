@@ -1,5 +1,6 @@
 rtl/drain/htm_drain_add.v
 rtl/drain/htm_drain_need.v
+rtl/drain/htm_drain_pkt_sums.v
 rtl/drain/htm_drain_wire.v
 rtl/drain/htm_drain_list.v
 rtl/drain/htm_drain_room.v

@@ -552,9 +552,6 @@ module htm_drain_pkt (
   wire [NUM_CLASSES*NEED_W-1:0] div_need;
   wire [NUM_CLASSES*DEF_W-1:0] div_left;
 
-  // The sums base + kQ - length for k = 0, 1 and 2 each go through a carry-save layer and a prefix adder, so
-  // their signs, which pick the round and the deficit left, are not behind a subtract and two compares.
-  localparam SUM_W = DEF_W + 2;
   reg [NUM_CLASSES-1:0] start_here;  // the class's next turn is in the present round
 
   always @(*) begin
@@ -575,78 +572,57 @@ module htm_drain_pkt (
       wire [QUANTUM_W-1:0] quantum = qnt_q[g*QUANTUM_W+:QUANTUM_W];
       wire head_job = hd_valid_q[g] && !hd_pair_q[g];
       wire next_job = hd_valid_q[g] && hd_pair_q[g] && nx_valid_q[g] && !nx_pair_q[g];
-      wire [LEN_W-1:0] length = head_job ? hd_len_q[g] : nx_len_q[g];
-      wire [DEF_W-1:0] base = head_job ? hd_base_q[g] : hd_left_q[g];
-      wire [OVER_W-1:0] over;
+      wire [OVER_W-1:0] head_over;
+      wire [OVER_W-1:0] next_over;
+      wire [2:0] head_reach;  // base + kQ reaches the length, k = 0, 1, 2
+      wire [2:0] next_reach;
+      wire [3*DEF_W-1:0] head_lefts;
+      wire [3*DEF_W-1:0] next_lefts;
 
-      // base + kQ - length
-      wire [SUM_W-1:0] sum_base = {{(SUM_W - DEF_W) {1'b0}}, base};
-      wire [SUM_W-1:0] sum_len = ~{{(SUM_W - LEN_W) {1'b0}}, length};
-      wire [SUM_W-1:0] sum_one_q = {{(SUM_W - QUANTUM_W) {1'b0}}, quantum};
-      wire [SUM_W-1:0] sum_two_q = {{(SUM_W - QUANTUM_W - 1) {1'b0}}, quantum, 1'b0};
-      wire [SUM_W-1:0] save_one = sum_base ^ sum_len ^ sum_one_q;
-      wire [SUM_W-2:0] carry_one = (sum_base[SUM_W-2:0] & sum_len[SUM_W-2:0]) |
-          (sum_base[SUM_W-2:0] & sum_one_q[SUM_W-2:0]) | (sum_len[SUM_W-2:0] & sum_one_q[SUM_W-2:0]);
-      wire [SUM_W-1:0] save_two = sum_base ^ sum_len ^ sum_two_q;
-      wire [SUM_W-2:0] carry_two = (sum_base[SUM_W-2:0] & sum_len[SUM_W-2:0]) |
-          (sum_base[SUM_W-2:0] & sum_two_q[SUM_W-2:0]) | (sum_len[SUM_W-2:0] & sum_two_q[SUM_W-2:0]);
-      wire [SUM_W-1:0] left_zero;
-      wire [SUM_W-1:0] left_one;
-      wire [SUM_W-1:0] left_two;
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      htm_drain_add #(
-          .WIDTH(OVER_W)
-      ) u_over (
-          .add_a({{(OVER_W - LEN_W) {1'b0}}, length}),
-          .add_b(~{{(OVER_W - DEF_W) {1'b0}}, base}),
-          .add_cin(1'b1),
-          .add_sum(over),
-          .add_cout()
+      // The sums are formed for the head and for the next head side by side and picked at the end, so
+      // the choice of job is not in front of the adders.
+      htm_drain_pkt_sums #(
+          .LEN_W(LEN_W),
+          .DEF_W(DEF_W),
+          .QUANTUM_W(QUANTUM_W),
+          .OVER_W(OVER_W)
+      ) u_head_sums (
+          .sums_length (hd_len_q[g]),
+          .sums_base   (hd_base_q[g]),
+          .sums_quantum(quantum),
+          .sums_over   (head_over),
+          .sums_reach  (head_reach),
+          .sums_lefts  (head_lefts)
       );
 
-      htm_drain_add #(
-          .WIDTH(SUM_W)
-      ) u_left_zero (
-          .add_a(sum_base),
-          .add_b(sum_len),
-          .add_cin(1'b1),
-          .add_sum(left_zero),
-          .add_cout()
+      htm_drain_pkt_sums #(
+          .LEN_W(LEN_W),
+          .DEF_W(DEF_W),
+          .QUANTUM_W(QUANTUM_W),
+          .OVER_W(OVER_W)
+      ) u_next_sums (
+          .sums_length (nx_len_q[g]),
+          .sums_base   (hd_left_q[g]),
+          .sums_quantum(quantum),
+          .sums_over   (next_over),
+          .sums_reach  (next_reach),
+          .sums_lefts  (next_lefts)
       );
 
-      htm_drain_add #(
-          .WIDTH(SUM_W)
-      ) u_left_one (
-          .add_a(save_one),
-          .add_b({carry_one, 1'b0}),
-          .add_cin(1'b1),
-          .add_sum(left_one),
-          .add_cout()
-      );
-
-      htm_drain_add #(
-          .WIDTH(SUM_W)
-      ) u_left_two (
-          .add_a(save_two),
-          .add_b({carry_two, 1'b0}),
-          .add_cin(1'b1),
-          .add_sum(left_two),
-          .add_cout()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-
-      wire over_none = !left_zero[SUM_W-1];
-      wire over_one = !left_one[SUM_W-1];
-      wire over_two = !left_two[SUM_W-1];
+      wire [OVER_W-1:0] over = head_job ? head_over : next_over;
+      wire [2:0] reach = head_job ? head_reach : next_reach;
+      wire [3*DEF_W-1:0] lefts = head_job ? head_lefts : next_lefts;
+      wire over_none = reach[0];
+      wire over_one = reach[1];
+      wire over_two = reach[2];
 
       assign job_head[g] = head_job;
       assign job_next[g] = next_job;
       assign job_quick[g] = over_two;
       assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_head[g] &&
           (head_job || (next_job && !touch_next[g]));
-      assign quick_left[g*DEF_W+:DEF_W] = over_none ? left_zero[DEF_W-1:0] :
-          (over_one ? left_one[DEF_W-1:0] : left_two[DEF_W-1:0]);
+      assign quick_left[g*DEF_W+:DEF_W] = over_none ? lefts[0+:DEF_W] :
+          (over_one ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
 
       htm_drain_need #(
           .OVER_W(OVER_W),
@@ -768,7 +744,7 @@ module htm_drain_pkt (
       );
       /* verilator lint_on PINCONNECTEMPTY */
       assign key_beats[g*NUM_CLASSES+g] = 1'b1;
-      for (h = g + 1; h < NUM_CLASSES; h = h + 1) begin : g_pair
+      for (h = g + 1; h < NUM_CLASSES; h = h + 1) begin : g_versus
         wire not_later;  // the key of class h is not below that of class g
         /* verilator lint_off PINCONNECTEMPTY */
         htm_drain_add #(
@@ -1143,57 +1119,32 @@ module htm_drain_pkt (
   // The frame behind a dispatched head that becomes the next head gets its pair at once when it needs at
   // most two quanta, so the turn after the next can already be picked from flops.
   wire [QUANTUM_W-1:0] tail_quantum = qnt_q[upd_class_q*QUANTUM_W+:QUANTUM_W];
-  wire [SUM_W-1:0] tail_base = {{(SUM_W - DEF_W) {1'b0}}, nx_left_q[upd_class_q]};
-  wire [SUM_W-1:0] tail_len = ~{{(SUM_W - LEN_W) {1'b0}}, upd_len_q};
-  wire [SUM_W-1:0] tail_one_q = {{(SUM_W - QUANTUM_W) {1'b0}}, tail_quantum};
-  wire [SUM_W-1:0] tail_two_q = {{(SUM_W - QUANTUM_W - 1) {1'b0}}, tail_quantum, 1'b0};
-  wire [SUM_W-1:0] tail_save_one = tail_base ^ tail_len ^ tail_one_q;
-  wire [SUM_W-2:0] tail_carry_one = (tail_base[SUM_W-2:0] & tail_len[SUM_W-2:0]) |
-      (tail_base[SUM_W-2:0] & tail_one_q[SUM_W-2:0]) | (tail_len[SUM_W-2:0] & tail_one_q[SUM_W-2:0]);
-  wire [SUM_W-1:0] tail_save_two = tail_base ^ tail_len ^ tail_two_q;
-  wire [SUM_W-2:0] tail_carry_two = (tail_base[SUM_W-2:0] & tail_len[SUM_W-2:0]) |
-      (tail_base[SUM_W-2:0] & tail_two_q[SUM_W-2:0]) | (tail_len[SUM_W-2:0] & tail_two_q[SUM_W-2:0]);
-  wire [SUM_W-1:0] tail_left_zero;
-  wire [SUM_W-1:0] tail_left_one;
-  wire [SUM_W-1:0] tail_left_two;
+  // The frame behind a head is never divided here, so its difference is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OVER_W-1:0] tail_over;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] tail_reach;
+  wire [3*DEF_W-1:0] tail_lefts;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  htm_drain_add #(
-      .WIDTH(SUM_W)
-  ) u_tail_zero (
-      .add_a(tail_base),
-      .add_b(tail_len),
-      .add_cin(1'b1),
-      .add_sum(tail_left_zero),
-      .add_cout()
+  htm_drain_pkt_sums #(
+      .LEN_W(LEN_W),
+      .DEF_W(DEF_W),
+      .QUANTUM_W(QUANTUM_W),
+      .OVER_W(OVER_W)
+  ) u_tail_sums (
+      .sums_length (upd_len_q),
+      .sums_base   (nx_left_q[upd_class_q]),
+      .sums_quantum(tail_quantum),
+      .sums_over   (tail_over),
+      .sums_reach  (tail_reach),
+      .sums_lefts  (tail_lefts)
   );
 
-  htm_drain_add #(
-      .WIDTH(SUM_W)
-  ) u_tail_one (
-      .add_a(tail_save_one),
-      .add_b({tail_carry_one, 1'b0}),
-      .add_cin(1'b1),
-      .add_sum(tail_left_one),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(SUM_W)
-  ) u_tail_two (
-      .add_a(tail_save_two),
-      .add_b({tail_carry_two, 1'b0}),
-      .add_cin(1'b1),
-      .add_sum(tail_left_two),
-      .add_cout()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  wire tail_none = !tail_left_zero[SUM_W-1];
-  wire tail_one = !tail_left_one[SUM_W-1];
-  wire tail_quick = !tail_left_two[SUM_W-1];
-  wire [DEF_W-1:0] tail_left = tail_none ? tail_left_zero[DEF_W-1:0] :
-      (tail_one ? tail_left_one[DEF_W-1:0] : tail_left_two[DEF_W-1:0]);
+  wire tail_none = tail_reach[0];
+  wire tail_one = tail_reach[1];
+  wire tail_quick = tail_reach[2];
+  wire [DEF_W-1:0] tail_left = tail_none ? tail_lefts[0+:DEF_W] :
+      (tail_one ? tail_lefts[DEF_W+:DEF_W] : tail_lefts[2*DEF_W+:DEF_W]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
