@@ -721,8 +721,10 @@ module htm_drain_pkt (
 
   // PICK TERMS
   // Every key is the class's round less the present one, then the class, and the smallest key is taken.
-  // The keys are compared in pairs side by side and the winner is picked one-hot, because a loop that keeps
-  // the lowest key so far becomes a chain through every class.
+  // The rounds are compared in pairs side by side and the winner is picked one-hot, because a loop that
+  // keeps the lowest key so far becomes a chain through every class. A pair compares the difference of its
+  // two rounds, which orders them as the keys do because every known round is within 2^15 of the present
+  // one, and keeps the present round off the compares.
   wire [NUM_CLASSES*RND_W-1:0] key_round;
   wire [NUM_CLASSES*NUM_CLASSES-1:0] key_beats;  // [c*NUM_CLASSES+d]: class c comes before class d
   reg [NUM_CLASSES-1:0] key_valid;
@@ -745,18 +747,19 @@ module htm_drain_pkt (
       /* verilator lint_on PINCONNECTEMPTY */
       assign key_beats[g*NUM_CLASSES+g] = 1'b1;
       for (h = g + 1; h < NUM_CLASSES; h = h + 1) begin : g_versus
-        wire not_later;  // the key of class h is not below that of class g
-        /* verilator lint_off PINCONNECTEMPTY */
+        wire [RND_W-1:0] apart;  // round of class h less that of class g
         htm_drain_add #(
             .WIDTH(RND_W)
         ) u_cmp (
-            .add_a(key_round[h*RND_W+:RND_W]),
-            .add_b(~key_round[g*RND_W+:RND_W]),
+            .add_a(hd_fin_q[h]),
+            .add_b(~hd_fin_q[g]),
             .add_cin(1'b1),
-            .add_sum(),
-            .add_cout(not_later)
+            .add_sum(apart),
+            /* verilator lint_off PINCONNECTEMPTY */
+            .add_cout()
+            /* verilator lint_on PINCONNECTEMPTY */
         );
-        /* verilator lint_on PINCONNECTEMPTY */
+        wire not_later = !apart[RND_W-1];  // the round of class h is not before that of class g
         assign key_beats[g*NUM_CLASSES+h] = not_later;
         assign key_beats[h*NUM_CLASSES+g] = !not_later;
       end
