@@ -124,6 +124,9 @@ module htm_drain_pkt (
   reg upd_one_q;  // the missed head needs one more quantum
   reg upd_behind_q;  // the view showed the frame behind the dispatched head
   reg upd_late_q;  // that frame is the class's next head but is not fetched yet
+  reg upd_next_paired_q;  // the class's next head had its pair at the look
+  reg [DEF_W-1:0] upd_next_left_q;
+  reg [QUANTUM_W-1:0] upd_quantum_q;
   reg [CLASS_W-1:0] upd_class_q;
   reg [ROW_W-1:0] upd_row_q;
   reg [LEN_W-1:0] upd_len_q;
@@ -549,6 +552,7 @@ module htm_drain_pkt (
   wire [NUM_CLASSES-1:0] job_start;
   wire [NUM_CLASSES-1:0] job_done;
   wire [NUM_CLASSES*DEF_W-1:0] quick_left;
+  wire [NUM_CLASSES*2-1:0] quick_reach;
   wire [NUM_CLASSES*NEED_W-1:0] div_need;
   wire [NUM_CLASSES*DEF_W-1:0] div_left;
 
@@ -612,8 +616,6 @@ module htm_drain_pkt (
       wire [OVER_W-1:0] over = head_job ? head_over : next_over;
       wire [2:0] reach = head_job ? head_reach : next_reach;
       wire [3*DEF_W-1:0] lefts = head_job ? head_lefts : next_lefts;
-      wire over_none = reach[0];
-      wire over_one = reach[1];
       wire over_two = reach[2];
 
       assign job_head[g] = head_job;
@@ -621,8 +623,9 @@ module htm_drain_pkt (
       assign job_quick[g] = over_two;
       assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_head[g] &&
           (head_job || (next_job && !touch_next[g]));
-      assign quick_left[g*DEF_W+:DEF_W] = over_none ? lefts[0+:DEF_W] :
-          (over_one ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
+      assign quick_reach[g*2+:2] = reach[1:0];
+      assign quick_left[g*DEF_W+:DEF_W] = reach[0] ? lefts[0+:DEF_W] :
+          (reach[1] ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
 
       htm_drain_need #(
           .OVER_W(OVER_W),
@@ -699,22 +702,52 @@ module htm_drain_pkt (
       wire [RND_W-1:0] fin_two = (clamp && behind_two) ? start_round :
           (from_round + {{(RND_W - 2) {1'b0}}, 2'd2});
       wire [RND_W-1:0] fin_div = (clamp && div_behind_by[RND_W-1]) ? start_round : div_round;
-      wire quick = (head_job || next_job) && !job_live_q[g] && over_two;
+      wire [1:0] took = took_reach_q[g*2+:2];
 
-      assign pair_fin_all[g*RND_W+:RND_W] = !quick ? fin_div :
-          (over_none ? fin_zero : (over_one ? fin_one : fin_two));
+      assign pair_fin_all[g*RND_W+:RND_W] = !took_quick[g] ? fin_div :
+          (took[0] ? fin_zero : (took[1] ? fin_one : fin_two));
     end
   endgenerate
 
+  // QUICK PAIRS
+  // A pair of two quanta or fewer is registered from the sums and written a cycle later, if the job is still
+  // the same and nothing touched it, because the sums and the writes of a pair do not fit in one cycle.
+  reg [NUM_CLASSES-1:0] took_valid_q;
+  reg [NUM_CLASSES-1:0] took_next_q;  // the job was of the next head
+  reg [NUM_CLASSES*2-1:0] took_reach_q;  // the deficit reaches the head with no quantum, with one
+  reg [DEF_W-1:0] took_left_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] took_quick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      took_valid_q <= {NUM_CLASSES{1'b0}};
+      took_next_q  <= {NUM_CLASSES{1'b0}};
+      took_reach_q <= {NUM_CLASSES * 2{1'b0}};
+    end else begin
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        took_valid_q[c] <= (job_head[c] || (job_next[c] && !touch_next[c])) && !job_live_q[c] &&
+            job_quick[c] && !touch_head[c];
+        took_next_q[c] <= job_next[c];
+        took_reach_q[c*2+:2] <= quick_reach[c*2+:2];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      took_left_q[c] <= quick_left[c*DEF_W+:DEF_W];
+    end
+  end
+
   // results written at this edge, from the quick path or the divider
   always @(*) begin : pair_terms
-    reg quick;
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      quick = (job_head[c] || job_next[c]) && !job_live_q[c] && job_quick[c];
-      pair_head[c] = !touch_head[c] && (quick ? job_head[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
+      took_quick[c] = took_valid_q[c] && !job_live_q[c] && (took_next_q[c] ? job_next[c] : job_head[c]);
+      pair_head[c] = !touch_head[c] &&
+          (took_quick[c] ? !took_next_q[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
       pair_next[c] = !touch_head[c] && !touch_next[c] &&
-          (quick ? job_next[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
-      pair_left[c] = quick ? quick_left[c*DEF_W+:DEF_W] : div_left[c*DEF_W+:DEF_W];
+          (took_quick[c] ? took_next_q[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
+      pair_left[c] = took_quick[c] ? took_left_q[c] : div_left[c*DEF_W+:DEF_W];
       pair_fin[c] = pair_fin_all[c*RND_W+:RND_W];
     end
   end
@@ -1012,6 +1045,9 @@ module htm_drain_pkt (
       upd_one_q <= 1'b0;
       upd_behind_q <= 1'b0;
       upd_late_q <= 1'b0;
+      upd_next_paired_q <= 1'b0;
+      upd_next_left_q <= {DEF_W{1'b0}};
+      upd_quantum_q <= {QUANTUM_W{1'b0}};
       upd_class_q <= {CLASS_W{1'b0}};
       upd_row_q <= {ROW_W{1'b0}};
       upd_len_q <= {LEN_W{1'b0}};
@@ -1033,6 +1069,9 @@ module htm_drain_pkt (
       upd_late_q <= prb_known_q && nx_valid_q[pkt_class_q] && (cur_after_next_q == prb_row_q) &&
           (nx_row_q[pkt_class_q] != prb_row_q) && !look_shifted && !look_next_valid;
       upd_class_q <= pkt_class_q;
+      upd_next_paired_q <= nx_pair_q[pkt_class_q];
+      upd_next_left_q <= nx_left_q[pkt_class_q];
+      upd_quantum_q <= cur_quantum;
       upd_row_q <= prb_row_q;
       upd_len_q <= (look_fits || look_renew || look_skip) ? look_next_len : look_len;
       upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
@@ -1120,8 +1159,8 @@ module htm_drain_pkt (
   end
 
   // The frame behind a dispatched head that becomes the next head gets its pair at once when it needs at
-  // most two quanta, so the turn after the next can already be picked from flops.
-  wire [QUANTUM_W-1:0] tail_quantum = qnt_q[upd_class_q*QUANTUM_W+:QUANTUM_W];
+  // most two quanta, so the turn after the next can already be picked from flops. Its sums start from the
+  // deficit and quantum registered at the look, which hold while the next head stays paired.
   // The frame behind a head is never divided here, so its difference is not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OVER_W-1:0] tail_over;
@@ -1136,8 +1175,8 @@ module htm_drain_pkt (
       .OVER_W(OVER_W)
   ) u_tail_sums (
       .sums_length (upd_len_q),
-      .sums_base   (nx_left_q[upd_class_q]),
-      .sums_quantum(tail_quantum),
+      .sums_base   (upd_next_left_q),
+      .sums_quantum(upd_quantum_q),
       .sums_over   (tail_over),
       .sums_reach  (tail_reach),
       .sums_lefts  (tail_lefts)
@@ -1244,7 +1283,7 @@ module htm_drain_pkt (
               hd_base_q[c] <= hd_left_q[c];
               hd_ref_q[c] <= hd_fin_q[c];
               nx_valid_q[c] <= upd_tail_q;
-              nx_pair_q[c] <= tail_quick && nx_pair_q[c];
+              nx_pair_q[c] <= tail_quick && nx_pair_q[c] && upd_next_paired_q;
               nx_row_q[c] <= upd_row_q;
               nx_len_q[c] <= upd_len_q;
               nx_fin_q[c] <= tail_none ? nx_fin_q[c] :
