@@ -543,6 +543,9 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] touch_next;  // the next head changes at this edge
   reg [NUM_CLASSES-1:0] tl_move;  // a kept frame becomes the next head
   reg [NUM_CLASSES-1:0] touch_rest;  // head changes other than the class's own look
+  reg [NUM_CLASSES-1:0] touch_kept;  // those not from a view
+  reg [NUM_CLASSES-1:0] touch_start;  // head changes that can meet a divide's start
+  reg [NUM_CLASSES-1:0] touch_next_kept;
   reg [NUM_CLASSES-1:0] shift;  // the next head becomes the head
   reg [NUM_CLASSES-1:0] relabel;
   reg [NUM_CLASSES-1:0] shift_done;  // the divide of the next head ends as it moves up
@@ -621,8 +624,10 @@ module htm_drain_pkt (
       assign job_head[g] = head_job;
       assign job_next[g] = next_job;
       assign job_quick[g] = over_two;
-      assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_head[g] &&
-          (head_job || (next_job && !touch_next[g]));
+      // A learn or a late frame only writes a head that is not known, which no divide is for, so the view
+      // stays off the divider's start.
+      assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_start[g] &&
+          (head_job || (next_job && !touch_next_kept[g]));
       assign quick_reach[g*2+:2] = reach[1:0];
       assign quick_left[g*DEF_W+:DEF_W] = reach[0] ? lefts[0+:DEF_W] :
           (reach[1] ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
@@ -1145,15 +1150,18 @@ module htm_drain_pkt (
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       tl_move[c] = tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c] && !hd_moved_q[c] &&
           (after_head_q[c] == tl_row_q[c]) && (hd_row_q[c] != tl_row_q[c]);
-      touch_rest[c] = heads_lost || (seen_head && (seen_class == c[CLASS_W-1:0])) || (!pkt_any_q[c]) ||
-          (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) || (qnt_take && qnt_pend_q);
-      touch_head[c] = touch_rest[c] || ((upd_valid_q || upd_miss_q || upd_drop_q) && (upd_class_q == c[CLASS_W-1:0]));
+      touch_kept[c] = heads_lost || (!pkt_any_q[c]) || (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) ||
+          (qnt_take && qnt_pend_q);
+      touch_rest[c] = touch_kept[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
+      touch_start[c] = touch_kept[c] ||
+          ((upd_valid_q || upd_miss_q || upd_drop_q) && (upd_class_q == c[CLASS_W-1:0]));
+      touch_head[c] = touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
       shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && (upd_class_q == c[CLASS_W-1:0]);
       // the divide of the next head goes on as that of the head when the head moves up
       relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !touch_rest[c];
       shift_done[c] = shift[c] && job_live_q[c] && job_next_q[c] && job_done[c] && !touch_rest[c];
-      touch_next[c] = (seen_next && (seen_class == c[CLASS_W-1:0])) ||
-          (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || tl_move[c] ||
+      touch_next_kept[c] = (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || tl_move[c];
+      touch_next[c] = touch_next_kept[c] || (seen_next && (seen_class == c[CLASS_W-1:0])) ||
           (tail_take && (tail_class_q == c[CLASS_W-1:0]));
     end
   end
