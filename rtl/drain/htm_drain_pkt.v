@@ -549,7 +549,6 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] shift;  // the next head becomes the head
   reg [NUM_CLASSES-1:0] relabel;
   reg [NUM_CLASSES-1:0] shift_done;  // the divide of the next head ends as it moves up
-  wire [NUM_CLASSES-1:0] job_head;
   wire [NUM_CLASSES-1:0] job_next;
   wire [NUM_CLASSES-1:0] job_quick;
   wire [NUM_CLASSES-1:0] job_start;
@@ -621,13 +620,12 @@ module htm_drain_pkt (
       wire [3*DEF_W-1:0] lefts = head_job ? head_lefts : next_lefts;
       wire over_two = reach[2];
 
-      assign job_head[g] = head_job;
       assign job_next[g] = next_job;
       assign job_quick[g] = over_two;
       // A learn or a late frame only writes a head that is not known, which no divide is for, so the view
-      // stays off the divider's start.
-      assign job_start[g] = !job_live_q[g] && !job_quick[g] && !touch_start[g] &&
-          (head_job || (next_job && !touch_next_kept[g]));
+      // stays off the divider's start. The divide starts for a quick pair too, and the quick pair stops it
+      // a cycle later, so the sums stay off the start as well.
+      assign job_start[g] = !job_live_q[g] && !touch_start[g] && (head_job || (next_job && !touch_next_kept[g]));
       assign quick_reach[g*2+:2] = reach[1:0];
       assign quick_left[g*DEF_W+:DEF_W] = reach[0] ? lefts[0+:DEF_W] :
           (reach[1] ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
@@ -715,10 +713,9 @@ module htm_drain_pkt (
   endgenerate
 
   // QUICK PAIRS
-  // A pair of two quanta or fewer is registered from the sums and written a cycle later, if the job is still
-  // the same and nothing touched it, because the sums and the writes of a pair do not fit in one cycle.
+  // A pair of two quanta or fewer is registered from the sums and written a cycle later while its divide is
+  // still live, because the sums and the writes of a pair do not fit in one cycle.
   reg [NUM_CLASSES-1:0] took_valid_q;
-  reg [NUM_CLASSES-1:0] took_next_q;  // the job was of the next head
   reg [NUM_CLASSES*2-1:0] took_reach_q;  // the deficit reaches the head with no quantum, with one
   reg [DEF_W-1:0] took_left_q[0:NUM_CLASSES-1];
   reg [NUM_CLASSES-1:0] took_quick;
@@ -726,13 +723,10 @@ module htm_drain_pkt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       took_valid_q <= {NUM_CLASSES{1'b0}};
-      took_next_q  <= {NUM_CLASSES{1'b0}};
       took_reach_q <= {NUM_CLASSES * 2{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        took_valid_q[c] <= (job_head[c] || (job_next[c] && !touch_next[c])) && !job_live_q[c] &&
-            job_quick[c] && !touch_head[c];
-        took_next_q[c] <= job_next[c];
+        took_valid_q[c] <= job_start[c] && job_quick[c];
         took_reach_q[c*2+:2] <= quick_reach[c*2+:2];
       end
     end
@@ -747,11 +741,10 @@ module htm_drain_pkt (
   // results written at this edge, from the quick path or the divider
   always @(*) begin : pair_terms
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      took_quick[c] = took_valid_q[c] && !job_live_q[c] && (took_next_q[c] ? job_next[c] : job_head[c]);
-      pair_head[c] = !touch_head[c] &&
-          (took_quick[c] ? !took_next_q[c] : (job_live_q[c] && job_done[c] && !job_next_q[c]));
-      pair_next[c] = !touch_head[c] && !touch_next[c] &&
-          (took_quick[c] ? took_next_q[c] : (job_live_q[c] && job_done[c] && job_next_q[c]));
+      took_quick[c] = took_valid_q[c] && job_live_q[c];
+      pair_head[c] = !touch_head[c] && job_live_q[c] && (took_quick[c] || job_done[c]) && !job_next_q[c];
+      pair_next[c] = !touch_head[c] && !touch_next[c] && job_live_q[c] && (took_quick[c] || job_done[c]) &&
+          job_next_q[c];
       pair_left[c] = took_quick[c] ? took_left_q[c] : div_left[c*DEF_W+:DEF_W];
       pair_fin[c] = pair_fin_all[c*RND_W+:RND_W];
     end
@@ -1158,8 +1151,9 @@ module htm_drain_pkt (
       touch_head[c] = touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
       shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && (upd_class_q == c[CLASS_W-1:0]);
       // the divide of the next head goes on as that of the head when the head moves up
-      relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !touch_rest[c];
-      shift_done[c] = shift[c] && job_live_q[c] && job_next_q[c] && job_done[c] && !touch_rest[c];
+      relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !took_quick[c] && !touch_rest[c];
+      shift_done[c] = shift[c] && job_live_q[c] && job_next_q[c] && (job_done[c] || took_quick[c]) &&
+          !touch_rest[c];
       touch_next_kept[c] = (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || tl_move[c];
       touch_next[c] = touch_next_kept[c] || (seen_next && (seen_class == c[CLASS_W-1:0])) ||
           (tail_take && (tail_class_q == c[CLASS_W-1:0]));
@@ -1228,7 +1222,7 @@ module htm_drain_pkt (
           job_next_q[c] <= job_next[c];
         end else if (relabel[c]) begin
           job_next_q[c] <= 1'b0;
-        end else if (job_done[c] || touch_head[c] || (job_next_q[c] && touch_next[c])) begin
+        end else if (job_done[c] || took_quick[c] || touch_head[c] || (job_next_q[c] && touch_next[c])) begin
           job_live_q[c] <= 1'b0;
         end
         if (pair_head[c]) begin
