@@ -2395,8 +2395,10 @@ module tb;
 
   // Classes 1 and 2 of two rows on the packet path with quanta below the frame size, so most rounds send
   // nothing. While both classes hold frames the first beats keep line rate, one frame every
-  // (len + 20) x 8 / 100 ns. The window ends once either class has few frames left.
-  task automatic pkt_rounds_phase(int quantum_1, int quantum_2, int len);
+  // (len + 20) x 8 / 100 ns. The window ends once either class has few frames left. With a quantum of
+  // zero for class 2, class 1 is alone, and an unchecked case is only printed.
+  task automatic pkt_rounds_phase(int quantum_1, int quantum_2, int len, bit checked = 1'b1);
+    int voqs;
     longint c0;
     longint s0;
     longint window;
@@ -2415,14 +2417,15 @@ module tb;
     for (int k = 0; k < 200; k++) begin
       for (int r = 20; r < 22; r++) begin
         add_frame(r, 1, len);
-        add_frame(r, 2, len);
+        if (quantum_2 > 0) add_frame(r, 2, len);
       end
     end
+    voqs = (quantum_2 > 0) ? 4 : 2;
     csr_starve_ns[1*NS_W+:NS_W] = 300;
     csr_starve_ns[2*NS_W+:NS_W] = 300;
     phase("starvation", 4100);
-    for (int k = 0; k < 4000 && starved_seen < 4; k++) run_cycles(1);
-    if (starved_seen < 4) fail($sformatf("%0d of 4 VOQs moved to the packet path", starved_seen));
+    for (int k = 0; k < 4000 && starved_seen < voqs; k++) run_cycles(1);
+    if (starved_seen < voqs) fail($sformatf("%0d of %0d VOQs moved to the packet path", starved_seen, voqs));
     phase("rounds window", 9000);
     run_cycles(100);
     c0 = cycle;
@@ -2431,16 +2434,16 @@ module tb;
       run_cycles(1);
       left_1 = voq_q[20*NUM_CLASSES+1].size() + voq_q[21*NUM_CLASSES+1].size();
       left_2 = voq_q[20*NUM_CLASSES+2].size() + voq_q[21*NUM_CLASSES+2].size();
-    end while (left_1 > 2 * DISP_MAX && left_2 > 2 * DISP_MAX && cycle < c0 + 8000);
+    end while (left_1 > 2 * DISP_MAX && (left_2 > 2 * DISP_MAX || quantum_2 == 0) && cycle < c0 + 8000);
     window = cycle - c0;
     starts = start_count[PKT_OUTPUT] - s0;
     line_ns = real'(len + 20) * 8.0 / 100.0;
     rate = 100.0 * real'(starts) * line_ns / real'(tb_at(window));
-    $display("  packet_rounds: quanta %0d and %0d, %0d-byte frames, %0d starts in %0d cycles, %.1f%% of line rate",
-             quantum_1, quantum_2, len, starts, window, rate);
+    $display("  packet_rounds: quanta %0d and %0d, %0d-byte frames, %0d starts in %0d cycles, %.1f%% of line rate%s",
+             quantum_1, quantum_2, len, starts, window, rate, checked ? "" : " (not checked)");
     if (window < 200) fail($sformatf("quanta %0d and %0d: window of %0d cycles", quantum_1, quantum_2, window));
     // one frame of slack for the ends of the window
-    if (real'(starts + 1) * line_ns < real'(tb_at(window)))
+    if (checked && real'(starts + 1) * line_ns < real'(tb_at(window)))
       fail($sformatf(
            "quanta %0d and %0d, %0d-byte frames: %0d starts in %0d ns, below line rate",
            quantum_1,
@@ -2466,6 +2469,10 @@ module tb;
     pkt_rounds_phase(40, 59, 64);
     errors += scen_errors;
     pkt_rounds_phase(57, 54, 64);
+    errors += scen_errors;
+    pkt_rounds_phase(66, 0, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(20, 0, 64, 1'b0);
     scen_errors += errors;
     finish_scenario();
   endtask
