@@ -322,6 +322,12 @@ module htm_drain_pkt (
   // view of the same row. The wait is short and a lone VOQ would lose a whole probe otherwise.
   wire look_unready = pkt_elig[pkt_probe_voq] && (look_shifted ? !look_next_valid :
       (look_head_valid && !look_head_ready));
+  // A class alone on the packet path starts its next turn at once, as the round would.
+  wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
+  // A class alone sends its known head at once when the head's round and the deficit left after it are
+  // known, since the rounds up to it take no time. While those are being worked out the look waits.
+  reg lone_skip_q;  // the probe is of the class's known head and its pair is known
+  reg lone_hold_q;  // the probe is of the class's known head and its pair is not known yet
   wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready ||
       (look_lone && lone_hold_q));
   wire look_go = look && !look_wait;
@@ -330,13 +336,7 @@ module htm_drain_pkt (
   wire look_drop = pkt_hb_close || !pkt_elig[pkt_probe_voq] || !look_valid;
   wire look_fits;  // the deficit reaches the length
   wire look_renew_fits;  // the deficit plus a quantum reaches it
-  // A class alone on the packet path starts its next turn at once, as the round would.
-  wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
   wire look_renew = !look_fits && look_lone && look_renew_fits;
-  // A class alone sends its known head at once when the head's round and the deficit left after it are
-  // known, since the rounds up to it take no time. While those are being worked out the look waits.
-  reg lone_skip_q;  // the probe is of the class's known head and its pair is known
-  reg lone_hold_q;  // the probe is of the class's known head and its pair is not known yet
   wire look_skip = !look_fits && !look_renew && look_lone && lone_skip_q;
   wire look_disp = look_go && !look_drop && (look_fits || look_renew || look_skip);
 
@@ -544,7 +544,9 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] tl_move;  // a kept frame becomes the next head
   reg [NUM_CLASSES-1:0] touch_rest;  // head changes other than the class's own look
   reg [NUM_CLASSES-1:0] touch_kept;  // those not from a view
-  reg [NUM_CLASSES-1:0] touch_start;  // head changes that can meet a divide's start
+  reg [NUM_CLASSES-1:0] touch_start;  // head changes from flops, which hold a divide's start
+  reg [NUM_CLASSES-1:0] start_void;  // the others, which stop it a cycle later
+  reg [NUM_CLASSES-1:0] job_void_q;
   reg [NUM_CLASSES-1:0] touch_next_kept;
   reg [NUM_CLASSES-1:0] shift;  // the next head becomes the head
   reg [NUM_CLASSES-1:0] relabel;
@@ -567,6 +569,10 @@ module htm_drain_pkt (
   end
 
   wire [NUM_CLASSES*RND_W-1:0] pair_fin_all;
+  reg [NUM_CLASSES-1:0] took_valid_q;
+  reg [NUM_CLASSES*2-1:0] took_reach_q;  // the deficit reaches the head with no quantum, with one
+  reg [DEF_W-1:0] took_left_q[0:NUM_CLASSES-1];
+  reg [NUM_CLASSES-1:0] took_quick;  // a registered quick pair is written now
   reg [NUM_CLASSES-1:0] pair_head;
   reg [NUM_CLASSES-1:0] pair_next;
   reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
@@ -622,10 +628,11 @@ module htm_drain_pkt (
 
       assign job_next[g] = next_job;
       assign job_quick[g] = over_two;
-      // A learn or a late frame only writes a head that is not known, which no divide is for, so the view
-      // stays off the divider's start. The divide starts for a quick pair too, and the quick pair stops it
-      // a cycle later, so the sums stay off the start as well.
-      assign job_start[g] = !job_live_q[g] && !touch_start[g] && (head_job || (next_job && !touch_next_kept[g]));
+      // A learn or a late frame only writes a head that is not known, which no divide is for. A head that
+      // leaves or is lost stops its divide a cycle after the start. The divide starts for a quick pair
+      // too, and the quick pair stops it a cycle later. The view, the eligible rows and the sums thus stay
+      // off the divider's load enables.
+      assign job_start[g] = !job_live_q[g] && !touch_start[g] && (head_job || next_job);
       assign quick_reach[g*2+:2] = reach[1:0];
       assign quick_left[g*DEF_W+:DEF_W] = reach[0] ? lefts[0+:DEF_W] :
           (reach[1] ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
@@ -715,18 +722,16 @@ module htm_drain_pkt (
   // QUICK PAIRS
   // A pair of two quanta or fewer is registered from the sums and written a cycle later while its divide is
   // still live, because the sums and the writes of a pair do not fit in one cycle.
-  reg [NUM_CLASSES-1:0] took_valid_q;
-  reg [NUM_CLASSES*2-1:0] took_reach_q;  // the deficit reaches the head with no quantum, with one
-  reg [DEF_W-1:0] took_left_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES-1:0] took_quick;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       took_valid_q <= {NUM_CLASSES{1'b0}};
+      job_void_q <= {NUM_CLASSES{1'b0}};
       took_reach_q <= {NUM_CLASSES * 2{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        took_valid_q[c] <= job_start[c] && job_quick[c];
+        took_valid_q[c] <= job_start[c] && job_quick[c] && !start_void[c];
+        job_void_q[c] <= job_start[c] && start_void[c];
         took_reach_q[c*2+:2] <= quick_reach[c*2+:2];
       end
     end
@@ -1146,17 +1151,19 @@ module htm_drain_pkt (
       touch_kept[c] = heads_lost || (!pkt_any_q[c]) || (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) ||
           (qnt_take && qnt_pend_q);
       touch_rest[c] = touch_kept[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
-      touch_start[c] = touch_kept[c] ||
+      touch_start[c] = (!pkt_any_q[c]) || (qnt_take && qnt_pend_q) ||
           ((upd_valid_q || upd_miss_q || upd_drop_q) && (upd_class_q == c[CLASS_W-1:0]));
-      touch_head[c] = touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
+      touch_head[c] = touch_kept[c] || touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
       shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && (upd_class_q == c[CLASS_W-1:0]);
       // the divide of the next head goes on as that of the head when the head moves up
-      relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !took_quick[c] && !touch_rest[c];
+      relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !took_quick[c] &&
+          !job_void_q[c] && !touch_rest[c];
       shift_done[c] = shift[c] && job_live_q[c] && job_next_q[c] && (job_done[c] || took_quick[c]) &&
           !touch_rest[c];
       touch_next_kept[c] = (nx_valid_q[c] && !pkt_elig[{nx_row_q[c], c[CLASS_W-1:0]}]) || tl_move[c];
       touch_next[c] = touch_next_kept[c] || (seen_next && (seen_class == c[CLASS_W-1:0])) ||
           (tail_take && (tail_class_q == c[CLASS_W-1:0]));
+      start_void[c] = touch_kept[c] || (job_next[c] && touch_next_kept[c]);
     end
   end
 
@@ -1222,7 +1229,8 @@ module htm_drain_pkt (
           job_next_q[c] <= job_next[c];
         end else if (relabel[c]) begin
           job_next_q[c] <= 1'b0;
-        end else if (job_done[c] || took_quick[c] || touch_head[c] || (job_next_q[c] && touch_next[c])) begin
+        end else if (job_done[c] || took_quick[c] || job_void_q[c] || touch_head[c] ||
+                     (job_next_q[c] && touch_next[c])) begin
           job_live_q[c] <= 1'b0;
         end
         if (pair_head[c]) begin
