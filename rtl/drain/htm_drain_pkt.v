@@ -338,7 +338,8 @@ module htm_drain_pkt (
   wire look_renew_fits;  // the deficit plus a quantum reaches it
   wire look_renew = !look_fits && look_lone && look_renew_fits;
   wire look_skip = !look_fits && !look_renew && look_lone && lone_skip_q;
-  wire look_disp = look_go && !look_drop && (look_fits || look_renew || look_skip);
+  wire look_send = look_fits || (look_lone && (look_renew_fits || lone_skip_q));  // any of the three
+  wire look_disp = look_go && !look_drop && look_send;
 
   // DEFICIT TERMS
   // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
@@ -1076,7 +1077,7 @@ module htm_drain_pkt (
       upd_next_left_q <= nx_left_q[pkt_class_q];
       upd_quantum_q <= cur_quantum;
       upd_row_q <= prb_row_q;
-      upd_len_q <= (look_fits || look_renew || look_skip) ? look_next_len : look_len;
+      upd_len_q <= look_send ? look_next_len : look_len;
       upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
       upd_base_q <= look_deficit;
       upd_rnd_q <= rnd_q;
