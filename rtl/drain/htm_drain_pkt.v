@@ -357,15 +357,23 @@ module htm_drain_pkt (
     renew_high_less_q <= look_renew_sum[DEF_W-1:LEN_W] - 1'b1;
   end
 
+  localparam [DEF_W:0] MIN_BYTES = MIN_FRAME;
+  wire [DEF_W:0] look_min_less = {1'b0, look_deficit} - MIN_BYTES;
+  reg [DEF_W-1:0] min_less_q;
+  reg min_short_q;  // the deficit is below a minimum frame
+
+  always @(posedge clk) begin
+    min_less_q  <= look_min_less[DEF_W-1:0];
+    min_short_q <= look_min_less[DEF_W];
+  end
+
   wire [HIGH_W-1:0] fit_high = look_deficit[DEF_W-1:LEN_W];
   wire [HIGH_W-1:0] renew_high = pkt_renew_q[DEF_W-1:LEN_W];
   wire [LEN_W-1:0] fit_low;
   wire [LEN_W-1:0] renew_low;
-  wire fit_low_reach;  // no borrow out of the low bits
-  wire renew_low_reach;
 
-  // The low subtracts are prefix adders, because the fits and the borrows into the high bits steer the whole
-  // look and a written subtract becomes a ripple chain.
+  // The low subtracts are prefix adders, because a written subtract becomes a ripple chain. These give the
+  // deficit left, and the borrows come from the compares per class below.
   htm_drain_add #(
       .WIDTH(LEN_W)
   ) u_fit_low (
@@ -373,7 +381,9 @@ module htm_drain_pkt (
       .add_b(~look_len),
       .add_cin(1'b1),
       .add_sum(fit_low),
-      .add_cout(fit_low_reach)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   htm_drain_add #(
@@ -383,8 +393,69 @@ module htm_drain_pkt (
       .add_b(~look_len),
       .add_cin(1'b1),
       .add_sum(renew_low),
-      .add_cout(renew_low_reach)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .add_cout()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // Every class's lengths in the view are compared side by side, and the class of the turn then picks one
+  // borrow, so the select of the view by class is not in front of the compares that steer the look.
+  reg [NUM_CLASSES-1:0] class_fit_reach;  // no borrow out of the low bits
+  reg [NUM_CLASSES-1:0] class_renew_reach;
+  reg [NUM_CLASSES-1:0] class_min_reach;
+
+  genvar v;
+  generate
+    for (v = 0; v < NUM_CLASSES; v = v + 1) begin : g_view_fit
+      wire [LEN_W-1:0] length = look_shifted ? pkt_view_next_len[v*LEN_W+:LEN_W] :
+          pkt_view_head_len[v*LEN_W+:LEN_W];
+      wire fit_reach;
+      wire renew_reach;
+      wire min_reach;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(LEN_W)
+      ) u_fit (
+          .add_a(look_deficit[LEN_W-1:0]),
+          .add_b(~length),
+          .add_cin(1'b1),
+          .add_sum(),
+          .add_cout(fit_reach)
+      );
+
+      htm_drain_add #(
+          .WIDTH(LEN_W)
+      ) u_renew (
+          .add_a(pkt_renew_q[LEN_W-1:0]),
+          .add_b(~length),
+          .add_cin(1'b1),
+          .add_sum(),
+          .add_cout(renew_reach)
+      );
+
+      htm_drain_add #(
+          .WIDTH(LEN_W)
+      ) u_min (
+          .add_a(min_less_q[LEN_W-1:0]),
+          .add_b(~length),
+          .add_cin(1'b1),
+          .add_sum(),
+          .add_cout(min_reach)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      always @(*) begin
+        class_fit_reach[v] = fit_reach;
+        class_renew_reach[v] = renew_reach;
+        class_min_reach[v] = min_reach;
+      end
+    end
+  endgenerate
+
+  wire fit_low_reach = class_fit_reach[pkt_class_q];
+  wire renew_low_reach = class_renew_reach[pkt_class_q];
+  wire min_low_reach = class_min_reach[pkt_class_q];
 
   wire [DEF_W-1:0] look_def_after_fit = {fit_low_reach ? fit_high : def_high_less_q, fit_low};
   wire [DEF_W-1:0] look_def_after_renew = {
@@ -398,30 +469,6 @@ module htm_drain_pkt (
   // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
   // frame can fit after it and a probe to find that out would cost a whole look. The compare is split
   // like the deficit, with the deficit less a minimum frame registered ahead of the look.
-  localparam [DEF_W:0] MIN_BYTES = MIN_FRAME;
-  wire [DEF_W:0] look_min_less = {1'b0, look_deficit} - MIN_BYTES;
-  reg [DEF_W-1:0] min_less_q;
-  reg min_short_q;  // the deficit is below a minimum frame
-
-  always @(posedge clk) begin
-    min_less_q  <= look_min_less[DEF_W-1:0];
-    min_short_q <= look_min_less[DEF_W];
-  end
-
-  wire min_low_reach;
-
-  htm_drain_add #(
-      .WIDTH(LEN_W)
-  ) u_min_low (
-      .add_a(min_less_q[LEN_W-1:0]),
-      .add_b(~look_len),
-      .add_cin(1'b1),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .add_sum(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .add_cout(min_low_reach)
-  );
-
   wire look_keep = !min_short_q && ((min_less_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || min_low_reach);
 
   // Below two minimum frames every head ends the turn, whether it fits or not, so the turn end is known
@@ -445,8 +492,8 @@ module htm_drain_pkt (
   wire ahead_self = others_known_q && known_end && (!best_valid_q || (next_key_q < best_key_q));
   wire look_take = look_go && !look_drop;
   wire end_if_fits = (!look_keep || known_end) && !look_lone;
-  wire end_if_short = !(look_lone && look_renew_fits);
-  wire look_end = look_take && (look_fits ? end_if_fits : (end_if_short && !look_skip));
+  wire end_if_short = !(look_lone && (look_renew_fits || lone_skip_q));  // a lone class sends it anyway
+  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
   wire end_ahead = look_take && !look_lone && (twice_short_q || known_end) && (ahead_best || ahead_self);
 
   // The state of the last class is written a cycle after its look and reaches the registered terms a cycle
@@ -1063,7 +1110,7 @@ module htm_drain_pkt (
       upd_keep_q <= !look_end;
       upd_renew_q <= look_disp && look_renew;
       upd_skip_q <= look_disp && look_skip;
-      upd_miss_q <= look_take && !look_fits && !look_renew && !look_skip;
+      upd_miss_q <= look_take && !look_send;
       upd_drop_q <= look_go && look_drop;
       upd_known_q <= prb_known_q && nx_valid_q[pkt_class_q];
       upd_tail_q <= prb_known_q && nx_valid_q[pkt_class_q] && (cur_after_next_q == prb_row_q) &&
