@@ -355,11 +355,21 @@ Weaknesses
   cut on the same output while a tail is freed and two rests are parked
   waits, and that frame's remaining cells (up to 143) then leave as requests,
   which delays the output's next first beat by about a cycle a cell.
-* A ``WDRR_QUANTUM`` write drops the packet path's search for rounds in which
-  no class can send, and its probes then go on one round at a time. Quantum
-  writes that follow each other closely keep the packet path at the rate of
-  its probes while its heads exceed their deficits plus one quantum. Found by
-  reading the RTL, not measured.
+* A ``WDRR_QUANTUM`` write clears the pairs of the packet path's known heads
+  at the next turn start, and the turn change after it waits until they are
+  worked out again, up to five cycles for a head of more than two quanta.
+  Quantum writes that follow each other closely can cost that at every turn.
+  Found by reading the RTL, not measured.
+* A class alone on the packet path whose quantum is far below its frames
+  waits for a divide before each frame, about five cycles. One class of
+  64-byte frames in two rows with a quantum of 20 bytes is sent at 64.6% of
+  line rate (``packet_rounds`` of the drain unit testbench). With 200-byte
+  frames and a quantum of 66 bytes, or with two classes, the packet path keeps
+  line rate.
+* A class whose ``WDRR_QUANTUM`` is zero is never served on the packet path,
+  also when it is alone there, so its starved VOQs wait until a quantum is
+  written or an uplink serves their row. Seen in the drain unit testbench with
+  class 1 alone.
 * A ``WDRR_QUANTUM`` of zero gives a class no share of its level, as in
   deficit round robin, but a class alone at its level sends at once with any
   quantum. When every backlogged class of the top level of an uplink has a
@@ -380,13 +390,6 @@ Weaknesses
   In the late windows traced, the fitting frame was dispatched within a few
   cycles of the ready and the delay came after the dispatch, in the queue
   manager and the read path.
-* On the packet path, with every class backlogged, the bytes of two classes
-  with equal quanta can differ by up to about 20 KB over 24 us with frames of
-  6,000 to 9,216 bytes (``pkt_small_quantum``), more than deficit round robin
-  allows. It is seen with and without the packet path's empty rounds in one
-  step, and the cause is not known. The packet path counts the rounds against
-  the heads its probes have seen, and holds a long head for about 20 cycles
-  while it finds them.
 * A COMMIT write that sets SCHEDULE while no schedule runs holds back the
   packet-path first beats of every row for 17 cycles after its access phase,
   also when slot 0 starts outside the handback lead, and a refused COMMIT

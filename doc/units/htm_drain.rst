@@ -27,6 +27,7 @@ htm_drain_wire        wire time of one class's head frame, multiply and cache
 htm_drain_add         prefix adder of the time, room and deficit arithmetic
 htm_drain_list        dispatch list of one output, indexed by sequence number
 htm_drain_pkt         packet-path selection and its close for handback
+htm_drain_pkt_sums    a deficit plus 0, 1 and 2 quanta less a head length
 htm_drain_fence       path bits, fences, starvation scan, handback rows
 ====================  ============================================================
 
@@ -316,111 +317,147 @@ Packet path
 -----------
 
 The packet path serves VOQs whose path bit is set. It picks a class by
-deficit round robin with ``WDRR_QUANTUM`` and within the class the next row in
-round-robin order. A probe names the row, and two cycles later the view shows
-its heads. The probe then dispatches the head when it fits the deficit, and in
-the same cycle the next probe of the class names its row, so a frame can be
-dispatched every three cycles. The round-robin pointer moves past every row
-probed. The deficit after a dispatch is registered and written in the next
-cycle, and the pointer moves in the cycle after its probe, so the decision of
-the look reaches only the dispatch, the probe and the class. Both are in
-place before the class is probed again. A class with no eligible row loses
-its deficit, the current class only once its probe has come back.
+deficit round robin with ``WDRR_QUANTUM`` and, within the class, the next
+eligible row in round-robin order. A class holds the turn while its heads
+fit its deficit. A probe names a row, the view shows the row's heads two
+cycles later, and in that look cycle the head is dispatched if it fits and
+the next probe is named, so a frame can be dispatched every three cycles.
 
-A turn ends at a head that does not fit, or at the dispatch that leaves less
-than ``MIN_FRAME`` (64 bytes) of deficit, because no frame that ingress keeps
-can fit after it. A class that is picked again, which is the case when it is
-the only one with frames, does not end its turn at that dispatch. While it is
-alone, its next head that does not fit the deficit is taken with the deficit
-plus a quantum, which starts its next turn at once.
+Rounds are numbered, and the present round is the round of the turn. Every
+class keeps up to two known heads, its head and the frame that follows it in
+its service order (the next head). For each known head it keeps a pair:
 
-A head longer than the deficit plus one quantum would cost rounds in which
-no class sends, and every turn of such a round is a probe. We give those
-rounds in one step instead. Every class keeps the length L of its last probe
-that did not dispatch, which a dispatch of the class or the loss of its last
-eligible row clears. The rule is:
+* the round in which the head fits,
+* the deficit left after the head is sent in that round.
 
-* once every class with an eligible row has such a length and is short of it
-  by more than its quantum (D + Q < L, with D its present deficit), no new
-  probe is named,
-* when no probe is in flight and no deficit has been written for four cycles,
-  the largest k for which every such class still has D + kQ < L is found one
-  bit a cycle from bit 13 down, by adding 2^b quanta to every class while none
-  of them reaches its length,
-* every such class then gets kQ in one cycle, and the probes go on from the
-  current class, whose turn has already started.
+A head's pair is worked out from the deficit the class has before it, which
+for the next head is the deficit left after the head. When the head needs
+two quanta or fewer, the signs of deficit + kQ - length for k = 0, 1 and 2
+give the pair (``htm_drain_pkt_sums``). They are registered, and the pair is
+written two cycles after the head is known. A longer head goes to the
+class's divider (``htm_drain_need``), which gives ceil((length - deficit) / Q)
+and the deficit left five cycles after the head is known.
 
-This is what k empty rounds would give, so the byte shares are those of
-deficit round robin. The class whose probe meets its length first then sends
-after at most one more round of probes. The length is that of the row last
-probed, and the next probe of the class names the next row, so the rounds are
-counted against the heads the probes have seen. A change of the eligible
-classes, a probe, a turn start, a deficit write or a quantum write during the
-search drops it and the probes go on as before. The flags that start the
-search are registered from the deficits in two steps, so after the rounds are
-added no new search starts for three cycles. A class whose ``WDRR_QUANTUM`` is zero
-takes no part, and the search starts only while some class has a quantum. The
-hold costs about 20 cycles once per such head, against 230 cycles for a
-6,000-byte frame on the wire.
+Turn changes
+~~~~~~~~~~~~
 
-Before this change a quantum of 64 bytes with frames of 6,000 to 9,216 bytes
-in three classes held the packet path at 63% of line rate, because every
-round cost three probes for 192 bytes. With it ``pkt_small_quantum`` and
-``pkt_small_quantum64`` measure 122.6% (the read path runs ahead of line rate
-while backlogged), and each class stays within 12 KB of its share of about
-122 KB. Classes are counted as empty whenever all of their frames sit in the
-dispatch list, and a class that is empty when the rounds are given misses
-them all at once, so the test measures only after every VOQ holds more than
-the list. Synthesis of the unit at 3 threads after this change gives a worst
-slack of -207.6 ps (total -13.0 ns) at ``top_rest_q`` of an uplink's
-selection. The packet path meets 480 MHz with 81.1 ps to spare, its worst
-endpoint being ``pkt_deficit_q``.
+When a turn ends, the next turn goes to the waiting class whose head fits in
+the earliest round. The key of a class is its head's round less the present
+round, then the class number, and the smallest key wins, so a lower class
+goes first within a round. The rounds of all waiting classes are compared in
+pairs every cycle from flops. The class of the turn that ends competes with
+its next head when that head's pair is known, and otherwise waits for it. The
+winner starts its turn in its head's round, with the
+head's length plus the deficit left as its deficit, so the rounds in which
+no class can send are skipped in that step. They cost no probe and no search
+between one dispatch and the next.
 
-The next probe is named in the look cycle, before the compares with the
-view's length have settled, so it follows a turn end that is known from
-flops. With less than two minimum frames (128 bytes) of deficit every head
-ends the turn, whether it fits or not, and a flag registered from the deficit
-ahead of the look says so. In that case the first probe of the next class
-with an eligible row names its row in the look cycle, and the probes of two
-turns follow each other as closely as those of one. This covers every turn
-of 64-byte frames. Any other turn end is registered from the compares and
-acted on in the next cycle: the probe just named for the old class is
-dropped, its row pointer stays where it was, and the probe of the next class
-is named one cycle late. The view's length then reaches only the dispatch,
-the deficit update and that register.
+A turn change is decided in the look cycle of the last dispatch when the
+flops already show the end. That holds for every turn of 64-byte frames and
+for any turn whose class knows the round of its next head. Otherwise the
+change is decided a cycle later from the registered look, once every waiting
+class has a known head with its pair.
 
-The next class is picked a cycle ahead from the registered row bits, and its
-quantum is added in the cycle after the turn end, still two cycles before its
-first look, also after a late turn end. The deficit less 64 is registered
-ahead of the look and compared with the length in the same split way as the
-deficit itself.
+A turn ends at a head that does not fit, at the dispatch that leaves less
+than ``MIN_FRAME`` (64 bytes) of deficit, or at the dispatch of a known head
+whose next head fits only in a later round. With less than two minimum
+frames (128 bytes) of deficit every head ends the turn, and a flag
+registered ahead of the look says so.
+
+Known heads
+~~~~~~~~~~~
+
+A class out of turn learns its head and then its next head from views of its
+own. A learn takes the view row in the cycle after a probe is named, and the
+probe's row is named again for its look, so a dispatch still leaves from the
+row that the view showed. A VOQ with a dispatch that the view does not show
+yet is learned later.
+
+At the dispatch of a known head the next head moves up with its pair. The
+frame behind the dispatched head, which the look's view shows, becomes the
+new next head when the class serves that row next. When it needs two quanta
+or fewer, its pair is written with it, from the deficit and quantum
+registered at the look. If the look finds that frame not yet fetched, it is
+taken from the view two cycles later, which shows the row again from before
+the dispatch. A divide in progress for the next head goes on as the divide of
+the head when the head moves up.
+
+Rules
+~~~~~
+
+* A class's row pointer moves only when the class sends a frame or the row
+  of its head stops being eligible. A head that does not fit stays the
+  class's head until it is sent, so every packet-path VOQ is served within a
+  bound.
+* A class with no eligible row loses its deficit, the class of the turn only
+  once its probe has come back. Its round then follows the present round.
+* A class whose head is withdrawn keeps its deficit. A new head that would
+  fit in a round before the class's next turn waits for that turn.
+* A class alone on the packet path never ends its turn. A head that does not
+  fit is sent with one more quantum when that is enough, and otherwise with
+  its own pair, since the rounds up to it take no time. The look waits while
+  that pair is being divided.
+* A ``WDRR_QUANTUM`` write is taken at the next turn start, or at once while
+  no class waits, and every pair is then worked out again. The picks wait
+  for those pairs, which holds a turn change for at most one divide after
+  each turn start.
+* A class whose ``WDRR_QUANTUM`` is zero is never picked (Known issues).
+
+Views and dispatch
+~~~~~~~~~~~~~~~~~~
 
 The last two dispatches are remembered with their age. A VOQ dispatched in
-the last two cycles is not yet in the view, so its next fields stand for its
-head. Otherwise the head is taken when the view shows it ready. A probe that
-finds the head of its VOQ not yet ready, or the frame behind a just
-dispatched head not yet known, stays on that row and looks again in the next
-cycle. A probe also waits while the previous dispatch is not accepted or the
-list is full.
+the last two cycles is not yet in the view, so its ``next`` fields stand for
+its head. Otherwise the head is taken when the view shows it ready. A probe
+that finds the head of its VOQ not yet ready, or the frame behind a just
+dispatched head not yet known, stays on that row and looks again in the
+next cycle. A probe also waits while the previous dispatch is not accepted
+or the list is full.
+
+The view's length reaches only the fit compares, the dispatch, the deficit
+update and a few registers of the look. The class's own state is written a
+cycle after the look. The fit compares subtract the length from the low
+bits of the deficit with prefix adders, and the high bits less one come from
+flops.
 
 The start permission is high for the next unstarted frame unless a close is
 pending, and follows the start pointer in the cycle after a start, so frames
 can start every other cycle. The packet path never truncates.
 
-The interface specification asks for the line rate of 100 Gb/s for every
-frame size, from one VOQ as from many. For 64-byte frames that is one frame
-every 3.23 cycles. The packet path dispatches and starts one every 3.0 cycles
-over eight rows, also when two classes with a 512-byte quantum take turns
-every eight frames, and from one VOQ as long as the frame-link read of the
-frame two behind a dispatch completes in two cycles. Reads of three or four cycles
-make a lone VOQ wait, as on the uplinks (figures under Results).
+Rates
+~~~~~
 
-A turn end that the flops cannot foresee costs one cycle. It needs a frame
-longer than 64 bytes, which takes more than 3.23 cycles on the wire, or a
-head that does not fit with 128 bytes or more of deficit. If every turn ended
-that way, line rate would still hold for turns of four frames of 65 or 66
-bytes, three frames of 67 to 71 bytes, two frames of 72 to 84 bytes and one
-frame from 85 bytes up.
+The interface specification asks for the line rate of 100 Gb/s for every
+frame size, from one VOQ as from many. That is one 64-byte frame every 3.23
+cycles and one 200-byte frame every 8.45 cycles. We measure it with classes 1
+and 2 of one level in two rows and quanta below the frame size, so most
+rounds find no class that can send. The unit testbench counts starts while
+both classes hold frames (scenario ``packet_rounds``), and the top-level runs
+count first beats over the same span.
+
+==========  =========  ==============  ========================================
+quanta      frames     unit testbench  top level
+==========  =========  ==============  ========================================
+117 and 66  200 bytes  105.7%          120.69% (``pkt_empty_rounds``)
+20 and 59   64 bytes   106.6%          106.41% (``pkt_empty_rounds64``)
+40 and 59   200 bytes  105.6%          120.69% (``p4_c4k_pkt_empty_rounds200``)
+40 and 59   64 bytes   107.6%          105.59% (``p4_c4k_pkt_empty_rounds_q40``)
+57 and 54   200 bytes  105.6%          not run
+57 and 54   64 bytes   107.6%          106.78% (``p4_c4k_pkt_empty_rounds_q57``)
+==========  =========  ==============  ========================================
+
+The top-level runs of quanta 40/59 and 57/54 use the 4-port build (4 ports,
+16 rows, 4,096 cells). Rates above 100% come from the read path, which runs
+ahead of line rate while the frames are backlogged. First beats of 200-byte
+frames are 7 cycles apart. Those of 64-byte frames are 3 cycles apart with
+one or two gaps of 10 or 11 cycles in a run, where a class sends again before
+the frame behind its last head is fetched. With frames of 6,000 to 9,216
+bytes in three classes and quanta of 64 and 256 bytes (``pkt_small_quantum``
+and ``pkt_small_quantum64``) the packet path measures 122.5%, and each class
+stays within 6 KB of its share of about 121 KB.
+
+A class alone whose quantum is far below its frames is slower, because each
+of its frames then waits for a divide (Known issues).
 
 Fences and path changes
 -----------------------
@@ -573,6 +610,15 @@ held_first_beat  one 9,216-byte frame in a 3 us slot, whose first beat the sink
                  beat a cycle, and 24 frames of 64 bytes are queued. With
                  nothing to restore at the acknowledge, a 64-byte frame must
                  leave within ``DISPATCH_NS`` plus 8 ns of it
+packet_rounds    classes 1 and 2 of level 6 in two rows starve onto the packet
+                 path with quanta below their frames: 117 and 66 with 200-byte
+                 frames, 20 and 59 with 64-byte frames, 40 and 59 and 57 and
+                 54 with both sizes. While both classes hold frames the
+                 starts keep one frame per (length + 20) x 8 / 100 ns, with
+                 one frame of slack for the ends of the window. The same
+                 holds for class 1 alone with a quantum of 66 and 200-byte
+                 frames. Class 1 alone with a quantum of 20 and 64-byte
+                 frames is measured and printed, not checked
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and
