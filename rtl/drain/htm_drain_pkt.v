@@ -1239,6 +1239,17 @@ module htm_drain_pkt (
       .sums_lefts  (tail_lefts)
   );
 
+  // both later rounds of the kept frame, formed ahead of the signs that pick one
+  reg [RND_W-1:0] next_fin_one[0:NUM_CLASSES-1];
+  reg [RND_W-1:0] next_fin_two[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      next_fin_one[c] = nx_fin_q[c] + 1'b1;
+      next_fin_two[c] = nx_fin_q[c] + {{(RND_W - 2) {1'b0}}, 2'd2};
+    end
+  end
+
   wire tail_none = tail_reach[0];
   wire tail_one = tail_reach[1];
   wire tail_quick = tail_reach[2];
@@ -1344,8 +1355,7 @@ module htm_drain_pkt (
               nx_pair_q[c] <= tail_quick && nx_pair_q[c] && upd_next_paired_q;
               nx_row_q[c] <= upd_row_q;
               nx_len_q[c] <= upd_len_q;
-              nx_fin_q[c] <= tail_none ? nx_fin_q[c] :
-                  (nx_fin_q[c] + (tail_one ? {{(RND_W - 1) {1'b0}}, 1'b1} : {{(RND_W - 2) {1'b0}}, 2'd2}));
+              nx_fin_q[c] <= tail_none ? nx_fin_q[c] : (tail_one ? next_fin_one[c] : next_fin_two[c]);
               nx_left_q[c] <= tail_left;
             end else begin
               hd_valid_q[c] <= 1'b0;
