@@ -795,9 +795,12 @@ module htm_drain_pkt (
   always @(*) begin : pair_terms
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       took_quick[c] = took_valid_q[c] && job_live_q[c];
-      pair_head[c] = !touch_head[c] && job_live_q[c] && (took_quick[c] || job_done[c]) && !job_next_q[c];
-      pair_next[c] = !touch_head[c] && !touch_next[c] && job_live_q[c] && (took_quick[c] || job_done[c]) &&
-          job_next_q[c];
+      // A learn or a late frame writes only a head that is not known and clears its pair after this write,
+      // so the view stays off these enables.
+      pair_head[c] = !touch_kept[c] && !touch_start[c] && job_live_q[c] && (took_quick[c] || job_done[c]) &&
+          !job_next_q[c];
+      pair_next[c] = !touch_kept[c] && !touch_start[c] && !touch_next_kept[c] && job_live_q[c] &&
+          (took_quick[c] || job_done[c]) && job_next_q[c];
       pair_left[c] = took_quick[c] ? took_left_q[c] : div_left[c*DEF_W+:DEF_W];
       pair_fin[c] = pair_fin_all[c*RND_W+:RND_W];
     end
