@@ -706,27 +706,38 @@ module htm_drain_pkt (
 
       // ROUND OF THE PAIR
       // A head learned after its deficit's round is clamped to the class's next turn. Every candidate is
-      // clamped from flops and the signs above only pick one. The view reaches the write enables through the
-      // learns, never these adders.
+      // clamped from flops and the signs above only pick one.
       wire is_next = job_live_q[g] ? job_next_q[g] : next_job;
-      wire [RND_W-1:0] start_round = start_here[g] ? rnd_q : (rnd_q + 1'b1);
+      // Both turns a head can start from, this round and the next, are compared at once and the class's
+      // place in the round picks one, because that place is a wide decode of the class of the turn.
+      wire [RND_W-1:0] next_round = rnd_q + 1'b1;
+      wire [RND_W-1:0] start_round = start_here[g] ? rnd_q : next_round;
       wire [RND_W-1:0] from_round = is_next ? hd_fin_q[g] : hd_ref_q[g];
       wire [RND_W-1:0] div_rounds = {{(RND_W - NEED_W) {1'b0}}, div_need[g*NEED_W+:NEED_W]};
-      wire [RND_W-1:0] div_save = from_round ^ div_rounds ^ ~start_round;
-      wire [RND_W-2:0] div_carry = (from_round[RND_W-2:0] & div_rounds[RND_W-2:0]) |
-          (from_round[RND_W-2:0] & ~start_round[RND_W-2:0]) | (div_rounds[RND_W-2:0] & ~start_round[RND_W-2:0]);
-      wire [RND_W-1:0] behind_by;  // from_round less start_round
       wire [RND_W-1:0] div_round;
-      wire [RND_W-1:0] div_behind_by;
+      wire [RND_W-1:0] behind_here;  // from_round less the present round
+      wire [RND_W-1:0] behind_next;  // from_round less the next round
+      wire [RND_W-1:0] div_behind_here;
+      wire [RND_W-1:0] div_behind_next;
 
       /* verilator lint_off PINCONNECTEMPTY */
       htm_drain_add #(
           .WIDTH(RND_W)
-      ) u_behind (
+      ) u_behind_here (
           .add_a(from_round),
-          .add_b(~start_round),
+          .add_b(~rnd_q),
           .add_cin(1'b1),
-          .add_sum(behind_by),
+          .add_sum(behind_here),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_behind_next (
+          .add_a(from_round),
+          .add_b(~next_round),
+          .add_cin(1'b1),
+          .add_sum(behind_next),
           .add_cout()
       );
 
@@ -742,16 +753,28 @@ module htm_drain_pkt (
 
       htm_drain_add #(
           .WIDTH(RND_W)
-      ) u_div_behind (
-          .add_a(div_save),
-          .add_b({div_carry, 1'b0}),
+      ) u_div_behind_here (
+          .add_a(div_round),
+          .add_b(~rnd_q),
           .add_cin(1'b1),
-          .add_sum(div_behind_by),
+          .add_sum(div_behind_here),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_div_behind_next (
+          .add_a(div_round),
+          .add_b(~next_round),
+          .add_cin(1'b1),
+          .add_sum(div_behind_next),
           .add_cout()
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
       wire clamp = !is_next;
+      wire [RND_W-1:0] behind_by = start_here[g] ? behind_here : behind_next;
+      wire div_behind = start_here[g] ? div_behind_here[RND_W-1] : div_behind_next[RND_W-1];
       wire behind_zero = behind_by[RND_W-1];
       wire behind_one = behind_zero && (behind_by != {RND_W{1'b1}});
       wire behind_two = behind_one && (behind_by != {{(RND_W - 1) {1'b1}}, 1'b0});
@@ -759,7 +782,7 @@ module htm_drain_pkt (
       wire [RND_W-1:0] fin_one = (clamp && behind_one) ? start_round : (from_round + 1'b1);
       wire [RND_W-1:0] fin_two = (clamp && behind_two) ? start_round :
           (from_round + {{(RND_W - 2) {1'b0}}, 2'd2});
-      wire [RND_W-1:0] fin_div = (clamp && div_behind_by[RND_W-1]) ? start_round : div_round;
+      wire [RND_W-1:0] fin_div = (clamp && div_behind) ? start_round : div_round;
       wire [1:0] took = took_reach_q[g*2+:2];
 
       assign pair_fin_all[g*RND_W+:RND_W] = !took_quick[g] ? fin_div :
