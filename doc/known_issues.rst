@@ -360,9 +360,13 @@ Weaknesses
   worked out again, up to five cycles for a head of more than two quanta.
   Quantum writes that follow each other closely can cost that at every turn.
   Found by reading the RTL, not measured.
+* Unit synthesis misses 480 MHz on the packet path by about 100 ps, at the
+  round of the frame kept behind a dispatched head (``nx_fin_q``), and by
+  2 to 7 ps in other runs of nearly the same logic (drain notes, section
+  "Packet path", Timing).
 * A class alone on the packet path whose quantum is far below its frames
   waits for a divide before each frame, about five cycles. One class of
-  64-byte frames in two rows with a quantum of 20 bytes is sent at 64.6% of
+  64-byte frames in two rows with a quantum of 20 bytes is sent at 64.8% of
   line rate (``packet_rounds`` of the drain unit testbench). With 200-byte
   frames and a quantum of 66 bytes, or with two classes, the packet path keeps
   line rate.

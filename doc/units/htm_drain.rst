@@ -432,17 +432,18 @@ frame size, from one VOQ as from many. That is one 64-byte frame every 3.23
 cycles and one 200-byte frame every 8.45 cycles. We measure it with classes 1
 and 2 of one level in two rows and quanta below the frame size, so most
 rounds find no class that can send. The unit testbench counts starts while
-both classes hold frames (scenario ``packet_rounds``), and the top-level runs
-count first beats over the same span.
+both classes hold frames (scenario ``packet_rounds`` in
+``drain.seed1.sim``), and the top-level runs count first beats over the same
+span.
 
 ==========  =========  ==============  ========================================
 quanta      frames     unit testbench  top level
 ==========  =========  ==============  ========================================
-117 and 66  200 bytes  105.7%          120.69% (``pkt_empty_rounds``)
-20 and 59   64 bytes   106.6%          106.41% (``pkt_empty_rounds64``)
-40 and 59   200 bytes  105.6%          120.69% (``p4_c4k_pkt_empty_rounds200``)
+117 and 66  200 bytes  105.6%          120.69% (``pkt_empty_rounds``)
+20 and 59   64 bytes   107.7%          106.41% (``pkt_empty_rounds64``)
+40 and 59   200 bytes  105.7%          120.69% (``p4_c4k_pkt_empty_rounds200``)
 40 and 59   64 bytes   107.6%          105.59% (``p4_c4k_pkt_empty_rounds_q40``)
-57 and 54   200 bytes  105.6%          not run
+57 and 54   200 bytes  105.5%          not run
 57 and 54   64 bytes   107.6%          106.78% (``p4_c4k_pkt_empty_rounds_q57``)
 ==========  =========  ==============  ========================================
 
@@ -458,6 +459,20 @@ stays within 6 KB of its share of about 121 KB.
 
 A class alone whose quantum is far below its frames is slower, because each
 of its frames then waits for a divide (Known issues).
+
+Timing
+~~~~~~
+
+Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) does not
+yet meet 480 MHz on the packet path. Its worst endpoint is ``nx_fin_q``, the
+round of the frame kept behind a dispatched head, at -104.3 ps. That path runs
+from ``upd_len_q`` through the kept frame's sums, which synthesis builds as a
+carry chain, and the increment of the round, which synthesis shares between
+the two rounds and places after the signs. Runs of the same logic before the
+last two changes gave -7.2 ps at the same register through a pair's clamp and
+-2.0 ps at ``pkt_disp_voq`` from the view, so the result moves by about
+100 ps from run to run. The packet path met 480 MHz with 81 ps to spare
+before its rounds were taken from known heads.
 
 Fences and path changes
 -----------------------
