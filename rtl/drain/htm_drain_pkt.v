@@ -1265,14 +1265,16 @@ module htm_drain_pkt (
       .sums_lefts  (tail_lefts)
   );
 
-  // both later rounds of the kept frame, formed ahead of the signs that pick one
+  // Both later rounds of the kept frame are registered from the next head's round, which is settled a
+  // cycle before any look that keeps a frame with a pair. Written as adds, synthesis shares one increment
+  // behind the signs that pick the round.
   reg [RND_W-1:0] next_fin_one[0:NUM_CLASSES-1];
   reg [RND_W-1:0] next_fin_two[0:NUM_CLASSES-1];
 
-  always @(*) begin
+  always @(posedge clk) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      next_fin_one[c] = nx_fin_q[c] + 1'b1;
-      next_fin_two[c] = nx_fin_q[c] + {{(RND_W - 2) {1'b0}}, 2'd2};
+      next_fin_one[c] <= nx_fin_q[c] + 1'b1;
+      next_fin_two[c] <= nx_fin_q[c] + {{(RND_W - 2) {1'b0}}, 2'd2};
     end
   end
 
