@@ -360,10 +360,10 @@ Weaknesses
   worked out again, up to five cycles for a head of more than two quanta.
   Quantum writes that follow each other closely can cost that at every turn.
   Found by reading the RTL, not measured.
-* Unit synthesis misses 480 MHz on the packet path by about 100 ps, at the
-  round of the frame kept behind a dispatched head (``nx_fin_q``), and by
-  2 to 7 ps in other runs of nearly the same logic (drain notes, section
-  "Packet path", Timing).
+* Unit synthesis misses 480 MHz on the packet path by up to 132 ps, on the
+  paths that form the rounds of known heads and their pairs, where synthesis
+  builds the sums as carry chains (drain notes, section "Packet path",
+  Timing).
 * A class alone on the packet path whose quantum is far below its frames
   waits for a divide before each frame, about five cycles. One class of
   64-byte frames in two rows with a quantum of 20 bytes is sent at 64.8% of

@@ -464,15 +464,14 @@ Timing
 ~~~~~~
 
 Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) does not
-yet meet 480 MHz on the packet path. Its worst endpoint is ``nx_fin_q``, the
-round of the frame kept behind a dispatched head, at -104.3 ps. That path runs
-from ``upd_len_q`` through the kept frame's sums, which synthesis builds as a
-carry chain, and the increment of the round, which synthesis shares between
-the two rounds and places after the signs. Runs of the same logic before the
-last two changes gave -7.2 ps at the same register through a pair's clamp and
--2.0 ps at ``pkt_disp_voq`` from the view, so the result moves by about
-100 ps from run to run. The packet path met 480 MHz with 81 ps to spare
-before its rounds were taken from known heads.
+yet meet 480 MHz on the packet path. Its worst endpoint is ``hd_fin_q``, the
+round of a head's pair, at -132.2 ps, on a path from ``hd_valid_q`` through
+the choice of the pair's start round and a subtract that synthesis builds as
+a carry chain. Each of the last runs found a different endpoint of this kind
+between -2 and -132 ps (``nx_fin_q`` through the kept frame's sums,
+``pkt_disp_voq`` from the view), and a change to one moves the others by up
+to 100 ps. The packet path met 480 MHz with 81 ps to spare before its rounds
+were taken from known heads.
 
 Fences and path changes
 -----------------------
