@@ -115,8 +115,7 @@ module htm_drain_pkt (
   // LOOK RESULTS, APPLIED A CYCLE LATER
   reg upd_valid_q;  // a dispatch
   reg upd_keep_q;  // the turn goes on after it
-  reg upd_renew_q;
-  reg upd_skip_q;  // a lone class's known head sent with its own pair
+  reg upd_renew_q;  // a lone class sent a head that did not fit
   reg upd_miss_q;  // the head did not fit and ended the turn
   reg upd_drop_q;
   reg upd_known_q;  // the probe was of the class's known head
@@ -322,23 +321,18 @@ module htm_drain_pkt (
   // view of the same row. The wait is short and a lone VOQ would lose a whole probe otherwise.
   wire look_unready = pkt_elig[pkt_probe_voq] && (look_shifted ? !look_next_valid :
       (look_head_valid && !look_head_ready));
-  // A class alone on the packet path starts its next turn at once, as the round would.
+  // A class alone on the packet path has no rounds to weigh. It sends every head at once, with the deficit
+  // plus one quantum when that reaches the head and with a deficit of zero after it otherwise.
   wire look_lone = ((pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << pkt_class_q)) == {NUM_CLASSES{1'b0}});
-  // A class alone sends its known head at once when the head's round and the deficit left after it are
-  // known, since the rounds up to it take no time. While those are being worked out the look waits.
-  reg lone_skip_q;  // the probe is of the class's known head and its pair is known
-  reg lone_hold_q;  // the probe is of the class's known head and its pair is not known yet
-  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready ||
-      (look_lone && lone_hold_q));
+  wire look_wait = !pkt_hb_close && (!look_room || (pkt_disp_valid && !pkt_disp_ready) || look_unready);
   wire look_go = look && !look_wait;
   wire look_valid = look_shifted ? look_next_valid : (look_head_valid && look_head_ready);
   wire [LEN_W-1:0] look_len = look_shifted ? look_next_len : look_head_len;
   wire look_drop = pkt_hb_close || !pkt_elig[pkt_probe_voq] || !look_valid;
   wire look_fits;  // the deficit reaches the length
   wire look_renew_fits;  // the deficit plus a quantum reaches it
-  wire look_renew = !look_fits && look_lone && look_renew_fits;
-  wire look_skip = !look_fits && !look_renew && look_lone && lone_skip_q;
-  wire look_send = look_fits || (look_lone && (look_renew_fits || lone_skip_q));  // any of the three
+  wire look_renew = !look_fits && look_lone;
+  wire look_send = look_fits || look_lone;
   wire look_disp = look_go && !look_drop && look_send;
 
   // DEFICIT TERMS
@@ -492,8 +486,7 @@ module htm_drain_pkt (
   wire ahead_self = others_known_q && known_end && (!best_valid_q || (next_key_q < best_key_q));
   wire look_take = look_go && !look_drop;
   wire end_if_fits = (!look_keep || known_end) && !look_lone;
-  wire end_if_short = !(look_lone && (look_renew_fits || lone_skip_q));  // a lone class sends it anyway
-  wire look_end = look_take && (look_fits ? end_if_fits : end_if_short);
+  wire look_end = look_take && (look_fits ? end_if_fits : !look_lone);
   wire end_ahead = look_take && !look_lone && (twice_short_q || known_end) && (ahead_best || ahead_self);
 
   // The state of the last class is written a cycle after its look and reaches the registered terms a cycle
@@ -1008,13 +1001,10 @@ module htm_drain_pkt (
         pkt_turn_q <= 1'b0;
       end
       if (upd_valid_q && upd_keep_q) begin
-        cur_def_q <= upd_skip_q ? hd_left_q[upd_class_q] : upd_deficit_q;
+        cur_def_q <= upd_deficit_q;
       end
       if (upd_renew_q) begin
         rnd_q <= rnd_q + 1'b1;
-      end
-      if (upd_skip_q) begin
-        rnd_q <= hd_fin_q[upd_class_q];
       end
       if (late_end_q) begin
         prb_valid_q <= 1'b0;
@@ -1091,20 +1081,6 @@ module htm_drain_pkt (
     end
   end
 
-  // LONE CLASS TERMS
-  wire probe_on_head = prb_valid_q && prb_known_q && pkt_turn_q && hd_valid_q[pkt_class_q] &&
-      (hd_row_q[pkt_class_q] == prb_row_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lone_skip_q <= 1'b0;
-      lone_hold_q <= 1'b0;
-    end else begin
-      lone_skip_q <= probe_on_head && hd_pair_q[pkt_class_q];
-      lone_hold_q <= probe_on_head && !hd_pair_q[pkt_class_q] && select_open;
-    end
-  end
-
   // LOOK RESULTS
   // The class's own state after a look is written a cycle late, so the look reaches a few flops and not
   // every class. The frame behind a dispatched head is kept as the next head when the class comes back to
@@ -1114,7 +1090,6 @@ module htm_drain_pkt (
       upd_valid_q <= 1'b0;
       upd_keep_q <= 1'b0;
       upd_renew_q <= 1'b0;
-      upd_skip_q <= 1'b0;
       upd_miss_q <= 1'b0;
       upd_drop_q <= 1'b0;
       upd_known_q <= 1'b0;
@@ -1135,7 +1110,6 @@ module htm_drain_pkt (
       upd_valid_q <= look_disp;
       upd_keep_q <= !look_end;
       upd_renew_q <= look_disp && look_renew;
-      upd_skip_q <= look_disp && look_skip;
       upd_miss_q <= look_take && !look_send;
       upd_drop_q <= look_go && look_drop;
       upd_known_q <= prb_known_q && nx_valid_q[pkt_class_q];
@@ -1151,7 +1125,8 @@ module htm_drain_pkt (
       upd_quantum_q <= cur_quantum;
       upd_row_q <= prb_row_q;
       upd_len_q <= look_send ? look_next_len : look_len;
-      upd_deficit_q <= look_fits ? look_def_after_fit : look_def_after_renew;
+      upd_deficit_q <= look_fits ? look_def_after_fit :
+          (look_renew_fits ? look_def_after_renew : {DEF_W{1'b0}});
       upd_base_q <= look_deficit;
       upd_rnd_q <= rnd_q;
     end
