@@ -2396,8 +2396,8 @@ module tb;
   // Classes 1 and 2 of two rows on the packet path with quanta below the frame size, so most rounds send
   // nothing. While both classes hold frames the first beats keep line rate, one frame every
   // (len + 20) x 8 / 100 ns. The window ends once either class has few frames left. With a quantum of
-  // zero for class 2, class 1 is alone, and an unchecked case is only printed.
-  task automatic pkt_rounds_phase(int quantum_1, int quantum_2, int len, bit checked = 1'b1);
+  // zero for class 2, class 1 is alone and must keep line rate for any quantum.
+  task automatic pkt_rounds_phase(int quantum_1, int quantum_2, int len);
     int voqs;
     longint c0;
     longint s0;
@@ -2439,11 +2439,11 @@ module tb;
     starts = start_count[PKT_OUTPUT] - s0;
     line_ns = real'(len + 20) * 8.0 / 100.0;
     rate = 100.0 * real'(starts) * line_ns / real'(tb_at(window));
-    $display("  packet_rounds: quanta %0d and %0d, %0d-byte frames, %0d starts in %0d cycles, %.1f%% of line rate%s",
-             quantum_1, quantum_2, len, starts, window, rate, checked ? "" : " (not checked)");
+    $display("  packet_rounds: quanta %0d and %0d, %0d-byte frames, %0d starts in %0d cycles, %.1f%% of line rate",
+             quantum_1, quantum_2, len, starts, window, rate);
     if (window < 200) fail($sformatf("quanta %0d and %0d: window of %0d cycles", quantum_1, quantum_2, window));
     // one frame of slack for the ends of the window
-    if (checked && real'(starts + 1) * line_ns < real'(tb_at(window)))
+    if (real'(starts + 1) * line_ns < real'(tb_at(window)))
       fail($sformatf(
            "quanta %0d and %0d, %0d-byte frames: %0d starts in %0d ns, below line rate",
            quantum_1,
@@ -2456,6 +2456,7 @@ module tb;
 
   task automatic scen_pkt_rounds();
     int errors;
+    int lone_quanta[3] = '{1, 20, 66};
     scen_name = "packet_rounds";
     errors = 0;
     pkt_rounds_phase(117, 66, 200);
@@ -2470,10 +2471,14 @@ module tb;
     errors += scen_errors;
     pkt_rounds_phase(57, 54, 64);
     errors += scen_errors;
-    pkt_rounds_phase(66, 0, 200);
-    errors += scen_errors;
-    pkt_rounds_phase(20, 0, 64, 1'b0);
-    scen_errors += errors;
+    // class 1 alone
+    foreach (lone_quanta[q]) begin
+      pkt_rounds_phase(lone_quanta[q], 0, 64);
+      errors += scen_errors;
+      pkt_rounds_phase(lone_quanta[q], 0, 200);
+      errors += scen_errors;
+    end
+    scen_errors = errors;
     finish_scenario();
   endtask
 
