@@ -132,6 +132,7 @@ module htm_drain_pkt (
   reg [DEF_W-1:0] upd_deficit_q;
   reg [DEF_W-1:0] upd_base_q;  // deficit before the look
   reg [RND_W-1:0] upd_rnd_q;
+  reg [RND_W-1:0] upd_rnd_next_q;
 
   // PROBE IN FLIGHT
   reg prb_valid_q;
@@ -619,6 +620,22 @@ module htm_drain_pkt (
   reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
   reg [RND_W-1:0] pair_fin[0:NUM_CLASSES-1];
 
+  // The increments of rounds are prefix adders too, because synthesis builds a written one as a ripple
+  // chain behind the select in front of it.
+  wire [RND_W-1:0] next_round;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_next_round (
+      .add_a(rnd_q),
+      .add_b({RND_W{1'b0}}),
+      .add_cin(1'b1),
+      .add_sum(next_round),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   genvar g;
   generate
     for (g = 0; g < NUM_CLASSES; g = g + 1) begin : g_pair
@@ -698,15 +715,14 @@ module htm_drain_pkt (
       );
 
       // ROUND OF THE PAIR
-      // A head learned after its deficit's round is clamped to the class's next turn. Every candidate is
-      // clamped from flops and the signs above only pick one.
-      wire is_next = job_live_q[g] ? job_next_q[g] : next_job;
-      // Both turns a head can start from, this round and the next, are compared at once and the class's
-      // place in the round picks one, because that place is a wide decode of the class of the turn.
-      wire [RND_W-1:0] next_round = rnd_q + 1'b1;
-      wire [RND_W-1:0] start_round = start_here[g] ? rnd_q : next_round;
-      wire [RND_W-1:0] from_round = is_next ? hd_fin_q[g] : hd_ref_q[g];
+      // A head learned after its deficit's round is clamped to the class's next turn. A pair is only
+      // written while its job is live, so the job's own flop says which head it is for. Every candidate is
+      // clamped from flops and the signs of the quick sums only pick one.
+      wire clamp = !job_next_q[g];
+      wire [RND_W-1:0] from_round = job_next_q[g] ? hd_fin_q[g] : hd_ref_q[g];
       wire [RND_W-1:0] div_rounds = {{(RND_W - NEED_W) {1'b0}}, div_need[g*NEED_W+:NEED_W]};
+      wire [RND_W-1:0] from_one;
+      wire [RND_W-1:0] from_two;
       wire [RND_W-1:0] div_round;
       wire [RND_W-1:0] behind_here;  // from_round less the present round
       wire [RND_W-1:0] behind_next;  // from_round less the next round
@@ -714,6 +730,27 @@ module htm_drain_pkt (
       wire [RND_W-1:0] div_behind_next;
 
       /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_from_one (
+          .add_a(from_round),
+          .add_b({RND_W{1'b0}}),
+          .add_cin(1'b1),
+          .add_sum(from_one),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_from_two (
+          .add_a(from_round),
+          .add_b({{(RND_W - 2) {1'b0}}, 2'd2}),
+          .add_cin(1'b0),
+          .add_sum(from_two),
+          .add_cout()
+      );
+
+      // less the next round is plus the inverted present round with no carry in
       htm_drain_add #(
           .WIDTH(RND_W)
       ) u_behind_here (
@@ -728,8 +765,8 @@ module htm_drain_pkt (
           .WIDTH(RND_W)
       ) u_behind_next (
           .add_a(from_round),
-          .add_b(~next_round),
-          .add_cin(1'b1),
+          .add_b(~rnd_q),
+          .add_cin(1'b0),
           .add_sum(behind_next),
           .add_cout()
       );
@@ -744,11 +781,16 @@ module htm_drain_pkt (
           .add_cout()
       );
 
+      // The divided round less the present round is one carry-save layer and one adder, not two adders.
+      wire [RND_W-1:0] div_save = from_round ^ div_rounds ^ ~rnd_q;
+      wire [RND_W-2:0] div_carry = (from_round[RND_W-2:0] & div_rounds[RND_W-2:0]) |
+          (from_round[RND_W-2:0] & ~rnd_q[RND_W-2:0]) | (div_rounds[RND_W-2:0] & ~rnd_q[RND_W-2:0]);
+
       htm_drain_add #(
           .WIDTH(RND_W)
       ) u_div_behind_here (
-          .add_a(div_round),
-          .add_b(~rnd_q),
+          .add_a(div_save),
+          .add_b({div_carry, 1'b0}),
           .add_cin(1'b1),
           .add_sum(div_behind_here),
           .add_cout()
@@ -757,24 +799,23 @@ module htm_drain_pkt (
       htm_drain_add #(
           .WIDTH(RND_W)
       ) u_div_behind_next (
-          .add_a(div_round),
-          .add_b(~next_round),
-          .add_cin(1'b1),
+          .add_a(div_save),
+          .add_b({div_carry, 1'b0}),
+          .add_cin(1'b0),
           .add_sum(div_behind_next),
           .add_cout()
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      wire clamp = !is_next;
+      wire [RND_W-1:0] start_round = start_here[g] ? rnd_q : next_round;
       wire [RND_W-1:0] behind_by = start_here[g] ? behind_here : behind_next;
       wire div_behind = start_here[g] ? div_behind_here[RND_W-1] : div_behind_next[RND_W-1];
       wire behind_zero = behind_by[RND_W-1];
       wire behind_one = behind_zero && (behind_by != {RND_W{1'b1}});
       wire behind_two = behind_one && (behind_by != {{(RND_W - 1) {1'b1}}, 1'b0});
       wire [RND_W-1:0] fin_zero = (clamp && behind_zero) ? start_round : from_round;
-      wire [RND_W-1:0] fin_one = (clamp && behind_one) ? start_round : (from_round + 1'b1);
-      wire [RND_W-1:0] fin_two = (clamp && behind_two) ? start_round :
-          (from_round + {{(RND_W - 2) {1'b0}}, 2'd2});
+      wire [RND_W-1:0] fin_one = (clamp && behind_one) ? start_round : from_one;
+      wire [RND_W-1:0] fin_two = (clamp && behind_two) ? start_round : from_two;
       wire [RND_W-1:0] fin_div = (clamp && div_behind) ? start_round : div_round;
       wire [1:0] took = took_reach_q[g*2+:2];
 
@@ -1004,7 +1045,7 @@ module htm_drain_pkt (
         cur_def_q <= upd_deficit_q;
       end
       if (upd_renew_q) begin
-        rnd_q <= rnd_q + 1'b1;
+        rnd_q <= next_round;
       end
       if (late_end_q) begin
         prb_valid_q <= 1'b0;
@@ -1106,6 +1147,7 @@ module htm_drain_pkt (
       upd_deficit_q <= {DEF_W{1'b0}};
       upd_base_q <= {DEF_W{1'b0}};
       upd_rnd_q <= {RND_W{1'b0}};
+      upd_rnd_next_q <= {RND_W{1'b0}};
     end else begin
       upd_valid_q <= look_disp;
       upd_keep_q <= !look_end;
@@ -1129,6 +1171,7 @@ module htm_drain_pkt (
           (look_renew_fits ? look_def_after_renew : {DEF_W{1'b0}});
       upd_base_q <= look_deficit;
       upd_rnd_q <= rnd_q;
+      upd_rnd_next_q <= next_round;
     end
   end
 
@@ -1364,7 +1407,7 @@ module htm_drain_pkt (
               hd_valid_q[c] <= 1'b0;
               nx_valid_q[c] <= 1'b0;
               hd_base_q[c]  <= upd_deficit_q;
-              hd_ref_q[c]   <= upd_renew_q ? (upd_rnd_q + 1'b1) : upd_rnd_q;
+              hd_ref_q[c]   <= upd_renew_q ? upd_rnd_next_q : upd_rnd_q;
             end
           end
           if (upd_miss_q) begin
@@ -1374,7 +1417,7 @@ module htm_drain_pkt (
             hd_pair_q[c] <= upd_one_q;
             hd_row_q[c] <= upd_row_q;
             hd_len_q[c] <= upd_len_q;
-            hd_fin_q[c] <= upd_rnd_q + 1'b1;
+            hd_fin_q[c] <= upd_rnd_next_q;
             hd_left_q[c] <= upd_deficit_q;
             hd_base_q[c] <= upd_base_q;
             hd_ref_q[c] <= upd_rnd_q;
