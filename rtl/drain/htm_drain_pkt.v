@@ -581,6 +581,7 @@ module htm_drain_pkt (
   // head from what the head leaves. One quantum or less is found at once, more by the divider.
   reg [NUM_CLASSES-1:0] job_live_q;
   reg [NUM_CLASSES-1:0] job_next_q;
+  reg [RND_W-1:0] job_from_q[0:NUM_CLASSES-1];  // round the job counts from
   reg [NUM_CLASSES-1:0] touch_head;  // the head or the quanta change at this edge
   reg [NUM_CLASSES-1:0] touch_next;  // the next head changes at this edge
   reg [NUM_CLASSES-1:0] tl_move;  // a kept frame becomes the next head
@@ -715,11 +716,10 @@ module htm_drain_pkt (
       );
 
       // ROUND OF THE PAIR
-      // A head learned after its deficit's round is clamped to the class's next turn. A pair is only
-      // written while its job is live, so the job's own flop says which head it is for. Every candidate is
+      // A head learned after its deficit's round is clamped to the class's next turn. Every candidate is
       // clamped from flops and the signs of the quick sums only pick one.
       wire clamp = !job_next_q[g];
-      wire [RND_W-1:0] from_round = job_next_q[g] ? hd_fin_q[g] : hd_ref_q[g];
+      wire [RND_W-1:0] from_round = job_from_q[g];
       wire [RND_W-1:0] div_rounds = {{(RND_W - NEED_W) {1'b0}}, div_need[g*NEED_W+:NEED_W]};
       wire [RND_W-1:0] from_one;
       wire [RND_W-1:0] from_two;
@@ -823,6 +823,17 @@ module htm_drain_pkt (
           (took[0] ? fin_zero : (took[1] ? fin_one : fin_two));
     end
   endgenerate
+
+  // A pair is written only while its job is live, and the round it counts from holds until then, so that
+  // round is registered at the start and the choice of head is not in front of the adders. When the head
+  // moves up during a divide, its round becomes the reference of the new head, which is the same value.
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      if (job_start[c]) begin
+        job_from_q[c] <= job_next[c] ? hd_fin_q[c] : hd_ref_q[c];
+      end
+    end
+  end
 
   // QUICK PAIRS
   // A pair of two quanta or fewer is registered from the sums and written a cycle later while its divide is
