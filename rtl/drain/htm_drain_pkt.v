@@ -129,8 +129,10 @@ module htm_drain_pkt (
   reg [CLASS_W-1:0] upd_class_q;
   reg [ROW_W-1:0] upd_row_q;
   reg [LEN_W-1:0] upd_len_q;
-  reg [DEF_W-1:0] upd_deficit_q;
+  reg upd_fits_q;  // the deficit reached the head
+  reg [LEN_W-1:0] upd_head_len_q;
   reg [DEF_W-1:0] upd_base_q;  // deficit before the look
+  reg [DEF_W-1:0] upd_renew_base_q;  // that deficit plus the quantum
   reg [RND_W-1:0] upd_rnd_q;
   reg [RND_W-1:0] upd_rnd_next_q;
 
@@ -337,20 +339,13 @@ module htm_drain_pkt (
   wire look_disp = look_go && !look_drop && look_send;
 
   // DEFICIT TERMS
-  // The length from the view only meets the low bits of the deficit and of the renewed deficit, and the high
-  // bits less one come from flops a cycle behind. A look comes at least three cycles after the deficit of
-  // its turn was written.
+  // The length from the view only meets the low bits of the deficit and of the renewed deficit in the fit
+  // compares. The deficit left is subtracted a cycle later from registered operands. A look comes at least
+  // three cycles after the deficit of its turn was written.
   localparam HIGH_W = DEF_W - LEN_W;
   wire [QUANTUM_W-1:0] cur_quantum = qnt_q[pkt_class_q*QUANTUM_W+:QUANTUM_W];
   wire [DEF_W-1:0] look_deficit = cur_def_q;
   wire [DEF_W-1:0] look_renew_sum = cur_def_q + {{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum};
-  reg [HIGH_W-1:0] def_high_less_q;
-  reg [HIGH_W-1:0] renew_high_less_q;
-
-  always @(posedge clk) begin
-    def_high_less_q   <= look_deficit[DEF_W-1:LEN_W] - 1'b1;
-    renew_high_less_q <= look_renew_sum[DEF_W-1:LEN_W] - 1'b1;
-  end
 
   localparam [DEF_W:0] MIN_BYTES = MIN_FRAME;
   wire [DEF_W:0] look_min_less = {1'b0, look_deficit} - MIN_BYTES;
@@ -364,35 +359,6 @@ module htm_drain_pkt (
 
   wire [HIGH_W-1:0] fit_high = look_deficit[DEF_W-1:LEN_W];
   wire [HIGH_W-1:0] renew_high = pkt_renew_q[DEF_W-1:LEN_W];
-  wire [LEN_W-1:0] fit_low;
-  wire [LEN_W-1:0] renew_low;
-
-  // The low subtracts are prefix adders, because a written subtract becomes a ripple chain. These give the
-  // deficit left, and the borrows come from the compares per class below.
-  htm_drain_add #(
-      .WIDTH(LEN_W)
-  ) u_fit_low (
-      .add_a(look_deficit[LEN_W-1:0]),
-      .add_b(~look_len),
-      .add_cin(1'b1),
-      .add_sum(fit_low),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .add_cout()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  htm_drain_add #(
-      .WIDTH(LEN_W)
-  ) u_renew_low (
-      .add_a(pkt_renew_q[LEN_W-1:0]),
-      .add_b(~look_len),
-      .add_cin(1'b1),
-      .add_sum(renew_low),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .add_cout()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   // Every class's lengths in the view are compared side by side, and the class of the turn then picks one
   // borrow, so the select of the view by class is not in front of the compares that steer the look.
   reg [NUM_CLASSES-1:0] class_fit_reach;  // no borrow out of the low bits
@@ -452,13 +418,29 @@ module htm_drain_pkt (
   wire renew_low_reach = class_renew_reach[pkt_class_q];
   wire min_low_reach = class_min_reach[pkt_class_q];
 
-  wire [DEF_W-1:0] look_def_after_fit = {fit_low_reach ? fit_high : def_high_less_q, fit_low};
-  wire [DEF_W-1:0] look_def_after_renew = {
-    renew_low_reach ? renew_high : renew_high_less_q, renew_low
-  };
-
   assign look_fits = (fit_high != {HIGH_W{1'b0}}) || fit_low_reach;
   assign look_renew_fits = (renew_high != {HIGH_W{1'b0}}) || renew_low_reach;
+
+  // DEFICIT LEFT
+  // A head that neither fits nor fits with one more quantum leaves a deficit of zero, which only a lone
+  // class sends.
+  wire [DEF_W-1:0] upd_deficit;
+  wire [DEF_W-1:0] upd_deficit_from = upd_fits_q ? upd_base_q : upd_renew_base_q;
+  wire [DEF_W-1:0] upd_deficit_sum;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_upd_deficit (
+      .add_a(upd_deficit_from),
+      .add_b(~{{(DEF_W - LEN_W) {1'b0}}, upd_head_len_q}),
+      .add_cin(1'b1),
+      .add_sum(upd_deficit_sum),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign upd_deficit = (upd_fits_q || upd_one_q) ? upd_deficit_sum : {DEF_W{1'b0}};
 
   // END OF TURN
   // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
@@ -1053,7 +1035,7 @@ module htm_drain_pkt (
         pkt_turn_q <= 1'b0;
       end
       if (upd_valid_q && upd_keep_q) begin
-        cur_def_q <= upd_deficit_q;
+        cur_def_q <= upd_deficit;
       end
       if (upd_renew_q) begin
         rnd_q <= next_round;
@@ -1155,8 +1137,10 @@ module htm_drain_pkt (
       upd_class_q <= {CLASS_W{1'b0}};
       upd_row_q <= {ROW_W{1'b0}};
       upd_len_q <= {LEN_W{1'b0}};
-      upd_deficit_q <= {DEF_W{1'b0}};
+      upd_fits_q <= 1'b0;
+      upd_head_len_q <= {LEN_W{1'b0}};
       upd_base_q <= {DEF_W{1'b0}};
+      upd_renew_base_q <= {DEF_W{1'b0}};
       upd_rnd_q <= {RND_W{1'b0}};
       upd_rnd_next_q <= {RND_W{1'b0}};
     end else begin
@@ -1178,9 +1162,10 @@ module htm_drain_pkt (
       upd_quantum_q <= cur_quantum;
       upd_row_q <= prb_row_q;
       upd_len_q <= look_send ? look_next_len : look_len;
-      upd_deficit_q <= look_fits ? look_def_after_fit :
-          (look_renew_fits ? look_def_after_renew : {DEF_W{1'b0}});
+      upd_fits_q <= look_fits;
+      upd_head_len_q <= look_len;
       upd_base_q <= look_deficit;
+      upd_renew_base_q <= pkt_renew_q;
       upd_rnd_q <= rnd_q;
       upd_rnd_next_q <= next_round;
     end
@@ -1417,7 +1402,7 @@ module htm_drain_pkt (
             end else begin
               hd_valid_q[c] <= 1'b0;
               nx_valid_q[c] <= 1'b0;
-              hd_base_q[c]  <= upd_deficit_q;
+              hd_base_q[c]  <= upd_deficit;
               hd_ref_q[c]   <= upd_renew_q ? upd_rnd_next_q : upd_rnd_q;
             end
           end
@@ -1429,7 +1414,7 @@ module htm_drain_pkt (
             hd_row_q[c] <= upd_row_q;
             hd_len_q[c] <= upd_len_q;
             hd_fin_q[c] <= upd_rnd_next_q;
-            hd_left_q[c] <= upd_deficit_q;
+            hd_left_q[c] <= upd_deficit;
             hd_base_q[c] <= upd_base_q;
             hd_ref_q[c] <= upd_rnd_q;
             nx_valid_q[c] <= 1'b0;
