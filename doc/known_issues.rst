@@ -360,16 +360,6 @@ Weaknesses
   worked out again, up to five cycles for a head of more than two quanta.
   Quantum writes that follow each other closely can cost that at every turn.
   Found by reading the RTL, not measured.
-* Unit synthesis misses 480 MHz on the packet path by up to 132 ps, on the
-  paths that form the rounds of known heads and their pairs, where synthesis
-  builds the sums as carry chains (drain notes, section "Packet path",
-  Timing).
-* A class alone on the packet path whose quantum is far below its frames
-  waits for a divide before each frame, about five cycles. One class of
-  64-byte frames in two rows with a quantum of 20 bytes is sent at 64.8% of
-  line rate (``packet_rounds`` of the drain unit testbench). With 200-byte
-  frames and a quantum of 66 bytes, or with two classes, the packet path keeps
-  line rate.
 * A class whose ``WDRR_QUANTUM`` is zero is never served on the packet path,
   also when it is alone there, so its starved VOQs wait until a quantum is
   written or an uplink serves their row. Seen in the drain unit testbench with

@@ -393,10 +393,13 @@ Rules
   once its probe has come back. Its round then follows the present round.
 * A class whose head is withdrawn keeps its deficit. A new head that would
   fit in a round before the class's next turn waits for that turn.
-* A class alone on the packet path never ends its turn. A head that does not
-  fit is sent with one more quantum when that is enough, and otherwise with
-  its own pair, since the rounds up to it take no time. The look waits while
-  that pair is being divided.
+* A class alone on the packet path never ends its turn and has no rounds to
+  weigh, so it sends every head in the look that finds it. A head that does
+  not fit the deficit is sent with the deficit plus one quantum when that
+  reaches it, and otherwise leaves a deficit of zero, as at the uplinks
+  (Selection). Each such head moves the present round on by one. Deficit
+  round robin would leave between zero and one quantum, so the share bound
+  holds from the turn change after a second class arrives.
 * A ``WDRR_QUANTUM`` write is taken at the next turn start, or at once while
   no class waits, and every pair is then worked out again. The picks wait
   for those pairs, which holds a turn change for at most one divide after
@@ -414,11 +417,12 @@ dispatched head not yet known, stays on that row and looks again in the
 next cycle. A probe also waits while the previous dispatch is not accepted
 or the list is full.
 
-The view's length reaches only the fit compares, the dispatch, the deficit
-update and a few registers of the look. The class's own state is written a
-cycle after the look. The fit compares subtract the length from the low
-bits of the deficit with prefix adders, and the high bits less one come from
-flops.
+The view's length reaches only the fit compares, the dispatch and a few
+registers of the look. The fit compares subtract the length from the low
+bits of the deficit and of the deficit plus a quantum with prefix adders,
+and the high bits are tested for zero. The class's own state is written a
+cycle after the look, and the deficit left is subtracted in that cycle from
+the registered length and deficits.
 
 The start permission is high for the next unstarted frame unless a close is
 pending, and follows the start pointer in the cycle after a start, so frames
@@ -447,6 +451,17 @@ quanta      frames     unit testbench  top level
 57 and 54   64 bytes   107.6%          106.78% (``p4_c4k_pkt_empty_rounds_q57``)
 ==========  =========  ==============  ========================================
 
+Class 1 alone in the same two rows, with class 2 empty, keeps line rate for
+every quantum, because no head waits for a divide:
+
+=======  =========  ==========
+quantum  64 bytes   200 bytes
+=======  =========  ==========
+1        107.5%     105.7%
+20       107.4%     105.6%
+66       107.5%     105.6%
+=======  =========  ==========
+
 The top-level runs of quanta 40/59 and 57/54 use the 4-port build (4 ports,
 16 rows, 4,096 cells). Rates above 100% come from the read path, which runs
 ahead of line rate while the frames are backlogged. First beats of 200-byte
@@ -457,21 +472,28 @@ bytes in three classes and quanta of 64 and 256 bytes (``pkt_small_quantum``
 and ``pkt_small_quantum64``) the packet path measures 122.5%, and each class
 stays within 6 KB of its share of about 121 KB.
 
-A class alone whose quantum is far below its frames is slower, because each
-of its frames then waits for a divide (Known issues).
-
 Timing
 ~~~~~~
 
-Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) does not
-yet meet 480 MHz on the packet path. Its worst endpoint is ``hd_fin_q``, the
-round of a head's pair, at -132.2 ps, on a path from ``hd_valid_q`` through
-the choice of the pair's start round and a subtract that synthesis builds as
-a carry chain. Each of the last runs found a different endpoint of this kind
-between -2 and -132 ps (``nx_fin_q`` through the kept frame's sums,
-``pkt_disp_voq`` from the view), and a change to one moves the others by up
-to 100 ps. The packet path met 480 MHz with 81 ps to spare before its rounds
-were taken from known heads.
+Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) meets
+480 MHz on the packet path with 93.0 ps to spare. Its worst endpoint is
+``after_head_q``, the row search after a known head. The uplinks' own
+paths are not counted here.
+
+No add or compare in the cycle of a view's length feeds the rounds or the
+deficit of a class. We keep the arithmetic off those paths as follows:
+
+* The round a pair counts from (the head's reference round, or the round of
+  the head for the next head) is registered when its job starts. It holds
+  until the pair is written, and keeps its value when the head moves up
+  during a divide.
+* Every increment of a round is a prefix adder, and the next round is
+  subtracted as the inverted present round with no carry in. Synthesis
+  builds a written increment as a ripple chain.
+* The divided round is compared with the present round through one
+  carry-save layer and one adder.
+* The deficit left after a dispatch is subtracted a cycle after the look,
+  from the registered length and deficits.
 
 Fences and path changes
 -----------------------
@@ -630,9 +652,8 @@ packet_rounds    classes 1 and 2 of level 6 in two rows starve onto the packet
                  54 with both sizes. While both classes hold frames the
                  starts keep one frame per (length + 20) x 8 / 100 ns, with
                  one frame of slack for the ends of the window. The same
-                 holds for class 1 alone with a quantum of 66 and 200-byte
-                 frames. Class 1 alone with a quantum of 20 and 64-byte
-                 frames is measured and printed, not checked
+                 holds for class 1 alone with quanta of 1, 20 and 66 bytes
+                 and frames of 64 and 200 bytes
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and
