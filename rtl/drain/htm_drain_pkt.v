@@ -732,7 +732,7 @@ module htm_drain_pkt (
           .add_cout()
       );
 
-      // less the next round is plus the inverted present round with no carry in
+      // less the next round, as the inverted present round with no carry in
       htm_drain_add #(
           .WIDTH(RND_W)
       ) u_behind_here (
@@ -789,6 +789,8 @@ module htm_drain_pkt (
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
+      // Both rounds a head can start from are compared at once and the class's place in the round picks
+      // one, because that place is a wide decode of the class of the turn.
       wire [RND_W-1:0] start_round = start_here[g] ? rnd_q : next_round;
       wire [RND_W-1:0] behind_by = start_here[g] ? behind_here : behind_next;
       wire div_behind = start_here[g] ? div_behind_here[RND_W-1] : div_behind_next[RND_W-1];
