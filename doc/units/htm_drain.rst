@@ -443,11 +443,11 @@ span.
 ==========  =========  ==============  ========================================
 quanta      frames     unit testbench  top level
 ==========  =========  ==============  ========================================
-117 and 66  200 bytes  105.6%          120.69% (``pkt_empty_rounds``)
+117 and 66  200 bytes  105.7%          120.69% (``pkt_empty_rounds``)
 20 and 59   64 bytes   107.7%          106.41% (``pkt_empty_rounds64``)
-40 and 59   200 bytes  105.7%          120.69% (``p4_c4k_pkt_empty_rounds200``)
+40 and 59   200 bytes  105.6%          120.69% (``p4_c4k_pkt_empty_rounds200``)
 40 and 59   64 bytes   107.6%          105.59% (``p4_c4k_pkt_empty_rounds_q40``)
-57 and 54   200 bytes  105.5%          not run
+57 and 54   200 bytes  105.6%          not run
 57 and 54   64 bytes   107.6%          106.78% (``p4_c4k_pkt_empty_rounds_q57``)
 ==========  =========  ==============  ========================================
 
