@@ -2542,6 +2542,92 @@ module tb;
     errors = scen_errors;
     empty_write_phase(1);
     scen_errors += errors;
+  // Classes 1 and 2 of two rows on the packet path with quanta below the frame size, so most rounds send
+  // nothing. While both classes hold frames the first beats keep line rate, one frame every
+  // (len + 20) x 8 / 100 ns. The window ends once either class has few frames left. With a quantum of
+  // zero for class 2, class 1 is alone and must keep line rate for any quantum.
+  task automatic pkt_rounds_phase(int quantum_1, int quantum_2, int len);
+    int voqs;
+    longint c0;
+    longint s0;
+    longint window;
+    longint starts;
+    real line_ns;
+    real rate;
+    int left_1;
+    int left_2;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 4;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_1);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
+    for (int k = 0; k < 200; k++) begin
+      for (int r = 20; r < 22; r++) begin
+        add_frame(r, 1, len);
+        if (quantum_2 > 0) add_frame(r, 2, len);
+      end
+    end
+    voqs = (quantum_2 > 0) ? 4 : 2;
+    csr_starve_ns[1*NS_W+:NS_W] = 300;
+    csr_starve_ns[2*NS_W+:NS_W] = 300;
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < voqs; k++) run_cycles(1);
+    if (starved_seen < voqs) fail($sformatf("%0d of %0d VOQs moved to the packet path", starved_seen, voqs));
+    phase("rounds window", 9000);
+    run_cycles(100);
+    c0 = cycle;
+    s0 = start_count[PKT_OUTPUT];
+    do begin
+      run_cycles(1);
+      left_1 = voq_q[20*NUM_CLASSES+1].size() + voq_q[21*NUM_CLASSES+1].size();
+      left_2 = voq_q[20*NUM_CLASSES+2].size() + voq_q[21*NUM_CLASSES+2].size();
+    end while (left_1 > 2 * DISP_MAX && (left_2 > 2 * DISP_MAX || quantum_2 == 0) && cycle < c0 + 8000);
+    window = cycle - c0;
+    starts = start_count[PKT_OUTPUT] - s0;
+    line_ns = real'(len + 20) * 8.0 / 100.0;
+    rate = 100.0 * real'(starts) * line_ns / real'(tb_at(window));
+    $display("  packet_rounds: quanta %0d and %0d, %0d-byte frames, %0d starts in %0d cycles, %.1f%% of line rate",
+             quantum_1, quantum_2, len, starts, window, rate);
+    if (window < 200) fail($sformatf("quanta %0d and %0d: window of %0d cycles", quantum_1, quantum_2, window));
+    // one frame of slack for the ends of the window
+    if (real'(starts + 1) * line_ns < real'(tb_at(window)))
+      fail($sformatf(
+           "quanta %0d and %0d, %0d-byte frames: %0d starts in %0d ns, below line rate",
+           quantum_1,
+           quantum_2,
+           len,
+           starts,
+           tb_at(window)
+           ));
+  endtask
+
+  task automatic scen_pkt_rounds();
+    int errors;
+    int lone_quanta[3] = '{1, 20, 66};
+    scen_name = "packet_rounds";
+    errors = 0;
+    pkt_rounds_phase(117, 66, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(20, 59, 64);
+    errors += scen_errors;
+    pkt_rounds_phase(40, 59, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(57, 54, 200);
+    errors += scen_errors;
+    pkt_rounds_phase(40, 59, 64);
+    errors += scen_errors;
+    pkt_rounds_phase(57, 54, 64);
+    errors += scen_errors;
+    // class 1 alone
+    foreach (lone_quanta[q]) begin
+      pkt_rounds_phase(lone_quanta[q], 0, 64);
+      errors += scen_errors;
+      pkt_rounds_phase(lone_quanta[q], 0, 200);
+      errors += scen_errors;
+    end
+    scen_errors = errors;
     finish_scenario();
   endtask
 
@@ -2578,6 +2664,7 @@ module tb;
     if (only == "" || only == "held_first_beat") scen_held_first_beat();
     if (only == "" || only == "interrupt") scen_interrupt();
     if (only == "" || only == "empty_write") scen_empty_write();
+    if (only == "" || only == "packet_rounds") scen_pkt_rounds();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
