@@ -2542,6 +2542,9 @@ module tb;
     errors = scen_errors;
     empty_write_phase(1);
     scen_errors += errors;
+    finish_scenario();
+  endtask
+
   // Classes 1 and 2 of two rows on the packet path with quanta below the frame size, so most rounds send
   // nothing. While both classes hold frames the first beats keep line rate, one frame every
   // (len + 20) x 8 / 100 ns. The window ends once either class has few frames left. With a quantum of
