@@ -298,6 +298,7 @@ module htm_drain_select (
   wire [DEF_W-1:0] pick_def_net;
   wire [DEF_W-1:0] pick_def_less;
   reg pick_big_q;  // the pick was the last sender's with a need from the multiply
+  reg [NUM_CLASSES-1:0] left_wait_q;  // the need and left from the multiply are written
   wire [DEF_W-1:0] big_left;
 
   htm_drain_add #(
@@ -580,12 +581,7 @@ module htm_drain_select (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0];
 
-  // The quantum of the last sender and its triple are registered, as the pointer stays put for two cycles
-  // after a pick.
-  reg [QUANTUM_W-1:0] rr_quantum_q;
-  reg [QUANTUM_W+1:0] rr_triple_q;
   localparam LIMIT_W = DEF_W + 2;
-  reg [LIMIT_W-1:0] rr_offset_q;  // one less the quantum
   reg [NEED_W-1:0] rr_mask_q;  // bits of a need whose product with the quantum reaches 2^DEF_W
   reg [NEED_W-1:0] big_need_q;
   reg [DEF_W-1:0] big_over_q;
@@ -593,9 +589,6 @@ module htm_drain_select (
   reg [QUANTUM_W+1:0] big_triple_q;
 
   always @(posedge clk) begin
-    rr_quantum_q <= rr_quantum;
-    rr_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
-    rr_offset_q <= {{(LIMIT_W - 1) {1'b0}}, 1'b1} - {{(LIMIT_W - QUANTUM_W) {1'b0}}, rr_quantum};
     for (c = 0; c < NEED_W; c = c + 1) begin
       rr_mask_q[c] <= (c + rr_quantum_msb >= DEF_W);
     end
@@ -655,6 +648,19 @@ module htm_drain_select (
       wire need_high = (need_q[g] & rr_mask_q) != {NEED_W{1'b0}};
       wire [LIMIT_W-1:0] limit = one_turn ? {{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q} + 1'b1 : product;
 
+      // Each limit takes its own copy of the last sender's quantum, its triple and one less it, so no register
+      // drives the rows of all eight multipliers. The pointer stays put for two cycles after a pick, so the
+      // copies are current when they are used.
+      reg [QUANTUM_W-1:0] limit_quantum_q;
+      reg [QUANTUM_W+1:0] limit_triple_q;
+      reg [LIMIT_W-1:0] limit_offset_q;
+
+      always @(posedge clk) begin
+        limit_quantum_q <= rr_quantum;
+        limit_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
+        limit_offset_q <= {{(LIMIT_W - 1) {1'b0}}, 1'b1} - {{(LIMIT_W - QUANTUM_W) {1'b0}}, rr_quantum};
+      end
+
       htm_drain_mult #(
           .A_W (NEED_W),
           .B_W (QUANTUM_W),
@@ -662,9 +668,9 @@ module htm_drain_select (
           .P_W (LIMIT_W)
       ) u_limit (
           .mult_a      (need_q[g]),
-          .mult_b      (rr_quantum_q),
-          .mult_b3     (rr_triple_q),
-          .mult_addend (rr_offset_q),
+          .mult_b      (limit_quantum_q),
+          .mult_b3     (limit_triple_q),
+          .mult_addend (limit_offset_q),
           .mult_late   ({{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q}),
           .mult_product(product)
       );
@@ -874,7 +880,6 @@ module htm_drain_select (
             pick_kind = SEND_RR;
             pick_class = sel_rr_q;
             pick_def = {DEF_W{1'b0}};
-            pick_turns = rr_need;
           end else if (!rr_unknown || rr_big) begin
             pick_send = first_exact;
           end
@@ -977,15 +982,27 @@ module htm_drain_select (
     give_turns_less_q <= pick_turns_less;
   end
 
+  // A pick by the multiply gives the need registered from it, a cycle after the pick.
+  wire [NEED_W-1:0] give_turns = pick_big_q ? big_need_q : give_turns_q;
+
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      give[c] = (give_turns_q & {NEED_W{give_more_q[c]}}) | (give_turns_less_q & {NEED_W{give_less_q[c]}});
+      give[c] = (give_turns & {NEED_W{give_more_q[c]}}) | (give_turns_less_q & {NEED_W{give_less_q[c]}});
       give_any[c] = (give[c] != {NEED_W{1'b0}});
     end
   end
 
-  // The given quanta leave the need and join the count as prefix adds, behind the pick's registers.
+  // The given quanta leave the need and join the count as prefix adds, behind the pick's registers. A need
+  // from the multiply is written a cycle after its pair is set up, so gives in that cycle start from it.
+  reg [NUM_CLASSES*NEED_W-1:0] need_now;
   wire [NUM_CLASSES*NEED_W-1:0] need_less;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      need_now[c*NEED_W+:NEED_W] = left_wait_q[c] ? big_need_q : need_q[c];
+    end
+  end
+
   wire [NUM_CLASSES*FOLD_W-1:0] fold_more;
 
   generate
@@ -993,7 +1010,7 @@ module htm_drain_select (
       htm_drain_add #(
           .WIDTH(NEED_W)
       ) u_need_less (
-          .add_a   (need_q[g]),
+          .add_a   (need_now[g*NEED_W+:NEED_W]),
           .add_b   (~give[g]),
           .add_cin (1'b1),
           .add_sum (need_less[g*NEED_W+:NEED_W]),
@@ -1025,7 +1042,6 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] pick_sends;
   reg [NUM_CLASSES-1:0] div_apply;  // a division result is taken
   reg [NUM_CLASSES-1:0] mult_apply;  // the pair is established from the multiply
-  reg [NUM_CLASSES-1:0] left_wait_q;  // and its left follows a cycle later
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -1176,9 +1192,12 @@ module htm_drain_select (
       exact_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        if (left_wait_q[c]) left_q[c] <= big_left;
+        if (left_wait_q[c]) begin
+          need_q[c] <= big_need_q;
+          left_q[c] <= big_left;
+        end
         if (give_any[c]) begin
-          if (need_q[c] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
+          if (need_now[c*NEED_W+:NEED_W] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
         end else if (establish[c]) begin
           pair_len_q[c] <= sel_len_q[c];
           if (fast_known[c]) begin
@@ -1190,7 +1209,6 @@ module htm_drain_select (
             left_q[c]  <= {DEF_W{1'b0}};
             exact_q[c] <= 1'b1;
           end else if (mult_apply[c]) begin
-            need_q[c]  <= rr_need;
             exact_q[c] <= 1'b1;
           end else begin
             need_q[c]  <= NEED_FLOOR;
