@@ -153,13 +153,17 @@ M = ceil(2^S / Q) for its quantum Q, with S = 15 + ceil(log2 Q), formed by
 ``htm_drain_recip`` when the class takes the quantum. In the cycle the head
 arrives the part registers X - 1, with X the head less the deficit, and in
 the pick's cycle ceil(X/Q) = floor(((X - 1) x M + 2^S) / 2^S), which is exact
-for every X below 2^15. The left follows a cycle later as ceil(X/Q) x Q - X.
-The pick does not wait for the need. Against each class d of the level the
-part registers, in the cycle before, the limit turns(d) x Q + D + 1 - Q of
-the last sender (D its deficit), and the head needs fewer turns than d when
-it is below that limit. The pick compares the head with the limit of the
-round's first class, so it only compares a length, and the need goes to the
-quanta given and to the pair. A limit whose need and quantum have top bits
+for every X below 2^15. The need is registered, and the part writes it and
+the left, ceil(X/Q) x Q - X, into the pair a cycle later. The pick does not
+wait for the need. Against each class d of the level the part registers, in
+the cycle before, the limit turns(d) x Q + D + 1 - Q of the last sender (D its
+deficit), and the head needs fewer turns than d when it is below that limit.
+Each limit has its own registered copy of the last sender's quantum. The pick
+compares the head with the limit of the round's first class, so it only
+compares a length. The quanta given by such a pick come from the registered
+need in the cycle after the pick, and a give that lands in the cycle the need
+is written starts from it. The class counts as stale in both cycles in any
+case, so no pick waits longer. A limit whose need and quantum have top bits
 that add up to 18 or more is beyond any head, so the limits are summed in 20
 bits.
 

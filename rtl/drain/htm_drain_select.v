@@ -581,18 +581,30 @@ module htm_drain_select (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEED_W-1:0] rr_need = rr_quotient[NEED_W-1:0];
 
+  // The quantum of the last sender and its triple are registered, as the pointer stays put for two cycles
+  // after a pick.
+  reg [QUANTUM_W-1:0] rr_quantum_q;
+  reg [QUANTUM_W+1:0] rr_triple_q;
   localparam LIMIT_W = DEF_W + 2;
+  reg [LIMIT_W-1:0] rr_offset_q;  // one less the quantum
   reg [NEED_W-1:0] rr_mask_q;  // bits of a need whose product with the quantum reaches 2^DEF_W
   reg [NEED_W-1:0] big_need_q;
+  reg [NEED_W-1:0] apply_need_q;  // the same need, for the quanta given and the pair
   reg [DEF_W-1:0] big_over_q;
   reg [QUANTUM_W-1:0] big_quantum_q;
   reg [QUANTUM_W+1:0] big_triple_q;
 
   always @(posedge clk) begin
+    rr_quantum_q <= rr_quantum;
+    rr_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
+    rr_offset_q <= {{(LIMIT_W - 1) {1'b0}}, 1'b1} - {{(LIMIT_W - QUANTUM_W) {1'b0}}, rr_quantum};
     for (c = 0; c < NEED_W; c = c + 1) begin
       rr_mask_q[c] <= (c + rr_quantum_msb >= DEF_W);
     end
     big_need_q <= rr_need;
+    // The enable keeps synthesis from merging this copy with big_need_q. Every use follows a cycle in which
+    // the last sender has its reciprocal.
+    if (recip_valid_q[sel_rr_q]) apply_need_q <= rr_need;
     big_over_q <= {{(DEF_W - NEED_W) {1'b0}}, rr_dividend_q} + 1'b1;
   end
 
@@ -648,19 +660,6 @@ module htm_drain_select (
       wire need_high = (need_q[g] & rr_mask_q) != {NEED_W{1'b0}};
       wire [LIMIT_W-1:0] limit = one_turn ? {{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q} + 1'b1 : product;
 
-      // Each limit takes its own copy of the last sender's quantum, its triple and one less it, so no register
-      // drives the rows of all eight multipliers. The pointer stays put for two cycles after a pick, so the
-      // copies are current when they are used.
-      reg [QUANTUM_W-1:0] limit_quantum_q;
-      reg [QUANTUM_W+1:0] limit_triple_q;
-      reg [LIMIT_W-1:0] limit_offset_q;
-
-      always @(posedge clk) begin
-        limit_quantum_q <= rr_quantum;
-        limit_triple_q <= {2'b00, rr_quantum} + {1'b0, rr_quantum, 1'b0};
-        limit_offset_q <= {{(LIMIT_W - 1) {1'b0}}, 1'b1} - {{(LIMIT_W - QUANTUM_W) {1'b0}}, rr_quantum};
-      end
-
       htm_drain_mult #(
           .A_W (NEED_W),
           .B_W (QUANTUM_W),
@@ -668,9 +667,9 @@ module htm_drain_select (
           .P_W (LIMIT_W)
       ) u_limit (
           .mult_a      (need_q[g]),
-          .mult_b      (limit_quantum_q),
-          .mult_b3     (limit_triple_q),
-          .mult_addend (limit_offset_q),
+          .mult_b      (rr_quantum_q),
+          .mult_b3     (rr_triple_q),
+          .mult_addend (rr_offset_q),
           .mult_late   ({{(LIMIT_W - DEF_W) {1'b0}}, rr_def_q}),
           .mult_product(product)
       );
@@ -983,7 +982,7 @@ module htm_drain_select (
   end
 
   // A pick by the multiply gives the need registered from it, a cycle after the pick.
-  wire [NEED_W-1:0] give_turns = pick_big_q ? big_need_q : give_turns_q;
+  wire [NEED_W-1:0] give_turns = pick_big_q ? apply_need_q : give_turns_q;
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -999,7 +998,7 @@ module htm_drain_select (
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      need_now[c*NEED_W+:NEED_W] = left_wait_q[c] ? big_need_q : need_q[c];
+      need_now[c*NEED_W+:NEED_W] = left_wait_q[c] ? apply_need_q : need_q[c];
     end
   end
 
@@ -1193,7 +1192,7 @@ module htm_drain_select (
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         if (left_wait_q[c]) begin
-          need_q[c] <= big_need_q;
+          need_q[c] <= apply_need_q;
           left_q[c] <= big_left;
         end
         if (give_any[c]) begin
