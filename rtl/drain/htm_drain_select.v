@@ -907,13 +907,17 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] rr_lower;  // classes with a lower PRIO than the pointer's
 
   always @(*) begin : level_pointer
+    integer low_index;
+    integer rr_index;
     level_low = {CLASS_W{1'b0}};
     for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
       if (pick_level[c]) level_low = c[CLASS_W-1:0];
     end
+    low_index = {{(32 - CLASS_W) {1'b0}}, level_low};
+    rr_index  = {{(32 - CLASS_W) {1'b0}}, sel_rr_q};
     for (d = 0; d < NUM_CLASSES; d = d + 1) begin
-      level_top[d] = !sel_above_q[level_low*NUM_CLASSES+d] && !sel_above_q[d*NUM_CLASSES+level_low];
-      rr_lower[d]  = sel_above_q[d*NUM_CLASSES+sel_rr_q];
+      level_top[d] = !sel_above_q[low_index*NUM_CLASSES+d] && !sel_above_q[d*NUM_CLASSES+low_index];
+      rr_lower[d]  = sel_above_q[d*NUM_CLASSES+rr_index];
     end
     level_ptr = level_low;
     level_ptr_found = 1'b0;
