@@ -929,6 +929,32 @@ Per class of an uplink the needs add the five sums of 20 bits and their
 multiples of the quantum, the divider, the pair and the count of given
 quanta, about 280 flops.
 
+With the last sender's need by multiply, the unit's worst endpoint was
+``need_q`` of an uplink, behind the registered X - 1, the multiply and the
+shift. We then registered the need before it reaches the pair and the quanta
+given (Selection) and synthesized the unit again (``make synth-unit
+UNIT=htm_drain``, about 2.5 minutes and 3.8 GB):
+
+==================================  ==========  ==========  =====================================
+source                              unit worst  unit total  worst endpoint
+==================================  ==========  ==========  =====================================
+need applied in the pick's cycle    -191.4 ps   -144.9 ns   ``need_q``, from ``rr_dividend_q``
+need applied from a register        -168.4 ps   -31.1 ns    ``fast_sum_q``, from ``big_need_q``
+the same, a copy of the need for    -152.0 ps   -24.7 ns    ``rr_high_q``, from ``rr_triple_q``
+the gives and the pair
+==================================  ==========  ==========  =====================================
+
+The second row shows the left's multiply reaching the sender's sums through
+the pick's deficit once the registered need also fed the gives, so the gives
+and the pair take their own copy. The worst path of the selection is now the
+limit of the last sender against a class, where the registered quantum and
+its triple drive the rows of all eight limit multipliers (fan-out 32, about
+540 ps before the first row). Eight copies of the same register are merged
+into one by synthesis, and a copy that holds while the pointer is at its own
+class put the pointer's decode on the pick's path (-218.8 ps at
+``give_more_q``). Copies loaded from a registered one-hot of the next
+pointer would avoid both.
+
 Boundary notes
 --------------
 
