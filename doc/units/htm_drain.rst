@@ -154,13 +154,17 @@ M = ceil(2^S / Q) for its quantum Q, with S = 15 + ceil(log2 Q), formed by
 ``htm_drain_recip`` when the class takes the quantum. In the cycle the head
 arrives the part registers X - 1, with X the head less the deficit, and in
 the pick's cycle ceil(X/Q) = floor(((X - 1) x M + 2^S) / 2^S), which is exact
-for every X below 2^15. The left follows a cycle later as ceil(X/Q) x Q - X.
-The pick does not wait for the need. Against each class d of the level the
-part registers, in the cycle before, the limit turns(d) x Q + D + 1 - Q of
-the last sender (D its deficit), and the head needs fewer turns than d when
-it is below that limit. The pick compares the head with the limit of the
-round's first class, so it only compares a length, and the need goes to the
-quanta given and to the pair. A limit whose need and quantum have top bits
+for every X below 2^15. The need is registered, and the part writes it and
+the left, ceil(X/Q) x Q - X, into the pair a cycle later. The pick does not
+wait for the need. Against each class d of the level the part registers, in
+the cycle before, the limit turns(d) x Q + D + 1 - Q of the last sender (D its
+deficit), and the head needs fewer turns than d when it is below that limit.
+Each limit has its own registered copy of the last sender's quantum. The pick
+compares the head with the limit of the round's first class, so it only
+compares a length. The quanta given by such a pick come from the registered
+need in the cycle after the pick, and a give that lands in the cycle the need
+is written starts from it. The class counts as stale in both cycles in any
+case, so no pick waits longer. A limit whose need and quantum have top bits
 that add up to 18 or more is beyond any head, so the limits are summed in 20
 bits.
 
@@ -1005,6 +1009,32 @@ The unit grew from 54,123 to 71,847 flops and from 302,251 to 398,727 cells.
 Per class of an uplink the needs add the five sums of 20 bits and their
 multiples of the quantum, the divider, the pair and the count of given
 quanta, about 280 flops.
+
+With the last sender's need by multiply, the unit's worst endpoint was
+``need_q`` of an uplink, behind the registered X - 1, the multiply and the
+shift. We then registered the need before it reaches the pair and the quanta
+given (Selection) and synthesized the unit again (``make synth-unit
+UNIT=htm_drain``, about 2.5 minutes and 3.8 GB):
+
+==================================  ==========  ==========  =====================================
+source                              unit worst  unit total  worst endpoint
+==================================  ==========  ==========  =====================================
+need applied in the pick's cycle    -191.4 ps   -144.9 ns   ``need_q``, from ``rr_dividend_q``
+need applied from a register        -168.4 ps   -31.1 ns    ``fast_sum_q``, from ``big_need_q``
+the same, a copy of the need for    -152.0 ps   -24.7 ns    ``rr_high_q``, from ``rr_triple_q``
+the gives and the pair
+==================================  ==========  ==========  =====================================
+
+The second row shows the left's multiply reaching the sender's sums through
+the pick's deficit once the registered need also fed the gives, so the gives
+and the pair take their own copy. The worst path of the selection is now the
+limit of the last sender against a class, where the registered quantum and
+its triple drive the rows of all eight limit multipliers (fan-out 32, about
+540 ps before the first row). Eight copies of the same register are merged
+into one by synthesis, and a copy that holds while the pointer is at its own
+class put the pointer's decode on the pick's path (-218.8 ps at
+``give_more_q``). Copies loaded from a registered one-hot of the next
+pointer would avoid both.
 
 Boundary notes
 --------------

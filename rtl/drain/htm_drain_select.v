@@ -298,6 +298,7 @@ module htm_drain_select (
   wire [DEF_W-1:0] pick_def_net;
   wire [DEF_W-1:0] pick_def_less;
   reg pick_big_q;  // the pick was the last sender's with a need from the multiply
+  reg [NUM_CLASSES-1:0] left_wait_q;  // the need and left from the multiply are written
   wire [DEF_W-1:0] big_left;
 
   htm_drain_add #(
@@ -588,6 +589,7 @@ module htm_drain_select (
   reg [LIMIT_W-1:0] rr_offset_q;  // one less the quantum
   reg [NEED_W-1:0] rr_mask_q;  // bits of a need whose product with the quantum reaches 2^DEF_W
   reg [NEED_W-1:0] big_need_q;
+  reg [NEED_W-1:0] apply_need_q;  // the same need, for the quanta given and the pair
   reg [DEF_W-1:0] big_over_q;
   reg [QUANTUM_W-1:0] big_quantum_q;
   reg [QUANTUM_W+1:0] big_triple_q;
@@ -600,6 +602,9 @@ module htm_drain_select (
       rr_mask_q[c] <= (c + rr_quantum_msb >= DEF_W);
     end
     big_need_q <= rr_need;
+    // The enable keeps synthesis from merging this copy with big_need_q. Every use follows a cycle in which
+    // the last sender has its reciprocal.
+    if (recip_valid_q[sel_rr_q]) apply_need_q <= rr_need;
     big_over_q <= {{(DEF_W - NEED_W) {1'b0}}, rr_dividend_q} + 1'b1;
   end
 
@@ -874,7 +879,6 @@ module htm_drain_select (
             pick_kind = SEND_RR;
             pick_class = sel_rr_q;
             pick_def = {DEF_W{1'b0}};
-            pick_turns = rr_need;
           end else if (!rr_unknown || rr_big) begin
             pick_send = first_exact;
           end
@@ -903,13 +907,17 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] rr_lower;  // classes with a lower PRIO than the pointer's
 
   always @(*) begin : level_pointer
+    integer low_index;
+    integer rr_index;
     level_low = {CLASS_W{1'b0}};
     for (c = NUM_CLASSES - 1; c >= 0; c = c - 1) begin
       if (pick_level[c]) level_low = c[CLASS_W-1:0];
     end
+    low_index = {{(32 - CLASS_W) {1'b0}}, level_low};
+    rr_index  = {{(32 - CLASS_W) {1'b0}}, sel_rr_q};
     for (d = 0; d < NUM_CLASSES; d = d + 1) begin
-      level_top[d] = !sel_above_q[level_low*NUM_CLASSES+d] && !sel_above_q[d*NUM_CLASSES+level_low];
-      rr_lower[d]  = sel_above_q[d*NUM_CLASSES+sel_rr_q];
+      level_top[d] = !sel_above_q[low_index*NUM_CLASSES+d] && !sel_above_q[d*NUM_CLASSES+low_index];
+      rr_lower[d]  = sel_above_q[d*NUM_CLASSES+rr_index];
     end
     level_ptr = level_low;
     level_ptr_found = 1'b0;
@@ -977,15 +985,27 @@ module htm_drain_select (
     give_turns_less_q <= pick_turns_less;
   end
 
+  // A pick by the multiply gives the need registered from it, a cycle after the pick.
+  wire [NEED_W-1:0] give_turns = pick_big_q ? apply_need_q : give_turns_q;
+
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      give[c] = (give_turns_q & {NEED_W{give_more_q[c]}}) | (give_turns_less_q & {NEED_W{give_less_q[c]}});
+      give[c] = (give_turns & {NEED_W{give_more_q[c]}}) | (give_turns_less_q & {NEED_W{give_less_q[c]}});
       give_any[c] = (give[c] != {NEED_W{1'b0}});
     end
   end
 
-  // The given quanta leave the need and join the count as prefix adds, behind the pick's registers.
+  // The given quanta leave the need and join the count as prefix adds, behind the pick's registers. A need
+  // from the multiply is written a cycle after its pair is set up, so gives in that cycle start from it.
+  reg [NUM_CLASSES*NEED_W-1:0] need_now;
   wire [NUM_CLASSES*NEED_W-1:0] need_less;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      need_now[c*NEED_W+:NEED_W] = left_wait_q[c] ? apply_need_q : need_q[c];
+    end
+  end
+
   wire [NUM_CLASSES*FOLD_W-1:0] fold_more;
 
   generate
@@ -993,7 +1013,7 @@ module htm_drain_select (
       htm_drain_add #(
           .WIDTH(NEED_W)
       ) u_need_less (
-          .add_a   (need_q[g]),
+          .add_a   (need_now[g*NEED_W+:NEED_W]),
           .add_b   (~give[g]),
           .add_cin (1'b1),
           .add_sum (need_less[g*NEED_W+:NEED_W]),
@@ -1025,7 +1045,6 @@ module htm_drain_select (
   reg [NUM_CLASSES-1:0] pick_sends;
   reg [NUM_CLASSES-1:0] div_apply;  // a division result is taken
   reg [NUM_CLASSES-1:0] mult_apply;  // the pair is established from the multiply
-  reg [NUM_CLASSES-1:0] left_wait_q;  // and its left follows a cycle later
 
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -1176,9 +1195,12 @@ module htm_drain_select (
       exact_q <= {NUM_CLASSES{1'b0}};
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        if (left_wait_q[c]) left_q[c] <= big_left;
+        if (left_wait_q[c]) begin
+          need_q[c] <= apply_need_q;
+          left_q[c] <= big_left;
+        end
         if (give_any[c]) begin
-          if (need_q[c] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
+          if (need_now[c*NEED_W+:NEED_W] != NEED_NEVER) need_q[c] <= need_less[c*NEED_W+:NEED_W];
         end else if (establish[c]) begin
           pair_len_q[c] <= sel_len_q[c];
           if (fast_known[c]) begin
@@ -1190,7 +1212,6 @@ module htm_drain_select (
             left_q[c]  <= {DEF_W{1'b0}};
             exact_q[c] <= 1'b1;
           end else if (mult_apply[c]) begin
-            need_q[c]  <= rr_need;
             exact_q[c] <= 1'b1;
           end else begin
             need_q[c]  <= NEED_FLOOR;
