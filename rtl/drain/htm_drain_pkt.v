@@ -930,6 +930,7 @@ module htm_drain_pkt (
     reg [ROW_W-1:0] low_row;
     reg [RND_W-1:0] low_fin;
     reg [DEF_W-1:0] low_sum;
+    reg head_late;
     if (!rst_n) begin
       others_known_q <= 1'b0;
       best_valid_q <= 1'b0;
@@ -978,12 +979,17 @@ module htm_drain_pkt (
       self_key_q <= {hd_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
       self_sum_q <= {{(DEF_W - LEN_W) {1'b0}}, hd_len_q[pkt_class_q]} + hd_left_q[pkt_class_q];
 
-      next_end_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q] && nx_valid_q[pkt_class_q] &&
-          nx_pair_q[pkt_class_q] && (nx_fin_q[pkt_class_q] != hd_fin_q[pkt_class_q]);
-      next_key_q <= {nx_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
-      next_row_q <= nx_row_q[pkt_class_q];
-      next_fin_q <= nx_fin_q[pkt_class_q];
-      next_sum_q <= {{(DEF_W - LEN_W) {1'b0}}, nx_len_q[pkt_class_q]} + nx_left_q[pkt_class_q];
+      // A known head of a later round is missed by its look, and the class then comes back for that head
+      // and not for the one behind it.
+      head_late = hd_fin_q[pkt_class_q] != rnd_q;
+      next_end_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q] && (head_late ||
+          (nx_valid_q[pkt_class_q] && nx_pair_q[pkt_class_q] && (nx_fin_q[pkt_class_q] != hd_fin_q[pkt_class_q])));
+      next_key_q <= head_late ? {hd_fin_q[pkt_class_q] - rnd_q, pkt_class_q} :
+          {nx_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
+      next_row_q <= head_late ? hd_row_q[pkt_class_q] : nx_row_q[pkt_class_q];
+      next_fin_q <= head_late ? hd_fin_q[pkt_class_q] : nx_fin_q[pkt_class_q];
+      next_sum_q <= head_late ? ({{(DEF_W - LEN_W) {1'b0}}, hd_len_q[pkt_class_q]} + hd_left_q[pkt_class_q]) :
+          ({{(DEF_W - LEN_W) {1'b0}}, nx_len_q[pkt_class_q]} + nx_left_q[pkt_class_q]);
     end
   end
 
