@@ -110,6 +110,7 @@ module htm_drain_pkt (
   reg [RND_W-1:0] rnd_q;  // round of the turn
   reg [ROW_W-1:0] pkt_rr_row_q[0:NUM_CLASSES-1];
   reg [NUM_CLASSES*QUANTUM_W-1:0] qnt_q;  // quanta the pairs are computed with
+  reg [NUM_CLASSES-1:0] qnt_zero_q;
   reg qnt_pend_q;
 
   // LOOK RESULTS, APPLIED A CYCLE LATER
@@ -673,7 +674,8 @@ module htm_drain_pkt (
       // leaves or is lost stops its divide a cycle after the start. The divide starts for a quick pair
       // too, and the quick pair stops it a cycle later. The view, the eligible rows and the sums thus stay
       // off the divider's load enables.
-      assign job_start[g] = !job_live_q[g] && !touch_start[g] && (head_job || next_job);
+      // A zero quantum never gives a head its round, so such a class has no pairs.
+      assign job_start[g] = !job_live_q[g] && !touch_start[g] && !qnt_zero_q[g] && (head_job || next_job);
       assign quick_reach[g*2+:2] = reach[1:0];
       assign quick_left[g*DEF_W+:DEF_W] = reach[0] ? lefts[0+:DEF_W] :
           (reach[1] ? lefts[DEF_W+:DEF_W] : lefts[2*DEF_W+:DEF_W]);
@@ -931,6 +933,8 @@ module htm_drain_pkt (
     reg [RND_W-1:0] low_fin;
     reg [DEF_W-1:0] low_sum;
     reg head_late;
+    reg lone_zero;
+    reg [CLASS_W-1:0] lone_class;
     if (!rst_n) begin
       others_known_q <= 1'b0;
       best_valid_q <= 1'b0;
@@ -967,13 +971,23 @@ module htm_drain_pkt (
         low_fin = low_fin | ({RND_W{key_win[c]}} & hd_fin_q[c]);
         low_sum = low_sum | ({DEF_W{key_win[c]}} & head_sum[c]);
       end
-      others_known_q <= all_known;
-      best_valid_q <= (key_valid != {NUM_CLASSES{1'b0}});
-      best_key_q <= low_key;
-      best_class_q <= low_class;
-      best_row_q <= low_row;
-      best_fin_q <= low_fin;
-      best_sum_q <= low_sum;
+      // A class alone with a zero quantum has no round, and it is offered as the best class in the present
+      // round with no deficit, because a class alone sends whatever its deficit.
+      lone_zero = 1'b0;
+      lone_class = {CLASS_W{1'b0}};
+      for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+        if ((pkt_any_q == ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << c)) && qnt_zero_q[c]) begin
+          lone_zero  = 1'b1;
+          lone_class = c[CLASS_W-1:0];
+        end
+      end
+      others_known_q <= all_known || lone_zero;
+      best_valid_q <= (key_valid != {NUM_CLASSES{1'b0}}) || lone_zero;
+      best_key_q <= lone_zero ? {{RND_W{1'b0}}, lone_class} : low_key;
+      best_class_q <= lone_zero ? lone_class : low_class;
+      best_row_q <= lone_zero ? pkt_row_pick_q[lone_class] : low_row;
+      best_fin_q <= lone_zero ? rnd_q : low_fin;
+      best_sum_q <= lone_zero ? {DEF_W{1'b0}} : low_sum;
       self_cand_q <= pkt_any_q[pkt_class_q] && (cur_quantum != {QUANTUM_W{1'b0}});
       self_known_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q];
       self_key_q <= {hd_fin_q[pkt_class_q] - rnd_q, pkt_class_q};
@@ -1189,6 +1203,7 @@ module htm_drain_pkt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qnt_q <= {NUM_CLASSES * QUANTUM_W{1'b0}};
+      qnt_zero_q <= {NUM_CLASSES{1'b1}};
       qnt_pend_q <= 1'b1;
       pick_fired_q <= 1'b0;
     end else begin
@@ -1199,6 +1214,9 @@ module htm_drain_pkt (
       if (qnt_take && qnt_pend_q) begin
         qnt_q <= csr_quantum;
         qnt_pend_q <= 1'b0;
+        for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+          qnt_zero_q[c] <= (csr_quantum[c*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}});
+        end
       end
     end
   end
