@@ -2482,6 +2482,179 @@ module tb;
     finish_scenario();
   endtask
 
+  // Classes 1 and 2 at the same priority in rows 20 and 21 share the packet path by their quanta, with
+  // class 1 frames of len_1, 64, 64 and class 2 frames of len_2, 100 repeating. Class 3 (quantum 200) gets
+  // frames of 64, 364 and 664 bytes in row 23 every 700 cycles, so it empties and comes back. Deficit round
+  // robin keeps bytes / quantum of classes 1 and 2 within 1 + len_1 / quantum_1 + len_2 / quantum_2 rounds
+  // of each other at every first beat while both hold frames.
+  task automatic pkt_share_phase(int quantum_1, int quantum_2, int len_1, int len_2, bit third);
+    longint c0;
+    real bound;
+    real spread_low;
+    real spread_high;
+    real apart;
+    int left_1;
+    int left_2;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 4;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_1);
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
+    csr_quantum[3*QUANTUM_W+:QUANTUM_W] = 16'd200;
+    csr_starve_ns[1*NS_W+:NS_W] = 300;
+    csr_starve_ns[2*NS_W+:NS_W] = 300;
+    csr_starve_ns[3*NS_W+:NS_W] = 300;
+    for (int k = 0; k < 150; k++) begin
+      for (int r = 20; r < 22; r++) begin
+        add_frame(r, 1, (k % 3 == 0) ? len_1 : 64);
+        add_frame(r, 2, (k % 2 == 0) ? len_2 : 100);
+      end
+    end
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < 4; k++) run_cycles(1);
+    if (starved_seen < 4) fail($sformatf("%0d of 4 VOQs moved to the packet path", starved_seen));
+    phase("share window", 60000);
+    run_cycles(50);
+    c0 = cycle;
+    spread_low = 0.0;
+    spread_high = 0.0;
+    do begin
+      run_cycles(1);
+      if (third && (cycle - c0) % 700 == 0) begin
+        for (int k = 0; k < 3; k++) add_frame(23, 3, 64 + 300 * k);
+      end
+      apart = real'(bytes_by_class[PKT_OUTPUT][1]) / real'(quantum_1) -
+          real'(bytes_by_class[PKT_OUTPUT][2]) / real'(quantum_2);
+      if (cycle == c0 + 1 || apart < spread_low) spread_low = apart;
+      if (cycle == c0 + 1 || apart > spread_high) spread_high = apart;
+      left_1 = voq_q[20*NUM_CLASSES+1].size() + voq_q[21*NUM_CLASSES+1].size();
+      left_2 = voq_q[20*NUM_CLASSES+2].size() + voq_q[21*NUM_CLASSES+2].size();
+    end while (left_1 > 2 * DISP_MAX && left_2 > 2 * DISP_MAX && cycle < c0 + 50000);
+    bound = 1.0 + real'(len_1) / real'(quantum_1) + real'(len_2) / real'(quantum_2);
+    $display("  packet_share: quanta %0d and %0d, frames %0d and %0d, class 3 %s: %0d cycles, %0d class 3 starts, spread %.2f rounds, bound %.2f",
+             quantum_1, quantum_2, len_1, len_2, third ? "on" : "off", cycle - c0,
+             starts_by_class[PKT_OUTPUT][3], spread_high - spread_low, bound);
+    if (third && starts_by_class[PKT_OUTPUT][3] == 0) fail("class 3 never starts");
+    if (spread_high - spread_low > bound)
+      fail($sformatf("quanta %0d and %0d: share spread %.2f rounds above %.2f", quantum_1, quantum_2,
+                     spread_high - spread_low, bound));
+  endtask
+
+  // Class 1 alone with a zero quantum, then beside class 2 with quantum 64. Class 1 must send every frame
+  // and must not keep class 2 from sending.
+  task automatic pkt_zero_alone(int quantum_2);
+    int voqs;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 4;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd0;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum_2);
+    csr_starve_ns[1*NS_W+:NS_W] = 300;
+    csr_starve_ns[2*NS_W+:NS_W] = 300;
+    for (int k = 0; k < 100; k++) begin
+      add_frame(20, 1, 64);
+      add_frame(21, 1, 64);
+      if (quantum_2 > 0) add_frame(22, 2, 64);
+    end
+    voqs = (quantum_2 > 0) ? 3 : 2;
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < voqs; k++) run_cycles(1);
+    if (starved_seen < voqs) fail($sformatf("%0d of %0d VOQs moved to the packet path", starved_seen, voqs));
+    phase("zero quantum", 12000);
+    run_cycles(10000);
+    $display("  packet_zero: class 1 quantum 0, class 2 quantum %0d: %0d and %0d starts", quantum_2,
+             starts_by_class[PKT_OUTPUT][1], starts_by_class[PKT_OUTPUT][2]);
+    if (starts_by_class[PKT_OUTPUT][1] != 200)
+      fail($sformatf("class 1 with quantum 0 starts %0d of 200 frames", starts_by_class[PKT_OUTPUT][1]));
+    if (quantum_2 > 0 && starts_by_class[PKT_OUTPUT][2] != 100)
+      fail($sformatf("class 2 starts %0d of 100 frames beside a zero quantum", starts_by_class[PKT_OUTPUT][2]));
+  endtask
+
+  // Class 1 (quantum 100) and class 2 (quantum 300) share the packet path with 200-byte frames, and the
+  // quantum of class 1 is written to 0 and back while frames are sent. Class 2 keeps line rate less the
+  // few frames class 1 sends from its deficit, and class 1 sends again once its quantum is back.
+  task automatic pkt_zero_write();
+    longint s1;
+    longint s2;
+    real line_ns;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 4;
+    csr_prio[1*PRIO_W+:PRIO_W] = 3'd6;
+    csr_prio[2*PRIO_W+:PRIO_W] = 3'd6;
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd100;
+    csr_quantum[2*QUANTUM_W+:QUANTUM_W] = 16'd300;
+    csr_starve_ns[1*NS_W+:NS_W] = 300;
+    csr_starve_ns[2*NS_W+:NS_W] = 300;
+    for (int k = 0; k < 600; k++) begin
+      if (k < 300) add_frame(20, 1, 200);
+      if (k < 300) add_frame(21, 1, 200);
+      add_frame(22, 2, 200);
+    end
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < 3; k++) run_cycles(1);
+    if (starved_seen < 3) fail($sformatf("%0d of 3 VOQs moved to the packet path", starved_seen));
+    phase("quantum written to 0", 4000);
+    run_cycles(500);
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd0;
+    run_cycles(10);
+    s1 = starts_by_class[PKT_OUTPUT][1];
+    s2 = starts_by_class[PKT_OUTPUT][2];
+    run_cycles(1500);
+    s1 = starts_by_class[PKT_OUTPUT][1] - s1;
+    s2 = starts_by_class[PKT_OUTPUT][2] - s2;
+    line_ns = 220.0 * 8.0 / 100.0;
+    $display("  packet_zero_write: quantum 0: class 1 %0d starts, class 2 %0d starts in 1500 cycles", s1, s2);
+    // frames already dispatched and one more from the deficit left
+    if (s1 > DISP_MAX + 1) fail($sformatf("class 1 starts %0d frames with a zero quantum", s1));
+    if (real'(s2 + s1 + 2) * line_ns < real'(tb_at(1500)))
+      fail($sformatf("class 2 starts %0d frames in 1500 cycles beside a zero quantum", s2));
+    csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd100;
+    s1 = starts_by_class[PKT_OUTPUT][1];
+    s2 = starts_by_class[PKT_OUTPUT][2];
+    run_cycles(1500);
+    s1 = starts_by_class[PKT_OUTPUT][1] - s1;
+    s2 = starts_by_class[PKT_OUTPUT][2] - s2;
+    $display("  packet_zero_write: quantum back to 100: class 1 %0d starts, class 2 %0d starts", s1, s2);
+    // shares of 1 to 3 by quanta, within two frames of each class
+    if (s1 == 0 || s1 * 3 > s2 + 6 || s2 > s1 * 3 + 6)
+      fail($sformatf("class 1 and class 2 start %0d and %0d frames with quanta 100 and 300", s1, s2));
+  endtask
+
+  task automatic scen_pkt_share();
+    int errors;
+    scen_name = "packet_share";
+    errors = 0;
+    pkt_share_phase(1000, 300, 9000, 1500, 1'b0);
+    errors += scen_errors;
+    pkt_share_phase(1000, 300, 9000, 1500, 1'b1);
+    errors += scen_errors;
+    pkt_share_phase(64, 1000, 9216, 1500, 1'b1);
+    errors += scen_errors;
+    pkt_share_phase(300, 70, 1500, 700, 1'b1);
+    errors += scen_errors;
+    scen_errors = errors;
+    finish_scenario();
+  endtask
+
+  task automatic scen_pkt_zero();
+    int errors;
+    scen_name = "packet_zero";
+    errors = 0;
+    pkt_zero_alone(0);
+    errors += scen_errors;
+    pkt_zero_alone(64);
+    errors += scen_errors;
+    pkt_zero_write();
+    errors += scen_errors;
+    scen_errors = errors;
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -2514,6 +2687,8 @@ module tb;
     if (only == "" || only == "handback") scen_handback();
     if (only == "" || only == "held_first_beat") scen_held_first_beat();
     if (only == "" || only == "packet_rounds") scen_pkt_rounds();
+    if (only == "" || only == "packet_share") scen_pkt_share();
+    if (only == "" || only == "packet_zero") scen_pkt_zero();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
