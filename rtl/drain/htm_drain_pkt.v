@@ -1196,9 +1196,12 @@ module htm_drain_pkt (
   // QUANTA
   // Quanta are taken at a turn start or while no class waits, and the pairs are then worked out again. A
   // write therefore holds the picks for at most one divide after each turn start.
+  // The test for waiting classes is registered because the take fans out to every pair's divider enables.
+  // A take a cycle after a class starts to wait only recomputes its pair.
   reg pick_fired_q;
+  reg none_waiting_q;
   wire [NUM_CLASSES-1:0] waiting = pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, pkt_turn_q} << pkt_class_q);
-  wire qnt_take = pick_fired_q || (waiting == {NUM_CLASSES{1'b0}});
+  wire qnt_take = pick_fired_q || none_waiting_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1206,8 +1209,10 @@ module htm_drain_pkt (
       qnt_zero_q <= {NUM_CLASSES{1'b1}};
       qnt_pend_q <= 1'b1;
       pick_fired_q <= 1'b0;
+      none_waiting_q <= 1'b1;
     end else begin
       pick_fired_q <= pick_fire;
+      none_waiting_q <= (waiting == {NUM_CLASSES{1'b0}});
       if (qnt_q != csr_quantum) begin
         qnt_pend_q <= 1'b1;
       end
