@@ -360,10 +360,10 @@ Weaknesses
   worked out again, up to five cycles for a head of more than two quanta.
   Quantum writes that follow each other closely can cost that at every turn.
   Found by reading the RTL, not measured.
-* A class whose ``WDRR_QUANTUM`` is zero is never served on the packet path,
-  also when it is alone there, so its starved VOQs wait until a quantum is
-  written or an uplink serves their row. Seen in the drain unit testbench with
-  class 1 alone.
+* A class whose ``WDRR_QUANTUM`` is zero waits on the packet path as long as
+  another class there holds frames, because deficit round robin gives it no
+  bytes. It sends once it is alone there. Seen in the drain unit testbench
+  (``packet_zero``).
 * A ``WDRR_QUANTUM`` of zero gives a class no share of its level, as in
   deficit round robin, but a class alone at its level sends at once with any
   quantum. When every backlogged class of the top level of an uplink has a

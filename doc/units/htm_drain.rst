@@ -346,7 +346,10 @@ the earliest round. The key of a class is its head's round less the present
 round, then the class number, and the smallest key wins, so a lower class
 goes first within a round. The rounds of all waiting classes are compared in
 pairs every cycle from flops. The class of the turn that ends competes with
-its next head when that head's pair is known, and otherwise waits for it. The
+the head it will come back for when that head's pair is known, and otherwise
+waits for it. That head is the next head after a head that fits, and the
+probed head itself when its round is later than the present one, because the
+look then misses it. The
 winner starts its turn in its head's round, with the
 head's length plus the deficit left as its deficit, so the rounds in which
 no class can send are skipped in that step. They cost no probe and no search
@@ -400,11 +403,16 @@ Rules
   (Selection). Each such head moves the present round on by one. Deficit
   round robin would leave between zero and one quantum, so the share bound
   holds from the turn change after a second class arrives.
-* A ``WDRR_QUANTUM`` write is taken at the next turn start, or at once while
+* A ``WDRR_QUANTUM`` write is taken at the next turn start, or a cycle after
   no class waits, and every pair is then worked out again. The picks wait
   for those pairs, which holds a turn change for at most one divide after
   each turn start.
-* A class whose ``WDRR_QUANTUM`` is zero is never picked (Known issues).
+* A class whose ``WDRR_QUANTUM`` is zero gets no pairs and no round, so it
+  waits while another class on the packet path holds frames and never holds
+  the others back. Alone on the packet path it is picked in the present
+  round with a deficit of zero and sends as any class alone does. A quantum
+  written to zero during a turn leaves the heads of that class without pairs
+  from then on, so the present round never moves by more than one a frame.
 
 Views and dispatch
 ~~~~~~~~~~~~~~~~~~
@@ -476,8 +484,8 @@ Timing
 ~~~~~~
 
 Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) meets
-480 MHz on the packet path with 93.0 ps to spare. Its worst endpoint is
-``after_head_q``, the row search after a known head. The uplinks' own
+480 MHz on the packet path with 77.9 ps to spare. Its worst endpoint is
+``cur_def_q``, the deficit of the class in turn. The uplinks' own
 paths are not counted here.
 
 No add or compare in the cycle of a view's length feeds the rounds or the
@@ -654,6 +662,22 @@ packet_rounds    classes 1 and 2 of level 6 in two rows starve onto the packet
                  one frame of slack for the ends of the window. The same
                  holds for class 1 alone with quanta of 1, 20 and 66 bytes
                  and frames of 64 and 200 bytes
+packet_share     classes 1 and 2 of level 6 in rows 20 and 21 with quanta 1000
+                 and 300, frames of 9000, 64, 64 and 1500, 100 repeating, and
+                 class 3 (quantum 200) given 64, 364 and 664 bytes in row 23
+                 every 700 cycles, so it empties and comes back. Also quanta
+                 64 and 1000 with 9216 and 1500 bytes, 300 and 70 with 1500
+                 and 700 bytes, and the first case without class 3. At every
+                 cycle while both classes hold frames, bytes / quantum of
+                 classes 1 and 2 stay within 1 + L1 / Q1 + L2 / Q2 rounds
+                 of each other
+packet_zero      class 1 with quantum 0 sends all 200 of its 64-byte frames
+                 alone and beside class 2 (quantum 64), which sends all 100.
+                 With quanta 100 and 300 and 200-byte frames, class 1's
+                 quantum is written to 0 for 1500 cycles: class 1 starts at
+                 most ``DISP_MAX`` + 1 frames and both classes together keep
+                 line rate less two frames. With the quantum back, the starts
+                 keep the 1 to 3 share within six frames
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and
