@@ -578,11 +578,11 @@ selection and of the walker's tail and reported rows 27 and 28.
        its level was backlogged. The packet path's search could add a
        quantum written over a zero one without its length check.
      - high
-     - The search holds the quantum of the fits for the sums, so no deficit
-       can fall below zero, and a quantum write leaves it running, so
-       writes a few cycles apart do not hold a pick that needs the rounds.
-       The packet path drops its search on a quantum write and goes on with
-       its probes.
+     - The search is gone. Each class of an uplink now keeps its own copy
+       of the quantum and takes a new value only with its deficit folded in
+       the old one, at most once in 31 cycles, and the pair of its head is
+       then found again with the new one. The packet path takes a new
+       quantum at a turn start.
      - ``wdrr_quantum_rewrite`` top-level test: class 1 quanta flipped
        between 1,000 and 100 bytes while both classes are backlogged, every
        run of one class bounded by the round robin rule. Drain unit test,
