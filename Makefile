@@ -167,7 +167,7 @@ test-one:
 # hour at -O1.
 VL_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 VL_CXX_OPT_RUN := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VL_OPTIMIZED := top qm
+VL_OPTIMIZED := top qm drain
 VL_COVERAGE := --coverage-line --coverage-user
 # Verilator looks for an include only on the path, never beside the file that includes it, so
 # the folder of the macro wrappers is on the path for the benches that test them.
