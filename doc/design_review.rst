@@ -597,3 +597,80 @@ selection and of the walker's tail and reported rows 27 and 28.
        a frame does.
      - ``qm`` unit test, phase ``late close``. ``a_req_continue`` of
        ``htm_qm_walk_sva``.
+
+Review of the selections by needs and the first link read
+---------------------------------------------------------
+
+Reviewers who had no part in the changes read the RTL of the uplink
+selection by needs, the packet path's rounds and the first link read of a
+frame, worked cases through them and reported rows 29 to 33. For the first
+link read they found no fault. They checked that a first read depends only
+on the link entry of cell 0, which ingress writes before the enqueue, that a
+waiting write gets its bank at least every other cycle, that the
+announcement comes only from the grant of the walking context and is masked
+by a close, and that the earlier bank hold only frees banks, so the
+``DIRECT_WAIT`` bound is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 29
+     - A ``WDRR_QUANTUM`` written while an uplink class was empty was not
+       taken until the class had a head again. Class 1 with its quantum
+       written from 9,216 to 100 bytes while empty was picked alone on the
+       old quantum and kept a deficit of 9,152 bytes, so it sent 11,200
+       bytes against 2,304 of class 2 (quantum 100, same level).
+     - high
+     - An empty class takes a new quantum at once, since it has no deficit
+       to fold.
+     - Drain unit test, scenario ``empty_write``: 89.6 rounds apart before,
+       within the bound of 2.28 after.
+   * - 30
+     - A pick at a higher level moved the uplink's round-robin pointer, so
+       when the lower level came back its last sender started a new turn
+       with a quantum added instead of going on with its turn. With a
+       class 7 frame every 30 cycles, class 1 of level 5 gained a quantum at
+       every interruption and class 2 of the same level got nothing (108,100
+       bytes against 0). This was also true of the selection before the
+       change.
+     - high
+     - Every level keeps its own last sender. When the pointer is not at
+       the top level, the last sender of the top level is loaded in a cycle
+       without a pick.
+     - Drain unit test, scenario ``interrupt``: within the bound of 1.2
+       rounds after.
+   * - 31
+     - On the packet path a class whose known head missed its look was
+       entered for the next turn with the round of the frame behind that
+       head. With a third class coming and going, a 1,500-byte class 2 head
+       was then sent after a 9,000-byte class 1 head of a later round, and
+       the two classes drifted 16.05 rounds apart against the bound of 15.
+     - high
+     - A class whose known head is missed comes back for that head at its
+       own round, from its own row.
+     - Drain unit test, scenario ``packet_share``: 16.05 rounds before,
+       14.23 after.
+   * - 32
+     - A packet-path class with a ``WDRR_QUANTUM`` of 0 was never picked,
+       also when it was alone, so its VOQs were never served.
+     - high
+     - A class alone is picked with any quantum and sends with a deficit of
+       zero. Beside other classes a zero quantum gives no rounds and does
+       not hold them.
+     - Drain unit test, scenario ``packet_zero``: 0 of 200 frames before,
+       200 of 200 after.
+   * - 33
+     - A quantum written to 0 during a packet-path turn made the divider
+       return all ones, which moved the class's round by 32,767 and broke
+       the compares' assumption that every known round lies within 2^15 of
+       the present one.
+     - medium
+     - A zero quantum starts no divide and gives the class no round.
+     - Drain unit test, scenario ``packet_zero``, the quantum written to 0
+       during a turn (the round itself is not seen at the ports).
