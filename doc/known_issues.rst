@@ -125,19 +125,23 @@ Missed targets
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
   corner, before placement. The block is synthesized unit by unit and the
   joined netlist is timed as a whole (Sign-off notes, Synthesis). On the RTL
-  of commit ``784d5aa`` the worst slack is -555.4 ps. The paths that remain,
+  of commit ``15ed9e9`` the worst slack is -645.8 ps. The paths that remain,
   by unit:
 
-  - ``htm_qm`` -555.4 ps. The enqueue valid leaves an ingress enqueue FIFO
+  - ``htm_qm`` -645.8 ps. The enqueue valid leaves an ingress enqueue FIFO
     (``fifo_rd_ptr``) without a register, and
-    the queue table decodes the enqueue into an entry (``ent_stamp_q``) in
+    the queue table decodes the enqueue into an entry (``ent_next_q``) in
     the same cycle. The fix is a register on the enqueue with the table's
     same-VOQ forwarding moved one stage, which has not been made.
-  - ``htm_drain`` -201.0 ps from the oldest sequence of an uplink's frame
-    list into its second-latest time (``second_latest_q``). Alone the unit
-    gives -142.7 ps.
-  - ``htm_rd`` -154.4 ps from an output's read candidate through the issue
-    into a bank request queue. Alone the unit gives -53.9 ps.
+  - ``htm_drain`` -263.6 ps from the quantum register of an uplink's last
+    sender (``rr_quantum_q``, with its triple) into the rows of its eight
+    limit multipliers (``rr_high_q``), a fan-out of 32 that costs about
+    540 ps before the first row. Alone the unit gives -227.3 ps. Copies of
+    the register loaded from a registered one-hot of the next pointer would
+    split the fan-out. Two attempts on this path brought the unit from
+    -191.4 ps to -152.0 ps in the unit synthesis and stopped there.
+  - ``htm_rd`` -59.2 ps from an output's read candidate through the issue
+    into a bank request queue. Alone the unit gives -2.2 ps.
   - ``htm_ing`` -112.3 ps at a free-list read pointer from the return queue.
   - ``htm_sched`` -92.5 ps at the start compare of a schedule started from
     idle (``start_past_s2``). The layout of the unit alone meets it.
@@ -226,22 +230,20 @@ Missed targets
   fixed latency of the port clock. The others miss:
 
   - ``htm_drain`` routes with no DRC and its routed netlist is proved, but
-    it misses setup by 160.0 ps at WC and 36.9 ps at BC, on paths from an
-    input straight to an output, and hold by 11.3 ps at WC and 103.1 ps at
-    BC, also from an input to an output. This is the second layout since
-    its selection changed.
+    it misses setup by 82.7 ps at WC, on a path from an input straight to an
+    output, and hold by 59.5 ps at WC and 126.2 ps at BC, also from an input
+    to an output. This is the third layout since its selection changed.
   - ``htm_rd`` routes with no DRC at 15% utilization and its routed netlist
-    is proved, but it misses setup at WC by 17.0 ps and hold by 173.3 ps at
-    WC and 142.9 ps at BC. At 20%, the first attempt on this RTL, global
-    routing failed on congestion at the edge of the core where the ports
-    cross. The hold misses come from the skew of its own tree against one
-    port clock for inputs and outputs.
+    is proved, but it misses setup at WC by 27.2 ps and hold by 245.9 ps at
+    WC and 162.4 ps at BC. At 20% global routing failed on congestion at the
+    edge of the core where the ports cross. The hold misses come from the
+    skew of its own tree against one port clock for inputs and outputs.
   - ``htm_qm``, laid out at the reduced build, routes with no DRC but misses
-    setup at WC by 77.0 ps on a path from an input straight to an output,
-    the handshake of a cut. The proof of its routed netlist, from the reset,
-    gave no answer (exit 2 after 1,297 s), nor did a second run that lets
-    the registers with no reset start from any value that matches after the
-    reset (exit 2 after 1,365 s), as on earlier RTL.
+    setup at WC by 66.0 ps on a path from an input straight to an output,
+    the dispatch's descriptor. The proof of its routed netlist, from the
+    reset, gave no answer (exit 2 after 1,368 s), as on earlier RTL, also in
+    a run that let the registers with no reset start from any value that
+    matches after the reset.
   - ``htm_ing`` misses after three attempts. The latest, at 20%, left 2,910
     route DRC violations around its 184 register-file macros and unrouted
     nets, with setup -310.4 ps after global routing, so no routed netlist was
@@ -344,7 +346,14 @@ Weaknesses
   8 cycles after the dispatch and the first beat 10 to 13 cycles after the
   request, 22 cycles at most against the target of 24.
   ``sched_drain_start_bus`` and ``sched_all_open_bus`` give 21 cycles at most
-  in Verilator.
+  in Verilator. A sweep of seeds 1 to 20 and 62 to 80 of the same test in
+  the simulator, outside ``make test``, gave 20 to 23 cycles and 24 cycles in
+  one window of seed 11, so the margin is small.
+* The uplink's bounds for a ``WDRR_QUANTUM`` write (it takes effect within
+  48 cycles, and each change of a class's quantum holds its level for up to
+  33 cycles) come from reading the RTL. The drain unit testbench checks that
+  writes every 2 to 9 cycles neither stop the selection nor break the byte
+  shares (``quantum_rewrite``), but no run measures either bound.
 * A COMMIT write that sets SCHEDULE while no schedule runs holds back the
   packet-path first beats of every row for 17 cycles after its access phase,
   also when slot 0 starts outside the handback lead, and a refused COMMIT

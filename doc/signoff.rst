@@ -50,7 +50,7 @@ across its ports. Paths that end in an entry are therefore slower than a
 flat build would make them.
 
 Results at the slow corner, before placement, from the RTL of commit
-``784d5aa``:
+``15ed9e9``:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
@@ -58,45 +58,45 @@ unit          worst slack in  worst slack     cells      flops     RAM
 ============  ==============  ==============  =========  ========  ======
 htm_ing       -112.3          -42.0           84,073     20,753    184
 htm_adm       +203.6          +35.9           34,068     6,487     0
-htm_buf       +817.7          +833.5          169,626    44,945    256
-htm_qm        -555.4          -900.7          989,318    113,041   48
-htm_rd        -154.4          -53.9           112,904    27,917    108
+htm_buf       +815.2          +833.5          169,626    44,945    256
+htm_qm        -645.8          -1,066.8        995,603    113,445   48
+htm_rd        -59.2           -2.2            112,319    27,917    108
 htm_sched     -92.5           -152.1          29,250     5,940     3
-htm_drain     -201.0          -142.7          302,251    54,123    0
+htm_drain     -263.6          -227.3          502,665    83,411    0
 htm_csr       +94.2           +69.9           28,599     7,019     0
 top level     +440.2          -               3          0         0
-whole block   -555.4          -               1,750,094  280,227   599
+whole block   -645.8          -               1,956,208  309,919   599
 ============  ==============  ==============  =========  ========  ======
 
 The worst slack in the block is taken at register data pins and output
 ports inside each unit. A unit alone has 40% of the cycle outside each port,
 and in the block its ports see the real paths of its neighbours, so the two
 figures differ both ways. The worst path of the block starts at the read
-pointer of an ingress enqueue FIFO (``u_ing.g_port[4].u_port.u_eq``), leaves
+pointer of an ingress enqueue FIFO (``u_ing.g_port[1].u_port.u_eq``), leaves
 the ingress as the enqueue valid, and runs through the enqueue decode of the
-queue table into a queue entry (``ent_stamp_q``). The other misses are inside
-their units: ``htm_drain`` from the oldest sequence of an uplink's frame list
-(``lst_oldest_seq``) into the second-latest time of the uplink
-(``second_latest_q``), ``htm_rd`` from an output's read candidate through the
+queue table into a queue entry (``ent_next_q``). The other misses are inside
+their units: ``htm_drain`` from the quantum register of an uplink's last
+sender (``rr_quantum_q``) into the rows of its limit multipliers
+(``rr_high_q``), ``htm_rd`` from an output's read candidate through the
 issue into a bank request queue (``fifo_mem`` of ``u_queue``), ``htm_ing`` at
 a free-list read pointer from the return queue, and ``htm_sched`` at the
 start compare of a schedule started from idle (``start_past_s2``), which the
 layout of the unit alone meets. Unit figures move by up to about 150 ps
-between runs of nearly the same source: ``htm_qm`` alone gives -900.7 ps
-here against -820.0 ps on RTL whose queue manager differs by one walker line.
+between runs of nearly the same source. The queue table's enqueue path was
+not changed, and ``htm_qm`` alone gives -1,066.8 ps here against -900.7 ps
+on the RTL before the first link read.
 
 ============================  ==========  ===========
 job                           wall time   peak memory
 ============================  ==========  ===========
-``htm_qm``                    411 s       4.84 GB
-``htm_drain``                 282 s       2.67 GB
-six other units               234 s       1.31 GB
-top level                     9 s         0.20 GB
-timing of the joined netlist  225 s       6.24 GB
+``htm_qm``                    331 s       4.73 GB
+``htm_drain``                 456 s       3.88 GB
+six other units               157 s       1.30 GB
+top level                     3 s         0.20 GB
+timing of the joined netlist  97 s        6.99 GB
 ============================  ==========  ===========
 
-The whole run took about 20 minutes on 8 cores, beside a unit layout, a
-proof and test runs.
+The whole run took about 18 minutes on 8 cores, beside a unit layout.
 
 Layout
 ------
@@ -154,59 +154,55 @@ reduced build of the next section. Each column gives the RTL commit that
 =========================  ===========  ===========  ===========  ===========
 figure                     htm_csr      htm_drain    htm_rd       htm_qm
 =========================  ===========  ===========  ===========  ===========
-RTL commit                 ``a6f33bc``  ``784d5aa``  ``c7a99e6``  ``f5ef895``
+RTL commit                 ``a6f33bc``  ``15ed9e9``  ``bc47c12``  ``bc47c12``
 build                      default      default      default      reduced
-attempt on this RTL        first        first        second       first
-worst slack alone in       +69.9        -142.7       -53.9        -85.8
+attempt on this RTL        first        first        first        first
+worst slack alone in       +69.9        -227.3       -2.2         -76.8
 synthesis (ps)
 core utilization           35%          35%          15%          35%
-cells after layout         41,822       418,367      228,012      45,542
+cells after layout         41,822       625,938      231,184      42,521
 RAM macros                 0            0            108          0
-routed nets                41,721       424,000      216,532      44,129
+routed nets                41,721       642,543      218,691      41,108
 unrouted nets              0            0            0            0
 route DRC, antenna         0, 0         0, 0         0, 0         0, 0
-ports with min and max     2,992 of     4,611 of     8,893 of     1,225 of
-delay                      2,992        4,611        8,893        1,225
-setup WNS at WC (ps)       +20.1        -160.0       -17.0        -77.0
-hold WNS at WC (ps)        +47.5        -11.3        -173.3       +33.2
-setup WNS at BC (ps)       +147.1       -36.9        +414.6       +94.3
-hold WNS at BC (ps)        +16.2        -103.1       -142.9       +8.6
+ports with min and max     2,992 of     4,611 of     8,938 of     1,234 of
+delay                      2,992        4,611        8,938        1,234
+setup WNS at WC (ps)       +20.1        -82.7        -27.2        -66.0
+hold WNS at WC (ps)        +47.5        -59.5        -245.9       +25.9
+setup WNS at BC (ps)       +147.1       +26.6        +364.5       +98.4
+hold WNS at BC (ps)        +16.2        -126.2       -162.4       +24.7
 layout check               PASS         FAIL         FAIL         FAIL
 proof of routed netlist    PASS         PASS         PASS         no answer
-layout wall time, memory   153 s,       1,460 s,     778 s,       212 s,
-                           0.75 GB      5.47 GB      2.89 GB      0.76 GB
+layout wall time, memory   153 s,       1,300 s,     423 s,       92 s,
+                           0.75 GB      7.15 GB      3.04 GB      0.71 GB
 =========================  ===========  ===========  ===========  ===========
 
 ``htm_drain`` routes cleanly and its routed netlist is proved equal to the
-RTL. Its worst setup paths run from an input
-straight to an output (``sched_drn_running`` to ``drn_rd_down``, -160.0 ps at
-WC and -36.9 ps at BC), and so do its worst hold paths
-(``sched_drn_boundary`` to ``drn_rd_down``). The port budgets of a unit alone
-leave such paths short, and the joined netlist of ``make synth`` times them
-between flops. Its worst path that ends at a register starts at an input
-(``timebase_ns`` to an uplink's ``dl_hit_q``, -4.8 ps). This is the second
-layout of the unit since its selection changed, and the miss is listed in
-the Known issues.
+RTL. Its worst setup path runs from an input straight to an output
+(``sched_drn_running`` to ``drn_rd_down``, -82.7 ps at WC), and so does its
+worst hold path (``sched_drn_boundary`` to ``drn_rd_down``, -126.2 ps at
+BC). The port budgets of a unit alone leave such paths short, and the
+joined netlist of ``make synth`` times them between flops. Its selection
+grew by about 200,000 cells with the needs, the divider, the reciprocals and
+the multipliers of every class. This is the third layout of the unit since
+its selection changed, and the miss is listed in the Known issues.
 
-The first layout of ``htm_rd`` on this RTL, at 20% utilization, stopped in
-global routing on congestion along the edge of the core where 1,333 nets
-must cross to the ports (``GRT-0116``), so no routed netlist was written.
-The second, at 15% (``PNR_UTIL_htm_rd=15``), routes cleanly and its routed
-netlist is proved, but it misses setup at WC by 17.0 ps and hold at both
-corners, for the reason given in its own section below. The cut and tail
-handshakes added 261 ports.
+``htm_rd`` was laid out at 15% (``PNR_UTIL_htm_rd=15``), where the layouts
+of the unit route. It routes cleanly and its routed netlist is proved, but
+it misses setup at WC by 27.2 ps (``drn_close_trunc`` into an output's
+``out_tuser``) and hold at both corners (-245.9 ps from ``buf_rd_ret_data``
+into a reorder-buffer RAM at WC, -162.4 ps from the egress register to
+``m_axis_tdata`` at BC), for the reason given in its own section below. The
+first-cell announcement added 45 ports.
 
 ``htm_qm`` at the reduced build routes cleanly and misses setup at WC by
-77.0 ps (TNS -3,707.7 ps) on a path from an input straight to an output
-(``rd_qm_cut_seq`` to ``qm_rd_cut_ready``), the handshake of a cut, as the
-microarchitecture states. Its paths that end at a register meet the clock.
+66.0 ps on a path from an input straight to an output (``drn_qm_disp_voq``
+to ``qm_drn_disp_desc``). Its paths that end at a register meet the clock.
 The proof of the routed netlist, from the reset, gave no answer (exit 2
-after 1,297 s of search, no relation found between the registers). A second
-run, with ``EQ_UNSET`` set so that the registers which no reset sets may
-start from any value that matches after the reset, gave no answer either
-(exit 2 after 1,365 s).
-The earlier layout of the unit gave no answer in the same way, so
-``htm_qm`` has no proved routed netlist.
+after 1,368 s of search, no relation found between the registers). The
+earlier layouts of the unit gave no answer in the same way, also with the
+registers that no reset sets free to start from any value that matches after
+the reset, so ``htm_qm`` has no proved routed netlist.
 
 ``htm_csr`` passes and its routed netlist is proved, on the RTL with one
 setup-phase write term.
