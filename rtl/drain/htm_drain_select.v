@@ -932,8 +932,12 @@ module htm_drain_select (
   // from flops: no class of the row above the pointer and one that is not below it
   wire rr_at_top = ((sel_cand & rr_higher) == {NUM_CLASSES{1'b0}}) && ((sel_cand & ~rr_lower) != {NUM_CLASSES{1'b0}});
   wire rr_move = pick_any && !rr_at_top;
+  // The pick waits for the load only where the level's own last sender can change the round, which needs a
+  // second class of the level beside it.
+  wire level_alone = ((pick_level & (pick_level - 1'b1)) == {NUM_CLASSES{1'b0}});
+  wire rr_hold = !rr_at_top && ((pick_level & level_last_q) != {NUM_CLASSES{1'b0}}) && !level_alone;
 
-  wire pick_go = pick_allowed && pick_any && pick_send && rr_at_top;
+  wire pick_go = pick_allowed && pick_any && pick_send && !rr_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
