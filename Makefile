@@ -95,8 +95,9 @@ lint-report:
 	done; \
 	if [ $$failed = 1 ]; then echo "lint failed"; exit 1; fi
 
+# Verilator lint of the whole block takes up to about 7 GB at 16 ports, so its jobs run one at a time
 $(BUILD)/lint/vl-%.ok:
-	$(call timed,lint,vl-$*) $(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
+	$(call timed,lint,vl-$*) flock $(BUILD)/lint/verilator.lock $(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f rtl/htm.f --top-module htm_top \
 	  $(addprefix -G,$(LINT_PARAMS_$*)) > $(BUILD)/lint/vl-$*.log 2>&1
 	@touch $@
 
@@ -122,7 +123,7 @@ $(BUILD)/lint/slang-unit-%.ok:
 
 # The synthesis view: macro-mapped RAM wrappers and the macro models
 $(BUILD)/lint/vl-synth-view.ok: $(BUILD)/syn/htm_syn.f
-	$(call timed,lint,vl-synth-view) $(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
+	$(call timed,lint,vl-synth-view) flock $(BUILD)/lint/verilator.lock $(LIMIT) $(LINT_TIMEOUT) verilator --lint-only -Wall $(LINT_VLT) -f $< dv/models/*.v --top-module htm_top \
 	  > $(BUILD)/lint/vl-synth-view.log 2>&1
 	@touch $@
 
