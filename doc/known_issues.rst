@@ -41,7 +41,7 @@ round trips keep to six cycles.
   9 of eight.
 
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
-uplink carries 65-byte frames of one VOQ at 94.10% to 96.19% of line rate
+uplink carries 65-byte frames of one VOQ at 93.46% to 96.50% of line rate
 (``make test-one RUN=top.p16_line65.sim``) and falls behind its ingress,
 while the 8-port and 12-port builds keep line rate. Traced per frame, the
 bank candidate of an output pauses for a cycle after the last cell of the
@@ -55,11 +55,14 @@ cycles, which a wire time known at once hardly changes, so the remaining loss
 is in the read path.
 
 * ``top.p16_line65.sim`` fails on ``check failed: uplink [0-9]+ falls [0-9]+
-  ns behind its ingress$``. Every uplink at 94.1% to 96.2% of line rate, up to
-  5.0 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
-* ``top.p16_line65.sim`` fails on ``check failed: dequeue rate 4\.6120 below
-  4\.6653 frames/cycle$``. The outputs together carry 4.612 frames a cycle,
-  below the 4.665 that the enqueue rate over the run and the lag limit allow.
+  ns behind its ingress$``. Every uplink at 93.5% to 96.5% of line rate, up
+  to 5.1 us behind its ingress (``make test-one RUN=top.p16_line65.sim``).
+  The selection by needs moved these from 94.1% to 96.2%, because its pick
+  comes at other cycles. Its cause was not traced.
+* ``top.p16_line65.sim`` fails on ``check failed: dequeue rate 4\.5824 below
+  4\.6653 frames/cycle$``. The outputs together carry 4.582 frames a cycle
+  (4.612 with the selection before the needs), below the 4.665 that the
+  enqueue rate over the run and the lag limit allow.
 
 Lossless loss at 12 ports and 4,096 cells. The headroom of that build is 85
 cells a port and lossless class, less than one maximum frame (144 cells).
