@@ -50,7 +50,9 @@ across its ports. Paths that end in an entry are therefore slower than a
 flat build would make them.
 
 Results at the slow corner, before placement, from the RTL of commit
-``15ed9e9``:
+``15ed9e9``. Commit ``00c19fb`` changes one term of the uplink pick after it
+(the pick waits for a level's pointer only where a second class of the level
+can see it) and was not synthesized or laid out again:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
@@ -178,7 +180,7 @@ layout wall time, memory   153 s,       1,300 s,     423 s,       92 s,
 =========================  ===========  ===========  ===========  ===========
 
 ``htm_drain`` routes cleanly and its routed netlist is proved equal to the
-RTL. Its worst setup path runs from an input straight to an output
+RTL of ``15ed9e9``, one pick term before the present RTL. Its worst setup path runs from an input straight to an output
 (``sched_drn_running`` to ``drn_rd_down``, -82.7 ps at WC), and so does its
 worst hold path (``sched_drn_boundary`` to ``drn_rd_down``, -126.2 ps at
 BC). The port budgets of a unit alone leave such paths short, and the
