@@ -185,16 +185,19 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
-* CI time. A full ``.ci/run`` on a clean clone of commit ``6e8153e``, alone
-  on the 8-core machine, took 1,860 s and 13,820 CPU-s. Its steps took 907
-  CPU-s of lint, 1,161 of proofs, 2,648 of Verilator model builds, 4,484 of
-  simulator runs, 2,874 of Verilator runs and 1,682 of mutants. At this rate
-  a two-core machine needs about 115 minutes (13,820 CPU-s over two cores),
-  past the 110 minutes at which ``.ci/run`` stops itself (``CI_TIMEOUT``)
-  and far above the half hour it aims at. A run beside synthesis, a layout
-  and a proof took 2,230 s and 14,292 CPU-s, and two proofs reached their
-  time limits then of 1,200 s and 1,500 s, which are now 1,700 s. The
-  longest single run is ``drain.seed1.vl``, 622 s of its limit of 900 s.
+* CI time. A full ``.ci/run`` on a clean clone of commit ``d90b8c1``, alone
+  on the 8-core machine, took 1,415 s and 10,069 CPU-s. Its steps took 917
+  CPU-s of lint, 761 of proofs, 2,210 of Verilator model builds, 2,879 of
+  simulator runs, 2,029 of Verilator runs and 1,235 of mutants. At this rate
+  a two-core machine needs about 84 minutes (10,069 CPU-s over two cores),
+  below the 110 minutes at which ``.ci/run`` stops itself (``CI_TIMEOUT``)
+  but far above the half hour it aims at. The Verilator lint jobs of the
+  whole block run one at a time, because four of them together passed the
+  machine's 23 GB, so lint alone takes about 17 minutes of wall time. Two
+  earlier runs beside synthesis and a layout were stopped for memory in
+  lint and in the build of the top-level model. The drain testbench's
+  Verilator model is compiled at -O1, and ``drain.seed1.vl`` took 319 s of
+  its limit of 900 s.
   The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
   ``rd.p4``) run in the simulator only, so CI builds five Verilator models.
 
@@ -255,7 +258,7 @@ Missed targets
     stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
     so no routed netlist of it exists.
 * Gate-level run. The joined netlist of ``make synth`` at the default build
-  (1,750,094 cells, RTL of commit ``784d5aa``) passes ``smoke`` in the
+  (1,956,208 cells, RTL of commit ``15ed9e9``) passes ``smoke`` in the
   simulator from unknown values (``make gls``, 1,473 checks, 9,118 cycles), with macro models whose
   read data is unknown after every cycle without a read, and every control
   output known after reset. The synthesized netlist of the 4-port build
