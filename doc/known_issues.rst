@@ -196,7 +196,7 @@ Missed targets
   machine's 23 GB, so lint alone takes about 17 minutes of wall time. Two
   earlier runs beside synthesis and a layout were stopped for memory in
   lint and in the build of the top-level model. The drain testbench's
-  Verilator model is compiled at -O1, and ``drain.seed1.vl`` took 319 s of
+  Verilator model is compiled at -O1, and ``drain.seed1.vl`` took 313 s of
   its limit of 900 s.
   The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
   ``rd.p4``) run in the simulator only, so CI builds five Verilator models.
