@@ -1046,6 +1046,10 @@ rate_packet64        the same with 64-byte frames. Packet-path rate at least lin
                      rate
 rate_packet64_voq    ports 0 and 1 at 100% into one VOQ (row 1, class 0) with
                      64-byte frames. Packet-path rate from one VOQ at least line rate
+pkt_empty_rounds     two classes of one PRIO with quanta below their frames, 200
+                     frames each in two rows, moved to the packet path by
+                     ``STARVE_NS``. Packet-path rate while both hold frames at line
+                     rate, byte shares within the round robin bound
 pkt_small_quantum,   no schedule, every port at 25% for 36 us with 6,000 to 9,216-byte
 pkt_small_quantum64  frames of classes 0 to 2 in rows 0 and 1, ``STARVE_NS`` of 128 ns
                      and ``WDRR_QUANTUM`` of 256 or 64 for every class. Over the
@@ -1449,26 +1453,33 @@ window at line rate by the share bound, so both classes stay backlogged
 through a first window that runs at line rate. Its rounds are exact in the
 first window because both deficits start at zero with every frame waiting,
 so the k-th frame of a class goes in round ceil(bytes of its first k frames /
-quantum). With the RTL as it stands every run fails the rate target, with no
-frame out of round order and the share within its bound:
+quantum). Every run passes, with no frame out of round order and the share
+within its bound:
 
-=================================  ==============  ====================================
-run                                rate            first window of an uplink
-=================================  ==============  ====================================
-wdrr_empty_rounds (21/34)          57.2 to 57.5%   187 to 188 frames, mostly 8 cycles
-                                                   apart
-wdrr_empty_rounds_q22_21           44.0%           144 frames, mostly 9 cycles apart
-wdrr_empty_rounds_q38_47           86.7 to 87.1%   284 to 285 frames, mostly 3 cycles
-                                                   apart
-p4_c4k_wdrr_empty_rounds_q45_34    79.4 to 79.7%   260 to 261 frames, mostly 3 cycles
-                                                   apart
-p4_c4k_wdrr_empty_rounds_q50_24    83.0 to 83.3%   272 frames, mostly 3 cycles apart
-=================================  ==============  ====================================
+=================================  ===============  =================================
+run                                busy windows     first window of an uplink
+=================================  ===============  =================================
+wdrr_empty_rounds (21/34)          108.8 to 109.3%  first beats 3 cycles apart
+wdrr_empty_rounds_q22_21           108.9 to 109.1%  first beats 3 cycles apart
+wdrr_empty_rounds_q38_47           108.7 to 109.3%  first beats 3 cycles apart
+p4_c4k_wdrr_empty_rounds_q45_34    108.9 to 109.1%  first beats 3 cycles apart
+p4_c4k_wdrr_empty_rounds_q50_24    108.4 to 109.1%  first beats 3 cycles apart
+=================================  ===============  =================================
 
-With quanta of 64 and 128 bytes (``+quantum_a=64 +quantum_b=128``), which
-leave no round empty, the same stimulus passes at 108.6 to 109.3% of line
-rate, with first beats 3 cycles apart. ``wdrr_empty_rounds`` gives the same
-figures in Verilator, and each run takes about 4,500 to 6,000 cycles.
+Before the selection kept needs, the same runs gave 57.2%, 44.0%, 86.7%,
+79.4% and 83.0%. ``wdrr_empty_rounds`` gives the same figures in Verilator,
+and each run takes about 4,500 to 6,000 cycles.
+
+``pkt_empty_rounds`` moves the VOQs of two classes with quanta below their
+frame (in two rows, by ``STARVE_NS`` of 300 ns) to the packet path and
+measures its rate over the span in which both classes hold frames, from the
+first beats of the frames that start in it. It must reach line rate less two
+cycles for the edges of the span, and the byte shares must stay within the
+round robin bound. The rates are 120.69% with 200-byte frames (quanta 117
+and 66, and 40 and 59 at 4 ports) and 106.41%, 105.59% and 106.78% with
+64-byte frames (20 and 59, and 40 and 59 and 57 and 54 at 4 ports). Before
+the packet path kept needs they were 91.07%, 46.96%, 66.40%, 83.30% and
+93.51%.
 
 The bound of ``wdrr_quantum_rewrite`` follows from the round robin rule. A
 turn sends at most its deficit plus one quantum, and the deficit a turn leaves
