@@ -1008,7 +1008,7 @@ class keeps two words of 40 bits where the multiply held about 330 bits.
 
 The selection now keeps needs in place of that search (Selection). We timed
 the unit as written with the wide nets ideal and took the worst endpoint
-inside the selection, for both sources in one session (``make synth-unit
+inside the selection, for both sources on one day (``make synth-unit
 UNIT=htm_drain SYN_THREADS=2``, about 3 minutes and 2.4 GB):
 
 =====================  ==========  ==========  =========  ===============================
