@@ -1127,12 +1127,6 @@ module htm_drain_select (
           est_q[c] <= 1'b0;
           div_wait_q[c] <= 1'b0;
           div_have_q[c] <= 1'b0;
-          // a quantum written while the class is empty is taken at once, as there is nothing to fold
-          if (quantum_take[c]) begin
-            pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
-            hold_q[c] <= {HOLD_W{1'b0}};
-            settle_q[c] <= 2'd3;
-          end
         end else begin
           // quanta given by the last pick
           if (give_any[c]) begin
@@ -1160,11 +1154,6 @@ module htm_drain_select (
             est_q[c] <= 1'b0;
             div_wait_q[c] <= 1'b0;
             div_have_q[c] <= 1'b0;
-            if (quantum_take[c]) begin
-              pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
-              hold_q[c] <= {HOLD_W{1'b0}};
-              settle_q[c] <= 2'd3;
-            end
           end else if (est_q[c] && sel_here_q[c] && (sel_len_q[c] != pair_len_q[c])) begin
             // the head changed without a dispatch
             est_q[c] <= 1'b0;
@@ -1181,6 +1170,14 @@ module htm_drain_select (
             div_have_q[c] <= 1'b0;
             turns_stale_q[c] <= 1'b1;
           end
+        end
+
+        // A class takes a new quantum once its deficit is folded in the old one, and an empty class at once.
+        // A sender does not take it in the cycle its new deficit is written, and takes it later.
+        if (quantum_take[c] && !pick_sent_q[c]) begin
+          pair_quantum_q[c] <= csr_quantum[c*QUANTUM_W+:QUANTUM_W];
+          hold_q[c] <= {HOLD_W{1'b0}};
+          settle_q[c] <= 2'd3;
         end
       end
     end
