@@ -52,7 +52,9 @@ flat build would make them.
 Results at the slow corner, before placement, from the RTL of commit
 ``15ed9e9``. Commit ``00c19fb`` changes one term of the uplink pick after it
 (the pick waits for a level's pointer only where a second class of the level
-can see it) and was not synthesized or laid out again:
+can see it), and commit ``0b2195f`` writes the quantum take of a class once
+instead of twice with the same behaviour. Neither was synthesized or laid out
+again:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
