@@ -366,30 +366,46 @@ coverage:
 	@COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) python3 scripts/coverage.py
 
 # MUTANTS
-# Deliberate one-line faults of the mutant table, each run in its own copy of rtl/
-.PHONY: mutants mutant-proofs
+# Deliberate one-line faults of the mutant table, each run in its own copy of rtl/, then the
+# proofs of the rows that survive, then the counts of the whole table
+.PHONY: mutants mutant-proofs mutant-eq-one
 mutants:
-	@status=0; \
-	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) || status=1; \
-	$(MAKE) --no-print-directory mutant-proofs MUTANT_PROOFS="$(MUTANT_PROOFS_CI)" || status=1; \
+	@status=0; rm -rf $(BUILD)/mutants/proofs; \
+	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --no-verdict || status=1; \
+	$(MAKE) --no-print-directory mutant-proofs || status=1; \
+	python3 scripts/mutants.py report || status=1; \
 	exit $$status
 
-# Equivalence proofs of surviving rows, one file per row in formal/mutants/. Each task must end
-# as it expects: the proof passes, and its weakened or faulted copies fail. make mutants runs
-# those that take under a minute of CPU time.
-MUTANT_PROOFS ?= $(basename $(notdir $(wildcard formal/mutants/*.sby)))
-MUTANT_PROOFS_CI :=
-MUTANT_PROOF_TIMEOUT ?= 3600
+# Proofs of surviving rows, one file per row in formal/mutants/. A .sby file is a miter of the unit
+# and its faulted copy, whose tasks must each end as they expect. A .eq file has the equivalence
+# checker compare the synthesized faulted copy with the RTL, and a control fault that must differ.
+MUTANT_PROOFS ?= $(sort $(basename $(notdir $(wildcard formal/mutants/*.sby formal/mutants/*.eq))))
+MUTANT_PROOF_TIMEOUT ?= 1800
 
 mutant-proofs:
 	@mkdir -p $(BUILD)/mutants/proofs; status=0; \
 	for proof in $(MUTANT_PROOFS); do \
-	  if $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$$proof \
-	    formal/mutants/$$proof.sby > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
-	  then echo "PASS mutant proof $$proof"; \
-	  else echo "FAIL mutant proof $$proof ($(BUILD)/mutants/proofs/$$proof.log)"; status=1; fi; \
+	  start=$$(date +%s); \
+	  if [ -f formal/mutants/$$proof.eq ]; then \
+	    python3 scripts/mutants.py prove $$proof --timeout $(MUTANT_PROOF_TIMEOUT) > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
+	  else \
+	    $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$$proof \
+	      formal/mutants/$$proof.sby > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
+	  fi; \
+	  if [ $$? -eq 0 ]; then verdict=PASS; else verdict=FAIL; status=1; fi; \
+	  printf '%s\t%s\n' $$verdict $$(( $$(date +%s) - start )) > $(BUILD)/mutants/proofs/$$proof.status; \
+	  echo "$$verdict mutant proof $$proof ($$(( $$(date +%s) - start )) s, $(BUILD)/mutants/proofs/$$proof.log)"; \
 	done; \
 	exit $$status
+
+# One faulted copy synthesized and compared with the RTL, called by scripts/mutants.py prove. The
+# file lists and the folder come from the script. The exit status of the checker goes to DIR/eq.rc.
+mutant-eq-one:
+	@rm -rf $(DIR)/synth && mkdir -p $(DIR)/synth
+	@$(call guard,synth $(ID),$(MUTANT_PROOF_TIMEOUT)) $(call synth_run,$(MUTANT_F),$(DIR)/synth,$(TOP),syn/unit.sdc) \
+	  > $(DIR)/synth.log 2>&1 || { tail -n 20 $(DIR)/synth.log; echo "synthesis of $(ID) failed"; exit 1; }
+	@( $(call eq_run,$(ORIGINAL_F),$(TOP),$(DIR)/synth/$(TOP).v,$(DIR)/synth/stages,$(DIR)/eq,$(SYN_PARAMS)) ) \
+	  > $(DIR)/eq.log 2>&1; echo $$? > $(DIR)/eq.rc
 
 # FORMAL
 # Bounded proofs at the small build, one per file in formal/. An undecided run fails.

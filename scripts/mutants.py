@@ -7,6 +7,9 @@ run:  applies each fault to its own copy of rtl/ under build/mutants and runs it
 simulator. Only a failing check, a failed assertion or a cycle watchdog in a run that ended by
 itself kills the mutant. A mutant that does not build or runs into the wall-clock limit is
 counted apart, and is not killed.
+prove: one proof of formal/mutants/<id>.eq, by synthesis of the faulted copy and the equivalence
+checker, through make mutant-eq-one. The row's fault must prove equal and the control must not.
+report: the counts of the whole table, with the proofs of the last make mutant-proofs.
 """
 import argparse
 import concurrent.futures
@@ -310,52 +313,81 @@ def run(args):
         handle.write("id\toutcome\tdetail\n")
         for ident in sorted(results):
             handle.write("\t".join([ident, *results[ident]]) + "\n")
-    return report(args)
+    return 0 if args.no_verdict else report(args)
 
 
 def report(args):
-    """Summary of the last run and the verdict: survivors of units in CI, two waived at most."""
+    """Summary of the last run and the verdict. Every row of a unit in CI must be killed, or
+    proved equivalent by its proof in the last make mutant-proofs, or be one of at most two
+    waived rows, or be listed in the known issues."""
     results = {}
     for raw in list(open(os.path.join(WORK, "results.tsv")))[1:]:
         ident, outcome, detail = raw.rstrip("\n").split("\t")
         results[ident] = (outcome, detail)
     ci = units_in_ci()
-    rows = [r for r in read_table(args.table) if r["id"] in results]
-    print(f"\n{'id':4} {'unit':6} {'ci':3} {'outcome':9} {'test':21} detail")
+    table = read_table(args.table)
+    missing = [r["id"] for r in table if r["id"] not in results]
+    rows = [r for r in table if r["id"] in results]
+    proofs = proof_results()
+    print(f"\n{'id':4} {'unit':6} {'ci':3} {'outcome':9} {'test':26} detail")
     for row in rows:
         row["outcome"], row["detail"] = results[row["id"]]
         row["ci"] = ci.get(row["file"].split("/")[1], False)
         fate = f" ({row['fate'].split(':')[0]})" if row["fate"] else ""
+        proof = f", proof {proofs[row['id']]}" if row["id"] in proofs else ""
         print(f"{row['id']:4} {row['file'].split('/')[1]:6} {'yes' if row['ci'] else 'no':3} "
-              f"{row['outcome']:9} {row['test']:21} {row['detail']}{fate}")
-    counted = [r for r in rows if r["outcome"] in ("killed", "survived")]
-    killed = [r for r in counted if r["outcome"] == "killed"]
-    print(f"{len(killed)} of {len(counted)} mutants killed, {len(rows) - len(counted)} not counted")
+              f"{row['outcome']:9} {row['test']:26} {row['detail']}{fate}{proof}")
 
-    # A row whose test did not run is no result, so it fails the step like a survivor
-    unrun = [r for r in rows if r["ci"] and r["outcome"] == "no run"]
-    if unrun:
-        print("mutants: test did not run for " + " ".join(r["id"] for r in unrun))
-        return 1
-
-    # A survivor passes when it is proved equivalent, or waived with a reason
-    survivors = [r for r in rows if r["ci"] and r["outcome"] in ("survived", "timeout", "not run")]
-    proved = [r for r in survivors if r["fate"].startswith("equivalent:")]
+    # Fates of the survivors
+    survivors = [r for r in rows if r["outcome"] in ("survived", "timeout", "not run")]
+    proved = [r for r in survivors if r["fate"].startswith("equivalent:") and proofs.get(r["id"]) == "PASS"]
     waived = [r for r in survivors if r["fate"].startswith("waived:") and r["outcome"] == "survived"]
-    unwaived = [r for r in survivors if r not in waived and r not in proved]
-    if len(waived) > 2:
-        print(f"mutants: {len(waived)} waivers, two are allowed")
-        return 1
     known = known_survivors()
-    listed = [r for r in unwaived if r["id"] in known and r["outcome"] == "survived"]
-    unwaived = [r for r in unwaived if r not in listed]
+    listed = [r for r in survivors if r not in proved and r not in waived and r["id"] in known
+              and r["outcome"] == "survived"]
+    open_rows = [r for r in survivors if r not in proved and r not in waived and r not in listed]
+    killed = [r for r in rows if r["outcome"] == "killed"]
+    uncounted = [r for r in rows if r["outcome"] not in ("killed", "survived", "timeout", "not run")]
+    print(f"mutants: {len(table)} rows, {len(rows)} run: {len(killed)} killed, {len(proved)} proved "
+          f"equivalent, {len(waived)} waived, {len(listed)} on the known-issues list, "
+          f"{len(open_rows)} survived without a fate, {len(uncounted)} not counted")
     for row in listed:
         print(f"mutants: {row['id']} survives, on the known-issues list: {known[row['id']]}")
-    if unwaived:
-        print("mutants: not killed in CI: " + " ".join(r["id"] for r in unwaived))
-        return 1
-    print("mutants: every row in CI killed, waived or on the known-issues list")
-    return 0
+
+    # Verdict
+    status = 0
+    if missing:
+        print("mutants: no result for " + " ".join(missing))
+        status = 1
+    for row in uncounted:
+        if row["ci"]:
+            print(f"mutants: {row['id']} {row['outcome']}: {row['detail']}")
+            status = 1
+    for row in survivors:
+        if row["fate"].startswith("equivalent:") and row not in proved:
+            print(f"mutants: {row['id']} is called equivalent, but its proof "
+                  f"{'did not pass' if row['id'] in proofs else 'did not run'}")
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, two are allowed")
+        status = 1
+    unproved = [r for r in open_rows if r["ci"]]
+    if unproved:
+        print("mutants: not killed in CI: " + " ".join(r["id"] for r in unproved))
+        status = 1
+    if status == 0:
+        print("mutants: every row in CI killed, proved, waived or on the known-issues list")
+    return status
+
+
+def proof_results():
+    """Verdicts of the proofs that the last make mutant-proofs ran, by row."""
+    verdicts = {}
+    folder = os.path.join(WORK, "proofs")
+    if os.path.isdir(folder):
+        for name in os.listdir(folder):
+            if name.endswith(".status"):
+                verdicts[name[:-len(".status")]] = open(os.path.join(folder, name)).read().split()[0]
+    return verdicts
 
 
 def known_survivors():
@@ -395,6 +427,96 @@ def plant(args):
     print(f"{args.id}: {row['file']}:{index + 1} planted in {args.output}")
 
 
+# PROVE
+def read_proof(ident):
+    """formal/mutants/<id>.eq: top, params, reset, files and control, one key a line."""
+    spec = {"top": "", "params": "", "reset": "", "files": "", "control": ""}
+    path = f"formal/mutants/{ident}.eq"
+    for raw in open(path):
+        words = raw.split("#")[0].split(None, 1)
+        if not words:
+            continue
+        if words[0] not in spec:
+            sys.exit(f"mutants: unknown key {words[0]} in {path}")
+        spec[words[0]] = words[1].strip() if len(words) > 1 else ""
+    if not spec["top"]:
+        sys.exit(f"mutants: {path} names no top")
+    return spec
+
+
+def absolute_list(folder, output, extra):
+    """The flattened file list of rtl/ in folder, with absolute paths, and extra files added."""
+    subprocess.run([sys.executable, os.path.abspath("scripts/flatten_f.py"), "rtl/htm.f", "--overlay",
+                    "rtl/common/asap7", "-o", os.path.abspath(output)], cwd=folder, check=True)
+    words = []
+    for word in open(output).read().split():
+        if word.startswith("+incdir+"):
+            word = "+incdir+" + os.path.join(os.path.abspath(folder), word[len("+incdir+"):])
+        elif not word.startswith(("+", "-")):
+            word = os.path.join(os.path.abspath(folder), word)
+        words.append(word)
+    words += [os.path.abspath(path) for path in extra]
+    open(output, "w").write("\n".join(words) + "\n")
+
+
+def compare(ident, case, plant_args, spec, original, timeout):
+    """Synthesize rtl/ with one fault planted and compare it with the RTL; the checker's exit status."""
+    folder = os.path.join(WORK, "proofs", f"{ident}.{case}")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    shutil.copytree("rtl", os.path.join(folder, "rtl"))
+    row = next(r for r in read_table(TABLE) if r["id"] == plant_args[0])
+    subprocess.run([sys.executable, "scripts/mutants.py", "plant", "--suffix", "",
+                    "-o", os.path.join(folder, row["file"])] + plant_args[1:] + [plant_args[0]],
+                   check=True)
+    listed = os.path.join(folder, "mutant.f")
+    absolute_list(folder, listed, spec["files"].split())
+    command = ["make", "--no-print-directory", "mutant-eq-one", f"ID={ident}.{case}",
+               f"DIR={os.path.abspath(folder)}", f"TOP={spec['top']}", f"MUTANT_F={listed}",
+               f"ORIGINAL_F={original}", f"SYN_PARAMS={spec['params']}", f"EQ_RESET={spec['reset']}",
+               f"SYN_STAGES={os.path.abspath(folder)}/synth/stages", f"MUTANT_PROOF_TIMEOUT={timeout}"]
+    print(" ".join(command), flush=True)
+    if subprocess.run(command).returncode != 0:
+        return None
+    code = open(os.path.join(folder, "eq.rc")).read().strip()
+    verdicts = [line[line.index("Verdict"):].strip() for line in
+                open(os.path.join(folder, "eq", "eq.log"), errors="replace")
+                if "Verdict" in line] if os.path.isfile(os.path.join(folder, "eq", "eq.log")) else []
+    print(f"{ident} {case}: exit {code} {verdicts[-1] if verdicts else '(no verdict line)'}", flush=True)
+    return int(code)
+
+
+def prove(args):
+    """The row's fault must prove equal (exit 0), and its control must be found different (exit 1)."""
+    spec = read_proof(args.id)
+    if not any(r["id"] == args.id for r in read_table(TABLE)):
+        sys.exit(f"mutants: no row {args.id} in {TABLE}")
+    os.makedirs(os.path.join(WORK, "proofs"), exist_ok=True)
+    original = os.path.abspath(os.path.join(WORK, "proofs", f"{args.id}.original.f"))
+    absolute_list(".", original, spec["files"].split())
+    status = 0
+    if compare(args.id, "fault", [args.id], spec, original, args.timeout) != 0:
+        print(f"{args.id}: the fault was not proved equivalent")
+        status = 1
+    if not spec["control"]:
+        print(f"{args.id}: no control fault")
+        return 1
+    words = spec["control"].split("|")
+    if len(words) == 1:
+        plant_args = [words[0].strip()]
+    elif len(words) == 3:
+        line, old, new = (word.strip() for word in words)
+        plant_args = [args.id, "--line", line, "--old", old, "--new", new]
+    else:
+        sys.exit(f"mutants: control of {args.id} is a row id or line|old text|new text")
+    if compare(args.id, "control", plant_args, spec, original, args.timeout) != 1:
+        print(f"{args.id}: the control fault was not found different")
+        status = 1
+    if status == 0:
+        print(f"{args.id}: fault proved equivalent, control found different")
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="action", required=True)
@@ -408,6 +530,7 @@ def main():
     running.add_argument("--table", default=TABLE)
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
+    running.add_argument("--no-verdict", action="store_true", help="results only, no report")
     running.add_argument("ids", nargs="*")
     planting = sub.add_parser("plant")
     planting.add_argument("--table", default=TABLE)
@@ -417,6 +540,9 @@ def main():
     planting.add_argument("--new", default="", help="the text with the fault")
     planting.add_argument("-o", "--output", required=True)
     planting.add_argument("id")
+    proving = sub.add_parser("prove")
+    proving.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per step")
+    proving.add_argument("id")
     reporting = sub.add_parser("report")
     reporting.add_argument("--table", default=TABLE)
     args = parser.parse_args()
@@ -427,6 +553,8 @@ def main():
         plant(args)
     elif args.action == "run":
         sys.exit(run(args))
+    elif args.action == "prove":
+        sys.exit(prove(args))
     else:
         sys.exit(report(args))
 

@@ -1,0 +1,3 @@
+top htm_csr_regs
+reset rst_n=0
+control m35
