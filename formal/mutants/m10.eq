@@ -1,0 +1,2 @@
+top htm_csr_cnt
+reset rst_n=0

@@ -1,0 +1,2 @@
+top htm_ing_free
+reset rst_n=0

@@ -1,0 +1,2 @@
+top htm_csr_regs
+reset rst_n=0
