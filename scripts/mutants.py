@@ -429,18 +429,24 @@ def plant(args):
 
 # PROVE
 def read_proof(ident):
-    """formal/mutants/<id>.eq: top, params, reset, files and control, one key a line."""
-    spec = {"top": "", "params": "", "reset": "", "files": "", "control": ""}
+    """formal/mutants/<id>.eq: top, params, reset, files and control, one key a line. Each params
+    line is a build of its own, and a file without one proves the default build."""
+    spec = {"top": "", "params": [], "reset": "", "files": "", "control": ""}
     path = f"formal/mutants/{ident}.eq"
     for raw in open(path):
-        words = raw.split("#")[0].split(None, 1)
-        if not words:
+        words = raw.split(None, 1)
+        if not words or words[0].startswith("#"):
             continue
         if words[0] not in spec:
             sys.exit(f"mutants: unknown key {words[0]} in {path}")
-        spec[words[0]] = words[1].strip() if len(words) > 1 else ""
+        value = words[1].strip() if len(words) > 1 else ""
+        if words[0] == "params":
+            spec["params"].append(value)
+        else:
+            spec[words[0]] = value
     if not spec["top"]:
         sys.exit(f"mutants: {path} names no top")
+    spec["params"] = spec["params"] or [""]
     return spec
 
 
@@ -459,7 +465,7 @@ def absolute_list(folder, output, extra):
     open(output, "w").write("\n".join(words) + "\n")
 
 
-def compare(ident, case, plant_args, spec, original, timeout):
+def compare(ident, case, plant_args, spec, params, original, timeout):
     """Synthesize rtl/ with one fault planted and compare it with the RTL; the checker's exit status."""
     folder = os.path.join(WORK, "proofs", f"{ident}.{case}")
     shutil.rmtree(folder, ignore_errors=True)
@@ -473,7 +479,7 @@ def compare(ident, case, plant_args, spec, original, timeout):
     absolute_list(folder, listed, spec["files"].split())
     command = ["make", "--no-print-directory", "mutant-eq-one", f"ID={ident}.{case}",
                f"DIR={os.path.abspath(folder)}", f"TOP={spec['top']}", f"MUTANT_F={listed}",
-               f"ORIGINAL_F={original}", f"SYN_PARAMS={spec['params']}", f"EQ_RESET={spec['reset']}",
+               f"ORIGINAL_F={original}", f"SYN_PARAMS={params}", f"EQ_RESET={spec['reset']}",
                f"SYN_STAGES={os.path.abspath(folder)}/synth/stages", f"MUTANT_PROOF_TIMEOUT={timeout}"]
     print(" ".join(command), flush=True)
     if subprocess.run(command).returncode != 0:
@@ -482,7 +488,9 @@ def compare(ident, case, plant_args, spec, original, timeout):
     verdicts = [line[line.index("Verdict"):].strip() for line in
                 open(os.path.join(folder, "eq", "eq.log"), errors="replace")
                 if "Verdict" in line] if os.path.isfile(os.path.join(folder, "eq", "eq.log")) else []
-    print(f"{ident} {case}: exit {code} {verdicts[-1] if verdicts else '(no verdict line)'}", flush=True)
+    build = f" at {params}" if params else " at the default build"
+    print(f"{ident} {case}{build}: exit {code} {verdicts[-1] if verdicts else '(no verdict line)'}",
+          flush=True)
     return int(code)
 
 
@@ -495,9 +503,10 @@ def prove(args):
     original = os.path.abspath(os.path.join(WORK, "proofs", f"{args.id}.original.f"))
     absolute_list(".", original, spec["files"].split())
     status = 0
-    if compare(args.id, "fault", [args.id], spec, original, args.timeout) != 0:
-        print(f"{args.id}: the fault was not proved equivalent")
-        status = 1
+    for number, params in enumerate(spec["params"]):
+        if compare(args.id, f"fault{number}", [args.id], spec, params, original, args.timeout) != 0:
+            print(f"{args.id}: the fault was not proved equivalent at {params or 'the default build'}")
+            status = 1
     if not spec["control"]:
         print(f"{args.id}: no control fault")
         return 1
@@ -509,7 +518,7 @@ def prove(args):
         plant_args = [args.id, "--line", line, "--old", old, "--new", new]
     else:
         sys.exit(f"mutants: control of {args.id} is a row id or line|old text|new text")
-    if compare(args.id, "control", plant_args, spec, original, args.timeout) != 1:
+    if compare(args.id, "control", plant_args, spec, spec["params"][0], original, args.timeout) != 1:
         print(f"{args.id}: the control fault was not found different")
         status = 1
     if status == 0:
