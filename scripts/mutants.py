@@ -348,9 +348,12 @@ def report(args):
     open_rows = [r for r in survivors if r not in proved and r not in waived and r not in listed]
     killed = [r for r in rows if r["outcome"] == "killed"]
     uncounted = [r for r in rows if r["outcome"] not in ("killed", "survived", "timeout", "not run")]
+    # A row whose logic left the design says so in its fate; any other line gone fails the step
+    gone = [r for r in uncounted if r["outcome"] == "line gone" and r["fate"].startswith("gone:")]
     print(f"mutants: {len(table)} rows, {len(rows)} run: {len(killed)} killed, {len(proved)} proved "
           f"equivalent, {len(waived)} waived, {len(listed)} on the known-issues list, "
-          f"{len(open_rows)} survived without a fate, {len(uncounted)} not counted")
+          f"{len(open_rows)} survived without a fate, {len(gone)} with their logic gone, "
+          f"{len(uncounted) - len(gone)} not counted")
     for row in listed:
         print(f"mutants: {row['id']} survives, on the known-issues list: {known[row['id']]}")
 
@@ -360,7 +363,7 @@ def report(args):
         print("mutants: no result for " + " ".join(missing))
         status = 1
     for row in uncounted:
-        if row["ci"]:
+        if row["ci"] and row not in gone:
             print(f"mutants: {row['id']} {row['outcome']}: {row['detail']}")
             status = 1
     for row in survivors:
