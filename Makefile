@@ -381,25 +381,31 @@ mutants:
 # checker compare the synthesized faulted copy with the RTL, and a control fault that must differ.
 MUTANT_PROOFS ?= $(sort $(basename $(notdir $(wildcard formal/mutants/*.sby formal/mutants/*.eq))))
 MUTANT_PROOF_TIMEOUT ?= 1800
+MUTANT_PROOF_JOBS ?= 3
+MUTANT_PROOF_STATUS = $(addprefix $(BUILD)/mutants/proofs/,$(addsuffix .status,$(MUTANT_PROOFS)))
 
 mutant-proofs:
-	@mkdir -p $(BUILD)/mutants/proofs; status=0; \
-	for proof in $(MUTANT_PROOFS); do \
-	  start=$$(date +%s); \
-	  if [ -f formal/mutants/$$proof.eq ]; then \
-	    python3 scripts/mutants.py prove $$proof --timeout $(MUTANT_PROOF_TIMEOUT) > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
-	  else \
-	    $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$$proof \
-	      formal/mutants/$$proof.sby > $(BUILD)/mutants/proofs/$$proof.log 2>&1; \
-	  fi; \
-	  if [ $$? -eq 0 ]; then verdict=PASS; else verdict=FAIL; status=1; fi; \
-	  printf '%s\t%s\n' $$verdict $$(( $$(date +%s) - start )) > $(BUILD)/mutants/proofs/$$proof.status; \
-	  echo "$$verdict mutant proof $$proof ($$(( $$(date +%s) - start )) s, $(BUILD)/mutants/proofs/$$proof.log)"; \
-	done; \
-	exit $$status
+	@mkdir -p $(BUILD)/mutants/proofs; rm -f $(MUTANT_PROOF_STATUS)
+	@$(MAKE) --no-print-directory -j$(MUTANT_PROOF_JOBS) $(MUTANT_PROOF_STATUS)
+	@status=0; for proof in $(MUTANT_PROOFS); do \
+	  grep -q '^PASS' $(BUILD)/mutants/proofs/$$proof.status || status=1; done; exit $$status
+
+# A proof that fails still writes its status, so that the others run on
+$(BUILD)/mutants/proofs/%.status:
+	@start=$$(date +%s); \
+	if [ -f formal/mutants/$*.eq ]; then \
+	  python3 scripts/mutants.py prove $* --timeout $(MUTANT_PROOF_TIMEOUT) > $(BUILD)/mutants/proofs/$*.log 2>&1; \
+	else \
+	  $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$* \
+	    formal/mutants/$*.sby > $(BUILD)/mutants/proofs/$*.log 2>&1; \
+	fi; \
+	if [ $$? -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	printf '%s\t%s\n' $$verdict $$(( $$(date +%s) - start )) > $@; \
+	echo "$$verdict mutant proof $* ($$(( $$(date +%s) - start )) s, $(BUILD)/mutants/proofs/$*.log)"
 
 # One faulted copy synthesized and compared with the RTL, called by scripts/mutants.py prove. The
 # file lists and the folder come from the script. The exit status of the checker goes to DIR/eq.rc.
+mutant-eq-one: EQ_MEM_GB = 4
 mutant-eq-one:
 	@rm -rf $(DIR)/synth && mkdir -p $(DIR)/synth
 	@$(call guard,synth $(ID),$(MUTANT_PROOF_TIMEOUT)) $(call synth_run,$(MUTANT_F),$(DIR)/synth,$(TOP),syn/unit.sdc) \
