@@ -1,0 +1,2 @@
+top htm_qm_walker
+reset rst_n=0
