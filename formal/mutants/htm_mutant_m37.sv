@@ -285,6 +285,10 @@ module htm_mutant_m37 (
         (gold.u_hb.cand_active_q == mut.u_hb.cand_active_q) && (gold.u_hb.cand_row_sh_s1 == mut.u_hb.cand_row_sh_s1) &&
         (gold.u_hb.cand_row_act_s1 == mut.u_hb.cand_row_act_s1) && (gold.u_hb.cand_valid_e0_s1 == mut.u_hb.cand_valid_e0_s1) &&
         (gold.u_hb.cand_valid_lk_s1 == mut.u_hb.cand_valid_lk_s1) && (gold.u_hb.cand_rows_q == mut.u_hb.cand_rows_q) &&
+        (gold.u_hb.start_lo_s1 == mut.u_hb.start_lo_s1) && (gold.u_hb.start_hi_s1 == mut.u_hb.start_hi_s1) &&
+        (gold.u_hb.start_tb_hi_s1 == mut.u_hb.start_tb_hi_s1) && (gold.u_hb.start_lead_s1 == mut.u_hb.start_lead_s1) &&
+        (gold.u_hb.start_past_s2 == mut.u_hb.start_past_s2) && (gold.u_hb.start_close_s2 == mut.u_hb.start_close_s2) &&
+        (gold.u_hb.start_lo_in_s2 == mut.u_hb.start_lo_in_s2) &&
         (gold.sched_commit_done == mut.sched_commit_done) && (gold.sched_thr_load == mut.sched_thr_load) &&
         (gold.sched_ev_commit == mut.sched_ev_commit) && (gold.sched_ev_dup_row == mut.sched_ev_dup_row) &&
         (gold.sched_drn_boundary == mut.sched_drn_boundary) &&
@@ -638,6 +642,7 @@ module htm_mutant_m37 (
 
     // the pristine phase, in which only the mutant may fetch and push, and only empty entries
     same_pristine = idle && !gold_fetching && (gold.u_ahead.aq_tail_q == gold.u_ahead.aq_head_q) &&
+        !gold.lk_fire_q && !gold.hb_fire_q &&
         (gold.u_ahead.fe_commit_q == {NUM_COMMITS{1'b0}}) && (mut.u_ahead.fe_commit_q == {NUM_COMMITS{1'b0}}) &&
         !gold.u_ahead.fe_stop_q && !mut.u_ahead.fe_stop_q &&
         (gold.u_ahead.lk_ptr_q == gold.u_ahead.aq_head_q) && (gold.u_ahead.hb_ptr_q == gold.u_ahead.aq_head_q) &&
