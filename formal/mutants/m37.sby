@@ -21,10 +21,10 @@ proof: ! python3 scripts/mutants.py plant m37 -o mutant.v
 weak: ! python3 scripts/mutants.py plant m37 -o mutant.v
 fault: ! sed -e "/else if (fe_kill) begin/,/end else begin/s/fe_v_s2  <= 1'b0;/fe_v_s2  <= 1'b1;/" -e "s/^module htm_sched_ahead (/module htm_sched_ahead_mutant (/" rtl/sched/htm_sched_ahead.v > mutant.v
 ! sed -e 's/^module htm_sched (/module htm_sched_mutant (/' -e 's/^  htm_sched_ahead #(/  htm_sched_ahead_mutant #(/' rtl/sched/htm_sched.v > sched_mutant.v
-# Reduced build: at the default size the same induction was still undecided after 25 minutes.
-proof: read_slang -DFORMAL +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched_ahead.v rtl/sched/htm_sched_hb.v rtl/sched/htm_sched.v mutant.v sched_mutant.v htm_mutant_m37.sv -G NUM_PORTS=2 -G NUM_DESTS=2 -G NUM_CELLS=32 -G NUM_BANKS=4 --top htm_mutant_m37
+proof: read_slang -DFORMAL +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched_ahead.v rtl/sched/htm_sched_hb.v rtl/sched/htm_sched.v mutant.v sched_mutant.v htm_mutant_m37.sv --top htm_mutant_m37
+# The weak task runs at the reduced build, where its induction fails in a third of the time.
 weak: read_slang -DFORMAL -DWEAK +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched_ahead.v rtl/sched/htm_sched_hb.v rtl/sched/htm_sched.v mutant.v sched_mutant.v htm_mutant_m37.sv -G NUM_PORTS=2 -G NUM_DESTS=2 -G NUM_CELLS=32 -G NUM_BANKS=4 --top htm_mutant_m37
-fault: read_slang -DFORMAL +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched_ahead.v rtl/sched/htm_sched_hb.v rtl/sched/htm_sched.v mutant.v sched_mutant.v htm_mutant_m37.sv -G NUM_PORTS=2 -G NUM_DESTS=2 -G NUM_CELLS=32 -G NUM_BANKS=4 --top htm_mutant_m37
+fault: read_slang -DFORMAL +incdir+rtl/include rtl/common/htm_ram_1r1w.v rtl/sched/htm_sched_timer.v rtl/sched/htm_sched_alarm.v rtl/sched/htm_sched_tbl.v rtl/sched/htm_sched_ahead.v rtl/sched/htm_sched_hb.v rtl/sched/htm_sched.v mutant.v sched_mutant.v htm_mutant_m37.sv --top htm_mutant_m37
 prep -top htm_mutant_m37
 async2sync
 opt -fast
