@@ -406,6 +406,8 @@ $(BUILD)/mutants/proofs/%.status:
 # One faulted copy synthesized and compared with the RTL, called by scripts/mutants.py prove. The
 # file lists and the folder come from the script. The exit status of the checker goes to DIR/eq.rc.
 mutant-eq-one: EQ_MEM_GB = 4
+mutant-eq-one: EQ_THREADS = 1
+mutant-eq-one: EQ_BUDGET_S = 600
 mutant-eq-one:
 	@rm -rf $(DIR)/synth && mkdir -p $(DIR)/synth
 	@$(call guard,synth $(ID),$(MUTANT_PROOF_TIMEOUT)) $(call synth_run,$(MUTANT_F),$(DIR)/synth,$(TOP),syn/unit.sdc) \
