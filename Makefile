@@ -45,14 +45,15 @@ check-tools:
 # because the top-level ones are the longest. Every step runs, and the target fails if any of
 # them did. Every job records its wall and CPU time under $(BUILD)/steps, and the table of
 # the steps is printed at the end.
-CI_STEPS := lint-report test-report coverage elab formal-report mutants
+CI_STEPS := lint-report test-report coverage elab formal-report mutants-report
 
 ci: check-tools
-	@rm -rf $(BUILD)/steps
+	@rm -rf $(BUILD)/steps $(BUILD)/mutants/proofs
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory lint-prepare test-prepare formal-prepare; \
+	mkdir -p $(BUILD)/mutants/proofs; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) -f Makefile -f $(BUILD)/test/runs.mk \
-	  test-models $(LINT_OK) $(FORMAL_OK) test-runs > $(BUILD)/ci-jobs.log 2>&1 || true; \
+	  test-models $(MUTANT_PROOF_STATUS) $(LINT_OK) $(FORMAL_OK) test-runs > $(BUILD)/ci-jobs.log 2>&1 || true; \
 	echo "ci: lint, proof and test jobs took $$(($$(date +%s) - start)) s"
 	@status=0; \
 	for step in $(CI_STEPS); do \
@@ -368,7 +369,7 @@ coverage:
 # MUTANTS
 # Deliberate one-line faults of the mutant table, each run in its own copy of rtl/, then the
 # proofs of the rows that survive, then the counts of the whole table
-.PHONY: mutants mutant-proofs mutant-eq-one
+.PHONY: mutants mutants-report mutant-proofs mutant-eq-one
 mutants:
 	@status=0; rm -rf $(BUILD)/mutants/proofs; \
 	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --no-verdict || status=1; \
@@ -376,10 +377,19 @@ mutants:
 	python3 scripts/mutants.py report || status=1; \
 	exit $$status
 
+# In make ci the proofs run in the first pool of jobs, so this step runs the faults and reports
+mutants-report:
+	@status=0; \
+	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --no-verdict || status=1; \
+	python3 scripts/mutants.py report || status=1; \
+	exit $$status
+
 # Proofs of surviving rows, one file per row in formal/mutants/. A .sby file is a miter of the unit
 # and its faulted copy, whose tasks must each end as they expect. A .eq file has the equivalence
 # checker compare the synthesized faulted copy with the RTL, and a control fault that must differ.
-MUTANT_PROOFS ?= $(sort $(basename $(notdir $(wildcard formal/mutants/*.sby formal/mutants/*.eq))))
+# The miters take longest, so they start first.
+MUTANT_PROOFS ?= $(sort $(basename $(notdir $(wildcard formal/mutants/*.sby)))) \
+  $(sort $(basename $(notdir $(wildcard formal/mutants/*.eq))))
 MUTANT_PROOF_TIMEOUT ?= 1800
 MUTANT_PROOF_JOBS ?= 3
 MUTANT_PROOF_STATUS = $(addprefix $(BUILD)/mutants/proofs/,$(addsuffix .status,$(MUTANT_PROOFS)))
@@ -394,9 +404,10 @@ mutant-proofs:
 $(BUILD)/mutants/proofs/%.status:
 	@start=$$(date +%s); \
 	if [ -f formal/mutants/$*.eq ]; then \
-	  python3 scripts/mutants.py prove $* --timeout $(MUTANT_PROOF_TIMEOUT) > $(BUILD)/mutants/proofs/$*.log 2>&1; \
+	  $(call timed,mutant-proofs,$*) python3 scripts/mutants.py prove $* --timeout $(MUTANT_PROOF_TIMEOUT) \
+	    > $(BUILD)/mutants/proofs/$*.log 2>&1; \
 	else \
-	  $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$* \
+	  $(call timed,mutant-proofs,$*) $(LIMIT) $(MUTANT_PROOF_TIMEOUT) sby -f -j 1 --prefix $(BUILD)/mutants/proofs/$* \
 	    formal/mutants/$*.sby > $(BUILD)/mutants/proofs/$*.log 2>&1; \
 	fi; \
 	if [ $$? -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \

@@ -373,6 +373,12 @@ def report(args):
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, two are allowed")
         status = 1
+    # Every proof file must have passed in the last run of the proofs
+    for name in sorted(os.listdir("formal/mutants")):
+        ident, kind = os.path.splitext(name)
+        if kind in (".eq", ".sby") and proofs.get(ident) != "PASS":
+            print(f"mutants: proof {name} {'failed' if ident in proofs else 'did not run'}")
+            status = 1
     unproved = [r for r in open_rows if r["ci"]]
     if unproved:
         print("mutants: not killed in CI: " + " ".join(r["id"] for r in unproved))
