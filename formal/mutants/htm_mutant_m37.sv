@@ -76,6 +76,8 @@ module htm_mutant_m37 (
   wire [TIME_W-1:0] gold_sched_drn_next_start;
   wire [TIME_W-1:0] gold_sched_drn_next_deadline;
   wire [NUM_DESTS-1:0] gold_sched_drn_hb_rows;
+  wire gold_sched_drn_idle;
+  wire gold_sched_drn_start_hold;
   wire gold_sched_ev_commit;
   wire [P-1:0] gold_sched_ev_dup_row;
 
@@ -123,10 +125,8 @@ module htm_mutant_m37 (
       .sched_drn_next_start(gold_sched_drn_next_start),
       .sched_drn_next_deadline(gold_sched_drn_next_deadline),
       .sched_drn_hb_rows(gold_sched_drn_hb_rows),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .sched_drn_idle(),
-      .sched_drn_start_hold(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .sched_drn_idle(gold_sched_drn_idle),
+      .sched_drn_start_hold(gold_sched_drn_start_hold),
       .sched_ev_commit(gold_sched_ev_commit),
       .sched_ev_dup_row(gold_sched_ev_dup_row)
   );
@@ -154,6 +154,8 @@ module htm_mutant_m37 (
   wire [TIME_W-1:0] mut_sched_drn_next_start;
   wire [TIME_W-1:0] mut_sched_drn_next_deadline;
   wire [NUM_DESTS-1:0] mut_sched_drn_hb_rows;
+  wire mut_sched_drn_idle;
+  wire mut_sched_drn_start_hold;
   wire mut_sched_ev_commit;
   wire [P-1:0] mut_sched_ev_dup_row;
 
@@ -201,10 +203,8 @@ module htm_mutant_m37 (
       .sched_drn_next_start(mut_sched_drn_next_start),
       .sched_drn_next_deadline(mut_sched_drn_next_deadline),
       .sched_drn_hb_rows(mut_sched_drn_hb_rows),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .sched_drn_idle(),
-      .sched_drn_start_hold(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .sched_drn_idle(mut_sched_drn_idle),
+      .sched_drn_start_hold(mut_sched_drn_start_hold),
       .sched_ev_commit(mut_sched_ev_commit),
       .sched_ev_dup_row(mut_sched_ev_dup_row)
   );
@@ -258,6 +258,7 @@ module htm_mutant_m37 (
         (gold.sch_start_q == mut.sch_start_q) && (gold.sch_reload_q == mut.sch_reload_q) &&
         (gold.sch_cur_rows_q == mut.sch_cur_rows_q) && (gold.sch_locked_q == mut.sch_locked_q) &&
         (gold.sch_done_d1_q == mut.sch_done_d1_q) && (gold.sch_done_d2_q == mut.sch_done_d2_q) &&
+        (gold.sch_hold_cnt_q == mut.sch_hold_cnt_q) &&
         (gold.u_ahead.fe_half_q == mut.u_ahead.fe_half_q) && (gold.u_ahead.fe_new_sched_q == mut.u_ahead.fe_new_sched_q) &&
         (gold.u_ahead.fe_remap_new_q == mut.u_ahead.fe_remap_new_q) && (gold.u_ahead.fe_req_q == mut.u_ahead.fe_req_q) &&
         (gold.u_ahead.fe_v_s1 == mut.u_ahead.fe_v_s1) && (gold.u_ahead.fe_num_s1 == mut.u_ahead.fe_num_s1) &&
@@ -716,12 +717,16 @@ module htm_mutant_m37 (
       assert (!gold_sched_drn_next_locked || (gold_sched_drn_next_start == mut_sched_drn_next_start));
       assert (!gold_sched_drn_next_locked || (gold_sched_drn_next_deadline == mut_sched_drn_next_deadline));
       assert (gold_sched_drn_hb_rows == mut_sched_drn_hb_rows);
+      assert (gold_sched_drn_idle == mut_sched_drn_idle);
+      assert (gold_sched_drn_start_hold == mut_sched_drn_start_hold);
       assert (gold_sched_ev_commit == mut_sched_ev_commit);
       assert (gold_sched_ev_dup_row == mut_sched_ev_dup_row);
+`ifndef OUTPUTS_ONLY
       assert (same_always);
       assert (same_tables);
       assert (same_alarms);
       assert (pristine ? same_pristine : same_queue);
+`endif
     end
   end
 
