@@ -103,25 +103,6 @@ traffic tests (``make test-one RUN=top.uniform.sim``, ``top.backpressure.sim``).
   of line rate$``. The same test in the synthesis view gives the same two
   windows.
 
-Mutants that survive
---------------------
-
-* mutant ``m37`` The fault sets a fetch stage of the slot read-ahead out of
-  reset, so the mutant pushes one empty entry before any schedule runs.
-  Induction on the miter of ``htm_sched`` proved the row equivalent on the
-  schedule table as it was before its read stage kept the register address
-  apart from the fetch and copy address. Since that change stage 1 of the
-  fetch loads from the fetch registers in every cycle, and these hold the
-  times of the extra push in the mutant only. The earlier invariant therefore
-  fails induction where it compares the fetch stages (``same_always``). The
-  invariant now compares the times and slot
-  of a stage only while the stage holds a fetch of the original. With it the
-  base case passes at depth 2, but induction was still undecided after 29
-  minutes (25 minutes of solver CPU time, 1.1 GB), so the row is not proved.
-  With the schedule unit split into its parts the miter follows the fetch into
-  ``htm_sched_ahead``. Its base case passes again at depth 2, and a run of
-  the proof task stopped after 15 minutes with induction still undecided.
-
 Missed targets
 --------------
 
