@@ -166,15 +166,16 @@ Missed targets
   the first dispatch of a slot, because the read-side model does not make a
   frame last its wire time. The proof uses deadlines below 256 ns, four frame
   lengths and timebase steps of 2 or 3 ns.
-* CI time. A full ``.ci/run`` on a clean clone of commit ``d90b8c1``, alone
-  on the 8-core machine, took 1,415 s and 10,069 CPU-s. Its steps took 917
-  CPU-s of lint, 761 of proofs, 2,210 of Verilator model builds, 2,879 of
-  simulator runs, 2,029 of Verilator runs and 1,235 of mutants. At this rate
-  a two-core machine needs about 84 minutes (10,069 CPU-s over two cores),
-  below the 110 minutes at which ``.ci/run`` stops itself (``CI_TIMEOUT``)
-  but far above the half hour it aims at. The Verilator lint jobs of the
-  whole block run one at a time, because four of them together passed the
-  machine's 23 GB, so lint alone takes about 17 minutes of wall time. Two
+* CI time. A full ``.ci/run`` on a clean clone of commit ``07205cc``, alone
+  on the 8-core machine, took 1,736 s and 12,328 CPU-s. Its steps took 1,005
+  CPU-s of lint, 783 of proofs, 2,367 of Verilator model builds, 3,087 of
+  simulator runs, 2,014 of Verilator runs, 1,440 of mutant proofs and 1,592
+  of mutant runs. At this rate a two-core machine needs about 103 minutes
+  (12,328 CPU-s over two cores), below the 110 minutes at which ``.ci/run``
+  stops itself (``CI_TIMEOUT``) but far above the half hour it aims at. The
+  Verilator lint jobs of the whole block run one at a time, because four of
+  them together passed the machine's 23 GB, so lint alone takes about 17
+  minutes of wall time. Two
   earlier runs beside synthesis and a layout were stopped for memory in
   lint and in the build of the top-level model. The drain testbench's
   Verilator model is compiled at -O1, and ``drain.seed1.vl`` took 313 s of

@@ -538,8 +538,9 @@ reset_ready_sinks      both  156,789  0       every sink ready in 5 cycles of th
 =====================  ====  =======  ======  =============================================
 
 In the mutant table of ``make ci``, ``top.adm_xon_release.sim`` kills m06
-(the XOFF release) and ``top.csr_counter_clear.sim`` kills m21, m24, m27 and
-m38 (the byte counters).
+(the XOFF release) and m16 (the reset of the headroom count), and
+``top.csr_counter_clear.sim`` kills m21, m24, m27 and m38 (the byte
+counters).
 
 Open points of these tests:
 
@@ -774,28 +775,30 @@ and later step under ``build/steps``, and prints the table of the steps at
 the end. ``.ci/run`` prints the CPU time of the whole run.
 
 The table gives the step table that ``make ci`` printed in a full
-``.ci/run`` on a clean clone, alone on the 8-core machine.
+``.ci/run`` on a clean clone of commit ``07205cc``, alone on the 8-core
+machine.
 
 ==============  ====  ======  ==================================
 step            jobs  wall s  CPU s
 ==============  ====  ======  ==================================
-lint            22    1,244   907
-formal          4     646     1,161
-model builds    5     1,178   2,648
-simulator runs  91    994     4,484
-Verilator runs  91    622     2,874
-coverage, elab  2     13      13
-mutants         1     260     1,682, 33 rows
+lint            22    1,156   1,005
+formal          4     499     783
+model builds    5     1,029   2,367
+simulator runs  104   783     3,087
+Verilator runs  93    432     2,014
+mutant proofs   6     573     1,440
+coverage, elab  2     9       9
+mutant runs     1     258     1,592, 39 rows
 reports         3     0       0
-total           219           13,770 in the steps, 13,820 in all
+total           240           12,298 in the steps, 12,328 in all
 ==============  ====  ======  ==================================
 
-``.ci/run`` printed ``ci: finished in 1860 s and 13820 CPU-s with status 0``,
-and its lint, proof and test jobs took 1,585 s. Of its 182 test runs, 171
-pass and 11 are known failing. The run is over the 7,200 CPU-s of an hour on
+``.ci/run`` printed ``ci: finished in 1736 s and 12328 CPU-s with status 0``,
+and its lint, proof and test jobs took 1,468 s. Of its 197 test runs, 190
+pass and 7 are known failing. The run is over the 7,200 CPU-s of an hour on
 two cores, which the known issues list with the reasons. The formal harness
 tests run in the simulator only, so they add no Verilator model, and the
-mutant proofs run outside ``make mutants``.
+mutant proofs run in the first pool of jobs beside the tests.
 
 The 16-port build of the queue-manager unit testbench (``qm.p16``) runs every
 directed case, with fewer rounds of the restore and bank cases (``+short``),
