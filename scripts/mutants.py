@@ -319,7 +319,7 @@ def run(args):
 def report(args):
     """Summary of the last run and the verdict. Every row of a unit in CI must be killed, or
     proved equivalent by its proof in the last make mutant-proofs, or be one of at most two
-    waived rows, or be listed in the known issues."""
+    waived rows, or have its logic gone, or be listed in the known issues."""
     results = {}
     for raw in list(open(os.path.join(WORK, "results.tsv")))[1:]:
         ident, outcome, detail = raw.rstrip("\n").split("\t")
