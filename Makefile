@@ -367,14 +367,13 @@ coverage:
 	@COVERAGE_TIMEOUT=$(COVERAGE_TIMEOUT) python3 scripts/coverage.py
 
 # MUTANTS
-# Deliberate one-line faults of the mutant table, each run in its own copy of rtl/, then the
-# proofs of the rows that survive, then the counts of the whole table
+# The proofs of the rows that survive, then the deliberate one-line faults of the mutant table,
+# each run in its own copy of rtl/, and the counts of the whole table
 .PHONY: mutants mutants-report mutant-proofs mutant-eq-one
 mutants:
 	@status=0; rm -rf $(BUILD)/mutants/proofs; \
-	python3 scripts/mutants.py run --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --no-verdict || status=1; \
 	$(MAKE) --no-print-directory mutant-proofs || status=1; \
-	python3 scripts/mutants.py report || status=1; \
+	$(MAKE) --no-print-directory mutants-report || status=1; \
 	exit $$status
 
 # In make ci the proofs run in the first pool of jobs, so this step runs the faults and reports
@@ -411,8 +410,9 @@ $(BUILD)/mutants/proofs/%.status:
 	    formal/mutants/$*.sby > $(BUILD)/mutants/proofs/$*.log 2>&1; \
 	fi; \
 	if [ $$? -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
-	printf '%s\t%s\n' $$verdict $$(( $$(date +%s) - start )) > $@; \
-	echo "$$verdict mutant proof $* ($$(( $$(date +%s) - start )) s, $(BUILD)/mutants/proofs/$*.log)"
+	elapsed=$$(( $$(date +%s) - start )); \
+	printf '%s\t%s\n' $$verdict $$elapsed > $@; \
+	echo "$$verdict mutant proof $* ($$elapsed s, $(BUILD)/mutants/proofs/$*.log)"
 
 # One faulted copy synthesized and compared with the RTL, called by scripts/mutants.py prove. The
 # file lists and the folder come from the script. The exit status of the checker goes to DIR/eq.rc.

@@ -151,10 +151,11 @@ block and ``top.pfc.sim`` for the XOFF release.
 Running
 -------
 
-``make mutants`` runs ``scripts/mutants.py run`` with one job per CPU, then
-every proof in ``formal/mutants/``, then ``scripts/mutants.py report``. In
-``make ci`` the proofs run in the first pool of jobs beside the tests, and the
-mutant step runs the faults and the report.
+``make mutants`` runs every proof in ``formal/mutants/``, then
+``make mutants-report``, which runs ``scripts/mutants.py run`` with one job
+per CPU and then ``scripts/mutants.py report``. In ``make ci`` the proofs run
+in the first pool of jobs beside the tests, and the mutant step is
+``make mutants-report``.
 
 #. Every test named in the table runs once without a fault, or its result
    from the last ``make test`` is taken when that is newer than every source.

@@ -24,7 +24,7 @@ smtbmc bitwuzla
 proof: ! python3 scripts/mutants.py plant m37 -o mutant.v
 output: ! python3 scripts/mutants.py plant m37 -o mutant.v
 weak: ! python3 scripts/mutants.py plant m37 -o mutant.v
-fault: ! sed -e "/else if (fe_kill) begin/,/end else begin/s/fe_v_s2  <= 1'b0;/fe_v_s2  <= 1'b1;/" -e "s/^module htm_sched_ahead (/module htm_sched_ahead_mutant (/" rtl/sched/htm_sched_ahead.v > mutant.v
+fault: ! python3 scripts/mutants.py plant m37 --line 403 --old "fe_v_s2  <= 1'b0;" --new "fe_v_s2  <= 1'b1;" -o mutant.v
 ~output: ! sed -e 's/^module htm_sched (/module htm_sched_mutant (/' -e 's/^  htm_sched_ahead #(/  htm_sched_ahead_mutant #(/' rtl/sched/htm_sched.v > sched_mutant.v
 # The output fault is in the load value of the hold counter, because a fault in a reset value of a
 # register the cycle-0 assumption equates leaves that assumption without a solution.
