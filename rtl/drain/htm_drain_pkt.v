@@ -125,6 +125,9 @@ module htm_drain_pkt (
   reg upd_behind_q;  // the view showed the frame behind the dispatched head
   reg upd_late_q;  // that frame is the class's next head but is not fetched yet
   reg upd_next_paired_q;  // the class's next head had its pair at the look
+  reg upd_wrap_q;  // the frame behind the head becomes the class's head
+  reg upd_head_paired_q;
+  reg upd_lone_row_q;  // the probe's row is the class's only eligible row
   reg [DEF_W-1:0] upd_next_left_q;
   reg [QUANTUM_W-1:0] upd_quantum_q;
   reg [CLASS_W-1:0] upd_class_q;
@@ -136,6 +139,7 @@ module htm_drain_pkt (
   reg [DEF_W-1:0] upd_renew_base_q;  // that deficit plus the quantum
   reg [RND_W-1:0] upd_rnd_q;
   reg [RND_W-1:0] upd_rnd_next_q;
+  reg [RND_W-1:0] upd_rnd_two_q;
 
   // PROBE IN FLIGHT
   reg prb_valid_q;
@@ -180,6 +184,15 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] nx_pair_q;
   reg [RND_W-1:0] nx_fin_q[0:NUM_CLASSES-1];
   reg [DEF_W-1:0] nx_left_q[0:NUM_CLASSES-1];
+
+  // HEAD TAKEN LATE, FOR THE NEXT LOOK
+  reg fresh_valid_q;
+  reg fresh_only_q;  // it was the one class not known
+  reg [CLASS_W-1:0] fresh_class_q;
+  reg [KEY_W-1:0] fresh_key_q;
+  reg [ROW_W-1:0] fresh_row_q;
+  reg [RND_W-1:0] fresh_fin_q;
+  reg [DEF_W-1:0] fresh_sum_q;
 
   // PICK TERMS
   reg others_known_q;
@@ -443,6 +456,124 @@ module htm_drain_pkt (
 
   assign upd_deficit = (upd_fits_q || upd_one_q) ? upd_deficit_sum : {DEF_W{1'b0}};
 
+  // NEXT ROUNDS
+  // The increments of rounds are prefix adders too, because synthesis builds a written one as a ripple
+  // chain behind the select in front of it.
+  wire [RND_W-1:0] next_round;
+  wire [RND_W-1:0] round_two;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_next_round (
+      .add_a(rnd_q),
+      .add_b({RND_W{1'b0}}),
+      .add_cin(1'b1),
+      .add_sum(next_round),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_round_two (
+      .add_a(rnd_q),
+      .add_b({{(RND_W - 2) {1'b0}}, 2'd2}),
+      .add_cin(1'b0),
+      .add_sum(round_two),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FRAME BEHIND A LONE ROW
+  // A class learns nothing while it holds the turn, so a class whose only row is that of its known head
+  // takes the frame behind the head from the view of the look. The rounds of that frame are weighed in the
+  // look from the deficit the head leaves, and the next turn can then be picked ahead as for a known head.
+  wire [DEF_W-1:0] wrap_left = hd_left_q[pkt_class_q];
+  wire [DEF_W-1:0] wrap_left_one;
+  wire [DEF_W-1:0] wrap_left_two;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_wrap_one (
+      .add_a(wrap_left),
+      .add_b({{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum}),
+      .add_cin(1'b0),
+      .add_sum(wrap_left_one),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_wrap_two (
+      .add_a(wrap_left),
+      .add_b({{(DEF_W - QUANTUM_W - 1) {1'b0}}, cur_quantum, 1'b0}),
+      .add_cin(1'b0),
+      .add_sum(wrap_left_two),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [NUM_CLASSES-1:0] class_behind_zero;  // the deficit left reaches the frame behind
+  reg [NUM_CLASSES-1:0] class_behind_one;  // with one quantum more
+  reg [NUM_CLASSES-1:0] class_behind_two;
+
+  generate
+    for (v = 0; v < NUM_CLASSES; v = v + 1) begin : g_view_behind
+      wire [LEN_W-1:0] length = pkt_view_next_len[v*LEN_W+:LEN_W];
+      wire zero_reach;
+      wire one_reach;
+      wire two_reach;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(LEN_W)
+      ) u_zero (
+          .add_a(wrap_left[LEN_W-1:0]),
+          .add_b(~length),
+          .add_cin(1'b1),
+          .add_sum(),
+          .add_cout(zero_reach)
+      );
+
+      htm_drain_add #(
+          .WIDTH(LEN_W)
+      ) u_one (
+          .add_a(wrap_left_one[LEN_W-1:0]),
+          .add_b(~length),
+          .add_cin(1'b1),
+          .add_sum(),
+          .add_cout(one_reach)
+      );
+
+      htm_drain_add #(
+          .WIDTH(LEN_W)
+      ) u_two (
+          .add_a(wrap_left_two[LEN_W-1:0]),
+          .add_b(~length),
+          .add_cin(1'b1),
+          .add_sum(),
+          .add_cout(two_reach)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      always @(*) begin
+        class_behind_zero[v] = zero_reach;
+        class_behind_one[v] = one_reach;
+        class_behind_two[v] = two_reach;
+      end
+    end
+  endgenerate
+
+  wire behind_fits_zero = (wrap_left[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_zero[pkt_class_q];
+  wire behind_fits_one = (wrap_left_one[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_one[pkt_class_q];
+  wire behind_fits_two = (wrap_left_two[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_two[pkt_class_q];
+  wire wrap_row = (hd_row_q[pkt_class_q] == prb_row_q) && (after_head_q[pkt_class_q] == prb_row_q);
+  wire wrap_cand = prb_known_q && !look_shifted && !look_lone && hd_valid_q[pkt_class_q] &&
+      hd_pair_q[pkt_class_q] && !nx_valid_q[pkt_class_q] && wrap_row && (hd_fin_q[pkt_class_q] == rnd_q);
+  wire look_wrap = wrap_cand && look_next_valid;
+  wire wrap_out = look_wrap && !behind_fits_zero;  // the frame behind ends the turn
+
   // END OF TURN
   // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
   // frame can fit after it and a probe to find that out would cost a whole look. The compare is split
@@ -458,6 +589,20 @@ module htm_drain_pkt (
     twice_short_q <= (look_deficit < TWO_MIN_BYTES);
   end
 
+  // HEAD TAKEN LATE
+  // A head taken late reaches the registered pick terms a cycle after its pair, so the look in that cycle
+  // weighs it from the flops written at the take.
+  wire fresh_use = fresh_valid_q && (fresh_class_q != pkt_class_q) && pkt_any_q[fresh_class_q] &&
+      hd_valid_q[fresh_class_q] && hd_pair_q[fresh_class_q];
+  wire fresh_first = fresh_use && (!best_valid_q || (fresh_key_q < best_key_q));
+  wire others_known = others_known_q || (fresh_use && fresh_only_q);
+  wire best_valid = best_valid_q || fresh_use;
+  wire [KEY_W-1:0] best_key = fresh_first ? fresh_key_q : best_key_q;
+  wire [CLASS_W-1:0] best_class = fresh_first ? fresh_class_q : best_class_q;
+  wire [ROW_W-1:0] best_row = fresh_first ? fresh_row_q : best_row_q;
+  wire [RND_W-1:0] best_fin = fresh_first ? fresh_fin_q : best_fin_q;
+  wire [DEF_W-1:0] best_sum = fresh_first ? fresh_sum_q : best_sum_q;
+
   // PICK
   // The next turn goes to the class whose known head fits in the earliest round, lowest class first within
   // a round. Rounds in which no class can send are skipped in that step, because every waiting class holds
@@ -466,37 +611,51 @@ module htm_drain_pkt (
   wire [KEY_W-1:0] self_bound = {{(RND_W - 1) {1'b0}}, 1'b1, pkt_class_q};
   wire known_end = prb_known_q && next_end_q;
   wire [KEY_W-1:0] ahead_self_key = known_end ? next_key_q : self_bound;
-  wire ahead_best = others_known_q && best_valid_q && (best_key_q < ahead_self_key);
-  wire ahead_self = others_known_q && known_end && (!best_valid_q || (next_key_q < best_key_q));
+  wire ahead_best = others_known && best_valid && (best_key < ahead_self_key);
+  wire ahead_self = others_known && known_end && (!best_valid || (next_key_q < best_key));
   wire look_take = look_go && !look_drop;
-  wire end_if_fits = (!look_keep || known_end) && !look_lone;
+  wire end_if_fits = (!look_keep || known_end || wrap_out) && !look_lone;
   wire look_end = look_take && (look_fits ? end_if_fits : !look_lone);
-  wire end_ahead = look_take && !look_lone && (twice_short_q || known_end) && (ahead_best || ahead_self);
+
+  // A frame behind that needs one or two quanta has its exact round, and one that needs more is at least
+  // two rounds ahead.
+  wire wrap_end = wrap_out && look_fits;
+  wire [KEY_W-1:0] self_two = {{(RND_W - 2) {1'b0}}, 2'd2, pkt_class_q};
+  wire wrap_best = others_known && best_valid && (behind_fits_one ? (best_key < self_bound) :
+      (best_key < self_two));
+  wire wrap_self = others_known && (behind_fits_one || behind_fits_two) && (!best_valid ||
+      (behind_fits_one ? (self_bound < best_key) : (self_two < best_key)));
+  wire end_ahead = look_take && !look_lone && (wrap_end ? (wrap_best || wrap_self) :
+      ((twice_short_q || known_end) && (ahead_best || ahead_self)));
 
   // The state of the last class is written a cycle after its look and reaches the registered terms a cycle
   // later, so until then only its bound is used.
   wire self_stale = late_end_q || late_end_d_q;
   wire self_exact = self_known_q && !self_stale;
   wire [KEY_W-1:0] idle_self_key = self_exact ? self_key_q : self_bound;
-  wire idle_best = others_known_q && best_valid_q && (!self_cand_q || (best_key_q < idle_self_key));
-  wire idle_self = others_known_q && self_cand_q && self_exact && (!best_valid_q || (self_key_q < best_key_q));
+  wire idle_best = others_known && best_valid && (!self_cand_q || (best_key < idle_self_key));
+  wire idle_self = others_known && self_cand_q && self_exact && (!best_valid || (self_key_q < best_key));
   wire idle_open = select_open && !pkt_turn_q && (!prb_valid_q || late_end_q);
   wire idle_pick = idle_open && (idle_best || idle_self);
 
-  wire pick_best = end_ahead ? ahead_best : (idle_pick && idle_best);
+  wire pick_best = end_ahead ? (wrap_end ? wrap_best : ahead_best) : (idle_pick && idle_best);
   wire pick_fire = end_ahead || idle_pick;
-  wire [CLASS_W-1:0] pick_class = pick_best ? best_class_q : pkt_class_q;
-  wire [ROW_W-1:0] pick_row = pick_best ? best_row_q : (end_ahead ? next_row_q : hd_row_q[pkt_class_q]);
-  wire [RND_W-1:0] pick_fin = pick_best ? best_fin_q : (end_ahead ? next_fin_q : hd_fin_q[pkt_class_q]);
-  wire [DEF_W-1:0] pick_sum = pick_best ? best_sum_q : (end_ahead ? next_sum_q : self_sum_q);
+  wire [CLASS_W-1:0] pick_class = pick_best ? best_class : pkt_class_q;
+  wire [ROW_W-1:0] ahead_row = wrap_end ? prb_row_q : next_row_q;
+  wire [RND_W-1:0] ahead_fin = wrap_end ? (behind_fits_one ? next_round : round_two) : next_fin_q;
+  wire [DEF_W-1:0] ahead_sum = wrap_end ? (behind_fits_one ? wrap_left_one : wrap_left_two) : next_sum_q;
+  wire [ROW_W-1:0] pick_row = pick_best ? best_row : (end_ahead ? ahead_row : hd_row_q[pkt_class_q]);
+  wire [RND_W-1:0] pick_fin = pick_best ? best_fin : (end_ahead ? ahead_fin : hd_fin_q[pkt_class_q]);
+  wire [DEF_W-1:0] pick_sum = pick_best ? best_sum : (end_ahead ? ahead_sum : self_sum_q);
 
   // PROBE
   // The next probe of the class in turn is named in the look cycle, so a probe is decided every three cycles.
   // It takes the known next head when the look is of the known head, else the row after the pointer.
   wire probe_ready = pkt_turn_q && pkt_any_q[pkt_class_q] && select_open;
-  wire stay_known = prb_valid_q ? (prb_known_q && nx_valid_q[pkt_class_q]) : hd_valid_q[pkt_class_q];
-  wire [ROW_W-1:0] stay_row = !stay_known ? pkt_row_pick_q[pkt_class_q] :
-      (prb_valid_q ? nx_row_q[pkt_class_q] : hd_row_q[pkt_class_q]);
+  wire stay_known = prb_valid_q ? (prb_known_q && (nx_valid_q[pkt_class_q] || look_wrap)) :
+      hd_valid_q[pkt_class_q];
+  wire [ROW_W-1:0] stay_row = !stay_known ? pkt_row_pick_q[pkt_class_q] : (!prb_valid_q ? hd_row_q[pkt_class_q] :
+      (nx_valid_q[pkt_class_q] ? nx_row_q[pkt_class_q] : prb_row_q));
   wire stay_issue = look ? (look_go && !end_ahead && probe_ready) : (!prb_valid_q && probe_ready);
   wire probe_issue = pick_fire || look_restart || (stay_issue && !late_end_q);
   wire [ROW_W-1:0] probe_row = pick_fire ? pick_row : (look_restart ? prb_row_q : stay_row);
@@ -603,22 +762,6 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] pair_next;
   reg [DEF_W-1:0] pair_left[0:NUM_CLASSES-1];
   reg [RND_W-1:0] pair_fin[0:NUM_CLASSES-1];
-
-  // The increments of rounds are prefix adders too, because synthesis builds a written one as a ripple
-  // chain behind the select in front of it.
-  wire [RND_W-1:0] next_round;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_next_round (
-      .add_a(rnd_q),
-      .add_b({RND_W{1'b0}}),
-      .add_cin(1'b1),
-      .add_sum(next_round),
-      .add_cout()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   genvar g;
   generate
@@ -925,6 +1068,15 @@ module htm_drain_pkt (
     end
   end
 
+  reg [NUM_CLASSES-1:0] others_unknown;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
+      others_unknown[c] = pkt_any_q[c] && (qnt_q[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) &&
+          (c[CLASS_W-1:0] != pkt_class_q) && !(hd_valid_q[c] && hd_pair_q[c]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : pick_terms
     reg all_known;
     reg [KEY_W-1:0] low_key;
@@ -960,8 +1112,7 @@ module htm_drain_pkt (
       low_fin = {RND_W{1'b0}};
       low_sum = {DEF_W{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-        if (pkt_any_q[c] && (qnt_q[c*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}}) &&
-            (c[CLASS_W-1:0] != pkt_class_q) && !(hd_valid_q[c] && hd_pair_q[c])) begin
+        if (others_unknown[c]) begin
           all_known = 1'b0;
         end
         // one-hot select
@@ -1154,6 +1305,9 @@ module htm_drain_pkt (
       upd_behind_q <= 1'b0;
       upd_late_q <= 1'b0;
       upd_next_paired_q <= 1'b0;
+      upd_wrap_q <= 1'b0;
+      upd_head_paired_q <= 1'b0;
+      upd_lone_row_q <= 1'b0;
       upd_next_left_q <= {DEF_W{1'b0}};
       upd_quantum_q <= {QUANTUM_W{1'b0}};
       upd_class_q <= {CLASS_W{1'b0}};
@@ -1165,6 +1319,7 @@ module htm_drain_pkt (
       upd_renew_base_q <= {DEF_W{1'b0}};
       upd_rnd_q <= {RND_W{1'b0}};
       upd_rnd_next_q <= {RND_W{1'b0}};
+      upd_rnd_two_q <= {RND_W{1'b0}};
     end else begin
       upd_valid_q <= look_disp;
       upd_keep_q <= !look_end;
@@ -1180,7 +1335,11 @@ module htm_drain_pkt (
           (nx_row_q[pkt_class_q] != prb_row_q) && !look_shifted && !look_next_valid;
       upd_class_q <= pkt_class_q;
       upd_next_paired_q <= nx_pair_q[pkt_class_q];
-      upd_next_left_q <= nx_left_q[pkt_class_q];
+      upd_wrap_q <= look_wrap;
+      upd_head_paired_q <= hd_pair_q[pkt_class_q];
+      upd_lone_row_q <= (pkt_row_pick_q[pkt_class_q] == prb_row_q) && !look_shifted && !look_lone;
+      // the frame behind is paired from the next head's deficit, or from the head's at a lone row
+      upd_next_left_q <= nx_valid_q[pkt_class_q] ? nx_left_q[pkt_class_q] : hd_left_q[pkt_class_q];
       upd_quantum_q <= cur_quantum;
       upd_row_q <= prb_row_q;
       upd_len_q <= look_send ? look_next_len : look_len;
@@ -1190,6 +1349,7 @@ module htm_drain_pkt (
       upd_renew_base_q <= pkt_renew_q;
       upd_rnd_q <= rnd_q;
       upd_rnd_next_q <= next_round;
+      upd_rnd_two_q <= round_two;
     end
   end
 
@@ -1234,6 +1394,7 @@ module htm_drain_pkt (
   // view of the same row two cycles later, which still shows the VOQ from before the dispatch. It becomes
   // the class's next head if nothing else has written one.
   reg tail_wait_q;
+  reg late_wait_q;  // a class left its turn at a lone row with the frame behind not yet seen
   reg [CLASS_W-1:0] tail_class_q;
   reg [ROW_W-1:0] tail_row_q;
   reg [ROW_W-1:0] tail_head_q;  // row of the class's head once the dispatch is applied
@@ -1243,6 +1404,7 @@ module htm_drain_pkt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_wait_q <= 1'b0;
+      late_wait_q <= 1'b0;
       tail_class_q <= {CLASS_W{1'b0}};
       tail_row_q <= {ROW_W{1'b0}};
       tail_head_q <= {ROW_W{1'b0}};
@@ -1252,6 +1414,7 @@ module htm_drain_pkt (
       view_row_d1_q <= pkt_view_row;
       view_row_d2_q <= view_row_d1_q;
       tail_wait_q <= upd_valid_q && upd_known_q && !upd_renew_q && upd_late_q;
+      late_wait_q <= upd_valid_q && !upd_keep_q && !upd_known_q && !upd_wrap_q && !upd_renew_q && upd_lone_row_q;
       tail_class_q <= upd_class_q;
       tail_row_q <= upd_row_q;
       tail_head_q <= nx_row_q[upd_class_q];
@@ -1263,16 +1426,85 @@ module htm_drain_pkt (
       hd_valid_q[tail_class_q] && (hd_row_q[tail_class_q] == tail_head_q) && !nx_valid_q[tail_class_q] &&
       pkt_view_head_valid[tail_class_q] && pkt_view_next_valid[tail_class_q];
 
+  // LATE FRAME BEHIND A LONE ROW
+  // A class that ends its turn at its only row before the frame behind is fetched takes that frame as its
+  // head from the view two cycles later, paired from the deficit and round its dispatch left.
+  wire [DEF_W-1:0] late_base = hd_base_q[tail_class_q];
+  wire [RND_W-1:0] late_ref = hd_ref_q[tail_class_q];
+  wire [QUANTUM_W-1:0] late_quantum = qnt_q[tail_class_q*QUANTUM_W+:QUANTUM_W];
+  wire [LEN_W-1:0] late_len = pkt_view_next_len[tail_class_q*LEN_W+:LEN_W];
+  wire late_take = late_wait_q && select_open && (view_row_d2_q == tail_row_q) && pkt_elig[tail_voq] &&
+      !hd_valid_q[tail_class_q] && !(pkt_turn_q && (pkt_class_q == tail_class_q)) &&
+      pkt_view_head_valid[tail_class_q] && pkt_view_next_valid[tail_class_q];
+  // The head is never divided here, so its difference is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OVER_W-1:0] late_over;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] late_reach;
+  wire [3*DEF_W-1:0] late_lefts;
+
+  htm_drain_pkt_sums #(
+      .LEN_W(LEN_W),
+      .DEF_W(DEF_W),
+      .QUANTUM_W(QUANTUM_W),
+      .OVER_W(OVER_W)
+  ) u_late_sums (
+      .sums_length (late_len),
+      .sums_base   (late_base),
+      .sums_quantum(late_quantum),
+      .sums_over   (late_over),
+      .sums_reach  (late_reach),
+      .sums_lefts  (late_lefts)
+  );
+
+  wire [RND_W-1:0] late_ref_one = late_ref + 1'b1;
+  wire [RND_W-1:0] late_ref_two = late_ref + {{(RND_W - 2) {1'b0}}, 2'd2};
+  wire [DEF_W-1:0] late_base_one = late_base + {{(DEF_W - QUANTUM_W) {1'b0}}, late_quantum};
+  wire [DEF_W-1:0] late_base_two = late_base + {{(DEF_W - QUANTUM_W - 1) {1'b0}}, late_quantum, 1'b0};
+  wire late_paired = late_reach[2] && !qnt_zero_q[tail_class_q];
+  wire [RND_W-1:0] late_fin = late_reach[0] ? late_ref : (late_reach[1] ? late_ref_one : late_ref_two);
+  wire [DEF_W-1:0] late_left = late_reach[0] ? late_lefts[0+:DEF_W] :
+      (late_reach[1] ? late_lefts[DEF_W+:DEF_W] : late_lefts[2*DEF_W+:DEF_W]);
+  wire [DEF_W-1:0] late_sum = late_reach[0] ? late_base : (late_reach[1] ? late_base_one : late_base_two);
+  // rounds of the key, from flops, so the view only picks one
+  wire [RND_W-1:0] late_rel = late_ref - rnd_q;
+  wire [RND_W-1:0] late_rel_one = late_rel + 1'b1;
+  wire [RND_W-1:0] late_rel_two = late_rel + {{(RND_W - 2) {1'b0}}, 2'd2};
+  wire [RND_W-1:0] late_key_round = late_reach[0] ? late_rel : (late_reach[1] ? late_rel_one : late_rel_two);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_valid_q <= 1'b0;
+      fresh_only_q <= 1'b0;
+      fresh_class_q <= {CLASS_W{1'b0}};
+      fresh_key_q <= {KEY_W{1'b0}};
+      fresh_row_q <= {ROW_W{1'b0}};
+      fresh_fin_q <= {RND_W{1'b0}};
+      fresh_sum_q <= {DEF_W{1'b0}};
+    end else begin
+      // only while the present round holds to the next cycle
+      fresh_valid_q <= late_take && late_paired && !(qnt_take && qnt_pend_q) && !pick_fire && !upd_renew_q;
+      fresh_only_q <= (others_unknown == ({{(NUM_CLASSES - 1) {1'b0}}, 1'b1} << tail_class_q));
+      fresh_class_q <= tail_class_q;
+      fresh_key_q <= {late_key_round, tail_class_q};
+      fresh_row_q <= tail_row_q;
+      fresh_fin_q <= late_fin;
+      fresh_sum_q <= late_sum;
+    end
+  end
+
   always @(*) begin
     for (c = 0; c < NUM_CLASSES; c = c + 1) begin
       tl_move[c] = tl_valid_q[c] && hd_valid_q[c] && !nx_valid_q[c] && !hd_moved_q[c] &&
           (after_head_q[c] == tl_row_q[c]) && (hd_row_q[c] != tl_row_q[c]);
       touch_kept[c] = heads_lost || (!pkt_any_q[c]) || (hd_valid_q[c] && !pkt_elig[{hd_row_q[c], c[CLASS_W-1:0]}]) ||
           (qnt_take && qnt_pend_q);
-      touch_rest[c] = touch_kept[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
+      touch_rest[c] = touch_kept[c] || (seen_head && (seen_class == c[CLASS_W-1:0])) ||
+          (late_take && (tail_class_q == c[CLASS_W-1:0]));
       touch_start[c] = (!pkt_any_q[c]) || (qnt_take && qnt_pend_q) ||
           ((upd_valid_q || upd_miss_q || upd_drop_q) && (upd_class_q == c[CLASS_W-1:0]));
-      touch_head[c] = touch_kept[c] || touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0]));
+      touch_head[c] = touch_kept[c] || touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0])) ||
+          (late_take && (tail_class_q == c[CLASS_W-1:0]));
       shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && (upd_class_q == c[CLASS_W-1:0]);
       // the divide of the next head goes on as that of the head when the head moves up
       relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !took_quick[c] &&
@@ -1382,6 +1614,16 @@ module htm_drain_pkt (
           nx_row_q[c]   <= tail_row_q;
           nx_len_q[c]   <= pkt_view_next_len[c*LEN_W+:LEN_W];
         end
+        if (late_take && (tail_class_q == c[CLASS_W-1:0])) begin
+          hd_valid_q[c] <= 1'b1;
+          hd_moved_q[c] <= 1'b1;
+          hd_pair_q[c] <= late_paired;
+          hd_row_q[c] <= tail_row_q;
+          hd_len_q[c] <= late_len;
+          hd_fin_q[c] <= late_fin;
+          hd_left_q[c] <= late_left;
+          nx_valid_q[c] <= 1'b0;
+        end
 
         // learns
         if (seen_head && (seen_class == c[CLASS_W-1:0])) begin
@@ -1412,7 +1654,7 @@ module htm_drain_pkt (
         if (upd_class_q == c[CLASS_W-1:0]) begin
           if (upd_valid_q) begin
             hd_moved_q[c] <= 1'b1;
-            tl_valid_q[c] <= upd_behind_q && !upd_tail_q && !upd_renew_q;
+            tl_valid_q[c] <= upd_behind_q && !upd_tail_q && !upd_renew_q && !upd_wrap_q;
             tl_row_q[c] <= upd_row_q;
             tl_len_q[c] <= upd_len_q;
             if (upd_known_q && !upd_renew_q) begin
@@ -1430,6 +1672,16 @@ module htm_drain_pkt (
               nx_len_q[c] <= upd_len_q;
               nx_fin_q[c] <= tail_none ? nx_fin_q[c] : (tail_one ? next_fin_one[c] : next_fin_two[c]);
               nx_left_q[c] <= tail_left;
+            end else if (upd_wrap_q) begin
+              hd_valid_q[c] <= 1'b1;
+              hd_pair_q[c] <= tail_quick && hd_pair_q[c] && upd_head_paired_q;
+              hd_row_q[c] <= upd_row_q;
+              hd_len_q[c] <= upd_len_q;
+              hd_fin_q[c] <= tail_none ? upd_rnd_q : (tail_one ? upd_rnd_next_q : upd_rnd_two_q);
+              hd_left_q[c] <= tail_left;
+              hd_base_q[c] <= hd_left_q[c];
+              hd_ref_q[c] <= hd_fin_q[c];
+              nx_valid_q[c] <= 1'b0;
             end else begin
               hd_valid_q[c] <= 1'b0;
               nx_valid_q[c] <= 1'b0;

@@ -2732,6 +2732,7 @@ module tb;
   task automatic pkt_zero_write();
     longint s1;
     longint s2;
+    longint chosen;
     real line_ns;
     reset_all();
     qm_fast = 1'b1;
@@ -2766,6 +2767,10 @@ module tb;
     if (real'(s2 + s1 + 2) * line_ns < real'(tb_at(1500)))
       fail($sformatf("class 2 starts %0d frames in 1500 cycles beside a zero quantum", s2));
     csr_quantum[1*QUANTUM_W+:QUANTUM_W] = 16'd100;
+    // Up to DISP_MAX frames chosen under the zero quantum still start after the write, so the shares
+    // are counted from the start of the last of them.
+    chosen = disp_count[PKT_OUTPUT];
+    for (int k = 0; k < 2000 && start_count[PKT_OUTPUT] < chosen; k++) run_cycles(1);
     s1 = starts_by_class[PKT_OUTPUT][1];
     s2 = starts_by_class[PKT_OUTPUT][2];
     run_cycles(1500);
