@@ -103,6 +103,7 @@ module htm_drain_pkt (
   reg [1:0] pkt_wait_q;
   reg [CLASS_W-1:0] pkt_class_q;  // class of the turn, or of the last turn
   reg pkt_turn_q;
+  reg turn_looked_q;  // the turn has had a look
   reg late_end_q;  // the look before ended the turn where the flops could not foresee it
   reg late_end_d_q;
   reg [DEF_W-1:0] cur_def_q;  // deficit of the class in turn
@@ -154,6 +155,9 @@ module htm_drain_pkt (
   reg [2:0] lrn_next_q;  // the next head, else the head
   reg [2:0] lrn_same_q;  // the next head is behind the head in the same VOQ
   reg [ROW_W-1:0] lrn_row_q[0:2];
+  reg [2:0] lrn_own_q;  // named by the class in turn for the row after the frames it knows
+  reg [2:0] lrn_after_q;  // that row follows the class's next head, else its probe's row
+  reg [ROW_W-1:0] lrn_probe_q[0:2];  // row of the class's probe when named
 
   // RECENT DISPATCHES, NEWEST FIRST
   reg [VOQ_W-1:0] rct_voq_q[0:NUM_RECENT-1];
@@ -488,31 +492,55 @@ module htm_drain_pkt (
   // A class learns nothing while it holds the turn, so a class whose only row is that of its known head
   // takes the frame behind the head from the view of the look. The rounds of that frame are weighed in the
   // look from the deficit the head leaves, and the next turn can then be picked ahead as for a known head.
-  wire [DEF_W-1:0] wrap_left = hd_left_q[pkt_class_q];
-  wire [DEF_W-1:0] wrap_left_one;
-  wire [DEF_W-1:0] wrap_left_two;
+  // The deficit left and its sums with one and two quanta are registered a cycle ahead of the look, so
+  // the view's length meets flops in the compares.
+  wire [DEF_W-1:0] head_left = hd_left_q[pkt_class_q];
+  wire [DEF_W-1:0] head_left_one;
+  wire [DEF_W-1:0] head_left_two;
 
   /* verilator lint_off PINCONNECTEMPTY */
   htm_drain_add #(
       .WIDTH(DEF_W)
   ) u_wrap_one (
-      .add_a(wrap_left),
+      .add_a(head_left),
       .add_b({{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum}),
       .add_cin(1'b0),
-      .add_sum(wrap_left_one),
+      .add_sum(head_left_one),
       .add_cout()
   );
 
   htm_drain_add #(
       .WIDTH(DEF_W)
   ) u_wrap_two (
-      .add_a(wrap_left),
+      .add_a(head_left),
       .add_b({{(DEF_W - QUANTUM_W - 1) {1'b0}}, cur_quantum, 1'b0}),
       .add_cin(1'b0),
-      .add_sum(wrap_left_two),
+      .add_sum(head_left_two),
       .add_cout()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [DEF_W-1:0] wrap_left_q;
+  reg [DEF_W-1:0] wrap_one_q;
+  reg [DEF_W-1:0] wrap_two_q;
+  reg wrap_ready_q;  // the head of the class in turn had its pair a cycle ago
+  reg [CLASS_W-1:0] wrap_class_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrap_ready_q <= 1'b0;
+      wrap_class_q <= {CLASS_W{1'b0}};
+    end else begin
+      wrap_ready_q <= hd_valid_q[pkt_class_q] && hd_pair_q[pkt_class_q];
+      wrap_class_q <= pkt_class_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    wrap_left_q <= head_left;
+    wrap_one_q <= head_left_one;
+    wrap_two_q <= head_left_two;
+  end
 
   reg [NUM_CLASSES-1:0] class_behind_zero;  // the deficit left reaches the frame behind
   reg [NUM_CLASSES-1:0] class_behind_one;  // with one quantum more
@@ -529,7 +557,7 @@ module htm_drain_pkt (
       htm_drain_add #(
           .WIDTH(LEN_W)
       ) u_zero (
-          .add_a(wrap_left[LEN_W-1:0]),
+          .add_a(wrap_left_q[LEN_W-1:0]),
           .add_b(~length),
           .add_cin(1'b1),
           .add_sum(),
@@ -539,7 +567,7 @@ module htm_drain_pkt (
       htm_drain_add #(
           .WIDTH(LEN_W)
       ) u_one (
-          .add_a(wrap_left_one[LEN_W-1:0]),
+          .add_a(wrap_one_q[LEN_W-1:0]),
           .add_b(~length),
           .add_cin(1'b1),
           .add_sum(),
@@ -549,7 +577,7 @@ module htm_drain_pkt (
       htm_drain_add #(
           .WIDTH(LEN_W)
       ) u_two (
-          .add_a(wrap_left_two[LEN_W-1:0]),
+          .add_a(wrap_two_q[LEN_W-1:0]),
           .add_b(~length),
           .add_cin(1'b1),
           .add_sum(),
@@ -565,12 +593,16 @@ module htm_drain_pkt (
     end
   endgenerate
 
-  wire behind_fits_zero = (wrap_left[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_zero[pkt_class_q];
-  wire behind_fits_one = (wrap_left_one[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_one[pkt_class_q];
-  wire behind_fits_two = (wrap_left_two[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_two[pkt_class_q];
+  wire behind_fits_zero = (wrap_left_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_zero[pkt_class_q];
+  wire behind_fits_one = (wrap_one_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_one[pkt_class_q];
+  wire behind_fits_two = (wrap_two_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_two[pkt_class_q];
   wire wrap_row = (hd_row_q[pkt_class_q] == prb_row_q) && (after_head_q[pkt_class_q] == prb_row_q);
+  // A head written at the last edge has no registered sums yet. Only writes that set hd_moved_q change a
+  // paired head.
+  wire wrap_sums_ok = wrap_ready_q && (wrap_class_q == pkt_class_q) && !hd_moved_q[pkt_class_q];
   wire wrap_cand = prb_known_q && !look_shifted && !look_lone && hd_valid_q[pkt_class_q] &&
-      hd_pair_q[pkt_class_q] && !nx_valid_q[pkt_class_q] && wrap_row && (hd_fin_q[pkt_class_q] == rnd_q);
+      hd_pair_q[pkt_class_q] && wrap_sums_ok && !nx_valid_q[pkt_class_q] && wrap_row &&
+      (hd_fin_q[pkt_class_q] == rnd_q);
   wire look_wrap = wrap_cand && look_next_valid;
   wire wrap_out = look_wrap && !behind_fits_zero;  // the frame behind ends the turn
 
@@ -643,7 +675,7 @@ module htm_drain_pkt (
   wire [CLASS_W-1:0] pick_class = pick_best ? best_class : pkt_class_q;
   wire [ROW_W-1:0] ahead_row = wrap_end ? prb_row_q : next_row_q;
   wire [RND_W-1:0] ahead_fin = wrap_end ? (behind_fits_one ? next_round : round_two) : next_fin_q;
-  wire [DEF_W-1:0] ahead_sum = wrap_end ? (behind_fits_one ? wrap_left_one : wrap_left_two) : next_sum_q;
+  wire [DEF_W-1:0] ahead_sum = wrap_end ? (behind_fits_one ? wrap_one_q : wrap_two_q) : next_sum_q;
   wire [ROW_W-1:0] pick_row = pick_best ? best_row : (end_ahead ? ahead_row : hd_row_q[pkt_class_q]);
   wire [RND_W-1:0] pick_fin = pick_best ? best_fin : (end_ahead ? ahead_fin : hd_fin_q[pkt_class_q]);
   wire [DEF_W-1:0] pick_sum = pick_best ? best_sum : (end_ahead ? ahead_sum : self_sum_q);
@@ -702,21 +734,49 @@ module htm_drain_pkt (
     end
   end
 
+  // The class in turn learns the row after the last frame it knows, in the slot after each of its probes,
+  // because a class of several rows would leave its turn with no head otherwise. That learn lands in the
+  // cycle in which its probe's look is applied and follows the dispatch there.
+  wire own_after_next = nx_valid_q[pkt_class_q] && (nx_row_q[pkt_class_q] != prb_row_q);
+  wire [ROW_W-1:0] own_from = own_after_next ? nx_row_q[pkt_class_q] : prb_row_q;
+  wire [ROW_W-1:0] own_target = row_from(elig_rows[pkt_class_q], own_from + 1'b1);
+  reg own_clean;
+
+  always @(*) begin
+    own_clean = 1'b1;
+    for (i = 0; i < NUM_RECENT; i = i + 1) begin
+      if ((rct_voq_q[i] == {own_target, pkt_class_q}) && (rct_age_q[i] != AGE_SEEN)) begin
+        own_clean = 1'b0;
+      end
+    end
+  end
+
+  wire own_want = pkt_turn_q && prb_valid_q && (own_target != prb_row_q) && !lrn_busy[pkt_class_q] && own_clean;
   wire lrn_slot = select_open && !probe_issue && (!prb_valid_q || (prb_age_q == 2'd0));
-  wire lrn_issue = lrn_slot && (lrn_want != {NUM_CLASSES{1'b0}});
+  wire lrn_issue = lrn_slot && (own_want || (lrn_want != {NUM_CLASSES{1'b0}}));
+  wire lrn_own = lrn_slot && own_want;
 
   // the view of a learn, two cycles after it was named
   wire [CLASS_W-1:0] seen_class = lrn_class_q[2];
   wire [VOQ_W-1:0] seen_voq = {lrn_row_q[2], seen_class};
   wire seen_head_ok = pkt_view_head_valid[seen_class] && pkt_view_head_ready[seen_class];
-  wire seen_ok = lrn_valid_q[2] && select_open && pkt_elig[seen_voq] &&
-      !(pkt_turn_q && (pkt_class_q == seen_class)) && (lrn_same_q[2] ?
+  // A learn named before its class's turn still lands until the first look of that turn.
+  wire seen_ok = lrn_valid_q[2] && !lrn_own_q[2] && select_open && pkt_elig[seen_voq] &&
+      !(pkt_turn_q && (pkt_class_q == seen_class) && turn_looked_q) && (lrn_same_q[2] ?
       (seen_head_ok && pkt_view_next_valid[seen_class]) : seen_head_ok);
   wire seen_head = seen_ok && !lrn_next_q[2] && !hd_valid_q[seen_class];
   wire seen_next = seen_ok && lrn_next_q[2] && hd_valid_q[seen_class] && !nx_valid_q[seen_class] &&
       (lrn_same_q[2] == (hd_row_q[seen_class] == lrn_row_q[2]));
   wire [LEN_W-1:0] seen_len = lrn_same_q[2] ? pkt_view_next_len[seen_class*LEN_W+:LEN_W] :
       pkt_view_head_len[seen_class*LEN_W+:LEN_W];
+
+  // An own learn lands only on the look of its probe. Without a known next head the learned frame becomes
+  // the head, paired from the deficit the dispatch left. After a next head it becomes the next head, paired
+  // from the deficit that one leaves.
+  wire own_look = upd_valid_q && !upd_renew_q && (upd_class_q == seen_class) && (upd_row_q == lrn_probe_q[2]);
+  wire own_seen = lrn_valid_q[2] && lrn_own_q[2] && select_open && pkt_elig[seen_voq] && seen_head_ok && own_look;
+  wire own_head = own_seen && !lrn_after_q[2] && !upd_known_q && !upd_wrap_q;
+  wire own_next = own_seen && lrn_after_q[2] && upd_known_q && !upd_tail_q;
 
   // PAIRS
   // Each class works out the round and the deficit left of its head from the base deficit, and of its next
@@ -1165,6 +1225,7 @@ module htm_drain_pkt (
       pkt_wait_q <= 2'd0;
       pkt_class_q <= {CLASS_W{1'b0}};
       pkt_turn_q <= 1'b0;
+      turn_looked_q <= 1'b0;
       late_end_q <= 1'b0;
       late_end_d_q <= 1'b0;
       cur_def_q <= {DEF_W{1'b0}};
@@ -1179,9 +1240,12 @@ module htm_drain_pkt (
       lrn_valid_q <= 3'd0;
       lrn_next_q <= 3'd0;
       lrn_same_q <= 3'd0;
+      lrn_own_q <= 3'd0;
+      lrn_after_q <= 3'd0;
       for (i = 0; i < 3; i = i + 1) begin
         lrn_class_q[i] <= {CLASS_W{1'b0}};
         lrn_row_q[i]   <= {ROW_W{1'b0}};
+        lrn_probe_q[i] <= {ROW_W{1'b0}};
       end
       pkt_disp_valid <= 1'b0;
       pkt_disp_voq <= {VOQ_W{1'b0}};
@@ -1197,6 +1261,7 @@ module htm_drain_pkt (
       // look
       if (look_go) begin
         prb_valid_q <= 1'b0;
+        turn_looked_q <= 1'b1;
       end
       pkt_renew_q <= look_renew_sum;
       if (look_disp) begin
@@ -1226,6 +1291,7 @@ module htm_drain_pkt (
       if (pick_fire) begin
         pkt_class_q <= pick_class;
         pkt_turn_q  <= 1'b1;
+        turn_looked_q <= 1'b0;
         rnd_q       <= pick_fin;
         cur_def_q   <= pick_sum;
       end
@@ -1234,11 +1300,19 @@ module htm_drain_pkt (
       lrn_valid_q <= {lrn_valid_q[1:0], 1'b0};
       lrn_next_q <= {lrn_next_q[1:0], 1'b0};
       lrn_same_q <= {lrn_same_q[1:0], 1'b0};
+      lrn_own_q <= {lrn_own_q[1:0], 1'b0};
+      lrn_after_q <= {lrn_after_q[1:0], 1'b0};
+      lrn_probe_q[1] <= lrn_probe_q[0];
+      lrn_probe_q[2] <= lrn_probe_q[1];
       lrn_class_q[1] <= lrn_class_q[0];
       lrn_class_q[2] <= lrn_class_q[1];
       lrn_row_q[1] <= lrn_row_q[0];
       lrn_row_q[2] <= lrn_row_q[1];
       view_probe_q <= {view_probe_q[1:0], view_probe_q[0]};
+      // the probe of a row whose head an own learn has just given is a probe of the known head
+      if (own_head && prb_valid_q && pkt_turn_q && (pkt_class_q == seen_class) && (prb_row_q == lrn_row_q[2])) begin
+        prb_known_q <= 1'b1;
+      end
       if (probe_issue) begin
         pkt_view_row <= probe_row;
         prb_row_q <= probe_row;
@@ -1246,6 +1320,15 @@ module htm_drain_pkt (
         prb_valid_q <= 1'b1;
         prb_age_q <= 2'd0;
         view_probe_q[0] <= 1'b1;
+      end else if (lrn_own) begin
+        pkt_view_row <= own_target;
+        view_probe_q[0] <= 1'b0;
+        lrn_valid_q[0] <= 1'b1;
+        lrn_own_q[0] <= 1'b1;
+        lrn_after_q[0] <= own_after_next;
+        lrn_class_q[0] <= pkt_class_q;
+        lrn_row_q[0] <= own_target;
+        lrn_probe_q[0] <= prb_row_q;
       end else if (lrn_issue) begin
         pkt_view_row <= lrn_target[lrn_pick];
         view_probe_q[0] <= 1'b0;
@@ -1426,6 +1509,30 @@ module htm_drain_pkt (
       hd_valid_q[tail_class_q] && (hd_row_q[tail_class_q] == tail_head_q) && !nx_valid_q[tail_class_q] &&
       pkt_view_head_valid[tail_class_q] && pkt_view_next_valid[tail_class_q];
 
+  // OWN LEARN, LANDED
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OVER_W-1:0] own_over;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] own_reach;
+  wire [3*DEF_W-1:0] own_lefts;
+
+  htm_drain_pkt_sums #(
+      .LEN_W(LEN_W),
+      .DEF_W(DEF_W),
+      .QUANTUM_W(QUANTUM_W),
+      .OVER_W(OVER_W)
+  ) u_own_sums (
+      .sums_length (seen_len),
+      .sums_base   (lrn_after_q[2] ? upd_next_left_q : upd_deficit),
+      .sums_quantum(upd_quantum_q),
+      .sums_over   (own_over),
+      .sums_reach  (own_reach),
+      .sums_lefts  (own_lefts)
+  );
+
+  wire [DEF_W-1:0] own_left = own_reach[0] ? own_lefts[0+:DEF_W] :
+      (own_reach[1] ? own_lefts[DEF_W+:DEF_W] : own_lefts[2*DEF_W+:DEF_W]);
+
   // LATE FRAME BEHIND A LONE ROW
   // A class that ends its turn at its only row before the frame behind is fetched takes that frame as its
   // head from the view two cycles later, paired from the deficit and round its dispatch left.
@@ -1434,6 +1541,7 @@ module htm_drain_pkt (
   wire [QUANTUM_W-1:0] late_quantum = qnt_q[tail_class_q*QUANTUM_W+:QUANTUM_W];
   wire [LEN_W-1:0] late_len = pkt_view_next_len[tail_class_q*LEN_W+:LEN_W];
   wire late_take = late_wait_q && select_open && (view_row_d2_q == tail_row_q) && pkt_elig[tail_voq] &&
+      (pkt_row_pick_q[tail_class_q] == tail_row_q) &&
       !hd_valid_q[tail_class_q] && !(pkt_turn_q && (pkt_class_q == tail_class_q)) &&
       pkt_view_head_valid[tail_class_q] && pkt_view_next_valid[tail_class_q];
   // The head is never divided here, so its difference is not used.
@@ -1457,19 +1565,92 @@ module htm_drain_pkt (
       .sums_lefts  (late_lefts)
   );
 
-  wire [RND_W-1:0] late_ref_one = late_ref + 1'b1;
-  wire [RND_W-1:0] late_ref_two = late_ref + {{(RND_W - 2) {1'b0}}, 2'd2};
-  wire [DEF_W-1:0] late_base_one = late_base + {{(DEF_W - QUANTUM_W) {1'b0}}, late_quantum};
-  wire [DEF_W-1:0] late_base_two = late_base + {{(DEF_W - QUANTUM_W - 1) {1'b0}}, late_quantum, 1'b0};
+  // candidates from flops, as prefix adders, so the view only picks one
+  wire [RND_W-1:0] late_ref_one;
+  wire [RND_W-1:0] late_ref_two;
+  wire [RND_W-1:0] late_rel;  // rounds less the present round, for the key
+  wire [RND_W-1:0] late_rel_one;
+  wire [RND_W-1:0] late_rel_two;
+  wire [DEF_W-1:0] late_base_one;
+  wire [DEF_W-1:0] late_base_two;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_late_ref_one (
+      .add_a(late_ref),
+      .add_b({RND_W{1'b0}}),
+      .add_cin(1'b1),
+      .add_sum(late_ref_one),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_late_ref_two (
+      .add_a(late_ref),
+      .add_b({{(RND_W - 2) {1'b0}}, 2'd2}),
+      .add_cin(1'b0),
+      .add_sum(late_ref_two),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_late_rel (
+      .add_a(late_ref),
+      .add_b(~rnd_q),
+      .add_cin(1'b1),
+      .add_sum(late_rel),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_late_rel_one (
+      .add_a(late_ref_one),
+      .add_b(~rnd_q),
+      .add_cin(1'b1),
+      .add_sum(late_rel_one),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(RND_W)
+  ) u_late_rel_two (
+      .add_a(late_ref_two),
+      .add_b(~rnd_q),
+      .add_cin(1'b1),
+      .add_sum(late_rel_two),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_late_base_one (
+      .add_a(late_base),
+      .add_b({{(DEF_W - QUANTUM_W) {1'b0}}, late_quantum}),
+      .add_cin(1'b0),
+      .add_sum(late_base_one),
+      .add_cout()
+  );
+
+  htm_drain_add #(
+      .WIDTH(DEF_W)
+  ) u_late_base_two (
+      .add_a(late_base),
+      .add_b({{(DEF_W - QUANTUM_W - 1) {1'b0}}, late_quantum, 1'b0}),
+      .add_cin(1'b0),
+      .add_sum(late_base_two),
+      .add_cout()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   wire late_paired = late_reach[2] && !qnt_zero_q[tail_class_q];
   wire [RND_W-1:0] late_fin = late_reach[0] ? late_ref : (late_reach[1] ? late_ref_one : late_ref_two);
   wire [DEF_W-1:0] late_left = late_reach[0] ? late_lefts[0+:DEF_W] :
       (late_reach[1] ? late_lefts[DEF_W+:DEF_W] : late_lefts[2*DEF_W+:DEF_W]);
   wire [DEF_W-1:0] late_sum = late_reach[0] ? late_base : (late_reach[1] ? late_base_one : late_base_two);
-  // rounds of the key, from flops, so the view only picks one
-  wire [RND_W-1:0] late_rel = late_ref - rnd_q;
-  wire [RND_W-1:0] late_rel_one = late_rel + 1'b1;
-  wire [RND_W-1:0] late_rel_two = late_rel + {{(RND_W - 2) {1'b0}}, 2'd2};
   wire [RND_W-1:0] late_key_round = late_reach[0] ? late_rel : (late_reach[1] ? late_rel_one : late_rel_two);
 
   always @(posedge clk or negedge rst_n) begin
@@ -1672,6 +1853,14 @@ module htm_drain_pkt (
               nx_len_q[c] <= upd_len_q;
               nx_fin_q[c] <= tail_none ? nx_fin_q[c] : (tail_one ? next_fin_one[c] : next_fin_two[c]);
               nx_left_q[c] <= tail_left;
+              if (own_next) begin
+                nx_valid_q[c] <= 1'b1;
+                nx_pair_q[c] <= own_reach[2] && nx_pair_q[c] && upd_next_paired_q;
+                nx_row_q[c] <= lrn_row_q[2];
+                nx_len_q[c] <= seen_len;
+                nx_fin_q[c] <= own_reach[0] ? nx_fin_q[c] : (own_reach[1] ? next_fin_one[c] : next_fin_two[c]);
+                nx_left_q[c] <= own_left;
+              end
             end else if (upd_wrap_q) begin
               hd_valid_q[c] <= 1'b1;
               hd_pair_q[c] <= tail_quick && hd_pair_q[c] && upd_head_paired_q;
@@ -1681,6 +1870,16 @@ module htm_drain_pkt (
               hd_left_q[c] <= tail_left;
               hd_base_q[c] <= hd_left_q[c];
               hd_ref_q[c] <= hd_fin_q[c];
+              nx_valid_q[c] <= 1'b0;
+            end else if (own_head) begin
+              hd_valid_q[c] <= 1'b1;
+              hd_pair_q[c] <= own_reach[2] && !qnt_zero_q[c];
+              hd_row_q[c] <= lrn_row_q[2];
+              hd_len_q[c] <= seen_len;
+              hd_fin_q[c] <= own_reach[0] ? upd_rnd_q : (own_reach[1] ? upd_rnd_next_q : upd_rnd_two_q);
+              hd_left_q[c] <= own_left;
+              hd_base_q[c] <= upd_deficit;
+              hd_ref_q[c] <= upd_rnd_q;
               nx_valid_q[c] <= 1'b0;
             end else begin
               hd_valid_q[c] <= 1'b0;
