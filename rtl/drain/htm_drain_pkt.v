@@ -129,6 +129,7 @@ module htm_drain_pkt (
   reg upd_wrap_q;  // the frame behind the head becomes the class's head
   reg upd_head_paired_q;
   reg upd_lone_row_q;  // the probe's row is the class's only eligible row
+  wire wrap_write;  // the frame behind becomes the head with its pair
   reg [DEF_W-1:0] upd_next_left_q;
   reg [QUANTUM_W-1:0] upd_quantum_q;
   reg [CLASS_W-1:0] upd_class_q;
@@ -147,6 +148,8 @@ module htm_drain_pkt (
   reg [1:0] prb_age_q;
   reg [ROW_W-1:0] prb_row_q;
   reg prb_known_q;
+  reg [ROW_W-1:0] prb_after_q;  // the class's first eligible row after the probe's row
+  reg prb_picked_q;  // the probe's row came from the row pick, whose row after is registered a cycle later
   reg [2:0] view_probe_q;  // the view row held the probe's row, now and one and two cycles ago
 
   // LEARN IN FLIGHT
@@ -167,7 +170,9 @@ module htm_drain_pkt (
   reg [NUM_CLASSES-1:0] pkt_any_q;
   reg [ROW_W-1:0] pkt_row_pick_q[0:NUM_CLASSES-1];
   reg [ROW_W-1:0] after_head_q[0:NUM_CLASSES-1];  // first eligible row after the known head's
+  reg [ROW_W-1:0] after_next_q[0:NUM_CLASSES-1];  // and after the next head's
   reg [ROW_W-1:0] cur_after_next_q;
+  reg [ROW_W-1:0] cur_after_pick_q;  // first eligible row after the row pick of the class in turn
 
   // KNOWN HEADS
   reg [NUM_CLASSES-1:0] hd_valid_q;
@@ -299,9 +304,11 @@ module htm_drain_pkt (
     if (!rst_n) begin
       pkt_any_q <= {NUM_CLASSES{1'b0}};
       cur_after_next_q <= {ROW_W{1'b0}};
+      cur_after_pick_q <= {ROW_W{1'b0}};
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         pkt_row_pick_q[c] <= {ROW_W{1'b0}};
         after_head_q[c]   <= {ROW_W{1'b0}};
+        after_next_q[c]   <= {ROW_W{1'b0}};
       end
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -309,8 +316,10 @@ module htm_drain_pkt (
         pkt_any_q[c] <= any_first[ROW_W];
         pkt_row_pick_q[c] <= row_from(elig_rows[c], pkt_rr_row_q[c]);
         after_head_q[c] <= row_from(elig_rows[c], hd_row_q[c] + 1'b1);
+        after_next_q[c] <= row_from(elig_rows[c], nx_row_q[c] + 1'b1);
       end
       cur_after_next_q <= row_from(elig_rows[pkt_class_q], nx_row_q[pkt_class_q] + 1'b1);
+      cur_after_pick_q <= row_from(elig_rows[pkt_class_q], pkt_row_pick_q[pkt_class_q] + 1'b1);
     end
   end
 
@@ -600,8 +609,10 @@ module htm_drain_pkt (
   // A head written at the last edge has no registered sums yet. Only writes that set hd_moved_q change a
   // paired head.
   wire wrap_sums_ok = wrap_ready_q && (wrap_class_q == pkt_class_q) && !hd_moved_q[pkt_class_q];
+  // a next head learned behind the head in the same VOQ and not yet paired is the frame behind
+  wire wrap_next_open = !nx_valid_q[pkt_class_q] || ((nx_row_q[pkt_class_q] == prb_row_q) && !nx_pair_q[pkt_class_q]);
   wire wrap_cand = prb_known_q && !look_shifted && !look_lone && hd_valid_q[pkt_class_q] &&
-      hd_pair_q[pkt_class_q] && wrap_sums_ok && !nx_valid_q[pkt_class_q] && wrap_row &&
+      hd_pair_q[pkt_class_q] && wrap_sums_ok && wrap_next_open && wrap_row &&
       (hd_fin_q[pkt_class_q] == rnd_q);
   wire look_wrap = wrap_cand && look_next_valid;
   wire wrap_out = look_wrap && !behind_fits_zero;  // the frame behind ends the turn
@@ -692,6 +703,11 @@ module htm_drain_pkt (
   wire probe_issue = pick_fire || look_restart || (stay_issue && !late_end_q);
   wire [ROW_W-1:0] probe_row = pick_fire ? pick_row : (look_restart ? prb_row_q : stay_row);
   wire probe_known = pick_fire ? 1'b1 : (look_restart ? prb_known_q : stay_known);
+  wire [ROW_W-1:0] next_after = (next_row_q == hd_row_q[pkt_class_q]) ? after_head_q[pkt_class_q] : cur_after_next_q;
+  wire [ROW_W-1:0] pick_after = pick_best ? after_head_q[best_class] : (end_ahead ? next_after :
+      after_head_q[pkt_class_q]);
+  wire [ROW_W-1:0] stay_after = !prb_valid_q ? after_head_q[pkt_class_q] : cur_after_next_q;
+  wire [ROW_W-1:0] probe_after = pick_fire ? pick_after : (look_restart ? prb_after_q : stay_after);
 
   // LEARN
   // A class out of turn learns the length of its head, then of the frame after it, from a view of its own.
@@ -737,9 +753,10 @@ module htm_drain_pkt (
   // The class in turn learns the row after the last frame it knows, in the slot after each of its probes,
   // because a class of several rows would leave its turn with no head otherwise. That learn lands in the
   // cycle in which its probe's look is applied and follows the dispatch there.
+  // The rows after are registered when the probe is named, from the search that found its row.
   wire own_after_next = nx_valid_q[pkt_class_q] && (nx_row_q[pkt_class_q] != prb_row_q);
-  wire [ROW_W-1:0] own_from = own_after_next ? nx_row_q[pkt_class_q] : prb_row_q;
-  wire [ROW_W-1:0] own_target = row_from(elig_rows[pkt_class_q], own_from + 1'b1);
+  wire [ROW_W-1:0] own_target = own_after_next ? after_next_q[pkt_class_q] :
+      (prb_picked_q ? cur_after_pick_q : prb_after_q);
   reg own_clean;
 
   always @(*) begin
@@ -1236,6 +1253,8 @@ module htm_drain_pkt (
       prb_age_q <= 2'd0;
       prb_row_q <= {ROW_W{1'b0}};
       prb_known_q <= 1'b0;
+      prb_after_q <= {ROW_W{1'b0}};
+      prb_picked_q <= 1'b0;
       view_probe_q <= 3'd0;
       lrn_valid_q <= 3'd0;
       lrn_next_q <= 3'd0;
@@ -1317,6 +1336,8 @@ module htm_drain_pkt (
         pkt_view_row <= probe_row;
         prb_row_q <= probe_row;
         prb_known_q <= probe_known;
+        prb_after_q <= probe_after;
+        prb_picked_q <= !pick_fire && !look_restart && !stay_known;
         prb_valid_q <= 1'b1;
         prb_age_q <= 2'd0;
         view_probe_q[0] <= 1'b1;
@@ -1422,7 +1443,8 @@ module htm_drain_pkt (
       upd_head_paired_q <= hd_pair_q[pkt_class_q];
       upd_lone_row_q <= (pkt_row_pick_q[pkt_class_q] == prb_row_q) && !look_shifted && !look_lone;
       // the frame behind is paired from the next head's deficit, or from the head's at a lone row
-      upd_next_left_q <= nx_valid_q[pkt_class_q] ? nx_left_q[pkt_class_q] : hd_left_q[pkt_class_q];
+      upd_next_left_q <= (nx_valid_q[pkt_class_q] && nx_pair_q[pkt_class_q]) ? nx_left_q[pkt_class_q] :
+          hd_left_q[pkt_class_q];
       upd_quantum_q <= cur_quantum;
       upd_row_q <= prb_row_q;
       upd_len_q <= look_send ? look_next_len : look_len;
@@ -1686,7 +1708,7 @@ module htm_drain_pkt (
           ((upd_valid_q || upd_miss_q || upd_drop_q) && (upd_class_q == c[CLASS_W-1:0]));
       touch_head[c] = touch_kept[c] || touch_start[c] || (seen_head && (seen_class == c[CLASS_W-1:0])) ||
           (late_take && (tail_class_q == c[CLASS_W-1:0]));
-      shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && (upd_class_q == c[CLASS_W-1:0]);
+      shift[c] = upd_valid_q && upd_known_q && !upd_renew_q && !wrap_write && (upd_class_q == c[CLASS_W-1:0]);
       // the divide of the next head goes on as that of the head when the head moves up
       relabel[c] = shift[c] && job_live_q[c] && job_next_q[c] && !job_done[c] && !took_quick[c] &&
           !job_void_q[c] && !touch_rest[c];
@@ -1739,6 +1761,8 @@ module htm_drain_pkt (
   wire tail_none = tail_reach[0];
   wire tail_one = tail_reach[1];
   wire tail_quick = tail_reach[2];
+  // A learned next head behind the head that is being divided moves up with its divide instead.
+  assign wrap_write = upd_wrap_q && (tail_quick || !upd_known_q);
   wire [DEF_W-1:0] tail_left = tail_none ? tail_lefts[0+:DEF_W] :
       (tail_one ? tail_lefts[DEF_W+:DEF_W] : tail_lefts[2*DEF_W+:DEF_W]);
 
@@ -1838,7 +1862,17 @@ module htm_drain_pkt (
             tl_valid_q[c] <= upd_behind_q && !upd_tail_q && !upd_renew_q && !upd_wrap_q;
             tl_row_q[c] <= upd_row_q;
             tl_len_q[c] <= upd_len_q;
-            if (upd_known_q && !upd_renew_q) begin
+            if (wrap_write) begin
+              hd_valid_q[c] <= 1'b1;
+              hd_pair_q[c] <= tail_quick && hd_pair_q[c] && upd_head_paired_q;
+              hd_row_q[c] <= upd_row_q;
+              hd_len_q[c] <= upd_len_q;
+              hd_fin_q[c] <= tail_none ? upd_rnd_q : (tail_one ? upd_rnd_next_q : upd_rnd_two_q);
+              hd_left_q[c] <= tail_left;
+              hd_base_q[c] <= hd_left_q[c];
+              hd_ref_q[c] <= hd_fin_q[c];
+              nx_valid_q[c] <= 1'b0;
+            end else if (upd_known_q && !upd_renew_q) begin
               hd_valid_q[c] <= 1'b1;
               hd_pair_q[c] <= nx_pair_q[c] || shift_done[c];
               hd_row_q[c] <= nx_row_q[c];
@@ -1861,16 +1895,6 @@ module htm_drain_pkt (
                 nx_fin_q[c] <= own_reach[0] ? nx_fin_q[c] : (own_reach[1] ? next_fin_one[c] : next_fin_two[c]);
                 nx_left_q[c] <= own_left;
               end
-            end else if (upd_wrap_q) begin
-              hd_valid_q[c] <= 1'b1;
-              hd_pair_q[c] <= tail_quick && hd_pair_q[c] && upd_head_paired_q;
-              hd_row_q[c] <= upd_row_q;
-              hd_len_q[c] <= upd_len_q;
-              hd_fin_q[c] <= tail_none ? upd_rnd_q : (tail_one ? upd_rnd_next_q : upd_rnd_two_q);
-              hd_left_q[c] <= tail_left;
-              hd_base_q[c] <= hd_left_q[c];
-              hd_ref_q[c] <= hd_fin_q[c];
-              nx_valid_q[c] <= 1'b0;
             end else if (own_head) begin
               hd_valid_q[c] <= 1'b1;
               hd_pair_q[c] <= own_reach[2] && !qnt_zero_q[c];
