@@ -98,6 +98,9 @@ module htm_drain_pkt (
   localparam NEED_W = 15;
   localparam OVER_W = 19;
   localparam KEY_W = RND_W + CLASS_W;
+  localparam QUICK = 4;  // a new head that needs up to this many quanta is paired at once
+  localparam QUICK_DEF_W = (QUICK + 1) * DEF_W;
+  localparam QUICK_RND_W = (QUICK + 1) * RND_W;
 
   reg [ST_W-1:0] pkt_state_q;
   reg [1:0] pkt_wait_q;
@@ -141,7 +144,8 @@ module htm_drain_pkt (
   reg [DEF_W-1:0] upd_renew_base_q;  // that deficit plus the quantum
   reg [RND_W-1:0] upd_rnd_q;
   reg [RND_W-1:0] upd_rnd_next_q;
-  reg [RND_W-1:0] upd_rnd_two_q;
+  reg [QUICK_RND_W-1:0] upd_rounds_q;  // the round of the look plus k at [k*RND_W +: RND_W]
+  reg [QUICK_RND_W-1:0] upd_next_fins_q;  // the next head's round plus k
 
   // PROBE IN FLIGHT
   reg prb_valid_q;
@@ -471,67 +475,131 @@ module htm_drain_pkt (
 
   // NEXT ROUNDS
   // The increments of rounds are prefix adders too, because synthesis builds a written one as a ripple
-  // chain behind the select in front of it.
-  wire [RND_W-1:0] next_round;
-  wire [RND_W-1:0] round_two;
+  // chain behind the select in front of it. Heads that need up to QUICK quanta are paired at once.
+  wire [QUICK_RND_W-1:0] round_plus;  // the present round plus k at [k*RND_W +: RND_W]
+  wire [RND_W-1:0] next_round = round_plus[RND_W+:RND_W];
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_next_round (
-      .add_a(rnd_q),
-      .add_b({RND_W{1'b0}}),
-      .add_cin(1'b1),
-      .add_sum(next_round),
-      .add_cout()
-  );
+  genvar q;
+  generate
+    for (q = 0; q <= QUICK; q = q + 1) begin : g_round
+      localparam [RND_W-1:0] STEP = q;
 
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_round_two (
-      .add_a(rnd_q),
-      .add_b({{(RND_W - 2) {1'b0}}, 2'd2}),
-      .add_cin(1'b0),
-      .add_sum(round_two),
-      .add_cout()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_plus (
+          .add_a(rnd_q),
+          .add_b(STEP),
+          .add_cin(1'b0),
+          .add_sum(round_plus[q*RND_W+:RND_W]),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // the next head's round plus k, registered at the look for the frame kept behind it
+  wire [QUICK_RND_W-1:0] next_fins;
+  wire [RND_W-1:0] next_fin_base = nx_fin_q[pkt_class_q];
+
+  generate
+    for (q = 0; q <= QUICK; q = q + 1) begin : g_next_fin
+      localparam [RND_W-1:0] STEP = q;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_plus (
+          .add_a(next_fin_base),
+          .add_b(STEP),
+          .add_cin(1'b0),
+          .add_sum(next_fins[q*RND_W+:RND_W]),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // first k whose sum reaches, one-hot, for reach bits that rise with k
+  function [QUICK:0] first_reach;
+    input [QUICK:0] reach;
+    integer k;
+    begin
+      for (k = 0; k <= QUICK; k = k + 1) begin
+        first_reach[k] = reach[k] && ((k == 0) || !reach[(k>0)?k-1:0]);
+      end
+    end
+  endfunction
+
+  function [DEF_W-1:0] pick_def;
+    input [QUICK:0] reach;
+    input [QUICK_DEF_W-1:0] values;
+    reg [QUICK:0] first;
+    integer k;
+    begin
+      first = first_reach(reach);
+      pick_def = values[QUICK*DEF_W+:DEF_W] & {DEF_W{!reach[QUICK]}};
+      for (k = 0; k <= QUICK; k = k + 1) begin
+        pick_def = pick_def | ({DEF_W{first[k]}} & values[k*DEF_W+:DEF_W]);
+      end
+    end
+  endfunction
+
+  function [RND_W-1:0] pick_rnd;
+    input [QUICK:0] reach;
+    input [QUICK_RND_W-1:0] values;
+    reg [QUICK:0] first;
+    integer k;
+    begin
+      first = first_reach(reach);
+      pick_rnd = values[QUICK*RND_W+:RND_W] & {RND_W{!reach[QUICK]}};
+      for (k = 0; k <= QUICK; k = k + 1) begin
+        pick_rnd = pick_rnd | ({RND_W{first[k]}} & values[k*RND_W+:RND_W]);
+      end
+    end
+  endfunction
 
   // FRAME BEHIND A LONE ROW
   // A class learns nothing while it holds the turn, so a class whose only row is that of its known head
   // takes the frame behind the head from the view of the look. The rounds of that frame are weighed in the
   // look from the deficit the head leaves, and the next turn can then be picked ahead as for a known head.
-  // The deficit left and its sums with one and two quanta are registered a cycle ahead of the look, so
+  // The deficit left and its sums with up to QUICK quanta are registered a cycle ahead of the look, so
   // the view's length meets flops in the compares.
   wire [DEF_W-1:0] head_left = hd_left_q[pkt_class_q];
-  wire [DEF_W-1:0] head_left_one;
-  wire [DEF_W-1:0] head_left_two;
+  wire [DEF_W-1:0] cur_triple;
+  wire [QUICK_DEF_W-1:0] head_sums;
 
   /* verilator lint_off PINCONNECTEMPTY */
   htm_drain_add #(
       .WIDTH(DEF_W)
-  ) u_wrap_one (
-      .add_a(head_left),
-      .add_b({{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum}),
-      .add_cin(1'b0),
-      .add_sum(head_left_one),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(DEF_W)
-  ) u_wrap_two (
-      .add_a(head_left),
+  ) u_triple (
+      .add_a({{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum}),
       .add_b({{(DEF_W - QUANTUM_W - 1) {1'b0}}, cur_quantum, 1'b0}),
       .add_cin(1'b0),
-      .add_sum(head_left_two),
+      .add_sum(cur_triple),
       .add_cout()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  reg [DEF_W-1:0] wrap_left_q;
-  reg [DEF_W-1:0] wrap_one_q;
-  reg [DEF_W-1:0] wrap_two_q;
+  generate
+    for (q = 0; q <= QUICK; q = q + 1) begin : g_head_sum
+      wire [DEF_W-1:0] multiple = (q == 3) ? cur_triple : ({{(DEF_W - QUANTUM_W) {1'b0}}, cur_quantum} << (q / 2));
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(DEF_W)
+      ) u_sum (
+          .add_a(head_left),
+          .add_b((q == 0) ? {DEF_W{1'b0}} : multiple),
+          .add_cin(1'b0),
+          .add_sum(head_sums[q*DEF_W+:DEF_W]),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  reg [QUICK_DEF_W-1:0] wrap_sums_q;  // deficit left plus k quanta at [k*DEF_W +: DEF_W]
   reg wrap_ready_q;  // the head of the class in turn had its pair a cycle ago
   reg [CLASS_W-1:0] wrap_class_q;
 
@@ -546,65 +614,45 @@ module htm_drain_pkt (
   end
 
   always @(posedge clk) begin
-    wrap_left_q <= head_left;
-    wrap_one_q <= head_left_one;
-    wrap_two_q <= head_left_two;
+    wrap_sums_q <= head_sums;
   end
 
-  reg [NUM_CLASSES-1:0] class_behind_zero;  // the deficit left reaches the frame behind
-  reg [NUM_CLASSES-1:0] class_behind_one;  // with one quantum more
-  reg [NUM_CLASSES-1:0] class_behind_two;
+  // every class's frame behind against the sums, picked by the class of the turn at the end
+  reg [NUM_CLASSES-1:0] class_behind[0:QUICK];
+  reg [QUICK:0] behind_fits;  // bit k: the deficit left plus k quanta reaches the frame behind
 
   generate
     for (v = 0; v < NUM_CLASSES; v = v + 1) begin : g_view_behind
       wire [LEN_W-1:0] length = pkt_view_next_len[v*LEN_W+:LEN_W];
-      wire zero_reach;
-      wire one_reach;
-      wire two_reach;
 
-      /* verilator lint_off PINCONNECTEMPTY */
-      htm_drain_add #(
-          .WIDTH(LEN_W)
-      ) u_zero (
-          .add_a(wrap_left_q[LEN_W-1:0]),
-          .add_b(~length),
-          .add_cin(1'b1),
-          .add_sum(),
-          .add_cout(zero_reach)
-      );
+      for (q = 0; q <= QUICK; q = q + 1) begin : g_quanta
+        wire reach;
 
-      htm_drain_add #(
-          .WIDTH(LEN_W)
-      ) u_one (
-          .add_a(wrap_one_q[LEN_W-1:0]),
-          .add_b(~length),
-          .add_cin(1'b1),
-          .add_sum(),
-          .add_cout(one_reach)
-      );
+        /* verilator lint_off PINCONNECTEMPTY */
+        htm_drain_add #(
+            .WIDTH(LEN_W)
+        ) u_reach (
+            .add_a(wrap_sums_q[q*DEF_W+:LEN_W]),
+            .add_b(~length),
+            .add_cin(1'b1),
+            .add_sum(),
+            .add_cout(reach)
+        );
+        /* verilator lint_on PINCONNECTEMPTY */
 
-      htm_drain_add #(
-          .WIDTH(LEN_W)
-      ) u_two (
-          .add_a(wrap_two_q[LEN_W-1:0]),
-          .add_b(~length),
-          .add_cin(1'b1),
-          .add_sum(),
-          .add_cout(two_reach)
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-
-      always @(*) begin
-        class_behind_zero[v] = zero_reach;
-        class_behind_one[v] = one_reach;
-        class_behind_two[v] = two_reach;
+        always @(*) begin
+          class_behind[q][v] = reach;
+        end
       end
     end
   endgenerate
 
-  wire behind_fits_zero = (wrap_left_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_zero[pkt_class_q];
-  wire behind_fits_one = (wrap_one_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_one[pkt_class_q];
-  wire behind_fits_two = (wrap_two_q[DEF_W-1:LEN_W] != {HIGH_W{1'b0}}) || class_behind_two[pkt_class_q];
+  always @(*) begin
+    for (i = 0; i <= QUICK; i = i + 1) begin
+      behind_fits[i] = (wrap_sums_q[i*DEF_W+LEN_W+:HIGH_W] != {HIGH_W{1'b0}}) || class_behind[i][pkt_class_q];
+    end
+  end
+
   wire wrap_row = (hd_row_q[pkt_class_q] == prb_row_q) && (after_head_q[pkt_class_q] == prb_row_q);
   // A head written at the last edge has no registered sums yet. Only writes that set hd_moved_q change a
   // paired head.
@@ -615,7 +663,7 @@ module htm_drain_pkt (
       hd_pair_q[pkt_class_q] && wrap_sums_ok && wrap_next_open && wrap_row &&
       (hd_fin_q[pkt_class_q] == rnd_q);
   wire look_wrap = wrap_cand && look_next_valid;
-  wire wrap_out = look_wrap && !behind_fits_zero;  // the frame behind ends the turn
+  wire wrap_out = look_wrap && !behind_fits[0];  // the frame behind ends the turn
 
   // END OF TURN
   // A turn also ends at the dispatch that leaves less than a minimum frame of deficit, because no legal
@@ -660,14 +708,36 @@ module htm_drain_pkt (
   wire end_if_fits = (!look_keep || known_end || wrap_out) && !look_lone;
   wire look_end = look_take && (look_fits ? end_if_fits : !look_lone);
 
-  // A frame behind that needs one or two quanta has its exact round, and one that needs more is at least
-  // two rounds ahead.
+  // A frame behind that needs up to QUICK quanta has its exact round, and one that needs more is at least
+  // QUICK + 1 rounds ahead. Every key is compared from flops and the view's signs pick one.
   wire wrap_end = wrap_out && look_fits;
-  wire [KEY_W-1:0] self_two = {{(RND_W - 2) {1'b0}}, 2'd2, pkt_class_q};
-  wire wrap_best = others_known && best_valid && (behind_fits_one ? (best_key < self_bound) :
-      (best_key < self_two));
-  wire wrap_self = others_known && (behind_fits_one || behind_fits_two) && (!best_valid ||
-      (behind_fits_one ? (self_bound < best_key) : (self_two < best_key)));
+  reg [QUICK+1:0] best_before;  // bit k: the best class comes before the class's own round k
+  reg [QUICK+1:0] self_before;
+
+  always @(*) begin
+    for (i = 1; i <= QUICK + 1; i = i + 1) begin
+      best_before[i] = best_key < {i[RND_W-1:0], pkt_class_q};
+      self_before[i] = {i[RND_W-1:0], pkt_class_q} < best_key;
+    end
+    best_before[0] = 1'b0;
+    self_before[0] = 1'b0;
+  end
+
+  wire [QUICK:0] behind_first = first_reach(behind_fits);
+  reg wrap_best_key;
+  reg wrap_self_key;
+
+  always @(*) begin
+    wrap_best_key = best_before[QUICK+1] && !behind_fits[QUICK];
+    wrap_self_key = 1'b0;
+    for (i = 1; i <= QUICK; i = i + 1) begin
+      wrap_best_key = wrap_best_key || (behind_first[i] && best_before[i]);
+      wrap_self_key = wrap_self_key || (behind_first[i] && self_before[i]);
+    end
+  end
+
+  wire wrap_best = others_known && best_valid && wrap_best_key;
+  wire wrap_self = others_known && behind_fits[QUICK] && (!best_valid || wrap_self_key);
   wire end_ahead = look_take && !look_lone && (wrap_end ? (wrap_best || wrap_self) :
       ((twice_short_q || known_end) && (ahead_best || ahead_self)));
 
@@ -685,8 +755,8 @@ module htm_drain_pkt (
   wire pick_fire = end_ahead || idle_pick;
   wire [CLASS_W-1:0] pick_class = pick_best ? best_class : pkt_class_q;
   wire [ROW_W-1:0] ahead_row = wrap_end ? prb_row_q : next_row_q;
-  wire [RND_W-1:0] ahead_fin = wrap_end ? (behind_fits_one ? next_round : round_two) : next_fin_q;
-  wire [DEF_W-1:0] ahead_sum = wrap_end ? (behind_fits_one ? wrap_one_q : wrap_two_q) : next_sum_q;
+  wire [RND_W-1:0] ahead_fin = wrap_end ? pick_rnd(behind_fits, round_plus) : next_fin_q;
+  wire [DEF_W-1:0] ahead_sum = wrap_end ? pick_def(behind_fits, wrap_sums_q) : next_sum_q;
   wire [ROW_W-1:0] pick_row = pick_best ? best_row : (end_ahead ? ahead_row : hd_row_q[pkt_class_q]);
   wire [RND_W-1:0] pick_fin = pick_best ? best_fin : (end_ahead ? ahead_fin : hd_fin_q[pkt_class_q]);
   wire [DEF_W-1:0] pick_sum = pick_best ? best_sum : (end_ahead ? ahead_sum : self_sum_q);
@@ -1423,7 +1493,8 @@ module htm_drain_pkt (
       upd_renew_base_q <= {DEF_W{1'b0}};
       upd_rnd_q <= {RND_W{1'b0}};
       upd_rnd_next_q <= {RND_W{1'b0}};
-      upd_rnd_two_q <= {RND_W{1'b0}};
+      upd_rounds_q <= {QUICK_RND_W{1'b0}};
+      upd_next_fins_q <= {QUICK_RND_W{1'b0}};
     end else begin
       upd_valid_q <= look_disp;
       upd_keep_q <= !look_end;
@@ -1454,7 +1525,8 @@ module htm_drain_pkt (
       upd_renew_base_q <= pkt_renew_q;
       upd_rnd_q <= rnd_q;
       upd_rnd_next_q <= next_round;
-      upd_rnd_two_q <= round_two;
+      upd_rounds_q <= round_plus;
+      upd_next_fins_q <= next_fins;
     end
   end
 
@@ -1535,14 +1607,15 @@ module htm_drain_pkt (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OVER_W-1:0] own_over;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] own_reach;
-  wire [3*DEF_W-1:0] own_lefts;
+  wire [QUICK:0] own_reach;
+  wire [QUICK_DEF_W-1:0] own_lefts;
 
   htm_drain_pkt_sums #(
       .LEN_W(LEN_W),
       .DEF_W(DEF_W),
       .QUANTUM_W(QUANTUM_W),
-      .OVER_W(OVER_W)
+      .OVER_W(OVER_W),
+      .QUANTA(QUICK)
   ) u_own_sums (
       .sums_length (seen_len),
       .sums_base   (lrn_after_q[2] ? upd_next_left_q : upd_deficit),
@@ -1552,8 +1625,7 @@ module htm_drain_pkt (
       .sums_lefts  (own_lefts)
   );
 
-  wire [DEF_W-1:0] own_left = own_reach[0] ? own_lefts[0+:DEF_W] :
-      (own_reach[1] ? own_lefts[DEF_W+:DEF_W] : own_lefts[2*DEF_W+:DEF_W]);
+  wire [DEF_W-1:0] own_left = pick_def(own_reach, own_lefts);
 
   // LATE FRAME BEHIND A LONE ROW
   // A class that ends its turn at its only row before the frame behind is fetched takes that frame as its
@@ -1570,14 +1642,15 @@ module htm_drain_pkt (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OVER_W-1:0] late_over;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] late_reach;
-  wire [3*DEF_W-1:0] late_lefts;
+  wire [QUICK:0] late_reach;
+  wire [QUICK_DEF_W-1:0] late_lefts;
 
   htm_drain_pkt_sums #(
       .LEN_W(LEN_W),
       .DEF_W(DEF_W),
       .QUANTUM_W(QUANTUM_W),
-      .OVER_W(OVER_W)
+      .OVER_W(OVER_W),
+      .QUANTA(QUICK)
   ) u_late_sums (
       .sums_length (late_len),
       .sums_base   (late_base),
@@ -1588,92 +1661,68 @@ module htm_drain_pkt (
   );
 
   // candidates from flops, as prefix adders, so the view only picks one
-  wire [RND_W-1:0] late_ref_one;
-  wire [RND_W-1:0] late_ref_two;
-  wire [RND_W-1:0] late_rel;  // rounds less the present round, for the key
-  wire [RND_W-1:0] late_rel_one;
-  wire [RND_W-1:0] late_rel_two;
-  wire [DEF_W-1:0] late_base_one;
-  wire [DEF_W-1:0] late_base_two;
+  wire [QUICK_RND_W-1:0] late_refs;  // the reference round plus k
+  wire [QUICK_RND_W-1:0] late_rels;  // that less the present round, for the key
+  wire [QUICK_DEF_W-1:0] late_bases;  // the base deficit plus k quanta
+  wire [DEF_W-1:0] late_triple;
 
   /* verilator lint_off PINCONNECTEMPTY */
   htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_late_ref_one (
-      .add_a(late_ref),
-      .add_b({RND_W{1'b0}}),
-      .add_cin(1'b1),
-      .add_sum(late_ref_one),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_late_ref_two (
-      .add_a(late_ref),
-      .add_b({{(RND_W - 2) {1'b0}}, 2'd2}),
-      .add_cin(1'b0),
-      .add_sum(late_ref_two),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_late_rel (
-      .add_a(late_ref),
-      .add_b(~rnd_q),
-      .add_cin(1'b1),
-      .add_sum(late_rel),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_late_rel_one (
-      .add_a(late_ref_one),
-      .add_b(~rnd_q),
-      .add_cin(1'b1),
-      .add_sum(late_rel_one),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(RND_W)
-  ) u_late_rel_two (
-      .add_a(late_ref_two),
-      .add_b(~rnd_q),
-      .add_cin(1'b1),
-      .add_sum(late_rel_two),
-      .add_cout()
-  );
-
-  htm_drain_add #(
       .WIDTH(DEF_W)
-  ) u_late_base_one (
-      .add_a(late_base),
-      .add_b({{(DEF_W - QUANTUM_W) {1'b0}}, late_quantum}),
-      .add_cin(1'b0),
-      .add_sum(late_base_one),
-      .add_cout()
-  );
-
-  htm_drain_add #(
-      .WIDTH(DEF_W)
-  ) u_late_base_two (
-      .add_a(late_base),
+  ) u_late_triple (
+      .add_a({{(DEF_W - QUANTUM_W) {1'b0}}, late_quantum}),
       .add_b({{(DEF_W - QUANTUM_W - 1) {1'b0}}, late_quantum, 1'b0}),
       .add_cin(1'b0),
-      .add_sum(late_base_two),
+      .add_sum(late_triple),
       .add_cout()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire late_paired = late_reach[2] && !qnt_zero_q[tail_class_q];
-  wire [RND_W-1:0] late_fin = late_reach[0] ? late_ref : (late_reach[1] ? late_ref_one : late_ref_two);
-  wire [DEF_W-1:0] late_left = late_reach[0] ? late_lefts[0+:DEF_W] :
-      (late_reach[1] ? late_lefts[DEF_W+:DEF_W] : late_lefts[2*DEF_W+:DEF_W]);
-  wire [DEF_W-1:0] late_sum = late_reach[0] ? late_base : (late_reach[1] ? late_base_one : late_base_two);
-  wire [RND_W-1:0] late_key_round = late_reach[0] ? late_rel : (late_reach[1] ? late_rel_one : late_rel_two);
+  generate
+    for (q = 0; q <= QUICK; q = q + 1) begin : g_late
+      localparam [RND_W-1:0] STEP = q;
+      wire [DEF_W-1:0] multiple = (q == 3) ? late_triple :
+          ({{(DEF_W - QUANTUM_W) {1'b0}}, late_quantum} << (q / 2));
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_ref (
+          .add_a(late_ref),
+          .add_b(STEP),
+          .add_cin(1'b0),
+          .add_sum(late_refs[q*RND_W+:RND_W]),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(RND_W)
+      ) u_rel (
+          .add_a(late_refs[q*RND_W+:RND_W]),
+          .add_b(~rnd_q),
+          .add_cin(1'b1),
+          .add_sum(late_rels[q*RND_W+:RND_W]),
+          .add_cout()
+      );
+
+      htm_drain_add #(
+          .WIDTH(DEF_W)
+      ) u_base (
+          .add_a(late_base),
+          .add_b((q == 0) ? {DEF_W{1'b0}} : multiple),
+          .add_cin(1'b0),
+          .add_sum(late_bases[q*DEF_W+:DEF_W]),
+          .add_cout()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  wire late_paired = late_reach[QUICK] && !qnt_zero_q[tail_class_q];
+  wire [RND_W-1:0] late_fin = pick_rnd(late_reach, late_refs);
+  wire [DEF_W-1:0] late_left = pick_def(late_reach, late_lefts);
+  wire [DEF_W-1:0] late_sum = pick_def(late_reach, late_bases);
+  wire [RND_W-1:0] late_key_round = pick_rnd(late_reach, late_rels);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1728,14 +1777,15 @@ module htm_drain_pkt (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OVER_W-1:0] tail_over;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] tail_reach;
-  wire [3*DEF_W-1:0] tail_lefts;
+  wire [QUICK:0] tail_reach;
+  wire [QUICK_DEF_W-1:0] tail_lefts;
 
   htm_drain_pkt_sums #(
       .LEN_W(LEN_W),
       .DEF_W(DEF_W),
       .QUANTUM_W(QUANTUM_W),
-      .OVER_W(OVER_W)
+      .OVER_W(OVER_W),
+      .QUANTA(QUICK)
   ) u_tail_sums (
       .sums_length (upd_len_q),
       .sums_base   (upd_next_left_q),
@@ -1745,26 +1795,10 @@ module htm_drain_pkt (
       .sums_lefts  (tail_lefts)
   );
 
-  // Both later rounds of the kept frame are registered from the next head's round, which is settled a
-  // cycle before any look that keeps a frame with a pair. Written as adds, synthesis shares one increment
-  // behind the signs that pick the round.
-  reg [RND_W-1:0] next_fin_one[0:NUM_CLASSES-1];
-  reg [RND_W-1:0] next_fin_two[0:NUM_CLASSES-1];
-
-  always @(posedge clk) begin
-    for (c = 0; c < NUM_CLASSES; c = c + 1) begin
-      next_fin_one[c] <= nx_fin_q[c] + 1'b1;
-      next_fin_two[c] <= nx_fin_q[c] + {{(RND_W - 2) {1'b0}}, 2'd2};
-    end
-  end
-
-  wire tail_none = tail_reach[0];
-  wire tail_one = tail_reach[1];
-  wire tail_quick = tail_reach[2];
+  wire tail_quick = tail_reach[QUICK];
   // A learned next head behind the head that is being divided moves up with its divide instead.
   assign wrap_write = upd_wrap_q && (tail_quick || !upd_known_q);
-  wire [DEF_W-1:0] tail_left = tail_none ? tail_lefts[0+:DEF_W] :
-      (tail_one ? tail_lefts[DEF_W+:DEF_W] : tail_lefts[2*DEF_W+:DEF_W]);
+  wire [DEF_W-1:0] tail_left = pick_def(tail_reach, tail_lefts);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1867,7 +1901,7 @@ module htm_drain_pkt (
               hd_pair_q[c] <= tail_quick && hd_pair_q[c] && upd_head_paired_q;
               hd_row_q[c] <= upd_row_q;
               hd_len_q[c] <= upd_len_q;
-              hd_fin_q[c] <= tail_none ? upd_rnd_q : (tail_one ? upd_rnd_next_q : upd_rnd_two_q);
+              hd_fin_q[c] <= pick_rnd(tail_reach, upd_rounds_q);
               hd_left_q[c] <= tail_left;
               hd_base_q[c] <= hd_left_q[c];
               hd_ref_q[c] <= hd_fin_q[c];
@@ -1885,22 +1919,22 @@ module htm_drain_pkt (
               nx_pair_q[c] <= tail_quick && nx_pair_q[c] && upd_next_paired_q;
               nx_row_q[c] <= upd_row_q;
               nx_len_q[c] <= upd_len_q;
-              nx_fin_q[c] <= tail_none ? nx_fin_q[c] : (tail_one ? next_fin_one[c] : next_fin_two[c]);
+              nx_fin_q[c] <= pick_rnd(tail_reach, upd_next_fins_q);
               nx_left_q[c] <= tail_left;
               if (own_next) begin
                 nx_valid_q[c] <= 1'b1;
-                nx_pair_q[c] <= own_reach[2] && nx_pair_q[c] && upd_next_paired_q;
+                nx_pair_q[c] <= own_reach[QUICK] && nx_pair_q[c] && upd_next_paired_q;
                 nx_row_q[c] <= lrn_row_q[2];
                 nx_len_q[c] <= seen_len;
-                nx_fin_q[c] <= own_reach[0] ? nx_fin_q[c] : (own_reach[1] ? next_fin_one[c] : next_fin_two[c]);
+                nx_fin_q[c] <= pick_rnd(own_reach, upd_next_fins_q);
                 nx_left_q[c] <= own_left;
               end
             end else if (own_head) begin
               hd_valid_q[c] <= 1'b1;
-              hd_pair_q[c] <= own_reach[2] && !qnt_zero_q[c];
+              hd_pair_q[c] <= own_reach[QUICK] && !qnt_zero_q[c];
               hd_row_q[c] <= lrn_row_q[2];
               hd_len_q[c] <= seen_len;
-              hd_fin_q[c] <= own_reach[0] ? upd_rnd_q : (own_reach[1] ? upd_rnd_next_q : upd_rnd_two_q);
+              hd_fin_q[c] <= pick_rnd(own_reach, upd_rounds_q);
               hd_left_q[c] <= own_left;
               hd_base_q[c] <= upd_deficit;
               hd_ref_q[c] <= upd_rnd_q;
