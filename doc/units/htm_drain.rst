@@ -768,6 +768,15 @@ packet_zero      class 1 with quantum 0 sends all 200 of its 64-byte frames
                  most ``DISP_MAX`` + 1 frames and both classes together keep
                  line rate less two frames. With the quantum back, the starts
                  keep the 1 to 3 share within six frames
+packet_one_row   classes 1 and 2, then 1 to 3, of level 6 each starve onto the
+                 packet path from one VOQ in a row of its own, with frame-link
+                 reads of two cycles: 128-byte frames and quanta 128 each,
+                 64-byte frames and quanta 64 and 86, 173 and 64, 64 and 64,
+                 38 and 47, 20 and 24, and 65-byte frames with quanta 162 and
+                 65 (class 3 takes 128, 75, 100, 64, 41, 22 and 97). While
+                 every class holds frames the starts keep line rate as in
+                 packet_rounds, and bytes / quantum of every two classes stay
+                 within 1 + L / Q_A + L / Q_B rounds
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and

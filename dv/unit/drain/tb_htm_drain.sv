@@ -2812,6 +2812,126 @@ module tb;
     finish_scenario();
   endtask
 
+  // Classes 1 to 3 of level 6 each starve onto the packet path from one VOQ, class c in row 19 + c, so a
+  // class that sends has no second row to look at while the frame behind its head is fetched. Frame-link
+  // reads take two cycles, so the frame two behind a dispatch is in the view four cycles after it, as with
+  // no bank waits. While every class holds frames the starts keep one frame per (length + 20) x 8 / 100 ns,
+  // and bytes / quantum of every two classes stay within 1 + L / Q_A + L / Q_B rounds of each other.
+  localparam ONE_ROW_FRAMES = 240;
+
+  task automatic pkt_one_row_phase(int len, int classes, int quantum_1, int quantum_2, int quantum_3);
+    int quanta[3];
+    longint c0;
+    longint s0;
+    longint d0;
+    longint window;
+    longint starts;
+    real line_ns;
+    real rate;
+    real apart;
+    real bound;
+    real spread_low[3][3];
+    real spread_high[3][3];
+    bit backlogged;
+    string spreads;
+    reset_all();
+    qm_fast = 1'b1;
+    fetch_max = 2;
+    quanta = '{quantum_1, quantum_2, quantum_3};
+    for (int k = 0; k < classes; k++) begin
+      csr_prio[(k+1)*PRIO_W+:PRIO_W] = 3'd6;
+      csr_quantum[(k+1)*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quanta[k]);
+      csr_starve_ns[(k+1)*NS_W+:NS_W] = 300;
+    end
+    for (int n = 0; n < ONE_ROW_FRAMES; n++) begin
+      for (int k = 0; k < classes; k++) add_frame(20 + k, k + 1, len);
+    end
+
+    phase("starvation", 4100);
+    for (int k = 0; k < 4000 && starved_seen < classes; k++) run_cycles(1);
+    if (starved_seen < classes)
+      fail($sformatf("%0d of %0d VOQs moved to the packet path", starved_seen, classes));
+
+    phase("one row window", 6200);
+    run_cycles(100);
+    c0 = cycle;
+    s0 = start_count[PKT_OUTPUT];
+    d0 = disp_count[PKT_OUTPUT];
+    do begin
+      run_cycles(1);
+      for (int a = 0; a < classes; a++) begin
+        for (int b = a + 1; b < classes; b++) begin
+          apart = real'(bytes_by_class[PKT_OUTPUT][a+1]) / real'(quanta[a]) -
+              real'(bytes_by_class[PKT_OUTPUT][b+1]) / real'(quanta[b]);
+          if (cycle == c0 + 1 || apart < spread_low[a][b]) spread_low[a][b] = apart;
+          if (cycle == c0 + 1 || apart > spread_high[a][b]) spread_high[a][b] = apart;
+        end
+      end
+      backlogged = 1'b1;
+      for (int k = 0; k < classes; k++) begin
+        if (voq_q[(20+k)*NUM_CLASSES+k+1].size() <= 2 * DISP_MAX) backlogged = 1'b0;
+      end
+    end while (backlogged && cycle < c0 + 6000);
+    window = cycle - c0;
+    starts = start_count[PKT_OUTPUT] - s0;
+    line_ns = real'(len + 20) * 8.0 / 100.0;
+    rate = 100.0 * real'(starts) * line_ns / real'(tb_at(window));
+
+    spreads = "";
+    for (int a = 0; a < classes; a++) begin
+      for (int b = a + 1; b < classes; b++) begin
+        bound = 1.0 + real'(len) / real'(quanta[a]) + real'(len) / real'(quanta[b]);
+        spreads = {spreads, $sformatf(" %0d-%0d %.2f of %.2f", a + 1, b + 1,
+                                      spread_high[a][b] - spread_low[a][b], bound)};
+        if (spread_high[a][b] - spread_low[a][b] > bound)
+          fail($sformatf("%0d-byte frames, classes %0d and %0d: share spread %.2f rounds above %.2f", len,
+                         a + 1, b + 1, spread_high[a][b] - spread_low[a][b], bound));
+      end
+    end
+    $display("  packet_one_row: %0d classes, %0d-byte frames, quanta %0d %0d%s: %0d starts and %0d dispatches in %0d cycles, %.1f%% of line rate, spread%s",
+             classes, len, quantum_1, quantum_2, (classes > 2) ? $sformatf(" %0d", quantum_3) : "", starts,
+             disp_count[PKT_OUTPUT] - d0, window, rate, spreads);
+    if (window < 200) fail($sformatf("%0d-byte frames: window of %0d cycles", len, window));
+
+    // one frame of slack for the ends of the window
+    if (real'(starts + 1) * line_ns < real'(tb_at(window)))
+      fail($sformatf(
+           "%0d classes, quanta %0d and %0d, %0d-byte frames: %0d starts in %0d ns, below line rate",
+           classes,
+           quantum_1,
+           quantum_2,
+           len,
+           starts,
+           tb_at(window)
+           ));
+  endtask
+
+  // frame length, quanta of classes 1, 2 and 3
+  localparam int ONE_ROW_CASES[7][4] = '{
+      '{128, 128, 128, 128},
+      '{64, 64, 86, 75},
+      '{64, 173, 64, 100},
+      '{64, 64, 64, 64},
+      '{64, 38, 47, 41},
+      '{65, 162, 65, 97},
+      '{64, 20, 24, 22}
+  };
+
+  task automatic scen_pkt_one_row();
+    int errors;
+    scen_name = "packet_one_row";
+    errors = 0;
+    for (int classes = 2; classes <= 3; classes++) begin
+      foreach (ONE_ROW_CASES[i]) begin
+        pkt_one_row_phase(ONE_ROW_CASES[i][0], classes, ONE_ROW_CASES[i][1], ONE_ROW_CASES[i][2],
+                          ONE_ROW_CASES[i][3]);
+        errors += scen_errors;
+      end
+    end
+    scen_errors = errors;
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -2848,6 +2968,7 @@ module tb;
     if (only == "" || only == "packet_rounds") scen_pkt_rounds();
     if (only == "" || only == "packet_share") scen_pkt_share();
     if (only == "" || only == "packet_zero") scen_pkt_zero();
+    if (only == "" || only == "packet_one_row") scen_pkt_one_row();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
