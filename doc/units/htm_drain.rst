@@ -776,7 +776,14 @@ packet_one_row   classes 1 and 2, then 1 to 3, of level 6 each starve onto the
                  65 (class 3 takes 128, 75, 100, 64, 41, 22 and 97). While
                  every class holds frames the starts keep line rate as in
                  packet_rounds, and bytes / quantum of every two classes stay
-                 within 1 + L / Q_A + L / Q_B rounds
+                 within 1 + L / Q_A + L / Q_B rounds. The packet_zero share
+                 check counts from the start of the last frame chosen under
+                 the zero quantum
+packet_rows      the same checks with several rows per class: rows 1 and 3
+                 and rows 3 and 3 with 128-byte frames and quanta 128, rows 3
+                 and 3 with 64-byte frames and quanta 64 and 64, 192 and 64,
+                 and three classes of 64-byte frames and quanta 64 in rows
+                 2, 3 and 1 and in rows 5, 5 and 5
 ===============  ===============================================================
 
 The testbench ends with "N passed, N failed", one count per scenario, and

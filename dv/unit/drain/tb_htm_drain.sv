@@ -2813,14 +2813,20 @@ module tb;
   endtask
 
   // Classes 1 to 3 of level 6 each starve onto the packet path from one VOQ, class c in row 19 + c, so a
-  // class that sends has no second row to look at while the frame behind its head is fetched. Frame-link
+  // class that sends has no second row to look at while the frame behind its head is fetched. With rows
+  // given, class c has that many rows of its own, one after the other from row 20, and its frames go to
+  // them in turn. Frame-link
   // reads take two cycles, so the frame two behind a dispatch is in the view four cycles after it, as with
   // no bank waits. While every class holds frames the starts keep one frame per (length + 20) x 8 / 100 ns,
   // and bytes / quantum of every two classes stay within 1 + L / Q_A + L / Q_B rounds of each other.
   localparam ONE_ROW_FRAMES = 240;
 
-  task automatic pkt_one_row_phase(int len, int classes, int quantum_1, int quantum_2, int quantum_3);
+  task automatic pkt_one_row_phase(int len, int classes, int quantum_1, int quantum_2, int quantum_3,
+                                   int rows_1 = 1, int rows_2 = 1, int rows_3 = 1);
     int quanta[3];
+    int rows[3];
+    int first_row[3];
+    int left;
     longint c0;
     longint s0;
     longint d0;
@@ -2834,23 +2840,28 @@ module tb;
     real spread_high[3][3];
     bit backlogged;
     string spreads;
+    int voqs;
     reset_all();
     qm_fast = 1'b1;
     fetch_max = 2;
     quanta = '{quantum_1, quantum_2, quantum_3};
+    rows = '{rows_1, rows_2, rows_3};
+    first_row[0] = 20;
+    for (int k = 1; k < 3; k++) first_row[k] = first_row[k-1] + rows[k-1];
     for (int k = 0; k < classes; k++) begin
       csr_prio[(k+1)*PRIO_W+:PRIO_W] = 3'd6;
       csr_quantum[(k+1)*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quanta[k]);
       csr_starve_ns[(k+1)*NS_W+:NS_W] = 300;
     end
     for (int n = 0; n < ONE_ROW_FRAMES; n++) begin
-      for (int k = 0; k < classes; k++) add_frame(20 + k, k + 1, len);
+      for (int k = 0; k < classes; k++) add_frame(first_row[k] + n % rows[k], k + 1, len);
     end
 
     phase("starvation", 4100);
-    for (int k = 0; k < 4000 && starved_seen < classes; k++) run_cycles(1);
-    if (starved_seen < classes)
-      fail($sformatf("%0d of %0d VOQs moved to the packet path", starved_seen, classes));
+    voqs = 0;
+    for (int k = 0; k < classes; k++) voqs += rows[k];
+    for (int k = 0; k < 4000 && starved_seen < voqs; k++) run_cycles(1);
+    if (starved_seen < voqs) fail($sformatf("%0d of %0d VOQs moved to the packet path", starved_seen, voqs));
 
     phase("one row window", 6200);
     run_cycles(100);
@@ -2869,7 +2880,9 @@ module tb;
       end
       backlogged = 1'b1;
       for (int k = 0; k < classes; k++) begin
-        if (voq_q[(20+k)*NUM_CLASSES+k+1].size() <= 2 * DISP_MAX) backlogged = 1'b0;
+        left = 0;
+        for (int r = 0; r < rows[k]; r++) left += voq_q[(first_row[k]+r)*NUM_CLASSES+k+1].size();
+        if (left <= 2 * DISP_MAX) backlogged = 1'b0;
       end
     end while (backlogged && cycle < c0 + 6000);
     window = cycle - c0;
@@ -2888,8 +2901,9 @@ module tb;
                          a + 1, b + 1, spread_high[a][b] - spread_low[a][b], bound));
       end
     end
-    $display("  packet_one_row: %0d classes, %0d-byte frames, quanta %0d %0d%s: %0d starts and %0d dispatches in %0d cycles, %.1f%% of line rate, spread%s",
-             classes, len, quantum_1, quantum_2, (classes > 2) ? $sformatf(" %0d", quantum_3) : "", starts,
+    $display("  %s: %0d classes, rows %0d %0d%s, %0d-byte frames, quanta %0d %0d%s: %0d starts and %0d dispatches in %0d cycles, %.1f%% of line rate, spread%s",
+             scen_name, classes, rows_1, rows_2, (classes > 2) ? $sformatf(" %0d", rows_3) : "", len, quantum_1,
+             quantum_2, (classes > 2) ? $sformatf(" %0d", quantum_3) : "", starts,
              disp_count[PKT_OUTPUT] - d0, window, rate, spreads);
     if (window < 200) fail($sformatf("%0d-byte frames: window of %0d cycles", len, window));
 
@@ -2932,6 +2946,31 @@ module tb;
     finish_scenario();
   endtask
 
+  // A class of several rows learns nothing out of its turn while the other classes' turns are one frame
+  // long, so these rows also test the learns of the class in turn. Frame length, quanta, rows of classes
+  // 1, 2 and 3, and the number of classes.
+  localparam int ROWS_CASES[6][8] = '{
+      '{128, 128, 128, 128, 1, 3, 1, 2},
+      '{64, 64, 64, 64, 3, 3, 1, 2},
+      '{128, 128, 128, 128, 3, 3, 1, 2},
+      '{64, 192, 64, 64, 3, 3, 1, 2},
+      '{64, 64, 64, 64, 2, 3, 1, 3},
+      '{64, 64, 64, 64, 5, 5, 5, 3}
+  };
+
+  task automatic scen_pkt_rows();
+    int errors;
+    scen_name = "packet_rows";
+    errors = 0;
+    foreach (ROWS_CASES[i]) begin
+      pkt_one_row_phase(ROWS_CASES[i][0], ROWS_CASES[i][7], ROWS_CASES[i][1], ROWS_CASES[i][2], ROWS_CASES[i][3],
+                        ROWS_CASES[i][4], ROWS_CASES[i][5], ROWS_CASES[i][6]);
+      errors += scen_errors;
+    end
+    scen_errors = errors;
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -2969,6 +3008,7 @@ module tb;
     if (only == "" || only == "packet_share") scen_pkt_share();
     if (only == "" || only == "packet_zero") scen_pkt_zero();
     if (only == "" || only == "packet_one_row") scen_pkt_one_row();
+    if (only == "" || only == "packet_rows") scen_pkt_rows();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
