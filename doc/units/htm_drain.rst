@@ -767,7 +767,8 @@ packet_zero      class 1 with quantum 0 sends all 200 of its 64-byte frames
                  quantum is written to 0 for 1500 cycles: class 1 starts at
                  most ``DISP_MAX`` + 1 frames and both classes together keep
                  line rate less two frames. With the quantum back, the starts
-                 keep the 1 to 3 share within six frames
+                 keep the 1 to 3 share within six frames, counted from the
+                 start of the last frame chosen under the zero quantum
 packet_one_row   classes 1 and 2, then 1 to 3, of level 6 each starve onto the
                  packet path from one VOQ in a row of its own, with frame-link
                  reads of two cycles: 128-byte frames and quanta 128 each,
@@ -776,9 +777,7 @@ packet_one_row   classes 1 and 2, then 1 to 3, of level 6 each starve onto the
                  65 (class 3 takes 128, 75, 100, 64, 41, 22 and 97). While
                  every class holds frames the starts keep line rate as in
                  packet_rounds, and bytes / quantum of every two classes stay
-                 within 1 + L / Q_A + L / Q_B rounds. The packet_zero share
-                 check counts from the start of the last frame chosen under
-                 the zero quantum
+                 within 1 + L / Q_A + L / Q_B rounds
 packet_rows      the same checks with several rows per class: rows 1 and 3
                  and rows 3 and 3 with 128-byte frames and quanta 128, rows 3
                  and 3 with 64-byte frames and quanta 64 and 64, 192 and 64,
