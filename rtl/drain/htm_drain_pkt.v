@@ -175,6 +175,7 @@ module htm_drain_pkt (
   reg [ROW_W-1:0] pkt_row_pick_q[0:NUM_CLASSES-1];
   reg [ROW_W-1:0] after_head_q[0:NUM_CLASSES-1];  // first eligible row after the known head's
   reg [ROW_W-1:0] after_next_q[0:NUM_CLASSES-1];  // and after the next head's
+  reg [ROW_W-1:0] after_from_q[0:NUM_CLASSES-1];  // the next head's row that search started from
   reg [ROW_W-1:0] cur_after_next_q;
   reg [ROW_W-1:0] cur_after_pick_q;  // first eligible row after the row pick of the class in turn
 
@@ -313,6 +314,7 @@ module htm_drain_pkt (
         pkt_row_pick_q[c] <= {ROW_W{1'b0}};
         after_head_q[c]   <= {ROW_W{1'b0}};
         after_next_q[c]   <= {ROW_W{1'b0}};
+        after_from_q[c]   <= {ROW_W{1'b0}};
       end
     end else begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
@@ -321,6 +323,7 @@ module htm_drain_pkt (
         pkt_row_pick_q[c] <= row_from(elig_rows[c], pkt_rr_row_q[c]);
         after_head_q[c] <= row_from(elig_rows[c], hd_row_q[c] + 1'b1);
         after_next_q[c] <= row_from(elig_rows[c], nx_row_q[c] + 1'b1);
+        after_from_q[c] <= nx_row_q[c];
       end
       cur_after_next_q <= row_from(elig_rows[pkt_class_q], nx_row_q[pkt_class_q] + 1'b1);
       cur_after_pick_q <= row_from(elig_rows[pkt_class_q], pkt_row_pick_q[pkt_class_q] + 1'b1);
@@ -560,8 +563,8 @@ module htm_drain_pkt (
   endfunction
 
   // FRAME BEHIND A LONE ROW
-  // A class learns nothing while it holds the turn, so a class whose only row is that of its known head
-  // takes the frame behind the head from the view of the look. The rounds of that frame are weighed in the
+  // A class whose only row is that of its known head takes the frame behind the head from the view of the
+  // look, because no other row can give it its next head. The rounds of that frame are weighed in the
   // look from the deficit the head leaves, and the next turn can then be picked ahead as for a known head.
   // The deficit left and its sums with up to QUICK quanta are registered a cycle ahead of the look, so
   // the view's length meets flops in the compares.
@@ -838,7 +841,13 @@ module htm_drain_pkt (
     end
   end
 
-  wire own_want = pkt_turn_q && prb_valid_q && (own_target != prb_row_q) && !lrn_busy[pkt_class_q] && own_clean;
+  // A search a cycle behind a new next head would name that head's own row, so it waits a cycle, and a
+  // known head's row is never learned again.
+  wire own_fresh = !own_after_next || (after_from_q[pkt_class_q] == nx_row_q[pkt_class_q]);
+  wire own_known_row = (hd_valid_q[pkt_class_q] && (own_target == hd_row_q[pkt_class_q])) ||
+      (nx_valid_q[pkt_class_q] && (own_target == nx_row_q[pkt_class_q]));
+  wire own_want = pkt_turn_q && prb_valid_q && (own_target != prb_row_q) && own_fresh && !own_known_row &&
+      !lrn_busy[pkt_class_q] && own_clean;
   wire lrn_slot = select_open && !probe_issue && (!prb_valid_q || (prb_age_q == 2'd0));
   wire lrn_issue = lrn_slot && (own_want || (lrn_want != {NUM_CLASSES{1'b0}}));
   wire lrn_own = lrn_slot && own_want;
@@ -867,7 +876,7 @@ module htm_drain_pkt (
 
   // PAIRS
   // Each class works out the round and the deficit left of its head from the base deficit, and of its next
-  // head from what the head leaves. One quantum or less is found at once, more by the divider.
+  // head from what the head leaves. Two quanta or fewer are found at once, more by the divider.
   reg [NUM_CLASSES-1:0] job_live_q;
   reg [NUM_CLASSES-1:0] job_next_q;
   reg [RND_W-1:0] job_from_q[0:NUM_CLASSES-1];  // round the job counts from
@@ -1536,6 +1545,7 @@ module htm_drain_pkt (
   // The test for waiting classes is registered because the take fans out to every pair's divider enables.
   // A take a cycle after a class starts to wait only recomputes its pair.
   reg pick_fired_q;
+  reg qnt_took_q;  // the quanta were taken at the last edge
   reg none_waiting_q;
   wire [NUM_CLASSES-1:0] waiting = pkt_any_q & ~({{(NUM_CLASSES - 1) {1'b0}}, pkt_turn_q} << pkt_class_q);
   wire qnt_take = pick_fired_q || none_waiting_q;
@@ -1546,9 +1556,11 @@ module htm_drain_pkt (
       qnt_zero_q <= {NUM_CLASSES{1'b1}};
       qnt_pend_q <= 1'b1;
       pick_fired_q <= 1'b0;
+      qnt_took_q <= 1'b0;
       none_waiting_q <= 1'b1;
     end else begin
       pick_fired_q <= pick_fire;
+      qnt_took_q <= qnt_take && qnt_pend_q;
       none_waiting_q <= (waiting == {NUM_CLASSES{1'b0}});
       if (qnt_q != csr_quantum) begin
         qnt_pend_q <= 1'b1;
@@ -1771,7 +1783,7 @@ module htm_drain_pkt (
   end
 
   // The frame behind a dispatched head that becomes the next head gets its pair at once when it needs at
-  // most two quanta, so the turn after the next can already be picked from flops. Its sums start from the
+  // most QUICK quanta, so the turn after the next can already be picked from flops. Its sums start from the
   // deficit and quantum registered at the look, which hold while the next head stays paired.
   // The frame behind a head is never divided here, so its difference is not used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1931,7 +1943,7 @@ module htm_drain_pkt (
               end
             end else if (own_head) begin
               hd_valid_q[c] <= 1'b1;
-              hd_pair_q[c] <= own_reach[QUICK] && !qnt_zero_q[c];
+              hd_pair_q[c] <= own_reach[QUICK] && !qnt_zero_q[c] && !qnt_took_q;
               hd_row_q[c] <= lrn_row_q[2];
               hd_len_q[c] <= seen_len;
               hd_fin_q[c] <= pick_rnd(own_reach, upd_rounds_q);
