@@ -1053,6 +1053,10 @@ pkt_empty_rounds     two classes of one PRIO with quanta below their frames, 200
                      frames each in two rows, moved to the packet path by
                      ``STARVE_NS``. Packet-path rate while both hold frames at line
                      rate, byte shares within the round robin bound
+pkt_one_row          160 frames of 128 bytes of each of classes 1 and 2 into one
+                     row from the ports in turn, with only ``WDRR_QUANTUM`` written
+                     (128). Both VOQs move to the packet path 100 cycles after the
+                     last ingress beat. The same checks as ``pkt_empty_rounds``
 pkt_small_quantum,   no schedule, every port at 25% for 36 us with 6,000 to 9,216-byte
 pkt_small_quantum64  frames of classes 0 to 2 in rows 0 and 1, ``STARVE_NS`` of 128 ns
                      and ``WDRR_QUANTUM`` of 256 or 64 for every class. Over the

@@ -626,28 +626,15 @@ task automatic test_pkt_small_quantum(input int quantum);
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
 
-// PACKET PATH, EMPTY ROUNDS
-// Classes 1 and 2 share one level with quanta below their frames, so most rounds of the packet
-// path find no class that can send. The frames wait in two rows with starvation off, and the
-// four VOQs then move to the packet path together.
-localparam int PktEmptyLevel = 6;
-localparam int PktEmptyQuantumA = 117;  // class 1
-localparam int PktEmptyQuantumB = 66;  // class 2
-localparam int PktEmptyLen = 200;
-localparam int PktEmptyFrames = 200;  // of each class, over both rows
-localparam int PktEmptyFirstRow = 1;
-localparam int PktEmptyRows = 2;
-localparam int PktEmptyStarveNs = 300;
-localparam int PktEmptySettleNs = 1000;
-localparam int PktEmptyEdgeCycles = 2;
+// PACKET PATH, TWO CLASSES BACKLOGGED
+localparam int PktEdgeCycles = 2;
 
-task automatic test_pkt_empty_rounds();
+// Every frame of both classes leaves on the packet path, from voqs VOQs in all. Over the interval
+// in which both classes hold frames, the port keeps line rate and the byte shares stay within the
+// deficit round robin bound.
+task automatic pkt_check_two_classes(input int classes[2], input int quanta[2], input int len,
+                                     input int frames, input int voqs);
   /*verilator no_inline_task*/
-  int classes[2];
-  int quanta[2];
-  int len;
-  int frames;
-  longint start_cycle;
   int ids[$];
   int measured[$];
   longint first_of_voq[int];
@@ -669,37 +656,6 @@ task automatic test_pkt_empty_rounds();
   int gaps_over;
   frame_t f;
 
-  if (!$value$plusargs("pkt_quantum1=%d", quanta[0])) quanta[0] = PktEmptyQuantumA;
-  if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = PktEmptyQuantumB;
-  if (!$value$plusargs("pkt_len=%d", len)) len = PktEmptyLen;
-  if (!$value$plusargs("pkt_frames=%d", frames)) frames = PktEmptyFrames;
-  classes = '{1, 2};
-  start_cycle = longint'(cycle);
-  exact_drops = 1;
-  check_drain_start = 0;
-  expect_packet_path = 1;
-  ends_with_drain = 0;
-  fork
-    rate_watch_ready();
-  join_none
-  tiny_make_room(2 * frames * cells_of(len));
-  foreach (classes[k]) line_class_service(classes[k], PktEmptyLevel, quanta[k]);
-
-  // backlog from the ports in turn, with no schedule and STARVE_NS zero
-  for (int n = 0; n < 2 * frames; n++)
-    model.send_directed(n % NUM_PORTS, PktEmptyFirstRow + (n / 2) % PktEmptyRows, classes[n%2], len);
-  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
-  while (s_axis_tvalid != '0) @(posedge clk);
-  wait_ns(PktEmptySettleNs);
-
-  // both classes starve onto the packet path
-  foreach (classes[k]) begin
-    model.starve_ns[classes[k]] = PktEmptyStarveNs;
-    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), PktEmptyStarveNs);
-  end
-  drain(drain_limit_ns);
-  sched_final_checks();
-
   foreach (model.frames[i])
     if (rate_in_run(i) && model.frames[i].departures > 0 && model.frames[i].out == NUM_PORTS)
       ids.push_back(i);
@@ -715,7 +671,7 @@ task automatic test_pkt_empty_rounds();
     if (!first_of_voq.exists(voq)) first_of_voq[voq] = f.leave_first_cycle;
     last_of_class[f.cls] = f.leave_first_cycle;
   end
-  check(first_of_voq.num() == 2 * PktEmptyRows && last_of_class.num() == 2, $sformatf(
+  check(first_of_voq.num() == voqs && last_of_class.num() == 2, $sformatf(
         "%0d VOQs and %0d classes reached the packet path", first_of_voq.num(),
         last_of_class.num()));
   from_cycle = 0;
@@ -739,7 +695,7 @@ task automatic test_pkt_empty_rounds();
 
   // Both ends are first beats, which fall on whole cycles, so a block at exactly line rate can
   // show up to one cycle more at each end. We allow those two cycles and nothing else.
-  limit_pct = 100.0 * real'(span_cycles) / real'(span_cycles + PktEmptyEdgeCycles);
+  limit_pct = 100.0 * real'(span_cycles) / real'(span_cycles + PktEdgeCycles);
 
   line_spacing = real'(len + FrameOverhead) / RateLineBytesPerNs / RateNsPerCycle;
   gap_min = -1;
@@ -779,6 +735,114 @@ task automatic test_pkt_empty_rounds();
   check(rounds[0] - rounds[1] <= bound && rounds[1] - rounds[0] <= bound, $sformatf(
         "classes %0d and %0d served %.2f and %.2f rounds of their quanta on the packet path",
         classes[0], classes[1], rounds[0], rounds[1]));
+endtask
+
+// PACKET PATH, EMPTY ROUNDS
+// Classes 1 and 2 share one level with quanta below their frames, so most rounds of the packet
+// path find no class that can send. The frames wait in two rows with starvation off, and the
+// four VOQs then move to the packet path together.
+localparam int PktEmptyLevel = 6;
+localparam int PktEmptyQuantumA = 117;  // class 1
+localparam int PktEmptyQuantumB = 66;  // class 2
+localparam int PktEmptyLen = 200;
+localparam int PktEmptyFrames = 200;  // of each class, over both rows
+localparam int PktEmptyFirstRow = 1;
+localparam int PktEmptyRows = 2;
+localparam int PktEmptyStarveNs = 300;
+localparam int PktEmptySettleNs = 1000;
+
+task automatic test_pkt_empty_rounds();
+  /*verilator no_inline_task*/
+  int classes[2];
+  int quanta[2];
+  int len;
+  int frames;
+  longint start_cycle;
+
+  if (!$value$plusargs("pkt_quantum1=%d", quanta[0])) quanta[0] = PktEmptyQuantumA;
+  if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = PktEmptyQuantumB;
+  if (!$value$plusargs("pkt_len=%d", len)) len = PktEmptyLen;
+  if (!$value$plusargs("pkt_frames=%d", frames)) frames = PktEmptyFrames;
+  classes = '{1, 2};
+  start_cycle = longint'(cycle);
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  ends_with_drain = 0;
+  fork
+    rate_watch_ready();
+  join_none
+  tiny_make_room(2 * frames * cells_of(len));
+  foreach (classes[k]) line_class_service(classes[k], PktEmptyLevel, quanta[k]);
+
+  // backlog from the ports in turn, with no schedule and STARVE_NS zero
+  for (int n = 0; n < 2 * frames; n++)
+    model.send_directed(n % NUM_PORTS, PktEmptyFirstRow + (n / 2) % PktEmptyRows, classes[n%2], len);
+  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  wait_ns(PktEmptySettleNs);
+
+  // both classes starve onto the packet path
+  foreach (classes[k]) begin
+    model.starve_ns[classes[k]] = PktEmptyStarveNs;
+    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), PktEmptyStarveNs);
+  end
+  drain(drain_limit_ns);
+  sched_final_checks();
+  pkt_check_two_classes(classes, quanta, len, frames, 2 * PktEmptyRows);
+  rate_report_flows();
+  $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
+endtask
+
+// PACKET PATH, ONE ROW
+// Both classes in one row, one VOQ each, and only their quanta written. PRIO keeps its reset
+// value, which the packet path does not use. Each flow of a VOQ comes from one port in turn, so
+// every port feeds both VOQs.
+localparam int PktOneRow = 1;
+localparam int PktOneQuantum = 128;
+localparam int PktOneLen = 128;
+localparam int PktOneFrames = 160;  // of each class
+localparam int PktOneIdleCycles = 100;  // from the last ingress beat to the STARVE_NS writes
+localparam int PktOneStarveNs = 300;
+
+task automatic test_pkt_one_row();
+  /*verilator no_inline_task*/
+  int classes[2];
+  int quanta[2];
+  int len;
+  int frames;
+  longint start_cycle;
+
+  if (!$value$plusargs("pkt_quantum1=%d", quanta[0])) quanta[0] = PktOneQuantum;
+  if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = PktOneQuantum;
+  if (!$value$plusargs("pkt_len=%d", len)) len = PktOneLen;
+  if (!$value$plusargs("pkt_frames=%d", frames)) frames = PktOneFrames;
+  classes = '{1, 2};
+  start_cycle = longint'(cycle);
+  exact_drops = 1;
+  check_drain_start = 0;
+  expect_packet_path = 1;
+  ends_with_drain = 0;
+  foreach (classes[k])
+    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffQuantum), 32'(quanta[k]));
+
+  // the i-th frame of class 1 from port i, of class 2 from port i + 1
+  for (int i = 0; i < frames; i++) begin
+    model.send_directed(i % NUM_PORTS, PktOneRow, classes[0], len);
+    model.send_directed((i + 1) % NUM_PORTS, PktOneRow, classes[1], len);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
+  while (s_axis_tvalid != '0) @(posedge clk);
+  repeat (PktOneIdleCycles) @(posedge clk);
+
+  // both VOQs starve onto the packet path
+  foreach (classes[k]) begin
+    model.starve_ns[classes[k]] = PktOneStarveNs;
+    u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), PktOneStarveNs);
+  end
+  drain(drain_limit_ns);
+  sched_final_checks();
+  pkt_check_two_classes(classes, quanta, len, frames, 2);
   rate_report_flows();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
@@ -962,6 +1026,7 @@ task automatic tests_rate(input string name, output bit found);
     "pkt_small_quantum": test_pkt_small_quantum(256);
     "pkt_small_quantum64": test_pkt_small_quantum(64);
     "pkt_empty_rounds": test_pkt_empty_rounds();
+    "pkt_one_row": test_pkt_one_row();
     "rate_errors": test_rate_errors();
     default: found = 1'b0;
   endcase
