@@ -1488,6 +1488,15 @@ and 66, and 40 and 59 at 4 ports) and 106.41%, 105.59% and 106.78% with
 the packet path kept needs they were 91.07%, 46.96%, 66.40%, 83.30% and
 93.51%.
 
+``pkt_one_row`` runs the same checks with one VOQ of each class, both in one
+row and fed from the ports in turn, and with no register written but
+``WDRR_QUANTUM`` before the ``STARVE_NS`` writes. The rates are 142.08% with
+128-byte frames (quanta 128, also at 4 ports) and 107.39% and 107.35% with
+64-byte frames (64 and 86, and 64 and 82 at 4 ports). Before the packet path
+took the frame behind as the class's head they were 75.92%, 75.97%, 50.55% and
+49.99%, with the classes taking turns at 15 cycles for two frames. The runs
+take 1,900 to 2,900 cycles, and 13 to 31 CPU-s each in the simulator.
+
 The bound of ``wdrr_quantum_rewrite`` follows from the round robin rule. A
 turn sends at most its deficit plus one quantum, and the deficit a turn leaves
 is below the largest frame L. While the other class needs k turns to reach its
