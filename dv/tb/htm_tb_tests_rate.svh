@@ -797,7 +797,9 @@ endtask
 // PACKET PATH, ONE ROW
 // Both classes in one row, one VOQ each, and only their quanta written. PRIO keeps its reset
 // value, which the packet path does not use. Each flow of a VOQ comes from one port in turn, so
-// every port feeds both VOQs.
+// every port feeds both VOQs. With more than one row in either class the rows of class 2 follow
+// those of class 1, so no row holds both classes, and each class spreads its frames over its
+// own rows in turn.
 localparam int PktOneRow = 1;
 localparam int PktOneQuantum = 128;
 localparam int PktOneLen = 128;
@@ -809,6 +811,8 @@ task automatic test_pkt_one_row();
   /*verilator no_inline_task*/
   int classes[2];
   int quanta[2];
+  int rows[2];
+  int first_row[2];
   int len;
   int frames;
   longint start_cycle;
@@ -817,7 +821,14 @@ task automatic test_pkt_one_row();
   if (!$value$plusargs("pkt_quantum2=%d", quanta[1])) quanta[1] = PktOneQuantum;
   if (!$value$plusargs("pkt_len=%d", len)) len = PktOneLen;
   if (!$value$plusargs("pkt_frames=%d", frames)) frames = PktOneFrames;
+  if (!$value$plusargs("pkt_rows1=%d", rows[0])) rows[0] = 1;
+  if (!$value$plusargs("pkt_rows2=%d", rows[1])) rows[1] = 1;
   classes = '{1, 2};
+  first_row[0] = PktOneRow;
+  first_row[1] = (rows[0] == 1 && rows[1] == 1) ? PktOneRow : PktOneRow + rows[0];
+  check(rows[0] >= 1 && rows[1] >= 1 && first_row[1] + rows[1] <= NUM_DESTS, $sformatf(
+        "%0d and %0d rows do not fit in %0d destinations", rows[0], rows[1], NUM_DESTS));
+  if (rows[0] < 1 || rows[1] < 1 || first_row[1] + rows[1] > NUM_DESTS) return;
   start_cycle = longint'(cycle);
   exact_drops = 1;
   check_drain_start = 0;
@@ -828,21 +839,21 @@ task automatic test_pkt_one_row();
 
   // the i-th frame of class 1 from port i, of class 2 from port i + 1
   for (int i = 0; i < frames; i++) begin
-    model.send_directed(i % NUM_PORTS, PktOneRow, classes[0], len);
-    model.send_directed((i + 1) % NUM_PORTS, PktOneRow, classes[1], len);
+    model.send_directed(i % NUM_PORTS, first_row[0] + i % rows[0], classes[0], len);
+    model.send_directed((i + 1) % NUM_PORTS, first_row[1] + i % rows[1], classes[1], len);
   end
   for (int p = 0; p < NUM_PORTS; p++) while (model.directed_pending(p)) @(posedge clk);
   while (s_axis_tvalid != '0) @(posedge clk);
   repeat (PktOneIdleCycles) @(posedge clk);
 
-  // both VOQs starve onto the packet path
+  // every VOQ starves onto the packet path
   foreach (classes[k]) begin
     model.starve_ns[classes[k]] = PktOneStarveNs;
     u_apb.write_ok(16'(RegClassBase + ClassStride * classes[k] + OffStarve), PktOneStarveNs);
   end
   drain(drain_limit_ns);
   sched_final_checks();
-  pkt_check_two_classes(classes, quanta, len, frames, 2);
+  pkt_check_two_classes(classes, quanta, len, frames, rows[0] + rows[1]);
   rate_report_flows();
   $display("simulated cycles: %0d", longint'(cycle) - start_cycle);
 endtask
