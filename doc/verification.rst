@@ -1053,10 +1053,12 @@ pkt_empty_rounds     two classes of one PRIO with quanta below their frames, 200
                      frames each in two rows, moved to the packet path by
                      ``STARVE_NS``. Packet-path rate while both hold frames at line
                      rate, byte shares within the round robin bound
-pkt_one_row          160 frames of 128 bytes of each of classes 1 and 2 into one
-                     row from the ports in turn, with only ``WDRR_QUANTUM`` written
-                     (128). Both VOQs move to the packet path 100 cycles after the
-                     last ingress beat. The same checks as ``pkt_empty_rounds``
+pkt_one_row,         160 frames of 128 bytes of each of classes 1 and 2 into one
+pkt_rows_*           row from the ports in turn, with only ``WDRR_QUANTUM`` written
+                     (128). In ``pkt_rows_*`` a class has one or three rows of its
+                     own and sends to them in turn. Every VOQ moves to the packet
+                     path 100 cycles after the last ingress beat. The same checks
+                     as ``pkt_empty_rounds``
 pkt_small_quantum,   no schedule, every port at 25% for 36 us with 6,000 to 9,216-byte
 pkt_small_quantum64  frames of classes 0 to 2 in rows 0 and 1, ``STARVE_NS`` of 128 ns
                      and ``WDRR_QUANTUM`` of 256 or 64 for every class. Over the
@@ -1490,12 +1492,34 @@ the packet path kept needs they were 91.07%, 46.96%, 66.40%, 83.30% and
 
 ``pkt_one_row`` runs the same checks with one VOQ of each class, both in one
 row and fed from the ports in turn, and with no register written but
-``WDRR_QUANTUM`` before the ``STARVE_NS`` writes. The rates are 142.08% with
-128-byte frames (quanta 128, also at 4 ports) and 107.39% and 107.35% with
-64-byte frames (64 and 86, and 64 and 82 at 4 ports). Before the packet path
-took the frame behind as the class's head they were 75.92%, 75.97%, 50.55% and
-49.99%, with the classes taking turns at 15 cycles for two frames. The runs
-take 1,900 to 2,900 cycles, and 13 to 31 CPU-s each in the simulator.
+``WDRR_QUANTUM`` before the ``STARVE_NS`` writes. The ``pkt_rows_*`` runs give
+class 1 one row and class 2 three, or each class three rows, set by
+``+pkt_rows1`` and ``+pkt_rows2``. The rows of class 2 then follow those of
+class 1, so no row holds both classes, and each class sends its frames to its
+rows in turn. The VOQ count that the checks expect is the sum of the rows.
+Every run passes in the simulator, and ``pkt_one_row`` and ``pkt_rows_1_3``
+also in Verilator with the same rates. The rows are given for class 1 and then
+class 2, and the frame in bytes:
+
+=======================  ====  =====  =======  =======  =======  =====
+run                      rows  frame  quanta   rate     before   CPU-s
+=======================  ====  =====  =======  =======  =======  =====
+pkt_one_row              1, 1  128    128/128  142.08%  75.92%   16
+pkt_one_row64            1, 1  64     64/86    107.39%  50.55%   15
+p4_c4k_pkt_one_row128    1, 1  128    128/128  142.08%  75.97%   6
+p4_c4k_pkt_one_row64     1, 1  64     64/82    107.35%  49.99%   7
+pkt_rows_1_3             1, 3  128    128/128  142.08%  75.89%   15
+pkt_rows_3_3_64          3, 3  64     64/64    107.52%  43.07%   14
+p4_c4k_pkt_rows_3_3      3, 3  128    128/128  142.08%  75.93%   7
+=======================  ====  =====  =======  =======  =======  =====
+
+The rate column is the packet-path rate over the span in which both classes
+hold frames, and the before column the same run on the code before the packet
+path took the frame behind as the class's head. There the classes take turns
+at about 15 cycles for two frames, whatever the rows. Now the first beats are
+4 cycles apart with 128-byte frames and 3 cycles apart on average with 64-byte
+frames. The rounds of the two classes stay at most 0.66 apart, and each run
+takes 1,900 to 2,900 cycles.
 
 The bound of ``wdrr_quantum_rewrite`` follows from the round robin rule. A
 turn sends at most its deficit plus one quantum, and the deficit a turn leaves
