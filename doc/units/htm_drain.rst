@@ -30,7 +30,7 @@ htm_drain_wire        wire time of one class's head frame, multiply and cache
 htm_drain_add         prefix adder of the time, room and deficit arithmetic
 htm_drain_list        dispatch list of one output, indexed by sequence number
 htm_drain_pkt         packet-path selection and its close for handback
-htm_drain_pkt_sums    a deficit plus 0, 1 and 2 quanta less a head length
+htm_drain_pkt_sums    a deficit plus 0 to 2 or 0 to 4 quanta less a head length
 htm_drain_fence       path bits, fences, starvation scan, handback rows
 ====================  ============================================================
 
@@ -422,11 +422,20 @@ its service order (the next head). For each known head it keeps a pair:
 
 A head's pair is worked out from the deficit the class has before it, which
 for the next head is the deficit left after the head. When the head needs
-two quanta or fewer, the signs of deficit + kQ - length for k = 0, 1 and 2
-give the pair (``htm_drain_pkt_sums``). They are registered, and the pair is
-written two cycles after the head is known. A longer head goes to the
-class's divider (``htm_drain_need``), which gives ceil((length - deficit) / Q)
-and the deficit left five cycles after the head is known.
+few enough quanta, the signs of deficit + kQ - length give the pair
+(``htm_drain_pkt_sums``). How many quanta depends on who writes the head:
+
+* A head or next head learned out of turn, and a next head taken late, is
+  paired by the class's job with k = 0, 1 and 2. The signs are registered,
+  and the pair is written two cycles after the head is known.
+* A head written in the course of the class's own turn is paired in the
+  cycle it is written, with k = 0 to 4. This covers the frame behind a
+  dispatched head, at the next head's row or at a class's only row, the
+  frame taken late at that row and an own learn (Known heads).
+
+A longer head goes to the class's divider (``htm_drain_need``), which gives
+ceil((length - deficit) / Q) and the deficit left five cycles after the head
+is known.
 
 Turn changes
 ~~~~~~~~~~~~
@@ -439,23 +448,46 @@ pairs every cycle from flops. The class of the turn that ends competes with
 the head it will come back for when that head's pair is known, and otherwise
 waits for it. That head is the next head after a head that fits, and the
 probed head itself when its round is later than the present one, because the
-look then misses it. The
-winner starts its turn in its head's round, with the
-head's length plus the deficit left as its deficit, so the rounds in which
-no class can send are skipped in that step. They cost no probe and no search
-between one dispatch and the next.
+look then misses it. The winner starts its turn in its head's round, with
+the head's length plus the deficit left as its deficit, so the rounds in
+which no class can send are skipped in that step. They cost no probe and no
+search between one dispatch and the next.
 
 A turn change is decided in the look cycle of the last dispatch when the
-flops already show the end. That holds for every turn of 64-byte frames and
-for any turn whose class knows the round of its next head. Otherwise the
-change is decided a cycle later from the registered look, once every waiting
-class has a known head with its pair.
+flops already show the end. That holds for every turn of 64-byte frames, for
+any turn whose class knows the round of its next head, and for most looks
+of a class's only row, described below. Otherwise the change is decided a cycle
+later from the registered look, once every waiting class has a known head
+with its pair.
+
+A class whose only eligible row is that of its known head has no next head
+in another row to weigh. When that head is paired, fits in the present round
+and other classes hold frames, its look weighs the frame behind it, which
+the view shows. The deficit the head leaves plus 0 to 4 quanta is registered
+a cycle ahead of the look (``wrap_sums_q``), so the head must have its pair
+by then, and the view's length is compared with these sums:
+
+* When the frame fits the deficit left, it becomes the class's head with
+  that pair, and the next probe of the turn is a probe of a known head.
+* When it does not fit, the turn ends at this dispatch and the next turn is
+  picked in the look, with the class itself among the candidates. Its key
+  holds its exact round when the frame needs up to four quanta, and a bound
+  of five rounds ahead otherwise. When no other key comes before that
+  bound, the change waits for the registered look. The frame becomes the
+  class's head in the next cycle, paired with up to four quanta or sent to
+  the divider.
+
+A next head learned behind the head in the same VOQ and not yet paired does
+not stop this. The frame behind replaces it when it needs up to four quanta.
+When the frame needs more, the learned next head moves up as at any
+dispatch, together with its divide if one is in progress.
 
 A turn ends at a head that does not fit, at the dispatch that leaves less
-than ``MIN_FRAME`` (64 bytes) of deficit, or at the dispatch of a known head
-whose next head fits only in a later round. With less than two minimum
-frames (128 bytes) of deficit every head ends the turn, and a flag
-registered ahead of the look says so.
+than ``MIN_FRAME`` (64 bytes) of deficit, at the dispatch of a known head
+whose next head fits only in a later round, or at the dispatch of a head at
+a class's only row whose frame behind does not fit the deficit left. With
+less than two minimum frames (128 bytes) of deficit every head ends the
+turn, and a flag registered ahead of the look says so.
 
 Known heads
 ~~~~~~~~~~~
@@ -464,16 +496,41 @@ A class out of turn learns its head and then its next head from views of its
 own. A learn takes the view row in the cycle after a probe is named, and the
 probe's row is named again for its look, so a dispatch still leaves from the
 row that the view showed. A VOQ with a dispatch that the view does not show
-yet is learned later.
+yet is learned later. A learn named before a class's turn still lands until
+the first look of that turn.
+
+The class in turn learns as well, in the slot after each of its probes,
+ahead of the learns of other classes. It names the first eligible row after
+the last frame it knows, which is its next head when that lies in another
+row and the probe's row otherwise. These rows come from registered searches.
+Such an own learn lands in the cycle in which its
+probe's look is applied, and only when that look dispatched:
+
+* Without a known next head the learned frame becomes the head, paired from
+  the deficit the dispatch leaves.
+* After a next head it becomes the new next head once that one moves up,
+  paired from the deficit the moved head leaves.
+
+A probe of the learned row that is already in flight then counts as a probe
+of a known head.
 
 At the dispatch of a known head the next head moves up with its pair. The
 frame behind the dispatched head, which the look's view shows, becomes the
-new next head when the class serves that row next. When it needs two quanta
+new next head when the class serves that row next. When it needs four quanta
 or fewer, its pair is written with it, from the deficit and quantum
 registered at the look. If the look finds that frame not yet fetched, it is
 taken from the view two cycles later, which shows the row again from before
-the dispatch. A divide in progress for the next head goes on as the divide of
-the head when the head moves up.
+the dispatch, and the class's job pairs it. A divide in progress for the
+next head goes on as the divide of the head when the head moves up.
+
+A turn that ends at a class's only row without the frame behind becoming the
+head leaves the class with no head, for example when that frame is not yet
+fetched at the look. The frame is then taken as the head from the view two
+cycles after the look, unless the class has a head again or holds the turn.
+It is paired at once from the deficit and round that the dispatch left, or
+sent to the divider. The registered pick terms see the new head a cycle later, so
+the look of the next cycle weighs it from flops written at the take
+(``fresh_*``), as long as the present round holds.
 
 Rules
 ~~~~~
@@ -515,12 +572,16 @@ dispatched head not yet known, stays on that row and looks again in the
 next cycle. A probe also waits while the previous dispatch is not accepted
 or the list is full.
 
-The view's length reaches only the fit compares, the dispatch and a few
-registers of the look. The fit compares subtract the length from the low
-bits of the deficit and of the deficit plus a quantum with prefix adders,
-and the high bits are tested for zero. The class's own state is written a
-cycle after the look, and the deficit left is subtracted in that cycle from
-the registered length and deficits.
+In the look the view's length reaches the fit compares, the compares of a
+class's only row, the dispatch and a few registers of the look. The fit
+compares subtract the length from the low bits of the deficit and of the
+deficit plus a quantum with prefix adders, and the high bits are tested for
+zero. The compares of an only row do the same with the registered sums. The
+class's own state is written a cycle after the look, and the deficit left is
+subtracted in that cycle from the registered length and deficits. Outside
+the look the view's length is written into a class as a learned or late
+head, and into the pair of a frame taken late at an only row or learned by
+the class in turn.
 
 The start permission is high for the next unstarted frame unless a close is
 pending, and follows the start pointer in the cycle after a start, so frames
@@ -541,11 +602,11 @@ span.
 ==========  =========  ==============  ========================================
 quanta      frames     unit testbench  top level
 ==========  =========  ==============  ========================================
-117 and 66  200 bytes  105.7%          120.69% (``pkt_empty_rounds``)
-20 and 59   64 bytes   107.7%          106.41% (``pkt_empty_rounds64``)
+117 and 66  200 bytes  105.5%          120.69% (``pkt_empty_rounds``)
+20 and 59   64 bytes   107.6%          106.41% (``pkt_empty_rounds64``)
 40 and 59   200 bytes  105.6%          120.69% (``p4_c4k_pkt_empty_rounds200``)
 40 and 59   64 bytes   107.6%          105.59% (``p4_c4k_pkt_empty_rounds_q40``)
-57 and 54   200 bytes  105.6%          not run
+57 and 54   200 bytes  105.7%          not run
 57 and 54   64 bytes   107.6%          106.78% (``p4_c4k_pkt_empty_rounds_q57``)
 ==========  =========  ==============  ========================================
 
@@ -556,8 +617,8 @@ every quantum, because no head waits for a divide:
 quantum  64 bytes   200 bytes
 =======  =========  ==========
 1        107.5%     105.7%
-20       107.4%     105.6%
-66       107.5%     105.6%
+20       107.7%     105.6%
+66       107.5%     105.7%
 =======  =========  ==========
 
 The top-level runs of quanta 40/59 and 57/54 use the 4-port build (4 ports,
@@ -570,16 +631,56 @@ bytes in three classes and quanta of 64 and 256 bytes (``pkt_small_quantum``
 and ``pkt_small_quantum64``) the packet path measures 122.5%, and each class
 stays within 6 KB of its share of about 121 KB.
 
+Classes of level 6 with rows of their own also keep line rate, with one row
+each (scenario ``packet_one_row``) and with several rows per class
+(``packet_rows``), in the same run. The rates below are starts while every
+class holds frames. With two classes the first two quanta apply.
+
+=======  ======  =============  ===========  =============
+rows     frames  quanta         two classes  three classes
+=======  ======  =============  ===========  =============
+1 each   128     128 each       113.7%       113.6%
+1 each   64      64, 86, 75     107.7%       107.7%
+1 each   64      173, 64, 100   107.7%       107.7%
+1 each   64      64 each        107.6%       107.7%
+1 each   64      38, 47, 41     107.6%       107.7%
+1 each   65      162, 65, 97    108.3%       108.5%
+1 each   64      20, 24, 22     107.6%       107.5%
+1, 3     128     128 each       113.7%
+3, 3     64      64 each        107.6%
+3, 3     128     128 each       113.8%
+3, 3     64      192, 64        107.5%
+2, 3, 1  64      64 each                     107.6%
+5, 5, 5  64      64 each                     107.7%
+=======  ======  =============  ===========  =============
+
+Every pair of classes stays within its share bound. The closest is classes 1
+and 3 with quanta 173 and 100, whose bytes over quantum spread by 1.83 rounds
+against a bound of 2.01.
+
 Timing
 ~~~~~~
 
-Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) meets
-480 MHz on the packet path with 77.9 ps to spare. Its worst endpoint is
-``cur_def_q``, the deficit of the class in turn. The uplinks' own
-paths are not counted here.
+Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) gives the
+packet path's slack at 480 MHz, with the uplinks' own paths not counted:
 
-No add or compare in the cycle of a view's length feeds the rounds or the
-deficit of a class. We keep the arithmetic off those paths as follows:
+TIMING-FIGURE
+
+The view's length meets arithmetic on its way into the rounds and deficits
+of a class in two places, and the other operands there come from flops:
+
+* In the look of a class's only row the length is compared with the
+  registered sums of the deficit left plus 0 to 4 quanta. The signs pick
+  the round, the deficit and the key compare of the pick ahead, all formed
+  from flops.
+* A frame taken late at an only row or learned by the class in turn
+  subtracts the length from a deficit with one carry-save layer and one prefix adder per multiple
+  of the quantum, and the signs pick the pair written into the class. The
+  deficit is registered, except for an own learn that becomes the head,
+  whose deficit is the one the dispatch leaves. That one is subtracted in
+  the same cycle from the registered length and deficits.
+
+We keep the rest of the arithmetic off these paths as follows:
 
 * The round a pair counts from (the head's reference round, or the round of
   the head for the next head) is registered when its job starts. It holds
