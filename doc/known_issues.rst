@@ -40,6 +40,23 @@ round trips keep to six cycles.
   run, from a random initial state, has 1,371 of six cycles, 60 of seven and
   9 of eight.
 
+Packet path below line rate in four cases. A class paired a new head at
+once only when it needs up to four quanta, so a head of a class of one row
+that needs more waits for the divider, and the next turn is picked late. A
+class of one row that sends in rounds that follow each other ends its turn
+before the frame behind is fetched, and comes back three cycles late. With
+three rows per class the learn of the class in turn gives its next head a
+cycle after the look, so a turn that goes back to the same class, or a
+70-byte frame whose turn end the flops cannot foresee, ends late.
+
+* ``drain.packet_limits.sim`` fails on ``FAIL \[packet_limits\] cycle [0-9]+
+  tb [0-9]+: 2 classes, quanta [0-9]+ and [0-9]+, [0-9]+-byte frames: [0-9]+
+  starts in [0-9]+ ns, below line rate``. In the drain testbench
+  (``make test-one RUN=drain.packet_limits.sim``) one row per class with
+  64-byte frames and quanta 20 and 59 reaches 84.8% of line rate, quanta 8
+  and 16 74.7%, three rows per class with quanta 38 and 47 86.1%, and 70-byte
+  frames with quanta 128 87.9%. The share bound holds in all four.
+
 Line rate at 16 ports. The 16-port build has 17 outputs and 32 banks. Every
 uplink carries 65-byte frames of one VOQ at 93.46% to 96.50% of line rate
 (``make test-one RUN=top.p16_line65.sim``) and falls behind its ingress,

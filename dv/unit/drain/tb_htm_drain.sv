@@ -2971,6 +2971,29 @@ module tb;
     finish_scenario();
   endtask
 
+  // Cases the packet path does not yet carry at line rate, listed in the known issues: one row per class
+  // with heads of more than four quanta or a class sending in rounds that follow each other, and three
+  // rows per class with quanta below the frame or frames of 70 bytes.
+  localparam int LIMIT_CASES[4][8] = '{
+      '{64, 20, 59, 0, 1, 1, 1, 2},
+      '{64, 8, 16, 0, 1, 1, 1, 2},
+      '{64, 38, 47, 0, 3, 3, 1, 2},
+      '{70, 128, 128, 0, 3, 3, 1, 2}
+  };
+
+  task automatic scen_pkt_limits();
+    int errors;
+    scen_name = "packet_limits";
+    errors = 0;
+    foreach (LIMIT_CASES[i]) begin
+      pkt_one_row_phase(LIMIT_CASES[i][0], LIMIT_CASES[i][7], LIMIT_CASES[i][1], LIMIT_CASES[i][2],
+                        LIMIT_CASES[i][3], LIMIT_CASES[i][4], LIMIT_CASES[i][5], LIMIT_CASES[i][6]);
+      errors += scen_errors;
+    end
+    scen_errors = errors;
+    finish_scenario();
+  endtask
+
   initial begin
     int seed;
     string only;
@@ -3009,6 +3032,7 @@ module tb;
     if (only == "" || only == "packet_zero") scen_pkt_zero();
     if (only == "" || only == "packet_one_row") scen_pkt_one_row();
     if (only == "" || only == "packet_rows") scen_pkt_rows();
+    if (only == "packet_limits") scen_pkt_limits();
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
