@@ -674,3 +674,51 @@ by a close, and that the earlier bank hold only frees banks, so the
      - A zero quantum starts no divide and gives the class no round.
      - Drain unit test, scenario ``packet_zero``, the quantum written to 0
        during a turn (the round itself is not seen at the ports).
+   * - 34
+     - Two packet-path classes of one row each, 128-byte frames and quanta of
+       128, sent two frames in 15 cycles (75.8% of line rate), and 64- and
+       65-byte frames 46% to 63%. A class learned nothing while it held the
+       turn, so the dispatch of its last known head left it with no head,
+       and the other class's turn ended with no pick.
+     - high
+     - At the look of its known head a class of one row takes the frame
+       behind from the view as its head, paired at once, or two cycles later
+       when that frame is not yet fetched, and the next turn is picked ahead
+       from those pairs.
+     - Top-level ``pkt_one_row`` and its three runs, drain unit test
+       ``packet_one_row``: all fail before, pass after.
+   * - 35
+     - Classes of three rows or more, or one beside a class of one row, ran
+       at 43% to 76% of line rate for the same reason: a class whose next
+       head was not known when it sent its head left its turn with no head,
+       and its one learn slot per turn went to its head.
+     - high
+     - The class in turn learns the head of the row after the last frame it
+       knows in the slot after each of its probes, and that learn lands on
+       the probe's look. A learn named before a turn still lands until the
+       turn's first look.
+     - Top-level ``pkt_rows_1_3``, ``pkt_rows_3_3_64``,
+       ``p4_c4k_pkt_rows_3_3``, drain unit test ``packet_rows``: all fail
+       before, pass after.
+   * - 36
+     - An own learn could name the row of a next head written a cycle
+       earlier, because the search after the next head is registered, so one
+       frame became both the head and the next head and the class was paired
+       from a frame already sent.
+     - high
+     - An own learn waits a cycle after a new next head and never names the
+       row of a known head.
+     - Scratch drain testbench with a length check at every dispatch of a
+       known head (five rows per class, refilling VOQs); the check no longer
+       fails. Not a scenario of the tree.
+   * - 37
+     - The frame behind a lone row and the late take put a view length
+       through a compare or an adder in front of the turn change and a
+       class's round (-251.6 ps in the unit synthesis).
+     - medium
+     - The compares of the frame behind meet sums registered a cycle ahead,
+       every candidate round is a prefix adder from flops, and the view only
+       picks one. The late take and the own learn still subtract the view
+       length into a class's pair (-207.1 ps alone, within the unit's
+       -146.5 ps in the joined netlist), listed in the known issues.
+     - ``make synth``.

@@ -126,7 +126,7 @@ Missed targets
 * Clock. ``make synth`` of the default build misses 480 MHz at the slow
   corner, before placement. The block is synthesized unit by unit and the
   joined netlist is timed as a whole (Sign-off notes, Synthesis). On the RTL
-  of commit ``15ed9e9`` the worst slack is -645.8 ps. The paths that remain,
+  of commit ``8531a3d`` the worst slack is -645.8 ps. The paths that remain,
   by unit:
 
   - ``htm_qm`` -645.8 ps. The enqueue valid leaves an ingress enqueue FIFO
@@ -134,10 +134,18 @@ Missed targets
     the queue table decodes the enqueue into an entry (``ent_next_q``) in
     the same cycle. The fix is a register on the enqueue with the table's
     same-VOQ forwarding moved one stage, which has not been made.
-  - ``htm_drain`` -263.6 ps from the quantum register of an uplink's last
+  - ``htm_drain`` -146.5 ps from the quantum register of an uplink's last
     sender (``rr_quantum_q``, with its triple) into the rows of its eight
     limit multipliers (``rr_high_q``), a fan-out of 32 that costs about
-    540 ps before the first row. Alone the unit gives -227.3 ps. Copies of
+    540 ps before the first row. Alone the unit gives -207.1 ps, where the
+    worst path runs from a packet-path view length through the sums of a
+    late take or an own learn into the round of a class's head
+    (``hd_fin_q``). Two attempts on the packet path (prefix adders for every
+    candidate round, then the lone-row sums and the learn rows registered
+    ahead) brought it from -251.6 ps to -65.4 ps before the own learns and
+    the four-quanta pairs were added. Registering the view length at the
+    take and pairing a cycle later would remove it, at a cycle of the turn
+    change after a late take. Copies of
     the register loaded from a registered one-hot of the next pointer would
     split the fan-out. Two attempts on this path brought the unit from
     -191.4 ps to -152.0 ps in the unit synthesis and stopped there.
@@ -234,8 +242,11 @@ Missed targets
   ``htm_adm`` on the RTL of commit ``d728c92``, which it still has, with a
   fixed latency of the port clock. The others miss:
 
-  - ``htm_drain`` routes with no DRC and its routed netlist is proved, but
-    it misses setup by 82.7 ps at WC, on a path from an input straight to an
+  - ``htm_drain`` was laid out on the RTL of commit ``15ed9e9`` and not
+    again after the packet-path selection changed (``8531a3d``), so the
+    present unit has no layout and no proved routed netlist. On that RTL it
+    routed with no DRC and its routed netlist was proved, but
+    it missed setup by 82.7 ps at WC, on a path from an input straight to an
     output, and hold by 59.5 ps at WC and 126.2 ps at BC, also from an input
     to an output. This is the third layout since its selection changed.
   - ``htm_rd`` routes with no DRC at 15% utilization and its routed netlist
@@ -263,7 +274,8 @@ Missed targets
   output known after reset. The synthesized netlist of the 4-port build
   (``smoke``, ``errors`` and ``reset``) and the synthesized and routed
   netlists of the 2-port layout build (``smoke``) passed on earlier RTL with
-  macro models that held their read data, and were not run again. The routed
+  macro models that held their read data, and were not run again. The
+  netlist of ``8531a3d`` was synthesized but not simulated. The routed
   netlists of the units have not been simulated.
 
 Features not built or not tested
@@ -310,6 +322,23 @@ Weaknesses
   cut on the same output while a tail is freed and two rests are parked
   waits, and that frame's remaining cells (up to 143) then leave as requests,
   which delays the output's next first beat by about a cycle a cell.
+* A class of one packet-path row takes the frame behind its last frame from
+  the view two cycles after the look, once. With frame-link reads of three
+  or four cycles, as when outputs meet at a frame-link bank, that frame is
+  often not there yet, and the class then learns its head later. In the
+  drain testbench with reads of two to four cycles, 9 of the 14 cases of
+  ``packet_one_row`` ran at 74% to 90% of line rate (measured in a copy of
+  the scenario, not in the tree).
+* A check of a scratch drain testbench compared every paired head of the
+  packet path with its base deficit plus whole quanta of the quantum in use.
+  After ``WDRR_QUANTUM`` writes in mid-traffic it found heads that did not
+  match in 3 of 5 phases (up to 361 cycles of a phase), on classes of several
+  rows. Whether the check or the RTL is at fault was not traced. The
+  project's quantum-write tests (``wdrr_quantum_rewrite``, drain scenarios
+  ``quantum_rewrite`` and ``packet_zero``) pass.
+* The frame behind a class's only row is taken only while that row was the
+  class's only eligible row a cycle earlier. A second row that becomes
+  eligible in that cycle waits one more frame of the class.
 * A ``WDRR_QUANTUM`` write clears the pairs of the packet path's known heads
   at the next turn start, and the turn change after it waits until they are
   worked out again, up to five cycles for a head of more than two quanta.

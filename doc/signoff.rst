@@ -50,11 +50,7 @@ across its ports. Paths that end in an entry are therefore slower than a
 flat build would make them.
 
 Results at the slow corner, before placement, from the RTL of commit
-``15ed9e9``. Commit ``00c19fb`` changes one term of the uplink pick after it
-(the pick waits for a level's pointer only where a second class of the level
-can see it), and commit ``0b2195f`` writes the quantum take of a class once
-instead of twice with the same behaviour. Neither was synthesized or laid out
-again:
+``8531a3d``:
 
 ============  ==============  ==============  =========  ========  ======
 unit          worst slack in  worst slack     cells      flops     RAM
@@ -66,10 +62,10 @@ htm_buf       +815.2          +833.5          169,626    44,945    256
 htm_qm        -645.8          -1,066.8        995,603    113,445   48
 htm_rd        -59.2           -2.2            112,319    27,917    108
 htm_sched     -92.5           -152.1          29,250     5,940     3
-htm_drain     -263.6          -227.3          502,665    83,411    0
+htm_drain     -146.5          -207.1          509,728    83,616    0
 htm_csr       +94.2           +69.9           28,599     7,019     0
 top level     +440.2          -               3          0         0
-whole block   -645.8          -               1,956,208  309,919   599
+whole block   -645.8          -               1,963,271  310,124   599
 ============  ==============  ==============  =========  ========  ======
 
 The worst slack in the block is taken at register data pins and output
@@ -81,7 +77,9 @@ the ingress as the enqueue valid, and runs through the enqueue decode of the
 queue table into a queue entry (``ent_next_q``). The other misses are inside
 their units: ``htm_drain`` from the quantum register of an uplink's last
 sender (``rr_quantum_q``) into the rows of its limit multipliers
-(``rr_high_q``), ``htm_rd`` from an output's read candidate through the
+(``rr_high_q``), and alone from a packet-path view length into the round of
+a class's head (``hd_fin_q``), an input that the block drives from flops of
+``htm_qm``, ``htm_rd`` from an output's read candidate through the
 issue into a bank request queue (``fifo_mem`` of ``u_queue``), ``htm_ing`` at
 a free-list read pointer from the return queue, and ``htm_sched`` at the
 start compare of a schedule started from idle (``start_past_s2``), which the
@@ -100,7 +98,9 @@ top level                     3 s         0.20 GB
 timing of the joined netlist  97 s        6.99 GB
 ============================  ==========  ===========
 
-The whole run took about 18 minutes on 8 cores, beside a unit layout.
+The wall times and memory above are from the run on the RTL of commit
+``15ed9e9``. The run on ``8531a3d`` took 17 minutes on 8 cores beside test
+runs.
 
 Layout
 ------
@@ -180,6 +180,10 @@ proof of routed netlist    PASS         PASS         PASS         no answer
 layout wall time, memory   153 s,       1,300 s,     423 s,       92 s,
                            0.75 GB      7.15 GB      3.04 GB      0.71 GB
 =========================  ===========  ===========  ===========  ===========
+
+The packet-path selection of ``htm_drain`` changed after its layout (RTL of
+``8531a3d``), and the unit has not been laid out or proved again on it. The
+figures below are of ``15ed9e9``.
 
 ``htm_drain`` routes cleanly and its routed netlist is proved equal to the
 RTL of ``15ed9e9``, one pick term before the present RTL. Its worst setup path runs from an input straight to an output

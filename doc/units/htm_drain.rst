@@ -661,10 +661,13 @@ against a bound of 2.01.
 Timing
 ~~~~~~
 
-Synthesis of the unit alone (``make synth-unit UNIT=htm_drain``) gives the
-packet path's slack at 480 MHz, with the uplinks' own paths not counted:
-
-TIMING-FIGURE
+Synthesis of the unit alone (the ``htm_drain`` run of ``make synth``) misses
+480 MHz on the packet path by 207.1 ps. Its worst endpoint is the round of a
+class's head (``hd_fin_q``), reached from a view length through the sums of
+a late take or an own learn. The unit budget gives every input 40% of the
+cycle, while the view comes straight from flops of ``htm_qm``, and in the
+joined netlist the worst path of the unit is in an uplink's selection
+(-146.5 ps), so the packet path is within that there.
 
 The view's length meets arithmetic on its way into the rounds and deficits
 of a class in two places, and the other operands there come from flops:
