@@ -1485,7 +1485,7 @@ measures its rate over the span in which both classes hold frames, from the
 first beats of the frames that start in it. It must reach line rate less two
 cycles for the edges of the span, and the byte shares must stay within the
 round robin bound. The rates are 120.69% with 200-byte frames (quanta 117
-and 66, and 40 and 59 at 4 ports) and 106.41%, 105.59% and 106.78% with
+and 66, and 40 and 59 at 4 ports) and 106.41%, 107.41% and 107.52% with
 64-byte frames (20 and 59, and 40 and 59 and 57 and 54 at 4 ports). Before
 the packet path kept needs they were 91.07%, 46.96%, 66.40%, 83.30% and
 93.51%.

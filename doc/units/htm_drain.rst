@@ -605,9 +605,9 @@ quanta      frames     unit testbench  top level
 117 and 66  200 bytes  105.5%          120.69% (``pkt_empty_rounds``)
 20 and 59   64 bytes   107.6%          106.41% (``pkt_empty_rounds64``)
 40 and 59   200 bytes  105.6%          120.69% (``p4_c4k_pkt_empty_rounds200``)
-40 and 59   64 bytes   107.6%          105.59% (``p4_c4k_pkt_empty_rounds_q40``)
+40 and 59   64 bytes   107.6%          107.41% (``p4_c4k_pkt_empty_rounds_q40``)
 57 and 54   200 bytes  105.7%          not run
-57 and 54   64 bytes   107.6%          106.78% (``p4_c4k_pkt_empty_rounds_q57``)
+57 and 54   64 bytes   107.6%          107.52% (``p4_c4k_pkt_empty_rounds_q57``)
 ==========  =========  ==============  ========================================
 
 Class 1 alone in the same two rows, with class 2 empty, keeps line rate for
