@@ -203,8 +203,11 @@ Missed targets
   minutes of wall time. Two
   earlier runs beside synthesis and a layout were stopped for memory in
   lint and in the build of the top-level model. The drain testbench's
-  Verilator model is compiled at -O1, and ``drain.seed1.vl`` took 313 s of
-  its limit of 900 s.
+  Verilator model is compiled at -O1. Its scenarios run in two halves
+  (``drain.seed1_a.vl`` and ``drain.seed1_b.vl``), because the whole bench
+  in one run passed the limit of 900 s in a full CI run of the present RTL,
+  at the eleventh of 30 scenarios. The cause of that slowdown was not
+  measured.
   The sweep builds of the unit testbenches (``qm.p4``, ``rd.p16`` and
   ``rd.p4``) run in the simulator only, so CI builds five Verilator models.
 
