@@ -203,8 +203,8 @@ Missed targets
   minutes of wall time. Two
   earlier runs beside synthesis and a layout were stopped for memory in
   lint and in the build of the top-level model. The drain testbench's
-  Verilator model is compiled at -O1. Its scenarios run in two halves
-  (``drain.seed1_a.vl`` and ``drain.seed1_b.vl``), because the whole bench
+  Verilator model is compiled at -O1. Its scenarios run in six parts
+  (``drain.seed1_1.vl`` to ``drain.seed1_6.vl``), because the whole bench
   in one run passed the limit of 900 s in a full CI run of the present RTL,
   at the eleventh of 30 scenarios. The cause of that slowdown was not
   measured.
