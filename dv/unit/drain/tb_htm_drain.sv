@@ -2958,13 +2958,14 @@ module tb;
       '{64, 64, 64, 64, 5, 5, 5, 3}
   };
 
-  task automatic scen_pkt_rows();
+  // one scenario of a table of cases laid out as ROWS_CASES
+  task automatic pkt_case_table(string name, input int cases[][8]);
     int errors;
-    scen_name = "packet_rows";
+    scen_name = name;
     errors = 0;
-    foreach (ROWS_CASES[i]) begin
-      pkt_one_row_phase(ROWS_CASES[i][0], ROWS_CASES[i][7], ROWS_CASES[i][1], ROWS_CASES[i][2], ROWS_CASES[i][3],
-                        ROWS_CASES[i][4], ROWS_CASES[i][5], ROWS_CASES[i][6]);
+    foreach (cases[i]) begin
+      pkt_one_row_phase(cases[i][0], cases[i][7], cases[i][1], cases[i][2], cases[i][3], cases[i][4], cases[i][5],
+                        cases[i][6]);
       errors += scen_errors;
     end
     scen_errors = errors;
@@ -2981,23 +2982,16 @@ module tb;
       '{70, 128, 128, 0, 3, 3, 1, 2}
   };
 
-  task automatic scen_pkt_limits();
-    int errors;
-    scen_name = "packet_limits";
-    errors = 0;
-    foreach (LIMIT_CASES[i]) begin
-      pkt_one_row_phase(LIMIT_CASES[i][0], LIMIT_CASES[i][7], LIMIT_CASES[i][1], LIMIT_CASES[i][2],
-                        LIMIT_CASES[i][3], LIMIT_CASES[i][4], LIMIT_CASES[i][5], LIMIT_CASES[i][6]);
-      errors += scen_errors;
-    end
-    scen_errors = errors;
-    finish_scenario();
-  endtask
+  string only;
+  int part;
+
+  // a scenario runs when named, or in a run of all scenarios or of its part
+  function automatic bit scen_on(string name, int in_part);
+    return (only == "" && (part == 0 || part == in_part)) || only == name;
+  endfunction
 
   initial begin
     int seed;
-    string only;
-    int part;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("only=%s", only)) only = "";
     // +part=1 to 6 runs a sixth of the scenarios, so each Verilator run stays within the run limit
@@ -3005,37 +2999,37 @@ module tb;
     void'($urandom(seed));
     total_pass = 0;
     total_fail = 0;
-    if ((only == "" && (part == 0 || part == 1)) || only == "basic") scen_basic("basic", 0, 0, 1'b0);
-    if ((only == "" && (part == 0 || part == 1)) || only == "stall_and_down") scen_basic("stall_and_down", 15, 30, 1'b0);
-    if ((only == "" && (part == 0 || part == 1)) || only == "late_sink") scen_basic("late_sink", 0, 0, 1'b1);
-    if ((only == "" && (part == 0 || part == 1)) || only == "rotate_fence") scen_rotate();
-    if ((only == "" && (part == 0 || part == 1)) || only == "late_ready") scen_late_ready();
-    if ((only == "" && (part == 0 || part == 2)) || only == "utilization") scen_util();
-    if ((only == "" && (part == 0 || part == 2)) || only == "priority_wdrr") scen_prio();
-    if ((only == "" && (part == 0 || part == 2)) || only == "priority_order") scen_prio_order();
-    if ((only == "" && (part == 0 || part == 2)) || only == "wdrr_equal") scen_wdrr_equal();
-    if ((only == "" && (part == 0 || part == 2)) || only == "drain_start_deficit") scen_start_deficit();
-    if ((only == "" && (part == 0 || part == 3)) || only == "empty_rounds") scen_empty_rounds();
-    if ((only == "" && (part == 0 || part == 3)) || only == "small_rounds") scen_small_rounds();
-    if ((only == "" && (part == 0 || part == 3)) || only == "quantum_write") scen_quantum_write();
-    if ((only == "" && (part == 0 || part == 3)) || only == "quantum_rewrite") scen_quantum_rewrite();
-    if ((only == "" && (part == 0 || part == 3)) || only == "packet_empty_rounds") scen_pkt_empty_rounds();
-    if ((only == "" && (part == 0 || part == 4)) || only == "short_slot") scen_short_slot();
-    if ((only == "" && (part == 0 || part == 4)) || only == "commit") scen_commit();
-    if ((only == "" && (part == 0 || part == 4)) || only == "dup_row") scen_dup();
-    if ((only == "" && (part == 0 || part == 4)) || only == "packet_path") scen_pkt();
-    if ((only == "" && (part == 0 || part == 4)) || only == "packet_rate") scen_pkt_rate();
-    if ((only == "" && (part == 0 || part == 5)) || only == "uplink_rate") scen_upl_rate();
-    if ((only == "" && (part == 0 || part == 5)) || only == "handback") scen_handback();
-    if ((only == "" && (part == 0 || part == 5)) || only == "held_first_beat") scen_held_first_beat();
-    if ((only == "" && (part == 0 || part == 5)) || only == "interrupt") scen_interrupt();
-    if ((only == "" && (part == 0 || part == 5)) || only == "empty_write") scen_empty_write();
-    if ((only == "" && (part == 0 || part == 6)) || only == "packet_rounds") scen_pkt_rounds();
-    if ((only == "" && (part == 0 || part == 6)) || only == "packet_share") scen_pkt_share();
-    if ((only == "" && (part == 0 || part == 6)) || only == "packet_zero") scen_pkt_zero();
-    if ((only == "" && (part == 0 || part == 6)) || only == "packet_one_row") scen_pkt_one_row();
-    if ((only == "" && (part == 0 || part == 6)) || only == "packet_rows") scen_pkt_rows();
-    if (only == "packet_limits") scen_pkt_limits();
+    if (scen_on("basic", 1)) scen_basic("basic", 0, 0, 1'b0);
+    if (scen_on("stall_and_down", 1)) scen_basic("stall_and_down", 15, 30, 1'b0);
+    if (scen_on("late_sink", 1)) scen_basic("late_sink", 0, 0, 1'b1);
+    if (scen_on("rotate_fence", 1)) scen_rotate();
+    if (scen_on("late_ready", 1)) scen_late_ready();
+    if (scen_on("utilization", 2)) scen_util();
+    if (scen_on("priority_wdrr", 2)) scen_prio();
+    if (scen_on("priority_order", 2)) scen_prio_order();
+    if (scen_on("wdrr_equal", 2)) scen_wdrr_equal();
+    if (scen_on("drain_start_deficit", 2)) scen_start_deficit();
+    if (scen_on("empty_rounds", 3)) scen_empty_rounds();
+    if (scen_on("small_rounds", 3)) scen_small_rounds();
+    if (scen_on("quantum_write", 3)) scen_quantum_write();
+    if (scen_on("quantum_rewrite", 3)) scen_quantum_rewrite();
+    if (scen_on("packet_empty_rounds", 3)) scen_pkt_empty_rounds();
+    if (scen_on("short_slot", 4)) scen_short_slot();
+    if (scen_on("commit", 4)) scen_commit();
+    if (scen_on("dup_row", 4)) scen_dup();
+    if (scen_on("packet_path", 4)) scen_pkt();
+    if (scen_on("packet_rate", 4)) scen_pkt_rate();
+    if (scen_on("uplink_rate", 5)) scen_upl_rate();
+    if (scen_on("handback", 5)) scen_handback();
+    if (scen_on("held_first_beat", 5)) scen_held_first_beat();
+    if (scen_on("interrupt", 5)) scen_interrupt();
+    if (scen_on("empty_write", 5)) scen_empty_write();
+    if (scen_on("packet_rounds", 6)) scen_pkt_rounds();
+    if (scen_on("packet_share", 6)) scen_pkt_share();
+    if (scen_on("packet_zero", 6)) scen_pkt_zero();
+    if (scen_on("packet_one_row", 6)) scen_pkt_one_row();
+    if (scen_on("packet_rows", 6)) pkt_case_table("packet_rows", ROWS_CASES);
+    if (only == "packet_limits") pkt_case_table("packet_limits", LIMIT_CASES);
     $display("%0d passed, %0d failed", total_pass, total_fail);
     if (total_fail != 0) $error("drain unit test failed");
     $finish;
