@@ -7,7 +7,6 @@ module htm_ing (
     s_axis_tlast,
     s_axis_tuser,
     s_axis_tvalid,
-    s_axis_tready,
     ing_adm_chg_valid,
     ing_adm_chg_class,
     ing_adm_chg_sop,
@@ -62,7 +61,6 @@ module htm_ing (
   input wire [P-1:0] s_axis_tlast;
   input wire [P*TUSER_IN_W-1:0] s_axis_tuser;
   input wire [P-1:0] s_axis_tvalid;
-  output wire [P-1:0] s_axis_tready;
 
   // ADMISSION
   output wire [P-1:0] ing_adm_chg_valid;
@@ -105,10 +103,6 @@ module htm_ing (
   output wire [P-1:0] ing_ev_rx_frame;
   output wire [P*LEN_W-1:0] ing_ev_rx_bytes;
   output wire [P*NUM_DROPS-1:0] ing_ev_drop;
-
-  // READY
-  // The synchronized reset is a flop, so tready comes straight from it.
-  assign s_axis_tready = {P{rst_n}};
 
   // FREE LISTS
   wire [          NUM_BANKS-1:0] free_bank_pop;
