@@ -31,8 +31,10 @@ htm_ing_flist    one per bank: never-used counter, returned indices two to a
 
 ``s_axis_tready`` is driven by ``htm_top`` from the reset synchronizer: it is
 the synchronized reset itself, low through the reset period and high from the
-first cycle after it. The ingress takes a beat when ``s_axis_tvalid`` is high
-and its reset input is high, which is the same condition.
+first cycle after it. The ingress takes a beat when ``s_axis_tvalid`` is high.
+Every register that a beat reaches is held by the reset while the reset input
+is low, so no beat is taken in the reset period, and the reset input is no
+term of the beat valid.
 
 Per-port pipeline
 -----------------

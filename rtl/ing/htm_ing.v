@@ -203,6 +203,8 @@ module htm_ing (
   wire [          P-1:0] port_frame_enq;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The beat valid is tvalid alone: every register that a beat reaches is held
+  // by the reset while rst_n is low, so the reset stays off the data paths.
   genvar p;
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port
@@ -216,7 +218,7 @@ module htm_ing (
       ) u_port (
           .clk              (clk),
           .rst_n            (rst_n),
-          .port_beat_valid  (s_axis_tvalid[p] && rst_n),
+          .port_beat_valid  (s_axis_tvalid[p]),
           .port_beat_data   (s_axis_tdata[p*BEAT_W+:BEAT_W]),
           .port_beat_keep   (s_axis_tkeep[p*KEEP_W+:KEEP_W]),
           .port_beat_last   (s_axis_tlast[p]),
