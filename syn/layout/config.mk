@@ -26,6 +26,16 @@ export CORE_UTILIZATION = $(or $(HTM_CORE_UTILIZATION),35)
 export PLACE_DENSITY = $(or $(HTM_PLACE_DENSITY),0.50)
 export TNS_END_PERCENT = 100
 
+# The cell buffer is 256 RAM macros around its crossbars. Its core fits the macro array of
+# buf_macros.tcl, with a band across the middle for the crossbars, in place of a utilization.
+ifeq ($(HTM_UNIT),htm_buf)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 816.48 1564.32
+export CORE_AREA = 2.16 2.16 814.32 1562.16
+export MACRO_PLACEMENT_TCL = $(HTM_LAYOUT_DIR)/buf_macros.tcl
+export IO_CONSTRAINTS = $(HTM_LAYOUT_DIR)/buf_pins.tcl
+endif
+
 # The reset tree is buffered from placement on, so the SDC times the asynchronous pins.
 export HTM_TIME_RESETS = 1
 
