@@ -246,7 +246,6 @@ PNR_CORES ?= 3
 PNR_TIMEOUT ?= 7200
 PNR_UTIL_htm_top ?= 30
 PNR_UTIL_htm_rd := 20
-PNR_UTIL_htm_buf := 20
 # The 192 register-file macros of htm_ing left 2,576 route DRC errors at 35%
 PNR_UTIL_htm_ing := 20
 .PHONY: pnr pnr-top pnr-synth pnr-layout pnr-unit eq-top eq-unit

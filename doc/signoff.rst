@@ -136,7 +136,8 @@ corner. The proof passes only if the equivalence checker exits with 0.
 ======================  ============  ==================================================
 setting                 value         reason
 ======================  ============  ==================================================
-core utilization        35%           20% for ``htm_ing``, ``htm_rd`` and ``htm_buf``,
+core utilization        35%           20% for ``htm_ing`` and ``htm_rd``, a core fitted
+                                      to the macro array for ``htm_buf``,
                                       30% for the whole block
 place density           0.50
 corners                 WC and BC     slow and fast NLDM libraries, RVT
@@ -459,6 +460,33 @@ reported. No routed netlist exists, so neither run reached the equivalence
 step. The next steps are to find what the repair spends its memory on (the
 reset tree to about 650 asynchronous pins across the core is one candidate) and
 to lay the buffer out in a core closer to its macros.
+
+The layout settings now place the 256 macros by a script of their own: each
+256-bit column of a bank stands as a column pair of four levels, whose two
+macros face each other across a 30 um channel with their pins, and the
+column pairs stand in four tiers of eight, two above and two below a band of
+200 um across the middle for the crossbars. The core is 812 x 1,560 um
+(1.27 mm², against 3.74 mm² at 20%), and every port sits on the left or
+right edge within 400 um of the middle. Placement was run by hand on these
+settings, outside ``make pnr``:
+
+==================================  =======================  =======================
+figure                              timing-driven placement  wire-length placement
+==================================  =======================  =======================
+end                                 stopped at 5.06 GB in    placed in 927 s, peak
+                                    global placement, after  3.02 GB
+                                    477 s
+slew buffers after placement        -                        126,185
+setup WNS after placement, WC       -                        -2,191 ps (output
+                                                             ``buf_rd_ret_data``),
+                                                             -997 ps recovery from
+                                                             ``rst_n``
+==================================  =======================  =======================
+
+By wire length alone the return registers and the write port registers still
+spread over the whole core height. The timing-driven placement, the clock
+tree and the rest of ``make pnr-unit UNIT=htm_buf`` have not been run on
+these settings, so no routed netlist of the unit exists.
 
 htm_rd
 ~~~~~~
