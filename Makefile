@@ -242,11 +242,12 @@ PNR_UNITS ?= htm_adm htm_sched htm_csr htm_ing htm_drain htm_qm htm_buf htm_rd
 PNR_PARAMS_htm_qm := $(PNR_PARAMS)
 # Without the reset the proof of htm_qm found no relation between the registers in 16 minutes
 EQ_RESET_htm_qm := rst_n=0
+# The proof of htm_ing found none in 30 minutes without it either
+EQ_RESET_htm_ing := rst_n=0
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 7200
 PNR_UTIL_htm_top ?= 30
 PNR_UTIL_htm_rd := 20
-PNR_UTIL_htm_buf := 20
 # htm_ing routes cleanly at 40% since its cell logs take macros of 64 words. At 20% and 35% the
 # cell logs of three macros of 128 words each left over 2,500 route DRC errors at their pins.
 PNR_UTIL_htm_ing := 40
