@@ -248,9 +248,8 @@ PNR_CORES ?= 3
 PNR_TIMEOUT ?= 7200
 PNR_UTIL_htm_top ?= 30
 PNR_UTIL_htm_rd := 20
-# htm_ing routes cleanly at 40% since its cell logs take macros of 64 words. At 20% and 35% the
-# cell logs of three macros of 128 words each left over 2,500 route DRC errors at their pins.
-PNR_UTIL_htm_ing := 40
+# The 192 register-file macros of htm_ing left 2,576 route DRC errors at 35%
+PNR_UTIL_htm_ing := 20
 .PHONY: pnr pnr-top pnr-synth pnr-layout pnr-unit eq-top eq-unit
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \

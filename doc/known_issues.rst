@@ -245,31 +245,34 @@ Missed targets
   ``htm_adm`` on the RTL of commit ``d728c92``, which it still has, with a
   fixed latency of the port clock. The others miss:
 
-  - ``htm_drain`` was laid out on the RTL of commit ``15ed9e9`` and not
-    again after the packet-path selection changed (``8531a3d``), so the
-    present unit has no layout and no proved routed netlist. On that RTL it
-    routed with no DRC and its routed netlist was proved, but
-    it missed setup by 82.7 ps at WC, on a path from an input straight to an
-    output, and hold by 59.5 ps at WC and 126.2 ps at BC, also from an input
-    to an output. This is the third layout since its selection changed.
-  - ``htm_rd`` routes with no DRC at 15% utilization and its routed netlist
-    is proved, but it misses setup at WC by 27.2 ps and hold by 245.9 ps at
-    WC and 162.4 ps at BC. At 20% global routing failed on congestion at the
-    edge of the core where the ports cross. The hold misses come from the
-    skew of its own tree against one port clock for inputs and outputs.
-  - ``htm_qm``, laid out at the reduced build, routes with no DRC but misses
-    setup at WC by 66.0 ps on a path from an input straight to an output,
-    the dispatch's descriptor. The proof of its routed netlist, from the
-    reset, gave no answer (exit 2 after 1,368 s), as on earlier RTL, also in
-    a run that let the registers with no reset start from any value that
-    matches after the reset.
-  - ``htm_ing`` misses after three attempts. The latest, at 20%, left 2,910
-    route DRC violations around its 184 register-file macros and unrouted
-    nets, with setup -310.4 ps after global routing, so no routed netlist was
-    written. The macros need a floorplan of their own.
-  - ``htm_buf`` was laid out twice at 20% utilization and both runs were
-    stopped in the repair after clock-tree synthesis, at 17.7 GB and 14.9 GB,
-    so no routed netlist of it exists.
+  - ``htm_drain`` on the RTL of commit ``8531a3d`` (``make pnr-unit``,
+    635,416 cells, 25 minutes, 6.4 GB) routes with no DRC and its routed
+    netlist is proved, but it misses setup by 103.6 ps at WC and 1.7 ps at
+    BC, and hold by 42.2 ps at WC and 119.2 ps at BC.
+  - ``htm_rd`` on the same RTL at 20% routes with no DRC and its routed
+    netlist is proved, but it misses setup by 82.8 ps at WC (``buf_rd_ret_tag``
+    into ``rd_head_ready``, through about 450 ps of hold buffers) and hold by
+    182.5 ps at WC (``buf_rd_ret_data`` into a reorder-buffer RAM) and
+    117.6 ps at BC (an egress register to ``m_axis_tdata``).
+  - ``htm_qm``, laid out at the reduced build, misses setup at WC by 66.0 ps
+    on paths from ``drn_qm_disp_voq`` straight to ``qm_drn_disp_desc``. The
+    proof of its routed netlist from the reset gave no answer (exit 2).
+  - ``htm_ing`` at 20% stopped in the flow with no routed netlist. The route
+    DRC violations of its earlier layouts are spacing faults on M4 at the
+    supply strips of the 128-word macros of the cell logs, which start too
+    close to their pins for the router when every pin is wired.
+  - ``htm_buf`` has a macro floorplan of its own and a core fitted to it
+    (Sign-off notes, htm_buf), but ``make pnr-unit`` has not been run on those
+    settings, so no routed netlist of it exists.
+
+  Most of the hold misses at the ports, and the setup misses behind their
+  hold buffers, come from the port virtual clock. It follows the unit's own
+  tree, but with both corners in one mode it takes the earliest arrival at BC
+  and the latest at WC (205 to 444 ps in ``htm_rd``), a spread that no
+  neighbour on the die can show. Timed with one mode for each corner, the
+  routed ``htm_rd`` above misses hold by 43.5 ps at WC and 53.7 ps at BC
+  instead (by hand, on the routed design, without a new repair). A layout
+  run with a mode for each corner at every step has not yet been completed.
 * Gate-level run. The joined netlist of ``make synth`` at the default build
   (1,956,208 cells, RTL of commit ``15ed9e9``) passes ``smoke`` in the
   simulator from unknown values (``make gls``, 1,473 checks, 9,118 cycles), with macro models whose

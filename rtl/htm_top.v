@@ -107,10 +107,6 @@ module htm_top (
       .rst_n_out(core_rst_n)
   );
 
-  // The ingress takes a beat in every cycle outside the reset period, so its
-  // ready is the synchronized reset itself, straight from the synchronizer.
-  assign s_axis_tready = {P{core_rst_n}};
-
   // INGRESS TO ADMISSION
   wire [              P-1:0] ing_adm_chg_valid;
   wire [      P*CLASS_W-1:0] ing_adm_chg_class;
@@ -285,6 +281,7 @@ module htm_top (
       .s_axis_tlast      (s_axis_tlast),
       .s_axis_tuser      (s_axis_tuser),
       .s_axis_tvalid     (s_axis_tvalid),
+      .s_axis_tready     (s_axis_tready),
       .ing_adm_chg_valid (ing_adm_chg_valid),
       .ing_adm_chg_class (ing_adm_chg_class),
       .ing_adm_chg_sop   (ing_adm_chg_sop),

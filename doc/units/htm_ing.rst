@@ -29,12 +29,8 @@ htm_ing_flist    one per bank: never-used counter, returned indices two to a
                  RAM word, odd index register, head cache
 ===============  ================================================================
 
-``s_axis_tready`` is driven by ``htm_top`` from the reset synchronizer: it is
-the synchronized reset itself, low through the reset period and high from the
-first cycle after it. The ingress takes a beat when ``s_axis_tvalid`` is high.
-Every register that a beat reaches is held by the reset while the reset input
-is low, so no beat is taken in the reset period, and the reset input is no
-term of the beat valid.
+``s_axis_tready`` is the synchronized reset itself, so it is low through the
+reset period and high from the first cycle after it.
 
 Per-port pipeline
 -----------------
@@ -305,22 +301,12 @@ Cell log
 --------
 
 Every cell a port stores enters its cell log, a delay line of
-``LOG_DELAY`` - 1 (383) cycles. Each cycle puts one entry into the line, with
-the cell, its class and whether it is the first cell of its frame, or an
-empty entry. The line keeps six entries (``LINE_WORD``) in each word of an
-``htm_ram_1r1w`` of 64 words: the entries of five cycles wait in a shift
-register and are written with the sixth, and each word is read two cycles
-before its first entry is due, into a register that shifts one entry out a
-cycle. An entry leaves the line exactly 383 cycles after it entered, from
-that register. A word is read 376 cycles after its write and written again
-384 cycles after it. In this shape the line fits two RAM macros of 64 words
-by 64 bits. As one slot a word it took three macros of 128 words, whose supply
-strips start closer to their pins than the router can leave room for when
-every pin is wired (see the Sign-off notes, section Units at the default
-size). A line shorter than 48 cycles, as in the formal proofs, is one RAM of
-a slot a word, written in every cycle and read at the slot written next. The
-RAM holds no reset state, so nothing leaves until the line has been written
-round once after reset.
+``LOG_DELAY`` - 1 (383) slots in an ``htm_ram_1r1w``. Slot s is written in
+every cycle, with the cell, its class and whether it is the first cell of its
+frame, or with an empty entry. The slot that will be written next is read at
+the same time, so an entry leaves the RAM exactly 383 cycles after its write.
+The RAM holds no reset state, so nothing leaves until the line has been
+written round once after reset.
 
 The outcome of a frame, discarded or not, is written into a second RAM of one
 bit a slot, at the slot of the frame's first cell, one cycle after the
@@ -447,6 +433,7 @@ The bound checker ``htm_ing_sva`` asserts:
 =========================  ===========================================================
 property                   meaning
 =========================  ===========================================================
+a_tready                   ``s_axis_tready`` equals the reset state
 a_no_bank_conflict         no two ports write one bank in a cycle
 a_wr_mask                  ``ing_bank_wr_mask`` is the decode of the writes
 a_pair_once                no two ports write one pair in a cycle

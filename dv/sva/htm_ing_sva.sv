@@ -2,6 +2,7 @@ module htm_ing_sva (
     clk,
     rst_n,
     s_axis_tvalid,
+    s_axis_tready,
     ing_adm_chg_valid,
     ing_adm_chg_class,
     ing_adm_chg_sop,
@@ -61,6 +62,7 @@ module htm_ing_sva (
   input wire clk;
   input wire rst_n;
   input wire [P-1:0] s_axis_tvalid;
+  input wire [P-1:0] s_axis_tready;
   input wire [P-1:0] ing_adm_chg_valid;
   input wire [P*CLASS_W-1:0] ing_adm_chg_class;
   input wire [P-1:0] ing_adm_chg_sop;
@@ -115,6 +117,10 @@ module htm_ing_sva (
   always @(posedge clk or negedge rst_n)
     if (!rst_n) cycle_q <= '0;
     else cycle_q <= cycle_q + 1'b1;
+
+  // READY
+  a_tready :
+  assert property (@(posedge clk) s_axis_tready == {P{rst_n}});
 
   // FREE COUNT
   a_free_count_max :
@@ -329,7 +335,7 @@ module htm_ing_sva (
         enq_in_q  <= '0;
         enq_out_q <= '0;
       end else begin
-        if (s_axis_tvalid[p] && s_axis_tlast[p]) begin
+        if (s_axis_tvalid[p] && s_axis_tready[p] && s_axis_tlast[p]) begin
           last_beat_q[beats_q] <= now_q;
           beats_q <= beats_q + 1'b1;
         end

@@ -7,6 +7,7 @@ module htm_ing (
     s_axis_tlast,
     s_axis_tuser,
     s_axis_tvalid,
+    s_axis_tready,
     ing_adm_chg_valid,
     ing_adm_chg_class,
     ing_adm_chg_sop,
@@ -61,6 +62,7 @@ module htm_ing (
   input wire [P-1:0] s_axis_tlast;
   input wire [P*TUSER_IN_W-1:0] s_axis_tuser;
   input wire [P-1:0] s_axis_tvalid;
+  output wire [P-1:0] s_axis_tready;
 
   // ADMISSION
   output wire [P-1:0] ing_adm_chg_valid;
@@ -103,6 +105,10 @@ module htm_ing (
   output wire [P-1:0] ing_ev_rx_frame;
   output wire [P*LEN_W-1:0] ing_ev_rx_bytes;
   output wire [P*NUM_DROPS-1:0] ing_ev_drop;
+
+  // READY
+  // The synchronized reset is a flop, so tready comes straight from it.
+  assign s_axis_tready = {P{rst_n}};
 
   // FREE LISTS
   wire [          NUM_BANKS-1:0] free_bank_pop;
@@ -203,8 +209,6 @@ module htm_ing (
   wire [          P-1:0] port_frame_enq;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The beat valid is tvalid alone: every register that a beat reaches is held
-  // by the reset while rst_n is low, so the reset stays off the data paths.
   genvar p;
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port
@@ -218,7 +222,7 @@ module htm_ing (
       ) u_port (
           .clk              (clk),
           .rst_n            (rst_n),
-          .port_beat_valid  (s_axis_tvalid[p]),
+          .port_beat_valid  (s_axis_tvalid[p] && rst_n),
           .port_beat_data   (s_axis_tdata[p*BEAT_W+:BEAT_W]),
           .port_beat_keep   (s_axis_tkeep[p*KEEP_W+:KEEP_W]),
           .port_beat_last   (s_axis_tlast[p]),

@@ -66,101 +66,20 @@ module htm_ing_log (
   end
 
   // LINE
-  // A long line keeps LINE_WORD entries in each RAM word, so that it fits RAM
-  // tiles of 64 words: the entries of LINE_WORD cycles are gathered in a shift
-  // register and written as one word in the cycle of the last, and each word is
-  // read two cycles before its first entry is due, into a register that shifts
-  // one entry out a cycle. The exit comes from that register. A word is read
-  // LINE_DEPTH - LINE_WORD - 1 cycles after its write, and written again
-  // LINE_WORDS * LINE_WORD cycles after it, which is later. The phase counter
-  // and the word pointers run from reset like the slots. A short line, as in
-  // the formal builds, is one RAM of a word a slot.
-  localparam LINE_WORD = 6;
-  localparam LINE_WIDE = (LINE_DEPTH >= 8 * LINE_WORD);
-  wire [ENTRY_W-1:0] line_in = {log_wr_valid, log_wr_first, log_wr_class, log_wr_cell};
   wire [ENTRY_W-1:0] line_out;
 
-  generate
-    if (LINE_WIDE) begin : g_wide
-      localparam WORDS_MIN = (LINE_DEPTH - LINE_WORD - 1) / LINE_WORD + 1;
-      localparam WORD_PTR_W = $clog2(WORDS_MIN);
-      localparam integer LINE_WORDS = 1 << WORD_PTR_W;
-      localparam WORD_W = LINE_WORD * ENTRY_W;
-      localparam PHASE_W = $clog2(LINE_WORD);
-      localparam integer PHASE_LAST_INDEX = LINE_WORD - 1;
-      localparam [PHASE_W-1:0] PHASE_LAST = PHASE_LAST_INDEX[PHASE_W-1:0];
-      // A word is read in the phase that puts its first entry out LINE_DEPTH
-      // cycles after that entry came in, and loaded in the next.
-      localparam integer PHASE_READ_INDEX = (LINE_DEPTH - 2) % LINE_WORD;
-      localparam [PHASE_W-1:0] PHASE_READ = PHASE_READ_INDEX[PHASE_W-1:0];
-      localparam integer PHASE_LOAD_INDEX = (LINE_DEPTH - 1) % LINE_WORD;
-      localparam [PHASE_W-1:0] PHASE_LOAD = PHASE_LOAD_INDEX[PHASE_W-1:0];
-      // The read pointer starts as many words behind as reads come before
-      // that of the first word, so that it meets word 0 at its read.
-      localparam integer RD_START_INDEX = (LINE_WORDS - ((LINE_DEPTH - 2) / LINE_WORD) % LINE_WORDS) %
-          LINE_WORDS;
-      localparam [WORD_PTR_W-1:0] RD_START = RD_START_INDEX[WORD_PTR_W-1:0];
-
-      reg [PHASE_W-1:0] phase_q;
-      reg [WORD_PTR_W-1:0] wr_word_q;
-      reg [WORD_PTR_W-1:0] rd_word_q;
-      reg [(LINE_WORD-1)*ENTRY_W-1:0] gather_q;  // entries of this word so far, oldest lowest
-      reg [WORD_W-1:0] exit_q;  // entry due now lowest
-      wire [WORD_W-1:0] word_out;
-      wire word_wr = (phase_q == PHASE_LAST);
-      wire word_rd = (phase_q == PHASE_READ);
-      wire word_load = (phase_q == PHASE_LOAD);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          phase_q   <= {PHASE_W{1'b0}};
-          wr_word_q <= {WORD_PTR_W{1'b0}};
-          rd_word_q <= RD_START;
-        end else begin
-          phase_q <= word_wr ? {PHASE_W{1'b0}} : phase_q + 1'b1;
-          if (word_wr) begin
-            wr_word_q <= wr_word_q + 1'b1;
-          end
-          if (word_rd) begin
-            rd_word_q <= rd_word_q + 1'b1;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        gather_q <= {line_in, gather_q[(LINE_WORD-1)*ENTRY_W-1:ENTRY_W]};
-        exit_q   <= word_load ? word_out : {{ENTRY_W{1'b0}}, exit_q[WORD_W-1:ENTRY_W]};
-      end
-
-      htm_ram_1r1w #(
-          .DEPTH(LINE_WORDS),
-          .WIDTH(WORD_W)
-      ) u_line (
-          .clk    (clk),
-          .wr_en  (word_wr),
-          .wr_addr(wr_word_q),
-          .wr_data({line_in, gather_q}),
-          .rd_en  (word_rd),
-          .rd_addr(rd_word_q),
-          .rd_data(word_out)
-      );
-
-      assign line_out = exit_q[ENTRY_W-1:0];
-    end else begin : g_slots
-      htm_ram_1r1w #(
-          .DEPTH(LINE_DEPTH),
-          .WIDTH(ENTRY_W)
-      ) u_line (
-          .clk    (clk),
-          .wr_en  (1'b1),
-          .wr_addr(wr_slot_q),
-          .wr_data(line_in),
-          .rd_en  (1'b1),
-          .rd_addr(rd_slot_q),
-          .rd_data(line_out)
-      );
-    end
-  endgenerate
+  htm_ram_1r1w #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_line (
+      .clk    (clk),
+      .wr_en  (1'b1),
+      .wr_addr(wr_slot_q),
+      .wr_data({log_wr_valid, log_wr_first, log_wr_class, log_wr_cell}),
+      .rd_en  (1'b1),
+      .rd_addr(rd_slot_q),
+      .rd_data(line_out)
+  );
 
   // FRAME OUTCOMES
   // The outcome of a frame is kept at the slot of its first cell, and is

@@ -80,11 +80,10 @@ module htm_ing_seg (
     end
   end
 
-  // The data register takes the bus in every cycle. Its value is used only
-  // with beat_valid_q, so the valid stays off the enables of the 256 flops,
-  // and the data pins meet no logic that the valid shares.
   always @(posedge clk) begin
-    beat_data_q <= seg_beat_data;
+    if (seg_beat_valid) begin
+      beat_data_q <= seg_beat_data;
+    end
   end
 
   // FRAME STATE

@@ -26,12 +26,6 @@ export CORE_UTILIZATION = $(or $(HTM_CORE_UTILIZATION),35)
 export PLACE_DENSITY = $(or $(HTM_PLACE_DENSITY),0.50)
 export TNS_END_PERCENT = 100
 
-# htm_ing: the clock enters at the middle of the top edge, not where the pin placer puts it (a
-# corner of the die), which shortens its tree by about 70 ps at the slow corner.
-ifeq ($(HTM_UNIT),htm_ing)
-export IO_CONSTRAINTS = $(HTM_LAYOUT_DIR)/htm_ing_pins.tcl
-endif
-
 # The cell buffer is 256 RAM macros around its crossbars. Its core fits the macro array of
 # buf_macros.tcl, with a band across the middle for the crossbars, in place of a utilization.
 ifeq ($(HTM_UNIT),htm_buf)
