@@ -60,13 +60,14 @@ tool_versions = for tool in $(TEAM_TOOLS); do $$tool --version | head -n 1; done
 # $(call pnr_run,CONFIG,WORK_DIR,UNIT): the stock OpenROAD flow with the router in place of openroad, from a
 # netlist of synthesis. The flow's own synthesis stage only copies that netlist.
 # A unit's neighbours hang off the same balanced tree, so the virtual clock of its ports takes the
-# arrival of the unit's own tree at its registers (align_virtual_clocks -follow). With fixed latencies
+# arrival of the unit's own tree at its registers (align_virtual_clocks -follow), at each corner in a
+# mode of its own (tools/align_ports.tcl; tools/align_ports_cts.tcl at the tree step). With fixed latencies
 # the 192 macros of htm_ing gave a tree so much deeper that 16,899 endpoints missed hold.
 # The flow's variable for it is not read here, so a hook runs the command before each step.
 PNR_ALIGN_STEPS := FLOORPLAN GLOBAL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-  $(if $(filter-out htm_top,$(3)),$(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(abspath tools/align_ports.tcl)))
+  $(if $(filter-out htm_top,$(3)),$(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(abspath tools/align_ports$(if $(filter CTS,$(step)),_cts).tcl)))
 
 # EQUIVALENCE
 # Wall-clock budget of one proof in seconds
