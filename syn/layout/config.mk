@@ -15,8 +15,14 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
+# A unit is timed with a mode for each corner (tools/align_ports.tcl), so the flow itself reads the
+# libraries of CORNER only. The whole block has both corners in the flow's one mode.
 export CORNER = WC
+ifeq ($(HTM_UNIT),htm_top)
 export CORNERS = WC BC
+else
+export HTM_CORNERS = WC BC
+endif
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

@@ -3,7 +3,9 @@
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # SLACK BY CORNER
-foreach corner $::env(CORNERS) {
+# A unit has a scene for each of HTM_CORNERS, the whole block a corner for each of CORNERS
+set corners [expr {[info exists ::env(HTM_CORNERS)] ? $::env(HTM_CORNERS) : $::env(CORNERS)}]
+foreach corner $corners {
   puts $report "#### CORNER $corner"
   puts $report "setup_ws [worst_slack -max -corner $corner]"
   puts $report "setup_tns [total_negative_slack -max -corner $corner]"
